@@ -1,0 +1,48 @@
+# Delos-MIMO build targets
+BUILD ?= build
+PYTHON ?= python3
+export TMPDIR := /tmp
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
+SLANG := slang --quiet -Wextra
+
+.PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean
+
+all: lint test elab
+
+lint: lint-full lint-reduced
+
+lint-full:
+	$(VERILATOR_LINT) -F rtl/dl_full.f --top-module dl_top
+	$(SLANG) -F rtl/dl_full.f --top dl_top
+
+lint-reduced:
+	$(VERILATOR_LINT) -F rtl/dl_reduced.f --top-module dl_top_reduced
+	$(SLANG) -F rtl/dl_reduced.f --top dl_top_reduced
+
+test:
+	$(PYTHON) dv/run_suite.py --build $(BUILD)
+
+elab: elab-full elab-reduced
+
+elab-full:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/full.log -c syn/elab.tcl -- rtl/dl_full.f dl_top
+
+elab-reduced:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/reduced.log -c syn/elab.tcl -- rtl/dl_reduced.f dl_top_reduced
+
+# Accuracy against the double-precision model (outside CI, several minutes)
+ber:
+	$(PYTHON) dv/model/ber.py
+
+# Regenerate the committed test cases
+cases:
+	$(PYTHON) dv/model/mkcases.py
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,164 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written. The reviewers had
+only the requirements and the plan, and each finding below came with a
+concrete failing case. A second reading of the plan added the findings S1 to
+S4. Every finding was fixed in the plan or in the specification, and the table
+names the test or run that must show it. A test marked *planned* does not
+exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 12 25 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The soft-output coefficients of a block lived only in the two dl_mf
+       banks. With REs of tile k still searching, dl_chan overwrote the bank
+       with block k+2, and dl_soft scaled tile k's LLRs with another block's
+       values.
+     - data corruption
+     - Block slots. Every per-block coefficient lives in a slot that dl_chan
+       allocates and dl_soft frees after the block's last RE. Every RE carries
+       its slot number.
+     - Bound checker on dl_soft: no slot reallocated while an RE refers to it.
+       Top-level multi-cell test with long searches (planned).
+   * - R2
+     - A transform-precoded layer was sliced to a grid point and frozen, so z
+       carried the slicing error as false residual and degraded the other
+       layers.
+     - wrong output
+     - Such layers are cancelled at their unsliced MMSE estimate in a fourth
+       dl_mf cycle per RE. Their own LLRs are MMSE soft bits.
+     - Model case tp_layers; top-level las job with transform-precoded layers
+       (planned).
+   * - R3
+     - Eight idle cells ringing at one slot boundary. With one input slot
+       freed per tile period, the eighth cell started after about 4,400
+       cycles against the 2,500 target.
+     - missed target
+     - Doorbell fast path: the descriptor fetch and the first channel-block
+       read go to the front of the read queue, and each cell has its own
+       H-store entry. A tile starts when its first channel-block read is
+       issued.
+     - Latency test with eight cells ringing in one cycle under load (planned).
+   * - R4
+     - A 13-symbol job or a small H block read past the end of its buffer or
+       across a 4 KiB boundary and killed a valid job at the top of its
+       window.
+     - protocol violation
+     - KiB-rounded tile and H strides, bursts cut at 4 KiB and at the buffer
+       end, window check on every cut burst, validation of padded extents.
+     - Cases small_1prb_1sym and sym13_top against the top of the window; AXI
+       checker assertion on 4 KiB crossings.
+   * - R5
+     - With eight cells sharing, LLR write combining covered one tile, every
+       tile needed 192 write bursts and eight outstanding writes fell 3.4
+       times short of the pace.
+     - missed target
+     - Turns of up to eight tiles of one job with staging reserved for the
+       whole turn. Each layer-symbol row of a turn is one burst sequence.
+     - Capacity and sharing tests reporting write-channel occupancy, also at
+       a 300-cycle write latency (planned).
+   * - R6
+     - On input where every search runs to the cap, dl_chan at 480 cycles per
+       block set the pace and the capacity job needed about 151,000 cycles.
+     - missed target
+     - dl_chan is designed for 432 cycles per block so that dl_mf sets the
+       pace.
+     - dl_chan unit test reports cycles per block. Capacity test on pure noise
+       (planned).
+   * - R7
+     - The sharing charge counted dl_mf cycles only. A cell posting 6-symbol
+       jobs beside 12-symbol jobs took half the pipe at weight 4.
+     - missed target
+     - The charge is the larger of the tile's share of its block's dl_chan
+       cycles and its dl_mf cycles, plus iterations divided by the number of
+       engines.
+     - Sharing test with mixed job shapes (planned).
+   * - R8
+     - One deficit per cell cannot hold the cycle share and the iteration share
+       at the same time when cells see different channels.
+     - missed target as worded
+     - Settled by S4 below: the share is defined on the combined charge.
+     - Sharing test with unequal statistics (planned).
+   * - R9
+     - Reset in mid-traffic without resetting the memory: a stale R burst was
+       taken as the next descriptor and stale B responses corrupted the write
+       count.
+     - data corruption, hang
+     - rst_n is the ARESETn of both AXI interfaces. A reset of the block alone
+       needs a quiesce first (enable cleared, idle awaited).
+     - Top-level reset in mid-traffic with the memory reset too, then a new
+       job, and an access on each port in the first cycle after reset
+       (planned).
+   * - R10
+     - Host abort with descriptors 10 to 17 posted and a fetch in flight:
+       descriptors 12 to 17 never completed, and a doorbell right after the
+       abort started a stale job.
+     - lost completions
+     - The abort latches the producer index. Every descriptor up to it gets
+       one aborted completion in ring order without data reads. Doorbells
+       during the abort are served after re-enable.
+     - Model test of abort ordering; top-level abort test with other cells
+       running (planned).
+   * - R11
+     - Reading the noise word per tile put the read channel at 441 cycles per
+       tile, above the 432-cycle pace.
+     - missed target
+     - The noise words are read once per turn.
+     - Capacity test reporting read-channel occupancy (planned).
+   * - S1
+     - All layers 256QAM with 12 symbols, so a tile needs 18 KiB of staging.
+       Two seven-tile turns hold 252 KiB. Two idle cells ring, their H is read
+       and dl_chan fills both dl_mf banks with their blocks, which cannot get
+       staging. The turns holding staging cannot get a bank, and every cell
+       hangs.
+     - hang
+     - dl_chan starts a block only when the block's first tile holds an input
+       slot and staging is reserved for every tile of the block. Turns and the
+       fast path admit whole blocks. H is still prefetched early.
+     - Top-level test with two nearly full turns and two idle cells ringing
+       (planned).
+   * - S2
+     - A one-PRB job with cap 16 and a budget of 1,465 iterations. Allowances
+       were subtracted as granted, so the last 52 REs got none and fell back
+       to MMSE while only about 370 iterations were used.
+     - wrong output
+     - The allowance of an RE is the smaller of the cap and the budget less
+       the iterations used by every earlier RE of the job. An RE may start at
+       once while the budget less used and outstanding allowances covers a
+       full cap, and waits for earlier REs otherwise, so the result does not
+       depend on timing.
+     - Model test of the one-PRB budget case; top-level budget test (planned
+       with the budget pool RTL).
+   * - S3
+     - A 64-entry descriptor ring and a 16-entry completion ring, 64
+       descriptors posted, then an abort. The block had nowhere to put 48 of
+       the completions and no rule said whether to wrap or wait.
+     - lost completions
+     - Each cell has a completion consumer index. A completion entry is
+       reserved before a descriptor is fetched or completed as aborted, and a
+       full completion ring stalls only its own cell.
+     - Model test of a full completion ring; top-level test (planned).
+   * - S4
+     - Eight backlogged cells, the weight-4 cell fed noise at 16 iterations
+       per RE. Equalizing the combined charge gives it 22% of engine cycles
+       and 53% of iterations against a 33% weight.
+     - missed target as worded
+     - The share is specified on the combined charge (engine cycles plus
+       iterations divided by the number of engines). The scheduler refills
+       deficits to hold it, and the counters report both parts.
+     - Sharing test with unequal statistics and job sizes (planned with the
+       weighted scheduler).
+
+Checked and found to hold: allowances never go negative and do not depend on
+timing, a singular block with zero noise, the edge clamp with QPSK and 256QAM
+in one RE, the absence of deadlock through staging holds once blocks are
+admitted whole, the length of the LDL^H chain, the search loop depth, and the
+write load of a single job.

@@ -1,0 +1,1445 @@
+====================
+Delos-MIMO interface
+====================
+
+Delos-MIMO detects the uplink of up to eight 5G NR cells. Software describes
+each job (one cell, one slot) in a 64-byte descriptor, places it in the cell's
+descriptor ring in memory and writes the ring's producer index. The block reads
+the descriptor, checks it, reads the IQ samples, the channel blocks and the
+noise variances over its AXI4 manager port, and writes one LLR buffer per layer
+and one SINR record per channel block. It then writes a 32-byte completion
+record into the cell's completion ring and can raise the cell's interrupt.
+
+Everything runs on one clock (``clk``) with one synchronous active-low reset
+(``rst_n``). There is no other clock domain. The fixed-point formats of the
+data (IQ, H, noise, LLR, SINR) are defined in *Delos-MIMO numerics*. This
+document defines everything else that is seen at the ports.
+
+Parameters
+==========
+
+All sizes are parameters of ``dl_top``. Two configurations are built, and the
+reduced one is wrapped as ``dl_top_reduced`` with the same ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 50
+
+   * - Parameter
+     - Full
+     - Reduced
+     - Meaning
+   * - ``N_STREAMS``
+     - 32
+     - 16
+     - Largest number of receive streams per RE
+   * - ``N_LAYERS``
+     - 16
+     - 4
+     - Largest number of layers per RE
+   * - ``MF_COLS``
+     - 16
+     - 16
+     - Streams per dl_mf cycle
+   * - ``MF_ROWS``
+     - 16
+     - 4
+     - Layers per dl_mf array
+   * - ``CHAN_MACS``
+     - 32
+     - 8
+     - Complex MACs in dl_chan
+   * - ``N_ENGINES``
+     - 4
+     - 1
+     - Search engines in dl_las
+   * - ``N_LANES``
+     - 32
+     - 8
+     - Lanes per engine (``2*N_LAYERS``)
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 333 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, also ARESETn of both AXI interfaces
+   * - ``s_axil_awaddr``
+     - in
+     - 12
+     - Register write address
+   * - ``s_axil_awprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1, 1
+     - Write address handshake
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write strobes (see `Register access`_)
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1, 1
+     - Write data handshake
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Always OKAY
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1, 1
+     - Write response handshake
+   * - ``s_axil_araddr``
+     - in
+     - 12
+     - Register read address
+   * - ``s_axil_arprot``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1, 1
+     - Read address handshake
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Always OKAY
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1, 1
+     - Read data handshake
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - 5, 5
+     - Transaction IDs (writes 0 to 7, reads 0 to 15)
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40, 40
+     - Byte address, always 64-byte aligned
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8, 8
+     - Burst length minus one, 0 to 15
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3, 3
+     - Always 6 (64 bytes)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2, 2
+     - Always INCR (1)
+   * - ``m_axi_awlock``, ``m_axi_arlock``
+     - out
+     - 1, 1
+     - Always 0
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4, 4
+     - Always 4'b0011 (normal, non-cacheable, bufferable)
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3, 3
+     - Always 0
+   * - ``m_axi_awqos``, ``m_axi_arqos``
+     - out
+     - 4, 4
+     - Always 0
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1, 1
+     - Write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - 512
+     - Write data
+   * - ``m_axi_wstrb``
+     - out
+     - 64
+     - Byte strobes, never all zero
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a write burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1, 1
+     - Write data handshake
+   * - ``m_axi_bid``
+     - in
+     - 5
+     - Write response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1, 1
+     - Write response handshake
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1, 1
+     - Read address handshake
+   * - ``m_axi_rid``
+     - in
+     - 5
+     - Read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 512
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response per beat
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a read burst
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1, 1
+     - Read data handshake
+   * - ``irq``
+     - out
+     - 8
+     - One level interrupt per cell
+
+AXI4 manager
+------------
+
+Every burst is INCR with 64-byte beats, 1 to 16 beats long, starts on a 64-byte
+boundary and never crosses a 4 KiB boundary. At most 16 reads and 8 writes are
+outstanding. Every outstanding transaction has its own ID (reads use 0 to 15,
+writes 0 to 7 on the write channels), so the memory may return responses in any
+order and may interleave the read data of different IDs. The block presents
+the W beats of a burst only after that burst's AW handshake, and in AW order.
+
+Write strobes are partial only on the first and last beat of a burst. The
+block writes only bytes that belong to an LLR buffer, a SINR record or a
+completion record, so padding bytes in memory are never written. Every LLR
+byte and every SINR record of a job is written at most once.
+
+A response of OKAY or EXOKAY is a success. SLVERR and DECERR are errors. Their
+effect is described in `Errors, aborts and deadlines`_.
+
+Register access
+---------------
+
+The AXI4-Lite port handles one write and one read at a time. The next write
+address and data are accepted only after the previous write response has been
+taken, and the next read address only after the previous read data. AW and W
+may arrive in either order or together. Address bits [1:0] are ignored. A write
+takes effect only when ``s_axil_wstrb`` is 4'b1111. A write with any other
+strobe pattern changes nothing and is still answered with OKAY.
+
+A write takes effect at the clock edge that raises ``s_axil_bvalid`` for it.
+The read data is sampled at the clock edge that raises ``s_axil_rvalid``, so a
+read that completes at the same edge as a write returns the value from before
+the write. Reads and writes to addresses that are not listed return 0 and have
+no effect. Writes to read-only registers and to read-only bits are ignored.
+Every response is OKAY.
+
+Registers
+=========
+
+The register space is 4 KiB. Global registers are placed at 0x000 and the
+context of cell ``n`` (0 to 7) at ``0x100 + n*0x80``. All reset values are 0
+unless the table says otherwise. Reserved bits read as 0.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x444C4D31
+     - Block identifier ("DLM1")
+   * - 0x004
+     - PARAMS
+     - RO
+     - see text
+     - [5:0] ``N_STREAMS``, [12:8] ``N_LAYERS``, [18:16] ``N_ENGINES``
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] enable
+   * - 0x00C
+     - STATUS
+     - RO
+     - 1
+     - [0] idle
+   * - 0x010
+     - IRQ_SUMMARY
+     - RO
+     - 0
+     - [7:0] current value of ``irq[7:0]``
+
+PARAMS reads 0x00041020 at full size and 0x00010410 at reduced size.
+
+A cell fetches descriptors only while both the global enable and its own
+enable are set. Clearing the global enable stops new descriptor fetches in
+every cell. Jobs already fetched run to the end and write their completions,
+and aborts in progress continue.
+
+STATUS.idle is 1 when no cell is busy (cell STATUS.busy is 0 in every cell)
+and no AXI4 transaction is outstanding on the manager port. Note that with the
+global enable set a cell can start a fetch in the cycle after idle was read,
+so software clears the enable first when it needs the block to stay idle.
+
+Cell registers
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - CTRL
+     - RW
+     - 0
+     - [0] enable, [1] abort_on_deadline, [2] abort
+   * - 0x04
+     - STATUS
+     - RO
+     - 0
+     - [0] busy, [1] aborting, [2] halted, [3] deadline miss
+   * - 0x08
+     - WIN_BASE_LO
+     - RW, locked
+     - 0
+     - [31:6] window base bits [31:6], [5:0] read 0
+   * - 0x0C
+     - WIN_BASE_HI
+     - RW, locked
+     - 0
+     - [7:0] window base bits [39:32]
+   * - 0x10
+     - WIN_LIMIT_LO
+     - RW, locked
+     - 0x0000003F
+     - [31:6] window limit bits [31:6], [5:0] read 0x3F
+   * - 0x14
+     - WIN_LIMIT_HI
+     - RW, locked
+     - 0
+     - [7:0] window limit bits [39:32]
+   * - 0x18
+     - WEIGHT
+     - RW
+     - 1
+     - [3:0] weight, 1 to 8
+   * - 0x1C
+     - DEADLINE
+     - RW
+     - 0
+     - [31:0] default deadline in cycles, 0 for none
+   * - 0x20
+     - DRING_BASE_LO
+     - RW, locked
+     - 0
+     - [31:6] descriptor ring base bits [31:6], [5:0] read 0
+   * - 0x24
+     - DRING_BASE_HI
+     - RW, locked
+     - 0
+     - [7:0] descriptor ring base bits [39:32]
+   * - 0x28
+     - DRING_SIZE
+     - RW, locked
+     - 2
+     - [10:0] entries, a power of two from 2 to 1024
+   * - 0x2C
+     - DRING_PROD
+     - RW
+     - 0
+     - [10:0] producer index, a write is a doorbell
+   * - 0x30
+     - DRING_CONS
+     - RO
+     - 0
+     - [10:0] consumer index
+   * - 0x34
+     - CRING_BASE_LO
+     - RW, locked
+     - 0
+     - [31:5] completion ring base bits [31:5], [4:0] read 0
+   * - 0x38
+     - CRING_BASE_HI
+     - RW, locked
+     - 0
+     - [7:0] completion ring base bits [39:32]
+   * - 0x3C
+     - CRING_SIZE
+     - RW, locked
+     - 2
+     - [10:0] entries, a power of two from 2 to 1024
+   * - 0x40
+     - CRING_PROD
+     - RO
+     - 0
+     - [10:0] completions written
+   * - 0x44
+     - CRING_CONS
+     - RW
+     - 0
+     - [10:0] completions consumed by software
+   * - 0x48
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] completion, [1] ring error, [2] deadline miss
+   * - 0x4C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [2:0] enables for the IRQ_STATUS bits
+   * - 0x50
+     - COALESCE
+     - RW
+     - 0
+     - [7:0] count, [31:8] timer in cycles
+   * - 0x54
+     - ERR_CODE
+     - RO
+     - 0
+     - [7:0] code of the last ring error
+   * - 0x58
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - [31:0] address of the last ring error
+   * - 0x5C
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - [7:0] address bits [39:32]
+   * - 0x60
+     - CNT_CYCLES
+     - RO
+     - 0
+     - Engine cycles charged
+   * - 0x64
+     - CNT_ITERS
+     - RO
+     - 0
+     - LAS iterations used
+   * - 0x68
+     - CNT_DEGRADED
+     - RO
+     - 0
+     - Degraded REs
+   * - 0x6C
+     - CNT_DLMISS
+     - RO
+     - 0
+     - Deadline misses
+   * - 0x70
+     - CNT_JOBS
+     - RO
+     - 0
+     - Completion records written, counted with CRING_PROD
+
+The registers marked *locked* hold the cell context. They can be written only
+while the cell is disabled (CTRL.enable is 0) and not busy (STATUS.busy is 0).
+A write at any other time is ignored and the register reads back its old
+value. A write of DRING_SIZE or CRING_SIZE with a value that is not a power of
+two from 2 to 1024 is also ignored. A write of WEIGHT with 0 or a value above
+8 is ignored.
+
+Writing DRING_SIZE (with a legal value, while unlocked) clears DRING_PROD and
+DRING_CONS. Writing CRING_SIZE likewise clears CRING_PROD and CRING_CONS.
+Writing a base register leaves the indices alone.
+
+The window is the inclusive byte range [WIN_BASE, WIN_LIMIT]. Because the low
+six bits of WIN_BASE read 0 and those of WIN_LIMIT read 0x3F, the window always
+covers whole 64-byte lines. A window with WIN_LIMIT below WIN_BASE is empty and
+every access of the cell fails the window check.
+
+WEIGHT, DEADLINE, COALESCE, IRQ_ENABLE and CRING_CONS can be written at any
+time. A new WEIGHT is used from the next deficit refill. A new DEADLINE applies
+to descriptors fetched after the write. A new COALESCE applies from the next
+cycle.
+
+The counters are 32 bits wide, wrap at 2^32 and are cleared only by reset.
+
+CTRL
+^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 60
+
+   * - Bit
+     - Name
+     - Behaviour
+   * - 0
+     - enable
+     - 1 lets the cell fetch descriptors. Writing 0 stops new fetches, and jobs
+       already fetched finish normally. Writing 1 clears STATUS.halted. A
+       write of 1 while the cell is aborting is ignored.
+   * - 1
+     - abort_on_deadline
+     - 1 kills a job of this cell when it misses its deadline.
+   * - 2
+     - abort
+     - Writing 1 starts an abort (see `Abort`_) and clears enable. Reads 1
+       while the abort runs. Writing 0 has no effect, and writing 1 during an
+       abort is ignored.
+
+A write that sets both abort and enable starts the abort and leaves enable at 0.
+
+STATUS
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 60
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - busy
+     - The cell has a descriptor fetch outstanding, a fetched descriptor whose
+       completion has not been written, or an abort in progress.
+   * - 1
+     - aborting
+     - An abort is in progress (same as CTRL.abort).
+   * - 2
+     - halted
+     - The cell stopped on a ring error. Cleared by writing CTRL.enable = 1.
+   * - 3
+     - deadline miss
+     - A job of the cell has missed its deadline. Sticky, cleared together with
+       IRQ_STATUS[2].
+
+Rings
+=====
+
+Each cell owns one descriptor ring and one completion ring in memory. Both
+use indices that run modulo ``2*SIZE``, so that the extra bit tells a full
+ring from an empty one. Index ``i`` refers to entry ``i mod SIZE``. Register
+bits of an index above ``2*SIZE - 1`` are ignored on a write and read as 0.
+
+Descriptor ring and doorbell
+----------------------------
+
+Descriptor ``i`` is read from ``DRING_BASE + 64*(i mod DRING_SIZE)``. Software
+writes the descriptors into memory and then writes the new producer index to
+DRING_PROD. That write is the doorbell, and the edge that raises
+``s_axil_bvalid`` for it is the doorbell time used for deadlines, for C3 and
+for the latency figure. A write that leaves DRING_PROD unchanged posts nothing.
+The number of posted descriptors is
+``(DRING_PROD - DRING_CONS) mod 2*DRING_SIZE``. A doorbell that makes this
+number larger than DRING_SIZE is a software error and halts the cell with ring
+error 0x84. The index written is kept in that case.
+
+DRING_CONS counts the descriptors the block has taken. It advances when a
+descriptor's read data has arrived, or when an abort completes the descriptor
+without reading it. Software must not change a descriptor in memory before its
+completion has been written, because the block can read it at any time until
+then. Descriptors are read with single-beat bursts.
+
+A doorbell can be written at any time. While the cell is disabled, halted or
+aborting the producer index moves and the descriptors wait until the cell is
+enabled again.
+
+Completion ring
+---------------
+
+Completion ``j`` is written to ``CRING_BASE + 32*(j mod CRING_SIZE)`` as half of
+one 64-byte beat with the other half's strobes clear. CRING_PROD advances by
+one when the record's write response has returned OKAY. Completions of one
+cell are written in the ring order of their descriptors.
+
+Software reads the records and then writes CRING_CONS. It must keep CRING_CONS
+between its old value and CRING_PROD, modulo ``2*CRING_SIZE``. Otherwise the
+block can overwrite records that have not been read.
+
+A cell takes a descriptor (fetches it, or completes it as aborted) only after
+it has reserved a completion entry for it. A reservation is possible while
+``(CRING_PROD + reserved - CRING_CONS) mod 2*CRING_SIZE < CRING_SIZE``, where
+``reserved`` counts the descriptors taken whose completion has not yet been
+written. A full completion ring therefore stalls only its own cell, and a
+completion record never overwrites an entry that software has not consumed. A
+write of CRING_CONS is seen by the reservation from the next cycle.
+
+Descriptor
+==========
+
+A descriptor is 64 bytes, one 512-bit beat, made of sixteen little-endian
+32-bit words W0 to W15. Every bit not listed is reserved and must be 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 20 50
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - W0
+     - [2:0]
+     - cell
+     - Must equal the ring's cell
+   * - W0
+     - [8]
+     - mode
+     - 0 mmse, 1 las
+   * - W0
+     - [31:16]
+     - slot
+     - NR slot number, returned in the completion
+   * - W1
+     - [8:0]
+     - prb_start
+     - First PRB, 0 to 272
+   * - W1
+     - [24:16]
+     - prb_count
+     - PRBs, 1 to 273, with prb_start + prb_count <= 273
+   * - W2
+     - [3:0]
+     - symbols
+     - OFDM symbols, 1 to 14
+   * - W2
+     - [13:8]
+     - streams
+     - Receive streams, 1 to ``N_STREAMS``
+   * - W2
+     - [20:16]
+     - layers
+     - Layers, 1 to ``N_LAYERS`` and at most streams
+   * - W2
+     - [25:24]
+     - chblk
+     - Channel block size: 0 is 1 PRB, 1 is 2 PRB, 2 is 4 PRB
+   * - W3
+     - [2l+1:2l]
+     - qm
+     - Modulation of layer l: 0 QPSK, 1 16QAM, 2 64QAM, 3 256QAM
+   * - W4
+     - [15:0]
+     - tp
+     - Transform precoding, bit l for layer l
+   * - W4
+     - [20:16]
+     - cap
+     - Iterations per RE, 1 to 16 (also for mmse jobs)
+   * - W5
+     - [31:0]
+     - iter_budget
+     - LAS iterations for the whole job
+   * - W6
+     - [31:0]
+     - deadline
+     - Cycles from the doorbell, 0 takes the cell's DEADLINE
+   * - W7
+     - [31:0]
+     - llr_stride
+     - Bytes between layer buffers
+   * - W8
+     - [31:0]
+     - iq_lo
+     - IQ address bits [31:0]
+   * - W9
+     - [31:0]
+     - h_lo
+     - H address bits [31:0]
+   * - W10
+     - [31:0]
+     - noise_lo
+     - Noise address bits [31:0]
+   * - W11
+     - [31:0]
+     - llr_lo
+     - LLR address bits [31:0]
+   * - W12
+     - [31:0]
+     - sinr_lo
+     - SINR address bits [31:0]
+   * - W13
+     - [7:0], [15:8], [23:16], [31:24]
+     - iq_hi, h_hi, noise_hi, llr_hi
+     - Address bits [39:32]
+   * - W14
+     - [7:0]
+     - sinr_hi
+     - SINR address bits [39:32]
+   * - W15
+     - [31:0]
+     - tag
+     - Software tag, returned in the completion
+
+Below, ``qm_l`` is the number of bits per symbol of layer l (2, 4, 6 or 8),
+``chblk`` is the block size in PRBs and ``nblocks = ceil(prb_count/chblk)``.
+
+Validation
+----------
+
+Every descriptor is checked before any of its data is read. A descriptor that
+fails gets one completion with status 1 (descriptor error) or 4 (window
+error), the code of the failed check in C0[15:8], and no data is read or
+written. When several checks fail, the lowest code is reported. Checks 0x01
+to 0x0F are format checks. The window checks 0x10 to 0x14 are made only when
+every format check has passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 60
+
+   * - Code
+     - Status
+     - The descriptor fails when
+   * - 0x01
+     - 1
+     - cell differs from the ring's cell
+   * - 0x02
+     - 1
+     - a reserved bit in W0, W1, W2, W4 or W14 is set
+   * - 0x03
+     - 1
+     - prb_start > 272
+   * - 0x04
+     - 1
+     - prb_count is 0 or above 273
+   * - 0x05
+     - 1
+     - prb_start + prb_count > 273
+   * - 0x06
+     - 1
+     - symbols is 0 or above 14
+   * - 0x07
+     - 1
+     - streams is 0 or above ``N_STREAMS``
+   * - 0x08
+     - 1
+     - layers is 0 or above ``N_LAYERS``
+   * - 0x09
+     - 1
+     - layers > streams
+   * - 0x0A
+     - 1
+     - chblk is 3
+   * - 0x0B
+     - 1
+     - cap is 0 or above 16
+   * - 0x0C
+     - 1
+     - a qm code or tp bit of an unused layer (l >= layers) is non-zero
+   * - 0x0D
+     - 1
+     - any of the five addresses is not a multiple of 64
+   * - 0x0E
+     - 1
+     - layers >= 2 and llr_stride is not a multiple of 64
+   * - 0x0F
+     - 1
+     - layers >= 2 and llr_stride is below the size of the largest layer
+       buffer, ``max over l of symbols*prb_count*12*qm_l``
+   * - 0x10
+     - 4
+     - the IQ extent leaves the window
+   * - 0x11
+     - 4
+     - the H extent leaves the window
+   * - 0x12
+     - 4
+     - the noise extent leaves the window
+   * - 0x13
+     - 4
+     - the extent of any layer's LLR buffer leaves the window
+   * - 0x14
+     - 4
+     - the SINR extent leaves the window
+
+With one layer, llr_stride is not used and may hold any value. The block does
+not check buffers for overlap. iter_budget and deadline may take any value.
+
+Each extent below starts at its buffer address and is compared as a whole
+against the window, with enough bits that an extent running past 2^40 fails.
+An extent ``[a, a + e - 1]`` passes when ``a >= WIN_BASE`` and
+``a + e - 1 <= WIN_LIMIT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 60
+
+   * - Buffer
+     - Padded extent ``e`` in bytes
+   * - IQ
+     - ``prb_count * tile_stride``
+   * - H
+     - ``nblocks * block_stride``
+   * - noise
+     - ``ceil(4*nblocks / 64) * 64``
+   * - LLR, layer l
+     - ``ceil(symbols*prb_count*12*qm_l / 64) * 64``, at ``llr + l*llr_stride``, for every l < layers
+   * - SINR
+     - ``ceil(32*nblocks / 64) * 64``
+
+Memory layouts
+==============
+
+All data is little endian. A job covers the PRBs ``prb_start`` to
+``prb_start + prb_count - 1``. Inside a job we number PRBs from 0 (``t`` below
+is ``PRB - prb_start``) and symbols from 0 to ``symbols - 1``. The symbols are
+the job's own data symbols, packed by software. An RE is addressed by its
+subcarrier ``sc`` (0 to 11) within the PRB, and ``r = 12*t + sc`` is its
+subcarrier index within the job.
+
+IQ
+--
+
+IQ is tile-major, ``[prb][symbol][subcarrier][stream]``. Each stream sample is
+one 32-bit word with I in [15:0] and Q in [31:16], both signed. The RE stride
+``re_stride`` is 64 bytes when streams <= 16 and 128 bytes otherwise, and the
+words after the last stream of an RE are padding that the block ignores.
+
+* ``tile_stride = ceil(symbols*12*re_stride / 1024) * 1024``
+* address of stream m of RE (t, s, sc) = ``iq + t*tile_stride + (12*s + sc)*re_stride + 4*m``
+
+H
+-
+
+H is ``[block][layer][stream]``, one 32-bit word per entry with I in [15:0]
+and Q in [31:16]. H holds the same units as the IQ samples. Entry (l, m) is the
+gain from layer l to stream m.
+
+* ``layer_stride`` is 64 bytes when streams <= 16 and 128 bytes otherwise
+* ``block_stride = ceil(layers*layer_stride / 1024) * 1024``
+* address of entry (b, l, m) = ``h + b*block_stride + l*layer_stride + 4*m``
+
+Blocks are counted from the job's first PRB. Block b covers the job's PRBs
+``b*chblk`` to ``min((b+1)*chblk, prb_count) - 1``, so the last block of a job
+can be shorter than the others.
+
+Noise
+-----
+
+One unsigned 32-bit word per block, the noise variance of block b at
+``noise + 4*b``.
+
+LLR
+---
+
+Layer l has its own buffer at ``llr + l*llr_stride`` of
+``symbols*prb_count*12*qm_l`` bytes. The bytes run by symbol, then by
+subcarrier index r, then by bit, so bit k (0 to ``qm_l - 1``, in the NR bit
+order of the layer's modulation) of RE (r, s) is at byte
+``(s*prb_count*12 + r)*qm_l + k``. Each LLR is a signed byte, and a positive
+value means bit 0 is more likely.
+
+SINR
+----
+
+The record of block b is 32 bytes at ``sinr + 32*b``. It holds sixteen
+unsigned 16-bit values, layer l at byte ``2*l``. Values of layers at or above
+``layers`` are 0.
+
+Example: a full-rank 32x16 job
+------------------------------
+
+We take the capacity job in cell 2, whose window is
+0x2_4000_0000 to 0x2_47FF_FFFF. It covers 273 PRBs from PRB 0, 12 symbols, 32
+streams, 16 layers and 1-PRB blocks. Layers 0 to 3 are 64QAM, 4 to 7 16QAM, 8
+to 11 QPSK and 12 to 15 256QAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 50
+
+   * - Word
+     - Value
+     - Content
+   * - W0
+     - 0x00090102
+     - cell 2, las, slot 9
+   * - W1
+     - 0x01110000
+     - prb_start 0, prb_count 273
+   * - W2
+     - 0x0010200C
+     - 12 symbols, 32 streams, 16 layers, chblk 1 PRB
+   * - W3
+     - 0xFF0055AA
+     - qm codes 2,2,2,2,1,1,1,1,0,0,0,0,3,3,3,3
+   * - W4
+     - 0x00100000
+     - no transform precoding, cap 16
+   * - W5
+     - 0x00061A80
+     - iter_budget 400,000
+   * - W6
+     - 0x000249F0
+     - deadline 150,000
+   * - W7
+     - 0x0004CC80
+     - llr_stride 314,496
+   * - W8 to W12
+     - 0x40000000, 0x40800000, 0x40900000, 0x41000000, 0x40910000
+     - iq, h, noise, llr, sinr bits [31:0]
+   * - W13, W14
+     - 0x02020202, 0x00000002
+     - address bits [39:32]
+
+The RE stride is 128 bytes, a tile holds 12*12*128 = 18,432 bytes, already a
+whole number of KiB, so the tile stride is 18,432 and the IQ extent is
+273*18,432 = 5,031,936 bytes. The layer stride is 128 bytes and a block holds
+2,048 bytes, so the H extent is 559,104 bytes. There are 273 blocks, so the
+noise extent is 1,152 bytes (1,092 rounded up) and the SINR extent 8,768 bytes
+(8,736 rounded up). A 256QAM layer buffer holds 12*273*12*8 = 314,496 bytes,
+which is the smallest legal llr_stride here. A QPSK layer buffer holds 78,624
+bytes and its padded extent is 78,656.
+
+Some addresses:
+
+* stream 20 of PRB 5, symbol 3, subcarrier 7 is read at 0x2_4001_7DD0
+  (0x2_4000_0000 + 5*18,432 + 43*128 + 80)
+* H entry of block 5, layer 9, stream 20 is at 0x2_4080_2CD0
+* the eight LLRs of layer 13 for that RE (r = 67) start at 0x2_413F_97B8
+  (``llr + 13*314,496 + (3*3,276 + 67)*8``)
+* the last LLR byte of layer 15 is at 0x2_414C_C7FF, inside the window
+
+Example: a 16x4 job
+-------------------
+
+This job is in cell 5 with the window 0x0_8000_0000 to 0x0_8003_FFFF. It runs
+in both builds. It covers PRBs 100 to 109 (prb_start 100, prb_count 10), 14
+symbols, 16 streams, 4 layers with QPSK, 16QAM, 64QAM and 256QAM, and 4-PRB
+blocks, in las mode. The descriptor words W0 to W3 are 0x00030105, 0x000A0064,
+0x0204100E and 0x000000E4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 40
+
+   * - Buffer
+     - Address
+     - Padded extent
+     - Derivation
+   * - IQ
+     - 0x0_8000_0000
+     - 112,640
+     - RE stride 64, tile 14*12*64 = 10,752 rounded to 11,264, times 10 PRBs
+   * - H
+     - 0x0_8002_0000
+     - 3,072
+     - 4 layers of 64 bytes = 256, rounded to 1,024, times 3 blocks
+   * - noise
+     - 0x0_8002_1000
+     - 64
+     - 3 words = 12 bytes
+   * - SINR
+     - 0x0_8002_1040
+     - 128
+     - 3 records = 96 bytes
+   * - LLR
+     - 0x0_8002_2000
+     - 3,392, 6,720, 10,112, 13,440
+     - ``14*120*qm_l`` bytes for qm_l = 2, 4, 6, 8 (3,360 to 13,440)
+
+The largest layer buffer is 13,440 bytes, so llr_stride must be at least
+13,440 (0x3480). With that stride the layer 3 buffer starts at 0x0_8002_BD80
+and ends at 0x0_8002_F1FF. With llr_stride = 10,112 the descriptor fails with
+code 0x0F. The three blocks cover job PRBs 0 to 3, 4 to 7 and 8 to 9
+(absolute PRBs 100 to 109), and the noise word of the short last block is at
+0x0_8002_1008.
+
+Job execution
+=============
+
+Search and budget
+-----------------
+
+The numeric results of a job are defined in *Delos-MIMO numerics*. The rules
+below also decide the iteration and degraded counts of the completion, so they
+are given here.
+
+* One iteration is one pass of an RE through the lanes, including the final
+  pass that finds no move.
+* The REs of a job are ordered by PRB, then symbol, then subcarrier.
+* RE number i gets the allowance ``a_i = min(cap, iter_budget - U_i)``, where
+  ``U_i`` is the number of iterations used by all earlier REs of the job
+  (``a_i`` is never below 0).
+* An RE that converges (a pass finds no move) within ``a_i`` iterations keeps
+  its search result. So does an RE that uses all ``a_i`` iterations when
+  ``a_i = cap``.
+* An RE with ``a_i < cap`` that does not converge, or with ``a_i = 0``, falls
+  back to MMSE soft bits and is counted as degraded.
+* The iterations an RE used count in every case.
+
+Jobs with mode 0 (mmse) use no iterations and have no degraded REs. A las job
+in which every layer is transform-precoded is run as an mmse job. The results
+never depend on timing, because hardware dispatches an RE with the full cap
+only while ``iter_budget - used - outstanding allowances >= cap`` and otherwise
+waits until every earlier RE has finished.
+
+For example, take cap 4 and iter_budget 10. RE 0 gets 4 and converges after
+3. RE 1 gets 4 and uses all 4 without converging, and keeps its result because
+its allowance was the cap. RE 2 gets 3, uses all 3 without converging and is
+degraded. Every later RE gets 0 and is degraded. The completion reports 10
+iterations and the degraded REs from RE 2 on.
+
+Scheduling and sharing
+----------------------
+
+A job is cut into tiles of one PRB across all its symbols. Tiles are started in
+PRB order and each cell runs at most two jobs at a time. The scheduler gives a
+cell turns of up to eight consecutive tiles of one job, and a cell of weight
+``w`` gets ``w`` turns per round.
+
+Each cell is charged for what it used. The cycle charge of a tile is the
+larger of its share of its block's dl_chan cycles (the block's cycles divided
+by the tiles in the block, rounded up) and its dl_mf cycles. dl_mf takes
+``ceil(streams/MF_COLS) + 1`` cycles per RE, plus one for a las job with
+transform-precoded layers. The iteration charge is the number of LAS
+iterations. The combined charge of a cell is its cycle charge plus its
+iterations divided by ``N_ENGINES``. CNT_CYCLES and CNT_ITERS count the two
+parts. Cycles are counted when a tile is admitted and iterations when an RE
+leaves the search.
+
+The scheduler refills the cells' deficits so that, among backlogged cells,
+each cell's combined charge over any window of two slots (333,000 cycles)
+stays within 2 points of ``w / sum(w)``. This holds also when the cells have
+different job shapes or channel statistics.
+
+A channel block is admitted as a whole. It starts in dl_chan only when its
+first tile holds an input slot and LLR and SINR staging is reserved for every
+tile of the block. Turns and the doorbell fast path both admit whole blocks, so
+the coefficient banks of dl_mf are never held by a block that cannot proceed.
+
+A tile starts in the cycle ``m_axi_arvalid`` is first asserted for the first
+read of its channel block. A cell is idle when it has no job in flight. When
+an enabled idle cell rings its doorbell, its descriptor read and its first
+channel-block read go ahead of queued reads.
+
+Completion record
+=================
+
+Every descriptor taken by a cell gets exactly one completion record, of 32
+bytes in eight little-endian words. The one exception is a cell that halts on
+a completion ring error (see `Ring errors`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 60
+
+   * - Word
+     - Bits
+     - Field
+   * - C0
+     - [7:0]
+     - status
+   * - C0
+     - [15:8]
+     - error code, 0 when the status is 0
+   * - C0
+     - [18:16]
+     - cell
+   * - C0
+     - [24]
+     - deadline missed
+   * - C0
+     - [25]
+     - singular block seen (defined in *Delos-MIMO numerics*)
+   * - C1
+     - [31:0]
+     - tag from W15
+   * - C2
+     - [31:0]
+     - REs done, the REs whose LLRs were written
+   * - C3
+     - [31:0]
+     - cycles from the doorbell to the issue of this record, saturating
+   * - C4
+     - [31:0]
+     - LAS iterations used
+   * - C5
+     - [31:0]
+     - degraded REs
+   * - C6
+     - [31:0]
+     - error address bits [31:0]
+   * - C7
+     - [7:0]
+     - error address bits [39:32]
+   * - C7
+     - [31:16]
+     - slot from W0
+
+All other bits are 0. For a job that completes with status 0, C2 is
+``symbols*prb_count*12`` and C6, C7[7:0] are 0. The cycle count is not
+predicted by the reference model.
+
+An RE is counted in C2 when every LLR byte of its tile has been written and
+acknowledged with OKAY. A job that is killed therefore reports a multiple of
+``symbols*12``. Every LLR byte the block writes holds its correct value, so the
+counted tiles of a killed job match the model exactly and the other bytes of
+its buffers either hold their correct value or were not written. C4 and C5 of
+a killed job count the REs that left the search before the kill.
+
+Status and error codes
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 30 40
+
+   * - Status
+     - Name
+     - Error codes
+     - Error address
+   * - 0
+     - ok
+     - 0
+     - 0
+   * - 1
+     - descriptor error
+     - 0x01 to 0x0F (`Validation`_)
+     - descriptor address in the ring
+   * - 2
+     - read error
+     - 0x20 IQ, 0x21 H, 0x22 noise
+     - address of the first beat with an error response
+   * - 3
+     - write error
+     - 0x30 LLR or SINR write
+     - address of the burst with the error response
+   * - 4
+     - window error
+     - 0x10 to 0x14 (`Validation`_), 0x18 burst refused by the DMA window check
+     - start of the extent, or of the refused burst
+   * - 5
+     - aborted
+     - 0x50 descriptor was read, 0x51 descriptor was not read
+     - descriptor address in the ring
+   * - 6
+     - deadline kill
+     - 0x60
+     - descriptor address in the ring
+
+For a descriptor error or a window error found by validation, C2, C4 and C5
+are 0. For a completion with code 0x51 the tag and slot are 0, because the
+descriptor was never read. Software matches it by its ring position.
+
+Code 0x18 is a second line of defence. The DMA checks every burst as cut
+against the window, and a job that passed validation cannot produce such a
+burst while its window registers are locked.
+
+Interrupts
+==========
+
+Each cell drives one level interrupt. ``irq[n]`` is registered and follows
+``|(IRQ_STATUS & IRQ_ENABLE)`` of cell n one cycle later. IRQ_SUMMARY reads the
+``irq`` outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 60
+
+   * - Bit
+     - Event
+     - Set when
+   * - 0
+     - completion
+     - the coalescing rule below fires
+   * - 1
+     - ring error
+     - the cell halts on a ring error
+   * - 2
+     - deadline miss
+     - a job of the cell misses its deadline
+
+IRQ_STATUS bits are set whatever IRQ_ENABLE holds. Writing 1 clears a bit and
+writing 0 leaves it. When a write of 1 and a new event for the same bit fall in
+the same cycle, the event wins and the bit stays set.
+
+Coalescing
+----------
+
+A completion is *pending* from the cycle CRING_PROD counts it until
+IRQ_STATUS[0] is next set. Every time IRQ_STATUS[0] is set, all pending
+completions stop being pending. The bit is set when either of these holds:
+
+* the number of pending completions reaches ``count`` (``count`` of 0 or 1
+  means every completion sets the bit at once), or
+* ``timer`` is non-zero and ``timer`` cycles have passed since the oldest
+  pending completion was counted.
+
+With ``count`` above 1 and ``timer`` 0 the bit is set only by the count.
+Completions of every status are counted alike. For example, with count 4 and
+timer 2,000, three completions at cycles 100, 150 and 400 set the bit at cycle
+2,100.
+
+Errors, aborts and deadlines
+============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 60
+
+   * - Event
+     - Effect
+   * - Descriptor fails validation
+     - One completion, status 1 or 4 with the code of the check. No data is
+       read or written.
+   * - SLVERR or DECERR on a data read
+     - The rest of the burst is accepted and dropped. The job is killed and
+       completes with status 2.
+   * - SLVERR or DECERR on a data write
+     - The job is killed and completes with status 3.
+   * - Burst outside the window
+     - The burst is never issued. The job is killed and completes with
+       status 4, code 0x18.
+   * - Error on a descriptor read or completion write
+     - The cell halts (see `Ring errors`_).
+   * - Host abort
+     - See `Abort`_.
+   * - Deadline passes
+     - CNT_DLMISS counts it, STATUS[3] and IRQ_STATUS[2] are set and the job's
+       completion has C0[24] set. With abort_on_deadline the job is also
+       killed and completes with status 6.
+
+A kill drops every tile and RE of the job in every unit. The job's outstanding
+reads are drained and their data discarded, writes already issued finish, and
+staged LLRs not yet issued are dropped. The completion is issued only after
+every read and write of the job has its response, so no access of the job
+follows its completion. A job that meets a second error after it was killed
+keeps the status of the first. Errors of one job never change the data or the
+status of any other job.
+
+Abort
+-----
+
+Writing CTRL.abort = 1 latches the cell's producer index (DRING_PROD at that
+write) as the abort index and clears CTRL.enable. The cell stops fetching. Its
+jobs in flight are killed, and every descriptor up to the abort index gets
+exactly one completion with status 5, in ring order:
+
+* jobs in flight, and a descriptor whose fetch was outstanding at the abort,
+  complete with code 0x50 and carry their tag and slot (a descriptor that
+  arrives after the abort is neither validated nor started)
+* descriptors that were never read complete with code 0x51 and take their
+  completion entry without any memory read
+
+An aborted completion still needs a reserved completion entry, so an abort
+into a full completion ring waits for software to consume records. The abort
+ends when every descriptor up to the abort index has its completion written.
+DRING_CONS then equals the abort index, CTRL.abort and STATUS.aborting read 0
+and the cell stays disabled. Doorbells written during the abort move
+DRING_PROD, and those descriptors are served after software sets CTRL.enable
+again. An abort also runs while the global enable is clear.
+
+If the outstanding descriptor fetch returns an error during an abort, the
+descriptor completes with code 0x51, and the cell records the ring error and
+halts when the abort ends.
+
+Deadlines
+---------
+
+The deadline of a descriptor is W6, or the cell's DEADLINE register at fetch
+time when W6 is 0. When both are 0 the job has no deadline. The job's age
+counts from its doorbell. A job misses its deadline when its age reaches the
+deadline before its completion record is issued. When both happen in the same
+cycle the completion wins and there is no miss. A miss is counted once per job,
+at the moment it happens. A descriptor fetched after its deadline has passed
+misses it at once, and with abort_on_deadline it completes with status 6
+without any data read. Deadlines apply only to descriptors that pass
+validation, so descriptors that fail validation or complete as aborted without
+being read never miss.
+
+Each cell keeps up to four doorbell records, each a producer index and a time.
+A doorbell adds a record, and a record is dropped once DRING_CONS reaches its
+index. A doorbell that finds four records held raises the index of the newest
+record instead and keeps that record's time. A descriptor's doorbell time is
+the time of the oldest record whose index lies beyond the descriptor. Descriptors
+posted by a merged doorbell therefore count from an earlier time, and their
+deadlines can only be reported early, never late. C3 uses the same doorbell
+time.
+
+Ring errors
+-----------
+
+Descriptor reads and completion writes are checked against the cell's window
+like all other accesses. A failure halts the cell: CTRL.enable is cleared,
+STATUS.halted and IRQ_STATUS[1] are set, and ERR_CODE and ERR_ADDR record the
+failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 40
+
+   * - Code
+     - Cause
+     - ERR_ADDR
+   * - 0x80
+     - SLVERR or DECERR on a descriptor read
+     - descriptor address
+   * - 0x81
+     - descriptor entry outside the window
+     - descriptor address
+   * - 0x82
+     - SLVERR or DECERR on a completion write
+     - completion entry address
+   * - 0x83
+     - completion entry outside the window
+     - completion entry address
+   * - 0x84
+     - doorbell posts more than DRING_SIZE descriptors
+     - 0
+
+After a descriptor error (0x80, 0x81) DRING_CONS stays at the failed
+descriptor, which is fetched again once the cell is enabled. Jobs already in
+flight finish and write their completions. The same holds after 0x84.
+Software recovers from 0x84 by writing a correct DRING_PROD, or by writing
+DRING_SIZE, which clears both indices, before it sets CTRL.enable.
+
+After a completion error (0x82, 0x83) CRING_PROD stays at the failed entry,
+the cell's other jobs in flight are killed, and their completions are not
+written, because the ring can no longer be trusted. Software then finds the
+lost descriptors between the ring position
+of CRING_PROD and DRING_CONS. The cell stays busy until those jobs are
+drained.
+
+An abort also runs on a halted cell. If a completion write fails during the
+abort, the abort ends at once and the remaining descriptors up to the abort
+index get no completion.
+
+Ordering
+========
+
+Where two requests can meet, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 60
+
+   * - Requests
+     - Outcome
+   * - Register read and register write in flight together
+     - Order is free, except that a read completing at the same edge as a
+       write returns the old value (`Register access`_).
+   * - Doorbell and abort of the same cell
+     - Register writes are applied one at a time. A doorbell before the abort
+       write is covered by the abort. A doorbell after it moves DRING_PROD and
+       is served only after re-enable.
+   * - Write of a locked register while the cell is enabled or busy
+     - Ignored, the register reads back its old value.
+   * - Doorbells of two cells in successive cycles
+     - Both are served, in either order. The register port applies at most one
+       write per cycle, so two doorbells never share a cycle.
+   * - Jobs of one cell
+     - Complete in ring order.
+   * - Jobs of different cells
+     - Complete in any order.
+   * - Job's last write response and its completion
+     - The completion record is issued after the last response of the job.
+   * - W1C write and a new event on the same bit, same cycle
+     - The event wins, the bit stays set.
+   * - Abort while a descriptor fetch is outstanding
+     - The fetch completes, the descriptor is not started, and it completes
+       with status 5, code 0x50.
+   * - Abort and a job that has already issued its completion
+     - The job keeps its own status.
+   * - Deadline and completion in the same cycle
+     - The completion wins, no miss.
+   * - Two kill causes for one job
+     - The first one decides the status. In the same cycle the lower status
+       number wins.
+   * - CRING_CONS write and a reservation in the same cycle
+     - The reservation uses the old value.
+   * - Clearing CTRL.enable while a fetch is outstanding
+     - The fetched descriptor is run normally.
+
+Reset
+=====
+
+``rst_n`` is sampled on the rising edge of ``clk`` and must be held low for at
+least one cycle. It is also the ARESETn of the AXI4-Lite and AXI4 interfaces,
+so the host port, the fabric and the memory behind the manager port reset with
+the block and drop their open transactions.
+
+While ``rst_n`` is low:
+
+* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are 0
+* ``s_axil_bvalid`` and ``s_axil_rvalid`` are 0
+* ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are 0
+* ``irq`` is 0
+
+In the first cycle with ``rst_n`` high every port follows its normal rules, and
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` may already be 1.
+An AXI4-Lite access presented in that cycle is accepted.
+
+A reset returns every register to its reset value, including the cell
+contexts, the ring indices and the counters. Every job in flight is dropped
+without a completion, and posted descriptors are forgotten because DRING_PROD
+returns to 0. The block issues no memory access after reset until software
+enables a cell and rings its doorbell. Memory contents are not changed.
+
+The block has a single clock domain. Resetting the block alone, while the
+fabric and memory keep running, is allowed only when the block is quiet:
+software clears the global CTRL.enable, waits for STATUS.idle and for its own
+last AXI4-Lite response, and then asserts ``rst_n``. An AXI4-Lite request made
+while ``rst_n`` is low is not accepted until the reset ends.
+
+Measured figures
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60
+
+   * - Figure
+     - Measured from, to
+   * - Capacity
+     - The doorbell time to the write response of the completion record.
+       Target 150,000 cycles for the 32x16 example at a mean read latency of
+       300 cycles.
+   * - Latency
+     - The doorbell of an enabled idle cell to the start of its first tile (see
+       `Scheduling and sharing`_). Target 2,500 cycles under any load.
+   * - Sharing
+     - The change of ``CNT_CYCLES + CNT_ITERS/N_ENGINES`` of each cell over a
+       333,000-cycle window. Target within 2 points of ``w/sum(w)``.

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers for the shipped builds, each with its reason

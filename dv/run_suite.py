@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Runs every entry of dv/suite.txt and prints one closing line for the whole suite."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+COUNTS = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+PYTEST = re.compile(r"^=+ (.*) in [\d.]+s")
+
+
+def parse_counts(text):
+    """Last 'N passed, N failed' line, or pytest's summary line."""
+    found = None
+    for line in text.splitlines():
+        match = COUNTS.match(line)
+        if match:
+            found = (int(match.group(1)), int(match.group(2)))
+            continue
+        match = PYTEST.match(line)
+        if match:
+            summary = match.group(1)
+            passed = re.search(r"(\d+) passed", summary)
+            failed = sum(int(n) for n in re.findall(r"(\d+) (?:failed|error)", summary))
+            found = (int(passed.group(1)) if passed else 0, failed)
+    return found
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith("#"):
+                rows.append([field.strip() for field in line.split("|")])
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--only", default=None, help="regular expression on entry names")
+    args = parser.parse_args()
+
+    build = os.path.abspath(args.build)
+    os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+    known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"))}
+
+    passed = failed = 0
+    regressions = []
+    for name, timeout, command in read_table(os.path.join(ROOT, "dv", "suite.txt")):
+        if args.only and not re.search(args.only, name):
+            continue
+        env = dict(os.environ, BUILD_DIR=os.path.join(build, name))
+        log_path = os.path.join(build, "logs", name + ".log")
+        start = time.time()
+        try:
+            result = subprocess.run(command, shell=True, cwd=ROOT, env=env, timeout=int(timeout),
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            output, code = result.stdout, result.returncode
+        except subprocess.TimeoutExpired as expired:
+            output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
+                else (expired.stdout or "")
+            output += "\nsuite: wall-clock time-out after %s s\n" % timeout
+            code = -1
+        with open(log_path, "w") as log:
+            log.write(output)
+
+        counts = parse_counts(output)
+        ok = code == 0 and counts is not None and counts[1] == 0 and counts[0] > 0
+        if counts is None:
+            counts = (0, 1)
+        elif not ok and counts[1] == 0:
+            counts = (counts[0], 1)
+        passed += counts[0]
+        failed += counts[1]
+
+        if ok:
+            verdict = "PASS"
+        elif name in known:
+            verdict = "FAIL (known issue: %s)" % known[name]
+        else:
+            verdict = "FAIL"
+            regressions.append(name)
+        print("%-28s %-6s %4d passed %4d failed  %5.0f s  %s" % (name, verdict.split()[0], counts[0], counts[1],
+                                                               time.time() - start, verdict[5:]), flush=True)
+        if verdict == "FAIL":
+            print("\n".join("    " + line for line in output.splitlines()[-15:]))
+
+    if regressions:
+        print("unexpected failures: " + ", ".join(regressions))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if regressions else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
