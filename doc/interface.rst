@@ -875,8 +875,9 @@ SINR
 ----
 
 The record of block b is 32 bytes at ``sinr + 32*b``. It holds sixteen
-unsigned 16-bit values, layer l at byte ``2*l``. Values of layers at or above
-``layers`` are 0.
+16-bit values in two's complement, layer l at byte ``2*l``, in the format of
+*Delos-MIMO numerics* (SINR in dB). Values of layers at or above ``layers``
+are 0.
 
 Example: a full-rank 32x16 job
 ------------------------------

@@ -1,0 +1,201 @@
+Delos-MIMO microarchitecture
+============================
+
+Delos-MIMO detects the uplink of one 5G NR carrier with up to 32 receive
+streams and 16 layers per resource element (RE). Software posts one 64-byte
+descriptor per cell and slot. The block reads the frequency-domain IQ, the
+channel estimates and the noise variances over one AXI4 manager port, runs
+MMSE followed by a likelihood ascent search (LAS) on every RE, and writes 8-bit
+LLRs per layer plus per-layer SINR records. Up to eight cells share the
+engines. What software sees is specified in *Delos-MIMO interface*, and every
+arithmetic rule in *Delos-MIMO numerics*. This document explains how the units
+fit together.
+
+The block has one clock (``clk``, 333 MHz on ASAP7) and one synchronous
+active-low reset (``rst_n``), which is also the ARESETn of both AXI
+interfaces. There is no second clock domain and no synchronizer.
+
+Units and streams
+-----------------
+
+.. code-block:: text
+
+              s_axil                                         m_axi (512 b data, 40 b address)
+                |                                                 ^   |
+             dl_regs --- cell contexts, doorbells, aborts --+     |   v
+                |                                           |   dl_dma   16 reads, 8 writes
+             dl_jobq --- fetch, validate, split, admit      |   ^    |        ^
+                |                                           |   |    v        |
+                |                                         dl_tile  IQ slots, H store, staging
+                |                                           |  H      IQ      ^ LLR, SINR
+                |                                        dl_chan --> dl_mf --> dl_las --> dl_soft
+             dl_cmpl --- completion rings, counters --> irq[7:0]
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Unit
+     - Work
+   * - dl_regs
+     - AXI4-Lite subordinate: global control, eight cell contexts, doorbells,
+       aborts, interrupt status and enables, counters.
+   * - dl_jobq
+     - Descriptor fetch per cell ring, validation against the cell window and
+       the size limits, job table, tile and turn generation, admission,
+       deadlines, aborts and the kill broadcast.
+   * - dl_dma
+     - AXI4 manager. Cuts every command into bursts of at most 16 beats that
+       never cross 4 KiB or the end of the buffer, checks each burst against
+       the cell window and attributes errors to the job that issued them.
+   * - dl_tile
+     - Four IQ input slots, one H-store entry per cell, and LLR and SINR
+       staging reserved per turn and written back in combined bursts.
+   * - dl_chan
+     - Per channel block: QAM column scaling, Gram matrix, regularization,
+       LDL\ :sup:`H` with a pipelined reciprocal, the MMSE matrix A, the
+       real-decomposed G with the reciprocals of 2G\ :sub:`pp`, and the
+       per-layer bias, SINR and LLR scales.
+   * - dl_mf
+     - Per RE: H\ :sup:`H` y, the MMSE estimate x = A(H\ :sup:`H` y), the
+       sliced start point d0 and the residual z0 = H\ :sup:`H` y - G d0.
+   * - dl_las
+     - Search engines with 16 RE contexts each, RE dispatch and the MMSE
+       bypass.
+   * - dl_soft
+     - Max-log LLRs from the MMSE estimate or from the final search point,
+       clipped to 8 bits and written into staging.
+   * - dl_cmpl
+     - Completion records in per-cell rings, interrupts, error records and
+       per-cell counters.
+
+Every stream between units is a valid/ready handshake, except the
+coefficient broadcasts from dl_chan, which the engines and dl_soft always
+accept. Every tile and RE carries its job slot, so a kill of one job drops its
+work in every unit, and its block slot.
+
+Jobs, tiles and turns
+---------------------
+
+A job is one descriptor. The job table holds 16 jobs, two per cell (one being
+admitted while the other drains). A tile is one PRB across the job's symbols,
+so at most 168 REs, and RE r of a tile is symbol r/12, subcarrier r mod 12. A
+channel block is 1, 2 or 4 PRBs, counted from the job's first PRB.
+
+dl_jobq gives a cell a turn of up to eight consecutive tiles of its current
+job. A turn always holds whole channel blocks. When a turn starts, dl_tile
+reserves the LLR and SINR staging of every tile in it, so a tile that has been
+admitted can always finish, and a stalled write channel stops admission but
+never deadlocks the pipe. dl_chan starts a block only once the block's first
+tile holds an input slot and its staging is reserved. Without that rule two
+blocks that cannot get staging could hold both dl_mf coefficient banks and
+stop every cell.
+
+The H of a block is read into the cell's own H-store entry ahead of time, so a
+cell coming out of idle never waits behind the traffic of other cells. Its
+doorbell starts a fast path, in which the descriptor fetch and the first
+channel-block read go to the front of the read queue.
+
+Block slots
+-----------
+
+dl_chan allocates one of eight block slots when it starts a block and writes
+into it everything the later units need: A and the scaled H for dl_mf, the
+real G with G\ :sub:`pp` and the reciprocals for the engines, and 1/μ, the LLR
+scales and 1/σ² for dl_soft. REs of one block may still be searching while
+dl_chan works two blocks ahead, so the slot is freed only when the block's
+last RE has left dl_soft. dl_chan stalls while no slot is free. Each engine
+keeps its own copy of G for the slots it serves, because it reads one column
+of G every cycle.
+
+Pipeline and rates
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Stage
+     - Work per full tile (144 REs, 32x16, 12 symbols)
+     - Rate
+   * - Read
+     - 18 KiB of IQ and 2 KiB of H in about 20 bursts
+     - about 400 cycles with 16 reads in flight at 300 cycles latency
+   * - dl_chan
+     - one 32x16 block on 32 complex MACs
+     - at most 480 cycles, designed for 432
+   * - dl_mf
+     - 144 REs on a 16x16 complex MAC array
+     - 3 cycles per RE, 432 cycles
+   * - dl_las
+     - 144 REs, a few iterations each
+     - one iteration per cycle per engine, four engines
+   * - dl_soft
+     - 144 REs
+     - one RE per 3 cycles
+   * - Write
+     - up to 18 KiB of LLRs
+     - one burst sequence per layer-symbol row of a turn
+
+dl_mf sets the pace at one tile per 432 cycles. It spends two cycles on
+H\ :sup:`H` y (one 512-bit IQ beat of 16 streams per cycle) and one on
+A(H\ :sup:`H` y), and forms G d0 on a separate array of mux-and-negate
+constellation multipliers. Las jobs with transform-precoded layers take a
+fourth cycle per RE, because those layers are cancelled at their unsliced MMSE
+estimate instead of a grid point. dl_mf holds two coefficient banks, so
+dl_chan prepares block k+1 while dl_mf works on block k.
+
+Search engines
+--------------
+
+An engine has one lane per real coordinate. Each lane takes its step from z
+times the stored reciprocal of 2G\ :sub:`pp`, clamps it at the constellation
+edge, and evaluates the exact cost change of the move. A comparator tree picks
+the smallest cost change, lowest coordinate on ties, and the move is taken
+only when it is negative. The update of z by one column of G is exact in
+integer arithmetic, so z equals H\ :sup:`H` y - G d after every move.
+
+The loop from context read to write-back is pipelined, and 16 RE contexts are
+served round robin. With 16 REs present an engine does one iteration per
+cycle. An RE leaves when a pass finds no move, when it reaches its allowance,
+or when its job is killed. REs of mmse jobs and REs with no allowance bypass
+the engines.
+
+Allowances
+----------
+
+The allowance of an RE is the smaller of the cap and the job's budget less the
+iterations used by all earlier REs of the job. Because the allowance depends
+only on the job's own REs, a job's LLRs are the same whether it runs alone or
+beside seven other cells. The RTL can dispatch an RE at once with a full cap
+while the budget less the iterations used and the allowances outstanding
+still covers a cap, and otherwise waits for the earlier REs.
+
+Memory and RAMs
+---------------
+
+Every RAM sits behind a ``dl_ram_sp`` (one port) or ``dl_ram_1r1w`` wrapper
+with whole-word writes, because the ASAP7 macros have no byte masks. Staging
+words are assembled in registers before they are written.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size (``dl_top``)
+     - Reduced size (``dl_top_reduced``)
+   * - Streams, layers
+     - 32, 16
+     - 16, 4
+   * - dl_mf array
+     - 16x16 complex MACs
+     - 4x16
+   * - dl_chan MACs
+     - 32 complex
+     - 8
+   * - dl_las
+     - 4 engines of 32 lanes
+     - 1 engine of 8 lanes

@@ -1,0 +1,1 @@
+"""Delos-MIMO transaction-level and bit-exact models."""

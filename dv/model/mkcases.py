@@ -1,0 +1,343 @@
+#!/usr/bin/env python3
+"""Write the test case folders of dv/tests/cases from the model."""
+
+import argparse
+import os
+import shutil
+import sys
+
+sys.path.append(os.path.dirname(os.path.abspath(__file__)))
+
+from dlmodel import gen, tlm  # noqa: E402
+from dlmodel.case import GENERATOR, HEADER, Case  # noqa: E402
+
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
+MIB = 1 << 20
+
+BUILDERS = {}
+
+
+def builder(fn):
+    BUILDERS[fn.__name__] = fn
+    return fn
+
+
+def one_job_case(name, size, description, jd, cell=0, win_base=0x12_3400_0000, top=(), **fields):
+    c = Case(name, size, description)
+    c.add_cell(cell, win_base, MIB)
+    c.add_job(cell, jd, top=top, **fields)
+    c.start()
+    c.doorbell(cell)
+    c.service(cell, 1)
+    c.check_counters()
+    return c
+
+
+def tiny_job(seed):
+    """2 streams, 1 QPSK layer, 1 PRB, 1 symbol."""
+    return gen.make_job(seed, streams=2, layers=1, qm=[0], prb_count=1, symbols=1, snr_db=15)
+
+
+# Main datapath cases
+
+@builder
+def las_mixed_qm():
+    jd = gen.make_job(101, streams=32, layers=16, qm=[0, 3, 1, 2] * 4, prb_count=2, symbols=2, snr_db=10)
+    return one_job_case('las_mixed_qm', 'full', 'las, 32x16, QPSK to 256QAM per layer, 2 PRB, 2 symbols',
+                        jd, mode=1, cap=16, budget=100000, prb_start=17, slot=9, tag=0xCAFE0001)
+
+
+@builder
+def las_mixed_qm_reduced():
+    jd = gen.make_job(102, streams=16, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=10)
+    return one_job_case('las_mixed_qm_reduced', 'reduced', 'las, 16x4, QPSK to 256QAM per layer, 2 PRB, 2 symbols',
+                        jd, win_base=0x00_8000_0000, mode=1, cap=16, budget=100000, prb_start=40, slot=3,
+                        tag=0xCAFE0002)
+
+
+@builder
+def edge_clamp():
+    jd = gen.make_job(117, streams=32, layers=16, qm=[0, 3] * 8, prb_count=2, symbols=2, snr_db=-6)
+    return one_job_case('edge_clamp', 'full', 'las, 32x16, QPSK and 256QAM layers at -6 dB, steps clamped '
+                        'at both grid edges', jd, mode=1, cap=16, budget=100000, slot=15, tag=0xCAFE0040)
+
+
+@builder
+def mmse():
+    jd = gen.make_job(103, streams=24, layers=12, qm=[1, 2, 0, 3] * 3, prb_count=2, symbols=2, chblk=1,
+                      snr_db=20)
+    return one_job_case('mmse', 'full', 'mmse, 24x12, one 2-PRB block, 2 symbols', jd,
+                        mode=0, cap=1, budget=0, prb_start=100, slot=1, tag=0xCAFE0003)
+
+
+@builder
+def mmse_reduced():
+    jd = gen.make_job(104, streams=12, layers=4, qm=[2, 1, 3, 0], prb_count=2, symbols=2, snr_db=20)
+    return one_job_case('mmse_reduced', 'reduced', 'mmse, 12x4, 2 PRB, 2 symbols', jd,
+                        win_base=0x00_8000_0000, mode=0, cap=16, budget=5000, slot=2, tag=0xCAFE0004)
+
+
+@builder
+def tp_layers():
+    jd = gen.make_job(105, streams=20, layers=8, qm=[1, 1, 2, 0, 3, 1, 2, 1], tp=0b10000101,
+                      prb_count=2, symbols=2, snr_db=10)
+    return one_job_case('tp_layers', 'full', 'las, 20x8, layers 0, 2 and 7 transform-precoded', jd,
+                        mode=1, cap=12, budget=100000, slot=4, tag=0xCAFE0005)
+
+
+def chblk_case(name, chblk, prb_start, seed, cap=16):
+    jd = gen.make_job(seed, streams=16, layers=8, qm=[1, 2, 1, 2, 0, 3, 1, 2], prb_count=4, symbols=2,
+                      chblk=chblk, snr_db=11)
+    return one_job_case(name, 'full', 'las, 16x8, 4 PRB from PRB %d in %d-PRB blocks' % (prb_start, 1 << chblk),
+                        jd, mode=1, cap=cap, budget=100000, prb_start=prb_start, slot=5, tag=0xCAFE0010 + chblk)
+
+
+@builder
+def chblk1():
+    return chblk_case('chblk1', 0, 0, 110)
+
+
+@builder
+def chblk2():
+    return chblk_case('chblk2', 1, 101, 111, cap=3)
+
+
+@builder
+def chblk4():
+    return chblk_case('chblk4', 2, 269, 112)
+
+
+@builder
+def prb272_short_block():
+    jd = gen.make_job(113, streams=8, layers=4, qm=[3, 2, 1, 0], prb_count=1, symbols=3, chblk=1, snr_db=12)
+    return one_job_case('prb272_short_block', 'full', 'las, 8x4, PRB 272 alone in a short 2-PRB block', jd,
+                        mode=1, cap=16, budget=100000, prb_start=272, slot=6, tag=0xCAFE0020)
+
+
+@builder
+def small_1prb_1sym():
+    jd = gen.make_job(114, streams=4, layers=3, qm=[2, 0, 3], prb_count=1, symbols=1, snr_db=12)
+    return one_job_case('small_1prb_1sym', 'full', 'las, 4x3, 1 PRB, 1 symbol, LLR and SINR at the window top',
+                        jd, win_base=0xFF_FFF0_0000, top=('llr', 'sinr', 'iq', 'h', 'noise'),
+                        mode=1, cap=16, budget=100000, slot=7, tag=0xCAFE0021)
+
+
+@builder
+def sym13_top():
+    jd = gen.make_job(115, streams=32, layers=8, qm=[1, 2, 0, 3, 1, 2, 0, 3], prb_count=1, symbols=13,
+                      snr_db=12)
+    return one_job_case('sym13_top', 'full', 'las, 32x8, 13 symbols, IQ and H at the window top', jd,
+                        win_base=0x07_FFF0_0000, top=('iq', 'h', 'noise', 'sinr', 'llr'),
+                        mode=1, cap=16, budget=100000, slot=8, tag=0xCAFE0022)
+
+
+@builder
+def singular_zero_noise():
+    jd = gen.make_job(116, streams=8, layers=4, qm=[1, 1, 2, 0], prb_count=2, symbols=1, snr_db=12,
+                      singular_blocks=(1,))
+    return one_job_case('singular_zero_noise', 'full', 'las, 8x4, block 1 has two equal columns and zero noise',
+                        jd, mode=1, cap=16, budget=100000, slot=10, tag=0xCAFE0023)
+
+
+# Budget
+
+def iterations_per_re(jd, **fields):
+    c = one_job_case('probe', 'full', '', jd, **fields)
+    job = c.block.records[0][3]
+    return [r[4] for r in job.re_results]
+
+
+@builder
+def small_budget():
+    jd = gen.make_job(120, streams=16, layers=8, qm=[2] * 8, prb_count=1, symbols=12, snr_db=2)
+    return one_job_case('small_budget', 'full', 'las, 16x8, 1 PRB of 144 REs, cap 16, iter_budget 1465, '
+                        'searches converge early', jd,
+                        mode=1, cap=16, budget=1465, slot=11, tag=0xCAFE0030)
+
+
+@builder
+def budget_midtile():
+    jd = gen.make_job(121, streams=16, layers=8, qm=[2, 3, 2, 3, 2, 3, 2, 3], prb_count=2, symbols=2,
+                      snr_db=8)
+    cap = 8
+    iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6)
+
+    # first RE in the middle of tile 1 that needs at least two passes
+    per_tile = 24
+    r = next(i for i in range(per_tile + 6, 2 * per_tile - 4) if iters[i] >= 2)
+    budget = sum(iters[:r]) + iters[r] - 1
+    return one_job_case('budget_midtile', 'full', 'las, 16x8, iter_budget %d runs out at RE %d, in tile 1'
+                        % (budget, r), jd, mode=1, cap=cap, budget=budget, slot=12, tag=0xCAFE0031)
+
+
+# Descriptor checks
+
+BAD_KINDS = {
+    'cell': lambda d, w: setattr(d, 'cell', 5),
+    'reserved': lambda d, w: d.extra.__setitem__(0, 1 << 12),
+    'prb_start': lambda d, w: setattr(d, 'prb_start', 300),
+    'prb_count': lambda d, w: setattr(d, 'prb_count', 0),
+    'prb_end': lambda d, w: (setattr(d, 'prb_start', 272), setattr(d, 'prb_count', 2)),
+    'symbols': lambda d, w: setattr(d, 'symbols', 15),
+    'streams': lambda d, w: setattr(d, 'streams', 33),
+    'layers': lambda d, w: setattr(d, 'layers', 17),
+    'layers_streams': lambda d, w: (setattr(d, 'streams', 2), setattr(d, 'layers', 3)),
+    'chblk': lambda d, w: setattr(d, 'chblk', 3),
+    'cap': lambda d, w: setattr(d, 'cap', 17),
+    'unused_layer': lambda d, w: d.qm.__setitem__(4, 2),
+    'align': lambda d, w: setattr(d, 'h', d.h + 32),
+    'stride_align': lambda d, w: setattr(d, 'llr_stride', d.llr_stride + 32),
+    'stride_size': lambda d, w: setattr(d, 'llr_stride', d.max_llr_size() - 64),
+    'window_iq': lambda d, w: setattr(d, 'iq', w[1] + 1 - d.extents()[0][2] + 64),
+    'window_h': lambda d, w: setattr(d, 'h', w[0] - 1024),
+    'window_noise': lambda d, w: setattr(d, 'noise', w[1] + 1),
+    'window_llr': lambda d, w: setattr(d, 'llr', w[1] + 1 - d.llr_stride * d.layers + 64),
+    'window_sinr': lambda d, w: setattr(d, 'sinr', 0),
+}
+
+
+def bad_desc(kind, seed):
+    name = 'bad_desc_' + kind
+    c = Case(name, 'full', '')
+    cs = c.add_cell(0, 0x03_0000_0000, MIB)
+    jd = gen.make_job(seed, streams=4, layers=4, qm=[1, 0, 2, 3], prb_count=2, symbols=1, snr_db=20)
+    window = (cs.win_base, cs.win_limit)
+    bad = c.add_job(0, jd, mutate=lambda d: BAD_KINDS[kind](d, window), images=False, mode=1, cap=16,
+                    budget=1000, slot=13,
+                    tag=0xBAD00000 + seed)
+    c.add_job(0, tiny_job(seed + 1000), mode=1, cap=16, budget=1000, slot=14, tag=0x600D0000 + seed)
+    status, code, _ = tlm.validate(bad, 0, cs.win_base, cs.win_limit, 32, 16)
+    c.description = 'descriptor check %s (status %d, code 0x%02X), then a valid job' % (kind, status, code)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 2)
+    c.check_counters()
+    return c
+
+
+for _index, _kind in enumerate(BAD_KINDS):
+    BUILDERS['bad_desc_' + _kind] = (lambda k, s: lambda: bad_desc(k, s))(_kind, 200 + _index)
+
+
+# Errors, rings and aborts
+
+@builder
+def rderr_decerr():
+    c = Case('rderr_decerr', 'full', 'DECERR on beat 5 of the second IQ burst of tile 1 in cell 0; '
+             'cell 0 then runs a valid job and cell 1 runs beside it')
+    c.add_cell(0, 0x04_0000_0000, MIB)
+    c.add_cell(1, 0x04_1000_0000, MIB)
+    jd = gen.make_job(130, streams=32, layers=8, qm=[0, 1, 2, 3] * 2, prb_count=2, symbols=2, snr_db=20)
+    bad = c.add_job(0, jd, mode=1, cap=16, budget=100000, slot=20, tag=0xDEC00001)
+    c.add_job(0, tiny_job(131), mode=1, cap=16, budget=100, slot=21, tag=0xDEC00002)
+    c.add_job(1, gen.make_job(132, streams=16, layers=4, qm=[1, 1, 2, 2], prb_count=2, symbols=2, snr_db=20),
+              mode=1, cap=16, budget=100000, slot=22, tag=0xDEC00003)
+    c.start()
+    c.rderr(bad.iq + tlm.tile_stride(2, 32) + 1024 + 5 * 64, tlm.DECERR)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.service(0, 2)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+@builder
+def cring_full():
+    c = Case('cring_full', 'full', 'five jobs into a 2-entry completion ring, then cell 1 beside it')
+    c.add_cell(0, 0x05_0000_0000, MIB, dring_size=8, cring_size=2)
+    c.add_cell(1, 0x05_1000_0000, MIB)
+    for i in range(5):
+        c.add_job(0, tiny_job(140 + i), mode=i & 1, cap=4, budget=40, slot=30 + i, tag=0xF0000000 + i)
+    c.add_job(1, tiny_job(150), mode=1, cap=4, budget=40, slot=40, tag=0xF1000000)
+    c.start()
+    c.doorbell(0)
+    c.doorbell(1)
+    c.service(0, 5)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+@builder
+def abort_idle():
+    c = Case('abort_idle', 'full', 'abort of a disabled cell with three posted descriptors, '
+             'a doorbell during the abort, then re-enable')
+    cs = c.add_cell(0, 0x06_0000_0000, MIB)
+    for i in range(4):
+        c.add_job(0, tiny_job(160 + i), mode=1, cap=4, budget=40, slot=50 + i, tag=0xAB000000 + i)
+    c.start()
+    c.write(tlm.cell_reg(0, tlm.C_CTRL), 0)
+    c.doorbell(0, 3)
+    c.write(tlm.cell_reg(0, tlm.C_CTRL), 4)
+    c.doorbell(0, 4)
+    c.service(0, 3)
+    c.wait(100)
+    c.read(tlm.cell_reg(0, tlm.C_CTRL))
+    c.write(tlm.cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 1)
+    c.check_counters()
+    assert cs.prod == 4
+    return c
+
+
+def generated_folders(root):
+    """Case folders written by this script; other folders are left alone."""
+    names = []
+    for entry in sorted(os.listdir(root)):
+        meta = os.path.join(root, entry, 'case.txt')
+        if os.path.isfile(meta):
+            with open(meta) as f:
+                if 'generator=%s\n' % GENERATOR in f.read():
+                    names.append(entry)
+    return names
+
+
+def build(names=None):
+    names = names or list(BUILDERS)
+    return [BUILDERS[n]() for n in names]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--out', default=ROOT, help='folder to write the cases into')
+    parser.add_argument('names', nargs='*', help='cases to write (default: all)')
+    args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    names = args.names or list(BUILDERS)
+    os.makedirs(out, exist_ok=True)
+    if not args.names:
+        for name in generated_folders(out):
+            if name not in BUILDERS:
+                shutil.rmtree(os.path.join(out, name))
+    for name in names:
+        case = BUILDERS[name]()
+        case.write_folder(out)
+        print('%-28s %s' % (name, case.description))
+    with open(os.path.join(out, 'README.md'), 'w') as f:
+        f.write(README % HEADER)
+
+
+README = '''# Test cases
+
+The folders whose case.txt names `generator=dv/model/mkcases.py` are %s
+(`python3 dv/model/mkcases.py`) and must not be edited by hand. The files follow the
+test case format of the verification environment:
+
+| File | Content |
+|---|---|
+| case.txt | `size=full` or `size=reduced` (the build the case needs), a one-line description and the generator |
+| mem.hex | initial memory, one 64-byte beat per line, address then data with byte 63 first |
+| host.txt | host actions in order; `doorbell CELL PROD` gives PROD in decimal |
+| expect.hex | expected memory, address, data and a 64-bit byte mask |
+| partial.hex | bytes of a killed job that must hold either this value or their initial value (only where needed) |
+| regions.txt | byte ranges the block may write, then the window of each cell |
+
+A `reduced` case fits both builds and gives the same results on either. The completion cycle
+count (C3) is never compared. In a killed job the REs done, iteration and
+degraded counts, the flags byte and a write error address depend on timing, so they are masked.
+'''
+
+
+if __name__ == '__main__':
+    main()
