@@ -13,12 +13,12 @@ all: lint test elab
 lint: lint-full lint-reduced
 
 lint-full:
-	$(VERILATOR_LINT) -F rtl/dl_full.f --top-module dl_top
-	$(SLANG) -F rtl/dl_full.f --top dl_top
+	$(VERILATOR_LINT) -f rtl/dl_full.f --top-module dl_top
+	$(SLANG) -f rtl/dl_full.f --top dl_top
 
 lint-reduced:
-	$(VERILATOR_LINT) -F rtl/dl_reduced.f --top-module dl_top_reduced
-	$(SLANG) -F rtl/dl_reduced.f --top dl_top_reduced
+	$(VERILATOR_LINT) -f rtl/dl_reduced.f --top-module dl_top_reduced
+	$(SLANG) -f rtl/dl_reduced.f --top dl_top_reduced
 
 test:
 	$(PYTHON) dv/run_suite.py --build $(BUILD)

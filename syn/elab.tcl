@@ -3,7 +3,7 @@ yosys -import
 set flist [lindex $argv 0]
 set top [lindex $argv 1]
 
-read_slang -F $flist --top $top
+read_slang -f $flist --top $top
 hierarchy -check -top $top
 yosys proc
 flatten

@@ -1,0 +1,354 @@
+// Bound checkers of dl_las: stream handshakes, block slot use and the search invariants
+`include "dl_defs.vh"
+
+module dl_las_checker #(
+    parameter int N_LAYERS = 16,
+    parameter int N_LANES  = 2 * N_LAYERS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job,
+
+    input logic lcf_valid,
+    input logic [`DL_SLOT_W-1:0] lcf_slot,
+
+    input logic mre_valid,
+    input logic mre_ready,
+    input logic [`DL_JOB_W-1:0] mre_job,
+    input logic [`DL_SLOT_W-1:0] mre_slot,
+    input logic [`DL_TAG_W-1:0] mre_tag,
+    input logic [`DL_RE_W-1:0] mre_re,
+    input logic mre_last_of_block,
+    input logic [N_LANES*`DL_Z_W-1:0] mre_z,
+    input logic [N_LANES*`DL_D_W-1:0] mre_d,
+    input logic [N_LANES*`DL_X_W-1:0] mre_x,
+
+    input logic lre_valid,
+    input logic lre_ready,
+    input logic [`DL_JOB_W-1:0] lre_job,
+    input logic [`DL_SLOT_W-1:0] lre_slot,
+    input logic [`DL_TAG_W-1:0] lre_tag,
+    input logic [`DL_RE_W-1:0] lre_re,
+    input logic lre_last_of_block,
+    input logic [N_LANES*`DL_Z_W-1:0] lre_z,
+    input logic [N_LANES*`DL_D_W-1:0] lre_d,
+    input logic [4:0] lre_iters,
+    input logic lre_searched,
+    input logic lre_degraded
+);
+
+  localparam int N_SLOTS = `DL_NBLOCK_SLOTS;
+
+  wire mre_killed = kill_valid && (kill_job == mre_job);
+  wire lre_killed = kill_valid && (kill_job == lre_job);
+
+  // Handshakes: valid holds and the payload is stable until ready, unless the
+  // job is killed
+  property held(logic valid, logic ready, logic killed, logic [2047:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> killed || (valid && $stable(
+        payload
+    ));
+  endproperty
+
+  a_mre_held :
+  assert property (held(
+      mre_valid,
+      mre_ready,
+      mre_killed,
+      2048'({
+        mre_job, mre_slot, mre_tag, mre_re, mre_last_of_block
+      })
+  ));
+  a_mre_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mre_valid && !mre_ready |=>
+      mre_killed || $stable(
+      {mre_z, mre_d, mre_x}
+  ));
+  a_lre_held :
+  assert property (held(
+      lre_valid,
+      lre_ready,
+      lre_killed,
+      2048'({
+        lre_job, lre_slot, lre_tag, lre_re, lre_last_of_block, lre_iters, lre_searched, lre_degraded
+      })
+  ));
+  a_lre_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lre_valid && !lre_ready |=>
+      lre_killed || $stable(
+      {lre_z, lre_d}
+  ));
+  a_lre_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) lre_valid |-> !(lre_searched && lre_degraded));
+
+  // Block slots: REs of each slot resident dl_las
+  int resident[N_SLOTS];
+  logic last_seen[N_SLOTS];
+  logic [`DL_JOB_W-1:0] slot_job[N_SLOTS];
+
+  wire enter = mre_valid && mre_ready && !mre_killed;
+  wire leave = lre_valid && lre_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < N_SLOTS; s++) begin
+        resident[s]  <= 0;
+        last_seen[s] <= 1'b0;
+      end
+    end else begin
+      for (int s = 0; s < N_SLOTS; s++) begin
+        if (kill_valid && slot_job[s] == kill_job && !(enter && mre_slot == `DL_SLOT_W'(s))) begin
+          resident[s]  <= 0;
+          last_seen[s] <= 1'b0;
+        end else begin
+          resident[s] <= resident[s] + int'(enter && mre_slot == `DL_SLOT_W'(s)) - int'(leave && lre_slot == `DL_SLOT_W'(s));
+          if (enter && mre_slot == `DL_SLOT_W'(s) && mre_last_of_block) last_seen[s] <= 1'b1;
+          else if (leave && lre_slot == `DL_SLOT_W'(s) && lre_last_of_block) last_seen[s] <= 1'b0;
+        end
+      end
+      if (enter) slot_job[mre_slot] <= mre_job;
+    end
+  end
+
+  a_slot_not_reused :
+  assert property (@(posedge clk) disable iff (!rst_n) lcf_valid |-> resident[lcf_slot] == 0);
+  a_last_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n) leave && lre_last_of_block |->
+      last_seen[lre_slot] && resident[lre_slot] == 1);
+  a_last_not_missed :
+  assert property (@(posedge clk) disable iff (!rst_n) leave && !lre_last_of_block |->
+      !(last_seen[lre_slot] && resident[lre_slot] == 1));
+
+endmodule
+
+// Search invariants of one engine, checked on the engine's own state. It is
+// kept in this file beside the unit checker it belongs to.
+/* verilator lint_off DECLFILENAME */
+module dl_las_engine_checker #(
+    parameter int N_LAYERS  = 16,
+    parameter int N_LANES   = 2 * N_LAYERS,
+    parameter int ST_UPDATE = 13
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cf_g_valid,
+    input logic [`DL_SLOT_W-1:0] cf_g_slot,
+    input logic [$clog2(N_LAYERS)-1:0] cf_g_col,
+    input logic [N_LANES*`DL_GZ_W-1:0] cf_g_data,
+    input logic insert,
+    input logic [3:0] wb_ctx,
+    input logic [3:0] update_ctx,
+    input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] buf_state_reg,
+    input logic [`DL_SLOT_W-1:0] buf_slot_reg,
+    input logic [2*N_LAYERS-1:0] buf_qm_reg,
+    input logic [N_LAYERS-1:0] buf_search_reg,
+    input logic wb_live,
+    input logic emit,
+    input logic hold,
+    input logic [N_LANES*`DL_Z_W-1:0] wb_z_reg,
+    input logic [N_LANES*`DL_D_W-1:0] wb_d_reg,
+    input logic update_move_reg,
+    input logic [$clog2(N_LANES)-1:0] update_index_reg,
+    input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] update_state_reg,
+    input logic [ST_UPDATE+1:1] pipe_valid_reg,
+    input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] state_wr_data,
+    input logic state_wr_en,
+    input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] state_a_data,
+    input logic [3:0] lane_in_ctx
+);
+
+  localparam int Z_W = `DL_Z_W;
+  localparam int D_W = `DL_D_W;
+  localparam int GZ_W = `DL_GZ_W;
+  localparam int Z_BUS = N_LANES * Z_W;
+  localparam int N_SLOTS = `DL_NBLOCK_SLOTS;
+
+  // Shadow of the real G of every slot, from the broadcast
+  longint g_shadow[N_SLOTS][N_LANES][N_LANES];
+
+  always_ff @(posedge clk) begin
+    if (cf_g_valid) begin
+      for (int q = 0; q < N_LANES; q++) begin
+        longint v;
+        v = longint'($signed(cf_g_data[q*GZ_W+:GZ_W]));
+        g_shadow[cf_g_slot][q][int'(cf_g_col)] <= v;
+        if (q < N_LAYERS) g_shadow[cf_g_slot][q+N_LAYERS][N_LAYERS+int'(cf_g_col)] <= v;
+        else g_shadow[cf_g_slot][q-N_LAYERS][N_LAYERS+int'(cf_g_col)] <= -v;
+      end
+    end
+  end
+
+  // Starting point and layer set of every context
+  longint z0[16][N_LANES];
+  longint d0[16][N_LANES];
+  logic [`DL_SLOT_W-1:0] ctx_slot[16];
+  logic [2*N_LAYERS-1:0] ctx_qm[16];
+  logic [N_LAYERS-1:0] ctx_search[16];
+  logic [N_LANES*(Z_W+D_W)-1:0] written[16];
+
+  always_ff @(posedge clk) begin
+    if (insert) begin
+      for (int p = 0; p < N_LANES; p++) begin
+        z0[wb_ctx][p] <= longint'($signed(buf_state_reg[p*Z_W+:Z_W]));
+        d0[wb_ctx][p] <= longint'($signed(buf_state_reg[Z_BUS+p*D_W+:D_W]));
+      end
+      ctx_slot[wb_ctx] <= buf_slot_reg;
+      ctx_qm[wb_ctx] <= buf_qm_reg;
+      ctx_search[wb_ctx] <= buf_search_reg;
+    end
+    if (state_wr_en) written[wb_ctx] <= state_wr_data;
+  end
+
+  function automatic longint edge_of(input logic [1:0] qm);
+    return (qm == 2'd0) ? 1 : (qm == 2'd1) ? 3 : (qm == 2'd2) ? 7 : 15;
+  endfunction
+
+  // After every pass: z = z0 - G (d - d0) exactly, d odd and in the grid on
+  // searched coordinates and unchanged elsewhere
+  logic invariant_ok;
+  logic grid_ok;
+
+  always_comb begin
+    invariant_ok = 1'b1;
+    grid_ok = 1'b1;
+    for (int p = 0; p < N_LANES; p++) begin
+      longint expect_z;
+      longint d_now;
+      d_now = longint'($signed(wb_d_reg[p*D_W+:D_W]));
+      expect_z = z0[wb_ctx][p];
+      for (int q = 0; q < N_LANES; q++) begin
+        expect_z -= g_shadow[ctx_slot[wb_ctx]][p][q] *
+            (longint'($signed(wb_d_reg[q*D_W+:D_W])) - d0[wb_ctx][q]);
+      end
+      if (expect_z != longint'($signed(wb_z_reg[p*Z_W+:Z_W]))) invariant_ok = 1'b0;
+      if (ctx_search[wb_ctx][p%N_LAYERS]) begin
+        if (d_now % 2 == 0 || d_now > edge_of(
+                ctx_qm[wb_ctx][2*(p%N_LAYERS)+:2]
+            ) || d_now < -edge_of(
+                ctx_qm[wb_ctx][2*(p%N_LAYERS)+:2]
+            ))
+          grid_ok = 1'b0;
+      end else if (d_now != d0[wb_ctx][p]) begin
+        grid_ok = 1'b0;
+      end
+    end
+  end
+
+  a_z_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_live && (emit || hold) |-> invariant_ok);
+  a_d_in_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_live && (emit || hold) |-> grid_ok);
+
+  // The accepted move lowers the cost: with lambda the change of d_s, the
+  // cost change lambda^2 G_ss - 2 lambda z_s is negative, recomputed from the
+  // state the update started from
+  logic [N_LANES*(Z_W+D_W)-1:0] before_reg;
+  logic [$clog2(N_LANES)-1:0] moved_index_reg;
+  logic moved_reg;
+  logic [3:0] moved_ctx_reg;
+  logic move_ok;
+
+  always_ff @(posedge clk) begin
+    before_reg <= update_state_reg;
+    moved_index_reg <= update_index_reg;
+    moved_reg <= pipe_valid_reg[ST_UPDATE] && update_move_reg;
+    moved_ctx_reg <= update_ctx;
+  end
+
+  always_comb begin
+    longint lambda;
+    longint z_s;
+    longint g_ss;
+    longint d_s;
+    longint f;
+    longint edge_level;
+    int s;
+    s = int'(moved_index_reg);
+    d_s = longint'($signed(before_reg[Z_BUS+s*D_W+:D_W]));
+    lambda = longint'($signed(wb_d_reg[s*D_W+:D_W])) - d_s;
+    z_s = longint'($signed(before_reg[s*Z_W+:Z_W]));
+    g_ss = g_shadow[ctx_slot[moved_ctx_reg]][s][s];
+    f = lambda * lambda * g_ss - 2 * lambda * z_s;
+    edge_level = edge_of(ctx_qm[moved_ctx_reg][2*(s%N_LAYERS)+:2]);
+    move_ok = (f < 0) && (lambda % 2 == 0) && (lambda != 0) && ctx_search[moved_ctx_reg][s%N_LAYERS] &&
+        (d_s + lambda <= edge_level) && (d_s + lambda >= -edge_level);
+  end
+
+  a_move_lowers_cost :
+  assert property (@(posedge clk) disable iff (!rst_n) moved_reg |-> move_ok);
+
+  // The context store returns what was written
+  a_state_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_valid_reg[1] |->
+      state_a_data == written[lane_in_ctx]);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind dl_las dl_las_checker #(
+    .N_LAYERS(N_LAYERS),
+    .N_LANES (N_LANES)
+) u_dl_las_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kill_valid(kill_valid),
+    .kill_job(kill_job),
+    .lcf_valid(lcf_valid),
+    .lcf_slot(lcf_slot),
+    .mre_valid(mre_valid),
+    .mre_ready(mre_ready),
+    .mre_job(mre_job),
+    .mre_slot(mre_slot),
+    .mre_tag(mre_tag),
+    .mre_re(mre_re),
+    .mre_last_of_block(mre_last_of_block),
+    .mre_z(mre_z),
+    .mre_d(mre_d),
+    .mre_x(mre_x),
+    .lre_valid(lre_valid),
+    .lre_ready(lre_ready),
+    .lre_job(lre_job),
+    .lre_slot(lre_slot),
+    .lre_tag(lre_tag),
+    .lre_re(lre_re),
+    .lre_last_of_block(lre_last_of_block),
+    .lre_z(lre_z),
+    .lre_d(lre_d),
+    .lre_iters(lre_iters),
+    .lre_searched(lre_searched),
+    .lre_degraded(lre_degraded)
+);
+
+bind dl_las_engine dl_las_engine_checker #(
+    .N_LAYERS (N_LAYERS),
+    .N_LANES  (N_LANES),
+    .ST_UPDATE(ST_UPDATE)
+) u_dl_las_engine_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cf_g_valid(cf_g_valid),
+    .cf_g_slot(cf_g_slot),
+    .cf_g_col(cf_g_col),
+    .cf_g_data(cf_g_data),
+    .insert(insert),
+    .wb_ctx(wb_ctx),
+    .update_ctx(update_ctx),
+    .buf_state_reg(buf_state_reg),
+    .buf_slot_reg(buf_slot_reg),
+    .buf_qm_reg(buf_qm_reg),
+    .buf_search_reg(buf_search_reg),
+    .wb_live(wb_live),
+    .emit(emit),
+    .hold(hold),
+    .wb_z_reg(wb_z_reg),
+    .wb_d_reg(wb_d_reg),
+    .update_move_reg(update_move_reg),
+    .update_index_reg(update_index_reg),
+    .update_state_reg(update_state_reg),
+    .pipe_valid_reg(pipe_valid_reg),
+    .state_wr_data(state_wr_data),
+    .state_wr_en(state_wr_en),
+    .state_a_data(state_a_data),
+    .lane_in_ctx(lane_in_ctx)
+);

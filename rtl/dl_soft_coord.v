@@ -1,0 +1,336 @@
+// Soft bits of one real coordinate: max-log LLRs for up to four bits
+//
+// Both kinds of LLR reduce to one form. With C(v) = v^2*g - 2*v*w over the
+// grid values v, each bit's LLR is the smallest C over the values with the
+// bit set minus the smallest over the others, scaled and rounded. For MMSE
+// LLRs g = 2^20 and w = u*2^10 (u the unbiased estimate), for search LLRs
+// g = G_pp and w = z + G_pp*d. C is convex in v, so we find the grid minimum
+// from the signs at the midpoints and compare it against the nearest value of
+// the other label on either side. Eight register stages.
+`include "dl_defs.vh"
+
+module dl_soft_coord (
+    input wire clk,
+
+    input wire [`DL_X_W-1:0] x,
+    input wire [`DL_D_W-1:0] d,
+    input wire [`DL_Z_W-1:0] z,
+    input wire [1:0] qm,
+    input wire search,
+    input wire [`DL_GZ_W-2:0] gpp,
+    input wire [`DL_RCP_W-1:0] mu_m,
+    input wire [`DL_RCP_E_W-1:0] mu_e,
+    input wire [`DL_RCP_W-1:0] scale_m,
+    input wire [`DL_SCALE_E_W-1:0] scale_shift,
+
+    output wire [4*`DL_LLR_W-1:0] llr
+);
+
+  localparam X_W = `DL_X_W;
+  localparam D_W = `DL_D_W;
+  localparam Z_W = `DL_Z_W;
+  localparam GPP_W = `DL_GZ_W - 1;
+  localparam RCP_W = `DL_RCP_W;
+  localparam RCP_E_W = `DL_RCP_E_W;
+  localparam LLR_W = `DL_LLR_W;
+  localparam XM_W = X_W + RCP_W;
+  localparam GD_W = GPP_W + D_W + 1;
+  localparam W_W = Z_W + 1;
+  localparam P_W = GPP_W + 8;
+  localparam Q_W = W_W + 5;
+  localparam C_W = Q_W + 1;
+  localparam T_W = W_W + 1;
+  localparam DELTA_W = C_W + 1;
+  localparam SCALED_W = DELTA_W + RCP_W;
+  localparam U_MAX = 32767;
+
+  // Stage 1: x*(1/mu) and G_pp*d
+  reg [XM_W-2:0] xm_magnitude_reg;
+  reg xm_negative_reg;
+  reg signed [GD_W-1:0] gd_reg;
+  reg signed [Z_W-1:0] z1_reg;
+  reg [GPP_W-1:0] gpp1_reg;
+  reg [RCP_E_W-1:0] mu_e1_reg;
+  reg [1:0] qm1_reg;
+  reg search1_reg;
+  reg [RCP_W-1:0] scale_m1_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift1_reg;
+
+  wire signed [XM_W-1:0] xm = $signed(x) * $signed({1'b0, mu_m});
+  wire [XM_W-2:0] xm_negated = -xm[XM_W-2:0];
+
+  always @(posedge clk) begin
+    xm_magnitude_reg <= xm[XM_W-1] ? xm_negated : xm[XM_W-2:0];
+    xm_negative_reg <= xm[XM_W-1];
+    gd_reg <= $signed({1'b0, gpp}) * $signed(d);
+    z1_reg <= z;
+    gpp1_reg <= gpp;
+    mu_e1_reg <= mu_e;
+    qm1_reg <= qm;
+    search1_reg <= search;
+    scale_m1_reg <= scale_m;
+    scale_shift1_reg <= scale_shift;
+  end
+
+  // Stage 2: unbiased estimate u = sat(rnd(x*m, e - 24)) or residual w
+  wire signed [RCP_E_W:0] u_shift = $signed({1'b0, mu_e1_reg}) - 24;
+  wire u_shift_left = (u_shift <= 0);
+  wire [RCP_E_W:0] left_amount = -u_shift;
+  wire [RCP_E_W:0] right_amount = u_shift - 1;
+  wire [XM_W+7:0] u_left = {9'd0, xm_magnitude_reg} << left_amount;
+  wire [XM_W-1:0] u_truncated = {1'b0, xm_magnitude_reg} >> right_amount;
+  wire [XM_W-1:0] u_right = (u_truncated + 1'b1) >> 1;
+  wire [XM_W+7:0] u_rounded = u_shift_left ? u_left : {8'd0, u_right};
+  wire [X_W-2:0] u_magnitude = (u_rounded > U_MAX) ? 15'd32767 : u_rounded[X_W-2:0];
+  wire signed [W_W-1:0] u_wide = {{(W_W - X_W + 1) {1'b0}}, u_magnitude};
+
+  reg [GPP_W-1:0] g_reg;
+  reg signed [W_W-1:0] w_reg;
+  reg [1:0] qm2_reg;
+  reg [RCP_W-1:0] scale_m2_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift2_reg;
+
+  always @(posedge clk) begin
+    g_reg <= search1_reg ? gpp1_reg : (1 << 20);
+    if (search1_reg) begin
+      w_reg <= {z1_reg[Z_W-1], z1_reg} + {{(W_W - GD_W) {gd_reg[GD_W-1]}}, gd_reg};
+    end else begin
+      w_reg <= xm_negative_reg ? -(u_wide <<< 10) : (u_wide <<< 10);
+    end
+    qm2_reg <= qm1_reg;
+    scale_m2_reg <= scale_m1_reg;
+    scale_shift2_reg <= scale_shift1_reg;
+  end
+
+  // Stage 3: a^2*g and 2a*w for a = 1, 3, ..., 15, and the slope signs
+  // at the midpoints 2j - 14 between grid positions j and j + 1
+  reg [8*P_W-1:0] square_reg;
+  reg [8*Q_W-1:0] linear_reg;
+  reg [14:0] falling_reg;
+  reg [1:0] qm3_reg;
+  reg [RCP_W-1:0] scale_m3_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift3_reg;
+
+  genvar a;
+  genvar j;
+  generate
+    for (a = 0; a < 8; a = a + 1) begin : g_level
+      localparam [8:0] SQUARE = (2 * a + 1) * (2 * a + 1);
+      localparam [5:0] TWICE = 2 * (2 * a + 1);
+      always @(posedge clk) begin
+        square_reg[a*P_W+:P_W] <= g_reg * SQUARE;
+        linear_reg[a*Q_W+:Q_W] <= w_reg * $signed({1'b0, TWICE});
+      end
+    end
+
+    for (j = 0; j < 15; j = j + 1) begin : g_mid
+      localparam signed [5:0] MID = 2 * j - 14;
+      wire signed [T_W-1:0] slope = $signed({1'b0, g_reg}) * MID - w_reg;
+      always @(posedge clk) begin
+        falling_reg[j] <= slope[T_W-1];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    qm3_reg <= qm2_reg;
+    scale_m3_reg <= scale_m2_reg;
+    scale_shift3_reg <= scale_shift2_reg;
+  end
+
+  // Stage 4: cost of every grid position (v = 2j - 15) and the selects
+  reg [15:0] valid_mask;
+  reg [15:0] low_mask;
+  reg [15:0] high_mask;
+  reg [63:0] label_mask;
+  reg [ 3:0] bit_used;
+
+  // Bit labels of TS 38.211 section 5.1 by grid position, bit i at [16i+15:16i]
+  always @(*) begin
+    case (qm3_reg)
+      `DL_QM_QPSK: begin
+        valid_mask = 16'h0180;
+        low_mask   = 16'h007f;
+        high_mask  = 16'h00ff;
+        label_mask = 64'h0000_0000_0000_0080;
+        bit_used   = 4'b0001;
+      end
+      `DL_QM_16QAM: begin
+        valid_mask = 16'h03c0;
+        low_mask   = 16'h003f;
+        high_mask  = 16'h01ff;
+        label_mask = 64'h0000_0000_0240_00c0;
+        bit_used   = 4'b0011;
+      end
+      `DL_QM_64QAM: begin
+        valid_mask = 16'h0ff0;
+        low_mask   = 16'h000f;
+        high_mask  = 16'h07ff;
+        label_mask = 64'h0000_0990_0c30_00f0;
+        bit_used   = 4'b0111;
+      end
+      default: begin
+        valid_mask = 16'hffff;
+        low_mask   = 16'h0000;
+        high_mask  = 16'h7fff;
+        label_mask = 64'h9999_c3c3_f00f_00ff;
+        bit_used   = 4'b1111;
+      end
+    endcase
+  end
+
+  wire [15:0] below = ({1'b0, falling_reg} | low_mask) & high_mask;
+  wire [15:0] at_min = {below[14:0], 1'b1} & ~below;
+
+  reg [16*C_W-1:0] cost_reg;
+  reg [63:0] prev_select_reg;
+  reg [63:0] next_select_reg;
+  reg [15:0] min_select_reg;
+  reg [3:0] min_bit_reg;
+  reg [3:0] bit_used_reg;
+  reg [RCP_W-1:0] scale_m4_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift4_reg;
+
+  generate
+    for (j = 0; j < 16; j = j + 1) begin : g_cost
+      localparam LEVEL = (j >= 8) ? j - 8 : 7 - j;
+      wire signed [C_W-1:0] square_wide = {{(C_W - P_W) {1'b0}}, square_reg[LEVEL*P_W+:P_W]};
+      wire signed [C_W-1:0] linear_wide = {linear_reg[LEVEL*Q_W+Q_W-1], linear_reg[LEVEL*Q_W+:Q_W]};
+      always @(posedge clk) begin
+        cost_reg[j*C_W+:C_W] <= (j >= 8) ? square_wide - linear_wide : square_wide + linear_wide;
+      end
+    end
+
+    for (j = 0; j < 4; j = j + 1) begin : g_bit
+      wire [15:0] ones = label_mask[16*j+:16];
+      wire min_bit = |(at_min & ones);
+      wire [15:0] other = (min_bit ? ~ones : ones) & valid_mask;
+      wire [15:0] lower = other & below;
+      wire [15:0] upper = other & ~below & ~at_min;
+      wire [15:0] lower_smear = lower | (lower >> 1) | (lower >> 2) | (lower >> 3) | (lower >> 4) |
+          (lower >> 5) | (lower >> 6) | (lower >> 7) | (lower >> 8) | (lower >> 9) | (lower >> 10) |
+          (lower >> 11) | (lower >> 12) | (lower >> 13) | (lower >> 14) | (lower >> 15);
+      always @(posedge clk) begin
+        prev_select_reg[16*j+:16] <= lower & ~(lower_smear >> 1);
+        next_select_reg[16*j+:16] <= upper & (~upper + 1'b1);
+        min_bit_reg[j] <= min_bit;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    min_select_reg <= at_min;
+    bit_used_reg <= bit_used;
+    scale_m4_reg <= scale_m3_reg;
+    scale_shift4_reg <= scale_shift3_reg;
+  end
+
+  // Stage 5: costs at the minimum and at the nearest other labels
+  reg [4*C_W-1:0] cost_min_reg;
+  reg [4*C_W-1:0] cost_prev_reg;
+  reg [4*C_W-1:0] cost_next_reg;
+  reg [3:0] has_prev_reg;
+  reg [3:0] has_next_reg;
+  reg [3:0] min_bit5_reg;
+  reg [3:0] bit_used5_reg;
+  reg [RCP_W-1:0] scale_m5_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift5_reg;
+
+  function automatic [C_W-1:0] pick_cost;
+    input [15:0] select;
+    input [16*C_W-1:0] costs;
+    integer position;
+    begin
+      pick_cost = {C_W{1'b0}};
+      for (position = 0; position < 16; position = position + 1) begin
+        pick_cost = pick_cost | (costs[position*C_W+:C_W] & {C_W{select[position]}});
+      end
+    end
+  endfunction
+
+  generate
+    for (j = 0; j < 4; j = j + 1) begin : g_pick
+      always @(posedge clk) begin
+        cost_min_reg[j*C_W+:C_W] <= pick_cost(min_select_reg, cost_reg);
+        cost_prev_reg[j*C_W+:C_W] <= pick_cost(prev_select_reg[16*j+:16], cost_reg);
+        cost_next_reg[j*C_W+:C_W] <= pick_cost(next_select_reg[16*j+:16], cost_reg);
+        has_prev_reg[j] <= |prev_select_reg[16*j+:16];
+        has_next_reg[j] <= |next_select_reg[16*j+:16];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    min_bit5_reg <= min_bit_reg;
+    bit_used5_reg <= bit_used_reg;
+    scale_m5_reg <= scale_m4_reg;
+    scale_shift5_reg <= scale_shift4_reg;
+  end
+
+  // Stage 6: |LLR| before scaling, never negative because C is smallest at
+  // the minimum
+  reg [4*DELTA_W-1:0] delta_reg;
+  reg [3:0] min_bit6_reg;
+  reg [3:0] bit_used6_reg;
+  reg [RCP_W-1:0] scale_m6_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift6_reg;
+
+  generate
+    for (j = 0; j < 4; j = j + 1) begin : g_delta
+      wire signed [DELTA_W-1:0] cost_min = {cost_min_reg[j*C_W+C_W-1], cost_min_reg[j*C_W+:C_W]};
+      wire signed [DELTA_W-1:0] cost_prev = {cost_prev_reg[j*C_W+C_W-1], cost_prev_reg[j*C_W+:C_W]};
+      wire signed [DELTA_W-1:0] cost_next = {cost_next_reg[j*C_W+C_W-1], cost_next_reg[j*C_W+:C_W]};
+      wire signed [DELTA_W-1:0] to_prev = cost_prev - cost_min;
+      wire signed [DELTA_W-1:0] to_next = cost_next - cost_min;
+      wire take_next = !has_prev_reg[j] || (has_next_reg[j] && (cost_next < cost_prev));
+      always @(posedge clk) begin
+        delta_reg[j*DELTA_W+:DELTA_W] <= take_next ? to_next : to_prev;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    min_bit6_reg <= min_bit5_reg;
+    bit_used6_reg <= bit_used5_reg;
+    scale_m6_reg <= scale_m5_reg;
+    scale_shift6_reg <= scale_shift5_reg;
+  end
+
+  // Stage 7: scale
+  reg [4*SCALED_W-1:0] scaled_reg;
+  reg [3:0] min_bit7_reg;
+  reg [3:0] bit_used7_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift7_reg;
+
+  generate
+    for (j = 0; j < 4; j = j + 1) begin : g_scale
+      always @(posedge clk) begin
+        scaled_reg[j*SCALED_W+:SCALED_W] <= delta_reg[j*DELTA_W+:DELTA_W] * scale_m6_reg;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    min_bit7_reg <= min_bit6_reg;
+    bit_used7_reg <= bit_used6_reg;
+    scale_shift7_reg <= scale_shift6_reg;
+  end
+
+  // Stage 8: round, clip to 127 and sign. 255 or more before the last halving
+  // always clips, so the shifted value is cut to eight bits.
+  reg [4*LLR_W-1:0] llr_reg;
+
+  generate
+    for (j = 0; j < 4; j = j + 1) begin : g_round
+      wire [SCALED_W-1:0] shifted = scaled_reg[j*SCALED_W+:SCALED_W] >> (scale_shift7_reg - 1'b1);
+      wire [7:0] halved = (shifted >= 255) ? 8'd127 : ((shifted[7:0] + 1'b1) >> 1);
+      wire [7:0] magnitude = halved;
+      always @(posedge clk) begin
+        llr_reg[j*LLR_W+:LLR_W] <= !bit_used7_reg[j] ? 8'd0 : min_bit7_reg[j] ? -magnitude : magnitude;
+      end
+    end
+  endgenerate
+
+  assign llr = llr_reg;
+
+endmodule
