@@ -15,6 +15,7 @@
 `define DL_NCELLS 8
 `define DL_NJOBS 16
 `define DL_NBLOCK_SLOTS 8
+`define DL_RING_IDX_W 11
 
 // AXI
 `define DL_AXI_ID_W 5

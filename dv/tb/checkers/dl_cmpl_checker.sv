@@ -1,0 +1,108 @@
+// Bound assertions of dl_cmpl: record writes, ring index and handshakes
+`include "dl_defs.vh"
+`ifndef DL_RING_IDX_W
+`define DL_RING_IDX_W 11
+`endif
+
+module dl_cmpl_checker #(
+    parameter int IW = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cmp_valid,
+    input logic cmp_ready,
+    input logic wrc_valid,
+    input logic wrc_ready,
+    input logic [`DL_ADDR_W-1:0] wrc_addr,
+    input logic [`DL_BEATS_W-1:0] wrc_beats,
+    input logic wrd_valid,
+    input logic wrd_ready,
+    input logic [`DL_DATA_W-1:0] wrd_data,
+    input logic [`DL_STRB_W-1:0] wrd_strb,
+    input logic wrs_valid,
+    input logic wrs_src,
+    input logic [2:0] state_reg,
+    input logic write_good,
+    input logic [`DL_CELL_W-1:0] rec_cell_reg,
+    input logic [`DL_NCELLS*IW-1:0] cell_cring_prod,
+    input logic [`DL_NCELLS-1:0] cell_cring_clear,
+    input logic retire_valid
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_WAIT = 3'd3;
+
+  // Write command and data hold until taken
+  a_wrc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrc_valid && !wrc_ready |=> wrc_valid && $stable(
+      wrc_addr
+  ));
+
+  a_wrd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrd_valid && !wrd_ready |=> wrd_valid && $stable(
+      {wrd_data, wrd_strb}
+  ));
+
+  // A record is one beat with exactly one 32-byte half enabled
+  a_record_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrc_valid |-> wrc_beats == 1 && wrc_addr[5:0] == 6'd0);
+
+  a_record_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrd_valid |-> wrd_strb == {{32{1'b0}}, {32{1'b1}}} || wrd_strb == {{32{1'b1}}, {32{1'b0}}});
+
+  // One record at a time
+  a_take_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid && cmp_ready |-> state_reg == ST_IDLE);
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrs_valid && wrs_src |-> state_reg == ST_WAIT);
+
+  // CRING_PROD moves by one, only after a good response or a ring size write
+  for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_cell
+    a_prod_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        cell_cring_prod[c*IW+:IW]
+    ) |-> $past(
+        cell_cring_clear[c]
+    ) || ($past(
+        write_good
+    ) && $past(
+        rec_cell_reg
+    ) == c));
+  end
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |=> !retire_valid);
+
+endmodule
+
+bind dl_cmpl dl_cmpl_checker #(
+    .IW(`DL_RING_IDX_W)
+) u_dl_cmpl_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmp_valid(cmp_valid),
+    .cmp_ready(cmp_ready),
+    .wrc_valid(wrc_valid),
+    .wrc_ready(wrc_ready),
+    .wrc_addr(wrc_addr),
+    .wrc_beats(wrc_beats),
+    .wrd_valid(wrd_valid),
+    .wrd_ready(wrd_ready),
+    .wrd_data(wrd_data),
+    .wrd_strb(wrd_strb),
+    .wrs_valid(wrs_valid),
+    .wrs_src(wrs_src),
+    .state_reg(state_reg),
+    .write_good(write_good),
+    .rec_cell_reg(rec_cell_reg),
+    .cell_cring_prod(cell_cring_prod),
+    .cell_cring_clear(cell_cring_clear),
+    .retire_valid(retire_valid)
+);

@@ -1,0 +1,270 @@
+// Bound assertions of dl_jobq: stream handshakes, ring order and reservations
+`include "dl_defs.vh"
+`ifndef DL_RING_IDX_W
+`define DL_RING_IDX_W 11
+`endif
+
+module dl_jobq_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [`DL_NJOBS-1:0] job_killed,
+
+    input logic rdc_valid,
+    input logic rdc_ready,
+    input logic [`DL_ADDR_W-1:0] rdc_addr,
+    input logic [`DL_BEATS_W-1:0] rdc_beats,
+    input logic [1:0] rdc_dest,
+    input logic [2:0] rdc_dest_index,
+    input logic [`DL_JOB_W-1:0] rdc_job,
+    input logic rdc_urgent,
+
+    input logic turn_valid,
+    input logic turn_ready,
+    input logic [`DL_JOB_W-1:0] turn_job,
+    input logic [3:0] turn_ntiles,
+    input logic [8:0] turn_prb0,
+    input logic [8:0] turn_block0,
+    input logic [3:0] turn_nblocks,
+    input logic [17:0] turn_llr_bytes,
+
+    input logic tile_valid,
+    input logic tile_ready,
+    input logic [`DL_JOB_W-1:0] tile_job,
+    input logic [`DL_ADDR_W-1:0] tile_iq_addr,
+    input logic [`DL_BEATS_W-1:0] tile_beats,
+    input logic tile_first_of_block,
+    input logic tile_last_of_block,
+
+    input logic blk_valid,
+    input logic blk_ready,
+    input logic [`DL_JOB_W-1:0] blk_job,
+    input logic [2:0] blk_hentry,
+    input logic [8:0] blk_block,
+    input logic [2:0] blk_ntiles,
+    input logic [31:0] blk_noise,
+
+    input logic cmp_valid,
+    input logic cmp_ready,
+    input logic [`DL_JOB_W-1:0] cmp_job,
+    input logic [`DL_CELL_W-1:0] cmp_cell,
+    input logic [7:0] cmp_status,
+    input logic [7:0] cmp_code,
+    input logic [31:0] cmp_tag,
+    input logic [31:0] cmp_res,
+
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job
+);
+
+  // Read commands are never withdrawn
+  a_rdc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdc_valid && !rdc_ready |=> rdc_valid &&
+        $stable(
+      {rdc_addr, rdc_beats, rdc_dest, rdc_dest_index, rdc_job, rdc_urgent}
+  ));
+
+  a_rdc_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdc_valid |-> rdc_beats != '0 && rdc_addr[5:0] == 6'd0);
+
+  // Admission streams hold until taken, unless the job is killed meanwhile
+  a_turn_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_valid && !turn_ready |=> (turn_valid &&
+        $stable(
+      {turn_job, turn_ntiles, turn_prb0, turn_block0, turn_nblocks, turn_llr_bytes}
+  )) || job_killed[turn_job]);
+
+  a_turn_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_valid |-> turn_ntiles >= 4'd1 && turn_ntiles <= 4'd8 && turn_nblocks >= 4'd1 &&
+        turn_nblocks <= turn_ntiles);
+
+  a_tile_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tile_valid && !tile_ready |=> (tile_valid &&
+        $stable(
+      {tile_job, tile_iq_addr, tile_beats, tile_first_of_block, tile_last_of_block}
+  )) || job_killed[tile_job]);
+
+  a_blk_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    blk_valid && !blk_ready |=> (blk_valid &&
+        $stable(
+      {blk_job, blk_hentry, blk_block, blk_ntiles, blk_noise}
+  )) || job_killed[$past(
+      blk_job
+  )]);
+
+  a_blk_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    blk_valid |-> blk_hentry == blk_job[`DL_JOB_W-1:1] && blk_ntiles >= 3'd1 &&
+        blk_ntiles <= 3'd4);
+
+  // Nothing of a killed job is offered after its kill
+  a_no_turn_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kill_valid |-> !(turn_valid && turn_job == kill_job) && !(tile_valid && tile_job == kill_job)
+        && !(blk_valid && blk_job == kill_job));
+
+  // Completions hold until dl_cmpl takes them
+  a_cmp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid && !cmp_ready |=> cmp_valid &&
+        $stable(
+      {cmp_job, cmp_cell, cmp_status, cmp_code, cmp_tag, cmp_res}
+  ));
+
+  a_cmp_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid |-> (cmp_status == `DL_ST_OK) == (cmp_code == 8'd0) &&
+        cmp_status <= `DL_ST_DEADLINE_KILL);
+
+endmodule
+
+module dl_jobq_cell_checker #(
+    parameter int IW = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic dring_clear,
+    input logic [IW-1:0] dring_size,
+    input logic [IW-1:0] cring_size,
+    input logic [IW-1:0] cons_reg,
+    input logic [IW-1:0] posted,
+    input logic [IW-1:0] cring_used,
+    input logic can_reserve,
+    input logic grant_fetch,
+    input logic free_slot,
+    input logic cmp_ack,
+    input logic slot_ready,
+    input logic cmp_slot_sel,
+    input logic drop0,
+    input logic drop1,
+    input logic aborting_reg,
+    input logic [IW-1:0] abort_index_reg,
+    input logic abort_fail
+);
+
+  // Shadow of the ring position each job slot took, and of the next record due
+  logic [IW-1:0] slot_index [2];
+  logic [IW-1:0] next_due;
+  logic [IW-1:0] dring_mask;
+  assign dring_mask = dring_size | (dring_size - 1'b1);
+
+  // A record not written (failed completion ring) moves the shadow only when
+  // it is the one due, because an abort that ends early skips past it.
+  logic drop_due;
+  assign drop_due = (drop0 && slot_index[0] == next_due) || (drop1 && slot_index[1] == next_due);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dring_clear) begin
+      next_due <= '0;
+    end else if (abort_fail) begin
+      next_due <= abort_index_reg;
+    end else if (cmp_ack || drop_due) begin
+      next_due <= (next_due + 1'b1) & dring_mask;
+    end
+    if (grant_fetch) slot_index[free_slot] <= cons_reg;
+  end
+
+  // A fetch needs a posted descriptor and a reserved completion entry
+  a_fetch_posted :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fetch |-> posted != '0);
+
+  a_fetch_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fetch |-> can_reserve);
+
+  a_reservation_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cring_used <= cring_size);
+
+  // Records leave in ring order, one per descriptor taken
+  a_ring_order_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_ack && slot_ready |-> slot_index[cmp_slot_sel] == next_due);
+
+  a_ring_order_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_ack && !slot_ready |-> cons_reg == next_due && aborting_reg);
+
+  // At most one slot leaves per cycle
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cmp_ack && (drop0 || drop1)) && !(drop0 && drop1));
+
+  a_abort_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aborting_reg |-> ((abort_index_reg - cons_reg) & dring_mask) <= dring_size);
+
+endmodule
+
+bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_killed(job_killed),
+    .rdc_valid(rdc_valid),
+    .rdc_ready(rdc_ready),
+    .rdc_addr(rdc_addr),
+    .rdc_beats(rdc_beats),
+    .rdc_dest(rdc_dest),
+    .rdc_dest_index(rdc_dest_index),
+    .rdc_job(rdc_job),
+    .rdc_urgent(rdc_urgent),
+    .turn_valid(turn_valid),
+    .turn_ready(turn_ready),
+    .turn_job(turn_job),
+    .turn_ntiles(turn_ntiles),
+    .turn_prb0(turn_prb0),
+    .turn_block0(turn_block0),
+    .turn_nblocks(turn_nblocks),
+    .turn_llr_bytes(turn_llr_bytes),
+    .tile_valid(tile_valid),
+    .tile_ready(tile_ready),
+    .tile_job(tile_job),
+    .tile_iq_addr(tile_iq_addr),
+    .tile_beats(tile_beats),
+    .tile_first_of_block(tile_first_of_block),
+    .tile_last_of_block(tile_last_of_block),
+    .blk_valid(blk_valid),
+    .blk_ready(blk_ready),
+    .blk_job(blk_job),
+    .blk_hentry(blk_hentry),
+    .blk_block(blk_block),
+    .blk_ntiles(blk_ntiles),
+    .blk_noise(blk_noise),
+    .cmp_valid(cmp_valid),
+    .cmp_ready(cmp_ready),
+    .cmp_job(cmp_job),
+    .cmp_cell(cmp_cell),
+    .cmp_status(cmp_status),
+    .cmp_code(cmp_code),
+    .cmp_tag(cmp_tag),
+    .cmp_res(cmp_res),
+    .kill_valid(kill_valid),
+    .kill_job(kill_job)
+);
+
+bind dl_jobq_cell dl_jobq_cell_checker #(
+    .IW(`DL_RING_IDX_W)
+) u_dl_jobq_cell_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dring_clear(dring_clear),
+    .dring_size(dring_size),
+    .cring_size(cring_size),
+    .cons_reg(cons_reg),
+    .posted(posted),
+    .cring_used(cring_used),
+    .can_reserve(can_reserve),
+    .grant_fetch(grant_fetch),
+    .free_slot(free_slot),
+    .cmp_ack(cmp_ack),
+    .slot_ready(slot_ready),
+    .cmp_slot_sel(cmp_slot_sel),
+    .drop0(drop0),
+    .drop1(drop1),
+    .aborting_reg(aborting_reg),
+    .abort_index_reg(abort_index_reg),
+    .abort_fail(abort_fail)
+);

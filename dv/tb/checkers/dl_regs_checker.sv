@@ -1,0 +1,79 @@
+// Bound assertions of dl_regs: AXI4-Lite subordinate rules and reset behaviour
+`include "dl_defs.vh"
+
+module dl_regs_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [1:0] s_axil_rresp,
+    input logic [`DL_NCELLS-1:0] irq,
+    input logic [`DL_NCELLS-1:0] cell_enable,
+    input logic [`DL_NCELLS-1:0] cell_halted,
+    input logic [`DL_NCELLS-1:0] cell_abort_start,
+    input logic [`DL_NCELLS-1:0] cell_doorbell
+);
+
+  // Nothing is accepted or answered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  a_reset_no_response :
+  assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid && irq == '0);
+
+  // Responses hold until taken
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid);
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+
+  a_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bresp == 2'b00 && s_axil_rresp == 2'b00);
+
+  // One register write per cycle, so at most one doorbell or abort start
+  a_one_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cell_doorbell | cell_abort_start));
+
+  // An aborting cell is never enabled, nor a halted one
+  a_abort_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) |cell_abort_start |=> (cell_enable & $past(
+      cell_abort_start
+  )) == '0);
+
+  a_halt_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (cell_enable & cell_halted) == '0);
+
+endmodule
+
+bind dl_regs dl_regs_checker u_dl_regs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .irq(irq),
+    .cell_enable(cell_enable),
+    .cell_halted(cell_halted),
+    .cell_abort_start(cell_abort_start),
+    .cell_doorbell(cell_doorbell)
+);

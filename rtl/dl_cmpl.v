@@ -1,0 +1,405 @@
+// Completion writer, interrupt coalescing and per-cell counters
+//
+// dl_jobq hands us one completion at a time, already in ring order per cell,
+// once every access of the job has its response. We build the 32-byte record,
+// write it as half of a 64-byte beat and advance the cell's CRING_PROD only
+// after its own write response. A failed record write halts the cell, and from
+// then on the cell's records are dropped until software clears the halt.
+// Job slots are numbered {cell, index}, so a slot number names its cell.
+
+`include "dl_defs.vh"
+
+module dl_cmpl (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                  cmp_valid,
+    output wire                  cmp_ready,
+    input  wire [ `DL_JOB_W-1:0] cmp_job,
+    input  wire                  cmp_has_job,
+    input  wire [`DL_CELL_W-1:0] cmp_cell,
+    input  wire [           7:0] cmp_status,
+    input  wire [           7:0] cmp_code,
+    input  wire [           7:0] cmp_flags,
+    input  wire [          31:0] cmp_tag,
+    input  wire [          15:0] cmp_slot,
+    input  wire [          31:0] cmp_res,
+    input  wire [          31:0] cmp_age,
+    input  wire [`DL_ADDR_W-1:0] cmp_err_addr,
+
+    input wire                 racc_valid,
+    input wire [`DL_JOB_W-1:0] racc_job,
+    input wire [          4:0] racc_iters,
+    input wire                 racc_degraded,
+
+    output wire                   wrc_valid,
+    input  wire                   wrc_ready,
+    output wire [ `DL_ADDR_W-1:0] wrc_addr,
+    output wire [`DL_BEATS_W-1:0] wrc_beats,
+    output wire [  `DL_JOB_W-1:0] wrc_job,
+    output wire [ `DL_CELL_W-1:0] wrc_cell,
+    output wire [ `DL_ADDR_W-1:0] wrc_win_base,
+    output wire [ `DL_ADDR_W-1:0] wrc_win_limit,
+    output wire                   wrd_valid,
+    input  wire                   wrd_ready,
+    output wire [ `DL_DATA_W-1:0] wrd_data,
+    output wire [ `DL_STRB_W-1:0] wrd_strb,
+    input  wire                   wrs_valid,
+    input  wire                   wrs_src,
+    input  wire [  `DL_JOB_W-1:0] wrs_job,
+    input  wire                   wrs_error,
+    input  wire [ `DL_ADDR_W-1:0] wrs_err_addr,
+    input  wire                   wrs_err_window,
+
+    input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base,
+    input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit,
+    input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_cring_base,
+    input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_size,
+    input wire [               `DL_NCELLS-1:0] cell_cring_clear,
+    input wire [            `DL_NCELLS*32-1:0] cell_coalesce,
+    input wire [               `DL_NCELLS-1:0] cell_halted,
+
+    output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_prod,
+    output wire                                 retire_valid,
+    output wire [               `DL_CELL_W-1:0] retire_cell,
+    output wire                                 retire_failed,
+    output wire [               `DL_NCELLS-1:0] irq_cmpl_set,
+    output wire                                 cmpl_err_valid,
+    output wire [               `DL_CELL_W-1:0] cmpl_err_cell,
+    output wire [                          7:0] cmpl_err_code,
+    output wire [               `DL_ADDR_W-1:0] cmpl_err_addr,
+    output wire [            `DL_NCELLS*32-1:0] cell_cnt_iters,
+    output wire [            `DL_NCELLS*32-1:0] cell_cnt_degraded,
+    output wire [            `DL_NCELLS*32-1:0] cell_cnt_jobs,
+    output wire                                 cmpl_idle
+);
+
+  localparam NCELLS = `DL_NCELLS;
+  localparam NJOBS = `DL_NJOBS;
+  localparam IW = `DL_RING_IDX_W;
+
+  localparam [7:0] ERR_CRING_WRITE = 8'h82;
+  localparam [7:0] ERR_CRING_WINDOW = 8'h83;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_PREP = 3'd1;
+  localparam [2:0] ST_ISSUE = 3'd2;
+  localparam [2:0] ST_WAIT = 3'd3;
+
+  integer n;
+
+  reg [2:0] state_reg;
+
+  // Record under way
+  reg [`DL_CELL_W-1:0] rec_cell_reg;
+  reg [`DL_JOB_W-1:0] rec_job_reg;
+  reg [7:0] rec_status_reg;
+  reg [7:0] rec_code_reg;
+  reg [7:0] rec_flags_reg;
+  reg [31:0] rec_tag_reg;
+  reg [15:0] rec_slot_reg;
+  reg [31:0] rec_res_reg;
+  reg [31:0] rec_age_reg;
+  reg [31:0] rec_iters_reg;
+  reg [31:0] rec_degraded_reg;
+  reg [`DL_ADDR_W-1:0] rec_err_addr_reg;
+  reg [`DL_ADDR_W-1:0] rec_entry_addr_reg;
+  reg rec_drop_reg;
+  reg wrc_done_reg;
+  reg wrd_done_reg;
+  reg retire_reg;
+  reg retire_failed_reg;
+
+  // Per-job RE accounting
+  reg [31:0] job_iters_reg[0:NJOBS-1];
+  reg [31:0] job_degraded_reg[0:NJOBS-1];
+
+  // Per-cell ring, coalescing and counters
+  reg [IW-1:0] cring_prod_reg[0:NCELLS-1];
+  reg [NCELLS-1:0] fail_reg;
+  reg [NCELLS-1:0] halted_prev_reg;
+  reg [7:0] pending_reg[0:NCELLS-1];
+  reg [23:0] pending_age_reg[0:NCELLS-1];
+  reg [NCELLS-1:0] irq_set_reg;
+  reg [31:0] cnt_iters_reg[0:NCELLS-1];
+  reg [31:0] cnt_degraded_reg[0:NCELLS-1];
+  reg [31:0] cnt_jobs_reg[0:NCELLS-1];
+
+  reg err_valid_reg;
+  reg [7:0] err_code_reg;
+
+  wire cmp_fire = cmp_valid && cmp_ready;
+  wire wrc_fire = wrc_valid && wrc_ready;
+  wire wrd_fire = wrd_valid && wrd_ready;
+  wire wrs_mine = wrs_valid && (wrs_src == `DL_WR_CMPL);
+  wire write_good = state_reg == ST_WAIT && wrs_mine && !wrs_error;
+  wire write_bad = state_reg == ST_WAIT && wrs_mine && wrs_error;
+  wire [`DL_CELL_W-1:0] racc_cell = racc_job[`DL_JOB_W-1:1];
+
+  // One-hot selects
+  wire [NJOBS-1:0] take_job = {{(NJOBS - 1) {1'b0}}, cmp_fire && cmp_has_job} << cmp_job;
+  wire [NJOBS-1:0] racc_job_hit = {{(NJOBS - 1) {1'b0}}, racc_valid} << racc_job;
+  wire [NCELLS-1:0] racc_cell_hit = {{(NCELLS - 1) {1'b0}}, racc_valid} << racc_cell;
+  wire [NCELLS-1:0] good_cell = {{(NCELLS - 1) {1'b0}}, write_good} << rec_cell_reg;
+  wire [NCELLS-1:0] bad_cell = {{(NCELLS - 1) {1'b0}}, write_bad} << rec_cell_reg;
+
+  // Entry address of the record
+  wire [IW-1:0] rec_size = cell_cring_size[rec_cell_reg*IW+:IW];
+  wire [IW-1:0] rec_entry_mask = rec_size - {{(IW - 1) {1'b0}}, 1'b1};
+  wire [IW-1:0] rec_entry = cring_prod_reg[rec_cell_reg] & rec_entry_mask;
+  wire [`DL_ADDR_W-1:0] rec_offset = {{(`DL_ADDR_W - IW - 5) {1'b0}}, rec_entry, 5'd0};
+  wire [`DL_ADDR_W-1:0] rec_base = cell_cring_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
+
+  // Record words C0 to C7
+  wire [255:0] record = {
+    rec_slot_reg,
+    8'd0,
+    rec_err_addr_reg[39:32],
+    rec_err_addr_reg[31:0],
+    rec_degraded_reg,
+    rec_iters_reg,
+    rec_age_reg,
+    rec_res_reg,
+    rec_tag_reg,
+    rec_flags_reg,
+    5'd0,
+    rec_cell_reg,
+    rec_code_reg,
+    rec_status_reg
+  };
+  wire upper_half = rec_entry_addr_reg[5];
+
+  // Record state machine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      rec_cell_reg <= {`DL_CELL_W{1'b0}};
+      rec_job_reg <= {`DL_JOB_W{1'b0}};
+      rec_status_reg <= 8'd0;
+      rec_code_reg <= 8'd0;
+      rec_flags_reg <= 8'd0;
+      rec_tag_reg <= 32'd0;
+      rec_slot_reg <= 16'd0;
+      rec_res_reg <= 32'd0;
+      rec_age_reg <= 32'd0;
+      rec_iters_reg <= 32'd0;
+      rec_degraded_reg <= 32'd0;
+      rec_err_addr_reg <= {`DL_ADDR_W{1'b0}};
+      rec_entry_addr_reg <= {`DL_ADDR_W{1'b0}};
+      rec_drop_reg <= 1'b0;
+      wrc_done_reg <= 1'b0;
+      wrd_done_reg <= 1'b0;
+      retire_reg <= 1'b0;
+      retire_failed_reg <= 1'b0;
+      err_valid_reg <= 1'b0;
+      err_code_reg <= 8'd0;
+    end else begin
+      err_valid_reg <= 1'b0;
+      retire_reg <= 1'b0;
+
+      case (state_reg)
+        ST_IDLE: begin
+          if (cmp_fire) begin
+            state_reg <= ST_PREP;
+            rec_cell_reg <= cmp_cell;
+            rec_job_reg <= cmp_job;
+            rec_status_reg <= cmp_status;
+            rec_code_reg <= cmp_code;
+            rec_flags_reg <= cmp_flags;
+            rec_tag_reg <= cmp_tag;
+            rec_slot_reg <= cmp_slot;
+            rec_res_reg <= cmp_res;
+            rec_age_reg <= (cmp_age == 32'hFFFF_FFFF) ? cmp_age : cmp_age + 32'd1;
+            rec_iters_reg <= cmp_has_job ? job_iters_reg[cmp_job] : 32'd0;
+            rec_degraded_reg <= cmp_has_job ? job_degraded_reg[cmp_job] : 32'd0;
+            rec_err_addr_reg <= cmp_err_addr;
+            rec_drop_reg <= fail_reg[cmp_cell];
+          end
+        end
+
+        ST_PREP: begin
+          rec_entry_addr_reg <= rec_base + rec_offset;
+          rec_age_reg <= (rec_age_reg == 32'hFFFF_FFFF) ? rec_age_reg : rec_age_reg + 32'd1;
+          wrc_done_reg <= 1'b0;
+          wrd_done_reg <= 1'b0;
+          if (rec_drop_reg || fail_reg[rec_cell_reg]) begin
+            state_reg <= ST_IDLE;
+            retire_reg <= 1'b1;
+            retire_failed_reg <= 1'b1;
+          end else begin
+            state_reg <= ST_ISSUE;
+          end
+        end
+
+        ST_ISSUE: begin
+          if (wrc_fire) begin
+            wrc_done_reg <= 1'b1;
+          end
+          if (wrd_fire) begin
+            wrd_done_reg <= 1'b1;
+          end
+          if ((wrc_done_reg || wrc_fire) && (wrd_done_reg || wrd_fire)) begin
+            state_reg <= ST_WAIT;
+          end
+        end
+
+        ST_WAIT: begin
+          if (write_good) begin
+            state_reg <= ST_IDLE;
+            retire_reg <= 1'b1;
+            retire_failed_reg <= 1'b0;
+          end else if (write_bad) begin
+            state_reg <= ST_IDLE;
+            retire_reg <= 1'b1;
+            retire_failed_reg <= 1'b1;
+            err_valid_reg <= 1'b1;
+            err_code_reg <= wrs_err_window ? ERR_CRING_WINDOW : ERR_CRING_WRITE;
+          end
+        end
+
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Per-job accumulation, cleared when the job's record is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (n = 0; n < NJOBS; n = n + 1) begin
+        job_iters_reg[n] <= 32'd0;
+        job_degraded_reg[n] <= 32'd0;
+      end
+    end else begin
+      for (n = 0; n < NJOBS; n = n + 1) begin
+        if (take_job[n]) begin
+          job_iters_reg[n] <= 32'd0;
+          job_degraded_reg[n] <= 32'd0;
+        end else if (racc_job_hit[n]) begin
+          job_iters_reg[n] <= job_iters_reg[n] + {27'd0, racc_iters};
+          job_degraded_reg[n] <= job_degraded_reg[n] + {31'd0, racc_degraded};
+        end
+      end
+    end
+  end
+
+  // Coalescing, where the timer fires before a new record counts afresh
+  wire [IW-1:0] rec_index_mask = {rec_size[IW-2:0], 1'b0} - {{(IW - 1) {1'b0}}, 1'b1};
+  reg [7:0] pending_next[0:NCELLS-1];
+  reg [23:0] pending_age_next[0:NCELLS-1];
+  reg [NCELLS-1:0] irq_fire;
+  reg [NCELLS-1:0] timer_fire;
+  reg [8:0] pending_base;
+
+  always @(*) begin
+    pending_base = 9'd0;
+    for (n = 0; n < NCELLS; n = n + 1) begin
+      timer_fire[n] = pending_reg[n] != 8'd0 && cell_coalesce[n*32+8+:24] != 24'd0 &&
+          {1'b0, pending_age_reg[n]} + 25'd1 >= {1'b0, cell_coalesce[n*32+8+:24]};
+      pending_base = timer_fire[n] ? 9'd0 : {1'b0, pending_reg[n]};
+      irq_fire[n] = timer_fire[n];
+      pending_next[n] = pending_base[7:0];
+      pending_age_next[n] = timer_fire[n] ? 24'd0 : pending_age_reg[n];
+      if (pending_base != 9'd0 && pending_age_reg[n] != 24'hFF_FFFF) begin
+        pending_age_next[n] = pending_age_reg[n] + 24'd1;
+      end
+
+      if (good_cell[n]) begin
+        if (pending_base + 9'd1 >= {1'b0, cell_coalesce[n*32+:8]}) begin
+          irq_fire[n] = 1'b1;
+          pending_next[n] = 8'd0;
+          pending_age_next[n] = 24'd0;
+        end else begin
+          pending_next[n] = pending_base[7:0] + 8'd1;
+          if (pending_base == 9'd0) begin
+            pending_age_next[n] = 24'd0;
+          end
+        end
+      end
+    end
+  end
+
+  // Ring index, failure state, coalescing and counters
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (n = 0; n < NCELLS; n = n + 1) begin
+        cring_prod_reg[n] <= {IW{1'b0}};
+        pending_reg[n] <= 8'd0;
+        pending_age_reg[n] <= 24'd0;
+        cnt_iters_reg[n] <= 32'd0;
+        cnt_degraded_reg[n] <= 32'd0;
+        cnt_jobs_reg[n] <= 32'd0;
+      end
+      fail_reg <= {NCELLS{1'b0}};
+      halted_prev_reg <= {NCELLS{1'b0}};
+      irq_set_reg <= {NCELLS{1'b0}};
+    end else begin
+      halted_prev_reg <= cell_halted;
+      irq_set_reg <= {NCELLS{1'b0}};
+
+      for (n = 0; n < NCELLS; n = n + 1) begin
+        pending_reg[n] <= pending_next[n];
+        pending_age_reg[n] <= pending_age_next[n];
+        irq_set_reg[n] <= irq_fire[n];
+
+        // A record counted by CRING_PROD
+        if (good_cell[n]) begin
+          cring_prod_reg[n] <= (cring_prod_reg[n] + {{(IW - 1) {1'b0}}, 1'b1}) & rec_index_mask;
+          cnt_jobs_reg[n]   <= cnt_jobs_reg[n] + 32'd1;
+        end
+
+        if (cell_cring_clear[n]) begin
+          cring_prod_reg[n] <= {IW{1'b0}};
+        end
+
+        // Drop records from a failed ring write until the halt is cleared
+        if (bad_cell[n]) begin
+          fail_reg[n] <= 1'b1;
+        end else if (halted_prev_reg[n] && !cell_halted[n]) begin
+          fail_reg[n] <= 1'b0;
+        end
+
+        if (racc_cell_hit[n]) begin
+          cnt_iters_reg[n] <= cnt_iters_reg[n] + {27'd0, racc_iters};
+          cnt_degraded_reg[n] <= cnt_degraded_reg[n] + {31'd0, racc_degraded};
+        end
+      end
+    end
+  end
+
+  // Write command and data
+  assign cmp_ready = state_reg == ST_IDLE;
+  assign wrc_valid = state_reg == ST_ISSUE && !wrc_done_reg;
+  assign wrc_addr = {rec_entry_addr_reg[`DL_ADDR_W-1:6], 6'd0};
+  assign wrc_beats = {{(`DL_BEATS_W - 1) {1'b0}}, 1'b1};
+  assign wrc_job = rec_job_reg;
+  assign wrc_cell = rec_cell_reg;
+  assign wrc_win_base = cell_win_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
+  assign wrc_win_limit = cell_win_limit[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
+  assign wrd_valid = state_reg == ST_ISSUE && !wrd_done_reg;
+  assign wrd_data = upper_half ? {record, 256'd0} : {256'd0, record};
+  assign wrd_strb = upper_half ? {{32{1'b1}}, 32'd0} : {32'd0, {32{1'b1}}};
+
+  assign retire_valid = retire_reg;
+  assign retire_cell = rec_cell_reg;
+  assign retire_failed = retire_failed_reg;
+  assign irq_cmpl_set = irq_set_reg;
+  assign cmpl_err_valid = err_valid_reg;
+  assign cmpl_err_cell = rec_cell_reg;
+  assign cmpl_err_code = err_code_reg;
+  assign cmpl_err_addr = rec_entry_addr_reg;
+  assign cmpl_idle = state_reg == ST_IDLE;
+
+  genvar c;
+  generate
+    for (c = 0; c < NCELLS; c = c + 1) begin : g_cell_out
+      assign cell_cring_prod[c*IW+:IW] = cring_prod_reg[c];
+      assign cell_cnt_iters[c*32+:32] = cnt_iters_reg[c];
+      assign cell_cnt_degraded[c*32+:32] = cnt_degraded_reg[c];
+      assign cell_cnt_jobs[c*32+:32] = cnt_jobs_reg[c];
+    end
+  endgenerate
+
+  // The DMA reports the failing beat, and we report the entry itself
+  wire unused_wrs = ^{wrs_job, wrs_err_addr};
+
+endmodule

@@ -1,0 +1,880 @@
+// Job queue: descriptor rings, validation, turn and tile admission, kills
+//
+// Each cell runs its own ring and job slots in dl_jobq_cell. Here we share
+// what the cells compete for: the read command port, the validator, the
+// turn and tile ports to dl_tile, the kill broadcast and the completion port.
+// Blocks go to dl_chan strictly in the order their first tiles were admitted,
+// because dl_mf pairs tiles with blocks in that order.
+
+`include "dl_defs.vh"
+
+module dl_jobq #(
+    parameter N_STREAMS = 32,
+    parameter N_LAYERS  = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Cell contexts from dl_regs
+    input wire                                 global_enable,
+    input wire [               `DL_NCELLS-1:0] cell_enable,
+    input wire [               `DL_NCELLS-1:0] cell_abort_on_deadline,
+    input wire [               `DL_NCELLS-1:0] cell_abort_start,
+    input wire [               `DL_NCELLS-1:0] cell_doorbell,
+    input wire [               `DL_NCELLS-1:0] cell_dring_clear,
+    input wire [               `DL_NCELLS-1:0] cell_halted,
+    input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base,
+    input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit,
+    input wire [             `DL_NCELLS*4-1:0] cell_weight,
+    input wire [            `DL_NCELLS*32-1:0] cell_deadline,
+    input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_dring_base,
+    input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_size,
+    input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_prod,
+    input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_size,
+    input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_cons,
+    input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_prod,
+
+    output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_cons,
+    output wire [               `DL_NCELLS-1:0] cell_busy,
+    output wire [               `DL_NCELLS-1:0] cell_aborting,
+    output wire [               `DL_NCELLS-1:0] irq_dlmiss_set,
+    output wire                                 jobq_err_valid,
+    output wire [               `DL_CELL_W-1:0] jobq_err_cell,
+    output wire [                          7:0] jobq_err_code,
+    output wire [               `DL_ADDR_W-1:0] jobq_err_addr,
+
+    // Read commands to dl_dma
+    output wire                   rdc_valid,
+    input  wire                   rdc_ready,
+    output wire [ `DL_ADDR_W-1:0] rdc_addr,
+    output wire [`DL_BEATS_W-1:0] rdc_beats,
+    output wire [            1:0] rdc_dest,
+    output wire [            2:0] rdc_dest_index,
+    output wire [  `DL_JOB_W-1:0] rdc_job,
+    output wire [ `DL_CELL_W-1:0] rdc_cell,
+    output wire                   rdc_urgent,
+    output wire [ `DL_ADDR_W-1:0] rdc_win_base,
+    output wire [ `DL_ADDR_W-1:0] rdc_win_limit,
+
+    // Read data and status from dl_dma
+    input wire                   rdd_valid,
+    input wire [            1:0] rdd_dest,
+    input wire [            2:0] rdd_dest_index,
+    input wire [`DL_BEATS_W-1:0] rdd_beat,
+    input wire [ `DL_DATA_W-1:0] rdd_data,
+    input wire [  `DL_JOB_W-1:0] rdd_job,
+    input wire                   rds_valid,
+    input wire [  `DL_JOB_W-1:0] rds_job,
+    input wire [            1:0] rds_dest,
+    input wire [            2:0] rds_dest_index,
+    input wire                   rds_error,
+    input wire [ `DL_ADDR_W-1:0] rds_err_addr,
+    input wire                   rds_err_window,
+
+    // Turn reservation to dl_tile
+    output wire                  turn_valid,
+    input  wire                  turn_ready,
+    output wire [ `DL_JOB_W-1:0] turn_job,
+    output wire [`DL_CELL_W-1:0] turn_cell,
+    output wire [           3:0] turn_ntiles,
+    output wire [           8:0] turn_prb0,
+    output wire [           8:0] turn_block0,
+    output wire [           3:0] turn_nblocks,
+    output wire [          17:0] turn_llr_bytes,
+    output wire [           4:0] turn_layers,
+    output wire [          31:0] turn_qm,
+    output wire [           3:0] turn_symbols,
+    output wire [           8:0] turn_prb_count,
+    output wire [`DL_ADDR_W-1:0] turn_llr_addr,
+    output wire [          31:0] turn_llr_stride,
+    output wire [`DL_ADDR_W-1:0] turn_sinr_addr,
+    output wire [`DL_ADDR_W-1:0] turn_win_base,
+    output wire [`DL_ADDR_W-1:0] turn_win_limit,
+
+    // Tile admission to dl_tile
+    output wire                   tile_valid,
+    input  wire                   tile_ready,
+    output wire [  `DL_JOB_W-1:0] tile_job,
+    output wire [ `DL_CELL_W-1:0] tile_cell,
+    output wire [ `DL_ADDR_W-1:0] tile_iq_addr,
+    output wire [`DL_BEATS_W-1:0] tile_beats,
+    output wire [            5:0] tile_streams,
+    output wire [            3:0] tile_symbols,
+    output wire                   tile_first_of_block,
+    output wire                   tile_last_of_block,
+
+    // Block start to dl_chan
+    output wire                  blk_valid,
+    input  wire                  blk_ready,
+    output wire [ `DL_JOB_W-1:0] blk_job,
+    output wire [`DL_CELL_W-1:0] blk_cell,
+    output wire [           4:0] blk_layers,
+    output wire [           5:0] blk_streams,
+    output wire [          31:0] blk_qm,
+    output wire [          15:0] blk_tp,
+    output wire                  blk_mode,
+    output wire [           4:0] blk_cap,
+    output wire [          31:0] blk_budget,
+    output wire [          31:0] blk_noise,
+    output wire [           2:0] blk_hentry,
+    output wire [           2:0] blk_ntiles,
+    output wire [           8:0] blk_block,
+
+    // Turn results and H-store release
+    input wire                  turn_done_valid,
+    input wire [ `DL_JOB_W-1:0] turn_done_job,
+    input wire                  turn_done_error,
+    input wire [`DL_ADDR_W-1:0] turn_done_err_addr,
+    input wire                  turn_done_err_window,
+    input wire [          15:0] turn_done_res,
+    input wire                  hdone_valid,
+    input wire [           2:0] hdone_hentry,
+
+    // Kill broadcast
+    output wire                 kill_valid,
+    output wire [`DL_JOB_W-1:0] kill_job,
+
+    // Completions to dl_cmpl
+    output wire                  cmp_valid,
+    input  wire                  cmp_ready,
+    output wire [ `DL_JOB_W-1:0] cmp_job,
+    output wire                  cmp_has_job,
+    output wire [`DL_CELL_W-1:0] cmp_cell,
+    output wire [           7:0] cmp_status,
+    output wire [           7:0] cmp_code,
+    output wire [           7:0] cmp_flags,
+    output wire [          31:0] cmp_tag,
+    output wire [          15:0] cmp_slot,
+    output wire [          31:0] cmp_res,
+    output wire [          31:0] cmp_age,
+    output wire [`DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                  retire_valid,
+    input  wire [`DL_CELL_W-1:0] retire_cell,
+    input  wire                  retire_failed
+);
+
+  localparam NCELLS = `DL_NCELLS;
+  localparam NJOBS = `DL_NJOBS;
+  localparam IW = `DL_RING_IDX_W;
+  localparam AW = `DL_ADDR_W;
+  localparam FIFO_DEPTH = 8;
+
+  localparam [1:0] SEQ_IDLE = 2'd0;
+  localparam [1:0] SEQ_TURN = 2'd1;
+  localparam [1:0] SEQ_TILES = 2'd2;
+
+  integer n;
+  genvar c;
+
+  reg [31:0] now_reg;
+
+  // Cell outputs
+  wire [NCELLS-1:0] rq_valid;
+  wire [NCELLS-1:0] rq_urgent;
+  wire [1:0] rq_dest[0:NCELLS-1];
+  wire [AW-1:0] rq_addr[0:NCELLS-1];
+  wire [`DL_BEATS_W-1:0] rq_beats[0:NCELLS-1];
+  wire [`DL_JOB_W-1:0] rq_job[0:NCELLS-1];
+  wire [NCELLS-1:0] chk_req;
+  wire [`DL_DATA_W-1:0] cell_desc[0:NCELLS-1];
+  wire [NCELLS-1:0] turn_req;
+  wire [NCELLS-1:0] turn_urgent;
+  wire [`DL_JOB_W-1:0] c_turn_job[0:NCELLS-1];
+  wire [8:0] c_turn_prb0[0:NCELLS-1];
+  wire [3:0] c_turn_ntiles[0:NCELLS-1];
+  wire [8:0] c_turn_block0[0:NCELLS-1];
+  wire [3:0] c_turn_nblocks[0:NCELLS-1];
+  wire [17:0] c_turn_llr_bytes[0:NCELLS-1];
+  wire [AW-1:0] c_turn_iq_addr[0:NCELLS-1];
+  wire [14:0] c_turn_tile_stride[0:NCELLS-1];
+  wire [`DL_BEATS_W-1:0] c_turn_tile_beats[0:NCELLS-1];
+  wire [1:0] c_turn_chblk[0:NCELLS-1];
+  wire [8:0] c_prb_count[0:NCELLS-1];
+  wire [4:0] c_layers[0:NCELLS-1];
+  wire [5:0] c_streams[0:NCELLS-1];
+  wire [3:0] c_symbols[0:NCELLS-1];
+  wire [31:0] c_qm[0:NCELLS-1];
+  wire [15:0] c_tp[0:NCELLS-1];
+  wire [NCELLS-1:0] c_mode;
+  wire [4:0] c_cap[0:NCELLS-1];
+  wire [31:0] c_budget[0:NCELLS-1];
+  wire [AW-1:0] c_llr_addr[0:NCELLS-1];
+  wire [31:0] c_llr_stride[0:NCELLS-1];
+  wire [AW-1:0] c_sinr_addr[0:NCELLS-1];
+  wire [NCELLS-1:0] c_blk_ready;
+  wire [8:0] c_blk_block[0:NCELLS-1];
+  wire [31:0] c_blk_noise[0:NCELLS-1];
+  wire [NJOBS-1:0] job_killed;
+  wire [NJOBS-1:0] kill_req;
+  wire [NCELLS-1:0] cmp_req;
+  wire [`DL_JOB_W-1:0] c_cmp_job[0:NCELLS-1];
+  wire [NCELLS-1:0] c_cmp_has_job;
+  wire [7:0] c_cmp_status[0:NCELLS-1];
+  wire [7:0] c_cmp_code[0:NCELLS-1];
+  wire [7:0] c_cmp_flags[0:NCELLS-1];
+  wire [31:0] c_cmp_tag[0:NCELLS-1];
+  wire [15:0] c_cmp_slot[0:NCELLS-1];
+  wire [31:0] c_cmp_res[0:NCELLS-1];
+  wire [31:0] c_cmp_age[0:NCELLS-1];
+  wire [AW-1:0] c_cmp_err_addr[0:NCELLS-1];
+  wire [NCELLS-1:0] err_req;
+  wire [7:0] c_err_code[0:NCELLS-1];
+  wire [AW-1:0] c_err_addr[0:NCELLS-1];
+
+  // Grants back to the cells
+  reg [NCELLS-1:0] rq_grant;
+  reg [NCELLS-1:0] cmp_ack;
+  reg [NCELLS-1:0] err_ack;
+  reg [NJOBS-1:0] kill_ack;
+  wire [NCELLS-1:0] turn_taken;
+  wire [NCELLS-1:0] tile_taken;
+  wire [NCELLS-1:0] blk_taken;
+  wire [NJOBS-1:0] job_held;
+
+  // Validator
+  wire check_ready;
+  wire check_done;
+  wire [`DL_CELL_W-1:0] check_done_cell;
+  wire [7:0] check_status;
+  wire [7:0] check_code;
+  wire [AW-1:0] check_err_addr;
+  wire [4:0] check_tile_kib;
+  wire [`DL_BEATS_W-1:0] check_tile_beats;
+  wire [5:0] check_h_beats;
+  wire [1:0] check_block_kib;
+  wire [8:0] check_nblocks;
+  wire [14:0] check_tile_llr_bytes;
+  wire check_mode;
+  reg check_start;
+  reg [`DL_CELL_W-1:0] check_cell;
+  reg [`DL_CELL_W-1:0] check_pointer_reg;
+
+  wire [NCELLS-1:0] check_done_hit = {{(NCELLS - 1) {1'b0}}, check_done} << check_done_cell;
+  wire [NCELLS-1:0] retire_hit = {{(NCELLS - 1) {1'b0}}, retire_valid} << retire_cell;
+
+  generate
+    for (c = 0; c < NCELLS; c = c + 1) begin : g_cell
+      dl_jobq_cell #(
+          .CELL(c)
+      ) u_cell (
+          .clk(clk),
+          .rst_n(rst_n),
+          .now(now_reg),
+          .global_enable(global_enable),
+          .enable(cell_enable[c]),
+          .abort_on_deadline(cell_abort_on_deadline[c]),
+          .abort_start(cell_abort_start[c]),
+          .doorbell(cell_doorbell[c]),
+          .dring_clear(cell_dring_clear[c]),
+          .halted(cell_halted[c]),
+          .deadline_default(cell_deadline[c*32+:32]),
+          .dring_base(cell_dring_base[c*AW+:AW]),
+          .dring_size(cell_dring_size[c*IW+:IW]),
+          .dring_prod(cell_dring_prod[c*IW+:IW]),
+          .cring_size(cell_cring_size[c*IW+:IW]),
+          .cring_cons(cell_cring_cons[c*IW+:IW]),
+          .cring_prod(cell_cring_prod[c*IW+:IW]),
+          .dring_cons(cell_dring_cons[c*IW+:IW]),
+          .busy(cell_busy[c]),
+          .aborting(cell_aborting[c]),
+          .dlmiss(irq_dlmiss_set[c]),
+          .rq_valid(rq_valid[c]),
+          .rq_urgent(rq_urgent[c]),
+          .rq_dest(rq_dest[c]),
+          .rq_addr(rq_addr[c]),
+          .rq_beats(rq_beats[c]),
+          .rq_job(rq_job[c]),
+          .rq_grant(rq_grant[c]),
+          .rdd_valid(rdd_valid),
+          .rdd_dest(rdd_dest),
+          .rdd_dest_index(rdd_dest_index),
+          .rdd_beat(rdd_beat),
+          .rdd_data(rdd_data),
+          .rds_valid(rds_valid),
+          .rds_job(rds_job),
+          .rds_dest(rds_dest),
+          .rds_dest_index(rds_dest_index),
+          .rds_error(rds_error),
+          .rds_err_addr(rds_err_addr),
+          .rds_err_window(rds_err_window),
+          .chk_req(chk_req[c]),
+          .desc(cell_desc[c]),
+          .chk_done(check_done_hit[c]),
+          .chk_status(check_status),
+          .chk_code(check_code),
+          .chk_err_addr(check_err_addr),
+          .chk_tile_kib(check_tile_kib),
+          .chk_tile_beats(check_tile_beats),
+          .chk_h_beats(check_h_beats),
+          .chk_block_kib(check_block_kib),
+          .chk_nblocks(check_nblocks),
+          .chk_tile_llr_bytes(check_tile_llr_bytes),
+          .chk_mode(check_mode),
+          .turn_req(turn_req[c]),
+          .turn_urgent(turn_urgent[c]),
+          .turn_job(c_turn_job[c]),
+          .turn_prb0(c_turn_prb0[c]),
+          .turn_ntiles(c_turn_ntiles[c]),
+          .turn_block0(c_turn_block0[c]),
+          .turn_nblocks(c_turn_nblocks[c]),
+          .turn_llr_bytes(c_turn_llr_bytes[c]),
+          .turn_iq_addr(c_turn_iq_addr[c]),
+          .turn_tile_stride(c_turn_tile_stride[c]),
+          .turn_tile_beats(c_turn_tile_beats[c]),
+          .turn_chblk(c_turn_chblk[c]),
+          .job_prb_count(c_prb_count[c]),
+          .job_layers(c_layers[c]),
+          .job_streams(c_streams[c]),
+          .job_symbols(c_symbols[c]),
+          .job_qm(c_qm[c]),
+          .job_tp(c_tp[c]),
+          .job_mode(c_mode[c]),
+          .job_cap(c_cap[c]),
+          .job_budget(c_budget[c]),
+          .job_llr_addr(c_llr_addr[c]),
+          .job_llr_stride(c_llr_stride[c]),
+          .job_sinr_addr(c_sinr_addr[c]),
+          .turn_taken(turn_taken[c]),
+          .tile_taken(tile_taken[c]),
+          .blk_ready(c_blk_ready[c]),
+          .blk_block(c_blk_block[c]),
+          .blk_noise(c_blk_noise[c]),
+          .blk_taken(blk_taken[c]),
+          .job_killed(job_killed[2*c+:2]),
+          .job_held(job_held[2*c+:2]),
+          .turn_done_valid(turn_done_valid),
+          .turn_done_job(turn_done_job),
+          .turn_done_error(turn_done_error),
+          .turn_done_err_addr(turn_done_err_addr),
+          .turn_done_err_window(turn_done_err_window),
+          .turn_done_res(turn_done_res),
+          .hdone_valid(hdone_valid),
+          .hdone_hentry(hdone_hentry),
+          .kill_req(kill_req[2*c+:2]),
+          .kill_ack(kill_ack[2*c+:2]),
+          .cmp_req(cmp_req[c]),
+          .cmp_job(c_cmp_job[c]),
+          .cmp_has_job(c_cmp_has_job[c]),
+          .cmp_status(c_cmp_status[c]),
+          .cmp_code(c_cmp_code[c]),
+          .cmp_flags(c_cmp_flags[c]),
+          .cmp_tag(c_cmp_tag[c]),
+          .cmp_slot(c_cmp_slot[c]),
+          .cmp_res(c_cmp_res[c]),
+          .cmp_age(c_cmp_age[c]),
+          .cmp_err_addr(c_cmp_err_addr[c]),
+          .cmp_ack(cmp_ack[c]),
+          .retire_valid(retire_hit[c]),
+          .retire_failed(retire_failed),
+          .err_req(err_req[c]),
+          .err_code(c_err_code[c]),
+          .err_addr(c_err_addr[c]),
+          .err_ack(err_ack[c])
+      );
+    end
+  endgenerate
+
+  // Cycle count for doorbell times and ages
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= 32'd0;
+    end else begin
+      now_reg <= now_reg + 32'd1;
+    end
+  end
+
+  // Round-robin pick over the cells, requests at or after the pointer first
+  function [`DL_CELL_W:0] pick;
+    input [NCELLS-1:0] request;
+    input [`DL_CELL_W-1:0] pointer;
+    integer step;
+    reg [`DL_CELL_W-1:0] index;
+    begin
+      pick = {1'b0, {`DL_CELL_W{1'b0}}};
+      for (step = NCELLS - 1; step >= 0; step = step - 1) begin
+        index = pointer + step[`DL_CELL_W-1:0];
+        if (request[index]) begin
+          pick = {1'b1, index};
+        end
+      end
+    end
+  endfunction
+
+  // Validator
+  wire [`DL_CELL_W:0] check_pick = pick(chk_req, check_pointer_reg);
+
+  always @(*) begin
+    check_start = check_ready && check_pick[`DL_CELL_W];
+    check_cell  = check_pick[`DL_CELL_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_pointer_reg <= {`DL_CELL_W{1'b0}};
+    end else if (check_start) begin
+      check_pointer_reg <= check_cell + 3'd1;
+    end
+  end
+
+  dl_jobq_check #(
+      .N_STREAMS(N_STREAMS),
+      .N_LAYERS (N_LAYERS)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(check_start),
+      .ready(check_ready),
+      .desc(cell_desc[check_cell]),
+      .ring_cell(check_cell),
+      .win_base(cell_win_base[check_cell*AW+:AW]),
+      .win_limit(cell_win_limit[check_cell*AW+:AW]),
+      .done(check_done),
+      .done_cell(check_done_cell),
+      .status(check_status),
+      .code(check_code),
+      .err_addr(check_err_addr),
+      .tile_kib(check_tile_kib),
+      .tile_beats(check_tile_beats),
+      .h_beats(check_h_beats),
+      .block_kib(check_block_kib),
+      .nblocks(check_nblocks),
+      .tile_llr_bytes(check_tile_llr_bytes),
+      .mode(check_mode)
+  );
+
+  // Read commands, urgent requests first, then round robin
+  reg rdc_valid_reg;
+  reg [AW-1:0] rdc_addr_reg;
+  reg [`DL_BEATS_W-1:0] rdc_beats_reg;
+  reg [1:0] rdc_dest_reg;
+  reg [`DL_JOB_W-1:0] rdc_job_reg;
+  reg [`DL_CELL_W-1:0] rdc_cell_reg;
+  reg rdc_urgent_reg;
+  reg [`DL_CELL_W-1:0] read_pointer_reg;
+
+  wire [`DL_CELL_W:0] read_pick_urgent = pick(rq_valid & rq_urgent, read_pointer_reg);
+  wire [`DL_CELL_W:0] read_pick_any = pick(rq_valid, read_pointer_reg);
+  wire [`DL_CELL_W:0] read_pick = read_pick_urgent[`DL_CELL_W] ? read_pick_urgent : read_pick_any;
+  wire [`DL_CELL_W-1:0] read_cell = read_pick[`DL_CELL_W-1:0];
+  wire read_load = read_pick[`DL_CELL_W] && (!rdc_valid_reg || rdc_ready);
+
+  always @(*) begin
+    rq_grant = {{(NCELLS - 1) {1'b0}}, read_load} << read_cell;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdc_valid_reg <= 1'b0;
+      rdc_addr_reg <= {AW{1'b0}};
+      rdc_beats_reg <= {`DL_BEATS_W{1'b0}};
+      rdc_dest_reg <= 2'd0;
+      rdc_job_reg <= {`DL_JOB_W{1'b0}};
+      rdc_cell_reg <= {`DL_CELL_W{1'b0}};
+      rdc_urgent_reg <= 1'b0;
+      read_pointer_reg <= {`DL_CELL_W{1'b0}};
+    end else begin
+      if (read_load) begin
+        rdc_valid_reg <= 1'b1;
+        rdc_addr_reg <= rq_addr[read_cell];
+        rdc_beats_reg <= rq_beats[read_cell];
+        rdc_dest_reg <= rq_dest[read_cell];
+        rdc_job_reg <= rq_job[read_cell];
+        rdc_cell_reg <= read_cell;
+        rdc_urgent_reg <= rq_urgent[read_cell];
+        read_pointer_reg <= read_cell + 3'd1;
+      end else if (rdc_ready) begin
+        rdc_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign rdc_valid = rdc_valid_reg;
+  assign rdc_addr = rdc_addr_reg;
+  assign rdc_beats = rdc_beats_reg;
+  assign rdc_dest = rdc_dest_reg;
+  assign rdc_dest_index = rdc_cell_reg;
+  assign rdc_job = rdc_job_reg;
+  assign rdc_cell = rdc_cell_reg;
+  assign rdc_urgent = rdc_urgent_reg;
+  assign rdc_win_base = cell_win_base[rdc_cell_reg*AW+:AW];
+  assign rdc_win_limit = cell_win_limit[rdc_cell_reg*AW+:AW];
+
+  // Turn and tile sequencer
+  reg [1:0] seq_state_reg;
+  reg [`DL_CELL_W-1:0] seq_cell_reg;
+  reg [`DL_JOB_W-1:0] seq_job_reg;
+  reg [3:0] seq_ntiles_reg;
+  reg [8:0] seq_prb0_reg;
+  reg [8:0] seq_block0_reg;
+  reg [3:0] seq_nblocks_reg;
+  reg [17:0] seq_llr_bytes_reg;
+  reg [4:0] seq_layers_reg;
+  reg [31:0] seq_qm_reg;
+  reg [3:0] seq_symbols_reg;
+  reg [5:0] seq_streams_reg;
+  reg [8:0] seq_prb_count_reg;
+  reg [AW-1:0] seq_llr_addr_reg;
+  reg [31:0] seq_llr_stride_reg;
+  reg [AW-1:0] seq_sinr_addr_reg;
+  reg [14:0] seq_tile_stride_reg;
+  reg [`DL_BEATS_W-1:0] seq_tile_beats_reg;
+  reg [1:0] seq_chblk_reg;
+  reg [8:0] seq_prb_reg;
+  reg [3:0] seq_tile_reg;
+  reg [AW-1:0] seq_iq_addr_reg;
+  reg [`DL_CELL_W-1:0] turn_pointer_reg;
+
+  wire [`DL_CELL_W:0] turn_pick_urgent = pick(turn_req & turn_urgent, turn_pointer_reg);
+  wire [`DL_CELL_W:0] turn_pick_any = pick(turn_req, turn_pointer_reg);
+  wire [`DL_CELL_W:0] turn_pick = turn_pick_urgent[`DL_CELL_W] ? turn_pick_urgent : turn_pick_any;
+  wire [`DL_CELL_W-1:0] turn_pick_cell = turn_pick[`DL_CELL_W-1:0];
+  wire seq_killed = job_killed[seq_job_reg];
+
+  // Tile position inside its channel block
+  wire [8:0] chblk_mask = (9'd1 << seq_chblk_reg) - 9'd1;
+  wire [8:0] seq_prb_next = seq_prb_reg + 9'd1;
+  wire first_of_block = (seq_prb_reg & chblk_mask) == 9'd0;
+  wire last_of_block = (seq_prb_next & chblk_mask) == 9'd0 || seq_prb_next == seq_prb_count_reg;
+  wire [8:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
+  wire [8:0] chblk_prbs = 9'd1 << seq_chblk_reg;
+  wire [2:0] block_tiles = (prb_remaining < chblk_prbs) ? prb_remaining[2:0] : chblk_prbs[2:0];
+
+  // Block order queue
+  reg [`DL_CELL_W-1:0] fifo_cell_reg[0:FIFO_DEPTH-1];
+  reg [`DL_JOB_W-1:0] fifo_job_reg[0:FIFO_DEPTH-1];
+  reg [8:0] fifo_block_reg[0:FIFO_DEPTH-1];
+  reg [2:0] fifo_ntiles_reg[0:FIFO_DEPTH-1];
+  reg [FIFO_DEPTH-1:0] fifo_valid_reg;
+  reg [2:0] fifo_read_reg;
+  reg [2:0] fifo_write_reg;
+  wire fifo_full = &fifo_valid_reg;
+
+  wire seq_turn_fire = turn_valid && turn_ready;
+  wire seq_tile_fire = tile_valid && tile_ready;
+  wire fifo_push = seq_tile_fire && first_of_block;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_state_reg <= SEQ_IDLE;
+      seq_cell_reg <= {`DL_CELL_W{1'b0}};
+      seq_job_reg <= {`DL_JOB_W{1'b0}};
+      seq_ntiles_reg <= 4'd0;
+      seq_prb0_reg <= 9'd0;
+      seq_block0_reg <= 9'd0;
+      seq_nblocks_reg <= 4'd0;
+      seq_llr_bytes_reg <= 18'd0;
+      seq_layers_reg <= 5'd0;
+      seq_qm_reg <= 32'd0;
+      seq_symbols_reg <= 4'd0;
+      seq_streams_reg <= 6'd0;
+      seq_prb_count_reg <= 9'd0;
+      seq_llr_addr_reg <= {AW{1'b0}};
+      seq_llr_stride_reg <= 32'd0;
+      seq_sinr_addr_reg <= {AW{1'b0}};
+      seq_tile_stride_reg <= 15'd0;
+      seq_tile_beats_reg <= {`DL_BEATS_W{1'b0}};
+      seq_chblk_reg <= 2'd0;
+      seq_prb_reg <= 9'd0;
+      seq_tile_reg <= 4'd0;
+      seq_iq_addr_reg <= {AW{1'b0}};
+      turn_pointer_reg <= {`DL_CELL_W{1'b0}};
+    end else begin
+      case (seq_state_reg)
+        SEQ_IDLE: begin
+          if (turn_pick[`DL_CELL_W]) begin
+            seq_state_reg <= SEQ_TURN;
+            seq_cell_reg <= turn_pick_cell;
+            seq_job_reg <= c_turn_job[turn_pick_cell];
+            seq_ntiles_reg <= c_turn_ntiles[turn_pick_cell];
+            seq_prb0_reg <= c_turn_prb0[turn_pick_cell];
+            seq_block0_reg <= c_turn_block0[turn_pick_cell];
+            seq_nblocks_reg <= c_turn_nblocks[turn_pick_cell];
+            seq_llr_bytes_reg <= c_turn_llr_bytes[turn_pick_cell];
+            seq_layers_reg <= c_layers[turn_pick_cell];
+            seq_qm_reg <= c_qm[turn_pick_cell];
+            seq_symbols_reg <= c_symbols[turn_pick_cell];
+            seq_streams_reg <= c_streams[turn_pick_cell];
+            seq_prb_count_reg <= c_prb_count[turn_pick_cell];
+            seq_llr_addr_reg <= c_llr_addr[turn_pick_cell];
+            seq_llr_stride_reg <= c_llr_stride[turn_pick_cell];
+            seq_sinr_addr_reg <= c_sinr_addr[turn_pick_cell];
+            seq_tile_stride_reg <= c_turn_tile_stride[turn_pick_cell];
+            seq_tile_beats_reg <= c_turn_tile_beats[turn_pick_cell];
+            seq_chblk_reg <= c_turn_chblk[turn_pick_cell];
+            seq_prb_reg <= c_turn_prb0[turn_pick_cell];
+            seq_iq_addr_reg <= c_turn_iq_addr[turn_pick_cell];
+            seq_tile_reg <= 4'd0;
+            turn_pointer_reg <= turn_pick_cell + 3'd1;
+          end
+        end
+
+        SEQ_TURN: begin
+          if (seq_killed) begin
+            seq_state_reg <= SEQ_IDLE;
+          end else if (seq_turn_fire) begin
+            seq_state_reg <= SEQ_TILES;
+          end
+        end
+
+        SEQ_TILES: begin
+          if (seq_killed) begin
+            seq_state_reg <= SEQ_IDLE;
+          end else if (seq_tile_fire) begin
+            seq_prb_reg <= seq_prb_next;
+            seq_tile_reg <= seq_tile_reg + 4'd1;
+            seq_iq_addr_reg <= seq_iq_addr_reg + {{(AW - 15) {1'b0}}, seq_tile_stride_reg};
+            if (seq_tile_reg + 4'd1 == seq_ntiles_reg) begin
+              seq_state_reg <= SEQ_IDLE;
+            end
+          end
+        end
+
+        default: seq_state_reg <= SEQ_IDLE;
+      endcase
+    end
+  end
+
+  // A killed job's valid is withdrawn, every unit drops its work anyway
+  assign turn_valid = seq_state_reg == SEQ_TURN && !seq_killed;
+  assign turn_job = seq_job_reg;
+  assign turn_cell = seq_cell_reg;
+  assign turn_ntiles = seq_ntiles_reg;
+  assign turn_prb0 = seq_prb0_reg;
+  assign turn_block0 = seq_block0_reg;
+  assign turn_nblocks = seq_nblocks_reg;
+  assign turn_llr_bytes = seq_llr_bytes_reg;
+  assign turn_layers = seq_layers_reg;
+  assign turn_qm = seq_qm_reg;
+  assign turn_symbols = seq_symbols_reg;
+  assign turn_prb_count = seq_prb_count_reg;
+  assign turn_llr_addr = seq_llr_addr_reg;
+  assign turn_llr_stride = seq_llr_stride_reg;
+  assign turn_sinr_addr = seq_sinr_addr_reg;
+  assign turn_win_base = cell_win_base[seq_cell_reg*AW+:AW];
+  assign turn_win_limit = cell_win_limit[seq_cell_reg*AW+:AW];
+
+  assign tile_valid = seq_state_reg == SEQ_TILES && !seq_killed && !(first_of_block && fifo_full);
+  assign tile_job = seq_job_reg;
+  assign tile_cell = seq_cell_reg;
+  assign tile_iq_addr = seq_iq_addr_reg;
+  assign tile_beats = seq_tile_beats_reg;
+  assign tile_streams = seq_streams_reg;
+  assign tile_symbols = seq_symbols_reg;
+  assign tile_first_of_block = first_of_block;
+  assign tile_last_of_block = last_of_block;
+
+  assign turn_taken = {{(NCELLS - 1) {1'b0}}, seq_turn_fire} << seq_cell_reg;
+  assign tile_taken = {{(NCELLS - 1) {1'b0}}, seq_tile_fire} << seq_cell_reg;
+
+  // Block start in admission order
+  wire [`DL_CELL_W-1:0] head_cell = fifo_cell_reg[fifo_read_reg];
+  wire [`DL_JOB_W-1:0] head_job = fifo_job_reg[fifo_read_reg];
+  wire [8:0] head_block = fifo_block_reg[fifo_read_reg];
+  wire head_valid = fifo_valid_reg[fifo_read_reg];
+  wire head_killed = job_killed[head_job];
+  wire head_drop = head_valid && head_killed;
+  wire blk_fire = blk_valid && blk_ready;
+  wire fifo_pop = blk_fire || head_drop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_valid_reg <= {FIFO_DEPTH{1'b0}};
+      fifo_read_reg  <= 3'd0;
+      fifo_write_reg <= 3'd0;
+      for (n = 0; n < FIFO_DEPTH; n = n + 1) begin
+        fifo_cell_reg[n] <= {`DL_CELL_W{1'b0}};
+        fifo_job_reg[n] <= {`DL_JOB_W{1'b0}};
+        fifo_block_reg[n] <= 9'd0;
+        fifo_ntiles_reg[n] <= 3'd0;
+      end
+    end else begin
+      if (fifo_pop) begin
+        fifo_valid_reg[fifo_read_reg] <= 1'b0;
+        fifo_read_reg <= fifo_read_reg + 3'd1;
+      end
+      if (fifo_push) begin
+        fifo_valid_reg[fifo_write_reg] <= 1'b1;
+        fifo_cell_reg[fifo_write_reg] <= seq_cell_reg;
+        fifo_job_reg[fifo_write_reg] <= seq_job_reg;
+        fifo_block_reg[fifo_write_reg] <= seq_prb_reg >> seq_chblk_reg;
+        fifo_ntiles_reg[fifo_write_reg] <= block_tiles;
+        fifo_write_reg <= fifo_write_reg + 3'd1;
+      end
+    end
+  end
+
+  assign blk_valid = head_valid && !head_killed && c_blk_ready[head_cell] &&
+      c_blk_block[head_cell] == head_block;
+  assign blk_job = head_job;
+  assign blk_cell = head_cell;
+  assign blk_layers = c_layers[head_cell];
+  assign blk_streams = c_streams[head_cell];
+  assign blk_qm = c_qm[head_cell];
+  assign blk_tp = c_tp[head_cell];
+  assign blk_mode = c_mode[head_cell];
+  assign blk_cap = c_cap[head_cell];
+  assign blk_budget = c_budget[head_cell];
+  assign blk_noise = c_blk_noise[head_cell];
+  assign blk_hentry = head_cell;
+  assign blk_ntiles = fifo_ntiles_reg[fifo_read_reg];
+  assign blk_block = head_block;
+  assign blk_taken = {{(NCELLS - 1) {1'b0}}, blk_fire} << head_cell;
+
+  // Jobs still named by the sequencer or the block queue cannot retire
+  reg [NJOBS-1:0] held;
+  always @(*) begin
+    held = {NJOBS{1'b0}};
+    if (seq_state_reg != SEQ_IDLE) begin
+      held[seq_job_reg] = 1'b1;
+    end
+    for (n = 0; n < FIFO_DEPTH; n = n + 1) begin
+      if (fifo_valid_reg[n]) begin
+        held[fifo_job_reg[n]] = 1'b1;
+      end
+    end
+  end
+  assign job_held = held;
+
+  // Kill broadcast, one job per cycle
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+  reg kill_any;
+  reg [`DL_JOB_W-1:0] kill_pick;
+
+  always @(*) begin
+    kill_any  = 1'b0;
+    kill_pick = {`DL_JOB_W{1'b0}};
+    for (n = NJOBS - 1; n >= 0; n = n - 1) begin
+      if (kill_req[n]) begin
+        kill_any  = 1'b1;
+        kill_pick = n[`DL_JOB_W-1:0];
+      end
+    end
+    kill_ack = {{(NJOBS - 1) {1'b0}}, kill_any} << kill_pick;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+      kill_job_reg   <= {`DL_JOB_W{1'b0}};
+    end else begin
+      kill_valid_reg <= kill_any;
+      if (kill_any) begin
+        kill_job_reg <= kill_pick;
+      end
+    end
+  end
+
+  assign kill_valid = kill_valid_reg;
+  assign kill_job   = kill_job_reg;
+
+  // Completions, held in a register until dl_cmpl takes them
+  reg cmp_valid_reg;
+  reg [`DL_JOB_W-1:0] cmp_job_reg;
+  reg cmp_has_job_reg;
+  reg [`DL_CELL_W-1:0] cmp_cell_reg;
+  reg [7:0] cmp_status_reg;
+  reg [7:0] cmp_code_reg;
+  reg [7:0] cmp_flags_reg;
+  reg [31:0] cmp_tag_reg;
+  reg [15:0] cmp_slot_reg;
+  reg [31:0] cmp_res_reg;
+  reg [31:0] cmp_age_reg;
+  reg [AW-1:0] cmp_err_addr_reg;
+  reg [`DL_CELL_W-1:0] cmp_pointer_reg;
+
+  wire [`DL_CELL_W:0] cmp_pick = pick(cmp_req, cmp_pointer_reg);
+  wire [`DL_CELL_W-1:0] cmp_pick_cell = cmp_pick[`DL_CELL_W-1:0];
+  wire cmp_load = cmp_pick[`DL_CELL_W] && (!cmp_valid_reg || cmp_ready);
+
+  always @(*) begin
+    cmp_ack = {{(NCELLS - 1) {1'b0}}, cmp_load} << cmp_pick_cell;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_valid_reg <= 1'b0;
+      cmp_job_reg <= {`DL_JOB_W{1'b0}};
+      cmp_has_job_reg <= 1'b0;
+      cmp_cell_reg <= {`DL_CELL_W{1'b0}};
+      cmp_status_reg <= 8'd0;
+      cmp_code_reg <= 8'd0;
+      cmp_flags_reg <= 8'd0;
+      cmp_tag_reg <= 32'd0;
+      cmp_slot_reg <= 16'd0;
+      cmp_res_reg <= 32'd0;
+      cmp_age_reg <= 32'd0;
+      cmp_err_addr_reg <= {AW{1'b0}};
+      cmp_pointer_reg <= {`DL_CELL_W{1'b0}};
+    end else begin
+      if (cmp_load) begin
+        cmp_valid_reg <= 1'b1;
+        cmp_job_reg <= c_cmp_job[cmp_pick_cell];
+        cmp_has_job_reg <= c_cmp_has_job[cmp_pick_cell];
+        cmp_cell_reg <= cmp_pick_cell;
+        cmp_status_reg <= c_cmp_status[cmp_pick_cell];
+        cmp_code_reg <= c_cmp_code[cmp_pick_cell];
+        cmp_flags_reg <= c_cmp_flags[cmp_pick_cell];
+        cmp_tag_reg <= c_cmp_tag[cmp_pick_cell];
+        cmp_slot_reg <= c_cmp_slot[cmp_pick_cell];
+        cmp_res_reg <= c_cmp_res[cmp_pick_cell];
+        cmp_age_reg <= c_cmp_age[cmp_pick_cell];
+        cmp_err_addr_reg <= c_cmp_err_addr[cmp_pick_cell];
+        cmp_pointer_reg <= cmp_pick_cell + 3'd1;
+      end else if (cmp_ready) begin
+        cmp_valid_reg <= 1'b0;
+      end else if (cmp_valid_reg && cmp_age_reg != 32'hFFFF_FFFF) begin
+        cmp_age_reg <= cmp_age_reg + 32'd1;
+      end
+    end
+  end
+
+  assign cmp_valid = cmp_valid_reg;
+  assign cmp_job = cmp_job_reg;
+  assign cmp_has_job = cmp_has_job_reg;
+  assign cmp_cell = cmp_cell_reg;
+  assign cmp_status = cmp_status_reg;
+  assign cmp_code = cmp_code_reg;
+  assign cmp_flags = cmp_flags_reg;
+  assign cmp_tag = cmp_tag_reg;
+  assign cmp_slot = cmp_slot_reg;
+  assign cmp_res = cmp_res_reg;
+  assign cmp_age = cmp_age_reg;
+  assign cmp_err_addr = cmp_err_addr_reg;
+
+  // Ring errors to dl_regs, one per cycle
+  reg err_valid_reg;
+  reg [`DL_CELL_W-1:0] err_cell_reg;
+  reg [7:0] err_code_reg;
+  reg [AW-1:0] err_addr_reg;
+  wire [`DL_CELL_W:0] err_pick = pick(err_req, {`DL_CELL_W{1'b0}});
+  wire [`DL_CELL_W-1:0] err_pick_cell = err_pick[`DL_CELL_W-1:0];
+
+  always @(*) begin
+    err_ack = {{(NCELLS - 1) {1'b0}}, err_pick[`DL_CELL_W]} << err_pick_cell;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_cell_reg  <= {`DL_CELL_W{1'b0}};
+      err_code_reg  <= 8'd0;
+      err_addr_reg  <= {AW{1'b0}};
+    end else begin
+      err_valid_reg <= err_pick[`DL_CELL_W];
+      err_cell_reg  <= err_pick_cell;
+      err_code_reg  <= c_err_code[err_pick_cell];
+      err_addr_reg  <= c_err_addr[err_pick_cell];
+    end
+  end
+
+  assign jobq_err_valid = err_valid_reg;
+  assign jobq_err_cell  = err_cell_reg;
+  assign jobq_err_code  = err_code_reg;
+  assign jobq_err_addr  = err_addr_reg;
+
+  // The weighted scheduler is not built yet, so WEIGHT is not read. Read data
+  // is routed by destination, so its job field is not needed either.
+  wire unused_inputs = ^{cell_weight, rdd_job};
+
+endmodule

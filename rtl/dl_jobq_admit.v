@@ -1,0 +1,362 @@
+// Admission state of the job a cell is admitting
+//
+// We walk the job in turns of up to eight tiles, keep the cell's single
+// H-store entry filled one block ahead, and hold the noise words of the
+// oldest turn whose blocks have not all gone to dl_chan. At most two turns
+// are open, because the noise bank serves one turn at a time.
+
+`include "dl_defs.vh"
+
+module dl_jobq_admit #(
+    parameter CELL = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Job set-up and control from the cell
+    input wire [ `DL_DATA_W-1:0] desc,
+    input wire                   setup,
+    input wire [            4:0] setup_tile_kib,
+    input wire [`DL_BEATS_W-1:0] setup_tile_beats,
+    input wire [            5:0] setup_h_beats,
+    input wire [            1:0] setup_block_kib,
+    input wire [            8:0] setup_nblocks,
+    input wire [           14:0] setup_tile_llr_bytes,
+    input wire                   setup_mode,
+    input wire                   admit_slot,
+    input wire                   admit_live,
+    input wire                   admit_kill,
+    input wire [            1:0] slot_dead,
+
+    // Reads of H and noise
+    output wire                   want_h,
+    output wire                   h_first,
+    output wire [ `DL_ADDR_W-1:0] h_addr,
+    output wire [`DL_BEATS_W-1:0] h_beats,
+    input  wire                   grant_h,
+    output wire                   want_noise,
+    output wire [ `DL_ADDR_W-1:0] noise_addr,
+    output wire [`DL_BEATS_W-1:0] noise_beats,
+    input  wire                   grant_noise,
+    output wire [            1:0] h_reading,
+    output wire [            1:0] noise_reading,
+
+    input wire                   rdd_valid,
+    input wire [            1:0] rdd_dest,
+    input wire [            2:0] rdd_dest_index,
+    input wire [`DL_BEATS_W-1:0] rdd_beat,
+    input wire [ `DL_DATA_W-1:0] rdd_data,
+    input wire                   rds_valid,
+    input wire [            1:0] rds_dest,
+    input wire [            2:0] rds_dest_index,
+    input wire                   rds_error,
+    input wire                   hdone_valid,
+    input wire [            2:0] hdone_hentry,
+
+    // Turn, tile and block admission
+    output wire                   turn_req,
+    output wire [            8:0] turn_prb0,
+    output wire [            3:0] turn_ntiles,
+    output wire [            8:0] turn_block0,
+    output wire [            3:0] turn_nblocks,
+    output wire [           17:0] turn_llr_bytes,
+    output wire [ `DL_ADDR_W-1:0] turn_iq_addr,
+    output wire [           14:0] turn_tile_stride,
+    output wire [`DL_BEATS_W-1:0] turn_tile_beats,
+    output wire [            1:0] turn_chblk,
+    output wire [            8:0] job_prb_count,
+    output wire [            4:0] job_layers,
+    output wire [            5:0] job_streams,
+    output wire [            3:0] job_symbols,
+    output wire [           31:0] job_qm,
+    output wire [           15:0] job_tp,
+    output wire                   job_mode,
+    output wire [            4:0] job_cap,
+    output wire [           31:0] job_budget,
+    output wire [ `DL_ADDR_W-1:0] job_llr_addr,
+    output wire [           31:0] job_llr_stride,
+    output wire [ `DL_ADDR_W-1:0] job_sinr_addr,
+    input  wire                   turn_taken,
+    input  wire                   tile_taken,
+
+    output wire        blk_ready,
+    output wire [ 8:0] blk_block,
+    output wire [31:0] blk_noise,
+    output wire        blk_last,
+    input  wire        blk_taken
+);
+
+  localparam [`DL_CELL_W-1:0] CELL_ID = CELL;
+
+  // H-store entry states
+  localparam [1:0] H_FREE = 2'd0;
+  localparam [1:0] H_READING = 2'd1;
+  localparam [1:0] H_LANDED = 2'd2;
+  localparam [1:0] H_SENT = 2'd3;
+
+  // Noise bank states
+  localparam [1:0] NOISE_EMPTY = 2'd0;
+  localparam [1:0] NOISE_READING = 2'd1;
+  localparam [1:0] NOISE_LANDED = 2'd2;
+
+  integer i;
+
+  // Job geometry
+  reg [4:0] tile_kib_reg;
+  reg [`DL_BEATS_W-1:0] tile_beats_reg;
+  reg [5:0] h_beats_reg;
+  reg [1:0] block_kib_reg;
+  reg [8:0] nblocks_reg;
+  reg [14:0] tile_llr_bytes_reg;
+  reg mode_reg;
+
+  // Progress
+  reg [8:0] turn_prb_reg;
+  reg [`DL_ADDR_W-1:0] iq_next_reg;
+  reg [8:0] blocks_sent_reg;
+
+  // H-store entry
+  reg [1:0] h_state_reg;
+  reg [8:0] h_block_reg;
+  reg h_slot_reg;
+  reg [8:0] h_next_reg;
+  reg [`DL_ADDR_W-1:0] h_addr_reg;
+
+  // Open turns and their noise words
+  reg [8:0] rec_block0_reg[0:1];
+  reg [3:0] rec_nblocks_reg[0:1];
+  reg [1:0] rec_count_reg;
+  reg [1:0] noise_state_reg;
+  reg noise_slot_reg;
+  reg [31:0] noise_word_reg[0:7];
+
+  // Descriptor fields
+  wire [`DL_ADDR_W-1:0] desc_iq = {desc[`DL_DESC_IQ_HI], desc[`DL_DESC_IQ_LO]};
+  wire [`DL_ADDR_W-1:0] desc_h = {desc[`DL_DESC_H_HI], desc[`DL_DESC_H_LO]};
+  wire [`DL_ADDR_W-1:0] desc_noise = {desc[`DL_DESC_NOISE_HI], desc[`DL_DESC_NOISE_LO]};
+  wire [8:0] prb_count = desc[`DL_DESC_PRB_COUNT];
+  wire [1:0] chblk = desc[`DL_DESC_CHBLK];
+
+  // Turn geometry
+  wire [8:0] prb_left = prb_count - turn_prb_reg;
+  wire [3:0] ntiles = (prb_left > 9'd8) ? 4'd8 : prb_left[3:0];
+  wire [3:0] chblk_minus_one = (4'd1 << chblk) - 4'd1;
+  wire [3:0] turn_blocks = (ntiles + chblk_minus_one) >> chblk;
+  wire [8:0] block0 = turn_prb_reg >> chblk;
+
+  // Noise read covers the beats holding the head turn's words
+  wire [8:0] noise_first = rec_block0_reg[0];
+  wire [8:0] noise_last = rec_block0_reg[0] + {5'd0, rec_nblocks_reg[0]} - 9'd1;
+  wire [4:0] noise_beat0 = noise_first[8:4];
+  wire [4:0] noise_beat1 = noise_last[8:4];
+
+  // Open turn records
+  wire record_pop = blk_taken && rec_count_reg != 2'd0 && blk_block == noise_last;
+  wire record_push_index = rec_count_reg[0] ^ record_pop;
+
+  // Noise words of the beat that fall inside the head turn
+  reg [15:0] noise_in_turn;
+  reg [8:0] noise_word_block[0:15];
+  wire [4:0] noise_rdd_beat = noise_beat0 + rdd_beat[4:0];
+  always @(*) begin
+    for (i = 0; i < 16; i = i + 1) begin
+      noise_word_block[i] = {noise_rdd_beat, i[3:0]};
+      noise_in_turn[i] = noise_word_block[i] >= noise_first && noise_word_block[i] <= noise_last;
+    end
+  end
+
+  // Inputs addressed to this cell
+  wire rdd_noise = rdd_valid && rdd_dest == `DL_RD_NOISE && rdd_dest_index == CELL_ID &&
+      noise_state_reg == NOISE_READING;
+  wire rds_h = rds_valid && rds_dest == `DL_RD_HSTORE && rds_dest_index == CELL_ID &&
+      h_state_reg == H_READING;
+  wire rds_noise = rds_valid && rds_dest == `DL_RD_NOISE && rds_dest_index == CELL_ID &&
+      noise_state_reg == NOISE_READING;
+  wire hdone_mine = hdone_valid && hdone_hentry == CELL_ID && h_state_reg == H_SENT;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile_kib_reg <= 5'd0;
+      tile_beats_reg <= {`DL_BEATS_W{1'b0}};
+      h_beats_reg <= 6'd0;
+      block_kib_reg <= 2'd0;
+      nblocks_reg <= 9'd0;
+      tile_llr_bytes_reg <= 15'd0;
+      mode_reg <= 1'b0;
+      turn_prb_reg <= 9'd0;
+      iq_next_reg <= {`DL_ADDR_W{1'b0}};
+      blocks_sent_reg <= 9'd0;
+      h_state_reg <= H_FREE;
+      h_block_reg <= 9'd0;
+      h_slot_reg <= 1'b0;
+      h_next_reg <= 9'd0;
+      h_addr_reg <= {`DL_ADDR_W{1'b0}};
+      rec_count_reg <= 2'd0;
+      rec_block0_reg[0] <= 9'd0;
+      rec_block0_reg[1] <= 9'd0;
+      rec_nblocks_reg[0] <= 4'd0;
+      rec_nblocks_reg[1] <= 4'd0;
+      noise_state_reg <= NOISE_EMPTY;
+      noise_slot_reg <= 1'b0;
+      for (i = 0; i < 8; i = i + 1) begin
+        noise_word_reg[i] <= 32'd0;
+      end
+    end else begin
+      // Validation result sets up the job
+      if (setup) begin
+        tile_kib_reg <= setup_tile_kib;
+        tile_beats_reg <= setup_tile_beats;
+        h_beats_reg <= setup_h_beats;
+        block_kib_reg <= setup_block_kib;
+        nblocks_reg <= setup_nblocks;
+        tile_llr_bytes_reg <= setup_tile_llr_bytes;
+        mode_reg <= setup_mode;
+        turn_prb_reg <= 9'd0;
+        iq_next_reg <= desc_iq;
+        blocks_sent_reg <= 9'd0;
+        h_next_reg <= 9'd0;
+        h_addr_reg <= desc_h;
+        rec_count_reg <= 2'd0;
+      end
+
+      // A turn is picked only after every tile of the previous one, so the IQ
+      // address of the next turn just follows the tiles
+      if (turn_taken) begin
+        turn_prb_reg <= turn_prb_reg + {5'd0, ntiles};
+      end
+      if (tile_taken) begin
+        iq_next_reg <= iq_next_reg + {{(`DL_ADDR_W - 15) {1'b0}}, tile_kib_reg, 10'd0};
+      end
+
+      // Open turn records, popped when a turn's last block is sent
+      if (admit_kill) begin
+        rec_count_reg <= 2'd0;
+      end else begin
+        if (record_pop) begin
+          rec_block0_reg[0]  <= rec_block0_reg[1];
+          rec_nblocks_reg[0] <= rec_nblocks_reg[1];
+        end
+        if (turn_taken) begin
+          rec_block0_reg[record_push_index]  <= block0;
+          rec_nblocks_reg[record_push_index] <= turn_blocks;
+        end
+        rec_count_reg <= rec_count_reg + {1'b0, turn_taken} - {1'b0, record_pop};
+      end
+
+      if (blk_taken) begin
+        blocks_sent_reg <= blocks_sent_reg + 9'd1;
+      end
+
+      // H-store entry
+      case (h_state_reg)
+        H_FREE: begin
+          if (grant_h) begin
+            h_state_reg <= H_READING;
+            h_block_reg <= h_next_reg;
+            h_slot_reg  <= admit_slot;
+            h_next_reg  <= h_next_reg + 9'd1;
+            h_addr_reg  <= h_addr_reg + {{(`DL_ADDR_W - 12) {1'b0}}, block_kib_reg, 10'd0};
+          end
+        end
+        H_READING: begin
+          if (rds_h) begin
+            h_state_reg <= (rds_error || slot_dead[h_slot_reg]) ? H_FREE : H_LANDED;
+          end
+        end
+        H_LANDED: begin
+          if (blk_taken) begin
+            h_state_reg <= H_SENT;
+          end else if (slot_dead[h_slot_reg]) begin
+            h_state_reg <= H_FREE;
+          end
+        end
+        H_SENT: begin
+          if (hdone_mine) begin
+            h_state_reg <= H_FREE;
+          end
+        end
+        default: h_state_reg <= H_FREE;
+      endcase
+
+      // Noise bank of the oldest open turn
+      case (noise_state_reg)
+        NOISE_EMPTY: begin
+          if (grant_noise) begin
+            noise_state_reg <= NOISE_READING;
+            noise_slot_reg  <= admit_slot;
+          end
+        end
+        NOISE_READING: begin
+          if (rds_noise) begin
+            noise_state_reg <= (rds_error || slot_dead[noise_slot_reg]) ? NOISE_EMPTY :
+                NOISE_LANDED;
+          end
+        end
+        NOISE_LANDED: begin
+          if (record_pop || slot_dead[noise_slot_reg]) begin
+            noise_state_reg <= NOISE_EMPTY;
+          end
+        end
+        default: noise_state_reg <= NOISE_EMPTY;
+      endcase
+
+      if (rdd_noise) begin
+        for (i = 0; i < 16; i = i + 1) begin
+          if (noise_in_turn[i]) begin
+            noise_word_reg[noise_word_block[i][2:0]] <= rdd_data[32*i+:32];
+          end
+        end
+      end
+    end
+  end
+
+  // Reads
+  assign want_h = admit_live && h_state_reg == H_FREE && h_next_reg < nblocks_reg;
+  assign h_first = h_next_reg == 9'd0;
+  assign h_addr = h_addr_reg;
+  assign h_beats = {3'd0, h_beats_reg};
+  assign want_noise = admit_live && rec_count_reg != 2'd0 && noise_state_reg == NOISE_EMPTY;
+  assign noise_addr = desc_noise + {{(`DL_ADDR_W - 11) {1'b0}}, noise_beat0, 6'd0};
+  assign noise_beats = (noise_beat1 == noise_beat0) ? 9'd1 : 9'd2;
+  assign h_reading = (h_state_reg == H_READING) ? (2'b01 << h_slot_reg) : 2'b00;
+  assign noise_reading = (noise_state_reg == NOISE_READING) ? (2'b01 << noise_slot_reg) : 2'b00;
+
+  // Turns
+  assign turn_req = admit_live && turn_prb_reg < prb_count && rec_count_reg != 2'd2;
+  assign turn_prb0 = turn_prb_reg;
+  assign turn_ntiles = ntiles;
+  assign turn_block0 = block0;
+  assign turn_nblocks = turn_blocks;
+  assign turn_llr_bytes = {3'd0, tile_llr_bytes_reg} * {14'd0, ntiles};
+  assign turn_iq_addr = iq_next_reg;
+  assign turn_tile_stride = {tile_kib_reg, 10'd0};
+  assign turn_tile_beats = tile_beats_reg;
+  assign turn_chblk = chblk;
+  assign job_prb_count = prb_count;
+  assign job_layers = desc[`DL_DESC_LAYERS];
+  assign job_streams = desc[`DL_DESC_STREAMS];
+  assign job_symbols = desc[`DL_DESC_SYMBOLS];
+  assign job_qm = desc[`DL_DESC_QM];
+  assign job_tp = desc[`DL_DESC_TP];
+  assign job_mode = mode_reg;
+  assign job_cap = desc[`DL_DESC_CAP];
+  assign job_budget = desc[`DL_DESC_BUDGET];
+  assign job_llr_addr = {desc[`DL_DESC_LLR_HI], desc[`DL_DESC_LLR_LO]};
+  assign job_llr_stride = desc[`DL_DESC_LLR_STRIDE];
+  assign job_sinr_addr = {desc[`DL_DESC_SINR_HI], desc[`DL_DESC_SINR_LO]};
+
+  // Block start
+  assign blk_ready = admit_live && h_state_reg == H_LANDED && h_slot_reg == admit_slot &&
+      noise_state_reg == NOISE_LANDED && rec_count_reg != 2'd0 &&
+      h_block_reg >= noise_first && h_block_reg <= noise_last;
+  assign blk_block = h_block_reg;
+  assign blk_noise = noise_word_reg[h_block_reg[2:0]];
+  assign blk_last = blocks_sent_reg + 9'd1 == nblocks_reg;
+
+  // The cell reads the remaining descriptor fields itself
+  wire unused_desc = ^{desc[`DL_DESC_CELL], desc[15:3], desc[`DL_DESC_SLOT], desc[47:32],
+      desc[63:57], desc[71:68], desc[79:78], desc[87:85], desc[95:90], desc[159:149],
+      desc[`DL_DESC_DEADLINE], desc[`DL_DESC_RSVD14], desc[`DL_DESC_TAG], desc_h[5:0],
+      rdd_beat[8:5]};
+
+endmodule
