@@ -1,0 +1,204 @@
+// Bound assertions of dl_dma: command handshakes, AXI IDs, kill and idle
+`include "dl_defs.vh"
+
+module dl_dma_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic rdc_valid,
+    input logic rdc_ready,
+    input logic [`DL_ADDR_W-1:0] rdc_addr,
+    input logic [`DL_BEATS_W-1:0] rdc_beats,
+    input logic [1:0] rdc_dest,
+    input logic [`DL_JOB_W-1:0] rdc_job,
+    input logic rdc_urgent,
+    input logic irc_valid,
+    input logic irc_ready,
+    input logic [`DL_ADDR_W-1:0] irc_addr,
+    input logic [`DL_BEATS_W-1:0] irc_beats,
+    input logic [`DL_JOB_W-1:0] irc_job,
+    input logic rdd_valid,
+    input logic [`DL_JOB_W-1:0] rdd_job,
+    input logic rds_valid,
+    input logic [`DL_JOB_W-1:0] rds_job,
+    input logic [1:0] wrc_valid,
+    input logic [1:0] wrc_ready,
+    input logic [2*`DL_ADDR_W-1:0] wrc_addr,
+    input logic [2*`DL_BEATS_W-1:0] wrc_beats,
+    input logic [1:0] wrd_valid,
+    input logic [1:0] wrd_ready,
+    input logic [2*`DL_DATA_W-1:0] wrd_data,
+    input logic [2*`DL_STRB_W-1:0] wrd_strb,
+    input logic wrs_valid,
+    input logic wrs_src,
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job,
+    input logic dma_idle,
+    input logic [`DL_AXI_ID_W-1:0] m_axi_arid,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [`DL_AXI_ID_W-1:0] m_axi_rid,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic m_axi_rlast,
+    input logic [`DL_AXI_ID_W-1:0] m_axi_awid,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic m_axi_wvalid,
+    input logic [`DL_AXI_ID_W-1:0] m_axi_bid,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready
+);
+
+  // Open transactions by ID
+  logic [15:0] reads_open;
+  logic [ 7:0] writes_open;
+  logic [ 5:0] write_cmds_open[2];
+  logic [ 6:0] read_cmds_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_open <= '0;
+      writes_open <= '0;
+      write_cmds_open[0] <= '0;
+      write_cmds_open[1] <= '0;
+      read_cmds_open <= '0;
+    end else begin
+      read_cmds_open <= read_cmds_open + 7'(rdc_valid && rdc_ready) + 7'(irc_valid && irc_ready) -
+          7'(rds_valid);
+      for (int id = 0; id < 16; id++) begin
+        if (m_axi_arvalid && m_axi_arready && m_axi_arid == id) reads_open[id] <= 1'b1;
+        else if (m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == id)
+          reads_open[id] <= 1'b0;
+      end
+      for (int id = 0; id < 8; id++) begin
+        if (m_axi_awvalid && m_axi_awready && m_axi_awid == id) writes_open[id] <= 1'b1;
+        else if (m_axi_bvalid && m_axi_bready && m_axi_bid == id) writes_open[id] <= 1'b0;
+      end
+      for (int s = 0; s < 2; s++) begin
+        write_cmds_open[s] <= write_cmds_open[s] + 6'(wrc_valid[s] && wrc_ready[s]) -
+            6'(wrs_valid && wrs_src == s);
+      end
+    end
+  end
+
+  // Nothing leaves while in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+    !rst_n |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !rdd_valid && !rds_valid && !wrs_valid);
+
+  // dl_tile holds its IQ command until it is taken
+  a_irc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    irc_valid && !irc_ready |=> irc_valid && $stable(
+      {irc_addr, irc_beats, irc_job}
+  ));
+
+  a_rdc_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) rdc_valid |-> rdc_beats != 0);
+
+  a_irc_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) irc_valid |-> irc_beats != 0);
+
+  for (genvar s = 0; s < 2; s++) begin : g_src
+    a_wrc_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wrc_valid[s] && !wrc_ready[s] |=> wrc_valid[s] &&
+          $stable(
+        {wrc_addr[s*`DL_ADDR_W+:`DL_ADDR_W], wrc_beats[s*`DL_BEATS_W+:`DL_BEATS_W]}
+    ));
+
+    a_wrd_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wrd_valid[s] && !wrd_ready[s] |=> wrd_valid[s] &&
+          $stable(
+        {wrd_data[s*`DL_DATA_W+:`DL_DATA_W], wrd_strb[s*`DL_STRB_W+:`DL_STRB_W]}
+    ));
+
+    a_wrc_beats :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wrc_valid[s] |-> wrc_beats[s*`DL_BEATS_W+:`DL_BEATS_W] != 0);
+
+    // One status per command, never more
+    a_wrs_balance :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wrs_valid && wrs_src == s |-> write_cmds_open[s] != 0);
+  end
+
+  // IDs: reads 0 to 15, writes 0 to 7, never two open at once
+  a_arid_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid < 16);
+
+  a_awid_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awid < 8);
+
+  a_arid_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && m_axi_arready |-> !reads_open[m_axi_arid[3:0]]);
+
+  a_awid_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && m_axi_awready |-> !writes_open[m_axi_awid[2:0]]);
+
+  // No data of a job after its kill pulse, but every command still reports
+  a_kill_rdd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kill_valid |-> !(rdd_valid && rdd_job == kill_job));
+
+  a_rds_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) rds_valid |-> read_cmds_open != 0);
+
+  // Idle means no transaction open
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_idle |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && reads_open == 0 && writes_open == 0 &&
+        read_cmds_open == 0);
+
+endmodule
+
+bind dl_dma dl_dma_checker u_dl_dma_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rdc_valid(rdc_valid),
+    .rdc_ready(rdc_ready),
+    .rdc_addr(rdc_addr),
+    .rdc_beats(rdc_beats),
+    .rdc_dest(rdc_dest),
+    .rdc_job(rdc_job),
+    .rdc_urgent(rdc_urgent),
+    .irc_valid(irc_valid),
+    .irc_ready(irc_ready),
+    .irc_addr(irc_addr),
+    .irc_beats(irc_beats),
+    .irc_job(irc_job),
+    .rdd_valid(rdd_valid),
+    .rdd_job(rdd_job),
+    .rds_valid(rds_valid),
+    .rds_job(rds_job),
+    .wrc_valid(wrc_valid),
+    .wrc_ready(wrc_ready),
+    .wrc_addr(wrc_addr),
+    .wrc_beats(wrc_beats),
+    .wrd_valid(wrd_valid),
+    .wrd_ready(wrd_ready),
+    .wrd_data(wrd_data),
+    .wrd_strb(wrd_strb),
+    .wrs_valid(wrs_valid),
+    .wrs_src(wrs_src),
+    .kill_valid(kill_valid),
+    .kill_job(kill_job),
+    .dma_idle(dma_idle),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready)
+);

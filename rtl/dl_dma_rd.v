@@ -1,0 +1,538 @@
+`include "dl_defs.vh"
+
+// DMA read engine
+//
+// Read commands from dl_jobq and dl_tile are held in a command table and cut
+// into bursts by two cutters, one for urgent commands and one for the rest, and
+// the urgent cutter wins the AR channel. Every burst takes one of 16 IDs, and R
+// beats are routed by ID, so bursts may return interleaved. A command reports
+// its status once its last burst has returned. A killed command issues no
+// further bursts and its data is dropped, but it still reports once drained, so
+// the issuer can count its reads home.
+module dl_dma_rd (
+    input wire clk,
+    input wire rst_n,
+
+    // Commands from dl_jobq
+    input wire rdc_valid,
+    output wire rdc_ready,
+    input wire [`DL_ADDR_W-1:0] rdc_addr,
+    input wire [`DL_BEATS_W-1:0] rdc_beats,
+    input wire [1:0] rdc_dest,
+    input wire [2:0] rdc_dest_index,
+    input wire [`DL_JOB_W-1:0] rdc_job,
+    input wire rdc_urgent,
+    input wire [`DL_ADDR_W-1:0] rdc_win_base,
+    input wire [`DL_ADDR_W-1:0] rdc_win_limit,
+
+    // IQ commands from dl_tile
+    input wire irc_valid,
+    output wire irc_ready,
+    input wire [`DL_ADDR_W-1:0] irc_addr,
+    input wire [`DL_BEATS_W-1:0] irc_beats,
+    input wire [2:0] irc_dest_index,
+    input wire [`DL_JOB_W-1:0] irc_job,
+    input wire [`DL_ADDR_W-1:0] irc_win_base,
+    input wire [`DL_ADDR_W-1:0] irc_win_limit,
+
+    // Read data
+    output wire rdd_valid,
+    output wire [1:0] rdd_dest,
+    output wire [2:0] rdd_dest_index,
+    output wire [`DL_BEATS_W-1:0] rdd_beat,
+    output wire [`DL_DATA_W-1:0] rdd_data,
+    output wire [`DL_JOB_W-1:0] rdd_job,
+
+    // Read status
+    output wire rds_valid,
+    output wire [`DL_JOB_W-1:0] rds_job,
+    output wire [1:0] rds_dest,
+    output wire [2:0] rds_dest_index,
+    output wire rds_error,
+    output wire [`DL_ADDR_W-1:0] rds_err_addr,
+    output wire rds_err_window,
+
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+
+    // AXI4 read channels
+    output wire [`DL_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`DL_ADDR_W-1:0] m_axi_araddr,
+    output wire [7:0] m_axi_arlen,
+    output wire m_axi_arvalid,
+    input wire m_axi_arready,
+    input wire [`DL_AXI_ID_W-1:0] m_axi_rid,
+    input wire [`DL_DATA_W-1:0] m_axi_rdata,
+    input wire [1:0] m_axi_rresp,
+    input wire m_axi_rlast,
+    input wire m_axi_rvalid,
+    output wire m_axi_rready,
+
+    output wire idle
+);
+
+  localparam CMD_N = 32;
+  localparam CMD_W = 5;
+  localparam ID_N = 16;
+  localparam ID_W = 4;
+
+
+  // Command table
+  reg [CMD_N-1:0] cmd_valid_reg;
+  reg [CMD_N-1:0] cmd_cut_done_reg;
+  reg [CMD_N-1:0] cmd_killed_reg;
+  reg [CMD_N-1:0] cmd_error_reg;
+  reg [CMD_N-1:0] cmd_err_window_reg;
+  reg [`DL_JOB_W-1:0] cmd_job_reg[0:CMD_N-1];
+  reg [1:0] cmd_dest_reg[0:CMD_N-1];
+  reg [2:0] cmd_index_reg[0:CMD_N-1];
+  reg [`DL_ADDR_W-1:0] cmd_err_addr_reg[0:CMD_N-1];
+  reg [ID_W:0] cmd_count_reg[0:CMD_N-1];
+
+  // Per-ID burst state
+  reg [ID_N-1:0] id_busy_reg;
+  reg [ID_N-1:0] id_error_reg;
+  reg [ID_N-1:0] id_killed_reg;
+  reg [CMD_W-1:0] id_cmd_reg[0:ID_N-1];
+  reg [`DL_JOB_W-1:0] id_job_reg[0:ID_N-1];
+  reg [1:0] id_dest_reg[0:ID_N-1];
+  reg [2:0] id_index_reg[0:ID_N-1];
+  reg [`DL_BEATS_W-1:0] id_offset_reg[0:ID_N-1];
+  reg [3:0] id_count_reg[0:ID_N-1];
+  reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
+
+  // Free command entry
+  reg cmd_free_found;
+  reg [CMD_W-1:0] cmd_free_index;
+  always @(*) begin : free_command
+    integer i;
+    cmd_free_found = 1'b0;
+    cmd_free_index = {CMD_W{1'b0}};
+    for (i = CMD_N - 1; i >= 0; i = i - 1) begin
+      if (!cmd_valid_reg[i]) begin
+        cmd_free_found = 1'b1;
+        cmd_free_index = i[CMD_W-1:0];
+      end
+    end
+  end
+
+  // Free ID
+  reg id_free_found;
+  reg [ID_W-1:0] id_free_index;
+  always @(*) begin : free_id
+    integer i;
+    id_free_found = 1'b0;
+    id_free_index = {ID_W{1'b0}};
+    for (i = ID_N - 1; i >= 0; i = i - 1) begin
+      if (!id_busy_reg[i]) begin
+        id_free_found = 1'b1;
+        id_free_index = i[ID_W-1:0];
+      end
+    end
+  end
+
+  // Command intake
+  wire urgent_cmd_ready;
+  wire normal_cmd_ready;
+  reg  prefer_irc_reg;
+
+  wire load_urgent = rdc_valid && rdc_urgent && urgent_cmd_ready && cmd_free_found;
+  wire rdc_normal_ok = normal_cmd_ready && cmd_free_found && (!irc_valid || !prefer_irc_reg);
+  wire load_rdc_normal = rdc_valid && !rdc_urgent && rdc_normal_ok;
+  wire irc_ok = normal_cmd_ready && cmd_free_found && !load_urgent && !load_rdc_normal;
+  wire load_irc = irc_valid && irc_ok;
+  wire load_any = load_urgent || load_rdc_normal || load_irc;
+
+  assign rdc_ready = rdc_urgent ? (urgent_cmd_ready && cmd_free_found) : rdc_normal_ok;
+  assign irc_ready = irc_ok;
+
+  wire [`DL_JOB_W-1:0] load_job = load_irc ? irc_job : rdc_job;
+  wire [1:0] load_dest = load_irc ? `DL_RD_IQ : rdc_dest;
+  wire [2:0] load_index = load_irc ? irc_dest_index : rdc_dest_index;
+
+  wire normal_cmd_valid = load_rdc_normal || load_irc;
+  wire [`DL_ADDR_W-1:0] normal_addr = load_irc ? irc_addr : rdc_addr;
+  wire [`DL_BEATS_W-1:0] normal_beats = load_irc ? irc_beats : rdc_beats;
+  wire [`DL_ADDR_W-1:0] normal_win_base = load_irc ? irc_win_base : rdc_win_base;
+  wire [`DL_ADDR_W-1:0] normal_win_limit = load_irc ? irc_win_limit : rdc_win_limit;
+
+  // Cutters
+  wire urgent_valid;
+  wire urgent_ready;
+  wire [`DL_ADDR_W-1:0] urgent_addr;
+  wire [3:0] urgent_len;
+  wire [`DL_BEATS_W-1:0] urgent_offset;
+  wire urgent_last;
+  wire urgent_in_window;
+  wire [CMD_W-1:0] urgent_tag;
+
+  wire normal_valid;
+  wire normal_ready;
+  wire [`DL_ADDR_W-1:0] normal_addr_out;
+  wire [3:0] normal_len;
+  wire [`DL_BEATS_W-1:0] normal_offset;
+  wire normal_last;
+  wire normal_in_window;
+  wire [CMD_W-1:0] normal_tag;
+
+  dl_dma_cut #(
+      .TAG_W(CMD_W)
+  ) u_cut_urgent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(load_urgent),
+      .cmd_ready(urgent_cmd_ready),
+      .cmd_addr(rdc_addr),
+      .cmd_beats(rdc_beats),
+      .cmd_win_base(rdc_win_base),
+      .cmd_win_limit(rdc_win_limit),
+      .cmd_tag(cmd_free_index),
+      .burst_valid(urgent_valid),
+      .burst_ready(urgent_ready),
+      .burst_addr(urgent_addr),
+      .burst_len(urgent_len),
+      .burst_offset(urgent_offset),
+      .burst_last(urgent_last),
+      .burst_in_window(urgent_in_window),
+      .burst_tag(urgent_tag)
+  );
+
+  dl_dma_cut #(
+      .TAG_W(CMD_W)
+  ) u_cut_normal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(normal_cmd_valid),
+      .cmd_ready(normal_cmd_ready),
+      .cmd_addr(normal_addr),
+      .cmd_beats(normal_beats),
+      .cmd_win_base(normal_win_base),
+      .cmd_win_limit(normal_win_limit),
+      .cmd_tag(cmd_free_index),
+      .burst_valid(normal_valid),
+      .burst_ready(normal_ready),
+      .burst_addr(normal_addr_out),
+      .burst_len(normal_len),
+      .burst_offset(normal_offset),
+      .burst_last(normal_last),
+      .burst_in_window(normal_in_window),
+      .burst_tag(normal_tag)
+  );
+
+  // Issue or drop
+  reg ar_valid_reg;
+  reg [ID_W-1:0] ar_id_reg;
+  reg [`DL_ADDR_W-1:0] ar_addr_reg;
+  reg [3:0] ar_len_reg;
+
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+
+  wire urgent_dead = cmd_error_reg[urgent_tag] || cmd_killed_reg[urgent_tag] ||
+      (kill_valid && (kill_job == cmd_job_reg[urgent_tag]));
+  wire normal_dead = cmd_error_reg[normal_tag] || cmd_killed_reg[normal_tag] ||
+      (kill_valid && (kill_job == cmd_job_reg[normal_tag]));
+  wire urgent_drop = urgent_dead || !urgent_in_window;
+  wire normal_drop = normal_dead || !normal_in_window;
+
+  wire urgent_issue = urgent_valid && !urgent_drop && ar_free && id_free_found;
+  wire normal_issue = normal_valid && !normal_drop && ar_free && id_free_found &&
+      !(urgent_valid && !urgent_drop);
+
+  assign urgent_ready = urgent_drop || urgent_issue;
+  assign normal_ready = normal_drop || normal_issue;
+
+  wire urgent_take = urgent_valid && urgent_ready;
+  wire normal_take = normal_valid && normal_ready;
+  wire urgent_refused = urgent_valid && !urgent_dead && !urgent_in_window;
+  wire normal_refused = normal_valid && !normal_dead && !normal_in_window;
+
+  wire issue = urgent_issue || normal_issue;
+  wire [CMD_W-1:0] issue_cmd = urgent_issue ? urgent_tag : normal_tag;
+  wire [`DL_ADDR_W-1:0] issue_addr = urgent_issue ? urgent_addr : normal_addr_out;
+  wire [3:0] issue_len = urgent_issue ? urgent_len : normal_len;
+  wire [`DL_BEATS_W-1:0] issue_offset = urgent_issue ? urgent_offset : normal_offset;
+
+  // R capture
+  reg r_valid_reg;
+  reg [`DL_AXI_ID_W-1:0] r_id_reg;
+  reg [`DL_DATA_W-1:0] r_data_reg;
+  reg [1:0] r_resp_reg;
+  reg r_last_reg;
+  reg r_ready_reg;
+
+  // R routing
+  wire [ID_W-1:0] r_id = r_id_reg[ID_W-1:0];
+  wire r_known = r_valid_reg && id_busy_reg[r_id];
+  wire r_bad = r_resp_reg[1];
+  wire r_killed = id_killed_reg[r_id] || (kill_valid && (kill_job == id_job_reg[r_id]));
+  wire r_deliver = r_known && !r_bad && !r_killed && !id_error_reg[r_id];
+  wire r_first_error = r_known && r_bad && !r_killed && !id_error_reg[r_id];
+  wire r_done = r_known && r_last_reg;
+  wire [CMD_W-1:0] r_cmd = id_cmd_reg[r_id];
+  wire [5:0] r_beat_in_page = id_addr_reg[r_id][11:6] + {2'b0, id_count_reg[r_id]};
+  wire [`DL_ADDR_W-1:0] r_err_addr = {id_addr_reg[r_id][`DL_ADDR_W-1:12], r_beat_in_page, 6'b0};
+
+  // Status picker
+  reg report_found;
+  reg [CMD_W-1:0] report_index;
+  always @(*) begin : pick_status
+    integer i;
+    report_found = 1'b0;
+    report_index = {CMD_W{1'b0}};
+    for (i = CMD_N - 1; i >= 0; i = i - 1) begin
+      if (cmd_valid_reg[i] && cmd_cut_done_reg[i] && (cmd_count_reg[i] == 0)) begin
+        report_found = 1'b1;
+        report_index = i[CMD_W-1:0];
+      end
+    end
+  end
+
+  // Command table update
+  always @(posedge clk) begin : command_update
+    integer i;
+    if (!rst_n) begin
+      cmd_valid_reg <= {CMD_N{1'b0}};
+      cmd_cut_done_reg <= {CMD_N{1'b0}};
+      cmd_killed_reg <= {CMD_N{1'b0}};
+      cmd_error_reg <= {CMD_N{1'b0}};
+      cmd_err_window_reg <= {CMD_N{1'b0}};
+      for (i = 0; i < CMD_N; i = i + 1) begin
+        cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
+      end
+    end else begin
+      for (i = 0; i < CMD_N; i = i + 1) begin
+        if (load_any && (cmd_free_index == i[CMD_W-1:0])) begin
+          cmd_valid_reg[i] <= 1'b1;
+          cmd_cut_done_reg[i] <= 1'b0;
+          cmd_killed_reg[i] <= kill_valid && (kill_job == load_job);
+          cmd_error_reg[i] <= 1'b0;
+          cmd_err_window_reg[i] <= 1'b0;
+          cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
+        end else if (cmd_valid_reg[i]) begin
+          if (kill_valid && (kill_job == cmd_job_reg[i])) begin
+            cmd_killed_reg[i] <= 1'b1;
+          end
+
+          if ((urgent_take && urgent_last && (urgent_tag == i[CMD_W-1:0])) ||
+              (normal_take && normal_last && (normal_tag == i[CMD_W-1:0]))) begin
+            cmd_cut_done_reg[i] <= 1'b1;
+          end
+
+          if (issue && (issue_cmd == i[CMD_W-1:0]) && !(r_done && (r_cmd == i[CMD_W-1:0]))) begin
+            cmd_count_reg[i] <= cmd_count_reg[i] + 1'b1;
+          end else if (!(issue && (issue_cmd == i[CMD_W-1:0])) && r_done && (r_cmd == i[CMD_W-1:0])) begin
+            cmd_count_reg[i] <= cmd_count_reg[i] - 1'b1;
+          end
+
+          // First error wins
+          if (!cmd_error_reg[i]) begin
+            if (r_first_error && (r_cmd == i[CMD_W-1:0])) begin
+              cmd_error_reg[i] <= 1'b1;
+              cmd_err_addr_reg[i] <= r_err_addr;
+            end else if (urgent_refused && (urgent_tag == i[CMD_W-1:0])) begin
+              cmd_error_reg[i] <= 1'b1;
+              cmd_err_window_reg[i] <= 1'b1;
+              cmd_err_addr_reg[i] <= urgent_addr;
+            end else if (normal_refused && (normal_tag == i[CMD_W-1:0])) begin
+              cmd_error_reg[i] <= 1'b1;
+              cmd_err_window_reg[i] <= 1'b1;
+              cmd_err_addr_reg[i] <= normal_addr_out;
+            end
+          end
+
+          if (report_found && (report_index == i[CMD_W-1:0])) begin
+            cmd_valid_reg[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_any) begin
+      cmd_job_reg[cmd_free_index] <= load_job;
+      cmd_dest_reg[cmd_free_index] <= load_dest;
+      cmd_index_reg[cmd_free_index] <= load_index;
+      cmd_err_addr_reg[cmd_free_index] <= {`DL_ADDR_W{1'b0}};
+    end
+  end
+
+  // AR channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue && ar_free) begin
+      ar_id_reg   <= id_free_index;
+      ar_addr_reg <= issue_addr;
+      ar_len_reg  <= issue_len;
+    end
+  end
+
+  // ID table update
+  always @(posedge clk) begin : id_update
+    integer i;
+    if (!rst_n) begin
+      id_busy_reg   <= {ID_N{1'b0}};
+      id_error_reg  <= {ID_N{1'b0}};
+      id_killed_reg <= {ID_N{1'b0}};
+    end else begin
+      for (i = 0; i < ID_N; i = i + 1) begin
+        if (issue && (id_free_index == i[ID_W-1:0])) begin
+          id_busy_reg[i]   <= 1'b1;
+          id_error_reg[i]  <= 1'b0;
+          id_killed_reg[i] <= 1'b0;
+        end else if (id_busy_reg[i]) begin
+          if (kill_valid && (kill_job == id_job_reg[i])) begin
+            id_killed_reg[i] <= 1'b1;
+          end
+
+          if (r_known && (r_id == i[ID_W-1:0])) begin
+            if (r_bad) begin
+              id_error_reg[i] <= 1'b1;
+            end
+
+            if (r_last_reg) begin
+              id_busy_reg[i] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : id_fields
+    integer i;
+    for (i = 0; i < ID_N; i = i + 1) begin
+      if (issue && (id_free_index == i[ID_W-1:0])) begin
+        id_cmd_reg[i] <= issue_cmd;
+        id_job_reg[i] <= cmd_job_reg[issue_cmd];
+        id_dest_reg[i] <= cmd_dest_reg[issue_cmd];
+        id_index_reg[i] <= cmd_index_reg[issue_cmd];
+        id_offset_reg[i] <= issue_offset;
+        id_count_reg[i] <= 4'd0;
+        id_addr_reg[i] <= issue_addr;
+      end else if (r_known && (r_id == i[ID_W-1:0])) begin
+        id_count_reg[i] <= id_count_reg[i] + 4'd1;
+      end
+    end
+  end
+
+  // R channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+      r_ready_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= m_axi_rvalid && r_ready_reg;
+      r_ready_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && r_ready_reg) begin
+      r_id_reg   <= m_axi_rid;
+      r_data_reg <= m_axi_rdata;
+      r_resp_reg <= m_axi_rresp;
+      r_last_reg <= m_axi_rlast;
+    end
+  end
+
+  // Read data out
+  reg rdd_valid_reg;
+  reg [1:0] rdd_dest_reg;
+  reg [2:0] rdd_index_reg;
+  reg [`DL_BEATS_W-1:0] rdd_beat_reg;
+  reg [`DL_DATA_W-1:0] rdd_data_reg;
+  reg [`DL_JOB_W-1:0] rdd_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdd_valid_reg <= 1'b0;
+    end else begin
+      rdd_valid_reg <= r_deliver;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_deliver) begin
+      rdd_dest_reg  <= id_dest_reg[r_id];
+      rdd_index_reg <= id_index_reg[r_id];
+      rdd_beat_reg  <= id_offset_reg[r_id] + {5'b0, id_count_reg[r_id]};
+      rdd_data_reg  <= r_data_reg;
+      rdd_job_reg   <= id_job_reg[r_id];
+    end
+  end
+
+  // Read status out
+  reg rds_valid_reg;
+  reg [`DL_JOB_W-1:0] rds_job_reg;
+  reg [1:0] rds_dest_reg;
+  reg [2:0] rds_index_reg;
+  reg rds_error_reg;
+  reg [`DL_ADDR_W-1:0] rds_err_addr_reg;
+  reg rds_err_window_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rds_valid_reg <= 1'b0;
+    end else begin
+      rds_valid_reg <= report_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report_found) begin
+      rds_job_reg <= cmd_job_reg[report_index];
+      rds_dest_reg <= cmd_dest_reg[report_index];
+      rds_index_reg <= cmd_index_reg[report_index];
+      rds_error_reg <= cmd_error_reg[report_index];
+      rds_err_addr_reg <= cmd_err_addr_reg[report_index];
+      rds_err_window_reg <= cmd_err_window_reg[report_index];
+    end
+  end
+
+  // Arbitration between dl_tile and non-urgent dl_jobq commands
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_irc_reg <= 1'b0;
+    end else if (load_rdc_normal) begin
+      prefer_irc_reg <= 1'b1;
+    end else if (load_irc) begin
+      prefer_irc_reg <= 1'b0;
+    end
+  end
+
+  wire unused_r_bits = &{1'b0, r_id_reg[`DL_AXI_ID_W-1], r_resp_reg[0]};
+
+  // Hide a beat of a job killed in this very cycle, so that no reader sees
+  // one after the kill pulse.
+  assign rdd_valid = rdd_valid_reg && !(kill_valid && (kill_job == rdd_job_reg));
+  assign rdd_dest = rdd_dest_reg;
+  assign rdd_dest_index = rdd_index_reg;
+  assign rdd_beat = rdd_beat_reg;
+  assign rdd_data = rdd_data_reg;
+  assign rdd_job = rdd_job_reg;
+
+  assign rds_valid = rds_valid_reg;
+  assign rds_job = rds_job_reg;
+  assign rds_dest = rds_dest_reg;
+  assign rds_dest_index = rds_index_reg;
+  assign rds_error = rds_error_reg;
+  assign rds_err_addr = rds_err_addr_reg;
+  assign rds_err_window = rds_err_window_reg;
+
+  assign m_axi_arid = {1'b0, ar_id_reg};
+  assign m_axi_araddr = ar_addr_reg;
+  assign m_axi_arlen = {4'b0, ar_len_reg};
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_rready = r_ready_reg;
+
+  assign idle = !(|cmd_valid_reg) && !ar_valid_reg && !r_valid_reg;
+
+endmodule

@@ -1,0 +1,46 @@
++incdir+rtl
+rtl/dl_defs.vh
+rtl/ram/dl_ram_1r1w.v
+rtl/ram/dl_ram_sp.v
+rtl/dl_chan.v
+rtl/dl_chan_ainv.v
+rtl/dl_chan_aterm.v
+rtl/dl_chan_coef.v
+rtl/dl_chan_gram.v
+rtl/dl_chan_layer.v
+rtl/dl_chan_ldl.v
+rtl/dl_chan_log2.v
+rtl/dl_chan_lscale.v
+rtl/dl_chan_mac.v
+rtl/dl_chan_post.v
+rtl/dl_chan_tree.v
+rtl/dl_cmpl.v
+rtl/dl_dma.v
+rtl/dl_dma_cut.v
+rtl/dl_dma_rd.v
+rtl/dl_dma_wr.v
+rtl/dl_jobq.v
+rtl/dl_jobq_admit.v
+rtl/dl_jobq_cell.v
+rtl/dl_jobq_check.v
+rtl/dl_las.v
+rtl/dl_las_engine.v
+rtl/dl_las_lane.v
+rtl/dl_las_queue.v
+rtl/dl_las_tree.v
+rtl/dl_mf.v
+rtl/dl_mf_array.v
+rtl/dl_mf_gd.v
+rtl/dl_mf_result.v
+rtl/dl_recip.v
+rtl/dl_regs.v
+rtl/dl_soft.v
+rtl/dl_soft_coord.v
+rtl/dl_soft_fifo.v
+rtl/dl_tile.v
+rtl/dl_tile_drain.v
+rtl/dl_tile_iq.v
+rtl/dl_tile_pack.v
+rtl/dl_tile_turns.v
+rtl/dl_top.v
+rtl/dl_top_reduced.v

@@ -1,0 +1,369 @@
+`include "dl_defs.vh"
+
+// Turn drain of dl_tile
+//
+// The oldest turn is written once all of its LLRs and SINR records are in.
+// We walk its rows layer by layer and symbol by symbol, issue one write
+// command per row (the row spans every tile of the turn) and feed the row's
+// staged REs to the packer in groups of eight, then write the turn's SINR
+// records as one more command. The staging is released and the turn reported
+// after the last write status has come back.
+module dl_tile_drain (
+    input wire clk,
+    input wire rst_n,
+
+    // Oldest turn
+    input wire tail_valid,
+    input wire tail_complete,
+    input wire tail_killed,
+    input wire [2:0] tail_index,
+    input wire [`DL_JOB_W-1:0] tail_job,
+    input wire [`DL_CELL_W-1:0] tail_cell,
+    input wire [3:0] tail_ntiles,
+    input wire [8:0] tail_prb0,
+    input wire [8:0] tail_block0,
+    input wire [3:0] tail_nblocks,
+    input wire [4:0] tail_layers,
+    input wire [31:0] tail_qm,
+    input wire [3:0] tail_symbols,
+    input wire [8:0] tail_prb_count,
+    input wire [`DL_ADDR_W-1:0] tail_llr_addr,
+    input wire [31:0] tail_llr_stride,
+    input wire [`DL_ADDR_W-1:0] tail_sinr_addr,
+    input wire [`DL_ADDR_W-1:0] tail_win_base,
+    input wire [`DL_ADDR_W-1:0] tail_win_limit,
+    input wire [8:0] tail_base_group,
+    input wire [3:0] tail_row_groups,
+    input wire [10:0] tail_res,
+    output wire release_tail,
+
+    // Staging reads
+    output wire stage_rd_en,
+    output wire [8:0] stage_rd_group,
+    output wire sinr_rd_en,
+    output wire [5:0] sinr_rd_addr,
+
+    // Packer requests
+    output wire req_valid,
+    output wire req_sinr,
+    output wire [3:0] req_layer,
+    output wire [1:0] req_qm,
+    output wire [3:0] req_count,
+    output wire req_first,
+    output wire req_last,
+    output wire [5:0] req_offset,
+    input wire [4:0] room,
+    input wire pack_busy,
+
+    // Write commands and status
+    output wire wrc_valid,
+    input wire wrc_ready,
+    output wire [`DL_ADDR_W-1:0] wrc_addr,
+    output wire [`DL_BEATS_W-1:0] wrc_beats,
+    output wire [`DL_JOB_W-1:0] wrc_job,
+    output wire [`DL_CELL_W-1:0] wrc_cell,
+    output wire [`DL_ADDR_W-1:0] wrc_win_base,
+    output wire [`DL_ADDR_W-1:0] wrc_win_limit,
+    input wire wrs_valid,
+    input wire wrs_src,
+    input wire wrs_error,
+    input wire [`DL_ADDR_W-1:0] wrs_err_addr,
+    input wire wrs_err_window,
+
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+
+    // Turn done
+    output wire turn_done_valid,
+    output wire [`DL_JOB_W-1:0] turn_done_job,
+    output wire turn_done_error,
+    output wire [`DL_ADDR_W-1:0] turn_done_err_addr,
+    output wire turn_done_err_window,
+    output wire [15:0] turn_done_res
+);
+
+  localparam STAGE_GROUPS = 2 * 14 * 12;
+
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_LAYER = 4'd1;
+  localparam [3:0] S_ROW = 4'd2;
+  localparam [3:0] S_CMD = 4'd3;
+  localparam [3:0] S_DATA = 4'd4;
+  localparam [3:0] S_SINR_ROW = 4'd5;
+  localparam [3:0] S_SINR_CMD = 4'd6;
+  localparam [3:0] S_SINR_DATA = 4'd7;
+  localparam [3:0] S_WAIT = 4'd8;
+  localparam [3:0] S_DONE = 4'd9;
+
+  reg [3:0] state_reg;
+  reg [3:0] state_next;
+
+  reg [3:0] layer_reg;
+  reg [3:0] symbol_reg;
+  reg [3:0] group_reg;
+  reg [1:0] qm_code_reg;
+  reg [`DL_ADDR_W-1:0] layer_base_reg;
+  reg [`DL_ADDR_W-1:0] row_addr_reg;
+  reg [8:0] row_group_reg;
+  reg [14:0] prb_offset_reg;
+  reg [14:0] symbol_step_reg;
+  reg [9:0] row_bytes_reg;
+  reg stop_reg;
+  reg rows_done_reg;
+  reg error_reg;
+  reg [`DL_ADDR_W-1:0] err_addr_reg;
+  reg err_window_reg;
+  reg [7:0] outstanding_reg;
+
+  reg wrc_valid_reg;
+  reg [`DL_ADDR_W-1:0] wrc_addr_reg;
+  reg [`DL_BEATS_W-1:0] wrc_beats_reg;
+
+  reg done_valid_reg;
+  reg [`DL_JOB_W-1:0] done_job_reg;
+  reg done_error_reg;
+  reg [`DL_ADDR_W-1:0] done_err_addr_reg;
+  reg done_err_window_reg;
+  reg [15:0] done_res_reg;
+
+  function [14:0] times_qm;
+    input [11:0] value;
+    input [1:0] code;
+    begin
+      case (code)
+        `DL_QM_QPSK: times_qm = {2'b0, value, 1'b0};
+        `DL_QM_16QAM: times_qm = {1'b0, value, 2'b0};
+        `DL_QM_64QAM: times_qm = {1'b0, value, 2'b0} + {2'b0, value, 1'b0};
+        default: times_qm = {value, 3'b0};
+      endcase
+    end
+  endfunction
+
+  // Turn shape
+  wire [11:0] prb0_res = {tail_prb0, 3'b0} + {1'b0, tail_prb0, 2'b0};
+  wire [11:0] prb_count_res = {tail_prb_count, 3'b0} + {1'b0, tail_prb_count, 2'b0};
+  wire [11:0] row_res = {5'b0, tail_ntiles, 3'b0} + {6'b0, tail_ntiles, 2'b0};
+  wire [1:0] layer_qm = tail_qm[{layer_reg, 1'b0}+:2];
+  wire [14:0] layer_row_bytes = times_qm(row_res, layer_qm);
+
+  // Row position
+  wire last_group = (group_reg == tail_row_groups - 4'd1);
+  wire last_symbol = (symbol_reg == tail_symbols - 4'd1);
+  wire last_layer = ({1'b0, layer_reg} == tail_layers - 5'd1);
+  wire last_record = (group_reg == tail_nblocks - 4'd1);
+  wire [9:0] group_sum = {1'b0, row_group_reg} + {6'b0, group_reg};
+  wire [8:0] group_addr = (group_sum >= STAGE_GROUPS) ? group_sum[8:0] - STAGE_GROUPS[8:0] :
+      group_sum[8:0];
+  wire [9:0] next_row_sum = {1'b0, row_group_reg} + {6'b0, tail_row_groups};
+  wire [8:0] next_row_group = (next_row_sum >= STAGE_GROUPS) ?
+      next_row_sum[8:0] - STAGE_GROUPS[8:0] : next_row_sum[8:0];
+  wire [10:0] row_span = {5'b0, row_addr_reg[5:0]} + {1'b0, row_bytes_reg} + 11'd63;
+  wire unused_bits = &{1'b0, layer_row_bytes[14:10], row_span[5:0]};
+
+  wire [1:0] need = last_group ? 2'd2 : 2'd1;
+  wire room_ok = (room >= {3'b0, need});
+  wire llr_issue = (state_reg == S_DATA) && room_ok;
+  wire sinr_issue = (state_reg == S_SINR_DATA) && room_ok;
+  wire wrc_free = !wrc_valid_reg;
+  wire wrc_load = ((state_reg == S_CMD) || (state_reg == S_SINR_CMD)) && !stop_reg && wrc_free;
+  wire wrs_ours = wrs_valid && (wrs_src == `DL_WR_TILE);
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      S_IDLE: begin
+        if (tail_valid && (tail_killed || tail_complete)) begin
+          state_next = tail_killed ? S_WAIT : S_LAYER;
+        end
+      end
+      S_LAYER: state_next = S_ROW;
+      S_ROW: state_next = S_CMD;
+      S_CMD: begin
+        if (stop_reg) begin
+          state_next = S_WAIT;
+        end else if (wrc_free) begin
+          state_next = S_DATA;
+        end
+      end
+      S_DATA: begin
+        if (llr_issue && last_group) begin
+          if (!last_symbol) begin
+            state_next = S_ROW;
+          end else if (!last_layer) begin
+            state_next = S_LAYER;
+          end else begin
+            state_next = S_SINR_ROW;
+          end
+        end
+      end
+      S_SINR_ROW: state_next = S_SINR_CMD;
+      S_SINR_CMD: begin
+        if (stop_reg) begin
+          state_next = S_WAIT;
+        end else if (wrc_free) begin
+          state_next = S_SINR_DATA;
+        end
+      end
+      S_SINR_DATA: begin
+        if (sinr_issue && last_record) begin
+          state_next = S_WAIT;
+        end
+      end
+      S_WAIT: begin
+        if (wrc_free && !pack_busy && (outstanding_reg == 8'd0)) begin
+          state_next = S_DONE;
+        end
+      end
+      S_DONE: state_next = S_IDLE;
+      default: state_next = S_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= S_IDLE;
+      wrc_valid_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      outstanding_reg <= 8'd0;
+      stop_reg <= 1'b0;
+      rows_done_reg <= 1'b0;
+      error_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      done_valid_reg <= (state_reg == S_DONE);
+
+      if (wrc_load) begin
+        wrc_valid_reg <= 1'b1;
+      end else if (wrc_ready) begin
+        wrc_valid_reg <= 1'b0;
+      end
+
+      if ((wrc_valid_reg && wrc_ready) && !wrs_ours) begin
+        outstanding_reg <= outstanding_reg + 8'd1;
+      end else if (!(wrc_valid_reg && wrc_ready) && wrs_ours) begin
+        outstanding_reg <= outstanding_reg - 8'd1;
+      end
+
+      if (state_reg == S_IDLE) begin
+        stop_reg <= 1'b0;
+        rows_done_reg <= 1'b0;
+        error_reg <= 1'b0;
+      end else begin
+        if ((kill_valid && (kill_job == tail_job)) || (wrs_ours && wrs_error)) begin
+          stop_reg <= 1'b1;
+        end
+
+        if (llr_issue && last_group && last_symbol && last_layer) begin
+          rows_done_reg <= 1'b1;
+        end
+
+        if (wrs_ours && wrs_error && !error_reg) begin
+          error_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wrs_ours && wrs_error && !error_reg) begin
+      err_addr_reg   <= wrs_err_addr;
+      err_window_reg <= wrs_err_window;
+    end
+
+    case (state_reg)
+      S_IDLE: begin
+        layer_reg <= 4'd0;
+      end
+      S_LAYER: begin
+        qm_code_reg <= layer_qm;
+        prb_offset_reg <= times_qm(prb0_res, layer_qm);
+        symbol_step_reg <= times_qm(prb_count_res, layer_qm);
+        row_bytes_reg <= layer_row_bytes[9:0];
+        layer_base_reg <= (layer_reg == 4'd0) ? tail_llr_addr :
+            layer_base_reg + {8'b0, tail_llr_stride};
+        symbol_reg <= 4'd0;
+      end
+      S_ROW: begin
+        if (symbol_reg == 4'd0) begin
+          row_addr_reg  <= layer_base_reg + {25'b0, prb_offset_reg};
+          row_group_reg <= tail_base_group;
+        end else begin
+          row_addr_reg  <= row_addr_reg + {25'b0, symbol_step_reg};
+          row_group_reg <= next_row_group;
+        end
+      end
+      S_DATA: begin
+        if (llr_issue) begin
+          if (last_group) begin
+            group_reg <= 4'd0;
+            if (last_symbol) begin
+              layer_reg <= layer_reg + 4'd1;
+            end else begin
+              symbol_reg <= symbol_reg + 4'd1;
+            end
+          end else begin
+            group_reg <= group_reg + 4'd1;
+          end
+        end
+      end
+      S_SINR_ROW: begin
+        row_addr_reg  <= tail_sinr_addr + {26'b0, tail_block0, 5'b0};
+        row_bytes_reg <= {1'b0, tail_nblocks, 5'b0};
+      end
+      S_SINR_DATA: begin
+        if (sinr_issue) begin
+          group_reg <= group_reg + 4'd1;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    if (wrc_load) begin
+      group_reg <= 4'd0;
+      wrc_addr_reg <= {row_addr_reg[`DL_ADDR_W-1:6], 6'b0};
+      wrc_beats_reg <= {4'b0, row_span[10:6]};
+    end
+
+    if (state_reg == S_DONE) begin
+      done_job_reg <= tail_job;
+      done_error_reg <= error_reg;
+      done_err_addr_reg <= error_reg ? err_addr_reg : {`DL_ADDR_W{1'b0}};
+      done_err_window_reg <= error_reg && err_window_reg;
+      done_res_reg <= (rows_done_reg && !error_reg) ? {5'b0, tail_res} : 16'd0;
+    end
+  end
+
+  assign stage_rd_en = llr_issue;
+  assign stage_rd_group = group_addr;
+  assign sinr_rd_en = sinr_issue;
+  assign sinr_rd_addr = {tail_index, group_reg[2:0]};
+
+  assign req_valid = llr_issue || sinr_issue;
+  assign req_sinr = (state_reg == S_SINR_DATA);
+  assign req_layer = layer_reg;
+  assign req_qm = qm_code_reg;
+  // A row of an odd number of tiles ends in a half group.
+  assign req_count = (last_group && tail_ntiles[0]) ? 4'd4 : 4'd8;
+  assign req_first = (group_reg == 4'd0);
+  assign req_last = (state_reg == S_SINR_DATA) ? last_record : last_group;
+  assign req_offset = row_addr_reg[5:0];
+
+  assign release_tail = (state_reg == S_DONE);
+
+  assign wrc_valid = wrc_valid_reg;
+  assign wrc_addr = wrc_addr_reg;
+  assign wrc_beats = wrc_beats_reg;
+  assign wrc_job = tail_job;
+  assign wrc_cell = tail_cell;
+  assign wrc_win_base = tail_win_base;
+  assign wrc_win_limit = tail_win_limit;
+
+  assign turn_done_valid = done_valid_reg;
+  assign turn_done_job = done_job_reg;
+  assign turn_done_error = done_error_reg;
+  assign turn_done_err_addr = done_err_addr_reg;
+  assign turn_done_err_window = done_err_window_reg;
+  assign turn_done_res = done_res_reg;
+
+endmodule

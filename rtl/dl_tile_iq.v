@@ -1,0 +1,395 @@
+`include "dl_defs.vh"
+
+// IQ input slots and H store of dl_tile
+//
+// An admitted tile takes one of four IQ slots and we issue its IQ read at
+// once. Read beats land in the slot by their beat number, and once all of a
+// tile's beats are in we stream it to dl_mf, tiles in admission order. The H
+// store holds one channel block per cell, filled by the read engine and read
+// by dl_chan with a fixed two-cycle latency.
+module dl_tile_iq (
+    input wire clk,
+    input wire rst_n,
+
+    // Admission
+    input wire adm_valid,
+    output wire adm_ready,
+    input wire [`DL_JOB_W-1:0] adm_job,
+    input wire [`DL_CELL_W-1:0] adm_cell,
+    input wire [`DL_ADDR_W-1:0] adm_iq_addr,
+    input wire [`DL_BEATS_W-1:0] adm_beats,
+    input wire [5:0] adm_streams,
+    input wire [3:0] adm_symbols,
+    input wire [`DL_TAG_W-1:0] adm_tag,
+    input wire [`DL_ADDR_W-1:0] adm_win_base,
+    input wire [`DL_ADDR_W-1:0] adm_win_limit,
+
+    // IQ read commands
+    output wire irc_valid,
+    input wire irc_ready,
+    output wire [`DL_ADDR_W-1:0] irc_addr,
+    output wire [`DL_BEATS_W-1:0] irc_beats,
+    output wire [2:0] irc_dest_index,
+    output wire [`DL_JOB_W-1:0] irc_job,
+    output wire [`DL_CELL_W-1:0] irc_cell,
+    output wire [`DL_ADDR_W-1:0] irc_win_base,
+    output wire [`DL_ADDR_W-1:0] irc_win_limit,
+
+    // Read data
+    input wire rdd_valid,
+    input wire [1:0] rdd_dest,
+    input wire [2:0] rdd_dest_index,
+    input wire [`DL_BEATS_W-1:0] rdd_beat,
+    input wire [`DL_DATA_W-1:0] rdd_data,
+    input wire [`DL_JOB_W-1:0] rdd_job,
+
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+
+    // IQ to dl_mf
+    output wire iq_valid,
+    input wire iq_ready,
+    output wire [`DL_DATA_W-1:0] iq_data,
+    output wire iq_first,
+    output wire iq_last,
+    output wire [`DL_RE_W-1:0] iq_re,
+    output wire iq_tile_last_re,
+    output wire [`DL_JOB_W-1:0] iq_job,
+    output wire [`DL_TAG_W-1:0] iq_tag,
+
+    // H store read port
+    input wire chan_h_rd,
+    input wire [2:0] chan_h_entry,
+    input wire [5:0] chan_h_beat,
+    output wire [`DL_DATA_W-1:0] chan_h_data
+);
+
+  localparam SLOTS = 4;
+  localparam SLOT_W = 2;
+  localparam SLOT_BEATS = 384;
+  localparam IQ_DEPTH = SLOTS * SLOT_BEATS;
+  localparam IQ_ADDR_W = 11;
+  localparam H_BEATS = 32;
+  localparam H_DEPTH = `DL_NCELLS * H_BEATS;
+  localparam H_ADDR_W = 8;
+  localparam OUT_N = 4;
+  localparam OUT_W = 2;
+
+
+  // Slot table
+  reg [SLOTS-1:0] slot_busy_reg;
+  reg [SLOTS-1:0] slot_killed_reg;
+  reg [SLOTS-1:0] slot_wide_reg;
+  reg [`DL_JOB_W-1:0] slot_job_reg[0:SLOTS-1];
+  reg [`DL_TAG_W-1:0] slot_tag_reg[0:SLOTS-1];
+  reg [`DL_BEATS_W-1:0] slot_beats_reg[0:SLOTS-1];
+  reg [`DL_BEATS_W-1:0] slot_received_reg[0:SLOTS-1];
+  reg [`DL_RE_W-1:0] slot_last_re_reg[0:SLOTS-1];
+
+  // Admission order
+  reg [SLOT_W-1:0] order_reg[0:SLOTS-1];
+  reg [SLOT_W-1:0] order_head_reg;
+  reg [SLOT_W-1:0] order_tail_reg;
+
+  // Free slot
+  reg slot_free_found;
+  reg [SLOT_W-1:0] slot_free_index;
+  always @(*) begin : free_slot
+    integer i;
+    slot_free_found = 1'b0;
+    slot_free_index = {SLOT_W{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!slot_busy_reg[i]) begin
+        slot_free_found = 1'b1;
+        slot_free_index = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // IQ read command
+  reg irc_valid_reg;
+  reg [`DL_ADDR_W-1:0] irc_addr_reg;
+  reg [`DL_BEATS_W-1:0] irc_beats_reg;
+  reg [SLOT_W-1:0] irc_slot_reg;
+  reg [`DL_JOB_W-1:0] irc_job_reg;
+  reg [`DL_CELL_W-1:0] irc_cell_reg;
+  reg [`DL_ADDR_W-1:0] irc_win_base_reg;
+  reg [`DL_ADDR_W-1:0] irc_win_limit_reg;
+
+  assign adm_ready = slot_free_found && !irc_valid_reg;
+  wire admit = adm_valid && adm_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irc_valid_reg <= 1'b0;
+    end else if (admit) begin
+      irc_valid_reg <= 1'b1;
+    end else if (irc_ready) begin
+      irc_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (admit) begin
+      irc_addr_reg <= adm_iq_addr;
+      irc_beats_reg <= adm_beats;
+      irc_slot_reg <= slot_free_index;
+      irc_job_reg <= adm_job;
+      irc_cell_reg <= adm_cell;
+      irc_win_base_reg <= adm_win_base;
+      irc_win_limit_reg <= adm_win_limit;
+    end
+  end
+
+  // IQ writes from the read engine
+  wire [SLOT_W-1:0] wr_slot = rdd_dest_index[SLOT_W-1:0];
+  wire iq_write = rdd_valid && (rdd_dest == `DL_RD_IQ) && !rdd_dest_index[2] &&
+      slot_busy_reg[wr_slot] && !slot_killed_reg[wr_slot] &&
+      (slot_job_reg[wr_slot] == rdd_job) && (rdd_beat < SLOT_BEATS) &&
+      !(kill_valid && (kill_job == rdd_job));
+  wire [IQ_ADDR_W-1:0] wr_base = {1'b0, wr_slot, 8'b0} + {2'b0, wr_slot, 7'b0};
+  wire [IQ_ADDR_W-1:0] iq_wr_addr = wr_base + {2'b0, rdd_beat};
+
+  // Streaming
+  wire [SLOT_W-1:0] head = order_reg[order_head_reg];
+  wire head_present = (order_head_reg != order_tail_reg) || (&slot_busy_reg);
+  wire head_dead = slot_killed_reg[head] || (kill_valid && (kill_job == slot_job_reg[head]));
+  wire head_loaded = slot_received_reg[head] >= slot_beats_reg[head];
+
+  reg [`DL_RE_W-1:0] stream_re_reg;
+  reg stream_half_reg;
+
+  reg [OUT_W:0] out_count_reg;
+  reg pend_valid_reg;
+  reg pend_first_reg;
+  reg pend_last_reg;
+  reg [`DL_RE_W-1:0] pend_re_reg;
+  reg pend_tile_last_reg;
+  reg [`DL_JOB_W-1:0] pend_job_reg;
+  reg [`DL_TAG_W-1:0] pend_tag_reg;
+
+  wire out_room = ({1'b0, out_count_reg} + {{OUT_W{1'b0}}, pend_valid_reg}) < OUT_N;
+  wire stream_issue = head_present && !head_dead && head_loaded && out_room;
+  wire beat_last = !slot_wide_reg[head] || stream_half_reg;
+  wire re_last = (stream_re_reg == slot_last_re_reg[head]);
+  wire tile_end = stream_issue && beat_last && re_last;
+  wire head_drop = head_present && head_dead;
+  wire order_pop = tile_end || head_drop;
+
+  wire [IQ_ADDR_W-1:0] rd_base = {1'b0, head, 8'b0} + {2'b0, head, 7'b0};
+  wire [IQ_ADDR_W-1:0] rd_offset = slot_wide_reg[head] ? {2'b0, stream_re_reg, stream_half_reg} :
+      {3'b0, stream_re_reg};
+  wire [IQ_ADDR_W-1:0] iq_rd_addr = rd_base + rd_offset;
+  wire [`DL_DATA_W-1:0] iq_rd_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_re_reg   <= {`DL_RE_W{1'b0}};
+      stream_half_reg <= 1'b0;
+    end else if (order_pop) begin
+      stream_re_reg   <= {`DL_RE_W{1'b0}};
+      stream_half_reg <= 1'b0;
+    end else if (stream_issue) begin
+      if (beat_last) begin
+        stream_re_reg   <= stream_re_reg + 1'b1;
+        stream_half_reg <= 1'b0;
+      end else begin
+        stream_half_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Slot table update
+  always @(posedge clk) begin : slot_update
+    integer i;
+    if (!rst_n) begin
+      slot_busy_reg   <= {SLOTS{1'b0}};
+      slot_killed_reg <= {SLOTS{1'b0}};
+      order_head_reg  <= {SLOT_W{1'b0}};
+      order_tail_reg  <= {SLOT_W{1'b0}};
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (admit && (slot_free_index == i[SLOT_W-1:0])) begin
+          slot_busy_reg[i] <= 1'b1;
+          slot_killed_reg[i] <= kill_valid && (kill_job == adm_job);
+          slot_received_reg[i] <= {`DL_BEATS_W{1'b0}};
+        end else if (slot_busy_reg[i]) begin
+          if (order_pop && (head == i[SLOT_W-1:0])) begin
+            slot_busy_reg[i] <= 1'b0;
+          end
+
+          if (kill_valid && (kill_job == slot_job_reg[i])) begin
+            slot_killed_reg[i] <= 1'b1;
+          end
+
+          if (iq_write && (wr_slot == i[SLOT_W-1:0])) begin
+            slot_received_reg[i] <= slot_received_reg[i] + 1'b1;
+          end
+        end
+      end
+
+      if (admit) begin
+        order_tail_reg <= order_tail_reg + 1'b1;
+      end
+
+      if (order_pop) begin
+        order_head_reg <= order_head_reg + 1'b1;
+      end
+    end
+  end
+
+  // A tile of 17 to 32 streams takes two beats per RE.
+  always @(posedge clk) begin
+    if (admit) begin
+      order_reg[order_tail_reg] <= slot_free_index;
+      slot_wide_reg[slot_free_index] <= (adm_streams > 6'd16);
+      slot_job_reg[slot_free_index] <= adm_job;
+      slot_tag_reg[slot_free_index] <= adm_tag;
+      slot_beats_reg[slot_free_index] <= adm_beats;
+      slot_last_re_reg[slot_free_index] <= {1'b0, adm_symbols, 3'b0} + {2'b0, adm_symbols, 2'b0} - 8'd1;
+    end
+  end
+
+  // Read pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= 1'b0;
+    end else begin
+      pend_valid_reg <= stream_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stream_issue) begin
+      pend_first_reg <= !stream_half_reg;
+      pend_last_reg <= beat_last;
+      pend_re_reg <= stream_re_reg;
+      pend_tile_last_reg <= re_last;
+      pend_job_reg <= slot_job_reg[head];
+      pend_tag_reg <= slot_tag_reg[head];
+    end
+  end
+
+  dl_ram_1r1w #(
+      .WIDTH(`DL_DATA_W),
+      .DEPTH(IQ_DEPTH)
+  ) u_iq_ram (
+      .clk(clk),
+      .wr_en(iq_write),
+      .wr_addr(iq_wr_addr),
+      .wr_data(rdd_data),
+      .rd_en(stream_issue),
+      .rd_addr(iq_rd_addr),
+      .rd_data(iq_rd_data)
+  );
+
+  // Output queue
+  reg [OUT_N-1:0] out_killed_reg;
+  reg [OUT_N-1:0] out_first_reg;
+  reg [OUT_N-1:0] out_last_reg;
+  reg [OUT_N-1:0] out_tile_last_reg;
+  reg [`DL_DATA_W-1:0] out_data_reg[0:OUT_N-1];
+  reg [`DL_RE_W-1:0] out_re_reg[0:OUT_N-1];
+  reg [`DL_JOB_W-1:0] out_job_reg[0:OUT_N-1];
+  reg [`DL_TAG_W-1:0] out_tag_reg[0:OUT_N-1];
+  reg [OUT_W-1:0] out_head_reg;
+  reg [OUT_W-1:0] out_tail_reg;
+
+  wire out_present = (out_count_reg != 0);
+  wire out_dead = out_killed_reg[out_head_reg] ||
+      (kill_valid && (kill_job == out_job_reg[out_head_reg]));
+  wire out_pop = out_present && (out_dead || iq_ready);
+  wire out_push = pend_valid_reg;
+
+  always @(posedge clk) begin : out_update
+    integer i;
+    if (!rst_n) begin
+      out_count_reg  <= {(OUT_W + 1) {1'b0}};
+      out_head_reg   <= {OUT_W{1'b0}};
+      out_tail_reg   <= {OUT_W{1'b0}};
+      out_killed_reg <= {OUT_N{1'b0}};
+    end else begin
+      if (out_push && !out_pop) begin
+        out_count_reg <= out_count_reg + 1'b1;
+      end else if (!out_push && out_pop) begin
+        out_count_reg <= out_count_reg - 1'b1;
+      end
+
+      if (out_push) begin
+        out_tail_reg <= out_tail_reg + 1'b1;
+      end
+
+      if (out_pop) begin
+        out_head_reg <= out_head_reg + 1'b1;
+      end
+
+      for (i = 0; i < OUT_N; i = i + 1) begin
+        if (out_push && (out_tail_reg == i[OUT_W-1:0])) begin
+          out_killed_reg[i] <= kill_valid && (kill_job == pend_job_reg);
+        end else if (kill_valid && (kill_job == out_job_reg[i])) begin
+          out_killed_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_push) begin
+      out_data_reg[out_tail_reg] <= iq_rd_data;
+      out_first_reg[out_tail_reg] <= pend_first_reg;
+      out_last_reg[out_tail_reg] <= pend_last_reg;
+      out_tile_last_reg[out_tail_reg] <= pend_tile_last_reg;
+      out_re_reg[out_tail_reg] <= pend_re_reg;
+      out_job_reg[out_tail_reg] <= pend_job_reg;
+      out_tag_reg[out_tail_reg] <= pend_tag_reg;
+    end
+  end
+
+  assign iq_valid = out_present && !out_dead;
+  assign iq_data = out_data_reg[out_head_reg];
+  assign iq_first = out_first_reg[out_head_reg];
+  assign iq_last = out_last_reg[out_head_reg];
+  assign iq_re = out_re_reg[out_head_reg];
+  assign iq_tile_last_re = out_tile_last_reg[out_head_reg];
+  assign iq_job = out_job_reg[out_head_reg];
+  assign iq_tag = out_tag_reg[out_head_reg];
+
+  // H store
+  wire h_write = rdd_valid && (rdd_dest == `DL_RD_HSTORE) && (rdd_beat < H_BEATS);
+  wire [H_ADDR_W-1:0] h_wr_addr = {rdd_dest_index, rdd_beat[4:0]};
+  wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, chan_h_beat[4:0]};
+  wire [`DL_DATA_W-1:0] h_rd_data;
+  reg [`DL_DATA_W-1:0] h_data_reg;
+
+  dl_ram_1r1w #(
+      .WIDTH(`DL_DATA_W),
+      .DEPTH(H_DEPTH)
+  ) u_h_ram (
+      .clk(clk),
+      .wr_en(h_write),
+      .wr_addr(h_wr_addr),
+      .wr_data(rdd_data),
+      .rd_en(chan_h_rd),
+      .rd_addr(h_rd_addr),
+      .rd_data(h_rd_data)
+  );
+
+  always @(posedge clk) begin
+    h_data_reg <= h_rd_data;
+  end
+
+  // Beat 32 and above lie outside a 2 KiB block.
+  wire unused_h_beat = chan_h_beat[5];
+
+  assign chan_h_data = h_data_reg;
+
+  assign irc_valid = irc_valid_reg;
+  assign irc_addr = irc_addr_reg;
+  assign irc_beats = irc_beats_reg;
+  assign irc_dest_index = {1'b0, irc_slot_reg};
+  assign irc_job = irc_job_reg;
+  assign irc_cell = irc_cell_reg;
+  assign irc_win_base = irc_win_base_reg;
+  assign irc_win_limit = irc_win_limit_reg;
+
+endmodule

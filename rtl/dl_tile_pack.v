@@ -1,0 +1,270 @@
+`include "dl_defs.vh"
+
+// Write data packer of dl_tile
+//
+// Each request reads one group of eight staged REs (or one SINR record) and
+// keeps qm bytes of one layer from each RE. The packed bytes are appended to
+// a 128-byte window that starts at the row's first memory beat, and every
+// full 64-byte beat goes to the output queue with its strobes. The last
+// request of a row flushes the partial beat, so a row ends with up to two
+// beats in one cycle. The caller issues a request only when the queue has
+// room for every beat that could come of it.
+module dl_tile_pack #(
+    parameter N_LAYERS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire req_valid,
+    input wire req_sinr,
+    input wire [3:0] req_layer,
+    input wire [1:0] req_qm,
+    input wire [3:0] req_count,
+    input wire req_first,
+    input wire req_last,
+    input wire [5:0] req_offset,
+    output wire [4:0] room,
+    output wire busy,
+
+    input wire [8*N_LAYERS*64-1:0] stage_rd_data,
+    input wire [255:0] sinr_rd_data,
+
+    output wire wrd_valid,
+    input wire wrd_ready,
+    output wire [`DL_DATA_W-1:0] wrd_data,
+    output wire [`DL_STRB_W-1:0] wrd_strb
+);
+
+  localparam LLR_W = N_LAYERS * 64;
+  localparam LAYER_W = (N_LAYERS > 1) ? $clog2(N_LAYERS) : 1;
+  localparam OUT_N = 8;
+  localparam OUT_W = 3;
+
+
+  // Request in flight to the RAMs
+  reg sel_valid_reg;
+  reg sel_sinr_reg;
+  reg [LAYER_W-1:0] sel_layer_reg;
+  reg [1:0] sel_qm_reg;
+  reg [3:0] sel_count_reg;
+  reg sel_first_reg;
+  reg sel_last_reg;
+  reg [5:0] sel_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid_reg <= 1'b0;
+    end else begin
+      sel_valid_reg <= req_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_valid) begin
+      sel_sinr_reg <= req_sinr;
+      sel_layer_reg <= req_layer[LAYER_W-1:0];
+      sel_qm_reg <= req_qm;
+      sel_count_reg <= req_count;
+      sel_first_reg <= req_first;
+      sel_last_reg <= req_last;
+      sel_offset_reg <= req_offset;
+    end
+  end
+
+  wire unused_layer_bits = &{1'b0, req_layer};
+
+  // Layer select
+  wire [511:0] chunks;
+  genvar g;
+  genvar j;
+  generate
+    for (g = 0; g < 8; g = g + 1) begin : g_chunk
+      assign chunks[g*64+:64] = stage_rd_data[g*LLR_W+sel_layer_reg*64+:64];
+    end
+  endgenerate
+
+  // Byte compaction, one fixed map per modulation
+  wire [511:0] packed_qpsk;
+  wire [511:0] packed_16qam;
+  wire [511:0] packed_64qam;
+  wire [511:0] packed_256qam;
+  generate
+    for (j = 0; j < 64; j = j + 1) begin : g_map
+      if (j < 16) begin : g_qpsk
+        assign packed_qpsk[j*8+:8] = chunks[(j/2)*64+(j%2)*8+:8];
+      end else begin : g_qpsk_zero
+        assign packed_qpsk[j*8+:8] = 8'd0;
+      end
+
+      if (j < 32) begin : g_16qam
+        assign packed_16qam[j*8+:8] = chunks[(j/4)*64+(j%4)*8+:8];
+      end else begin : g_16qam_zero
+        assign packed_16qam[j*8+:8] = 8'd0;
+      end
+
+      if (j < 48) begin : g_64qam
+        assign packed_64qam[j*8+:8] = chunks[(j/6)*64+(j%6)*8+:8];
+      end else begin : g_64qam_zero
+        assign packed_64qam[j*8+:8] = 8'd0;
+      end
+
+      assign packed_256qam[j*8+:8] = chunks[(j/8)*64+(j%8)*8+:8];
+    end
+  endgenerate
+
+  reg [511:0] packed_llr;
+  reg [  6:0] llr_bytes;
+  always @(*) begin
+    case (sel_qm_reg)
+      `DL_QM_QPSK: begin
+        packed_llr = packed_qpsk;
+        llr_bytes  = {2'b0, sel_count_reg, 1'b0};
+      end
+      `DL_QM_16QAM: begin
+        packed_llr = packed_16qam;
+        llr_bytes  = {1'b0, sel_count_reg, 2'b0};
+      end
+      `DL_QM_64QAM: begin
+        packed_llr = packed_64qam;
+        llr_bytes  = {1'b0, sel_count_reg, 2'b0} + {2'b0, sel_count_reg, 1'b0};
+      end
+      default: begin
+        packed_llr = packed_256qam;
+        llr_bytes  = {sel_count_reg, 3'b0};
+      end
+    endcase
+  end
+
+  wire [ 6:0] sel_bytes = sel_sinr_reg ? 7'd32 : llr_bytes;
+
+  reg  [63:0] sel_mask;
+  always @(*) begin : byte_mask
+    integer i;
+    for (i = 0; i < 64; i = i + 1) begin
+      sel_mask[i] = (i < sel_bytes);
+    end
+  end
+
+  wire [511:0] sel_source = sel_sinr_reg ? {256'b0, sinr_rd_data} : packed_llr;
+  reg  [511:0] sel_data;
+  always @(*) begin : byte_select
+    integer i;
+    for (i = 0; i < 64; i = i + 1) begin
+      sel_data[i*8+:8] = sel_mask[i] ? sel_source[i*8+:8] : 8'd0;
+    end
+  end
+
+  // Packed group
+  reg mrg_valid_reg;
+  reg [511:0] mrg_data_reg;
+  reg [63:0] mrg_mask_reg;
+  reg [6:0] mrg_bytes_reg;
+  reg mrg_first_reg;
+  reg mrg_last_reg;
+  reg [5:0] mrg_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mrg_valid_reg <= 1'b0;
+    end else begin
+      mrg_valid_reg <= sel_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_valid_reg) begin
+      mrg_data_reg   <= sel_data;
+      mrg_mask_reg   <= sel_mask;
+      mrg_bytes_reg  <= sel_bytes;
+      mrg_first_reg  <= sel_first_reg;
+      mrg_last_reg   <= sel_last_reg;
+      mrg_offset_reg <= sel_offset_reg;
+    end
+  end
+
+  // Merge into the beat window
+  reg [1023:0] window_reg;
+  reg [127:0] window_mask_reg;
+  reg [5:0] fill_reg;
+
+  wire [5:0] fill = mrg_first_reg ? mrg_offset_reg : fill_reg;
+  wire [1023:0] window_base = mrg_first_reg ? 1024'd0 : window_reg;
+  wire [127:0] window_mask_base = mrg_first_reg ? 128'd0 : window_mask_reg;
+  wire [1023:0] window_next = window_base | ({512'd0, mrg_data_reg} << {fill, 3'b0});
+  wire [127:0] window_mask_next = window_mask_base | ({64'd0, mrg_mask_reg} << fill);
+  wire [7:0] fill_total = {2'b0, fill} + {1'b0, mrg_bytes_reg};
+  wire beat_full = fill_total[6];
+  wire push_low = mrg_valid_reg && (beat_full || (mrg_last_reg && (fill_total != 8'd0)));
+  wire push_high = mrg_valid_reg && mrg_last_reg && beat_full && (fill_total[5:0] != 6'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= 6'd0;
+    end else if (mrg_valid_reg) begin
+      fill_reg <= fill_total[5:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mrg_valid_reg) begin
+      if (beat_full) begin
+        window_reg <= {512'd0, window_next[1023:512]};
+        window_mask_reg <= {64'd0, window_mask_next[127:64]};
+      end else begin
+        window_reg <= window_next;
+        window_mask_reg <= window_mask_next;
+      end
+    end
+  end
+
+  // Output queue
+  reg [`DL_DATA_W-1:0] out_data_reg[0:OUT_N-1];
+  reg [`DL_STRB_W-1:0] out_strb_reg[0:OUT_N-1];
+  reg [OUT_W-1:0] out_head_reg;
+  reg [OUT_W-1:0] out_tail_reg;
+  reg [OUT_W:0] out_count_reg;
+  reg [3:0] reserved_reg;
+
+  wire out_pop = wrd_ready && (out_count_reg != 0);
+  wire [1:0] push_count = {1'b0, push_low} + {1'b0, push_high};
+  wire [1:0] req_need = req_last ? 2'd2 : 2'd1;
+  wire [1:0] mrg_need = mrg_last_reg ? 2'd2 : 2'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_head_reg  <= {OUT_W{1'b0}};
+      out_tail_reg  <= {OUT_W{1'b0}};
+      out_count_reg <= {(OUT_W + 1) {1'b0}};
+      reserved_reg  <= 4'd0;
+    end else begin
+      out_tail_reg <= out_tail_reg + {1'b0, push_count};
+      out_count_reg <= out_count_reg + {2'b0, push_count} - {3'b0, out_pop};
+      reserved_reg <= reserved_reg + (req_valid ? {2'b0, req_need} : 4'd0) -
+          (mrg_valid_reg ? {2'b0, mrg_need} : 4'd0);
+
+      if (out_pop) begin
+        out_head_reg <= out_head_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_low) begin
+      out_data_reg[out_tail_reg] <= window_next[511:0];
+      out_strb_reg[out_tail_reg] <= window_mask_next[63:0];
+    end
+
+    if (push_high) begin
+      out_data_reg[out_tail_reg+1'b1] <= window_next[1023:512];
+      out_strb_reg[out_tail_reg+1'b1] <= window_mask_next[127:64];
+    end
+  end
+
+  assign room = 5'd8 - {1'b0, out_count_reg} - {1'b0, reserved_reg};
+  assign busy = sel_valid_reg || mrg_valid_reg || (out_count_reg != 0);
+
+  assign wrd_valid = (out_count_reg != 0);
+  assign wrd_data = out_data_reg[out_head_reg];
+  assign wrd_strb = out_strb_reg[out_head_reg];
+
+endmodule

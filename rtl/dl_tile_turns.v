@@ -1,0 +1,434 @@
+`include "dl_defs.vh"
+
+// Turn table and LLR/SINR staging of dl_tile
+//
+// A turn reserves staging for all of its REs when it is accepted, and turns
+// are kept in a ring of eight entries that is released in order. Staging
+// holds one word per RE with every layer's eight LLR bytes, so an RE is
+// written whole. The REs of one layer-symbol row sit in consecutive words,
+// spread over eight banks by the low bits of their position in the row, so
+// the drain reads eight REs of a row per cycle.
+module dl_tile_turns #(
+    parameter N_LAYERS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Turn reservation
+    input wire turn_valid,
+    output wire turn_ready,
+    input wire [`DL_JOB_W-1:0] turn_job,
+    input wire [`DL_CELL_W-1:0] turn_cell,
+    input wire [3:0] turn_ntiles,
+    input wire [8:0] turn_prb0,
+    input wire [8:0] turn_block0,
+    input wire [3:0] turn_nblocks,
+    input wire [4:0] turn_layers,
+    input wire [31:0] turn_qm,
+    input wire [3:0] turn_symbols,
+    input wire [8:0] turn_prb_count,
+    input wire [`DL_ADDR_W-1:0] turn_llr_addr,
+    input wire [31:0] turn_llr_stride,
+    input wire [`DL_ADDR_W-1:0] turn_sinr_addr,
+    input wire [`DL_ADDR_W-1:0] turn_win_base,
+    input wire [`DL_ADDR_W-1:0] turn_win_limit,
+
+    // Tile admission lookup
+    input wire [`DL_JOB_W-1:0] adm_job,
+    input wire adm_fire,
+    output wire adm_match,
+    output wire [`DL_TAG_W-1:0] adm_tag,
+    output wire [`DL_ADDR_W-1:0] adm_win_base,
+    output wire [`DL_ADDR_W-1:0] adm_win_limit,
+
+    // LLRs from dl_soft
+    input wire llr_valid,
+    output wire llr_ready,
+    input wire [`DL_JOB_W-1:0] llr_job,
+    input wire [`DL_TAG_W-1:0] llr_tag,
+    input wire [`DL_RE_W-1:0] llr_re,
+    input wire [N_LAYERS*64-1:0] llr_data,
+
+    // SINR records from dl_chan
+    input wire sinr_valid,
+    output wire sinr_ready,
+    input wire [`DL_JOB_W-1:0] sinr_job,
+    input wire [8:0] sinr_block,
+    input wire [255:0] sinr_data,
+
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+
+    // Oldest turn
+    output wire tail_valid,
+    output wire tail_complete,
+    output wire tail_killed,
+    output wire [2:0] tail_index,
+    output wire [`DL_JOB_W-1:0] tail_job,
+    output wire [`DL_CELL_W-1:0] tail_cell,
+    output wire [3:0] tail_ntiles,
+    output wire [8:0] tail_prb0,
+    output wire [8:0] tail_block0,
+    output wire [3:0] tail_nblocks,
+    output wire [4:0] tail_layers,
+    output wire [31:0] tail_qm,
+    output wire [3:0] tail_symbols,
+    output wire [8:0] tail_prb_count,
+    output wire [`DL_ADDR_W-1:0] tail_llr_addr,
+    output wire [31:0] tail_llr_stride,
+    output wire [`DL_ADDR_W-1:0] tail_sinr_addr,
+    output wire [`DL_ADDR_W-1:0] tail_win_base,
+    output wire [`DL_ADDR_W-1:0] tail_win_limit,
+    output wire [8:0] tail_base_group,
+    output wire [3:0] tail_row_groups,
+    output wire [10:0] tail_res,
+    input wire release_tail,
+
+    // Staging read port
+    input wire stage_rd_en,
+    input wire [8:0] stage_rd_group,
+    output wire [8*N_LAYERS*64-1:0] stage_rd_data,
+    input wire sinr_rd_en,
+    input wire [5:0] sinr_rd_addr,
+    output wire [255:0] sinr_rd_data
+);
+
+  localparam TURNS = 8;
+  localparam TURN_W = 3;
+  localparam BANKS = 8;
+  localparam LLR_W = N_LAYERS * 64;
+  // Two turns of eight 14-symbol tiles, in groups of eight REs
+  localparam STAGE_GROUPS = 2 * 14 * 12;
+  localparam GROUP_W = 9;
+
+
+  // Turn table
+  reg [TURNS-1:0] valid_reg;
+  reg [TURNS-1:0] killed_reg;
+  reg [`DL_JOB_W-1:0] job_reg[0:TURNS-1];
+  reg [`DL_CELL_W-1:0] cell_reg[0:TURNS-1];
+  reg [3:0] ntiles_reg[0:TURNS-1];
+  reg [8:0] prb0_reg[0:TURNS-1];
+  reg [8:0] block0_reg[0:TURNS-1];
+  reg [3:0] nblocks_reg[0:TURNS-1];
+  reg [4:0] layers_reg[0:TURNS-1];
+  reg [31:0] qm_reg[0:TURNS-1];
+  reg [3:0] symbols_reg[0:TURNS-1];
+  reg [8:0] prb_count_reg[0:TURNS-1];
+  reg [`DL_ADDR_W-1:0] llr_addr_reg[0:TURNS-1];
+  reg [31:0] llr_stride_reg[0:TURNS-1];
+  reg [`DL_ADDR_W-1:0] sinr_addr_reg[0:TURNS-1];
+  reg [`DL_ADDR_W-1:0] win_base_reg[0:TURNS-1];
+  reg [`DL_ADDR_W-1:0] win_limit_reg[0:TURNS-1];
+  reg [GROUP_W-1:0] base_group_reg[0:TURNS-1];
+  reg [3:0] row_groups_reg[0:TURNS-1];
+  reg [7:0] groups_reg[0:TURNS-1];
+  reg [3:0] admitted_reg[0:TURNS-1];
+  reg [10:0] res_expected_reg[0:TURNS-1];
+  reg [10:0] res_count_reg[0:TURNS-1];
+  reg [3:0] sinr_count_reg[0:TURNS-1];
+
+  reg [TURN_W-1:0] head_reg;
+  reg [TURN_W-1:0] tail_reg;
+  reg [TURN_W:0] count_reg;
+  reg [GROUP_W-1:0] head_group_reg;
+  reg [GROUP_W-1:0] used_groups_reg;
+
+  // Reservation size
+  wire [6:0] turn_row_res = {turn_ntiles, 3'b0} + {1'b0, turn_ntiles, 2'b0};
+  wire [3:0] turn_row_groups = turn_row_res[6:3] + {3'b0, (turn_row_res[2:0] != 3'd0)};
+  wire [7:0] turn_groups = turn_symbols * turn_row_groups;
+  wire [GROUP_W-1:0] free_groups = STAGE_GROUPS[GROUP_W-1:0] - used_groups_reg;
+  wire [10:0] turn_res = turn_row_res * turn_symbols;
+
+  assign turn_ready = (count_reg != TURNS) && ({1'b0, turn_groups} <= free_groups);
+  wire turn_accept = turn_valid && turn_ready;
+
+  wire [GROUP_W:0] head_group_sum = {1'b0, head_group_reg} + {2'b0, turn_groups};
+  wire [GROUP_W-1:0] head_group_next = (head_group_sum >= STAGE_GROUPS) ?
+      head_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : head_group_sum[GROUP_W-1:0];
+
+  // Admission lookup
+  reg match_found;
+  reg [TURN_W-1:0] match_index;
+  always @(*) begin : admit_lookup
+    integer i;
+    match_found = 1'b0;
+    match_index = {TURN_W{1'b0}};
+    for (i = TURNS - 1; i >= 0; i = i - 1) begin
+      if (valid_reg[i] && !killed_reg[i] && (job_reg[i] == adm_job) &&
+          (admitted_reg[i] < ntiles_reg[i])) begin
+        match_found = 1'b1;
+        match_index = i[TURN_W-1:0];
+      end
+    end
+  end
+
+  assign adm_match = match_found;
+  assign adm_tag = {match_index, admitted_reg[match_index][2:0]};
+  assign adm_win_base = win_base_reg[match_index];
+  assign adm_win_limit = win_limit_reg[match_index];
+
+  // LLR fill, stage 1
+  reg fill1_valid_reg;
+  reg [TURN_W-1:0] fill1_turn_reg;
+  reg [2:0] fill1_tile_reg;
+  reg [`DL_RE_W-1:0] fill1_re_reg;
+  reg [LLR_W-1:0] fill1_data_reg;
+
+  wire [TURN_W-1:0] llr_turn = llr_tag[`DL_TAG_W-1:3];
+  wire llr_take = llr_valid && valid_reg[llr_turn] && !killed_reg[llr_turn] &&
+      (job_reg[llr_turn] == llr_job) && !(kill_valid && (kill_job == llr_job));
+
+  assign llr_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill1_valid_reg <= 1'b0;
+    end else begin
+      fill1_valid_reg <= llr_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (llr_take) begin
+      fill1_turn_reg <= llr_turn;
+      fill1_tile_reg <= llr_tag[2:0];
+      fill1_re_reg   <= llr_re;
+      fill1_data_reg <= llr_data;
+    end
+  end
+
+  // Symbol and subcarrier of the RE. r*171 >> 11 equals r/12 for every
+  // r below 168.
+  wire [15:0] re_times_171 = {8'b0, fill1_re_reg} * 16'd171;
+  wire [3:0] fill1_symbol = re_times_171[14:11];
+  wire [3:0] fill1_symbol_res_low = {fill1_symbol[0], 3'b0} + {fill1_symbol[1:0], 2'b0};
+  wire [3:0] fill1_subcarrier = fill1_re_reg[3:0] - fill1_symbol_res_low;
+  wire unused_product = &{1'b0, re_times_171[15], re_times_171[10:0]};
+  wire [6:0] fill1_position = {fill1_tile_reg, 3'b0} + {1'b0, fill1_tile_reg, 2'b0} +
+      {3'b0, fill1_subcarrier};
+
+  // LLR fill, stage 2
+  reg fill2_valid_reg;
+  reg [TURN_W-1:0] fill2_turn_reg;
+  reg [3:0] fill2_symbol_reg;
+  reg [6:0] fill2_position_reg;
+  reg [LLR_W-1:0] fill2_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill2_valid_reg <= 1'b0;
+    end else begin
+      fill2_valid_reg <= fill1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill1_valid_reg) begin
+      fill2_turn_reg <= fill1_turn_reg;
+      fill2_symbol_reg <= fill1_symbol;
+      fill2_position_reg <= fill1_position;
+      fill2_data_reg <= fill1_data_reg;
+    end
+  end
+
+  wire [7:0] fill2_row_offset = fill2_symbol_reg * row_groups_reg[fill2_turn_reg];
+  wire [GROUP_W:0] fill2_group_sum = {1'b0, base_group_reg[fill2_turn_reg]} +
+      {2'b0, fill2_row_offset} + {6'b0, fill2_position_reg[6:3]};
+  wire [GROUP_W-1:0] fill2_group = (fill2_group_sum >= STAGE_GROUPS) ?
+      fill2_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : fill2_group_sum[GROUP_W-1:0];
+  wire fill2_write = fill2_valid_reg && valid_reg[fill2_turn_reg] && !killed_reg[fill2_turn_reg];
+
+  // Staging banks
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      dl_ram_1r1w #(
+          .WIDTH(LLR_W),
+          .DEPTH(STAGE_GROUPS)
+      ) u_stage_ram (
+          .clk(clk),
+          .wr_en(fill2_write && (fill2_position_reg[2:0] == b)),
+          .wr_addr(fill2_group),
+          .wr_data(fill2_data_reg),
+          .rd_en(stage_rd_en),
+          .rd_addr(stage_rd_group),
+          .rd_data(stage_rd_data[b*LLR_W+:LLR_W])
+      );
+    end
+  endgenerate
+
+  // SINR fill
+  reg sinr_found;
+  reg [TURN_W-1:0] sinr_index;
+  reg [2:0] sinr_offset;
+  reg [8:0] sinr_diff;
+  always @(*) begin : sinr_lookup
+    integer i;
+    sinr_found  = 1'b0;
+    sinr_index  = {TURN_W{1'b0}};
+    sinr_offset = 3'd0;
+    sinr_diff   = 9'd0;
+    for (i = TURNS - 1; i >= 0; i = i - 1) begin
+      sinr_diff = sinr_block - block0_reg[i];
+      if (valid_reg[i] && !killed_reg[i] && (job_reg[i] == sinr_job) &&
+          (sinr_block >= block0_reg[i]) && (sinr_diff < {5'b0, nblocks_reg[i]})) begin
+        sinr_found  = 1'b1;
+        sinr_index  = i[TURN_W-1:0];
+        sinr_offset = sinr_diff[2:0];
+      end
+    end
+  end
+
+  wire sinr_take = sinr_valid && sinr_found && !(kill_valid && (kill_job == sinr_job));
+
+  assign sinr_ready = 1'b1;
+
+  reg sinr_wr_valid_reg;
+  reg [TURN_W-1:0] sinr_wr_turn_reg;
+  reg [2:0] sinr_wr_offset_reg;
+  reg [255:0] sinr_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sinr_wr_valid_reg <= 1'b0;
+    end else begin
+      sinr_wr_valid_reg <= sinr_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sinr_take) begin
+      sinr_wr_turn_reg   <= sinr_index;
+      sinr_wr_offset_reg <= sinr_offset;
+      sinr_wr_data_reg   <= sinr_data;
+    end
+  end
+
+  wire sinr_write = sinr_wr_valid_reg && valid_reg[sinr_wr_turn_reg] && !killed_reg[sinr_wr_turn_reg];
+
+  dl_ram_1r1w #(
+      .WIDTH(256),
+      .DEPTH(TURNS * 8)
+  ) u_sinr_ram (
+      .clk(clk),
+      .wr_en(sinr_write),
+      .wr_addr({sinr_wr_turn_reg, sinr_wr_offset_reg}),
+      .wr_data(sinr_wr_data_reg),
+      .rd_en(sinr_rd_en),
+      .rd_addr(sinr_rd_addr),
+      .rd_data(sinr_rd_data)
+  );
+
+  // Table update
+  always @(posedge clk) begin : table_update
+    integer i;
+    if (!rst_n) begin
+      valid_reg <= {TURNS{1'b0}};
+      killed_reg <= {TURNS{1'b0}};
+      head_reg <= {TURN_W{1'b0}};
+      tail_reg <= {TURN_W{1'b0}};
+      count_reg <= {(TURN_W + 1) {1'b0}};
+      head_group_reg <= {GROUP_W{1'b0}};
+      used_groups_reg <= {GROUP_W{1'b0}};
+    end else begin
+      for (i = 0; i < TURNS; i = i + 1) begin
+        if (turn_accept && (head_reg == i[TURN_W-1:0])) begin
+          valid_reg[i] <= 1'b1;
+          killed_reg[i] <= kill_valid && (kill_job == turn_job);
+          admitted_reg[i] <= 4'd0;
+          res_count_reg[i] <= 11'd0;
+          sinr_count_reg[i] <= 4'd0;
+        end else if (valid_reg[i]) begin
+          if (release_tail && (tail_reg == i[TURN_W-1:0])) begin
+            valid_reg[i] <= 1'b0;
+          end
+
+          if (kill_valid && (kill_job == job_reg[i])) begin
+            killed_reg[i] <= 1'b1;
+          end
+
+          if (adm_fire && match_found && (match_index == i[TURN_W-1:0])) begin
+            admitted_reg[i] <= admitted_reg[i] + 4'd1;
+          end
+
+          if (fill2_write && (fill2_turn_reg == i[TURN_W-1:0])) begin
+            res_count_reg[i] <= res_count_reg[i] + 11'd1;
+          end
+
+          if (sinr_write && (sinr_wr_turn_reg == i[TURN_W-1:0])) begin
+            sinr_count_reg[i] <= sinr_count_reg[i] + 4'd1;
+          end
+        end
+      end
+
+      if (turn_accept) begin
+        head_reg <= head_reg + 1'b1;
+        head_group_reg <= head_group_next;
+      end
+
+      if (release_tail) begin
+        tail_reg <= tail_reg + 1'b1;
+      end
+
+      if (turn_accept && !release_tail) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (!turn_accept && release_tail) begin
+        count_reg <= count_reg - 1'b1;
+      end
+
+      used_groups_reg <= used_groups_reg + (turn_accept ? {1'b0, turn_groups} : {GROUP_W{1'b0}}) -
+          (release_tail ? {1'b0, groups_reg[tail_reg]} : {GROUP_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (turn_accept) begin
+      job_reg[head_reg] <= turn_job;
+      cell_reg[head_reg] <= turn_cell;
+      ntiles_reg[head_reg] <= turn_ntiles;
+      prb0_reg[head_reg] <= turn_prb0;
+      block0_reg[head_reg] <= turn_block0;
+      nblocks_reg[head_reg] <= turn_nblocks;
+      layers_reg[head_reg] <= turn_layers;
+      qm_reg[head_reg] <= turn_qm;
+      symbols_reg[head_reg] <= turn_symbols;
+      prb_count_reg[head_reg] <= turn_prb_count;
+      llr_addr_reg[head_reg] <= turn_llr_addr;
+      llr_stride_reg[head_reg] <= turn_llr_stride;
+      sinr_addr_reg[head_reg] <= turn_sinr_addr;
+      win_base_reg[head_reg] <= turn_win_base;
+      win_limit_reg[head_reg] <= turn_win_limit;
+      base_group_reg[head_reg] <= head_group_reg;
+      row_groups_reg[head_reg] <= turn_row_groups;
+      groups_reg[head_reg] <= turn_groups;
+      res_expected_reg[head_reg] <= turn_res;
+    end
+  end
+
+  assign tail_valid = valid_reg[tail_reg];
+  assign tail_complete = (res_count_reg[tail_reg] == res_expected_reg[tail_reg]) &&
+      (sinr_count_reg[tail_reg] == nblocks_reg[tail_reg]);
+  assign tail_killed = killed_reg[tail_reg];
+  assign tail_index = tail_reg;
+  assign tail_job = job_reg[tail_reg];
+  assign tail_cell = cell_reg[tail_reg];
+  assign tail_ntiles = ntiles_reg[tail_reg];
+  assign tail_prb0 = prb0_reg[tail_reg];
+  assign tail_block0 = block0_reg[tail_reg];
+  assign tail_nblocks = nblocks_reg[tail_reg];
+  assign tail_layers = layers_reg[tail_reg];
+  assign tail_qm = qm_reg[tail_reg];
+  assign tail_symbols = symbols_reg[tail_reg];
+  assign tail_prb_count = prb_count_reg[tail_reg];
+  assign tail_llr_addr = llr_addr_reg[tail_reg];
+  assign tail_llr_stride = llr_stride_reg[tail_reg];
+  assign tail_sinr_addr = sinr_addr_reg[tail_reg];
+  assign tail_win_base = win_base_reg[tail_reg];
+  assign tail_win_limit = win_limit_reg[tail_reg];
+  assign tail_base_group = base_group_reg[tail_reg];
+  assign tail_row_groups = row_groups_reg[tail_reg];
+  assign tail_res = res_expected_reg[tail_reg];
+
+endmodule
