@@ -1,0 +1,124 @@
+// Bound assertions of dl_chan: handshakes, block slots and the order of outputs
+
+module dl_chan_checker #(
+    parameter int N_LAYERS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic blk_valid,
+    input logic blk_ready,
+    input logic [3:0] blk_job,
+    input logic [4:0] blk_layers,
+    input logic [5:0] blk_streams,
+    input logic [31:0] blk_qm,
+    input logic [31:0] blk_noise,
+    input logic [2:0] blk_hentry,
+    input logic sinr_valid,
+    input logic sinr_ready,
+    input logic [255:0] sinr_data,
+    input logic [8:0] sinr_block,
+    input logic [3:0] sinr_job,
+    input logic slot_free_valid,
+    input logic [2:0] slot_free_slot,
+    input logic [7:0] slot_busy_reg,
+    input logic [2:0] free_slot,
+    input logic lcf_valid,
+    input logic [2:0] lcf_slot,
+    input logic scf_valid,
+    input logic [2:0] scf_slot,
+    input logic mfb_done_valid,
+    input logic [2:0] mfb_done_slot,
+    input logic [1:0] mfb_done_bank,
+    input logic [3:0] mfb_free,
+    input logic [1:0] bank_next_reg
+);
+
+  // Block command and SINR record stay put until taken
+  a_blk_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> blk_valid && $stable(
+      {blk_job, blk_layers, blk_streams, blk_qm, blk_noise, blk_hentry}
+  ));
+
+  a_sinr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) sinr_valid && !sinr_ready |=> sinr_valid && $stable(
+      {sinr_data, sinr_block, sinr_job}
+  ));
+
+  // A slot is handed out only when free, and only held slots come back
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && blk_ready |-> !slot_busy_reg[free_slot]);
+
+  a_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> slot_busy_reg[slot_free_slot]);
+
+  // A block is taken only into a bank that dl_mf has released
+  a_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && blk_ready |-> mfb_free[bank_next_reg]);
+
+  // Every broadcast of a block is out before its bank commit
+  int lcf_count[8];
+  int scf_count[8];
+  logic [1:0] commit_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) begin
+        lcf_count[s] <= 0;
+        scf_count[s] <= 0;
+      end
+      commit_bank <= 2'd0;
+    end else begin
+      if (lcf_valid) lcf_count[lcf_slot] <= lcf_count[lcf_slot] + 1;
+      if (scf_valid) scf_count[scf_slot] <= scf_count[scf_slot] + 1;
+      if (mfb_done_valid) begin
+        lcf_count[mfb_done_slot] <= 0;
+        scf_count[mfb_done_slot] <= 0;
+        commit_bank <= commit_bank + 2'd1;
+      end
+    end
+  end
+
+  a_commit_after_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mfb_done_valid |-> lcf_count[mfb_done_slot] == 2 * N_LAYERS && scf_count[mfb_done_slot] == N_LAYERS);
+
+  a_commit_order :
+  assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid |-> mfb_done_bank == commit_bank);
+
+  a_commit_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid |-> slot_busy_reg[mfb_done_slot]);
+
+endmodule
+
+bind dl_chan dl_chan_checker #(
+    .N_LAYERS(N_LAYERS)
+) u_dl_chan_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .blk_valid(blk_valid),
+    .blk_ready(blk_ready),
+    .blk_job(blk_job),
+    .blk_layers(blk_layers),
+    .blk_streams(blk_streams),
+    .blk_qm(blk_qm),
+    .blk_noise(blk_noise),
+    .blk_hentry(blk_hentry),
+    .sinr_valid(sinr_valid),
+    .sinr_ready(sinr_ready),
+    .sinr_data(sinr_data),
+    .sinr_block(sinr_block),
+    .sinr_job(sinr_job),
+    .slot_free_valid(slot_free_valid),
+    .slot_free_slot(slot_free_slot),
+    .slot_busy_reg(slot_busy_reg),
+    .free_slot(free_slot),
+    .lcf_valid(lcf_valid),
+    .lcf_slot(lcf_slot),
+    .scf_valid(scf_valid),
+    .scf_slot(scf_slot),
+    .mfb_done_valid(mfb_done_valid),
+    .mfb_done_slot(mfb_done_slot),
+    .mfb_done_bank(mfb_done_bank),
+    .mfb_free(mfb_free),
+    .bank_next_reg(bank_next_reg)
+);

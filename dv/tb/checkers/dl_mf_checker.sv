@@ -1,0 +1,103 @@
+// Bound assertions of dl_mf: handshakes, bank ownership and coefficient order
+
+module dl_mf_checker #(
+    parameter int N_LAYERS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic iq_valid,
+    input logic iq_ready,
+    input logic [511:0] iq_data,
+    input logic iq_first,
+    input logic iq_last,
+    input logic [7:0] iq_re,
+    input logic [3:0] iq_job,
+    input logic [5:0] iq_tag,
+    input logic mre_valid,
+    input logic mre_ready,
+    input logic [3:0] mre_job,
+    input logic [2:0] mre_slot,
+    input logic [5:0] mre_tag,
+    input logic [7:0] mre_re,
+    input logic mre_last_of_block,
+    input logic [2*N_LAYERS*34-1:0] mre_z,
+    input logic [2*N_LAYERS*5-1:0] mre_d,
+    input logic [2*N_LAYERS*16-1:0] mre_x,
+    input logic [3:0] bank_full_reg,
+    input logic mfh_wr_valid,
+    input logic [1:0] mfh_wr_bank,
+    input logic mfg_wr_valid,
+    input logic [1:0] mfg_wr_bank,
+    input logic mfa_wr_valid,
+    input logic [1:0] mfa_wr_bank,
+    input logic mfb_done_valid,
+    input logic [1:0] mfb_done_bank,
+    input logic beat_go,
+    input logic [1:0] read_bank_reg
+);
+
+  // IQ beats and REs stay put until taken
+  a_iq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_valid && !iq_ready |=> iq_valid && $stable(
+      {iq_data, iq_first, iq_last, iq_re, iq_job, iq_tag}
+  ));
+
+  a_mre_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) mre_valid && !mre_ready |=> mre_valid && $stable(
+      {mre_job, mre_slot, mre_tag, mre_re, mre_last_of_block, mre_z, mre_d, mre_x}
+  ));
+
+  // dl_chan writes and commits only banks that hold no live block
+  a_h_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mfh_wr_valid |-> !bank_full_reg[mfh_wr_bank]);
+
+  a_g_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mfg_wr_valid |-> !bank_full_reg[mfg_wr_bank]);
+
+  a_a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mfa_wr_valid |-> !bank_full_reg[mfa_wr_bank]);
+
+  a_commit_free :
+  assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid |-> !bank_full_reg[mfb_done_bank]);
+
+  // An RE enters the array only after its block's coefficients are committed
+  a_coefficients_first :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_go |-> bank_full_reg[read_bank_reg]);
+
+endmodule
+
+bind dl_mf dl_mf_checker #(
+    .N_LAYERS(N_LAYERS)
+) u_dl_mf_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .iq_valid(iq_valid),
+    .iq_ready(iq_ready),
+    .iq_data(iq_data),
+    .iq_first(iq_first),
+    .iq_last(iq_last),
+    .iq_re(iq_re),
+    .iq_job(iq_job),
+    .iq_tag(iq_tag),
+    .mre_valid(mre_valid),
+    .mre_ready(mre_ready),
+    .mre_job(mre_job),
+    .mre_slot(mre_slot),
+    .mre_tag(mre_tag),
+    .mre_re(mre_re),
+    .mre_last_of_block(mre_last_of_block),
+    .mre_z(mre_z),
+    .mre_d(mre_d),
+    .mre_x(mre_x),
+    .bank_full_reg(bank_full_reg),
+    .mfh_wr_valid(mfh_wr_valid),
+    .mfh_wr_bank(mfh_wr_bank),
+    .mfg_wr_valid(mfg_wr_valid),
+    .mfg_wr_bank(mfg_wr_bank),
+    .mfa_wr_valid(mfa_wr_valid),
+    .mfa_wr_bank(mfa_wr_bank),
+    .mfb_done_valid(mfb_done_valid),
+    .mfb_done_bank(mfb_done_bank),
+    .beat_go(beat_go),
+    .read_bank_reg(read_bank_reg)
+);

@@ -1,0 +1,812 @@
+// Channel block unit
+//
+// A block passes three stages. The front stage reads and scales H and forms
+// the Gram matrix, the factor stage runs LDL^H and the inverse while it
+// broadcasts G to dl_las, and the result stage derives the per-layer values,
+// sends the dl_soft broadcast and the SINR record and commits the dl_mf bank.
+// Each stage hands its block to the next when that one is free, so up to
+// three blocks are in flight and the slowest stage sets the pace.
+`include "dl_defs.vh"
+
+module dl_chan #(
+    parameter N_STREAMS = 32,
+    parameter N_LAYERS  = 16,
+    parameter CHAN_MACS = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Block command
+    input wire blk_valid,
+    output wire blk_ready,
+    input wire [`DL_JOB_W-1:0] blk_job,
+    // The cell travels with the command but nothing here depends on it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`DL_CELL_W-1:0] blk_cell,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [4:0] blk_layers,
+    input wire [5:0] blk_streams,
+    input wire [31:0] blk_qm,
+    input wire [15:0] blk_tp,
+    input wire blk_mode,
+    input wire [4:0] blk_cap,
+    input wire [31:0] blk_noise,
+    input wire [2:0] blk_hentry,
+    input wire [2:0] blk_ntiles,
+    input wire [8:0] blk_block,
+
+    // H store
+    output wire chan_h_rd,
+    output wire [2:0] chan_h_entry,
+    output wire [5:0] chan_h_beat,
+    input wire [`DL_DATA_W-1:0] chan_h_data,
+    output wire hdone_valid,
+    output wire [2:0] hdone_entry,
+
+    // Block slot release
+    input wire slot_free_valid,
+    input wire [`DL_SLOT_W-1:0] slot_free_slot,
+
+    // dl_las broadcast
+    output wire lcf_valid,
+    output wire [`DL_SLOT_W-1:0] lcf_slot,
+    output wire [4:0] lcf_col,
+    output wire [2*N_LAYERS*`DL_GZ_W-1:0] lcf_gcol,
+    output wire [`DL_RCP_W-1:0] lcf_rcp_m,
+    output wire [`DL_RCP_E_W-1:0] lcf_rcp_e,
+
+    // dl_soft broadcast
+    output wire scf_valid,
+    output wire [`DL_SLOT_W-1:0] scf_slot,
+    output wire [3:0] scf_layer,
+    output wire [`DL_GZ_W-2:0] scf_gpp,
+    output wire [`DL_RCP_W-1:0] scf_inv_mu_m,
+    output wire [`DL_RCP_E_W-1:0] scf_inv_mu_e,
+    output wire [`DL_RCP_W-1:0] scf_llr_m,
+    output wire [`DL_SCALE_E_W-1:0] scf_llr_e,
+    output wire [`DL_RCP_W-1:0] scf_inv_sigma2_m,
+    output wire [`DL_RCP_E_W-1:0] scf_inv_sigma2_e,
+
+    // SINR record
+    output wire sinr_valid,
+    input wire sinr_ready,
+    output wire [`DL_JOB_W-1:0] sinr_job,
+    output wire [8:0] sinr_block,
+    output wire [255:0] sinr_data,
+
+    // Singular flag
+    output wire chan_flag_valid,
+    output wire [`DL_JOB_W-1:0] chan_flag_job,
+    output wire chan_flag_singular,
+
+    // dl_mf coefficient banks
+    input wire [3:0] mfb_free,
+    output wire mfh_wr_valid,
+    output wire [1:0] mfh_wr_bank,
+    output wire [$clog2(N_LAYERS)-1:0] mfh_wr_row,
+    output wire mfh_wr_beat,
+    output wire [`DL_DATA_W-1:0] mfh_wr_data,
+    output wire mfg_wr_valid,
+    output wire [1:0] mfg_wr_bank,
+    output wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
+    output wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
+    output wire mfa_wr_valid,
+    output wire [1:0] mfa_wr_bank,
+    output wire [$clog2(N_LAYERS)-1:0] mfa_wr_row,
+    output wire [N_LAYERS*2*`DL_A_W+8-1:0] mfa_wr_data,
+    output wire mfb_done_valid,
+    output wire [1:0] mfb_done_bank,
+    output wire [`DL_JOB_W-1:0] mfb_done_job,
+    output wire [`DL_SLOT_W-1:0] mfb_done_slot,
+    output wire [4:0] mfb_done_layers,
+    output wire [31:0] mfb_done_qm,
+    output wire [15:0] mfb_done_tp,
+    output wire mfb_done_mode,
+    output wire [4:0] mfb_done_cap,
+    output wire [2:0] mfb_done_ntiles,
+    output wire [8:0] mfb_done_block
+);
+
+  localparam N = N_LAYERS;
+  localparam IDX_W = $clog2(N_LAYERS);
+  localparam [31:0] N_WORD = N_LAYERS;
+  localparam [IDX_W:0] N_COUNT = N_WORD[IDX_W:0];
+  localparam GZ_W = `DL_GZ_W;
+  localparam HS_W = `DL_HS_W;
+  localparam RAW_W = 40;
+  localparam LAMBDA_W = 38;
+  localparam LAMBDA_FRAC = 8;
+  localparam A_W = 48;
+  localparam M_W = `DL_RCP_W;
+  localparam E_W = `DL_RCP_E_W;
+  localparam RCP_TAG_W = IDX_W + 3;
+  localparam [LAMBDA_W-1:0] LAMBDA_MAX = {LAMBDA_W{1'b1}};
+  localparam [1:0] F_IDLE = 2'd0, F_GRAM = 2'd1, F_FINAL = 2'd2, F_WAIT = 2'd3;
+  localparam [1:0] RK_PIVOT = 2'd0, RK_COEF = 2'd1, RK_POST = 2'd2;
+
+  integer k;
+  genvar gi;
+
+  // Block slots
+  reg [7:0] slot_busy_reg;
+  reg [`DL_SLOT_W-1:0] free_slot;
+
+  always @(*) begin
+    free_slot = {`DL_SLOT_W{1'b0}};
+    for (k = 7; k >= 0; k = k - 1) begin
+      if (!slot_busy_reg[k]) begin
+        free_slot = k[`DL_SLOT_W-1:0];
+      end
+    end
+  end
+
+  // Front stage: command, banks in round-robin order
+  reg [1:0] f_state_reg;
+  reg [1:0] bank_next_reg;
+  reg final_started_reg;
+  reg [IDX_W:0] final_row_reg;
+
+  // At most three banks are held here, so the next one in order is never ours;
+  // it is free once dl_mf has released it
+  assign blk_ready = (f_state_reg == F_IDLE) && (slot_busy_reg != 8'hff) && mfb_free[bank_next_reg];
+  wire accept = blk_valid && blk_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg <= 8'h00;
+      bank_next_reg <= 2'd0;
+    end else begin
+      if (slot_free_valid) begin
+        slot_busy_reg[slot_free_slot] <= 1'b0;
+      end
+      if (accept) begin
+        slot_busy_reg[free_slot] <= 1'b1;
+        bank_next_reg <= bank_next_reg + 1'b1;
+      end
+    end
+  end
+
+  reg [`DL_JOB_W-1:0] f_job_reg;
+  reg [`DL_SLOT_W-1:0] f_slot_reg;
+  reg [1:0] f_bank_reg;
+  reg [4:0] f_layers_reg;
+  reg [31:0] f_qm_reg;
+  reg [15:0] f_tp_reg;
+  reg f_mode_reg;
+  reg [4:0] f_cap_reg;
+  reg [31:0] f_noise_reg;
+  reg [2:0] f_hentry_reg;
+  reg [2:0] f_ntiles_reg;
+  reg [8:0] f_block_reg;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      f_job_reg <= blk_job;
+      f_slot_reg <= free_slot;
+      f_bank_reg <= bank_next_reg;
+      f_layers_reg <= blk_layers;
+      f_qm_reg <= blk_qm;
+      f_tp_reg <= blk_tp;
+      f_mode_reg <= blk_mode;
+      f_cap_reg <= blk_cap;
+      f_noise_reg <= blk_noise;
+      f_hentry_reg <= blk_hentry;
+      f_ntiles_reg <= blk_ntiles;
+      f_block_reg <= blk_block;
+    end
+  end
+
+  wire [IDX_W:0] f_count = f_layers_reg[IDX_W:0];
+
+  // Channel load and Gram
+  wire gram_done;
+  wire [6*N-1:0] col_shift;
+  wire h_read_done;
+  wire hs_valid;
+  wire [IDX_W-1:0] hs_layer;
+  wire hs_beat;
+  wire [`DL_DATA_W/32*2*HS_W-1:0] hs_data;
+  wire g_valid;
+  wire [IDX_W-1:0] g_row;
+  wire [IDX_W-1:0] g_col;
+  wire [RAW_W-1:0] g_re;
+  wire [RAW_W-1:0] g_im;
+  wire mac_req_valid;
+  wire [CHAN_MACS*HS_W-1:0] mac_req_a_re;
+  wire [CHAN_MACS*HS_W-1:0] mac_req_a_im;
+  wire [CHAN_MACS*HS_W-1:0] mac_req_b_re;
+  wire [CHAN_MACS*HS_W-1:0] mac_req_b_im;
+  wire [2*IDX_W:0] mac_req_tag;
+  wire mac_valid;
+  wire [2*IDX_W:0] mac_tag;
+  wire [RAW_W-1:0] mac_re;
+  wire [RAW_W-1:0] mac_im;
+
+  dl_chan_gram #(
+      .N_STREAMS(N_STREAMS),
+      .N_LAYERS(N_LAYERS),
+      .CHAN_MACS(CHAN_MACS),
+      .HS_W(HS_W),
+      .SUM_W(RAW_W)
+  ) u_gram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(accept),
+      .layers(blk_layers),
+      .streams(blk_streams),
+      .qm(blk_qm),
+      .hentry(blk_hentry),
+      .chan_h_rd(chan_h_rd),
+      .chan_h_entry(chan_h_entry),
+      .chan_h_beat(chan_h_beat),
+      .chan_h_data(chan_h_data),
+      .h_read_done(h_read_done),
+      .col_shift(col_shift),
+      .hs_valid(hs_valid),
+      .hs_layer(hs_layer),
+      .hs_beat(hs_beat),
+      .hs_data(hs_data),
+      .mac_req_valid(mac_req_valid),
+      .mac_req_a_re(mac_req_a_re),
+      .mac_req_a_im(mac_req_a_im),
+      .mac_req_b_re(mac_req_b_re),
+      .mac_req_b_im(mac_req_b_im),
+      .mac_req_tag(mac_req_tag),
+      .mac_valid(mac_valid),
+      .mac_tag(mac_tag),
+      .mac_re(mac_re),
+      .mac_im(mac_im),
+      .g_valid(g_valid),
+      .g_row(g_row),
+      .g_col(g_col),
+      .g_re(g_re),
+      .g_im(g_im),
+      .done(gram_done)
+  );
+
+  dl_chan_mac #(
+      .LANES(CHAN_MACS),
+      .A_W  (HS_W),
+      .B_W  (HS_W),
+      .SUM_W(RAW_W),
+      .TAG_W(2 * IDX_W + 1)
+  ) u_mac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mac_req_valid),
+      .in_conj(1'b1),
+      .in_a_re(mac_req_a_re),
+      .in_a_im(mac_req_a_im),
+      .in_b_re(mac_req_b_re),
+      .in_b_im(mac_req_b_im),
+      .in_tag(mac_req_tag),
+      .out_valid(mac_valid),
+      .out_tag(mac_tag),
+      .out_re(mac_re),
+      .out_im(mac_im)
+  );
+
+  assign hdone_valid  = h_read_done;
+  assign hdone_entry  = f_hentry_reg;
+
+
+  assign mfh_wr_valid = hs_valid;
+  assign mfh_wr_bank  = f_bank_reg;
+  assign mfh_wr_row   = hs_layer;
+  assign mfh_wr_beat  = hs_beat;
+  assign mfh_wr_data  = hs_data;
+
+  // Raw Gram entries (upper triangle) and the largest diagonal
+  reg [N*RAW_W-1:0] raw_re_reg[0:N-1];
+  reg [N*RAW_W-1:0] raw_im_reg[0:N-1];
+  reg [RAW_W-1:0] diag_max_reg;
+
+  always @(posedge clk) begin
+    if (g_valid) begin
+      raw_re_reg[g_row][g_col*RAW_W+:RAW_W] <= g_re;
+      raw_im_reg[g_row][g_col*RAW_W+:RAW_W] <= g_im;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      diag_max_reg <= {RAW_W{1'b0}};
+    end else if (accept) begin
+      diag_max_reg <= {RAW_W{1'b0}};
+    end else if (g_valid && (g_row == g_col) && (g_re > diag_max_reg)) begin
+      diag_max_reg <= g_re;
+    end
+  end
+
+  function automatic [6:0] bit_length;
+    input [63:0] value;
+    integer b;
+    begin
+      bit_length = 7'd0;
+      for (b = 0; b < 64; b = b + 1) begin
+        if (value[b]) begin
+          bit_length = b[6:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // rnd(v, k) of a 64-bit value, and v << -k for k <= 0
+  function automatic [63:0] round_shift;
+    input [63:0] value;
+    input signed [8:0] shift;
+    reg [64:0] biased;
+    // The top bit of the shifted word is a sign copy
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [64:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      if (shift <= 0) begin
+        round_shift = value << (-shift);
+      end else if (shift > 9'sd62) begin
+        round_shift = 64'd0;
+      end else begin
+        biased = {value[63], value} + ({{64{1'b0}}, 1'b1} << (shift - 1)) - {{64{1'b0}}, value[63]};
+        shifted = $signed(biased) >>> shift;
+        round_shift = shifted[63:0];
+      end
+    end
+  endfunction
+
+  // Block shift, regularizer and noise
+  localparam WIDE_W = 160;
+
+  // sat(rnd(v, k), limit) of a non-negative value, left shift for k <= 0
+  function automatic [63:0] round_limit;
+    input [63:0] value;
+    input signed [8:0] shift;
+    input [63:0] limit;
+    reg [WIDE_W-1:0] wide;
+    begin
+      if (shift <= 0) begin
+        wide = {{(WIDE_W - 64) {1'b0}}, value} << (-shift);
+      end else begin
+        wide = ({{(WIDE_W - 64) {1'b0}}, value} + ({{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 1))) >> shift;
+      end
+      round_limit = (wide > {{(WIDE_W - 64) {1'b0}}, limit}) ? limit : wide[63:0];
+    end
+  endfunction
+
+  function automatic [19:0] column_power;
+    input [1:0] qm_code;
+    begin
+      case (qm_code)
+        `DL_QM_QPSK: column_power = 20'd524288;
+        `DL_QM_16QAM: column_power = 20'd104858;
+        `DL_QM_64QAM: column_power = 20'd24966;
+        default: column_power = 20'd6168;
+      endcase
+    end
+  endfunction
+
+  // s = max over used layers of bitlen(Gram_ll) + 2 k_l - 32, minus 22
+  reg signed [8:0] level_max;
+  reg level_any;
+  reg signed [8:0] level;
+  always @(*) begin
+    level_max = -9'sd256;
+    level_any = 1'b0;
+    for (k = 0; k < N; k = k + 1) begin
+      level = $signed({2'b00, bit_length({{(64 - RAW_W) {1'b0}}, raw_re_reg[k][k*RAW_W+:RAW_W]})}) +
+          2 * $signed({{3{col_shift[6*k+5]}}, col_shift[6*k+:6]}) - 9'sd32;
+      if ((k < f_count) && (raw_re_reg[k][k*RAW_W+:RAW_W] != {RAW_W{1'b0}})) begin
+        level_any = 1'b1;
+        if (level > level_max) begin
+          level_max = level;
+        end
+      end
+    end
+  end
+
+  reg signed [8:0] gshift_reg;
+  reg [N*LAMBDA_W-1:0] lambda_reg;
+  reg [47:0] sigma2_reg;
+  wire signed [8:0] sigma_shift = 9'sd4 + gshift_reg;
+  wire signed [8:0] lambda_shift = 9'sd24 - LAMBDA_FRAC + gshift_reg;
+  wire [63:0] sigma2_full = round_limit({32'd0, f_noise_reg}, sigma_shift, 64'h7fff_ffff_ffff);
+
+  // Shifted G, finalized one row per cycle with the entry shift 32 - k_i - k_j + s
+  reg [N*2*GZ_W-1:0] g_row_reg[0:N-1];
+  wire [IDX_W-1:0] final_row = final_row_reg[IDX_W-1:0];
+  wire final_go = (f_state_reg == F_FINAL) && (final_row_reg < N_COUNT);
+  wire signed [5:0] final_row_shift = col_shift[6*final_row+:6];
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_final
+      wire upper = gi >= final_row;
+      wire [RAW_W-1:0] raw_re = upper ? raw_re_reg[final_row][gi*RAW_W+:RAW_W] : raw_re_reg[gi][final_row*RAW_W+:RAW_W];
+      wire [RAW_W-1:0] raw_im = upper ? raw_im_reg[final_row][gi*RAW_W+:RAW_W] : raw_im_reg[gi][final_row*RAW_W+:RAW_W];
+      wire used = (gi < f_count) && (final_row_reg < f_count);
+      wire signed [8:0] entry_shift = 9'sd32 - $signed(
+          {{3{final_row_shift[5]}}, final_row_shift}
+      ) - $signed(
+          {{3{col_shift[6*gi+5]}}, col_shift[6*gi+:6]}
+      ) + gshift_reg;
+      // G fits 24 bits once the block shift is applied
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [63:0] rounded_re = round_shift({{(64 - RAW_W) {raw_re[RAW_W-1]}}, raw_re}, entry_shift);
+      wire [63:0] rounded_im = round_shift({{(64 - RAW_W) {raw_im[RAW_W-1]}}, raw_im}, entry_shift);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (final_go) begin
+          g_row_reg[final_row][gi*2*GZ_W+:GZ_W] <= used ? rounded_re[GZ_W-1:0] : {GZ_W{1'b0}};
+          g_row_reg[final_row][gi*2*GZ_W+GZ_W+:GZ_W] <= !used ? {GZ_W{1'b0}} :
+              upper ? rounded_im[GZ_W-1:0] : -rounded_im[GZ_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gshift_reg <= 9'sd0;
+    end else if ((f_state_reg == F_FINAL) && (final_row_reg == 0) && !final_started_reg) begin
+      gshift_reg <= level_any ? level_max - 9'sd22 : 9'sd0;
+    end
+  end
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_lambda
+      wire [63:0] product = {32'd0, f_noise_reg} * {44'd0, column_power(f_qm_reg[2*gi+:2])};
+      // Limited to 2^38 - 1 by round_limit
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [63:0] scaled = round_limit(product, lambda_shift, {26'd0, LAMBDA_MAX});
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (final_go && (final_row_reg == 0)) begin
+          lambda_reg[gi*LAMBDA_W+:LAMBDA_W] <= (gi < f_count) ? scaled[LAMBDA_W-1:0] : {LAMBDA_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (final_go && (final_row_reg == 0)) begin
+      sigma2_reg <= (sigma2_full == 64'd0) ? 48'd1 : sigma2_full[47:0];
+    end
+  end
+
+
+  // Stage hand-over
+  reg  l_busy_reg;
+  reg  l_start_reg;
+  reg  l_ldl_done_reg;
+  reg  p_start_reg;
+  wire coef_done;
+  wire ldl_done;
+  wire post_busy;
+  wire to_factor = (f_state_reg == F_WAIT) && !l_busy_reg;
+  wire l_finished = l_busy_reg && !l_start_reg && (l_ldl_done_reg || ldl_done) && coef_done;
+  wire to_post = l_finished && !post_busy && !p_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      f_state_reg <= F_IDLE;
+      final_row_reg <= {(IDX_W + 1) {1'b0}};
+      final_started_reg <= 1'b0;
+      l_busy_reg <= 1'b0;
+      l_start_reg <= 1'b0;
+      l_ldl_done_reg <= 1'b0;
+      p_start_reg <= 1'b0;
+    end else begin
+      l_start_reg <= to_factor;
+      p_start_reg <= to_post;
+      case (f_state_reg)
+        F_IDLE: begin
+          if (accept) begin
+            f_state_reg <= F_GRAM;
+          end
+        end
+        F_GRAM: begin
+          final_row_reg <= {(IDX_W + 1) {1'b0}};
+          final_started_reg <= 1'b0;
+          if (gram_done) begin
+            f_state_reg <= F_FINAL;
+          end
+        end
+        F_FINAL: begin
+          final_started_reg <= 1'b1;
+          if (final_row_reg == N_COUNT) begin
+            f_state_reg <= F_WAIT;
+          end else if (final_started_reg) begin
+            final_row_reg <= final_row_reg + 1'b1;
+          end
+        end
+        default: begin
+          if (to_factor) begin
+            f_state_reg <= F_IDLE;
+          end
+        end
+      endcase
+      if (to_factor) begin
+        l_busy_reg <= 1'b1;
+        l_ldl_done_reg <= 1'b0;
+      end else if (to_post) begin
+        l_busy_reg <= 1'b0;
+      end else if (ldl_done) begin
+        l_ldl_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Factor stage copies
+  reg [N*2*GZ_W-1:0] l_g_reg[0:N-1];
+  reg [N*LAMBDA_W-1:0] l_lambda_reg;
+  reg [47:0] l_sigma2_reg;
+  reg signed [8:0] l_gshift_reg;
+  reg [6*N-1:0] l_col_shift_reg;
+  reg [`DL_JOB_W-1:0] l_job_reg;
+  reg [`DL_SLOT_W-1:0] l_slot_reg;
+  reg [1:0] l_bank_reg;
+  reg [4:0] l_layers_reg;
+  reg [31:0] l_qm_reg;
+  reg [15:0] l_tp_reg;
+  reg l_mode_reg;
+  reg [4:0] l_cap_reg;
+  reg [2:0] l_ntiles_reg;
+  reg [8:0] l_block_reg;
+
+  always @(posedge clk) begin
+    if (to_factor) begin
+      for (k = 0; k < N; k = k + 1) begin
+        l_g_reg[k] <= g_row_reg[k];
+      end
+      l_lambda_reg <= lambda_reg;
+      l_sigma2_reg <= sigma2_reg;
+      l_gshift_reg <= gshift_reg;
+      l_col_shift_reg <= col_shift;
+      l_job_reg <= f_job_reg;
+      l_slot_reg <= f_slot_reg;
+      l_bank_reg <= f_bank_reg;
+      l_layers_reg <= f_layers_reg;
+      l_qm_reg <= f_qm_reg;
+      l_tp_reg <= f_tp_reg;
+      l_mode_reg <= f_mode_reg;
+      l_cap_reg <= f_cap_reg;
+      l_ntiles_reg <= f_ntiles_reg;
+      l_block_reg <= f_block_reg;
+    end
+  end
+
+  wire [N*N*2*GZ_W-1:0] l_gmat;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_gmat
+      assign l_gmat[gi*N*2*GZ_W+:N*2*GZ_W] = l_g_reg[gi];
+    end
+  endgenerate
+
+  // Reciprocal unit: pivots first, then the factor stage, then the result stage
+  wire ldl_rcp_valid;
+  wire [48:0] ldl_rcp_x;
+  wire [IDX_W-1:0] ldl_rcp_index;
+  wire coef_rcp_valid;
+  wire [48:0] coef_rcp_x;
+  wire [IDX_W:0] coef_rcp_index;
+  wire post_rcp_valid;
+  wire [48:0] post_rcp_x;
+  wire [IDX_W:0] post_rcp_index;
+  wire coef_grant = coef_rcp_valid && !ldl_rcp_valid;
+  wire post_grant = post_rcp_valid && !ldl_rcp_valid && !coef_rcp_valid;
+  wire rcp_out_valid;
+  wire [M_W-1:0] rcp_out_m;
+  wire [E_W-1:0] rcp_out_e;
+  wire [RCP_TAG_W-1:0] rcp_out_tag;
+  reg [48:0] rcp_in_x;
+  reg [RCP_TAG_W-1:0] rcp_in_tag;
+
+  always @(*) begin
+    if (ldl_rcp_valid) begin
+      rcp_in_x   = ldl_rcp_x;
+      rcp_in_tag = {RK_PIVOT, 1'b0, ldl_rcp_index};
+    end else if (coef_rcp_valid) begin
+      rcp_in_x   = coef_rcp_x;
+      rcp_in_tag = {RK_COEF, coef_rcp_index};
+    end else begin
+      rcp_in_x   = post_rcp_x;
+      rcp_in_tag = {RK_POST, post_rcp_index};
+    end
+  end
+
+  dl_recip #(
+      .IN_W (49),
+      .TAG_W(RCP_TAG_W)
+  ) u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ldl_rcp_valid || coef_grant || post_grant),
+      .in_x(rcp_in_x),
+      .in_tag(rcp_in_tag),
+      .out_valid(rcp_out_valid),
+      .out_m(rcp_out_m),
+      .out_e(rcp_out_e),
+      .out_tag(rcp_out_tag)
+  );
+
+  wire [1:0] rcp_out_kind = rcp_out_tag[RCP_TAG_W-1:IDX_W+1];
+
+  // Factorization
+  wire [N*N*2*A_W-1:0] amat;
+  wire [N-1:0] dropped;
+  wire [6:0] a_frac;
+  wire amat_busy;
+
+  dl_chan_ldl #(
+      .N_LAYERS(N_LAYERS)
+  ) u_ldl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(l_start_reg),
+      .layers(l_layers_reg),
+      .gmat(l_gmat),
+      .lambda(l_lambda_reg),
+      .a_hold(amat_busy),
+      .rcp_req_valid(ldl_rcp_valid),
+      .rcp_req_x(ldl_rcp_x),
+      .rcp_req_index(ldl_rcp_index),
+      .rcp_valid(rcp_out_valid && (rcp_out_kind == RK_PIVOT)),
+      .rcp_index(rcp_out_tag[IDX_W-1:0]),
+      .rcp_m(rcp_out_m),
+      .rcp_e(rcp_out_e),
+      .amat(amat),
+      .dropped(dropped),
+      .a_frac(a_frac),
+      .done(ldl_done)
+  );
+
+  wire [N*8-1:0] c_exp;
+  wire [M_W+E_W-1:0] inv_sigma2;
+
+  dl_chan_coef #(
+      .N_LAYERS(N_LAYERS)
+  ) u_coef (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(l_start_reg),
+      .layers(l_layers_reg),
+      .qm(l_qm_reg),
+      .gmat(l_gmat),
+      .col_shift(l_col_shift_reg),
+      .gshift(l_gshift_reg),
+      .sigma2(l_sigma2_reg),
+      .slot(l_slot_reg),
+      .bank(l_bank_reg),
+      .rcp_req_valid(coef_rcp_valid),
+      .rcp_req_x(coef_rcp_x),
+      .rcp_req_index(coef_rcp_index),
+      .rcp_grant(coef_grant),
+      .rcp_valid(rcp_out_valid && (rcp_out_kind == RK_COEF)),
+      .rcp_index(rcp_out_tag[IDX_W:0]),
+      .rcp_m(rcp_out_m),
+      .rcp_e(rcp_out_e),
+      .mfg_wr_valid(mfg_wr_valid),
+      .mfg_wr_bank(mfg_wr_bank),
+      .mfg_wr_row(mfg_wr_row),
+      .mfg_wr_data(mfg_wr_data),
+      .lcf_valid(lcf_valid),
+      .lcf_slot(lcf_slot),
+      .lcf_col(lcf_col),
+      .lcf_gcol(lcf_gcol),
+      .lcf_rcp_m(lcf_rcp_m),
+      .lcf_rcp_e(lcf_rcp_e),
+      .c_exp(c_exp),
+      .inv_sigma2(inv_sigma2),
+      .done(coef_done)
+  );
+
+  // Result stage copies
+  reg [`DL_JOB_W-1:0] p_job_reg;
+  reg [`DL_SLOT_W-1:0] p_slot_reg;
+  reg [1:0] p_bank_reg;
+  reg [4:0] p_layers_reg;
+  reg [31:0] p_qm_reg;
+  reg [15:0] p_tp_reg;
+  reg p_mode_reg;
+  reg [4:0] p_cap_reg;
+  reg [2:0] p_ntiles_reg;
+  reg [8:0] p_block_reg;
+  reg [N*LAMBDA_W-1:0] p_lambda_reg;
+  reg [N-1:0] p_dropped_reg;
+  reg [6:0] p_a_frac_reg;
+  reg [N*8-1:0] p_c_exp_reg;
+  reg [N*(GZ_W-1)-1:0] p_gpp_reg;
+  reg [M_W+E_W-1:0] p_inv_sigma2_reg;
+
+  always @(posedge clk) begin
+    if (to_post) begin
+      p_job_reg <= l_job_reg;
+      p_slot_reg <= l_slot_reg;
+      p_bank_reg <= l_bank_reg;
+      p_layers_reg <= l_layers_reg;
+      p_qm_reg <= l_qm_reg;
+      p_tp_reg <= l_tp_reg;
+      p_mode_reg <= l_mode_reg;
+      p_cap_reg <= l_cap_reg;
+      p_ntiles_reg <= l_ntiles_reg;
+      p_block_reg <= l_block_reg;
+      p_lambda_reg <= l_lambda_reg;
+      p_dropped_reg <= dropped;
+      p_a_frac_reg <= a_frac;
+      p_c_exp_reg <= c_exp;
+      for (k = 0; k < N; k = k + 1) begin
+        p_gpp_reg[k*(GZ_W-1)+:GZ_W-1] <= l_g_reg[k][k*2*GZ_W+:GZ_W-1];
+      end
+      p_inv_sigma2_reg <= inv_sigma2;
+    end
+  end
+
+  dl_chan_post #(
+      .N_LAYERS(N_LAYERS)
+  ) u_post (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(p_start_reg),
+      .job(p_job_reg),
+      .slot(p_slot_reg),
+      .bank(p_bank_reg),
+      .layers(p_layers_reg),
+      .qm(p_qm_reg),
+      .tp(p_tp_reg),
+      .mode(p_mode_reg),
+      .cap(p_cap_reg),
+      .ntiles(p_ntiles_reg),
+      .block(p_block_reg),
+      .lambda(p_lambda_reg),
+      .dropped(p_dropped_reg),
+      .a_frac(p_a_frac_reg),
+      .amat(amat),
+      .c_exp(p_c_exp_reg),
+      .gpp(p_gpp_reg),
+      .inv_sigma2(p_inv_sigma2_reg),
+      .amat_busy(amat_busy),
+      .busy(post_busy),
+      .rcp_req_valid(post_rcp_valid),
+      .rcp_req_x(post_rcp_x),
+      .rcp_req_index(post_rcp_index),
+      .rcp_grant(post_grant),
+      .rcp_valid(rcp_out_valid && (rcp_out_kind == RK_POST)),
+      .rcp_index(rcp_out_tag[IDX_W:0]),
+      .rcp_m(rcp_out_m),
+      .rcp_e(rcp_out_e),
+      .mfa_wr_valid(mfa_wr_valid),
+      .mfa_wr_bank(mfa_wr_bank),
+      .mfa_wr_row(mfa_wr_row),
+      .mfa_wr_data(mfa_wr_data),
+      .scf_valid(scf_valid),
+      .scf_slot(scf_slot),
+      .scf_layer(scf_layer),
+      .scf_gpp(scf_gpp),
+      .scf_inv_mu_m(scf_inv_mu_m),
+      .scf_inv_mu_e(scf_inv_mu_e),
+      .scf_llr_m(scf_llr_m),
+      .scf_llr_e(scf_llr_e),
+      .scf_inv_sigma2_m(scf_inv_sigma2_m),
+      .scf_inv_sigma2_e(scf_inv_sigma2_e),
+      .sinr_valid(sinr_valid),
+      .sinr_ready(sinr_ready),
+      .sinr_job(sinr_job),
+      .sinr_block(sinr_block),
+      .sinr_data(sinr_data),
+      .chan_flag_valid(chan_flag_valid),
+      .chan_flag_job(chan_flag_job),
+      .chan_flag_singular(chan_flag_singular),
+      .mfb_done_valid(mfb_done_valid),
+      .mfb_done_bank(mfb_done_bank),
+      .mfb_done_job(mfb_done_job),
+      .mfb_done_slot(mfb_done_slot),
+      .mfb_done_layers(mfb_done_layers),
+      .mfb_done_qm(mfb_done_qm),
+      .mfb_done_tp(mfb_done_tp),
+      .mfb_done_mode(mfb_done_mode),
+      .mfb_done_cap(mfb_done_cap),
+      .mfb_done_ntiles(mfb_done_ntiles),
+      .mfb_done_block(mfb_done_block)
+  );
+
+endmodule

@@ -1,0 +1,259 @@
+// G-side outputs of dl_chan while a block is being factored
+//
+// During the factorization of a block we write its G rows into the dl_mf
+// bank, fetch the reciprocals of 2 G_pp and sigma^2 in the cycles the pivots
+// leave the reciprocal unit free, and broadcast the real-decomposed columns
+// of G to dl_las.
+`include "dl_defs.vh"
+
+module dl_chan_coef #(
+    parameter N_LAYERS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire start,
+    input wire [4:0] layers,
+    input wire [31:0] qm,
+    input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] gmat,
+    input wire [6*N_LAYERS-1:0] col_shift,
+    input wire signed [8:0] gshift,
+    input wire [47:0] sigma2,
+    input wire [`DL_SLOT_W-1:0] slot,
+    input wire [1:0] bank,
+
+    output wire rcp_req_valid,
+    output wire [48:0] rcp_req_x,
+    output wire [$clog2(N_LAYERS):0] rcp_req_index,
+    input wire rcp_grant,
+    input wire rcp_valid,
+    input wire [$clog2(N_LAYERS):0] rcp_index,
+    input wire [`DL_RCP_W-1:0] rcp_m,
+    input wire [`DL_RCP_E_W-1:0] rcp_e,
+
+    output wire mfg_wr_valid,
+    output wire [1:0] mfg_wr_bank,
+    output wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
+    output wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
+
+    output wire lcf_valid,
+    output wire [`DL_SLOT_W-1:0] lcf_slot,
+    output wire [4:0] lcf_col,
+    output wire [2*N_LAYERS*`DL_GZ_W-1:0] lcf_gcol,
+    output wire [`DL_RCP_W-1:0] lcf_rcp_m,
+    output wire [`DL_RCP_E_W-1:0] lcf_rcp_e,
+
+    output wire [N_LAYERS*8-1:0] c_exp,
+    output wire [`DL_RCP_E_W+`DL_RCP_W-1:0] inv_sigma2,
+    output wire done
+);
+
+  localparam N = N_LAYERS;
+  localparam IDX_W = $clog2(N_LAYERS);
+  localparam [31:0] N_WORD = N_LAYERS;
+  localparam [IDX_W:0] N_COUNT = N_WORD[IDX_W:0];
+  localparam [IDX_W+1:0] N_WIDE = N_WORD[IDX_W+1:0];
+  localparam [IDX_W+1:0] N_PLUS_ONE = N_WORD[IDX_W+1:0] + 1'b1;
+  localparam [IDX_W+1:0] N_TWICE = {N_WORD[IDX_W:0], 1'b0};
+  localparam GZ_W = `DL_GZ_W;
+  localparam M_W = `DL_RCP_W;
+  localparam E_W = `DL_RCP_E_W;
+
+  integer k;
+
+  function automatic [6:0] bit_length;
+    input [63:0] value;
+    integer b;
+    begin
+      bit_length = 7'd0;
+      for (b = 0; b < 64; b = b + 1) begin
+        if (value[b]) begin
+          bit_length = b[6:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [3:0] pam_max;
+    input [1:0] qm_code;
+    begin
+      case (qm_code)
+        `DL_QM_QPSK: pam_max = 4'd1;
+        `DL_QM_16QAM: pam_max = 4'd3;
+        `DL_QM_64QAM: pam_max = 4'd7;
+        default: pam_max = 4'd15;
+      endcase
+    end
+  endfunction
+
+  reg busy_reg;
+  reg [IDX_W:0] row_reg;
+  reg [IDX_W+1:0] request_reg;
+  reg [IDX_W+1:0] returned_reg;
+  reg [IDX_W+1:0] column_reg;
+  // Layer counts never exceed N_LAYERS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [4:0] layers_all = layers;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [IDX_W:0] count = layers_all[IDX_W:0];
+
+  // G rows with the c exponent bitlen(sum_q (|Re G_mq| + |Im G_mq|) * (M_q - 1)) - 4
+  wire row_go = busy_reg && (row_reg < N_COUNT);
+  wire [IDX_W-1:0] row = row_reg[IDX_W-1:0];
+  reg [39:0] reach;
+  reg [GZ_W-1:0] part_re;
+  reg [GZ_W-1:0] part_im;
+
+  always @(*) begin
+    reach = 40'd0;
+    for (k = 0; k < N; k = k + 1) begin
+      part_re = gmat[(row*N+k)*2*GZ_W+:GZ_W];
+      part_im = gmat[(row*N+k)*2*GZ_W+GZ_W+:GZ_W];
+      if (k < count) begin
+        reach = reach + ({16'd0, part_re[GZ_W-1] ? -part_re : part_re} +
+                         {16'd0, part_im[GZ_W-1] ? -part_im : part_im}) * pam_max(qm[2*k+:2]);
+      end
+    end
+  end
+
+  wire [6:0] reach_length = bit_length({24'd0, reach});
+  wire [7:0] row_c_exp = (reach_length > 7'd4) ? {1'b0, reach_length} - 8'd4 : 8'd0;
+  // Row shifts lie in -128..127
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [8:0] row_c_shift = (row_reg < count) ? 9'sd16 - $signed(
+      {{3{col_shift[6*row+5]}}, col_shift[6*row+:6]}
+  ) + gshift : 9'sd0;
+  reg [N*8-1:0] c_exp_reg;
+  reg g_valid_reg;
+  reg [IDX_W-1:0] g_row_reg;
+  reg [N*2*GZ_W+16-1:0] g_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      g_valid_reg <= 1'b0;
+    end else begin
+      g_valid_reg <= row_go;
+    end
+    g_row_reg  <= row;
+    g_data_reg <= {row_c_shift[7:0], row_c_exp, gmat[row*N*2*GZ_W+:N*2*GZ_W]};
+    if (row_go) begin
+      c_exp_reg[row*8+:8] <= row_c_exp;
+    end
+  end
+
+  assign mfg_wr_valid = g_valid_reg;
+  assign mfg_wr_bank = bank;
+  assign mfg_wr_row = g_row_reg;
+  assign mfg_wr_data = g_data_reg;
+  assign c_exp = c_exp_reg;
+
+  // Reciprocals of 2 G_pp for every layer, then sigma^2
+  wire [IDX_W:0] request_index = request_reg[IDX_W:0];
+  wire [31:0] request_position = {{(32 - IDX_W) {1'b0}}, request_index[IDX_W-1:0]};
+  wire request_pending = busy_reg && (request_reg <= N_WIDE);
+
+  assign rcp_req_valid = request_pending;
+  assign rcp_req_index = request_index;
+  assign rcp_req_x = (request_reg == N_WIDE) ? {1'b0, sigma2} :
+      {25'd0, gmat[(request_position*N+request_position)*2*GZ_W+:GZ_W-1], 1'b0};
+
+  reg [M_W+E_W-1:0] rinv_reg[0:N-1];
+  reg [M_W+E_W-1:0] inv_sigma2_reg;
+
+  always @(posedge clk) begin
+    if (rcp_valid) begin
+      if (rcp_index == N_COUNT) begin
+        inv_sigma2_reg <= {rcp_e, rcp_m};
+      end else begin
+        rinv_reg[rcp_index[IDX_W-1:0]] <= {rcp_e, rcp_m};
+      end
+    end
+  end
+
+  assign inv_sigma2 = inv_sigma2_reg;
+
+  // Broadcast once every reciprocal is back: column p of G and 1/(2 G_pp)
+  wire column_go = busy_reg && (returned_reg == N_PLUS_ONE) && (column_reg < N_TWICE);
+  wire column_imag = column_reg >= N_WIDE;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Only the layer index bits of the column count are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W+1:0] column_layer_wide = column_imag ? column_reg - N_WIDE : column_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [IDX_W-1:0] column_layer = column_layer_wide[IDX_W-1:0];
+  reg lcf_valid_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] column_wide = {{(6 - IDX_W) {1'b0}}, column_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [4:0] lcf_col_reg;
+  reg [2*N*GZ_W-1:0] lcf_gcol_reg;
+  reg [M_W+E_W-1:0] lcf_rinv_reg;
+
+  // Column l of the complex G is the conjugate of row l
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lcf_valid_reg <= 1'b0;
+    end else begin
+      lcf_valid_reg <= column_go;
+    end
+    lcf_col_reg  <= column_wide[4:0];
+    lcf_rinv_reg <= rinv_reg[column_layer];
+    for (k = 0; k < N; k = k + 1) begin
+      if (!column_imag) begin
+        lcf_gcol_reg[k*GZ_W+:GZ_W] <= gmat[(column_layer*N+k)*2*GZ_W+:GZ_W];
+        lcf_gcol_reg[(N+k)*GZ_W+:GZ_W] <= -gmat[(column_layer*N+k)*2*GZ_W+GZ_W+:GZ_W];
+      end else begin
+        lcf_gcol_reg[k*GZ_W+:GZ_W] <= gmat[(column_layer*N+k)*2*GZ_W+GZ_W+:GZ_W];
+        lcf_gcol_reg[(N+k)*GZ_W+:GZ_W] <= gmat[(column_layer*N+k)*2*GZ_W+:GZ_W];
+      end
+    end
+  end
+
+  assign lcf_valid = lcf_valid_reg;
+  assign lcf_slot  = slot;
+  assign lcf_col   = lcf_col_reg;
+  assign lcf_gcol  = lcf_gcol_reg;
+  assign lcf_rcp_m = lcf_rinv_reg[M_W-1:0];
+  assign lcf_rcp_e = lcf_rinv_reg[M_W+E_W-1:M_W];
+
+  // Sequencing
+  reg done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= 1'b0;
+      row_reg <= {(IDX_W + 1) {1'b0}};
+      request_reg <= {(IDX_W + 2) {1'b0}};
+      returned_reg <= {(IDX_W + 2) {1'b0}};
+      column_reg <= {(IDX_W + 2) {1'b0}};
+      done_reg <= 1'b0;
+    end else if (start) begin
+      busy_reg <= 1'b1;
+      row_reg <= {(IDX_W + 1) {1'b0}};
+      request_reg <= {(IDX_W + 2) {1'b0}};
+      returned_reg <= {(IDX_W + 2) {1'b0}};
+      column_reg <= {(IDX_W + 2) {1'b0}};
+      done_reg <= 1'b0;
+    end else begin
+      if (row_go) begin
+        row_reg <= row_reg + 1'b1;
+      end
+      if (request_pending && rcp_grant) begin
+        request_reg <= request_reg + 1'b1;
+      end
+      if (rcp_valid) begin
+        returned_reg <= returned_reg + 1'b1;
+      end
+      if (column_go) begin
+        column_reg <= column_reg + 1'b1;
+      end
+      if (busy_reg && (column_reg == N_TWICE) && !lcf_valid_reg && (row_reg == N_COUNT)) begin
+        busy_reg <= 1'b0;
+        done_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign done = done_reg;
+
+endmodule

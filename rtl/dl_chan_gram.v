@@ -1,0 +1,529 @@
+// Channel load and Gram matrix of dl_chan
+//
+// A first pass over the H store finds the peak of every column, which sets its
+// shift. The second pass reads H one layer column at a time, scales the column
+// by its layer's QAM factor and shift, and forms column j of the upper triangle
+// of G = Hs^H Hs, one entry (i, j), i <= j, per MAC pass. Two column buffers
+// let the next column arrive while the current one is in the MAC array. Every
+// scaled beat is also handed out for the dl_mf bank.
+`include "dl_defs.vh"
+
+module dl_chan_gram #(
+    parameter N_STREAMS = 32,
+    parameter N_LAYERS = 16,
+    parameter CHAN_MACS = 32,
+    parameter HS_W = 16,
+    parameter SUM_W = 40
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire start,
+    input wire [4:0] layers,
+    input wire [5:0] streams,
+    input wire [31:0] qm,
+    input wire [2:0] hentry,
+
+    output wire chan_h_rd,
+    output wire [2:0] chan_h_entry,
+    output wire [5:0] chan_h_beat,
+    input wire [`DL_DATA_W-1:0] chan_h_data,
+
+    output wire h_read_done,
+    output wire [6*N_LAYERS-1:0] col_shift,
+
+    output wire hs_valid,
+    output wire [$clog2(N_LAYERS)-1:0] hs_layer,
+    output wire hs_beat,
+    output wire [`DL_DATA_W/32*2*HS_W-1:0] hs_data,
+
+    output wire mac_req_valid,
+    output wire [CHAN_MACS*HS_W-1:0] mac_req_a_re,
+    output wire [CHAN_MACS*HS_W-1:0] mac_req_a_im,
+    output wire [CHAN_MACS*HS_W-1:0] mac_req_b_re,
+    output wire [CHAN_MACS*HS_W-1:0] mac_req_b_im,
+    output wire [2*$clog2(N_LAYERS):0] mac_req_tag,
+    input wire mac_valid,
+    input wire [2*$clog2(N_LAYERS):0] mac_tag,
+    input wire [SUM_W-1:0] mac_re,
+    input wire [SUM_W-1:0] mac_im,
+
+    output wire g_valid,
+    output wire [$clog2(N_LAYERS)-1:0] g_row,
+    output wire [$clog2(N_LAYERS)-1:0] g_col,
+    output wire [SUM_W-1:0] g_re,
+    output wire [SUM_W-1:0] g_im,
+    output wire done
+);
+
+  localparam LAYER_W = $clog2(N_LAYERS);
+  localparam BEAT_STREAMS = `DL_DATA_W / 32;
+  localparam BEATS_PER_LAYER = (N_STREAMS + BEAT_STREAMS - 1) / BEAT_STREAMS;
+  localparam PASSES = N_STREAMS / CHAN_MACS;
+  localparam PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
+  localparam COL_W = N_STREAMS * HS_W;
+  localparam TAG_W = 2 * LAYER_W + 1;
+  localparam IQ_W = 16;
+  localparam [5:0] BEAT_LIMIT = 6'd16;
+
+  localparam [HS_W-1:0] HS_MAX = {1'b0, {(HS_W - 1) {1'b1}}};
+
+  // Hs = sat(rnd(h * C, k), 2^15 - 1) with the column shift k
+  function automatic [HS_W-1:0] scale_part;
+    input signed [IQ_W-1:0] value;
+    input signed [5:0] shift;
+    input [1:0] qm_code;
+    reg signed [IQ_W+18:0] product;
+    reg signed [IQ_W+34:0] wide;
+    reg signed [IQ_W+34:0] rounded;
+    reg [IQ_W+34:0] biased;
+    begin
+      product = value * $signed({1'b0, column_scale(qm_code)});
+      wide = {{16{product[IQ_W+18]}}, product};
+      if (shift <= 0) begin
+        rounded = wide <<< (-shift);
+      end else begin
+        biased  = wide + ({{(IQ_W + 34) {1'b0}}, 1'b1} << (shift - 1)) - {{(IQ_W + 34) {1'b0}}, wide[IQ_W+34]};
+        rounded = $signed(biased) >>> shift;
+      end
+      if (rounded > $signed({{(IQ_W + 35 - HS_W) {1'b0}}, HS_MAX})) begin
+        scale_part = HS_MAX;
+      end else if (rounded < -$signed({{(IQ_W + 35 - HS_W) {1'b0}}, HS_MAX})) begin
+        scale_part = -HS_MAX;
+      end else begin
+        scale_part = rounded[HS_W-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [16:0] column_scale;
+    input [1:0] qm_code;
+    begin
+      case (qm_code)
+        `DL_QM_QPSK: column_scale = 17'd46341;
+        `DL_QM_16QAM: column_scale = 17'd20724;
+        `DL_QM_64QAM: column_scale = 17'd10112;
+        default: column_scale = 17'd5026;
+      endcase
+    end
+  endfunction
+
+  // Block parameters
+  // Layer counts never exceed N_LAYERS
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [4:0] layers_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [5:0] streams_reg;
+  reg [31:0] qm_reg;
+  reg [2:0] hentry_reg;
+  reg busy_reg;
+
+  wire two_beats = (BEATS_PER_LAYER > 1) && (streams_reg > BEAT_LIMIT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      layers_reg <= 5'd0;
+      streams_reg <= 6'd0;
+      qm_reg <= 32'd0;
+      hentry_reg <= 3'd0;
+    end else if (start) begin
+      layers_reg <= layers;
+      streams_reg <= streams;
+      qm_reg <= qm;
+      hentry_reg <= hentry;
+    end
+  end
+
+  // H store reads, a peak pass over the whole block and then the Gram pass
+  reg peak_pass_reg;
+  reg [LAYER_W:0] read_col_reg;
+  reg read_beat_reg;
+  reg [1:0] buf_busy_reg;
+  reg [1:0] buf_busy_next;
+  reg peak_done_reg;
+
+  reg peak_last_reg;
+  wire read_active = busy_reg && (read_col_reg < layers_reg[LAYER_W:0]);
+  wire read_go = read_active && (peak_pass_reg ? !peak_done_reg : (read_beat_reg || !buf_busy_reg[read_col_reg[0]]));
+  wire read_last_beat = !two_beats || read_beat_reg;
+  wire read_last_col = read_col_reg == layers_reg[LAYER_W:0] - 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_col_reg  <= {(LAYER_W + 1) {1'b0}};
+      read_beat_reg <= 1'b0;
+      peak_pass_reg <= 1'b1;
+    end else if (start) begin
+      read_col_reg  <= {(LAYER_W + 1) {1'b0}};
+      read_beat_reg <= 1'b0;
+      peak_pass_reg <= 1'b1;
+    end else if (peak_last_reg) begin
+      read_col_reg  <= {(LAYER_W + 1) {1'b0}};
+      read_beat_reg <= 1'b0;
+      peak_pass_reg <= 1'b0;
+    end else if (read_go) begin
+      read_beat_reg <= !read_last_beat;
+      if (read_last_beat && !(peak_pass_reg && read_last_col)) begin
+        read_col_reg <= read_col_reg + 1'b1;
+      end
+    end
+  end
+
+  wire [5:0] read_col_wide = {{(5 - LAYER_W) {1'b0}}, read_col_reg};
+
+  assign chan_h_rd = read_go;
+  assign chan_h_entry = hentry_reg;
+  assign chan_h_beat = two_beats ? {read_col_wide[4:0], read_beat_reg} : read_col_wide;
+
+  // Return path, two cycles behind the read
+  reg [1:0] ret_valid_reg;
+  reg [1:0] ret_peak_reg;
+  reg [2*LAYER_W+1:0] ret_tag_reg;
+  reg [1:0] ret_last_reg;
+  reg [1:0] ret_block_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_valid_reg <= 2'b00;
+    end else begin
+      ret_valid_reg <= {ret_valid_reg[0], read_go};
+    end
+    ret_peak_reg <= {ret_peak_reg[0], peak_pass_reg};
+    ret_tag_reg <= {ret_tag_reg[LAYER_W:0], read_col_reg[LAYER_W-1:0], read_beat_reg};
+    ret_last_reg <= {ret_last_reg[0], read_go && read_last_beat};
+    ret_block_last_reg <= {ret_block_last_reg[0], read_go && read_last_beat && read_last_col};
+  end
+
+  wire [LAYER_W-1:0] ret_col = ret_tag_reg[2*LAYER_W+1:LAYER_W+2];
+  wire ret_beat = ret_tag_reg[LAYER_W+1];
+  wire ret_gram = ret_valid_reg[1] && !ret_peak_reg[1];
+
+  assign h_read_done = ret_gram && ret_block_last_reg[1];
+
+  // Peak magnitude per column, then the column shift bitlen(peak * C) - 15
+  reg [IQ_W:0] peak_reg[0:N_LAYERS-1];
+  reg [IQ_W:0] beat_peak;
+  reg [IQ_W:0] part_abs;
+  reg signed [5:0] col_shift_reg[0:N_LAYERS-1];
+  integer p;
+
+  always @(*) begin
+    beat_peak = {(IQ_W + 1) {1'b0}};
+    for (p = 0; p < 2 * BEAT_STREAMS; p = p + 1) begin
+      part_abs = chan_h_data[16*p+IQ_W-1] ? -{chan_h_data[16*p+IQ_W-1], chan_h_data[16*p+:IQ_W]} :
+          {1'b0, chan_h_data[16*p+:IQ_W]};
+      if ((ret_beat * BEAT_STREAMS + p / 2 < streams_reg) && (part_abs > beat_peak)) begin
+        beat_peak = part_abs;
+      end
+    end
+  end
+
+  wire ret_peak = ret_valid_reg[1] && ret_peak_reg[1];
+  wire [IQ_W:0] col_peak = (ret_beat && (beat_peak < peak_reg[ret_col])) ? peak_reg[ret_col] : beat_peak;
+  reg shift_valid_reg;
+  reg [LAYER_W-1:0] shift_col_reg;
+  reg [IQ_W:0] shift_peak_reg;
+  reg [1:0] shift_qm_reg;
+  // The bit length of a 34-bit value never reaches 64
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [6:0] peak_length;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [33:0] peak_scaled;
+
+  always @(*) begin
+    peak_scaled = shift_peak_reg * column_scale(shift_qm_reg);
+    peak_length = 7'd0;
+    for (p = 0; p < 34; p = p + 1) begin
+      if (peak_scaled[p]) begin
+        peak_length = p[6:0] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_peak) begin
+      peak_reg[ret_col] <= col_peak;
+    end
+    shift_col_reg  <= ret_col;
+    shift_peak_reg <= col_peak;
+    shift_qm_reg   <= qm_reg[2*ret_col+:2];
+    if (shift_valid_reg) begin
+      col_shift_reg[shift_col_reg] <= peak_length[5:0] - 6'd15;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shift_valid_reg <= 1'b0;
+      peak_last_reg   <= 1'b0;
+      peak_done_reg   <= 1'b0;
+    end else begin
+      shift_valid_reg <= ret_peak && ret_last_reg[1];
+      peak_last_reg   <= ret_peak && ret_block_last_reg[1];
+      if (start) begin
+        peak_done_reg <= 1'b0;
+      end else if (read_go && peak_pass_reg && read_last_beat && read_last_col) begin
+        peak_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  genvar c;
+  generate
+    for (c = 0; c < N_LAYERS; c = c + 1) begin : g_shift_out
+      assign col_shift[6*c+:6] = col_shift_reg[c];
+    end
+  endgenerate
+
+  // Column scaling
+  wire [1:0] ret_qm = qm_reg[2*ret_col+:2];
+  reg [BEAT_STREAMS*2*HS_W-1:0] scaled_reg;
+  reg scaled_valid_reg;
+  reg [LAYER_W-1:0] scaled_col_reg;
+  reg scaled_beat_reg;
+  reg scaled_last_reg;
+
+  genvar s;
+  generate
+    for (s = 0; s < BEAT_STREAMS; s = s + 1) begin : g_scale
+      localparam [5:0] STREAM = s;
+      wire [5:0] stream = ret_beat ? BEAT_LIMIT + STREAM : STREAM;
+      wire in_use = stream < streams_reg;
+      wire signed [IQ_W-1:0] h_re = chan_h_data[32*s+:IQ_W];
+      wire signed [IQ_W-1:0] h_im = chan_h_data[32*s+IQ_W+:IQ_W];
+
+      always @(posedge clk) begin
+        scaled_reg[2*HS_W*s+:HS_W] <= in_use ? scale_part(
+            h_re, col_shift_reg[ret_col], ret_qm
+        ) : {HS_W{1'b0}};
+        scaled_reg[2*HS_W*s+HS_W+:HS_W] <= in_use ? scale_part(
+            h_im, col_shift_reg[ret_col], ret_qm
+        ) : {HS_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scaled_valid_reg <= 1'b0;
+    end else begin
+      scaled_valid_reg <= ret_gram;
+    end
+    scaled_col_reg  <= ret_col;
+    scaled_beat_reg <= ret_beat;
+    scaled_last_reg <= ret_last_reg[1];
+  end
+
+  assign hs_valid = scaled_valid_reg;
+  assign hs_layer = scaled_col_reg;
+  assign hs_beat  = scaled_beat_reg;
+  assign hs_data  = scaled_reg;
+
+  // Column buffers
+  reg [COL_W-1:0] buf_re_reg[0:1];
+  reg [COL_W-1:0] buf_im_reg[0:1];
+  reg [1:0] buf_full_reg;
+
+  integer k;
+  always @(posedge clk) begin
+    if (scaled_valid_reg) begin
+      for (k = 0; k < BEAT_STREAMS; k = k + 1) begin
+        if (scaled_beat_reg * BEAT_STREAMS + k < N_STREAMS) begin
+          buf_re_reg[scaled_col_reg[0]][(scaled_beat_reg*BEAT_STREAMS+k)*HS_W+:HS_W] <= scaled_reg[2*HS_W*k+:HS_W];
+          buf_im_reg[scaled_col_reg[0]][(scaled_beat_reg*BEAT_STREAMS+k)*HS_W+:HS_W] <= scaled_reg[2*HS_W*k+HS_W+:HS_W];
+        end
+        // With one beat per layer the upper half of the column is unused
+        if ((BEATS_PER_LAYER > 1) && !two_beats && (BEAT_STREAMS + k < N_STREAMS)) begin
+          buf_re_reg[scaled_col_reg[0]][(BEAT_STREAMS+k)*HS_W+:HS_W] <= {HS_W{1'b0}};
+          buf_im_reg[scaled_col_reg[0]][(BEAT_STREAMS+k)*HS_W+:HS_W] <= {HS_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Column store, read as the left operand of later columns
+  wire col_complete = scaled_valid_reg && scaled_last_reg;
+  reg store_write_reg;
+  reg [LAYER_W-1:0] store_col_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_write_reg <= 1'b0;
+    end else begin
+      store_write_reg <= col_complete;
+    end
+    store_col_reg <= scaled_col_reg;
+  end
+
+  wire store_rd_en;
+  wire [LAYER_W-1:0] store_rd_addr;
+  wire [2*COL_W-1:0] store_rd_data;
+
+  dl_ram_1r1w #(
+      .WIDTH(2 * COL_W),
+      .DEPTH(N_LAYERS)
+  ) u_store (
+      .clk(clk),
+      .wr_en(store_write_reg),
+      .wr_addr(store_col_reg),
+      .wr_data({buf_im_reg[store_col_reg[0]], buf_re_reg[store_col_reg[0]]}),
+      .rd_en(store_rd_en),
+      .rd_addr(store_rd_addr),
+      .rd_data(store_rd_data)
+  );
+
+  // Gram issue, entry (i, j) for i = 0..j
+  reg [LAYER_W:0] gram_col_reg;
+  reg [LAYER_W-1:0] gram_row_reg;
+  reg [PASS_W-1:0] gram_pass_reg;
+
+  wire gram_col_ready = buf_full_reg[gram_col_reg[0]] && !store_write_reg;
+  wire gram_go = busy_reg && !peak_pass_reg && (gram_col_reg < layers_reg[LAYER_W:0]) && gram_col_ready;
+  wire gram_last_pass = (PASSES == 1) || ({{(32 - PASS_W) {1'b0}}, gram_pass_reg} == PASSES - 1);
+  wire gram_last_row = gram_row_reg == gram_col_reg[LAYER_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gram_col_reg  <= {(LAYER_W + 1) {1'b0}};
+      gram_row_reg  <= {LAYER_W{1'b0}};
+      gram_pass_reg <= {PASS_W{1'b0}};
+    end else if (start) begin
+      gram_col_reg  <= {(LAYER_W + 1) {1'b0}};
+      gram_row_reg  <= {LAYER_W{1'b0}};
+      gram_pass_reg <= {PASS_W{1'b0}};
+    end else if (gram_go) begin
+      gram_pass_reg <= gram_last_pass ? {PASS_W{1'b0}} : gram_pass_reg + 1'b1;
+      if (gram_last_pass) begin
+        gram_row_reg <= gram_last_row ? {LAYER_W{1'b0}} : gram_row_reg + 1'b1;
+        if (gram_last_row) begin
+          gram_col_reg <= gram_col_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign store_rd_en   = gram_go && (gram_pass_reg == 0);
+  assign store_rd_addr = gram_row_reg;
+
+  reg operand_col_finish_reg;
+  reg [LAYER_W-1:0] operand_col_reg;
+  // Buffer bookkeeping
+  wire gram_col_finish = gram_go && gram_last_pass && gram_last_row;
+
+  always @(*) begin
+    buf_busy_next = buf_busy_reg;
+    if (read_go && !peak_pass_reg && !read_beat_reg) begin
+      buf_busy_next[read_col_reg[0]] = 1'b1;
+    end
+    if (operand_col_finish_reg) begin
+      buf_busy_next[operand_col_reg[0]] = 1'b0;
+    end
+  end
+
+  // Operand stage, one cycle after issue to match the store read
+  reg operand_valid_reg;
+  reg [PASS_W-1:0] operand_pass_reg;
+  reg [LAYER_W-1:0] operand_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      operand_valid_reg <= 1'b0;
+      operand_col_finish_reg <= 1'b0;
+      buf_busy_reg <= 2'b00;
+      buf_full_reg <= 2'b00;
+    end else begin
+      operand_valid_reg <= gram_go;
+      operand_col_finish_reg <= gram_col_finish;
+      buf_busy_reg <= start ? 2'b00 : buf_busy_next;
+      if (start) begin
+        buf_full_reg <= 2'b00;
+      end else begin
+        if (col_complete) begin
+          buf_full_reg[scaled_col_reg[0]] <= 1'b1;
+        end
+        if (gram_col_finish) begin
+          buf_full_reg[gram_col_reg[0]] <= 1'b0;
+        end
+      end
+    end
+    operand_pass_reg <= gram_pass_reg;
+    operand_row_reg  <= gram_row_reg;
+    operand_col_reg  <= gram_col_reg[LAYER_W-1:0];
+  end
+
+  wire diagonal = operand_row_reg == operand_col_reg;
+  wire [COL_W-1:0] left_re = diagonal ? buf_re_reg[operand_col_reg[0]] : store_rd_data[COL_W-1:0];
+  wire [COL_W-1:0] left_im = diagonal ? buf_im_reg[operand_col_reg[0]] : store_rd_data[2*COL_W-1:COL_W];
+  wire [COL_W-1:0] right_re = buf_re_reg[operand_col_reg[0]];
+  wire [COL_W-1:0] right_im = buf_im_reg[operand_col_reg[0]];
+
+  wire [CHAN_MACS*HS_W-1:0] mac_a_re = left_re[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
+  wire [CHAN_MACS*HS_W-1:0] mac_a_im = left_im[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
+  wire [CHAN_MACS*HS_W-1:0] mac_b_re = right_re[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
+  wire [CHAN_MACS*HS_W-1:0] mac_b_im = right_im[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
+
+  assign mac_req_valid = operand_valid_reg;
+  assign mac_req_a_re = mac_a_re;
+  assign mac_req_a_im = mac_a_im;
+  assign mac_req_b_re = mac_b_re;
+  assign mac_req_b_im = mac_b_im;
+  assign mac_req_tag = {
+    operand_row_reg,
+    operand_col_reg,
+    (PASSES == 1) || ({{(32 - PASS_W) {1'b0}}, operand_pass_reg} == PASSES - 1)
+  };
+
+  // Pass accumulation
+  reg [SUM_W-1:0] acc_re_reg;
+  reg [SUM_W-1:0] acc_im_reg;
+  reg acc_first_reg;
+  reg out_valid_reg;
+  reg [LAYER_W-1:0] out_row_reg;
+  reg [LAYER_W-1:0] out_col_reg;
+
+  wire [SUM_W-1:0] acc_re_next = acc_first_reg ? mac_re : acc_re_reg + mac_re;
+  wire [SUM_W-1:0] acc_im_next = acc_first_reg ? mac_im : acc_im_reg + mac_im;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_first_reg <= 1'b1;
+      out_valid_reg <= 1'b0;
+    end else begin
+      if (start) begin
+        acc_first_reg <= 1'b1;
+      end else if (mac_valid) begin
+        acc_first_reg <= mac_tag[0];
+      end
+      out_valid_reg <= mac_valid && mac_tag[0];
+    end
+    if (mac_valid) begin
+      acc_re_reg <= acc_re_next;
+      acc_im_reg <= acc_im_next;
+    end
+    out_row_reg <= mac_tag[TAG_W-1:LAYER_W+1];
+    out_col_reg <= mac_tag[LAYER_W:1];
+  end
+
+  assign g_valid = out_valid_reg;
+  assign g_row = out_row_reg;
+  assign g_col = out_col_reg;
+  assign g_re = acc_re_reg;
+  assign g_im = acc_im_reg;
+
+  // Completion
+  wire last_entry = out_valid_reg && ({1'b0, out_col_reg} == layers_reg[LAYER_W:0] - 1'b1) &&
+      (out_row_reg == out_col_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= 1'b0;
+    end else if (start) begin
+      busy_reg <= 1'b1;
+    end else if (last_entry) begin
+      busy_reg <= 1'b0;
+    end
+  end
+
+  assign done = last_entry;
+
+endmodule

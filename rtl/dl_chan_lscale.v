@@ -1,0 +1,106 @@
+// L column entries of dl_chan: L_ij = sat(rnd(U_ij * m_j, e_j - 18), 2^25 - 1)
+`include "dl_defs.vh"
+
+module dl_chan_lscale #(
+    parameter N_LAYERS = 16,
+    parameter U_W = 33,
+    parameter L_W = 26
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire in_valid,
+    input wire [$clog2(N_LAYERS)-1:0] in_row,
+    input wire [$clog2(N_LAYERS)-1:0] in_col,
+    input wire [U_W-1:0] in_u_re,
+    input wire [U_W-1:0] in_u_im,
+    input wire [`DL_RCP_W-1:0] in_m,
+    input wire [`DL_RCP_E_W-1:0] in_e,
+
+    output wire out_valid,
+    output wire [$clog2(N_LAYERS)-1:0] out_row,
+    output wire [$clog2(N_LAYERS)-1:0] out_col,
+    output wire [L_W-1:0] out_re,
+    output wire [L_W-1:0] out_im
+);
+
+  localparam IDX_W = $clog2(N_LAYERS);
+  localparam M_W = `DL_RCP_W;
+  localparam E_W = `DL_RCP_E_W;
+  localparam L_FRAC = 18;
+  localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
+
+  integer t;
+  reg lq_valid_reg[0:2];
+  reg [IDX_W-1:0] lq_row_reg[0:2];
+  reg [IDX_W-1:0] lq_col_reg[0:2];
+  reg [U_W-1:0] lq_u_re_reg;
+  reg [U_W-1:0] lq_u_im_reg;
+  reg [M_W-1:0] lq_m_reg;
+  reg [E_W-1:0] lq_e_reg[0:2];
+  reg [U_W+M_W:0] lq_p_re_reg[0:1];
+  reg [U_W+M_W:0] lq_p_im_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lq_valid_reg[0] <= 1'b0;
+      lq_valid_reg[1] <= 1'b0;
+      lq_valid_reg[2] <= 1'b0;
+    end else begin
+      lq_valid_reg[0] <= in_valid;
+      lq_valid_reg[1] <= lq_valid_reg[0];
+      lq_valid_reg[2] <= lq_valid_reg[1];
+    end
+    lq_row_reg[0] <= in_row;
+    lq_col_reg[0] <= in_col;
+    lq_u_re_reg <= in_u_re;
+    lq_u_im_reg <= in_u_im;
+    lq_m_reg <= in_m;
+    lq_e_reg[0] <= in_e;
+    lq_p_re_reg[0] <= $signed(lq_u_re_reg) * $signed({1'b0, lq_m_reg});
+    lq_p_im_reg[0] <= $signed(lq_u_im_reg) * $signed({1'b0, lq_m_reg});
+    lq_p_re_reg[1] <= lq_p_re_reg[0];
+    lq_p_im_reg[1] <= lq_p_im_reg[0];
+    for (t = 1; t < 3; t = t + 1) begin
+      lq_row_reg[t] <= lq_row_reg[t-1];
+      lq_col_reg[t] <= lq_col_reg[t-1];
+      lq_e_reg[t]   <= lq_e_reg[t-1];
+    end
+  end
+
+  function automatic [L_W-1:0] scale_l;
+    input [U_W+M_W:0] value;
+    input [E_W-1:0] exponent;
+    reg [U_W+M_W+3:0] wide;
+    reg [U_W+M_W+3:0] biased;
+    // Only the saturated low bits leave the function
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [U_W+M_W+3:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed [6:0] shift;
+    begin
+      wide  = {{3{value[U_W+M_W]}}, value};
+      shift = $signed({1'b0, exponent}) - L_FRAC;
+      if (shift <= 0) begin
+        shifted = wide << (-shift);
+      end else begin
+        biased  = wide + ({{(U_W + M_W + 3) {1'b0}}, 1'b1} << (shift - 1)) - {{(U_W + M_W + 3) {1'b0}}, value[U_W+M_W]};
+        shifted = $signed(biased) >>> shift;
+      end
+      if ($signed(shifted) > $signed({{(U_W + M_W + 4 - L_W) {1'b0}}, L_MAX})) begin
+        scale_l = L_MAX;
+      end else if ($signed(shifted) < -$signed({{(U_W + M_W + 4 - L_W) {1'b0}}, L_MAX})) begin
+        scale_l = -L_MAX;
+      end else begin
+        scale_l = shifted[L_W-1:0];
+      end
+    end
+  endfunction
+
+  assign out_valid = lq_valid_reg[2];
+  assign out_row = lq_row_reg[2];
+  assign out_col = lq_col_reg[2];
+  assign out_re = scale_l(lq_p_re_reg[1], lq_e_reg[2]);
+  assign out_im = scale_l(lq_p_im_reg[1], lq_e_reg[2]);
+
+endmodule

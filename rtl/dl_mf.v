@@ -1,0 +1,723 @@
+// Per-RE matched filter, MMSE estimate, slice and starting residual
+//
+// The MAC array takes one IQ beat of 16 streams per cycle for c = Hs^H y and
+// one cycle per RE for x = A c~, so an RE of 32 streams costs three array
+// cycles. For las jobs with transform-precoded layers a fourth cycle forms
+// G_T x_T. Each RE holds a context from its first beat until it leaves in
+// order on mre_*, and G d0 runs on a separate array of constellation
+// multipliers. Coefficients come from dl_chan into four banks that are filled
+// and drained in round-robin order, so tiles pair with blocks in commit order.
+`include "dl_defs.vh"
+
+module dl_mf #(
+    parameter N_LAYERS = 16,
+    parameter MF_ROWS  = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Coefficient banks from dl_chan
+    output wire [3:0] mfb_free,
+    input wire mfh_wr_valid,
+    input wire [1:0] mfh_wr_bank,
+    input wire [$clog2(N_LAYERS)-1:0] mfh_wr_row,
+    input wire mfh_wr_beat,
+    input wire [`DL_DATA_W-1:0] mfh_wr_data,
+    input wire mfg_wr_valid,
+    input wire [1:0] mfg_wr_bank,
+    input wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
+    input wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
+    input wire mfa_wr_valid,
+    input wire [1:0] mfa_wr_bank,
+    input wire [$clog2(N_LAYERS)-1:0] mfa_wr_row,
+    input wire [N_LAYERS*2*`DL_A_W+8-1:0] mfa_wr_data,
+    input wire mfb_done_valid,
+    input wire [1:0] mfb_done_bank,
+    input wire [`DL_JOB_W-1:0] mfb_done_job,
+    input wire [`DL_SLOT_W-1:0] mfb_done_slot,
+    input wire [4:0] mfb_done_layers,
+    input wire [31:0] mfb_done_qm,
+    input wire [15:0] mfb_done_tp,
+    input wire mfb_done_mode,
+    input wire [4:0] mfb_done_cap,
+    input wire [2:0] mfb_done_ntiles,
+    input wire [8:0] mfb_done_block,
+
+    // IQ beats from dl_tile
+    input wire iq_valid,
+    output wire iq_ready,
+    input wire [`DL_DATA_W-1:0] iq_data,
+    input wire iq_first,
+    input wire iq_last,
+    input wire [`DL_RE_W-1:0] iq_re,
+    input wire iq_tile_last_re,
+    input wire [`DL_JOB_W-1:0] iq_job,
+    input wire [`DL_TAG_W-1:0] iq_tag,
+
+    // REs to dl_las
+    output wire mre_valid,
+    input wire mre_ready,
+    output wire [`DL_JOB_W-1:0] mre_job,
+    output wire [`DL_SLOT_W-1:0] mre_slot,
+    output wire [`DL_TAG_W-1:0] mre_tag,
+    output wire [`DL_RE_W-1:0] mre_re,
+    output wire mre_mode,
+    output wire [15:0] mre_tp,
+    output wire [31:0] mre_qm,
+    output wire [4:0] mre_layers,
+    output wire [4:0] mre_cap,
+    output wire mre_last_of_block,
+    output wire mre_last_of_tile,
+    output wire [2*N_LAYERS*`DL_Z_W-1:0] mre_z,
+    output wire [2*N_LAYERS*`DL_D_W-1:0] mre_d,
+    output wire [2*N_LAYERS*`DL_X_W-1:0] mre_x,
+
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job
+);
+
+  localparam N = N_LAYERS;
+  localparam COLS = 16;
+  localparam GZ_W = `DL_GZ_W;
+  localparam Z_W = `DL_Z_W;
+  localparam D_W = `DL_D_W;
+  localparam X_W = `DL_X_W;
+  localparam HS_W = `DL_HS_W;
+  localparam A16_W = `DL_A_W;
+  localparam C_W = `DL_C_W;
+  localparam NB = 4;
+  localparam H_ROW_W = COLS * 2 * HS_W;
+  localparam A_ROW_W = N * 2 * A16_W + 8;
+  localparam G_ROW_W = N * 2 * GZ_W + 16;
+  localparam OP_A_W = GZ_W;
+  localparam OP_B_W = 16;
+  localparam SUM_W = 48;
+  localparam CTX = 8;
+  localparam CTX_W = 3;
+  localparam TAG_W = CTX_W + 5;
+  localparam GD_W = 34;
+  localparam [1:0] OP_BEAT = 2'd0, OP_X = 2'd1, OP_T = 2'd2;
+  localparam [2:0] CS_BEATS = 3'd0, CS_CT = 3'd1, CS_XWAIT = 3'd2, CS_TP = 3'd3, CS_TWAIT = 3'd4,
+      CS_GD = 3'd5, CS_GWAIT = 3'd6, CS_DONE = 3'd7;
+
+  integer k;
+  genvar gl;
+
+  // Bank state
+  reg [NB-1:0] bank_full_reg;
+  reg [1:0] read_bank_reg;
+  reg [`DL_JOB_W-1:0] bank_job_reg[0:NB-1];
+  reg [`DL_SLOT_W-1:0] bank_slot_reg[0:NB-1];
+  reg [4:0] bank_layers_reg[0:NB-1];
+  reg [31:0] bank_qm_reg[0:NB-1];
+  reg [15:0] bank_tp_reg[0:NB-1];
+  reg bank_mode_reg[0:NB-1];
+  reg [4:0] bank_cap_reg[0:NB-1];
+  reg [2:0] bank_ntiles_reg[0:NB-1];
+  reg [N*8-1:0] bank_c_shift_reg[0:NB-1];
+  reg [N*8-1:0] bank_c_exp_reg[0:NB-1];
+  reg [N*8-1:0] bank_x_shift_reg[0:NB-1];
+  reg [`DL_NJOBS-1:0] killed_reg;
+
+  assign mfb_free = ~bank_full_reg;
+
+  always @(posedge clk) begin
+    if (mfg_wr_valid) begin
+      bank_c_shift_reg[mfg_wr_bank][mfg_wr_row*8+:8] <= mfg_wr_data[N*2*GZ_W+8+:8];
+      bank_c_exp_reg[mfg_wr_bank][mfg_wr_row*8+:8]   <= mfg_wr_data[N*2*GZ_W+:8];
+    end
+    if (mfa_wr_valid) begin
+      bank_x_shift_reg[mfa_wr_bank][mfa_wr_row*8+:8] <= mfa_wr_data[N*2*A16_W+:8];
+    end
+    if (mfb_done_valid) begin
+      bank_job_reg[mfb_done_bank] <= mfb_done_job;
+      bank_slot_reg[mfb_done_bank] <= mfb_done_slot;
+      bank_layers_reg[mfb_done_bank] <= mfb_done_layers;
+      bank_qm_reg[mfb_done_bank] <= mfb_done_qm;
+      bank_tp_reg[mfb_done_bank] <= mfb_done_tp;
+      bank_mode_reg[mfb_done_bank] <= mfb_done_mode;
+      bank_cap_reg[mfb_done_bank] <= mfb_done_cap;
+      bank_ntiles_reg[mfb_done_bank] <= mfb_done_ntiles;
+    end
+  end
+
+  // Coefficient RAMs, one per array row: H beats, A rows, and two copies of G rows
+  wire [MF_ROWS*H_ROW_W-1:0] h_rd_data;
+  wire [MF_ROWS*A_ROW_W-1:0] a_rd_data;
+  wire [MF_ROWS*G_ROW_W-1:0] g_rd_data;
+  wire [MF_ROWS*N*2*GZ_W-1:0] gd_rd_data;
+  reg h_rd_en;
+  reg [2:0] h_rd_addr;
+  reg a_rd_en;
+  reg [1:0] a_rd_addr;
+  reg g_rd_en;
+  reg [1:0] g_rd_addr;
+  reg gd_rd_en;
+  reg [1:0] gd_rd_addr;
+
+  generate
+    for (gl = 0; gl < MF_ROWS; gl = gl + 1) begin : g_ram
+      dl_ram_1r1w #(
+          .WIDTH(H_ROW_W),
+          .DEPTH(2 * NB)
+      ) u_h (
+          .clk(clk),
+          .wr_en(mfh_wr_valid && (mfh_wr_row == gl)),
+          .wr_addr({mfh_wr_bank, mfh_wr_beat}),
+          .wr_data(mfh_wr_data),
+          .rd_en(h_rd_en),
+          .rd_addr(h_rd_addr),
+          .rd_data(h_rd_data[gl*H_ROW_W+:H_ROW_W])
+      );
+
+      dl_ram_1r1w #(
+          .WIDTH(A_ROW_W),
+          .DEPTH(NB)
+      ) u_a (
+          .clk(clk),
+          .wr_en(mfa_wr_valid && (mfa_wr_row == gl)),
+          .wr_addr(mfa_wr_bank),
+          .wr_data(mfa_wr_data),
+          .rd_en(a_rd_en),
+          .rd_addr(a_rd_addr),
+          .rd_data(a_rd_data[gl*A_ROW_W+:A_ROW_W])
+      );
+
+      dl_ram_1r1w #(
+          .WIDTH(G_ROW_W),
+          .DEPTH(NB)
+      ) u_g (
+          .clk(clk),
+          .wr_en(mfg_wr_valid && (mfg_wr_row == gl)),
+          .wr_addr(mfg_wr_bank),
+          .wr_data(mfg_wr_data),
+          .rd_en(g_rd_en),
+          .rd_addr(g_rd_addr),
+          .rd_data(g_rd_data[gl*G_ROW_W+:G_ROW_W])
+      );
+
+      dl_ram_1r1w #(
+          .WIDTH(N * 2 * GZ_W),
+          .DEPTH(NB)
+      ) u_gd_ram (
+          .clk(clk),
+          .wr_en(mfg_wr_valid && (mfg_wr_row == gl)),
+          .wr_addr(mfg_wr_bank),
+          .wr_data(mfg_wr_data[N*2*GZ_W-1:0]),
+          .rd_en(gd_rd_en),
+          .rd_addr(gd_rd_addr),
+          .rd_data(gd_rd_data[gl*N*2*GZ_W+:N*2*GZ_W])
+      );
+    end
+  endgenerate
+
+  // RE contexts
+  reg [CTX-1:0] ctx_valid_reg;
+  reg [2:0] ctx_state_reg[0:CTX-1];
+  reg [1:0] ctx_bank_reg[0:CTX-1];
+  reg [`DL_JOB_W-1:0] ctx_job_reg[0:CTX-1];
+  reg [`DL_TAG_W-1:0] ctx_tag_reg[0:CTX-1];
+  reg [`DL_RE_W-1:0] ctx_re_reg[0:CTX-1];
+  reg ctx_last_tile_reg[0:CTX-1];
+  reg ctx_last_block_reg[0:CTX-1];
+  reg ctx_killed_reg[0:CTX-1];
+  reg ctx_beats_reg[0:CTX-1];
+  reg [N*SUM_W-1:0] ctx_acc_re_reg[0:CTX-1];
+  reg [N*SUM_W-1:0] ctx_acc_im_reg[0:CTX-1];
+  reg [2*N*C_W-1:0] ctx_c_reg[0:CTX-1];
+  reg [N*2*16-1:0] ctx_ct_reg[0:CTX-1];
+  reg [2*N*X_W-1:0] ctx_x_reg[0:CTX-1];
+  reg [2*N*D_W-1:0] ctx_d_reg[0:CTX-1];
+  reg [2*N*Z_W-1:0] ctx_gtx_reg[0:CTX-1];
+  reg [2*N*Z_W-1:0] ctx_z_reg[0:CTX-1];
+
+  reg [CTX_W-1:0] alloc_ptr_reg;
+  reg [CTX_W-1:0] x_ptr_reg;
+  reg [CTX_W-1:0] t_ptr_reg;
+  reg [CTX_W-1:0] gd_ptr_reg;
+  reg [CTX_W-1:0] retire_ptr_reg;
+  reg [2:0] tiles_done_reg;
+  reg in_re_reg;
+
+  // Array arbitration: A product first, then G_T x_T, then IQ beats
+  wire x_ready = ctx_valid_reg[x_ptr_reg] && (ctx_state_reg[x_ptr_reg] == CS_CT);
+  wire t_ready = ctx_valid_reg[t_ptr_reg] && (ctx_state_reg[t_ptr_reg] == CS_TP);
+  wire t_skip = ctx_valid_reg[t_ptr_reg] && (ctx_state_reg[t_ptr_reg] >= CS_GD);
+  wire x_skip = !x_ready && ctx_valid_reg[x_ptr_reg] && (ctx_state_reg[x_ptr_reg] == CS_DONE);
+  wire bank_ready = bank_full_reg[read_bank_reg];
+  wire iq_killed = killed_reg[iq_job] || (kill_valid && (kill_job == iq_job));
+  wire context_free = in_re_reg || !ctx_valid_reg[alloc_ptr_reg];
+  // An RE whose job is killed between its beats is abandoned, and its context
+  // retires as a dropped entry so the pointers behind it keep moving
+  wire abandon = in_re_reg && (killed_reg[ctx_job_reg[alloc_ptr_reg]] ||
+      (kill_valid && (kill_job == ctx_job_reg[alloc_ptr_reg])));
+  wire bank_dead = killed_reg[bank_job_reg[read_bank_reg]] ||
+      (kill_valid && (kill_job == bank_job_reg[read_bank_reg]));
+  wire beat_go = iq_valid && !iq_killed && bank_ready && !bank_dead && context_free && !x_ready && !t_ready &&
+      !abandon;
+  wire iq_drop = iq_valid && iq_killed;
+
+  assign iq_ready = beat_go || iq_drop;
+
+  wire x_go = x_ready;
+  wire t_go = !x_ready && t_ready;
+  wire [CTX_W-1:0] beat_ctx = alloc_ptr_reg;
+
+  // Tile to block pairing
+  wire tile_end = beat_go && iq_last && iq_tile_last_re;
+  wire block_end = tile_end && (tiles_done_reg + 1'b1 == bank_ntiles_reg[read_bank_reg]);
+  wire [CTX-1:0] ctx_in_read_bank;
+  generate
+    for (gl = 0; gl < CTX; gl = gl + 1) begin : g_bank_use
+      assign ctx_in_read_bank[gl] = ctx_valid_reg[gl] && (ctx_bank_reg[gl] == read_bank_reg);
+    end
+  endgenerate
+  wire bank_killed = bank_ready && bank_dead && !in_re_reg && (ctx_in_read_bank == {CTX{1'b0}});
+
+  // Operand stage: RAM read now, array input next cycle
+  reg op_valid_reg;
+  reg [1:0] op_kind_reg;
+  reg [CTX_W-1:0] op_ctx_reg;
+  reg op_last_beat_reg;
+  reg [COLS*OP_B_W-1:0] op_b_re_reg;
+  reg [COLS*OP_B_W-1:0] op_b_im_reg;
+  reg [1:0] op_bank_reg;
+
+  always @(*) begin
+    h_rd_en   = beat_go;
+    h_rd_addr = {read_bank_reg, !iq_first};
+    a_rd_en   = x_go;
+    a_rd_addr = ctx_bank_reg[x_ptr_reg];
+    g_rd_en   = t_go;
+    g_rd_addr = ctx_bank_reg[t_ptr_reg];
+  end
+
+  // x of transform-precoded layers only, as the G_T x_T operand
+  wire [15:0] t_tp = bank_tp_reg[ctx_bank_reg[t_ptr_reg]] & below_layers(
+      bank_layers_reg[ctx_bank_reg[t_ptr_reg]]
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_reg <= 1'b0;
+    end else begin
+      op_valid_reg <= beat_go || x_go || t_go;
+    end
+    op_kind_reg <= x_go ? OP_X : t_go ? OP_T : OP_BEAT;
+    op_ctx_reg <= x_go ? x_ptr_reg : t_go ? t_ptr_reg : beat_ctx;
+    op_last_beat_reg <= iq_last;
+    op_bank_reg <= x_go ? ctx_bank_reg[x_ptr_reg] : t_go ? ctx_bank_reg[t_ptr_reg] : read_bank_reg;
+    for (k = 0; k < COLS; k = k + 1) begin
+      if (x_go) begin
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*32+:16] : 16'd0;
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*32+16+:16] : 16'd0;
+      end else if (t_go) begin
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][k*X_W+:X_W] : 16'd0;
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][(N+k)*X_W+:X_W] : 16'd0;
+      end else begin
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= iq_data[32*k+:16];
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= iq_data[32*k+16+:16];
+      end
+    end
+  end
+
+  // Array operands: conj(Hs) y, A16 c~ or G x_T
+  reg [MF_ROWS*COLS*OP_A_W-1:0] array_a_re;
+  reg [MF_ROWS*COLS*OP_A_W-1:0] array_a_im;
+  integer r;
+  always @(*) begin
+    array_a_re = {(MF_ROWS * COLS * OP_A_W) {1'b0}};
+    array_a_im = {(MF_ROWS * COLS * OP_A_W) {1'b0}};
+    for (r = 0; r < MF_ROWS; r = r + 1) begin
+      for (k = 0; k < COLS; k = k + 1) begin
+        case (op_kind_reg)
+          OP_BEAT: begin
+            array_a_re[(r*COLS+k)*OP_A_W+:OP_A_W] = {
+              {(OP_A_W - HS_W) {h_rd_data[r*H_ROW_W+k*32+HS_W-1]}}, h_rd_data[r*H_ROW_W+k*32+:HS_W]
+            };
+            array_a_im[(r*COLS+k)*OP_A_W+:OP_A_W] = {
+              {(OP_A_W - HS_W) {h_rd_data[r*H_ROW_W+k*32+16+HS_W-1]}},
+              h_rd_data[r*H_ROW_W+k*32+16+:HS_W]
+            };
+          end
+          OP_X: begin
+            if (k < N) begin
+              array_a_re[(r*COLS+k)*OP_A_W+:OP_A_W] = {
+                {(OP_A_W - A16_W) {a_rd_data[r*A_ROW_W+k*32+A16_W-1]}},
+                a_rd_data[r*A_ROW_W+k*32+:A16_W]
+              };
+              array_a_im[(r*COLS+k)*OP_A_W+:OP_A_W] = {
+                {(OP_A_W - A16_W) {a_rd_data[r*A_ROW_W+k*32+16+A16_W-1]}},
+                a_rd_data[r*A_ROW_W+k*32+16+:A16_W]
+              };
+            end
+          end
+          default: begin
+            if (k < N) begin
+              array_a_re[(r*COLS+k)*OP_A_W+:OP_A_W] = g_rd_data[r*G_ROW_W+k*2*GZ_W+:GZ_W];
+              array_a_im[(r*COLS+k)*OP_A_W+:OP_A_W] = g_rd_data[r*G_ROW_W+k*2*GZ_W+GZ_W+:GZ_W];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  wire array_valid;
+  wire [TAG_W-1:0] array_tag;
+  wire [MF_ROWS*SUM_W-1:0] array_re;
+  wire [MF_ROWS*SUM_W-1:0] array_im;
+
+  dl_mf_array #(
+      .ROWS (MF_ROWS),
+      .COLS (COLS),
+      .A_W  (OP_A_W),
+      .B_W  (OP_B_W),
+      .SUM_W(SUM_W),
+      .TAG_W(TAG_W)
+  ) u_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(op_valid_reg),
+      .in_conj(op_kind_reg == OP_BEAT),
+      .in_tag({op_kind_reg, op_last_beat_reg, op_ctx_reg, op_bank_reg}),
+      .in_a_re(array_a_re),
+      .in_a_im(array_a_im),
+      .in_b_re(op_b_re_reg),
+      .in_b_im(op_b_im_reg),
+      .out_valid(array_valid),
+      .out_tag(array_tag),
+      .out_re(array_re),
+      .out_im(array_im)
+  );
+
+  wire [1:0] res_kind = array_tag[TAG_W-1:TAG_W-2];
+  wire res_last = array_tag[TAG_W-3];
+  wire [CTX_W-1:0] res_ctx = array_tag[CTX_W+1:2];
+  wire [1:0] res_bank = array_tag[1:0];
+
+  // Results of the array per row
+  reg ct_stage_valid_reg;
+  reg [CTX_W-1:0] ct_stage_ctx_reg;
+  reg [1:0] ct_stage_bank_reg;
+  reg [2*N*C_W-1:0] ct_stage_c_reg;
+  wire [15:0] res_tp = bank_tp_reg[res_bank];
+  wire [4:0] res_layers = bank_layers_reg[res_bank];
+  wire [31:0] res_qm = bank_qm_reg[res_bank];
+  wire [N*SUM_W-1:0] beat_sum_re;
+  wire [N*SUM_W-1:0] beat_sum_im;
+  wire [2*N*C_W-1:0] c_next;
+  wire [N*32-1:0] ct_next;
+  wire [2*N*X_W-1:0] x_next;
+  wire [2*N*D_W-1:0] d_next;
+  wire [2*N*Z_W-1:0] gtx_next;
+
+  dl_mf_result #(
+      .N_LAYERS(N_LAYERS),
+      .SUM_W(SUM_W)
+  ) u_result (
+      .array_re(array_re[N*SUM_W-1:0]),
+      .array_im(array_im[N*SUM_W-1:0]),
+      .accumulate(ctx_beats_reg[res_ctx]),
+      .acc_re(ctx_acc_re_reg[res_ctx]),
+      .acc_im(ctx_acc_im_reg[res_ctx]),
+      .c_shift(bank_c_shift_reg[res_bank]),
+      .c_in(ct_stage_c_reg),
+      .c_exp_in(bank_c_exp_reg[ct_stage_bank_reg]),
+      .x_shift(bank_x_shift_reg[res_bank]),
+      .layers(res_layers),
+      .tp(res_tp),
+      .qm(res_qm),
+      .beat_sum_re(beat_sum_re),
+      .beat_sum_im(beat_sum_im),
+      .c_next(c_next),
+      .ct_next(ct_next),
+      .x_next(x_next),
+      .d_next(d_next),
+      .gtx_next(gtx_next)
+  );
+
+  wire needs_t = bank_mode_reg[res_bank] && ((res_tp & below_layers(res_layers)) != 16'd0);
+
+  function automatic [15:0] below_layers;
+    input [4:0] limit;
+    integer t;
+    begin
+      for (t = 0; t < 16; t = t + 1) begin
+        below_layers[t] = t < limit;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ct_stage_valid_reg <= 1'b0;
+    end else begin
+      ct_stage_valid_reg <= array_valid && (res_kind == OP_BEAT) && res_last;
+    end
+    ct_stage_ctx_reg  <= res_ctx;
+    ct_stage_bank_reg <= res_bank;
+    ct_stage_c_reg    <= c_next;
+  end
+
+  // G d0 on the constellation multipliers
+  wire gd_go = ctx_valid_reg[gd_ptr_reg] && (ctx_state_reg[gd_ptr_reg] == CS_GD);
+  wire gd_skip = ctx_valid_reg[gd_ptr_reg] && (ctx_state_reg[gd_ptr_reg] == CS_DONE);
+  reg gd_valid_reg;
+  reg [CTX_W-1:0] gd_ctx_reg;
+
+  always @(*) begin
+    gd_rd_en   = gd_go;
+    gd_rd_addr = ctx_bank_reg[gd_ptr_reg];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gd_valid_reg <= 1'b0;
+    end else begin
+      gd_valid_reg <= gd_go;
+    end
+    gd_ctx_reg <= gd_ptr_reg;
+  end
+
+  wire [N*N*2*GZ_W-1:0] gd_matrix;
+  generate
+    for (gl = 0; gl < N; gl = gl + 1) begin : g_gd_rows
+      assign gd_matrix[gl*N*2*GZ_W+:N*2*GZ_W] = gd_rd_data[gl*N*2*GZ_W+:N*2*GZ_W];
+    end
+  endgenerate
+
+  wire gd_out_valid;
+  wire [CTX_W-1:0] gd_out_ctx;
+  wire [2*N*GD_W-1:0] gd_out;
+
+  dl_mf_gd #(
+      .N_LAYERS(N_LAYERS),
+      .TAG_W(CTX_W)
+  ) u_gd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(gd_valid_reg),
+      .in_tag(gd_ctx_reg),
+      .in_g(gd_matrix),
+      .in_d(ctx_d_reg[gd_ctx_reg]),
+      .out_valid(gd_out_valid),
+      .out_tag(gd_out_ctx),
+      .out_gd(gd_out)
+  );
+
+  // z0 = c - G d0 - rnd(G_T x_T, 10)
+  reg [2*N*Z_W-1:0] z_next;
+  always @(*) begin
+    for (k = 0; k < 2 * N; k = k + 1) begin
+      z_next[k*Z_W+:Z_W] = {{(Z_W - C_W) {ctx_c_reg[gd_out_ctx][k*C_W+C_W-1]}}, ctx_c_reg[gd_out_ctx][k*C_W+:C_W]} -
+          gd_out[k*GD_W+:GD_W] - ctx_gtx_reg[gd_out_ctx][k*Z_W+:Z_W];
+    end
+  end
+
+  // Context bookkeeping
+  wire retire_ready = ctx_valid_reg[retire_ptr_reg] && (ctx_state_reg[retire_ptr_reg] == CS_DONE);
+  reg out_valid_reg;
+  wire out_take = !out_valid_reg || mre_ready;
+  wire retire = retire_ready && out_take;
+  wire retire_drop = ctx_killed_reg[retire_ptr_reg] || (kill_valid && (ctx_job_reg[retire_ptr_reg] == kill_job));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid_reg <= {CTX{1'b0}};
+      alloc_ptr_reg <= {CTX_W{1'b0}};
+      x_ptr_reg <= {CTX_W{1'b0}};
+      t_ptr_reg <= {CTX_W{1'b0}};
+      gd_ptr_reg <= {CTX_W{1'b0}};
+      retire_ptr_reg <= {CTX_W{1'b0}};
+      in_re_reg <= 1'b0;
+    end else begin
+      if (beat_go) begin
+        in_re_reg <= !iq_last;
+        if (iq_last) begin
+          alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
+        end
+        if (iq_first) begin
+          ctx_valid_reg[beat_ctx] <= 1'b1;
+        end
+      end
+      if (x_go || x_skip) begin
+        x_ptr_reg <= x_ptr_reg + 1'b1;
+      end
+      if (t_go || (!t_ready && t_skip)) begin
+        t_ptr_reg <= t_ptr_reg + 1'b1;
+      end
+      if (gd_go || gd_skip) begin
+        gd_ptr_reg <= gd_ptr_reg + 1'b1;
+      end
+      if (abandon) begin
+        in_re_reg <= 1'b0;
+        alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
+      end
+      if (retire) begin
+        ctx_valid_reg[retire_ptr_reg] <= 1'b0;
+        retire_ptr_reg <= retire_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_go && iq_first) begin
+      ctx_state_reg[beat_ctx] <= CS_BEATS;
+      ctx_bank_reg[beat_ctx] <= read_bank_reg;
+      ctx_job_reg[beat_ctx] <= iq_job;
+      ctx_tag_reg[beat_ctx] <= iq_tag;
+      ctx_re_reg[beat_ctx] <= iq_re;
+      ctx_beats_reg[beat_ctx] <= 1'b0;
+      ctx_killed_reg[beat_ctx] <= kill_valid && (kill_job == iq_job);
+      ctx_gtx_reg[beat_ctx] <= {(2 * N * Z_W) {1'b0}};
+    end
+    if (beat_go && iq_last) begin
+      ctx_last_tile_reg[beat_ctx]  <= iq_tile_last_re;
+      ctx_last_block_reg[beat_ctx] <= block_end;
+    end
+    if (array_valid) begin
+      case (res_kind)
+        OP_BEAT: begin
+          ctx_acc_re_reg[res_ctx] <= beat_sum_re;
+          ctx_acc_im_reg[res_ctx] <= beat_sum_im;
+          ctx_beats_reg[res_ctx]  <= 1'b1;
+          if (res_last) begin
+            ctx_c_reg[res_ctx] <= c_next;
+          end
+        end
+        OP_X: begin
+          ctx_x_reg[res_ctx] <= x_next;
+          ctx_d_reg[res_ctx] <= d_next;
+          ctx_state_reg[res_ctx] <= needs_t ? CS_TP : CS_GD;
+        end
+        default: begin
+          ctx_gtx_reg[res_ctx]   <= gtx_next;
+          ctx_state_reg[res_ctx] <= CS_GD;
+        end
+      endcase
+    end
+    if (ct_stage_valid_reg) begin
+      ctx_ct_reg[ct_stage_ctx_reg] <= ct_next;
+      ctx_state_reg[ct_stage_ctx_reg] <= CS_CT;
+    end
+    if (x_go) begin
+      ctx_state_reg[x_ptr_reg] <= CS_XWAIT;
+    end
+    if (t_go) begin
+      ctx_state_reg[t_ptr_reg] <= CS_TWAIT;
+    end
+    if (gd_go) begin
+      ctx_state_reg[gd_ptr_reg] <= CS_GWAIT;
+    end
+    if (gd_out_valid) begin
+      ctx_z_reg[gd_out_ctx] <= z_next;
+      ctx_state_reg[gd_out_ctx] <= CS_DONE;
+    end
+    if (abandon) begin
+      ctx_state_reg[alloc_ptr_reg] <= CS_DONE;
+      ctx_killed_reg[alloc_ptr_reg] <= 1'b1;
+      ctx_last_block_reg[alloc_ptr_reg] <= 1'b0;
+    end
+    if (kill_valid) begin
+      for (k = 0; k < CTX; k = k + 1) begin
+        if (ctx_valid_reg[k] && (ctx_job_reg[k] == kill_job)) begin
+          ctx_killed_reg[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Banks: commit from dl_chan, release after the block's last RE or on a kill
+  wire release_last = retire && ctx_last_block_reg[retire_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_full_reg <= {NB{1'b0}};
+      read_bank_reg <= 2'd0;
+      tiles_done_reg <= 3'd0;
+      killed_reg <= {`DL_NJOBS{1'b0}};
+    end else begin
+      if (mfb_done_valid) begin
+        bank_full_reg[mfb_done_bank] <= 1'b1;
+        if (mfb_done_block == 9'd0) begin
+          killed_reg[mfb_done_job] <= 1'b0;
+        end
+      end
+      if (kill_valid) begin
+        killed_reg[kill_job] <= 1'b1;
+      end
+      if (tile_end) begin
+        tiles_done_reg <= block_end ? 3'd0 : tiles_done_reg + 1'b1;
+      end
+      if (block_end || bank_killed) begin
+        read_bank_reg <= read_bank_reg + 1'b1;
+      end
+      if (bank_killed) begin
+        bank_full_reg[read_bank_reg] <= 1'b0;
+        tiles_done_reg <= 3'd0;
+      end
+      if (release_last) begin
+        bank_full_reg[ctx_bank_reg[retire_ptr_reg]] <= 1'b0;
+      end
+    end
+  end
+
+  // Output register
+  reg [`DL_JOB_W-1:0] out_job_reg;
+  reg [`DL_SLOT_W-1:0] out_slot_reg;
+  reg [`DL_TAG_W-1:0] out_tag_reg;
+  reg [`DL_RE_W-1:0] out_re_reg;
+  reg out_mode_reg;
+  reg [15:0] out_tp_reg;
+  reg [31:0] out_qm_reg;
+  reg [4:0] out_layers_reg;
+  reg [4:0] out_cap_reg;
+  reg out_last_block_reg;
+  reg out_last_tile_reg;
+  reg [2*N*Z_W-1:0] out_z_reg;
+  reg [2*N*D_W-1:0] out_d_reg;
+  reg [2*N*X_W-1:0] out_x_reg;
+  wire [1:0] retire_bank = ctx_bank_reg[retire_ptr_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (out_take) begin
+      out_valid_reg <= retire && !retire_drop;
+    end
+    if (retire && out_take) begin
+      out_job_reg <= ctx_job_reg[retire_ptr_reg];
+      out_slot_reg <= bank_slot_reg[retire_bank];
+      out_tag_reg <= ctx_tag_reg[retire_ptr_reg];
+      out_re_reg <= ctx_re_reg[retire_ptr_reg];
+      out_mode_reg <= bank_mode_reg[retire_bank];
+      out_tp_reg <= bank_tp_reg[retire_bank];
+      out_qm_reg <= bank_qm_reg[retire_bank];
+      out_layers_reg <= bank_layers_reg[retire_bank];
+      out_cap_reg <= bank_cap_reg[retire_bank];
+      out_last_block_reg <= ctx_last_block_reg[retire_ptr_reg];
+      out_last_tile_reg <= ctx_last_tile_reg[retire_ptr_reg];
+      out_z_reg <= ctx_z_reg[retire_ptr_reg];
+      out_d_reg <= ctx_d_reg[retire_ptr_reg];
+      out_x_reg <= ctx_x_reg[retire_ptr_reg];
+    end
+  end
+
+  assign mre_valid = out_valid_reg;
+  assign mre_job = out_job_reg;
+  assign mre_slot = out_slot_reg;
+  assign mre_tag = out_tag_reg;
+  assign mre_re = out_re_reg;
+  assign mre_mode = out_mode_reg;
+  assign mre_tp = out_tp_reg;
+  assign mre_qm = out_qm_reg;
+  assign mre_layers = out_layers_reg;
+  assign mre_cap = out_cap_reg;
+  assign mre_last_of_block = out_last_block_reg;
+  assign mre_last_of_tile = out_last_tile_reg;
+  assign mre_z = out_z_reg;
+  assign mre_d = out_d_reg;
+  assign mre_x = out_x_reg;
+
+endmodule
