@@ -9,7 +9,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COUNTS = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
-PYTEST = re.compile(r"^=+ (.*) in [\d.]+s")
+PYTEST = re.compile(r"^=*\s*(\d+ (?:passed|failed|error).*) in [\d.]+s")
 
 
 def parse_counts(text):

@@ -1,0 +1,390 @@
+// AXI4 subordinate memory with random latency, backpressure and error injection
+
+module axi_mem #(
+    parameter int ID_W   = 5,
+    parameter int ADDR_W = 40
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    // write address
+    input  logic [  ID_W-1:0] awid,
+    input  logic [ADDR_W-1:0] awaddr,
+    input  logic [       7:0] awlen,
+    input  logic [       2:0] awsize,
+    input  logic [       1:0] awburst,
+    input  logic              awvalid,
+    output logic              awready,
+    // write data
+    input  logic [     511:0] wdata,
+    input  logic [      63:0] wstrb,
+    input  logic              wlast,
+    input  logic              wvalid,
+    output logic              wready,
+    // write response
+    output logic [  ID_W-1:0] bid,
+    output logic [       1:0] bresp,
+    output logic              bvalid,
+    input  logic              bready,
+    // read address
+    input  logic [  ID_W-1:0] arid,
+    input  logic [ADDR_W-1:0] araddr,
+    input  logic [       7:0] arlen,
+    input  logic [       2:0] arsize,
+    input  logic [       1:0] arburst,
+    input  logic              arvalid,
+    output logic              arready,
+    // read data
+    output logic [  ID_W-1:0] rid,
+    output logic [     511:0] rdata,
+    output logic [       1:0] rresp,
+    output logic              rlast,
+    output logic              rvalid,
+    input  logic              rready
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [511:0] ERROR_FILL = {16{32'hDEADBEEF}};
+
+  typedef struct {
+    int unsigned     serial;
+    logic [ID_W-1:0] id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     next_beat;
+    longint unsigned due;
+    logic [1:0]      resp[16];
+  } read_burst_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beats_done;
+    logic [1:0]      resp;
+  } write_burst_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [1:0]      resp;
+    longint unsigned due;
+  } write_resp_t;
+
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    logic         last;
+  } write_beat_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;
+  } range_t;
+
+  // storage and error arming
+  logic [511:0] beats[longint unsigned];
+  logic [1:0] read_error_at[longint unsigned];
+  logic [1:0] write_error_at[longint unsigned];
+  int unsigned read_error_nth;
+  logic [1:0] read_error_nth_kind;
+
+  // write monitor
+  range_t write_regions[$];
+  range_t rewrite_allowed[$];
+  logic [63:0] written_since_reset[longint unsigned];
+  bit regions_armed;
+  int unsigned region_errors;
+  int unsigned rewrite_errors;
+
+  // knobs
+  int unsigned read_latency_mean;
+  int unsigned write_latency_mean;
+  int unsigned ready_percent;
+  int unsigned valid_percent;
+
+  // open transactions
+  read_burst_t read_q[$];
+  write_burst_t write_q[$];
+  write_beat_t wbeat_q[$];
+  write_resp_t bresp_q[$];
+  int unsigned current_read;
+  bit read_presented;
+
+  longint unsigned cycle;
+  int unsigned read_bursts_seen;
+  int unsigned serial_next;
+  int unsigned read_beats_total;
+  int unsigned write_beats_total;
+  int unsigned write_bursts_seen;
+  int unsigned error_responses;
+
+  initial begin
+    read_latency_mean = 300;
+    write_latency_mean = 100;
+    ready_percent = 70;
+    valid_percent = 80;
+    void'($value$plusargs("MEM_RD_LAT=%d", read_latency_mean));
+    void'($value$plusargs("MEM_WR_LAT=%d", write_latency_mean));
+    void'($value$plusargs("MEM_READY_PCT=%d", ready_percent));
+    void'($value$plusargs("MEM_VALID_PCT=%d", valid_percent));
+    read_error_nth = 0;
+    cycle = 0;
+    read_bursts_seen = 0;
+    serial_next = 0;
+    read_beats_total = 0;
+    write_beats_total = 0;
+    write_bursts_seen = 0;
+    error_responses = 0;
+    read_presented = 0;
+    regions_armed = 0;
+    region_errors = 0;
+    rewrite_errors = 0;
+  end
+
+  // Content access for the harness
+
+  function automatic void load_beat(longint unsigned addr, logic [511:0] data);
+    beats[addr>>6] = data;
+  endfunction
+
+  function automatic logic [511:0] peek_beat(longint unsigned addr);
+    if (beats.exists(addr >> 6)) return beats[addr>>6];
+    return '0;
+  endfunction
+
+  function automatic void arm_read_error(longint unsigned addr, logic [1:0] kind);
+    read_error_at[addr>>6] = kind;
+  endfunction
+
+  function automatic void arm_write_error(longint unsigned addr, logic [1:0] kind);
+    write_error_at[addr>>6] = kind;
+  endfunction
+
+  function automatic void arm_read_error_nth(int unsigned nth, logic [1:0] kind);
+    read_error_nth = nth;
+    read_error_nth_kind = kind;
+  endfunction
+
+  function automatic void add_write_region(longint unsigned base, longint unsigned limit);
+    range_t r;
+    r.base  = base;
+    r.limit = limit;
+    write_regions.push_back(r);
+    regions_armed = 1;
+  endfunction
+
+  // Completion rings wrap, so their entries may be written again.
+  function automatic void allow_rewrite(longint unsigned base, longint unsigned limit);
+    range_t r;
+    r.base  = base;
+    r.limit = limit;
+    rewrite_allowed.push_back(r);
+  endfunction
+
+  // Output bytes are written at most once between resets
+  function automatic void check_rewrite(longint unsigned addr, logic [63:0] strb);
+    logic [63:0] again;
+    if (!written_since_reset.exists(addr >> 6)) written_since_reset[addr>>6] = '0;
+    again = written_since_reset[addr>>6] & strb;
+    written_since_reset[addr>>6] |= strb;
+    if (again == 0) return;
+    foreach (rewrite_allowed[i])
+      if (addr + 63 >= rewrite_allowed[i].base && addr <= rewrite_allowed[i].limit) return;
+    rewrite_errors++;
+    if (rewrite_errors <= 20)
+      $display("ERROR axi_mem: bytes of beat %010h written twice (mask %016h)", addr, again);
+  endfunction
+
+  function automatic bit idle();
+    return read_q.size() == 0 && write_q.size() == 0 && wbeat_q.size() == 0 &&
+        bresp_q.size() == 0 && !awvalid && !wvalid && !arvalid;
+  endfunction
+
+  function automatic string summary();
+    return $sformatf("%0d read bursts (%0d beats), %0d write bursts (%0d beats), %0d error responses",
+                     read_bursts_seen, read_beats_total, write_bursts_seen, write_beats_total, error_responses);
+  endfunction
+
+  function automatic int unsigned draw_latency(int unsigned mean);
+    if (mean == 0) return 0;
+    return $urandom_range(2 * mean, 0);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  // Every byte written with its strobe set must fall in a declared region
+  function automatic void check_region(longint unsigned addr, logic [63:0] strb);
+    bit inside_any;
+    if (!regions_armed) return;
+    for (int b = 0; b < 64; b++) begin
+      if (strb[b]) begin
+        inside_any = 0;
+        foreach (write_regions[i]) begin
+          if (addr + b >= write_regions[i].base && addr + b <= write_regions[i].limit) inside_any = 1;
+        end
+        if (!inside_any) begin
+          region_errors++;
+          if (region_errors <= 20)
+            $display("ERROR axi_mem: write outside the allowed regions at %010h (byte %0d)", addr + b, b);
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Beats pair with bursts in AW order; the oldest burst takes the next beat.
+  function automatic void apply_write_beat(write_beat_t beat);
+    longint unsigned addr;
+    logic [511:0] old;
+    addr = write_q[0].addr + 64 * write_q[0].beats_done;
+    check_region(addr, beat.strb);
+    check_rewrite(addr, beat.strb);
+    if (write_error_at.exists(addr >> 6)) begin
+      if (write_q[0].resp == RESP_OKAY) write_q[0].resp = write_error_at[addr>>6];
+    end else begin
+      old = peek_beat(addr);
+      for (int b = 0; b < 64; b++) if (beat.strb[b]) old[8*b+:8] = beat.data[8*b+:8];
+      beats[addr>>6] = old;
+    end
+    write_q[0].beats_done++;
+    write_beats_total++;
+  endfunction
+
+  // Bursts that share an ID must keep their order, so only the oldest of an ID is eligible.
+  function automatic bit first_of_id(logic [ID_W-1:0] id, int upto);
+    for (int i = 0; i < upto; i++) if (read_q[i].id == id) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit first_bresp_of_id(logic [ID_W-1:0] id, int upto);
+    for (int i = 0; i < upto; i++) if (bresp_q[i].id == id) return 0;
+    return 1;
+  endfunction
+
+  function automatic int find_read(int unsigned serial);
+    foreach (read_q[i]) if (read_q[i].serial == serial) return i;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      // Open transactions are dropped on reset, the content stays.
+      read_q.delete();
+      written_since_reset.delete();
+      write_q.delete();
+      wbeat_q.delete();
+      bresp_q.delete();
+      read_presented = 0;
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      bvalid  <= 1'b0;
+      rvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+      rid     <= '0;
+      rdata   <= '0;
+      rresp   <= '0;
+      rlast   <= 1'b0;
+    end else begin
+      // read address
+      if (arvalid && arready) begin
+        automatic read_burst_t rb;
+        rb.serial = serial_next++;
+        rb.id = arid;
+        rb.addr = araddr;
+        rb.len = arlen;
+        rb.next_beat = 0;
+        rb.due = cycle + draw_latency(read_latency_mean);
+        read_bursts_seen++;
+        for (int k = 0; k < 16; k++) begin
+          automatic longint unsigned beat_addr = araddr + 64 * k;
+          rb.resp[k] = RESP_OKAY;
+          if (k <= arlen && read_error_at.exists(beat_addr >> 6)) rb.resp[k] = read_error_at[beat_addr>>6];
+        end
+        if (read_error_nth != 0 && read_bursts_seen == read_error_nth) rb.resp[0] = read_error_nth_kind;
+        read_q.push_back(rb);
+      end
+
+      // read data
+      if (rvalid && rready) begin
+        automatic int i = find_read(current_read);
+        read_beats_total++;
+        if (rresp != RESP_OKAY) error_responses++;
+        read_q[i].next_beat++;
+        if (read_q[i].next_beat > read_q[i].len) read_q.delete(i);
+        read_presented = 0;
+      end
+      if (!read_presented) begin
+        automatic int eligible[$];
+        foreach (read_q[i]) if (read_q[i].due <= cycle && first_of_id(read_q[i].id, i)) eligible.push_back(i);
+        if (eligible.size() != 0 && chance(valid_percent)) begin
+          automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
+          automatic int unsigned k = read_q[i].next_beat;
+          current_read = read_q[i].serial;
+          read_presented = 1;
+          rid   <= read_q[i].id;
+          rresp <= read_q[i].resp[k];
+          rlast <= (k == read_q[i].len);
+          rdata <= (read_q[i].resp[k] == RESP_OKAY) ? peek_beat(read_q[i].addr + 64 * k) : ERROR_FILL;
+        end
+      end
+      rvalid <= read_presented;
+
+      // write address and data
+      if (awvalid && awready) begin
+        automatic write_burst_t wb;
+        wb.id = awid;
+        wb.addr = awaddr;
+        wb.len = awlen;
+        wb.beats_done = 0;
+        wb.resp = RESP_OKAY;
+        write_q.push_back(wb);
+        write_bursts_seen++;
+      end
+      if (wvalid && wready) begin
+        automatic write_beat_t beat;
+        beat.data = wdata;
+        beat.strb = wstrb;
+        beat.last = wlast;
+        wbeat_q.push_back(beat);
+      end
+      while (write_q.size() != 0 && wbeat_q.size() != 0) begin
+        apply_write_beat(wbeat_q.pop_front());
+        if (write_q[0].beats_done > write_q[0].len) begin
+          automatic write_resp_t wr;
+          wr.id   = write_q[0].id;
+          wr.resp = write_q[0].resp;
+          wr.due  = cycle + draw_latency(write_latency_mean);
+          bresp_q.push_back(wr);
+          void'(write_q.pop_front());
+        end
+      end
+
+      // write response, out of order among those due
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        if (bresp != RESP_OKAY) error_responses++;
+      end
+      if (!bvalid || bready) begin
+        automatic int eligible[$];
+        foreach (bresp_q[i]) if (bresp_q[i].due <= cycle && first_bresp_of_id(bresp_q[i].id, i)) eligible.push_back(i);
+        if (eligible.size() != 0 && chance(valid_percent)) begin
+          automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
+          bid    <= bresp_q[i].id;
+          bresp  <= bresp_q[i].resp;
+          bvalid <= 1'b1;
+          bresp_q.delete(i);
+        end
+      end
+
+      // Ready gaps are drawn fresh every cycle; W is buffered ahead of AW up to 64 beats.
+      awready <= chance(ready_percent);
+      arready <= chance(ready_percent);
+      wready  <= chance(ready_percent) && (wbeat_q.size() < 64);
+    end
+  end
+
+endmodule

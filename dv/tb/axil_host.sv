@@ -1,0 +1,175 @@
+// AXI4-Lite host driving the register port
+
+module axil_host (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic [11:0] awaddr,
+    output logic [ 2:0] awprot,
+    output logic        awvalid,
+    input  logic        awready,
+    output logic [31:0] wdata,
+    output logic [ 3:0] wstrb,
+    output logic        wvalid,
+    input  logic        wready,
+    input  logic [ 1:0] bresp,
+    input  logic        bvalid,
+    output logic        bready,
+    output logic [11:0] araddr,
+    output logic [ 2:0] arprot,
+    output logic        arvalid,
+    input  logic        arready,
+    input  logic [31:0] rdata,
+    input  logic [ 1:0] rresp,
+    input  logic        rvalid,
+    output logic        rready
+);
+
+  int unsigned ready_percent = 80;
+  int unsigned stall_limit = 20000;
+  int unsigned error_count = 0;
+
+  initial begin
+    void'($value$plusargs("HOST_READY_PCT=%d", ready_percent));
+    awaddr  = '0;
+    awprot  = '0;
+    awvalid = 1'b0;
+    wdata   = '0;
+    wstrb   = '0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+    araddr  = '0;
+    arprot  = '0;
+    arvalid = 1'b0;
+    rready  = 1'b0;
+  end
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  function automatic void stalled(string what, logic [11:0] addr);
+    error_count++;
+    $display("ERROR axil_host: %s at %03h got no handshake in %0d cycles", what, addr, stall_limit);
+  endfunction
+
+  function automatic void drop_bus();
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    bready  <= 1'b0;
+    rready  <= 1'b0;
+  endfunction
+
+  // AW and W start together or one a few cycles ahead of the other, at random.
+  task automatic write(input logic [11:0] addr, input logic [31:0] data, output logic [1:0] resp);
+    int unsigned aw_delay;
+    int unsigned w_delay;
+    int unsigned cycles;
+    bit aw_done;
+    bit w_done;
+    aw_delay = chance(50) ? 0 : $urandom_range(3, 0);
+    w_delay  = chance(50) ? 0 : $urandom_range(3, 0);
+    aw_done  = 0;
+    w_done   = 0;
+    cycles   = 0;
+    resp     = 2'b11;
+    while (!(aw_done && w_done)) begin
+      if (!aw_done && !awvalid && cycles >= aw_delay) begin
+        awaddr  <= addr;
+        awprot  <= 3'b000;
+        awvalid <= 1'b1;
+      end
+      if (!w_done && !wvalid && cycles >= w_delay) begin
+        wdata  <= data;
+        wstrb  <= 4'hF;
+        wvalid <= 1'b1;
+      end
+      @(posedge clk);
+      if (!rst_n) begin
+        drop_bus();
+        return;
+      end
+      cycles++;
+      if (awvalid && awready) begin
+        aw_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        wvalid <= 1'b0;
+      end
+      if (cycles > stall_limit) begin
+        stalled("write address or data", addr);
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        return;
+      end
+    end
+    cycles = 0;
+    forever begin
+      bready <= chance(ready_percent);
+      @(posedge clk);
+      if (!rst_n) begin
+        drop_bus();
+        return;
+      end
+      if (bvalid && bready) begin
+        resp = bresp;
+        bready <= 1'b0;
+        break;
+      end
+      if (++cycles > stall_limit) begin
+        stalled("write response", addr);
+        bready <= 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    int unsigned cycles;
+    data = '0;
+    resp = 2'b11;
+    cycles = 0;
+    araddr  <= addr;
+    arprot  <= 3'b000;
+    arvalid <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        drop_bus();
+        return;
+      end
+      if (arready) begin
+        arvalid <= 1'b0;
+        break;
+      end
+      if (++cycles > stall_limit) begin
+        stalled("read address", addr);
+        arvalid <= 1'b0;
+        return;
+      end
+    end
+    cycles = 0;
+    forever begin
+      rready <= chance(ready_percent);
+      @(posedge clk);
+      if (!rst_n) begin
+        drop_bus();
+        return;
+      end
+      if (rvalid && rready) begin
+        data = rdata;
+        resp = rresp;
+        rready <= 1'b0;
+        break;
+      end
+      if (++cycles > stall_limit) begin
+        stalled("read data", addr);
+        rready <= 1'b0;
+        return;
+      end
+    end
+  endtask
+
+endmodule

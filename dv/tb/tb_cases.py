@@ -1,0 +1,414 @@
+#!/usr/bin/env python3
+"""Writes the directed tb_* case folders, whose expected values follow from the register
+and completion definitions alone and need no model run."""
+
+import os
+import struct
+import sys
+
+BEAT = 64
+FULL_PARAMS = 0x00041020
+REDUCED_PARAMS = 0x00010410
+
+# cell register offsets
+CTRL, STATUS, WIN_BASE_LO, WIN_BASE_HI, WIN_LIMIT_LO, WIN_LIMIT_HI = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
+WEIGHT, DEADLINE, DRING_BASE_LO, DRING_BASE_HI, DRING_SIZE, DRING_PROD = 0x18, 0x1C, 0x20, 0x24, 0x28, 0x2C
+DRING_CONS, CRING_BASE_LO, CRING_BASE_HI, CRING_SIZE, CRING_PROD, CRING_CONS = 0x30, 0x34, 0x38, 0x3C, 0x40, 0x44
+IRQ_STATUS, IRQ_ENABLE, COALESCE, ERR_CODE, ERR_ADDR_LO, ERR_ADDR_HI = 0x48, 0x4C, 0x50, 0x54, 0x58, 0x5C
+CNT_CYCLES, CNT_ITERS, CNT_DEGRADED, CNT_DLMISS, CNT_JOBS = 0x60, 0x64, 0x68, 0x6C, 0x70
+
+CELL_RESET = {
+    CTRL: 0, STATUS: 0, WIN_BASE_LO: 0, WIN_BASE_HI: 0, WIN_LIMIT_LO: 0x3F, WIN_LIMIT_HI: 0,
+    WEIGHT: 1, DEADLINE: 0, DRING_BASE_LO: 0, DRING_BASE_HI: 0, DRING_SIZE: 2, DRING_PROD: 0,
+    DRING_CONS: 0, CRING_BASE_LO: 0, CRING_BASE_HI: 0, CRING_SIZE: 2, CRING_PROD: 0, CRING_CONS: 0,
+    IRQ_STATUS: 0, IRQ_ENABLE: 0, COALESCE: 0, ERR_CODE: 0, ERR_ADDR_LO: 0, ERR_ADDR_HI: 0,
+    CNT_CYCLES: 0, CNT_ITERS: 0, CNT_DEGRADED: 0, CNT_DLMISS: 0, CNT_JOBS: 0,
+}
+
+
+def reg(cell, offset):
+    return 0x100 + 0x80 * cell + offset
+
+
+def ceil_to(value, unit):
+    return -(-value // unit) * unit
+
+
+class Folder:
+    def __init__(self, name, size, description):
+        self.name = name
+        self.size = size
+        self.description = description
+        self.lines = []
+        self.beats = {}
+        self.expect = {}
+        self.regions = []
+        self.windows = []
+
+    def host(self, text):
+        self.lines.append(text)
+
+    def write(self, addr, data):
+        self.host('write %03X %08X' % (addr, data))
+
+    def read(self, addr, value, mask=0xFFFFFFFF):
+        self.host('read %03X %08X %08X' % (addr, value & mask, mask))
+
+    def put(self, addr, data):
+        for i, byte in enumerate(data):
+            a = addr + i
+            beat = self.beats.setdefault(a - a % BEAT, bytearray(BEAT))
+            beat[a % BEAT] = byte
+
+    def want(self, addr, data, mask_bytes):
+        for i, byte in enumerate(data):
+            if not mask_bytes[i]:
+                continue
+            a = addr + i
+            entry = self.expect.setdefault(a - a % BEAT, [bytearray(BEAT), 0])
+            entry[0][a % BEAT] = byte
+            entry[1] |= 1 << (a % BEAT)
+
+    def save(self, root):
+        folder = os.path.join(root, self.name)
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, 'case.txt'), 'w') as f:
+            f.write('size=%s\ndescription=%s\n' % (self.size, self.description))
+        with open(os.path.join(folder, 'host.txt'), 'w') as f:
+            f.write('# %s\n' % self.description)
+            f.write('\n'.join(self.lines) + '\n')
+        with open(os.path.join(folder, 'mem.hex'), 'w') as f:
+            for addr in sorted(self.beats):
+                f.write('%010X %s\n' % (addr, bytes(reversed(self.beats[addr])).hex().upper()))
+        with open(os.path.join(folder, 'expect.hex'), 'w') as f:
+            for addr in sorted(self.expect):
+                data, mask = self.expect[addr]
+                f.write('%010X %s %016X\n' % (addr, bytes(reversed(data)).hex().upper(), mask))
+        with open(os.path.join(folder, 'regions.txt'), 'w') as f:
+            for base, limit in self.regions:
+                f.write('%010X %010X\n' % (base, limit))
+            for cell, base, limit in self.windows:
+                f.write('window %d %010X %010X\n' % (cell, base, limit))
+
+
+def descriptor(cell, slot, tag, iq, h, noise, llr, sinr, prb_start=0, prb_count=2, symbols=2,
+               streams=4, layers=1, chblk=0, qm=0, tp=0, cap=1, mode=0, budget=0, deadline=0,
+               llr_stride=0, w0_extra=0):
+    words = [
+        cell | mode << 8 | slot << 16 | w0_extra,
+        prb_start | prb_count << 16,
+        symbols | streams << 8 | layers << 16 | chblk << 24,
+        qm,
+        tp | cap << 16,
+        budget,
+        deadline,
+        llr_stride,
+        iq & 0xFFFFFFFF, h & 0xFFFFFFFF, noise & 0xFFFFFFFF, llr & 0xFFFFFFFF, sinr & 0xFFFFFFFF,
+        (iq >> 32) | (h >> 32) << 8 | (noise >> 32) << 16 | (llr >> 32) << 24,
+        sinr >> 32,
+        tag,
+    ]
+    return struct.pack('<16I', *words)
+
+
+def completion(status, code, cell, tag, slot, err_addr):
+    """Record of a job that read no data, and the byte mask without the cycle word C3."""
+    words = [status | code << 8 | cell << 16, tag, 0, 0, 0, 0, err_addr & 0xFFFFFFFF,
+             (err_addr >> 32) | slot << 16]
+    mask = [1] * 32
+    mask[12:16] = [0] * 4
+    return struct.pack('<8I', *words), mask
+
+
+def program_cell(case, cell, win_base, win_limit, dring, dring_size, cring, cring_size):
+    case.write(reg(cell, WIN_BASE_LO), win_base & 0xFFFFFFFF)
+    case.write(reg(cell, WIN_BASE_HI), win_base >> 32)
+    case.write(reg(cell, WIN_LIMIT_LO), win_limit & 0xFFFFFFFF)
+    case.write(reg(cell, WIN_LIMIT_HI), win_limit >> 32)
+    case.write(reg(cell, DRING_BASE_LO), dring & 0xFFFFFFFF)
+    case.write(reg(cell, DRING_BASE_HI), dring >> 32)
+    case.write(reg(cell, DRING_SIZE), dring_size)
+    case.write(reg(cell, CRING_BASE_LO), cring & 0xFFFFFFFF)
+    case.write(reg(cell, CRING_BASE_HI), cring >> 32)
+    case.write(reg(cell, CRING_SIZE), cring_size)
+    case.write(reg(cell, IRQ_ENABLE), 1)
+    case.write(reg(cell, CTRL), 1)
+
+
+def read_reset_values(case, params):
+    case.read(0x000, 0x444C4D31)
+    case.read(0x004, params)
+    case.read(0x008, 0)
+    case.read(0x00C, 1)
+    case.read(0x010, 0)
+    for cell in range(8):
+        for offset, value in sorted(CELL_RESET.items()):
+            case.read(reg(cell, offset), value)
+
+
+def reg_reset(size, params):
+    case = Folder('tb_reg_reset_%s' % size, size,
+                  'register reset values, read-back, reserved bits, locking and decode')
+    case.host('timeout 200000')
+    read_reset_values(case, params)
+
+    # unlisted addresses
+    for addr in (0x014, 0x0FC, 0x174, 0x17C, 0x500, 0x7F0, 0xFFC):
+        case.read(addr, 0)
+        case.write(addr, 0xFFFFFFFF)
+        case.read(addr, 0)
+
+    # read-back in cell 2
+    c = 2
+    case.write(reg(c, WIN_BASE_LO), 0x12345678)
+    case.read(reg(c, WIN_BASE_LO), 0x12345640)
+    case.write(reg(c, WIN_BASE_HI), 0xFFFFFFAB)
+    case.read(reg(c, WIN_BASE_HI), 0xAB)
+    case.write(reg(c, WIN_LIMIT_LO), 0x9ABCDE00)
+    case.read(reg(c, WIN_LIMIT_LO), 0x9ABCDE3F)
+    case.write(reg(c, WIN_LIMIT_HI), 0x00000112)
+    case.read(reg(c, WIN_LIMIT_HI), 0x12)
+    case.write(reg(c, DEADLINE), 0xDEADBEEF)
+    case.read(reg(c, DEADLINE), 0xDEADBEEF)
+    case.write(reg(c, DRING_BASE_LO), 0x1234567F)
+    case.read(reg(c, DRING_BASE_LO), 0x12345640)
+    case.write(reg(c, DRING_BASE_HI), 0x1FF)
+    case.read(reg(c, DRING_BASE_HI), 0xFF)
+    case.write(reg(c, CRING_BASE_LO), 0x1234567F)
+    case.read(reg(c, CRING_BASE_LO), 0x12345660)
+    case.write(reg(c, CRING_BASE_HI), 0x1FE)
+    case.read(reg(c, CRING_BASE_HI), 0xFE)
+    case.write(reg(c, IRQ_ENABLE), 0xFFFFFFFF)
+    case.read(reg(c, IRQ_ENABLE), 0x7)
+    case.write(reg(c, IRQ_ENABLE), 0)
+    case.write(reg(c, COALESCE), 0xFFFFFFFF)
+    case.read(reg(c, COALESCE), 0xFFFFFFFF)
+    case.write(reg(c, COALESCE), 0x00012304)
+    case.read(reg(c, COALESCE), 0x00012304)
+    case.write(reg(c, CTRL), 0xFFFFFFFA)
+    case.read(reg(c, CTRL), 0x2)
+    case.write(reg(c, CTRL), 0)
+
+    # weight accepts 1 to 8 only
+    case.write(reg(c, WEIGHT), 5)
+    case.read(reg(c, WEIGHT), 5)
+    case.write(reg(c, WEIGHT), 0)
+    case.read(reg(c, WEIGHT), 5)
+    case.write(reg(c, WEIGHT), 9)
+    case.read(reg(c, WEIGHT), 5)
+    case.write(reg(c, WEIGHT), 8)
+    case.read(reg(c, WEIGHT), 8)
+
+    # ring sizes accept powers of two from 2 to 1024
+    case.write(reg(c, DRING_SIZE), 16)
+    case.read(reg(c, DRING_SIZE), 16)
+    for bad in (0, 1, 3, 12, 2048):
+        case.write(reg(c, DRING_SIZE), bad)
+        case.read(reg(c, DRING_SIZE), 16)
+    case.write(reg(c, DRING_SIZE), 1024)
+    case.read(reg(c, DRING_SIZE), 1024)
+    case.write(reg(c, CRING_SIZE), 8)
+    case.read(reg(c, CRING_SIZE), 8)
+    for bad in (0, 6, 4096):
+        case.write(reg(c, CRING_SIZE), bad)
+        case.read(reg(c, CRING_SIZE), 8)
+
+    # index bits above 2*SIZE-1 are dropped, and a size write clears both indices
+    case.write(reg(c, CRING_SIZE), 4)
+    case.write(reg(c, CRING_CONS), 0x7FD)
+    case.read(reg(c, CRING_CONS), 0x5)
+    case.write(reg(c, CRING_SIZE), 8)
+    case.read(reg(c, CRING_CONS), 0)
+    case.read(reg(c, CRING_PROD), 0)
+    case.write(reg(c, DRING_PROD), 3)
+    case.read(reg(c, DRING_PROD), 3)
+    case.write(reg(c, DRING_SIZE), 2)
+    case.read(reg(c, DRING_PROD), 0)
+    case.read(reg(c, DRING_CONS), 0)
+
+    # read-only registers ignore writes
+    case.write(0x000, 0)
+    case.read(0x000, 0x444C4D31)
+    case.write(0x004, 0)
+    case.read(0x004, params)
+    case.write(0x00C, 0)
+    case.read(0x00C, 1)
+    case.write(0x010, 0xFF)
+    case.read(0x010, 0)
+    for offset in (STATUS, DRING_CONS, CRING_PROD, ERR_CODE, ERR_ADDR_LO, ERR_ADDR_HI, CNT_CYCLES, CNT_ITERS,
+                   CNT_DEGRADED, CNT_DLMISS, CNT_JOBS):
+        case.write(reg(c, offset), 0x5)
+        case.read(reg(c, offset), 0)
+    case.write(reg(c, IRQ_STATUS), 0xFFFFFFFF)
+    case.read(reg(c, IRQ_STATUS), 0)
+    case.write(0x008, 0xFFFFFFFE)
+    case.read(0x008, 0)
+
+    # address bits [1:0] are ignored
+    case.write(reg(c, WEIGHT) + 3, 3)
+    case.read(reg(c, WEIGHT), 3)
+    case.read(reg(c, WEIGHT) + 2, 3)
+
+    # locked context while the cell is enabled, global enable off so nothing is fetched
+    case.write(reg(c, CTRL), 1)
+    case.read(reg(c, CTRL), 1)
+    case.write(reg(c, WIN_BASE_LO), 0)
+    case.read(reg(c, WIN_BASE_LO), 0x12345640)
+    case.write(reg(c, DRING_SIZE), 8)
+    case.read(reg(c, DRING_SIZE), 2)
+    case.write(reg(c, CRING_BASE_HI), 0)
+    case.read(reg(c, CRING_BASE_HI), 0xFE)
+    case.write(reg(c, WEIGHT), 7)
+    case.read(reg(c, WEIGHT), 7)
+    case.write(reg(c, CTRL), 0)
+    case.read(reg(c, STATUS), 0)
+    case.write(reg(c, WIN_BASE_LO), 0x40)
+    case.read(reg(c, WIN_BASE_LO), 0x40)
+
+    # decode: cell 7 writes leave cell 6 alone
+    case.write(reg(7, DEADLINE), 0x77777777)
+    case.read(reg(7, DEADLINE), 0x77777777)
+    case.read(reg(6, DEADLINE), 0)
+    case.read(reg(c, DEADLINE), 0xDEADBEEF)
+
+    # reset returns every register to its reset value
+    case.host('reset 2')
+    read_reset_values(case, params)
+    return case
+
+
+def first_cycle(size):
+    case = Folder('tb_first_cycle', size, 'register accesses in the first cycle after reset')
+    case.host('timeout 50000')
+    case.write(reg(2, WEIGHT), 4)
+    case.read(reg(2, WEIGHT), 4)
+    case.host('reset 1')
+    case.read(reg(2, WEIGHT), 1)
+    case.write(reg(5, DEADLINE), 0x1234)
+    case.read(reg(5, DEADLINE), 0x1234)
+    case.host('reset 5')
+    case.write(reg(5, DEADLINE), 0x5678)
+    case.read(reg(5, DEADLINE), 0x5678)
+    case.host('reset 1')
+    case.read(reg(5, DEADLINE), 0)
+    case.read(0x00C, 1)
+    return case
+
+
+def bad_descriptors(size):
+    """Four descriptors in cell 3 that fail validation, each with one completion."""
+    case = Folder('tb_bad_descriptor', size, 'descriptors failing validation complete with their codes')
+    cell = 3
+    win_base, win_limit = 0x10000000, 0x1003FFFF
+    dring, cring = 0x10000000, 0x10001000
+    iq, h, noise, sinr, llr = 0x10010000, 0x10020000, 0x10021000, 0x10021040, 0x10022000
+    case.windows.append((cell, win_base, win_limit))
+    case.regions.append((cring, cring + 4 * 32 - 1))
+
+    jobs = [
+        # (descriptor fields, status, code, error address)
+        (dict(cell=5, slot=0x11, tag=0xA0000001), 1, 0x01, dring + 0 * BEAT),
+        (dict(cell=3, slot=0x12, tag=0xA0000002, w0_extra=1 << 3), 1, 0x02, dring + 1 * BEAT),
+        (dict(cell=3, slot=0x13, tag=0xA0000003, chblk=3), 1, 0x0A, dring + 2 * BEAT),
+        (dict(cell=3, slot=0x14, tag=0xA0000004, llr=0x10040000), 4, 0x13, 0x10040000),
+    ]
+    for index, (fields, status, code, err_addr) in enumerate(jobs):
+        args = dict(iq=iq, h=h, noise=noise, llr=llr, sinr=sinr)
+        args.update(fields)
+        case.put(dring + index * BEAT, descriptor(**args))
+        record, mask = completion(status, code, cell, args['tag'], args['slot'], err_addr)
+        case.want(cring + 32 * index, record, mask)
+
+    case.host('timeout 400000')
+    program_cell(case, cell, win_base, win_limit, dring, 4, cring, 4)
+    case.write(0x008, 1)
+    case.host('doorbell %d 4' % cell)
+    case.host('service %d 4' % cell)
+    case.read(reg(cell, DRING_CONS), 4)
+    case.read(reg(cell, CRING_PROD), 4)
+    case.read(reg(cell, CRING_CONS), 4)
+    case.read(reg(cell, CNT_JOBS), 4)
+    case.read(reg(cell, CNT_ITERS), 0)
+    case.read(reg(cell, CNT_DEGRADED), 0)
+    case.read(reg(cell, ERR_CODE), 0)
+    case.read(reg(cell, STATUS), 0)
+    case.read(reg(cell, IRQ_STATUS), 0)
+    case.read(0x010, 0)
+    return case
+
+
+def reset_midtraffic(size):
+    """A running job is cut by reset, then a new job in the same cell completes normally."""
+    case = Folder('tb_reset_midtraffic', size, 'reset during a job, then a new job after reprogramming')
+    cell = 0
+    win_base, win_limit = 0x20000000, 0x200FFFFF
+    dring, dring_after, cring = 0x20000000, 0x20000200, 0x20000400
+    iq, h, noise, sinr, llr = 0x20010000, 0x20060000, 0x20062000, 0x20063000, 0x20070000
+    prb_count, symbols, layers = 24, 14, 4
+    llr_stride = symbols * prb_count * 12 * 2
+    nblocks = ceil_to(prb_count, 4) // 4
+    case.windows.append((cell, win_base, win_limit))
+    case.regions.append((cring, cring + 4 * 32 - 1))
+    case.regions.append((sinr, sinr + 32 * nblocks - 1))
+    case.regions.append((llr, llr + layers * llr_stride - 1))
+
+    # IQ and H hold a simple nonzero pattern so the datapath has work to do.
+    tile_stride = ceil_to(symbols * 12 * 64, 1024)
+    for p in range(prb_count):
+        for r in range(symbols * 12):
+            words = [((p * 7 + r * 3 + m * 5) % 200 - 100) & 0xFFFF | (((p + r + 11 * m) % 160 - 80) & 0xFFFF) << 16
+                     for m in range(16)]
+            case.put(iq + p * tile_stride + r * 64, struct.pack('<16I', *words))
+    for b in range(nblocks):
+        for layer in range(layers):
+            words = [(300 * ((layer + m + b) % 3) + 50) & 0xFFFF | ((-40 * ((m * layer + b) % 5)) & 0xFFFF) << 16
+                     for m in range(16)]
+            case.put(h + b * 1024 + layer * 64, struct.pack('<16I', *words))
+    case.put(noise, struct.pack('<%dI' % nblocks, *([4000] * nblocks)))
+
+    running = descriptor(cell=cell, slot=0x21, tag=0xB0000001, iq=iq, h=h, noise=noise, llr=llr, sinr=sinr,
+                         prb_count=prb_count, symbols=symbols, streams=16, layers=layers, chblk=2,
+                         llr_stride=llr_stride)
+    case.put(dring, running)
+    after = descriptor(cell=cell, slot=0x22, tag=0xB0000002, iq=iq, h=0x20100000, noise=noise, llr=llr,
+                       sinr=sinr, prb_count=prb_count, symbols=symbols, streams=16, layers=layers, chblk=2,
+                       llr_stride=llr_stride)
+    case.put(dring_after, after)
+    record, mask = completion(4, 0x11, cell, 0xB0000002, 0x22, 0x20100000)
+    case.want(cring, record, mask)
+
+    case.host('timeout 600000')
+    program_cell(case, cell, win_base, win_limit, dring, 4, cring, 4)
+    case.write(0x008, 1)
+    case.host('doorbell %d 1' % cell)
+    case.host('wait 5500')
+    case.host('reset 3')
+    case.read(reg(cell, DRING_PROD), 0)
+    case.read(reg(cell, CNT_JOBS), 0)
+    case.read(0x008, 0)
+    program_cell(case, cell, win_base, win_limit, dring_after, 4, cring, 4)
+    case.write(0x008, 1)
+    case.host('doorbell %d 1' % cell)
+    case.host('service %d 1' % cell)
+    case.read(reg(cell, DRING_CONS), 1)
+    case.read(reg(cell, CRING_PROD), 1)
+    case.read(reg(cell, CNT_JOBS), 1)
+    return case
+
+
+def main():
+    root = sys.argv[1] if len(sys.argv) > 1 else os.path.join(os.path.dirname(__file__), '..', 'tests', 'cases')
+    cases = [
+        reg_reset('full', FULL_PARAMS),
+        reg_reset('reduced', REDUCED_PARAMS),
+        first_cycle('any'),
+        bad_descriptors('any'),
+        reset_midtraffic('any'),
+    ]
+    for case in cases:
+        case.save(root)
+        print(os.path.join(root, case.name))
+
+
+if __name__ == '__main__':
+    main()

@@ -1,0 +1,663 @@
+// Top-level harness: dl_top, memory, host and the case runner
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  localparam int ID_W = 5;
+  localparam int ADDR_W = 40;
+  localparam longint unsigned DEFAULT_WATCHDOG = 2_000_000;
+  localparam int MAX_REPORT = 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // 333 MHz
+  always #1.5 clk = ~clk;
+
+  // AXI4-Lite
+  logic [11:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [11:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+
+  // AXI4
+  logic [ID_W-1:0] m_axi_awid;
+  logic [ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awlock;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic [3:0] m_axi_awqos;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [511:0] m_axi_wdata;
+  logic [63:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [ID_W-1:0] m_axi_arid;
+  logic [ADDR_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_arlock;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic [3:0] m_axi_arqos;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [ID_W-1:0] m_axi_rid;
+  logic [511:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+
+  logic [7:0] irq;
+
+`ifdef DL_REDUCED
+  dl_top_reduced u_dut (
+`else
+  dl_top u_dut (
+`endif
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awqos   (m_axi_awqos),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arlock  (m_axi_arlock),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_arqos   (m_axi_arqos),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .irq           (irq)
+  );
+
+  axi_mem #(
+      .ID_W  (ID_W),
+      .ADDR_W(ADDR_W)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  axil_host u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .bresp  (s_axil_bresp),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready)
+  );
+
+  // Case state
+  string case_dir;
+  string case_name;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = DEFAULT_WATCHDOG;
+  int unsigned host_line = 0;
+  string host_text = "";
+
+  typedef struct {
+    int cell_index;
+    longint unsigned base;
+    longint unsigned limit;
+  } window_t;
+  window_t windows[$];
+  logic [511:0] initial_beats[longint unsigned];
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= MAX_REPORT) $display("ERROR %s", text);
+  endfunction
+
+  function automatic int unsigned total_errors();
+    return errors + tb_pkg::checker_errors + u_mem.region_errors + u_mem.rewrite_errors +
+        u_host.error_count;
+  endfunction
+
+  function automatic void finish_case(string note);
+    int unsigned total = total_errors();
+    $display("NOTE %s: memory saw %s", case_name, u_mem.summary());
+    if (total == 0 && note == "")
+      $display("PASS %s (%0d cycles)", case_name, cycle);
+    else
+      $display("FAIL %s: %0d errors %s(%0d cycles)", case_name, total, note, cycle);
+    $finish;
+  endfunction
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $display("ERROR watchdog: no finish after %0d cycles, at host.txt line %0d: %s", cycle, host_line,
+               host_text);
+      errors++;
+      finish_case("watchdog ");
+    end
+  end
+
+  // Every burst must fit in one cell window
+  function automatic void check_window(string kind, logic [ADDR_W-1:0] addr, logic [7:0] len);
+    longint unsigned first = addr;
+    longint unsigned last = first + (longint'(len) + 1) * 64 - 1;
+    foreach (windows[i]) if (first >= windows[i].base && last <= windows[i].limit) return;
+    error($sformatf("%s burst %010h..%010h outside every cell window", kind, first, last));
+  endfunction
+
+  bit trace_axi = $test$plusargs("TRACE_AXI");
+
+  // After reset the block stays off the memory port until a producer index is written.
+  bit doorbell_seen = 0;
+  bit early_access_reported = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) doorbell_seen <= 0;
+    else if (s_axil_awvalid && s_axil_awready && s_axil_awaddr >= 12'h100 && s_axil_awaddr < 12'h500 &&
+             s_axil_awaddr[6:2] == 5'(32'h2C >> 2))
+      doorbell_seen <= 1;
+    if (rst_n && !doorbell_seen && !early_access_reported && (m_axi_arvalid || m_axi_awvalid)) begin
+      early_access_reported <= 1;
+      error("memory access after reset before any DRING_PROD write");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_arvalid && m_axi_arready) check_window("read", m_axi_araddr, m_axi_arlen);
+      if (m_axi_awvalid && m_axi_awready) check_window("write", m_axi_awaddr, m_axi_awlen);
+      if (trace_axi) begin
+        if (m_axi_arvalid && m_axi_arready)
+          $display("%0d AR id %0d addr %010h len %0d", cycle, m_axi_arid, m_axi_araddr, m_axi_arlen);
+        if (m_axi_rvalid && m_axi_rready)
+          $display("%0d R  id %0d resp %0d last %0d", cycle, m_axi_rid, m_axi_rresp, m_axi_rlast);
+        if (m_axi_awvalid && m_axi_awready)
+          $display("%0d AW id %0d addr %010h len %0d", cycle, m_axi_awid, m_axi_awaddr, m_axi_awlen);
+        if (m_axi_wvalid && m_axi_wready)
+          $display("%0d W  strb %016h last %0d", cycle, m_axi_wstrb, m_axi_wlast);
+        if (m_axi_awvalid && !m_axi_awready) $display("%0d AW waiting", cycle);
+        if (m_axi_wvalid && !m_axi_wready) $display("%0d W  waiting", cycle);
+        if (m_axi_bvalid && m_axi_bready) $display("%0d B  id %0d resp %0d", cycle, m_axi_bid, m_axi_bresp);
+        if (s_axil_awvalid && s_axil_awready) $display("%0d REG write %03h", cycle, s_axil_awaddr);
+        if (s_axil_rvalid && s_axil_rready) $display("%0d REG read data %08h", cycle, s_axil_rdata);
+      end
+    end
+  end
+
+  // File helpers
+
+  function automatic string clean_line(string line);
+    int cut = line.len();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") begin
+        cut = i;
+        break;
+      end
+    end
+    line = line.substr(0, cut - 1);
+    while (line.len() != 0 && (line[line.len()-1] == "\n" || line[line.len()-1] == "\r" ||
+                               line[line.len()-1] == " " || line[line.len()-1] == "\t"))
+      line = line.substr(0, line.len() - 2);
+    while (line.len() != 0 && (line[0] == " " || line[0] == "\t")) line = line.substr(1, line.len() - 1);
+    return line;
+  endfunction
+
+  function automatic int open_case_file(string name, bit required);
+    int fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0 && required) error($sformatf("cannot open %s/%s", case_dir, name));
+    return fd;
+  endfunction
+
+  // Numbers in hex take an optional 0x prefix; counts are decimal unless they carry one.
+  function automatic bit parse_number(string token, bit hex_default, output longint unsigned value);
+    int count;
+    if (token.len() > 2 && token[0] == "0" && (token[1] == "x" || token[1] == "X")) begin
+      token = token.substr(2, token.len() - 1);
+      hex_default = 1;
+    end
+    if (token.len() == 0) return 0;
+    for (int i = 0; i < token.len(); i++) begin
+      byte c = token[i];
+      bit digit = (c >= "0" && c <= "9");
+      bit letter = (c >= "a" && c <= "f") || (c >= "A" && c <= "F");
+      if (!(digit || (hex_default && letter) || c == "_")) return 0;
+    end
+    if (hex_default) count = $sscanf(token, "%h", value);
+    else count = $sscanf(token, "%d", value);
+    return count == 1;
+  endfunction
+
+  function automatic int split(string line, output string tokens[$]);
+    string current = "";
+    tokens.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t") begin
+        if (current.len() != 0) tokens.push_back(current);
+        current = "";
+      end else current = {current, string'(line[i])};
+    end
+    if (current.len() != 0) tokens.push_back(current);
+    return tokens.size();
+  endfunction
+
+  // Read a whole line however long it is
+  function automatic bit read_line(int fd, output string line);
+    string part;
+    line = "";
+    forever begin
+      if ($fgets(part, fd) == 0) return line.len() != 0;
+      line = {line, part};
+      if (part.len() != 0 && part[part.len()-1] == "\n") return 1;
+    end
+  endfunction
+
+  // mem.hex
+  function automatic void load_memory();
+    int fd;
+    string line;
+    string tokens[$];
+    int number = 0;
+    int loaded = 0;
+    logic [39:0] addr;
+    logic [511:0] data;
+    fd = open_case_file("mem.hex", 1);
+    if (fd == 0) return;
+    while (read_line(fd, line)) begin
+      number++;
+      line = clean_line(line);
+      if (line.len() == 0) continue;
+      if (split(line, tokens) != 2 || tokens[0].len() != 10 || tokens[1].len() != 128 ||
+          $sscanf(tokens[0], "%h", addr) != 1 || $sscanf(tokens[1], "%h", data) != 1 || addr[5:0] != 0) begin
+        error($sformatf("mem.hex line %0d not understood: %s", number, line));
+        continue;
+      end
+      u_mem.load_beat(addr, data);
+      initial_beats[addr>>6] = data;
+      loaded++;
+    end
+    $fclose(fd);
+    $display("NOTE %s: %0d memory beats loaded", case_name, loaded);
+  endfunction
+
+  // regions.txt
+  function automatic void load_regions();
+    int fd;
+    string line;
+    string tokens[$];
+    int number = 0;
+    longint unsigned base;
+    longint unsigned limit;
+    longint unsigned cell_index;
+    fd = open_case_file("regions.txt", 1);
+    if (fd == 0) return;
+    while (read_line(fd, line)) begin
+      number++;
+      line = clean_line(line);
+      if (line.len() == 0) continue;
+      void'(split(line, tokens));
+      if (tokens.size() == 2 && parse_number(tokens[0], 1, base) && parse_number(tokens[1], 1, limit)) begin
+        u_mem.add_write_region(base, limit);
+      end else if (tokens.size() == 4 && tokens[0] == "window" && parse_number(tokens[1], 0, cell_index) &&
+                   parse_number(tokens[2], 1, base) && parse_number(tokens[3], 1, limit)) begin
+        window_t w;
+        w.cell_index  = int'(cell_index);
+        w.base  = base;
+        w.limit = limit;
+        windows.push_back(w);
+      end else error($sformatf("regions.txt line %0d not understood: %s", number, line));
+    end
+    $fclose(fd);
+
+    // Without any region every write is outside, which is what an empty list means.
+    u_mem.regions_armed = 1;
+  endfunction
+
+  // expect.hex holds exact bytes. partial.hex holds bytes of killed jobs, each of which
+  // must either hold the expected value or still hold its initial value.
+  function automatic void compare_memory(string name, bit partial);
+    int fd;
+    string line;
+    string tokens[$];
+    int number = 0;
+    int beats_checked = 0;
+    int bytes_wrong = 0;
+    int beats_wrong = 0;
+    logic [39:0] addr;
+    logic [511:0] expected;
+    logic [511:0] seen;
+    logic [511:0] initial_value;
+    logic [63:0] mask;
+    fd = open_case_file(name, !partial);
+    if (fd == 0) return;
+    while (read_line(fd, line)) begin
+      int wrong_here = 0;
+      number++;
+      line = clean_line(line);
+      if (line.len() == 0) continue;
+      if (split(line, tokens) != 3 || tokens[0].len() != 10 || tokens[1].len() != 128 || tokens[2].len() != 16 ||
+          $sscanf(tokens[0], "%h", addr) != 1 || $sscanf(tokens[1], "%h", expected) != 1 ||
+          $sscanf(tokens[2], "%h", mask) != 1 || addr[5:0] != 0) begin
+        error($sformatf("%s line %0d not understood: %s", name, number, line));
+        continue;
+      end
+      seen = u_mem.peek_beat(addr);
+      initial_value = initial_beats.exists(addr >> 6) ? initial_beats[addr>>6] : '0;
+      beats_checked++;
+      for (int b = 0; b < 64; b++) begin
+        if (mask[b] && seen[8*b+:8] !== expected[8*b+:8] && !(partial && seen[8*b+:8] === initial_value[8*b+:8])) begin
+          bytes_wrong++;
+          wrong_here++;
+          if (bytes_wrong <= MAX_REPORT)
+            $display("ERROR memory %010h: expected %02h%s seen %02h", addr + b, expected[8*b+:8],
+                     partial ? $sformatf(" or initial %02h", initial_value[8*b+:8]) : "", seen[8*b+:8]);
+        end
+      end
+      if (wrong_here != 0) beats_wrong++;
+    end
+    $fclose(fd);
+    if (bytes_wrong != 0) begin
+      errors += bytes_wrong;
+      $display("ERROR %s: %0d bytes differ in %0d of %0d beats", name, bytes_wrong, beats_wrong, beats_checked);
+    end else $display("NOTE %s: %0d beats of %s match", case_name, beats_checked, name);
+  endfunction
+
+  // Host actions
+
+  function automatic logic [11:0] cell_reg(int cell_index, int offset);
+    return 12'(32'h100 + cell_index * 32'h80 + offset);
+  endfunction
+
+  // Completion ring placement as last written, to let the memory accept rewrites there
+  logic [39:0] cring_base[8];
+  int unsigned cring_size[8];
+
+  task automatic host_write(logic [11:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    u_host.write(addr, data, resp);
+    if (resp !== 2'b00) error($sformatf("register write %03h = %08h answered %0d", addr, data, resp));
+    if (addr >= 12'h100 && addr < 12'h500) begin
+      int cell_index = (int'(addr) - 'h100) / 'h80;
+      case ({addr[6:2], 2'b00})
+        7'h34: cring_base[cell_index][31:0] = data;
+        7'h38: cring_base[cell_index][39:32] = data[7:0];
+        7'h3C: cring_size[cell_index] = (data >= 2 && data <= 1024) ? data : cring_size[cell_index];
+        default: return;
+      endcase
+      u_mem.allow_rewrite(cring_base[cell_index], cring_base[cell_index] + 32 * cring_size[cell_index] - 1);
+    end
+  endtask
+
+  task automatic host_read(logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_host.read(addr, data, resp);
+    if (resp !== 2'b00) error($sformatf("register read %03h answered %0d", addr, resp));
+  endtask
+
+  // Take completions until n are consumed, clearing the interrupt after each pass.
+  // The producer is read again after the clear, so a completion that lands between
+  // the read and the clear is not left waiting for an interrupt that already fired.
+  task automatic service(int cell_index, int unsigned wanted);
+    logic [31:0] size;
+    logic [31:0] cons;
+    logic [31:0] prod;
+    int unsigned taken = 0;
+    int unsigned modulus;
+    host_read(cell_reg(cell_index, 'h3C), size);
+    host_read(cell_reg(cell_index, 'h44), cons);
+    modulus = 2 * size;
+    if (size < 2 || size > 1024) begin
+      error($sformatf("service %0d: CRING_SIZE reads %0d", cell_index, size));
+      return;
+    end
+    while (taken < wanted) begin
+      while (irq[cell_index] !== 1'b1) @(posedge clk);
+      forever begin
+        int unsigned fresh;
+        host_read(cell_reg(cell_index, 'h40), prod);
+        fresh = (prod + modulus - cons) % modulus;
+        if (fresh == 0) break;
+        taken += fresh;
+        cons = prod;
+        host_write(cell_reg(cell_index, 'h44), cons);
+        host_write(cell_reg(cell_index, 'h48), 32'h7);
+      end
+    end
+    if (taken != wanted) error($sformatf("service %0d: %0d completions taken, %0d expected", cell_index, taken, wanted));
+  endtask
+
+  task automatic run_host();
+    int fd;
+    string line;
+    string tokens[$];
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned c;
+    logic [31:0] seen;
+    fd = open_case_file("host.txt", 1);
+    if (fd == 0) return;
+    while (read_line(fd, line)) begin
+      host_line++;
+      line = clean_line(line);
+      if (line.len() == 0) continue;
+      host_text = line;
+      void'(split(line, tokens));
+      case (tokens[0])
+        "write": begin
+          if (tokens.size() == 3 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b))
+            host_write(12'(a), 32'(b));
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "read": begin
+          if (tokens.size() == 4 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
+              parse_number(tokens[3], 1, c)) begin
+            host_read(12'(a), seen);
+            if ((seen & 32'(c)) !== (32'(b) & 32'(c)))
+              error($sformatf("host.txt line %0d: read %03h expected %08h mask %08h seen %08h", host_line, a, b,
+                              c, seen));
+          end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "wait": begin
+          if (tokens.size() == 2 && parse_number(tokens[1], 0, a)) repeat (a) @(posedge clk);
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "doorbell": begin
+          if (tokens.size() == 3 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b) && a < 8)
+            host_write(cell_reg(int'(a), 'h2C), 32'(b));
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "service": begin
+          if (tokens.size() == 3 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b) && a < 8)
+            service(int'(a), int'(b));
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "rderr", "wrerr": begin
+          if (tokens.size() == 3 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 0, b) &&
+              (b == 2 || b == 3)) begin
+            if (tokens[0] == "rderr") u_mem.arm_read_error(a, 2'(b));
+            else u_mem.arm_write_error(a, 2'(b));
+          end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "reset": begin
+          if (tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1) begin
+            rst_n <= 1'b0;
+            repeat (a) @(posedge clk);
+            rst_n <= 1'b1;
+          end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "timeout": begin
+          if (tokens.size() == 2 && parse_number(tokens[1], 0, a)) watchdog_limit = a;
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        default: error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // The memory must fall quiet before the compare, because a write still in flight
+  // could land after the bytes were checked.
+  task automatic drain();
+    int unsigned quiet = 0;
+    int unsigned waited = 0;
+    while (quiet < 64) begin
+      @(posedge clk);
+      quiet = u_mem.idle() ? quiet + 1 : 0;
+      if (++waited > 100_000) begin
+        error("memory traffic still running 100000 cycles after the last host action");
+        return;
+      end
+    end
+  endtask
+
+  initial begin : runner
+    int unsigned seed = 1;
+    int unsigned nth;
+    int unsigned nth_kind = 2;
+    longint unsigned limit;
+    if (!$value$plusargs("CASE=%s", case_dir)) begin
+      case_name = "(none)";
+      error("no +CASE=<dir> given");
+      finish_case("");
+    end
+    case_name = case_dir;
+    if (!$value$plusargs("SEED=%d", seed)) void'($value$plusargs("verilator+seed+%d", seed));
+    if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
+    if ($value$plusargs("MEM_RDERR_NTH=%d", nth)) begin
+      void'($value$plusargs("MEM_RDERR_KIND=%d", nth_kind));
+      u_mem.arm_read_error_nth(nth, 2'(nth_kind));
+    end
+    $display("NOTE %s: seed %0d", case_name, seed);
+
+    foreach (cring_base[i]) begin
+      cring_base[i] = '0;
+      cring_size[i] = 2;
+    end
+    load_memory();
+    load_regions();
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    run_host();
+    drain();
+    compare_memory("expect.hex", 0);
+    compare_memory("partial.hex", 1);
+    finish_case("");
+  end
+
+endmodule
+
+bind dl_top axi_checker u_axi_checker (.*);
