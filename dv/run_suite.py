@@ -9,6 +9,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COUNTS = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+FAILED_CASE = re.compile(r"^FAIL (\S+/\S+)", re.MULTILINE)
 PYTEST = re.compile(r"^=*\s*(\d+ (?:passed|failed|error).*) in [\d.]+s")
 
 
@@ -43,6 +44,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default=None, help="regular expression on entry names")
+    parser.add_argument("--suite", default=os.path.join(ROOT, "dv", "suite.txt"))
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
@@ -51,7 +53,7 @@ def main():
 
     passed = failed = 0
     regressions = []
-    for name, timeout, command in read_table(os.path.join(ROOT, "dv", "suite.txt")):
+    for name, timeout, command in read_table(args.suite):
         if args.only and not re.search(args.only, name):
             continue
         env = dict(os.environ, BUILD_DIR=os.path.join(build, name))
@@ -78,10 +80,13 @@ def main():
         passed += counts[0]
         failed += counts[1]
 
+        failing = ["%s/%s" % (name, case.split("/")[-1]) for case in FAILED_CASE.findall(output)]
         if ok:
             verdict = "PASS"
         elif name in known:
             verdict = "FAIL (known issue: %s)" % known[name]
+        elif failing and len(failing) == counts[1] and all(item in known for item in failing):
+            verdict = "FAIL (known issues: %s)" % ", ".join(failing)
         else:
             verdict = "FAIL"
             regressions.append(name)

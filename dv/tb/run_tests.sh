@@ -2,6 +2,7 @@
 # Build the top-level testbench for one size and run case folders against it.
 #   dv/tb/run_tests.sh full|reduced|all [CASE_DIR ...]
 # Environment: BUILD_DIR (default build/tb), SEED (default 1), JOBS (parallel runs),
+# EXCLUDE (regular expression of case names left out of a size's case list),
 # CASE_TIMEOUT (seconds per case, default 300), RTL_FILES (file list, default rtl/dl_<size>.f),
 # CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run).
 set -u
@@ -101,6 +102,9 @@ else
   for dir in "${candidates[@]}"; do
     [ -d "$dir" ] || continue
     dir=${dir%/}
+    if [ -n "${EXCLUDE:-}" ] && [[ $(basename "$dir") =~ ^(${EXCLUDE})$ ]]; then
+      continue
+    fi
     s=$(case_size "$dir")
     if [ "$s" = "$size" ] || [ "$s" = "any" ] || [ "$s" = "both" ]; then
       cases+=("$dir")

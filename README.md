@@ -1,0 +1,90 @@
+# Delos-MIMO
+
+Delos-MIMO is a massive-MIMO uplink detector for a 5G NR distributed-unit
+accelerator. It takes up to 32 receive streams and 16 layers per RE, runs MMSE
+followed by a likelihood ascent search (LAS), and writes 8-bit LLRs for the
+LDPC decoder, for up to eight cells sharing the engines. Software drives it
+through an AXI4-Lite register port and 64-byte descriptors in per-cell rings,
+and the block moves all data over one AXI4 manager port.
+
+```
+          s_axil                                         m_axi (512 b data, 40 b address)
+            |                                                 ^   |
+         dl_regs --- cell contexts, doorbells, aborts --+     |   v
+            |                                           |   dl_dma   16 reads, 8 writes
+         dl_jobq --- fetch, validate, split, admit      |   ^    |        ^
+            |                                           |   |    v        |
+            |                                         dl_tile  IQ slots, H store, staging
+            |                                           |  H      IQ      ^ LLR, SINR
+            |                                        dl_chan --> dl_mf --> dl_las --> dl_soft
+         dl_cmpl --- completion rings, counters --> irq[7:0]
+```
+
+| Document | Content |
+|---|---|
+| doc/interface.rst | ports, registers, descriptor, completion record, memory layouts, errors, reset, ordering |
+| doc/numerics.rst | every word width and rounding rule of the datapath |
+| doc/architecture.rst | units, streams, block slots, tiles and turns |
+| doc/design_review.rst | faults found in the plan, their fixes and the tests that cover them |
+| doc/testplan.rst | the test plan |
+| sw/include/dl_regs.h | register offsets, descriptor and completion structures for software |
+
+## Features
+
+- Nine units in Verilog-2005 (`rtl/`), one clock, one synchronous reset, all
+  RAMs behind `dl_ram_sp` and `dl_ram_1r1w` wrappers. Two builds: full size
+  (`dl_top`: 32 streams, 16 layers, 4 engines of 32 lanes) and reduced size
+  (`dl_top_reduced`: 16 streams, 4 layers, 1 engine of 8 lanes).
+- QPSK to 256QAM per layer, transform-precoded layers with MMSE soft bits,
+  `mode=mmse` and `mode=las`, channel blocks of 1, 2 and 4 PRBs.
+- Per-block exponent in dl_chan, LDL^H with one pipelined reciprocal unit, and
+  an exact integer search: z equals H^H y - G d after every move.
+- Search engines with 16 RE contexts served round robin, max-log LLRs from the
+  MMSE estimate or from every single-coordinate move of the final search point.
+- Descriptor validation against the cell window and the size limits, aborts,
+  deadlines, ring errors, completion rings with a consumer index, count and
+  timer coalescing, per-cell counters for iterations, degraded REs, deadline
+  misses and jobs.
+- A bit-exact Python model (`dv/model/dlmodel`), a double-precision model of
+  the same algorithm, a seeded channel generator, and a SystemVerilog testbench
+  with an AXI4 memory model, an AXI protocol checker and bound checkers on
+  every unit.
+
+## Building and testing
+
+The test command is `make test`. `.ci/run` installs what the checks import and
+runs `make lint`, `make test` and `make elab` in that order.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds; waivers in `dv/lint/waivers.vlt` |
+| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan and dl_las unit testbenches and the top-level cases at both sizes, then one closing line `N passed, N failed` |
+| `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
+| `make cases` | regenerates the model-written cases in `dv/tests/cases/` |
+| `make mutants` | runs the active rows of the mutant table `dv/mutants/mutants.tsv` |
+
+Tools: Verilator 5, slang, Yosys with read_slang, Python 3 with NumPy, pytest
+and py3gpp 0.6.0.
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.001 dB | within 0.25 dB | `make ber` |
+| BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.002 dB | within 0.25 dB | `make ber` |
+| dl_chan cycles per 32x16 block, back to back | 416 | at most 480, goal 432 | `make test` (unit_chan_full) |
+| dl_las iterations per cycle, one engine with 16 REs | 0.978 | 1 | `make test` (unit_las_full) |
+| dl_soft cycles per RE | 1.99 | at most 3 | `make test` (unit_las_full) |
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Per-job budget pool not built | dl_las takes every RE's allowance from the cap, so a job whose budget runs out still searches every RE to the cap. The top-level case `budget_midtile` fails for this reason and is listed in `dv/known_failures.txt`. |
+| Weighted scheduler not built | dl_jobq serves cells round robin; WEIGHT is stored but not used, CNT_CYCLES reads 0. The sharing and isolation targets are not measured. |
+| Capacity and latency targets not measured | no capacity or latency test exists yet. |
+| Singular flag not reported | dl_chan raises its singular flag but nothing carries it to the completion record, so C0[25] is always 0. |
+| Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed; the plan called for about 256 KiB. |
+| No synthesis, timing or layout run | `make synth` and `make pnr` do not exist yet, so 333 MHz is not shown. |
+| No coverage or formal targets | not built yet. |
