@@ -6,6 +6,8 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
 SLANG := slang --quiet -Wextra
 
+include syn/synth.mk
+
 .PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean
 
 all: lint test elab

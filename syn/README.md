@@ -1,0 +1,68 @@
+# Synthesis and timing on ASAP7
+
+The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` on the ASAP7 platform, from one configuration (`syn/asap7/config.mk`) and one set of constraints (`syn/asap7/constraints.sdc`). Yosys reads the RTL through its slang front end, with the RAM wrappers replaced by the macro-mapped views in `syn/asap7/`. OpenSTA then times the netlist at the slow corner (WC) with `syn/sta.tcl`.
+
+## Targets
+
+| Target | Design | Typical run time |
+|---|---|---|
+| `make synth` | full-size `dl_top` | several hours |
+| `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module, with top-level parameter overrides | 1 minute to over an hour |
+
+`PARAMS` takes name and value pairs. `SYN_CORES` (default 3) sets the flow's core count. Most of the run time goes into ABC's mapping, which grows quickly with the number of multipliers, so the MAC arrays (`dl_mf_array`, `dl_chan_mac`) are best timed at one row or a few lanes. Both targets fail when the timing report cannot be produced or shows negative setup or hold slack.
+
+Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_mf_array-ROWS-4`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/`:
+
+| File | Contents |
+|---|---|
+| `summary.txt` | cell count, setup WNS and TNS, hold WNS, worst setup slack per path group |
+| `setup.rpt`, `hold.rpt` | worst path of each group (in2reg, reg2reg, reg2out, in2out) |
+| `setup_endpoints.rpt` | the 50 worst setup endpoints |
+| `reset.rpt` | worst path from `rst_n` |
+
+The flow can also be run directly, for example to go on to placement:
+
+```
+make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/asap7/config.mk DESIGN_NAME=dl_top_reduced synth
+```
+
+`DESIGN_NAME` defaults to `dl_top_reduced`, and `DL_PARAMS` carries parameter overrides.
+
+## Constraints
+
+There is one clock, `clk`, at 3,000 ps (333 MHz). ASAP7 libraries work in picoseconds and femtofarads.
+
+Every port is assumed to connect to logic of the same clock in a neighbouring block. Each side of the interface gets 30% of the period, which leaves the rest for the wire between blocks and for clock skew. The minimum delays keep hold honest at the ports.
+
+| Ports | Maximum delay | Minimum delay | Reason for the minimum |
+|---|---|---|---|
+| Inputs, `rst_n` included | 900 ps | 50 ps | fastest clock-to-output of the driving flop |
+| Outputs | 900 ps | -20 ps | hold time of the receiving flop |
+
+Inputs are driven by `BUFx2_ASAP7_75t_R` and outputs drive 4 fF.
+
+## Reading the figures
+
+The netlist is timed before placement, with ideal clocks and no wire load. A path therefore needs clear margin here to survive layout, and the 900 ps port budgets dominate the input and output groups of a unit run. The reg2reg group is the one that shows the RTL's own logic depth.
+
+`rst_n` is a synchronous reset and reaches every flop through one net that is not buffered until placement. Its slew in the synthesized netlist is meaningless, so `sta.tcl` writes the worst reset path to `reset.rpt` and then sets a false path from `rst_n` for the figures that decide pass or fail. Reset timing is checked after placement.
+
+## RAM mapping
+
+The flow refuses inferred memories above 4,096 bits. The synthesis views of `dl_ram_sp` and `dl_ram_1r1w` keep smaller arrays as flops and tile larger ones onto the platform's fakeram macros. Words are split across as many macros as needed, and the depth is split into banks selected by the upper address bits. Unused bits and words are tied off.
+
+| Wrapper | Depth | Width | Macro (first matching row) |
+|---|---|---|---|
+| `dl_ram_1r1w` | up to 32 | any | `fakeregfile_32x46` |
+| `dl_ram_1r1w` | 33 to 64 | any | `fakeregfile_64x64` |
+| `dl_ram_1r1w` | above 64 | any | `fakeregfile_128x64`, in banks of 128 |
+| `dl_ram_sp` | up to 64 | any | `fakeram7_64x256` |
+| `dl_ram_sp` | above 256 | up to 39 | `fakeram7_2048x39` |
+| `dl_ram_sp` | 65 and above | up to 32, 64, 128 | `fakeram7_256x32`, `fakeram_256x64`, `fakeram_256x128` |
+| `dl_ram_sp` | 65 and above | above 128 | `fakeram7_256x256` |
+
+The macros have no write mask, which matches the wrappers' whole-word writes. A one-port macro also drives its output on a write, and no macro is guaranteed to hold its output between reads. Both views therefore capture the read word one cycle after the read and hold it in flops, so `rd_data` behaves as in the RTL model. The cost is one register of the word width per mapped RAM.
+
+The platform has no two-port macro deeper than 128 words or wider than 64 bits. The large two-port stores are therefore built from many small macros. At full size the design uses 544 `fakeregfile_128x64`, 411 `fakeregfile_32x46` and 4 `fakeregfile_64x64`, of which the IQ store (1,536 x 512 bits) takes 96 and each of the eight LLR staging banks (384 x 1,024 bits) takes 48. The shallow but wide stores of the search engines, such as the 16 x 1,248 state RAMs, use half the depth of each `fakeregfile_32x46`.
+
+The fakeregfile Verilog models in the platform do not have the pins of their LEF and Liberty views. A gate-level simulation of a netlist with these macros needs its own models.
