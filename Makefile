@@ -6,8 +6,6 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
 SLANG := slang --quiet -Wextra
 
-include syn/synth.mk
-
 .PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean
 
 all: lint test elab
@@ -48,3 +46,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ASAP7 synthesis and timing: make synth, make synth-unit UNIT=... PARAMS=...
+include syn/synth.mk
