@@ -28,8 +28,10 @@ def run_one(row, build, waived):
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.read().split("\n")
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
+    # A line that moved since the draw is found by its text, nearest first
+    places = [n for n, text in enumerate(lines) if text.strip() == old]
+    index = min(places, key=lambda n: abs(n - (int(number) - 1))) if places else None
+    if index is None:
         verdict = "line gone"
     else:
         lines[index] = lines[index].replace(old, new)
