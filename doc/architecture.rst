@@ -83,7 +83,8 @@ so at most 168 REs, and RE r of a tile is symbol r/12, subcarrier r mod 12. A
 channel block is 1, 2 or 4 PRBs, counted from the job's first PRB.
 
 dl_jobq gives a cell a turn of up to eight consecutive tiles of its current
-job. A turn always holds whole channel blocks. When a turn starts, dl_tile
+job. Turns go round robin over the cells with work. The weighted scheduler of
+the interface specification is not built yet. A turn always holds whole channel blocks. When a turn starts, dl_tile
 reserves the LLR and SINR staging of every tile in it, so a tile that has been
 admitted can always finish, and a stalled write channel stops admission but
 never deadlocks the pipe. dl_chan starts a block only once the block's first
@@ -104,9 +105,13 @@ into it everything the later units need: A and the scaled H for dl_mf, the
 real G with G\ :sub:`pp` and the reciprocals for the engines, and 1/μ, the LLR
 scales and 1/σ² for dl_soft. REs of one block may still be searching while
 dl_chan works two blocks ahead, so the slot is freed only when the block's
-last RE has left dl_soft. dl_chan stalls while no slot is free. Each engine
-keeps its own copy of G for the slots it serves, because it reads one column
-of G every cycle.
+last RE has left dl_soft. dl_chan stalls while no slot is free.
+
+Each engine keeps its own copy of G for all eight slots, because it reads one
+column of G every cycle and the coefficients are broadcast only once per
+block. Only the columns of the real parts are stored. Column N+l is column l
+with its halves swapped and the new upper half negated, so an engine holds
+8 x 16 columns of 768 bits at full size.
 
 Pipeline and rates
 ------------------
@@ -142,8 +147,19 @@ H\ :sup:`H` y (one 512-bit IQ beat of 16 streams per cycle) and one on
 A(H\ :sup:`H` y), and forms G d0 on a separate array of mux-and-negate
 constellation multipliers. Las jobs with transform-precoded layers take a
 fourth cycle per RE, because those layers are cancelled at their unsliced MMSE
-estimate instead of a grid point. dl_mf holds two coefficient banks, so
-dl_chan prepares block k+1 while dl_mf works on block k.
+estimate instead of a grid point. dl_mf holds four coefficient banks, filled
+by dl_chan and drained in order, so dl_chan prepares the next blocks while
+dl_mf works on the current one.
+
+dl_chan itself is three stages deep, so up to three blocks are in flight in
+it. The front stage reads H twice (once for each column's peak, once for the
+scaling) and forms the Gram matrix on the complex MACs. The factor stage runs
+LDL\ :sup:`H` and the inverse on a separate array of wide multipliers, because
+the numerics need 33x26-bit products there, and broadcasts G to the engines.
+The result stage forms μ, the SINR and the LLR scales, broadcasts them to
+dl_soft, writes the SINR record and commits the dl_mf bank. Every reciprocal
+goes through one restoring divider that takes one input per cycle. Back to
+back, a 32x16 block takes 416 cycles.
 
 Search engines
 --------------
@@ -155,8 +171,10 @@ the smallest cost change, lowest coordinate on ties, and the move is taken
 only when it is negative. The update of z by one column of G is exact in
 integer arithmetic, so z equals H\ :sup:`H` y - G d after every move.
 
-The loop from context read to write-back is pipelined, and 16 RE contexts are
-served round robin. With 16 REs present an engine does one iteration per
+The loop from context read to write-back is 15 stages deep at full size:
+the context RAM read, five lane stages, one stage per tree level, then the read
+of g\ :sub:`s`, the product, the update and the write-back. 16 RE contexts are
+served round robin, so with 16 REs present an engine does one iteration per
 cycle. An RE leaves when a pass finds no move, when it reaches its allowance,
 or when its job is killed. REs of mmse jobs and REs with no allowance bypass
 the engines.
@@ -169,14 +187,20 @@ iterations used by all earlier REs of the job. Because the allowance depends
 only on the job's own REs, a job's LLRs are the same whether it runs alone or
 beside seven other cells. The RTL can dispatch an RE at once with a full cap
 while the budget less the iterations used and the allowances outstanding
-still covers a cap, and otherwise waits for the earlier REs.
+still covers a cap, and otherwise waits for the earlier REs. This pool is not
+built yet. dl_las currently takes every allowance from the cap.
 
 Memory and RAMs
 ---------------
 
 Every RAM sits behind a ``dl_ram_sp`` (one port) or ``dl_ram_1r1w`` wrapper
-with whole-word writes, because the ASAP7 macros have no byte masks. Staging
-words are assembled in registers before they are written.
+with whole-word writes, because the ASAP7 macros have no byte masks. The LLR
+staging keeps each RE's LLRs as one word of 8 bytes per layer, so it is
+written without masks and reserved by REs rather than bytes. Two of the
+largest turns (2 x 1,344 REs) fit, so one turn fills while the other drains.
+That is 336 KiB at full size, more than the 256 KiB of the plan. When a turn
+is complete, dl_tile shifts each layer-symbol row into place and writes it with
+byte strobes.
 
 Sizes
 -----
