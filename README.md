@@ -76,6 +76,21 @@ and py3gpp 0.6.0.
 | dl_chan cycles per 32x16 block, back to back | 416 | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs | 0.978 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.99 | at most 3 | `make test` (unit_las_full) |
+| dl_mf cycles per RE, 32 streams | 2.96 | 3 | private bench only, not in the suite |
+
+Unit timing before placement at the slow corner (WC), 3.0 ns clock, ideal
+clocks and no wire load, from `make synth-unit UNIT=<module> PARAMS=...`:
+
+| Unit | Parameters | Cells | Worst setup slack |
+|---|---|---|---|
+| dl_las_lane | default | 6,481 | +1,098 ps |
+| dl_las_engine | N_LAYERS 4, N_LANES 8 | 82,330 | +948 ps |
+| dl_las_tree | N_LANES 32 | 9,256 | +1,548 ps |
+| dl_soft_coord | default | 36,700 | +533 ps |
+| dl_recip | default | 9,254 | +1,224 ps |
+| dl_chan_mac | 8 lanes | 72,653 | +356 ps |
+| dl_mf_array | 1 row | 171,741 | +135 ps |
+| dl_dma_cut | default | 1,763 | +1,779 ps |
 
 ## Known issues
 
@@ -86,5 +101,8 @@ and py3gpp 0.6.0.
 | Capacity and latency targets not measured | no capacity or latency test exists yet. |
 | Singular flag not reported | dl_chan raises its singular flag but nothing carries it to the completion record, so C0[25] is always 0. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed; the plan called for about 256 KiB. |
-| No synthesis, timing or layout run | `make synth` and `make pnr` do not exist yet, so 333 MHz is not shown. |
+| Full-size synthesis not finished | `make synth` on `dl_top` was stopped after 15 minutes in Yosys; the unit runs suggest over three million cells and hours of mapping. Only the units above have been timed, before placement. |
+| No layout | `make pnr` does not exist yet. |
+| Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto about 960 small macros. |
+| dl_mf input timing | `dl_mf_array` has +135 ps before placement on a path from its coefficient input into a multiplier; it is the first path expected to fail after placement. |
 | No coverage or formal targets | not built yet. |
