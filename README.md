@@ -76,7 +76,6 @@ and py3gpp 0.6.0.
 | dl_chan cycles per 32x16 block, back to back | 416 | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs | 0.978 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.99 | at most 3 | `make test` (unit_las_full) |
-| dl_mf cycles per RE, 32 streams | 2.96 | 3 | private bench only, not in the suite |
 
 Unit timing before placement at the slow corner (WC), 3.0 ns clock, ideal
 clocks and no wire load, from `make synth-unit UNIT=<module> PARAMS=...`:
