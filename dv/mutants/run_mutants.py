@@ -54,6 +54,8 @@ def run_one(row, build, waived):
             verdict = "survived, waived: " + waived[ident]
         else:
             verdict = "SURVIVED"
+        with open(os.path.join(build, "m%s.log" % ident), "w") as handle:
+            handle.write(log)
     print("mutant %-3s %-8s %s:%s  %s" % (ident, unit, path, number, verdict), flush=True)
     shutil.rmtree(copy, ignore_errors=True)
     return verdict
