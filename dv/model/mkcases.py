@@ -281,6 +281,78 @@ def abort_idle():
     return c
 
 
+# Staging pressure
+
+def full_staging_job(seed, prb_count, chblk):
+    """16x16, every layer 256QAM, 12 symbols, so each tile stages 18 KiB of LLRs."""
+    return gen.make_job(seed, streams=16, layers=16, qm=[3] * 16, prb_count=prb_count, symbols=12,
+                        chblk=chblk, snr_db=24)
+
+
+def killed_in_flight(c, cell):
+    """Rewrite the record of the cell's only job as aborted in flight (status 5, code 0x50).
+
+    The model finishes every job inside its doorbell, so it never sees an abort meet a
+    running job. The REs done, the counts and the flags then depend on timing.
+    """
+    (position, record), = [(i, r) for i, r in enumerate(c.block.records) if r[0] == cell]
+    _, index, addr, job, comp = record
+    killed = tlm.Completion(tlm.ST_ABORTED, cell, comp.tag, comp.slot, tlm.E_ABORT_READ,
+                            c.cells[cell].dring_base)
+    killed.loose |= {'res_done', 'iters', 'degraded', 'flags'}
+    job.completion = killed
+    job.partial = True
+    c.block.records[position] = (cell, index, addr, job, killed)
+
+
+def stage_pressure_case(name, abort):
+    what = ', cell 1 aborted after its first turn started' if abort else ''
+    c = Case(name, 'full', 'cells 0 and 1 hold nearly all LLR staging with 16x16 256QAM turns while idle '
+             'cells 2 and 3 ring 2-PRB and 1-PRB jobs' + what)
+    for cell in range(4):
+        c.add_cell(cell, 0x08_0000_0000 + cell * 0x1000_0000, MIB)
+    c.add_job(0, full_staging_job(170, 14, 1), mode=1, cap=16, budget=100000, prb_start=0, slot=60,
+              tag=0x57A60000)
+    c.add_job(1, full_staging_job(171, 14, 1), mode=1, cap=16, budget=100000, prb_start=120, slot=61,
+              tag=0x57A60001)
+    c.add_job(2, full_staging_job(172, 2, 2), mode=1, cap=16, budget=100000, prb_start=40, slot=62,
+              tag=0x57A60002)
+    c.add_job(3, full_staging_job(173, 1, 0), mode=1, cap=16, budget=100000, prb_start=200, slot=63,
+              tag=0x57A60003)
+    c.start()
+
+    # Cells 2 and 3 ring once the turns of cells 0 and 1 hold their staging. Each big job
+    # writes 258 KiB of LLRs, at least 4,032 W beats, so both are still running at the
+    # abort and at either doorbell.
+    c.doorbell(0)
+    c.doorbell(1)
+    c.wait(1500)
+    c.doorbell(2)
+    if abort:
+        c.write(tlm.cell_reg(1, tlm.C_CTRL), 4)
+    c.wait(2500)
+    c.doorbell(3)
+    for cell in range(4):
+        c.service(cell, 1)
+    if abort:
+        killed_in_flight(c, 1)
+        c.wait(100)
+        c.read(tlm.cell_reg(1, tlm.C_CTRL))
+        c.read(tlm.cell_reg(1, tlm.C_STATUS))
+    c.check_counters()
+    return c
+
+
+@builder
+def stage_pressure():
+    return stage_pressure_case('stage_pressure', False)
+
+
+@builder
+def stage_pressure_abort():
+    return stage_pressure_case('stage_pressure_abort', True)
+
+
 def generated_folders(root):
     """Case folders written by this script; other folders are left alone."""
     names = []
@@ -321,7 +393,9 @@ def main():
 README = '''# Test cases
 
 The folders whose case.txt names `generator=dv/model/mkcases.py` are %s
-(`python3 dv/model/mkcases.py`) and must not be edited by hand. The files follow the
+(`python3 dv/model/mkcases.py`) and must not be edited by hand. The `tb_*` folders are written
+by dv/tb/tb_cases.py (`python3 dv/tb/tb_cases.py`), with expected register values taken from the
+interface specification. The files follow the
 test case format of the verification environment:
 
 | File | Content |
