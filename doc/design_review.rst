@@ -26,8 +26,9 @@ exist yet.
      - Block slots. Every per-block coefficient lives in a slot that dl_chan
        allocates and dl_soft frees after the block's last RE. Every RE carries
        its slot number.
-     - Bound checker on dl_soft: no slot reallocated while an RE refers to it.
-       Top-level multi-cell test with long searches (planned).
+     - Bound checker in dl_las: no slot rewritten or released while an RE
+       refers to it. Top-level cases with several cells (rderr_decerr,
+       stage_pressure).
    * - R2
      - A transform-precoded layer was sliced to a grid point and frozen, so z
        carried the slicing error as false residual and degraded the other
@@ -35,8 +36,8 @@ exist yet.
      - wrong output
      - Such layers are cancelled at their unsliced MMSE estimate in a fourth
        dl_mf cycle per RE. Their own LLRs are MMSE soft bits.
-     - Model case tp_layers; top-level las job with transform-precoded layers
-       (planned).
+     - Top-level case tp_layers, bit-exact against the model. The model-level
+       check that searched layers are no worse than MMSE is planned.
    * - R3
      - Eight idle cells ringing at one slot boundary. With one input slot
        freed per tile period, the eighth cell started after about 4,400
@@ -71,8 +72,8 @@ exist yet.
      - missed target
      - dl_chan is designed for 432 cycles per block so that dl_mf sets the
        pace.
-     - dl_chan unit test reports cycles per block. Capacity test on pure noise
-       (planned).
+     - dl_chan unit test reports 416 cycles per 32x16 block back to back.
+       Capacity test on pure noise (planned).
    * - R7
      - The sharing charge counted dl_mf cycles only. A cell posting 6-symbol
        jobs beside 12-symbol jobs took half the pipe at weight 4.
@@ -94,9 +95,8 @@ exist yet.
      - data corruption, hang
      - rst_n is the ARESETn of both AXI interfaces. A reset of the block alone
        needs a quiesce first (enable cleared, idle awaited).
-     - Top-level reset in mid-traffic with the memory reset too, then a new
-       job, and an access on each port in the first cycle after reset
-       (planned).
+     - Top-level cases tb_reset_midtraffic (reset in mid-traffic with the
+       memory reset too, then a new job) and tb_first_cycle.
    * - R10
      - Host abort with descriptors 10 to 17 posted and a fetch in flight:
        descriptors 12 to 17 never completed, and a doorbell right after the
@@ -105,8 +105,9 @@ exist yet.
      - The abort latches the producer index. Every descriptor up to it gets
        one aborted completion in ring order without data reads. Doorbells
        during the abort are served after re-enable.
-     - Model test of abort ordering; top-level abort test with other cells
-       running (planned).
+     - Model test of abort ordering. Top-level cases abort_idle (doorbell
+       during the abort) and stage_pressure_abort (abort while other cells
+       run, their outputs bit-exact).
    * - R11
      - Reading the noise word per tile put the read channel at 441 cycles per
        tile, above the 432-cycle pace.
@@ -123,8 +124,8 @@ exist yet.
      - dl_chan starts a block only when the block's first tile holds an input
        slot and staging is reserved for every tile of the block. Turns and the
        fast path admit whole blocks. H is still prefetched early.
-     - Top-level test with two nearly full turns and two idle cells ringing
-       (planned).
+     - Top-level case stage_pressure (two cells of 256QAM jobs holding
+       staging, two idle cells ringing, one with a 4-PRB block).
    * - S2
      - A one-PRB job with cap 16 and a budget of 1,465 iterations. Allowances
        were subtracted as granted, so the last 52 REs got none and fell back
@@ -135,8 +136,9 @@ exist yet.
        once while the budget less used and outstanding allowances covers a
        full cap, and waits for earlier REs otherwise, so the result does not
        depend on timing.
-     - Model test of the one-PRB budget case; top-level budget test (planned
-       with the budget pool RTL).
+     - Model tests of the one-PRB budget case and of a budget running out
+       mid-tile. The top-level case budget_midtile fails until the budget pool
+       is built.
    * - S3
      - A 64-entry descriptor ring and a 16-entry completion ring, 64
        descriptors posted, then an abort. The block had nowhere to put 48 of
@@ -145,7 +147,8 @@ exist yet.
      - Each cell has a completion consumer index. A completion entry is
        reserved before a descriptor is fetched or completed as aborted, and a
        full completion ring stalls only its own cell.
-     - Model test of a full completion ring; top-level test (planned).
+     - Model tests of a full completion ring and of an abort into one.
+       Top-level case cring_full (five jobs into a two-entry ring).
    * - S4
      - Eight backlogged cells, the weight-4 cell fed noise at 16 iterations
        per RE. Equalizing the combined charge gives it 22% of engine cycles
