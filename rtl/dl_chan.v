@@ -47,6 +47,10 @@ module dl_chan #(
     input wire slot_free_valid,
     input wire [`DL_SLOT_W-1:0] slot_free_slot,
 
+    // Job kill
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+
     // dl_las broadcast
     output wire lcf_valid,
     output wire [`DL_SLOT_W-1:0] lcf_slot,
@@ -104,7 +108,8 @@ module dl_chan #(
     output wire mfb_done_mode,
     output wire [4:0] mfb_done_cap,
     output wire [2:0] mfb_done_ntiles,
-    output wire [8:0] mfb_done_block
+    output wire [8:0] mfb_done_block,
+    output wire mfb_done_killed
 );
 
   localparam N = N_LAYERS;
@@ -151,20 +156,62 @@ module dl_chan #(
   assign blk_ready = (f_state_reg == F_IDLE) && (slot_busy_reg != 8'hff) && mfb_free[bank_next_reg];
   wire accept = blk_valid && blk_ready;
 
+  // Killed blocks
+  //
+  // The REs of a killed block are dropped on the way and never free its slot
+  // in dl_soft, so we release the slot here instead. A slot is marked at the
+  // kill unless dl_soft frees it in that cycle. It is released once its bank
+  // commit has gone out and dl_mf has let the bank go, and by then the kill
+  // has cleared every RE of the block from dl_las and dl_soft.
+  reg [`DL_JOB_W-1:0] slot_job_reg[0:7];
+  reg [1:0] slot_bank_reg[0:7];
+  reg [7:0] slot_killed_reg;
+  reg [7:0] slot_committed_reg;
+  reg [7:0] slot_banked_reg;
+  reg [7:0] soft_free;
+  reg [7:0] kill_hit;
+  reg [7:0] bank_gone;
+
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      soft_free[k] = slot_free_valid && (slot_free_slot == k[`DL_SLOT_W-1:0]);
+      kill_hit[k]  = kill_valid && (slot_job_reg[k] == kill_job);
+      bank_gone[k] = mfb_free[slot_bank_reg[k]];
+    end
+  end
+
+  wire [7:0] kill_release = slot_busy_reg & slot_killed_reg & slot_committed_reg & ~slot_banked_reg;
+  wire [7:0] alloc = accept ? (8'd1 << free_slot) : 8'd0;
+  wire [7:0] commit = mfb_done_valid ? (8'd1 << mfb_done_slot) : 8'd0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_busy_reg <= 8'h00;
+      slot_killed_reg <= 8'h00;
+      slot_committed_reg <= 8'h00;
+      slot_banked_reg <= 8'h00;
       bank_next_reg <= 2'd0;
     end else begin
-      if (slot_free_valid) begin
-        slot_busy_reg[slot_free_slot] <= 1'b0;
-      end
+      slot_busy_reg <= (slot_busy_reg & ~soft_free & ~kill_release) | alloc;
+      slot_killed_reg <= (slot_killed_reg & ~alloc) | (slot_busy_reg & kill_hit & ~soft_free & ~kill_release) |
+          (alloc & {8{kill_valid && (kill_job == blk_job)}});
+      slot_committed_reg <= (slot_committed_reg & ~alloc) | commit;
+      slot_banked_reg <= (slot_banked_reg & ~bank_gone) | commit;
       if (accept) begin
-        slot_busy_reg[free_slot] <= 1'b1;
         bank_next_reg <= bank_next_reg + 1'b1;
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      slot_job_reg[free_slot]  <= blk_job;
+      slot_bank_reg[free_slot] <= bank_next_reg;
+    end
+  end
+
+  assign mfb_done_killed = slot_killed_reg[mfb_done_slot] ||
+      (kill_valid && (kill_job == mfb_done_job));
 
   reg [`DL_JOB_W-1:0] f_job_reg;
   reg [`DL_SLOT_W-1:0] f_slot_reg;

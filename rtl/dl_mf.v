@@ -41,7 +41,7 @@ module dl_mf #(
     input wire mfb_done_mode,
     input wire [4:0] mfb_done_cap,
     input wire [2:0] mfb_done_ntiles,
-    input wire [8:0] mfb_done_block,
+    input wire mfb_done_killed,
 
     // IQ beats from dl_tile
     input wire iq_valid,
@@ -117,7 +117,7 @@ module dl_mf #(
   reg [N*8-1:0] bank_c_shift_reg[0:NB-1];
   reg [N*8-1:0] bank_c_exp_reg[0:NB-1];
   reg [N*8-1:0] bank_x_shift_reg[0:NB-1];
-  reg [`DL_NJOBS-1:0] killed_reg;
+  reg [NB-1:0] bank_killed_reg;
 
   assign mfb_free = ~bank_full_reg;
 
@@ -245,13 +245,14 @@ module dl_mf #(
   wire t_skip = ctx_valid_reg[t_ptr_reg] && (ctx_state_reg[t_ptr_reg] >= CS_GD);
   wire x_skip = !x_ready && ctx_valid_reg[x_ptr_reg] && (ctx_state_reg[x_ptr_reg] == CS_DONE);
   wire bank_ready = bank_full_reg[read_bank_reg];
-  wire iq_killed = killed_reg[iq_job] || (kill_valid && (kill_job == iq_job));
+  // dl_tile holds back every beat of a killed tile after the kill cycle
+  wire iq_killed = kill_valid && (kill_job == iq_job);
   wire context_free = in_re_reg || !ctx_valid_reg[alloc_ptr_reg];
   // An RE whose job is killed between its beats is abandoned, and its context
   // retires as a dropped entry so the pointers behind it keep moving
-  wire abandon = in_re_reg && (killed_reg[ctx_job_reg[alloc_ptr_reg]] ||
+  wire abandon = in_re_reg && (ctx_killed_reg[alloc_ptr_reg] ||
       (kill_valid && (kill_job == ctx_job_reg[alloc_ptr_reg])));
-  wire bank_dead = killed_reg[bank_job_reg[read_bank_reg]] ||
+  wire bank_dead = bank_killed_reg[read_bank_reg] ||
       (kill_valid && (kill_job == bank_job_reg[read_bank_reg]));
   wire beat_go = iq_valid && !iq_killed && bank_ready && !bank_dead && context_free && !x_ready && !t_ready &&
       !abandon;
@@ -633,19 +634,21 @@ module dl_mf #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bank_full_reg <= {NB{1'b0}};
-      read_bank_reg <= 2'd0;
-      tiles_done_reg <= 3'd0;
-      killed_reg <= {`DL_NJOBS{1'b0}};
+      bank_full_reg   <= {NB{1'b0}};
+      read_bank_reg   <= 2'd0;
+      tiles_done_reg  <= 3'd0;
+      bank_killed_reg <= {NB{1'b0}};
     end else begin
-      if (mfb_done_valid) begin
-        bank_full_reg[mfb_done_bank] <= 1'b1;
-        if (mfb_done_block == 9'd0) begin
-          killed_reg[mfb_done_job] <= 1'b0;
+      // Kill marks stay with the bank, so a job slot can be reused while a
+      // killed block of its previous job still waits here
+      for (k = 0; k < NB; k = k + 1) begin
+        if (kill_valid && bank_full_reg[k] && (bank_job_reg[k] == kill_job)) begin
+          bank_killed_reg[k] <= 1'b1;
         end
       end
-      if (kill_valid) begin
-        killed_reg[kill_job] <= 1'b1;
+      if (mfb_done_valid) begin
+        bank_full_reg[mfb_done_bank]   <= 1'b1;
+        bank_killed_reg[mfb_done_bank] <= mfb_done_killed;
       end
       if (tile_end) begin
         tiles_done_reg <= block_end ? 3'd0 : tiles_done_reg + 1'b1;
@@ -685,6 +688,8 @@ module dl_mf #(
       out_valid_reg <= 1'b0;
     end else if (out_take) begin
       out_valid_reg <= retire && !retire_drop;
+    end else if (kill_valid && (kill_job == out_job_reg)) begin
+      out_valid_reg <= 1'b0;
     end
     if (retire && out_take) begin
       out_job_reg <= ctx_job_reg[retire_ptr_reg];

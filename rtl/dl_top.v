@@ -292,7 +292,9 @@ module dl_top #(
   wire mfb_done_mode;
   wire [4:0] mfb_done_cap;
   wire [2:0] mfb_done_ntiles;
-  wire [8:0] mfb_done_block;
+  // The block index of a bank commit has no reader here
+  wire [8:0] unused_mfb_done_block;
+  wire mfb_done_killed;
 
   // Matched filter
   wire [3:0] mfb_free;
@@ -809,6 +811,8 @@ module dl_top #(
       .hdone_entry(hdone_hentry),
       .slot_free_valid(slot_free_valid),
       .slot_free_slot(slot_free_slot),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
       .lcf_valid(lcf_valid),
       .lcf_slot(lcf_slot),
       .lcf_col(lcf_col),
@@ -857,7 +861,8 @@ module dl_top #(
       .mfb_done_mode(mfb_done_mode),
       .mfb_done_cap(mfb_done_cap),
       .mfb_done_ntiles(mfb_done_ntiles),
-      .mfb_done_block(mfb_done_block)
+      .mfb_done_block(unused_mfb_done_block),
+      .mfb_done_killed(mfb_done_killed)
   );
 
 
@@ -891,7 +896,7 @@ module dl_top #(
       .mfb_done_mode(mfb_done_mode),
       .mfb_done_cap(mfb_done_cap),
       .mfb_done_ntiles(mfb_done_ntiles),
-      .mfb_done_block(mfb_done_block),
+      .mfb_done_killed(mfb_done_killed),
       .iq_valid(iq_valid),
       .iq_ready(iq_ready),
       .iq_data(iq_data),

@@ -30,8 +30,15 @@ module dl_chan_checker #(
     input logic [2:0] mfb_done_slot,
     input logic [1:0] mfb_done_bank,
     input logic [3:0] mfb_free,
-    input logic [1:0] bank_next_reg
+    input logic [1:0] bank_next_reg,
+    input logic [7:0] slot_killed_reg,
+    input logic [7:0] kill_release
 );
+
+  // Cycles from a kill to the release of its slots. A killed block may wait
+  // for dl_chan to finish it and for three banks ahead of it in dl_mf, each of
+  // up to four tiles at four cycles per RE.
+  localparam int KILL_BOUND = 12000;
 
   // Block command and SINR record stay put until taken
   a_blk_stable :
@@ -88,6 +95,35 @@ module dl_chan_checker #(
   a_commit_slot_held :
   assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid |-> slot_busy_reg[mfb_done_slot]);
 
+  // A killed block gets its slot back from dl_chan alone, exactly once
+  a_free_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free_valid |-> !slot_killed_reg[slot_free_slot]);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (kill_release & ~slot_busy_reg) == 8'h00);
+
+  a_release_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_free_valid |-> !kill_release[slot_free_slot]);
+
+  // Every slot of a killed block comes back within the bound
+  int kill_age[8];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) kill_age[s] <= 0;
+    end else begin
+      for (int s = 0; s < 8; s++) begin
+        kill_age[s] <= (slot_killed_reg[s] && slot_busy_reg[s]) ? kill_age[s] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 8; s++) begin : g_kill_bound
+    a_kill_release_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_age[s] < KILL_BOUND);
+  end
+
 endmodule
 
 bind dl_chan dl_chan_checker #(
@@ -120,5 +156,7 @@ bind dl_chan dl_chan_checker #(
     .mfb_done_slot(mfb_done_slot),
     .mfb_done_bank(mfb_done_bank),
     .mfb_free(mfb_free),
-    .bank_next_reg(bank_next_reg)
+    .bank_next_reg(bank_next_reg),
+    .slot_killed_reg(slot_killed_reg),
+    .kill_release(kill_release)
 );

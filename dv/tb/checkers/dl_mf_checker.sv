@@ -33,17 +33,28 @@ module dl_mf_checker #(
     input logic mfb_done_valid,
     input logic [1:0] mfb_done_bank,
     input logic beat_go,
-    input logic [1:0] read_bank_reg
+    input logic [1:0] read_bank_reg,
+    input logic [3:0] read_bank_job,
+    input logic read_bank_killed,
+    input logic kill_valid,
+    input logic [3:0] kill_job
 );
 
-  // IQ beats and REs stay put until taken
+  // IQ beats and REs stay put until taken, or until a kill of their job. dl_tile
+  // withdraws a beat in the kill cycle itself.
+  logic [3:0] iq_job_last;
+  always_ff @(posedge clk) iq_job_last <= iq_job;
+  wire iq_withdrawn = kill_valid && kill_job == iq_job_last;
+
   a_iq_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) iq_valid && !iq_ready |=> iq_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iq_valid && !iq_ready |=> iq_withdrawn || iq_valid && $stable(
       {iq_data, iq_first, iq_last, iq_re, iq_job, iq_tag}
   ));
 
   a_mre_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) mre_valid && !mre_ready |=> mre_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mre_valid && !mre_ready && !(kill_valid && kill_job == mre_job) |=> mre_valid && $stable(
       {mre_job, mre_slot, mre_tag, mre_re, mre_last_of_block, mre_z, mre_d, mre_x}
   ));
 
@@ -63,6 +74,10 @@ module dl_mf_checker #(
   // An RE enters the array only after its block's coefficients are committed
   a_coefficients_first :
   assert property (@(posedge clk) disable iff (!rst_n) beat_go |-> bank_full_reg[read_bank_reg]);
+
+  // A tile pairs only with a live block of its own job
+  a_pair_job :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_go |-> iq_job == read_bank_job && !read_bank_killed);
 
 endmodule
 
@@ -99,5 +114,9 @@ bind dl_mf dl_mf_checker #(
     .mfb_done_valid(mfb_done_valid),
     .mfb_done_bank(mfb_done_bank),
     .beat_go(beat_go),
-    .read_bank_reg(read_bank_reg)
+    .read_bank_reg(read_bank_reg),
+    .read_bank_job(bank_job_reg[read_bank_reg]),
+    .read_bank_killed(bank_killed_reg[read_bank_reg]),
+    .kill_valid(kill_valid),
+    .kill_job(kill_job)
 );
