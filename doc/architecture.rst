@@ -107,6 +107,13 @@ scales and 1/σ² for dl_soft. REs of one block may still be searching while
 dl_chan works two blocks ahead, so the slot is freed only when the block's
 last RE has left dl_soft. dl_chan stalls while no slot is free.
 
+A kill marks work, not job numbers. dl_chan marks every busy slot of the
+killed job, dl_mf marks the job's banks and RE contexts, and dl_tile its input
+slots and turns, so a job slot can be reused at once without old work being
+taken for the new job. The REs of a killed block never reach dl_soft, so
+dl_chan releases that block's slot itself, once the block's bank has been
+committed and dl_mf has let it go.
+
 Each engine keeps its own copy of G for all eight slots, because it reads one
 column of G every cycle and the coefficients are broadcast only once per
 block. Only the columns of the real parts are stored. Column N+l is column l
