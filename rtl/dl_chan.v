@@ -21,9 +21,7 @@ module dl_chan #(
     output wire blk_ready,
     input wire [`DL_JOB_W-1:0] blk_job,
     // The cell travels with the command but nothing here depends on it
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`DL_CELL_W-1:0] blk_cell,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [4:0] blk_layers,
     input wire [5:0] blk_streams,
     input wire [31:0] blk_qm,
@@ -384,9 +382,7 @@ module dl_chan #(
     input signed [8:0] shift;
     reg [64:0] biased;
     // The top bit of the shifted word is a sign copy
-    /* verilator lint_off UNUSEDSIGNAL */
     reg [64:0] shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
       if (shift <= 0) begin
         round_shift = value << (-shift);
@@ -475,10 +471,8 @@ module dl_chan #(
           {{3{col_shift[6*gi+5]}}, col_shift[6*gi+:6]}
       ) + gshift_reg;
       // G fits 24 bits once the block shift is applied
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [63:0] rounded_re = round_shift({{(64 - RAW_W) {raw_re[RAW_W-1]}}, raw_re}, entry_shift);
       wire [63:0] rounded_im = round_shift({{(64 - RAW_W) {raw_im[RAW_W-1]}}, raw_im}, entry_shift);
-      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (final_go) begin
@@ -502,9 +496,7 @@ module dl_chan #(
     for (gi = 0; gi < N; gi = gi + 1) begin : g_lambda
       wire [63:0] product = {32'd0, f_noise_reg} * {44'd0, column_power(f_qm_reg[2*gi+:2])};
       // Limited to 2^38 - 1 by round_limit
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [63:0] scaled = round_limit(product, lambda_shift, {26'd0, LAMBDA_MAX});
-      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (final_go && (final_row_reg == 0)) begin

@@ -80,9 +80,7 @@ module dl_chan_aterm #(
     input [SCALED_W-1:0] value;
     input [6:0] shift;
     reg [SCALED_W+1:0] biased;
-    /* verilator lint_off UNUSEDSIGNAL */
     reg [SCALED_W+1:0] shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
       if (shift > SCALED_W) begin
         round_term = {ROUNDED_W{1'b0}};

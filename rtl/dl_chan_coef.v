@@ -92,9 +92,7 @@ module dl_chan_coef #(
   reg [IDX_W+1:0] returned_reg;
   reg [IDX_W+1:0] column_reg;
   // Layer counts never exceed N_LAYERS
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [4:0] layers_all = layers;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [IDX_W:0] count = layers_all[IDX_W:0];
 
   // G rows with the c exponent bitlen(sum_q (|Re G_mq| + |Im G_mq|) * (M_q - 1)) - 4
@@ -119,7 +117,6 @@ module dl_chan_coef #(
   wire [6:0] reach_length = bit_length({24'd0, reach});
   wire [7:0] row_c_exp = (reach_length > 7'd4) ? {1'b0, reach_length} - 8'd4 : 8'd0;
   // Row shifts lie in -128..127
-  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [8:0] row_c_shift = (row_reg < count) ? 9'sd16 - $signed(
       {{3{col_shift[6*row+5]}}, col_shift[6*row+:6]}
   ) + gshift : 9'sd0;
@@ -175,16 +172,11 @@ module dl_chan_coef #(
   // Broadcast once every reciprocal is back: column p of G and 1/(2 G_pp)
   wire column_go = busy_reg && (returned_reg == N_PLUS_ONE) && (column_reg < N_TWICE);
   wire column_imag = column_reg >= N_WIDE;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Only the layer index bits of the column count are used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [IDX_W+1:0] column_layer_wide = column_imag ? column_reg - N_WIDE : column_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [IDX_W-1:0] column_layer = column_layer_wide[IDX_W-1:0];
   reg lcf_valid_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] column_wide = {{(6 - IDX_W) {1'b0}}, column_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [4:0] lcf_col_reg;
   reg [2*N*GZ_W-1:0] lcf_gcol_reg;
   reg [M_W+E_W-1:0] lcf_rinv_reg;

@@ -110,9 +110,7 @@ module dl_chan_gram #(
 
   // Block parameters
   // Layer counts never exceed N_LAYERS
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [4:0] layers_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [5:0] streams_reg;
   reg [31:0] qm_reg;
   reg [2:0] hentry_reg;
@@ -225,9 +223,7 @@ module dl_chan_gram #(
   reg [IQ_W:0] shift_peak_reg;
   reg [1:0] shift_qm_reg;
   // The bit length of a 34-bit value never reaches 64
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [6:0] peak_length;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [33:0] peak_scaled;
 
   always @(*) begin

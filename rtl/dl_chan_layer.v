@@ -102,10 +102,8 @@ module dl_chan_layer #(
   wire [6:0] mu_length = bit_length({{(B_W - MU_W) {1'b0}}, mu});
   wire [6:0] nu_length = bit_length({{(B_W - MU_W) {1'b0}}, nu});
   // The table index is the eight bits below the leading one
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [MU_W+7:0] mu_shifted = {mu, 8'd0} >> (mu_length - 1'b1);
   wire [MU_W+7:0] nu_shifted = {nu, 8'd0} >> (nu_length - 1'b1);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [11:0] mu_table;
   wire [11:0] nu_table;
 
@@ -237,12 +235,10 @@ module dl_chan_layer #(
       ({{(MU_W + M_W + 20) {1'b0}}, 1'b1} << (product_shift - 1'b1));
   // The rounded mantissa is 16 bits plus a carry, the exponent 7 bits and the
   // record the middle 16 bits of the scaled difference
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [MU_W+M_W+20:0] product_rounded = product_biased >> product_shift;
   wire [SE_W:0] scale_e = {1'b0, s2_e_reg} + 7'd20 - product_shift;
   wire scale_carry = product_rounded[16];
   wire [35:0] db_biased = s2_db_reg + 36'd32768 - {35'd0, s2_db_reg[35]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [N*(M_W+SE_W)-1:0] llr_scale_reg;
   reg [N*16-1:0] sinr_reg;

@@ -59,9 +59,7 @@ module dl_chan_ldl #(
   localparam [L_W-1:0] W_ONE = 26'd262144;
 
   // Layer counts never exceed N_LAYERS
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [4:0] layers_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [IDX_W:0] count = layers_reg[IDX_W:0];
   wire [8:0] count_wide = {{(8 - IDX_W) {1'b0}}, count};
 

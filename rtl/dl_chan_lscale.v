@@ -74,9 +74,7 @@ module dl_chan_lscale #(
     reg [U_W+M_W+3:0] wide;
     reg [U_W+M_W+3:0] biased;
     // Only the saturated low bits leave the function
-    /* verilator lint_off UNUSEDSIGNAL */
     reg [U_W+M_W+3:0] shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
     reg signed [6:0] shift;
     begin
       wide  = {{3{value[U_W+M_W]}}, value};

@@ -165,9 +165,7 @@ module dl_chan_post #(
   wire request_pending = (state_reg == PS_RCP) && (request_reg < N_TWICE);
   wire request_nu = request_reg >= N_WIDE;
   // Only the layer index bits of the request count are used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [IDX_W+1:0] request_layer_wide = request_nu ? request_reg - N_WIDE : request_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [IDX_W-1:0] request_layer = request_layer_wide[IDX_W-1:0];
 
   assign rcp_req_valid = request_pending;
@@ -232,9 +230,7 @@ module dl_chan_post #(
   reg sinr_sent_reg;
   wire out_scf = (state_reg == PS_OUT) && (out_index_reg < N_COUNT);
   wire [IDX_W-1:0] out_layer = out_index_reg[IDX_W-1:0];
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] out_index_wide = {{(7 - IDX_W) {1'b0}}, out_index_reg};
-  /* verilator lint_on UNUSEDSIGNAL */
   reg scf_valid_reg;
   reg [3:0] scf_layer_reg;
   reg [M_W+E_W-1:0] scf_inv_mu_reg;

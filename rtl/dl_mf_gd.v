@@ -34,9 +34,7 @@ module dl_mf_gd #(
     input [D_W-1:0] d;
     reg [TERM_W-1:0] wide;
     // Grid values stay within -15..15, so the top bit of the magnitude is clear
-    /* verilator lint_off UNUSEDSIGNAL */
     reg [D_W-1:0] magnitude;
-    /* verilator lint_on UNUSEDSIGNAL */
     reg [TERM_W-1:0] sum;
     begin
       wide = {{5{g[GZ_W-1]}}, g};

@@ -47,9 +47,7 @@ module dl_mf_result #(
     input signed [8:0] shift;
     reg [80:0] biased;
     // The top bit of the shifted word is a sign copy
-    /* verilator lint_off UNUSEDSIGNAL */
     reg [80:0] shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
       if (shift <= 0) begin
         round_wide = value << (-shift);
@@ -104,9 +102,7 @@ module dl_mf_result #(
   reg [79:0] wide_c;
   reg [79:0] wide_x;
   // G_T x_T / 2^10 stays far inside the width of z
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [79:0] gtx_wide;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [D_W:0] slice;
   reg [3:0] pam;
   reg [1:0] qm_code;

@@ -11,9 +11,7 @@ module dl_top #(
     parameter N_LAYERS  = 16,
     // dl_mf is built for 16 streams per cycle, so MF_COLS only records the
     // fixed value for software and the file lists.
-    /* verilator lint_off UNUSEDPARAM */
     parameter MF_COLS   = 16,
-    /* verilator lint_on UNUSEDPARAM */
     parameter MF_ROWS   = 16,
     parameter CHAN_MACS = 32,
     parameter N_ENGINES = 4,

@@ -1,2 +1,45 @@
 `verilator_config
-// Lint waivers for the shipped builds, each with its reason
+// Lint waivers for the shipped builds, each with its reason. Every one is a
+// value kept wider than the bits read from it, or a value carried for the record.
+
+// dl_top: MF_COLS documents the streams per dl_mf cycle for software and the file lists
+lint_off -rule UNUSEDPARAM -file "*/dl_top.v" -match "*'MF_COLS'*"
+
+// dl_chan: the cell travels with the block command, nothing in dl_chan depends on it
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'blk_cell'*"
+// dl_chan, dl_chan_aterm, dl_mf_result: the top bit of a shifted rounding word is a sign copy
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_aterm.v" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result.v" -match "*'shifted'*"
+// dl_chan: G fits 24 bits once the block shift is applied
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'rounded_re'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'rounded_im'*"
+// dl_chan: the regularizer is limited to 2^38 - 1 by its rounding
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'scaled'*"
+
+// dl_chan_coef, dl_chan_gram, dl_chan_ldl: layer counts never exceed N_LAYERS
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'layers_all'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'layers_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'layers_reg'*"
+// dl_chan_coef: row shifts lie in -128..127
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'row_c_shift'*"
+// dl_chan_coef, dl_chan_post: only the layer index bits of a coordinate count are used
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'column_layer_wide'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'column_wide'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_post.v" -match "*'request_layer_wide'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_post.v" -match "*'out_index_wide'*"
+// dl_chan_gram: the bit length of a 34-bit value never reaches 64
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'peak_length'*"
+// dl_chan_layer: the log table index is the eight bits below the leading one
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'mu_shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'nu_shifted'*"
+// dl_chan_layer: the LLR scale mantissa is 16 bits plus a carry and its exponent 7 bits,
+// and the SINR record takes the middle 16 bits of the scaled difference
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'product_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'scale_e'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'db_biased'*"
+
+// dl_mf_gd: grid values stay within -15..15, so the top bit of the magnitude is clear
+lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_gd.v" -match "*'magnitude'*"
+// dl_mf_result: G_T x_T / 2^10 stays far inside the width of z
+lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result.v" -match "*'gtx_wide'*"

@@ -353,6 +353,76 @@ def stage_pressure_abort():
     return stage_pressure_case('stage_pressure_abort', True)
 
 
+# Killed jobs followed by valid jobs
+
+def kill_case(name, description, seed, bad_jobs, arm):
+    c = Case(name, 'full', description)
+    c.add_cell(0, 0x04_0000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    c.add_cell(1, 0x04_1000_0000, 4 * MIB)
+    bads = []
+    for i, (prb, symbols) in enumerate(bad_jobs):
+        jd = gen.make_job(seed + i, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=prb, symbols=symbols,
+                          snr_db=15)
+        bads.append(c.add_job(0, jd, mode=1, cap=16, budget=100000, slot=60 + i, tag=0xBAD00000 + i))
+    c.add_job(0, gen.make_job(seed + 50, streams=16, layers=4, qm=[1, 1, 2, 2], prb_count=3, symbols=2,
+                              snr_db=15), mode=1, cap=16, budget=100000, slot=70, tag=0x600D0000)
+    c.add_job(1, gen.make_job(seed + 60, streams=16, layers=4, qm=[1, 1, 2, 2], prb_count=4, symbols=2,
+                              snr_db=20), mode=1, cap=16, budget=100000, slot=72, tag=0x600D0002)
+    c.start()
+    for bad, (prb, symbols) in zip(bads, bad_jobs):
+        arm(c, bad, symbols)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.service(0, len(bad_jobs) + 1)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+def read_error_case(name, njobs, prb, symbols, tile, kind, seed):
+    def arm(c, bad, symbols):
+        c.rderr(bad.iq + tlm.tile_stride(symbols, 16) * tile + 5 * 64, kind)
+    return kill_case(name, '%d jobs of %d one-PRB blocks killed by a read error in tile %d, then valid jobs on '
+                     'cells 0 and 1' % (njobs, prb, tile), seed, [(prb, symbols)] * njobs, arm)
+
+
+def write_error_case(name, njobs, offset, kind, seed):
+    def arm(c, bad, symbols):
+        c.wrerr(bad.llr + offset, kind)
+    return kill_case(name, '%d jobs killed by an LLR write error, then valid jobs on cells 0 and 1' % njobs,
+                     seed, [(8, 2)] * njobs, arm)
+
+
+@builder
+def kill_rderr_tile0():
+    return read_error_case('kill_rderr_tile0', 2, 6, 2, 0, tlm.DECERR, 430)
+
+
+@builder
+def kill_rderr_tile1():
+    return read_error_case('kill_rderr_tile1', 3, 8, 2, 1, tlm.DECERR, 400)
+
+
+@builder
+def kill_rderr_tile3():
+    return read_error_case('kill_rderr_tile3', 3, 8, 2, 3, tlm.SLVERR, 410)
+
+
+@builder
+def kill_rderr_tile5():
+    return read_error_case('kill_rderr_tile5', 4, 8, 3, 5, tlm.DECERR, 420)
+
+
+@builder
+def kill_wrerr_first():
+    return write_error_case('kill_wrerr_first', 3, 0, tlm.SLVERR, 500)
+
+
+@builder
+def kill_wrerr_row():
+    return write_error_case('kill_wrerr_row', 3, 192, tlm.DECERR, 510)
+
+
 def generated_folders(root):
     """Case folders written by this script; other folders are left alone."""
     names = []
