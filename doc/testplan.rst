@@ -14,7 +14,14 @@ on every channel and assertions on.
 
 A test is *planned* until it exists in the suite. It then shows *passing* or
 *failing* as last run in CI, and a failing test stays in the table with its
-entry in the known-issues list.
+entry in the known-issues list (``dv/known_failures.txt``).
+
+The statuses below are from the last full run of ``dv/suite.txt``. Model tests
+are pytest functions under ``dv/model``, unit tests are the unit_las and
+unit_chan entries (full and reduced), and top tests are the case folders under
+``dv/tests/cases``, run by top_full or top_reduced as their ``case.txt`` asks.
+Where an existing test covers only part of a row, the row names it and says
+which part, and the row stays *planned* until the rest is written.
 
 Function
 ========
@@ -29,68 +36,92 @@ Function
      - Status
    * - model_layouts
      - The addresses and padded extents of the 32x16 and 16x4 examples of the
-       interface specification.
+       interface specification. Run as pytest
+       ``test_tlm.py::test_model_layouts``.
      - model
-     - planned
+     - passing
    * - model_labels_py3gpp
      - QAM bit labels and MMSE LLR signs of every modulation agree with py3gpp
-       NR modulation and demodulation.
+       NR modulation and demodulation. Run as pytest ``test_nr_labels.py``,
+       with ``test_numerics.py::test_labels_match_nr`` and
+       ``test_llr_signs_follow_nr_labels``.
      - model
-     - planned
+     - passing
    * - model_vs_double
      - The fixed-point model follows the double-precision model of the same
-       algorithm on random 32x16 and 16x4 blocks.
+       algorithm on random 32x16 and 16x4 blocks. Pytest
+       ``test_numerics.py::test_fixed_matches_double_at_high_snr`` and
+       ``test_mixed_orders_with_power_spread_track_double`` cover 32x16. The
+       16x4 blocks are still to be written.
      - model
      - planned
    * - model_las_invariants
-     - After every accepted move z equals H^H y - G d exactly, every d stays
-       in its layer's grid and the cost strictly falls.
+     - After every accepted move z equals H^H y - G d exactly, every d stays in
+       its layer's grid and the cost strictly falls. Run as pytest
+       ``test_numerics.py::test_z_invariant_random`` at 32x16 and 16x4.
      - model
-     - planned
+     - passing
    * - model_budget_rules
      - Allowances, kept results and degraded REs follow the budget rule,
-       including the cap 4, budget 10 example of the specification.
+       including the cap 4, budget 10 example of the specification. Run as
+       pytest ``test_tlm.py::test_model_budget_rules`` and
+       ``test_budget_shortcut_matches_rerun``.
      - model
-     - planned
+     - passing
    * - model_validation_codes
      - One descriptor per validation code 0x01 to 0x14 gets exactly that code,
-       and a descriptor failing several checks gets the lowest.
+       and a descriptor failing several checks gets the lowest. Run as pytest
+       ``test_tlm.py::test_model_validation_codes`` (one per code) and
+       ``test_validation_codes_are_distinct_and_lowest_wins``.
      - model
-     - planned
+     - passing
    * - unit_chan_bitexact
      - dl_chan's G, A, 1/(2G_pp), SINR and scale outputs match the model on
-       random blocks at 32x16, 16x4 and small shapes.
+       random blocks at 32x16, 16x4 and small shapes. Run as unit_chan_full
+       (32x16) and unit_chan_reduced (16x4), which include five small shapes
+       and a run that holds every block slot.
      - unit
-     - planned
+     - passing
    * - unit_las_bitexact
-     - dl_las final points, iteration counts and degraded flags match the
-       model with many REs in flight per engine.
+     - dl_las final points, iteration counts and degraded flags match the model
+       with many REs in flight per engine. Run as unit_las_full and
+       unit_las_reduced, whose long 256QAM searches fill an engine.
      - unit
-     - planned
+     - passing
    * - unit_las_invariants
      - The bound checker proves z = H^H y - G d, grid membership and falling
-       cost after every move on random REs.
+       cost after every move on random REs. The dl_las bound checker runs in
+       unit_las_full and unit_las_reduced.
      - unit
-     - planned
+     - passing
    * - top_smoke_16x4
      - The 16x4 example job completes with status 0 and bit-exact LLRs and
-       SINR, in the full and the reduced build.
+       SINR, in the full and the reduced build. Top case las_mixed_qm_reduced
+       runs a 16x4 las job bit-exact in the reduced build, and pytest
+       ``test_reduced_cases_hold_at_full_size`` shows its expected values also
+       hold at full size. The example job of the specification and the
+       full-build run are still planned.
      - top
      - planned
    * - top_smoke_32x16
-     - A 32x16 las job of 8 PRBs completes bit-exact in the full build.
+     - A 32x16 las job of 8 PRBs completes bit-exact in the full build. Top
+       cases las_mixed_qm and edge_clamp run 32x16 las jobs of 2 PRBs
+       bit-exact. The 8-PRB job is still planned.
      - top
      - planned
    * - top_mmse_mode
      - mode=mmse jobs report 0 iterations and 0 degraded REs and match the
-       model.
+       model. Run as top cases mmse (24x12, full) and mmse_reduced (12x4), with
+       pytest ``test_tlm.py::test_mmse_and_all_tp_jobs_use_no_iterations`` in
+       the model.
      - top
-     - planned
+     - passing
    * - top_chblk_shapes
      - 2-PRB and 4-PRB blocks with a short last block, and prb_start 272 with
-       one PRB, are bit-exact.
+       one PRB, are bit-exact. Run as top cases chblk1, chblk2, chblk4 (PRB 269
+       to 272) and prb272_short_block.
      - top
-     - planned
+     - passing
    * - top_random_jobs
      - Random valid jobs on eight cells on fixed seeds, bit-exact, with each
        descriptor completed exactly once and each LLR byte written once.
@@ -98,12 +129,15 @@ Function
      - planned
    * - top_determinism
      - A job's LLRs are bit-identical whether it runs alone or beside seven
-       busy cells.
+       busy cells. Pytest ``test_tlm.py::test_determinism_alone_or_shared``
+       shows this in the model only. The top test is still planned.
      - top
      - planned
    * - top_ring_wrap
      - Rings of 2 and 1024 entries wrap correctly through the modulo 2*size
-       indices.
+       indices. Top case cring_full wraps a 2-entry completion ring, and
+       tb_reg_reset_full and tb_reg_reset_reduced check that index bits above
+       2*size-1 are dropped. Wrapping a 1024-entry ring is still planned.
      - top
      - planned
 
@@ -119,48 +153,66 @@ Corner cases of the requirements
      - Level
      - Status
    * - model_edge_clamp
-     - QPSK and 256QAM layers in one RE, with steps clamped at both grid
-       edges.
+     - QPSK and 256QAM layers in one RE, with steps clamped at both grid edges.
+       Run as pytest ``test_tlm.py::test_model_edge_clamp`` and
+       ``test_numerics.py::test_clamp_both_edges_qpsk_and_256qam``.
      - model
-     - planned
+     - passing
    * - unit_las_edge_clamp
-     - The same REs through dl_las, bit-exact.
+     - Alternating QPSK and 256QAM layers through dl_las with steps clamped at
+       both grid edges, bit-exact. Run as the directed edge block of
+       unit_las_full and unit_las_reduced.
      - unit
-     - planned
+     - passing
    * - top_edge_clamp
-     - A las job with QPSK and 256QAM layers whose searches hit both edges.
+     - A las job with QPSK and 256QAM layers whose searches hit both edges. Run
+       as top case edge_clamp (32x16 at -6 dB).
      - top
-     - planned
+     - passing
    * - unit_chan_singular
      - A singular block with zero noise variance gives the defined finite
-       outputs and the singular flag.
+       outputs and the singular flag. Run as the directed block of
+       unit_chan_full and unit_chan_reduced with equal columns and zero noise,
+       and in the model by pytest
+       ``test_numerics.py::test_singular_block_zero_noise``.
      - unit
-     - planned
+     - passing
    * - top_singular_zero_noise
      - The same block in a job completes with C0[25] set and bit-exact LLRs.
+       Run as top case singular_zero_noise (8x4, block 1 singular).
      - top
-     - planned
+     - passing
    * - unit_las_budget_mid_tile
-     - The budget runs out in the middle of a tile. Allowances and degraded
-       REs match the model.
+     - The budget runs out in the middle of a tile. Allowances and degraded REs
+       match the model. Pytest ``test_tlm.py::test_budget_mid_tile`` checks
+       this in the model. The unit test is still planned.
      - unit
      - planned
    * - top_budget_mid_tile
-     - The same at the top, with C4 and C5 matching the model.
+     - The same at the top, with C4 and C5 matching the model. Run as top case
+       budget_midtile, which fails in top_full because the per-job budget pool
+       is not built yet and dl_las gives every RE the full cap. It is listed in
+       the known failures.
      - top
-     - planned
+     - failing
    * - top_abort_search_contexts
      - A host abort of one cell while its REs hold search contexts. The
        contexts are freed, the cell's descriptors complete as aborted in ring
-       order, and the other cells stay bit-exact.
+       order, and the other cells stay bit-exact. Two tests cover part of this.
+       The unit_las_full run kills a job while its REs hold contexts, and top
+       case stage_pressure_abort aborts one cell with a single descriptor in
+       flight while the other cells stay bit-exact. Several aborted
+       descriptors in ring order are still planned.
      - top
      - planned
    * - top_decerr_mid_burst
      - A DECERR in the middle of a read burst of one cell. The job completes
        with status 2 and the address of the failing beat, and the other cells
-       stay bit-exact.
+       stay bit-exact. Run as top case rderr_decerr (beat 5 of the second IQ
+       burst of tile 1), and by the kill_rderr_* cases (several jobs of one
+       cell killed by SLVERR or DECERR in tiles 0 to 5, then valid jobs).
      - top
-     - planned
+     - passing
 
 Targets
 =======
@@ -175,8 +227,8 @@ Targets
      - Status
    * - top_capacity
      - The 32x16 capacity job on an i.i.d. Rayleigh channel completes within
-       150,000 cycles at a 300-cycle mean read latency. Reports read and
-       write channel occupancy (R5, R11).
+       150,000 cycles at a 300-cycle mean read latency. Reports read and write
+       channel occupancy (R5, R11).
      - top
      - planned
    * - top_capacity_noise
@@ -192,13 +244,13 @@ Targets
    * - top_sharing_equal
      - Eight backlogged cells of one job shape and statistics, weights
        4:2:1:1:1:1:1:1. Every combined-charge share stays within 2 points of
-       its weight over every two-slot window. Reports write-channel
-       occupancy (R5, R8).
+       its weight over every two-slot window. Reports write-channel occupancy
+       (R5, R8).
      - top
      - planned
    * - top_sharing_mixed_shapes
-     - The same with 6-symbol and 12-symbol jobs and mixed chblk across
-       cells (R7).
+     - The same with 6-symbol and 12-symbol jobs and mixed chblk across cells
+       (R7).
      - top
      - planned
    * - top_isolation_noise_cell
@@ -206,8 +258,8 @@ Targets
      - top
      - planned
    * - top_latency_eight_ring
-     - Eight idle cells ring in successive cycles while other traffic holds
-       the read credits. Every first tile starts within 2,500 cycles (R3).
+     - Eight idle cells ring in successive cycles while other traffic holds the
+       read credits. Every first tile starts within 2,500 cycles (R3).
      - top
      - planned
    * - top_latency_idle_vs_backlog
@@ -218,9 +270,10 @@ Targets
    * - model_ber
      - Uncoded BER at 32x16 with 16QAM and 64QAM lies within 0.25 dB of the
        double-precision model where BER is between 10^-1.5 and 10^-2. Runs
-       outside CI (``make ber``).
+       outside CI (``make ber``), which reports the gap for both
+       constellations.
      - model
-     - planned
+     - passing
 
 Design review
 =============
@@ -238,85 +291,103 @@ finding's number.
      - Level
      - Status
    * - top_block_slot_interleave
-     - R1. Several cells interleaved with long searches stay bit-exact, and
-       the bound checker sees no block slot reallocated while an RE refers
-       to it.
+     - R1. Several cells interleaved with long searches stay bit-exact, and the
+       bound checker sees no block slot reallocated while an RE refers to it.
+       The block slot checks run in both unit tests, and unit_chan holds every
+       slot in one run. The interleaved top test is still planned.
      - top
      - planned
    * - model_tp_no_worse
-     - R2. With a transform-precoded layer present, the searched layers are
-       no worse than MMSE.
+     - R2. With a transform-precoded layer present, the searched layers are no
+       worse than MMSE. Run as pytest
+       ``test_numerics.py::test_search_with_transform_precoded_layers_beats_mmse``.
      - model
-     - planned
+     - passing
    * - top_tp_layers
      - R2. A las job with transform-precoded layers (case tp_layers) is
-       bit-exact and runs at 4 dl_mf cycles per RE.
+       bit-exact and runs at 4 dl_mf cycles per RE. Top case tp_layers is
+       bit-exact. The dl_mf rate of 4 cycles per RE is not measured yet.
      - top
      - planned
    * - top_window_top_13sym
      - R4. A 13-symbol job and a 1-PRB, 1-symbol job (cases sym13_top and
-       small_1prb_1sym) placed against the top of the cell window complete
-       with status 0. The AXI checker sees no
-       burst crossing 4 KiB or leaving the window.
+       small_1prb_1sym) placed against the top of the cell window complete with
+       status 0. The AXI checker sees no burst crossing 4 KiB or leaving the
+       window. The AXI checker and the window check of the testbench run in
+       every top case.
      - top
-     - planned
+     - passing
    * - unit_chan_cycles
      - R6. dl_chan takes at most 480 cycles per 32x16 block and reports its
-       cycles per block for each shape against the 432-cycle design goal.
+       cycles per block for each shape against the 432-cycle design goal. Both
+       unit_chan runs print the cycles per block on an idle unit and back to
+       back, but the 480-cycle limit is not checked yet.
      - unit
      - planned
    * - top_sharing_unequal_stats
      - R8 and S4. Eight backlogged cells, the weight-4 cell fed noise. The
-       combined charge ``CNT_CYCLES + CNT_ITERS/N_ENGINES`` of every cell
-       stays within 2 points of its weight over every two-slot window.
+       combined charge ``CNT_CYCLES + CNT_ITERS/N_ENGINES`` of every cell stays
+       within 2 points of its weight over every two-slot window.
      - top
      - planned
    * - top_reset_mid_traffic
-     - R9. Reset with all cells busy and the memory reset too. Afterwards
-       every register reads its reset value and a new job is bit-exact.
+     - R9. Reset with all cells busy and the memory reset too. Afterwards every
+       register reads its reset value and a new job is bit-exact. Top case
+       tb_reset_midtraffic resets a cell during a job and then runs a new
+       descriptor, and unit_las_full resets dl_las in mid-traffic. Resetting
+       the memory, reading every register afterwards and a bit-exact new job
+       are still planned.
      - top
      - planned
    * - top_reset_quiesce
-     - R9. Global enable cleared, STATUS.idle awaited, then the block alone
-       is reset while the memory keeps running. No stale response reaches
-       the block and a new job is bit-exact.
+     - R9. Global enable cleared, STATUS.idle awaited, then the block alone is
+       reset while the memory keeps running. No stale response reaches the
+       block and a new job is bit-exact.
      - top
      - planned
    * - top_reset_first_cycle
      - R9. An AXI4-Lite write and read in the first cycle after reset are
        accepted and answered, and the first doorbell's reads follow at once.
        While rst_n is low no ready or valid named in the specification is
-       asserted.
+       asserted. Top case tb_first_cycle covers register writes and reads in
+       the first cycle after reset. The doorbell reads and the check while
+       rst_n is low are still planned.
      - top
      - planned
    * - top_abort_in_flight
-     - R10. Descriptors 10 to 17 posted, job 10 draining, 11 admitting and
-       the fetch of 12 outstanding, then an abort and a doorbell two cycles
-       later. Descriptors 10 to 17 complete once each with status 5 in ring
-       order (0x50 for 10 to 12, 0x51 for the rest), the new descriptor runs
-       only after re-enable, and the other cells stay bit-exact.
+     - R10. Descriptors 10 to 17 posted, job 10 draining, 11 admitting and the
+       fetch of 12 outstanding, then an abort and a doorbell two cycles later.
+       Descriptors 10 to 17 complete once each with status 5 in ring order
+       (0x50 for 10 to 12, 0x51 for the rest), the new descriptor runs only
+       after re-enable, and the other cells stay bit-exact. Pytest
+       ``test_tlm.py::test_abort_order`` checks the completion order and a
+       doorbell during the abort in the model only.
      - top
      - planned
    * - top_two_bank_deadlock
-     - S1. All layers 256QAM and 12 symbols, two seven-tile turns hold
-       staging, then two idle cells ring. Every job completes, because blocks
-       are admitted only whole.
+     - S1. All layers 256QAM and 12 symbols, two seven-tile turns hold staging,
+       then two idle cells ring. Every job completes, because blocks are
+       admitted only whole. Run as top cases stage_pressure and
+       stage_pressure_abort, with 12-symbol 16x16 jobs on cells 0 and 1.
      - top
-     - planned
+     - passing
    * - model_small_budget
      - S2. A 1-PRB job with cap 16 and iter_budget 1,465. No RE is degraded
-       when the searches converge early, and the iterations match.
+       when the searches converge early, and the iterations match. Run as
+       pytest ``test_tlm.py::test_model_small_budget``.
      - model
-     - planned
+     - passing
    * - top_small_budget
-     - S2. The same job at the top, bit-exact, with C4 and C5 matching.
+     - S2. The same job at the top, bit-exact, with C4 and C5 matching. Run as
+       top case small_budget.
      - top
-     - planned
+     - passing
    * - model_abort_cring_full
      - S3. A 64-entry descriptor ring, a 16-entry completion ring, 64
-       descriptors posted, then an abort. The host consumes slowly.
+       descriptors posted, then an abort. The host consumes slowly. Run as
+       pytest ``test_tlm.py::test_model_abort_cring_full``.
      - model
-     - planned
+     - passing
    * - top_abort_cring_full
      - S3. The same at the top. All 64 completions arrive once each in ring
        order, none is lost or overwritten, and only this cell stalls.
@@ -335,38 +406,50 @@ Registers, rings and interrupts
      - Level
      - Status
    * - top_regs_reset
-     - Every register reads its reset value, ID and PARAMS in both builds.
+     - Every register reads its reset value, ID and PARAMS in both builds. Run
+       as top cases tb_reg_reset_full and tb_reg_reset_reduced.
      - top
-     - planned
+     - passing
    * - top_regs_access
      - Partial strobes, unmapped addresses, read-only registers, illegal ring
        sizes and weights are ignored. A read at the same edge as a write
-       returns the old value.
+       returns the old value. The cases tb_reg_reset_full and
+       tb_reg_reset_reduced cover unmapped addresses, read-only registers, ring
+       sizes, weights and address bits 1:0. Partial strobes and the read at the
+       same edge as a write are still planned.
      - top
      - planned
    * - top_regs_locked
      - Writes of window and ring registers while the cell is enabled or busy
-       are ignored and read back the old value.
+       are ignored and read back the old value. The cases tb_reg_reset_full and
+       tb_reg_reset_reduced cover an enabled cell, and pytest
+       ``test_tlm.py::test_locked_registers_and_index_wrap`` covers the model.
+       A busy cell is still planned.
      - top
      - planned
    * - top_desc_validation
-     - Every validation code 0x01 to 0x14 with status and error address,
-       and no data read for a rejected descriptor.
+     - Every validation code 0x01 to 0x14 with status and error address, and no
+       data read for a rejected descriptor. The codes, statuses and error
+       addresses are covered by top_desc_codes below. No testbench check yet
+       shows that a rejected descriptor reads no data.
      - top
      - planned
    * - top_cring_full
      - A full completion ring stalls its own cell only, and the cell resumes
-       when CRING_CONS is written.
+       when CRING_CONS is written. Run as top case cring_full (five jobs into a
+       2-entry ring beside cell 1), with pytest
+       ``test_tlm.py::test_cring_full_stalls_only_its_cell`` in the model.
      - top
-     - planned
+     - passing
    * - top_ring_errors
      - Ring errors 0x80 to 0x84 halt the cell with ERR_CODE, ERR_ADDR and
-       IRQ_STATUS[1], and re-enable resumes from the documented indices.
+       IRQ_STATUS[1], and re-enable resumes from the documented indices. Pytest
+       ``test_tlm.py::test_ring_errors`` covers the model only.
      - top
      - planned
    * - top_irq_coalesce
-     - Count and timer coalescing, including count 0 and 1, the timer
-       example of the specification, and irq following IRQ_ENABLE.
+     - Count and timer coalescing, including count 0 and 1, the timer example
+       of the specification, and irq following IRQ_ENABLE.
      - top
      - planned
    * - top_irq_w1c_race
@@ -375,7 +458,10 @@ Registers, rings and interrupts
      - planned
    * - top_counters
      - CNT_JOBS, CNT_ITERS, CNT_DEGRADED and CNT_DLMISS match the model, and
-       CNT_CYCLES matches the tile charges.
+       CNT_CYCLES matches the tile charges. The generated top cases read back
+       CNT_JOBS against the model, and CNT_ITERS and CNT_DEGRADED wherever no
+       killed job makes them depend on timing. CNT_DLMISS and CNT_CYCLES are
+       still planned.
      - top
      - planned
    * - top_doorbells_same_time
@@ -395,24 +481,33 @@ Errors and deadlines
      - Level
      - Status
    * - top_read_errors
-     - SLVERR and DECERR on IQ, H and noise reads give status 2 with codes
-       0x20 to 0x22, REs done a multiple of symbols*12, and counted tiles
-       bit-exact.
+     - SLVERR and DECERR on IQ, H and noise reads give status 2 with codes 0x20
+       to 0x22, REs done a multiple of symbols*12, and counted tiles bit-exact.
+       Pytest ``test_tlm.py::test_read_errors`` covers the three codes in the
+       model, and top case rderr_decerr covers DECERR on IQ (see
+       top_decerr_mid_burst). SLVERR and the H and noise reads at the top are
+       still planned.
      - top
      - planned
    * - top_write_errors
      - SLVERR and DECERR on LLR and SINR writes give status 3, code 0x30, and
-       no access of the job follows its completion.
+       no access of the job follows its completion. Pytest
+       ``test_tlm.py::test_write_error`` covers an SLVERR on the SINR write in
+       the model. Top cases kill_wrerr_first and kill_wrerr_row cover SLVERR
+       and DECERR on LLR writes of several jobs followed by valid jobs. SINR
+       write errors at the top are still planned.
      - top
      - planned
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
-       with code 0x51 and no memory read.
+       with code 0x51 and no memory read. Top case abort_idle covers the
+       completions (top_abort_idle below), but no testbench check yet shows
+       that the cell reads nothing.
      - top
      - planned
    * - top_deadline_miss
-     - A missed deadline sets C0[24], STATUS[3], IRQ_STATUS[2] and
-       CNT_DLMISS, and the job still completes with status 0.
+     - A missed deadline sets C0[24], STATUS[3], IRQ_STATUS[2] and CNT_DLMISS,
+       and the job still completes with status 0.
      - top
      - planned
    * - top_deadline_kill
@@ -429,6 +524,147 @@ Errors and deadlines
        doorbell count from the earlier time.
      - top
      - planned
+
+Tests outside the plan
+======================
+
+These tests exist in the suite and either add checks the plan did not list or
+pass on their own while the planned row they belong to is still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 8 10
+
+   * - Test
+     - What it shows
+     - Level
+     - Status
+   * - model_recip
+     - The reciprocal gives (0, 0) for zero and negative inputs, and its
+       mantissa and exponent bound 1/x over the whole input range. Pytest
+       ``test_numerics.py::test_recip_zero_and_negative`` and
+       ``test_recip_range_and_error``.
+     - model
+     - passing
+   * - model_rounding
+     - Rounding is odd-symmetric, and the array form agrees with the scalar
+       one. Pytest ``test_numerics.py::test_rounding_is_odd_symmetric``.
+     - model
+     - passing
+   * - model_lane_step
+     - Each lane's step matches a brute-force search over its grid for every
+       modulation, and a zero diagonal never moves. Pytest
+       ``test_numerics.py::test_lane_step_against_brute_force`` and
+       ``test_lane_step_zero_diagonal_never_moves``.
+     - model
+     - passing
+   * - model_hot_input
+     - Pure noise and full-scale inputs keep every value inside its width.
+       Pytest
+       ``test_numerics.py::test_pure_noise_and_hot_input_stay_in_range``.
+     - model
+     - passing
+   * - model_zero_channel
+     - A zero channel gives zero SINR and matched-filter outputs for unused
+       layers, and its search converges in one pass. Pytest
+       ``test_numerics.py::test_zero_channel_and_unused_layers``.
+     - model
+     - passing
+   * - model_tie
+     - Of two moves with equal cost, the lower layer index is taken. Pytest
+       ``test_numerics.py::test_tie_takes_lowest_index``.
+     - model
+     - passing
+   * - unit_las_tie
+     - The same tie rule through dl_las, bit-exact. The directed tie block of
+       unit_las_full and unit_las_reduced.
+     - unit
+     - passing
+   * - model_allowance_final_pass
+     - The final pass that finds no move counts against the RE's allowance.
+       Pytest ``test_numerics.py::test_allowance_counts_final_pass``.
+     - model
+     - passing
+   * - unit_las_allowance
+     - 256QAM REs at 3 dB with allowances of 1 to 3, bit-exact. A directed
+       block of unit_las_full and unit_las_reduced.
+     - unit
+     - passing
+   * - unit_las_mmse_rate
+     - 96 mmse REs back to back through dl_soft, bit-exact. The testbench
+       prints the cycles per RE. The last block of unit_las_full and
+       unit_las_reduced.
+     - unit
+     - passing
+   * - unit_chan_levels
+     - Very weak and full-scale channels and a noise variance of 0xFFFFFFFF
+       through dl_chan, bit-exact. Directed blocks of unit_chan_full and
+       unit_chan_reduced.
+     - unit
+     - passing
+   * - model_detect_per_re
+     - The job model agrees with a plain per-RE loop over the numerics for las,
+       las with a transform-precoded layer, and mmse. Pytest
+       ``test_tlm.py::test_detect_matches_per_re_model``.
+     - model
+     - passing
+   * - model_window_err_addr
+     - A window error reports the start of the failing extent. Pytest
+       ``test_tlm.py::test_window_error_address_is_extent_start``.
+     - model
+     - passing
+   * - model_case_folders
+     - The committed case folders match ``dv/model/mkcases.py`` and parse,
+       every compared byte lies inside the writable regions and every output
+       byte is compared. The reduced cases give the same results at full size.
+       Pytest ``test_tlm.py::test_cases_regenerate``,
+       ``test_case_files_parse``, ``test_case_expectations_cover_outputs`` and
+       ``test_reduced_cases_hold_at_full_size``.
+     - model
+     - passing
+   * - top_las_mixed_qm
+     - Las jobs with QPSK to 256QAM per layer, bit-exact at 32x16 in the full
+       build and 16x4 in the reduced build. Top cases las_mixed_qm and
+       las_mixed_qm_reduced.
+     - top
+     - passing
+   * - top_tp_layers_exact
+     - A 20x8 las job with layers 0, 2 and 7 transform-precoded, bit-exact. Top
+       case tp_layers.
+     - top
+     - passing
+   * - top_desc_codes
+     - One case per validation code 0x01 to 0x14, each completing with its
+       status, code and error address and followed by a valid job (top cases
+       bad_desc_*). Case tb_bad_descriptor posts four failing descriptors to
+       cell 3 and reads the ring indices and counters afterwards.
+     - top
+     - passing
+   * - top_abort_idle
+     - A disabled cell with three posted descriptors is aborted, a doorbell
+       arrives during the abort and the cell is re-enabled. Every completion
+       matches the model. Top case abort_idle.
+     - top
+     - passing
+   * - top_stage_pressure_abort
+     - The stage_pressure case with cell 1 aborted after its first turn has
+       started. The killed job's bytes hold either their final or their initial
+       value, and the other three cells stay bit-exact. Top case
+       stage_pressure_abort.
+     - top
+     - passing
+   * - top_first_cycle_regs
+     - Register writes and reads in the first cycle after each of three resets
+       of different lengths are accepted and answered. Top case tb_first_cycle.
+     - top
+     - passing
+   * - top_reset_reprogram
+     - A reset 5,500 cycles into a 24-PRB job, after which DRING_PROD, CNT_JOBS
+       and the global enable read zero and the reprogrammed cell completes a
+       new descriptor (a window error on purpose). Top case
+       tb_reset_midtraffic.
+     - top
+     - passing
 
 Cover points
 ============
