@@ -96,12 +96,18 @@ clocks and no wire load, from `make synth-unit UNIT=<module> PARAMS=...`:
 | Item | Reason |
 |---|---|
 | Per-job budget pool not built | dl_las takes every RE's allowance from the cap, so a job whose budget runs out still searches every RE to the cap. The top-level case `budget_midtile` fails for this reason and is listed in `dv/known_failures.txt`. |
-| Weighted scheduler not built | dl_jobq serves cells round robin; WEIGHT is stored but not used, CNT_CYCLES reads 0. The sharing and isolation targets are not measured. |
+| Weighted scheduler not built | dl_jobq serves cells round robin. WEIGHT is stored but not used, and CNT_CYCLES reads 0. The sharing and isolation targets are not measured. |
 | Capacity and latency targets not measured | no capacity or latency test exists yet. |
-| Singular flag not reported | dl_chan raises its singular flag but nothing carries it to the completion record, so C0[25] is always 0. |
-| Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed; the plan called for about 256 KiB. |
-| Full-size synthesis not finished | `make synth` on `dl_top` was stopped after 15 minutes in Yosys; the unit runs suggest over three million cells and hours of mapping. Only the units above have been timed, before placement. |
+| Singular flag not reported | dl_chan raises its singular flag but nothing carries it to the completion record, so C0[25] is always 0. The model's pivot threshold also misses some exactly singular blocks (two equal columns with zero noise gave a pivot of 40 against a threshold of 25). |
+| REs done after a write error | a write error in a turn reports no REs of that turn as done, even a tile whose rows were all written when only the second burst of a row split at 4 KiB failed. The interface specification counts such a tile. |
+| Kills mid-search by deadline | deadline kills are not covered by a top-level case, because the model cannot predict when they land. Aborts in flight are covered by `stage_pressure_abort` only. |
+| Killed-slot release bound | the bound checker expects a killed block's slot back within 12,000 cycles. The figure is an estimate, and a stalled write channel could trip it without a leak. |
+| Combinational kill path | in dl_las_engine, `kill_valid` and `kill_job` reach the output valid without a register. |
+| Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
+| Full-size synthesis not finished | `make synth` on `dl_top` was stopped after 15 minutes in Yosys. The unit runs suggest over three million cells and hours of mapping. Only the units above have been timed, before placement. |
 | No layout | `make pnr` does not exist yet. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto about 960 small macros. |
-| dl_mf input timing | `dl_mf_array` has +135 ps before placement on a path from its coefficient input into a multiplier; it is the first path expected to fail after placement. |
+| dl_mf input timing | `dl_mf_array` has +135 ps before placement on a path from its coefficient input into a multiplier. It is the first path expected to fail after placement. |
+| Testbench limits | the host issues one register access at a time, no case uses the Nth-burst read error, and the window monitor accepts a burst inside any cell's window rather than the issuing cell's. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
+| py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | No coverage or formal targets | not built yet. |
