@@ -30,13 +30,14 @@ def parse_counts(text):
     return found
 
 
-def read_table(path):
+def read_table(path, fields):
+    """Rows of 'a | b | c' lines; the last field keeps any further bars."""
     rows = []
     with open(path) as handle:
         for line in handle:
             line = line.strip()
             if line and not line.startswith("#"):
-                rows.append([field.strip() for field in line.split("|")])
+                rows.append([field.strip() for field in line.split("|", fields - 1)])
     return rows
 
 
@@ -49,11 +50,11 @@ def main():
 
     build = os.path.abspath(args.build)
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
-    known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"))}
+    known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"), 2)}
 
     passed = failed = 0
     regressions = []
-    for name, timeout, command in read_table(args.suite):
+    for name, timeout, command in read_table(args.suite, 3):
         if args.only and not re.search(args.only, name):
             continue
         env = dict(os.environ, BUILD_DIR=os.path.join(build, name))

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -16,8 +17,15 @@ def read_rows(name, separator="\t"):
     with open(os.path.join(HERE, name)) as handle:
         for line in handle:
             if line.strip() and not line.startswith("#"):
-                rows.append([field.strip() for field in line.rstrip("\n").split(separator)])
+                rows.append([field.strip() for field in line.rstrip("\n").split(separator, 1 if separator == "|" else -1)])
     return rows
+
+
+def failed_count(log):
+    """Failures of the last closing line of a test log."""
+    counts = re.findall(r"(\d+) passed, (\d+) failed", log) + \
+        [("0", n) for n in re.findall(r"(\d+) failed", log)]
+    return max([int(failed) for _, failed in counts] or [0])
 
 
 def run_one(row, build, waived):
@@ -48,8 +56,10 @@ def run_one(row, build, waived):
             fail_lines and all("(killed after" in line for line in fail_lines))
         if build_error or timed_out:
             verdict = "no kill (%s)" % ("build error" if build_error else "wall-clock time-out")
-        elif result.returncode != 0:
+        elif result.returncode != 0 and (fail_lines or failed_count(log) > 0):
             verdict = "killed"
+        elif result.returncode != 0:
+            verdict = "no kill (test did not run)"
         elif ident in waived:
             verdict = "survived, waived: " + waived[ident]
         else:
@@ -71,6 +81,7 @@ def main():
     build = os.path.abspath(args.build)
     active = {row[0] for row in read_rows("active.txt", "|")}
     waived = {row[0]: row[1] for row in read_rows("waivers.txt", "|")}
+    waived.update({row[0]: "no test yet: " + row[1] for row in read_rows("survivors.txt", "|")})
     only = set(args.only.split(",")) if args.only else None
 
     rows = [row for row in read_rows("mutants.tsv")

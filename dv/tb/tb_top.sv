@@ -241,9 +241,14 @@ module tb_top;
   endfunction
 
   // Cycle count and watchdog
+  // Mutant runs cap every case's watchdog, because a hung design would
+  // otherwise run to the case's own generous limit.
+  longint unsigned watchdog_cap = 0;
+  initial void'($value$plusargs("WATCHDOG_CAP=%d", watchdog_cap));
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle >= watchdog_limit) begin
+    if (cycle >= watchdog_limit || (watchdog_cap != 0 && cycle >= watchdog_cap)) begin
       $display("ERROR watchdog: no finish after %0d cycles, at host.txt line %0d: %s", cycle, host_line,
                host_text);
       errors++;
