@@ -3,6 +3,7 @@
 #   dv/tb/run_tests.sh full|reduced|all [CASE_DIR ...]
 # Environment: BUILD_DIR (default build/tb), SEED (default 1), JOBS (parallel runs),
 # EXCLUDE (regular expression of case names left out of a size's case list),
+# STOP_ON_FAIL (start no further case once one has failed, for mutant runs),
 # CASE_TIMEOUT (seconds per case, default 300), RTL_FILES (file list, default rtl/dl_<size>.f),
 # CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run).
 set -u
@@ -123,6 +124,10 @@ run_one() {
   dir=$(cd "$dir" && pwd)
   name=$(basename "$dir")
   log=$obj_dir/run_$name.log
+  if [ -n "${STOP_ON_FAIL:-}" ] && [ -e "$obj_dir/stop" ]; then
+    echo "SKIP $size/$name (an earlier case failed)" >"$obj_dir/result_$name.txt"
+    return
+  fi
   timeout "$case_timeout" "$obj_dir/Vtb_top" +CASE="$dir" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
   status=$?
@@ -140,13 +145,15 @@ run_one() {
       grep -E "^(ERROR|%Error)|Assertion failed" "$log" | grep -v "bytes differ" | head -n 15 | sed 's/^/    /'
       grep -E "bytes differ|^FAIL " "$log" | sed 's/^/    /'
       echo "    log: $log"
+      [ -n "${STOP_ON_FAIL:-}" ] && touch "$obj_dir/stop"
     fi
   } >"$obj_dir/result_$name.txt"
 }
 export -f run_one
-export obj_dir seed case_timeout size PLUSARGS
+export obj_dir seed case_timeout size PLUSARGS STOP_ON_FAIL
 
 # Results are printed in case order once every run has finished
+rm -f "$obj_dir/stop"
 for dir in "${cases[@]}"; do rm -f "$obj_dir/result_$(basename "$dir").txt"; done
 printf '%s\n' "${cases[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
 passed=0
@@ -160,6 +167,8 @@ for dir in "${cases[@]}"; do
   fi
   if [ -f "$result" ] && grep -q "^PASS " "$result"; then
     passed=$((passed + 1))
+  elif [ -f "$result" ] && grep -q "^SKIP " "$result"; then
+    :
   else
     failed=$((failed + 1))
   fi
