@@ -62,7 +62,7 @@ runs `make lint`, `make test` and `make elab` in that order.
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
 | `make cases` | regenerates the model-written cases in `dv/tests/cases/` |
-| `make mutants` | runs the active rows of the mutant table `dv/mutants/mutants.tsv` |
+| `make mutants` | runs the active rows of the mutant table `dv/mutants/mutants.tsv` (not yet part of `.ci/run`, see known issues) |
 
 Tools: Verilator 5, slang, Yosys with read_slang, Python 3 with NumPy, pytest
 and py3gpp 0.6.0.
@@ -73,6 +73,8 @@ and py3gpp 0.6.0.
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.001 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.002 dB | within 0.25 dB | `make ber` |
+| Top-level cases, full size | 47 of 48 pass (`budget_midtile` fails, see known issues) | all | `make test` (top_full) |
+| Top-level cases, reduced size | 6 of 6 pass | all | `make test` (top_reduced) |
 | dl_chan cycles per 32x16 block, back to back | 416 | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs | 0.978 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.99 | at most 3 | `make test` (unit_las_full) |
@@ -110,4 +112,5 @@ clocks and no wire load, from `make synth-unit UNIT=<module> PARAMS=...`:
 | dl_mf input timing | `dl_mf_array` has +135 ps before placement on a path from its coefficient input into a multiplier. It is the first path expected to fail after placement. |
 | Testbench limits | the host issues one register access at a time, no case uses the Nth-burst read error, and the window monitor accepts a burst inside any cell's window rather than the issuing cell's. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
+| Mutants not in CI | the 30-row table is drawn and committed, and two rows are waived as equivalent (3, 4). In the last local run mutant 2 was killed, but mutants 1, 5 and 6 ran into the 300-second wall-clock limit per case instead of the testbench's cycle watchdog, which is no kill. The testbench appears to spin without advancing time in some hung states, so `make mutants` stays out of `.ci/run` until that is fixed and every row has a verdict. |
 | No coverage or formal targets | not built yet. |
