@@ -112,5 +112,5 @@ clocks and no wire load, from `make synth-unit UNIT=<module> PARAMS=...`:
 | dl_mf input timing | `dl_mf_array` has +135 ps before placement on a path from its coefficient input into a multiplier. It is the first path expected to fail after placement. |
 | Testbench limits | the host issues one register access at a time, no case uses the Nth-burst read error, and the window monitor accepts a burst inside any cell's window rather than the issuing cell's. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
-| Mutants not in CI | the 30-row table is drawn and committed, and two rows are waived as equivalent (3, 4). In the last local run mutant 2 was killed, but mutants 1, 5 and 6 ran into the 300-second wall-clock limit per case instead of the testbench's cycle watchdog, which is no kill. The testbench appears to spin without advancing time in some hung states, so `make mutants` stays out of `.ci/run` until that is fixed and every row has a verdict. |
+| Mutants not in CI | the 30-row table is drawn and committed, and two rows are waived as equivalent (3, 4). In the last local run mutant 2 was killed, but mutants 1, 5 and 6 ran into the 300-second wall-clock limit per case instead of the testbench's cycle watchdog, which is no kill. Those runs had up to 24 full-size simulations sharing 8 cores, and whether the cases were only slow or the testbench stopped advancing time is not yet known. `make mutants` stays out of `.ci/run` until every row ends with a verdict. |
 | No coverage or formal targets | not built yet. |
