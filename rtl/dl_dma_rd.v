@@ -101,35 +101,29 @@ module dl_dma_rd (
   reg [3:0] id_count_reg[0:ID_N-1];
   reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
 
-  // Free command entry
-  reg cmd_free_found;
-  reg [CMD_W-1:0] cmd_free_index;
-  always @(*) begin : free_command
-    integer i;
-    cmd_free_found = 1'b0;
-    cmd_free_index = {CMD_W{1'b0}};
-    for (i = CMD_N - 1; i >= 0; i = i - 1) begin
-      if (!cmd_valid_reg[i]) begin
-        cmd_free_found = 1'b1;
-        cmd_free_index = i[CMD_W-1:0];
-      end
-    end
-  end
+  // Free command entry and free ID
+  wire cmd_free_found;
+  wire [CMD_W-1:0] cmd_free_index;
+  wire id_free_found;
+  wire [ID_W-1:0] id_free_index;
 
-  // Free ID
-  reg id_free_found;
-  reg [ID_W-1:0] id_free_index;
-  always @(*) begin : free_id
-    integer i;
-    id_free_found = 1'b0;
-    id_free_index = {ID_W{1'b0}};
-    for (i = ID_N - 1; i >= 0; i = i - 1) begin
-      if (!id_busy_reg[i]) begin
-        id_free_found = 1'b1;
-        id_free_index = i[ID_W-1:0];
-      end
-    end
-  end
+  dl_dma_pick #(
+      .N(CMD_N),
+      .W(CMD_W)
+  ) u_free_command (
+      .busy(cmd_valid_reg),
+      .found(cmd_free_found),
+      .index(cmd_free_index)
+  );
+
+  dl_dma_pick #(
+      .N(ID_N),
+      .W(ID_W)
+  ) u_free_id (
+      .busy(id_busy_reg),
+      .found(id_free_found),
+      .index(id_free_index)
+  );
 
   // Command intake
   wire urgent_cmd_ready;

@@ -17,6 +17,7 @@ rtl/dl_chan_tree.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v
 rtl/dl_dma_cut.v
+rtl/dl_dma_pick.v
 rtl/dl_dma_rd.v
 rtl/dl_dma_wr.v
 rtl/dl_jobq.v
