@@ -3,13 +3,14 @@
 import argparse
 import concurrent.futures
 import os
-import re
 import shutil
 import subprocess
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.dirname(HERE))
+from run_suite import parse_counts  # noqa: E402
 
 
 def read_rows(name, separator="\t"):
@@ -19,13 +20,6 @@ def read_rows(name, separator="\t"):
             if line.strip() and not line.startswith("#"):
                 rows.append([field.strip() for field in line.rstrip("\n").split(separator, 1 if separator == "|" else -1)])
     return rows
-
-
-def failed_count(log):
-    """Failures of the last closing line of a test log."""
-    counts = re.findall(r"(\d+) passed, (\d+) failed", log) + \
-        [("0", n) for n in re.findall(r"(\d+) failed", log)]
-    return max([int(failed) for _, failed in counts] or [0])
 
 
 def run_one(row, build, waived):
@@ -45,9 +39,9 @@ def run_one(row, build, waived):
         lines[index] = lines[index].replace(old, new)
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
-        result = subprocess.run([sys.executable, "dv/run_suite.py", "--build", os.path.join(copy, "build"),
-                                 "--suite", os.path.join(HERE, "tests.txt"), "--only", "^%s$" % test], cwd=copy, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True)
+        command = [sys.executable, "dv/run_suite.py", "--build", os.path.join(copy, "build"),
+                   "--suite", os.path.join(HERE, "tests.txt"), "--only", "^%s$" % test]
+        result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         log_path = os.path.join(copy, "build", "logs", test + ".log")
         log = open(log_path).read() if os.path.exists(log_path) else ""
         build_error = "BUILD FAILED" in log or "FAIL build" in log
@@ -56,7 +50,7 @@ def run_one(row, build, waived):
             fail_lines and all("(killed after" in line for line in fail_lines))
         if build_error or timed_out:
             verdict = "no kill (%s)" % ("build error" if build_error else "wall-clock time-out")
-        elif result.returncode != 0 and (fail_lines or failed_count(log) > 0):
+        elif result.returncode != 0 and (fail_lines or (parse_counts(log) or (0, 0))[1] > 0):
             verdict = "killed"
         elif result.returncode != 0:
             verdict = "no kill (test did not run)"
