@@ -17,6 +17,34 @@
 `define DL_NBLOCK_SLOTS 8
 `define DL_RING_IDX_W 11
 
+// Field widths shared between units
+`define DL_PRB_W 9
+`define DL_SYMBOLS_W 4
+`define DL_STREAMS_W 6
+`define DL_LAYERS_W 5
+`define DL_LAYER_MASK_W 16
+`define DL_QM_VEC_W 32
+`define DL_CHBLK_W 2
+`define DL_CAP_W 5
+`define DL_ITERS_W 5
+`define DL_BUDGET_W 32
+`define DL_DEADLINE_W 32
+`define DL_WEIGHT_W 4
+`define DL_NOISE_W 32
+`define DL_STRIDE_W 32
+`define DL_TURN_TILES_W 4
+`define DL_BLOCK_TILES_W 3
+`define DL_LLR_BYTES_W 18
+`define DL_TURN_RES_W 16
+`define DL_HENTRY_W 3
+`define DL_COORD_W 5
+`define DL_STATUS_W 8
+`define DL_CODE_W 8
+`define DL_FLAGS_W 8
+`define DL_DEST_W 2
+`define DL_DEST_INDEX_W 3
+`define DL_COUNTER_W 32
+
 // AXI
 `define DL_AXI_ID_W 5
 `define DL_AXIL_ADDR_W 12
