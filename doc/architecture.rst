@@ -192,10 +192,15 @@ Allowances
 The allowance of an RE is the smaller of the cap and the job's budget less the
 iterations used by all earlier REs of the job. Because the allowance depends
 only on the job's own REs, a job's LLRs are the same whether it runs alone or
-beside seven other cells. The RTL can dispatch an RE at once with a full cap
-while the budget less the iterations used and the allowances outstanding
-still covers a cap, and otherwise waits for the earlier REs. This pool is not
-built yet. dl_las currently takes every allowance from the cap.
+beside seven other cells. dl_las keeps a pool for every job slot, loaded with
+the job's budget when its first channel block goes to dl_chan. The pool holds
+the slack (the budget less the iterations used and the allowances
+outstanding) and the number of the job's REs in the engines. An RE is
+dispatched at once with the full cap while the slack covers the cap. Otherwise
+it waits in the dl_las input register until the slack covers the cap again or
+none of the job's REs is left in the engines, and then the slack is exactly
+its allowance. An RE's iterations go back to the pool when its result is taken
+from the engine, and a kill empties the job's pool.
 
 Memory and RAMs
 ---------------

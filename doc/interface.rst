@@ -1014,8 +1014,18 @@ are given here.
 Jobs with mode 0 (mmse) use no iterations and have no degraded REs. A las job
 in which every layer is transform-precoded is run as an mmse job. The results
 never depend on timing, because hardware dispatches an RE with the full cap
-only while ``iter_budget - used - outstanding allowances >= cap`` and otherwise
-waits until every earlier RE has finished.
+only while ``iter_budget - used - outstanding allowances >= cap``, where used
+counts the iterations of the job's REs that have left the search and
+outstanding the allowances of those still in it. Otherwise the RE waits until
+this holds again or until every earlier RE of the job has left the search, and
+then gets exactly ``a_i``.
+
+A waiting RE holds the input of the search engines, so REs of other jobs behind
+it wait as well. No RE enters an engine during the wait, and an RE in an engine
+makes one pass every 16 cycles, so a wait ends within ``32 x cap + 320``
+cycles (832 cycles with cap 16). Cycles in which the soft-output stage holds
+off a search result are not counted. A job whose iter_budget covers all its
+REs at the full cap never waits.
 
 For example, take cap 4 and iter_budget 10. RE 0 gets 4 and converges after
 3. RE 1 gets 4 and uses all 4 without converging, and keeps its result because

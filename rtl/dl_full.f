@@ -27,6 +27,7 @@ rtl/dl_jobq_check.v
 rtl/dl_las.v
 rtl/dl_las_engine.v
 rtl/dl_las_lane.v
+rtl/dl_las_pool.v
 rtl/dl_las_queue.v
 rtl/dl_las_tree.v
 rtl/dl_mf.v

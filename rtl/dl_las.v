@@ -1,10 +1,11 @@
 // Likelihood ascent search: RE dispatch, search engines and result merge
 //
 // REs from dl_mf are handed out in arrival order to any engine that can take
-// them, preferring one with a free context. mmse REs and REs without an
-// allowance skip the engines. Results leave in any order, and we count the
-// REs of each block slot inside the unit so the last RE of a block to leave
-// carries last_of_block, which dl_soft turns into the slot release.
+// them, preferring one with a free context, with the allowance from their
+// job's budget pool. mmse REs and REs without an allowance skip the engines.
+// Results leave in any order, and we count the REs of each block slot inside
+// the unit so the last RE of a block to leave carries last_of_block, which
+// dl_soft turns into the slot release.
 `include "dl_defs.vh"
 
 module dl_las #(
@@ -18,7 +19,7 @@ module dl_las #(
     // coefficient broadcast from dl_chan
     input wire lcf_valid,
     input wire [`DL_SLOT_W-1:0] lcf_slot,
-    input wire [4:0] lcf_col,
+    input wire [`DL_COORD_W-1:0] lcf_col,
     input wire [N_LANES*`DL_GZ_W-1:0] lcf_gcol,
     input wire [`DL_RCP_W-1:0] lcf_rcp_m,
     input wire [`DL_RCP_E_W-1:0] lcf_rcp_e,
@@ -31,10 +32,10 @@ module dl_las #(
     input wire [`DL_TAG_W-1:0] mre_tag,
     input wire [`DL_RE_W-1:0] mre_re,
     input wire mre_mode,
-    input wire [15:0] mre_tp,
-    input wire [31:0] mre_qm,
-    input wire [4:0] mre_layers,
-    input wire [4:0] mre_cap,
+    input wire [`DL_LAYER_MASK_W-1:0] mre_tp,
+    input wire [`DL_QM_VEC_W-1:0] mre_qm,
+    input wire [`DL_LAYERS_W-1:0] mre_layers,
+    input wire [`DL_CAP_W-1:0] mre_cap,
     input wire mre_last_of_block,
     input wire mre_last_of_tile,
     input wire [N_LANES*`DL_Z_W-1:0] mre_z,
@@ -49,10 +50,10 @@ module dl_las #(
     output wire [`DL_TAG_W-1:0] lre_tag,
     output wire [`DL_RE_W-1:0] lre_re,
     output wire lre_mode,
-    output wire [15:0] lre_tp,
-    output wire [31:0] lre_qm,
-    output wire [4:0] lre_layers,
-    output wire [4:0] lre_cap,
+    output wire [`DL_LAYER_MASK_W-1:0] lre_tp,
+    output wire [`DL_QM_VEC_W-1:0] lre_qm,
+    output wire [`DL_LAYERS_W-1:0] lre_layers,
+    output wire [`DL_CAP_W-1:0] lre_cap,
     output wire lre_last_of_block,
     output wire lre_last_of_tile,
     output wire [N_LANES*`DL_Z_W-1:0] lre_z,
@@ -60,7 +61,12 @@ module dl_las #(
     output wire [N_LANES*`DL_X_W-1:0] lre_x,
     output wire lre_searched,
     output wire lre_degraded,
-    output wire [4:0] lre_iters,
+    output wire [`DL_ITERS_W-1:0] lre_iters,
+
+    // budget of each job, at its first channel block
+    input wire budget_valid,
+    input wire [`DL_JOB_W-1:0] budget_job,
+    input wire [`DL_BUDGET_W-1:0] budget_iters,
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job
@@ -70,7 +76,7 @@ module dl_las #(
   localparam SLOT_W = `DL_SLOT_W;
   localparam N_SLOTS = `DL_NBLOCK_SLOTS;
   localparam LAYER_W = $clog2(N_LAYERS);
-  localparam ITER_W = 5;
+  localparam ITER_W = `DL_ITERS_W;
   localparam COUNT_W = 10;
   localparam GZ_W = `DL_GZ_W;
   localparam Z_BUS = N_LANES * `DL_Z_W;
@@ -83,7 +89,8 @@ module dl_las #(
   localparam SOURCE_W = $clog2(N_SOURCES);
 
   // Tags that ride with the RE unchanged
-  localparam SIDE_W = X_BUS + `DL_TAG_W + `DL_RE_W + 1 + 16 + 32 + 5 + 5 + ITER_W + 1 + 1;
+  localparam SIDE_W = X_BUS + `DL_TAG_W + `DL_RE_W + 1 + `DL_LAYER_MASK_W + `DL_QM_VEC_W +
+      `DL_LAYERS_W + `DL_CAP_W + ITER_W + 1 + 1;
 
   // Result record of an engine or of the bypass
   localparam RESULT_SLOT_LSB = ITER_W + 1;
@@ -107,7 +114,7 @@ module dl_las #(
   reg [SLOT_W-1:0] coef_row_slot_reg;
 
   localparam integer LAST_LAYER_INDEX = N_LAYERS - 1;
-  localparam [4:0] LAYER_COUNT = N_LAYERS[4:0];
+  localparam [`DL_COORD_W-1:0] LAYER_COUNT = N_LAYERS[`DL_COORD_W-1:0];
   localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
 
   wire lcf_in_range = (lcf_col < LAYER_COUNT);
@@ -135,6 +142,24 @@ module dl_las #(
     end
   end
 
+  // Kill broadcast, registered once for the whole unit. An RE of the killed
+  // job may still leave in the cycle the kill arrives, because dl_soft drops
+  // what it takes in that cycle.
+  reg kill_valid_reg;
+  reg [JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+    end else begin
+      kill_valid_reg <= kill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    kill_job_reg <= kill_job;
+  end
+
   // Input register
   reg in_valid_reg;
   reg [JOB_W-1:0] in_job_reg;
@@ -142,10 +167,10 @@ module dl_las #(
   reg [`DL_TAG_W-1:0] in_tag_reg;
   reg [`DL_RE_W-1:0] in_re_reg;
   reg in_mode_reg;
-  reg [15:0] in_tp_reg;
-  reg [31:0] in_qm_reg;
-  reg [4:0] in_layers_reg;
-  reg [4:0] in_cap_reg;
+  reg [`DL_LAYER_MASK_W-1:0] in_tp_reg;
+  reg [`DL_QM_VEC_W-1:0] in_qm_reg;
+  reg [`DL_LAYERS_W-1:0] in_layers_reg;
+  reg [`DL_CAP_W-1:0] in_cap_reg;
   reg in_last_of_block_reg;
   reg in_last_of_tile_reg;
   reg [Z_BUS-1:0] in_z_reg;
@@ -153,8 +178,9 @@ module dl_las #(
   reg [X_BUS-1:0] in_x_reg;
 
   wire in_go;
-  wire in_killed = kill_valid && (kill_job == in_job_reg);
+  wire in_killed = kill_valid_reg && (kill_job_reg == in_job_reg);
   wire mre_accept = mre_valid && mre_ready;
+  wire mre_killed = kill_valid_reg && (kill_job_reg == mre_job);
 
   // Not ready during reset or in the cycle it ends
   reg running_reg;
@@ -173,7 +199,7 @@ module dl_las #(
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
     end else if (mre_ready) begin
-      in_valid_reg <= mre_valid && !(kill_valid && (kill_job == mre_job));
+      in_valid_reg <= mre_valid && !mre_killed;
     end
   end
 
@@ -196,8 +222,39 @@ module dl_las #(
     end
   end
 
-  // The allowance equals the cap until the job budget pool drives it.
-  wire [ITER_W-1:0] in_allowance = in_cap_reg;
+  // Budget pool
+  wire [ITER_W-1:0] in_allowance;
+  wire in_pool_wait;
+  wire in_las = (in_mode_reg == `DL_MODE_LAS);
+  wire in_wait = in_las && in_pool_wait;
+  wire [N_ENGINES-1:0] engine_push;
+  wire credit_valid;
+  wire [JOB_W-1:0] credit_job;
+  wire [ITER_W-1:0] credit_allowance;
+  wire [ITER_W-1:0] credit_iters;
+
+  dl_las_pool #(
+      .N_ENGINES(N_ENGINES)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .budget_valid(budget_valid),
+      .budget_job(budget_job),
+      .budget_iters(budget_iters),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
+      .query_job(in_job_reg),
+      .query_cap(in_cap_reg),
+      .query_allowance(in_allowance),
+      .query_wait(in_pool_wait),
+      .take_valid(|engine_push),
+      .take_job(in_job_reg),
+      .take_allowance(in_allowance),
+      .credit_valid(credit_valid),
+      .credit_job(credit_job),
+      .credit_allowance(credit_allowance),
+      .credit_iters(credit_iters)
+  );
 
   reg [N_LAYERS-1:0] in_search;
   integer layer;
@@ -223,7 +280,7 @@ module dl_las #(
   };
 
   // Dispatch
-  wire in_bypass = (in_mode_reg == `DL_MODE_MMSE) || (in_allowance == {ITER_W{1'b0}});
+  wire in_bypass = !in_las || (in_allowance == {ITER_W{1'b0}});
   wire [N_ENGINES-1:0] engine_ready;
   wire [N_ENGINES-1:0] engine_free;
   wire [N_ENGINES-1:0] prefer = engine_ready & engine_free;
@@ -231,11 +288,14 @@ module dl_las #(
   wire [N_ENGINES-1:0] engine_pick = candidates & ~(candidates - 1'b1);
   wire bypass_ready;
 
-  assign in_go = in_valid_reg && (in_killed || (in_bypass ? bypass_ready : (|engine_ready)));
+  wire in_space = in_bypass ? bypass_ready : (|engine_ready);
 
-  wire dispatch = in_valid_reg && !in_killed;
+  assign in_go = in_valid_reg && (in_killed || (!in_wait && in_space));
+
+  wire dispatch = in_valid_reg && !in_killed && !in_wait;
   wire bypass_push = dispatch && in_bypass;
-  wire [N_ENGINES-1:0] engine_push = (dispatch && !in_bypass) ? engine_pick : {N_ENGINES{1'b0}};
+
+  assign engine_push = (dispatch && !in_bypass) ? engine_pick : {N_ENGINES{1'b0}};
 
   // Engines and bypass
   wire [N_SOURCES-1:0] source_valid;
@@ -280,8 +340,8 @@ module dl_las #(
           .m_iters(source_data[e*RESULT_W+1+:ITER_W]),
           .m_converged(source_data[e*RESULT_W]),
           .m_side(source_data[e*RESULT_W+RESULT_SIDE_LSB+:SIDE_W]),
-          .kill_valid(kill_valid),
-          .kill_job(kill_job)
+          .kill_valid(kill_valid_reg),
+          .kill_job(kill_job_reg)
       );
     end
   endgenerate
@@ -298,8 +358,8 @@ module dl_las #(
       .m_valid(source_valid[N_ENGINES]),
       .m_ready(source_ready[N_ENGINES]),
       .m_data(source_data[N_ENGINES*RESULT_W+:RESULT_W]),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job)
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg)
   );
 
   // Round robin over engines and bypass: the first requester at or above the
@@ -348,10 +408,16 @@ module dl_las #(
   reg out_last_of_block_reg;
 
   wire [JOB_W-1:0] out_job = out_result_reg[RESULT_JOB_LSB+:JOB_W];
-  wire out_killed = kill_valid && (kill_job == out_job);
+  wire out_killed = kill_valid_reg && (kill_job_reg == out_job);
   wire out_load = grant_found && (!out_valid_reg || lre_ready);
   wire [RESULT_W-1:0] pick = source_data[grant_index*RESULT_W+:RESULT_W];
   wire [SLOT_W-1:0] pick_slot = pick[RESULT_SLOT_LSB+:SLOT_W];
+
+  // Iterations go back to the pool as an engine result is taken
+  assign credit_valid = out_load && (grant_index != BYPASS_SOURCE);
+  assign credit_job = pick[RESULT_JOB_LSB+:JOB_W];
+  assign credit_allowance = pick[RESULT_SIDE_LSB+2+:ITER_W];
+  assign credit_iters = pick[1+:ITER_W];
 
   assign source_ready = out_load ? grant : {N_SOURCES{1'b0}};
 
@@ -368,7 +434,7 @@ module dl_las #(
   reg [N_SLOTS-1:0] slot_last_reg;
   reg [JOB_W-1:0] slot_job_reg[0:N_SLOTS-1];
 
-  wire enter = mre_accept && !(kill_valid && (kill_job == mre_job));
+  wire enter = mre_accept && !mre_killed;
   wire pick_last = slot_last_reg[pick_slot] && (slot_count_reg[pick_slot] == 1);
   integer slot;
 
@@ -398,7 +464,8 @@ module dl_las #(
       end
     end else begin
       for (slot = 0; slot < N_SLOTS; slot = slot + 1) begin
-        if (kill_valid && (slot_job_reg[slot] == kill_job) && !(enter && (mre_slot == slot[SLOT_W-1:0]))) begin
+        if (kill_valid_reg && (slot_job_reg[slot] == kill_job_reg) &&
+            !(enter && (mre_slot == slot[SLOT_W-1:0]))) begin
           slot_count_reg[slot] <= {COUNT_W{1'b0}};
           slot_last_reg[slot]  <= 1'b0;
         end else begin

@@ -12,7 +12,7 @@ module dl_las_engine #(
     parameter N_LAYERS = 16,
     parameter N_LANES  = 2 * N_LAYERS,
     parameter SIDE_W   = 64,
-    parameter ITER_W   = 5
+    parameter ITER_W   = `DL_ITERS_W
 ) (
     input wire clk,
     input wire rst_n,

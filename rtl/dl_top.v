@@ -383,8 +383,10 @@ module dl_top #(
   // STATUS.idle also waits for a completion record still queued in dl_cmpl.
   wire block_idle = dma_idle && cmpl_idle;
 
-  // No unit takes the block budget or the singular-block flag, so they end here.
-  wire [31:0] unused_blk_budget;
+  // dl_las takes a job's budget with its first channel block. No unit takes
+  // the singular-block flag, so it ends here.
+  wire [`DL_BUDGET_W-1:0] blk_budget;
+  wire las_budget_valid = blk_valid && blk_ready && (blk_block == 9'd0);
   wire unused_chan_flag_valid;
   wire [`DL_JOB_W-1:0] unused_chan_flag_job;
   wire unused_chan_flag_singular;
@@ -549,7 +551,7 @@ module dl_top #(
       .blk_tp(blk_tp),
       .blk_mode(blk_mode),
       .blk_cap(blk_cap),
-      .blk_budget(unused_blk_budget),
+      .blk_budget(blk_budget),
       .blk_noise(blk_noise),
       .blk_hentry(blk_hentry),
       .blk_ntiles(blk_ntiles),
@@ -973,6 +975,9 @@ module dl_top #(
       .lre_searched(lre_searched),
       .lre_degraded(lre_degraded),
       .lre_iters(lre_iters),
+      .budget_valid(las_budget_valid),
+      .budget_job(blk_job),
+      .budget_iters(blk_budget),
       .kill_valid(kill_valid),
       .kill_job(kill_job)
   );

@@ -1,4 +1,4 @@
-// Bound checkers of dl_las: stream handshakes, block slot use and the search invariants
+// Bound checkers of dl_las: stream handshakes, block slot use, budget pool and search invariants
 `include "dl_defs.vh"
 
 module dl_las_checker #(
@@ -9,6 +9,12 @@ module dl_las_checker #(
     input logic rst_n,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job,
+    input logic kill_valid_reg,
+    input logic [`DL_JOB_W-1:0] kill_job_reg,
+
+    input logic in_valid_reg,
+    input logic in_wait,
+    input logic [`DL_CAP_W-1:0] in_cap_reg,
 
     input logic lcf_valid,
     input logic [`DL_SLOT_W-1:0] lcf_slot,
@@ -33,15 +39,16 @@ module dl_las_checker #(
     input logic lre_last_of_block,
     input logic [N_LANES*`DL_Z_W-1:0] lre_z,
     input logic [N_LANES*`DL_D_W-1:0] lre_d,
-    input logic [4:0] lre_iters,
+    input logic [`DL_ITERS_W-1:0] lre_iters,
     input logic lre_searched,
     input logic lre_degraded
 );
 
   localparam int N_SLOTS = `DL_NBLOCK_SLOTS;
 
+  // dl_mf drops its REs in the cycle the kill arrives, dl_las one cycle later
   wire mre_killed = kill_valid && (kill_job == mre_job);
-  wire lre_killed = kill_valid && (kill_job == lre_job);
+  wire lre_killed = kill_valid_reg && (kill_job_reg == lre_job);
 
   // Handshakes: valid holds and the payload is stable until ready, unless the
   // job is killed
@@ -120,11 +127,91 @@ module dl_las_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) leave && !lre_last_of_block |->
       !(last_seen[lre_slot] && resident[lre_slot] == 1));
 
+  // An RE that waits for its job's budget pool holds the input for at most
+  // 32 x cap + 320 cycles, not counting cycles in which dl_soft holds off a
+  // result.
+  int wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(in_valid_reg && in_wait)) wait_cycles <= 0;
+    else if (!(lre_valid && !lre_ready)) wait_cycles <= wait_cycles + 1;
+  end
+
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= 32 * int'(in_cap_reg) + 320);
+
 endmodule
 
-// Search invariants of one engine, checked on the engine's own state. It is
-// kept in this file beside the unit checker it belongs to.
+// Budget pool: a shadow of every job's budget, iterations used and
+// allowances out, kept from the pool's own inputs. It is kept in this file
+// beside the unit checker it belongs to.
 /* verilator lint_off DECLFILENAME */
+module dl_las_pool_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic budget_valid,
+    input logic [`DL_JOB_W-1:0] budget_job,
+    input logic [`DL_BUDGET_W-1:0] budget_iters,
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job,
+    input logic [`DL_JOB_W-1:0] query_job,
+    input logic [`DL_CAP_W-1:0] query_cap,
+    input logic take_valid,
+    input logic [`DL_JOB_W-1:0] take_job,
+    input logic [`DL_ITERS_W-1:0] take_allowance,
+    input logic credit_valid,
+    input logic [`DL_JOB_W-1:0] credit_job,
+    input logic [`DL_ITERS_W-1:0] credit_allowance,
+    input logic [`DL_ITERS_W-1:0] credit_iters
+);
+
+  localparam int N_JOBS = `DL_NJOBS;
+
+  longint budget[N_JOBS];
+  longint used[N_JOBS];
+  longint outstanding[N_JOBS];
+  int in_engines[N_JOBS];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j))) begin
+        budget[j] <= 0;
+        used[j] <= 0;
+        outstanding[j] <= 0;
+        in_engines[j] <= 0;
+      end else if (budget_valid && budget_job == `DL_JOB_W'(j)) begin
+        budget[j] <= longint'(budget_iters);
+        used[j] <= 0;
+        outstanding[j] <= 0;
+        in_engines[j] <= 0;
+      end else begin
+        used[j] <= used[j] + ((credit_valid && credit_job == `DL_JOB_W'(j)) ?
+            longint'(credit_iters) : 0);
+        outstanding[j] <= outstanding[j]
+            + ((take_valid && take_job == `DL_JOB_W'(j)) ? longint'(take_allowance) : 0)
+            - ((credit_valid && credit_job == `DL_JOB_W'(j)) ? longint'(credit_allowance) : 0);
+        in_engines[j] <= in_engines[j] + int'(take_valid && take_job == `DL_JOB_W'(j))
+            - int'(credit_valid && credit_job == `DL_JOB_W'(j));
+      end
+    end
+  end
+
+  a_take_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |->
+      take_job == query_job && take_allowance != 0 && take_allowance <= query_cap);
+  a_take_within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |->
+      used[take_job] + outstanding[take_job] + longint'(take_allowance) <= budget[take_job]);
+  a_short_take_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid && take_allowance < query_cap |->
+      in_engines[take_job] == 0 && longint'(take_allowance) == budget[take_job] - used[take_job]);
+  a_credit_within_allowance :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_valid |->
+      credit_allowance != 0 && credit_iters <= credit_allowance && in_engines[credit_job] > 0);
+
+endmodule
+
+// Search invariants of one engine, checked on the engine's own state
 module dl_las_engine_checker #(
     parameter int N_LAYERS  = 16,
     parameter int N_LANES   = 2 * N_LAYERS,
@@ -294,6 +381,11 @@ bind dl_las dl_las_checker #(
     .rst_n(rst_n),
     .kill_valid(kill_valid),
     .kill_job(kill_job),
+    .kill_valid_reg(kill_valid_reg),
+    .kill_job_reg(kill_job_reg),
+    .in_valid_reg(in_valid_reg),
+    .in_wait(in_wait),
+    .in_cap_reg(in_cap_reg),
     .lcf_valid(lcf_valid),
     .lcf_slot(lcf_slot),
     .mre_valid(mre_valid),
@@ -351,4 +443,23 @@ bind dl_las_engine dl_las_engine_checker #(
     .state_wr_en(state_wr_en),
     .state_a_data(state_a_data),
     .lane_in_ctx(lane_in_ctx)
+);
+
+bind dl_las_pool dl_las_pool_checker u_dl_las_pool_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .budget_valid(budget_valid),
+    .budget_job(budget_job),
+    .budget_iters(budget_iters),
+    .kill_valid(kill_valid),
+    .kill_job(kill_job),
+    .query_job(query_job),
+    .query_cap(query_cap),
+    .take_valid(take_valid),
+    .take_job(take_job),
+    .take_allowance(take_allowance),
+    .credit_valid(credit_valid),
+    .credit_job(credit_job),
+    .credit_allowance(credit_allowance),
+    .credit_iters(credit_iters)
 );

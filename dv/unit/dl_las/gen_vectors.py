@@ -12,6 +12,7 @@ sys.path.insert(0, os.path.join(HERE, '..', '..', 'model'))
 
 from dlmodel import constants as K  # noqa: E402
 from dlmodel import fixed  # noqa: E402
+from dlmodel import tlm  # noqa: E402
 
 GZ_W = 24
 Z_W = 34
@@ -19,6 +20,7 @@ D_W = 5
 X_W = 16
 N_SLOTS = 8
 AGC_RMS = 4096.0
+UNLIMITED = 0xFFFFFFFF
 
 
 def pack(values, width):
@@ -44,6 +46,17 @@ class Writer:
         self.count = 0
         self.killable = False
         self.cut = 0
+        self.budget = {}
+        self.used = {}
+        self.kinds = dict(full=0, short_kept=0, short_degraded=0, zero=0)
+
+    def job_budget(self, job, budget):
+        self.stim.write('B %x %x\n' % (job, budget))
+        self.budget[job] = budget
+        self.used[job] = 0
+
+    def drain(self):
+        self.stim.write('D\n')
 
     def block(self, coef, job):
         slot = self.next_slot
@@ -69,16 +82,28 @@ class Writer:
         self.next_id += 1
         tag, re_index = ident >> 8, ident & 255
         qm_word = pack(list(qm) + [0] * (self.n - len(qm)), 2)
-        allowance = cap
+        allowance = 0
+        if mode == 1:
+            full = fixed.las_re(coef, z0, d0, cap, qm, tp, layers)
+            allowances, spent, kept, _ = tlm.budget_walk([full['iters']], [full['converged']], cap,
+                                                        self.budget[job], self.used[job])
+            allowance = allowances[0]
+            self.used[job] += spent[0]
         if mode == 1 and allowance > 0:
             res = fixed.las_re(coef, z0, d0, allowance, qm, tp, layers)
             d, z, iters, conv = res['d'], res['z'], res['iters'], res['converged']
             searched = bool(conv or allowance == cap)
+            assert iters == spent[0] and searched == kept[0], 'budget rule and search disagree'
             self.cut += int(not conv)
             degraded = not searched
+            if allowance == cap:
+                self.kinds['full'] += 1
+            else:
+                self.kinds['short_kept' if searched else 'short_degraded'] += 1
         else:
             d, z, iters, searched = d0, z0, 0, False
             degraded = mode == 1
+            self.kinds['zero'] += int(mode == 1)
         soft = fixed.soft_re(coef, x, d, z, searched, qm, tp, layers)
         llr = 0
         for l in range(layers):
@@ -203,6 +228,29 @@ def tie_block(w, rng, job, streams, count, cap):
         w.re(coef, slot, job, 1, z0, d0, x, cap, r == count - 1, layers, 0, qm)
 
 
+def budget_block(w, rng, job, streams, count, cap, pick_budget, snr_db):
+    """256QAM REs of one job whose budget comes from their usage with the full cap."""
+    n = w.n
+    qm = [3] * n
+    h = channel(rng, streams, n)
+    points = qam_points(rng, qm, count)
+    y, noise = observe(rng, h, qm, points, snr_db)
+    coef = fixed.chan_block(h, noise, qm, 0, n, streams, n_layers=n)
+    res = [fixed.mf_re(coef, y[r], 1, 0) for r in range(count)]
+    full = [fixed.las_re(coef, z0, d0, cap, qm, 0, n)['iters'] for z0, d0, _ in res]
+    budget = pick_budget([int(u) for u in np.cumsum(full)])
+    w.job_budget(job, budget)
+    slot = w.block(coef, job)
+    for r, (z0, d0, x) in enumerate(res):
+        w.re(coef, slot, job, 1, z0, d0, x, cap, r == count - 1, n, 0, qm)
+    return budget
+
+
+def middle_budget(used):
+    budget = used[-1] * 11 // 20
+    return budget + 1 if budget in used else budget
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
@@ -216,6 +264,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     w = Writer(n, args.out)
     job = 0
+    for j in range(16):
+        w.job_budget(j, UNLIMITED)
 
     # directed blocks
     edge_block(w, rng, 1, streams, 12, 16)
@@ -231,12 +281,26 @@ def main():
     full = [3] * n
     random_block(w, rng, 9, streams, 64 if n == 16 else 24, 1, 16, layers=n, qm=full, snr_db=2)
 
-    # a job killed while its REs hold contexts, with other jobs around it
+    # budget running out in the middle of a tile, on an RE boundary, and a
+    # budget of 0
+    long_block = 64 if n == 16 else 24
+    budget_block(w, rng, 12, streams, long_block, 6, middle_budget, 4)
+    budget_block(w, rng, 13, streams, long_block, 16, lambda used: used[2 * len(used) // 3 - 1], 4)
+    budget_block(w, rng, 14, streams, 12, 16, lambda used: 0, 4)
+
+    # a job killed while its REs hold contexts and one of them waits for the
+    # budget pool, with other jobs around it
+    w.stim.write('A f\n')
+    w.job_budget(15, 100)
     w.killable = True
     random_block(w, rng, 15, streams, 24, 1, 16, layers=n, qm=full, snr_db=2)
     w.killable = False
     random_block(w, rng, 10, streams, 8, 1, 16)
-    w.stim.write('K f\n')
+
+    # jobs 12 to 14 start again with a budget that never runs out
+    w.drain()
+    for j in range(12, 15):
+        w.job_budget(j, UNLIMITED)
 
     # random blocks of several jobs back to back
     for b in range(args.blocks):
@@ -245,6 +309,8 @@ def main():
             # block slot is free again
             w.stim.write('X 5\n')
             w.slot_job = [None] * N_SLOTS
+            for j in range(16):
+                w.job_budget(j, UNLIMITED)
         job = 8 + b % 7
         mode = 0 if rng.random() < 0.1 else 1
         cap = int(rng.integers(1, 17))
@@ -258,7 +324,10 @@ def main():
     w.stim.write('END\n')
     w.expect.write('END\n')
     assert w.cut > 0, 'no RE reaches its allowance'
+    assert w.kinds['short_degraded'] > 0 and w.kinds['zero'] > 0, 'budget cases cut no RE'
     print('%d REs, %d stopped by their allowance' % (w.count, w.cut))
+    print('budget: %(full)d REs with the cap, %(short_kept)d kept and %(short_degraded)d degraded '
+          'below the cap, %(zero)d with allowance 0' % w.kinds)
 
 
 if __name__ == '__main__':

@@ -106,6 +106,10 @@ module tb_dl_las;
   logic [4:0] racc_iters;
   logic racc_degraded;
 
+  logic budget_valid = 1'b0;
+  logic [`DL_JOB_W-1:0] budget_job = '0;
+  logic [`DL_BUDGET_W-1:0] budget_iters = '0;
+
   logic kill_valid = 1'b0;
   logic [`DL_JOB_W-1:0] kill_job = '0;
 
@@ -156,6 +160,9 @@ module tb_dl_las;
       .lre_searched(lre_searched),
       .lre_degraded(lre_degraded),
       .lre_iters(lre_iters),
+      .budget_valid(budget_valid),
+      .budget_job(budget_job),
+      .budget_iters(budget_iters),
       .kill_valid(kill_valid),
       .kill_job(kill_job)
   );
@@ -224,6 +231,10 @@ module tb_dl_las;
   int n_sent = 0;
   bit started = 1'b0;
   int kill_cycle[16];
+  bit killed[16];
+  bit kill_armed[16];
+  bit kill_hit_wait[16];
+  bit budget_phase = 1'b1;
   int gap_percent = 20;
   int seen_las[MAX_RE];
   int seen_llr[MAX_RE];
@@ -247,6 +258,34 @@ module tb_dl_las;
   bit slot_released[8];
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic kill_now(input logic [3:0] job);
+    if (mre_job == job) mre_valid <= 1'b0;
+    kill_valid <= 1'b1;
+    kill_job <= job;
+    kill_cycle[job] = cycle + 1;
+    killed[job] = 1'b1;
+    @(posedge clk);
+    kill_valid <= 1'b0;
+    for (int s = 0; s < 8; s++) begin
+      if (slot_job[s] == job) begin
+        slot_inside[s]   = 0;
+        slot_released[s] = 1'b1;
+      end
+    end
+  endtask
+
+  // An armed job is killed as soon as one of its REs waits for the budget
+  // pool, while the driver waits for dl_las to take an RE
+  function automatic int armed_waiting();
+    for (int j = 0; j < 16; j++) begin
+      if (kill_armed[j] && !killed[j] && u_las.in_valid_reg && u_las.in_wait &&
+          u_las.in_job_reg == 4'(j)) begin
+        return j;
+      end
+    end
+    return -1;
+  endfunction
 
   initial begin
     int fd;
@@ -345,20 +384,38 @@ module tb_dl_las;
         while (!slot_released[slot]) @(posedge clk);
       end else if (kind == "K") begin
         code = $fscanf(fd, "%h", job);
-        lcf_valid  <= 1'b0;
-        scf_valid  <= 1'b0;
-        mre_valid  <= 1'b0;
-        kill_valid <= 1'b1;
-        kill_job   <= job;
-        kill_cycle[job] = cycle + 1;
+        lcf_valid <= 1'b0;
+        scf_valid <= 1'b0;
+        mre_valid <= 1'b0;
+        kill_now(job);
+      end else if (kind == "A") begin
+        code = $fscanf(fd, "%h", job);
+        kill_armed[job] = 1'b1;
+      end else if (kind == "B") begin
+        logic [`DL_BUDGET_W-1:0] budget;
+        code = $fscanf(fd, "%h %h", job, budget);
+        lcf_valid <= 1'b0;
+        scf_valid <= 1'b0;
+        mre_valid <= 1'b0;
+        budget_valid <= 1'b1;
+        budget_job <= job;
+        budget_iters <= budget;
         @(posedge clk);
-        kill_valid <= 1'b0;
-        for (int s = 0; s < 8; s++) begin
-          if (slot_job[s] == job) begin
-            slot_inside[s]   = 0;
-            slot_released[s] = 1'b1;
+        budget_valid <= 1'b0;
+        @(posedge clk);
+      end else if (kind == "D") begin
+        bit busy;
+        lcf_valid <= 1'b0;
+        scf_valid <= 1'b0;
+        mre_valid <= 1'b0;
+        budget_phase = 1'b0;
+        do begin
+          @(posedge clk);
+          busy = 1'b0;
+          for (int i = 0; i < n_sent; i++) begin
+            if (!expect_killable[i] && seen_llr[i] == 0) busy = 1'b1;
           end
-        end
+        end while (busy);
       end else if (kind == "X") begin
         int length;
         code = $fscanf(fd, "%d", length);
@@ -442,6 +499,12 @@ module tb_dl_las;
             x
         );
         expect_job[id] = job;
+        n_sent = int'(id) + 1;
+        // dl_mf offers no RE of a job after its kill
+        if (killed[job]) begin
+          mre_valid <= 1'b0;
+          continue;
+        end
         lcf_valid <= 1'b0;
         scf_valid <= 1'b0;
         slot_job[slot] = job;
@@ -466,9 +529,12 @@ module tb_dl_las;
         mre_d <= d;
         mre_x <= x;
         @(posedge clk);
-        while (!mre_ready) @(posedge clk);
+        while (!mre_ready && !killed[job]) begin
+          if (armed_waiting() >= 0) kill_now(4'(armed_waiting()));
+          else @(posedge clk);
+        end
+        if (!mre_ready) continue;
         slot_inside[slot]++;
-        n_sent = int'(id) + 1;
         if (last) slot_last_sent[slot] = 1'b1;
       end
     end
@@ -493,7 +559,7 @@ module tb_dl_las;
       logic [13:0] id;
       id = {lre_tag, lre_re};
       if (!expect_killable[id]) las_count++;
-      if (kill_cycle[lre_job] != 0 && cycle >= kill_cycle[lre_job]) begin
+      if (kill_cycle[lre_job] != 0 && cycle > kill_cycle[lre_job]) begin
         fail($sformatf("RE %0d of job %0d left dl_las after its kill", id, lre_job));
       end
       iter_total += longint'(lre_iters);
@@ -584,6 +650,41 @@ module tb_dl_las;
     end
   end
 
+  // Budget pool: longest wait, engines used by the budget jobs, and a kill
+  // landing on a waiting RE
+  int wait_run = 0;
+  int wait_longest = 0;
+  int wait_count = 0;
+  logic [N_ENGINES-1:0] budget_engines = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_las.in_valid_reg && u_las.in_wait) begin
+      if (wait_run == 0) wait_count++;
+      wait_run++;
+      if (wait_run > wait_longest) wait_longest = wait_run;
+    end else begin
+      wait_run = 0;
+    end
+    if (rst_n && budget_phase && u_las.in_job_reg == 4'd12) budget_engines |= u_las.engine_push;
+    if (rst_n && u_las.kill_valid_reg && u_las.in_valid_reg && u_las.in_wait &&
+        u_las.in_job_reg == u_las.kill_job_reg) begin
+      kill_hit_wait[u_las.kill_job_reg] = 1'b1;
+    end
+  end
+
+  // A kill empties the job's pool
+  logic pool_check_reg = 1'b0;
+  logic [3:0] pool_check_job_reg;
+
+  always @(posedge clk) begin
+    pool_check_reg <= rst_n && u_las.kill_valid_reg;
+    pool_check_job_reg <= u_las.kill_job_reg;
+    if (pool_check_reg && (u_las.u_pool.slack_reg[pool_check_job_reg] != 0 ||
+                           u_las.u_pool.inside_reg[pool_check_job_reg] != 0)) begin
+      fail($sformatf("pool of killed job %0d not released", pool_check_job_reg));
+    end
+  end
+
   // Engine occupancy: iterations per cycle while all 16 contexts are taken
   longint full_cycles = 0;
   longint full_iterations = 0;
@@ -630,6 +731,15 @@ module tb_dl_las;
         fail($sformatf("%0d RE reports for %0d REs", racc_count, reported));
       $display("killed job and resets: %0d REs dropped, %0d resets", dropped, resets);
     end
+    for (int j = 0; j < 16; j++) begin
+      if (kill_armed[j] && !kill_hit_wait[j]) begin
+        fail($sformatf("the kill of job %0d did not land on a waiting RE", j));
+      end
+    end
+    if (budget_engines != {N_ENGINES{1'b1}}) begin
+      fail($sformatf("budget job 12 used engines %b only", budget_engines));
+    end
+    $display("budget pool: %0d waits, longest %0d cycles", wait_count, wait_longest);
     $display("REs %0d, iterations %0d, cycles %0d", las_count, iter_total, cycle);
     $display("dl_soft took %0d REs in %0d cycles of REs offered back to back (%0.2f cycles per RE)",
              soft_taken, soft_offered, real'(soft_offered) / real'(soft_taken));
