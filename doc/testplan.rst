@@ -184,22 +184,27 @@ Corner cases of the requirements
      - passing
    * - unit_las_budget_mid_tile
      - The budget runs out in the middle of a tile. Allowances and degraded REs
-       match the model. Pytest ``test_tlm.py::test_budget_mid_tile`` checks
-       this in the model. The unit test is still planned.
+       match the model. Three directed 256QAM blocks of unit_las_full and
+       unit_las_reduced: a budget that runs out mid-block with cap 6 while the
+       block's REs occupy every engine and finish out of order, a budget that
+       ends exactly on an RE boundary, and iter_budget 0. The testbench fails
+       if the first block did not reach every engine or left in RE order. The
+       bound checker keeps a shadow of every pool and checks the allowances
+       against it and each wait against the bound of the specification. Pytest
+       ``test_tlm.py::test_budget_mid_tile`` checks the rule in the model.
      - unit
-     - planned
+     - passing
    * - top_budget_mid_tile
      - The same at the top, with C4 and C5 matching the model. Run as top case
-       budget_midtile, which fails in top_full because the per-job budget pool
-       is not built yet and dl_las gives every RE the full cap. It is listed in
-       the known failures.
+       budget_midtile.
      - top
-     - failing
+     - passing
    * - top_abort_search_contexts
      - A host abort of one cell while its REs hold search contexts. The
        contexts are freed, the cell's descriptors complete as aborted in ring
        order, and the other cells stay bit-exact. Two tests cover part of this.
-       The unit_las_full run kills a job while its REs hold contexts, and top
+       The unit_las_full run kills a job while its REs hold contexts and one
+       of its REs waits for the budget pool, and top
        case stage_pressure_abort aborts one cell with a single descriptor in
        flight while the other cells stay bit-exact. Several aborted
        descriptors in ring order are still planned.

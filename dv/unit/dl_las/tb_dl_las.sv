@@ -36,7 +36,7 @@ module tb_dl_las;
   // Coefficient broadcast
   logic lcf_valid = 1'b0;
   logic [`DL_SLOT_W-1:0] lcf_slot;
-  logic [4:0] lcf_col;
+  logic [`DL_COORD_W-1:0] lcf_col;
   logic [G_BUS-1:0] lcf_gcol;
   logic [`DL_RCP_W-1:0] lcf_rcp_m;
   logic [`DL_RCP_E_W-1:0] lcf_rcp_e;
@@ -49,10 +49,10 @@ module tb_dl_las;
   logic [`DL_TAG_W-1:0] mre_tag;
   logic [`DL_RE_W-1:0] mre_re;
   logic mre_mode;
-  logic [15:0] mre_tp;
-  logic [31:0] mre_qm;
-  logic [4:0] mre_layers;
-  logic [4:0] mre_cap;
+  logic [`DL_LAYER_MASK_W-1:0] mre_tp;
+  logic [`DL_QM_VEC_W-1:0] mre_qm;
+  logic [`DL_LAYERS_W-1:0] mre_layers;
+  logic [`DL_CAP_W-1:0] mre_cap;
   logic mre_last_of_block;
   logic mre_last_of_tile;
   logic [Z_BUS-1:0] mre_z;
@@ -67,10 +67,10 @@ module tb_dl_las;
   logic [`DL_TAG_W-1:0] lre_tag;
   logic [`DL_RE_W-1:0] lre_re;
   logic lre_mode;
-  logic [15:0] lre_tp;
-  logic [31:0] lre_qm;
-  logic [4:0] lre_layers;
-  logic [4:0] lre_cap;
+  logic [`DL_LAYER_MASK_W-1:0] lre_tp;
+  logic [`DL_QM_VEC_W-1:0] lre_qm;
+  logic [`DL_LAYERS_W-1:0] lre_layers;
+  logic [`DL_CAP_W-1:0] lre_cap;
   logic lre_last_of_block;
   logic lre_last_of_tile;
   logic [Z_BUS-1:0] lre_z;
@@ -78,7 +78,7 @@ module tb_dl_las;
   logic [X_BUS-1:0] lre_x;
   logic lre_searched;
   logic lre_degraded;
-  logic [4:0] lre_iters;
+  logic [`DL_ITERS_W-1:0] lre_iters;
 
   // Soft output coefficients
   logic scf_valid = 1'b0;
@@ -656,6 +656,8 @@ module tb_dl_las;
   int wait_longest = 0;
   int wait_count = 0;
   logic [N_ENGINES-1:0] budget_engines = '0;
+  int budget_last_id = -1;
+  bit budget_out_of_order = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && u_las.in_valid_reg && u_las.in_wait) begin
@@ -666,6 +668,10 @@ module tb_dl_las;
       wait_run = 0;
     end
     if (rst_n && budget_phase && u_las.in_job_reg == 4'd12) budget_engines |= u_las.engine_push;
+    if (rst_n && budget_phase && lre_valid && lre_ready && lre_job == 4'd12) begin
+      if (int'({lre_tag, lre_re}) < budget_last_id) budget_out_of_order = 1'b1;
+      else budget_last_id = int'({lre_tag, lre_re});
+    end
     if (rst_n && u_las.kill_valid_reg && u_las.in_valid_reg && u_las.in_wait &&
         u_las.in_job_reg == u_las.kill_job_reg) begin
       kill_hit_wait[u_las.kill_job_reg] = 1'b1;
@@ -739,6 +745,7 @@ module tb_dl_las;
     if (budget_engines != {N_ENGINES{1'b1}}) begin
       fail($sformatf("budget job 12 used engines %b only", budget_engines));
     end
+    if (!budget_out_of_order) fail("budget job 12 left dl_las in RE order");
     $display("budget pool: %0d waits, longest %0d cycles", wait_count, wait_longest);
     $display("REs %0d, iterations %0d, cycles %0d", las_count, iter_total, cycle);
     $display("dl_soft took %0d REs in %0d cycles of REs offered back to back (%0.2f cycles per RE)",
