@@ -83,6 +83,7 @@ class Writer:
         tag, re_index = ident >> 8, ident & 255
         qm_word = pack(list(qm) + [0] * (self.n - len(qm)), 2)
         allowance = 0
+        full = None
         if mode == 1:
             full = fixed.las_re(coef, z0, d0, cap, qm, tp, layers)
             allowances, spent, kept, _ = tlm.budget_walk([full['iters']], [full['converged']], cap,
@@ -90,7 +91,7 @@ class Writer:
             allowance = allowances[0]
             self.used[job] += spent[0]
         if mode == 1 and allowance > 0:
-            res = fixed.las_re(coef, z0, d0, allowance, qm, tp, layers)
+            res = full if allowance == cap else fixed.las_re(coef, z0, d0, allowance, qm, tp, layers)
             d, z, iters, conv = res['d'], res['z'], res['iters'], res['converged']
             searched = bool(conv or allowance == cap)
             assert iters == spent[0] and searched == kept[0], 'budget rule and search disagree'
