@@ -114,6 +114,12 @@ taken for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
 committed and dl_mf has let it go.
 
+dl_tile and dl_dma register the kill broadcast where it enters, so a kill
+lands there one cycle after dl_jobq sends it. In the cycle of the broadcast
+itself dl_dma can still deliver a read beat of the job and dl_tile can still
+offer an IQ beat. The read beat lands in a slot that is marked killed a cycle
+later, and dl_mf drops the IQ beat because it sees the broadcast at once.
+
 Each engine keeps its own copy of G for all eight slots, because it reads one
 column of G every cycle and the coefficients are broadcast only once per
 block. Only the columns of the real parts are stored. Column N+l is column l
@@ -208,6 +214,15 @@ largest turns (2 x 1,344 REs) fit, so one turn fills while the other drains.
 That is 336 KiB at full size, more than the 256 KiB of the plan. When a turn
 is complete, dl_tile shifts each layer-symbol row into place and writes it with
 byte strobes.
+
+Because a row spans every tile of its turn, a tile counts as done only when
+every row of the turn was issued and no failed burst carried any of its bytes.
+dl_tile gives each row command a tag with the layer's qm and the row's first
+byte within its beat, and dl_dma answers each command with the span of beats
+whose bursts failed. The drain marks the tiles that such a span touches and
+reports the REs of the other tiles. For example, a 256QAM row of eight tiles
+that starts 512 bytes below a 4 KiB boundary leaves as two bursts. When only
+the second burst fails, tiles 5 to 7 are lost and tiles 0 to 4 still count.
 
 Sizes
 -----

@@ -15,8 +15,8 @@ module dl_dma (
     output wire rdc_ready,
     input wire [`DL_ADDR_W-1:0] rdc_addr,
     input wire [`DL_BEATS_W-1:0] rdc_beats,
-    input wire [1:0] rdc_dest,
-    input wire [2:0] rdc_dest_index,
+    input wire [`DL_DEST_W-1:0] rdc_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdc_dest_index,
     input wire [`DL_JOB_W-1:0] rdc_job,
     input wire [`DL_CELL_W-1:0] rdc_cell,
     input wire rdc_urgent,
@@ -28,7 +28,7 @@ module dl_dma (
     output wire irc_ready,
     input wire [`DL_ADDR_W-1:0] irc_addr,
     input wire [`DL_BEATS_W-1:0] irc_beats,
-    input wire [2:0] irc_dest_index,
+    input wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     input wire [`DL_JOB_W-1:0] irc_job,
     input wire [`DL_CELL_W-1:0] irc_cell,
     input wire [`DL_ADDR_W-1:0] irc_win_base,
@@ -36,15 +36,15 @@ module dl_dma (
 
     // Read data and status
     output wire rdd_valid,
-    output wire [1:0] rdd_dest,
-    output wire [2:0] rdd_dest_index,
+    output wire [`DL_DEST_W-1:0] rdd_dest,
+    output wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
     output wire [`DL_BEATS_W-1:0] rdd_beat,
     output wire [`DL_DATA_W-1:0] rdd_data,
     output wire [`DL_JOB_W-1:0] rdd_job,
     output wire rds_valid,
     output wire [`DL_JOB_W-1:0] rds_job,
-    output wire [1:0] rds_dest,
-    output wire [2:0] rds_dest_index,
+    output wire [`DL_DEST_W-1:0] rds_dest,
+    output wire [`DL_DEST_INDEX_W-1:0] rds_dest_index,
     output wire rds_error,
     output wire [`DL_ADDR_W-1:0] rds_err_addr,
     output wire rds_err_window,
@@ -58,6 +58,7 @@ module dl_dma (
     input wire [2*`DL_CELL_W-1:0] wrc_cell,
     input wire [2*`DL_ADDR_W-1:0] wrc_win_base,
     input wire [2*`DL_ADDR_W-1:0] wrc_win_limit,
+    input wire [2*`DL_WR_TAG_W-1:0] wrc_tag,
     input wire [1:0] wrd_valid,
     output wire [1:0] wrd_ready,
     input wire [2*`DL_DATA_W-1:0] wrd_data,
@@ -70,6 +71,9 @@ module dl_dma (
     output wire wrs_error,
     output wire [`DL_ADDR_W-1:0] wrs_err_addr,
     output wire wrs_err_window,
+    output wire [`DL_BEATS_W-1:0] wrs_err_first,
+    output wire [`DL_BEATS_W-1:0] wrs_err_end,
+    output wire [`DL_WR_TAG_W-1:0] wrs_tag,
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
@@ -122,7 +126,22 @@ module dl_dma (
 
   wire read_idle;
   wire write_idle;
-  reg  idle_reg;
+  reg idle_reg;
+
+  // The kill broadcast is registered before it touches anything, so it lands
+  // here one cycle after dl_jobq sends it.
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+      kill_job_reg   <= {`DL_JOB_W{1'b0}};
+    end else begin
+      kill_valid_reg <= kill_valid;
+      kill_job_reg   <= kill_job;
+    end
+  end
 
   dl_dma_rd u_rd (
       .clk(clk),
@@ -158,8 +177,8 @@ module dl_dma (
       .rds_error(rds_error),
       .rds_err_addr(rds_err_addr),
       .rds_err_window(rds_err_window),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
@@ -184,6 +203,7 @@ module dl_dma (
       .wrc_job(wrc_job),
       .wrc_win_base(wrc_win_base),
       .wrc_win_limit(wrc_win_limit),
+      .wrc_tag(wrc_tag),
       .wrd_valid(wrd_valid),
       .wrd_ready(wrd_ready),
       .wrd_data(wrd_data),
@@ -194,6 +214,9 @@ module dl_dma (
       .wrs_error(wrs_error),
       .wrs_err_addr(wrs_err_addr),
       .wrs_err_window(wrs_err_window),
+      .wrs_err_first(wrs_err_first),
+      .wrs_err_end(wrs_err_end),
+      .wrs_tag(wrs_tag),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

@@ -18,8 +18,8 @@ module dl_dma_rd (
     output wire rdc_ready,
     input wire [`DL_ADDR_W-1:0] rdc_addr,
     input wire [`DL_BEATS_W-1:0] rdc_beats,
-    input wire [1:0] rdc_dest,
-    input wire [2:0] rdc_dest_index,
+    input wire [`DL_DEST_W-1:0] rdc_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdc_dest_index,
     input wire [`DL_JOB_W-1:0] rdc_job,
     input wire rdc_urgent,
     input wire [`DL_ADDR_W-1:0] rdc_win_base,
@@ -30,15 +30,15 @@ module dl_dma_rd (
     output wire irc_ready,
     input wire [`DL_ADDR_W-1:0] irc_addr,
     input wire [`DL_BEATS_W-1:0] irc_beats,
-    input wire [2:0] irc_dest_index,
+    input wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     input wire [`DL_JOB_W-1:0] irc_job,
     input wire [`DL_ADDR_W-1:0] irc_win_base,
     input wire [`DL_ADDR_W-1:0] irc_win_limit,
 
     // Read data
     output wire rdd_valid,
-    output wire [1:0] rdd_dest,
-    output wire [2:0] rdd_dest_index,
+    output wire [`DL_DEST_W-1:0] rdd_dest,
+    output wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
     output wire [`DL_BEATS_W-1:0] rdd_beat,
     output wire [`DL_DATA_W-1:0] rdd_data,
     output wire [`DL_JOB_W-1:0] rdd_job,
@@ -46,8 +46,8 @@ module dl_dma_rd (
     // Read status
     output wire rds_valid,
     output wire [`DL_JOB_W-1:0] rds_job,
-    output wire [1:0] rds_dest,
-    output wire [2:0] rds_dest_index,
+    output wire [`DL_DEST_W-1:0] rds_dest,
+    output wire [`DL_DEST_INDEX_W-1:0] rds_dest_index,
     output wire rds_error,
     output wire [`DL_ADDR_W-1:0] rds_err_addr,
     output wire rds_err_window,
@@ -84,8 +84,8 @@ module dl_dma_rd (
   reg [CMD_N-1:0] cmd_error_reg;
   reg [CMD_N-1:0] cmd_err_window_reg;
   reg [`DL_JOB_W-1:0] cmd_job_reg[0:CMD_N-1];
-  reg [1:0] cmd_dest_reg[0:CMD_N-1];
-  reg [2:0] cmd_index_reg[0:CMD_N-1];
+  reg [`DL_DEST_W-1:0] cmd_dest_reg[0:CMD_N-1];
+  reg [`DL_DEST_INDEX_W-1:0] cmd_index_reg[0:CMD_N-1];
   reg [`DL_ADDR_W-1:0] cmd_err_addr_reg[0:CMD_N-1];
   reg [ID_W:0] cmd_count_reg[0:CMD_N-1];
 
@@ -95,8 +95,8 @@ module dl_dma_rd (
   reg [ID_N-1:0] id_killed_reg;
   reg [CMD_W-1:0] id_cmd_reg[0:ID_N-1];
   reg [`DL_JOB_W-1:0] id_job_reg[0:ID_N-1];
-  reg [1:0] id_dest_reg[0:ID_N-1];
-  reg [2:0] id_index_reg[0:ID_N-1];
+  reg [`DL_DEST_W-1:0] id_dest_reg[0:ID_N-1];
+  reg [`DL_DEST_INDEX_W-1:0] id_index_reg[0:ID_N-1];
   reg [`DL_BEATS_W-1:0] id_offset_reg[0:ID_N-1];
   reg [3:0] id_count_reg[0:ID_N-1];
   reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
@@ -111,7 +111,7 @@ module dl_dma_rd (
       .N(CMD_N),
       .W(CMD_W)
   ) u_free_command (
-      .busy(cmd_valid_reg),
+      .busy (cmd_valid_reg),
       .found(cmd_free_found),
       .index(cmd_free_index)
   );
@@ -120,7 +120,7 @@ module dl_dma_rd (
       .N(ID_N),
       .W(ID_W)
   ) u_free_id (
-      .busy(id_busy_reg),
+      .busy (id_busy_reg),
       .found(id_free_found),
       .index(id_free_index)
   );
@@ -141,8 +141,8 @@ module dl_dma_rd (
   assign irc_ready = irc_ok;
 
   wire [`DL_JOB_W-1:0] load_job = load_irc ? irc_job : rdc_job;
-  wire [1:0] load_dest = load_irc ? `DL_RD_IQ : rdc_dest;
-  wire [2:0] load_index = load_irc ? irc_dest_index : rdc_dest_index;
+  wire [`DL_DEST_W-1:0] load_dest = load_irc ? `DL_RD_IQ : rdc_dest;
+  wire [`DL_DEST_INDEX_W-1:0] load_index = load_irc ? irc_dest_index : rdc_dest_index;
 
   wire normal_cmd_valid = load_rdc_normal || load_irc;
   wire [`DL_ADDR_W-1:0] normal_addr = load_irc ? irc_addr : rdc_addr;
@@ -439,8 +439,8 @@ module dl_dma_rd (
 
   // Read data out
   reg rdd_valid_reg;
-  reg [1:0] rdd_dest_reg;
-  reg [2:0] rdd_index_reg;
+  reg [`DL_DEST_W-1:0] rdd_dest_reg;
+  reg [`DL_DEST_INDEX_W-1:0] rdd_index_reg;
   reg [`DL_BEATS_W-1:0] rdd_beat_reg;
   reg [`DL_DATA_W-1:0] rdd_data_reg;
   reg [`DL_JOB_W-1:0] rdd_job_reg;
@@ -466,8 +466,8 @@ module dl_dma_rd (
   // Read status out
   reg rds_valid_reg;
   reg [`DL_JOB_W-1:0] rds_job_reg;
-  reg [1:0] rds_dest_reg;
-  reg [2:0] rds_index_reg;
+  reg [`DL_DEST_W-1:0] rds_dest_reg;
+  reg [`DL_DEST_INDEX_W-1:0] rds_index_reg;
   reg rds_error_reg;
   reg [`DL_ADDR_W-1:0] rds_err_addr_reg;
   reg rds_err_window_reg;
@@ -504,8 +504,9 @@ module dl_dma_rd (
 
   wire unused_r_bits = &{1'b0, r_id_reg[`DL_AXI_ID_W-1], r_resp_reg[0]};
 
-  // Hide a beat of a job killed in this very cycle, so that no reader sees
-  // one after the kill pulse.
+  // Hide a beat of a job whose kill lands in this very cycle, so that no
+  // reader sees one after the kill has landed here. A beat in the cycle of
+  // the dl_jobq pulse itself still goes out, and its reader drops it.
   assign rdd_valid = rdd_valid_reg && !(kill_valid && (kill_job == rdd_job_reg));
   assign rdd_dest = rdd_dest_reg;
   assign rdd_dest_index = rdd_index_reg;

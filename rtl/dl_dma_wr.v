@@ -7,7 +7,8 @@
 // one of 8 IDs and an AW, and every burst, issued or refused, queues its beat
 // count so that the W side moves or drops exactly that many beats of the
 // source in command order. A command reports once all of its B responses are
-// back, in whatever order they come.
+// back, in whatever order they come, with the span of beats that failed and
+// the tag its source gave it.
 module dl_dma_wr (
     input wire clk,
     input wire rst_n,
@@ -20,6 +21,7 @@ module dl_dma_wr (
     input wire [2*`DL_JOB_W-1:0] wrc_job,
     input wire [2*`DL_ADDR_W-1:0] wrc_win_base,
     input wire [2*`DL_ADDR_W-1:0] wrc_win_limit,
+    input wire [2*`DL_WR_TAG_W-1:0] wrc_tag,
 
     // Data, one lane per source
     input wire [1:0] wrd_valid,
@@ -34,6 +36,9 @@ module dl_dma_wr (
     output wire wrs_error,
     output wire [`DL_ADDR_W-1:0] wrs_err_addr,
     output wire wrs_err_window,
+    output wire [`DL_BEATS_W-1:0] wrs_err_first,
+    output wire [`DL_BEATS_W-1:0] wrs_err_end,
+    output wire [`DL_WR_TAG_W-1:0] wrs_tag,
 
     // AXI4 write channels
     output wire [`DL_AXI_ID_W-1:0] m_axi_awid,
@@ -70,12 +75,17 @@ module dl_dma_wr (
   reg [CMD_N-1:0] cmd_src_reg;
   reg [`DL_JOB_W-1:0] cmd_job_reg[0:CMD_N-1];
   reg [`DL_ADDR_W-1:0] cmd_err_addr_reg[0:CMD_N-1];
+  reg [`DL_BEATS_W-1:0] cmd_err_first_reg[0:CMD_N-1];
+  reg [`DL_BEATS_W-1:0] cmd_err_end_reg[0:CMD_N-1];
+  reg [`DL_WR_TAG_W-1:0] cmd_tag_reg[0:CMD_N-1];
   reg [ID_W:0] cmd_count_reg[0:CMD_N-1];
 
   // Per-ID state
   reg [ID_N-1:0] id_busy_reg;
   reg [CMD_W-1:0] id_cmd_reg[0:ID_N-1];
   reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
+  reg [`DL_BEATS_W-1:0] id_offset_reg[0:ID_N-1];
+  reg [3:0] id_len_reg[0:ID_N-1];
 
   // Free command entry and free ID
   wire cmd_free_found;
@@ -87,7 +97,7 @@ module dl_dma_wr (
       .N(CMD_N),
       .W(CMD_W)
   ) u_free_command (
-      .busy(cmd_valid_reg),
+      .busy (cmd_valid_reg),
       .found(cmd_free_found),
       .index(cmd_free_index)
   );
@@ -96,7 +106,7 @@ module dl_dma_wr (
       .N(ID_N),
       .W(ID_W)
   ) u_free_id (
-      .busy(id_busy_reg),
+      .busy (id_busy_reg),
       .found(id_free_found),
       .index(id_free_index)
   );
@@ -121,6 +131,8 @@ module dl_dma_wr (
       wrc_win_base[0+:`DL_ADDR_W];
   wire [`DL_ADDR_W-1:0] load_win_limit = load_src ? wrc_win_limit[`DL_ADDR_W+:`DL_ADDR_W] :
       wrc_win_limit[0+:`DL_ADDR_W];
+  wire [`DL_WR_TAG_W-1:0] load_tag = load_src ? wrc_tag[`DL_WR_TAG_W+:`DL_WR_TAG_W] :
+      wrc_tag[0+:`DL_WR_TAG_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,6 +208,19 @@ module dl_dma_wr (
   wire b_known = b_valid_reg && id_busy_reg[b_id];
   wire [CMD_W-1:0] b_cmd = id_cmd_reg[b_id];
   wire b_bad = b_resp_reg[1];
+  wire b_fail = b_known && b_bad;
+
+  // Failed beats of a command are kept as one span from the first failed
+  // beat to the end of the last failed burst. A response and a refusal can
+  // fail the same command in one cycle.
+  wire [`DL_BEATS_W-1:0] b_first = id_offset_reg[b_id];
+  wire [`DL_BEATS_W-1:0] b_end = id_offset_reg[b_id] + {{(`DL_BEATS_W - 4) {1'b0}}, id_len_reg[b_id]} +
+      1'b1;
+  wire [`DL_BEATS_W-1:0] refuse_first = burst_offset;
+  wire [`DL_BEATS_W-1:0] refuse_end = burst_offset + {{(`DL_BEATS_W - 4) {1'b0}}, burst_len} + 1'b1;
+  wire fail_both = b_fail && refuse && (b_cmd == burst_tag);
+  wire [`DL_BEATS_W-1:0] b_span_first = (fail_both && (refuse_first < b_first)) ? refuse_first : b_first;
+  wire [`DL_BEATS_W-1:0] b_span_end = (fail_both && (refuse_end > b_end)) ? refuse_end : b_end;
 
   // Status picker
   reg report_found;
@@ -230,6 +255,8 @@ module dl_dma_wr (
           cmd_cut_done_reg[i] <= 1'b0;
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
+          cmd_err_first_reg[i] <= {`DL_BEATS_W{1'b0}};
+          cmd_err_end_reg[i] <= {`DL_BEATS_W{1'b0}};
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
         end else if (cmd_valid_reg[i]) begin
           if (burst_ready && burst_last && (burst_tag == i[CMD_W-1:0])) begin
@@ -240,6 +267,22 @@ module dl_dma_wr (
             cmd_count_reg[i] <= cmd_count_reg[i] + 1'b1;
           end else if (!(issue && (burst_tag == i[CMD_W-1:0])) && b_known && (b_cmd == i[CMD_W-1:0])) begin
             cmd_count_reg[i] <= cmd_count_reg[i] - 1'b1;
+          end
+
+          if (b_fail && (b_cmd == i[CMD_W-1:0])) begin
+            if (!cmd_error_reg[i] || (b_span_first < cmd_err_first_reg[i])) begin
+              cmd_err_first_reg[i] <= b_span_first;
+            end
+            if (!cmd_error_reg[i] || (b_span_end > cmd_err_end_reg[i])) begin
+              cmd_err_end_reg[i] <= b_span_end;
+            end
+          end else if (refuse && (burst_tag == i[CMD_W-1:0])) begin
+            if (!cmd_error_reg[i] || (refuse_first < cmd_err_first_reg[i])) begin
+              cmd_err_first_reg[i] <= refuse_first;
+            end
+            if (!cmd_error_reg[i] || (refuse_end > cmd_err_end_reg[i])) begin
+              cmd_err_end_reg[i] <= refuse_end;
+            end
           end
 
           // First error wins
@@ -266,6 +309,7 @@ module dl_dma_wr (
     if (load) begin
       cmd_src_reg[cmd_free_index] <= load_src;
       cmd_job_reg[cmd_free_index] <= load_job;
+      cmd_tag_reg[cmd_free_index] <= load_tag;
       cmd_err_addr_reg[cmd_free_index] <= {`DL_ADDR_W{1'b0}};
     end
   end
@@ -305,8 +349,10 @@ module dl_dma_wr (
 
   always @(posedge clk) begin
     if (issue) begin
-      id_cmd_reg[id_free_index]  <= burst_tag;
+      id_cmd_reg[id_free_index] <= burst_tag;
       id_addr_reg[id_free_index] <= burst_addr;
+      id_offset_reg[id_free_index] <= burst_offset;
+      id_len_reg[id_free_index] <= burst_len;
     end
   end
 
@@ -422,6 +468,9 @@ module dl_dma_wr (
   reg wrs_error_reg;
   reg [`DL_ADDR_W-1:0] wrs_err_addr_reg;
   reg wrs_err_window_reg;
+  reg [`DL_BEATS_W-1:0] wrs_err_first_reg;
+  reg [`DL_BEATS_W-1:0] wrs_err_end_reg;
+  reg [`DL_WR_TAG_W-1:0] wrs_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -438,10 +487,13 @@ module dl_dma_wr (
       wrs_error_reg <= cmd_error_reg[report_index];
       wrs_err_addr_reg <= cmd_err_addr_reg[report_index];
       wrs_err_window_reg <= cmd_err_window_reg[report_index];
+      wrs_err_first_reg <= cmd_err_first_reg[report_index];
+      wrs_err_end_reg <= cmd_err_end_reg[report_index];
+      wrs_tag_reg <= cmd_tag_reg[report_index];
     end
   end
 
-  wire unused_bits = &{1'b0, b_id_reg[`DL_AXI_ID_W-1:ID_W], b_resp_reg[0], burst_offset};
+  wire unused_bits = &{1'b0, b_id_reg[`DL_AXI_ID_W-1:ID_W], b_resp_reg[0]};
 
   assign wrs_valid = wrs_valid_reg;
   assign wrs_src = wrs_src_reg;
@@ -449,6 +501,9 @@ module dl_dma_wr (
   assign wrs_error = wrs_error_reg;
   assign wrs_err_addr = wrs_err_addr_reg;
   assign wrs_err_window = wrs_err_window_reg;
+  assign wrs_err_first = wrs_err_first_reg;
+  assign wrs_err_end = wrs_err_end_reg;
+  assign wrs_tag = wrs_tag_reg;
 
   assign m_axi_awid = {{(`DL_AXI_ID_W - ID_W) {1'b0}}, aw_id_reg};
   assign m_axi_awaddr = aw_addr_reg;

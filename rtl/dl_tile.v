@@ -17,17 +17,17 @@ module dl_tile #(
     output wire turn_ready,
     input wire [`DL_JOB_W-1:0] turn_job,
     input wire [`DL_CELL_W-1:0] turn_cell,
-    input wire [3:0] turn_ntiles,
-    input wire [8:0] turn_prb0,
-    input wire [8:0] turn_block0,
-    input wire [3:0] turn_nblocks,
-    input wire [17:0] turn_llr_bytes,
-    input wire [4:0] turn_layers,
-    input wire [31:0] turn_qm,
-    input wire [3:0] turn_symbols,
-    input wire [8:0] turn_prb_count,
+    input wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    input wire [`DL_PRB_W-1:0] turn_prb0,
+    input wire [`DL_PRB_W-1:0] turn_block0,
+    input wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    input wire [`DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    input wire [`DL_LAYERS_W-1:0] turn_layers,
+    input wire [`DL_QM_VEC_W-1:0] turn_qm,
+    input wire [`DL_SYMBOLS_W-1:0] turn_symbols,
+    input wire [`DL_PRB_W-1:0] turn_prb_count,
     input wire [`DL_ADDR_W-1:0] turn_llr_addr,
-    input wire [31:0] turn_llr_stride,
+    input wire [`DL_STRIDE_W-1:0] turn_llr_stride,
     input wire [`DL_ADDR_W-1:0] turn_sinr_addr,
     input wire [`DL_ADDR_W-1:0] turn_win_base,
     input wire [`DL_ADDR_W-1:0] turn_win_limit,
@@ -39,8 +39,8 @@ module dl_tile #(
     input wire [`DL_CELL_W-1:0] tile_cell,
     input wire [`DL_ADDR_W-1:0] tile_iq_addr,
     input wire [`DL_BEATS_W-1:0] tile_beats,
-    input wire [5:0] tile_streams,
-    input wire [3:0] tile_symbols,
+    input wire [`DL_STREAMS_W-1:0] tile_streams,
+    input wire [`DL_SYMBOLS_W-1:0] tile_symbols,
     input wire tile_first_of_block,
     input wire tile_last_of_block,
 
@@ -50,7 +50,7 @@ module dl_tile #(
     output wire turn_done_error,
     output wire [`DL_ADDR_W-1:0] turn_done_err_addr,
     output wire turn_done_err_window,
-    output wire [15:0] turn_done_res,
+    output wire [`DL_TURN_RES_W-1:0] turn_done_res,
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
@@ -60,7 +60,7 @@ module dl_tile #(
     input wire irc_ready,
     output wire [`DL_ADDR_W-1:0] irc_addr,
     output wire [`DL_BEATS_W-1:0] irc_beats,
-    output wire [2:0] irc_dest_index,
+    output wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     output wire [`DL_JOB_W-1:0] irc_job,
     output wire [`DL_CELL_W-1:0] irc_cell,
     output wire [`DL_ADDR_W-1:0] irc_win_base,
@@ -68,15 +68,15 @@ module dl_tile #(
 
     // Read data
     input wire rdd_valid,
-    input wire [1:0] rdd_dest,
-    input wire [2:0] rdd_dest_index,
+    input wire [`DL_DEST_W-1:0] rdd_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
     input wire [`DL_BEATS_W-1:0] rdd_beat,
     input wire [`DL_DATA_W-1:0] rdd_data,
     input wire [`DL_JOB_W-1:0] rdd_job,
 
     // H store read port
     input wire chan_h_rd,
-    input wire [2:0] chan_h_entry,
+    input wire [`DL_HENTRY_W-1:0] chan_h_entry,
     input wire [5:0] chan_h_beat,
     output wire [`DL_DATA_W-1:0] chan_h_data,
 
@@ -95,7 +95,7 @@ module dl_tile #(
     input wire sinr_valid,
     output wire sinr_ready,
     input wire [`DL_JOB_W-1:0] sinr_job,
-    input wire [8:0] sinr_block,
+    input wire [`DL_PRB_W-1:0] sinr_block,
     input wire [255:0] sinr_data,
 
     // LLRs from dl_soft
@@ -115,6 +115,7 @@ module dl_tile #(
     output wire [`DL_CELL_W-1:0] wrc_cell,
     output wire [`DL_ADDR_W-1:0] wrc_win_base,
     output wire [`DL_ADDR_W-1:0] wrc_win_limit,
+    output wire [`DL_WR_TAG_W-1:0] wrc_tag,
     output wire wrd_valid,
     input wire wrd_ready,
     output wire [`DL_DATA_W-1:0] wrd_data,
@@ -123,12 +124,30 @@ module dl_tile #(
     input wire wrs_src,
     input wire wrs_error,
     input wire [`DL_ADDR_W-1:0] wrs_err_addr,
-    input wire wrs_err_window
+    input wire wrs_err_window,
+    input wire [`DL_BEATS_W-1:0] wrs_err_first,
+    input wire [`DL_BEATS_W-1:0] wrs_err_end,
+    input wire [`DL_WR_TAG_W-1:0] wrs_tag
 );
 
   // Staging is reserved in whole REs, and block boundaries matter only to
   // dl_chan and dl_mf.
   wire unused_inputs = &{1'b0, turn_llr_bytes, tile_first_of_block, tile_last_of_block};
+
+  // The kill broadcast is registered before it touches anything, so a kill
+  // lands in every part of dl_tile one cycle after dl_jobq sends it.
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+      kill_job_reg   <= {`DL_JOB_W{1'b0}};
+    end else begin
+      kill_valid_reg <= kill_valid;
+      kill_job_reg   <= kill_job;
+    end
+  end
 
   // Admission
   wire iq_adm_ready;
@@ -169,8 +188,8 @@ module dl_tile #(
       .rdd_beat(rdd_beat),
       .rdd_data(rdd_data),
       .rdd_job(rdd_job),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
       .iq_valid(iq_valid),
       .iq_ready(iq_ready),
       .iq_data(iq_data),
@@ -193,22 +212,21 @@ module dl_tile #(
   wire [2:0] tail_index;
   wire [`DL_JOB_W-1:0] tail_job;
   wire [`DL_CELL_W-1:0] tail_cell;
-  wire [3:0] tail_ntiles;
-  wire [8:0] tail_prb0;
-  wire [8:0] tail_block0;
-  wire [3:0] tail_nblocks;
-  wire [4:0] tail_layers;
-  wire [31:0] tail_qm;
-  wire [3:0] tail_symbols;
-  wire [8:0] tail_prb_count;
+  wire [`DL_TURN_TILES_W-1:0] tail_ntiles;
+  wire [`DL_PRB_W-1:0] tail_prb0;
+  wire [`DL_PRB_W-1:0] tail_block0;
+  wire [`DL_TURN_TILES_W-1:0] tail_nblocks;
+  wire [`DL_LAYERS_W-1:0] tail_layers;
+  wire [`DL_QM_VEC_W-1:0] tail_qm;
+  wire [`DL_SYMBOLS_W-1:0] tail_symbols;
+  wire [`DL_PRB_W-1:0] tail_prb_count;
   wire [`DL_ADDR_W-1:0] tail_llr_addr;
-  wire [31:0] tail_llr_stride;
+  wire [`DL_STRIDE_W-1:0] tail_llr_stride;
   wire [`DL_ADDR_W-1:0] tail_sinr_addr;
   wire [`DL_ADDR_W-1:0] tail_win_base;
   wire [`DL_ADDR_W-1:0] tail_win_limit;
   wire [8:0] tail_base_group;
   wire [3:0] tail_row_groups;
-  wire [10:0] tail_res;
   wire release_tail;
 
   wire stage_rd_en;
@@ -257,8 +275,8 @@ module dl_tile #(
       .sinr_job(sinr_job),
       .sinr_block(sinr_block),
       .sinr_data(sinr_data),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
       .tail_valid(tail_valid),
       .tail_complete(tail_complete),
       .tail_killed(tail_killed),
@@ -280,7 +298,6 @@ module dl_tile #(
       .tail_win_limit(tail_win_limit),
       .tail_base_group(tail_base_group),
       .tail_row_groups(tail_row_groups),
-      .tail_res(tail_res),
       .release_tail(release_tail),
       .stage_rd_en(stage_rd_en),
       .stage_rd_group(stage_rd_group),
@@ -326,7 +343,6 @@ module dl_tile #(
       .tail_win_limit(tail_win_limit),
       .tail_base_group(tail_base_group),
       .tail_row_groups(tail_row_groups),
-      .tail_res(tail_res),
       .release_tail(release_tail),
       .stage_rd_en(stage_rd_en),
       .stage_rd_group(stage_rd_group),
@@ -350,13 +366,17 @@ module dl_tile #(
       .wrc_cell(wrc_cell),
       .wrc_win_base(wrc_win_base),
       .wrc_win_limit(wrc_win_limit),
+      .wrc_tag(wrc_tag),
       .wrs_valid(wrs_valid),
       .wrs_src(wrs_src),
       .wrs_error(wrs_error),
       .wrs_err_addr(wrs_err_addr),
       .wrs_err_window(wrs_err_window),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job),
+      .wrs_err_first(wrs_err_first),
+      .wrs_err_end(wrs_err_end),
+      .wrs_tag(wrs_tag),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
       .turn_done_valid(turn_done_valid),
       .turn_done_job(turn_done_job),
       .turn_done_error(turn_done_error),

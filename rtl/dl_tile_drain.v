@@ -7,7 +7,8 @@
 // command per row (the row spans every tile of the turn) and feed the row's
 // staged REs to the packer in groups of eight, then write the turn's SINR
 // records as one more command. The staging is released and the turn reported
-// after the last write status has come back.
+// after the last write status has come back. A tile counts as done only when
+// every row was issued and no failed burst of any row touched its bytes.
 module dl_tile_drain (
     input wire clk,
     input wire rst_n,
@@ -19,22 +20,21 @@ module dl_tile_drain (
     input wire [2:0] tail_index,
     input wire [`DL_JOB_W-1:0] tail_job,
     input wire [`DL_CELL_W-1:0] tail_cell,
-    input wire [3:0] tail_ntiles,
-    input wire [8:0] tail_prb0,
-    input wire [8:0] tail_block0,
-    input wire [3:0] tail_nblocks,
-    input wire [4:0] tail_layers,
-    input wire [31:0] tail_qm,
-    input wire [3:0] tail_symbols,
-    input wire [8:0] tail_prb_count,
+    input wire [`DL_TURN_TILES_W-1:0] tail_ntiles,
+    input wire [`DL_PRB_W-1:0] tail_prb0,
+    input wire [`DL_PRB_W-1:0] tail_block0,
+    input wire [`DL_TURN_TILES_W-1:0] tail_nblocks,
+    input wire [`DL_LAYERS_W-1:0] tail_layers,
+    input wire [`DL_QM_VEC_W-1:0] tail_qm,
+    input wire [`DL_SYMBOLS_W-1:0] tail_symbols,
+    input wire [`DL_PRB_W-1:0] tail_prb_count,
     input wire [`DL_ADDR_W-1:0] tail_llr_addr,
-    input wire [31:0] tail_llr_stride,
+    input wire [`DL_STRIDE_W-1:0] tail_llr_stride,
     input wire [`DL_ADDR_W-1:0] tail_sinr_addr,
     input wire [`DL_ADDR_W-1:0] tail_win_base,
     input wire [`DL_ADDR_W-1:0] tail_win_limit,
     input wire [8:0] tail_base_group,
     input wire [3:0] tail_row_groups,
-    input wire [10:0] tail_res,
     output wire release_tail,
 
     // Staging reads
@@ -64,11 +64,15 @@ module dl_tile_drain (
     output wire [`DL_CELL_W-1:0] wrc_cell,
     output wire [`DL_ADDR_W-1:0] wrc_win_base,
     output wire [`DL_ADDR_W-1:0] wrc_win_limit,
+    output wire [`DL_WR_TAG_W-1:0] wrc_tag,
     input wire wrs_valid,
     input wire wrs_src,
     input wire wrs_error,
     input wire [`DL_ADDR_W-1:0] wrs_err_addr,
     input wire wrs_err_window,
+    input wire [`DL_BEATS_W-1:0] wrs_err_first,
+    input wire [`DL_BEATS_W-1:0] wrs_err_end,
+    input wire [`DL_WR_TAG_W-1:0] wrs_tag,
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
@@ -79,10 +83,16 @@ module dl_tile_drain (
     output wire turn_done_error,
     output wire [`DL_ADDR_W-1:0] turn_done_err_addr,
     output wire turn_done_err_window,
-    output wire [15:0] turn_done_res
+    output wire [`DL_TURN_RES_W-1:0] turn_done_res
 );
 
   localparam STAGE_GROUPS = 2 * 14 * 12;
+  localparam TURN_TILES = 8;
+  localparam RES_PER_SYMBOL = 12;
+
+  // Write tag: an LLR row, its layer's qm code and its first byte in the beat
+  localparam TAG_ROW = 8;
+  localparam TAG_QM_LOW = 6;
 
   localparam [3:0] S_IDLE = 4'd0;
   localparam [3:0] S_LAYER = 4'd1;
@@ -114,17 +124,19 @@ module dl_tile_drain (
   reg [`DL_ADDR_W-1:0] err_addr_reg;
   reg err_window_reg;
   reg [7:0] outstanding_reg;
+  reg [TURN_TILES-1:0] bad_tiles_reg;
 
   reg wrc_valid_reg;
   reg [`DL_ADDR_W-1:0] wrc_addr_reg;
   reg [`DL_BEATS_W-1:0] wrc_beats_reg;
+  reg [`DL_WR_TAG_W-1:0] wrc_tag_reg;
 
   reg done_valid_reg;
   reg [`DL_JOB_W-1:0] done_job_reg;
   reg done_error_reg;
   reg [`DL_ADDR_W-1:0] done_err_addr_reg;
   reg done_err_window_reg;
-  reg [15:0] done_res_reg;
+  reg [`DL_TURN_RES_W-1:0] done_res_reg;
 
   function [14:0] times_qm;
     input [11:0] value;
@@ -165,8 +177,47 @@ module dl_tile_drain (
   wire llr_issue = (state_reg == S_DATA) && room_ok;
   wire sinr_issue = (state_reg == S_SINR_DATA) && room_ok;
   wire wrc_free = !wrc_valid_reg;
-  wire wrc_load = ((state_reg == S_CMD) || (state_reg == S_SINR_CMD)) && !stop_reg && wrc_free;
+  wire kill_tail = kill_valid && (kill_job == tail_job);
+  wire halt = stop_reg || kill_tail;
+  wire wrc_load = ((state_reg == S_CMD) || (state_reg == S_SINR_CMD)) && !halt && wrc_free;
   wire wrs_ours = wrs_valid && (wrs_src == `DL_WR_TILE);
+
+  // Tiles touched by the failed beats of a row. The span runs from the first
+  // failed beat to the end of the last failed burst, counted in beats from
+  // the row's first beat, and tile t holds row bytes t*12*qm up to
+  // (t+1)*12*qm from the row's first byte.
+  wire wrs_row_error = wrs_ours && wrs_error && wrs_tag[TAG_ROW];
+  wire [1:0] err_qm = wrs_tag[TAG_QM_LOW+:2];
+  wire [5:0] err_offset = wrs_tag[5:0];
+  wire [14:0] err_low = {wrs_err_first, 6'b0};
+  wire [14:0] err_high = {wrs_err_end, 6'b0};
+  wire [TURN_TILES-1:0] err_tiles;
+
+  genvar t;
+  generate
+    for (t = 0; t < TURN_TILES; t = t + 1) begin : g_err_tile
+      localparam [11:0] START_RES = t * RES_PER_SYMBOL;
+      localparam [11:0] END_RES = (t + 1) * RES_PER_SYMBOL;
+      wire [14:0] tile_start = {9'b0, err_offset} + times_qm(START_RES, err_qm);
+      wire [14:0] tile_end = {9'b0, err_offset} + times_qm(END_RES, err_qm);
+      assign err_tiles[t] = (tile_start < err_high) && (tile_end > err_low);
+    end
+  endgenerate
+
+  // Tiles done
+  reg [3:0] good_tiles;
+  always @(*) begin : count_good
+    integer i;
+    good_tiles = 4'd0;
+    for (i = 0; i < TURN_TILES; i = i + 1) begin
+      if ((i < tail_ntiles) && !bad_tiles_reg[i]) begin
+        good_tiles = good_tiles + 4'd1;
+      end
+    end
+  end
+
+  wire [ 7:0] good_symbol_tiles = {4'b0, good_tiles} * {4'b0, tail_symbols};
+  wire [10:0] good_res = {good_symbol_tiles, 3'b0} + {1'b0, good_symbol_tiles, 2'b0};
 
   always @(*) begin
     state_next = state_reg;
@@ -179,7 +230,7 @@ module dl_tile_drain (
       S_LAYER: state_next = S_ROW;
       S_ROW: state_next = S_CMD;
       S_CMD: begin
-        if (stop_reg) begin
+        if (halt) begin
           state_next = S_WAIT;
         end else if (wrc_free) begin
           state_next = S_DATA;
@@ -198,7 +249,7 @@ module dl_tile_drain (
       end
       S_SINR_ROW: state_next = S_SINR_CMD;
       S_SINR_CMD: begin
-        if (stop_reg) begin
+        if (halt) begin
           state_next = S_WAIT;
         end else if (wrc_free) begin
           state_next = S_SINR_DATA;
@@ -228,6 +279,7 @@ module dl_tile_drain (
       stop_reg <= 1'b0;
       rows_done_reg <= 1'b0;
       error_reg <= 1'b0;
+      bad_tiles_reg <= {TURN_TILES{1'b0}};
     end else begin
       state_reg <= state_next;
       done_valid_reg <= (state_reg == S_DONE);
@@ -248,9 +300,14 @@ module dl_tile_drain (
         stop_reg <= 1'b0;
         rows_done_reg <= 1'b0;
         error_reg <= 1'b0;
+        bad_tiles_reg <= {TURN_TILES{1'b0}};
       end else begin
-        if ((kill_valid && (kill_job == tail_job)) || (wrs_ours && wrs_error)) begin
+        if (kill_tail || (wrs_ours && wrs_error)) begin
           stop_reg <= 1'b1;
+        end
+
+        if (wrs_row_error) begin
+          bad_tiles_reg <= bad_tiles_reg | err_tiles;
         end
 
         if (llr_issue && last_group && last_symbol && last_layer) begin
@@ -323,6 +380,7 @@ module dl_tile_drain (
       group_reg <= 4'd0;
       wrc_addr_reg <= {row_addr_reg[`DL_ADDR_W-1:6], 6'b0};
       wrc_beats_reg <= {4'b0, row_span[10:6]};
+      wrc_tag_reg <= {(state_reg == S_CMD), qm_code_reg, row_addr_reg[5:0]};
     end
 
     if (state_reg == S_DONE) begin
@@ -330,7 +388,7 @@ module dl_tile_drain (
       done_error_reg <= error_reg;
       done_err_addr_reg <= error_reg ? err_addr_reg : {`DL_ADDR_W{1'b0}};
       done_err_window_reg <= error_reg && err_window_reg;
-      done_res_reg <= (rows_done_reg && !error_reg) ? {5'b0, tail_res} : 16'd0;
+      done_res_reg <= rows_done_reg ? {5'b0, good_res} : {`DL_TURN_RES_W{1'b0}};
     end
   end
 
@@ -358,6 +416,7 @@ module dl_tile_drain (
   assign wrc_cell = tail_cell;
   assign wrc_win_base = tail_win_base;
   assign wrc_win_limit = tail_win_limit;
+  assign wrc_tag = wrc_tag_reg;
 
   assign turn_done_valid = done_valid_reg;
   assign turn_done_job = done_job_reg;

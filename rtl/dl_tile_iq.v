@@ -18,8 +18,8 @@ module dl_tile_iq (
     input wire [`DL_CELL_W-1:0] adm_cell,
     input wire [`DL_ADDR_W-1:0] adm_iq_addr,
     input wire [`DL_BEATS_W-1:0] adm_beats,
-    input wire [5:0] adm_streams,
-    input wire [3:0] adm_symbols,
+    input wire [`DL_STREAMS_W-1:0] adm_streams,
+    input wire [`DL_SYMBOLS_W-1:0] adm_symbols,
     input wire [`DL_TAG_W-1:0] adm_tag,
     input wire [`DL_ADDR_W-1:0] adm_win_base,
     input wire [`DL_ADDR_W-1:0] adm_win_limit,
@@ -29,7 +29,7 @@ module dl_tile_iq (
     input wire irc_ready,
     output wire [`DL_ADDR_W-1:0] irc_addr,
     output wire [`DL_BEATS_W-1:0] irc_beats,
-    output wire [2:0] irc_dest_index,
+    output wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     output wire [`DL_JOB_W-1:0] irc_job,
     output wire [`DL_CELL_W-1:0] irc_cell,
     output wire [`DL_ADDR_W-1:0] irc_win_base,
@@ -37,8 +37,8 @@ module dl_tile_iq (
 
     // Read data
     input wire rdd_valid,
-    input wire [1:0] rdd_dest,
-    input wire [2:0] rdd_dest_index,
+    input wire [`DL_DEST_W-1:0] rdd_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
     input wire [`DL_BEATS_W-1:0] rdd_beat,
     input wire [`DL_DATA_W-1:0] rdd_data,
     input wire [`DL_JOB_W-1:0] rdd_job,
@@ -59,7 +59,7 @@ module dl_tile_iq (
 
     // H store read port
     input wire chan_h_rd,
-    input wire [2:0] chan_h_entry,
+    input wire [`DL_HENTRY_W-1:0] chan_h_entry,
     input wire [5:0] chan_h_beat,
     output wire [`DL_DATA_W-1:0] chan_h_data
 );

@@ -19,16 +19,16 @@ module dl_tile_turns #(
     output wire turn_ready,
     input wire [`DL_JOB_W-1:0] turn_job,
     input wire [`DL_CELL_W-1:0] turn_cell,
-    input wire [3:0] turn_ntiles,
-    input wire [8:0] turn_prb0,
-    input wire [8:0] turn_block0,
-    input wire [3:0] turn_nblocks,
-    input wire [4:0] turn_layers,
-    input wire [31:0] turn_qm,
-    input wire [3:0] turn_symbols,
-    input wire [8:0] turn_prb_count,
+    input wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    input wire [`DL_PRB_W-1:0] turn_prb0,
+    input wire [`DL_PRB_W-1:0] turn_block0,
+    input wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    input wire [`DL_LAYERS_W-1:0] turn_layers,
+    input wire [`DL_QM_VEC_W-1:0] turn_qm,
+    input wire [`DL_SYMBOLS_W-1:0] turn_symbols,
+    input wire [`DL_PRB_W-1:0] turn_prb_count,
     input wire [`DL_ADDR_W-1:0] turn_llr_addr,
-    input wire [31:0] turn_llr_stride,
+    input wire [`DL_STRIDE_W-1:0] turn_llr_stride,
     input wire [`DL_ADDR_W-1:0] turn_sinr_addr,
     input wire [`DL_ADDR_W-1:0] turn_win_base,
     input wire [`DL_ADDR_W-1:0] turn_win_limit,
@@ -53,7 +53,7 @@ module dl_tile_turns #(
     input wire sinr_valid,
     output wire sinr_ready,
     input wire [`DL_JOB_W-1:0] sinr_job,
-    input wire [8:0] sinr_block,
+    input wire [`DL_PRB_W-1:0] sinr_block,
     input wire [255:0] sinr_data,
 
     input wire kill_valid,
@@ -66,22 +66,21 @@ module dl_tile_turns #(
     output wire [2:0] tail_index,
     output wire [`DL_JOB_W-1:0] tail_job,
     output wire [`DL_CELL_W-1:0] tail_cell,
-    output wire [3:0] tail_ntiles,
-    output wire [8:0] tail_prb0,
-    output wire [8:0] tail_block0,
-    output wire [3:0] tail_nblocks,
-    output wire [4:0] tail_layers,
-    output wire [31:0] tail_qm,
-    output wire [3:0] tail_symbols,
-    output wire [8:0] tail_prb_count,
+    output wire [`DL_TURN_TILES_W-1:0] tail_ntiles,
+    output wire [`DL_PRB_W-1:0] tail_prb0,
+    output wire [`DL_PRB_W-1:0] tail_block0,
+    output wire [`DL_TURN_TILES_W-1:0] tail_nblocks,
+    output wire [`DL_LAYERS_W-1:0] tail_layers,
+    output wire [`DL_QM_VEC_W-1:0] tail_qm,
+    output wire [`DL_SYMBOLS_W-1:0] tail_symbols,
+    output wire [`DL_PRB_W-1:0] tail_prb_count,
     output wire [`DL_ADDR_W-1:0] tail_llr_addr,
-    output wire [31:0] tail_llr_stride,
+    output wire [`DL_STRIDE_W-1:0] tail_llr_stride,
     output wire [`DL_ADDR_W-1:0] tail_sinr_addr,
     output wire [`DL_ADDR_W-1:0] tail_win_base,
     output wire [`DL_ADDR_W-1:0] tail_win_limit,
     output wire [8:0] tail_base_group,
     output wire [3:0] tail_row_groups,
-    output wire [10:0] tail_res,
     input wire release_tail,
 
     // Staging read port
@@ -107,16 +106,16 @@ module dl_tile_turns #(
   reg [TURNS-1:0] killed_reg;
   reg [`DL_JOB_W-1:0] job_reg[0:TURNS-1];
   reg [`DL_CELL_W-1:0] cell_reg[0:TURNS-1];
-  reg [3:0] ntiles_reg[0:TURNS-1];
-  reg [8:0] prb0_reg[0:TURNS-1];
-  reg [8:0] block0_reg[0:TURNS-1];
-  reg [3:0] nblocks_reg[0:TURNS-1];
-  reg [4:0] layers_reg[0:TURNS-1];
-  reg [31:0] qm_reg[0:TURNS-1];
-  reg [3:0] symbols_reg[0:TURNS-1];
-  reg [8:0] prb_count_reg[0:TURNS-1];
+  reg [`DL_TURN_TILES_W-1:0] ntiles_reg[0:TURNS-1];
+  reg [`DL_PRB_W-1:0] prb0_reg[0:TURNS-1];
+  reg [`DL_PRB_W-1:0] block0_reg[0:TURNS-1];
+  reg [`DL_TURN_TILES_W-1:0] nblocks_reg[0:TURNS-1];
+  reg [`DL_LAYERS_W-1:0] layers_reg[0:TURNS-1];
+  reg [`DL_QM_VEC_W-1:0] qm_reg[0:TURNS-1];
+  reg [`DL_SYMBOLS_W-1:0] symbols_reg[0:TURNS-1];
+  reg [`DL_PRB_W-1:0] prb_count_reg[0:TURNS-1];
   reg [`DL_ADDR_W-1:0] llr_addr_reg[0:TURNS-1];
-  reg [31:0] llr_stride_reg[0:TURNS-1];
+  reg [`DL_STRIDE_W-1:0] llr_stride_reg[0:TURNS-1];
   reg [`DL_ADDR_W-1:0] sinr_addr_reg[0:TURNS-1];
   reg [`DL_ADDR_W-1:0] win_base_reg[0:TURNS-1];
   reg [`DL_ADDR_W-1:0] win_limit_reg[0:TURNS-1];
@@ -429,6 +428,5 @@ module dl_tile_turns #(
   assign tail_win_limit = win_limit_reg[tail_reg];
   assign tail_base_group = base_group_reg[tail_reg];
   assign tail_row_groups = row_groups_reg[tail_reg];
-  assign tail_res = res_expected_reg[tail_reg];
 
 endmodule

@@ -199,6 +199,9 @@ module dl_top #(
   wire wrs_error;
   wire [`DL_ADDR_W-1:0] wrs_err_addr;
   wire wrs_err_window;
+  wire [`DL_BEATS_W-1:0] wrs_err_first;
+  wire [`DL_BEATS_W-1:0] wrs_err_end;
+  wire [`DL_WR_TAG_W-1:0] wrs_tag;
   wire dma_idle;
 
   // Tile buffers
@@ -236,6 +239,7 @@ module dl_top #(
   wire [`DL_CELL_W-1:0] tile_wrc_cell;
   wire [`DL_ADDR_W-1:0] tile_wrc_win_base;
   wire [`DL_ADDR_W-1:0] tile_wrc_win_limit;
+  wire [`DL_WR_TAG_W-1:0] tile_wrc_tag;
   wire tile_wrd_valid;
   wire [`DL_DATA_W-1:0] tile_wrd_data;
   wire [`DL_STRB_W-1:0] tile_wrd_strb;
@@ -627,6 +631,7 @@ module dl_top #(
       .wrc_cell({cmpl_wrc_cell, tile_wrc_cell}),
       .wrc_win_base({cmpl_wrc_win_base, tile_wrc_win_base}),
       .wrc_win_limit({cmpl_wrc_win_limit, tile_wrc_win_limit}),
+      .wrc_tag({{`DL_WR_TAG_W{1'b0}}, tile_wrc_tag}),
       .wrd_valid({cmpl_wrd_valid, tile_wrd_valid}),
       .wrd_ready({cmpl_wrd_ready, tile_wrd_ready}),
       .wrd_data({cmpl_wrd_data, tile_wrd_data}),
@@ -637,6 +642,9 @@ module dl_top #(
       .wrs_error(wrs_error),
       .wrs_err_addr(wrs_err_addr),
       .wrs_err_window(wrs_err_window),
+      .wrs_err_first(wrs_err_first),
+      .wrs_err_end(wrs_err_end),
+      .wrs_tag(wrs_tag),
       .kill_valid(kill_valid),
       .kill_job(kill_job),
       .dma_idle(dma_idle),
@@ -768,6 +776,7 @@ module dl_top #(
       .wrc_cell(tile_wrc_cell),
       .wrc_win_base(tile_wrc_win_base),
       .wrc_win_limit(tile_wrc_win_limit),
+      .wrc_tag(tile_wrc_tag),
       .wrd_valid(tile_wrd_valid),
       .wrd_ready(tile_wrd_ready),
       .wrd_data(tile_wrd_data),
@@ -776,7 +785,10 @@ module dl_top #(
       .wrs_src(wrs_src),
       .wrs_error(wrs_error),
       .wrs_err_addr(wrs_err_addr),
-      .wrs_err_window(wrs_err_window)
+      .wrs_err_window(wrs_err_window),
+      .wrs_err_first(wrs_err_first),
+      .wrs_err_end(wrs_err_end),
+      .wrs_tag(wrs_tag)
   );
 
 

@@ -49,6 +49,31 @@ module dl_dma_checker (
     input logic m_axi_bready
 );
 
+  // A killed job number stays marked from the cycle its kill lands until a
+  // new job takes it with a descriptor fetch
+  logic kill_landed;
+  logic [`DL_JOB_W-1:0] kill_landed_job;
+  logic [`DL_NJOBS-1:0] job_killed_before;
+  logic [`DL_NJOBS-1:0] job_killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_landed <= 1'b0;
+      kill_landed_job <= '0;
+      job_killed_before <= '0;
+    end else begin
+      kill_landed <= kill_valid;
+      kill_landed_job <= kill_job;
+      if (rdc_valid && rdc_ready && rdc_dest == `DL_RD_DESC) job_killed_before[rdc_job] <= 1'b0;
+      if (kill_landed) job_killed_before[kill_landed_job] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    job_killed = job_killed_before;
+    if (kill_landed) job_killed[kill_landed_job] = 1'b1;
+  end
+
   // Open transactions by ID
   logic [15:0] reads_open;
   logic [ 7:0] writes_open;
@@ -139,10 +164,10 @@ module dl_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && m_axi_awready |-> !writes_open[m_axi_awid[2:0]]);
 
-  // No data of a job after its kill pulse, but every command still reports
+  // No data of a job once its kill has landed (one cycle after the pulse,
+  // because dl_dma registers it), but every command still reports
   a_kill_rdd :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    kill_valid |-> !(rdd_valid && rdd_job == kill_job));
+  assert property (@(posedge clk) disable iff (!rst_n) rdd_valid |-> !job_killed[rdd_job]);
 
   a_rds_balance :
   assert property (@(posedge clk) disable iff (!rst_n) rds_valid |-> read_cmds_open != 0);

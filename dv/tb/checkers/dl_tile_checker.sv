@@ -16,6 +16,10 @@ module dl_tile_checker (
     input logic tile_matched,
     input logic turn_done_valid,
     input logic release_tail,
+    input logic [`DL_TURN_RES_W-1:0] turn_done_res,
+    input logic [`DL_TURN_TILES_W-1:0] tail_ntiles,
+    input logic [`DL_SYMBOLS_W-1:0] tail_symbols,
+    input logic [`DL_LAYERS_W-1:0] tail_layers,
     input logic [8:0] staging_used,
     input logic irc_valid,
     input logic irc_ready,
@@ -35,10 +39,18 @@ module dl_tile_checker (
     input logic wrc_ready,
     input logic [`DL_ADDR_W-1:0] wrc_addr,
     input logic [`DL_BEATS_W-1:0] wrc_beats,
+    input logic [`DL_JOB_W-1:0] wrc_job,
+    input logic [`DL_WR_TAG_W-1:0] wrc_tag,
     input logic wrd_valid,
     input logic wrd_ready,
     input logic [`DL_DATA_W-1:0] wrd_data,
     input logic [`DL_STRB_W-1:0] wrd_strb,
+    input logic wrs_valid,
+    input logic wrs_src,
+    input logic wrs_error,
+    input logic [`DL_BEATS_W-1:0] wrs_err_first,
+    input logic [`DL_BEATS_W-1:0] wrs_err_end,
+    input logic [`DL_WR_TAG_W-1:0] wrs_tag,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job
 );
@@ -51,6 +63,69 @@ module dl_tile_checker (
   always_ff @(posedge clk) begin
     if (!rst_n) turns_open <= '0;
     else turns_open <= turns_open + 4'(turn_valid && turn_ready) - 4'(turn_done_valid);
+  end
+
+  // dl_tile registers the kill broadcast, so a kill lands one cycle after the
+  // pulse. A killed job number stays marked until a new job takes it with its
+  // first turn.
+  logic kill_landed;
+  logic [`DL_JOB_W-1:0] kill_landed_job;
+  logic [`DL_NJOBS-1:0] job_killed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_landed <= 1'b0;
+      kill_landed_job <= '0;
+      job_killed <= '0;
+    end else begin
+      kill_landed <= kill_valid;
+      kill_landed_job <= kill_job;
+      if (turn_valid && turn_ready) job_killed[turn_job] <= 1'b0;
+      if (kill_landed) job_killed[kill_landed_job] <= 1'b1;
+    end
+  end
+
+  // REs done of the draining turn, worked out from the write statuses. A
+  // failed row status names the span of failed beats, and every tile with a
+  // byte in that span is lost. Nothing counts unless every row was issued.
+  function automatic logic [7:0] failed_tiles(input logic [`DL_BEATS_W-1:0] first,
+                                              input logic [`DL_BEATS_W-1:0] last_end,
+                                              input logic [`DL_WR_TAG_W-1:0] tag);
+    int tile_bytes = 24 * (int'(tag[7:6]) + 1);
+    int low = int'(first) * 64 - int'(tag[5:0]);
+    int high = int'(last_end) * 64 - int'(tag[5:0]) - 1;
+    failed_tiles = '0;
+    if (low < 0) low = 0;
+    for (int t = 0; t < 8; t++) begin
+      if (t >= low / tile_bytes && t <= high / tile_bytes) failed_tiles[t] = 1'b1;
+    end
+  endfunction
+
+  logic [7:0] lost_tiles;
+  int rows_issued;
+  int good_tiles;
+  logic [`DL_TURN_RES_W-1:0] res_expected;
+
+  always_comb begin
+    good_tiles = 0;
+    for (int t = 0; t < 8; t++) if (t < int'(tail_ntiles) && !lost_tiles[t]) good_tiles++;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_tiles <= '0;
+      rows_issued <= 0;
+      res_expected <= '0;
+    end else if (release_tail) begin
+      lost_tiles <= '0;
+      rows_issued <= 0;
+      res_expected <= (rows_issued == int'(tail_layers) * int'(tail_symbols)) ?
+          `DL_TURN_RES_W'(good_tiles * int'(tail_symbols) * 12) : '0;
+    end else begin
+      if (wrc_valid && wrc_ready && wrc_tag[8]) rows_issued <= rows_issued + 1;
+      if (wrs_valid && wrs_src == `DL_WR_TILE && wrs_error && wrs_tag[8])
+        lost_tiles <= lost_tiles | failed_tiles(wrs_err_first, wrs_err_end, wrs_tag);
+    end
   end
 
   // A tile is offered only after its turn was accepted, and it fits a slot
@@ -77,7 +152,7 @@ module dl_tile_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     iq_valid && !iq_ready |=> (iq_valid && $stable(
       {iq_data, iq_re, iq_job, iq_tag}
-  )) || (kill_valid && kill_job == $past(
+  )) || (kill_landed && kill_landed_job == $past(
       iq_job
   )));
 
@@ -120,7 +195,24 @@ module dl_tile_checker (
 
   a_kill_iq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    kill_valid |-> !(iq_valid && iq_job == kill_job));
+    iq_valid |-> !job_killed[iq_job] && !(kill_landed && kill_landed_job == iq_job));
+
+  // No new write command of a job once its kill has landed
+  a_kill_wrc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrc_valid && !$past(
+      wrc_valid && !wrc_ready
+  ) |-> !job_killed[wrc_job]);
+
+  // A failed span always holds at least one beat
+  a_wrs_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrs_valid && wrs_src == `DL_WR_TILE && wrs_error |-> wrs_err_first < wrs_err_end);
+
+  // REs done count exactly the tiles whose every row burst came back OKAY
+  a_turn_done_res :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_done_valid |-> turn_done_res == res_expected);
 
 endmodule
 
@@ -139,6 +231,10 @@ bind dl_tile dl_tile_checker u_dl_tile_checker (
     .tile_matched(adm_match),
     .turn_done_valid(turn_done_valid),
     .release_tail(release_tail),
+    .turn_done_res(turn_done_res),
+    .tail_ntiles(tail_ntiles),
+    .tail_symbols(tail_symbols),
+    .tail_layers(tail_layers),
     .staging_used(u_turns.used_groups_reg),
     .irc_valid(irc_valid),
     .irc_ready(irc_ready),
@@ -158,10 +254,18 @@ bind dl_tile dl_tile_checker u_dl_tile_checker (
     .wrc_ready(wrc_ready),
     .wrc_addr(wrc_addr),
     .wrc_beats(wrc_beats),
+    .wrc_job(wrc_job),
+    .wrc_tag(wrc_tag),
     .wrd_valid(wrd_valid),
     .wrd_ready(wrd_ready),
     .wrd_data(wrd_data),
     .wrd_strb(wrd_strb),
+    .wrs_valid(wrs_valid),
+    .wrs_src(wrs_src),
+    .wrs_error(wrs_error),
+    .wrs_err_first(wrs_err_first),
+    .wrs_err_end(wrs_err_end),
+    .wrs_tag(wrs_tag),
     .kill_valid(kill_valid),
     .kill_job(kill_job)
 );
