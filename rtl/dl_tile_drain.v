@@ -125,6 +125,9 @@ module dl_tile_drain (
   reg err_window_reg;
   reg [7:0] outstanding_reg;
   reg [TURN_TILES-1:0] bad_tiles_reg;
+  reg kill_seen_reg;
+  reg failed_valid_reg;
+  reg [`DL_JOB_W-1:0] failed_job_reg;
 
   reg wrc_valid_reg;
   reg [`DL_ADDR_W-1:0] wrc_addr_reg;
@@ -180,6 +183,13 @@ module dl_tile_drain (
   wire kill_tail = kill_valid && (kill_job == tail_job);
   wire halt = stop_reg || kill_tail;
   wire wrc_load = ((state_reg == S_CMD) || (state_reg == S_SINR_CMD)) && !halt && wrc_free;
+
+  // A write error kills the job only once dl_jobq has seen the turn report
+  // and its kill has come back here. The job's next turn must not start
+  // writing in those few cycles, so we hold it until the kill lands.
+  wire tail_failed = failed_valid_reg && (failed_job_reg == tail_job);
+  wire failed_killed = kill_valid && (kill_job == failed_job_reg);
+
   wire wrs_ours = wrs_valid && (wrs_src == `DL_WR_TILE);
 
   // Tiles touched by the failed beats of a row. The span runs from the first
@@ -223,7 +233,7 @@ module dl_tile_drain (
     state_next = state_reg;
     case (state_reg)
       S_IDLE: begin
-        if (tail_valid && (tail_killed || tail_complete)) begin
+        if (tail_valid && (tail_killed || (tail_complete && !tail_failed))) begin
           state_next = tail_killed ? S_WAIT : S_LAYER;
         end
       end
@@ -280,6 +290,9 @@ module dl_tile_drain (
       rows_done_reg <= 1'b0;
       error_reg <= 1'b0;
       bad_tiles_reg <= {TURN_TILES{1'b0}};
+      kill_seen_reg <= 1'b0;
+      failed_valid_reg <= 1'b0;
+      failed_job_reg <= {`DL_JOB_W{1'b0}};
     end else begin
       state_reg <= state_next;
       done_valid_reg <= (state_reg == S_DONE);
@@ -296,14 +309,26 @@ module dl_tile_drain (
         outstanding_reg <= outstanding_reg - 8'd1;
       end
 
+      if ((state_reg == S_DONE) && error_reg && !kill_seen_reg && !kill_tail) begin
+        failed_valid_reg <= 1'b1;
+        failed_job_reg   <= tail_job;
+      end else if (failed_killed) begin
+        failed_valid_reg <= 1'b0;
+      end
+
       if (state_reg == S_IDLE) begin
         stop_reg <= 1'b0;
         rows_done_reg <= 1'b0;
         error_reg <= 1'b0;
         bad_tiles_reg <= {TURN_TILES{1'b0}};
+        kill_seen_reg <= 1'b0;
       end else begin
         if (kill_tail || (wrs_ours && wrs_error)) begin
           stop_reg <= 1'b1;
+        end
+
+        if (kill_tail) begin
+          kill_seen_reg <= 1'b1;
         end
 
         if (wrs_row_error) begin

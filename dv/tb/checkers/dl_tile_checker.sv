@@ -20,6 +20,7 @@ module dl_tile_checker (
     input logic [`DL_TURN_TILES_W-1:0] tail_ntiles,
     input logic [`DL_SYMBOLS_W-1:0] tail_symbols,
     input logic [`DL_LAYERS_W-1:0] tail_layers,
+    input logic drain_failed_hold,
     input logic [8:0] staging_used,
     input logic irc_valid,
     input logic irc_ready,
@@ -209,6 +210,17 @@ module dl_tile_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     wrs_valid && wrs_src == `DL_WR_TILE && wrs_error |-> wrs_err_first < wrs_err_end);
 
+  // A job whose turn failed a write is held only until its kill lands
+  int failed_hold_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !drain_failed_hold) failed_hold_cycles <= 0;
+    else failed_hold_cycles <= failed_hold_cycles + 1;
+  end
+
+  a_failed_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) failed_hold_cycles < 64);
+
   // REs done count exactly the tiles whose every row burst came back OKAY
   a_turn_done_res :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,6 +247,7 @@ bind dl_tile dl_tile_checker u_dl_tile_checker (
     .tail_ntiles(tail_ntiles),
     .tail_symbols(tail_symbols),
     .tail_layers(tail_layers),
+    .drain_failed_hold(u_drain.failed_valid_reg),
     .staging_used(u_turns.used_groups_reg),
     .irc_valid(irc_valid),
     .irc_ready(irc_ready),
