@@ -109,7 +109,7 @@ module dl_tile_drain (
   reg [3:0] state_next;
 
   reg [3:0] layer_reg;
-  reg [3:0] symbol_reg;
+  reg [`DL_SYMBOLS_W-1:0] symbol_reg;
   reg [3:0] group_reg;
   reg [1:0] qm_code_reg;
   reg [`DL_ADDR_W-1:0] layer_base_reg;
@@ -215,7 +215,7 @@ module dl_tile_drain (
   endgenerate
 
   // Tiles done
-  reg [3:0] good_tiles;
+  reg [`DL_TURN_TILES_W-1:0] good_tiles;
   always @(*) begin : count_good
     integer i;
     good_tiles = 4'd0;

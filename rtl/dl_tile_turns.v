@@ -122,7 +122,7 @@ module dl_tile_turns #(
   reg [GROUP_W-1:0] base_group_reg[0:TURNS-1];
   reg [3:0] row_groups_reg[0:TURNS-1];
   reg [7:0] groups_reg[0:TURNS-1];
-  reg [3:0] admitted_reg[0:TURNS-1];
+  reg [`DL_TURN_TILES_W-1:0] admitted_reg[0:TURNS-1];
   reg [10:0] res_expected_reg[0:TURNS-1];
   reg [10:0] res_count_reg[0:TURNS-1];
   reg [3:0] sinr_count_reg[0:TURNS-1];

@@ -7,7 +7,7 @@ module dl_tile_checker (
     input logic turn_valid,
     input logic turn_ready,
     input logic [`DL_JOB_W-1:0] turn_job,
-    input logic [3:0] turn_ntiles,
+    input logic [`DL_TURN_TILES_W-1:0] turn_ntiles,
     input logic tile_valid,
     input logic tile_ready,
     input logic [`DL_JOB_W-1:0] tile_job,
