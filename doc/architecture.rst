@@ -223,6 +223,10 @@ whose bursts failed. The drain marks the tiles that such a span touches and
 reports the REs of the other tiles. For example, a 256QAM row of eight tiles
 that starts 512 bytes below a 4 KiB boundary leaves as two bursts. When only
 the second burst fails, tiles 5 to 7 are lost and tiles 0 to 4 still count.
+A row is at most 13 beats and leaves as at most two bursts, so the span never
+covers a burst that succeeded. After a failed status the drain holds the job's
+next turn until the kill from dl_jobq lands, so no row of the job is written
+after its write error has been seen.
 
 Sizes
 -----
