@@ -506,7 +506,8 @@ module dl_dma_rd (
 
   // Hide a beat of a job whose kill lands in this very cycle, so that no
   // reader sees one after the kill has landed here. A beat in the cycle of
-  // the dl_jobq pulse itself still goes out, and its reader drops it.
+  // the dl_jobq pulse itself still goes out, and its reader discards it with
+  // the rest of the job.
   assign rdd_valid = rdd_valid_reg && !(kill_valid && (kill_job == rdd_job_reg));
   assign rdd_dest = rdd_dest_reg;
   assign rdd_dest_index = rdd_index_reg;
