@@ -221,11 +221,27 @@ positive definite M never reaches, because \|U_ij\|² <= M_ii M_jj < 2^62:
 ``L_ij = sat(rnd(U_ij · m_j, e_j - 18), 2^25 - 1)``   for i > j
 
 L needs its 18 fraction bits for a weak layer below strong ones, where L_ij is around 2^-9.
-A pivot is dropped when D_j <= M_jj >> 16, that is when the layer has lost more than 16 bits to
-the layers before it. A dropped pivot uses (m_j, e_j) = (0, 0), so its column of L is zero and it
-adds nothing to A. The block's singular flag is the OR over the used layers of this condition.
+
+**Singular blocks.** A pivot is dropped when D_j <= M_jj >> 12, that is when the layer has lost
+12 bits or more to the layers before it. An exactly dependent layer never reaches D_j = 0, because
+the reciprocal's 16-bit mantissa is rounded down, so each L entry is low by up to 2^-15 of itself
+and the 18 fraction bits of L add their own rounding. A layer that repeats an earlier column
+therefore keeps a pivot of up to about 2^-13 of M_jj, and the threshold sits a factor
+of two above that. Two equal columns with zero noise, for example, leave a pivot of 35 against
+M_jj = 1839400, which is below the threshold of 449.
+
+A dropped pivot uses (m_j, e_j) = (0, 0), so its column of L and of W is the unit vector and the
+layer adds nothing to A. Its row and column of A are zero, so its MMSE estimate x_l is 0. It gets
+ν_l = 2^24 − 1 and μ_l = 1 (see "Bias and SINR"), so its MMSE LLRs are 0 and its SINR record reads
+−72.23 dB (−18492 in Q7.8). The search still moves its coordinates with the block's G, and the
+other layers are computed as usual. dl_chan reports every block with at least one dropped pivot
+among the used layers to the completion of its job, which sets C0[25].
+
 With noise above zero, D_j is at least about Λ_j, so only a nearly singular channel at very high
-SNR, or zero noise, drops a pivot.
+SNR, or zero noise, drops a pivot. The rule catches a layer that copies one earlier column,
+scaled by any factor. A layer that is a combination of several earlier layers that are themselves
+badly conditioned can keep a larger pivot from the rounding of those layers, and is then not
+flagged. It is still factored with bounded words, only its estimate is poor.
 
 **Inverse.** The inverse unit triangle W = L^-1 (Q7.18, W_jj = 2^18) is
 
@@ -523,7 +539,9 @@ Model checks
 against a brute-force search of the grid, the z invariant and the cost decrease after every move on
 random blocks at both sizes (with and without transform-precoded layers, and on pure-noise and
 full-scale inputs), the edge clamp at both edges with QPSK and 256QAM layers in one RE, the tie
-rule, the iteration count, a singular block with zero noise, the reciprocal at zero and negative
+rule, the iteration count, singular blocks with zero noise (two equal columns, and 200 random
+blocks with one copied or negated column), a near-singular block that keeps its pivots and slices
+to the sent symbols, the reciprocal at zero and negative
 inputs, the QAM labels and LLR signs against the TS 38.211 formulas, agreement with the double
 model at high SNR and in the mixed-order case above, and the gain of the search over MMSE on the
 searched layers when transform-precoded layers are cancelled at their estimate.

@@ -22,24 +22,24 @@ module dl_chan #(
     input wire [`DL_JOB_W-1:0] blk_job,
     // The cell travels with the command but nothing here depends on it
     input wire [`DL_CELL_W-1:0] blk_cell,
-    input wire [4:0] blk_layers,
-    input wire [5:0] blk_streams,
-    input wire [31:0] blk_qm,
-    input wire [15:0] blk_tp,
+    input wire [`DL_LAYERS_W-1:0] blk_layers,
+    input wire [`DL_STREAMS_W-1:0] blk_streams,
+    input wire [`DL_QM_VEC_W-1:0] blk_qm,
+    input wire [`DL_LAYER_MASK_W-1:0] blk_tp,
     input wire blk_mode,
-    input wire [4:0] blk_cap,
-    input wire [31:0] blk_noise,
-    input wire [2:0] blk_hentry,
-    input wire [2:0] blk_ntiles,
-    input wire [8:0] blk_block,
+    input wire [`DL_CAP_W-1:0] blk_cap,
+    input wire [`DL_NOISE_W-1:0] blk_noise,
+    input wire [`DL_HENTRY_W-1:0] blk_hentry,
+    input wire [`DL_BLOCK_TILES_W-1:0] blk_ntiles,
+    input wire [`DL_PRB_W-1:0] blk_block,
 
     // H store
     output wire chan_h_rd,
-    output wire [2:0] chan_h_entry,
+    output wire [`DL_HENTRY_W-1:0] chan_h_entry,
     output wire [5:0] chan_h_beat,
     input wire [`DL_DATA_W-1:0] chan_h_data,
     output wire hdone_valid,
-    output wire [2:0] hdone_entry,
+    output wire [`DL_HENTRY_W-1:0] hdone_entry,
 
     // Block slot release
     input wire slot_free_valid,
@@ -52,7 +52,7 @@ module dl_chan #(
     // dl_las broadcast
     output wire lcf_valid,
     output wire [`DL_SLOT_W-1:0] lcf_slot,
-    output wire [4:0] lcf_col,
+    output wire [`DL_COORD_W-1:0] lcf_col,
     output wire [2*N_LAYERS*`DL_GZ_W-1:0] lcf_gcol,
     output wire [`DL_RCP_W-1:0] lcf_rcp_m,
     output wire [`DL_RCP_E_W-1:0] lcf_rcp_e,
@@ -73,13 +73,12 @@ module dl_chan #(
     output wire sinr_valid,
     input wire sinr_ready,
     output wire [`DL_JOB_W-1:0] sinr_job,
-    output wire [8:0] sinr_block,
+    output wire [`DL_PRB_W-1:0] sinr_block,
     output wire [255:0] sinr_data,
 
-    // Singular flag
-    output wire chan_flag_valid,
-    output wire [`DL_JOB_W-1:0] chan_flag_job,
-    output wire chan_flag_singular,
+    // Singular block
+    output wire chan_singular_valid,
+    output wire [`DL_JOB_W-1:0] chan_singular_job,
 
     // dl_mf coefficient banks
     input wire [3:0] mfb_free,
@@ -100,13 +99,13 @@ module dl_chan #(
     output wire [1:0] mfb_done_bank,
     output wire [`DL_JOB_W-1:0] mfb_done_job,
     output wire [`DL_SLOT_W-1:0] mfb_done_slot,
-    output wire [4:0] mfb_done_layers,
-    output wire [31:0] mfb_done_qm,
-    output wire [15:0] mfb_done_tp,
+    output wire [`DL_LAYERS_W-1:0] mfb_done_layers,
+    output wire [`DL_QM_VEC_W-1:0] mfb_done_qm,
+    output wire [`DL_LAYER_MASK_W-1:0] mfb_done_tp,
     output wire mfb_done_mode,
-    output wire [4:0] mfb_done_cap,
-    output wire [2:0] mfb_done_ntiles,
-    output wire [8:0] mfb_done_block,
+    output wire [`DL_CAP_W-1:0] mfb_done_cap,
+    output wire [`DL_BLOCK_TILES_W-1:0] mfb_done_ntiles,
+    output wire [`DL_PRB_W-1:0] mfb_done_block,
     output wire mfb_done_killed
 );
 
@@ -154,6 +153,19 @@ module dl_chan #(
   assign blk_ready = (f_state_reg == F_IDLE) && (slot_busy_reg != 8'hff) && mfb_free[bank_next_reg];
   wire accept = blk_valid && blk_ready;
 
+  // Kill broadcast, registered on entry
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+    end else begin
+      kill_valid_reg <= kill_valid;
+    end
+    kill_job_reg <= kill_job;
+  end
+
   // Killed blocks
   //
   // The REs of a killed block are dropped on the way and never free its slot
@@ -173,7 +185,7 @@ module dl_chan #(
   always @(*) begin
     for (k = 0; k < 8; k = k + 1) begin
       soft_free[k] = slot_free_valid && (slot_free_slot == k[`DL_SLOT_W-1:0]);
-      kill_hit[k]  = kill_valid && (slot_job_reg[k] == kill_job);
+      kill_hit[k]  = kill_valid_reg && (slot_job_reg[k] == kill_job_reg);
       bank_gone[k] = mfb_free[slot_bank_reg[k]];
     end
   end
@@ -192,7 +204,7 @@ module dl_chan #(
     end else begin
       slot_busy_reg <= (slot_busy_reg & ~soft_free & ~kill_release) | alloc;
       slot_killed_reg <= (slot_killed_reg & ~alloc) | (slot_busy_reg & kill_hit & ~soft_free & ~kill_release) |
-          (alloc & {8{kill_valid && (kill_job == blk_job)}});
+          (alloc & {8{kill_valid_reg && (kill_job_reg == blk_job)}});
       slot_committed_reg <= (slot_committed_reg & ~alloc) | commit;
       slot_banked_reg <= (slot_banked_reg & ~bank_gone) | commit;
       if (accept) begin
@@ -209,20 +221,20 @@ module dl_chan #(
   end
 
   assign mfb_done_killed = slot_killed_reg[mfb_done_slot] ||
-      (kill_valid && (kill_job == mfb_done_job));
+      (kill_valid_reg && (kill_job_reg == mfb_done_job));
 
   reg [`DL_JOB_W-1:0] f_job_reg;
   reg [`DL_SLOT_W-1:0] f_slot_reg;
   reg [1:0] f_bank_reg;
-  reg [4:0] f_layers_reg;
-  reg [31:0] f_qm_reg;
-  reg [15:0] f_tp_reg;
+  reg [`DL_LAYERS_W-1:0] f_layers_reg;
+  reg [`DL_QM_VEC_W-1:0] f_qm_reg;
+  reg [`DL_LAYER_MASK_W-1:0] f_tp_reg;
   reg f_mode_reg;
-  reg [4:0] f_cap_reg;
-  reg [31:0] f_noise_reg;
-  reg [2:0] f_hentry_reg;
-  reg [2:0] f_ntiles_reg;
-  reg [8:0] f_block_reg;
+  reg [`DL_CAP_W-1:0] f_cap_reg;
+  reg [`DL_NOISE_W-1:0] f_noise_reg;
+  reg [`DL_HENTRY_W-1:0] f_hentry_reg;
+  reg [`DL_BLOCK_TILES_W-1:0] f_ntiles_reg;
+  reg [`DL_PRB_W-1:0] f_block_reg;
 
   always @(posedge clk) begin
     if (accept) begin
@@ -584,13 +596,13 @@ module dl_chan #(
   reg [`DL_JOB_W-1:0] l_job_reg;
   reg [`DL_SLOT_W-1:0] l_slot_reg;
   reg [1:0] l_bank_reg;
-  reg [4:0] l_layers_reg;
-  reg [31:0] l_qm_reg;
-  reg [15:0] l_tp_reg;
+  reg [`DL_LAYERS_W-1:0] l_layers_reg;
+  reg [`DL_QM_VEC_W-1:0] l_qm_reg;
+  reg [`DL_LAYER_MASK_W-1:0] l_tp_reg;
   reg l_mode_reg;
-  reg [4:0] l_cap_reg;
-  reg [2:0] l_ntiles_reg;
-  reg [8:0] l_block_reg;
+  reg [`DL_CAP_W-1:0] l_cap_reg;
+  reg [`DL_BLOCK_TILES_W-1:0] l_ntiles_reg;
+  reg [`DL_PRB_W-1:0] l_block_reg;
 
   always @(posedge clk) begin
     if (to_factor) begin
@@ -743,13 +755,13 @@ module dl_chan #(
   reg [`DL_JOB_W-1:0] p_job_reg;
   reg [`DL_SLOT_W-1:0] p_slot_reg;
   reg [1:0] p_bank_reg;
-  reg [4:0] p_layers_reg;
-  reg [31:0] p_qm_reg;
-  reg [15:0] p_tp_reg;
+  reg [`DL_LAYERS_W-1:0] p_layers_reg;
+  reg [`DL_QM_VEC_W-1:0] p_qm_reg;
+  reg [`DL_LAYER_MASK_W-1:0] p_tp_reg;
   reg p_mode_reg;
-  reg [4:0] p_cap_reg;
-  reg [2:0] p_ntiles_reg;
-  reg [8:0] p_block_reg;
+  reg [`DL_CAP_W-1:0] p_cap_reg;
+  reg [`DL_BLOCK_TILES_W-1:0] p_ntiles_reg;
+  reg [`DL_PRB_W-1:0] p_block_reg;
   reg [N*LAMBDA_W-1:0] p_lambda_reg;
   reg [N-1:0] p_dropped_reg;
   reg [6:0] p_a_frac_reg;
@@ -779,6 +791,8 @@ module dl_chan #(
       p_inv_sigma2_reg <= inv_sigma2;
     end
   end
+
+  wire post_singular_valid;
 
   dl_chan_post #(
       .N_LAYERS(N_LAYERS)
@@ -832,9 +846,7 @@ module dl_chan #(
       .sinr_job(sinr_job),
       .sinr_block(sinr_block),
       .sinr_data(sinr_data),
-      .chan_flag_valid(chan_flag_valid),
-      .chan_flag_job(chan_flag_job),
-      .chan_flag_singular(chan_flag_singular),
+      .singular_valid(post_singular_valid),
       .mfb_done_valid(mfb_done_valid),
       .mfb_done_bank(mfb_done_bank),
       .mfb_done_job(mfb_done_job),
@@ -847,5 +859,23 @@ module dl_chan #(
       .mfb_done_ntiles(mfb_done_ntiles),
       .mfb_done_block(mfb_done_block)
   );
+
+  // Singular blocks of a killed job are not reported, because the job number
+  // may already belong to the next job by the time the block gets here.
+  reg chan_singular_valid_reg;
+  reg [`DL_JOB_W-1:0] chan_singular_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chan_singular_valid_reg <= 1'b0;
+    end else begin
+      chan_singular_valid_reg <= post_singular_valid && !slot_killed_reg[p_slot_reg] &&
+          !(kill_valid_reg && (kill_job_reg == p_job_reg));
+    end
+    chan_singular_job_reg <= p_job_reg;
+  end
+
+  assign chan_singular_valid = chan_singular_valid_reg;
+  assign chan_singular_job   = chan_singular_job_reg;
 
 endmodule

@@ -13,8 +13,8 @@ module dl_chan_coef #(
     input wire rst_n,
 
     input wire start,
-    input wire [4:0] layers,
-    input wire [31:0] qm,
+    input wire [`DL_LAYERS_W-1:0] layers,
+    input wire [`DL_QM_VEC_W-1:0] qm,
     input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] gmat,
     input wire [6*N_LAYERS-1:0] col_shift,
     input wire signed [8:0] gshift,
@@ -38,7 +38,7 @@ module dl_chan_coef #(
 
     output wire lcf_valid,
     output wire [`DL_SLOT_W-1:0] lcf_slot,
-    output wire [4:0] lcf_col,
+    output wire [`DL_COORD_W-1:0] lcf_col,
     output wire [2*N_LAYERS*`DL_GZ_W-1:0] lcf_gcol,
     output wire [`DL_RCP_W-1:0] lcf_rcp_m,
     output wire [`DL_RCP_E_W-1:0] lcf_rcp_e,
@@ -92,7 +92,7 @@ module dl_chan_coef #(
   reg [IDX_W+1:0] returned_reg;
   reg [IDX_W+1:0] column_reg;
   // Layer counts never exceed N_LAYERS
-  wire [4:0] layers_all = layers;
+  wire [`DL_LAYERS_W-1:0] layers_all = layers;
   wire [IDX_W:0] count = layers_all[IDX_W:0];
 
   // G rows with the c exponent bitlen(sum_q (|Re G_mq| + |Im G_mq|) * (M_q - 1)) - 4
@@ -177,7 +177,7 @@ module dl_chan_coef #(
   wire [IDX_W-1:0] column_layer = column_layer_wide[IDX_W-1:0];
   reg lcf_valid_reg;
   wire [7:0] column_wide = {{(6 - IDX_W) {1'b0}}, column_reg};
-  reg [4:0] lcf_col_reg;
+  reg [`DL_COORD_W-1:0] lcf_col_reg;
   reg [2*N*GZ_W-1:0] lcf_gcol_reg;
   reg [M_W+E_W-1:0] lcf_rinv_reg;
 

@@ -19,13 +19,13 @@ module dl_chan_gram #(
     input wire rst_n,
 
     input wire start,
-    input wire [4:0] layers,
-    input wire [5:0] streams,
-    input wire [31:0] qm,
-    input wire [2:0] hentry,
+    input wire [`DL_LAYERS_W-1:0] layers,
+    input wire [`DL_STREAMS_W-1:0] streams,
+    input wire [`DL_QM_VEC_W-1:0] qm,
+    input wire [`DL_HENTRY_W-1:0] hentry,
 
     output wire chan_h_rd,
-    output wire [2:0] chan_h_entry,
+    output wire [`DL_HENTRY_W-1:0] chan_h_entry,
     output wire [5:0] chan_h_beat,
     input wire [`DL_DATA_W-1:0] chan_h_data,
 
@@ -110,10 +110,10 @@ module dl_chan_gram #(
 
   // Block parameters
   // Layer counts never exceed N_LAYERS
-  reg [4:0] layers_reg;
-  reg [5:0] streams_reg;
-  reg [31:0] qm_reg;
-  reg [2:0] hentry_reg;
+  reg [`DL_LAYERS_W-1:0] layers_reg;
+  reg [`DL_STREAMS_W-1:0] streams_reg;
+  reg [`DL_QM_VEC_W-1:0] qm_reg;
+  reg [`DL_HENTRY_W-1:0] hentry_reg;
   reg busy_reg;
 
   wire two_beats = (BEATS_PER_LAYER > 1) && (streams_reg > BEAT_LIMIT);

@@ -12,8 +12,8 @@ module dl_chan_layer #(
     input wire rst_n,
 
     input wire start,
-    input wire [4:0] layers,
-    input wire [31:0] qm,
+    input wire [`DL_LAYERS_W-1:0] layers,
+    input wire [`DL_QM_VEC_W-1:0] qm,
     input wire [6:0] a_frac,
     input wire [N_LAYERS*N_LAYERS*2*48-1:0] amat,
     input wire [N_LAYERS*8-1:0] c_exp,
@@ -67,7 +67,7 @@ module dl_chan_layer #(
     end
   endfunction
 
-  reg [4:0] layers_reg;
+  reg [`DL_LAYERS_W-1:0] layers_reg;
   reg [IDX_W:0] index_reg;
   reg busy_reg;
   reg done_reg;

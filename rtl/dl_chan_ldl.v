@@ -16,7 +16,7 @@ module dl_chan_ldl #(
     input wire rst_n,
 
     input wire start,
-    input wire [4:0] layers,
+    input wire [`DL_LAYERS_W-1:0] layers,
     input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] gmat,
     input wire [N_LAYERS*38-1:0] lambda,
     input wire a_hold,
@@ -40,6 +40,7 @@ module dl_chan_ldl #(
   localparam A_W = 48;
   localparam A_SPAN = 20;
   localparam L_FRAC = 18;
+  localparam PIVOT_DROP = 12;
   localparam N = N_LAYERS;
   localparam IDX_W = $clog2(N_LAYERS);
   localparam GZ_W = `DL_GZ_W;
@@ -59,7 +60,7 @@ module dl_chan_ldl #(
   localparam [L_W-1:0] W_ONE = 26'd262144;
 
   // Layer counts never exceed N_LAYERS
-  reg [4:0] layers_reg;
+  reg [`DL_LAYERS_W-1:0] layers_reg;
   wire [IDX_W:0] count = layers_reg[IDX_W:0];
   wire [8:0] count_wide = {{(8 - IDX_W) {1'b0}}, count};
 
@@ -484,11 +485,11 @@ module dl_chan_ldl #(
       res_re_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_re_reg))};
       res_im_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_im_reg))};
     end
-    // Pivot dropped when D_j <= M_jj >> 16
+    // Pivot dropped when D_j <= M_jj >> 12. M_jj is below 2^31, so 32 bits hold it.
     res_drop_reg <= $signed(
         sat_u(m_full_re - round_l(sum_re_reg))
     ) <= $signed(
-        {{(U_W - 16) {1'b0}}, m_full_re[31:16]}
+        {{(U_W - 32 + PIVOT_DROP) {1'b0}}, m_full_re[31:PIVOT_DROP]}
     );
   end
 

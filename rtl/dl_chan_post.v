@@ -2,7 +2,7 @@
 //
 // We form nu and mu from the diagonal of A, fetch their reciprocals, let the
 // layer unit derive the LLR scales, SINR and normalized rows of A, and then
-// send the dl_soft broadcast, the SINR record and the singular flag. The
+// send the dl_soft broadcast, the SINR record and the singular pulse. The
 // dl_mf bank is committed last. While this stage reads A, the next block's
 // factorization is held before its A phase.
 `include "dl_defs.vh"
@@ -17,13 +17,13 @@ module dl_chan_post #(
     input wire [`DL_JOB_W-1:0] job,
     input wire [`DL_SLOT_W-1:0] slot,
     input wire [1:0] bank,
-    input wire [4:0] layers,
-    input wire [31:0] qm,
-    input wire [15:0] tp,
+    input wire [`DL_LAYERS_W-1:0] layers,
+    input wire [`DL_QM_VEC_W-1:0] qm,
+    input wire [`DL_LAYER_MASK_W-1:0] tp,
     input wire mode,
-    input wire [4:0] cap,
-    input wire [2:0] ntiles,
-    input wire [8:0] block,
+    input wire [`DL_CAP_W-1:0] cap,
+    input wire [`DL_BLOCK_TILES_W-1:0] ntiles,
+    input wire [`DL_PRB_W-1:0] block,
     input wire [N_LAYERS*38-1:0] lambda,
     input wire [N_LAYERS-1:0] dropped,
     input wire [6:0] a_frac,
@@ -62,24 +62,22 @@ module dl_chan_post #(
     output wire sinr_valid,
     input wire sinr_ready,
     output wire [`DL_JOB_W-1:0] sinr_job,
-    output wire [8:0] sinr_block,
+    output wire [`DL_PRB_W-1:0] sinr_block,
     output wire [255:0] sinr_data,
 
-    output wire chan_flag_valid,
-    output wire [`DL_JOB_W-1:0] chan_flag_job,
-    output wire chan_flag_singular,
+    output wire singular_valid,
 
     output wire mfb_done_valid,
     output wire [1:0] mfb_done_bank,
     output wire [`DL_JOB_W-1:0] mfb_done_job,
     output wire [`DL_SLOT_W-1:0] mfb_done_slot,
-    output wire [4:0] mfb_done_layers,
-    output wire [31:0] mfb_done_qm,
-    output wire [15:0] mfb_done_tp,
+    output wire [`DL_LAYERS_W-1:0] mfb_done_layers,
+    output wire [`DL_QM_VEC_W-1:0] mfb_done_qm,
+    output wire [`DL_LAYER_MASK_W-1:0] mfb_done_tp,
     output wire mfb_done_mode,
-    output wire [4:0] mfb_done_cap,
-    output wire [2:0] mfb_done_ntiles,
-    output wire [8:0] mfb_done_block
+    output wire [`DL_CAP_W-1:0] mfb_done_cap,
+    output wire [`DL_BLOCK_TILES_W-1:0] mfb_done_ntiles,
+    output wire [`DL_PRB_W-1:0] mfb_done_block
 );
 
   localparam N = N_LAYERS;
@@ -225,7 +223,7 @@ module dl_chan_post #(
 
   assign mfa_wr_bank = bank;
 
-  // dl_soft broadcast, SINR record and singular flag
+  // dl_soft broadcast, SINR record and singular pulse
   reg [IDX_W:0] out_index_reg;
   reg sinr_sent_reg;
   wire out_scf = (state_reg == PS_OUT) && (out_index_reg < N_COUNT);
@@ -273,15 +271,6 @@ module dl_chan_post #(
   assign sinr_block = block;
   assign sinr_data  = sinr_data_next;
 
-  reg flag_valid_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flag_valid_reg <= 1'b0;
-    end else begin
-      flag_valid_reg <= (state_reg == PS_LAYER) && layer_done;
-    end
-  end
-
   reg [N-1:0] used_mask;
   always @(*) begin
     for (k = 0; k < N; k = k + 1) begin
@@ -289,9 +278,16 @@ module dl_chan_post #(
     end
   end
 
-  assign chan_flag_valid = flag_valid_reg;
-  assign chan_flag_job = job;
-  assign chan_flag_singular = |(dropped & used_mask);
+  reg singular_valid_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      singular_valid_reg <= 1'b0;
+    end else begin
+      singular_valid_reg <= (state_reg == PS_LAYER) && layer_done && (|(dropped & used_mask));
+    end
+  end
+
+  assign singular_valid = singular_valid_reg;
 
   // Sequencing
   reg commit_reg;

@@ -35,12 +35,12 @@ module dl_mf #(
     input wire [1:0] mfb_done_bank,
     input wire [`DL_JOB_W-1:0] mfb_done_job,
     input wire [`DL_SLOT_W-1:0] mfb_done_slot,
-    input wire [4:0] mfb_done_layers,
-    input wire [31:0] mfb_done_qm,
-    input wire [15:0] mfb_done_tp,
+    input wire [`DL_LAYERS_W-1:0] mfb_done_layers,
+    input wire [`DL_QM_VEC_W-1:0] mfb_done_qm,
+    input wire [`DL_LAYER_MASK_W-1:0] mfb_done_tp,
     input wire mfb_done_mode,
-    input wire [4:0] mfb_done_cap,
-    input wire [2:0] mfb_done_ntiles,
+    input wire [`DL_CAP_W-1:0] mfb_done_cap,
+    input wire [`DL_BLOCK_TILES_W-1:0] mfb_done_ntiles,
     input wire mfb_done_killed,
 
     // IQ beats from dl_tile
@@ -62,10 +62,10 @@ module dl_mf #(
     output wire [`DL_TAG_W-1:0] mre_tag,
     output wire [`DL_RE_W-1:0] mre_re,
     output wire mre_mode,
-    output wire [15:0] mre_tp,
-    output wire [31:0] mre_qm,
-    output wire [4:0] mre_layers,
-    output wire [4:0] mre_cap,
+    output wire [`DL_LAYER_MASK_W-1:0] mre_tp,
+    output wire [`DL_QM_VEC_W-1:0] mre_qm,
+    output wire [`DL_LAYERS_W-1:0] mre_layers,
+    output wire [`DL_CAP_W-1:0] mre_cap,
     output wire mre_last_of_block,
     output wire mre_last_of_tile,
     output wire [2*N_LAYERS*`DL_Z_W-1:0] mre_z,
@@ -108,18 +108,31 @@ module dl_mf #(
   reg [1:0] read_bank_reg;
   reg [`DL_JOB_W-1:0] bank_job_reg[0:NB-1];
   reg [`DL_SLOT_W-1:0] bank_slot_reg[0:NB-1];
-  reg [4:0] bank_layers_reg[0:NB-1];
-  reg [31:0] bank_qm_reg[0:NB-1];
-  reg [15:0] bank_tp_reg[0:NB-1];
+  reg [`DL_LAYERS_W-1:0] bank_layers_reg[0:NB-1];
+  reg [`DL_QM_VEC_W-1:0] bank_qm_reg[0:NB-1];
+  reg [`DL_LAYER_MASK_W-1:0] bank_tp_reg[0:NB-1];
   reg bank_mode_reg[0:NB-1];
-  reg [4:0] bank_cap_reg[0:NB-1];
-  reg [2:0] bank_ntiles_reg[0:NB-1];
+  reg [`DL_CAP_W-1:0] bank_cap_reg[0:NB-1];
+  reg [`DL_BLOCK_TILES_W-1:0] bank_ntiles_reg[0:NB-1];
   reg [N*8-1:0] bank_c_shift_reg[0:NB-1];
   reg [N*8-1:0] bank_c_exp_reg[0:NB-1];
   reg [N*8-1:0] bank_x_shift_reg[0:NB-1];
   reg [NB-1:0] bank_killed_reg;
 
   assign mfb_free = ~bank_full_reg;
+
+  // Kill broadcast, registered on entry
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+    end else begin
+      kill_valid_reg <= kill_valid;
+    end
+    kill_job_reg <= kill_job;
+  end
 
   always @(posedge clk) begin
     if (mfg_wr_valid) begin
@@ -236,7 +249,7 @@ module dl_mf #(
   reg [CTX_W-1:0] t_ptr_reg;
   reg [CTX_W-1:0] gd_ptr_reg;
   reg [CTX_W-1:0] retire_ptr_reg;
-  reg [2:0] tiles_done_reg;
+  reg [`DL_BLOCK_TILES_W-1:0] tiles_done_reg;
   reg in_re_reg;
 
   // Array arbitration: A product first, then G_T x_T, then IQ beats
@@ -245,15 +258,15 @@ module dl_mf #(
   wire t_skip = ctx_valid_reg[t_ptr_reg] && (ctx_state_reg[t_ptr_reg] >= CS_GD);
   wire x_skip = !x_ready && ctx_valid_reg[x_ptr_reg] && (ctx_state_reg[x_ptr_reg] == CS_DONE);
   wire bank_ready = bank_full_reg[read_bank_reg];
-  // dl_tile holds back every beat of a killed tile after the kill cycle
-  wire iq_killed = kill_valid && (kill_job == iq_job);
+  // dl_tile holds back every beat of a killed tile from the kill cycle on
+  wire iq_killed = kill_valid_reg && (kill_job_reg == iq_job);
   wire context_free = in_re_reg || !ctx_valid_reg[alloc_ptr_reg];
   // An RE whose job is killed between its beats is abandoned, and its context
   // retires as a dropped entry so the pointers behind it keep moving
   wire abandon = in_re_reg && (ctx_killed_reg[alloc_ptr_reg] ||
-      (kill_valid && (kill_job == ctx_job_reg[alloc_ptr_reg])));
+      (kill_valid_reg && (kill_job_reg == ctx_job_reg[alloc_ptr_reg])));
   wire bank_dead = bank_killed_reg[read_bank_reg] ||
-      (kill_valid && (kill_job == bank_job_reg[read_bank_reg]));
+      (kill_valid_reg && (kill_job_reg == bank_job_reg[read_bank_reg]));
   wire beat_go = iq_valid && !iq_killed && bank_ready && !bank_dead && context_free && !x_ready && !t_ready &&
       !abandon;
   wire iq_drop = iq_valid && iq_killed;
@@ -294,7 +307,7 @@ module dl_mf #(
   end
 
   // x of transform-precoded layers only, as the G_T x_T operand
-  wire [15:0] t_tp = bank_tp_reg[ctx_bank_reg[t_ptr_reg]] & below_layers(
+  wire [`DL_LAYER_MASK_W-1:0] t_tp = bank_tp_reg[ctx_bank_reg[t_ptr_reg]] & below_layers(
       bank_layers_reg[ctx_bank_reg[t_ptr_reg]]
   );
 
@@ -402,9 +415,9 @@ module dl_mf #(
   reg [CTX_W-1:0] ct_stage_ctx_reg;
   reg [1:0] ct_stage_bank_reg;
   reg [2*N*C_W-1:0] ct_stage_c_reg;
-  wire [15:0] res_tp = bank_tp_reg[res_bank];
-  wire [4:0] res_layers = bank_layers_reg[res_bank];
-  wire [31:0] res_qm = bank_qm_reg[res_bank];
+  wire [`DL_LAYER_MASK_W-1:0] res_tp = bank_tp_reg[res_bank];
+  wire [`DL_LAYERS_W-1:0] res_layers = bank_layers_reg[res_bank];
+  wire [`DL_QM_VEC_W-1:0] res_qm = bank_qm_reg[res_bank];
   wire [N*SUM_W-1:0] beat_sum_re;
   wire [N*SUM_W-1:0] beat_sum_im;
   wire [2*N*C_W-1:0] c_next;
@@ -438,10 +451,11 @@ module dl_mf #(
       .gtx_next(gtx_next)
   );
 
-  wire needs_t = bank_mode_reg[res_bank] && ((res_tp & below_layers(res_layers)) != 16'd0);
+  wire [`DL_LAYER_MASK_W-1:0] res_tp_used = res_tp & below_layers(res_layers);
+  wire needs_t = bank_mode_reg[res_bank] && (|res_tp_used);
 
-  function automatic [15:0] below_layers;
-    input [4:0] limit;
+  function automatic [`DL_LAYER_MASK_W-1:0] below_layers;
+    input [`DL_LAYERS_W-1:0] limit;
     integer t;
     begin
       for (t = 0; t < 16; t = t + 1) begin
@@ -519,9 +533,15 @@ module dl_mf #(
   // Context bookkeeping
   wire retire_ready = ctx_valid_reg[retire_ptr_reg] && (ctx_state_reg[retire_ptr_reg] == CS_DONE);
   reg out_valid_reg;
-  wire out_take = !out_valid_reg || mre_ready;
+  reg [`DL_JOB_W-1:0] out_job_reg;
+  // An RE of the killed job can reach the output register in the kill cycle
+  // itself, so the output is masked in the cycle after
+  wire out_killed = kill_valid_reg && (kill_job_reg == out_job_reg);
+  wire out_live = out_valid_reg && !out_killed;
+  wire out_take = !out_live || mre_ready;
   wire retire = retire_ready && out_take;
-  wire retire_drop = ctx_killed_reg[retire_ptr_reg] || (kill_valid && (ctx_job_reg[retire_ptr_reg] == kill_job));
+  wire retire_drop = ctx_killed_reg[retire_ptr_reg] ||
+      (kill_valid_reg && (ctx_job_reg[retire_ptr_reg] == kill_job_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -570,7 +590,7 @@ module dl_mf #(
       ctx_tag_reg[beat_ctx] <= iq_tag;
       ctx_re_reg[beat_ctx] <= iq_re;
       ctx_beats_reg[beat_ctx] <= 1'b0;
-      ctx_killed_reg[beat_ctx] <= kill_valid && (kill_job == iq_job);
+      ctx_killed_reg[beat_ctx] <= kill_valid_reg && (kill_job_reg == iq_job);
       ctx_gtx_reg[beat_ctx] <= {(2 * N * Z_W) {1'b0}};
     end
     if (beat_go && iq_last) begin
@@ -620,9 +640,9 @@ module dl_mf #(
       ctx_killed_reg[alloc_ptr_reg] <= 1'b1;
       ctx_last_block_reg[alloc_ptr_reg] <= 1'b0;
     end
-    if (kill_valid) begin
+    if (kill_valid_reg) begin
       for (k = 0; k < CTX; k = k + 1) begin
-        if (ctx_valid_reg[k] && (ctx_job_reg[k] == kill_job)) begin
+        if (ctx_valid_reg[k] && (ctx_job_reg[k] == kill_job_reg)) begin
           ctx_killed_reg[k] <= 1'b1;
         end
       end
@@ -636,13 +656,13 @@ module dl_mf #(
     if (!rst_n) begin
       bank_full_reg   <= {NB{1'b0}};
       read_bank_reg   <= 2'd0;
-      tiles_done_reg  <= 3'd0;
+      tiles_done_reg  <= {`DL_BLOCK_TILES_W{1'b0}};
       bank_killed_reg <= {NB{1'b0}};
     end else begin
       // Kill marks stay with the bank, so a job slot can be reused while a
       // killed block of its previous job still waits here
       for (k = 0; k < NB; k = k + 1) begin
-        if (kill_valid && bank_full_reg[k] && (bank_job_reg[k] == kill_job)) begin
+        if (kill_valid_reg && bank_full_reg[k] && (bank_job_reg[k] == kill_job_reg)) begin
           bank_killed_reg[k] <= 1'b1;
         end
       end
@@ -651,14 +671,14 @@ module dl_mf #(
         bank_killed_reg[mfb_done_bank] <= mfb_done_killed;
       end
       if (tile_end) begin
-        tiles_done_reg <= block_end ? 3'd0 : tiles_done_reg + 1'b1;
+        tiles_done_reg <= block_end ? {`DL_BLOCK_TILES_W{1'b0}} : tiles_done_reg + 1'b1;
       end
       if (block_end || bank_killed) begin
         read_bank_reg <= read_bank_reg + 1'b1;
       end
       if (bank_killed) begin
         bank_full_reg[read_bank_reg] <= 1'b0;
-        tiles_done_reg <= 3'd0;
+        tiles_done_reg <= {`DL_BLOCK_TILES_W{1'b0}};
       end
       if (release_last) begin
         bank_full_reg[ctx_bank_reg[retire_ptr_reg]] <= 1'b0;
@@ -667,15 +687,14 @@ module dl_mf #(
   end
 
   // Output register
-  reg [`DL_JOB_W-1:0] out_job_reg;
   reg [`DL_SLOT_W-1:0] out_slot_reg;
   reg [`DL_TAG_W-1:0] out_tag_reg;
   reg [`DL_RE_W-1:0] out_re_reg;
   reg out_mode_reg;
-  reg [15:0] out_tp_reg;
-  reg [31:0] out_qm_reg;
-  reg [4:0] out_layers_reg;
-  reg [4:0] out_cap_reg;
+  reg [`DL_LAYER_MASK_W-1:0] out_tp_reg;
+  reg [`DL_QM_VEC_W-1:0] out_qm_reg;
+  reg [`DL_LAYERS_W-1:0] out_layers_reg;
+  reg [`DL_CAP_W-1:0] out_cap_reg;
   reg out_last_block_reg;
   reg out_last_tile_reg;
   reg [2*N*Z_W-1:0] out_z_reg;
@@ -688,8 +707,6 @@ module dl_mf #(
       out_valid_reg <= 1'b0;
     end else if (out_take) begin
       out_valid_reg <= retire && !retire_drop;
-    end else if (kill_valid && (kill_job == out_job_reg)) begin
-      out_valid_reg <= 1'b0;
     end
     if (retire && out_take) begin
       out_job_reg <= ctx_job_reg[retire_ptr_reg];
@@ -709,7 +726,7 @@ module dl_mf #(
     end
   end
 
-  assign mre_valid = out_valid_reg;
+  assign mre_valid = out_live;
   assign mre_job = out_job_reg;
   assign mre_slot = out_slot_reg;
   assign mre_tag = out_tag_reg;

@@ -18,9 +18,9 @@ module dl_mf_result #(
     input wire [2*N_LAYERS*`DL_C_W-1:0] c_in,
     input wire [N_LAYERS*8-1:0] c_exp_in,
     input wire [N_LAYERS*8-1:0] x_shift,
-    input wire [4:0] layers,
-    input wire [15:0] tp,
-    input wire [31:0] qm,
+    input wire [`DL_LAYERS_W-1:0] layers,
+    input wire [`DL_LAYER_MASK_W-1:0] tp,
+    input wire [`DL_QM_VEC_W-1:0] qm,
 
     output reg [N_LAYERS*SUM_W-1:0] beat_sum_re,
     output reg [N_LAYERS*SUM_W-1:0] beat_sum_im,

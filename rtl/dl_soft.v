@@ -34,10 +34,10 @@ module dl_soft #(
     input wire [`DL_TAG_W-1:0] lre_tag,
     input wire [`DL_RE_W-1:0] lre_re,
     input wire lre_mode,
-    input wire [15:0] lre_tp,
-    input wire [31:0] lre_qm,
-    input wire [4:0] lre_layers,
-    input wire [4:0] lre_cap,
+    input wire [`DL_LAYER_MASK_W-1:0] lre_tp,
+    input wire [`DL_QM_VEC_W-1:0] lre_qm,
+    input wire [`DL_LAYERS_W-1:0] lre_layers,
+    input wire [`DL_CAP_W-1:0] lre_cap,
     input wire lre_last_of_block,
     input wire lre_last_of_tile,
     input wire [N_LANES*`DL_Z_W-1:0] lre_z,
@@ -45,7 +45,7 @@ module dl_soft #(
     input wire [N_LANES*`DL_X_W-1:0] lre_x,
     input wire lre_searched,
     input wire lre_degraded,
-    input wire [4:0] lre_iters,
+    input wire [`DL_ITERS_W-1:0] lre_iters,
 
     // LLRs to dl_tile
     output wire llr_valid,
@@ -60,7 +60,7 @@ module dl_soft #(
 
     output reg racc_valid,
     output reg [`DL_JOB_W-1:0] racc_job,
-    output reg [4:0] racc_iters,
+    output reg [`DL_ITERS_W-1:0] racc_iters,
     output reg racc_degraded,
 
     input wire kill_valid,
@@ -85,7 +85,21 @@ module dl_soft #(
   localparam QUEUE_SPACE = QUEUE_DEPTH + 2;
   localparam integer LAST_LAYER_INDEX = N_LAYERS - 1;
   localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
-  localparam [4:0] LAYER_COUNT = N_LAYERS[4:0];
+  localparam [`DL_LAYERS_W-1:0] LAYER_COUNT = N_LAYERS[`DL_LAYERS_W-1:0];
+
+  // Kill broadcast, registered on entry. Work of the job that moves on in the
+  // kill cycle itself is caught by the job compares in the cycle after.
+  reg kill_valid_reg;
+  reg [JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+    end else begin
+      kill_valid_reg <= kill_valid;
+    end
+    kill_job_reg <= kill_job;
+  end
 
   // Coefficient broadcast, gathered into one row per slot
   reg scf_valid_reg;
@@ -143,18 +157,18 @@ module dl_soft #(
   reg [SLOT_W-1:0] hold_slot_reg;
   reg [`DL_TAG_W-1:0] hold_tag_reg;
   reg [`DL_RE_W-1:0] hold_re_reg;
-  reg [15:0] hold_tp_reg;
-  reg [31:0] hold_qm_reg;
-  reg [4:0] hold_layers_reg;
+  reg [`DL_LAYER_MASK_W-1:0] hold_tp_reg;
+  reg [`DL_QM_VEC_W-1:0] hold_qm_reg;
+  reg [`DL_LAYERS_W-1:0] hold_layers_reg;
   reg hold_last_reg;
   reg [N_LANES*Z_W-1:0] hold_z_reg;
   reg [N_LANES*D_W-1:0] hold_d_reg;
   reg [N_LANES*X_W-1:0] hold_x_reg;
   reg hold_searched_reg;
   reg hold_degraded_reg;
-  reg [4:0] hold_iters_reg;
+  reg [`DL_ITERS_W-1:0] hold_iters_reg;
 
-  wire hold_killed = kill_valid && (kill_job == hold_job_reg);
+  wire hold_killed = kill_valid_reg && (kill_job_reg == hold_job_reg);
   wire issue = hold_valid_reg && !hold_killed;
 
   // Space check: REs in flight plus queued results must fit the queue
@@ -191,7 +205,7 @@ module dl_soft #(
       hold_valid_reg <= 1'b0;
       hold_pass_reg  <= 1'b0;
     end else if (lre_accept) begin
-      hold_valid_reg <= !(kill_valid && (kill_job == lre_job));
+      hold_valid_reg <= !(kill_valid_reg && (kill_job_reg == lre_job));
       hold_pass_reg  <= 1'b0;
     end else if (hold_killed || hold_pass_reg) begin
       hold_valid_reg <= 1'b0;
@@ -261,7 +275,7 @@ module dl_soft #(
   endgenerate
 
   // Control beside the coordinate units
-  localparam TAGS_W = JOB_W + SLOT_W + `DL_TAG_W + `DL_RE_W + 5 + 1 + 5 + 1;
+  localparam TAGS_W = JOB_W + SLOT_W + `DL_TAG_W + `DL_RE_W + `DL_LAYERS_W + 1 + `DL_ITERS_W + 1;
 
   reg [TAGS_W*LATENCY-1:0] pipe_tags_reg;
   wire [TAGS_W-1:0] hold_tags = {
@@ -282,9 +296,9 @@ module dl_soft #(
       pipe_valid_reg <= {LATENCY{1'b0}};
     end else begin
       pipe_valid_reg <= {pipe_valid_reg[LATENCY-1:1], issue};
-      if (kill_valid) begin
+      if (kill_valid_reg) begin
         for (k = 1; k < LATENCY; k = k + 1) begin
-          if (pipe_tags_reg[(k-1)*TAGS_W+TAGS_W-1-:JOB_W] == kill_job) begin
+          if (pipe_tags_reg[(k-1)*TAGS_W+TAGS_W-1-:JOB_W] == kill_job_reg) begin
             pipe_valid_reg[k+1] <= 1'b0;
           end
         end
@@ -302,8 +316,8 @@ module dl_soft #(
   wire out_pass = pipe_pass_reg[LATENCY];
   wire [TAGS_W-1:0] out_tags = pipe_tags_reg[TAGS_W*LATENCY-1-:TAGS_W];
   wire [JOB_W-1:0] out_job = out_tags[TAGS_W-1-:JOB_W];
-  wire out_killed = kill_valid && (kill_job == out_job);
-  wire [4:0] out_layers = out_tags[TAGS_W-JOB_W-SLOT_W-`DL_TAG_W-`DL_RE_W-1-:5];
+  wire out_killed = kill_valid_reg && (kill_job_reg == out_job);
+  wire [`DL_LAYERS_W-1:0] out_layers = out_tags[TAGS_W-JOB_W-SLOT_W-`DL_TAG_W-`DL_RE_W-1-:`DL_LAYERS_W];
 
   reg [N_LAYERS*32-1:0] real_llr_reg;
 
@@ -317,7 +331,7 @@ module dl_soft #(
 
   generate
     for (l = 0; l < N_LAYERS; l = l + 1) begin : g_merge
-      localparam [4:0] LAYER = l;
+      localparam [`DL_LAYERS_W-1:0] LAYER = l;
       wire used = (LAYER < out_layers);
       genvar i;
       for (i = 0; i < 4; i = i + 1) begin : g_bit
@@ -348,15 +362,15 @@ module dl_soft #(
       .m_ready(llr_ready),
       .m_data(queue_data),
       .used(queue_used),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job)
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg)
   );
 
   wire [JOB_W-1:0] queue_job;
   wire [SLOT_W-1:0] queue_slot;
-  wire [4:0] queue_layers;
+  wire [`DL_LAYERS_W-1:0] queue_layers;
   wire queue_last;
-  wire [4:0] queue_iters;
+  wire [`DL_ITERS_W-1:0] queue_iters;
   wire queue_degraded;
 
   assign {

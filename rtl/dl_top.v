@@ -383,11 +383,13 @@ module dl_top #(
   // STATUS.idle also waits for a completion record still queued in dl_cmpl.
   wire block_idle = dma_idle && cmpl_idle;
 
-  // No unit takes the block budget or the singular-block flag, so they end here.
+  // No unit takes the block budget, so it ends here.
   wire [31:0] unused_blk_budget;
-  wire unused_chan_flag_valid;
-  wire [`DL_JOB_W-1:0] unused_chan_flag_job;
-  wire unused_chan_flag_singular;
+
+  // Singular blocks, one pulse per block, for the completion record
+  wire chan_singular_valid;
+  wire [`DL_JOB_W-1:0] chan_singular_job;
+  wire unused_chan_singular = ^{chan_singular_valid, chan_singular_job};
 
   dl_regs #(
       .N_STREAMS(N_STREAMS),
@@ -832,9 +834,8 @@ module dl_top #(
       .sinr_job(sinr_job),
       .sinr_block(sinr_block),
       .sinr_data(sinr_data),
-      .chan_flag_valid(unused_chan_flag_valid),
-      .chan_flag_job(unused_chan_flag_job),
-      .chan_flag_singular(unused_chan_flag_singular),
+      .chan_singular_valid(chan_singular_valid),
+      .chan_singular_job(chan_singular_job),
       .mfb_free(mfb_free),
       .mfh_wr_valid(mfh_wr_valid),
       .mfh_wr_bank(mfh_wr_bank),

@@ -9,7 +9,7 @@ import pytest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from dlmodel import constants as K  # noqa: E402
-from dlmodel import double, fixed  # noqa: E402
+from dlmodel import double, fixed, gen  # noqa: E402
 
 
 def rayleigh_block(rng, layers, streams, q, snr_db, res, agc=4096):
@@ -214,6 +214,76 @@ def test_singular_block_zero_noise():
         llr = fixed.soft_re(coef, x, res['d'], res['z'], use_search, qm, 0, 16)
         assert [len(v) for v in llr] == [K.QM_BITS[q] for q in qm]
         assert all(np.abs(v.astype(int)).max() <= 127 for v in llr)
+
+
+def pivot_ratio(coef, l):
+    """D_l / M_ll of a kept pivot, from its reciprocal."""
+    m, e = coef['pivot'][l]
+    return (1 << e) / m / int(coef['g'][l, l])
+
+
+def test_equal_columns_zero_noise_flagged():
+    # Block 1 of the top case singular_zero_noise: layers 0 and 1 share one column
+    qm = [1, 1, 2, 0]
+    jd = gen.make_job(116, streams=8, layers=4, qm=qm, prb_count=2, symbols=1, snr_db=12, singular_blocks=(1,))
+    assert jd.noise[1] == 0
+    coef = fixed.chan_block(jd.h[1], 0, qm, 0, 4, 8, n_layers=4)
+    assert coef['singular']
+    assert coef['dropped'] == [False, True, False, False]
+    assert coef['pivot'][1] == (0, 0) and int(coef['g'][1, 1]) == 1839400
+    assert not fixed.chan_block(jd.h[0], jd.noise[0], qm, 0, 4, 8, n_layers=4)['singular']
+
+    # Defined outputs of the dropped layer
+    a_re, a_im = coef['a']
+    assert not a_re[1].any() and not a_im[1].any() and not a_re[:, 1].any() and not a_im[:, 1].any()
+    assert coef['mu'][1] == 1
+    assert coef['sinr_record'][1] == (-18492) & 0xFFFF
+    rng = np.random.default_rng(5)
+    y = rng.integers(-20000, 20000, 8) + 1j * rng.integers(-20000, 20000, 8)
+    z0, d0, x = fixed.mf_re(coef, y, 0, 0)
+    assert x[1] == 0 and x[5] == 0
+    llr = fixed.soft_re(coef, x, d0, z0, False, qm, 0, 4)
+    assert not llr[1].any()
+
+
+def test_copied_columns_always_flagged():
+    rng = np.random.default_rng(21)
+    for trial in range(200):
+        layers = int(rng.integers(2, 17))
+        streams = int(rng.integers(layers, 33))
+        level = 10 ** rng.uniform(0.3, 4.2)
+        h = (rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams))) * level
+        h = np.clip(np.rint(h.real), -32767, 32767) + 1j * np.clip(np.rint(h.imag), -32767, 32767)
+        j = int(rng.integers(1, layers))
+        h[j] = h[int(rng.integers(0, j))] * (1 if trial % 2 else -1)
+        qm = [int(q) for q in rng.integers(0, 4, layers)]
+        coef = fixed.chan_block(h, 0, qm, 0, layers, streams)
+        assert coef['dropped'] == [l == j for l in range(layers)], trial
+
+
+def test_near_singular_block_not_flagged():
+    # Layer 1 is layer 0 plus a small offset, so its pivot keeps about 2^-10 of its diagonal
+    rng = np.random.default_rng(31)
+    h = rng.integers(-3000, 3000, (4, 16)) + 1j * rng.integers(-3000, 3000, (4, 16))
+    h[1] = h[0] + rng.integers(-100, 100, 16) + 1j * rng.integers(-100, 100, 16)
+    qm = [0, 0, 1, 1]
+    coef = fixed.chan_block(h, 0, qm, 0, 4, 16, n_layers=4)
+    assert not coef['singular']
+    assert 2 ** -11 < pivot_ratio(coef, 1) < 2 ** -9
+
+    # Without noise the MMSE estimate still slices to the sent symbols
+    bits = rng.integers(0, 2, (48, 12))
+    sent = np.zeros((48, 4), dtype=complex)
+    for l, q in enumerate(qm):
+        for r in range(48):
+            re, im = nr_value(list(bits[r, :K.QM_BITS[q]]))
+            sent[r, l] = re + 1j * im
+    scale = np.array([1 / np.sqrt(K.ENERGY[q]) for q in qm])
+    y = (sent * scale) @ h
+    y = np.rint(y.real) + 1j * np.rint(y.imag)
+    z0, d0, x = fixed.mf_batch(coef, y, 1, 0)
+    assert np.array_equal(d0[:, :4], sent.real.astype(np.int64))
+    assert np.array_equal(d0[:, 4:], sent.imag.astype(np.int64))
 
 
 def test_zero_channel_and_unused_layers():

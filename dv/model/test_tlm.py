@@ -190,6 +190,15 @@ def test_model_small_budget():
     assert all(r[3] == 16 for r in job.re_results)
 
 
+def test_singular_block_sets_completion_flag():
+    case = mkcases.BUILDERS['singular_zero_noise']()
+    comp = case.block.records[0][3].completion
+    assert comp.status == 0
+    assert comp.words()[0] >> 25 & 1 == 1 and comp.words()[0] >> 24 & 1 == 0
+    case = mkcases.BUILDERS['las_mixed_qm']()
+    assert case.block.records[0][3].completion.words()[0] >> 25 & 1 == 0
+
+
 def test_budget_mid_tile():
     case = mkcases.BUILDERS['budget_midtile']()
     job = case.block.records[0][3]

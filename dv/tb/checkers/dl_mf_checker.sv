@@ -58,6 +58,13 @@ module dl_mf_checker #(
       {mre_job, mre_slot, mre_tag, mre_re, mre_last_of_block, mre_z, mre_d, mre_x}
   ));
 
+  // dl_mf registers the kill, so an RE of the job can still be offered in the
+  // kill cycle but never in the cycle after
+  a_mre_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |=> !(mre_valid && mre_job == $past(
+      kill_job
+  )));
+
   // dl_chan writes and commits only banks that hold no live block
   a_h_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) mfh_wr_valid |-> !bank_full_reg[mfh_wr_bank]);

@@ -43,6 +43,9 @@ module dl_soft_checker #(
       {llr_job, llr_tag, llr_re, llr_data}
   )));
 
+  a_llr_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_valid |-> !llr_killed);
+
   // LLR bytes never take the value -128
   logic clip_ok;
   always_comb begin
@@ -107,13 +110,14 @@ module dl_soft_checker #(
 
 endmodule
 
+// The checker follows the kill as dl_soft registers it on entry
 bind dl_soft dl_soft_checker #(
     .N_LAYERS(N_LAYERS)
 ) u_dl_soft_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .kill_valid(kill_valid),
-    .kill_job(kill_job),
+    .kill_valid(kill_valid_reg),
+    .kill_job(kill_job_reg),
     .scf_valid(scf_valid),
     .scf_slot(scf_slot),
     .lre_valid(lre_valid),

@@ -66,7 +66,8 @@ def block_items(coef, cmd, n_layers, entry):
 
     record = [int(v) for v in coef["sinr_record"]] + [0] * (16 - n)
     items.append((K_SINR, pack([(cmd["job"], 4), (cmd["block"], 9)] + [(v, 16) for v in reversed(record)])))
-    items.append((K_FLAG, pack([(cmd["job"], 4), (1 if coef["singular"] else 0, 1)])))
+    if coef["singular"]:
+        items.append((K_FLAG, cmd["job"]))
 
     hs_re, hs_im = coef["hs"]
     beats = 2 if streams > 16 else 1

@@ -72,9 +72,8 @@ module tb_dl_chan;
   logic [8:0] sinr_block;
   logic [255:0] sinr_data;
 
-  logic chan_flag_valid;
-  logic [3:0] chan_flag_job;
-  logic chan_flag_singular;
+  logic chan_singular_valid;
+  logic [3:0] chan_singular_job;
 
   logic [3:0] mfb_free;
   logic mfh_wr_valid;
@@ -131,6 +130,8 @@ module tb_dl_chan;
       .hdone_entry(hdone_entry),
       .slot_free_valid(slot_free_valid),
       .slot_free_slot(slot_free_slot),
+      .kill_valid(1'b0),
+      .kill_job(4'd0),
       .lcf_valid(lcf_valid),
       .lcf_slot(lcf_slot),
       .lcf_col(lcf_col),
@@ -152,9 +153,8 @@ module tb_dl_chan;
       .sinr_job(sinr_job),
       .sinr_block(sinr_block),
       .sinr_data(sinr_data),
-      .chan_flag_valid(chan_flag_valid),
-      .chan_flag_job(chan_flag_job),
-      .chan_flag_singular(chan_flag_singular),
+      .chan_singular_valid(chan_singular_valid),
+      .chan_singular_job(chan_singular_job),
       .mfb_free(mfb_free),
       .mfh_wr_valid(mfh_wr_valid),
       .mfh_wr_bank(mfh_wr_bank),
@@ -321,7 +321,7 @@ module tb_dl_chan;
                    }), scf_slot, 1);
       if (sinr_valid && sinr_ready)
         check_item(K_SINR, WIDE'({sinr_job, sinr_block, sinr_data}), 3'd0, 0);
-      if (chan_flag_valid) check_item(K_FLAG, WIDE'({chan_flag_job, chan_flag_singular}), 3'd0, 0);
+      if (chan_singular_valid) check_item(K_FLAG, WIDE'(chan_singular_job), 3'd0, 0);
       if (mfh_wr_valid)
         check_item(K_MFH, WIDE'({mfh_wr_row, mfh_wr_beat, mfh_wr_data}), {1'b0, mfh_wr_bank}, 2);
       if (mfg_wr_valid) check_item(K_MFG, WIDE'({mfg_wr_row, mfg_wr_data}), {1'b0, mfg_wr_bank}, 2);
