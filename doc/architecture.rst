@@ -114,6 +114,12 @@ taken for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
 committed and dl_mf has let it go.
 
+dl_chan, dl_mf and dl_soft register the kill broadcast where it enters and act
+on it one cycle later. Work of the job that moves on in the kill cycle itself
+is caught then, because the marks and the job compares of that cycle cover
+every entry the work can have reached, and the output valids of dl_mf and
+dl_soft are masked against the registered kill.
+
 Each engine keeps its own copy of G for all eight slots, because it reads one
 column of G every cycle and the coefficients are broadcast only once per
 block. Only the columns of the real parts are stored. Column N+l is column l

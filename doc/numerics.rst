@@ -238,8 +238,8 @@ other layers are computed as usual. dl_chan reports every block with at least on
 among the used layers to the completion of its job, which sets C0[25].
 
 With noise above zero, D_j is at least about Λ_j, so only a nearly singular channel at very high
-SNR, or zero noise, drops a pivot. The rule catches a layer that copies one earlier column,
-scaled by any factor. A layer that is a combination of several earlier layers that are themselves
+SNR, or zero noise, drops a pivot. The rule catches a layer that repeats one earlier column,
+also negated or doubled. A layer that is a combination of several earlier layers that are themselves
 badly conditioned can keep a larger pivot from the rounding of those layers, and is then not
 flagged. It is still factored with bounded words, only its estimate is poor.
 

@@ -171,17 +171,21 @@ Corner cases of the requirements
      - passing
    * - unit_chan_singular
      - A singular block with zero noise variance gives the defined finite
-       outputs and the singular flag. Run as the directed block of
-       unit_chan_full and unit_chan_reduced with equal columns and zero noise,
-       and in the model by pytest
-       ``test_numerics.py::test_singular_block_zero_noise``.
+       outputs and one chan_singular_valid pulse with its job. Run as the
+       directed block of unit_chan_full and unit_chan_reduced with equal
+       columns and zero noise. In the model, pytest ``test_numerics.py`` checks
+       the equal columns of singular_zero_noise, 200 random blocks with one
+       copied or negated column, a near-singular block that must not be
+       flagged, and a block with three dependent columns.
      - unit
      - passing
    * - top_singular_zero_noise
      - The same block in a job completes with C0[25] set and bit-exact LLRs.
-       Run as top case singular_zero_noise (8x4, block 1 singular).
+       Run as top case singular_zero_noise (8x4, block 1 singular). It fails
+       until dl_jobq takes the pulse and sets C0[25], and is listed in
+       ``dv/known_failures.txt``.
      - top
-     - passing
+     - failing
    * - unit_las_budget_mid_tile
      - The budget runs out in the middle of a tile. Allowances and degraded REs
        match the model. Pytest ``test_tlm.py::test_budget_mid_tile`` checks

@@ -14,6 +14,10 @@ from dlmodel import fixed  # noqa: E402
 K_LCF, K_SCF, K_SINR, K_FLAG, K_MFH, K_DONE, K_HDONE, K_MFG, K_MFA = range(9)
 SIZES = {"full": (32, 16), "reduced": (16, 4)}
 
+# Killed blocks take a job of their own, so the kill hits no other block
+KILL_NONE, KILL_EARLY, KILL_COMMIT = range(3)
+KILL_JOB = 15
+
 
 def pack(fields):
     """fields: (value, width) pairs, most significant first."""
@@ -66,7 +70,7 @@ def block_items(coef, cmd, n_layers, entry):
 
     record = [int(v) for v in coef["sinr_record"]] + [0] * (16 - n)
     items.append((K_SINR, pack([(cmd["job"], 4), (cmd["block"], 9)] + [(v, 16) for v in reversed(record)])))
-    if coef["singular"]:
+    if coef["singular"] and cmd["kill"] != KILL_EARLY:
         items.append((K_FLAG, cmd["job"]))
 
     hs_re, hs_im = coef["hs"]
@@ -117,6 +121,7 @@ def make_blocks(rng, n_streams, n_layers):
     plan.append(dict(shape=full, qm=[0, 3] * (n_layers // 2), noise=noise_for(3000, 25), level=3000, gap=0, hold=5))
     plan.append(dict(shape=full, qm=qms(n_layers), noise=0, level=2000, gap=3, hold=5))
     plan.append(dict(shape=full, qm=qms(n_layers), noise=0, level=2000, gap=0, hold=5, equal=True))
+    plan.append(dict(shape=full, qm=qms(n_layers), noise=0, level=2000, gap=0, hold=5, equal=True, kill=KILL_EARLY))
     plan.append(dict(shape=full, qm=qms(n_layers), noise=noise_for(20, 10), level=20, gap=7, hold=5))
     plan.append(dict(shape=full, qm=qms(n_layers), noise=noise_for(30000, 30), level=30000, gap=0, hold=5))
     plan.append(dict(shape=full, qm=qms(n_layers), noise=0xFFFFFFFF, level=100, gap=0, hold=5))
@@ -128,8 +133,9 @@ def make_blocks(rng, n_streams, n_layers):
     for i in range(9):
         plan.append(dict(shape=full, qm=qms(n_layers), noise=noise_for(800, 18), level=800, gap=0,
                          hold=6000 if i < 8 else 5))
-    for _ in range(3):
-        plan.append(dict(shape=full, qm=qms(n_layers), noise=noise_for(1500, 22), level=1500, gap=0, hold=5))
+    for i in range(3):
+        plan.append(dict(shape=full, qm=qms(n_layers), noise=noise_for(1500, 22), level=1500, gap=0, hold=5,
+                         kill=KILL_COMMIT if i == 1 else KILL_NONE))
     return plan
 
 
@@ -149,7 +155,9 @@ def main():
         qm = spec["qm"]
         qm_word = sum(q << (2 * l) for l, q in enumerate(qm))
         tp = int(rng.integers(0, 1 << layers))
-        cmd = dict(job=int(rng.integers(0, 16)), cell=int(rng.integers(0, 8)), layers=layers, streams=streams,
+        kill = spec.get("kill", KILL_NONE)
+        job = KILL_JOB if kill != KILL_NONE else int(rng.integers(0, KILL_JOB))
+        cmd = dict(job=job, kill=kill, cell=int(rng.integers(0, 8)), layers=layers, streams=streams,
                    qm_word=qm_word, tp=tp, mode=int(rng.integers(0, 2)), cap=int(rng.integers(1, 17)),
                    noise=spec["noise"], ntiles=int(rng.integers(1, 5)), block=int(rng.integers(0, 512)))
         hi, hq = random_h(rng, layers, streams, spec["level"], spec.get("equal", False))
@@ -157,9 +165,9 @@ def main():
         if args.only is not None and b != args.only:
             continue
         coef = fixed.chan_block((hi, hq), cmd["noise"], qm, tp, layers, streams, n_layers=n_layers)
-        lines.append("B %x %x %x %x %x %x %x %x %x %x %x %d %d %d" % (
+        lines.append("B %x %x %x %x %x %x %x %x %x %x %x %d %d %d %d" % (
             cmd["job"], cmd["cell"], layers, streams, qm_word, tp, cmd["mode"], cmd["cap"], cmd["noise"],
-            cmd["ntiles"], cmd["block"], spec["gap"], spec["hold"], len(beats)))
+            cmd["ntiles"], cmd["block"], spec["gap"], spec["hold"], len(beats), kill))
         for i, beat in enumerate(beats):
             lines.append("H %d %x" % (i, beat))
         for kind, value in block_items(coef, cmd, n_layers, b % 8):

@@ -17,6 +17,8 @@ module tb_dl_chan;
   localparam int NKINDS = 9;
   localparam int K_LCF = 0, K_SCF = 1, K_SINR = 2, K_FLAG = 3, K_MFH = 4, K_DONE = 5, K_HDONE = 6;
   localparam int K_MFG = 7, K_MFA = 8;
+  localparam int KILL_NONE = 0, KILL_EARLY = 1, KILL_COMMIT = 2;
+  localparam logic [3:0] KILL_JOB = 4'd15;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -100,6 +102,15 @@ module tb_dl_chan;
   logic [4:0] mfb_done_cap;
   logic [2:0] mfb_done_ntiles;
   logic [8:0] mfb_done_block;
+  logic mfb_done_killed;
+
+  // Kills: one right after a block is accepted, and one in the cycle its bank
+  // commit goes out. Both blocks have a job of their own.
+  logic kill_valid;
+  logic kill_early;
+  logic kill_commit_armed;
+  wire kill_at_commit = kill_commit_armed && mfb_done_valid && (mfb_done_job == KILL_JOB);
+  assign kill_valid = kill_early || kill_at_commit;
 
   dl_chan #(
       .N_STREAMS(N_STREAMS),
@@ -130,8 +141,8 @@ module tb_dl_chan;
       .hdone_entry(hdone_entry),
       .slot_free_valid(slot_free_valid),
       .slot_free_slot(slot_free_slot),
-      .kill_valid(1'b0),
-      .kill_job(4'd0),
+      .kill_valid(kill_valid),
+      .kill_job(KILL_JOB),
       .lcf_valid(lcf_valid),
       .lcf_slot(lcf_slot),
       .lcf_col(lcf_col),
@@ -179,7 +190,8 @@ module tb_dl_chan;
       .mfb_done_mode(mfb_done_mode),
       .mfb_done_cap(mfb_done_cap),
       .mfb_done_ntiles(mfb_done_ntiles),
-      .mfb_done_block(mfb_done_block)
+      .mfb_done_block(mfb_done_block),
+      .mfb_done_killed(mfb_done_killed)
   );
 
   // Vectors
@@ -198,6 +210,7 @@ module tb_dl_chan;
     int gap;
     int hold;
     int nbeats;
+    int kill;
   } block_t;
 
   block_t blocks[MAX_BLOCKS];
@@ -232,7 +245,7 @@ module tb_dl_chan;
         nblocks++;
         code = $fscanf(
             fd,
-            "%h %h %h %h %h %h %h %h %h %h %h %d %d %d",
+            "%h %h %h %h %h %h %h %h %h %h %h %d %d %d %d",
             blocks[b].job,
             blocks[b].cell_id,
             blocks[b].layers,
@@ -246,7 +259,8 @@ module tb_dl_chan;
             blocks[b].block,
             blocks[b].gap,
             blocks[b].hold,
-            blocks[b].nbeats
+            blocks[b].nbeats,
+            blocks[b].kill
         );
         for (int k = 0; k < NKINDS; k++) expect_count[k][b] = 0;
         for (int k = 0; k < 32; k++) hbeats[b][k] = '0;
@@ -393,9 +407,13 @@ module tb_dl_chan;
     if (!rst_n) begin
       slot_free_valid <= 1'b0;
       blk_valid <= 1'b0;
+      kill_early <= 1'b0;
+      kill_commit_armed <= 1'b0;
       bank_full <= 4'b0000;
       bank_release_ptr <= 2'd0;
     end else begin
+      kill_early <= 1'b0;
+      if (kill_at_commit) kill_commit_armed <= 1'b0;
       if (blk_valid && blk_ready) begin
         if (slot_busy == 8'hff) begin
           failed++;
@@ -404,6 +422,8 @@ module tb_dl_chan;
         slot_of[accepted] = lowest_free();
         slot_busy[slot_of[accepted]] = 1'b1;
         start_cycle[accepted] = cycle;
+        if (blocks[accepted].kill == KILL_EARLY) kill_early <= 1'b1;
+        if (blocks[accepted].kill == KILL_COMMIT) kill_commit_armed <= 1'b1;
         accepted++;
         blk_valid <= 1'b0;
         blk_job <= 4'($urandom);
@@ -435,11 +455,29 @@ module tb_dl_chan;
         end
       end
       if (slot_free_valid) slot_busy[slot_free_slot] = 1'b0;
+
+      // dl_chan releases the slot of a killed block itself
+      for (int s = 0; s < 8; s++) begin
+        if (dut.kill_release[s]) begin
+          int owner;
+          owner = -1;
+          for (int b = 0; b < accepted; b++)
+          if (!freed[b] && blocks[b].kill != KILL_NONE && slot_of[b] == 3'(s)) owner = b;
+          if (owner < 0) begin
+            failed++;
+            $display("FAIL release of slot %0d, which holds no killed block, at cycle %0d", s, cycle);
+          end else begin
+            passed++;
+            freed[owner] = 1;
+            slot_busy[s] = 1'b0;
+          end
+        end
+      end
       if (slot_busy == 8'hff) full_seen = 1;
 
       slot_free_valid <= 1'b0;
       for (int b = 0; b < accepted; b++) begin
-        if (!freed[b] && block_complete(b)) begin
+        if (!freed[b] && blocks[b].kill == KILL_NONE && block_complete(b)) begin
           if (free_at[b] < 0) free_at[b] = cycle + blocks[b].hold;
           if (cycle >= free_at[b]) begin
             freed[b] = 1;
@@ -461,6 +499,23 @@ module tb_dl_chan;
       end
     end
   end
+
+  // The kill register leaves a commit in the kill cycle unmarked, dl_mf marks it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mfb_done_valid && (mfb_done_killed !== (mfb_done_job == KILL_JOB && !kill_at_commit))) begin
+        failed++;
+        $display("FAIL mfb_done_killed %b for job %0d at cycle %0d", mfb_done_killed, mfb_done_job,
+                 cycle);
+      end
+
+    end
+  end
+
+  function automatic bit kills_released();
+    for (int b = 0; b < accepted; b++) if (blocks[b].kill != KILL_NONE && !freed[b]) return 0;
+    return 1;
+  endfunction
 
   bit debug;
   initial debug = $test$plusargs("debug");
@@ -504,7 +559,7 @@ module tb_dl_chan;
     rst_n <= 1'b1;
     while (!(accepted == nblocks && nblocks > 0 && block_complete(
         nblocks - 1
-    ))) begin
+    ) && kills_released())) begin
       @(posedge clk);
       if (cycle > watchdog) begin
         failed++;
@@ -530,6 +585,10 @@ module tb_dl_chan;
       if (!block_complete(b)) begin
         failed++;
         $display("FAIL block %0d incomplete", b);
+      end
+      if (blocks[b].kill != KILL_NONE && !freed[b]) begin
+        failed++;
+        $display("FAIL killed block %0d kept its slot", b);
       end
     end
 
