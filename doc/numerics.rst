@@ -234,8 +234,9 @@ A dropped pivot uses (m_j, e_j) = (0, 0), so its column of L and of W is the uni
 layer adds nothing to A. Its row and column of A are zero, so its MMSE estimate x_l is 0. It gets
 ν_l = 2^24 − 1 and μ_l = 1 (see "Bias and SINR"), so its MMSE LLRs are 0 and its SINR record reads
 −72.23 dB (−18492 in Q7.8). The search still moves its coordinates with the block's G, and the
-other layers are computed as usual. dl_chan reports every block with at least one dropped pivot
-among the used layers to the completion of its job, which sets C0[25].
+other layers are computed as usual. A block with at least one dropped pivot among its used layers
+is singular, and dl_chan reports it to the completion of its job, which sets C0[25]. Blocks of a
+job that has been killed are not reported.
 
 With noise above zero, D_j is at least about Λ_j, so only a nearly singular channel at very high
 SNR, or zero noise, drops a pivot. The rule catches a layer that repeats one earlier column,

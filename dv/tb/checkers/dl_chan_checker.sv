@@ -32,7 +32,10 @@ module dl_chan_checker #(
     input logic [3:0] mfb_free,
     input logic [1:0] bank_next_reg,
     input logic [7:0] slot_killed_reg,
-    input logic [7:0] kill_release
+    input logic [7:0] kill_release,
+    input logic [3:0] mfb_done_job,
+    input logic chan_singular_valid,
+    input logic [3:0] chan_singular_job
 );
 
   // Cycles from a kill to the release of its slots. A killed block may wait
@@ -124,6 +127,26 @@ module dl_chan_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) kill_age[s] < KILL_BOUND);
   end
 
+  // At most one singular pulse per block, ahead of the block's commit and with its job
+  logic singular_pending;
+  logic [3:0] singular_job;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      singular_pending <= 1'b0;
+    end else if (chan_singular_valid) begin
+      singular_pending <= 1'b1;
+      singular_job <= chan_singular_job;
+    end else if (mfb_done_valid) begin
+      singular_pending <= 1'b0;
+    end
+  end
+
+  a_singular_once :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_singular_valid |-> !singular_pending);
+  a_singular_job :
+  assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid && singular_pending |->
+      mfb_done_job == singular_job);
+
 endmodule
 
 bind dl_chan dl_chan_checker #(
@@ -158,5 +181,8 @@ bind dl_chan dl_chan_checker #(
     .mfb_free(mfb_free),
     .bank_next_reg(bank_next_reg),
     .slot_killed_reg(slot_killed_reg),
-    .kill_release(kill_release)
+    .kill_release(kill_release),
+    .mfb_done_job(mfb_done_job),
+    .chan_singular_valid(chan_singular_valid),
+    .chan_singular_job(chan_singular_job)
 );
