@@ -458,7 +458,7 @@ module dl_mf #(
     input [`DL_LAYERS_W-1:0] limit;
     integer t;
     begin
-      for (t = 0; t < 16; t = t + 1) begin
+      for (t = 0; t < `DL_LAYER_MASK_W; t = t + 1) begin
         below_layers[t] = t < limit;
       end
     end
