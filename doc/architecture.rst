@@ -114,11 +114,12 @@ taken for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
 committed and dl_mf has let it go.
 
-dl_tile and dl_dma register the kill broadcast where it enters, so a kill
-lands there one cycle after dl_jobq sends it. In the cycle of the broadcast
-itself dl_dma can still deliver a read beat of the job and dl_tile can still
-offer an IQ beat. The read beat lands in a slot that is marked killed a cycle
-later, and dl_mf drops the IQ beat because it sees the broadcast at once.
+Every unit that takes the kill broadcast registers it where it enters and
+acts on it one cycle later. Work of the job that moves on in the cycle of the
+broadcast itself (a read beat from dl_dma, an IQ beat from dl_tile, an RE or an
+LLR word between the search units) is caught then, because the marks and job
+compares of that cycle cover every entry the work can have reached, and the
+output valids of dl_mf and dl_soft are masked against the registered kill.
 
 Each engine keeps its own copy of G for all eight slots, because it reads one
 column of G every cycle and the coefficients are broadcast only once per

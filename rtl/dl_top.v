@@ -387,13 +387,14 @@ module dl_top #(
   // STATUS.idle also waits for a completion record still queued in dl_cmpl.
   wire block_idle = dma_idle && cmpl_idle;
 
-  // dl_las takes a job's budget with its first channel block. No unit takes
-  // the singular-block flag, so it ends here.
+  // dl_las takes a job's budget with its first channel block
   wire [`DL_BUDGET_W-1:0] blk_budget;
   wire las_budget_valid = blk_valid && blk_ready && (blk_block == 9'd0);
-  wire unused_chan_flag_valid;
-  wire [`DL_JOB_W-1:0] unused_chan_flag_job;
-  wire unused_chan_flag_singular;
+
+  // Singular blocks, one pulse per block, for the completion record
+  wire chan_singular_valid;
+  wire [`DL_JOB_W-1:0] chan_singular_job;
+  wire unused_chan_singular = ^{chan_singular_valid, chan_singular_job};
 
   dl_regs #(
       .N_STREAMS(N_STREAMS),
@@ -846,9 +847,8 @@ module dl_top #(
       .sinr_job(sinr_job),
       .sinr_block(sinr_block),
       .sinr_data(sinr_data),
-      .chan_flag_valid(unused_chan_flag_valid),
-      .chan_flag_job(unused_chan_flag_job),
-      .chan_flag_singular(unused_chan_flag_singular),
+      .chan_singular_valid(chan_singular_valid),
+      .chan_singular_job(chan_singular_job),
       .mfb_free(mfb_free),
       .mfh_wr_valid(mfh_wr_valid),
       .mfh_wr_bank(mfh_wr_bank),
