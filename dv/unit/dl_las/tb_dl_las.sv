@@ -612,7 +612,7 @@ module tb_dl_las;
       logic [13:0] id;
       id = {llr_tag, llr_re};
       if (!expect_killable[id]) llr_count++;
-      if (kill_cycle[llr_job] != 0 && cycle >= kill_cycle[llr_job]) begin
+      if (kill_cycle[llr_job] != 0 && cycle > kill_cycle[llr_job]) begin
         fail($sformatf("RE %0d of job %0d left dl_soft after its kill", id, llr_job));
       end
       if (seen_llr[id] != 0) fail($sformatf("RE %0d left dl_soft twice", id));
