@@ -24,6 +24,7 @@ rtl/dl_jobq.v
 rtl/dl_jobq_admit.v
 rtl/dl_jobq_cell.v
 rtl/dl_jobq_check.v
+rtl/dl_jobq_sched.v
 rtl/dl_las.v
 rtl/dl_las_engine.v
 rtl/dl_las_lane.v

@@ -9,8 +9,10 @@
 `include "dl_defs.vh"
 
 module dl_jobq #(
-    parameter N_STREAMS = 32,
-    parameter N_LAYERS  = 16
+    parameter N_STREAMS         = 32,
+    parameter N_LAYERS          = 16,
+    parameter N_ENGINES         = 4,
+    parameter CHAN_BLOCK_CYCLES = 416
 ) (
     input wire clk,
     input wire rst_n,
@@ -150,7 +152,16 @@ module dl_jobq #(
     output wire [`DL_ADDR_W-1:0] cmp_err_addr,
     input  wire                  retire_valid,
     input  wire [`DL_CELL_W-1:0] retire_cell,
-    input  wire                  retire_failed
+    input  wire                  retire_failed,
+
+    // Singular blocks from dl_chan and REs leaving the search
+    input wire                   chan_singular_valid,
+    input wire [  `DL_JOB_W-1:0] chan_singular_job,
+    input wire                   racc_valid,
+    input wire [ `DL_CELL_W-1:0] racc_cell,
+    input wire [`DL_ITERS_W-1:0] racc_iters,
+
+    output wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles
 );
 
   localparam NCELLS = `DL_NCELLS;
@@ -218,6 +229,7 @@ module dl_jobq #(
   wire [31:0] c_cmp_age[0:NCELLS-1];
   wire [AW-1:0] c_cmp_err_addr[0:NCELLS-1];
   wire [NCELLS-1:0] err_req;
+  wire [NCELLS-1:0] in_flight;
   wire [7:0] c_err_code[0:NCELLS-1];
   wire [AW-1:0] c_err_addr[0:NCELLS-1];
 
@@ -369,7 +381,10 @@ module dl_jobq #(
           .err_req(err_req[c]),
           .err_code(c_err_code[c]),
           .err_addr(c_err_addr[c]),
-          .err_ack(err_ack[c])
+          .err_ack(err_ack[c]),
+          .in_flight(in_flight[c]),
+          .chan_singular_valid(chan_singular_valid),
+          .chan_singular_job(chan_singular_job)
       );
     end
   endgenerate
@@ -522,12 +537,11 @@ module dl_jobq #(
   reg [8:0] seq_prb_reg;
   reg [3:0] seq_tile_reg;
   reg [AW-1:0] seq_iq_addr_reg;
-  reg [`DL_CELL_W-1:0] turn_pointer_reg;
+  reg seq_fourth_cycle_reg;
 
-  wire [`DL_CELL_W:0] turn_pick_urgent = pick(turn_req & turn_urgent, turn_pointer_reg);
-  wire [`DL_CELL_W:0] turn_pick_any = pick(turn_req, turn_pointer_reg);
-  wire [`DL_CELL_W:0] turn_pick = turn_pick_urgent[`DL_CELL_W] ? turn_pick_urgent : turn_pick_any;
-  wire [`DL_CELL_W-1:0] turn_pick_cell = turn_pick[`DL_CELL_W-1:0];
+  wire sched_pick_valid;
+  wire [`DL_CELL_W-1:0] turn_pick_cell;
+  wire turn_pick = seq_state_reg == SEQ_IDLE && sched_pick_valid && turn_req[turn_pick_cell];
   wire seq_killed = job_killed[seq_job_reg];
 
   // Tile position inside its channel block
@@ -538,6 +552,9 @@ module dl_jobq #(
   wire [8:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
   wire [8:0] chblk_prbs = 9'd1 << seq_chblk_reg;
   wire [2:0] block_tiles = (prb_remaining < chblk_prbs) ? prb_remaining[2:0] : chblk_prbs[2:0];
+  wire [8:0] seq_block_remaining = seq_prb_count_reg - (seq_prb_reg & ~chblk_mask);
+  wire [2:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ? seq_block_remaining[2:0] :
+      chblk_prbs[2:0];
 
   // Block order queue
   reg [`DL_CELL_W-1:0] fifo_cell_reg[0:FIFO_DEPTH-1];
@@ -577,11 +594,11 @@ module dl_jobq #(
       seq_prb_reg <= 9'd0;
       seq_tile_reg <= 4'd0;
       seq_iq_addr_reg <= {AW{1'b0}};
-      turn_pointer_reg <= {`DL_CELL_W{1'b0}};
+      seq_fourth_cycle_reg <= 1'b0;
     end else begin
       case (seq_state_reg)
         SEQ_IDLE: begin
-          if (turn_pick[`DL_CELL_W]) begin
+          if (turn_pick) begin
             seq_state_reg <= SEQ_TURN;
             seq_cell_reg <= turn_pick_cell;
             seq_job_reg <= c_turn_job[turn_pick_cell];
@@ -604,7 +621,9 @@ module dl_jobq #(
             seq_prb_reg <= c_turn_prb0[turn_pick_cell];
             seq_iq_addr_reg <= c_turn_iq_addr[turn_pick_cell];
             seq_tile_reg <= 4'd0;
-            turn_pointer_reg <= turn_pick_cell + 3'd1;
+            seq_fourth_cycle_reg <= c_mode[turn_pick_cell] && (c_tp[turn_pick_cell] & layer_mask(
+                c_layers[turn_pick_cell]
+            )) != 16'd0;
           end
         end
 
@@ -665,6 +684,40 @@ module dl_jobq #(
 
   assign turn_taken = {{(NCELLS - 1) {1'b0}}, seq_turn_fire} << seq_cell_reg;
   assign tile_taken = {{(NCELLS - 1) {1'b0}}, seq_tile_fire} << seq_cell_reg;
+
+  // Turn scheduler and cycle charges
+  function [15:0] layer_mask;
+    input [4:0] layers;
+    begin
+      layer_mask = (layers >= 5'd16) ? 16'hFFFF : ((16'd1 << layers) - 16'd1);
+    end
+  endfunction
+
+  dl_jobq_sched #(
+      .N_ENGINES(N_ENGINES),
+      .CHAN_BLOCK_CYCLES(CHAN_BLOCK_CYCLES)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cell_weight(cell_weight),
+      .cell_in_flight(in_flight),
+      .turn_req(turn_req),
+      .turn_urgent(turn_urgent),
+      .pick_valid(sched_pick_valid),
+      .pick_cell(turn_pick_cell),
+      .pick_wanted(seq_state_reg == SEQ_IDLE),
+      .pick_take(turn_pick),
+      .tile_fire(seq_tile_fire),
+      .tile_cell(seq_cell_reg),
+      .tile_symbols(seq_symbols_reg),
+      .tile_streams(seq_streams_reg),
+      .tile_fourth_cycle(seq_fourth_cycle_reg),
+      .tile_block_tiles(seq_block_tiles),
+      .racc_valid(racc_valid),
+      .racc_cell(racc_cell),
+      .racc_iters(racc_iters),
+      .cell_cnt_cycles(cell_cnt_cycles)
+  );
 
   // Block start in admission order
   wire [`DL_CELL_W-1:0] head_cell = fifo_cell_reg[fifo_read_reg];
@@ -873,8 +926,7 @@ module dl_jobq #(
   assign jobq_err_code  = err_code_reg;
   assign jobq_err_addr  = err_addr_reg;
 
-  // The weighted scheduler is not built yet, so WEIGHT is not read. Read data
-  // is routed by destination, so its job field is not needed either.
-  wire unused_inputs = ^{cell_weight, rdd_job};
+  // Read data is routed by destination, so its job field is not needed
+  wire unused_rdd_job = ^rdd_job;
 
 endmodule

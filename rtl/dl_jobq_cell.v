@@ -145,7 +145,12 @@ module dl_jobq_cell #(
     output wire                  err_req,
     output wire [           7:0] err_code,
     output wire [`DL_ADDR_W-1:0] err_addr,
-    input  wire                  err_ack
+    input  wire                  err_ack,
+
+    output wire in_flight,
+
+    input wire                 chan_singular_valid,
+    input wire [`DL_JOB_W-1:0] chan_singular_job
 );
 
   localparam IW = `DL_RING_IDX_W;
@@ -210,6 +215,7 @@ module dl_jobq_cell #(
   reg has_desc_reg[0:1];
   reg urgent_reg[0:1];
   reg missed_reg[0:1];
+  reg singular_reg[0:1];
   reg validated_reg[0:1];
   reg [7:0] status_reg[0:1];
   reg [7:0] code_reg[0:1];
@@ -523,6 +529,7 @@ module dl_jobq_cell #(
         has_desc_reg[i] <= 1'b0;
         urgent_reg[i] <= 1'b0;
         missed_reg[i] <= 1'b0;
+        singular_reg[i] <= 1'b0;
         validated_reg[i] <= 1'b0;
         status_reg[i] <= 8'd0;
         code_reg[i] <= 8'd0;
@@ -559,6 +566,11 @@ module dl_jobq_cell #(
           missed_reg[i] <= 1'b1;
         end
 
+        if (chan_singular_valid && chan_singular_job == {CELL_ID, i[0]} &&
+            (state_reg[i] == JOB_ADMIT || state_reg[i] == JOB_DRAIN)) begin
+          singular_reg[i] <= 1'b1;
+        end
+
         // Kill requests
         if (kill_now[i]) begin
           killed_reg[i] <= 1'b1;
@@ -593,6 +605,7 @@ module dl_jobq_cell #(
               has_desc_reg[i] <= 1'b0;
               urgent_reg[i] <= cell_idle;
               missed_reg[i] <= 1'b0;
+              singular_reg[i] <= 1'b0;
               validated_reg[i] <= 1'b0;
               status_reg[i] <= `DL_ST_OK;
               code_reg[i] <= 8'd0;
@@ -795,7 +808,8 @@ module dl_jobq_cell #(
   assign cmp_has_job = !cmp_unread && has_desc_reg[cmp_slot_sel];
   assign cmp_status = cmp_unread ? `DL_ST_ABORTED : status_reg[cmp_slot_sel];
   assign cmp_code = cmp_unread ? CODE_ABORT_UNREAD : code_reg[cmp_slot_sel];
-  assign cmp_flags = cmp_unread ? 8'd0 : {7'd0, missed_reg[cmp_slot_sel]};
+  assign cmp_flags = cmp_unread ? 8'd0 :
+      {6'd0, singular_reg[cmp_slot_sel], missed_reg[cmp_slot_sel]};
   assign cmp_tag = cmp_unread ? 32'd0 : tag_reg[cmp_slot_sel];
   assign cmp_slot = cmp_unread ? 16'd0 : slot_reg[cmp_slot_sel];
   assign cmp_res = cmp_unread ? 32'd0 : res_reg[cmp_slot_sel];
@@ -805,6 +819,8 @@ module dl_jobq_cell #(
   assign err_req = err_req_reg;
   assign err_code = err_code_reg;
   assign err_addr = err_addr_reg;
+
+  assign in_flight = !cell_idle;
 
 
 endmodule

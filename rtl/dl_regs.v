@@ -74,6 +74,7 @@ module dl_regs #(
     input wire [           7:0] cmpl_err_code,
     input wire [`DL_ADDR_W-1:0] cmpl_err_addr,
 
+    input wire [`DL_NCELLS*32-1:0] cell_cnt_cycles,
     input wire [`DL_NCELLS*32-1:0] cell_cnt_iters,
     input wire [`DL_NCELLS*32-1:0] cell_cnt_degraded,
     input wire [`DL_NCELLS*32-1:0] cell_cnt_jobs,
@@ -483,7 +484,7 @@ module dl_regs #(
       REG_ERR_CODE: read_cell_data = {24'd0, err_code_reg[read_cell]};
       REG_ERR_ADDR_LO: read_cell_data = read_err_addr[31:0];
       REG_ERR_ADDR_HI: read_cell_data = {24'd0, read_err_addr[39:32]};
-      REG_CNT_CYCLES: read_cell_data = 32'd0;
+      REG_CNT_CYCLES: read_cell_data = cell_cnt_cycles[read_cell*32+:32];
       REG_CNT_ITERS: read_cell_data = cell_cnt_iters[read_cell*32+:32];
       REG_CNT_DEGRADED: read_cell_data = cell_cnt_degraded[read_cell*32+:32];
       REG_CNT_DLMISS: read_cell_data = cnt_dlmiss_reg[read_cell];

@@ -176,6 +176,9 @@ module dl_top #(
   wire [31:0] cmp_res;
   wire [31:0] cmp_age;
   wire [`DL_ADDR_W-1:0] cmp_err_addr;
+  wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles;
+  wire chan_singular_valid;
+  wire [`DL_JOB_W-1:0] chan_singular_job;
 
   // DMA
   wire rdc_ready;
@@ -449,6 +452,7 @@ module dl_top #(
       .cmpl_err_cell(cmpl_err_cell),
       .cmpl_err_code(cmpl_err_code),
       .cmpl_err_addr(cmpl_err_addr),
+      .cell_cnt_cycles(cell_cnt_cycles),
       .cell_cnt_iters(cell_cnt_iters),
       .cell_cnt_degraded(cell_cnt_degraded),
       .cell_cnt_jobs(cell_cnt_jobs),
@@ -456,9 +460,14 @@ module dl_top #(
   );
 
 
+  // dl_chan's back-to-back block time at the two built sizes, charged per block
+  localparam CHAN_BLOCK_CYCLES = (N_LAYERS > 4) ? 416 : 96;
+
   dl_jobq #(
       .N_STREAMS(N_STREAMS),
-      .N_LAYERS (N_LAYERS)
+      .N_LAYERS(N_LAYERS),
+      .N_ENGINES(N_ENGINES),
+      .CHAN_BLOCK_CYCLES(CHAN_BLOCK_CYCLES)
   ) u_jobq (
       .clk(clk),
       .rst_n(rst_n),
@@ -579,7 +588,13 @@ module dl_top #(
       .cmp_err_addr(cmp_err_addr),
       .retire_valid(retire_valid),
       .retire_cell(retire_cell),
-      .retire_failed(retire_failed)
+      .retire_failed(retire_failed),
+      .chan_singular_valid(chan_singular_valid),
+      .chan_singular_job(chan_singular_job),
+      .racc_valid(racc_valid),
+      .racc_cell(racc_job[`DL_JOB_W-1:1]),
+      .racc_iters(racc_iters),
+      .cell_cnt_cycles(cell_cnt_cycles)
   );
 
 

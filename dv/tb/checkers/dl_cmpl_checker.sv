@@ -26,7 +26,10 @@ module dl_cmpl_checker #(
     input logic [`DL_CELL_W-1:0] rec_cell_reg,
     input logic [`DL_NCELLS*IW-1:0] cell_cring_prod,
     input logic [`DL_NCELLS-1:0] cell_cring_clear,
-    input logic retire_valid
+    input logic retire_valid,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_iters,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_degraded,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_jobs
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -80,6 +83,24 @@ module dl_cmpl_checker #(
   a_retire_once :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |=> !retire_valid);
 
+  // Counters only grow, by at most one RE or one record per cycle
+  logic reset_seen;
+  always_ff @(posedge clk) reset_seen <= rst_n;
+
+  for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_count
+    a_iters_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cell_cnt_iters[c*32+:32] - $past(cell_cnt_iters[c*32+:32]) < 32'd32);
+
+    a_degraded_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cell_cnt_degraded[c*32+:32] - $past(cell_cnt_degraded[c*32+:32]) <= 32'd1);
+
+    a_jobs_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cell_cnt_jobs[c*32+:32] - $past(cell_cnt_jobs[c*32+:32]) <= 32'd1);
+  end
+
 endmodule
 
 bind dl_cmpl dl_cmpl_checker #(
@@ -104,5 +125,8 @@ bind dl_cmpl dl_cmpl_checker #(
     .rec_cell_reg(rec_cell_reg),
     .cell_cring_prod(cell_cring_prod),
     .cell_cring_clear(cell_cring_clear),
-    .retire_valid(retire_valid)
+    .retire_valid(retire_valid),
+    .cell_cnt_iters(cell_cnt_iters),
+    .cell_cnt_degraded(cell_cnt_degraded),
+    .cell_cnt_jobs(cell_cnt_jobs)
 );

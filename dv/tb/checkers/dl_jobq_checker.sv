@@ -1,4 +1,4 @@
-// Bound assertions of dl_jobq: stream handshakes, ring order and reservations
+// Bound assertions of dl_jobq: stream handshakes, ring order, reservations and turn picks
 `include "dl_defs.vh"
 `ifndef DL_RING_IDX_W
 `define DL_RING_IDX_W 11
@@ -199,6 +199,81 @@ module dl_jobq_cell_checker #(
 
 endmodule
 
+module dl_jobq_sched_checker #(
+    parameter int DEFICIT_W = 20
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [`DL_NCELLS-1:0] cell_in_flight,
+    input logic [`DL_NCELLS-1:0] eligible,
+    input logic [`DL_NCELLS-1:0] urgent,
+    input logic signed [DEFICIT_W-1:0] deficit_reg[`DL_NCELLS],
+    input logic signed [DEFICIT_W+1:0] deficit_cap[`DL_NCELLS],
+    input logic pick_valid,
+    input logic [`DL_CELL_W-1:0] pick_cell,
+    input logic pick_take,
+    input logic [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles
+);
+
+  // The pick register holds the choice made from the state one cycle earlier
+  logic signed [DEFICIT_W-1:0] deficit_seen[`DL_NCELLS];
+  logic [`DL_NCELLS-1:0] eligible_seen;
+  logic [`DL_NCELLS-1:0] urgent_seen;
+  logic signed [DEFICIT_W+1:0] cap_seen[`DL_NCELLS];
+  logic [`DL_NCELLS-1:0] in_flight_seen;
+  logic pick_is_largest;
+
+  logic reset_seen;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= rst_n;
+    deficit_seen  <= deficit_reg;
+    eligible_seen <= eligible;
+    urgent_seen   <= urgent;
+    cap_seen      <= deficit_cap;
+    in_flight_seen <= cell_in_flight;
+  end
+
+  always_comb begin
+    pick_is_largest = eligible_seen[pick_cell];
+    for (int c = 0; c < `DL_NCELLS; c++) begin
+      if (eligible_seen[c] && deficit_seen[c] > deficit_seen[pick_cell]) pick_is_largest = 1'b0;
+    end
+  end
+
+  // Urgent first turns of idle cells go ahead of every backlogged cell
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && |urgent_seen |-> urgent_seen[pick_cell]);
+
+  // Otherwise no turn to a negative deficit, and none past a larger deficit
+  a_pick_largest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid && !(|urgent_seen) |-> pick_is_largest);
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
+
+  for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_cell
+    // An idle cell carries neither credit nor debt, and no cell banks past its cap
+    a_idle_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !in_flight_seen[c] |-> deficit_reg[c] == '0);
+
+    a_deficit_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight_seen[c] |-> deficit_reg[c] <= cap_seen[c]);
+
+    // CNT_CYCLES only grows, by at most one tile charge per cycle
+    a_cycles_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cell_cnt_cycles[c*`DL_COUNTER_W+:`DL_COUNTER_W] - $past(
+        cell_cnt_cycles[c*`DL_COUNTER_W+:`DL_COUNTER_W]
+    ) <= 32'd1023);
+  end
+
+endmodule
+
 bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -267,4 +342,20 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .aborting_reg(aborting_reg),
     .abort_index_reg(abort_index_reg),
     .abort_fail(abort_fail)
+);
+
+bind dl_jobq_sched dl_jobq_sched_checker #(
+    .DEFICIT_W(DEFICIT_W)
+) u_dl_jobq_sched_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cell_in_flight(cell_in_flight),
+    .eligible(eligible),
+    .urgent(urgent),
+    .deficit_reg(deficit_reg),
+    .deficit_cap(deficit_cap),
+    .pick_valid(pick_valid),
+    .pick_cell(pick_cell),
+    .pick_take(pick_take),
+    .cell_cnt_cycles(cell_cnt_cycles)
 );

@@ -1,4 +1,4 @@
-// Bound assertions of dl_regs: AXI4-Lite subordinate rules and reset behaviour
+// Bound assertions of dl_regs: AXI4-Lite subordinate rules, reset behaviour and counter reads
 `include "dl_defs.vh"
 
 module dl_regs_checker (
@@ -18,7 +18,13 @@ module dl_regs_checker (
     input logic [`DL_NCELLS-1:0] cell_enable,
     input logic [`DL_NCELLS-1:0] cell_halted,
     input logic [`DL_NCELLS-1:0] cell_abort_start,
-    input logic [`DL_NCELLS-1:0] cell_doorbell
+    input logic [`DL_NCELLS-1:0] cell_doorbell,
+    input logic ar_full_reg,
+    input logic [`DL_AXIL_ADDR_W-1:2] ar_addr_reg,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_cycles,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_iters,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_degraded,
+    input logic [`DL_NCELLS*32-1:0] cell_cnt_jobs
 );
 
   // Nothing is accepted or answered in reset
@@ -56,6 +62,35 @@ module dl_regs_checker (
   a_halt_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) (cell_enable & cell_halted) == '0);
 
+  // Counter registers read the unit counters at the offsets of the interface specification
+  for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_count
+    localparam logic [11:0] Base = 12'h100 + 12'h080 * c;
+
+    a_read_cnt_cycles :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_full_reg && {ar_addr_reg, 2'b00} == Base + 12'h060 |=> s_axil_rdata == $past(
+        cell_cnt_cycles[c*32+:32]
+    ));
+
+    a_read_cnt_iters :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_full_reg && {ar_addr_reg, 2'b00} == Base + 12'h064 |=> s_axil_rdata == $past(
+        cell_cnt_iters[c*32+:32]
+    ));
+
+    a_read_cnt_degraded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_full_reg && {ar_addr_reg, 2'b00} == Base + 12'h068 |=> s_axil_rdata == $past(
+        cell_cnt_degraded[c*32+:32]
+    ));
+
+    a_read_cnt_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ar_full_reg && {ar_addr_reg, 2'b00} == Base + 12'h070 |=> s_axil_rdata == $past(
+        cell_cnt_jobs[c*32+:32]
+    ));
+  end
+
 endmodule
 
 bind dl_regs dl_regs_checker u_dl_regs_checker (
@@ -75,5 +110,11 @@ bind dl_regs dl_regs_checker u_dl_regs_checker (
     .cell_enable(cell_enable),
     .cell_halted(cell_halted),
     .cell_abort_start(cell_abort_start),
-    .cell_doorbell(cell_doorbell)
+    .cell_doorbell(cell_doorbell),
+    .ar_full_reg(ar_full_reg),
+    .ar_addr_reg(ar_addr_reg),
+    .cell_cnt_cycles(cell_cnt_cycles),
+    .cell_cnt_iters(cell_cnt_iters),
+    .cell_cnt_degraded(cell_cnt_degraded),
+    .cell_cnt_jobs(cell_cnt_jobs)
 );

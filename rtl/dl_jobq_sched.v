@@ -1,0 +1,343 @@
+// Weighted-deficit turn scheduler and the CNT_CYCLES counters
+//
+// Each cell with a job in flight holds a deficit in units of 1/N_ENGINES
+// cycle, charged with a tile's cycles when it is admitted and with an RE's
+// iterations when it leaves the search. Each time the cells together have been
+// charged one round's worth, every cell is refilled by QUANTUM_CYCLES times its
+// weight. A turn goes to the requesting cell with the largest non-negative
+// deficit, after any urgent first turn of a cell that was idle, and a round
+// ends early when no requesting cell is left with a non-negative deficit.
+
+`include "dl_defs.vh"
+
+module dl_jobq_sched #(
+    parameter N_ENGINES         = 4,
+    parameter CHAN_BLOCK_CYCLES = 416,
+    parameter QUANTUM_CYCLES    = 512,
+    parameter CAP_ROUNDS        = 4,
+    parameter DEFICIT_W         = 20
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`DL_NCELLS*`DL_WEIGHT_W-1:0] cell_weight,
+    input wire [             `DL_NCELLS-1:0] cell_in_flight,
+
+    // Turn requests and the pick handed to the sequencer
+    input  wire [`DL_NCELLS-1:0] turn_req,
+    input  wire [`DL_NCELLS-1:0] turn_urgent,
+    output wire                  pick_valid,
+    output wire [`DL_CELL_W-1:0] pick_cell,
+    input  wire                  pick_wanted,
+    input  wire                  pick_take,
+
+    // Admitted tiles
+    input wire                         tile_fire,
+    input wire [       `DL_CELL_W-1:0] tile_cell,
+    input wire [    `DL_SYMBOLS_W-1:0] tile_symbols,
+    input wire [    `DL_STREAMS_W-1:0] tile_streams,
+    input wire                         tile_fourth_cycle,
+    input wire [`DL_BLOCK_TILES_W-1:0] tile_block_tiles,
+
+    // REs leaving the search
+    input wire                   racc_valid,
+    input wire [ `DL_CELL_W-1:0] racc_cell,
+    input wire [`DL_ITERS_W-1:0] racc_iters,
+
+    output wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles
+);
+
+  localparam NCELLS = `DL_NCELLS;
+  localparam CW = `DL_CELL_W;
+  localparam WW = `DL_WEIGHT_W;
+  localparam [`DL_STREAMS_W-1:0] MF_COLS = 16;
+  localparam TILE_CYCLES_W = 10;
+  localparam CHARGE_W = TILE_CYCLES_W + 3;
+  localparam ACC_W = DEFICIT_W;
+  localparam ROUND_W = 7;
+
+  // Tile's share of its block's dl_chan cycles, rounded up
+  localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_1 = CHAN_BLOCK_CYCLES;
+  localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_2 = (CHAN_BLOCK_CYCLES + 1) / 2;
+  localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_3 = (CHAN_BLOCK_CYCLES + 2) / 3;
+  localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_4 = (CHAN_BLOCK_CYCLES + 3) / 4;
+
+  localparam signed [DEFICIT_W:0] QUANTUM = QUANTUM_CYCLES * N_ENGINES;
+  localparam signed [DEFICIT_W+1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 1));
+
+  integer n;
+
+  // Tile charge, stage 1: REs and dl_mf cycles per RE
+  reg t1_valid_reg;
+  reg [CW-1:0] t1_cell_reg;
+  reg [7:0] t1_res_reg;
+  reg [2:0] t1_re_cycles_reg;
+  reg [TILE_CYCLES_W-1:0] t1_chan_reg;
+
+  wire [1:0] stream_beats = (tile_streams > MF_COLS) ? 2'd2 : 2'd1;
+  reg [TILE_CYCLES_W-1:0] chan_share;
+
+  always @(*) begin
+    case (tile_block_tiles)
+      3'd2: chan_share = CHAN_SHARE_2;
+      3'd3: chan_share = CHAN_SHARE_3;
+      3'd4: chan_share = CHAN_SHARE_4;
+      default: chan_share = CHAN_SHARE_1;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t1_valid_reg <= 1'b0;
+      t1_cell_reg <= {CW{1'b0}};
+      t1_res_reg <= 8'd0;
+      t1_re_cycles_reg <= 3'd0;
+      t1_chan_reg <= {TILE_CYCLES_W{1'b0}};
+    end else begin
+      t1_valid_reg <= tile_fire;
+      if (tile_fire) begin
+        t1_cell_reg <= tile_cell;
+        t1_res_reg <= {tile_symbols, 3'd0} + {1'b0, tile_symbols, 2'd0};
+        t1_re_cycles_reg <= {1'b0, stream_beats} + 3'd1 + {2'd0, tile_fourth_cycle};
+        t1_chan_reg <= chan_share;
+      end
+    end
+  end
+
+  // Stage 2: the larger of the dl_mf and dl_chan cycles
+  wire [TILE_CYCLES_W:0] mf_cycles = t1_res_reg * t1_re_cycles_reg;
+  wire [TILE_CYCLES_W:0] chan_cycles = {1'b0, t1_chan_reg};
+
+  reg t2_valid_reg;
+  reg [CW-1:0] t2_cell_reg;
+  reg [TILE_CYCLES_W:0] t2_cycles_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t2_valid_reg  <= 1'b0;
+      t2_cell_reg   <= {CW{1'b0}};
+      t2_cycles_reg <= {(TILE_CYCLES_W + 1) {1'b0}};
+    end else begin
+      t2_valid_reg <= t1_valid_reg;
+      if (t1_valid_reg) begin
+        t2_cell_reg   <= t1_cell_reg;
+        t2_cycles_reg <= (mf_cycles > chan_cycles) ? mf_cycles : chan_cycles;
+      end
+    end
+  end
+
+  // Iteration charge, one register stage
+  reg r_valid_reg;
+  reg [CW-1:0] r_cell_reg;
+  reg [`DL_ITERS_W-1:0] r_iters_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+      r_cell_reg  <= {CW{1'b0}};
+      r_iters_reg <= {`DL_ITERS_W{1'b0}};
+    end else begin
+      r_valid_reg <= racc_valid;
+      if (racc_valid) begin
+        r_cell_reg  <= racc_cell;
+        r_iters_reg <= racc_iters;
+      end
+    end
+  end
+
+  // Charges of this cycle in deficit units
+  wire [CHARGE_W-1:0] tile_units = t2_valid_reg ? t2_cycles_reg * N_ENGINES : {CHARGE_W{1'b0}};
+  wire [CHARGE_W-1:0] iter_units = r_valid_reg ? {{(CHARGE_W - `DL_ITERS_W) {1'b0}}, r_iters_reg} :
+      {CHARGE_W{1'b0}};
+
+  // Deficits, weights in use and the round accumulator
+  reg signed [DEFICIT_W-1:0] deficit_reg[0:NCELLS-1];
+  reg [WW-1:0] weight_reg[0:NCELLS-1];
+  reg [ACC_W-1:0] acc_reg;
+  reg [`DL_COUNTER_W-1:0] cnt_cycles_reg[0:NCELLS-1];
+
+  reg [ROUND_W-1:0] round_weight;
+  reg [NCELLS-1:0] eligible;
+  reg [NCELLS-1:0] urgent;
+
+  always @(*) begin
+    round_weight = {ROUND_W{1'b0}};
+    for (n = 0; n < NCELLS; n = n + 1) begin
+      if (cell_in_flight[n]) begin
+        round_weight = round_weight + {{(ROUND_W - WW) {1'b0}}, weight_reg[n]};
+      end
+      eligible[n] = turn_req[n] && !deficit_reg[n][DEFICIT_W-1];
+      urgent[n]   = turn_req[n] && turn_urgent[n];
+    end
+  end
+
+  wire [ACC_W:0] round_units = round_weight * QUANTUM;
+  wire [ACC_W:0] acc_sum = {1'b0, acc_reg} + {{(ACC_W + 1 - CHARGE_W) {1'b0}}, tile_units} +
+      {{(ACC_W + 1 - CHARGE_W) {1'b0}}, iter_units};
+  wire round_due = round_weight != {ROUND_W{1'b0}} && acc_sum >= round_units;
+  // A pick is offered only once every admitted tile has been charged
+  wire charges_settled = !tile_fire && !t1_valid_reg && !t2_valid_reg;
+  wire round_stuck = pick_wanted && charges_settled && (|turn_req) && !(|eligible) && !(|urgent);
+  wire refill = round_due || round_stuck;
+
+  reg signed [DEFICIT_W+1:0] deficit_sum[0:NCELLS-1];
+  reg signed [DEFICIT_W+1:0] deficit_cap[0:NCELLS-1];
+  reg [WW-1:0] weight_next[0:NCELLS-1];
+
+  always @(*) begin
+    for (n = 0; n < NCELLS; n = n + 1) begin
+      weight_next[n] = refill ? cell_weight[n*WW+:WW] : weight_reg[n];
+      deficit_cap[n] = $signed({1'b0, weight_next[n]}) * QUANTUM * CAP_ROUNDS;
+      deficit_sum[n] = {{2{deficit_reg[n][DEFICIT_W-1]}}, deficit_reg[n]};
+      if (refill) begin
+        deficit_sum[n] = deficit_sum[n] + $signed({1'b0, weight_next[n]}) * QUANTUM;
+      end
+      if (t2_valid_reg && t2_cell_reg == n[CW-1:0]) begin
+        deficit_sum[n] = deficit_sum[n] -
+            $signed({{(DEFICIT_W + 2 - CHARGE_W) {1'b0}}, tile_units});
+      end
+      if (r_valid_reg && r_cell_reg == n[CW-1:0]) begin
+        deficit_sum[n] = deficit_sum[n] -
+            $signed({{(DEFICIT_W + 2 - CHARGE_W) {1'b0}}, iter_units});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg <= {ACC_W{1'b0}};
+      for (n = 0; n < NCELLS; n = n + 1) begin
+        deficit_reg[n] <= {DEFICIT_W{1'b0}};
+        weight_reg[n] <= {{(WW - 1) {1'b0}}, 1'b1};
+        cnt_cycles_reg[n] <= {`DL_COUNTER_W{1'b0}};
+      end
+    end else begin
+      if (round_weight == {ROUND_W{1'b0}} || round_stuck) begin
+        acc_reg <= {ACC_W{1'b0}};
+      end else if (round_due) begin
+        acc_reg <= acc_sum[ACC_W-1:0] - round_units[ACC_W-1:0];
+      end else begin
+        acc_reg <= acc_sum[ACC_W-1:0];
+      end
+
+      for (n = 0; n < NCELLS; n = n + 1) begin
+        weight_reg[n] <= weight_next[n];
+
+        // An idle cell keeps neither credit nor debt
+        if (!cell_in_flight[n]) begin
+          deficit_reg[n] <= {DEFICIT_W{1'b0}};
+        end else if (deficit_sum[n] > deficit_cap[n]) begin
+          deficit_reg[n] <= deficit_cap[n][DEFICIT_W-1:0];
+        end else if (deficit_sum[n] < DEFICIT_FLOOR) begin
+          deficit_reg[n] <= DEFICIT_FLOOR[DEFICIT_W-1:0];
+        end else begin
+          deficit_reg[n] <= deficit_sum[n][DEFICIT_W-1:0];
+        end
+
+        if (t2_valid_reg && t2_cell_reg == n[CW-1:0]) begin
+          cnt_cycles_reg[n] <= cnt_cycles_reg[n] +
+              {{(`DL_COUNTER_W - TILE_CYCLES_W - 1) {1'b0}}, t2_cycles_reg};
+        end
+      end
+    end
+  end
+
+  // Pick: urgent first turns round robin, then the largest deficit with the
+  // cell after the last pick winning ties
+  reg [CW-1:0] pointer_reg;
+
+  function [CW:0] round_robin;
+    input [NCELLS-1:0] request;
+    input [CW-1:0] pointer;
+    integer step;
+    reg [CW-1:0] index;
+    begin
+      round_robin = {1'b0, {CW{1'b0}}};
+      for (step = NCELLS - 1; step >= 0; step = step - 1) begin
+        index = pointer + step[CW-1:0];
+        if (request[index]) begin
+          round_robin = {1'b1, index};
+        end
+      end
+    end
+  endfunction
+
+  localparam KEY_W = DEFICIT_W - 1 + CW;
+
+  reg [KEY_W-1:0] key[0:NCELLS-1];
+  reg [3:0] level1_valid;
+  reg [KEY_W-1:0] level1_key[0:3];
+  reg [CW-1:0] level1_cell[0:3];
+  reg [1:0] level2_valid;
+  reg [KEY_W-1:0] level2_key[0:1];
+  reg [CW-1:0] level2_cell[0:1];
+  reg best_valid;
+  reg [CW-1:0] best_cell;
+  reg [CW-1:0] distance;
+
+  always @(*) begin
+    for (n = 0; n < NCELLS; n = n + 1) begin
+      distance = n[CW-1:0] - pointer_reg;
+      key[n]   = {deficit_reg[n][DEFICIT_W-2:0], ~distance};
+    end
+
+    for (n = 0; n < 4; n = n + 1) begin
+      level1_valid[n] = eligible[2*n] || eligible[2*n+1];
+      if (eligible[2*n] && (!eligible[2*n+1] || key[2*n] > key[2*n+1])) begin
+        level1_key[n]  = key[2*n];
+        level1_cell[n] = {n[1:0], 1'b0};
+      end else begin
+        level1_key[n]  = key[2*n+1];
+        level1_cell[n] = {n[1:0], 1'b1};
+      end
+    end
+
+    for (n = 0; n < 2; n = n + 1) begin
+      level2_valid[n] = level1_valid[2*n] || level1_valid[2*n+1];
+      if (level1_valid[2*n] && (!level1_valid[2*n+1] || level1_key[2*n] > level1_key[2*n+1])) begin
+        level2_key[n]  = level1_key[2*n];
+        level2_cell[n] = level1_cell[2*n];
+      end else begin
+        level2_key[n]  = level1_key[2*n+1];
+        level2_cell[n] = level1_cell[2*n+1];
+      end
+    end
+
+    best_valid = level2_valid[0] || level2_valid[1];
+    if (level2_valid[0] && (!level2_valid[1] || level2_key[0] > level2_key[1])) begin
+      best_cell = level2_cell[0];
+    end else begin
+      best_cell = level2_cell[1];
+    end
+  end
+
+  wire [CW:0] urgent_pick = round_robin(urgent, pointer_reg);
+
+  reg pick_valid_reg;
+  reg [CW-1:0] pick_cell_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      pick_cell_reg  <= {CW{1'b0}};
+      pointer_reg    <= {CW{1'b0}};
+    end else begin
+      if (pick_take) begin
+        pointer_reg <= pick_cell_reg + {{(CW - 1) {1'b0}}, 1'b1};
+      end
+      pick_valid_reg <= charges_settled && !pick_take && (urgent_pick[CW] || best_valid);
+      pick_cell_reg  <= urgent_pick[CW] ? urgent_pick[CW-1:0] : best_cell;
+    end
+  end
+
+  assign pick_valid = pick_valid_reg;
+  assign pick_cell  = pick_cell_reg;
+
+  genvar c;
+  generate
+    for (c = 0; c < NCELLS; c = c + 1) begin : g_count
+      assign cell_cnt_cycles[c*`DL_COUNTER_W+:`DL_COUNTER_W] = cnt_cycles_reg[c];
+    end
+  endgenerate
+
+endmodule
