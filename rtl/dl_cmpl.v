@@ -13,24 +13,24 @@ module dl_cmpl (
     input wire clk,
     input wire rst_n,
 
-    input  wire                  cmp_valid,
-    output wire                  cmp_ready,
-    input  wire [ `DL_JOB_W-1:0] cmp_job,
-    input  wire                  cmp_has_job,
-    input  wire [`DL_CELL_W-1:0] cmp_cell,
-    input  wire [           7:0] cmp_status,
-    input  wire [           7:0] cmp_code,
-    input  wire [           7:0] cmp_flags,
-    input  wire [          31:0] cmp_tag,
-    input  wire [          15:0] cmp_slot,
-    input  wire [          31:0] cmp_res,
-    input  wire [          31:0] cmp_age,
-    input  wire [`DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                    cmp_valid,
+    output wire                    cmp_ready,
+    input  wire [   `DL_JOB_W-1:0] cmp_job,
+    input  wire                    cmp_has_job,
+    input  wire [  `DL_CELL_W-1:0] cmp_cell,
+    input  wire [`DL_STATUS_W-1:0] cmp_status,
+    input  wire [  `DL_CODE_W-1:0] cmp_code,
+    input  wire [ `DL_FLAGS_W-1:0] cmp_flags,
+    input  wire [            31:0] cmp_tag,
+    input  wire [            15:0] cmp_slot,
+    input  wire [            31:0] cmp_res,
+    input  wire [            31:0] cmp_age,
+    input  wire [  `DL_ADDR_W-1:0] cmp_err_addr,
 
-    input wire                 racc_valid,
-    input wire [`DL_JOB_W-1:0] racc_job,
-    input wire [          4:0] racc_iters,
-    input wire                 racc_degraded,
+    input wire                   racc_valid,
+    input wire [  `DL_JOB_W-1:0] racc_job,
+    input wire [`DL_ITERS_W-1:0] racc_iters,
+    input wire                   racc_degraded,
 
     output wire                   wrc_valid,
     input  wire                   wrc_ready,
@@ -66,11 +66,11 @@ module dl_cmpl (
     output wire [               `DL_NCELLS-1:0] irq_cmpl_set,
     output wire                                 cmpl_err_valid,
     output wire [               `DL_CELL_W-1:0] cmpl_err_cell,
-    output wire [                          7:0] cmpl_err_code,
+    output wire [               `DL_CODE_W-1:0] cmpl_err_code,
     output wire [               `DL_ADDR_W-1:0] cmpl_err_addr,
-    output wire [            `DL_NCELLS*32-1:0] cell_cnt_iters,
-    output wire [            `DL_NCELLS*32-1:0] cell_cnt_degraded,
-    output wire [            `DL_NCELLS*32-1:0] cell_cnt_jobs,
+    output wire [ `DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_iters,
+    output wire [ `DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_degraded,
+    output wire [ `DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_jobs,
     output wire                                 cmpl_idle
 );
 
@@ -93,9 +93,9 @@ module dl_cmpl (
   // Record under way
   reg [`DL_CELL_W-1:0] rec_cell_reg;
   reg [`DL_JOB_W-1:0] rec_job_reg;
-  reg [7:0] rec_status_reg;
-  reg [7:0] rec_code_reg;
-  reg [7:0] rec_flags_reg;
+  reg [`DL_STATUS_W-1:0] rec_status_reg;
+  reg [`DL_CODE_W-1:0] rec_code_reg;
+  reg [`DL_FLAGS_W-1:0] rec_flags_reg;
   reg [31:0] rec_tag_reg;
   reg [15:0] rec_slot_reg;
   reg [31:0] rec_res_reg;
@@ -121,12 +121,12 @@ module dl_cmpl (
   reg [7:0] pending_reg[0:NCELLS-1];
   reg [23:0] pending_age_reg[0:NCELLS-1];
   reg [NCELLS-1:0] irq_set_reg;
-  reg [31:0] cnt_iters_reg[0:NCELLS-1];
-  reg [31:0] cnt_degraded_reg[0:NCELLS-1];
-  reg [31:0] cnt_jobs_reg[0:NCELLS-1];
+  reg [`DL_COUNTER_W-1:0] cnt_iters_reg[0:NCELLS-1];
+  reg [`DL_COUNTER_W-1:0] cnt_degraded_reg[0:NCELLS-1];
+  reg [`DL_COUNTER_W-1:0] cnt_jobs_reg[0:NCELLS-1];
 
   reg err_valid_reg;
-  reg [7:0] err_code_reg;
+  reg [`DL_CODE_W-1:0] err_code_reg;
 
   wire cmp_fire = cmp_valid && cmp_ready;
   wire wrc_fire = wrc_valid && wrc_ready;
@@ -393,9 +393,9 @@ module dl_cmpl (
   generate
     for (c = 0; c < NCELLS; c = c + 1) begin : g_cell_out
       assign cell_cring_prod[c*IW+:IW] = cring_prod_reg[c];
-      assign cell_cnt_iters[c*32+:32] = cnt_iters_reg[c];
-      assign cell_cnt_degraded[c*32+:32] = cnt_degraded_reg[c];
-      assign cell_cnt_jobs[c*32+:32] = cnt_jobs_reg[c];
+      assign cell_cnt_iters[c*`DL_COUNTER_W+:`DL_COUNTER_W] = cnt_iters_reg[c];
+      assign cell_cnt_degraded[c*`DL_COUNTER_W+:`DL_COUNTER_W] = cnt_degraded_reg[c];
+      assign cell_cnt_jobs[c*`DL_COUNTER_W+:`DL_COUNTER_W] = cnt_jobs_reg[c];
     end
   endgenerate
 

@@ -27,8 +27,8 @@ module dl_jobq #(
     input wire [               `DL_NCELLS-1:0] cell_halted,
     input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base,
     input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit,
-    input wire [             `DL_NCELLS*4-1:0] cell_weight,
-    input wire [            `DL_NCELLS*32-1:0] cell_deadline,
+    input wire [  `DL_NCELLS*`DL_WEIGHT_W-1:0] cell_weight,
+    input wire [`DL_NCELLS*`DL_DEADLINE_W-1:0] cell_deadline,
     input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_dring_base,
     input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_size,
     input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_prod,
@@ -42,117 +42,117 @@ module dl_jobq #(
     output wire [               `DL_NCELLS-1:0] irq_dlmiss_set,
     output wire                                 jobq_err_valid,
     output wire [               `DL_CELL_W-1:0] jobq_err_cell,
-    output wire [                          7:0] jobq_err_code,
+    output wire [               `DL_CODE_W-1:0] jobq_err_code,
     output wire [               `DL_ADDR_W-1:0] jobq_err_addr,
 
     // Read commands to dl_dma
-    output wire                   rdc_valid,
-    input  wire                   rdc_ready,
-    output wire [ `DL_ADDR_W-1:0] rdc_addr,
-    output wire [`DL_BEATS_W-1:0] rdc_beats,
-    output wire [            1:0] rdc_dest,
-    output wire [            2:0] rdc_dest_index,
-    output wire [  `DL_JOB_W-1:0] rdc_job,
-    output wire [ `DL_CELL_W-1:0] rdc_cell,
-    output wire                   rdc_urgent,
-    output wire [ `DL_ADDR_W-1:0] rdc_win_base,
-    output wire [ `DL_ADDR_W-1:0] rdc_win_limit,
+    output wire                        rdc_valid,
+    input  wire                        rdc_ready,
+    output wire [      `DL_ADDR_W-1:0] rdc_addr,
+    output wire [     `DL_BEATS_W-1:0] rdc_beats,
+    output wire [      `DL_DEST_W-1:0] rdc_dest,
+    output wire [`DL_DEST_INDEX_W-1:0] rdc_dest_index,
+    output wire [       `DL_JOB_W-1:0] rdc_job,
+    output wire [      `DL_CELL_W-1:0] rdc_cell,
+    output wire                        rdc_urgent,
+    output wire [      `DL_ADDR_W-1:0] rdc_win_base,
+    output wire [      `DL_ADDR_W-1:0] rdc_win_limit,
 
     // Read data and status from dl_dma
-    input wire                   rdd_valid,
-    input wire [            1:0] rdd_dest,
-    input wire [            2:0] rdd_dest_index,
-    input wire [`DL_BEATS_W-1:0] rdd_beat,
-    input wire [ `DL_DATA_W-1:0] rdd_data,
-    input wire [  `DL_JOB_W-1:0] rdd_job,
-    input wire                   rds_valid,
-    input wire [  `DL_JOB_W-1:0] rds_job,
-    input wire [            1:0] rds_dest,
-    input wire [            2:0] rds_dest_index,
-    input wire                   rds_error,
-    input wire [ `DL_ADDR_W-1:0] rds_err_addr,
-    input wire                   rds_err_window,
+    input wire                        rdd_valid,
+    input wire [      `DL_DEST_W-1:0] rdd_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
+    input wire [     `DL_BEATS_W-1:0] rdd_beat,
+    input wire [      `DL_DATA_W-1:0] rdd_data,
+    input wire [       `DL_JOB_W-1:0] rdd_job,
+    input wire                        rds_valid,
+    input wire [       `DL_JOB_W-1:0] rds_job,
+    input wire [      `DL_DEST_W-1:0] rds_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rds_dest_index,
+    input wire                        rds_error,
+    input wire [      `DL_ADDR_W-1:0] rds_err_addr,
+    input wire                        rds_err_window,
 
     // Turn reservation to dl_tile
-    output wire                  turn_valid,
-    input  wire                  turn_ready,
-    output wire [ `DL_JOB_W-1:0] turn_job,
-    output wire [`DL_CELL_W-1:0] turn_cell,
-    output wire [           3:0] turn_ntiles,
-    output wire [           8:0] turn_prb0,
-    output wire [           8:0] turn_block0,
-    output wire [           3:0] turn_nblocks,
-    output wire [          17:0] turn_llr_bytes,
-    output wire [           4:0] turn_layers,
-    output wire [          31:0] turn_qm,
-    output wire [           3:0] turn_symbols,
-    output wire [           8:0] turn_prb_count,
-    output wire [`DL_ADDR_W-1:0] turn_llr_addr,
-    output wire [          31:0] turn_llr_stride,
-    output wire [`DL_ADDR_W-1:0] turn_sinr_addr,
-    output wire [`DL_ADDR_W-1:0] turn_win_base,
-    output wire [`DL_ADDR_W-1:0] turn_win_limit,
+    output wire                        turn_valid,
+    input  wire                        turn_ready,
+    output wire [       `DL_JOB_W-1:0] turn_job,
+    output wire [      `DL_CELL_W-1:0] turn_cell,
+    output wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    output wire [       `DL_PRB_W-1:0] turn_prb0,
+    output wire [       `DL_PRB_W-1:0] turn_block0,
+    output wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    output wire [ `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    output wire [    `DL_LAYERS_W-1:0] turn_layers,
+    output wire [    `DL_QM_VEC_W-1:0] turn_qm,
+    output wire [   `DL_SYMBOLS_W-1:0] turn_symbols,
+    output wire [       `DL_PRB_W-1:0] turn_prb_count,
+    output wire [      `DL_ADDR_W-1:0] turn_llr_addr,
+    output wire [    `DL_STRIDE_W-1:0] turn_llr_stride,
+    output wire [      `DL_ADDR_W-1:0] turn_sinr_addr,
+    output wire [      `DL_ADDR_W-1:0] turn_win_base,
+    output wire [      `DL_ADDR_W-1:0] turn_win_limit,
 
     // Tile admission to dl_tile
-    output wire                   tile_valid,
-    input  wire                   tile_ready,
-    output wire [  `DL_JOB_W-1:0] tile_job,
-    output wire [ `DL_CELL_W-1:0] tile_cell,
-    output wire [ `DL_ADDR_W-1:0] tile_iq_addr,
-    output wire [`DL_BEATS_W-1:0] tile_beats,
-    output wire [            5:0] tile_streams,
-    output wire [            3:0] tile_symbols,
-    output wire                   tile_first_of_block,
-    output wire                   tile_last_of_block,
+    output wire                     tile_valid,
+    input  wire                     tile_ready,
+    output wire [    `DL_JOB_W-1:0] tile_job,
+    output wire [   `DL_CELL_W-1:0] tile_cell,
+    output wire [   `DL_ADDR_W-1:0] tile_iq_addr,
+    output wire [  `DL_BEATS_W-1:0] tile_beats,
+    output wire [`DL_STREAMS_W-1:0] tile_streams,
+    output wire [`DL_SYMBOLS_W-1:0] tile_symbols,
+    output wire                     tile_first_of_block,
+    output wire                     tile_last_of_block,
 
     // Block start to dl_chan
-    output wire                  blk_valid,
-    input  wire                  blk_ready,
-    output wire [ `DL_JOB_W-1:0] blk_job,
-    output wire [`DL_CELL_W-1:0] blk_cell,
-    output wire [           4:0] blk_layers,
-    output wire [           5:0] blk_streams,
-    output wire [          31:0] blk_qm,
-    output wire [          15:0] blk_tp,
-    output wire                  blk_mode,
-    output wire [           4:0] blk_cap,
-    output wire [          31:0] blk_budget,
-    output wire [          31:0] blk_noise,
-    output wire [           2:0] blk_hentry,
-    output wire [           2:0] blk_ntiles,
-    output wire [           8:0] blk_block,
+    output wire                         blk_valid,
+    input  wire                         blk_ready,
+    output wire [        `DL_JOB_W-1:0] blk_job,
+    output wire [       `DL_CELL_W-1:0] blk_cell,
+    output wire [     `DL_LAYERS_W-1:0] blk_layers,
+    output wire [    `DL_STREAMS_W-1:0] blk_streams,
+    output wire [     `DL_QM_VEC_W-1:0] blk_qm,
+    output wire [ `DL_LAYER_MASK_W-1:0] blk_tp,
+    output wire                         blk_mode,
+    output wire [        `DL_CAP_W-1:0] blk_cap,
+    output wire [     `DL_BUDGET_W-1:0] blk_budget,
+    output wire [      `DL_NOISE_W-1:0] blk_noise,
+    output wire [     `DL_HENTRY_W-1:0] blk_hentry,
+    output wire [`DL_BLOCK_TILES_W-1:0] blk_ntiles,
+    output wire [        `DL_PRB_W-1:0] blk_block,
 
     // Turn results and H-store release
-    input wire                  turn_done_valid,
-    input wire [ `DL_JOB_W-1:0] turn_done_job,
-    input wire                  turn_done_error,
-    input wire [`DL_ADDR_W-1:0] turn_done_err_addr,
-    input wire                  turn_done_err_window,
-    input wire [          15:0] turn_done_res,
-    input wire                  hdone_valid,
-    input wire [           2:0] hdone_hentry,
+    input wire                      turn_done_valid,
+    input wire [     `DL_JOB_W-1:0] turn_done_job,
+    input wire                      turn_done_error,
+    input wire [    `DL_ADDR_W-1:0] turn_done_err_addr,
+    input wire                      turn_done_err_window,
+    input wire [`DL_TURN_RES_W-1:0] turn_done_res,
+    input wire                      hdone_valid,
+    input wire [  `DL_HENTRY_W-1:0] hdone_hentry,
 
     // Kill broadcast
     output wire                 kill_valid,
     output wire [`DL_JOB_W-1:0] kill_job,
 
     // Completions to dl_cmpl
-    output wire                  cmp_valid,
-    input  wire                  cmp_ready,
-    output wire [ `DL_JOB_W-1:0] cmp_job,
-    output wire                  cmp_has_job,
-    output wire [`DL_CELL_W-1:0] cmp_cell,
-    output wire [           7:0] cmp_status,
-    output wire [           7:0] cmp_code,
-    output wire [           7:0] cmp_flags,
-    output wire [          31:0] cmp_tag,
-    output wire [          15:0] cmp_slot,
-    output wire [          31:0] cmp_res,
-    output wire [          31:0] cmp_age,
-    output wire [`DL_ADDR_W-1:0] cmp_err_addr,
-    input  wire                  retire_valid,
-    input  wire [`DL_CELL_W-1:0] retire_cell,
-    input  wire                  retire_failed,
+    output wire                    cmp_valid,
+    input  wire                    cmp_ready,
+    output wire [   `DL_JOB_W-1:0] cmp_job,
+    output wire                    cmp_has_job,
+    output wire [  `DL_CELL_W-1:0] cmp_cell,
+    output wire [`DL_STATUS_W-1:0] cmp_status,
+    output wire [  `DL_CODE_W-1:0] cmp_code,
+    output wire [ `DL_FLAGS_W-1:0] cmp_flags,
+    output wire [            31:0] cmp_tag,
+    output wire [            15:0] cmp_slot,
+    output wire [            31:0] cmp_res,
+    output wire [            31:0] cmp_age,
+    output wire [  `DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                    retire_valid,
+    input  wire [  `DL_CELL_W-1:0] retire_cell,
+    input  wire                    retire_failed,
 
     // Singular blocks from dl_chan and REs leaving the search
     input wire                   chan_singular_valid,
@@ -182,7 +182,7 @@ module dl_jobq #(
   // Cell outputs
   wire [NCELLS-1:0] rq_valid;
   wire [NCELLS-1:0] rq_urgent;
-  wire [1:0] rq_dest[0:NCELLS-1];
+  wire [`DL_DEST_W-1:0] rq_dest[0:NCELLS-1];
   wire [AW-1:0] rq_addr[0:NCELLS-1];
   wire [`DL_BEATS_W-1:0] rq_beats[0:NCELLS-1];
   wire [`DL_JOB_W-1:0] rq_job[0:NCELLS-1];
@@ -191,38 +191,38 @@ module dl_jobq #(
   wire [NCELLS-1:0] turn_req;
   wire [NCELLS-1:0] turn_urgent;
   wire [`DL_JOB_W-1:0] c_turn_job[0:NCELLS-1];
-  wire [8:0] c_turn_prb0[0:NCELLS-1];
-  wire [3:0] c_turn_ntiles[0:NCELLS-1];
-  wire [8:0] c_turn_block0[0:NCELLS-1];
-  wire [3:0] c_turn_nblocks[0:NCELLS-1];
-  wire [17:0] c_turn_llr_bytes[0:NCELLS-1];
+  wire [`DL_PRB_W-1:0] c_turn_prb0[0:NCELLS-1];
+  wire [`DL_TURN_TILES_W-1:0] c_turn_ntiles[0:NCELLS-1];
+  wire [`DL_PRB_W-1:0] c_turn_block0[0:NCELLS-1];
+  wire [`DL_TURN_TILES_W-1:0] c_turn_nblocks[0:NCELLS-1];
+  wire [`DL_LLR_BYTES_W-1:0] c_turn_llr_bytes[0:NCELLS-1];
   wire [AW-1:0] c_turn_iq_addr[0:NCELLS-1];
   wire [14:0] c_turn_tile_stride[0:NCELLS-1];
   wire [`DL_BEATS_W-1:0] c_turn_tile_beats[0:NCELLS-1];
-  wire [1:0] c_turn_chblk[0:NCELLS-1];
-  wire [8:0] c_prb_count[0:NCELLS-1];
-  wire [4:0] c_layers[0:NCELLS-1];
-  wire [5:0] c_streams[0:NCELLS-1];
-  wire [3:0] c_symbols[0:NCELLS-1];
-  wire [31:0] c_qm[0:NCELLS-1];
-  wire [15:0] c_tp[0:NCELLS-1];
+  wire [`DL_CHBLK_W-1:0] c_turn_chblk[0:NCELLS-1];
+  wire [`DL_PRB_W-1:0] c_prb_count[0:NCELLS-1];
+  wire [`DL_LAYERS_W-1:0] c_layers[0:NCELLS-1];
+  wire [`DL_STREAMS_W-1:0] c_streams[0:NCELLS-1];
+  wire [`DL_SYMBOLS_W-1:0] c_symbols[0:NCELLS-1];
+  wire [`DL_QM_VEC_W-1:0] c_qm[0:NCELLS-1];
+  wire [`DL_LAYER_MASK_W-1:0] c_tp[0:NCELLS-1];
   wire [NCELLS-1:0] c_mode;
-  wire [4:0] c_cap[0:NCELLS-1];
-  wire [31:0] c_budget[0:NCELLS-1];
+  wire [`DL_CAP_W-1:0] c_cap[0:NCELLS-1];
+  wire [`DL_BUDGET_W-1:0] c_budget[0:NCELLS-1];
   wire [AW-1:0] c_llr_addr[0:NCELLS-1];
-  wire [31:0] c_llr_stride[0:NCELLS-1];
+  wire [`DL_STRIDE_W-1:0] c_llr_stride[0:NCELLS-1];
   wire [AW-1:0] c_sinr_addr[0:NCELLS-1];
   wire [NCELLS-1:0] c_blk_ready;
-  wire [8:0] c_blk_block[0:NCELLS-1];
-  wire [31:0] c_blk_noise[0:NCELLS-1];
+  wire [`DL_PRB_W-1:0] c_blk_block[0:NCELLS-1];
+  wire [`DL_NOISE_W-1:0] c_blk_noise[0:NCELLS-1];
   wire [NJOBS-1:0] job_killed;
   wire [NJOBS-1:0] kill_req;
   wire [NCELLS-1:0] cmp_req;
   wire [`DL_JOB_W-1:0] c_cmp_job[0:NCELLS-1];
   wire [NCELLS-1:0] c_cmp_has_job;
-  wire [7:0] c_cmp_status[0:NCELLS-1];
-  wire [7:0] c_cmp_code[0:NCELLS-1];
-  wire [7:0] c_cmp_flags[0:NCELLS-1];
+  wire [`DL_STATUS_W-1:0] c_cmp_status[0:NCELLS-1];
+  wire [`DL_CODE_W-1:0] c_cmp_code[0:NCELLS-1];
+  wire [`DL_FLAGS_W-1:0] c_cmp_flags[0:NCELLS-1];
   wire [31:0] c_cmp_tag[0:NCELLS-1];
   wire [15:0] c_cmp_slot[0:NCELLS-1];
   wire [31:0] c_cmp_res[0:NCELLS-1];
@@ -230,7 +230,7 @@ module dl_jobq #(
   wire [AW-1:0] c_cmp_err_addr[0:NCELLS-1];
   wire [NCELLS-1:0] err_req;
   wire [NCELLS-1:0] in_flight;
-  wire [7:0] c_err_code[0:NCELLS-1];
+  wire [`DL_CODE_W-1:0] c_err_code[0:NCELLS-1];
   wire [AW-1:0] c_err_addr[0:NCELLS-1];
 
   // Grants back to the cells
@@ -247,14 +247,14 @@ module dl_jobq #(
   wire check_ready;
   wire check_done;
   wire [`DL_CELL_W-1:0] check_done_cell;
-  wire [7:0] check_status;
-  wire [7:0] check_code;
+  wire [`DL_STATUS_W-1:0] check_status;
+  wire [`DL_CODE_W-1:0] check_code;
   wire [AW-1:0] check_err_addr;
   wire [4:0] check_tile_kib;
   wire [`DL_BEATS_W-1:0] check_tile_beats;
   wire [5:0] check_h_beats;
   wire [1:0] check_block_kib;
-  wire [8:0] check_nblocks;
+  wire [`DL_PRB_W-1:0] check_nblocks;
   wire [14:0] check_tile_llr_bytes;
   wire check_mode;
   reg check_start;
@@ -279,7 +279,7 @@ module dl_jobq #(
           .doorbell(cell_doorbell[c]),
           .dring_clear(cell_dring_clear[c]),
           .halted(cell_halted[c]),
-          .deadline_default(cell_deadline[c*32+:32]),
+          .deadline_default(cell_deadline[c*`DL_DEADLINE_W+:`DL_DEADLINE_W]),
           .dring_base(cell_dring_base[c*AW+:AW]),
           .dring_size(cell_dring_size[c*IW+:IW]),
           .dring_prod(cell_dring_prod[c*IW+:IW]),
@@ -461,7 +461,7 @@ module dl_jobq #(
   reg rdc_valid_reg;
   reg [AW-1:0] rdc_addr_reg;
   reg [`DL_BEATS_W-1:0] rdc_beats_reg;
-  reg [1:0] rdc_dest_reg;
+  reg [`DL_DEST_W-1:0] rdc_dest_reg;
   reg [`DL_JOB_W-1:0] rdc_job_reg;
   reg [`DL_CELL_W-1:0] rdc_cell_reg;
   reg rdc_urgent_reg;
@@ -518,23 +518,23 @@ module dl_jobq #(
   reg [1:0] seq_state_reg;
   reg [`DL_CELL_W-1:0] seq_cell_reg;
   reg [`DL_JOB_W-1:0] seq_job_reg;
-  reg [3:0] seq_ntiles_reg;
+  reg [`DL_TURN_TILES_W-1:0] seq_ntiles_reg;
   reg [8:0] seq_prb0_reg;
   reg [8:0] seq_block0_reg;
-  reg [3:0] seq_nblocks_reg;
-  reg [17:0] seq_llr_bytes_reg;
-  reg [4:0] seq_layers_reg;
-  reg [31:0] seq_qm_reg;
-  reg [3:0] seq_symbols_reg;
-  reg [5:0] seq_streams_reg;
+  reg [`DL_TURN_TILES_W-1:0] seq_nblocks_reg;
+  reg [`DL_LLR_BYTES_W-1:0] seq_llr_bytes_reg;
+  reg [`DL_LAYERS_W-1:0] seq_layers_reg;
+  reg [`DL_QM_VEC_W-1:0] seq_qm_reg;
+  reg [`DL_SYMBOLS_W-1:0] seq_symbols_reg;
+  reg [`DL_STREAMS_W-1:0] seq_streams_reg;
   reg [8:0] seq_prb_count_reg;
   reg [AW-1:0] seq_llr_addr_reg;
-  reg [31:0] seq_llr_stride_reg;
+  reg [`DL_STRIDE_W-1:0] seq_llr_stride_reg;
   reg [AW-1:0] seq_sinr_addr_reg;
   reg [14:0] seq_tile_stride_reg;
   reg [`DL_BEATS_W-1:0] seq_tile_beats_reg;
-  reg [1:0] seq_chblk_reg;
-  reg [8:0] seq_prb_reg;
+  reg [`DL_CHBLK_W-1:0] seq_chblk_reg;
+  reg [`DL_PRB_W-1:0] seq_prb_reg;
   reg [3:0] seq_tile_reg;
   reg [AW-1:0] seq_iq_addr_reg;
   reg seq_fourth_cycle_reg;
@@ -546,21 +546,21 @@ module dl_jobq #(
 
   // Tile position inside its channel block
   wire [8:0] chblk_mask = (9'd1 << seq_chblk_reg) - 9'd1;
-  wire [8:0] seq_prb_next = seq_prb_reg + 9'd1;
+  wire [`DL_PRB_W-1:0] seq_prb_next = seq_prb_reg + 9'd1;
   wire first_of_block = (seq_prb_reg & chblk_mask) == 9'd0;
   wire last_of_block = (seq_prb_next & chblk_mask) == 9'd0 || seq_prb_next == seq_prb_count_reg;
   wire [8:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
   wire [8:0] chblk_prbs = 9'd1 << seq_chblk_reg;
-  wire [2:0] block_tiles = (prb_remaining < chblk_prbs) ? prb_remaining[2:0] : chblk_prbs[2:0];
+  wire [`DL_BLOCK_TILES_W-1:0] block_tiles = (prb_remaining < chblk_prbs) ? prb_remaining[2:0] : chblk_prbs[2:0];
   wire [8:0] seq_block_remaining = seq_prb_count_reg - (seq_prb_reg & ~chblk_mask);
-  wire [2:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ? seq_block_remaining[2:0] :
+  wire [`DL_BLOCK_TILES_W-1:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ? seq_block_remaining[2:0] :
       chblk_prbs[2:0];
 
   // Block order queue
   reg [`DL_CELL_W-1:0] fifo_cell_reg[0:FIFO_DEPTH-1];
   reg [`DL_JOB_W-1:0] fifo_job_reg[0:FIFO_DEPTH-1];
-  reg [8:0] fifo_block_reg[0:FIFO_DEPTH-1];
-  reg [2:0] fifo_ntiles_reg[0:FIFO_DEPTH-1];
+  reg [`DL_PRB_W-1:0] fifo_block_reg[0:FIFO_DEPTH-1];
+  reg [`DL_BLOCK_TILES_W-1:0] fifo_ntiles_reg[0:FIFO_DEPTH-1];
   reg [FIFO_DEPTH-1:0] fifo_valid_reg;
   reg [2:0] fifo_read_reg;
   reg [2:0] fifo_write_reg;
@@ -687,7 +687,7 @@ module dl_jobq #(
 
   // Turn scheduler and cycle charges
   function [15:0] layer_mask;
-    input [4:0] layers;
+    input [`DL_LAYERS_W-1:0] layers;
     begin
       layer_mask = (layers >= 5'd16) ? 16'hFFFF : ((16'd1 << layers) - 16'd1);
     end
@@ -722,7 +722,7 @@ module dl_jobq #(
   // Block start in admission order
   wire [`DL_CELL_W-1:0] head_cell = fifo_cell_reg[fifo_read_reg];
   wire [`DL_JOB_W-1:0] head_job = fifo_job_reg[fifo_read_reg];
-  wire [8:0] head_block = fifo_block_reg[fifo_read_reg];
+  wire [`DL_PRB_W-1:0] head_block = fifo_block_reg[fifo_read_reg];
   wire head_valid = fifo_valid_reg[fifo_read_reg];
   wire head_killed = job_killed[head_job];
   wire head_drop = head_valid && head_killed;
@@ -826,9 +826,9 @@ module dl_jobq #(
   reg [`DL_JOB_W-1:0] cmp_job_reg;
   reg cmp_has_job_reg;
   reg [`DL_CELL_W-1:0] cmp_cell_reg;
-  reg [7:0] cmp_status_reg;
-  reg [7:0] cmp_code_reg;
-  reg [7:0] cmp_flags_reg;
+  reg [`DL_STATUS_W-1:0] cmp_status_reg;
+  reg [`DL_CODE_W-1:0] cmp_code_reg;
+  reg [`DL_FLAGS_W-1:0] cmp_flags_reg;
   reg [31:0] cmp_tag_reg;
   reg [15:0] cmp_slot_reg;
   reg [31:0] cmp_res_reg;
@@ -898,7 +898,7 @@ module dl_jobq #(
   // Ring errors to dl_regs, one per cycle
   reg err_valid_reg;
   reg [`DL_CELL_W-1:0] err_cell_reg;
-  reg [7:0] err_code_reg;
+  reg [`DL_CODE_W-1:0] err_code_reg;
   reg [AW-1:0] err_addr_reg;
   wire [`DL_CELL_W:0] err_pick = pick(err_req, {`DL_CELL_W{1'b0}});
   wire [`DL_CELL_W-1:0] err_pick_cell = err_pick[`DL_CELL_W-1:0];

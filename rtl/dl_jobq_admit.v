@@ -20,7 +20,7 @@ module dl_jobq_admit #(
     input wire [`DL_BEATS_W-1:0] setup_tile_beats,
     input wire [            5:0] setup_h_beats,
     input wire [            1:0] setup_block_kib,
-    input wire [            8:0] setup_nblocks,
+    input wire [  `DL_PRB_W-1:0] setup_nblocks,
     input wire [           14:0] setup_tile_llr_bytes,
     input wire                   setup_mode,
     input wire                   admit_slot,
@@ -41,49 +41,49 @@ module dl_jobq_admit #(
     output wire [            1:0] h_reading,
     output wire [            1:0] noise_reading,
 
-    input wire                   rdd_valid,
-    input wire [            1:0] rdd_dest,
-    input wire [            2:0] rdd_dest_index,
-    input wire [`DL_BEATS_W-1:0] rdd_beat,
-    input wire [ `DL_DATA_W-1:0] rdd_data,
-    input wire                   rds_valid,
-    input wire [            1:0] rds_dest,
-    input wire [            2:0] rds_dest_index,
-    input wire                   rds_error,
-    input wire                   hdone_valid,
-    input wire [            2:0] hdone_hentry,
+    input wire                        rdd_valid,
+    input wire [      `DL_DEST_W-1:0] rdd_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
+    input wire [     `DL_BEATS_W-1:0] rdd_beat,
+    input wire [      `DL_DATA_W-1:0] rdd_data,
+    input wire                        rds_valid,
+    input wire [      `DL_DEST_W-1:0] rds_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rds_dest_index,
+    input wire                        rds_error,
+    input wire                        hdone_valid,
+    input wire [    `DL_HENTRY_W-1:0] hdone_hentry,
 
     // Turn, tile and block admission
-    output wire                   turn_req,
-    output wire [            8:0] turn_prb0,
-    output wire [            3:0] turn_ntiles,
-    output wire [            8:0] turn_block0,
-    output wire [            3:0] turn_nblocks,
-    output wire [           17:0] turn_llr_bytes,
-    output wire [ `DL_ADDR_W-1:0] turn_iq_addr,
-    output wire [           14:0] turn_tile_stride,
-    output wire [`DL_BEATS_W-1:0] turn_tile_beats,
-    output wire [            1:0] turn_chblk,
-    output wire [            8:0] job_prb_count,
-    output wire [            4:0] job_layers,
-    output wire [            5:0] job_streams,
-    output wire [            3:0] job_symbols,
-    output wire [           31:0] job_qm,
-    output wire [           15:0] job_tp,
-    output wire                   job_mode,
-    output wire [            4:0] job_cap,
-    output wire [           31:0] job_budget,
-    output wire [ `DL_ADDR_W-1:0] job_llr_addr,
-    output wire [           31:0] job_llr_stride,
-    output wire [ `DL_ADDR_W-1:0] job_sinr_addr,
-    input  wire                   turn_taken,
-    input  wire                   tile_taken,
+    output wire                        turn_req,
+    output wire [       `DL_PRB_W-1:0] turn_prb0,
+    output wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    output wire [       `DL_PRB_W-1:0] turn_block0,
+    output wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    output wire [ `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    output wire [      `DL_ADDR_W-1:0] turn_iq_addr,
+    output wire [                14:0] turn_tile_stride,
+    output wire [     `DL_BEATS_W-1:0] turn_tile_beats,
+    output wire [     `DL_CHBLK_W-1:0] turn_chblk,
+    output wire [       `DL_PRB_W-1:0] job_prb_count,
+    output wire [    `DL_LAYERS_W-1:0] job_layers,
+    output wire [   `DL_STREAMS_W-1:0] job_streams,
+    output wire [   `DL_SYMBOLS_W-1:0] job_symbols,
+    output wire [    `DL_QM_VEC_W-1:0] job_qm,
+    output wire [`DL_LAYER_MASK_W-1:0] job_tp,
+    output wire                        job_mode,
+    output wire [       `DL_CAP_W-1:0] job_cap,
+    output wire [    `DL_BUDGET_W-1:0] job_budget,
+    output wire [      `DL_ADDR_W-1:0] job_llr_addr,
+    output wire [    `DL_STRIDE_W-1:0] job_llr_stride,
+    output wire [      `DL_ADDR_W-1:0] job_sinr_addr,
+    input  wire                        turn_taken,
+    input  wire                        tile_taken,
 
-    output wire        blk_ready,
-    output wire [ 8:0] blk_block,
-    output wire [31:0] blk_noise,
-    output wire        blk_last,
-    input  wire        blk_taken
+    output wire                   blk_ready,
+    output wire [  `DL_PRB_W-1:0] blk_block,
+    output wire [`DL_NOISE_W-1:0] blk_noise,
+    output wire                   blk_last,
+    input  wire                   blk_taken
 );
 
   localparam [`DL_CELL_W-1:0] CELL_ID = CELL;
@@ -106,25 +106,25 @@ module dl_jobq_admit #(
   reg [`DL_BEATS_W-1:0] tile_beats_reg;
   reg [5:0] h_beats_reg;
   reg [1:0] block_kib_reg;
-  reg [8:0] nblocks_reg;
+  reg [`DL_PRB_W-1:0] nblocks_reg;
   reg [14:0] tile_llr_bytes_reg;
   reg mode_reg;
 
   // Progress
-  reg [8:0] turn_prb_reg;
+  reg [`DL_PRB_W-1:0] turn_prb_reg;
   reg [`DL_ADDR_W-1:0] iq_next_reg;
-  reg [8:0] blocks_sent_reg;
+  reg [`DL_PRB_W-1:0] blocks_sent_reg;
 
   // H-store entry
   reg [1:0] h_state_reg;
-  reg [8:0] h_block_reg;
+  reg [`DL_PRB_W-1:0] h_block_reg;
   reg h_slot_reg;
-  reg [8:0] h_next_reg;
+  reg [`DL_PRB_W-1:0] h_next_reg;
   reg [`DL_ADDR_W-1:0] h_addr_reg;
 
   // Open turns and their noise words
   reg [8:0] rec_block0_reg[0:1];
-  reg [3:0] rec_nblocks_reg[0:1];
+  reg [`DL_TURN_TILES_W-1:0] rec_nblocks_reg[0:1];
   reg [1:0] rec_count_reg;
   reg [1:0] noise_state_reg;
   reg noise_slot_reg;
@@ -134,15 +134,15 @@ module dl_jobq_admit #(
   wire [`DL_ADDR_W-1:0] desc_iq = {desc[`DL_DESC_IQ_HI], desc[`DL_DESC_IQ_LO]};
   wire [`DL_ADDR_W-1:0] desc_h = {desc[`DL_DESC_H_HI], desc[`DL_DESC_H_LO]};
   wire [`DL_ADDR_W-1:0] desc_noise = {desc[`DL_DESC_NOISE_HI], desc[`DL_DESC_NOISE_LO]};
-  wire [8:0] prb_count = desc[`DL_DESC_PRB_COUNT];
-  wire [1:0] chblk = desc[`DL_DESC_CHBLK];
+  wire [`DL_PRB_W-1:0] prb_count = desc[`DL_DESC_PRB_COUNT];
+  wire [`DL_CHBLK_W-1:0] chblk = desc[`DL_DESC_CHBLK];
 
   // Turn geometry
   wire [8:0] prb_left = prb_count - turn_prb_reg;
-  wire [3:0] ntiles = (prb_left > 9'd8) ? 4'd8 : prb_left[3:0];
+  wire [`DL_TURN_TILES_W-1:0] ntiles = (prb_left > 9'd8) ? 4'd8 : prb_left[3:0];
   wire [3:0] chblk_minus_one = (4'd1 << chblk) - 4'd1;
-  wire [3:0] turn_blocks = (ntiles + chblk_minus_one) >> chblk;
-  wire [8:0] block0 = turn_prb_reg >> chblk;
+  wire [`DL_TURN_TILES_W-1:0] turn_blocks = (ntiles + chblk_minus_one) >> chblk;
+  wire [`DL_PRB_W-1:0] block0 = turn_prb_reg >> chblk;
 
   // Noise read covers the beats holding the head turn's words
   wire [8:0] noise_first = rec_block0_reg[0];

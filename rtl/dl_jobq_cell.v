@@ -25,7 +25,7 @@ module dl_jobq_cell #(
     input wire                      doorbell,
     input wire                      dring_clear,
     input wire                      halted,
-    input wire [              31:0] deadline_default,
+    input wire [`DL_DEADLINE_W-1:0] deadline_default,
     input wire [    `DL_ADDR_W-1:0] dring_base,
     input wire [`DL_RING_IDX_W-1:0] dring_size,
     input wire [`DL_RING_IDX_W-1:0] dring_prod,
@@ -41,109 +41,109 @@ module dl_jobq_cell #(
     // Read requests
     output reg                    rq_valid,
     output reg                    rq_urgent,
-    output reg  [            1:0] rq_dest,
+    output reg  [ `DL_DEST_W-1:0] rq_dest,
     output reg  [ `DL_ADDR_W-1:0] rq_addr,
     output reg  [`DL_BEATS_W-1:0] rq_beats,
     output reg  [  `DL_JOB_W-1:0] rq_job,
     input  wire                   rq_grant,
 
     // Read data and status
-    input wire                   rdd_valid,
-    input wire [            1:0] rdd_dest,
-    input wire [            2:0] rdd_dest_index,
-    input wire [`DL_BEATS_W-1:0] rdd_beat,
-    input wire [ `DL_DATA_W-1:0] rdd_data,
-    input wire                   rds_valid,
-    input wire [  `DL_JOB_W-1:0] rds_job,
-    input wire [            1:0] rds_dest,
-    input wire [            2:0] rds_dest_index,
-    input wire                   rds_error,
-    input wire [ `DL_ADDR_W-1:0] rds_err_addr,
-    input wire                   rds_err_window,
+    input wire                        rdd_valid,
+    input wire [      `DL_DEST_W-1:0] rdd_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index,
+    input wire [     `DL_BEATS_W-1:0] rdd_beat,
+    input wire [      `DL_DATA_W-1:0] rdd_data,
+    input wire                        rds_valid,
+    input wire [       `DL_JOB_W-1:0] rds_job,
+    input wire [      `DL_DEST_W-1:0] rds_dest,
+    input wire [`DL_DEST_INDEX_W-1:0] rds_dest_index,
+    input wire                        rds_error,
+    input wire [      `DL_ADDR_W-1:0] rds_err_addr,
+    input wire                        rds_err_window,
 
     // Validation
-    output wire                   chk_req,
-    output wire [ `DL_DATA_W-1:0] desc,
-    input  wire                   chk_done,
-    input  wire [            7:0] chk_status,
-    input  wire [            7:0] chk_code,
-    input  wire [ `DL_ADDR_W-1:0] chk_err_addr,
-    input  wire [            4:0] chk_tile_kib,
-    input  wire [`DL_BEATS_W-1:0] chk_tile_beats,
-    input  wire [            5:0] chk_h_beats,
-    input  wire [            1:0] chk_block_kib,
-    input  wire [            8:0] chk_nblocks,
-    input  wire [           14:0] chk_tile_llr_bytes,
-    input  wire                   chk_mode,
+    output wire                    chk_req,
+    output wire [  `DL_DATA_W-1:0] desc,
+    input  wire                    chk_done,
+    input  wire [`DL_STATUS_W-1:0] chk_status,
+    input  wire [  `DL_CODE_W-1:0] chk_code,
+    input  wire [  `DL_ADDR_W-1:0] chk_err_addr,
+    input  wire [             4:0] chk_tile_kib,
+    input  wire [ `DL_BEATS_W-1:0] chk_tile_beats,
+    input  wire [             5:0] chk_h_beats,
+    input  wire [             1:0] chk_block_kib,
+    input  wire [   `DL_PRB_W-1:0] chk_nblocks,
+    input  wire [            14:0] chk_tile_llr_bytes,
+    input  wire                    chk_mode,
 
     // Turn, tile and block admission
-    output wire                   turn_req,
-    output wire                   turn_urgent,
-    output wire [  `DL_JOB_W-1:0] turn_job,
-    output wire [            8:0] turn_prb0,
-    output wire [            3:0] turn_ntiles,
-    output wire [            8:0] turn_block0,
-    output wire [            3:0] turn_nblocks,
-    output wire [           17:0] turn_llr_bytes,
-    output wire [ `DL_ADDR_W-1:0] turn_iq_addr,
-    output wire [           14:0] turn_tile_stride,
-    output wire [`DL_BEATS_W-1:0] turn_tile_beats,
-    output wire [            1:0] turn_chblk,
-    output wire [            8:0] job_prb_count,
-    output wire [            4:0] job_layers,
-    output wire [            5:0] job_streams,
-    output wire [            3:0] job_symbols,
-    output wire [           31:0] job_qm,
-    output wire [           15:0] job_tp,
-    output wire                   job_mode,
-    output wire [            4:0] job_cap,
-    output wire [           31:0] job_budget,
-    output wire [ `DL_ADDR_W-1:0] job_llr_addr,
-    output wire [           31:0] job_llr_stride,
-    output wire [ `DL_ADDR_W-1:0] job_sinr_addr,
-    input  wire                   turn_taken,
-    input  wire                   tile_taken,
+    output wire                        turn_req,
+    output wire                        turn_urgent,
+    output wire [       `DL_JOB_W-1:0] turn_job,
+    output wire [       `DL_PRB_W-1:0] turn_prb0,
+    output wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    output wire [       `DL_PRB_W-1:0] turn_block0,
+    output wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    output wire [ `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    output wire [      `DL_ADDR_W-1:0] turn_iq_addr,
+    output wire [                14:0] turn_tile_stride,
+    output wire [     `DL_BEATS_W-1:0] turn_tile_beats,
+    output wire [     `DL_CHBLK_W-1:0] turn_chblk,
+    output wire [       `DL_PRB_W-1:0] job_prb_count,
+    output wire [    `DL_LAYERS_W-1:0] job_layers,
+    output wire [   `DL_STREAMS_W-1:0] job_streams,
+    output wire [   `DL_SYMBOLS_W-1:0] job_symbols,
+    output wire [    `DL_QM_VEC_W-1:0] job_qm,
+    output wire [`DL_LAYER_MASK_W-1:0] job_tp,
+    output wire                        job_mode,
+    output wire [       `DL_CAP_W-1:0] job_cap,
+    output wire [    `DL_BUDGET_W-1:0] job_budget,
+    output wire [      `DL_ADDR_W-1:0] job_llr_addr,
+    output wire [    `DL_STRIDE_W-1:0] job_llr_stride,
+    output wire [      `DL_ADDR_W-1:0] job_sinr_addr,
+    input  wire                        turn_taken,
+    input  wire                        tile_taken,
 
-    output wire        blk_ready,
-    output wire [ 8:0] blk_block,
-    output wire [31:0] blk_noise,
-    input  wire        blk_taken,
+    output wire                   blk_ready,
+    output wire [  `DL_PRB_W-1:0] blk_block,
+    output wire [`DL_NOISE_W-1:0] blk_noise,
+    input  wire                   blk_taken,
 
     output wire [1:0] job_killed,
     input  wire [1:0] job_held,
 
-    input wire                  turn_done_valid,
-    input wire [ `DL_JOB_W-1:0] turn_done_job,
-    input wire                  turn_done_error,
-    input wire [`DL_ADDR_W-1:0] turn_done_err_addr,
-    input wire                  turn_done_err_window,
-    input wire [          15:0] turn_done_res,
+    input wire                      turn_done_valid,
+    input wire [     `DL_JOB_W-1:0] turn_done_job,
+    input wire                      turn_done_error,
+    input wire [    `DL_ADDR_W-1:0] turn_done_err_addr,
+    input wire                      turn_done_err_window,
+    input wire [`DL_TURN_RES_W-1:0] turn_done_res,
 
-    input wire       hdone_valid,
-    input wire [2:0] hdone_hentry,
+    input wire                    hdone_valid,
+    input wire [`DL_HENTRY_W-1:0] hdone_hentry,
 
     // Kill, completion and ring error requests
     output wire [1:0] kill_req,
     input  wire [1:0] kill_ack,
 
-    output wire                  cmp_req,
-    output wire [ `DL_JOB_W-1:0] cmp_job,
-    output wire                  cmp_has_job,
-    output wire [           7:0] cmp_status,
-    output wire [           7:0] cmp_code,
-    output wire [           7:0] cmp_flags,
-    output wire [          31:0] cmp_tag,
-    output wire [          15:0] cmp_slot,
-    output wire [          31:0] cmp_res,
-    output wire [          31:0] cmp_age,
-    output wire [`DL_ADDR_W-1:0] cmp_err_addr,
-    input  wire                  cmp_ack,
+    output wire                    cmp_req,
+    output wire [   `DL_JOB_W-1:0] cmp_job,
+    output wire                    cmp_has_job,
+    output wire [`DL_STATUS_W-1:0] cmp_status,
+    output wire [  `DL_CODE_W-1:0] cmp_code,
+    output wire [ `DL_FLAGS_W-1:0] cmp_flags,
+    output wire [            31:0] cmp_tag,
+    output wire [            15:0] cmp_slot,
+    output wire [            31:0] cmp_res,
+    output wire [            31:0] cmp_age,
+    output wire [  `DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                    cmp_ack,
 
     input wire retire_valid,
     input wire retire_failed,
 
     output wire                  err_req,
-    output wire [           7:0] err_code,
+    output wire [`DL_CODE_W-1:0] err_code,
     output wire [`DL_ADDR_W-1:0] err_addr,
     input  wire                  err_ack,
 
@@ -190,10 +190,10 @@ module dl_jobq_cell #(
   reg aborting_reg;
   reg [IW-1:0] abort_index_reg;
   reg abort_err_reg;
-  reg [7:0] abort_err_code_reg;
+  reg [`DL_CODE_W-1:0] abort_err_code_reg;
   reg [`DL_ADDR_W-1:0] abort_err_addr_reg;
   reg err_req_reg;
-  reg [7:0] err_code_reg;
+  reg [`DL_CODE_W-1:0] err_code_reg;
   reg [`DL_ADDR_W-1:0] err_addr_reg;
   reg dlmiss_reg;
   reg fetch_stop_reg;
@@ -217,15 +217,15 @@ module dl_jobq_cell #(
   reg missed_reg[0:1];
   reg singular_reg[0:1];
   reg validated_reg[0:1];
-  reg [7:0] status_reg[0:1];
-  reg [7:0] code_reg[0:1];
+  reg [`DL_STATUS_W-1:0] status_reg[0:1];
+  reg [`DL_CODE_W-1:0] code_reg[0:1];
   reg [`DL_ADDR_W-1:0] job_err_addr_reg[0:1];
   reg [`DL_ADDR_W-1:0] desc_addr_reg[0:1];
   reg [31:0] tag_reg[0:1];
   reg [15:0] slot_reg[0:1];
   reg [31:0] res_reg[0:1];
   reg [31:0] age_reg[0:1];
-  reg [31:0] deadline_reg[0:1];
+  reg [`DL_DEADLINE_W-1:0] deadline_reg[0:1];
   reg [4:0] turns_out_reg[0:1];
   reg [5:0] iq_out_reg[0:1];
 
@@ -243,7 +243,7 @@ module dl_jobq_cell #(
   wire admit_turn_req;
   wire blk_last;
 
-  wire [31:0] desc_deadline = desc_reg[`DL_DESC_DEADLINE];
+  wire [`DL_DEADLINE_W-1:0] desc_deadline = desc_reg[`DL_DESC_DEADLINE];
 
   // Ring occupancy
   wire [IW-1:0] posted = (dring_prod - cons_reg) & dring_mask;
@@ -333,8 +333,8 @@ module dl_jobq_cell #(
 
   // Per-slot events
   reg [1:0] kill_now;
-  reg [7:0] kill_status[0:1];
-  reg [7:0] kill_code[0:1];
+  reg [`DL_STATUS_W-1:0] kill_status[0:1];
+  reg [`DL_CODE_W-1:0] kill_code[0:1];
   reg [`DL_ADDR_W-1:0] kill_addr[0:1];
   reg [1:0] miss_now;
   reg [1:0] drain_done;

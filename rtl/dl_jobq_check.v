@@ -30,7 +30,7 @@ module dl_jobq_check #(
     output wire [`DL_BEATS_W-1:0] tile_beats,
     output wire [            5:0] h_beats,
     output wire [            1:0] block_kib,
-    output wire [            8:0] nblocks,
+    output wire [  `DL_PRB_W-1:0] nblocks,
     output wire [           14:0] tile_llr_bytes,
     output wire                   mode
 );
@@ -77,7 +77,7 @@ module dl_jobq_check #(
   reg [`DL_CELL_W-1:0] cell_reg;
   reg [`DL_ADDR_W-1:0] base_reg;
   reg [`DL_ADDR_W-1:0] limit_reg;
-  reg [7:0] code_reg;
+  reg [`DL_CODE_W-1:0] code_reg;
 
   // Geometry
   reg [15:0] re_total_reg;
@@ -86,7 +86,7 @@ module dl_jobq_check #(
   reg [`DL_BEATS_W-1:0] tile_beats_reg;
   reg [5:0] h_beats_reg;
   reg [1:0] block_kib_reg;
-  reg [8:0] nblocks_reg;
+  reg [`DL_PRB_W-1:0] nblocks_reg;
   reg [14:0] tile_llr_bytes_reg;
   reg mode_reg;
 
@@ -105,14 +105,14 @@ module dl_jobq_check #(
   wire [2:0] f_cell = desc_reg[`DL_DESC_CELL];
   wire f_mode = desc_reg[`DL_DESC_MODE];
   wire [8:0] f_prb_start = desc_reg[`DL_DESC_PRB_START];
-  wire [8:0] f_prb_count = desc_reg[`DL_DESC_PRB_COUNT];
-  wire [3:0] f_symbols = desc_reg[`DL_DESC_SYMBOLS];
-  wire [5:0] f_streams = desc_reg[`DL_DESC_STREAMS];
-  wire [4:0] f_layers = desc_reg[`DL_DESC_LAYERS];
-  wire [1:0] f_chblk = desc_reg[`DL_DESC_CHBLK];
-  wire [31:0] f_qm = desc_reg[`DL_DESC_QM];
-  wire [15:0] f_tp = desc_reg[`DL_DESC_TP];
-  wire [4:0] f_cap = desc_reg[`DL_DESC_CAP];
+  wire [`DL_PRB_W-1:0] f_prb_count = desc_reg[`DL_DESC_PRB_COUNT];
+  wire [`DL_SYMBOLS_W-1:0] f_symbols = desc_reg[`DL_DESC_SYMBOLS];
+  wire [`DL_STREAMS_W-1:0] f_streams = desc_reg[`DL_DESC_STREAMS];
+  wire [`DL_LAYERS_W-1:0] f_layers = desc_reg[`DL_DESC_LAYERS];
+  wire [`DL_CHBLK_W-1:0] f_chblk = desc_reg[`DL_DESC_CHBLK];
+  wire [`DL_QM_VEC_W-1:0] f_qm = desc_reg[`DL_DESC_QM];
+  wire [`DL_LAYER_MASK_W-1:0] f_tp = desc_reg[`DL_DESC_TP];
+  wire [`DL_CAP_W-1:0] f_cap = desc_reg[`DL_DESC_CAP];
   wire [31:0] f_stride = desc_reg[`DL_DESC_LLR_STRIDE];
   wire [`DL_ADDR_W-1:0] f_iq = {desc_reg[`DL_DESC_IQ_HI], desc_reg[`DL_DESC_IQ_LO]};
   wire [`DL_ADDR_W-1:0] f_h = {desc_reg[`DL_DESC_H_HI], desc_reg[`DL_DESC_H_LO]};
@@ -154,7 +154,7 @@ module dl_jobq_check #(
   wire addr_misaligned = (|f_iq[5:0]) || (|f_h[5:0]) || (|f_noise[5:0]) || (|f_llr[5:0]) ||
       (|f_sinr[5:0]);
   wire multi_layer = f_layers >= 5'd2;
-  reg [7:0] format_code;
+  reg [`DL_CODE_W-1:0] format_code;
   always @(*) begin
     format_code = 8'd0;
     if (multi_layer && (|f_stride[5:0])) format_code = CODE_STRIDE_ALIGN;
@@ -317,7 +317,7 @@ module dl_jobq_check #(
   end
 
   // Verdict
-  reg [7:0] final_code;
+  reg [`DL_CODE_W-1:0] final_code;
   reg [`DL_ADDR_W-1:0] final_addr;
   always @(*) begin
     final_code = code_reg;

@@ -47,8 +47,8 @@ module dl_regs #(
     output wire [               `DL_NCELLS-1:0] cell_halted,
     output wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base,
     output wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit,
-    output wire [             `DL_NCELLS*4-1:0] cell_weight,
-    output wire [            `DL_NCELLS*32-1:0] cell_deadline,
+    output wire [  `DL_NCELLS*`DL_WEIGHT_W-1:0] cell_weight,
+    output wire [`DL_NCELLS*`DL_DEADLINE_W-1:0] cell_deadline,
     output wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_dring_base,
     output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_size,
     output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_prod,
@@ -67,17 +67,17 @@ module dl_regs #(
 
     input wire                  jobq_err_valid,
     input wire [`DL_CELL_W-1:0] jobq_err_cell,
-    input wire [           7:0] jobq_err_code,
+    input wire [`DL_CODE_W-1:0] jobq_err_code,
     input wire [`DL_ADDR_W-1:0] jobq_err_addr,
     input wire                  cmpl_err_valid,
     input wire [`DL_CELL_W-1:0] cmpl_err_cell,
-    input wire [           7:0] cmpl_err_code,
+    input wire [`DL_CODE_W-1:0] cmpl_err_code,
     input wire [`DL_ADDR_W-1:0] cmpl_err_addr,
 
-    input wire [`DL_NCELLS*32-1:0] cell_cnt_cycles,
-    input wire [`DL_NCELLS*32-1:0] cell_cnt_iters,
-    input wire [`DL_NCELLS*32-1:0] cell_cnt_degraded,
-    input wire [`DL_NCELLS*32-1:0] cell_cnt_jobs,
+    input wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles,
+    input wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_iters,
+    input wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_degraded,
+    input wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_jobs,
 
     output wire [`DL_NCELLS-1:0] irq
 );
@@ -156,8 +156,8 @@ module dl_regs #(
   reg halted_reg[0:NCELLS-1];
   reg [`DL_ADDR_W-1:6] win_base_reg[0:NCELLS-1];
   reg [`DL_ADDR_W-1:6] win_limit_reg[0:NCELLS-1];
-  reg [3:0] weight_reg[0:NCELLS-1];
-  reg [31:0] deadline_reg[0:NCELLS-1];
+  reg [`DL_WEIGHT_W-1:0] weight_reg[0:NCELLS-1];
+  reg [`DL_DEADLINE_W-1:0] deadline_reg[0:NCELLS-1];
   reg [`DL_ADDR_W-1:6] dring_base_reg[0:NCELLS-1];
   reg [IW-1:0] dring_size_reg[0:NCELLS-1];
   reg [IW-1:0] dring_prod_reg[0:NCELLS-1];
@@ -167,9 +167,9 @@ module dl_regs #(
   reg [2:0] irq_status_reg[0:NCELLS-1];
   reg [2:0] irq_enable_reg[0:NCELLS-1];
   reg [31:0] coalesce_reg[0:NCELLS-1];
-  reg [7:0] err_code_reg[0:NCELLS-1];
+  reg [`DL_CODE_W-1:0] err_code_reg[0:NCELLS-1];
   reg [`DL_ADDR_W-1:0] err_addr_reg[0:NCELLS-1];
-  reg [31:0] cnt_dlmiss_reg[0:NCELLS-1];
+  reg [`DL_COUNTER_W-1:0] cnt_dlmiss_reg[0:NCELLS-1];
   reg [NCELLS-1:0] irq_reg;
 
   reg [NCELLS-1:0] abort_start_reg;
@@ -484,11 +484,11 @@ module dl_regs #(
       REG_ERR_CODE: read_cell_data = {24'd0, err_code_reg[read_cell]};
       REG_ERR_ADDR_LO: read_cell_data = read_err_addr[31:0];
       REG_ERR_ADDR_HI: read_cell_data = {24'd0, read_err_addr[39:32]};
-      REG_CNT_CYCLES: read_cell_data = cell_cnt_cycles[read_cell*32+:32];
-      REG_CNT_ITERS: read_cell_data = cell_cnt_iters[read_cell*32+:32];
-      REG_CNT_DEGRADED: read_cell_data = cell_cnt_degraded[read_cell*32+:32];
+      REG_CNT_CYCLES: read_cell_data = cell_cnt_cycles[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
+      REG_CNT_ITERS: read_cell_data = cell_cnt_iters[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
+      REG_CNT_DEGRADED: read_cell_data = cell_cnt_degraded[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
       REG_CNT_DLMISS: read_cell_data = cnt_dlmiss_reg[read_cell];
-      REG_CNT_JOBS: read_cell_data = cell_cnt_jobs[read_cell*32+:32];
+      REG_CNT_JOBS: read_cell_data = cell_cnt_jobs[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
       default: read_cell_data = 32'd0;
     endcase
   end
@@ -531,8 +531,8 @@ module dl_regs #(
       assign cell_halted[c] = halted_reg[c];
       assign cell_win_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {win_base_reg[c], 6'd0};
       assign cell_win_limit[c*`DL_ADDR_W+:`DL_ADDR_W] = {win_limit_reg[c], 6'h3F};
-      assign cell_weight[c*4+:4] = weight_reg[c];
-      assign cell_deadline[c*32+:32] = deadline_reg[c];
+      assign cell_weight[c*`DL_WEIGHT_W+:`DL_WEIGHT_W] = weight_reg[c];
+      assign cell_deadline[c*`DL_DEADLINE_W+:`DL_DEADLINE_W] = deadline_reg[c];
       assign cell_dring_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {dring_base_reg[c], 6'd0};
       assign cell_dring_size[c*IW+:IW] = dring_size_reg[c];
       assign cell_dring_prod[c*IW+:IW] = dring_prod_reg[c];

@@ -94,8 +94,8 @@ module dl_top #(
   wire [`DL_NCELLS-1:0] cell_halted;
   wire [`DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base;
   wire [`DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit;
-  wire [`DL_NCELLS*4-1:0] cell_weight;
-  wire [`DL_NCELLS*32-1:0] cell_deadline;
+  wire [`DL_NCELLS*`DL_WEIGHT_W-1:0] cell_weight;
+  wire [`DL_NCELLS*`DL_DEADLINE_W-1:0] cell_deadline;
   wire [`DL_NCELLS*`DL_ADDR_W-1:0] cell_dring_base;
   wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_size;
   wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_prod;
@@ -111,13 +111,13 @@ module dl_top #(
   wire [`DL_NCELLS-1:0] irq_dlmiss_set;
   wire jobq_err_valid;
   wire [`DL_CELL_W-1:0] jobq_err_cell;
-  wire [7:0] jobq_err_code;
+  wire [`DL_CODE_W-1:0] jobq_err_code;
   wire [`DL_ADDR_W-1:0] jobq_err_addr;
   wire rdc_valid;
   wire [`DL_ADDR_W-1:0] rdc_addr;
   wire [`DL_BEATS_W-1:0] rdc_beats;
-  wire [1:0] rdc_dest;
-  wire [2:0] rdc_dest_index;
+  wire [`DL_DEST_W-1:0] rdc_dest;
+  wire [`DL_DEST_INDEX_W-1:0] rdc_dest_index;
   wire [`DL_JOB_W-1:0] rdc_job;
   wire [`DL_CELL_W-1:0] rdc_cell;
   wire rdc_urgent;
@@ -126,17 +126,17 @@ module dl_top #(
   wire turn_valid;
   wire [`DL_JOB_W-1:0] turn_job;
   wire [`DL_CELL_W-1:0] turn_cell;
-  wire [3:0] turn_ntiles;
-  wire [8:0] turn_prb0;
-  wire [8:0] turn_block0;
-  wire [3:0] turn_nblocks;
-  wire [17:0] turn_llr_bytes;
-  wire [4:0] turn_layers;
-  wire [31:0] turn_qm;
-  wire [3:0] turn_symbols;
-  wire [8:0] turn_prb_count;
+  wire [`DL_TURN_TILES_W-1:0] turn_ntiles;
+  wire [`DL_PRB_W-1:0] turn_prb0;
+  wire [`DL_PRB_W-1:0] turn_block0;
+  wire [`DL_TURN_TILES_W-1:0] turn_nblocks;
+  wire [`DL_LLR_BYTES_W-1:0] turn_llr_bytes;
+  wire [`DL_LAYERS_W-1:0] turn_layers;
+  wire [`DL_QM_VEC_W-1:0] turn_qm;
+  wire [`DL_SYMBOLS_W-1:0] turn_symbols;
+  wire [`DL_PRB_W-1:0] turn_prb_count;
   wire [`DL_ADDR_W-1:0] turn_llr_addr;
-  wire [31:0] turn_llr_stride;
+  wire [`DL_STRIDE_W-1:0] turn_llr_stride;
   wire [`DL_ADDR_W-1:0] turn_sinr_addr;
   wire [`DL_ADDR_W-1:0] turn_win_base;
   wire [`DL_ADDR_W-1:0] turn_win_limit;
@@ -145,32 +145,32 @@ module dl_top #(
   wire [`DL_CELL_W-1:0] tile_cell;
   wire [`DL_ADDR_W-1:0] tile_iq_addr;
   wire [`DL_BEATS_W-1:0] tile_beats;
-  wire [5:0] tile_streams;
-  wire [3:0] tile_symbols;
+  wire [`DL_STREAMS_W-1:0] tile_streams;
+  wire [`DL_SYMBOLS_W-1:0] tile_symbols;
   wire tile_first_of_block;
   wire tile_last_of_block;
   wire blk_valid;
   wire [`DL_JOB_W-1:0] blk_job;
   wire [`DL_CELL_W-1:0] blk_cell;
-  wire [4:0] blk_layers;
-  wire [5:0] blk_streams;
-  wire [31:0] blk_qm;
-  wire [15:0] blk_tp;
+  wire [`DL_LAYERS_W-1:0] blk_layers;
+  wire [`DL_STREAMS_W-1:0] blk_streams;
+  wire [`DL_QM_VEC_W-1:0] blk_qm;
+  wire [`DL_LAYER_MASK_W-1:0] blk_tp;
   wire blk_mode;
-  wire [4:0] blk_cap;
-  wire [31:0] blk_noise;
-  wire [2:0] blk_hentry;
-  wire [2:0] blk_ntiles;
-  wire [8:0] blk_block;
+  wire [`DL_CAP_W-1:0] blk_cap;
+  wire [`DL_NOISE_W-1:0] blk_noise;
+  wire [`DL_HENTRY_W-1:0] blk_hentry;
+  wire [`DL_BLOCK_TILES_W-1:0] blk_ntiles;
+  wire [`DL_PRB_W-1:0] blk_block;
   wire kill_valid;
   wire [`DL_JOB_W-1:0] kill_job;
   wire cmp_valid;
   wire [`DL_JOB_W-1:0] cmp_job;
   wire cmp_has_job;
   wire [`DL_CELL_W-1:0] cmp_cell;
-  wire [7:0] cmp_status;
-  wire [7:0] cmp_code;
-  wire [7:0] cmp_flags;
+  wire [`DL_STATUS_W-1:0] cmp_status;
+  wire [`DL_CODE_W-1:0] cmp_code;
+  wire [`DL_FLAGS_W-1:0] cmp_flags;
   wire [31:0] cmp_tag;
   wire [15:0] cmp_slot;
   wire [31:0] cmp_res;
@@ -212,7 +212,7 @@ module dl_top #(
   wire turn_done_error;
   wire [`DL_ADDR_W-1:0] turn_done_err_addr;
   wire turn_done_err_window;
-  wire [15:0] turn_done_res;
+  wire [`DL_TURN_RES_W-1:0] turn_done_res;
   wire irc_valid;
   wire [`DL_ADDR_W-1:0] irc_addr;
   wire [`DL_BEATS_W-1:0] irc_beats;
@@ -249,7 +249,7 @@ module dl_top #(
   wire [2:0] chan_h_entry;
   wire [5:0] chan_h_beat;
   wire hdone_valid;
-  wire [2:0] hdone_hentry;
+  wire [`DL_HENTRY_W-1:0] hdone_hentry;
   wire lcf_valid;
   wire [`DL_SLOT_W-1:0] lcf_slot;
   wire [4:0] lcf_col;
@@ -348,7 +348,7 @@ module dl_top #(
   wire [`DL_SLOT_W-1:0] slot_free_slot;
   wire racc_valid;
   wire [`DL_JOB_W-1:0] racc_job;
-  wire [4:0] racc_iters;
+  wire [`DL_ITERS_W-1:0] racc_iters;
   wire racc_degraded;
 
   // Completions
@@ -370,11 +370,11 @@ module dl_top #(
   wire [`DL_NCELLS-1:0] irq_cmpl_set;
   wire cmpl_err_valid;
   wire [`DL_CELL_W-1:0] cmpl_err_cell;
-  wire [7:0] cmpl_err_code;
+  wire [`DL_CODE_W-1:0] cmpl_err_code;
   wire [`DL_ADDR_W-1:0] cmpl_err_addr;
-  wire [`DL_NCELLS*32-1:0] cell_cnt_iters;
-  wire [`DL_NCELLS*32-1:0] cell_cnt_degraded;
-  wire [`DL_NCELLS*32-1:0] cell_cnt_jobs;
+  wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_iters;
+  wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_degraded;
+  wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_jobs;
   wire cmpl_idle;
 
   // Write lanes of dl_dma: lane 0 is dl_tile, lane 1 is dl_cmpl
@@ -387,7 +387,7 @@ module dl_top #(
   wire block_idle = dma_idle && cmpl_idle;
 
   // No unit takes the block budget or the singular-block flag, so they end here.
-  wire [31:0] unused_blk_budget;
+  wire [`DL_BUDGET_W-1:0] unused_blk_budget;
   wire unused_chan_flag_valid;
   wire [`DL_JOB_W-1:0] unused_chan_flag_job;
   wire unused_chan_flag_singular;
