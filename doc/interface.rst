@@ -1028,8 +1028,8 @@ Scheduling and sharing
 
 A job is cut into tiles of one PRB across all its symbols. Tiles are started in
 PRB order and each cell runs at most two jobs at a time. The scheduler gives a
-cell turns of up to eight consecutive tiles of one job, and a cell of weight
-``w`` gets ``w`` turns per round.
+cell turns of up to eight consecutive tiles of one job, always whole channel
+blocks, and a turn is shorter only at the end of a job.
 
 Each cell is charged for what it used. The cycle charge of a tile is the
 larger of its share of its block's dl_chan cycles (the block's cycles divided
@@ -1040,6 +1040,39 @@ iterations. The combined charge of a cell is its cycle charge plus its
 iterations divided by ``N_ENGINES``. CNT_CYCLES and CNT_ITERS count the two
 parts. Cycles are counted when a tile is admitted and iterations when an RE
 leaves the search.
+
+The block's dl_chan cycles are a constant of the build, the back-to-back time
+of a full block: 416 cycles at full size and 96 at reduced size. For example, a
+32x16 tile of 12 symbols in a 1-PRB block is charged ``max(416, 144*3) = 432``
+cycles, and a 6-symbol tile of the same shape in a 4-PRB block
+``max(104, 72*3) = 216``.
+
+Every cell with a job in flight has a deficit. It is counted in units of
+``1/N_ENGINES`` cycle, so the combined charge needs no division, and it is 20
+bits wide with sign. Charges are subtracted as they are counted. The
+scheduler runs in rounds of quantum 512 cycles. A round starts each time the
+cells with a job in flight have together been charged ``512*sum(w)`` cycles
+since the last round started, and it adds ``512*w`` cycles to the deficit of
+every such cell. A deficit is held at or below four refills (``2048*w``
+cycles), so a cell that has a job in flight but cannot take turns banks little
+credit. A new WEIGHT is used from the next refill. WEIGHT is never 0, because
+a write of 0 is ignored.
+
+A turn goes to the cell with the largest deficit among the cells that ask for
+a turn and whose deficit is not negative, and ties go to the cell that follows
+the last one served in round-robin order. A cell whose deficit is negative
+gives up its turns until a refill brings it back to 0 or above. When every cell
+that asks for a turn is negative, the round ends at once and the next refill
+follows. The refills are small against a turn (an 8-tile turn of 432-cycle
+tiles is charged 3,456 cycles, and a weight-1 cell gets 512 a round), so a
+cell of weight ``w`` gets about ``w`` turns for every turn of a weight-1 cell
+of the same shape, and its turns are spread among those of the other cells
+rather than taken back to back.
+
+The first turn of a job of an idle cell goes ahead of every other turn,
+whatever the deficits hold, and is charged like any other. A cell that becomes
+idle has its deficit set to 0, so it neither banks credit nor carries debt
+into its next job.
 
 The scheduler refills the cells' deficits so that, among backlogged cells,
 each cell's combined charge over any window of two slots (333,000 cycles)

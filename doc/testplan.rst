@@ -665,6 +665,19 @@ pass on their own while the planned row they belong to is still open.
        tb_reset_midtraffic.
      - top
      - passing
+   * - unit_jobq_sched
+     - dl_jobq_sched alone, with a testbench sequencer that admits eight tiles
+       per turn at the pace of the busiest unit and returns each RE's
+       iterations 2,000 cycles later. Two cells weighted 2:1 take turns 2:1
+       within two turns and the weight-1 cell never gets two turns in a row.
+       With weights 4:2:1:1:1:1:1:1, every combined-charge share stays within 2
+       points of its weight over every 333,000-cycle window for one shape, a
+       noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
+       coming out of idle takes the next turn. The charges come from the
+       testbench model, not from dl_tile, dl_mf and dl_las, so the top-level
+       sharing rows above stay planned.
+     - unit
+     - passing
 
 Cover points
 ============

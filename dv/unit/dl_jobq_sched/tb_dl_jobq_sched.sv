@@ -206,7 +206,6 @@ module tb_dl_jobq_sched;
         share = 100.0 * (charge_samples[last][c] - charge_samples[first][c]) / total;
         target = 100.0 * weight[c] / weight_sum;
         deviation = (share > target) ? share - target : target - share;
-        checks++;
         if (deviation > worst) begin
           worst = deviation;
           worst_cell = c;
@@ -217,6 +216,7 @@ module tb_dl_jobq_sched;
         end
       end
     end
+    checks++;
     $display("%s: worst share deviation %.2f points (cell %0d) over %0d windows of %0d cycles",
              name, worst, worst_cell, charge_samples.size() - WINDOW / SAMPLE, WINDOW);
   endtask
@@ -312,7 +312,7 @@ module tb_dl_jobq_sched;
     run_scenario("mixed shapes", 1_000_000);
     stop_and_drain();
 
-    $display("%0d passed, %0d failed", (errors == 0) ? checks : 0, (errors == 0) ? 0 : 1);
+    $display("%0d passed, %0d failed", (errors == 0) ? checks : 0, (errors == 0) ? 0 : checks);
     $finish;
   end
 
