@@ -1048,8 +1048,8 @@ cycles, and a 6-symbol tile of the same shape in a 4-PRB block
 ``max(104, 72*3) = 216``.
 
 Every cell with a job in flight has a deficit. It is counted in units of
-``1/N_ENGINES`` cycle, so the combined charge needs no division, and it is 20
-bits wide with sign. Charges are subtracted as they are counted. The
+``1/N_ENGINES`` cycle, so the combined charge needs no division. It is 20
+bits wide with sign and saturates at ``-2^19`` units. Charges are subtracted as they are counted. The
 scheduler runs in rounds of quantum 512 cycles. A round starts each time the
 cells with a job in flight have together been charged ``512*sum(w)`` cycles
 since the last round started, and it adds ``512*w`` cycles to the deficit of
@@ -1062,8 +1062,8 @@ A turn goes to the cell with the largest deficit among the cells that ask for
 a turn and whose deficit is not negative, and ties go to the cell that follows
 the last one served in round-robin order. A cell whose deficit is negative
 gives up its turns until a refill brings it back to 0 or above. When every cell
-that asks for a turn is negative, the round ends at once and the next refill
-follows. The refills are small against a turn (an 8-tile turn of 432-cycle
+that asks for a turn is negative, the round ends and a refill follows at
+once. The refills are small against a turn (an 8-tile turn of 432-cycle
 tiles is charged 3,456 cycles, and a weight-1 cell gets 512 a round), so a
 cell of weight ``w`` gets about ``w`` turns for every turn of a weight-1 cell
 of the same shape, and its turns are spread among those of the other cells

@@ -179,9 +179,14 @@ Corner cases of the requirements
      - passing
    * - top_singular_zero_noise
      - The same block in a job completes with C0[25] set and bit-exact LLRs.
-       Run as top case singular_zero_noise (8x4, block 1 singular).
+       Top case singular_zero_noise (8x4, block 1 with two equal columns)
+       passes bit-exact, but it expects C0[25] clear, because the pivot
+       threshold misses that block in the model and in dl_chan alike. Top case
+       singular_flag (8x4, block 1 with a zero column and zero noise) expects
+       C0[25] set and fails until dl_chan drives ``chan_singular_valid`` in
+       dl_top.
      - top
-     - passing
+     - failing
    * - unit_las_budget_mid_tile
      - The budget runs out in the middle of a tile. Allowances and degraded REs
        match the model. Pytest ``test_tlm.py::test_budget_mid_tile`` checks
@@ -460,8 +465,10 @@ Registers, rings and interrupts
      - CNT_JOBS, CNT_ITERS, CNT_DEGRADED and CNT_DLMISS match the model, and
        CNT_CYCLES matches the tile charges. The generated top cases read back
        CNT_JOBS against the model, and CNT_ITERS and CNT_DEGRADED wherever no
-       killed job makes them depend on timing. CNT_DLMISS and CNT_CYCLES are
-       still planned.
+       killed job makes them depend on timing. Top case sched_counters reads
+       back CNT_CYCLES of two cells against the tile charges of the interface
+       specification, summed by its generator ``dv/tb/jobq_cases.py``.
+       CNT_DLMISS is still planned.
      - top
      - planned
    * - top_doorbells_same_time
