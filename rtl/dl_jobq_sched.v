@@ -156,25 +156,29 @@ module dl_jobq_sched #(
   reg [ACC_W-1:0] acc_reg;
   reg [`DL_COUNTER_W-1:0] cnt_cycles_reg[0:NCELLS-1];
 
-  reg [ROUND_W-1:0] round_weight;
+  reg [ROUND_W-1:0] round_weight_reg;
+  reg [ROUND_W-1:0] round_weight_next;
   reg [NCELLS-1:0] eligible;
   reg [NCELLS-1:0] urgent;
 
+  // The round size follows the cells in flight one cycle late, which only
+  // delays a refill by a cycle, to keep the weight sum off the deficit path.
   always @(*) begin
-    round_weight = {ROUND_W{1'b0}};
+    round_weight_next = {ROUND_W{1'b0}};
     for (n = 0; n < NCELLS; n = n + 1) begin
       if (cell_in_flight[n]) begin
-        round_weight = round_weight + {{(ROUND_W - WW) {1'b0}}, weight_reg[n]};
+        round_weight_next = round_weight_next + {{(ROUND_W - WW) {1'b0}}, weight_reg[n]};
       end
       eligible[n] = turn_req[n] && !deficit_reg[n][DEFICIT_W-1];
       urgent[n]   = turn_req[n] && turn_urgent[n];
     end
   end
 
-  wire [ACC_W:0] round_units = round_weight * QUANTUM;
+  wire [ACC_W:0] round_units = round_weight_reg * QUANTUM;
   wire [ACC_W:0] acc_sum = {1'b0, acc_reg} + {{(ACC_W + 1 - CHARGE_W) {1'b0}}, tile_units} +
       {{(ACC_W + 1 - CHARGE_W) {1'b0}}, iter_units};
-  wire round_due = round_weight != {ROUND_W{1'b0}} && acc_sum >= round_units;
+  wire round_due = round_weight_reg != {ROUND_W{1'b0}} && acc_sum >= round_units;
+
   // A pick is offered only once every admitted tile has been charged
   wire charges_settled = !tile_fire && !t1_valid_reg && !t2_valid_reg;
   wire round_stuck = pick_wanted && charges_settled && (|turn_req) && !(|eligible) && !(|urgent);
@@ -206,13 +210,15 @@ module dl_jobq_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_reg <= {ACC_W{1'b0}};
+      round_weight_reg <= {ROUND_W{1'b0}};
       for (n = 0; n < NCELLS; n = n + 1) begin
         deficit_reg[n] <= {DEFICIT_W{1'b0}};
         weight_reg[n] <= {{(WW - 1) {1'b0}}, 1'b1};
         cnt_cycles_reg[n] <= {`DL_COUNTER_W{1'b0}};
       end
     end else begin
-      if (round_weight == {ROUND_W{1'b0}} || round_stuck) begin
+      round_weight_reg <= round_weight_next;
+      if (round_weight_reg == {ROUND_W{1'b0}} || round_stuck) begin
         acc_reg <= {ACC_W{1'b0}};
       end else if (round_due) begin
         acc_reg <= acc_sum[ACC_W-1:0] - round_units[ACC_W-1:0];
