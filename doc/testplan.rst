@@ -181,11 +181,11 @@ Corner cases of the requirements
      - passing
    * - top_singular_zero_noise
      - The same block in a job completes with C0[25] set and bit-exact LLRs.
-       Run as top case singular_zero_noise (8x4, block 1 singular). It fails
-       until dl_jobq takes the pulse and sets C0[25], and is listed in
-       ``dv/known_failures.txt``.
+       Top cases singular_zero_noise (8x4, block 1 with two equal columns)
+       and singular_flag (8x4, block 1 with a zero column), both with zero
+       noise, expect C0[25] set and bit-exact LLRs.
      - top
-     - failing
+     - passing
    * - unit_las_budget_mid_tile
      - The budget runs out in the middle of a tile. Allowances and degraded REs
        match the model. Three directed 256QAM blocks of unit_las_full and
@@ -469,8 +469,10 @@ Registers, rings and interrupts
      - CNT_JOBS, CNT_ITERS, CNT_DEGRADED and CNT_DLMISS match the model, and
        CNT_CYCLES matches the tile charges. The generated top cases read back
        CNT_JOBS against the model, and CNT_ITERS and CNT_DEGRADED wherever no
-       killed job makes them depend on timing. CNT_DLMISS and CNT_CYCLES are
-       still planned.
+       killed job makes them depend on timing. Top case sched_counters reads
+       back CNT_CYCLES of two cells against the tile charges of the interface
+       specification, summed by its generator ``dv/tb/jobq_cases.py``.
+       CNT_DLMISS is still planned.
      - top
      - planned
    * - top_doorbells_same_time
@@ -673,6 +675,19 @@ pass on their own while the planned row they belong to is still open.
        new descriptor (a window error on purpose). Top case
        tb_reset_midtraffic.
      - top
+     - passing
+   * - unit_jobq_sched
+     - dl_jobq_sched alone, with a testbench sequencer that admits eight tiles
+       per turn at the pace of the busiest unit and returns each RE's
+       iterations 2,000 cycles later. Two cells weighted 2:1 take turns 2:1
+       within two turns and the weight-1 cell never gets two turns in a row.
+       With weights 4:2:1:1:1:1:1:1, every combined-charge share stays within 2
+       points of its weight over every 333,000-cycle window for one shape, a
+       noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
+       coming out of idle takes the next turn. The charges come from the
+       testbench model, not from dl_tile, dl_mf and dl_las, so the top-level
+       sharing rows above stay planned.
+     - unit
      - passing
 
 Cover points
