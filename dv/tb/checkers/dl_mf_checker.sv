@@ -41,10 +41,16 @@ module dl_mf_checker #(
 );
 
   // IQ beats and REs stay put until taken, or until a kill of their job. dl_tile
-  // withdraws a beat in the kill cycle itself.
+  // registers the kill, so it withdraws a beat one cycle after the broadcast.
   logic [3:0] iq_job_last;
-  always_ff @(posedge clk) iq_job_last <= iq_job;
-  wire iq_withdrawn = kill_valid && kill_job == iq_job_last;
+  logic kill_landed;
+  logic [3:0] kill_landed_job;
+  always_ff @(posedge clk) begin
+    iq_job_last <= iq_job;
+    kill_landed <= rst_n && kill_valid;
+    kill_landed_job <= kill_job;
+  end
+  wire iq_withdrawn = kill_landed && kill_landed_job == iq_job_last;
 
   a_iq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
