@@ -41,6 +41,10 @@ ber:
 cases:
 	$(PYTHON) dv/model/mkcases.py
 
+# Random traffic on ten seeds beyond those of make test, full size (outside CI)
+random:
+	BUILD_DIR=$(abspath $(BUILD))/random bash dv/tb/run_random.sh 101 102 103 104 105 106 107 108 109 110
+
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 

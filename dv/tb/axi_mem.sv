@@ -80,12 +80,23 @@ module axi_mem #(
     longint unsigned limit;
   } range_t;
 
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;
+    int unsigned     nth;
+    int unsigned     beat;
+    logic [1:0]      kind;
+    int unsigned     seen;
+  } burst_error_t;
+
   // storage and error arming
   logic [511:0] beats[longint unsigned];
   logic [1:0] read_error_at[longint unsigned];
   logic [1:0] write_error_at[longint unsigned];
   int unsigned read_error_nth;
   logic [1:0] read_error_nth_kind;
+  burst_error_t burst_errors[$];
+  int unsigned burst_errors_fired;
 
   // write monitor
   range_t write_regions[$];
@@ -134,6 +145,7 @@ module axi_mem #(
     write_beats_total = 0;
     write_bursts_seen = 0;
     error_responses = 0;
+    burst_errors_fired = 0;
     read_presented = 0;
     regions_armed = 0;
     region_errors = 0;
@@ -151,12 +163,39 @@ module axi_mem #(
     return '0;
   endfunction
 
+  // A kind of 0 disarms the beat
   function automatic void arm_read_error(longint unsigned addr, logic [1:0] kind);
-    read_error_at[addr>>6] = kind;
+    if (kind == RESP_OKAY) read_error_at.delete(addr >> 6);
+    else read_error_at[addr>>6] = kind;
   endfunction
 
   function automatic void arm_write_error(longint unsigned addr, logic [1:0] kind);
-    write_error_at[addr>>6] = kind;
+    if (kind == RESP_OKAY) write_error_at.delete(addr >> 6);
+    else write_error_at[addr>>6] = kind;
+  endfunction
+
+  // The nth read burst that starts inside [base, limit] answers kind on one beat. A burst
+  // shorter than the beat number takes the error on its last beat.
+  function automatic void arm_read_error_burst(longint unsigned base, longint unsigned limit, int unsigned nth,
+                                               int unsigned beat, logic [1:0] kind);
+    burst_error_t e;
+    e.base = base;
+    e.limit = limit;
+    e.nth = nth;
+    e.beat = beat;
+    e.kind = kind;
+    e.seen = 0;
+    burst_errors.push_back(e);
+  endfunction
+
+  function automatic void set_latency(int unsigned read_mean, int unsigned write_mean);
+    read_latency_mean  = read_mean;
+    write_latency_mean = write_mean;
+  endfunction
+
+  function automatic void set_handshake(int unsigned ready, int unsigned valid);
+    ready_percent = ready;
+    valid_percent = valid;
   endfunction
 
   function automatic void arm_read_error_nth(int unsigned nth, logic [1:0] kind);
@@ -305,6 +344,19 @@ module axi_mem #(
           if (k <= arlen && read_error_at.exists(beat_addr >> 6)) rb.resp[k] = read_error_at[beat_addr>>6];
         end
         if (read_error_nth != 0 && read_bursts_seen == read_error_nth) rb.resp[0] = read_error_nth_kind;
+        foreach (burst_errors[e]) begin
+          if (araddr >= burst_errors[e].base && araddr <= burst_errors[e].limit) begin
+            burst_errors[e].seen++;
+            if (burst_errors[e].seen == burst_errors[e].nth) begin
+              automatic int unsigned k = (burst_errors[e].beat > arlen) ? arlen : burst_errors[e].beat;
+              rb.resp[k] = burst_errors[e].kind;
+              burst_errors_fired++;
+              $display("NOTE axi_mem: read burst %0d of %010h..%010h answers %0d on beat %0d at %010h",
+                       burst_errors[e].nth, burst_errors[e].base, burst_errors[e].limit, burst_errors[e].kind,
+                       k, araddr + 64 * k);
+            end
+          end
+        end
         read_q.push_back(rb);
       end
 

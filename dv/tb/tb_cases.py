@@ -292,6 +292,28 @@ def first_cycle(size):
     case.host('reset 1')
     case.read(reg(5, DEADLINE), 0)
     case.read(0x00C, 1)
+
+    # a write and a read of one register together in the first cycle
+    case.host('reset 2')
+    case.host('write_read %03X %08X %08X' % (reg(6, DEADLINE), 0x13579BDF, 0))
+    case.read(reg(6, DEADLINE), 0x13579BDF)
+    return case
+
+
+def write_read(size):
+    """A write and a read of the same register in flight together, with random channel skew."""
+    case = Folder('tb_reg_write_read', size, 'register write and read of one register in flight together')
+    case.host('timeout 100000')
+    old = {reg(3, DEADLINE): 0, reg(3, COALESCE): 0, reg(3, WEIGHT): 1}
+    for i in range(30):
+        addr = (reg(3, DEADLINE), reg(3, COALESCE), reg(3, WEIGHT))[i % 3]
+        value = 1 + (i * 7) % 8 if addr == reg(3, WEIGHT) else (0x9E3779B9 * (i + 1)) & 0xFFFFFFFF
+        case.host('write_read %03X %08X %08X' % (addr, value, old[addr]))
+        old[addr] = value
+        if i % 4 == 3:
+            case.host('wait %d' % (i % 5))
+    for addr, value in sorted(old.items()):
+        case.read(addr, value)
     return case
 
 
@@ -402,6 +424,7 @@ def main():
         reg_reset('full', FULL_PARAMS),
         reg_reset('reduced', REDUCED_PARAMS),
         first_cycle('any'),
+        write_read('any'),
         bad_descriptors('any'),
         reset_midtraffic('any'),
     ]

@@ -10,6 +10,7 @@ module tb_top;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic mem_hold = 1'b0;
 
   // 333 MHz
   always #1.5 clk = ~clk;
@@ -147,7 +148,7 @@ module tb_top;
       .ADDR_W(ADDR_W)
   ) u_mem (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_n | mem_hold),
       .awid   (m_axi_awid),
       .awaddr (m_axi_awaddr),
       .awlen  (m_axi_awlen),
@@ -256,14 +257,6 @@ module tb_top;
     end
   end
 
-  // Every burst must fit in one cell window
-  function automatic void check_window(string kind, logic [ADDR_W-1:0] addr, logic [7:0] len);
-    longint unsigned first = addr;
-    longint unsigned last = first + (longint'(len) + 1) * 64 - 1;
-    foreach (windows[i]) if (first >= windows[i].base && last <= windows[i].limit) return;
-    error($sformatf("%s burst %010h..%010h outside every cell window", kind, first, last));
-  endfunction
-
   bit trace_axi = $test$plusargs("TRACE_AXI");
 
   // After reset the block stays off the memory port until a producer index is written.
@@ -283,8 +276,6 @@ module tb_top;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (m_axi_arvalid && m_axi_arready) check_window("read", m_axi_araddr, m_axi_arlen);
-      if (m_axi_awvalid && m_axi_awready) check_window("write", m_axi_awaddr, m_axi_awlen);
       if (trace_axi) begin
         if (m_axi_arvalid && m_axi_arready)
           $display("%0d AR id %0d addr %010h len %0d", cycle, m_axi_arid, m_axi_araddr, m_axi_arlen);
@@ -302,6 +293,275 @@ module tb_top;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Job tracking and the window of the issuing cell
+  //
+  // A burst belongs to a cell through the ring it reads or writes, or through the buffers of a
+  // descriptor the cell has fetched (decoded from the descriptor's read data). The burst must lie
+  // in that cell's window. A completion record closes its job, and from then on no burst of the
+  // job may be issued. When buffers of several open jobs overlap, the burst is only checked
+  // against their windows and counted for none of them.
+
+  localparam int OWNER_NONE = 0;
+  localparam int OWNER_DESCRIPTOR = 1;
+  localparam int OWNER_COMPLETION = 2;
+  localparam int OWNER_DATA = 3;
+
+  typedef struct {
+    int cell_index;
+    logic [31:0] tag;
+    longint unsigned ring_addr;
+    longint unsigned in_base[3];
+    longint unsigned in_len[3];
+    longint unsigned out_base[17];
+    longint unsigned out_len[17];
+    bit closed;
+    int reads_open;
+    int writes_open;
+    int reads_seen;
+  } job_t;
+
+  typedef struct {
+    int kind;
+    int cell_index;
+    int job;
+    longint unsigned first;
+    longint unsigned last;
+  } owner_t;
+
+  typedef longint unsigned cycle_q_t[$];
+
+  job_t jobs[$];
+  owner_t read_owner[32];
+  owner_t write_owner[32];
+  owner_t w_order[$];
+  int unsigned w_order_beats;
+  cycle_q_t completion_cycles[8];
+  int unsigned irq_mark[8];
+
+  function automatic longint unsigned pad64(longint unsigned bytes);
+    return (bytes + 63) / 64 * 64;
+  endfunction
+
+  function automatic bit cell_window(int cell_index, output longint unsigned base, output longint unsigned limit);
+    foreach (windows[i]) begin
+      if (windows[i].cell_index == cell_index) begin
+        base  = windows[i].base;
+        limit = windows[i].limit;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit inside_span(longint unsigned first, longint unsigned last, longint unsigned base,
+                                     longint unsigned len);
+    return len != 0 && first >= base && last <= base + len - 1;
+  endfunction
+
+  // Extents of every buffer as the descriptor gives them, padded as in the window check
+  function automatic job_t decode_descriptor(int cell_index, longint unsigned ring_addr, logic [511:0] beat);
+    job_t j;
+    logic [31:0] w[16];
+    int unsigned prb_count, symbols, streams, layers, chblk, nblocks, re_stride, tile_stride, block_stride;
+    longint unsigned hi;
+    for (int i = 0; i < 16; i++) w[i] = beat[32*i+:32];
+    prb_count = w[1][24:16];
+    symbols = w[2][3:0];
+    streams = w[2][13:8];
+    layers = w[2][20:16];
+    if (layers > 16) layers = 16;
+    chblk = (w[2][25:24] == 3) ? 1 : (1 << w[2][25:24]);
+    nblocks = (prb_count + chblk - 1) / chblk;
+    re_stride = (streams <= 16) ? 64 : 128;
+    tile_stride = (symbols * 12 * re_stride + 1023) / 1024 * 1024;
+    block_stride = (layers * re_stride + 1023) / 1024 * 1024;
+    j.cell_index = cell_index;
+    j.tag = w[15];
+    j.ring_addr = ring_addr;
+    for (int i = 0; i < 3; i++) begin
+      hi = w[13][8*i+:8];
+      j.in_base[i] = (hi << 32) | w[8+i];
+    end
+    j.in_len[0] = longint'(prb_count) * tile_stride;
+    j.in_len[1] = longint'(nblocks) * block_stride;
+    j.in_len[2] = pad64(4 * nblocks);
+    hi = w[13][31:24];
+    for (int l = 0; l < 16; l++) begin
+      j.out_base[l] = ((hi << 32) | w[11]) + longint'(l) * w[7];
+      j.out_len[l] = (l < layers) ? pad64(longint'(symbols) * prb_count * 12 * (2 + 2 * w[3][2*l+:2])) : 0;
+    end
+    hi = w[14][7:0];
+    j.out_base[16] = (hi << 32) | w[12];
+    j.out_len[16] = pad64(32 * nblocks);
+    j.closed = 0;
+    j.reads_open = 0;
+    j.writes_open = 0;
+    j.reads_seen = 0;
+    return j;
+  endfunction
+
+  function automatic bit job_covers(int index, bit write, longint unsigned first, longint unsigned last);
+    if (write) begin
+      for (int i = 0; i < 17; i++)
+        if (inside_span(first, last, jobs[index].out_base[i], jobs[index].out_len[i])) return 1;
+    end else begin
+      for (int i = 0; i < 3; i++)
+        if (inside_span(first, last, jobs[index].in_base[i], jobs[index].in_len[i])) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic owner_t find_owner(bit write, logic [ADDR_W-1:0] addr, logic [7:0] len);
+    owner_t o;
+    int open_jobs[$];
+    int closed_jobs[$];
+    o.kind = OWNER_NONE;
+    o.cell_index = -1;
+    o.job = -1;
+    o.first = addr;
+    o.last = o.first + (longint'(len) + 1) * 64 - 1;
+
+    // rings first
+    for (int c = 0; c < 8; c++) begin
+      if (!ring_set[c]) continue;
+      begin
+      longint unsigned base = write ? {cring_base[c][39:6], 6'd0} : dring_base[c];
+      longint unsigned bytes = write ? pad64(cring_base[c][5:0] + 32 * cring_size[c]) : 64 * dring_size[c];
+      if (inside_span(o.first, o.last, base, bytes)) begin
+        o.kind = write ? OWNER_COMPLETION : OWNER_DESCRIPTOR;
+        o.cell_index = c;
+        return o;
+      end
+      end
+    end
+
+    foreach (jobs[i]) begin
+      if (job_covers(i, write, o.first, o.last)) begin
+        if (jobs[i].closed) closed_jobs.push_back(i);
+        else open_jobs.push_back(i);
+      end
+    end
+    if (open_jobs.size() != 0) begin
+      o.kind = OWNER_DATA;
+      o.cell_index = jobs[open_jobs[0]].cell_index;
+      o.job = (open_jobs.size() == 1) ? open_jobs[0] : -1;
+      foreach (open_jobs[k]) if (jobs[open_jobs[k]].cell_index != o.cell_index) o.cell_index = -2;
+    end else if (closed_jobs.size() != 0) begin
+      automatic int last_job = closed_jobs[closed_jobs.size()-1];
+      error($sformatf("%s burst %010h..%010h after the completion of its job (cell %0d, tag %08h)",
+                      write ? "write" : "read", o.first, o.last, jobs[last_job].cell_index, jobs[last_job].tag));
+      o.kind = OWNER_DATA;
+      o.cell_index = jobs[last_job].cell_index;
+    end
+    return o;
+  endfunction
+
+  function automatic void check_owner_window(bit write, owner_t o);
+    longint unsigned base;
+    longint unsigned limit;
+    string kind = write ? "write" : "read";
+    if (o.kind == OWNER_NONE) begin
+      error($sformatf("%s burst %010h..%010h in no ring and no buffer of a fetched descriptor", kind, o.first,
+                      o.last));
+      return;
+    end
+    if (o.cell_index == -2) begin
+      // buffers of open jobs of different cells overlap: the burst must fit one of their windows
+      foreach (windows[i]) if (o.first >= windows[i].base && o.last <= windows[i].limit) return;
+      error($sformatf("%s burst %010h..%010h outside every cell window", kind, o.first, o.last));
+      return;
+    end
+    if (!cell_window(o.cell_index, base, limit)) begin
+      error($sformatf("%s burst %010h..%010h of cell %0d, which has no window in regions.txt", kind, o.first,
+                      o.last, o.cell_index));
+      return;
+    end
+    if (o.first < base || o.last > limit)
+      error($sformatf("%s burst %010h..%010h of cell %0d outside its window %010h..%010h", kind, o.first, o.last,
+                      o.cell_index, base, limit));
+  endfunction
+
+  // A record closes the oldest open job of its cell with the same tag. Code 0x51 records
+  // belong to descriptors that were never read.
+  function automatic void close_job(int cell_index, logic [255:0] record);
+    logic [7:0] status = record[7:0];
+    logic [7:0] code = record[15:8];
+    logic [31:0] tag = record[63:32];
+    if (status == 8'd5 && code == 8'h51) return;
+    foreach (jobs[i]) begin
+      if (!jobs[i].closed && jobs[i].cell_index == cell_index && jobs[i].tag == tag) begin
+        jobs[i].closed = 1;
+        if (jobs[i].reads_open != 0 || jobs[i].writes_open != 0)
+          error($sformatf("cell %0d tag %08h: completion issued with %0d reads and %0d writes of the job open",
+                          cell_index, tag, jobs[i].reads_open, jobs[i].writes_open));
+        if ((status == 8'd1 || status == 8'd4) && jobs[i].reads_seen != 0)
+          error($sformatf("cell %0d tag %08h: descriptor rejected with code %02h after %0d data reads",
+                          cell_index, tag, code, jobs[i].reads_seen));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void reset_tracking();
+    jobs.delete();
+    w_order.delete();
+    w_order_beats = 0;
+    foreach (read_owner[i]) read_owner[i].kind = OWNER_NONE;
+    foreach (write_owner[i]) write_owner[i].kind = OWNER_NONE;
+    foreach (completion_cycles[c]) begin
+      completion_cycles[c].delete();
+      irq_mark[c] = 0;
+    end
+  endfunction
+
+  initial reset_tracking();
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // The block drops its jobs; the memory drops its transactions unless held.
+      if (!mem_hold) reset_tracking();
+      else jobs.delete();
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        automatic owner_t o = find_owner(0, m_axi_araddr, m_axi_arlen);
+        check_owner_window(0, o);
+        if (o.job >= 0) begin
+          jobs[o.job].reads_open++;
+          jobs[o.job].reads_seen++;
+        end
+        read_owner[m_axi_arid] = o;
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        automatic owner_t o = read_owner[m_axi_rid];
+        if (o.kind == OWNER_DESCRIPTOR && m_axi_rresp == 2'b00)
+          jobs.push_back(decode_descriptor(o.cell_index, o.first, m_axi_rdata));
+        if (m_axi_rlast && o.job >= 0 && o.job < jobs.size()) jobs[o.job].reads_open--;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        automatic owner_t o = find_owner(1, m_axi_awaddr, m_axi_awlen);
+        check_owner_window(1, o);
+        if (o.job >= 0) jobs[o.job].writes_open++;
+        write_owner[m_axi_awid] = o;
+        w_order.push_back(o);
+      end
+      if (m_axi_wvalid && m_axi_wready && w_order.size() != 0) begin
+        if (w_order[0].kind == OWNER_COMPLETION) begin
+          if (&m_axi_wstrb[31:0]) close_job(w_order[0].cell_index, m_axi_wdata[255:0]);
+          if (&m_axi_wstrb[63:32]) close_job(w_order[0].cell_index, m_axi_wdata[511:256]);
+        end
+        if (m_axi_wlast) void'(w_order.pop_front());
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        automatic owner_t o = write_owner[m_axi_bid];
+        if (o.job >= 0 && o.job < jobs.size()) jobs[o.job].writes_open--;
+        if (o.kind == OWNER_COMPLETION && m_axi_bresp == 2'b00) completion_cycles[o.cell_index].push_back(cycle);
+      end
+    end
+  end
+  // ---------------------------------------------------------------------------------------------
+
 
   // File helpers
 
@@ -486,9 +746,13 @@ module tb_top;
     return 12'(32'h100 + cell_index * 32'h80 + offset);
   endfunction
 
-  // Completion ring placement as last written, to let the memory accept rewrites there
+  // Ring placement as last written, to let the memory accept rewrites in completion rings and
+  // to tell ring accesses from data
   logic [39:0] cring_base[8];
   int unsigned cring_size[8];
+  logic [39:0] dring_base[8];
+  int unsigned dring_size[8];
+  bit ring_set[8];
 
   task automatic host_write(logic [11:0] addr, logic [31:0] data);
     logic [1:0] resp;
@@ -497,6 +761,12 @@ module tb_top;
     if (addr >= 12'h100 && addr < 12'h500) begin
       int cell_index = (int'(addr) - 'h100) / 'h80;
       case ({addr[6:2], 2'b00})
+        7'h20: begin
+          dring_base[cell_index][31:0] = {data[31:6], 6'd0};
+          ring_set[cell_index] = 1;
+        end
+        7'h24: dring_base[cell_index][39:32] = data[7:0];
+        7'h28: dring_size[cell_index] = (data >= 2 && data <= 1024) ? data : dring_size[cell_index];
         7'h34: cring_base[cell_index][31:0] = data;
         7'h38: cring_base[cell_index][39:32] = data[7:0];
         7'h3C: cring_size[cell_index] = (data >= 2 && data <= 1024) ? data : cring_size[cell_index];
@@ -542,6 +812,111 @@ module tb_top;
       end
     end
     if (taken != wanted) error($sformatf("service %0d: %0d completions taken, %0d expected", cell_index, taken, wanted));
+  endtask
+
+
+  // Extra host actions
+
+  function automatic void forget_rings();
+    foreach (cring_base[i]) begin
+      cring_base[i] = '0;
+      cring_size[i] = 2;
+      dring_base[i] = '0;
+      dring_size[i] = 2;
+      ring_set[i] = 0;
+    end
+  endfunction
+
+  task automatic poll(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, longint unsigned limit);
+    logic [31:0] seen;
+    longint unsigned start = cycle;
+    forever begin
+      host_read(addr, seen);
+      if ((seen & mask) == (value & mask)) return;
+      if (cycle - start > limit) begin
+        error($sformatf("host.txt line %0d: %03h still reads %08h after %0d cycles, waiting for %08h mask %08h",
+                        host_line, addr, seen, limit, value, mask));
+        return;
+      end
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  // One write and one read of the same register in flight together. The read returns the old
+  // value unless its data was sampled at a later edge than the write took effect.
+  longint unsigned bvalid_rise;
+  longint unsigned rvalid_rise;
+  logic s_bvalid_seen;
+  logic s_rvalid_seen;
+
+  always @(posedge clk) begin
+    s_bvalid_seen <= s_axil_bvalid;
+    s_rvalid_seen <= s_axil_rvalid;
+    if (s_axil_bvalid && !s_bvalid_seen) bvalid_rise <= cycle;
+    if (s_axil_rvalid && !s_rvalid_seen) rvalid_rise <= cycle;
+  end
+
+  task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old);
+    logic [1:0] wresp;
+    logic [1:0] rresp;
+    logic [31:0] seen;
+    logic [31:0] expected;
+    fork
+      u_host.write(addr, data, wresp);
+      u_host.read(addr, seen, rresp);
+    join
+    // the edge monitor updates after the last handshake
+    @(posedge clk);
+    if (wresp !== 2'b00 || rresp !== 2'b00)
+      error($sformatf("host.txt line %0d: write and read of %03h answered %0d and %0d", host_line, addr, wresp,
+                      rresp));
+    expected = (rvalid_rise <= bvalid_rise) ? old : data;
+    if (seen !== expected)
+      error($sformatf("host.txt line %0d: read of %03h with rvalid at cycle %0d and bvalid at %0d gave %08h, not %08h",
+                      host_line, addr, rvalid_rise, bvalid_rise, seen, expected));
+    else
+      $display("NOTE %s: write and read of %03h, rvalid at %0d, bvalid at %0d, read %08h", case_name, addr,
+               rvalid_rise, bvalid_rise, seen);
+  endtask
+
+  // The completion interrupt rises timer cycles after the oldest pending completion, measured
+  // from that record's write response, within the slack.
+  task automatic irq_timer(int cell_index, longint unsigned timer, longint unsigned slack);
+    longint unsigned start = cycle;
+    longint unsigned oldest;
+    longint unsigned delay;
+    while (irq[cell_index] !== 1'b1) begin
+      @(posedge clk);
+      if (cycle - start > timer + 100_000) begin
+        error($sformatf("host.txt line %0d: irq %0d not raised", host_line, cell_index));
+        return;
+      end
+    end
+    if (completion_cycles[cell_index].size() <= irq_mark[cell_index]) begin
+      error($sformatf("host.txt line %0d: irq %0d raised with no completion pending", host_line, cell_index));
+      return;
+    end
+    oldest = completion_cycles[cell_index][irq_mark[cell_index]];
+    delay = cycle - oldest;
+    if (delay < timer || delay > timer + slack)
+      error($sformatf("host.txt line %0d: irq %0d raised %0d cycles after the oldest pending completion, not %0d to %0d",
+                      host_line, cell_index, delay, timer, timer + slack));
+    else
+      $display("NOTE %s: irq %0d raised %0d cycles after the oldest pending completion", case_name, cell_index,
+               delay);
+    irq_mark[cell_index] = completion_cycles[cell_index].size();
+  endtask
+
+  // Reset of the block alone. The memory keeps its state, so it must hold no open transaction.
+  task automatic reset_block(int cycles);
+    if (!u_mem.idle()) error($sformatf("host.txt line %0d: block reset with memory transactions open", host_line));
+    mem_hold = 1'b1;
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    mem_hold = 1'b0;
+    forget_rings();
   endtask
 
   task automatic run_host();
@@ -591,7 +966,7 @@ module tb_top;
         end
         "rderr", "wrerr": begin
           if (tokens.size() == 3 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 0, b) &&
-              (b == 2 || b == 3)) begin
+              (b == 0 || b == 2 || b == 3)) begin
             if (tokens[0] == "rderr") u_mem.arm_read_error(a, 2'(b));
             else u_mem.arm_write_error(a, 2'(b));
           end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
@@ -601,10 +976,57 @@ module tb_top;
             rst_n <= 1'b0;
             repeat (a) @(posedge clk);
             rst_n <= 1'b1;
+            forget_rings();
           end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         "timeout": begin
           if (tokens.size() == 2 && parse_number(tokens[1], 0, a)) watchdog_limit = a;
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "rderr_burst": begin
+          longint unsigned nth;
+          longint unsigned beat;
+          longint unsigned kind;
+          if (tokens.size() == 6 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
+              parse_number(tokens[3], 0, nth) && parse_number(tokens[4], 0, beat) &&
+              parse_number(tokens[5], 0, kind) && nth >= 1 && beat < 16 && (kind == 2 || kind == 3))
+            u_mem.arm_read_error_burst(a, b, int'(nth), int'(beat), 2'(kind));
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "memlat": begin
+          longint unsigned ready;
+          longint unsigned valid;
+          if (tokens.size() == 3 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b))
+            u_mem.set_latency(int'(a), int'(b));
+          else if (tokens.size() == 5 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b) &&
+                   parse_number(tokens[3], 0, ready) && parse_number(tokens[4], 0, valid) && ready >= 1 &&
+                   ready <= 100 && valid >= 1 && valid <= 100) begin
+            u_mem.set_latency(int'(a), int'(b));
+            u_mem.set_handshake(int'(ready), int'(valid));
+          end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "poll": begin
+          longint unsigned limit;
+          if (tokens.size() == 5 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
+              parse_number(tokens[3], 1, c) && parse_number(tokens[4], 0, limit))
+            poll(12'(a), 32'(b), 32'(c), limit);
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "write_read": begin
+          if (tokens.size() == 4 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
+              parse_number(tokens[3], 1, c))
+            write_read(12'(a), 32'(b), 32'(c));
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "irq_timer": begin
+          longint unsigned slack;
+          if (tokens.size() == 4 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b) &&
+              parse_number(tokens[3], 0, slack) && a < 8)
+            irq_timer(int'(a), b, slack);
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "reset_block": begin
+          if (tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1) reset_block(int'(a));
           else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         default: error($sformatf("host.txt line %0d not understood: %s", host_line, line));
@@ -650,6 +1072,9 @@ module tb_top;
     foreach (cring_base[i]) begin
       cring_base[i] = '0;
       cring_size[i] = 2;
+      dring_base[i] = '0;
+      dring_size[i] = 2;
+      ring_set[i] = 0;
     end
     load_memory();
     load_regions();
@@ -660,6 +1085,11 @@ module tb_top;
     drain();
     compare_memory("expect.hex", 0);
     compare_memory("partial.hex", 1);
+    foreach (u_mem.burst_errors[e])
+      if (u_mem.burst_errors[e].seen < u_mem.burst_errors[e].nth)
+        error($sformatf("armed read error on burst %0d of %010h..%010h never fired (%0d bursts seen)",
+                        u_mem.burst_errors[e].nth, u_mem.burst_errors[e].base, u_mem.burst_errors[e].limit,
+                        u_mem.burst_errors[e].seen));
     finish_case("");
   end
 

@@ -1,0 +1,599 @@
+#!/usr/bin/env python3
+"""Write the error, abort, deadline, interrupt, ring and reset case folders of dv/tests/cases from the model."""
+
+import argparse
+import os
+import sys
+
+sys.path.append(os.path.dirname(os.path.abspath(__file__)))
+
+from dlmodel import gen, tlm  # noqa: E402
+from dlmodel.case import GENERATOR, HEADER, Block, Case, format_action  # noqa: E402
+from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
+
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
+MIB = 1 << 20
+THIS = 'dv/model/mkerrors.py'
+
+BUILDERS = {}
+
+
+def builder(fn):
+    BUILDERS[fn.__name__] = fn
+    return fn
+
+
+def format_extra(a):
+    kind = a[0]
+    if kind == 'rderr_burst':
+        return 'rderr_burst %010X %010X %d %d %d' % a[1:]
+    if kind == 'memlat':
+        return 'memlat ' + ' '.join('%d' % v for v in a[1:])
+    if kind == 'poll':
+        return 'poll %03X %08X %08X %d' % a[1:]
+    if kind == 'write_read':
+        return 'write_read %03X %08X %08X' % a[1:]
+    if kind == 'irq_timer':
+        return 'irq_timer %d %d %d' % a[1:]
+    if kind == 'reset_block':
+        return 'reset_block %d' % a[1]
+    return format_action(a)
+
+
+class ErrorCase(Case):
+    """A case whose model records can be rewritten where the model cannot follow timing."""
+
+    def __init__(self, name, size, description, timeout=400000):
+        super().__init__(name, size, description, timeout)
+        self.either_read = set()   # record positions that may be aborted with 0x50 or 0x51
+        self.extra_partial = []    # (addr, bytes) written by jobs that have no record
+        self.extra_regions = []
+        self.old_records = []      # records from before a block reset
+
+    # host actions the model has no timing for
+    def expect(self, addr, value, mask=0xFFFFFFFF):
+        self.act('read', addr, value & mask, mask)
+
+    def poll(self, addr, value, mask=0xFFFFFFFF, limit=200000):
+        self.act('poll', addr, value & mask, mask, limit)
+
+    def rderr_burst(self, base, limit, nth, beat, kind):
+        self.act('rderr_burst', base, limit, nth, beat, kind)
+
+    def clear_rderr(self, addr):
+        self.act('rderr', addr, 0)
+        del self.mem.read_errors[addr - addr % BEAT]
+
+    def program(self, cs, enable=True):
+        c = cs.cell
+        for off, value in (
+                (tlm.C_WIN_BASE_LO, cs.win_base & 0xFFFFFFFF),
+                (tlm.C_WIN_BASE_HI, cs.win_base >> 32),
+                (tlm.C_WIN_LIMIT_LO, cs.win_limit & 0xFFFFFFFF),
+                (tlm.C_WIN_LIMIT_HI, cs.win_limit >> 32),
+                (tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF),
+                (tlm.C_DRING_BASE_HI, cs.dring_base >> 32),
+                (tlm.C_DRING_SIZE, cs.dring_size),
+                (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF),
+                (tlm.C_CRING_BASE_HI, cs.cring_base >> 32),
+                (tlm.C_CRING_SIZE, cs.cring_size),
+                (tlm.C_IRQ_ENABLE, 3),
+                (tlm.C_COALESCE, 1),
+                (tlm.C_CTRL, int(enable))):
+            self.write(cell_reg(c, off), value)
+
+    def reset_block(self, cycles=3):
+        """Reset of the block alone; the model starts over on the same memory."""
+        self.act('reset_block', cycles)
+        self.old_records += self.block.records
+        self.block = Block(self.mem, **self.params)
+
+    def record_at(self, cell, index):
+        for pos, r in enumerate(self.block.records):
+            if r[0] == cell and r[1] == index:
+                return pos, r
+        raise KeyError((cell, index))
+
+    def replace(self, pos, comp, job='keep', partial=True):
+        cell, index, addr, old_job, _ = self.block.records[pos]
+        if job == 'keep':
+            job = old_job
+        if job is not None:
+            job.completion = comp
+            job.partial = partial
+        self.block.records[pos] = (cell, index, addr, job, comp)
+
+    def expected(self):
+        exact = {}
+        partial = {}
+
+        def put(table, addr, data, mask_bytes=None):
+            for i, byte in enumerate(data):
+                if mask_bytes is not None and not mask_bytes[i]:
+                    continue
+                a = addr + i
+                base = a - a % BEAT
+                entry = table.setdefault(base, [bytearray(BEAT), 0])
+                entry[0][a - base] = byte
+                entry[1] |= 1 << (a - base)
+
+        records = [(False, r) for r in self.old_records]
+        records += [(pos in self.either_read, r) for pos, r in enumerate(self.block.records)]
+        for either, (cell, index, addr, job, comp) in records:
+            if job is not None:
+                for base, data in job.outputs:
+                    put(partial if job.partial else exact, base, data)
+            mask = comp.byte_mask()
+            if either:
+                # 0x50 keeps the tag and slot, 0x51 has them 0
+                kept = (4, 5, 6, 7, 30, 31)
+                put(partial, addr, comp.pack(), [i in kept for i in range(32)])
+                mask = [m and i not in kept and i != 1 for i, m in enumerate(mask)]
+            put(exact, addr, comp.pack(), mask)
+        for base, data in self.extra_partial:
+            put(partial, base, data)
+        return exact, partial
+
+    def write_regions(self):
+        regions = list(self.regions) + list(self.extra_regions)
+        for cell, index, addr, job, comp in self.old_records + self.block.records:
+            if job is not None:
+                regions += [(base, base + length - 1) for base, length in tlm.output_spans(job.desc)]
+        return regions
+
+    def write_folder(self, root):
+        folder = os.path.join(root, self.name)
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, 'case.txt'), 'w') as f:
+            f.write('size=%s\ndescription=%s\ngenerator=%s\n' % (self.size, self.description, THIS))
+        with open(os.path.join(folder, 'mem.hex'), 'w') as f:
+            for addr in sorted(self.initial.beats):
+                beat = self.initial.beats[addr]
+                if any(beat):
+                    f.write('%010X %s\n' % (addr, bytes(reversed(beat)).hex().upper()))
+        exact, partial = self.expected()
+        for filename, table in (('expect.hex', exact), ('partial.hex', partial)):
+            path = os.path.join(folder, filename)
+            if filename == 'partial.hex' and not table:
+                if os.path.exists(path):
+                    os.remove(path)
+                continue
+            with open(path, 'w') as f:
+                for addr, (data, mask) in sorted(table.items()):
+                    if mask:
+                        f.write('%010X %s %016X\n' % (addr, bytes(reversed(data)).hex().upper(), mask))
+        with open(os.path.join(folder, 'regions.txt'), 'w') as f:
+            for base, limit in self.write_regions():
+                f.write('%010X %010X\n' % (base, limit))
+            for cs in self.cells.values():
+                f.write('window %d %010X %010X\n' % (cs.cell, cs.win_base, cs.win_limit))
+        with open(os.path.join(folder, 'host.txt'), 'w') as f:
+            f.write('# generated by %s: %s\n' % (THIS, self.description))
+            for a in self.actions:
+                f.write(format_extra(a) + '\n')
+        return folder
+
+    def read_dlmiss(self, expected):
+        for c in sorted(self.cells):
+            self.expect(cell_reg(c, tlm.C_CNT_DLMISS), expected.get(c, 0))
+
+
+def tiny_job(seed):
+    return gen.make_job(seed, streams=2, layers=1, qm=[0], prb_count=1, symbols=1, snr_db=15)
+
+
+def side_job(seed, streams=16, layers=4):
+    return gen.make_job(seed, streams=streams, layers=layers, qm=[1, 2, 3, 0, 1, 2, 3, 0][:layers], prb_count=2,
+                        symbols=2, snr_db=15)
+
+
+def aborted(comp, daddr, code=tlm.E_ABORT_READ):
+    killed = tlm.Completion(tlm.ST_ABORTED, comp.cell, comp.tag, comp.slot, code, daddr)
+    killed.loose |= {'res_done', 'iters', 'degraded', 'flags'}
+    return killed
+
+
+# Abort with search contexts in every engine
+
+@builder
+def abort_contexts():
+    c = ErrorCase('abort_contexts', 'full', 'cell 0 aborted with two 32x16 256QAM jobs searching in all four '
+                  'engines, four more descriptors posted and a doorbell during the abort, cells 1 to 3 running')
+    cs = c.add_cell(0, 0x0A_0000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    for cell in (1, 2, 3):
+        c.add_cell(cell, 0x0A_0000_0000 + cell * 0x1000_0000, MIB)
+    for i in range(2):
+        jd = gen.make_job(600 + i, streams=32, layers=16, qm=[3] * 16, prb_count=3, symbols=4, snr_db=4)
+        c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=80 + i, tag=0xAB0C0000 + i)
+    for i in range(2, 8):
+        c.add_job(0, tiny_job(600 + i), mode=1, cap=4, budget=100, slot=80 + i, tag=0xAB0C0000 + i)
+    c.add_job(1, side_job(611, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=91, tag=0xAB1C0001)
+    c.add_job(2, side_job(612, 24, 4), mode=0, cap=1, budget=0, slot=92, tag=0xAB1C0002)
+    c.add_job(3, side_job(613, 8, 4), mode=1, cap=8, budget=10 ** 6, slot=93, tag=0xAB1C0003)
+    c.start()
+
+    for cell in (1, 2, 3):
+        c.doorbell(cell)
+    c.doorbell(0, 6)
+    c.wait(3000)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.doorbell(0, 8)
+    c.service(0, 6)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.read(cell_reg(0, tlm.C_CTRL))
+    c.read(cell_reg(0, tlm.C_STATUS))
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.read(cell_reg(0, tlm.C_DRING_PROD))
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 2)
+    for cell in (1, 2, 3):
+        c.service(cell, 1)
+
+    # The model ran descriptors 0 to 5 at the doorbell. In the block the first is searching
+    # at the abort and the others may or may not have been fetched.
+    for index in range(6):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
+        if index:
+            c.either_read.add(pos)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Read and write errors
+
+@builder
+def decerr_h_four_cells():
+    c = ErrorCase('decerr_h_four_cells', 'full', 'DECERR on beat 7 of the second H burst of block 0 in cell 1 '
+                  'while cells 0, 2 and 3 run, then a valid job in cell 1')
+    for cell in range(4):
+        c.add_cell(cell, 0x0B_0000_0000 + cell * 0x1000_0000, MIB)
+    c.add_job(0, side_job(620, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=100, tag=0xDEC10000)
+    bad = c.add_job(1, gen.make_job(621, streams=32, layers=16, qm=[2, 1] * 8, prb_count=2, symbols=2, snr_db=12),
+                    mode=1, cap=16, budget=10 ** 6, slot=101, tag=0xDEC10001)
+    c.add_job(1, side_job(622, 12, 4), mode=1, cap=16, budget=10 ** 6, slot=102, tag=0xDEC10002)
+    c.add_job(2, side_job(623, 32, 8), mode=0, cap=1, budget=0, slot=103, tag=0xDEC10003)
+    c.add_job(3, side_job(624, 20, 4), mode=1, cap=6, budget=10 ** 6, slot=104, tag=0xDEC10004)
+    c.start()
+    c.rderr(bad.h + 1024 + 7 * BEAT, tlm.DECERR)
+    for cell in range(4):
+        c.doorbell(cell)
+    for cell, count in ((0, 1), (1, 2), (2, 1), (3, 1)):
+        c.service(cell, count)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+@builder
+def rderr_nth_burst():
+    c = ErrorCase('rderr_nth_burst', 'full', 'SLVERR on beat 9 of the third IQ burst of tile 2 in cell 0, DECERR '
+                  'on the last beat of the second H burst of block 1 in cell 1, cells 2 and 3 running')
+    for cell in range(4):
+        c.add_cell(cell, 0x0C_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+    jd = gen.make_job(630, streams=32, layers=8, qm=[1, 2, 3, 0] * 2, prb_count=4, symbols=4, snr_db=12)
+    bad_iq = c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=110, tag=0x4E700000)
+    jd = gen.make_job(631, streams=32, layers=16, qm=[0, 1, 2, 3] * 4, prb_count=2, symbols=2, snr_db=12)
+    bad_h = c.add_job(1, jd, mode=1, cap=16, budget=10 ** 6, slot=111, tag=0x4E700001)
+    c.add_job(2, side_job(632, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=112, tag=0x4E700002)
+    c.add_job(3, side_job(633, 16, 4), mode=0, cap=1, budget=0, slot=113, tag=0x4E700003)
+    c.start()
+
+    # The burst cut is the block's own, so the model only learns which tile or block fails
+    # and the error address is masked.
+    ts = tlm.tile_stride(4, 32)
+    c.rderr_burst(bad_iq.iq + 2 * ts, bad_iq.iq + 3 * ts - 1, 3, 9, tlm.SLVERR)
+    c.mem.read_errors[bad_iq.iq + 2 * ts] = tlm.SLVERR
+    bs = tlm.block_stride(16, 32)
+    c.rderr_burst(bad_h.h + bs, bad_h.h + 2 * bs - 1, 2, 15, tlm.DECERR)
+    c.mem.read_errors[bad_h.h + bs] = tlm.DECERR
+    for cell in range(4):
+        c.doorbell(cell)
+    for cell in range(4):
+        c.service(cell, 1)
+    for cell in (0, 1):
+        pos, (_, _, _, job, comp) = c.record_at(cell, 0)
+        comp.loose.add('err_addr')
+    c.check_counters()
+    return c
+
+
+@builder
+def wrerr_midturn():
+    c = ErrorCase('wrerr_midturn', 'full', 'SLVERR on an LLR row of tile 4 of an 8-PRB job in cell 0, then a '
+                  'valid job in cell 0, cell 1 running')
+    c.add_cell(0, 0x0D_0000_0000, 4 * MIB)
+    c.add_cell(1, 0x0D_1000_0000, MIB)
+    jd = gen.make_job(640, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=8, symbols=2, snr_db=15)
+    bad = c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=120, tag=0x3E700000)
+    c.add_job(0, side_job(641, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=121, tag=0x3E700001)
+    c.add_job(1, side_job(642, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=122, tag=0x3E700002)
+    c.start()
+    c.wrerr(bad.llr_addr(2, 1, 4 * 12), tlm.SLVERR)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.service(0, 2)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+# Deadlines
+
+def deadline_job(seed):
+    return gen.make_job(seed, streams=32, layers=16, qm=[3, 2] * 8, prb_count=4, symbols=4, snr_db=6)
+
+
+DEADLINE_MID = 3000
+
+
+@builder
+def deadline_count():
+    c = ErrorCase('deadline_count', 'full', 'deadline of %d cycles passes mid-search in cell 0 (W6) and cell 2 '
+                  '(DEADLINE register), counted only; cell 1 without a deadline' % DEADLINE_MID)
+    for cell in range(3):
+        c.add_cell(cell, 0x0E_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+    c.add_job(0, deadline_job(650), mode=1, cap=16, budget=10 ** 6, deadline=DEADLINE_MID, slot=130,
+              tag=0xDEAD0000)
+    c.add_job(0, side_job(651, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=131, tag=0xDEAD0001)
+    c.add_job(1, side_job(652, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=132, tag=0xDEAD0002)
+    c.add_job(2, deadline_job(653), mode=1, cap=16, budget=10 ** 6, slot=133, tag=0xDEAD0003)
+    c.start()
+    c.write(cell_reg(2, tlm.C_DEADLINE), DEADLINE_MID)
+    for cell in range(3):
+        c.doorbell(cell)
+    for cell in (0, 2):
+        c.poll(cell_reg(cell, tlm.C_IRQ_STATUS), 4, 4)
+        c.expect(cell_reg(cell, tlm.C_STATUS), 8, 8)
+    c.expect(cell_reg(1, tlm.C_STATUS), 0, 8)
+    c.expect(cell_reg(1, tlm.C_IRQ_STATUS), 0, 4)
+    c.service(0, 2)
+    c.service(1, 1)
+    c.service(2, 1)
+    for cell in (0, 2):
+        c.expect(cell_reg(cell, tlm.C_STATUS), 0, 8)
+        c.expect(cell_reg(cell, tlm.C_IRQ_STATUS), 0, 4)
+        pos, (_, _, _, job, comp) = c.record_at(cell, 0)
+        comp.flags |= 1
+    c.check_counters()
+    c.read_dlmiss({0: 1, 2: 1})
+    return c
+
+
+@builder
+def deadline_abort():
+    c = ErrorCase('deadline_abort', 'full', 'abort_on_deadline in cell 0: a job killed mid-search after %d '
+                  'cycles, a job with a 1-cycle deadline killed at fetch, then a job without a deadline; cell 1 '
+                  'running' % DEADLINE_MID)
+    cs = c.add_cell(0, 0x0F_0000_0000, 4 * MIB)
+    c.add_cell(1, 0x0F_1000_0000, MIB)
+    c.add_job(0, deadline_job(660), mode=1, cap=16, budget=10 ** 6, deadline=DEADLINE_MID, slot=140,
+              tag=0xDEAD1000)
+    c.add_job(0, side_job(661, 16, 4), mode=1, cap=16, budget=10 ** 6, deadline=1, slot=141, tag=0xDEAD1001)
+    c.add_job(0, side_job(662, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=142, tag=0xDEAD1002)
+    c.add_job(1, side_job(663, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=143, tag=0xDEAD1003)
+    c.start()
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.poll(cell_reg(0, tlm.C_IRQ_STATUS), 4, 4)
+    c.expect(cell_reg(0, tlm.C_STATUS), 8, 8)
+    c.service(0, 3)
+    c.service(1, 1)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0, 8)
+
+    for index in (0, 1):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        killed = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, cs.dring_base + BEAT * index)
+        killed.flags = 1
+        if index == 0:
+            killed.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, killed)
+        else:
+            c.replace(pos, killed, job=None)
+    c.check_counters()
+    c.read_dlmiss({0: 2})
+    return c
+
+
+# Interrupts and counters
+
+@builder
+def coalesce_irq():
+    c = ErrorCase('coalesce_irq', 'full', 'completion interrupt by count 4, by a 2,000-cycle timer with three '
+                  'completions pending, by count 0, and irq following IRQ_ENABLE')
+    c.add_cell(0, 0x10_0000_0000, MIB, dring_size=16, cring_size=16)
+    for i in range(9):
+        c.add_job(0, tiny_job(670 + i), mutate=lambda d: setattr(d, 'cell', 6), images=False, mode=1, cap=4,
+                  budget=100, slot=150 + i, tag=0xC0A10000 + i)
+    c.start()
+    ctrl = cell_reg(0, tlm.C_COALESCE)
+    irq_status = cell_reg(0, tlm.C_IRQ_STATUS)
+    prod = cell_reg(0, tlm.C_CRING_PROD)
+
+    # by count
+    c.write(ctrl, 4)
+    c.doorbell(0, 3)
+    c.poll(prod, 3)
+    c.wait(3000)
+    c.read(irq_status)
+    c.read(tlm.R_IRQ_SUMMARY)
+    c.doorbell(0, 4)
+    c.poll(irq_status, 1, 1)
+    c.read(prod)
+    c.read(tlm.R_IRQ_SUMMARY)
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 0)
+    c.wait(2)
+    c.read(tlm.R_IRQ_SUMMARY)
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 3)
+    c.wait(2)
+    c.read(tlm.R_IRQ_SUMMARY)
+    c.write(cell_reg(0, tlm.C_CRING_CONS), 4)
+    c.write(irq_status, 1)
+    c.read(irq_status)
+
+    # by timer, the example of the interface specification
+    c.write(ctrl, 2000 << 8 | 4)
+    c.doorbell(0, 7)
+    c.act('irq_timer', 0, 2000, 8)
+    c.poll(prod, 7)
+    c.expect(irq_status, 1, 1)
+    c.write(cell_reg(0, tlm.C_CRING_CONS), 7)
+    c.write(irq_status, 1)
+    c.expect(irq_status, 0, 1)
+
+    # count 0: every completion at once
+    c.write(ctrl, 0)
+    c.doorbell(0, 8)
+    c.poll(irq_status, 1, 1)
+    c.poll(prod, 8)
+    c.write(cell_reg(0, tlm.C_CRING_CONS), 8)
+    c.write(irq_status, 1)
+    c.write(ctrl, 1)
+    c.doorbell(0, 9)
+    c.service(0, 1)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Ring errors
+
+@builder
+def ring_errors():
+    c = ErrorCase('ring_errors', 'full', 'ring errors 0x84 and 0x80 in cell 0 with recovery, 0x82 in cell 1, '
+                  '0x81 in cell 2 and 0x83 in cell 3')
+    c.add_cell(0, 0x11_0000_0000, MIB)
+    for i in range(3):
+        c.add_job(0, tiny_job(680 + i), mode=1, cap=4, budget=100, slot=160 + i, tag=0x4E000000 + i)
+    c.add_cell(1, 0x11_1000_0000, MIB)
+    lost = c.add_job(1, tiny_job(684), mode=1, cap=4, budget=100, slot=164, tag=0x4E000004)
+    cs2 = c.add_cell(2, 0x11_2000_0000, MIB)
+    cs2.dring_base = cs2.win_base - 0x1000
+    c.add_job(2, tiny_job(685), images=False, mode=1, cap=4, budget=100, slot=165, tag=0x4E000005)
+    cs3 = c.add_cell(3, 0x11_3000_0000, MIB)
+    cs3.cring_base = cs3.win_limit + 1
+    lost3 = c.add_job(3, tiny_job(686), mode=1, cap=4, budget=100, slot=166, tag=0x4E000006)
+    for desc in (lost, lost3):
+        job = tlm.run_job(desc, c.mem)
+        c.extra_partial += job.outputs
+        c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(desc)]
+    c.start()
+
+    def halted(cell):
+        c.poll(cell_reg(cell, tlm.C_STATUS), 4, 4)
+        for off in (tlm.C_CTRL, tlm.C_STATUS, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI,
+                    tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_IRQ_STATUS):
+            c.read(cell_reg(cell, off))
+
+    # 0x84, then a correct producer index
+    c.doorbell(0, 9)
+    halted(0)
+    c.doorbell(0, 2)
+    c.write(cell_reg(0, tlm.C_IRQ_STATUS), 2)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 2)
+
+    # 0x80, then the same descriptor again
+    daddr = c.cells[0].dring_base + 2 * BEAT
+    c.rderr(daddr, tlm.SLVERR)
+    c.doorbell(0, 3)
+    halted(0)
+    c.clear_rderr(daddr)
+    c.write(cell_reg(0, tlm.C_IRQ_STATUS), 2)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 1)
+
+    # 0x82: the job's data is written, its record is not
+    c.wrerr(c.cells[1].cring_base, tlm.SLVERR)
+    c.doorbell(1)
+    halted(1)
+
+    # 0x81 and 0x83
+    c.doorbell(2)
+    halted(2)
+    c.doorbell(3)
+    halted(3)
+    c.read(tlm.R_IRQ_SUMMARY)
+    c.check_counters()
+    return c
+
+
+# Block-only reset
+
+@builder
+def reset_quiesce():
+    c = ErrorCase('reset_quiesce', 'full', 'global enable cleared while cells 0 and 1 run, idle awaited, the block '
+                  'alone reset with the memory running, then a new job in cell 0')
+    cs = c.add_cell(0, 0x12_0000_0000, 2 * MIB)
+    c.add_cell(1, 0x12_1000_0000, MIB)
+    c.add_job(0, side_job(690, 32, 8), mode=1, cap=16, budget=10 ** 6, slot=170, tag=0x4E5E0000)
+    c.add_job(0, side_job(691, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=171, tag=0x4E5E0001)
+    c.add_job(1, side_job(692, 16, 8), mode=0, cap=1, budget=0, slot=172, tag=0x4E5E0002)
+    c.start()
+    c.doorbell(0, 1)
+    c.doorbell(1)
+    c.wait(1500)
+    c.write(tlm.R_CTRL, 0)
+    c.poll(tlm.R_STATUS, 1, 1)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.reset_block(3)
+    for off in (tlm.C_CTRL, tlm.C_DRING_PROD, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_CNT_JOBS,
+                tlm.C_CNT_ITERS, tlm.C_WIN_BASE_LO, tlm.C_DRING_SIZE):
+        for cell in (0, 1):
+            c.read(cell_reg(cell, off))
+    c.read(tlm.R_CTRL)
+    c.read(tlm.R_STATUS)
+
+    # the second descriptor becomes entry 0 of a ring one entry further on
+    cs.dring_base += BEAT
+    c.program(cs)
+    c.write(tlm.R_CTRL, 1)
+    c.doorbell(0, 1)
+    c.service(0, 1)
+    c.check_counters()
+    return c
+
+
+# Ring of 1024 entries
+
+@builder
+def ring_wrap_1024():
+    c = ErrorCase('ring_wrap_1024', 'full', '1,030 descriptors through 1024-entry descriptor and completion rings, '
+                  'valid jobs at entries 1020 to 1023, the rest failing the cell check', timeout=1500000)
+    cs = c.add_cell(0, 0x13_0000_0000, MIB, dring_size=1024, cring_size=1024)
+    for i in range(1024):
+        if 1020 <= i < 1024:
+            c.add_job(0, tiny_job(700 + i), mode=i & 1, cap=4, budget=100, slot=i, tag=0x10240000 + i)
+        else:
+            c.write_descriptor(0, Descriptor(cell=7, slot=i, tag=0x10240000 + i))
+    assert cs.prod == 1024
+    c.start()
+    c.act('memlat', 30, 20)
+    c.doorbell(0, 1000)
+    c.service(0, 1000)
+    c.doorbell(0, 1030)
+    c.service(0, 30)
+    c.check_counters()
+    c.read(cell_reg(0, tlm.C_DRING_PROD))
+    c.read(cell_reg(0, tlm.C_CRING_CONS))
+    return c
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--out', default=ROOT, help='folder to write the cases into')
+    parser.add_argument('names', nargs='*', help='cases to write (default: all)')
+    args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+    for name in args.names or list(BUILDERS):
+        case = BUILDERS[name]()
+        case.write_folder(out)
+        print('%-28s %s' % (name, case.description))
+
+
+if __name__ == '__main__':
+    main()

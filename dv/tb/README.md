@@ -36,6 +36,7 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `axi_checker.sv` | protocol assertions, bound into `dl_top` |
 | `checkers/` | assertions on internal streams, bound into the units |
 | `tb_cases.py` | writes the directed `tb_*` case folders |
+| `run_random.sh` | writes random-traffic cases for given seeds with `dv/model/mkrandom.py` into the build folder and runs them |
 
 A case passes when every host read matches, every expected byte matches, the memory falls quiet
 after the last host action, and no assertion, region or window check has fired. Bytes in
@@ -50,9 +51,41 @@ leaves that beat unchanged.
 
 The harness also watches the manager port as a whole:
 * every byte written with its strobe set must lie in a `regions.txt` range
-* every burst must lie inside one cell window
+* every burst must lie inside the window of the cell that issued it (see below)
 * no byte may be written twice between resets, except inside a completion ring (rings wrap)
 * after a reset the block must stay off the port until a DRING_PROD register is written
+
+The issuing cell of a burst is found from its address. Reads inside a cell's descriptor ring
+and writes inside its completion ring belong to that cell, with the ring placement taken from
+the host's register writes. The harness decodes every descriptor from its read data and keeps
+the padded extents of its buffers, so a data burst belongs to the cell whose fetched descriptor
+covers it. A burst that belongs to no ring and no fetched descriptor fails, and so does a burst
+outside its cell's window. A completion record closes its job (matched by cell and tag), and
+the harness then fails on any later burst into that job's buffers, on a record issued while a
+read or write of the job is still open, and on a record with status 1 or 4 whose job read data.
+When buffers of open jobs overlap, their bursts are checked against those jobs' windows only.
+
+The memory model is reset with the block, except in `reset_block`, where it keeps running and
+must hold no open transaction when the reset starts.
+
+## Host actions
+
+| Action | Meaning |
+|---|---|
+| `write ADDR DATA` | register write, checks an OKAY response |
+| `read ADDR VALUE MASK` | register read, compares the masked value |
+| `poll ADDR VALUE MASK LIMIT` | reads every 16 cycles until the masked value matches, fails after LIMIT cycles |
+| `write_read ADDR DATA OLD` | a write and a read of one register in flight together; the read must return OLD when its RVALID rose no later than BVALID, and DATA otherwise |
+| `wait N` | N cycles |
+| `doorbell CELL PROD` | DRING_PROD write, PROD in decimal |
+| `service CELL N` | takes N completions on interrupts, writing CRING_CONS and clearing IRQ_STATUS |
+| `irq_timer CELL TIMER SLACK` | waits for `irq[CELL]` and checks that it rose TIMER to TIMER+SLACK cycles after the write response of the oldest completion record since the last `irq_timer` |
+| `rderr ADDR KIND`, `wrerr ADDR KIND` | arms the beat at ADDR with SLVERR (2) or DECERR (3), or disarms it with 0 |
+| `rderr_burst BASE LIMIT NTH BEAT KIND` | the NTH read burst that starts inside BASE..LIMIT answers KIND on beat BEAT, or on its last beat when shorter; an arm that never fires fails the case |
+| `memlat READ WRITE [READY VALID]` | new mean latencies, and optionally the ready and valid percentages of the memory |
+| `reset N` | block and memory reset for N cycles |
+| `reset_block N` | block-only reset for N cycles with the memory running |
+| `timeout N` | cycle watchdog |
 
 ## Plusargs
 
