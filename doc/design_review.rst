@@ -96,7 +96,10 @@ exist yet.
      - rst_n is the ARESETn of both AXI interfaces. A reset of the block alone
        needs a quiesce first (enable cleared, idle awaited).
      - Top-level cases tb_reset_midtraffic (reset in mid-traffic with the
-       memory reset too, then a new job) and tb_first_cycle.
+       memory reset too, then a new job), reset_quiesce (enable cleared, idle
+       awaited, the block alone reset with the memory running, then a new
+       job) and tb_first_cycle (a register write and read together in the
+       first cycle). The AXI checker asserts quiet ports during reset.
    * - R10
      - Host abort with descriptors 10 to 17 posted and a fetch in flight:
        descriptors 12 to 17 never completed, and a doorbell right after the
@@ -106,8 +109,10 @@ exist yet.
        one aborted completion in ring order without data reads. Doorbells
        during the abort are served after re-enable.
      - Model test of abort ordering. Top-level cases abort_idle (doorbell
-       during the abort) and stage_pressure_abort (abort while other cells
-       run, their outputs bit-exact).
+       during the abort), stage_pressure_abort (abort while other cells
+       run, their outputs bit-exact) and abort_contexts (eight descriptors of
+       which two are searching, a doorbell right after the abort, re-enable).
+       A fetch outstanding at the abort is left to timing.
    * - R11
      - Reading the noise word per tile put the read channel at 441 cycles per
        tile, above the 432-cycle pace.

@@ -198,19 +198,24 @@ Corner cases of the requirements
    * - top_abort_search_contexts
      - A host abort of one cell while its REs hold search contexts. The
        contexts are freed, the cell's descriptors complete as aborted in ring
-       order, and the other cells stay bit-exact. Two tests cover part of this.
-       The unit_las_full run kills a job while its REs hold contexts, and top
-       case stage_pressure_abort aborts one cell with a single descriptor in
-       flight while the other cells stay bit-exact. Several aborted
-       descriptors in ring order are still planned.
+       order, and the other cells stay bit-exact. Run as top case
+       abort_contexts: two 32x16 256QAM jobs of cell 0 and four more posted
+       descriptors are aborted about 2,400 cycles after the doorbell while
+       cells 1 to 3 run. The first record must carry code 0x50 with its tag
+       and slot, and each later one either 0x50 with its tag or 0x51 with tag
+       0, because the fetch point depends on timing. The bound checkers of
+       dl_las and dl_chan see the contexts and block slots released. The
+       unit_las_full run also kills a job while its REs hold contexts.
      - top
-     - planned
+     - passing
    * - top_decerr_mid_burst
      - A DECERR in the middle of a read burst of one cell. The job completes
        with status 2 and the address of the failing beat, and the other cells
        stay bit-exact. Run as top case rderr_decerr (beat 5 of the second IQ
-       burst of tile 1), and by the kill_rderr_* cases (several jobs of one
-       cell killed by SLVERR or DECERR in tiles 0 to 5, then valid jobs).
+       burst of tile 1), by decerr_h_four_cells (beat 7 of the second H burst
+       of a 32x16 block while three other cells run), and by the kill_rderr_*
+       cases (several jobs of one cell killed by SLVERR or DECERR in tiles 0
+       to 5, then valid jobs).
      - top
      - passing
 
@@ -342,16 +347,21 @@ finding's number.
    * - top_reset_quiesce
      - R9. Global enable cleared, STATUS.idle awaited, then the block alone is
        reset while the memory keeps running. No stale response reaches the
-       block and a new job is bit-exact.
+       block and a new job is bit-exact. Run as top case reset_quiesce, with
+       jobs running in cells 0 and 1 when the enable is cleared. The
+       testbench checks that the memory holds no open transaction when the
+       reset starts.
      - top
-     - planned
+     - passing
    * - top_reset_first_cycle
      - R9. An AXI4-Lite write and read in the first cycle after reset are
        accepted and answered, and the first doorbell's reads follow at once.
        While rst_n is low no ready or valid named in the specification is
        asserted. Top case tb_first_cycle covers register writes and reads in
-       the first cycle after reset. The doorbell reads and the check while
-       rst_n is low are still planned.
+       the first cycle after reset, and a write and a read of one register
+       presented together in that cycle. The AXI checker asserts the quiet
+       ports while rst_n is low in every top case. The doorbell reads right
+       after reset are still planned.
      - top
      - planned
    * - top_abort_in_flight
@@ -361,7 +371,12 @@ finding's number.
        (0x50 for 10 to 12, 0x51 for the rest), the new descriptor runs only
        after re-enable, and the other cells stay bit-exact. Pytest
        ``test_tlm.py::test_abort_order`` checks the completion order and a
-       doorbell during the abort in the model only.
+       doorbell during the abort in the model. Top case abort_contexts aborts
+       eight posted descriptors of which two are running, with a doorbell
+       right after the abort write, and checks the order, the statuses, the
+       indices after the abort and the two descriptors served after
+       re-enable. Whether a descriptor fetch is outstanding at the abort is
+       left to timing, so that state is not forced.
      - top
      - planned
    * - top_two_bank_deadlock
@@ -415,8 +430,10 @@ Registers, rings and interrupts
        sizes and weights are ignored. A read at the same edge as a write
        returns the old value. The cases tb_reg_reset_full and
        tb_reg_reset_reduced cover unmapped addresses, read-only registers, ring
-       sizes, weights and address bits 1:0. Partial strobes and the read at the
-       same edge as a write are still planned.
+       sizes, weights and address bits 1:0. Top case tb_reg_write_read
+       presents 30 writes each together with a read of the same register and
+       checks the old or new value by the edges that raised RVALID and BVALID.
+       Partial strobes are still planned.
      - top
      - planned
    * - top_regs_locked
@@ -430,10 +447,11 @@ Registers, rings and interrupts
    * - top_desc_validation
      - Every validation code 0x01 to 0x14 with status and error address, and no
        data read for a rejected descriptor. The codes, statuses and error
-       addresses are covered by top_desc_codes below. No testbench check yet
-       shows that a rejected descriptor reads no data.
+       addresses are covered by top_desc_codes below. The testbench fails a
+       record with status 1 or 4 when data reads were matched to that
+       descriptor's buffers alone, in every top case.
      - top
-     - planned
+     - passing
    * - top_cring_full
      - A full completion ring stalls its own cell only, and the cell resumes
        when CRING_CONS is written. Run as top case cring_full (five jobs into a
@@ -443,15 +461,27 @@ Registers, rings and interrupts
      - passing
    * - top_ring_errors
      - Ring errors 0x80 to 0x84 halt the cell with ERR_CODE, ERR_ADDR and
-       IRQ_STATUS[1], and re-enable resumes from the documented indices. Pytest
-       ``test_tlm.py::test_ring_errors`` covers the model only.
+       IRQ_STATUS[1], and re-enable resumes from the documented indices. Run
+       as top case ring_errors (0x84 and 0x80 in cell 0 with recovery, 0x82,
+       0x81 and 0x83 in cells 1 to 3), with pytest
+       ``test_tlm.py::test_ring_errors`` in the model.
      - top
-     - planned
+     - passing
    * - top_irq_coalesce
      - Count and timer coalescing, including count 0 and 1, the timer example
-       of the specification, and irq following IRQ_ENABLE.
+       of the specification, and irq following IRQ_ENABLE. Run as top case
+       coalesce_irq. The timer phase has count 4, timer 2,000 and three
+       completions, and the interrupt must rise 2,000 to 2,008 cycles after
+       the write response of the first record.
      - top
-     - planned
+     - passing
+   * - top_ring_wrap
+     - 1,030 descriptors through 1024-entry descriptor and completion rings,
+       with valid jobs at entries 1020 to 1023. Both rings wrap, and the
+       records written after the wrap replace the first six. Run as top case
+       ring_wrap_1024 at a mean read latency of 30 cycles.
+     - top
+     - passing
    * - top_irq_w1c_race
      - A W1C write and a new event in the same cycle leave the bit set.
      - top
@@ -460,8 +490,9 @@ Registers, rings and interrupts
      - CNT_JOBS, CNT_ITERS, CNT_DEGRADED and CNT_DLMISS match the model, and
        CNT_CYCLES matches the tile charges. The generated top cases read back
        CNT_JOBS against the model, and CNT_ITERS and CNT_DEGRADED wherever no
-       killed job makes them depend on timing. CNT_DLMISS and CNT_CYCLES are
-       still planned.
+       killed job makes them depend on timing. CNT_DLMISS is read back in the
+       error, deadline, interrupt and random cases. CNT_CYCLES is still
+       planned.
      - top
      - planned
    * - top_doorbells_same_time
@@ -484,9 +515,13 @@ Errors and deadlines
      - SLVERR and DECERR on IQ, H and noise reads give status 2 with codes 0x20
        to 0x22, REs done a multiple of symbols*12, and counted tiles bit-exact.
        Pytest ``test_tlm.py::test_read_errors`` covers the three codes in the
-       model, and top case rderr_decerr covers DECERR on IQ (see
-       top_decerr_mid_burst). SLVERR and the H and noise reads at the top are
-       still planned.
+       model. At the top, rderr_decerr covers DECERR on IQ (see
+       top_decerr_mid_burst), decerr_h_four_cells DECERR on H, and
+       rderr_nth_burst SLVERR on beat 9 of the third IQ burst of a tile and
+       DECERR on the last beat of the second H burst of a block, armed by burst
+       number because the burst cut belongs to the block. Its error addresses
+       are masked for that reason. Noise read errors at the top are still
+       planned.
      - top
      - planned
    * - top_write_errors
@@ -494,10 +529,26 @@ Errors and deadlines
        no access of the job follows its completion. Pytest
        ``test_tlm.py::test_write_error`` covers an SLVERR on the SINR write in
        the model. Top cases kill_wrerr_first and kill_wrerr_row cover SLVERR
-       and DECERR on LLR writes of several jobs followed by valid jobs. SINR
-       write errors at the top are still planned.
+       and DECERR on LLR writes of several jobs followed by valid jobs, and
+       wrerr_midturn an LLR row of tile 4 in the middle of an 8-PRB turn. The
+       testbench fails any burst into a job's buffers after its completion
+       record, in every top case. SINR write errors at the top are still
+       planned.
      - top
      - planned
+   * - top_random_traffic
+     - Eight cells with random valid and invalid descriptors over every shape
+       (streams, layers, per-layer qm, transform-precoded layers, chblk 1, 2
+       and 4, PRB ranges, 1 to 14 symbols, both modes, cap and budget),
+       random memory latency and backpressure, random SLVERR and DECERR on
+       reads and writes, and random aborts. Each descriptor gets exactly one
+       completion, outputs of completed jobs are bit-exact and written once,
+       and no burst leaves its cell's window. Cases are generated in the build
+       folder by ``dv/model/mkrandom.py``. The top_random entry of make test
+       runs seeds 1 to 3 with short jobs, and ``make random`` runs seeds 101 to
+       110 with longer ones.
+     - top
+     - passing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
@@ -507,13 +558,22 @@ Errors and deadlines
      - planned
    * - top_deadline_miss
      - A missed deadline sets C0[24], STATUS[3], IRQ_STATUS[2] and CNT_DLMISS,
-       and the job still completes with status 0.
+       and the job still completes with status 0. Run as top case
+       deadline_count, with a 3,800-cycle deadline from W6 in cell 0 and from
+       the DEADLINE register in cell 2, both passing while the 32x16 jobs
+       compute. Every byte and CNT_DLMISS are exact, and STATUS[3] clears with
+       IRQ_STATUS[2].
      - top
-     - planned
+     - passing
    * - top_deadline_kill
      - With abort_on_deadline the job is killed and completes with status 6.
+       Run as top case deadline_abort. A 32x16 job is killed by a
+       3,800-cycle deadline (record exact except REs done and counts, its
+       bytes either correct or unwritten), a job with a 1-cycle deadline
+       completes with status 6 and zero counts, a job without a deadline then
+       completes bit-exact, and CNT_DLMISS reads 2.
      - top
-     - planned
+     - passing
    * - top_deadline_same_cycle
      - A job rerun with its deadline equal to its measured age at completion
        issue is not counted as a miss.

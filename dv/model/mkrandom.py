@@ -55,7 +55,8 @@ def random_shape(r, n_streams, n_layers, small):
 def random_case(seed, small=False, size='full'):
     r = np.random.default_rng(seed)
     name = 'random_%d' % seed
-    c = ErrorCase(name, size, 'random traffic, seed %d' % seed, timeout=1500000)
+    c = ErrorCase(name, size, 'random traffic, seed %d' % seed, timeout=100000 if small else 300000,
+                  generator='dv/model/mkrandom.py')
     params = c.params
     per_cell = 3 if small else 5
     armed = []

@@ -338,7 +338,6 @@ module tb_top;
   owner_t w_order[$];
   int unsigned w_order_beats;
   cycle_q_t completion_cycles[8];
-  int unsigned irq_mark[8];
 
   function automatic longint unsigned pad64(longint unsigned bytes);
     return (bytes + 63) / 64 * 64;
@@ -510,10 +509,7 @@ module tb_top;
     w_order_beats = 0;
     foreach (read_owner[i]) read_owner[i].kind = OWNER_NONE;
     foreach (write_owner[i]) write_owner[i].kind = OWNER_NONE;
-    foreach (completion_cycles[c]) begin
-      completion_cycles[c].delete();
-      irq_mark[c] = 0;
-    end
+    foreach (completion_cycles[c]) completion_cycles[c].delete();
   endfunction
 
   initial reset_tracking();
@@ -879,10 +875,11 @@ module tb_top;
                rvalid_rise, bvalid_rise, seen);
   endtask
 
-  // The completion interrupt rises timer cycles after the oldest pending completion, measured
-  // from that record's write response, within the slack.
+  // The completion interrupt rises timer cycles after the oldest completion written since the
+  // action began, measured from that record's write response, within the slack.
   task automatic irq_timer(int cell_index, longint unsigned timer, longint unsigned slack);
     longint unsigned start = cycle;
+    int unsigned first = completion_cycles[cell_index].size();
     longint unsigned oldest;
     longint unsigned delay;
     while (irq[cell_index] !== 1'b1) begin
@@ -892,11 +889,12 @@ module tb_top;
         return;
       end
     end
-    if (completion_cycles[cell_index].size() <= irq_mark[cell_index]) begin
-      error($sformatf("host.txt line %0d: irq %0d raised with no completion pending", host_line, cell_index));
+    if (completion_cycles[cell_index].size() <= first) begin
+      error($sformatf("host.txt line %0d: irq %0d raised with no completion written since the action began",
+                      host_line, cell_index));
       return;
     end
-    oldest = completion_cycles[cell_index][irq_mark[cell_index]];
+    oldest = completion_cycles[cell_index][first];
     delay = cycle - oldest;
     if (delay < timer || delay > timer + slack)
       error($sformatf("host.txt line %0d: irq %0d raised %0d cycles after the oldest pending completion, not %0d to %0d",
@@ -904,7 +902,6 @@ module tb_top;
     else
       $display("NOTE %s: irq %0d raised %0d cycles after the oldest pending completion", case_name, cell_index,
                delay);
-    irq_mark[cell_index] = completion_cycles[cell_index].size();
   endtask
 
   // Reset of the block alone. The memory keeps its state, so it must hold no open transaction.

@@ -79,7 +79,7 @@ must hold no open transaction when the reset starts.
 | `wait N` | N cycles |
 | `doorbell CELL PROD` | DRING_PROD write, PROD in decimal |
 | `service CELL N` | takes N completions on interrupts, writing CRING_CONS and clearing IRQ_STATUS |
-| `irq_timer CELL TIMER SLACK` | waits for `irq[CELL]` and checks that it rose TIMER to TIMER+SLACK cycles after the write response of the oldest completion record since the last `irq_timer` |
+| `irq_timer CELL TIMER SLACK` | waits for `irq[CELL]` and checks that it rose TIMER to TIMER+SLACK cycles after the write response of the first completion record written after the action began |
 | `rderr ADDR KIND`, `wrerr ADDR KIND` | arms the beat at ADDR with SLVERR (2) or DECERR (3), or disarms it with 0 |
 | `rderr_burst BASE LIMIT NTH BEAT KIND` | the NTH read burst that starts inside BASE..LIMIT answers KIND on beat BEAT, or on its last beat when shorter; an arm that never fires fails the case |
 | `memlat READ WRITE [READY VALID]` | new mean latencies, and optionally the ready and valid percentages of the memory |
