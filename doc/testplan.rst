@@ -546,9 +546,15 @@ Errors and deadlines
        and no burst leaves its cell's window. Cases are generated in the build
        folder by ``dv/model/mkrandom.py``. The top_random entry of make test
        runs seeds 1 to 3 with short jobs, and ``make random`` runs seeds 101 to
-       110 with longer ones.
+       110 with longer ones. All three seeds of top_random fail and are listed
+       in the known failures. Every one has las jobs with a small iter_budget,
+       which the missing budget pool searches to the cap. Seed 2 also hangs
+       in cells 1 and 2, where a 1-PRB job in a 4-PRB block reads its IQ tile
+       one tile stride past its buffer while the cell's previous 2-PRB job is
+       in flight. With every budget raised to 10^6 seeds 1 and 3 pass and
+       seed 2 still hangs.
      - top
-     - passing
+     - failing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
