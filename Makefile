@@ -40,6 +40,7 @@ ber:
 # Regenerate the committed test cases
 cases:
 	$(PYTHON) dv/model/mkcases.py
+	$(PYTHON) dv/model/mkerrors.py
 
 # Random traffic on ten seeds beyond those of make test, full size (outside CI)
 random:

@@ -431,8 +431,9 @@ Registers, rings and interrupts
        returns the old value. The cases tb_reg_reset_full and
        tb_reg_reset_reduced cover unmapped addresses, read-only registers, ring
        sizes, weights and address bits 1:0. Top case tb_reg_write_read
-       presents 30 writes each together with a read of the same register and
-       checks the old or new value by the edges that raised RVALID and BVALID.
+       presents 30 writes each together with a read of the same register,
+       the read delayed by 0 to 6 cycles, and checks the old or new value by
+       the edges that raised RVALID and BVALID.
        Partial strobes are still planned.
      - top
      - planned

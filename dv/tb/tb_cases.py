@@ -308,7 +308,7 @@ def write_read(size):
     for i in range(30):
         addr = (reg(3, DEADLINE), reg(3, COALESCE), reg(3, WEIGHT))[i % 3]
         value = 1 + (i * 7) % 8 if addr == reg(3, WEIGHT) else (0x9E3779B9 * (i + 1)) & 0xFFFFFFFF
-        case.host('write_read %03X %08X %08X' % (addr, value, old[addr]))
+        case.host('write_read %03X %08X %08X %d' % (addr, value, old[addr], i % 7))
         old[addr] = value
         if i % 4 == 3:
             case.host('wait %d' % (i % 5))

@@ -852,14 +852,17 @@ module tb_top;
     if (s_axil_rvalid && !s_rvalid_seen) rvalid_rise <= cycle;
   end
 
-  task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old);
+  task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old, int unsigned read_delay);
     logic [1:0] wresp;
     logic [1:0] rresp;
     logic [31:0] seen;
     logic [31:0] expected;
     fork
       u_host.write(addr, data, wresp);
-      u_host.read(addr, seen, rresp);
+      begin
+        repeat (read_delay) @(posedge clk);
+        u_host.read(addr, seen, rresp);
+      end
     join
     // the edge monitor updates after the last handshake
     @(posedge clk);
@@ -1010,9 +1013,10 @@ module tb_top;
           else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         "write_read": begin
-          if (tokens.size() == 4 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
-              parse_number(tokens[3], 1, c))
-            write_read(12'(a), 32'(b), 32'(c));
+          longint unsigned delay = 0;
+          if ((tokens.size() == 4 || (tokens.size() == 5 && parse_number(tokens[4], 0, delay))) &&
+              parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c))
+            write_read(12'(a), 32'(b), 32'(c), int'(delay));
           else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         "irq_timer": begin

@@ -75,7 +75,7 @@ must hold no open transaction when the reset starts.
 | `write ADDR DATA` | register write, checks an OKAY response |
 | `read ADDR VALUE MASK` | register read, compares the masked value |
 | `poll ADDR VALUE MASK LIMIT` | reads every 16 cycles until the masked value matches, fails after LIMIT cycles |
-| `write_read ADDR DATA OLD` | a write and a read of one register in flight together; the read must return OLD when its RVALID rose no later than BVALID, and DATA otherwise |
+| `write_read ADDR DATA OLD [DELAY]` | a write and a read of one register in flight together, the read presented DELAY cycles after the write; the read must return OLD when its RVALID rose no later than BVALID, and DATA otherwise |
 | `wait N` | N cycles |
 | `doorbell CELL PROD` | DRING_PROD write, PROD in decimal |
 | `service CELL N` | takes N completions on interrupts, writing CRING_CONS and clearing IRQ_STATUS |
