@@ -11,6 +11,11 @@ dv/tb/run_tests.sh reduced
 dv/tb/run_tests.sh full dv/tests/cases/mmse dv/tests/cases/tb_first_cycle
 ```
 
+Random-traffic cases are not committed. `dv/tb/run_random.sh [--small] SEED ...` writes one folder
+per seed with `dv/model/mkrandom.py` into `$BUILD_DIR/random_cases` and runs them at full size. The
+top_random entry of `make test` runs seeds 1 to 3 with `--small`, and `make random` runs seeds 101
+to 110.
+
 The script builds into `$BUILD_DIR/<size>` (default `build/tb`), runs the cases in parallel, prints
 one PASS or FAIL line per case with the first errors of a failing case, and ends with
 `N passed, N failed`. It exits non-zero when any case fails, when the build fails and when no
