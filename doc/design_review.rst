@@ -111,8 +111,9 @@ exist yet.
      - Model test of abort ordering. Top-level cases abort_idle (doorbell
        during the abort), stage_pressure_abort (abort while other cells
        run, their outputs bit-exact) and abort_contexts (eight descriptors of
-       which two are searching, a doorbell right after the abort, re-enable).
-       A fetch outstanding at the abort is left to timing.
+       which two are searching, a doorbell right after the abort, re-enable)
+       and abort_fetch (the first descriptor's fetch outstanding at the
+       abort, completed with code 0x50 and not validated).
    * - R11
      - Reading the noise word per tile put the read channel at 441 cycles per
        tile, above the 432-cycle pace.

@@ -375,8 +375,13 @@ finding's number.
        eight posted descriptors of which two are running, with a doorbell
        right after the abort write, and checks the order, the statuses, the
        indices after the abort and the two descriptors served after
-       re-enable. Whether a descriptor fetch is outstanding at the abort is
-       left to timing, so that state is not forced.
+       re-enable. Top case abort_fetch aborts 20 cycles after a doorbell while
+       the first descriptor's fetch is outstanding at a mean read latency of
+       2,000 cycles. That descriptor fails validation, so its record must be
+       status 5 with code 0x50, its tag and slot, and not a descriptor error.
+       The two cases cover the parts of the finding separately, and one case
+       with a job draining, one admitting and a fetch outstanding at the same
+       abort is still planned.
      - top
      - planned
    * - top_two_bank_deadlock

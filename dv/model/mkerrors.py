@@ -257,6 +257,37 @@ def abort_contexts():
     return c
 
 
+@builder
+def abort_fetch():
+    c = ErrorCase('abort_fetch', 'full', 'abort 20 cycles after the doorbell while the first descriptor fetch is '
+                  'outstanding at a mean read latency of 2,000 cycles; that descriptor fails validation, so it '
+                  'must complete aborted and not with a descriptor error; a doorbell during the abort')
+    cs = c.add_cell(0, 0x0A_8000_0000, MIB)
+    for i in range(5):
+        bad = i in (0, 2)
+        c.add_job(0, tiny_job(615 + i), mutate=(lambda d: setattr(d, 'cell', 3)) if bad else None, images=not bad,
+                  mode=1, cap=4, budget=100, slot=85 + i, tag=0xAB0F0000 + i)
+    c.start()
+    c.act('memlat', 2000, 100)
+    c.doorbell(0, 4)
+    c.wait(20)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.doorbell(0, 5)
+    c.service(0, 4)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.act('memlat', 300, 100)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 1)
+    for index in range(4):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
+        if index:
+            c.either_read.add(pos)
+    c.check_counters()
+    return c
+
+
 # Read and write errors
 
 @builder
