@@ -558,7 +558,9 @@ Errors and deadlines
        in cells 1 and 2, where a 1-PRB job in a 4-PRB block reads its IQ tile
        one tile stride past its buffer while the cell's previous 2-PRB job is
        in flight. With every budget raised to 10^6 seeds 1 and 3 pass and
-       seed 2 still hangs.
+       seed 2 still hangs. Of seeds 101 to 106 of ``make random`` five hang
+       after reads outside every fetched buffer, and seed 106 trips the
+       a_blk_stable assertion of the dl_chan checker.
      - top
      - failing
    * - top_abort_idle_cell
