@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Write random-traffic case folders, one per seed, from the model.
-
-Eight cells get random valid and invalid descriptors over every shape, random read and
-write errors, random aborts and random memory latency and backpressure. The folders are
-large, so they are written into the build folder and not committed.
-"""
+"""Write random-traffic case folders, one per seed, into the build folder."""
 
 import argparse
 import os
