@@ -6,6 +6,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build_dir=${BUILD_DIR:-$root/build/tb}
+build_dir=$(mkdir -p "$build_dir" && cd "$build_dir" && pwd)
 python=${PYTHON:-python3}
 out=$build_dir/random_cases
 
