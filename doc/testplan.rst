@@ -526,10 +526,10 @@ Errors and deadlines
        rderr_nth_burst SLVERR on beat 9 of the third IQ burst of a tile and
        DECERR on the last beat of the second H burst of a block, armed by burst
        number because the burst cut belongs to the block. Its error addresses
-       are masked for that reason. Noise read errors at the top are still
-       planned.
+       are masked for that reason. Top case noise_sinr_errors covers SLVERR on
+       the noise read (code 0x22).
      - top
-     - planned
+     - passing
    * - top_write_errors
      - SLVERR and DECERR on LLR and SINR writes give status 3, code 0x30, and
        no access of the job follows its completion. Pytest
@@ -538,10 +538,10 @@ Errors and deadlines
        and DECERR on LLR writes of several jobs followed by valid jobs, and
        wrerr_midturn an LLR row of tile 4 in the middle of an 8-PRB turn. The
        testbench fails any burst into a job's buffers after its completion
-       record, in every top case. SINR write errors at the top are still
-       planned.
+       record, in every top case. Top case noise_sinr_errors covers DECERR on
+       the SINR record of block 1.
      - top
-     - planned
+     - passing
    * - top_random_traffic
      - Eight cells with random valid and invalid descriptors over every shape
        (streams, layers, per-layer qm, transform-precoded layers, chblk 1, 2

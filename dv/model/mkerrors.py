@@ -366,6 +366,31 @@ def wrerr_midturn():
     return c
 
 
+@builder
+def noise_sinr_errors():
+    c = ErrorCase('noise_sinr_errors', 'full', 'SLVERR on the noise read of a job in cell 0, DECERR on the SINR '
+                  'record of block 1 of a job in cell 1, each followed by a valid job, cell 2 running')
+    for cell in range(3):
+        c.add_cell(cell, 0x0D_8000_0000 + cell * 0x1000_0000, MIB)
+    jd = gen.make_job(645, streams=16, layers=8, qm=[1, 2, 3, 0] * 2, prb_count=3, symbols=2, snr_db=15)
+    bad_noise = c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=125, tag=0x5E700000)
+    c.add_job(0, side_job(646, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=126, tag=0x5E700001)
+    jd = gen.make_job(647, streams=16, layers=8, qm=[2, 1, 0, 3] * 2, prb_count=3, symbols=2, snr_db=15)
+    bad_sinr = c.add_job(1, jd, mode=1, cap=16, budget=10 ** 6, slot=127, tag=0x5E700002)
+    c.add_job(1, side_job(648, 12, 4), mode=0, cap=1, budget=0, slot=128, tag=0x5E700003)
+    c.add_job(2, side_job(649, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=129, tag=0x5E700004)
+    c.start()
+    c.rderr(bad_noise.noise, tlm.SLVERR)
+    c.wrerr(bad_sinr.sinr + 32, tlm.DECERR)
+    for cell in range(3):
+        c.doorbell(cell)
+    c.service(0, 2)
+    c.service(1, 2)
+    c.service(2, 1)
+    c.check_counters()
+    return c
+
+
 # Deadlines
 
 def deadline_job(seed):
