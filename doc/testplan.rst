@@ -410,9 +410,14 @@ finding's number.
      - passing
    * - top_abort_cring_full
      - S3. The same at the top. All 64 completions arrive once each in ring
-       order, none is lost or overwritten, and only this cell stalls.
+       order, none is lost or overwritten, and only this cell stalls. Run as
+       top case abort_cring_full. The abort lands while the first fetch is
+       outstanding, the host waits 3,000 cycles with the completion ring full
+       while cell 1 completes a job, and then consumes all 64 records. The
+       memory check sees only the last 16 records, because the ring wraps.
+       The others are checked through CRING_PROD, DRING_CONS and CNT_JOBS.
      - top
-     - planned
+     - passing
 
 Registers, rings and interrupts
 ===============================

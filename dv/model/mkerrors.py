@@ -128,12 +128,21 @@ class ErrorCase(Case):
                 entry[0][a - base] = byte
                 entry[1] |= 1 << (a - base)
 
+        def forget(addr, length):
+            for a in range(addr, addr + length):
+                base = a - a % BEAT
+                for table in (exact, partial):
+                    if base in table:
+                        table[base][1] &= ~(1 << (a - base))
+
         records = [(False, r) for r in self.old_records]
         records += [(pos in self.either_read, r) for pos, r in enumerate(self.block.records)]
         for either, (cell, index, addr, job, comp) in records:
             if job is not None:
                 for base, data in job.outputs:
                     put(partial if job.partial else exact, base, data)
+            # a record written later to the same ring entry replaces the earlier one
+            forget(addr, 32)
             mask = comp.byte_mask()
             if either:
                 # 0x50 keeps the tag and slot, 0x51 has them 0
@@ -281,6 +290,48 @@ def abort_fetch():
     c.service(0, 1)
     for index in range(4):
         pos, (_, _, _, job, comp) = c.record_at(0, index)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
+        if index:
+            c.either_read.add(pos)
+    c.check_counters()
+    return c
+
+
+@builder
+def abort_cring_full():
+    c = ErrorCase('abort_cring_full', 'full', '64 descriptors posted to a 64-entry ring with a 16-entry completion '
+                  'ring, aborted while the first fetch is outstanding; the host waits 3,000 cycles before it '
+                  'consumes, and cell 1 runs meanwhile')
+    cs = c.add_cell(0, 0x0A_C000_0000, MIB, dring_size=64, cring_size=16)
+    c.add_cell(1, 0x0A_D000_0000, MIB)
+    for i in range(64):
+        c.write_descriptor(0, Descriptor(cell=0, slot=i, tag=0xAC000000 + i, symbols=0))
+    c.add_job(1, side_job(619, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=90, tag=0xAC100000)
+    c.start()
+    c.act('memlat', 2000, 100)
+    # The model keeps the cell disabled, so that it takes every descriptor through the abort.
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.doorbell(0, 64)
+    c.act('write', cell_reg(0, tlm.C_CTRL), 1)
+    c.wait(20)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.act('memlat', 300, 100)
+    c.doorbell(1)
+    c.wait(3000)
+    c.read(cell_reg(0, tlm.C_CTRL))
+    c.service(1, 1)
+    c.service(0, 64)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+
+    # The model completes all 64 unread. In the block the first fetch is outstanding at the
+    # abort, and later ones may be fetched before the ring fills.
+    positions = [pos for pos, r in enumerate(c.block.records) if r[0] == 0]
+    assert len(positions) == 64
+    for index, pos in enumerate(positions):
+        comp = c.block.records[pos][4]
+        comp.tag = 0xAC000000 + index
+        comp.slot = index
         c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
         if index:
             c.either_read.add(pos)
