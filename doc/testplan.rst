@@ -571,10 +571,11 @@ Errors and deadlines
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
-       completions (top_abort_idle below), but no testbench check yet shows
-       that the cell reads nothing.
+       completions (top_abort_idle below). The testbench fails a record with
+       code 0x51 whose descriptor was read, and any data read outside the
+       buffers of a fetched descriptor, in every top case.
      - top
-     - planned
+     - passing
    * - top_deadline_miss
      - A missed deadline sets C0[24], STATUS[3], IRQ_STATUS[2] and CNT_DLMISS,
        and the job still completes with status 0. Run as top case

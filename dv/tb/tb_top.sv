@@ -488,7 +488,16 @@ module tb_top;
     logic [7:0] status = record[7:0];
     logic [7:0] code = record[15:8];
     logic [31:0] tag = record[63:32];
-    if (status == 8'd5 && code == 8'h51) return;
+    longint unsigned err_addr = {record[231:224], record[223:192]};
+    if (status == 8'd5 && code == 8'h51) begin
+      foreach (jobs[i])
+        if (!jobs[i].closed && jobs[i].cell_index == cell_index && jobs[i].ring_addr == err_addr) begin
+          error($sformatf("cell %0d: descriptor at %010h completed with code 51 after it was read", cell_index,
+                          err_addr));
+          jobs[i].closed = 1;
+        end
+      return;
+    end
     foreach (jobs[i]) begin
       if (!jobs[i].closed && jobs[i].cell_index == cell_index && jobs[i].tag == tag) begin
         jobs[i].closed = 1;

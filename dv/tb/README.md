@@ -67,7 +67,8 @@ the padded extents of its buffers, so a data burst belongs to the cell whose fet
 covers it. A burst that belongs to no ring and no fetched descriptor fails, and so does a burst
 outside its cell's window. A completion record closes its job (matched by cell and tag), and
 the harness then fails on any later burst into that job's buffers, on a record issued while a
-read or write of the job is still open, and on a record with status 1 or 4 whose job read data.
+read or write of the job is still open, on a record with status 1 or 4 whose job read data, and
+on a record with code 0x51 whose descriptor was read.
 When buffers of open jobs overlap, their bursts are checked against those jobs' windows only.
 
 The memory model is reset with the block, except in `reset_block`, where it keeps running and
