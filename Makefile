@@ -6,7 +6,8 @@ export TMPDIR := /tmp
 VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
 SLANG := slang --quiet -Wextra
 
-.PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean
+.PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean \
+	capacity sharing isolation latency determinism perf
 
 all: lint test elab
 
@@ -43,6 +44,21 @@ cases:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+# Capacity, sharing, isolation, latency and determinism at full size (outside CI, long)
+PERF_RUN := BUILD_DIR=$(BUILD)/perf PYTHON=$(PYTHON) bash dv/tb/run_perf.sh full
+capacity:
+	$(PERF_RUN) capacity capacity_noise capacity_wlat300
+sharing:
+	$(PERF_RUN) sharing_equal sharing_mixed sharing_noise
+isolation:
+	$(PERF_RUN) isolation
+latency:
+	$(PERF_RUN) latency_backlog latency_eight
+determinism:
+	$(PERF_RUN) determinism
+perf:
+	$(PERF_RUN)
 
 clean:
 	rm -rf $(BUILD)

@@ -130,9 +130,14 @@ Function
    * - top_determinism
      - A job's LLRs are bit-identical whether it runs alone or beside seven
        busy cells. Pytest ``test_tlm.py::test_determinism_alone_or_shared``
-       shows this in the model only. The top test is still planned.
+       shows this in the model. At the top, case determinism runs a 32x16 job
+       whose budget (three fifths of what its searches need) runs out mid-job,
+       first alone and then beside seven busy cells. The testbench compares
+       the two runs' LLR buffers, SINR records and completion words C2, C4 and
+       C5 byte for byte, and both runs against the model. Run by
+       ``make determinism`` (16 PRBs) and in make test (4 PRBs).
      - top
-     - planned
+     - failing
    * - top_ring_wrap
      - Rings of 2 and 1024 entries wrap correctly through the modulo 2*size
        indices. Top case cring_full wraps a 2-entry completion ring, and
@@ -217,6 +222,29 @@ Corner cases of the requirements
 Targets
 =======
 
+The target tests are case folders that ``dv/model/mkperf.py`` writes into the
+build folder from fixed seeds, so no memory image is committed. The script
+``dv/tb/run_perf.sh`` runs them in the full build and reduces the logs to one
+line per figure, ``figure <case>.<name> <value> target <target> PASS|MISS``. A
+case passes when the testbench finds no error and every figure passes. A
+figure that cannot be computed, for example because a sample or a log line is
+missing, is a miss.
+
+Each test runs at two scales. ``make capacity``, ``make sharing``,
+``make isolation``, ``make latency`` and ``make determinism`` run the full
+size outside CI. The short versions run in ``make test`` as the suite entry
+perf_short, with the same checks on smaller jobs. The short capacity jobs
+cover 48 PRBs against ``150,000*48/273 + 2,500`` cycles, and the short sharing
+windows are 66,600 cycles long with 4-symbol tiles in place of 12-symbol ones,
+so that a window still holds several scheduler rounds.
+
+The channel is i.i.d. Rayleigh at 6 dB per layer and stream, where the model's
+64QAM BER at 32x16 is 1.3e-2, inside the accuracy range. Pure-noise inputs
+carry no signal and report their true noise variance, and on them about three
+quarters of the searches run to the cap of 16. The memory model runs with its
+defaults (read latency mean 300, write latency mean 100, 70 % ready and 80 %
+valid) unless the test says otherwise.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 8 10
@@ -226,47 +254,65 @@ Targets
      - Level
      - Status
    * - top_capacity
-     - The 32x16 capacity job on an i.i.d. Rayleigh channel completes within
-       150,000 cycles at a 300-cycle mean read latency. Reports read and write
-       channel occupancy (R5, R11).
+     - The capacity example descriptor of the interface specification (cell
+       2, slot 9, 273 PRBs, 32x16, 12 symbols, cap 16, iter_budget 400,000)
+       completes within 150,000 cycles of its doorbell, counted to the write
+       response of its completion record, and every output is bit-exact. The
+       completion's deadline flag is left to this figure. The test also
+       reports the read and write beats per tile against the 432-cycle tile
+       pace (R5, R11), and the cycles per tile seen at the dl_chan bank commit
+       (at most 480) and at the last RE of each tile leaving dl_mf and dl_las
+       (at most 549, the pace the target needs). Case capacity.
      - top
-     - planned
+     - failing
    * - top_capacity_noise
-     - The capacity job on pure noise, where every search runs to the cap,
-       within 150,000 cycles (R6).
+     - The same job on pure noise, where the budget runs out, within 150,000
+       cycles and bit-exact (R6). Case capacity_noise.
      - top
-     - planned
+     - failing
    * - top_capacity_wlat300
-     - The capacity job with a 300-cycle mean write latency. The figure is
-       reported (R5).
+     - The same job with a 300-cycle mean write latency, within 150,000 cycles
+       and bit-exact, with the write beats per tile (R5). Case
+       capacity_wlat300.
      - top
-     - planned
+     - failing
    * - top_sharing_equal
      - Eight backlogged cells of one job shape and statistics, weights
-       4:2:1:1:1:1:1:1. Every combined-charge share stays within 2 points of
-       its weight over every two-slot window. Reports write-channel occupancy
-       (R5, R8).
+       4:2:1:1:1:1:1:1. The host reads CNT_CYCLES and CNT_ITERS of every cell
+       18 times per 333,000-cycle window. Over every sliding window that ends
+       before a cell runs short of work, each cell's cycle share, iteration
+       share and combined share (``cycles + iterations/4``) lie within 2 points
+       of ``w/sum(w)``, and every output is bit-exact. Case sharing_equal.
      - top
-     - planned
+     - failing
    * - top_sharing_mixed_shapes
-     - The same with 6-symbol and 12-symbol jobs and mixed chblk across cells
-       (R7).
+     - The same with 6-symbol jobs beside 12-symbol jobs, 8 to 32 streams, 8
+       to 16 layers and every chblk. The combined share of each cell is within
+       2 points (R7). Case sharing_mixed.
      - top
-     - planned
+     - failing
    * - top_isolation_noise_cell
-     - One cell fed pure noise makes no other cell miss its deadline (R8).
+     - Cell 0 runs pure-noise jobs at cap 16 with a budget of 10^8 beside seven
+       cells, each with one capacity-shaped job whose deadline is eight times
+       its share of 150,000 cycles plus 20,000 (1,220,000 at full size). No
+       other cell counts a deadline miss, their completions carry no miss flag
+       and every output is bit-exact (R8). Case isolation.
      - top
-     - planned
+     - failing
    * - top_latency_eight_ring
-     - Eight idle cells ring in successive cycles while other traffic holds the
-       read credits. Every first tile starts within 2,500 cycles (R3).
+     - Eight idle cells ring back to back with capacity-shaped jobs (three
+       rounds at full size). The register port takes one write at a time, so
+       the doorbells land a few cycles apart. Every cell's first H read is
+       issued within 2,500 cycles of its doorbell (R3). Case latency_eight.
      - top
-     - planned
+     - failing
    * - top_latency_idle_vs_backlog
-     - One idle cell rings against seven backlogged cells and starts within
-       2,500 cycles (R3).
+     - Seven cells backlogged with capacity-shaped jobs while idle cell 7 rings
+       a 1-PRB job 24 times (6 in the short run) at offsets spread over a
+       turn, and waits for its completion each time. Every first H read is
+       issued within 2,500 cycles of the doorbell (R3). Case latency_backlog.
      - top
-     - planned
+     - failing
    * - model_ber
      - Uncoded BER at 32x16 with 16QAM and 64QAM lies within 0.25 dB of the
        double-precision model where BER is between 10^-1.5 and 10^-2. Runs
@@ -325,11 +371,14 @@ finding's number.
      - unit
      - planned
    * - top_sharing_unequal_stats
-     - R8 and S4. Eight backlogged cells, the weight-4 cell fed noise. The
-       combined charge ``CNT_CYCLES + CNT_ITERS/N_ENGINES`` of every cell stays
-       within 2 points of its weight over every two-slot window.
+     - R8 and S4. Eight backlogged cells, the weight-4 cell fed pure noise at
+       cap 16 and the others at the accuracy SNR. The combined charge
+       ``CNT_CYCLES + CNT_ITERS/N_ENGINES`` of every cell stays within 2 points
+       of its weight over every two-slot window. The cycle and iteration
+       shares are printed but not checked. Case sharing_noise, run by
+       ``make sharing`` and in make test.
      - top
-     - planned
+     - failing
    * - top_reset_mid_traffic
      - R9. Reset with all cells busy and the memory reset too. Afterwards every
        register reads its reset value and a new job is bit-exact. Top case

@@ -544,6 +544,48 @@ module tb_top;
     if (taken != wanted) error($sformatf("service %0d: %0d completions taken, %0d expected", cell_index, taken, wanted));
   endtask
 
+  // Performance host actions
+  //   sample PERIOD COUNT   counters of every cell every PERIOD cycles, COUNT times
+  //   counters              counters of every cell once
+  //   same A B LENGTH       compare two memory ranges byte by byte
+
+  task automatic print_counters(string kind, bit all_counters);
+    logic [31:0] value[5];
+    for (int c = 0; c < 8; c++) begin
+      longint unsigned when = cycle;
+      for (int k = 0; k < (all_counters ? 5 : 2); k++) host_read(cell_reg(c, 'h60 + 4 * k), value[k]);
+      if (all_counters)
+        $display("PERF %s %0d %0d %0d %0d %0d %0d %0d", kind, when, c, value[0], value[1], value[2], value[3], value[4]);
+      else $display("PERF %s %0d %0d %0d %0d", kind, when, c, value[0], value[1]);
+    end
+  endtask
+
+  function automatic int unsigned differing_bytes(longint unsigned a, longint unsigned b, longint unsigned length);
+    int unsigned wrong = 0;
+    for (longint unsigned i = 0; i < length; i++) begin
+      logic [511:0] beat_a = u_mem.peek_beat(40'((a + i) & ~64'h3F));
+      logic [511:0] beat_b = u_mem.peek_beat(40'((b + i) & ~64'h3F));
+      if (beat_a[8*((a+i)%64)+:8] !== beat_b[8*((b+i)%64)+:8]) wrong++;
+    end
+    return wrong;
+  endfunction
+
+  task automatic perf_action(string tokens[$], output bit understood);
+    longint unsigned a, b, c;
+    understood = 1;
+    if (tokens[0] == "sample" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b)) begin
+      longint unsigned start = cycle;
+      for (longint unsigned i = 0; i < b; i++) begin
+        while (cycle < start + i * a) @(posedge clk);
+        print_counters("sample", 0);
+      end
+    end else if (tokens[0] == "counters" && tokens.size() == 1) print_counters("counters", 1);
+    else if (tokens[0] == "same" && tokens.size() == 4 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
+             parse_number(tokens[3], 0, c))
+      $display("PERF same %010h %010h %0d %0d", a, b, c, differing_bytes(a, b, c));
+    else understood = 0;
+  endtask
+
   task automatic run_host();
     int fd;
     string line;
@@ -607,6 +649,11 @@ module tb_top;
           if (tokens.size() == 2 && parse_number(tokens[1], 0, a)) watchdog_limit = a;
           else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
+        "sample", "counters", "same": begin
+          bit understood;
+          perf_action(tokens, understood);
+          if (!understood) error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
         default: error($sformatf("host.txt line %0d not understood: %s", host_line, line));
       endcase
     end
@@ -666,3 +713,5 @@ module tb_top;
 endmodule
 
 bind dl_top axi_checker u_axi_checker (.*);
+
+`include "dv/tb/perf_monitor.sv"

@@ -1,0 +1,303 @@
+#!/usr/bin/env python3
+"""Reduce the PERF lines of performance case logs to figures, one line per figure."""
+
+import argparse
+import os
+import re
+import sys
+
+CAPACITY_PRBS = 273
+CAPACITY_CYCLES = 150_000
+TILE_PACE = 432
+CHAN_BLOCK_LIMIT = 480
+N_ENGINES = 4
+SHARE_TOLERANCE = 0.02
+
+# Cycles per tile that every unit must hold for the capacity job to meet its target
+CAPACITY_PACE = CAPACITY_CYCLES // CAPACITY_PRBS
+
+
+class Report:
+    def __init__(self, name):
+        self.name = name
+        self.lines = []
+        self.missed = 0
+
+    def figure(self, label, value, target, ok):
+        text = value if isinstance(value, str) else str(value)
+        self.lines.append('figure %s.%s %s target %s %s' % (self.name, label, text, target, 'PASS' if ok else 'MISS'))
+        if not ok:
+            self.missed += 1
+
+    def at_most(self, label, value, limit):
+        if value is None:
+            self.figure(label, 'none', '<=%d' % limit, False)
+        else:
+            self.figure(label, value, '<=%d' % limit, value <= limit)
+
+    def note(self, text):
+        self.lines.append('    %s' % text)
+
+
+def read_spec(folder):
+    spec = {'cells': {}, 'hbuf': [], 'latency': [], 'backlog': {}}
+    with open(os.path.join(folder, 'perf.txt')) as f:
+        for line in f:
+            t = line.split()
+            if not t:
+                continue
+            if t[0] == 'tiles':
+                spec['tiles'] = int(t[1])
+            elif t[0] == 'cell':
+                spec['cells'][int(t[1])] = int(t[2])
+            elif t[0] == 'hbuf':
+                spec['hbuf'].append(int(t[1]))
+            elif t[0] == 'latency':
+                spec['latency'].append(int(t[1]))
+            elif t[0] == 'capacity':
+                spec['capacity'] = (int(t[1]), int(t[2]), int(t[3]))
+            elif t[0] == 'rates':
+                spec['rates'] = True
+            elif t[0] == 'latency_target':
+                spec['latency_target'] = (int(t[1]), int(t[2]))
+            elif t[0] == 'share':
+                spec['share'] = (int(t[1]), int(t[2]), [int(w) for w in t[3].split(',')], t[4].split(','))
+            elif t[0] == 'backlog':
+                spec['backlog'][int(t[1])] = int(t[2])
+            elif t[0] == 'isolate':
+                spec['isolate'] = (int(t[1]), int(t[2]))
+            elif t[0] == 'same':
+                spec['same'] = int(t[1])
+            else:
+                raise ValueError('perf.txt line not understood: %s' % line.strip())
+    return spec
+
+
+def read_log(path):
+    log = {'doorbell': [], 'latency': [], 'complete': [], 'traffic': None, 'unit': {}, 'sample': [],
+           'counters': [], 'same': [], 'verdict': None, 'differ': False, 'read_errors': 0, 'matched': False}
+    with open(path, errors='replace') as f:
+        for line in f:
+            if line.startswith('PASS '):
+                log['verdict'] = 'PASS'
+            elif line.startswith('FAIL '):
+                log['verdict'] = 'FAIL'
+            if 'bytes differ' in line:
+                log['differ'] = True
+            if re.match(r'ERROR host\.txt line \d+: read', line):
+                log['read_errors'] += 1
+            if re.search(r'beats of expect\.hex match', line):
+                log['matched'] = True
+            if not line.startswith('PERF '):
+                continue
+            t = line.split()
+            kind, values = t[1], t[2:]
+            if kind == 'doorbell':
+                log['doorbell'].append(tuple(int(v) for v in values))
+            elif kind == 'latency':
+                log['latency'].append(tuple(int(v) for v in values))
+            elif kind == 'complete':
+                log['complete'].append(tuple(int(v) for v in values))
+            elif kind == 'traffic':
+                log['traffic'] = tuple(int(v) for v in values)
+            elif kind == 'unit':
+                log['unit'][values[0]] = tuple(int(v) for v in values[1:])
+            elif kind == 'sample':
+                log['sample'].append(tuple(int(v) for v in values))
+            elif kind == 'counters':
+                log['counters'].append(tuple(int(v) for v in values))
+            elif kind == 'same':
+                log['same'].append((values[0], values[1], int(values[2]), int(values[3])))
+    return log
+
+
+def bitexact(report, log):
+    ok = log['matched'] and not log['differ'] and log['read_errors'] == 0
+    report.figure('bitexact', int(ok), '1', ok)
+
+
+def capacity(report, spec, log):
+    cell, index, target = spec['capacity']
+    ages = [age for c, k, _, _, age in log['complete'] if c == cell and k == index]
+    report.at_most('cycles', ages[0] if ages else None, target)
+
+
+def rates(report, spec, log):
+    tiles = spec['tiles']
+    if log['traffic'] is None:
+        report.figure('read_cycles_per_tile', 'none', '<=%d' % TILE_PACE, False)
+        report.figure('write_cycles_per_tile', 'none', '<=%d' % TILE_PACE, False)
+    else:
+        h_beats, other_beats, w_beats, ar, aw, first, last = log['traffic'][:7]
+        span = max(1, last - first)
+        if len(log['traffic']) == 9:
+            report.note('mean transactions in flight: %.1f reads, %.1f writes'
+                        % (log['traffic'][7] / span, log['traffic'][8] / span))
+        report.at_most('read_cycles_per_tile', round((h_beats + other_beats) / tiles, 1), TILE_PACE)
+        report.at_most('write_cycles_per_tile', round(w_beats / tiles, 1), TILE_PACE)
+        report.note('read channel: %.1f H beats per tile' % (h_beats / tiles))
+        report.note('read channel: %d H beats and %d other beats in %d bursts, %.1f%% of %d cycles'
+                    % (h_beats, other_beats, ar, 100 * (h_beats + other_beats) / span, span))
+        report.note('write channel: %d beats in %d bursts, %.1f%% of %d cycles' % (w_beats, aw, 100 * w_beats / span,
+                                                                                  span))
+    for unit, limit in (('chan', CHAN_BLOCK_LIMIT), ('mf', CAPACITY_PACE), ('las', CAPACITY_PACE)):
+        seen = log['unit'].get(unit)
+        if not seen or seen[0] <= 0:
+            report.at_most('%s_cycles_per_tile' % unit, None, limit)
+            continue
+        tiles_after_first, first, last, count = seen
+        report.at_most('%s_cycles_per_tile' % unit, round((last - first) / tiles_after_first, 1), limit)
+
+
+def latency(report, spec, log):
+    limit, wanted = spec['latency_target']
+    samples = [lat for cell, _, _, lat in log['latency'] if cell in spec['latency']]
+    report.at_most('max_cycles', max(samples) if samples else None, limit)
+    report.figure('samples', len(samples), '%d' % wanted, len(samples) >= wanted)
+    if samples:
+        report.note('latency samples: %s' % ' '.join(str(s) for s in samples))
+
+
+def windows_of(spec, log):
+    """Sample rounds inside the backlogged interval, and the window length in rounds."""
+    period, per_window, weights, kinds = spec['share']
+    rounds = {}
+    order = []
+    for t, cell, cycles, iters in log['sample']:
+        if cell == 0:
+            order.append(t)
+            rounds[t] = {}
+        rounds[order[-1]][cell] = (cycles, iters)
+    first_doorbells = {}
+    for cell, t, _ in log['doorbell']:
+        first_doorbells.setdefault(cell, t)
+    start = max(first_doorbells.values()) + 2 * period if len(first_doorbells) == 8 else None
+    ends = []
+    for cell, count in spec['backlog'].items():
+        done = [t for c, k, _, t, _ in log['complete'] if c == cell and k == count - 2]
+        ends.append(done[0] if done else None)
+    if start is None or None in ends:
+        return [], per_window, start, None
+    end = min(ends)
+    valid = [t for t in order if start <= t <= end and len(rounds[t]) == 8]
+    return [(rounds[valid[i]], rounds[valid[i + per_window]])
+            for i in range(len(valid) - per_window)], per_window, start, end
+
+
+def sharing(report, spec, log):
+    period, per_window, weights, kinds = spec['share']
+    pairs, _, start, end = windows_of(spec, log)
+    report.note('backlogged from cycle %s to %s, %d sliding windows of %d cycles'
+                % (start, end, len(pairs), period * per_window))
+    total = sum(weights)
+    worst = {}
+    for a, b in pairs:
+        cyc = [(b[c][0] - a[c][0]) % 2 ** 32 for c in range(8)]
+        its = [(b[c][1] - a[c][1]) % 2 ** 32 for c in range(8)]
+        comb = [cyc[c] + its[c] / N_ENGINES for c in range(8)]
+        for kind, values in (('cycles', cyc), ('iters', its), ('combined', comb)):
+            s = sum(values)
+            for c in range(8):
+                share = values[c] / s if s else None
+                goal = weights[c] / total
+                dev = abs(share - goal) if share is not None else float('inf')
+                key = (kind, c)
+                if key not in worst or dev > worst[key][0]:
+                    worst[key] = (dev, share)
+    for kind in ('cycles', 'iters', 'combined'):
+        for c in range(8):
+            goal = weights[c] / total
+            target = '%.4f+-%.2f' % (goal, SHARE_TOLERANCE)
+            label = 'cell%d.%s_share' % (c, {'cycles': 'cycle', 'iters': 'iteration', 'combined': 'combined'}[kind])
+            if (kind, c) not in worst:
+                if kind in kinds:
+                    report.figure(label, 'none', target, False)
+                continue
+            dev, share = worst[(kind, c)]
+            value = 'undefined' if share is None else '%.4f' % share
+            if kind in kinds:
+                report.figure(label, value, target, dev <= SHARE_TOLERANCE)
+            else:
+                report.note('%s %s (worst window, not a target here)' % (label, value))
+
+
+def isolation(report, spec, log):
+    noise_cell, deadline = spec['isolate']
+    final = {}
+    for t, cell, cycles, iters, degraded, dlmiss, jobs in log['counters']:
+        final[cell] = dlmiss
+    others = [c for c in range(8) if c != noise_cell]
+    if all(c in final for c in others):
+        misses = sum(final[c] for c in others)
+        report.figure('deadline_misses', misses, '0', misses == 0)
+    else:
+        report.figure('deadline_misses', 'none', '0', False)
+    ages = [age for c, _, _, _, age in log['complete'] if c in others]
+    report.at_most('worst_job_cycles', max(ages) if len(ages) == len(others) else None, deadline)
+
+
+def determinism(report, spec, log):
+    differing = sum(d for _, _, _, d in log['same'])
+    ok = len(log['same']) == spec['same'] and differing == 0
+    value = differing if len(log['same']) == spec['same'] else 'none'
+    report.figure('differing_bytes', value, '0', ok)
+
+
+def reduce_case(folder, log_path):
+    name = os.path.basename(folder.rstrip('/'))
+    report = Report(name)
+    spec = read_spec(folder)
+    if not os.path.isfile(log_path):
+        report.figure('log', 'none', 'present', False)
+        return report, False
+    log = read_log(log_path)
+    bitexact(report, log)
+    if 'capacity' in spec:
+        capacity(report, spec, log)
+    if 'rates' in spec:
+        rates(report, spec, log)
+    if 'latency_target' in spec:
+        latency(report, spec, log)
+    if 'share' in spec:
+        sharing(report, spec, log)
+    if 'isolate' in spec:
+        isolation(report, spec, log)
+    if 'same' in spec:
+        determinism(report, spec, log)
+    return report, log['verdict'] == 'PASS'
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--logs', required=True, help='folder of the run_<case>.log files')
+    parser.add_argument('cases', nargs='+', help='case folders')
+    args = parser.parse_args()
+    passed = failed = 0
+    for folder in args.cases:
+        name = os.path.basename(folder.rstrip('/'))
+        log_path = os.path.join(args.logs, 'run_%s.log' % name)
+        try:
+            report, clean = reduce_case(folder, log_path)
+        except (OSError, ValueError, IndexError, KeyError) as err:
+            print('FAIL perf/%s (report not made: %s)' % (name, err))
+            failed += 1
+            continue
+        for line in report.lines:
+            print(line)
+        if clean and report.missed == 0:
+            print('PASS perf/%s' % name)
+            passed += 1
+        else:
+            why = []
+            if not clean:
+                why.append('testbench errors, see %s' % log_path)
+            if report.missed:
+                why.append('%d figures missed' % report.missed)
+            print('FAIL perf/%s (%s)' % (name, ', '.join(why)))
+            failed += 1
+    print('%d passed, %d failed' % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
