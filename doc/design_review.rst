@@ -47,7 +47,9 @@ exist yet.
        read go to the front of the read queue, and each cell has its own
        H-store entry. A tile starts when its first channel-block read is
        issued.
-     - Latency test with eight cells ringing in one cycle under load (planned).
+     - Top cases latency_eight (eight idle cells ringing back to back) and
+       latency_backlog (an idle cell ringing beside seven backlogged cells),
+       run by ``make latency`` and in make test. Status: passing in the short runs.
    * - R4
      - A 13-symbol job or a small H block read past the end of its buffer or
        across a 4 KiB boundary and killed a valid job at the top of its
@@ -64,8 +66,10 @@ exist yet.
      - missed target
      - Turns of up to eight tiles of one job with staging reserved for the
        whole turn. Each layer-symbol row of a turn is one burst sequence.
-     - Capacity and sharing tests reporting write-channel occupancy, also at
-       a 300-cycle write latency (planned).
+     - Top cases capacity and sharing_equal report the write beats per tile,
+       and capacity_wlat300 runs the capacity job at a 300-cycle write
+       latency (``make capacity``, ``make sharing``, short versions in make
+       test). Status: failing, the capacity job misses 150,000 cycles.
    * - R6
      - On input where every search runs to the cap, dl_chan at 480 cycles per
        block set the pace and the capacity job needed about 151,000 cycles.
@@ -73,7 +77,8 @@ exist yet.
      - dl_chan is designed for 432 cycles per block so that dl_mf sets the
        pace.
      - dl_chan unit test reports 416 cycles per 32x16 block back to back.
-       Capacity test on pure noise (planned).
+       Top case capacity_noise (``make capacity``). Status: failing, because
+       the budget pool is not built and the job misses 150,000 cycles.
    * - R7
      - The sharing charge counted dl_mf cycles only. A cell posting 6-symbol
        jobs beside 12-symbol jobs took half the pipe at weight 4.
@@ -81,13 +86,17 @@ exist yet.
      - The charge is the larger of the tile's share of its block's dl_chan
        cycles and its dl_mf cycles, plus iterations divided by the number of
        engines.
-     - Sharing test with mixed job shapes (planned).
+     - Top case sharing_mixed (``make sharing``, short version in make test).
+       Status: failing, the weighted scheduler is not built.
    * - R8
      - One deficit per cell cannot hold the cycle share and the iteration share
        at the same time when cells see different channels.
      - missed target as worded
      - Settled by S4 below: the share is defined on the combined charge.
-     - Sharing test with unequal statistics (planned).
+     - Top cases sharing_noise and isolation (``make sharing``,
+       ``make isolation``, short versions in make test). Status: isolation
+       passes in the short run, and sharing_noise fails because the weighted
+       scheduler is not built.
    * - R9
      - Reset in mid-traffic without resetting the memory: a stale R burst was
        taken as the next descriptor and stale B responses corrupted the write
@@ -113,7 +122,8 @@ exist yet.
        tile, above the 432-cycle pace.
      - missed target
      - The noise words are read once per turn.
-     - Capacity test reporting read-channel occupancy (planned).
+     - Top case capacity reports the read beats per tile, 320 against the
+       432-cycle pace (``make capacity``). Status: passing for this figure.
    * - S1
      - All layers 256QAM with 12 symbols, so a tile needs 18 KiB of staging.
        Two seven-tile turns hold 252 KiB. Two idle cells ring, their H is read
@@ -137,8 +147,9 @@ exist yet.
        full cap, and waits for earlier REs otherwise, so the result does not
        depend on timing.
      - Model tests of the one-PRB budget case and of a budget running out
-       mid-tile. The top-level case budget_midtile fails until the budget pool
-       is built.
+       mid-tile. The top-level cases budget_midtile and determinism (a budget
+       running out mid-job, alone and beside seven busy cells) fail until the
+       budget pool is built.
    * - S3
      - A 64-entry descriptor ring and a 16-entry completion ring, 64
        descriptors posted, then an abort. The block had nowhere to put 48 of
@@ -157,8 +168,9 @@ exist yet.
      - The share is specified on the combined charge (engine cycles plus
        iterations divided by the number of engines). The scheduler refills
        deficits to hold it, and the counters report both parts.
-     - Sharing test with unequal statistics and job sizes (planned with the
-       weighted scheduler).
+     - Top case sharing_noise checks the combined share and prints the cycle
+       and iteration shares (``make sharing``, short version in make test).
+       Status: failing, the weighted scheduler is not built.
 
 Checked and found to hold: allowances never go negative and do not depend on
 timing, a singular block with zero noise, the edge clamp with QPSK and 256QAM

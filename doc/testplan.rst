@@ -298,21 +298,21 @@ valid) unless the test says otherwise.
        other cell counts a deadline miss, their completions carry no miss flag
        and every output is bit-exact (R8). Case isolation.
      - top
-     - failing
+     - passing
    * - top_latency_eight_ring
      - Eight idle cells ring back to back with capacity-shaped jobs (three
        rounds at full size). The register port takes one write at a time, so
        the doorbells land a few cycles apart. Every cell's first H read is
        issued within 2,500 cycles of its doorbell (R3). Case latency_eight.
      - top
-     - failing
+     - passing
    * - top_latency_idle_vs_backlog
      - Seven cells backlogged with capacity-shaped jobs while idle cell 7 rings
        a 1-PRB job 24 times (6 in the short run) at offsets spread over a
        turn, and waits for its completion each time. Every first H read is
        issued within 2,500 cycles of the doorbell (R3). Case latency_backlog.
      - top
-     - failing
+     - passing
    * - model_ber
      - Uncoded BER at 32x16 with 16QAM and 64QAM lies within 0.25 dB of the
        double-precision model where BER is between 10^-1.5 and 10^-2. Runs

@@ -166,7 +166,9 @@ def capacity_case(name, scale, kind, description, write_latency=None):
     c.add_cell(2, 0x2_4000_0000, 128 * MIB, rings_at_top=True)
     jd = capacity_job(9001 if kind == 'rayleigh' else 9002, prbs, kind)
     llr_stride = 12 * CAPACITY_PRBS * 12 * 8
-    d = c.add_job(2, jd, mode=1, slot=9, cap=16, budget=400_000, deadline=150_000, prb_start=0, llr_stride=llr_stride,
+    # Short runs scale the budget and the deadline with the job, so the budget still runs out on noise
+    budget = 400_000 * prbs // CAPACITY_PRBS
+    d = c.add_job(2, jd, mode=1, slot=9, cap=16, budget=budget, deadline=target, prb_start=0, llr_stride=llr_stride,
                   iq=0x2_4000_0000, h=0x2_4080_0000, noise=0x2_4090_0000, llr=0x2_4100_0000, sinr=0x2_4091_0000,
                   tag=0xCA9A0000 + prbs)
     if prbs == CAPACITY_PRBS:

@@ -73,9 +73,13 @@ def read_spec(folder):
     return spec
 
 
+# Fields of each PERF line; a shorter line was cut off by a killed run
+WIDTHS = {'doorbell': 3, 'latency': 4, 'complete': 5, 'traffic': 7, 'unit': 5, 'sample': 4, 'counters': 7, 'same': 4}
+
+
 def read_log(path):
     log = {'doorbell': [], 'latency': [], 'complete': [], 'traffic': None, 'unit': {}, 'sample': [],
-           'counters': [], 'same': [], 'verdict': None, 'differ': False, 'read_errors': 0, 'matched': False}
+           'counters': [], 'same': [], 'verdict': None, 'differ': False, 'read_errors': 0, 'matched': False, 'cut': 0}
     with open(path, errors='replace') as f:
         for line in f:
             if line.startswith('PASS '):
@@ -92,6 +96,9 @@ def read_log(path):
                 continue
             t = line.split()
             kind, values = t[1], t[2:]
+            if kind in WIDTHS and len(values) < WIDTHS[kind]:
+                log['cut'] += 1
+                continue
             if kind == 'doorbell':
                 log['doorbell'].append(tuple(int(v) for v in values))
             elif kind == 'latency':
@@ -167,7 +174,8 @@ def windows_of(spec, log):
         if cell == 0:
             order.append(t)
             rounds[t] = {}
-        rounds[order[-1]][cell] = (cycles, iters)
+        if order:
+            rounds[order[-1]][cell] = (cycles, iters)
     first_doorbells = {}
     for cell, t, _ in log['doorbell']:
         first_doorbells.setdefault(cell, t)
@@ -251,6 +259,8 @@ def reduce_case(folder, log_path):
         report.figure('log', 'none', 'present', False)
         return report, False
     log = read_log(log_path)
+    if log['verdict'] is None:
+        report.note('the log has no verdict line, so the run did not finish')
     bitexact(report, log)
     if 'capacity' in spec:
         capacity(report, spec, log)

@@ -544,10 +544,7 @@ module tb_top;
     if (taken != wanted) error($sformatf("service %0d: %0d completions taken, %0d expected", cell_index, taken, wanted));
   endtask
 
-  // Performance host actions
-  //   sample PERIOD COUNT   counters of every cell every PERIOD cycles, COUNT times
-  //   counters              counters of every cell once
-  //   same A B LENGTH       compare two memory ranges byte by byte
+  // Performance host actions: sample, counters, same
 
   task automatic print_counters(string kind, bit all_counters);
     logic [31:0] value[5];

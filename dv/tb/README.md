@@ -36,6 +36,9 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `axi_checker.sv` | protocol assertions, bound into `dl_top` |
 | `checkers/` | assertions on internal streams, bound into the units |
 | `tb_cases.py` | writes the directed `tb_*` case folders |
+| `perf_monitor.sv` | doorbell, first H read and completion times, channel beats and unit tile rates, bound into `dl_top` |
+| `run_perf.sh` | writes the performance cases with `dv/model/mkperf.py`, runs them and calls `perf_report.py` |
+| `perf_report.py` | reduces the `PERF` lines of the logs to one `figure` line per figure |
 
 A case passes when every host read matches, every expected byte matches, the memory falls quiet
 after the last host action, and no assertion, region or window check has fired. Bytes in
@@ -68,3 +71,17 @@ The harness also watches the manager port as a whole:
 | `+MEM_RDERR_KIND=<2 or 3>` | 2 | SLVERR or DECERR for `MEM_RDERR_NTH` |
 | `+HOST_READY_PCT=<n>` | 80 | percentage of cycles with BREADY and RREADY |
 | `+TRACE_AXI` | off | print every handshake on both ports |
+
+## Performance cases
+
+`dv/tb/run_perf.sh short|full [CASE ...]` writes the cases into `$BUILD_DIR/cases_<scale>` (default
+`build/perf`) and runs them against the testbench build in `TB_BUILD` (default `$BUILD_DIR/tb`). A
+performance case folder also holds `perf.txt`, which names the completion rings, the H buffers, the
+cells whose doorbells are latency samples and the figures to compute, and may hold `plusargs.txt`.
+The monitor stays silent in a case without `perf.txt`. Three host actions serve these cases:
+
+| Action | Meaning |
+|---|---|
+| `sample PERIOD COUNT` | read CNT_CYCLES and CNT_ITERS of every cell every PERIOD cycles, COUNT times |
+| `counters` | read the five counters of every cell once |
+| `same A B LENGTH` | count the bytes that differ between two memory ranges |
