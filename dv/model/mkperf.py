@@ -215,15 +215,15 @@ def sharing_case(name, scale, variant):
             kind = 'noise'
         shapes.append((streams, layers, symbols, chblk, kind))
 
-    # Every cell holds a fifth more work than the run takes from it, at its weight or at an
-    # equal share, whichever is larger.
+    # Every cell holds the work the run takes from it at the dl_mf pace, at its weight or at
+    # an equal share, whichever is larger, and two jobs more.
     prbs = 8
     jobs = []
     for cell, (streams, layers, symbols, chblk, kind) in enumerate(shapes):
         jd = gen.make_job(9100 + cell, streams=streams, layers=layers, qm=(CAPACITY_QM * 2)[:layers],
                           prb_count=prbs, symbols=symbols, chblk=chblk, snr_db=ACCURACY_SNR_DB, kind=kind)
         share = max(WEIGHTS[cell] / sum(WEIGHTS), 1 / 8)
-        jobs.append((jd, int(1.2 * share * run / (tile_cycles(jd) * prbs)) + 2))
+        jobs.append((jd, int(share * run / (tile_cycles(jd) * prbs)) + 2))
 
     for cell, (jd, count) in enumerate(jobs):
         size = ring_size(count)
