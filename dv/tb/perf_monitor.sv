@@ -229,6 +229,7 @@ module perf_monitor (
         automatic int c = aw_cell[m_axi_bid];
         automatic longint unsigned rung = doorbell_of(c, completed[c]);
         $display("PERF complete %0d %0d %0d %0d %0d", c, completed[c], rung, cycle, cycle - rung);
+        $fflush;
         completed[c]++;
         last_completion = cycle;
         aw_is_cmpl[m_axi_bid] = 0;

@@ -575,6 +575,9 @@ module tb_top;
       for (longint unsigned i = 0; i < b; i++) begin
         while (cycle < start + i * a) @(posedge clk);
         print_counters("sample", 0);
+
+        // Flush, so a run stopped by its time-out still leaves its samples
+        $fflush;
       end
     end else if (tokens[0] == "counters" && tokens.size() == 1) print_counters("counters", 1);
     else if (tokens[0] == "same" && tokens.size() == 4 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&
