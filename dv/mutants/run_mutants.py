@@ -1,93 +1,206 @@
 #!/usr/bin/env python3
-"""Applies each active mutant of mutants.tsv to a copy of the tree and runs its test."""
+"""Applies each active row of mutants.tsv to a copy of the tree and runs the row's test."""
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.dirname(HERE))
-from run_suite import parse_counts  # noqa: E402
+from run_suite import parse_counts, read_table  # noqa: E402
+
+MAX_WAIVERS = 2
+TABLE = os.path.join(HERE, "mutants.tsv")
+
+BUILD_ERROR = re.compile(r"BUILD FAILED|^FAIL build", re.MULTILINE)
+WALL_CLOCK = re.compile(r"\(killed after \d+ s\)")
+CRASH = re.compile(r"didn't converge|Segmentation fault|core dumped|terminate called|Internal Error|"
+                   r"\(exit (?:1[3-9]\d|2\d\d)\)")
+FAILED_CASE = re.compile(r"^FAIL (?!build)\S+(?: \(exit \d+\))?$", re.MULTILINE)
+WATCHDOG = re.compile(r"watchdog", re.IGNORECASE)
 
 
-def read_rows(name, separator="\t"):
+def read_rows():
     rows = []
-    with open(os.path.join(HERE, name)) as handle:
-        for line in handle:
+    with open(TABLE) as handle:
+        for number, line in enumerate(handle, 1):
             if line.strip() and not line.startswith("#"):
-                rows.append([field.strip() for field in line.rstrip("\n").split(separator, 1 if separator == "|" else -1)])
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) != 7:
+                    sys.exit("mutants.tsv line %d has %d fields, not 7" % (number, len(fields)))
+                rows.append(fields)
     return rows
 
 
-def run_one(row, build, waived):
-    ident, unit, path, number, old, new, test = row
+def git(*args):
+    result = subprocess.run(["git", "-C", ROOT] + list(args), stdout=subprocess.PIPE, stderr=subprocess.DEVNULL,
+                            text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def draw_commits(rows):
+    """First commit whose table holds each row, or nothing without git history."""
+    commits = {}
+    history = git("log", "--reverse", "--format=%H", "--", os.path.relpath(TABLE, ROOT)) or ""
+    wanted = {row[0]: row[4] for row in rows}
+    for commit in history.split():
+        text = git("show", "%s:%s" % (commit, os.path.relpath(TABLE, ROOT))) or ""
+        for line in text.splitlines():
+            fields = line.split("\t")
+            if len(fields) == 7 and wanted.get(fields[0]) == fields[4] and fields[0] not in commits:
+                commits[fields[0]] = commit
+    return commits
+
+
+def follow_line(path, number, old, commit, lines):
+    """Index of the drawn line in today's file, and how it was found.
+
+    The drawn line is carried through the diff since the draw, because a line with the
+    same text nearby (a reset and a default assignment, say) would otherwise be taken
+    for it once lines move. Without history the nearest line with the same text is used.
+    """
+    drawn = git("show", "%s:%s" % (commit, path)) if commit else None
+    if drawn is not None:
+        # A few rows were drawn from a file a line or two off its committed text
+        then = [n + 1 for n, text in enumerate(drawn.split("\n")) if text.strip() == old]
+        diff = git("diff", "-U0", commit, "--", path) if then else None
+        if diff is not None:
+            number = min(then, key=lambda n: abs(n - number))
+            shift = 0
+            for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+                start, count = int(match.group(1)), int(match.group(2) or 1)
+                new_start, new_count = int(match.group(3)), int(match.group(4) or 1)
+                if count == 0:
+                    if number > start:
+                        shift += new_count
+                elif number >= start + count:
+                    shift += new_count - count
+                elif number >= start:
+                    # The drawn line was edited: it survives only if the hunk still holds it once
+                    span = range(new_start - 1, new_start - 1 + new_count)
+                    places = [n for n in span if lines[n].strip() == old]
+                    return (places[0], "moved inside an edit") if len(places) == 1 else (None, "line gone")
+            index = number - 1 + shift
+            if 0 <= index < len(lines) and lines[index].strip() == old:
+                return index, "line %d" % (index + 1)
+            return None, "line gone"
+    places = [n for n, text in enumerate(lines) if text.strip() == old]
+    if not places:
+        return None, "line gone"
+    index = min(places, key=lambda n: abs(n - (number - 1)))
+    return index, "line %d, found by text" % (index + 1)
+
+
+def classify(log, code, timed_out):
+    if BUILD_ERROR.search(log):
+        return "no verdict (build error)"
+    if CRASH.search(log):
+        return "no verdict (simulator crash)"
+    failed_cases = FAILED_CASE.findall(log)
+    counts = parse_counts(log)
+    if failed_cases or (code != 0 and counts and counts[1] > 0 and not WALL_CLOCK.search(log)):
+        return "killed (cycle watchdog)" if WATCHDOG.search(log) else "killed"
+    if timed_out or WALL_CLOCK.search(log):
+        return "no verdict (wall-clock time-out)"
+    if code == 0 and counts and counts[0] > 0 and counts[1] == 0:
+        return "survived"
+    return "no verdict (test did not run)"
+
+
+def run_one(row, tests, commit, build, waived):
+    ident, unit, path, number, old, new, test = row[:7]
+    start = time.time()
     copy = os.path.join(build, "m" + ident)
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     target = os.path.join(copy, path)
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    # A line that moved since the draw is found by its text, nearest first
-    places = [n for n, text in enumerate(lines) if text.strip() == old]
-    index = min(places, key=lambda n: abs(n - (int(number) - 1))) if places else None
-    if index is None:
+    lines = open(target).read().split("\n") if os.path.exists(target) else []
+    index, place = follow_line(path, int(number), old, commit, lines)
+
+    if test not in tests:
+        verdict = "no verdict (test %s not in tests.txt)" % test
+    elif index is None:
         verdict = "line gone"
     else:
-        lines[index] = lines[index].replace(old, new)
+        lines[index] = lines[index].replace(old, new, 1)
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
-        command = [sys.executable, "dv/run_suite.py", "--build", os.path.join(copy, "build"),
-                   "--suite", os.path.join(HERE, "tests.txt"), "--only", "^%s$" % test]
-        result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        log_path = os.path.join(copy, "build", "logs", test + ".log")
-        log = open(log_path).read() if os.path.exists(log_path) else ""
-        build_error = "BUILD FAILED" in log or "FAIL build" in log
-        fail_lines = [line for line in log.splitlines() if line.startswith("FAIL ")]
-        timed_out = "wall-clock time-out" in log or (
-            fail_lines and all("(killed after" in line for line in fail_lines))
-        if build_error or timed_out:
-            verdict = "no kill (%s)" % ("build error" if build_error else "wall-clock time-out")
-        elif result.returncode != 0 and (fail_lines or (parse_counts(log) or (0, 0))[1] > 0):
-            verdict = "killed"
-        elif result.returncode != 0:
-            verdict = "no kill (test did not run)"
-        elif ident in waived:
-            verdict = "survived, waived: " + waived[ident]
-        else:
-            verdict = "SURVIVED"
+        timeout, command = tests[test]
+        env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build", test))
+        try:
+            result = subprocess.run(command, shell=True, cwd=copy, env=env, timeout=int(timeout),
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            log, code, timed_out = result.stdout, result.returncode, False
+        except subprocess.TimeoutExpired as expired:
+            output = expired.stdout or ""
+            log = output.decode(errors="replace") if isinstance(output, bytes) else output
+            log += "\nmutants: wall-clock time-out after %s s\n" % timeout
+            code, timed_out = -1, True
         with open(os.path.join(build, "m%s.log" % ident), "w") as handle:
             handle.write(log)
-    print("mutant %-3s %-8s %s:%s  %s" % (ident, unit, path, number, verdict), flush=True)
+        verdict = classify(log, code, timed_out)
+        if verdict == "survived" and ident in waived:
+            verdict = "survived, waived"
+    print("mutant %-3s %-8s %-24s %-30s %-14s %-34s %4.0f s" % (
+        ident, unit, path, place, test, verdict, time.time() - start), flush=True)
     shutil.rmtree(copy, ignore_errors=True)
-    return verdict
+    return ident, verdict
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--only", default=None, help="comma-separated mutant ids")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 3))
+    parser.add_argument("--jobs", type=int, default=3, help="mutants run side by side")
+    parser.add_argument("--locate", action="store_true", help="only print where each row's line is today")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
-    active = {row[0] for row in read_rows("active.txt", "|")}
-    waived = {row[0]: row[1] for row in read_rows("waivers.txt", "|")}
-    waived.update({row[0]: "no test yet: " + row[1] for row in read_rows("survivors.txt", "|")})
+    os.makedirs(build, exist_ok=True)
+    active = {row[0] for row in read_table(os.path.join(HERE, "active.txt"), 1)}
+    waived = {row[0]: row[1] for row in read_table(os.path.join(HERE, "waivers.txt"), 2)}
+    tests = {row[0]: (row[1], row[2]) for row in read_table(os.path.join(HERE, "tests.txt"), 3)}
     only = set(args.only.split(",")) if args.only else None
 
-    rows = [row for row in read_rows("mutants.tsv")
-            if row[1] in active and (not only or row[0] in only)]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, build, waived), rows))
+    rows = read_rows()
+    commits = draw_commits(rows)
+    if len(waived) > MAX_WAIVERS:
+        print("mutants: %d waivers, at most %d allowed" % (len(waived), MAX_WAIVERS))
+        return 1
+    chosen = [row for row in rows if row[1] in active and (not only or row[0] in only)]
+    skipped = [row[0] for row in rows if row[1] not in active]
+    if skipped:
+        print("mutants: rows of inactive units not run: " + ", ".join(skipped))
 
-    killed = sum(1 for verdict in verdicts if verdict == "killed")
-    survived = sum(1 for verdict in verdicts if verdict == "SURVIVED")
-    broken = sum(1 for verdict in verdicts if verdict.startswith("no kill") or verdict.startswith("line gone"))
-    print("mutants: %d killed, %d survived, %d did not run" % (killed, survived, broken))
-    return 1 if survived or broken else 0
+    if args.locate:
+        for row in chosen:
+            path = os.path.join(ROOT, row[2])
+            lines = open(path).read().split("\n") if os.path.exists(path) else []
+            print("mutant %-3s %-24s %s" % (row[0], row[2], follow_line(row[2], int(row[3]), row[4], commits.get(row[0]),
+                                                                        lines)[1]))
+        return 0
+
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, tests, commits.get(row[0]), build, waived), chosen))
+
+    killed = [ident for ident, verdict in verdicts if verdict.startswith("killed")]
+    waived_ids = [ident for ident, verdict in verdicts if verdict == "survived, waived"]
+    survived = [ident for ident, verdict in verdicts if verdict == "survived"]
+    gone = [ident for ident, verdict in verdicts if verdict == "line gone"]
+    open_rows = [ident for ident, verdict in verdicts if verdict.startswith("no verdict")]
+    print("mutants: %d killed, %d waived, %d survived, %d line gone, %d without a verdict, %.0f s" % (
+        len(killed), len(waived_ids), len(survived), len(gone), len(open_rows), time.time() - start))
+    for label, ids in (("survived", survived), ("line gone, remove from the table", gone),
+                       ("without a verdict", open_rows)):
+        if ids:
+            print("mutants %s: %s" % (label, ", ".join(ids)))
+    return 1 if survived or gone or open_rows else 0
 
 
 if __name__ == "__main__":

@@ -5,7 +5,8 @@
 # EXCLUDE (regular expression of case names left out of a size's case list),
 # STOP_ON_FAIL (start no further case once one has failed, for mutant runs),
 # CASE_TIMEOUT (seconds per case, default 300), RTL_FILES (file list, default rtl/dl_<size>.f),
-# CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run).
+# CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run),
+# BUILD_JOBS (Verilator build threads, default all), OPT_FAST and OPT_GLOBAL (C++ optimization).
 set -u
 
 size=${1:-}
@@ -69,9 +70,9 @@ fi
 # largest generated files, and the cases are short enough that run time hardly matters.
 checkers=${CHECKERS-$(ls "$tb"/checkers/*.sv 2>/dev/null || true)}
 mkdir -p "$obj_dir"
-if ! (cd "$root" && verilator --binary --timing --assert -j 0 -O2 \
+if ! (cd "$root" && verilator --binary --timing --assert -j "${BUILD_JOBS:-0}" -O2 \
   --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=${OPT_GLOBAL:--O1}" \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module tb_top $defines -Irtl \
   -f "$rtl_files" \

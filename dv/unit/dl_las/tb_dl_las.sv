@@ -600,10 +600,12 @@ module tb_dl_las;
 
   // End of test
   initial begin
+    int limit = TIMEOUT;
+    void'($value$plusargs("WATCHDOG=%d", limit));
     wait (rst_n);
-    while (!(driver_done && llr_count == n_required) && cycle < TIMEOUT) @(posedge clk);
+    while (!(driver_done && llr_count == n_required) && cycle < limit) @(posedge clk);
     repeat (200) @(posedge clk);
-    if (cycle >= TIMEOUT) begin
+    if (cycle >= limit) begin
       fail(
           $sformatf(
           "watchdog: %0d of %0d REs left dl_las, %0d left dl_soft", las_count, n_expected, llr_count
