@@ -396,6 +396,48 @@ def reset_midtraffic(size):
     return case
 
 
+def cring_fail_abort(size):
+    """A completion write error halts the cell, and an abort of the halted cell then ends at its first record."""
+    case = Folder('tb_cring_fail_abort', size, 'a failed completion write halts the cell, then an abort of 999 '
+                  'posted descriptors ends at once')
+    cell = 2
+    win_base, win_limit = 0x30000000, 0x3003FFFF
+    dring, cring = 0x30000000, 0x30010000
+    case.windows.append((cell, win_base, win_limit))
+    case.regions.append((cring, cring + 8 * 32 - 1))
+
+    # The descriptor names another cell, so it fails validation and reads no data
+    case.put(dring, descriptor(cell=5, slot=0x31, tag=0xC0000001, iq=0x30020000, h=0x30030000,
+                               noise=0x30031000, llr=0x30032000, sinr=0x30031040))
+    case.want(cring, bytes(32), [1] * 32)
+
+    case.host('timeout 400000')
+    program_cell(case, cell, win_base, win_limit, dring, 1024, cring, 8)
+    case.host('wrerr %010X 2' % cring)
+    case.write(0x008, 1)
+    case.host('doorbell %d 1' % cell)
+    case.host('wait 2000')
+    case.read(reg(cell, CTRL), 0)
+    case.read(reg(cell, STATUS), 4)
+    case.read(reg(cell, IRQ_STATUS), 2)
+    case.read(reg(cell, ERR_CODE), 0x82)
+    case.read(reg(cell, ERR_ADDR_LO), cring)
+    case.read(reg(cell, DRING_CONS), 1)
+    case.read(reg(cell, CRING_PROD), 0)
+
+    # The abort's first record meets the failed ring, so the abort ends there and every
+    # descriptor up to the abort index is dropped. Walking all 999 would take thousands of cycles.
+    case.host('doorbell %d 1000' % cell)
+    case.write(reg(cell, CTRL), 4)
+    case.host('wait 300')
+    case.read(reg(cell, CTRL), 0)
+    case.read(reg(cell, STATUS), 4)
+    case.read(reg(cell, DRING_CONS), 1000)
+    case.read(reg(cell, CRING_PROD), 0)
+    case.read(reg(cell, CNT_JOBS), 0)
+    return case
+
+
 def main():
     root = sys.argv[1] if len(sys.argv) > 1 else os.path.join(os.path.dirname(__file__), '..', 'tests', 'cases')
     cases = [
@@ -404,6 +446,7 @@ def main():
         first_cycle('any'),
         bad_descriptors('any'),
         reset_midtraffic('any'),
+        cring_fail_abort('any'),
     ]
     for case in cases:
         case.save(root)
