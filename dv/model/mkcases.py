@@ -423,6 +423,17 @@ def kill_wrerr_row():
     return write_error_case('kill_wrerr_row', 3, 192, tlm.DECERR, 510)
 
 
+# Several turns at reduced size
+
+@builder
+def turns_reduced():
+    jd = gen.make_job(180, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=20, symbols=4, chblk=1, snr_db=18)
+    return one_job_case('turns_reduced', 'reduced', 'mmse, 16x4, 20 PRB in 2-PRB blocks, 4 symbols, so the job '
+                        'takes three turns and each turn drains more rows than there are write slots', jd,
+                        win_base=0x00_9000_0000, mode=0, cap=16, budget=5000, prb_start=60, slot=6,
+                        tag=0xCAFE0020)
+
+
 def generated_folders(root):
     """Case folders written by this script; other folders are left alone."""
     names = []
