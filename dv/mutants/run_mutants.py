@@ -112,6 +112,51 @@ def classify(log, code, timed_out):
     return "no verdict (test did not run)"
 
 
+EQY_CONFIG = """[gold]
+read_verilog -sv -I{rtl} gold.v
+prep -top {top}
+
+[gate]
+read_verilog -sv -I{rtl} gate.v
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def prove_one(row, commit, build, jobs):
+    """Equivalence of the mutated module with the original by eqy, for a waived row."""
+    ident, unit, path, number, old, new = row[:6]
+    start = time.time()
+    lines = open(os.path.join(ROOT, path)).read().split("\n")
+    index, place = follow_line(path, int(number), old, commit, lines)
+    if index is None:
+        verdict = "line gone"
+    else:
+        work = os.path.join(build, "proof_m" + ident)
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        with open(os.path.join(work, "gold.v"), "w") as handle:
+            handle.write("\n".join(lines))
+        lines[index] = lines[index].replace(old, new, 1)
+        with open(os.path.join(work, "gate.v"), "w") as handle:
+            handle.write("\n".join(lines))
+        top = os.path.splitext(os.path.basename(path))[0]
+        with open(os.path.join(work, "m%s.eqy" % ident), "w") as handle:
+            handle.write(EQY_CONFIG.format(rtl=os.path.join(ROOT, "rtl"), top=top))
+        result = subprocess.run(["eqy", "-f", "-j", str(jobs), "m%s.eqy" % ident], cwd=work,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        with open(os.path.join(build, "proof_m%s.log" % ident), "w") as handle:
+            handle.write(result.stdout)
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+        verdict = "proved equivalent by eqy" if proved else "not proved by eqy"
+    print("mutant %-3s %-8s %-24s %-30s %-34s %4.0f s" % (ident, unit, path, place, verdict, time.time() - start),
+          flush=True)
+    return ident, verdict
+
+
 def run_one(row, tests, commit, build, waived):
     ident, unit, path, number, old, new, test = row[:7]
     start = time.time()
@@ -158,6 +203,7 @@ def main():
     parser.add_argument("--only", default=None, help="comma-separated mutant ids")
     parser.add_argument("--jobs", type=int, default=3, help="mutants run side by side")
     parser.add_argument("--locate", action="store_true", help="only print where each row's line is today")
+    parser.add_argument("--prove", action="store_true", help="prove each waived row equivalent with eqy")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
@@ -176,6 +222,12 @@ def main():
     skipped = [row[0] for row in rows if row[1] not in active]
     if skipped:
         print("mutants: rows of inactive units not run: " + ", ".join(skipped))
+
+    if args.prove:
+        proofs = [prove_one(row, commits.get(row[0]), build, args.jobs) for row in rows if row[0] in waived]
+        failed = [ident for ident, verdict in proofs if verdict != "proved equivalent by eqy"]
+        print("mutant proofs: %d of %d waived rows proved equivalent" % (len(proofs) - len(failed), len(proofs)))
+        return 1 if failed else 0
 
     if args.locate:
         for row in chosen:
