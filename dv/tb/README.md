@@ -25,6 +25,9 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `RTL_FILES` | `rtl/dl_<size>.f` | RTL file list |
 | `CHECKERS` | `dv/tb/checkers/*.sv` | bound checker files compiled with the design |
 | `PLUSARGS` | empty | plusargs added to every run, for example `+MEM_RD_LAT=20` |
+| `STOP_ON_FAIL` | empty | when set, no further case starts once one has failed |
+| `BUILD_JOBS` | 0 (all cores) | Verilator build threads |
+| `OPT_FAST`, `OPT_GLOBAL` | `-O1` | C++ optimization of the model and of the Verilator runtime |
 
 ## Harness
 
@@ -60,6 +63,7 @@ The harness also watches the manager port as a whole:
 |---|---|---|
 | `+CASE=<dir>` | none | case folder (required) |
 | `+WATCHDOG=<cycles>` | 2,000,000 | cycle limit, replaced by the case's `timeout` line |
+| `+WATCHDOG_CAP=<cycles>` | off | upper bound on the cycle limit, whatever the case asks for (mutant runs) |
 | `+MEM_RD_LAT=<cycles>` | 300 | mean read latency |
 | `+MEM_WR_LAT=<cycles>` | 100 | mean write response latency |
 | `+MEM_READY_PCT=<n>` | 70 | percentage of cycles with AR, AW and W ready |
