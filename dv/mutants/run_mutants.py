@@ -22,6 +22,7 @@ WALL_CLOCK = re.compile(r"\(killed after \d+ s\)")
 CRASH = re.compile(r"didn't converge|Segmentation fault|core dumped|terminate called|Internal Error|"
                    r"\(exit (?:1[3-9]\d|2\d\d)\)")
 FAILED_CASE = re.compile(r"^FAIL (?!build)\S+(?: \(exit \d+\))?$", re.MULTILINE)
+ASSERTION = re.compile(r"Assertion failed|Verilog \$(?:stop|fatal)")
 WATCHDOG = re.compile(r"watchdog", re.IGNORECASE)
 
 
@@ -103,7 +104,8 @@ def classify(log, code, timed_out):
         return "no verdict (simulator crash)"
     failed_cases = FAILED_CASE.findall(log)
     counts = parse_counts(log)
-    if failed_cases or (code != 0 and counts and counts[1] > 0 and not WALL_CLOCK.search(log)):
+    if failed_cases or (code != 0 and ASSERTION.search(log)) or (
+            code != 0 and counts and counts[1] > 0 and not WALL_CLOCK.search(log)):
         return "killed (cycle watchdog)" if WATCHDOG.search(log) else "killed"
     if timed_out or WALL_CLOCK.search(log):
         return "no verdict (wall-clock time-out)"
