@@ -115,11 +115,11 @@ def classify(log, code, timed_out):
 
 
 EQY_CONFIG = """[gold]
-read_verilog -sv -I{rtl} gold.v
+read_verilog -sv -I{rtl} {others} gold.v
 prep -top {top}
 
 [gate]
-read_verilog -sv -I{rtl} gate.v
+read_verilog -sv -I{rtl} {others} gate.v
 prep -top {top}
 
 [strategy sat]
@@ -147,7 +147,11 @@ def prove_one(row, commit, build, jobs):
             handle.write("\n".join(lines))
         top = os.path.splitext(os.path.basename(path))[0]
         with open(os.path.join(work, "m%s.eqy" % ident), "w") as handle:
-            handle.write(EQY_CONFIG.format(rtl=os.path.join(ROOT, "rtl"), top=top))
+            # The other RTL files supply the submodules, the same on both sides
+            with open(os.path.join(ROOT, "rtl", "dl_full.f")) as listing:
+                others = [os.path.join(ROOT, name) for name in listing.read().split()
+                          if name.endswith(".v") and name != path]
+            handle.write(EQY_CONFIG.format(rtl=os.path.join(ROOT, "rtl"), top=top, others=" ".join(others)))
         result = subprocess.run(["eqy", "-f", "-j", str(jobs), "m%s.eqy" % ident], cwd=work,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         with open(os.path.join(build, "proof_m%s.log" % ident), "w") as handle:

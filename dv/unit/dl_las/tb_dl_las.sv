@@ -600,7 +600,8 @@ module tb_dl_las;
 
   // End of test
   initial begin
-    int limit = TIMEOUT;
+    int limit;
+    limit = TIMEOUT;
     void'($value$plusargs("WATCHDOG=%d", limit));
     wait (rst_n);
     while (!(driver_done && llr_count == n_required) && cycle < limit) @(posedge clk);
