@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -183,13 +184,15 @@ def run_one(row, tests, commit, build, waived):
             handle.write("\n".join(lines))
         timeout, command = tests[test]
         env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build", test))
+        # The test runs in its own process group, so a time-out also stops its builds and simulations
+        process = subprocess.Popen(command, shell=True, cwd=copy, env=env, start_new_session=True,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         try:
-            result = subprocess.run(command, shell=True, cwd=copy, env=env, timeout=int(timeout),
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-            log, code, timed_out = result.stdout, result.returncode, False
-        except subprocess.TimeoutExpired as expired:
-            output = expired.stdout or ""
-            log = output.decode(errors="replace") if isinstance(output, bytes) else output
+            log, _ = process.communicate(timeout=int(timeout))
+            code, timed_out = process.returncode, False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            log, _ = process.communicate()
             log += "\nmutants: wall-clock time-out after %s s\n" % timeout
             code, timed_out = -1, True
         with open(os.path.join(build, "m%s.log" % ident), "w") as handle:
@@ -231,7 +234,8 @@ def main():
         print("mutants: rows of inactive units not run: " + ", ".join(skipped))
 
     if args.prove:
-        proofs = [prove_one(row, commits.get(row[0]), build, args.jobs) for row in rows if row[0] in waived]
+        proofs = [prove_one(row, commits.get(row[0]), build, args.jobs) for row in rows
+                  if row[0] in waived and (not only or row[0] in only)]
         failed = [ident for ident, verdict in proofs if verdict != "proved equivalent by eqy"]
         print("mutant proofs: %d of %d waived rows proved equivalent" % (len(proofs) - len(failed), len(proofs)))
         return 1 if failed else 0

@@ -1,0 +1,50 @@
+# Mutants
+
+Every row of `mutants.tsv` is a deliberate test bug: one RTL line, its original text, the faulty
+text and the test that must catch it. `make mutants` copies the tree once per row, puts the fault
+into the copy, and runs the row's test from `tests.txt` there. The product RTL is never changed.
+Rows of the units listed in `active.txt` run, three side by side by default (`--jobs`).
+
+The runner finds the drawn line by carrying its number through `git diff` from the commit that
+first held the row, so a line that only moved is still found even when a line with the same text
+sits nearby. Without git history it takes the nearest line with the same text. A row whose line
+was edited away is reported as `line gone` and must leave the table.
+`run_mutants.py --locate` prints where each row lands today without running anything.
+
+## Tests
+
+| Test | Build | Cycle cap |
+|---|---|---|
+| `top_reduced` | `dl_top_reduced` with every reduced-size case, one at a time, stopping at the first failure | 20,000 per case |
+| `unit_chan_reduced` | dl_chan unit testbench at reduced size | 40,000 |
+| `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 10,000 |
+
+Each build is compiled without C++ optimization on three threads, because a mutant run is mostly
+build time. The cycle caps are about three times the longest passing run, so a mutant that hangs
+the design ends on the testbench's cycle watchdog after a few seconds of simulation. The
+wall-clock limits in `tests.txt` are only a safety net.
+
+## Verdicts
+
+| Verdict | Meaning | Fails `make mutants` |
+|---|---|---|
+| `killed` | a check of the test failed: a compare, a host read, a bound checker assertion or a unit testbench count | no |
+| `killed (cycle watchdog)` | the testbench's cycle watchdog ended the run | no |
+| `survived, waived` | the test passed and the row is listed in `waivers.txt` | no |
+| `survived` | the test passed | yes |
+| `line gone` | the drawn line is no longer in the file | yes |
+| `no verdict (...)` | a build error, a simulator crash, a wall-clock time-out or a test that printed no result | yes |
+
+A build error or a wall-clock time-out is never counted as a kill.
+
+## Waivers and proofs
+
+A surviving row is either killed by a new directed test, which also joins the regular suite, or
+shown to be equivalent and listed in `waivers.txt` with its reason. The requirement allows two
+waivers. Four rows of the table are equivalent (3, 4, 11 and 14) and cannot leave it, so every run
+prints the excess.
+
+`run_mutants.py --prove [--only IDS]` proves waived rows with eqy. It compares the mutated module
+with the original, each read together with the other RTL files. The proofs take several minutes
+each, so they are not part of `make mutants`. Row 4 changes only a reset value that is never read,
+and eqy, which matches registers by name, cannot prove that.
