@@ -45,6 +45,13 @@ waivers. Four rows of the table are equivalent (3, 4, 11 and 14) and cannot leav
 prints the excess.
 
 `run_mutants.py --prove [--only IDS]` proves waived rows with eqy. It compares the mutated module
-with the original, each read together with the other RTL files. The proofs take several minutes
-each, so they are not part of `make mutants`. Row 4 changes only a reset value that is never read,
-and eqy, which matches registers by name, cannot prove that.
+with the original, each read together with the other RTL files. eqy splits a module into one
+partition per output and register bit, so a proof takes from ten minutes to hours, and the proofs
+are not part of `make mutants`.
+
+| Row | Module | Proof |
+|---|---|---|
+| 3 | dl_regs | proved equivalent by eqy |
+| 4 | dl_jobq_cell | none, see the reason in `waivers.txt` |
+| 11 | dl_tile_pack | eqy run stopped after 78 of 6,124 partitions, all proved. Yosys `equiv_simple` proves it at N_LAYERS 16 and 4 |
+| 14 | dl_cmpl | proved equivalent by eqy |
