@@ -20,7 +20,7 @@ was edited away is reported as `line gone` and must leave the table.
 | `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 10,000 |
 
 Each build is compiled without C++ optimization on three threads, because a mutant run is mostly
-build time. The cycle caps are about three times the longest passing run, so a mutant that hangs
+build time. The cycle caps are three to five times the longest passing run, so a mutant that hangs
 the design ends on the testbench's cycle watchdog after a few seconds of simulation. The
 wall-clock limits in `tests.txt` are only a safety net.
 
