@@ -224,10 +224,12 @@ def main():
 
     rows = read_rows()
     commits = draw_commits(rows)
-    # Equivalent rows cannot leave the table, so an excess is reported on every run rather than failed
-    if len(waived) > MAX_WAIVERS:
-        print("mutants: %d rows waived as equivalent (%s), over the limit of %d" % (
-            len(waived), ", ".join(sorted(waived, key=int)), MAX_WAIVERS))
+    # Rows proved equivalent by eqy don't count against the waiver limit
+    unproved = sorted((ident for ident, reason in waived.items() if not reason.startswith("proved")), key=int)
+    if len(unproved) > MAX_WAIVERS:
+        print("mutants: %d rows waived without a proof (%s), over the limit of %d" % (
+            len(unproved), ", ".join(unproved), MAX_WAIVERS))
+        return 1
     chosen = [row for row in rows if row[1] in active and (not only or row[0] in only)]
     skipped = [row[0] for row in rows if row[1] not in active]
     if skipped:

@@ -40,9 +40,10 @@ A build error or a wall-clock time-out is never counted as a kill.
 ## Waivers and proofs
 
 A surviving row is either killed by a new directed test, which also joins the regular suite, or
-shown to be equivalent and listed in `waivers.txt` with its reason. The requirement allows two
-waivers. Four rows of the table are equivalent (3, 4, 11 and 14) and cannot leave it, so every run
-prints the excess.
+shown to be equivalent and listed in `waivers.txt` with its reason. Four rows of the table are
+equivalent (3, 4, 11 and 14). Rows 3 and 14 are proved equivalent by eqy. Rows 4 and 11 are the
+two waivers the requirement allows, because their eqy proofs did not finish or cannot be posed at
+module level. `make mutants` fails when more than two rows are waived without a proof.
 
 `run_mutants.py --prove [--only IDS]` proves waived rows with eqy. It compares the mutated module
 with the original, each read together with the other RTL files. eqy splits a module into one
