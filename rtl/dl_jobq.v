@@ -240,6 +240,7 @@ module dl_jobq #(
   reg [NJOBS-1:0] kill_ack;
   wire [NCELLS-1:0] turn_taken;
   wire [NCELLS-1:0] tile_taken;
+  wire tile_taken_slot;
   wire [NCELLS-1:0] blk_taken;
   wire [NJOBS-1:0] job_held;
 
@@ -348,6 +349,7 @@ module dl_jobq #(
           .job_sinr_addr(c_sinr_addr[c]),
           .turn_taken(turn_taken[c]),
           .tile_taken(tile_taken[c]),
+          .tile_slot(tile_taken_slot),
           .blk_ready(c_blk_ready[c]),
           .blk_block(c_blk_block[c]),
           .blk_noise(c_blk_noise[c]),
@@ -684,6 +686,7 @@ module dl_jobq #(
 
   assign turn_taken = {{(NCELLS - 1) {1'b0}}, seq_turn_fire} << seq_cell_reg;
   assign tile_taken = {{(NCELLS - 1) {1'b0}}, seq_tile_fire} << seq_cell_reg;
+  assign tile_taken_slot = seq_job_reg[0];
 
   // Turn scheduler and cycle charges
   function [15:0] layer_mask;

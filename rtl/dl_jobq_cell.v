@@ -103,6 +103,7 @@ module dl_jobq_cell #(
     output wire [      `DL_ADDR_W-1:0] job_sinr_addr,
     input  wire                        turn_taken,
     input  wire                        tile_taken,
+    input  wire                        tile_slot,
 
     output wire                   blk_ready,
     output wire [  `DL_PRB_W-1:0] blk_block,
@@ -589,7 +590,7 @@ module dl_jobq_cell #(
         turns_out_reg[i] <= turns_out_reg[i] +
             {4'd0, turn_taken && admit_slot_reg == i[0]} -
             {4'd0, done_mine && turn_done_job[0] == i[0]};
-        iq_out_reg[i] <= iq_out_reg[i] + {5'd0, tile_taken && admit_slot_reg == i[0]} -
+        iq_out_reg[i] <= iq_out_reg[i] + {5'd0, tile_taken && tile_slot == i[0]} -
             {5'd0, rds_iq && rds_job[0] == i[0]};
         if (done_mine && turn_done_job[0] == i[0]) begin
           res_reg[i] <= res_reg[i] + {16'd0, turn_done_res};
@@ -716,6 +717,11 @@ module dl_jobq_cell #(
   wire admit_setup = check_pass && !kill_now[admit_slot_reg];
   wire admit_kill = kill_now[admit_slot_reg] && state_reg[admit_slot_reg] == JOB_ADMIT;
 
+  // A job leaves admission when its last block goes to dl_chan, which can be
+  // before its last tiles are admitted. Those tiles must not count for the
+  // next job, so we match them by slot.
+  wire admit_tile_taken = tile_taken && tile_slot == admit_slot_reg;
+
   dl_jobq_admit #(
       .CELL(CELL)
   ) u_admit (
@@ -779,7 +785,7 @@ module dl_jobq_cell #(
       .job_llr_stride(job_llr_stride),
       .job_sinr_addr(job_sinr_addr),
       .turn_taken(turn_taken),
-      .tile_taken(tile_taken),
+      .tile_taken(admit_tile_taken),
       .blk_ready(blk_ready),
       .blk_block(blk_block),
       .blk_noise(blk_noise),

@@ -651,6 +651,35 @@ def ring_errors():
     return c
 
 
+# Admission across two jobs of a cell
+
+@builder
+def tile_after_last_block():
+    c = ErrorCase('tile_after_last_block', 'full', 'cell 0 rings a 2-PRB job in one 4-PRB block and a second job '
+                  'while cell 1 holds the IQ slots, so the first job\'s second tile is admitted after its '
+                  'block started and the second job was fetched', timeout=100000)
+    c.add_cell(0, 0x14_0000_0000, MIB)
+    c.add_cell(1, 0x14_1000_0000, 2 * MIB)
+    c.add_job(1, gen.make_job(710, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=8, symbols=12, chblk=2,
+                              snr_db=15), mode=0, cap=1, budget=0, slot=180, tag=0x71B10000)
+    c.add_job(0, gen.make_job(711, streams=9, layers=2, qm=[1, 2], prb_count=2, symbols=1, chblk=2, snr_db=15),
+              mode=0, cap=1, budget=0, prb_start=264, slot=181, tag=0x71B00000)
+    c.add_job(0, gen.make_job(712, streams=26, layers=7, qm=[0, 1, 2, 3, 0, 1, 2], tp=0xE, prb_count=1,
+                              symbols=3, chblk=2, snr_db=15), mode=1, cap=8, budget=10 ** 6, prb_start=168,
+              slot=182, tag=0x71B00001)
+    c.start()
+
+    # Short read latency lets the second descriptor arrive well inside one dl_mf tile time
+    c.act('memlat', 20, 20)
+    c.doorbell(1)
+    c.wait(300)
+    c.doorbell(0)
+    c.service(0, 2)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
 # Block-only reset
 
 @builder
