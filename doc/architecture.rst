@@ -73,6 +73,10 @@ Every stream between units is a valid/ready handshake, except the
 coefficient broadcasts from dl_chan, which the engines and dl_soft always
 accept. Every tile and RE carries its job slot, so a kill of one job drops its
 work in every unit, and its block slot.
+An offer stays put until it is taken, unless its job is killed meanwhile.
+Then the sender may withdraw it, and dl_jobq does so for turns, tiles and
+blocks from the cycle it marks the job killed, which is one cycle or more
+before the kill broadcast.
 
 Jobs, tiles and turns
 ---------------------

@@ -680,6 +680,29 @@ def tile_after_last_block():
     return c
 
 
+@builder
+def kill_block_waiting():
+    c = ErrorCase('kill_block_waiting', 'full', 'DECERR on tile 0 of a 2-PRB job in cell 0 while its first block '
+                  'waits for dl_chan behind a 32x16 block of cell 1, then a valid job in cell 0', timeout=100000)
+    c.add_cell(0, 0x14_2000_0000, MIB)
+    c.add_cell(1, 0x14_3000_0000, MIB)
+    c.add_job(1, gen.make_job(715, streams=32, layers=16, qm=[1, 2] * 8, prb_count=1, symbols=1,
+                              snr_db=15), mode=0, cap=1, budget=0, slot=185, tag=0x71B30000)
+    bad = c.add_job(0, gen.make_job(716, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=2, symbols=2,
+                                    snr_db=15), mode=1, cap=16, budget=10 ** 6, slot=186, tag=0x71B20000)
+    c.add_job(0, side_job(717, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=187, tag=0x71B20001)
+    c.start()
+    c.act('memlat', 20, 20)
+    c.rderr(bad.iq, tlm.DECERR)
+    c.doorbell(1)
+    c.wait(150)
+    c.doorbell(0)
+    c.service(0, 2)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
 # Block-only reset
 
 @builder

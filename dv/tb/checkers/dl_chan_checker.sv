@@ -35,7 +35,9 @@ module dl_chan_checker #(
     input logic [7:0] kill_release,
     input logic [3:0] mfb_done_job,
     input logic chan_singular_valid,
-    input logic [3:0] chan_singular_job
+    input logic [3:0] chan_singular_job,
+    input logic kill_valid,
+    input logic [3:0] kill_job
 );
 
   // Cycles from a kill to the release of its slots. A killed block may wait
@@ -43,12 +45,45 @@ module dl_chan_checker #(
   // up to four tiles at four cycles per RE.
   localparam int KILL_BOUND = 12000;
 
-  // Block command and SINR record stay put until taken
+  // Cycles from a withdrawn block to its job's kill broadcast. dl_jobq drops
+  // the block in the cycle after it marks the job killed, and the broadcast
+  // follows one cycle later, or later still behind the kills of other jobs.
+  localparam int WITHDRAW_BOUND = 20;
+
+  // A block command stays put until taken, or is withdrawn when its job is
+  // killed, ahead of the kill broadcast
   a_blk_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> blk_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> !blk_valid || $stable(
       {blk_job, blk_layers, blk_streams, blk_qm, blk_noise, blk_hentry}
   ));
 
+  logic blk_waiting;
+  logic [3:0] blk_job_last;
+  logic [15:0] withdrawn_reg;
+  int withdraw_age[16];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blk_waiting <= 1'b0;
+      withdrawn_reg <= '0;
+      for (int j = 0; j < 16; j++) withdraw_age[j] <= 0;
+    end else begin
+      blk_waiting  <= blk_valid && !blk_ready;
+      blk_job_last <= blk_job;
+      for (int j = 0; j < 16; j++) begin
+        if (kill_valid && kill_job == j) withdrawn_reg[j] <= 1'b0;
+        else if (blk_waiting && !blk_valid && blk_job_last == j) withdrawn_reg[j] <= 1'b1;
+        withdraw_age[j] <= withdrawn_reg[j] ? withdraw_age[j] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar j = 0; j < 16; j++) begin : g_withdraw
+    a_blk_withdrawn_killed :
+    assert property (@(posedge clk) disable iff (!rst_n) withdraw_age[j] < WITHDRAW_BOUND);
+  end
+
+  // The SINR record stays put until taken
   a_sinr_stable :
   assert property (@(posedge clk) disable iff (!rst_n) sinr_valid && !sinr_ready |=> sinr_valid && $stable(
       {sinr_data, sinr_block, sinr_job}
@@ -184,5 +219,7 @@ bind dl_chan dl_chan_checker #(
     .kill_release(kill_release),
     .mfb_done_job(mfb_done_job),
     .chan_singular_valid(chan_singular_valid),
-    .chan_singular_job(chan_singular_job)
+    .chan_singular_job(chan_singular_job),
+    .kill_valid(kill_valid),
+    .kill_job(kill_job)
 );
