@@ -616,17 +616,16 @@ Errors and deadlines
        and no burst leaves its cell's window. Cases are generated in the build
        folder by ``dv/model/mkrandom.py``. The top_random entry of make test
        runs seeds 1 to 3 with short jobs, and ``make random`` runs seeds 101 to
-       110 with longer ones. All three seeds of top_random fail and are listed
-       in the known failures. Every one has las jobs with a small iter_budget,
-       which the missing budget pool searches to the cap. Seed 2 also hangs
-       in cells 1 and 2, where a 1-PRB job in a 4-PRB block reads its IQ tile
-       one tile stride past its buffer while the cell's previous 2-PRB job is
-       in flight. With every budget raised to 10^6 seeds 1 and 3 pass and
-       seed 2 still hangs. Of seeds 101 to 106 of ``make random`` five hang
-       after reads outside every fetched buffer, and seed 106 trips the
-       a_blk_stable assertion of the dl_chan checker.
+       110 with longer ones, and all thirteen seeds pass. Two faults first
+       seen on these seeds have their own top cases. In tile_after_last_block
+       a 2-PRB job in one 4-PRB block has its second tile admitted after its
+       block went to dl_chan and after the cell fetched its next job, which
+       must still read its own first IQ tile. In kill_block_waiting a read
+       error kills a job while its block waits for dl_chan, so dl_jobq
+       withdraws the block and the dl_chan checker expects the job's kill
+       broadcast to follow.
      - top
-     - failing
+     - passing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
