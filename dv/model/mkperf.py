@@ -199,8 +199,7 @@ def sharing_case(name, scale, variant):
     what = {'equal': 'equal job shapes and statistics',
             'mixed': 'short beside long jobs of different stream and layer counts',
             'noise': 'the weight-4 cell fed pure noise at cap 16'}[variant]
-    c = PerfCase(name, 'eight backlogged cells weighted 4:2:1:1:1:1:1:1, %s, %d-cycle windows' % (what, window),
-                 timeout=6 * run + 400_000)
+    c = PerfCase(name, 'eight backlogged cells weighted 4:2:1:1:1:1:1:1, %s, %d-cycle windows' % (what, window), 0)
 
     long_symbols = 12 // p['symbol_divider']
     short_symbols = 6 // p['symbol_divider']
@@ -225,6 +224,8 @@ def sharing_case(name, scale, variant):
         share = max(WEIGHTS[cell] / sum(WEIGHTS), 1 / 8)
         jobs.append((jd, int(share * run / (tile_cycles(jd) * prbs)) + 2))
 
+    # The watchdog allows three times the posted work at the dl_mf pace
+    c.timeout = 3 * sum(count * prbs * tile_cycles(jd) for jd, count in jobs) + 100_000
     for cell, (jd, count) in enumerate(jobs):
         size = ring_size(count)
         c.add_cell(cell, 0x1_0000_0000 + cell * 0x1000_0000, 256 * MIB, dring_size=size, cring_size=size)
@@ -401,6 +402,22 @@ def determinism_case(name, scale):
     return c
 
 
+# Backlog of one cell
+
+def two_jobs_case(name):
+    c = PerfCase(name, 'one cell rings two 8-PRB 32x16 jobs of 4 symbols in 4-PRB blocks at once', timeout=100_000)
+    c.add_cell(0, 0x1_0000_0000, 256 * MIB)
+    jd = gen.make_job(9600, streams=32, layers=16, qm=CAPACITY_QM, prb_count=8, symbols=4, chblk=2,
+                      snr_db=ACCURACY_SNR_DB)
+    for k in range(2):
+        c.repeat_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=600, tag=0x2B000000 + k)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 2)
+    c.check_counters()
+    return c
+
+
 BUILDERS = {
     'capacity': lambda s: capacity_case('capacity', s, 'rayleigh', 'the 32x16 capacity job over %d PRBs at the '
                                         'accuracy SNR'),
@@ -415,6 +432,7 @@ BUILDERS = {
     'latency_backlog': lambda s: latency_backlog_case('latency_backlog', s),
     'latency_eight': lambda s: latency_eight_case('latency_eight', s),
     'determinism': lambda s: determinism_case('determinism', s),
+    'two_jobs_chblk4': lambda s: two_jobs_case('two_jobs_chblk4'),
 }
 
 
