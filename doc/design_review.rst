@@ -49,7 +49,8 @@ exist yet.
        issued.
      - Top cases latency_eight (eight idle cells ringing back to back) and
        latency_backlog (an idle cell ringing beside seven backlogged cells),
-       run by ``make latency`` and in make test. Status: passing in the short runs.
+       run by ``make latency`` and in make test. Status: passing, with at most
+       926 cycles at full size.
    * - R4
      - A 13-symbol job or a small H block read past the end of its buffer or
        across a 4 KiB boundary and killed a valid job at the top of its
@@ -69,7 +70,8 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: failing, the capacity job misses 150,000 cycles.
+       test). Status: failing. The capacity job needs 192,222 cycles, and
+       316,298 at a 300-cycle write latency.
    * - R6
      - On input where every search runs to the cap, dl_chan at 480 cycles per
        block set the pace and the capacity job needed about 151,000 cycles.

@@ -714,6 +714,13 @@ pass on their own while the planned row they belong to is still open.
        tb_reset_midtraffic.
      - top
      - passing
+   * - top_two_jobs_chblk4
+     - One cell rings two 8-PRB 32x16 las jobs of 4 symbols in 4-PRB blocks
+       with one doorbell, so the cell holds both jobs at once. Both complete
+       bit-exact. Found while sizing the sharing runs, and run in make test as
+       perf_short/two_jobs_chblk4.
+     - top
+     - failing
 
 Cover points
 ============
