@@ -89,7 +89,9 @@ exist yet.
        cycles and its dl_mf cycles, plus iterations divided by the number of
        engines.
      - Top case sharing_mixed (``make sharing``, short version in make test).
-       Status: failing, the weighted scheduler is not built.
+       Status: failing. The weighted scheduler is not built, and the run stops
+       completing jobs once a cell with multi-PRB blocks holds two jobs (top
+       case two_jobs_chblk4).
    * - R8
      - One deficit per cell cannot hold the cycle share and the iteration share
        at the same time when cells see different channels.
