@@ -99,8 +99,8 @@ exist yet.
      - Settled by S4 below: the share is defined on the combined charge.
      - Top cases sharing_noise and isolation (``make sharing``,
        ``make isolation``, short versions in make test). Status: isolation
-       passes in the short run, and sharing_noise fails because the weighted
-       scheduler is not built.
+       passes in the short run but misses every deadline at full size, and
+       sharing_noise fails because the weighted scheduler is not built.
    * - R9
      - Reset in mid-traffic without resetting the memory: a stale R burst was
        taken as the next descriptor and stale B responses corrupted the write

@@ -296,7 +296,10 @@ valid) unless the test says otherwise.
        cells, each with one capacity-shaped job whose deadline is eight times
        its share of 150,000 cycles plus 20,000 (1,220,000 at full size). No
        other cell counts a deadline miss, their completions carry no miss flag
-       and every output is bit-exact (R8). Case isolation.
+       and every output is bit-exact (R8). Case isolation. The short run
+       passes. At full size (``make isolation``) the seven jobs end between
+       1,443,368 and 1,463,218 cycles after their doorbells and all miss their
+       deadline, while their LLRs and SINR records stay bit-exact.
      - top
      - passing
    * - top_latency_eight_ring
