@@ -310,7 +310,10 @@ valid) unless the test says otherwise.
        cells, each with one capacity-shaped job whose deadline is eight times
        its share of 150,000 cycles plus 20,000 (1,220,000 at full size). No
        other cell counts a deadline miss, their completions carry no miss flag
-       and every output is bit-exact (R8). Case isolation.
+       and every output is bit-exact (R8). Case isolation. The short run
+       passes. At full size (``make isolation``) the seven jobs end between
+       1,443,368 and 1,463,218 cycles after their doorbells and all miss their
+       deadline, while their LLRs and SINR records stay bit-exact.
      - top
      - passing
    * - top_latency_eight_ring
@@ -816,6 +819,13 @@ pass on their own while the planned row they belong to is still open.
        sharing rows above stay planned.
      - unit
      - passing
+   * - top_two_jobs_chblk4
+     - One cell rings two 8-PRB 32x16 las jobs of 4 symbols in 4-PRB blocks
+       with one doorbell, so the cell holds both jobs at once. Both complete
+       bit-exact. Found while sizing the sharing runs, and run in make test as
+       perf_short/two_jobs_chblk4.
+     - top
+     - failing
 
 Cover points
 ============
