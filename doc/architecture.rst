@@ -49,7 +49,7 @@ Units and streams
        never cross 4 KiB or the end of the buffer, checks each burst against
        the cell window and attributes errors to the job that issued them.
    * - dl_tile
-     - Four IQ input slots, one H-store entry per cell, and LLR and SINR
+     - Four IQ input slots, two H-store entries per cell, and LLR and SINR
        staging reserved per turn and written back in combined bursts.
    * - dl_chan
      - Per channel block: QAM column scaling, Gram matrix, regularization,
@@ -93,10 +93,25 @@ tile holds an input slot and its staging is reserved. Without that rule two
 blocks that cannot get staging could hold both dl_mf coefficient banks and
 stop every cell.
 
-The H of a block is read into the cell's own H-store entry ahead of time, so a
-cell coming out of idle never waits behind the traffic of other cells. Its
-doorbell starts a fast path, in which the descriptor fetch and the first
-channel-block read go to the front of the read queue.
+The H of a block is read into one of the cell's own two H-store entries ahead
+of time, so a cell coming out of idle never waits behind the traffic of other
+cells. Its doorbell starts a fast path, in which the descriptor fetch and the
+first channel-block read go to the front of the read queue.
+
+A cell has two H-store entries because with one, the next block's H could be
+read only once dl_chan had finished reading the current one. The read then
+took a full memory latency per block (about 400 cycles for the later of two
+1 KiB bursts at 300 cycles mean latency) on top of the front stage of dl_chan,
+and the capacity job ran at about 680 cycles per tile. With two entries, one
+is filled while dl_chan reads the other. dl_jobq fills them alternately and
+sends them in the same order, at most one H read of a cell is in flight, and
+a failed or killed read frees its entry for the next read. The H store holds
+32 KiB at full size.
+
+dl_dma cuts the commands of dl_jobq and of dl_tile in separate cutters, and
+the urgent commands, the other dl_jobq commands and the IQ commands take the
+AR channel in that order. An H or noise read therefore waits at most for a
+free read ID, never for the rest of an IQ tile of 18 bursts.
 
 Block slots
 -----------

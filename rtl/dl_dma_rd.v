@@ -3,8 +3,8 @@
 // DMA read engine
 //
 // Read commands from dl_jobq and dl_tile are held in a command table and cut
-// into bursts by two cutters, one for urgent commands and one for the rest, and
-// the urgent cutter wins the AR channel. Every burst takes one of 16 IDs, and R
+// into bursts by three cutters: urgent dl_jobq commands, other dl_jobq
+// commands and IQ commands, in that order of priority on the AR channel. Every burst takes one of 16 IDs, and R
 // beats are routed by ID, so bursts may return interleaved. A command reports
 // its status once its last burst has returned. A killed command issues no
 // further bursts and its data is dropped, but it still reports once drained, so
@@ -127,13 +127,15 @@ module dl_dma_rd (
 
   // Command intake
   wire urgent_cmd_ready;
-  wire normal_cmd_ready;
+  wire jobq_cmd_ready;
+  wire iq_cmd_ready;
   reg  prefer_irc_reg;
 
+  wire irc_can_load = irc_valid && iq_cmd_ready && cmd_free_found;
   wire load_urgent = rdc_valid && rdc_urgent && urgent_cmd_ready && cmd_free_found;
-  wire rdc_normal_ok = normal_cmd_ready && cmd_free_found && (!irc_valid || !prefer_irc_reg);
+  wire rdc_normal_ok = jobq_cmd_ready && cmd_free_found && (!irc_can_load || !prefer_irc_reg);
   wire load_rdc_normal = rdc_valid && !rdc_urgent && rdc_normal_ok;
-  wire irc_ok = normal_cmd_ready && cmd_free_found && !load_urgent && !load_rdc_normal;
+  wire irc_ok = iq_cmd_ready && cmd_free_found && !load_urgent && !load_rdc_normal;
   wire load_irc = irc_valid && irc_ok;
   wire load_any = load_urgent || load_rdc_normal || load_irc;
 
@@ -143,12 +145,6 @@ module dl_dma_rd (
   wire [`DL_JOB_W-1:0] load_job = load_irc ? irc_job : rdc_job;
   wire [`DL_DEST_W-1:0] load_dest = load_irc ? `DL_RD_IQ : rdc_dest;
   wire [`DL_DEST_INDEX_W-1:0] load_index = load_irc ? irc_dest_index : rdc_dest_index;
-
-  wire normal_cmd_valid = load_rdc_normal || load_irc;
-  wire [`DL_ADDR_W-1:0] normal_addr = load_irc ? irc_addr : rdc_addr;
-  wire [`DL_BEATS_W-1:0] normal_beats = load_irc ? irc_beats : rdc_beats;
-  wire [`DL_ADDR_W-1:0] normal_win_base = load_irc ? irc_win_base : rdc_win_base;
-  wire [`DL_ADDR_W-1:0] normal_win_limit = load_irc ? irc_win_limit : rdc_win_limit;
 
   // Cutters
   wire urgent_valid;
@@ -160,14 +156,23 @@ module dl_dma_rd (
   wire urgent_in_window;
   wire [CMD_W-1:0] urgent_tag;
 
-  wire normal_valid;
-  wire normal_ready;
-  wire [`DL_ADDR_W-1:0] normal_addr_out;
-  wire [3:0] normal_len;
-  wire [`DL_BEATS_W-1:0] normal_offset;
-  wire normal_last;
-  wire normal_in_window;
-  wire [CMD_W-1:0] normal_tag;
+  wire jobq_valid;
+  wire jobq_ready;
+  wire [`DL_ADDR_W-1:0] jobq_addr;
+  wire [3:0] jobq_len;
+  wire [`DL_BEATS_W-1:0] jobq_offset;
+  wire jobq_last;
+  wire jobq_in_window;
+  wire [CMD_W-1:0] jobq_tag;
+
+  wire iq_valid;
+  wire iq_ready;
+  wire [`DL_ADDR_W-1:0] iq_addr;
+  wire [3:0] iq_len;
+  wire [`DL_BEATS_W-1:0] iq_offset;
+  wire iq_last;
+  wire iq_in_window;
+  wire [CMD_W-1:0] iq_tag;
 
   dl_dma_cut #(
       .TAG_W(CMD_W)
@@ -191,26 +196,50 @@ module dl_dma_rd (
       .burst_tag(urgent_tag)
   );
 
+  // H and noise reads of a cell must not wait behind a whole IQ tile, or
+  // dl_chan runs out of H blocks, so they take their own cutter.
   dl_dma_cut #(
       .TAG_W(CMD_W)
-  ) u_cut_normal (
+  ) u_cut_jobq (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_valid(normal_cmd_valid),
-      .cmd_ready(normal_cmd_ready),
-      .cmd_addr(normal_addr),
-      .cmd_beats(normal_beats),
-      .cmd_win_base(normal_win_base),
-      .cmd_win_limit(normal_win_limit),
+      .cmd_valid(load_rdc_normal),
+      .cmd_ready(jobq_cmd_ready),
+      .cmd_addr(rdc_addr),
+      .cmd_beats(rdc_beats),
+      .cmd_win_base(rdc_win_base),
+      .cmd_win_limit(rdc_win_limit),
       .cmd_tag(cmd_free_index),
-      .burst_valid(normal_valid),
-      .burst_ready(normal_ready),
-      .burst_addr(normal_addr_out),
-      .burst_len(normal_len),
-      .burst_offset(normal_offset),
-      .burst_last(normal_last),
-      .burst_in_window(normal_in_window),
-      .burst_tag(normal_tag)
+      .burst_valid(jobq_valid),
+      .burst_ready(jobq_ready),
+      .burst_addr(jobq_addr),
+      .burst_len(jobq_len),
+      .burst_offset(jobq_offset),
+      .burst_last(jobq_last),
+      .burst_in_window(jobq_in_window),
+      .burst_tag(jobq_tag)
+  );
+
+  dl_dma_cut #(
+      .TAG_W(CMD_W)
+  ) u_cut_iq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(load_irc),
+      .cmd_ready(iq_cmd_ready),
+      .cmd_addr(irc_addr),
+      .cmd_beats(irc_beats),
+      .cmd_win_base(irc_win_base),
+      .cmd_win_limit(irc_win_limit),
+      .cmd_tag(cmd_free_index),
+      .burst_valid(iq_valid),
+      .burst_ready(iq_ready),
+      .burst_addr(iq_addr),
+      .burst_len(iq_len),
+      .burst_offset(iq_offset),
+      .burst_last(iq_last),
+      .burst_in_window(iq_in_window),
+      .burst_tag(iq_tag)
   );
 
   // Issue or drop
@@ -223,28 +252,38 @@ module dl_dma_rd (
 
   wire urgent_dead = cmd_error_reg[urgent_tag] || cmd_killed_reg[urgent_tag] ||
       (kill_valid && (kill_job == cmd_job_reg[urgent_tag]));
-  wire normal_dead = cmd_error_reg[normal_tag] || cmd_killed_reg[normal_tag] ||
-      (kill_valid && (kill_job == cmd_job_reg[normal_tag]));
+  wire jobq_dead = cmd_error_reg[jobq_tag] || cmd_killed_reg[jobq_tag] ||
+      (kill_valid && (kill_job == cmd_job_reg[jobq_tag]));
+  wire iq_dead = cmd_error_reg[iq_tag] || cmd_killed_reg[iq_tag] ||
+      (kill_valid && (kill_job == cmd_job_reg[iq_tag]));
   wire urgent_drop = urgent_dead || !urgent_in_window;
-  wire normal_drop = normal_dead || !normal_in_window;
+  wire jobq_drop = jobq_dead || !jobq_in_window;
+  wire iq_drop = iq_dead || !iq_in_window;
 
-  wire urgent_issue = urgent_valid && !urgent_drop && ar_free && id_free_found;
-  wire normal_issue = normal_valid && !normal_drop && ar_free && id_free_found &&
-      !(urgent_valid && !urgent_drop);
+  wire issue_ok = ar_free && id_free_found;
+  wire urgent_want = urgent_valid && !urgent_drop;
+  wire jobq_want = jobq_valid && !jobq_drop;
+  wire urgent_issue = urgent_want && issue_ok;
+  wire jobq_issue = jobq_want && issue_ok && !urgent_want;
+  wire iq_issue = iq_valid && !iq_drop && issue_ok && !urgent_want && !jobq_want;
 
   assign urgent_ready = urgent_drop || urgent_issue;
-  assign normal_ready = normal_drop || normal_issue;
+  assign jobq_ready = jobq_drop || jobq_issue;
+  assign iq_ready = iq_drop || iq_issue;
 
   wire urgent_take = urgent_valid && urgent_ready;
-  wire normal_take = normal_valid && normal_ready;
+  wire jobq_take = jobq_valid && jobq_ready;
+  wire iq_take = iq_valid && iq_ready;
   wire urgent_refused = urgent_valid && !urgent_dead && !urgent_in_window;
-  wire normal_refused = normal_valid && !normal_dead && !normal_in_window;
+  wire jobq_refused = jobq_valid && !jobq_dead && !jobq_in_window;
+  wire iq_refused = iq_valid && !iq_dead && !iq_in_window;
 
-  wire issue = urgent_issue || normal_issue;
-  wire [CMD_W-1:0] issue_cmd = urgent_issue ? urgent_tag : normal_tag;
-  wire [`DL_ADDR_W-1:0] issue_addr = urgent_issue ? urgent_addr : normal_addr_out;
-  wire [3:0] issue_len = urgent_issue ? urgent_len : normal_len;
-  wire [`DL_BEATS_W-1:0] issue_offset = urgent_issue ? urgent_offset : normal_offset;
+  wire issue = urgent_issue || jobq_issue || iq_issue;
+  wire [CMD_W-1:0] issue_cmd = urgent_issue ? urgent_tag : jobq_issue ? jobq_tag : iq_tag;
+  wire [`DL_ADDR_W-1:0] issue_addr = urgent_issue ? urgent_addr : jobq_issue ? jobq_addr : iq_addr;
+  wire [3:0] issue_len = urgent_issue ? urgent_len : jobq_issue ? jobq_len : iq_len;
+  wire [`DL_BEATS_W-1:0] issue_offset = urgent_issue ? urgent_offset :
+      jobq_issue ? jobq_offset : iq_offset;
 
   // R capture
   reg r_valid_reg;
@@ -308,7 +347,8 @@ module dl_dma_rd (
           end
 
           if ((urgent_take && urgent_last && (urgent_tag == i[CMD_W-1:0])) ||
-              (normal_take && normal_last && (normal_tag == i[CMD_W-1:0]))) begin
+              (jobq_take && jobq_last && (jobq_tag == i[CMD_W-1:0])) ||
+              (iq_take && iq_last && (iq_tag == i[CMD_W-1:0]))) begin
             cmd_cut_done_reg[i] <= 1'b1;
           end
 
@@ -327,10 +367,14 @@ module dl_dma_rd (
               cmd_error_reg[i] <= 1'b1;
               cmd_err_window_reg[i] <= 1'b1;
               cmd_err_addr_reg[i] <= urgent_addr;
-            end else if (normal_refused && (normal_tag == i[CMD_W-1:0])) begin
+            end else if (jobq_refused && (jobq_tag == i[CMD_W-1:0])) begin
               cmd_error_reg[i] <= 1'b1;
               cmd_err_window_reg[i] <= 1'b1;
-              cmd_err_addr_reg[i] <= normal_addr_out;
+              cmd_err_addr_reg[i] <= jobq_addr;
+            end else if (iq_refused && (iq_tag == i[CMD_W-1:0])) begin
+              cmd_error_reg[i] <= 1'b1;
+              cmd_err_window_reg[i] <= 1'b1;
+              cmd_err_addr_reg[i] <= iq_addr;
             end
           end
 

@@ -131,6 +131,8 @@ module dl_jobq #(
     input wire [`DL_TURN_RES_W-1:0] turn_done_res,
     input wire                      hdone_valid,
     input wire [  `DL_HENTRY_W-1:0] hdone_hentry,
+    output wire [`DL_NCELLS-1:0] h_fill_entry,
+    output wire [`DL_NCELLS-1:0] h_use_entry,
 
     // Kill broadcast
     output wire                 kill_valid,
@@ -362,6 +364,8 @@ module dl_jobq #(
           .turn_done_res(turn_done_res),
           .hdone_valid(hdone_valid),
           .hdone_hentry(hdone_hentry),
+          .h_fill_entry(h_fill_entry[c]),
+          .h_use_entry(h_use_entry[c]),
           .kill_req(kill_req[2*c+:2]),
           .kill_ack(kill_ack[2*c+:2]),
           .cmp_req(cmp_req[c]),

@@ -1,9 +1,9 @@
 // Admission state of the job a cell is admitting
 //
-// We walk the job in turns of up to eight tiles, keep the cell's single
-// H-store entry filled one block ahead, and hold the noise words of the
-// oldest turn whose blocks have not all gone to dl_chan. At most two turns
-// are open, because the noise bank serves one turn at a time.
+// We walk the job in turns of up to eight tiles, keep the cell's two H-store
+// entries filled ahead of dl_chan, and hold the noise words of the oldest turn
+// whose blocks have not all gone to dl_chan. At most two turns are open,
+// because the noise bank serves one turn at a time.
 
 `include "dl_defs.vh"
 
@@ -40,6 +40,8 @@ module dl_jobq_admit #(
     input  wire                   grant_noise,
     output wire [            1:0] h_reading,
     output wire [            1:0] noise_reading,
+    output wire                   h_fill_entry,
+    output wire                   h_use_entry,
 
     input wire                        rdd_valid,
     input wire [      `DL_DEST_W-1:0] rdd_dest,
@@ -115,10 +117,11 @@ module dl_jobq_admit #(
   reg [`DL_ADDR_W-1:0] iq_next_reg;
   reg [`DL_PRB_W-1:0] blocks_sent_reg;
 
-  // H-store entry
-  reg [1:0] h_state_reg;
-  reg [`DL_PRB_W-1:0] h_block_reg;
-  reg h_slot_reg;
+  // H-store entries, filled alternately
+  reg [1:0] h_state_reg[0:1];
+  reg [`DL_PRB_W-1:0] h_block_reg[0:1];
+  reg [1:0] h_slot_reg;
+  reg h_fill_reg;
   reg [`DL_PRB_W-1:0] h_next_reg;
   reg [`DL_ADDR_W-1:0] h_addr_reg;
 
@@ -169,10 +172,19 @@ module dl_jobq_admit #(
   wire rdd_noise = rdd_valid && rdd_dest == `DL_RD_NOISE && rdd_dest_index == CELL_ID &&
       noise_state_reg == NOISE_READING;
   wire rds_h = rds_valid && rds_dest == `DL_RD_HSTORE && rds_dest_index == CELL_ID &&
-      h_state_reg == H_READING;
+      h_state_reg[h_fill_reg] == H_READING;
   wire rds_noise = rds_valid && rds_dest == `DL_RD_NOISE && rds_dest_index == CELL_ID &&
       noise_state_reg == NOISE_READING;
-  wire hdone_mine = hdone_valid && hdone_hentry == CELL_ID && h_state_reg == H_SENT;
+  wire hdone_mine = hdone_valid && hdone_hentry == CELL_ID;
+
+  // The entry filled before the last one is the older, so while it still
+  // waits it goes to dl_chan first. dl_chan reads the entry it was sent, or
+  // the one being sent in the cycle it takes the block.
+  wire h_older = h_state_reg[h_fill_reg] == H_LANDED ? h_fill_reg : !h_fill_reg;
+  wire h_any_sent = h_state_reg[0] == H_SENT || h_state_reg[1] == H_SENT;
+  wire h_sent_entry = h_state_reg[1] == H_SENT;
+  wire h_fill_dead = slot_dead[h_slot_reg[h_fill_reg]];
+  wire h_take_landed = rds_h && !rds_error && !h_fill_dead;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -186,9 +198,12 @@ module dl_jobq_admit #(
       turn_prb_reg <= 9'd0;
       iq_next_reg <= {`DL_ADDR_W{1'b0}};
       blocks_sent_reg <= 9'd0;
-      h_state_reg <= H_FREE;
-      h_block_reg <= 9'd0;
-      h_slot_reg <= 1'b0;
+      h_state_reg[0] <= H_FREE;
+      h_state_reg[1] <= H_FREE;
+      h_block_reg[0] <= 9'd0;
+      h_block_reg[1] <= 9'd0;
+      h_slot_reg <= 2'b00;
+      h_fill_reg <= 1'b0;
       h_next_reg <= 9'd0;
       h_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_count_reg <= 2'd0;
@@ -247,36 +262,37 @@ module dl_jobq_admit #(
         blocks_sent_reg <= blocks_sent_reg + 9'd1;
       end
 
-      // H-store entry
-      case (h_state_reg)
-        H_FREE: begin
-          if (grant_h) begin
-            h_state_reg <= H_READING;
-            h_block_reg <= h_next_reg;
-            h_slot_reg  <= admit_slot;
-            h_next_reg  <= h_next_reg + 9'd1;
-            h_addr_reg  <= h_addr_reg + {{(`DL_ADDR_W - 12) {1'b0}}, block_kib_reg, 10'd0};
+      // H-store entries
+      if (grant_h) begin
+        h_state_reg[h_fill_reg] <= H_READING;
+        h_block_reg[h_fill_reg] <= h_next_reg;
+        h_slot_reg[h_fill_reg] <= admit_slot;
+        h_next_reg <= h_next_reg + 9'd1;
+        h_addr_reg <= h_addr_reg + {{(`DL_ADDR_W - 12) {1'b0}}, block_kib_reg, 10'd0};
+      end
+
+      // A failed or dead read frees its entry, and the next read refills the
+      // same entry so that the fill order stays the send order.
+      if (rds_h) begin
+        h_state_reg[h_fill_reg] <= h_take_landed ? H_LANDED : H_FREE;
+      end
+      if (h_take_landed) begin
+        h_fill_reg <= !h_fill_reg;
+      end
+
+      for (i = 0; i < 2; i = i + 1) begin
+        if (h_state_reg[i] == H_LANDED) begin
+          if (blk_taken && h_older == i[0]) begin
+            h_state_reg[i] <= H_SENT;
+          end else if (slot_dead[h_slot_reg[i]]) begin
+            h_state_reg[i] <= H_FREE;
           end
-        end
-        H_READING: begin
-          if (rds_h) begin
-            h_state_reg <= (rds_error || slot_dead[h_slot_reg]) ? H_FREE : H_LANDED;
-          end
-        end
-        H_LANDED: begin
-          if (blk_taken) begin
-            h_state_reg <= H_SENT;
-          end else if (slot_dead[h_slot_reg]) begin
-            h_state_reg <= H_FREE;
-          end
-        end
-        H_SENT: begin
+        end else if (h_state_reg[i] == H_SENT) begin
           if (hdone_mine) begin
-            h_state_reg <= H_FREE;
+            h_state_reg[i] <= H_FREE;
           end
         end
-        default: h_state_reg <= H_FREE;
-      endcase
+      end
 
       // Noise bank of the oldest open turn
       case (noise_state_reg)
@@ -311,14 +327,17 @@ module dl_jobq_admit #(
   end
 
   // Reads
-  assign want_h = admit_live && h_state_reg == H_FREE && h_next_reg < nblocks_reg;
+  assign want_h = admit_live && h_state_reg[h_fill_reg] == H_FREE && h_next_reg < nblocks_reg;
   assign h_first = h_next_reg == 9'd0;
   assign h_addr = h_addr_reg;
   assign h_beats = {3'd0, h_beats_reg};
   assign want_noise = admit_live && rec_count_reg != 2'd0 && noise_state_reg == NOISE_EMPTY;
   assign noise_addr = desc_noise + {{(`DL_ADDR_W - 11) {1'b0}}, noise_beat0, 6'd0};
   assign noise_beats = (noise_beat1 == noise_beat0) ? 9'd1 : 9'd2;
-  assign h_reading = (h_state_reg == H_READING) ? (2'b01 << h_slot_reg) : 2'b00;
+  assign h_reading = (h_state_reg[h_fill_reg] == H_READING) ? (2'b01 << h_slot_reg[h_fill_reg]) :
+      2'b00;
+  assign h_fill_entry = h_fill_reg;
+  assign h_use_entry = h_any_sent ? h_sent_entry : h_older;
   assign noise_reading = (noise_state_reg == NOISE_READING) ? (2'b01 << noise_slot_reg) : 2'b00;
 
   // Turns
@@ -346,11 +365,12 @@ module dl_jobq_admit #(
   assign job_sinr_addr = {desc[`DL_DESC_SINR_HI], desc[`DL_DESC_SINR_LO]};
 
   // Block start
-  assign blk_ready = admit_live && h_state_reg == H_LANDED && h_slot_reg == admit_slot &&
-      noise_state_reg == NOISE_LANDED && rec_count_reg != 2'd0 &&
-      h_block_reg >= noise_first && h_block_reg <= noise_last;
-  assign blk_block = h_block_reg;
-  assign blk_noise = noise_word_reg[h_block_reg[2:0]];
+  assign blk_ready = admit_live && h_state_reg[h_older] == H_LANDED && !h_any_sent &&
+      h_slot_reg[h_older] == admit_slot && noise_state_reg == NOISE_LANDED &&
+      rec_count_reg != 2'd0 && h_block_reg[h_older] >= noise_first &&
+      h_block_reg[h_older] <= noise_last;
+  assign blk_block = h_block_reg[h_older];
+  assign blk_noise = noise_word_reg[h_block_reg[h_older][2:0]];
   assign blk_last = blocks_sent_reg + 9'd1 == nblocks_reg;
 
   // The cell reads the remaining descriptor fields itself

@@ -121,6 +121,8 @@ module dl_jobq_cell #(
 
     input wire                    hdone_valid,
     input wire [`DL_HENTRY_W-1:0] hdone_hentry,
+    output wire                   h_fill_entry,
+    output wire                   h_use_entry,
 
     // Kill, completion and ring error requests
     output wire [1:0] kill_req,
@@ -745,6 +747,8 @@ module dl_jobq_cell #(
       .grant_noise(grant_noise),
       .h_reading(h_reading),
       .noise_reading(noise_reading),
+      .h_fill_entry(h_fill_entry),
+      .h_use_entry(h_use_entry),
       .rdd_valid(rdd_valid),
       .rdd_dest(rdd_dest),
       .rdd_dest_index(rdd_dest_index),

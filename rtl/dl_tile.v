@@ -78,6 +78,8 @@ module dl_tile #(
     input wire chan_h_rd,
     input wire [`DL_HENTRY_W-1:0] chan_h_entry,
     input wire [5:0] chan_h_beat,
+    input wire [`DL_NCELLS-1:0] h_fill_entry,
+    input wire [`DL_NCELLS-1:0] h_use_entry,
     output wire [`DL_DATA_W-1:0] chan_h_data,
 
     // IQ to dl_mf
@@ -202,7 +204,9 @@ module dl_tile #(
       .chan_h_rd(chan_h_rd),
       .chan_h_entry(chan_h_entry),
       .chan_h_beat(chan_h_beat),
-      .chan_h_data(chan_h_data)
+      .chan_h_data(chan_h_data),
+      .h_fill_entry(h_fill_entry),
+      .h_use_entry(h_use_entry)
   );
 
   // Turn table and staging

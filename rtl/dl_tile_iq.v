@@ -5,8 +5,9 @@
 // An admitted tile takes one of four IQ slots and we issue its IQ read at
 // once. Read beats land in the slot by their beat number, and once all of a
 // tile's beats are in we stream it to dl_mf, tiles in admission order. The H
-// store holds one channel block per cell, filled by the read engine and read
-// by dl_chan with a fixed two-cycle latency.
+// store holds two channel blocks per cell, one filled by the read engine while
+// dl_chan reads the other with a fixed two-cycle latency. dl_jobq names the
+// entry of each cell being filled and the one in use.
 module dl_tile_iq (
     input wire clk,
     input wire rst_n,
@@ -61,7 +62,9 @@ module dl_tile_iq (
     input wire chan_h_rd,
     input wire [`DL_HENTRY_W-1:0] chan_h_entry,
     input wire [5:0] chan_h_beat,
-    output wire [`DL_DATA_W-1:0] chan_h_data
+    output wire [`DL_DATA_W-1:0] chan_h_data,
+    input wire [`DL_NCELLS-1:0] h_fill_entry,
+    input wire [`DL_NCELLS-1:0] h_use_entry
 );
 
   localparam SLOTS = 4;
@@ -70,8 +73,9 @@ module dl_tile_iq (
   localparam IQ_DEPTH = SLOTS * SLOT_BEATS;
   localparam IQ_ADDR_W = 11;
   localparam H_BEATS = 32;
-  localparam H_DEPTH = `DL_NCELLS * H_BEATS;
-  localparam H_ADDR_W = 8;
+  localparam H_ENTRIES = 2;
+  localparam H_DEPTH = `DL_NCELLS * H_ENTRIES * H_BEATS;
+  localparam H_ADDR_W = 9;
   localparam OUT_N = 4;
   localparam OUT_W = 2;
 
@@ -356,8 +360,8 @@ module dl_tile_iq (
 
   // H store
   wire h_write = rdd_valid && (rdd_dest == `DL_RD_HSTORE) && (rdd_beat < H_BEATS);
-  wire [H_ADDR_W-1:0] h_wr_addr = {rdd_dest_index, rdd_beat[4:0]};
-  wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, chan_h_beat[4:0]};
+  wire [H_ADDR_W-1:0] h_wr_addr = {rdd_dest_index, h_fill_entry[rdd_dest_index], rdd_beat[4:0]};
+  wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[4:0]};
   wire [`DL_DATA_W-1:0] h_rd_data;
   reg [`DL_DATA_W-1:0] h_data_reg;
 

@@ -254,6 +254,8 @@ module dl_top #(
   wire [5:0] chan_h_beat;
   wire hdone_valid;
   wire [`DL_HENTRY_W-1:0] hdone_hentry;
+  wire [`DL_NCELLS-1:0] h_fill_entry;
+  wire [`DL_NCELLS-1:0] h_use_entry;
   wire lcf_valid;
   wire [`DL_SLOT_W-1:0] lcf_slot;
   wire [4:0] lcf_col;
@@ -573,6 +575,8 @@ module dl_top #(
       .turn_done_res(turn_done_res),
       .hdone_valid(hdone_valid),
       .hdone_hentry(hdone_hentry),
+      .h_fill_entry(h_fill_entry),
+      .h_use_entry(h_use_entry),
       .kill_valid(kill_valid),
       .kill_job(kill_job),
       .cmp_valid(cmp_valid),
@@ -761,6 +765,8 @@ module dl_top #(
       .chan_h_entry(chan_h_entry),
       .chan_h_beat(chan_h_beat),
       .chan_h_data(chan_h_data),
+      .h_fill_entry(h_fill_entry),
+      .h_use_entry(h_use_entry),
       .iq_valid(iq_valid),
       .iq_ready(iq_ready),
       .iq_data(iq_data),
