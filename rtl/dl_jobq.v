@@ -123,16 +123,16 @@ module dl_jobq #(
     output wire [        `DL_PRB_W-1:0] blk_block,
 
     // Turn results and H-store release
-    input wire                      turn_done_valid,
-    input wire [     `DL_JOB_W-1:0] turn_done_job,
-    input wire                      turn_done_error,
-    input wire [    `DL_ADDR_W-1:0] turn_done_err_addr,
-    input wire                      turn_done_err_window,
-    input wire [`DL_TURN_RES_W-1:0] turn_done_res,
-    input wire                      hdone_valid,
-    input wire [  `DL_HENTRY_W-1:0] hdone_hentry,
-    output wire [`DL_NCELLS-1:0] h_fill_entry,
-    output wire [`DL_NCELLS-1:0] h_use_entry,
+    input  wire                      turn_done_valid,
+    input  wire [     `DL_JOB_W-1:0] turn_done_job,
+    input  wire                      turn_done_error,
+    input  wire [    `DL_ADDR_W-1:0] turn_done_err_addr,
+    input  wire                      turn_done_err_window,
+    input  wire [`DL_TURN_RES_W-1:0] turn_done_res,
+    input  wire                      hdone_valid,
+    input  wire [  `DL_HENTRY_W-1:0] hdone_hentry,
+    output wire [    `DL_NCELLS-1:0] h_fill_entry,
+    output wire [    `DL_NCELLS-1:0] h_use_entry,
 
     // Kill broadcast
     output wire                 kill_valid,

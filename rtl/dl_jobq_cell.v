@@ -119,10 +119,10 @@ module dl_jobq_cell #(
     input wire                      turn_done_err_window,
     input wire [`DL_TURN_RES_W-1:0] turn_done_res,
 
-    input wire                    hdone_valid,
-    input wire [`DL_HENTRY_W-1:0] hdone_hentry,
-    output wire                   h_fill_entry,
-    output wire                   h_use_entry,
+    input  wire                    hdone_valid,
+    input  wire [`DL_HENTRY_W-1:0] hdone_hentry,
+    output wire                    h_fill_entry,
+    output wire                    h_use_entry,
 
     // Kill, completion and ring error requests
     output wire [1:0] kill_req,
