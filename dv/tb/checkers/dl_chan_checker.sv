@@ -43,9 +43,12 @@ module dl_chan_checker #(
   // up to four tiles at four cycles per RE.
   localparam int KILL_BOUND = 12000;
 
-  // Block command and SINR record stay put until taken
+  // Block command and SINR record stay put until taken. dl_jobq may withdraw
+  // the block of a job it has just killed, which its own checker allows only
+  // for a killed job, so here a withdrawn block is not flagged.
   a_blk_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> blk_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid && !blk_ready |=> !blk_valid ||
+      $stable(
       {blk_job, blk_layers, blk_streams, blk_qm, blk_noise, blk_hentry}
   ));
 
