@@ -113,12 +113,6 @@ the urgent commands, the other dl_jobq commands and the IQ commands take the
 AR channel in that order. An H or noise read therefore waits at most for a
 free read ID, never for the rest of an IQ tile of 18 bursts.
 
-dl_tile streams a tile from its IQ slot to dl_mf chunk by chunk, as soon as
-each 16-beat chunk of the tile has landed, instead of waiting for the whole
-tile. The bursts of a tile return in any order, so the stream still waits for
-the earliest chunk that is missing, but a slot is freed sooner by about the
-spread of its burst latencies.
-
 Block slots
 -----------
 

@@ -3,9 +3,8 @@
 // IQ input slots and H store of dl_tile
 //
 // An admitted tile takes one of four IQ slots and we issue its IQ read at
-// once. Read beats land in the slot by their beat number, and we stream the
-// tile to dl_mf, tiles in admission order, as soon as each 16-beat chunk of it
-// is complete. The H
+// once. Read beats land in the slot by their beat number, and once all of a
+// tile's beats are in we stream it to dl_mf, tiles in admission order. The H
 // store holds two channel blocks per cell, one filled by the read engine while
 // dl_chan reads the other with a fixed two-cycle latency. dl_jobq names the
 // entry of each cell being filled and the one in use.
@@ -79,11 +78,6 @@ module dl_tile_iq (
   localparam H_ADDR_W = 9;
   localparam OUT_N = 4;
   localparam OUT_W = 2;
-  localparam CHUNK_W = 5;
-  localparam CHUNKS = 24;
-  localparam CHUNK_INDEX_W = 7;
-  localparam [CHUNK_W-1:0] CHUNK_BEATS = 5'd16;
-  localparam [CHUNK_INDEX_W-1:0] CHUNK_STRIDE = CHUNKS;
 
 
   // Slot table
@@ -93,10 +87,7 @@ module dl_tile_iq (
   reg [`DL_JOB_W-1:0] slot_job_reg[0:SLOTS-1];
   reg [`DL_TAG_W-1:0] slot_tag_reg[0:SLOTS-1];
   reg [`DL_BEATS_W-1:0] slot_beats_reg[0:SLOTS-1];
-
-  // Beats received per 16-beat chunk of each slot
-  reg [CHUNK_W-1:0] chunk_count_reg[0:SLOTS*CHUNKS-1];
-  reg [SLOTS*CHUNKS-1:0] chunk_ready_reg;
+  reg [`DL_BEATS_W-1:0] slot_received_reg[0:SLOTS-1];
   reg [`DL_RE_W-1:0] slot_last_re_reg[0:SLOTS-1];
 
   // Admission order
@@ -167,6 +158,7 @@ module dl_tile_iq (
   wire [SLOT_W-1:0] head = order_reg[order_head_reg];
   wire head_present = (order_head_reg != order_tail_reg) || (&slot_busy_reg);
   wire head_dead = slot_killed_reg[head] || (kill_valid && (kill_job == slot_job_reg[head]));
+  wire head_loaded = slot_received_reg[head] >= slot_beats_reg[head];
 
   reg [`DL_RE_W-1:0] stream_re_reg;
   reg stream_half_reg;
@@ -180,12 +172,8 @@ module dl_tile_iq (
   reg [`DL_JOB_W-1:0] pend_job_reg;
   reg [`DL_TAG_W-1:0] pend_tag_reg;
 
-  wire [CHUNK_W-1:0] head_chunk_in_tile = slot_wide_reg[head] ? stream_re_reg[7:3] :
-      {1'b0, stream_re_reg[7:4]};
-  wire [CHUNK_INDEX_W-1:0] head_chunk = head * CHUNK_STRIDE + {2'b0, head_chunk_in_tile};
-
   wire out_room = ({1'b0, out_count_reg} + {{OUT_W{1'b0}}, pend_valid_reg}) < OUT_N;
-  wire stream_issue = head_present && !head_dead && chunk_ready_reg[head_chunk] && out_room;
+  wire stream_issue = head_present && !head_dead && head_loaded && out_room;
   wire beat_last = !slot_wide_reg[head] || stream_half_reg;
   wire re_last = (stream_re_reg == slot_last_re_reg[head]);
   wire tile_end = stream_issue && beat_last && re_last;
@@ -226,8 +214,9 @@ module dl_tile_iq (
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (admit && (slot_free_index == i[SLOT_W-1:0])) begin
-          slot_busy_reg[i]   <= 1'b1;
+          slot_busy_reg[i] <= 1'b1;
           slot_killed_reg[i] <= kill_valid && (kill_job == adm_job);
+          slot_received_reg[i] <= {`DL_BEATS_W{1'b0}};
         end else if (slot_busy_reg[i]) begin
           if (order_pop && (head == i[SLOT_W-1:0])) begin
             slot_busy_reg[i] <= 1'b0;
@@ -235,6 +224,10 @@ module dl_tile_iq (
 
           if (kill_valid && (kill_job == slot_job_reg[i])) begin
             slot_killed_reg[i] <= 1'b1;
+          end
+
+          if (iq_write && (wr_slot == i[SLOT_W-1:0])) begin
+            slot_received_reg[i] <= slot_received_reg[i] + 1'b1;
           end
         end
       end
@@ -245,37 +238,6 @@ module dl_tile_iq (
 
       if (order_pop) begin
         order_head_reg <= order_head_reg + 1'b1;
-      end
-    end
-  end
-
-  // Chunk fill. The last chunk of a tile may be short.
-  wire [CHUNK_W-1:0] wr_chunk = rdd_beat[8:4];
-  wire [CHUNK_INDEX_W-1:0] wr_chunk_index = wr_slot * CHUNK_STRIDE + {2'b0, wr_chunk};
-  wire [`DL_BEATS_W-1:0] wr_chunk_left = slot_beats_reg[wr_slot] - {wr_chunk, 4'b0};
-  wire [CHUNK_W-1:0] wr_chunk_size = (wr_chunk_left >= {4'b0, CHUNK_BEATS}) ? CHUNK_BEATS :
-      wr_chunk_left[CHUNK_W-1:0];
-  wire [CHUNK_W-1:0] wr_chunk_count = chunk_count_reg[wr_chunk_index] + 1'b1;
-
-  always @(posedge clk) begin : chunk_update
-    integer i;
-    integer c;
-    if (!rst_n) begin
-      chunk_ready_reg <= {(SLOTS * CHUNKS) {1'b0}};
-      for (i = 0; i < SLOTS * CHUNKS; i = i + 1) begin
-        chunk_count_reg[i] <= {CHUNK_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        for (c = 0; c < CHUNKS; c = c + 1) begin
-          if (admit && (slot_free_index == i[SLOT_W-1:0])) begin
-            chunk_count_reg[i*CHUNKS+c] <= {CHUNK_W{1'b0}};
-            chunk_ready_reg[i*CHUNKS+c] <= 1'b0;
-          end else if (iq_write && (wr_slot == i[SLOT_W-1:0]) && (wr_chunk == c[CHUNK_W-1:0])) begin
-            chunk_count_reg[i*CHUNKS+c] <= wr_chunk_count;
-            chunk_ready_reg[i*CHUNKS+c] <= (wr_chunk_count == wr_chunk_size);
-          end
-        end
       end
     end
   end
