@@ -102,7 +102,7 @@ A cell has two H-store entries because with one, the next block's H could be
 read only once dl_chan had finished reading the current one. The read then
 took a full memory latency per block (about 400 cycles for the later of two
 1 KiB bursts at 300 cycles mean latency) on top of the front stage of dl_chan,
-and the capacity job ran at about 680 cycles per tile. With two entries, one
+and the short capacity case ran at about 700 cycles per tile. With two entries, one
 is filled while dl_chan reads the other. dl_jobq fills them alternately and
 sends them in the same order, at most one H read of a cell is in flight, and
 a failed or killed read frees its entry for the next read. The H store holds
