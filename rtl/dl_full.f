@@ -31,6 +31,7 @@ rtl/dl_las_queue.v
 rtl/dl_las_tree.v
 rtl/dl_mf.v
 rtl/dl_mf_array.v
+rtl/dl_mf_mac.v
 rtl/dl_mf_gd.v
 rtl/dl_mf_result.v
 rtl/dl_recip.v

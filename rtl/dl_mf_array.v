@@ -31,16 +31,34 @@ module dl_mf_array #(
     output wire [ROWS*SUM_W-1:0] out_im
 );
 
-  localparam PROD_W = A_W + B_W;
+  // Operand registers
+  // The A operands come straight from the dl_mf RAMs through its operand
+  // select, which leaves too little of the cycle for a 24 x 16 multiply, so
+  // every operand is registered here first.
+  reg [ROWS*COLS*A_W-1:0] a_re_reg;
+  reg [ROWS*COLS*A_W-1:0] a_im_reg;
+  reg [COLS*B_W-1:0] b_re_reg;
+  reg [COLS*B_W-1:0] b_im_reg;
+  reg op_valid_reg;
+  reg op_conj_reg;
+  reg [TAG_W-1:0] op_tag_reg;
 
-  // Products
-  reg [ROWS*COLS*PROD_W-1:0] rr_reg;
-  reg [ROWS*COLS*PROD_W-1:0] ii_reg;
-  reg [ROWS*COLS*PROD_W-1:0] ri_reg;
-  reg [ROWS*COLS*PROD_W-1:0] ir_reg;
-  reg prod_valid_reg;
-  reg prod_conj_reg;
-  reg [TAG_W-1:0] prod_tag_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_valid_reg <= 1'b0;
+    end else begin
+      op_valid_reg <= in_valid;
+    end
+    op_conj_reg <= in_conj;
+    op_tag_reg  <= in_tag;
+    a_re_reg    <= in_a_re;
+    a_im_reg    <= in_a_im;
+    b_re_reg    <= in_b_re;
+    b_im_reg    <= in_b_im;
+  end
+
+  // Complex products, two cycles
+  wire [2*ROWS*COLS*SUM_W-1:0] entry;
 
   genvar r;
   genvar c;
@@ -48,79 +66,40 @@ module dl_mf_array #(
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       for (c = 0; c < COLS; c = c + 1) begin : g_col
         localparam E = r * COLS + c;
-        wire signed [A_W-1:0] a_re = in_a_re[E*A_W+:A_W];
-        wire signed [A_W-1:0] a_im = in_a_im[E*A_W+:A_W];
-        wire signed [B_W-1:0] b_re = in_b_re[c*B_W+:B_W];
-        wire signed [B_W-1:0] b_im = in_b_im[c*B_W+:B_W];
 
-        always @(posedge clk) begin
-          rr_reg[E*PROD_W+:PROD_W] <= a_re * b_re;
-          ii_reg[E*PROD_W+:PROD_W] <= a_im * b_im;
-          ri_reg[E*PROD_W+:PROD_W] <= a_re * b_im;
-          ir_reg[E*PROD_W+:PROD_W] <= a_im * b_re;
-        end
+        dl_mf_mac #(
+            .A_W  (A_W),
+            .B_W  (B_W),
+            .SUM_W(SUM_W)
+        ) u_mac (
+            .clk(clk),
+            .conj(op_conj_reg),
+            .a_re(a_re_reg[E*A_W+:A_W]),
+            .a_im(a_im_reg[E*A_W+:A_W]),
+            .b_re(b_re_reg[c*B_W+:B_W]),
+            .b_im(b_im_reg[c*B_W+:B_W]),
+            .out_re(entry[E*SUM_W+:SUM_W]),
+            .out_im(entry[(ROWS*COLS+E)*SUM_W+:SUM_W])
+        );
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prod_valid_reg <= 1'b0;
-    end else begin
-      prod_valid_reg <= in_valid;
-    end
-    prod_conj_reg <= in_conj;
-    prod_tag_reg  <= in_tag;
-  end
-
-  // Complex sum of each product, then row sums
-  reg [2*ROWS*COLS*SUM_W-1:0] entry_reg;
+  reg prod_valid_reg;
+  reg [TAG_W-1:0] prod_tag_reg;
   reg entry_valid_reg;
   reg [TAG_W-1:0] entry_tag_reg;
-  integer p;
-  integer q;
-
-  function automatic [SUM_W-1:0] widen;
-    input [PROD_W-1:0] value;
-    begin
-      widen = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
-    end
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      prod_valid_reg  <= 1'b0;
       entry_valid_reg <= 1'b0;
     end else begin
+      prod_valid_reg  <= op_valid_reg;
       entry_valid_reg <= prod_valid_reg;
     end
+    prod_tag_reg  <= op_tag_reg;
     entry_tag_reg <= prod_tag_reg;
-    for (p = 0; p < ROWS; p = p + 1) begin
-      for (q = 0; q < COLS; q = q + 1) begin
-        if (prod_conj_reg) begin
-          entry_reg[(p*COLS+q)*SUM_W+:SUM_W] <= widen(
-              rr_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          ) + widen(
-              ii_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          );
-          entry_reg[((ROWS+p)*COLS+q)*SUM_W+:SUM_W] <= widen(
-              ri_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          ) - widen(
-              ir_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          );
-        end else begin
-          entry_reg[(p*COLS+q)*SUM_W+:SUM_W] <= widen(
-              rr_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          ) - widen(
-              ii_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          );
-          entry_reg[((ROWS+p)*COLS+q)*SUM_W+:SUM_W] <= widen(
-              ri_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          ) + widen(
-              ir_reg[(p*COLS+q)*PROD_W+:PROD_W]
-          );
-        end
-      end
-    end
   end
 
   wire [2*ROWS*SUM_W-1:0] row_sum;
@@ -135,7 +114,7 @@ module dl_mf_array #(
       .rst_n(rst_n),
       .in_valid(entry_valid_reg),
       .in_tag(entry_tag_reg),
-      .in_terms(entry_reg),
+      .in_terms(entry),
       .out_valid(out_valid),
       .out_tag(out_tag),
       .out_sum(row_sum)

@@ -31,10 +31,35 @@ define syn_run
 	  cat sta/summary.txt; exit $$status
 endef
 
+# Full size, one Yosys run per unique module
+# Yosys elaborates dl_top once, each unique module (per parameter set) is then
+# mapped on its own with the modules below it as black boxes, and OpenSTA
+# times the assembled hierarchical netlist.
+SYN_TOP ?= dl_top
+SYN_FULL = $(SYN_WORK)/$(SYN_TOP)
+SYN_JOBS ?= 4
+SYN_PERIOD = 3000
+SYN_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat rtl/dl_full.f)) \
+          $(SYN_DIR)/asap7/dl_ram_sp.v $(SYN_DIR)/asap7/dl_ram_1r1w.v
+syn_flow_var = $$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
+  DESIGN_NAME=dl_top print-$(1) | sed -n 's/^$(1): //p')
+
 .PHONY: synth synth-unit
 
 synth:
-	$(call syn_run,dl_top,dl_top,)
+	rm -rf $(SYN_FULL) && mkdir -p $(SYN_FULL)/modules $(SYN_FULL)/sta
+	SYN_MACRO_LIBS="$(call syn_flow_var,ADDITIONAL_LIBS)" SYN_INCDIR=rtl SYN_RTL="$(SYN_RTL)" \
+	  SYN_TOP=$(SYN_TOP) SYN_OUT=$(SYN_FULL) yosys -q -l $(SYN_FULL)/elab.log -c $(SYN_DIR)/hier/elab.tcl > /dev/null
+	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
+	  SYN_PERIOD=$(SYN_PERIOD) $(MAKE) --no-print-directory -j$(SYN_JOBS) -f $(SYN_DIR)/hier/modules.mk \
+	  SYN_DIR=$(SYN_DIR) OUT=$(SYN_FULL)/modules MODULES="$$(cat $(SYN_FULL)/modules.txt)"
+	cd $(SYN_FULL) && for module in $$(cat modules.txt); do cat modules/$$module.v; done > netlist.v
+	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_NETLIST=$(SYN_FULL)/netlist.v SYN_TOP=$(SYN_TOP) \
+	  SYN_OUT=$(SYN_FULL) yosys -q -l $(SYN_FULL)/stat.log -c $(SYN_DIR)/hier/stat.tcl > /dev/null
+	STA_LIBS="$(call syn_flow_var,WC_LIB_FILES)" STA_NETLIST=$(SYN_FULL)/netlist.v STA_TOP=$(SYN_TOP) \
+	  STA_SDC=$(SYN_DIR)/asap7/constraints.sdc STA_REPORT_DIR=$(SYN_FULL)/sta \
+	  sta -no_init -no_splash -exit $(SYN_DIR)/hier/sta.tcl > $(SYN_FULL)/sta.log; \
+	  status=$$?; cat $(SYN_FULL)/cells.txt $(SYN_FULL)/sta/summary.txt; exit $$status
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }

@@ -1,0 +1,64 @@
+// One complex product of dl_mf_array, a * b or conj(a) * b
+//
+// The four real products are registered, then combined into the real and
+// imaginary parts. Every entry of the array is one instance, so synthesis
+// maps this module once however large the array is.
+`include "dl_defs.vh"
+
+module dl_mf_mac #(
+    parameter A_W   = 24,
+    parameter B_W   = 16,
+    parameter SUM_W = 48
+) (
+    input wire clk,
+
+    input wire conj,
+    input wire signed [A_W-1:0] a_re,
+    input wire signed [A_W-1:0] a_im,
+    input wire signed [B_W-1:0] b_re,
+    input wire signed [B_W-1:0] b_im,
+
+    output wire [SUM_W-1:0] out_re,
+    output wire [SUM_W-1:0] out_im
+);
+
+  localparam PROD_W = A_W + B_W;
+
+  // Products
+  reg signed [PROD_W-1:0] rr_reg;
+  reg signed [PROD_W-1:0] ii_reg;
+  reg signed [PROD_W-1:0] ri_reg;
+  reg signed [PROD_W-1:0] ir_reg;
+  reg conj_reg;
+
+  always @(posedge clk) begin
+    rr_reg   <= a_re * b_re;
+    ii_reg   <= a_im * b_im;
+    ri_reg   <= a_re * b_im;
+    ir_reg   <= a_im * b_re;
+    conj_reg <= conj;
+  end
+
+  // Complex sum
+  wire signed [SUM_W-1:0] rr_wide = {{(SUM_W - PROD_W) {rr_reg[PROD_W-1]}}, rr_reg};
+  wire signed [SUM_W-1:0] ii_wide = {{(SUM_W - PROD_W) {ii_reg[PROD_W-1]}}, ii_reg};
+  wire signed [SUM_W-1:0] ri_wide = {{(SUM_W - PROD_W) {ri_reg[PROD_W-1]}}, ri_reg};
+  wire signed [SUM_W-1:0] ir_wide = {{(SUM_W - PROD_W) {ir_reg[PROD_W-1]}}, ir_reg};
+
+  reg [SUM_W-1:0] re_reg;
+  reg [SUM_W-1:0] im_reg;
+
+  always @(posedge clk) begin
+    if (conj_reg) begin
+      re_reg <= rr_wide + ii_wide;
+      im_reg <= ri_wide - ir_wide;
+    end else begin
+      re_reg <= rr_wide - ii_wide;
+      im_reg <= ri_wide + ir_wide;
+    end
+  end
+
+  assign out_re = re_reg;
+  assign out_im = im_reg;
+
+endmodule

@@ -1,0 +1,52 @@
+# Map one module of the elaborated design onto ASAP7 cells, with every
+# module below it kept as a black box
+yosys -import
+
+set module $::env(SYN_MODULE)
+set out $::env(SYN_OUT)
+
+read_rtlil $::env(SYN_ELAB)
+foreach lib $::env(SYN_LIBS) {
+  read_liberty -lib -ignore_redef $lib
+}
+hierarchy -check -top $module
+blackbox =A:blackbox %n =$module %d
+opt_clean -purge
+
+# Coarse and fine synthesis as in the OpenROAD flow
+set map_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v]
+synth -top $module -flatten -run :fine {*}$map_args
+synth -top $module -run fine: {*}$map_args
+chformal -remove
+delete t:\$print
+renames -wire
+opt -purge
+
+# Cell mapping
+set lib_args {}
+foreach lib $::env(SYN_LIBS) {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $::env(SYN_DONT_USE) {
+  lappend dont_use_args -dont_use $cell
+}
+dfflibmap {*}$lib_args {*}$dont_use_args
+opt
+setundef -zero
+
+set constr [open $out/$module.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
+  -constr $out/$module.constr -D $::env(SYN_PERIOD)
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+
+tee -q -o $out/$module.stat stat {*}$lib_args
+check -assert -mapped
+write_verilog -noattr -noexpr -nohex -nodec $out/$module.v
