@@ -44,22 +44,32 @@ SYN_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat
 syn_flow_var = $$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
   DESIGN_NAME=dl_top print-$(1) | sed -n 's/^$(1): //p')
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-unit synth-modules
 
-synth:
-	rm -rf $(SYN_FULL) && mkdir -p $(SYN_FULL)/modules $(SYN_FULL)/sta
-	SYN_MACRO_LIBS="$(call syn_flow_var,ADDITIONAL_LIBS)" SYN_INCDIR=rtl SYN_RTL="$(SYN_RTL)" \
-	  SYN_TOP=$(SYN_TOP) SYN_OUT=$(SYN_FULL) yosys -q -l $(SYN_FULL)/elab.log -c $(SYN_DIR)/hier/elab.tcl > /dev/null
-	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
-	  SYN_PERIOD=$(SYN_PERIOD) $(MAKE) --no-print-directory -j$(SYN_JOBS) -f $(SYN_DIR)/hier/modules.mk \
-	  SYN_DIR=$(SYN_DIR) OUT=$(SYN_FULL)/modules MODULES="$$(cat $(SYN_FULL)/modules.txt)"
-	cd $(SYN_FULL) && for module in $$(cat modules.txt); do cat modules/$$module.v; done > netlist.v
+# Every step below is a file target, so a stopped run picks up where it left
+# off. The module netlists depend only on the elaborated design.
+synth: $(SYN_FULL)/netlist.v
 	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_NETLIST=$(SYN_FULL)/netlist.v SYN_TOP=$(SYN_TOP) \
 	  SYN_OUT=$(SYN_FULL) yosys -q -l $(SYN_FULL)/stat.log -c $(SYN_DIR)/hier/stat.tcl > /dev/null
+	rm -rf $(SYN_FULL)/sta && mkdir -p $(SYN_FULL)/sta
 	STA_LIBS="$(call syn_flow_var,WC_LIB_FILES)" STA_NETLIST=$(SYN_FULL)/netlist.v STA_TOP=$(SYN_TOP) \
 	  STA_SDC=$(SYN_DIR)/asap7/constraints.sdc STA_REPORT_DIR=$(SYN_FULL)/sta \
 	  sta -no_init -no_splash -exit $(SYN_DIR)/hier/sta.tcl > $(SYN_FULL)/sta.log; \
 	  status=$$?; cat $(SYN_FULL)/cells.txt $(SYN_FULL)/sta/summary.txt; exit $$status
+
+$(SYN_FULL)/elab.il: $(SYN_RTL) rtl/dl_defs.vh $(SYN_DIR)/hier/elab.tcl
+	rm -rf $(SYN_FULL) && mkdir -p $(SYN_FULL)/modules
+	SYN_MACRO_LIBS="$(call syn_flow_var,ADDITIONAL_LIBS)" SYN_INCDIR=rtl SYN_RTL="$(SYN_RTL)" \
+	  SYN_TOP=$(SYN_TOP) SYN_OUT=$(SYN_FULL) yosys -q -l $(SYN_FULL)/elab.log -c $(SYN_DIR)/hier/elab.tcl > /dev/null
+
+synth-modules: $(SYN_FULL)/elab.il
+	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
+	  SYN_PERIOD=$(SYN_PERIOD) $(MAKE) --no-print-directory -j$(SYN_JOBS) -f $(SYN_DIR)/hier/modules.mk \
+	  SYN_DIR=$(SYN_DIR) OUT=$(SYN_FULL)/modules MODULES="$$(cat $(SYN_FULL)/modules.txt)"
+
+$(SYN_FULL)/netlist.v: synth-modules
+	cd $(SYN_FULL) && for module in $$(cat modules.txt); do cat modules/$$module.v; done > netlist.v.tmp
+	mv $(SYN_FULL)/netlist.v.tmp $(SYN_FULL)/netlist.v
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }

@@ -13,9 +13,38 @@ hierarchy -check -top $module
 blackbox =A:blackbox %n =$module %d
 opt_clean -purge
 
+# Index widths
+# A part-select at a computed index, such as gmat[(row*N+k)*2*GZ_W+:GZ_W],
+# elaborates into a shifter over the whole vector with a 32-bit shift. The
+# default passes leave many at that width, and techmap then builds shifters of
+# several million muxes. A few rounds of full constant folding, width
+# reduction and peephole rewrites first cut the shift to the bits it needs.
+opt_expr -full
+opt -nodffe -nosdff
+wreduce
+peepopt
+opt -full
+wreduce
+peepopt
+opt_clean
+
 # Coarse and fine synthesis as in the OpenROAD flow
 set map_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v]
 synth -top $module -flatten -run :fine {*}$map_args
+
+# Memories above 4,096 bits belong in the RAM wrappers, which map them onto
+# macros, so any other one stops the run, as in the OpenROAD flow
+foreach memory [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
+  if { $memory == "" } {
+    continue
+  }
+  set cell [string range $memory [expr { [string first "/" $memory] + 1 }] end]
+  set bits [expr { [rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE] }]
+  if { $bits > 4096 } {
+    error "unit.tcl: memory $memory has $bits bits, above the 4,096 allowed outside the RAM wrappers"
+  }
+}
+
 synth -top $module -run fine: {*}$map_args
 chformal -remove
 delete t:\$print

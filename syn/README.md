@@ -6,19 +6,35 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 | Target | Design | Typical run time |
 |---|---|---|
-| `make synth` | full-size `dl_top` | several hours |
-| `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module, with top-level parameter overrides | 1 minute to over an hour |
+| `make synth` | full-size `dl_top`, one Yosys run per unique module, then OpenSTA on the whole netlist | about 1.5 hours with 4 jobs |
+| `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
-`PARAMS` takes name and value pairs. `SYN_CORES` (default 3) sets the flow's core count. Most of the run time goes into ABC's mapping, which grows quickly with the number of multipliers, so the MAC arrays (`dl_mf_array`, `dl_chan_mac`) are best timed at one row or a few lanes. Both targets fail when the timing report cannot be produced or shows negative setup or hold slack.
+`make synth` is not part of CI. `SYN_JOBS` (default 4) sets how many Yosys runs go in parallel, and `SYN_TOP` picks another top for a quick trial of the same flow (for example `SYN_TOP=dl_dma`). `PARAMS` of `synth-unit` takes name and value pairs, and `SYN_CORES` (default 3) sets the flow's core count. Both targets fail when the timing report cannot be produced or shows negative setup or hold slack.
 
-Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_mf_array-ROWS-4`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/`:
+## Full-size build
+
+A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. We therefore map every module once per parameter set and let the netlist keep the hierarchy.
+
+1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). The list in `modules.txt` puts the largest modules first, counting a multiplier as 100 cells.
+2. `syn/hier/modules.mk` runs `syn/hier/unit.tcl` for every module, `SYN_JOBS` at a time. Each run maps one module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps).
+3. The module netlists are joined into `netlist.v`, `syn/hier/stat.tcl` counts the cells of every unit including its submodules, and `syn/hier/sta.tcl` times the whole hierarchical netlist in OpenSTA at WC.
+
+Optimization stops at module boundaries, so constant or unused ports of a repeated module are not trimmed per instance. Results go to `$(BUILD)/synth/dl_top/`:
 
 | File | Contents |
 |---|---|
-| `summary.txt` | cell count, setup WNS and TNS, hold WNS, worst setup slack per path group |
-| `setup.rpt`, `hold.rpt` | worst path of each group (in2reg, reg2reg, reg2out, in2out) |
-| `setup_endpoints.rpt` | the 50 worst setup endpoints |
-| `reset.rpt` | worst path from `rst_n` |
+| `modules/<module>.v`, `.log`, `.stat` | netlist, Yosys log and cell statistics of each module |
+| `cells.txt` | cells of the top and of each unit including submodules, RAM macros by shape |
+| `sta/summary.txt` | setup WNS and TNS, hold WNS, worst endpoint of each unit, worst path into each unit |
+| `sta/setup.rpt`, `hold.rpt`, `setup_endpoints.rpt` | worst paths of the whole design and its 50 worst endpoints |
+| `sta/units.rpt`, `between_units.rpt` | the path behind each unit figure and each path into a unit |
+| `sta/reset.rpt` | worst path from `rst_n` |
+
+The timing covers every register-to-register, macro and port path of the full netlist, within and between units, with the top-level ports constrained as below. A unit's figure is its worst setup slack at the flops and macro inputs inside it. The worst path into a unit is the worst path through any of its input pins, whether it starts in another unit, in the top or at a top-level port.
+
+## Unit runs
+
+`make synth-unit` runs the OpenROAD flow's own synthesis on one module as the top, with its parameters set from `PARAMS`. Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_chan_mac-LANES-8`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/` (`summary.txt`, `setup.rpt`, `hold.rpt`, `setup_endpoints.rpt`, `reset.rpt`, as above). Here the module's own ports get the port budgets below, so in2reg and reg2out paths are judged against a neighbour that is assumed, not the real one.
 
 The flow can also be run directly, for example to go on to placement:
 
