@@ -67,8 +67,11 @@ synth-modules: $(SYN_FULL)/elab.il
 	  SYN_PERIOD=$(SYN_PERIOD) $(MAKE) --no-print-directory -j$(SYN_JOBS) -f $(SYN_DIR)/hier/modules.mk \
 	  SYN_DIR=$(SYN_DIR) OUT=$(SYN_FULL)/modules MODULES="$$(cat $(SYN_FULL)/modules.txt)"
 
+# OpenSTA does not read signed port and wire declarations, which mean
+# nothing in a gate netlist anyway.
 $(SYN_FULL)/netlist.v: synth-modules
-	cd $(SYN_FULL) && for module in $$(cat modules.txt); do cat modules/$$module.v; done > netlist.v.tmp
+	cd $(SYN_FULL) && for module in $$(cat modules.txt); do cat modules/$$module.v; done | \
+	  sed -E 's/^( *(input|output|inout|wire)) signed /\1 /' > netlist.v.tmp
 	mv $(SYN_FULL)/netlist.v.tmp $(SYN_FULL)/netlist.v
 
 synth-unit:
