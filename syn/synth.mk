@@ -44,7 +44,7 @@ SYN_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat
 syn_flow_var = $$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
   DESIGN_NAME=dl_top print-$(1) | sed -n 's/^$(1): //p')
 
-.PHONY: synth synth-unit synth-modules
+.PHONY: synth synth-unit synth-modules synth-module-sta
 
 # Every step below is a file target, so a stopped run picks up where it left
 # off. The module netlists depend only on the elaborated design.
@@ -73,6 +73,18 @@ $(SYN_FULL)/netlist.v: synth-modules
 	cd $(SYN_FULL) && for module in $$(cat modules.txt); do cat modules/$$module.v; done | \
 	  sed -E 's/^( *(input|output|inout|wire)) signed /\1 /' > netlist.v.tmp
 	mv $(SYN_FULL)/netlist.v.tmp $(SYN_FULL)/netlist.v
+
+# One unit of the full-size netlist, timed from the module netlists built so
+# far with its own ports under the port budgets of constraints.sdc.
+# SYN_MODULE is a name from $(SYN_FULL)/modules.txt, for example dl_soft_coord.
+synth-module-sta:
+	@grep -qx '$(SYN_MODULE)' $(SYN_FULL)/modules.txt || { echo "synth-module-sta: set SYN_MODULE to a name in $(SYN_FULL)/modules.txt"; exit 1; }
+	rm -rf $(SYN_FULL)/sta-$(SYN_MODULE) && mkdir -p $(SYN_FULL)/sta-$(SYN_MODULE)
+	cat $(SYN_FULL)/modules/*.v | sed -E 's/^( *(input|output|inout|wire)) signed /\1 /' > $(SYN_FULL)/sta-$(SYN_MODULE)/netlist.v
+	STA_LIBS="$(call syn_flow_var,WC_LIB_FILES)" STA_NETLIST=$(SYN_FULL)/sta-$(SYN_MODULE)/netlist.v \
+	  STA_TOP=$(SYN_MODULE) STA_SDC=$(SYN_DIR)/asap7/constraints.sdc STA_REPORT_DIR=$(SYN_FULL)/sta-$(SYN_MODULE) \
+	  sta -no_init -no_splash -exit $(SYN_DIR)/hier/sta.tcl > $(SYN_FULL)/sta-$(SYN_MODULE)/sta.log; \
+	  status=$$?; cat $(SYN_FULL)/sta-$(SYN_MODULE)/summary.txt; exit $$status
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }

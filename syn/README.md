@@ -30,7 +30,9 @@ Optimization stops at module boundaries, so constant or unused ports of a repeat
 | `sta/units.rpt`, `between_units.rpt` | the path behind each unit figure and each path into a unit |
 | `sta/reset.rpt` | worst path from `rst_n` |
 
-The timing covers every register-to-register, macro and port path of the full netlist, within and between units, with the top-level ports constrained as below. A unit's figure is its worst setup slack at the flops and macro inputs inside it. The worst path into a unit is the worst path through any of its input pins, whether it starts in another unit, in the top or at a top-level port.
+`make synth-module-sta SYN_MODULE=<module>` times one module of `modules.txt` and everything below it, from whatever module netlists exist, with the module's own ports under the port budgets below. Its reports go to `sta-<module>/` next to `sta/`. This is how a unit is timed before every module of the design has been mapped.
+
+The timing of `make synth` covers every register-to-register, macro and port path of the full netlist, within and between units, with the top-level ports constrained as below. A unit's figure is its worst setup slack at the flops and macro inputs inside it. The worst path into a unit is the worst path through any of its input pins, whether it starts in another unit, in the top or at a top-level port.
 
 ## Unit runs
 
