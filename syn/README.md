@@ -6,7 +6,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 | Target | Design | Typical run time |
 |---|---|---|
-| `make synth` | full-size `dl_top`, one Yosys run per unique module, then OpenSTA on the whole netlist | about 1.5 hours with 4 jobs |
+| `make synth` | full-size `dl_top`, one Yosys run per unique module, then OpenSTA on the whole netlist | not known, no run has finished yet |
 | `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
 `make synth` is not part of CI. Its steps are file targets, so a run that was stopped resumes with the modules still missing. A change to the RTL starts over from the elaboration, while a change to `unit.tcl` needs `make clean` or removing `$(BUILD)/synth/dl_top`. `SYN_JOBS` (default 4) sets how many Yosys runs go in parallel, and `SYN_TOP` picks another top for a quick trial of the same flow (for example `SYN_TOP=dl_dma`). `PARAMS` of `synth-unit` takes name and value pairs, and `SYN_CORES` (default 3) sets the flow's core count. Both targets fail when the timing report cannot be produced or shows negative setup or hold slack.
