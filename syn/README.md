@@ -16,7 +16,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. We therefore map every module once per parameter set and let the netlist keep the hierarchy.
 
 1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). The list in `modules.txt` puts the largest modules first, counting a multiplier as 100 cells.
-2. `syn/hier/modules.mk` runs `syn/hier/unit.tcl` for every module, `SYN_JOBS` at a time. Each run maps one module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. The rounds bring 100 such shifters in `dl_chan_coef` down to 17 with a 15- or 16-bit shift, which is still too many: that run grew past 7.8 GB in techmap and was stopped by the kernel. `dl_chan_layer` indexes a 24,576-bit vector in the same way. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow.
+2. `syn/hier/modules.mk` runs `syn/hier/unit.tcl` for every module, `SYN_JOBS` at a time. Each run maps one module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. In a trial of similar rounds on `dl_chan_coef`, 17 of its 100 such shifters remained, with a 15- or 16-bit shift. That is still too many, and its synthesis run grew past 7.8 GB in techmap and was stopped by the kernel. `dl_chan_layer` indexes a 24,576-bit vector in the same way. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow.
 3. The module netlists are joined into `netlist.v`, `syn/hier/stat.tcl` counts the cells of every unit including its submodules, and `syn/hier/sta.tcl` times the whole hierarchical netlist in OpenSTA at WC.
 
 Optimization stops at module boundaries, so constant or unused ports of a repeated module are not trimmed per instance. Results go to `$(BUILD)/synth/dl_top/`:
