@@ -56,8 +56,10 @@ set endpoints [concat [all_registers -data_pins] \
      -filter "direction == input"]]
 foreach pin $endpoints {
   set name [get_full_name $pin]
-  set unit [lindex [split $name "/"] 0]
-  if { $unit == $name } {
+  set parts [split $name "/"]
+  if { [llength $parts] > 2 } {
+    set unit [lindex $parts 0]
+  } else {
     set unit top
   }
   set slack [get_property $pin slack_max]
