@@ -3,7 +3,8 @@
 // ROWS x COLS complex products a[r][c] * b[c] (or conj(a) * b), summed per
 // row by a pipelined adder tree. The same array serves the matched filter
 // (conj(Hs) y), the A product and the G_T x_T product, so the row operand is
-// as wide as G and the column operand as wide as y.
+// as wide as G and the column operand as wide as y. Operands are registered
+// on entry, and with 16 columns a result leaves five cycles after them.
 `include "dl_defs.vh"
 
 module dl_mf_array #(
