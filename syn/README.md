@@ -32,6 +32,8 @@ Optimization stops at module boundaries, so constant or unused ports of a repeat
 
 `make synth-module-sta SYN_MODULE=<module>` times one module of `modules.txt` and everything below it, from whatever module netlists exist, with the module's own ports under the port budgets below. Its reports go to `sta-<module>/` next to `sta/`. This is how a unit is timed before every module of the design has been mapped.
 
+The whole netlist may be too large for OpenSTA on a shared machine. Timing `dl_mf_array` alone (2.8 million cells, 256 `dl_mf_mac` instances) grew past 5.8 GB before its first report and was stopped by the kernel, and the full design is about three times larger. The way out is to time each module once and give its parent an extracted timing model (OpenSTA `write_timing_model`) in its place, which is not built yet.
+
 The timing of `make synth` covers every register-to-register, macro and port path of the full netlist, within and between units, with the top-level ports constrained as below. A unit's figure is its worst setup slack at the flops and macro inputs inside it. The worst path into a unit is the worst path through any of its input pins, whether it starts in another unit, in the top or at a top-level port.
 
 ## Unit runs
