@@ -77,14 +77,27 @@ $(SYN_FULL)/netlist.v: synth-modules
 # One unit of the full-size netlist, timed from the module netlists built so
 # far with its own ports under the port budgets of constraints.sdc.
 # SYN_MODULE is a name from $(SYN_FULL)/modules.txt, for example dl_soft_coord.
+# Modules in SYN_MODELS are replaced by their extracted timing models, which
+# keeps a unit with many copies of one module small enough for OpenSTA.
+SYN_MODELS ?=
+SYN_MODULE_STA = $(SYN_FULL)/sta-$(SYN_MODULE)
+syn_unsigned = sed -E 's/^( *(input|output|inout|wire)) signed /\1 /'
+
 synth-module-sta:
 	@grep -qx '$(SYN_MODULE)' $(SYN_FULL)/modules.txt || { echo "synth-module-sta: set SYN_MODULE to a name in $(SYN_FULL)/modules.txt"; exit 1; }
-	rm -rf $(SYN_FULL)/sta-$(SYN_MODULE) && mkdir -p $(SYN_FULL)/sta-$(SYN_MODULE)
-	cat $(SYN_FULL)/modules/*.v | sed -E 's/^( *(input|output|inout|wire)) signed /\1 /' > $(SYN_FULL)/sta-$(SYN_MODULE)/netlist.v
-	STA_LIBS="$(call syn_flow_var,WC_LIB_FILES)" STA_NETLIST=$(SYN_FULL)/sta-$(SYN_MODULE)/netlist.v \
-	  STA_TOP=$(SYN_MODULE) STA_SDC=$(SYN_DIR)/asap7/constraints.sdc STA_REPORT_DIR=$(SYN_FULL)/sta-$(SYN_MODULE) \
-	  sta -no_init -no_splash -exit $(SYN_DIR)/hier/sta.tcl > $(SYN_FULL)/sta-$(SYN_MODULE)/sta.log; \
-	  status=$$?; cat $(SYN_FULL)/sta-$(SYN_MODULE)/summary.txt; exit $$status
+	rm -rf $(SYN_MODULE_STA) && mkdir -p $(SYN_MODULE_STA)
+	for model in $(SYN_MODELS); do \
+	  $(syn_unsigned) $(SYN_FULL)/modules/$$model.v > $(SYN_MODULE_STA)/$$model.v && \
+	  STA_LIBS="$(call syn_flow_var,WC_LIB_FILES)" STA_NETLIST=$(SYN_MODULE_STA)/$$model.v STA_TOP=$$model \
+	    STA_PERIOD=$(SYN_PERIOD) STA_MODEL=$(SYN_MODULE_STA)/$$model.lib \
+	    sta -no_init -no_splash -exit $(SYN_DIR)/hier/model.tcl > $(SYN_MODULE_STA)/$$model.log || exit 1; \
+	done
+	cat $(filter-out $(patsubst %,$(SYN_FULL)/modules/%.v,$(SYN_MODELS)),$(wildcard $(SYN_FULL)/modules/*.v)) | \
+	  $(syn_unsigned) > $(SYN_MODULE_STA)/netlist.v
+	STA_LIBS="$(call syn_flow_var,WC_LIB_FILES) $(patsubst %,$(SYN_MODULE_STA)/%.lib,$(SYN_MODELS))" \
+	  STA_NETLIST=$(SYN_MODULE_STA)/netlist.v STA_TOP=$(SYN_MODULE) STA_SDC=$(SYN_DIR)/asap7/constraints.sdc \
+	  STA_REPORT_DIR=$(SYN_MODULE_STA) sta -no_init -no_splash -exit $(SYN_DIR)/hier/sta.tcl > $(SYN_MODULE_STA)/sta.log; \
+	  status=$$?; cat $(SYN_MODULE_STA)/summary.txt; exit $$status
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT=<module>"; exit 1; }

@@ -30,9 +30,9 @@ Optimization stops at module boundaries, so constant or unused ports of a repeat
 | `sta/units.rpt`, `between_units.rpt` | the path behind each unit figure and each path into a unit |
 | `sta/reset.rpt` | worst path from `rst_n` |
 
-`make synth-module-sta SYN_MODULE=<module>` times one module of `modules.txt` and everything below it, from whatever module netlists exist, with the module's own ports under the port budgets below. Its reports go to `sta-<module>/` next to `sta/`. This is how a unit is timed before every module of the design has been mapped.
+`make synth-module-sta SYN_MODULE=<module>` times one module of `modules.txt` and everything below it, from whatever module netlists exist, with the module's own ports under the port budgets below. Its reports go to `sta-<module>/` next to `sta/`. This is how a unit is timed before every module of the design has been mapped. `SYN_MODELS` names modules to be replaced by extracted timing models (`syn/hier/model.tcl`, OpenSTA `write_timing_model` with only the clock set). A model keeps each input's setup and hold to the clock and each output's delay, so paths across the module's ports are still timed, while the paths inside it are timed once in its own run. For example, `dl_mf_array` is timed with `SYN_MODELS=dl_mf_mac_46e644d9`.
 
-The whole netlist may be too large for OpenSTA on a shared machine. Timing `dl_mf_array` alone (2.8 million cells, 256 `dl_mf_mac` instances) grew past 5.8 GB before its first report and was stopped by the kernel, and the full design is about three times larger. The way out is to time each module once and give its parent an extracted timing model (OpenSTA `write_timing_model`) in its place, which is not built yet.
+The whole netlist may be too large for OpenSTA on a shared machine. Timing `dl_mf_array` alone (2.8 million cells, 256 `dl_mf_mac` instances) grew past 5.8 GB before its first report and was stopped by the kernel, and the full design is about three times larger. The way out is to time each module once and give its parent an extracted timing model in its place. `synth-module-sta` can do this for chosen modules (below), while `make synth` does not use models yet.
 
 The timing of `make synth` covers every register-to-register, macro and port path of the full netlist, within and between units, with the top-level ports constrained as below. A unit's figure is its worst setup slack at the flops and macro inputs inside it. The worst path into a unit is the worst path through any of its input pins, whether it starts in another unit, in the top or at a top-level port.
 
