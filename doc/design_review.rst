@@ -50,7 +50,7 @@ exist yet.
      - Top cases latency_eight (eight idle cells ringing back to back) and
        latency_backlog (an idle cell ringing beside seven backlogged cells),
        run by ``make latency`` and in make test. Status: passing, with at most
-       926 cycles at full size.
+       666 cycles in the short runs of make test.
    * - R4
      - A 13-symbol job or a small H block read past the end of its buffer or
        across a 4 KiB boundary and killed a valid job at the top of its
@@ -70,8 +70,8 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: failing. The capacity job needs 192,222 cycles, and
-       316,298 at a 300-cycle write latency.
+       test). Status: failing. The capacity job needs 155,084 cycles, with
+       198.5 write beats per tile, and 314,960 at a 300-cycle write latency.
    * - R6
      - On input where every search runs to the cap, dl_chan at 480 cycles per
        block set the pace and the capacity job needed about 151,000 cycles.
@@ -79,8 +79,9 @@ exist yet.
      - dl_chan is designed for 432 cycles per block so that dl_mf sets the
        pace.
      - dl_chan unit test reports 416 cycles per 32x16 block back to back.
-       Top case capacity_noise (``make capacity``). Status: failing, because
-       the budget pool is not built and the job misses 150,000 cycles.
+       Top case capacity_noise (``make capacity``). Status: failing. The job
+       is bit-exact but takes 162,659 cycles, because the whole pipe runs at
+       about 570 cycles per tile.
    * - R7
      - The sharing charge counted dl_mf cycles only. A cell posting 6-symbol
        jobs beside 12-symbol jobs took half the pipe at weight 4.
@@ -89,9 +90,10 @@ exist yet.
        cycles and its dl_mf cycles, plus iterations divided by the number of
        engines.
      - Top case sharing_mixed (``make sharing``, short version in make test).
-       Status: failing. The weighted scheduler is not built, and the run stops
-       completing jobs once a cell with multi-PRB blocks holds two jobs (top
-       case two_jobs_chblk4).
+       Status: failing. In the short run the worst combined share of the
+       weight-4 cell is 0.384 against 0.333. The hang of a cell holding two
+       jobs of multi-PRB blocks that this run first met is fixed, and top case
+       two_jobs_chblk4 passes.
    * - R8
      - One deficit per cell cannot hold the cycle share and the iteration share
        at the same time when cells see different channels.
@@ -99,8 +101,9 @@ exist yet.
      - Settled by S4 below: the share is defined on the combined charge.
      - Top cases sharing_noise and isolation (``make sharing``,
        ``make isolation``, short versions in make test). Status: isolation
-       passes in the short run but misses every deadline at full size, and
-       sharing_noise fails because the weighted scheduler is not built.
+       passes in the short run, and its full run has not been made on the
+       current RTL. sharing_noise fails, with the weight-4 cell's worst
+       combined share at 0.394 against 0.333 in the short run.
    * - R9
      - Reset in mid-traffic without resetting the memory: a stale R burst was
        taken as the next descriptor and stale B responses corrupted the write
@@ -157,9 +160,10 @@ exist yet.
        full cap, and waits for earlier REs otherwise, so the result does not
        depend on timing.
      - Model tests of the one-PRB budget case and of a budget running out
-       mid-tile. The top-level cases budget_midtile and determinism (a budget
-       running out mid-job, alone and beside seven busy cells) fail until the
-       budget pool is built.
+       mid-tile. The dl_las unit test runs a budget running out mid-block over
+       all four engines, one ending on an RE boundary and a budget of 0. The
+       top-level cases budget_midtile and determinism (a budget running out
+       mid-job, alone and beside seven busy cells) pass.
    * - S3
      - A 64-entry descriptor ring and a 16-entry completion ring, 64
        descriptors posted, then an abort. The block had nowhere to put 48 of
@@ -180,7 +184,8 @@ exist yet.
        deficits to hold it, and the counters report both parts.
      - Top case sharing_noise checks the combined share and prints the cycle
        and iteration shares (``make sharing``, short version in make test).
-       Status: failing, the weighted scheduler is not built.
+       Status: failing, with the weight-4 cell's worst combined share at
+       0.394 against 0.333 over the short run's 66,600-cycle windows.
 
 Checked and found to hold: allowances never go negative and do not depend on
 timing, a singular block with zero noise, the edge clamp with QPSK and 256QAM

@@ -137,7 +137,7 @@ Function
        C5 byte for byte, and both runs against the model. Run by
        ``make determinism`` (16 PRBs) and in make test (4 PRBs).
      - top
-     - failing
+     - passing
    * - top_ring_wrap
      - Rings of 2 and 1024 entries wrap correctly through the modulo 2*size
        indices. Top case cring_full wraps a 2-entry completion ring, and
@@ -276,18 +276,21 @@ valid) unless the test says otherwise.
        reports the read and write beats per tile against the 432-cycle tile
        pace (R5, R11), and the cycles per tile seen at the dl_chan bank commit
        (at most 480) and at the last RE of each tile leaving dl_mf and dl_las
-       (at most 549, the pace the target needs). Case capacity.
+       (at most 549, the pace the target needs). Case capacity. The last
+       full run (``make capacity``) took 155,084 cycles at 541.9 cycles per
+       tile, bit-exact.
      - top
      - failing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
-       cycles and bit-exact (R6). Case capacity_noise.
+       cycles and bit-exact (R6). Case capacity_noise. The last full run
+       took 162,659 cycles, bit-exact.
      - top
      - failing
    * - top_capacity_wlat300
      - The same job with a 300-cycle mean write latency, within 150,000 cycles
        and bit-exact, with the write beats per tile (R5). Case
-       capacity_wlat300.
+       capacity_wlat300. The last full run took 314,960 cycles, bit-exact.
      - top
      - failing
    * - top_sharing_equal
@@ -311,9 +314,10 @@ valid) unless the test says otherwise.
        its share of 150,000 cycles plus 20,000 (1,220,000 at full size). No
        other cell counts a deadline miss, their completions carry no miss flag
        and every output is bit-exact (R8). Case isolation. The short run
-       passes. At full size (``make isolation``) the seven jobs end between
-       1,443,368 and 1,463,218 cycles after their doorbells and all miss their
-       deadline, while their LLRs and SINR records stay bit-exact.
+       passes. The full run (``make isolation``) was last made before the
+       scheduler, the budget pool and the read pacing were built, when the
+       seven jobs missed their deadlines at the pace of that time while their
+       outputs stayed bit-exact. It has not been run since.
      - top
      - passing
    * - top_latency_eight_ring
@@ -815,8 +819,8 @@ pass on their own while the planned row they belong to is still open.
        points of its weight over every 333,000-cycle window for one shape, a
        noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
        coming out of idle takes the next turn. The charges come from the
-       testbench model, not from dl_tile, dl_mf and dl_las, so the top-level
-       sharing rows above stay planned.
+       testbench model, not from dl_tile, dl_mf and dl_las. The top-level
+       sharing rows above measure the real charges.
      - unit
      - passing
    * - top_two_jobs_chblk4
@@ -825,7 +829,7 @@ pass on their own while the planned row they belong to is still open.
        bit-exact. Found while sizing the sharing runs, and run in make test as
        perf_short/two_jobs_chblk4.
      - top
-     - failing
+     - passing
 
 Cover points
 ============
