@@ -8,7 +8,7 @@ import sys
 sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
 from dlmodel import gen, tlm  # noqa: E402
-from dlmodel.case import GENERATOR, HEADER, Block, Case, format_action  # noqa: E402
+from dlmodel.case import GENERATOR, HEADER, Block, Case, format_action, put_bytes  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
@@ -118,16 +118,6 @@ class ErrorCase(Case):
         exact = {}
         partial = {}
 
-        def put(table, addr, data, mask_bytes=None):
-            for i, byte in enumerate(data):
-                if mask_bytes is not None and not mask_bytes[i]:
-                    continue
-                a = addr + i
-                base = a - a % BEAT
-                entry = table.setdefault(base, [bytearray(BEAT), 0])
-                entry[0][a - base] = byte
-                entry[1] |= 1 << (a - base)
-
         def forget(addr, length):
             for a in range(addr, addr + length):
                 base = a - a % BEAT
@@ -140,18 +130,18 @@ class ErrorCase(Case):
         for either, (cell, index, addr, job, comp) in records:
             if job is not None:
                 for base, data in job.outputs:
-                    put(partial if job.partial else exact, base, data)
+                    put_bytes(partial if job.partial else exact, base, data)
             # a record written later to the same ring entry replaces the earlier one
             forget(addr, 32)
             mask = comp.byte_mask()
             if either:
                 # 0x50 keeps the tag and slot, 0x51 has them 0
                 kept = (4, 5, 6, 7, 30, 31)
-                put(partial, addr, comp.pack(), [i in kept for i in range(32)])
+                put_bytes(partial, addr, comp.pack(), [i in kept for i in range(32)])
                 mask = [m and i not in kept and i != 1 for i, m in enumerate(mask)]
-            put(exact, addr, comp.pack(), mask)
+            put_bytes(exact, addr, comp.pack(), mask)
         for base, data in self.extra_partial:
-            put(partial, base, data)
+            put_bytes(partial, base, data)
         return exact, partial
 
     def write_regions(self):

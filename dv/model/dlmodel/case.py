@@ -42,6 +42,18 @@ class CellSetup:
         return self.top
 
 
+def put_bytes(table, addr, data, mask_bytes=None):
+    """Adds bytes to a table of beats, each beat held as its data and a byte mask."""
+    for i, byte in enumerate(data):
+        if mask_bytes is not None and not mask_bytes[i]:
+            continue
+        a = addr + i
+        base = a - a % BEAT
+        entry = table.setdefault(base, [bytearray(BEAT), 0])
+        entry[0][a - base] = byte
+        entry[1] |= 1 << (a - base)
+
+
 class Case:
     def __init__(self, name, size, description, timeout=400000):
         self.name = name
@@ -185,21 +197,11 @@ class Case:
         exact = {}
         partial = {}
 
-        def put(table, addr, data, mask_bytes=None):
-            for i, byte in enumerate(data):
-                if mask_bytes is not None and not mask_bytes[i]:
-                    continue
-                a = addr + i
-                base = a - a % BEAT
-                entry = table.setdefault(base, [bytearray(BEAT), 0])
-                entry[0][a - base] = byte
-                entry[1] |= 1 << (a - base)
-
         for cell, index, addr, job, comp in self.block.records:
             if job is not None:
                 for base, data in job.outputs:
-                    put(partial if job.partial else exact, base, data)
-            put(exact, addr, comp.pack(), comp.byte_mask())
+                    put_bytes(partial if job.partial else exact, base, data)
+            put_bytes(exact, addr, comp.pack(), comp.byte_mask())
         return exact, partial
 
     def write_regions(self):
