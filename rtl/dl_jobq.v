@@ -525,15 +525,15 @@ module dl_jobq #(
   reg [`DL_CELL_W-1:0] seq_cell_reg;
   reg [`DL_JOB_W-1:0] seq_job_reg;
   reg [`DL_TURN_TILES_W-1:0] seq_ntiles_reg;
-  reg [8:0] seq_prb0_reg;
-  reg [8:0] seq_block0_reg;
+  reg [`DL_PRB_W-1:0] seq_prb0_reg;
+  reg [`DL_PRB_W-1:0] seq_block0_reg;
   reg [`DL_TURN_TILES_W-1:0] seq_nblocks_reg;
   reg [`DL_LLR_BYTES_W-1:0] seq_llr_bytes_reg;
   reg [`DL_LAYERS_W-1:0] seq_layers_reg;
   reg [`DL_QM_VEC_W-1:0] seq_qm_reg;
   reg [`DL_SYMBOLS_W-1:0] seq_symbols_reg;
   reg [`DL_STREAMS_W-1:0] seq_streams_reg;
-  reg [8:0] seq_prb_count_reg;
+  reg [`DL_PRB_W-1:0] seq_prb_count_reg;
   reg [AW-1:0] seq_llr_addr_reg;
   reg [`DL_STRIDE_W-1:0] seq_llr_stride_reg;
   reg [AW-1:0] seq_sinr_addr_reg;
@@ -551,14 +551,14 @@ module dl_jobq #(
   wire seq_killed = job_killed[seq_job_reg];
 
   // Tile position inside its channel block
-  wire [8:0] chblk_mask = (9'd1 << seq_chblk_reg) - 9'd1;
+  wire [`DL_PRB_W-1:0] chblk_mask = (9'd1 << seq_chblk_reg) - 9'd1;
   wire [`DL_PRB_W-1:0] seq_prb_next = seq_prb_reg + 9'd1;
   wire first_of_block = (seq_prb_reg & chblk_mask) == 9'd0;
   wire last_of_block = (seq_prb_next & chblk_mask) == 9'd0 || seq_prb_next == seq_prb_count_reg;
-  wire [8:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
-  wire [8:0] chblk_prbs = 9'd1 << seq_chblk_reg;
+  wire [`DL_PRB_W-1:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
+  wire [`DL_PRB_W-1:0] chblk_prbs = 9'd1 << seq_chblk_reg;
   wire [`DL_BLOCK_TILES_W-1:0] block_tiles = (prb_remaining < chblk_prbs) ? prb_remaining[2:0] : chblk_prbs[2:0];
-  wire [8:0] seq_block_remaining = seq_prb_count_reg - (seq_prb_reg & ~chblk_mask);
+  wire [`DL_PRB_W-1:0] seq_block_remaining = seq_prb_count_reg - (seq_prb_reg & ~chblk_mask);
   wire [`DL_BLOCK_TILES_W-1:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ? seq_block_remaining[2:0] :
       chblk_prbs[2:0];
 
@@ -693,7 +693,7 @@ module dl_jobq #(
   assign tile_taken_slot = seq_job_reg[0];
 
   // Turn scheduler and cycle charges
-  function [15:0] layer_mask;
+  function [`DL_LAYER_MASK_W-1:0] layer_mask;
     input [`DL_LAYERS_W-1:0] layers;
     begin
       layer_mask = (layers >= 5'd16) ? 16'hFFFF : ((16'd1 << layers) - 16'd1);

@@ -185,14 +185,14 @@ module dl_top #(
   wire irc_ready;
   wire rdd_valid;
   wire [1:0] rdd_dest;
-  wire [2:0] rdd_dest_index;
+  wire [`DL_DEST_INDEX_W-1:0] rdd_dest_index;
   wire [`DL_BEATS_W-1:0] rdd_beat;
   wire [`DL_DATA_W-1:0] rdd_data;
   wire [`DL_JOB_W-1:0] rdd_job;
   wire rds_valid;
   wire [`DL_JOB_W-1:0] rds_job;
   wire [1:0] rds_dest;
-  wire [2:0] rds_dest_index;
+  wire [`DL_DEST_INDEX_W-1:0] rds_dest_index;
   wire rds_error;
   wire [`DL_ADDR_W-1:0] rds_err_addr;
   wire rds_err_window;
@@ -219,7 +219,7 @@ module dl_top #(
   wire irc_valid;
   wire [`DL_ADDR_W-1:0] irc_addr;
   wire [`DL_BEATS_W-1:0] irc_beats;
-  wire [2:0] irc_dest_index;
+  wire [`DL_DEST_INDEX_W-1:0] irc_dest_index;
   wire [`DL_JOB_W-1:0] irc_job;
   wire [`DL_CELL_W-1:0] irc_cell;
   wire [`DL_ADDR_W-1:0] irc_win_base;
@@ -250,7 +250,7 @@ module dl_top #(
   // Channel block
   wire blk_ready;
   wire chan_h_rd;
-  wire [2:0] chan_h_entry;
+  wire [`DL_HENTRY_W-1:0] chan_h_entry;
   wire [5:0] chan_h_beat;
   wire hdone_valid;
   wire [`DL_HENTRY_W-1:0] hdone_hentry;
@@ -258,7 +258,7 @@ module dl_top #(
   wire [`DL_NCELLS-1:0] h_use_entry;
   wire lcf_valid;
   wire [`DL_SLOT_W-1:0] lcf_slot;
-  wire [4:0] lcf_col;
+  wire [`DL_COORD_W-1:0] lcf_col;
   wire [2*N_LAYERS*`DL_GZ_W-1:0] lcf_gcol;
   wire [`DL_RCP_W-1:0] lcf_rcp_m;
   wire [`DL_RCP_E_W-1:0] lcf_rcp_e;
@@ -274,7 +274,7 @@ module dl_top #(
   wire [`DL_RCP_E_W-1:0] scf_inv_sigma2_e;
   wire sinr_valid;
   wire [`DL_JOB_W-1:0] sinr_job;
-  wire [8:0] sinr_block;
+  wire [`DL_PRB_W-1:0] sinr_block;
   wire [255:0] sinr_data;
   wire mfh_wr_valid;
   wire [1:0] mfh_wr_bank;
@@ -293,14 +293,14 @@ module dl_top #(
   wire [1:0] mfb_done_bank;
   wire [`DL_JOB_W-1:0] mfb_done_job;
   wire [`DL_SLOT_W-1:0] mfb_done_slot;
-  wire [4:0] mfb_done_layers;
-  wire [31:0] mfb_done_qm;
-  wire [15:0] mfb_done_tp;
+  wire [`DL_LAYERS_W-1:0] mfb_done_layers;
+  wire [`DL_QM_VEC_W-1:0] mfb_done_qm;
+  wire [`DL_LAYER_MASK_W-1:0] mfb_done_tp;
   wire mfb_done_mode;
-  wire [4:0] mfb_done_cap;
-  wire [2:0] mfb_done_ntiles;
+  wire [`DL_CAP_W-1:0] mfb_done_cap;
+  wire [`DL_BLOCK_TILES_W-1:0] mfb_done_ntiles;
   // The block index of a bank commit has no reader here
-  wire [8:0] unused_mfb_done_block;
+  wire [`DL_PRB_W-1:0] unused_mfb_done_block;
   wire mfb_done_killed;
 
   // Matched filter
@@ -312,10 +312,10 @@ module dl_top #(
   wire [`DL_TAG_W-1:0] mre_tag;
   wire [`DL_RE_W-1:0] mre_re;
   wire mre_mode;
-  wire [15:0] mre_tp;
-  wire [31:0] mre_qm;
-  wire [4:0] mre_layers;
-  wire [4:0] mre_cap;
+  wire [`DL_LAYER_MASK_W-1:0] mre_tp;
+  wire [`DL_QM_VEC_W-1:0] mre_qm;
+  wire [`DL_LAYERS_W-1:0] mre_layers;
+  wire [`DL_CAP_W-1:0] mre_cap;
   wire mre_last_of_block;
   wire mre_last_of_tile;
   wire [2*N_LAYERS*`DL_Z_W-1:0] mre_z;
@@ -330,10 +330,10 @@ module dl_top #(
   wire [`DL_TAG_W-1:0] lre_tag;
   wire [`DL_RE_W-1:0] lre_re;
   wire lre_mode;
-  wire [15:0] lre_tp;
-  wire [31:0] lre_qm;
-  wire [4:0] lre_layers;
-  wire [4:0] lre_cap;
+  wire [`DL_LAYER_MASK_W-1:0] lre_tp;
+  wire [`DL_QM_VEC_W-1:0] lre_qm;
+  wire [`DL_LAYERS_W-1:0] lre_layers;
+  wire [`DL_CAP_W-1:0] lre_cap;
   wire lre_last_of_block;
   wire lre_last_of_tile;
   wire [N_LANES*`DL_Z_W-1:0] lre_z;
@@ -341,7 +341,7 @@ module dl_top #(
   wire [N_LANES*`DL_X_W-1:0] lre_x;
   wire lre_searched;
   wire lre_degraded;
-  wire [4:0] lre_iters;
+  wire [`DL_ITERS_W-1:0] lre_iters;
 
   // Soft output
   wire lre_ready;
