@@ -65,16 +65,31 @@ def main():
     parser.add_argument("--seed", default="delos-mimo-mutants")
     parser.add_argument("--test", nargs=2, action="append", metavar=("UNIT", "SUITE_ENTRY"), default=[],
                         help="suite entry expected to catch the unit's mutants")
+    parser.add_argument("--units", nargs="+", metavar="UNIT=COUNT", default=None,
+                        help="draw only these counts, to replace rows whose line is gone")
     args = parser.parse_args()
     tests = dict(args.test)
+    shares = SHARE if not args.units else {unit: int(count) for unit, count in
+                                           (item.split("=") for item in args.units)}
+
+    # Rows already in the table, so a later draw only adds new lines
+    taken = set()
+    last = 0
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line[:1].isdigit():
+                    fields = line.split("\t")
+                    last = max(last, int(fields[0]))
+                    taken.add("%s:%s" % (fields[2], fields[3]))
 
     seed_file = os.path.join("/tmp", "dl_mutant_seed")
     with open(seed_file, "wb") as handle:
         handle.write((args.seed * 4096).encode())
 
     rows = []
-    for unit, count in SHARE.items():
-        pool = candidates(unit)
+    for unit, count in shares.items():
+        pool = [place for place in candidates(unit) if place not in taken]
         if not pool:
             continue
         drawn = subprocess.run(["shuf", "-n", str(count), "--random-source=" + seed_file],
@@ -86,10 +101,7 @@ def main():
             new = mutate(old)
             rows.append((unit, rel, number, old.strip(), new.strip(), tests.get(unit, "top_full")))
 
-    start = 1
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            start += sum(1 for line in handle if line[:1].isdigit())
+    start = last + 1
     with open(TABLE, "a") as handle:
         if start == 1:
             handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n"
