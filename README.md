@@ -138,5 +138,5 @@ were named, and have not been run again.
 | Testbench limits | the host issues one register access at a time except in `write_read`, and bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Some test plan rows are still planned: a write-1-to-clear race, doorbells of two cells in successive cycles, partial strobes, and an abort that meets a draining job, an admitting job and a fetch at once. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. |
-| CI time | `.ci/run` took 24.5 minutes on 8 cores while other long simulations shared the machine, against an aim of 10 minutes. `make test` took about 13 minutes of it (the short performance cases 6) and `make mutants` about 9. |
+| CI time | `.ci/run` took 23.3 minutes on 8 cores while other long simulations shared the machine, against an aim of 10 minutes. `make test` took about 11 minutes of it (the short performance cases 5.5) and `make mutants` 9. |
 | No coverage or formal targets | not built yet. |
