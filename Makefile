@@ -1,6 +1,7 @@
 # Delos-MIMO build targets
 BUILD ?= build
 PYTHON ?= python3
+TEST_JOBS ?= 3
 export TMPDIR := /tmp
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
@@ -22,7 +23,7 @@ lint-reduced:
 	$(SLANG) -f rtl/dl_reduced.f --top dl_top_reduced
 
 test:
-	$(PYTHON) dv/run_suite.py --build $(BUILD)
+	$(PYTHON) dv/run_suite.py --build $(BUILD) --jobs $(TEST_JOBS)
 
 elab: elab-full elab-reduced
 

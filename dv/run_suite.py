@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Runs every entry of dv/suite.txt and prints one closing line for the whole suite."""
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -46,19 +48,26 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default=None, help="regular expression on entry names")
     parser.add_argument("--suite", default=os.path.join(ROOT, "dv", "suite.txt"))
+    parser.add_argument("--jobs", type=int, default=1, help="entries run side by side")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"), 2)}
 
-    passed = failed = 0
-    regressions = []
-    for name, timeout, command in read_table(args.suite, 3):
-        if args.only and not re.search(args.only, name):
-            continue
+    entries = [row for row in read_table(args.suite, 3) if not args.only or re.search(args.only, row[0])]
+    # An entry that reuses the build folder of an earlier entry waits for it
+    order = [row[0] for row in entries]
+    after = {name: [other for other in re.findall(r"\$BUILD_DIR/\.\./(\w+)", command)
+                    if other in order[:order.index(name)]]
+             for name, _, command in entries}
+    done = {name: threading.Event() for name in order}
+
+    def run(entry):
+        name, timeout, command = entry
+        for other in after[name]:
+            done[other].wait()
         env = dict(os.environ, BUILD_DIR=os.path.join(build, name))
-        log_path = os.path.join(build, "logs", name + ".log")
         start = time.time()
         try:
             result = subprocess.run(command, shell=True, cwd=ROOT, env=env, timeout=int(timeout),
@@ -69,32 +78,40 @@ def main():
                 else (expired.stdout or "")
             output += "\nsuite: wall-clock time-out after %s s\n" % timeout
             code = -1
-        with open(log_path, "w") as log:
+        done[name].set()
+        with open(os.path.join(build, "logs", name + ".log"), "w") as log:
             log.write(output)
+        return output, code, time.time() - start
 
-        counts = parse_counts(output)
-        ok = code == 0 and counts is not None and counts[1] == 0 and counts[0] > 0
-        if counts is None:
-            counts = (0, 1)
-        elif not ok and counts[1] == 0:
-            counts = (counts[0], 1)
-        passed += counts[0]
-        failed += counts[1]
+    passed = failed = 0
+    regressions = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [(entry[0], pool.submit(run, entry)) for entry in entries]
+        for name, future in futures:
+            output, code, seconds = future.result()
+            counts = parse_counts(output)
+            ok = code == 0 and counts is not None and counts[1] == 0 and counts[0] > 0
+            if counts is None:
+                counts = (0, 1)
+            elif not ok and counts[1] == 0:
+                counts = (counts[0], 1)
+            passed += counts[0]
+            failed += counts[1]
 
-        failing = ["%s/%s" % (name, case.split("/")[-1]) for case in FAILED_CASE.findall(output)]
-        if ok:
-            verdict = "PASS"
-        elif name in known:
-            verdict = "FAIL (known issue: %s)" % known[name]
-        elif failing and len(failing) == counts[1] and all(item in known for item in failing):
-            verdict = "FAIL (known issues: %s)" % ", ".join(failing)
-        else:
-            verdict = "FAIL"
-            regressions.append(name)
-        print("%-28s %-6s %4d passed %4d failed  %5.0f s  %s" % (name, verdict.split()[0], counts[0], counts[1],
-                                                               time.time() - start, verdict[5:]), flush=True)
-        if verdict == "FAIL":
-            print("\n".join("    " + line for line in output.splitlines()[-15:]))
+            failing = ["%s/%s" % (name, case.split("/")[-1]) for case in FAILED_CASE.findall(output)]
+            if ok:
+                verdict = "PASS"
+            elif name in known:
+                verdict = "FAIL (known issue: %s)" % known[name]
+            elif failing and len(failing) == counts[1] and all(item in known for item in failing):
+                verdict = "FAIL (known issues: %s)" % ", ".join(failing)
+            else:
+                verdict = "FAIL"
+                regressions.append(name)
+            print("%-28s %-6s %4d passed %4d failed  %5.0f s  %s" % (name, verdict.split()[0], counts[0],
+                                                                   counts[1], seconds, verdict[5:]), flush=True)
+            if verdict == "FAIL":
+                print("\n".join("    " + line for line in output.splitlines()[-15:]))
 
     if regressions:
         print("unexpected failures: " + ", ".join(regressions))
