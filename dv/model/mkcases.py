@@ -475,8 +475,9 @@ README = '''# Test cases
 
 The folders whose case.txt names `generator=dv/model/mkcases.py` are %s
 (`python3 dv/model/mkcases.py`) and must not be edited by hand. The error, abort, deadline,
-interrupt, ring and reset cases are written the same way by dv/model/mkerrors.py, and
-sched_counters and singular_flag by dv/tb/jobq_cases.py. The `tb_*` folders are written by
+interrupt, ring and reset cases are written the same way by dv/model/mkerrors.py, the cases
+whose host actions are timed against the block by dv/model/mktiming.py, and sched_counters
+and singular_flag by dv/tb/jobq_cases.py. The `tb_*` folders are written by
 dv/tb/tb_cases.py (`python3 dv/tb/tb_cases.py`), with expected register values taken from the
 interface specification. Each case.txt names its generator. The files follow the test case
 format of the verification environment:

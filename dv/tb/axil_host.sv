@@ -28,6 +28,10 @@ module axil_host (
   int unsigned stall_limit = 20000;
   int unsigned error_count = 0;
 
+  // Race cases set these: no channel skew, ready always high, and the strobes of the next writes
+  bit fixed_timing = 0;
+  logic [3:0] strobe = 4'hF;
+
   initial begin
     void'($value$plusargs("HOST_READY_PCT=%d", ready_percent));
     awaddr  = '0;
@@ -67,8 +71,8 @@ module axil_host (
     int unsigned cycles;
     bit aw_done;
     bit w_done;
-    aw_delay = chance(50) ? 0 : $urandom_range(3, 0);
-    w_delay  = chance(50) ? 0 : $urandom_range(3, 0);
+    aw_delay = (fixed_timing || chance(50)) ? 0 : $urandom_range(3, 0);
+    w_delay  = (fixed_timing || chance(50)) ? 0 : $urandom_range(3, 0);
     aw_done  = 0;
     w_done   = 0;
     cycles   = 0;
@@ -81,7 +85,7 @@ module axil_host (
       end
       if (!w_done && !wvalid && cycles >= w_delay) begin
         wdata  <= data;
-        wstrb  <= 4'hF;
+        wstrb  <= strobe;
         wvalid <= 1'b1;
       end
       @(posedge clk);
@@ -107,7 +111,7 @@ module axil_host (
     end
     cycles = 0;
     forever begin
-      bready <= chance(ready_percent);
+      bready <= fixed_timing || chance(ready_percent);
       @(posedge clk);
       if (!rst_n) begin
         drop_bus();
@@ -152,7 +156,7 @@ module axil_host (
     end
     cycles = 0;
     forever begin
-      rready <= chance(ready_percent);
+      rready <= fixed_timing || chance(ready_percent);
       @(posedge clk);
       if (!rst_n) begin
         drop_bus();

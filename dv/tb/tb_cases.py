@@ -460,6 +460,93 @@ def cring_fail_abort(size):
     return case
 
 
+STROBES = (0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x7, 0xE)
+
+
+def reg_strobes(size):
+    """Writes with any strobe pattern but 4'b1111 change nothing and are answered OKAY."""
+    case = Folder('tb_reg_strobe', size, 'partial write strobes on every register class change nothing')
+    case.host('timeout 300000')
+
+    def partial(addr, data, old):
+        for strobe in STROBES:
+            case.host('write_strobe %03X %08X %X' % (addr, data, strobe))
+        case.read(addr, old)
+
+    # global control and read-only registers
+    partial(0x008, 1, 0)
+    partial(0x000, 0, 0x444C4D31)
+    c = 5
+    partial(reg(c, STATUS), 0xF, 0)
+    partial(reg(c, CNT_JOBS), 0xF, 0)
+
+    # plain read-write registers, each first written whole
+    for offset, whole, other in ((WEIGHT, 3, 8), (DEADLINE, 0x12345678, 0xEDCBA987), (COALESCE, 0x00010203, 0xFFFFFFFF),
+                                 (IRQ_ENABLE, 5, 2)):
+        case.write(reg(c, offset), whole)
+        partial(reg(c, offset), other, whole)
+    case.host('write_strobe %03X %08X F' % (reg(c, DEADLINE), 0x0BADCAFE))
+    case.read(reg(c, DEADLINE), 0x0BADCAFE)
+
+    # locked context while unlocked, ring sizes and their index clearing
+    for offset, whole, other, back in ((WIN_BASE_LO, 0x12345640, 0xFFFFFFC0, 0x12345640),
+                                       (WIN_BASE_HI, 0x12, 0xFF, 0x12),
+                                       (WIN_LIMIT_LO, 0x2345673F, 0xFFFFFFFF, 0x2345673F),
+                                       (WIN_LIMIT_HI, 0x34, 0xFF, 0x34),
+                                       (DRING_BASE_LO, 0x45678900, 0xFFFFFFC0, 0x45678900),
+                                       (DRING_BASE_HI, 0x56, 0xFF, 0x56),
+                                       (CRING_BASE_LO, 0x678901E0, 0xFFFFFFE0, 0x678901E0),
+                                       (CRING_BASE_HI, 0x78, 0xFF, 0x78)):
+        case.write(reg(c, offset), whole)
+        partial(reg(c, offset), other, back)
+    case.write(reg(c, DRING_SIZE), 8)
+    case.write(reg(c, DRING_PROD), 3)
+    partial(reg(c, DRING_SIZE), 16, 8)
+    case.read(reg(c, DRING_PROD), 3)
+    partial(reg(c, DRING_PROD), 5, 3)
+    case.write(reg(c, CRING_SIZE), 4)
+    case.write(reg(c, CRING_CONS), 6)
+    partial(reg(c, CRING_SIZE), 32, 4)
+    case.read(reg(c, CRING_CONS), 6)
+    partial(reg(c, CRING_CONS), 1, 6)
+
+    # control: neither enable nor abort takes effect
+    partial(reg(c, CTRL), 1, 0)
+    partial(reg(c, CTRL), 4, 0)
+    case.read(reg(c, STATUS), 0)
+
+    # a partial doorbell posts nothing, and a partial W1C leaves the bit set
+    cell = 4
+    win_base, win_limit = 0x40000000, 0x4003FFFF
+    dring, cring = 0x40000000, 0x40001000
+    case.windows.append((cell, win_base, win_limit))
+    case.regions.append((cring, cring + 4 * 32 - 1))
+    case.put(dring, descriptor(cell=2, slot=0x41, tag=0xC4000001, iq=0x40010000, h=0x40020000, noise=0x40021000,
+                               llr=0x40022000, sinr=0x40021040))
+    record, mask = completion(1, 0x01, cell, 0xC4000001, 0x41, dring)
+    case.want(cring, record, mask)
+    program_cell(case, cell, win_base, win_limit, dring, 4, cring, 4)
+    case.write(0x008, 1)
+    partial(reg(cell, DRING_PROD), 1, 0)
+    case.host('wait 3000')
+    case.read(reg(cell, DRING_CONS), 0)
+    case.read(reg(cell, CRING_PROD), 0)
+    case.read(reg(cell, STATUS), 0)
+    case.host('doorbell %d 1' % cell)
+    case.host('poll %03X 00000001 FFFFFFFF 100000' % reg(cell, CRING_PROD))
+    case.host('wait 4')
+    case.read(reg(cell, IRQ_STATUS), 1)
+    partial(reg(cell, IRQ_STATUS), 1, 1)
+    case.read(0x010, 1 << cell)
+    partial(reg(cell, CRING_CONS), 1, 0)
+    case.write(reg(cell, CRING_CONS), 1)
+    case.write(reg(cell, IRQ_STATUS), 1)
+    case.read(reg(cell, IRQ_STATUS), 0)
+    case.read(reg(cell, DRING_CONS), 1)
+    case.read(reg(cell, CNT_JOBS), 1)
+    return case
+
+
 def main():
     root = sys.argv[1] if len(sys.argv) > 1 else os.path.join(os.path.dirname(__file__), '..', 'tests', 'cases')
     cases = [
@@ -470,6 +557,7 @@ def main():
         bad_descriptors('any'),
         reset_midtraffic('any'),
         cring_fail_abort('any'),
+        reg_strobes('any'),
     ]
     for case in cases:
         case.save(root)

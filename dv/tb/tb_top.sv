@@ -970,6 +970,8 @@ module tb_top;
     else understood = 0;
   endtask
 
+`include "dv/tb/tb_races.sv"
+
   task automatic run_host();
     int fd;
     string line;
@@ -1086,7 +1088,11 @@ module tb_top;
           perf_action(tokens, understood);
           if (!understood) error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
-        default: error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        default: begin
+          bit understood;
+          race_action(tokens, understood);
+          if (!understood) error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
       endcase
     end
     $fclose(fd);

@@ -27,4 +27,30 @@ verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   "$ROOT"/rtl/dl_chan*.v "$ROOT/rtl/dl_recip.v" "$ROOT/rtl/ram/dl_ram_1r1w.v" \
   > "$OUT/build.log" 2>&1 || { tail -30 "$OUT/build.log"; echo "BUILD FAILED"; echo "0 passed, 1 failed"; exit 2; }
 
-"$OUT/obj/tb_dl_chan" ${PLUSARGS:-} +verilator+rand+reset+2 +verilator+seed+"$SEED" +vectors="$OUT/vectors.txt"
+status=0
+"$OUT/obj/tb_dl_chan" ${PLUSARGS:-} +verilator+rand+reset+2 +verilator+seed+"$SEED" +vectors="$OUT/vectors.txt" \
+  | tee "$OUT/run.log" || status=$?
+counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$OUT/run.log" | tail -n 1 || true)
+passed=${counts%% passed*}
+failed=$(sed -E 's/.* ([0-9]+) failed/\1/' <<<"$counts")
+if [ -z "$counts" ]; then
+  passed=0
+  failed=1
+fi
+
+# dl_chan must take at most 480 cycles per 32x16 block back to back
+if [ "$SIZE" = full ]; then
+  max=$(sed -n -E 's/^cycles per 32x16 block back to back: mean [0-9]+, max ([0-9]+) over [0-9]+ intervals$/\1/p' "$OUT/run.log")
+  if [ -z "$max" ]; then
+    echo "FAIL cycles per block: no back-to-back figure printed"
+    failed=$((failed + 1))
+  elif [ "$max" -gt 480 ]; then
+    echo "FAIL cycles per block: max $max above the limit of 480"
+    failed=$((failed + 1))
+  else
+    echo "PASS cycles per block: max $max, limit 480"
+    passed=$((passed + 1))
+  fi
+fi
+echo "$passed passed, $failed failed"
+[ "$status" -eq 0 ] && [ "$failed" -eq 0 ]

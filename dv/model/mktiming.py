@@ -1,0 +1,343 @@
+#!/usr/bin/env python3
+"""Write the case folders of dv/tests/cases whose host actions are timed against the block:
+aborts at a chosen job state, register races, resets under traffic and interleaved cells."""
+
+import argparse
+import os
+import sys
+
+sys.path.append(os.path.dirname(os.path.abspath(__file__)))
+
+from dlmodel import gen, tlm  # noqa: E402
+from dlmodel.case import Block  # noqa: E402
+from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
+from mkerrors import ROOT, ErrorCase, aborted, format_extra, tiny_job  # noqa: E402
+
+MIB = 1 << 20
+THIS = 'dv/model/mktiming.py'
+
+BUILDERS = {}
+
+# every register of a cell with its reset value
+CELL_RESET = {
+    tlm.C_CTRL: 0, tlm.C_STATUS: 0, tlm.C_WIN_BASE_LO: 0, tlm.C_WIN_BASE_HI: 0, tlm.C_WIN_LIMIT_LO: 0x3F,
+    tlm.C_WIN_LIMIT_HI: 0, tlm.C_WEIGHT: 1, tlm.C_DEADLINE: 0, tlm.C_DRING_BASE_LO: 0, tlm.C_DRING_BASE_HI: 0,
+    tlm.C_DRING_SIZE: 2, tlm.C_DRING_PROD: 0, tlm.C_DRING_CONS: 0, tlm.C_CRING_BASE_LO: 0,
+    tlm.C_CRING_BASE_HI: 0, tlm.C_CRING_SIZE: 2, tlm.C_CRING_PROD: 0, tlm.C_CRING_CONS: 0, tlm.C_IRQ_STATUS: 0,
+    tlm.C_IRQ_ENABLE: 0, tlm.C_COALESCE: 0, tlm.C_ERR_CODE: 0, tlm.C_ERR_ADDR_LO: 0, tlm.C_ERR_ADDR_HI: 0,
+    tlm.C_CNT_CYCLES: 0, tlm.C_CNT_ITERS: 0, tlm.C_CNT_DEGRADED: 0, tlm.C_CNT_DLMISS: 0, tlm.C_CNT_JOBS: 0,
+}
+PARAMS = {'full': 0x00041020, 'reduced': 0x00010410}
+
+
+def builder(fn):
+    BUILDERS[fn.__name__] = fn
+    return fn
+
+
+def format_timed(a):
+    kind = a[0]
+    if kind in ('first_reads', 'w1c_race', 'abort_at', 'doorbells'):
+        return ' '.join([kind] + [str(v) for v in a[1:]])
+    if kind == 'write_strobe':
+        return 'write_strobe %03X %08X %X' % a[1:]
+    return format_extra(a)
+
+
+class TimedCase(ErrorCase):
+    def __init__(self, name, size, description, timeout=400000):
+        super().__init__(name, size, description, timeout, generator=THIS)
+        self.format_host_action = format_timed
+
+    def model_doorbell(self, cell, prod=None):
+        """The doorbell as the model sees it, when a timed action writes it in the block."""
+        cs = self.cells[cell]
+        prod = cs.prod if prod is None else prod
+        self.block.write(cell_reg(cell, tlm.C_DRING_PROD), prod)
+
+    def take(self, cell):
+        """Consume completions by polling, for phases where irq follows another IRQ_STATUS bit."""
+        prod = self.block.read(cell_reg(cell, tlm.C_CRING_PROD))
+        self.poll(cell_reg(cell, tlm.C_CRING_PROD), prod)
+        self.write(cell_reg(cell, tlm.C_CRING_CONS), prod)
+        self.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+
+
+def mid_job(seed, prb_count=4, symbols=4, qm=(3, 2, 3, 1), snr_db=6):
+    return gen.make_job(seed, streams=16, layers=4, qm=list(qm), prb_count=prb_count, symbols=symbols, snr_db=snr_db)
+
+
+# Aborts with jobs draining, admitting and fetched
+
+# The register port takes a write every 3 cycles at best, so a doorbell written right after
+# the abort takes effect 3 cycles after it.
+PORT_GAP = 3
+
+
+def long_job(seed, prb_count=8):
+    """16x4 256QAM at 2 dB and 12 symbols, so the last tiles search long after every IQ read is issued."""
+    return gen.make_job(seed, streams=16, layers=4, qm=[3] * 4, prb_count=prb_count, symbols=12, snr_db=2)
+
+
+@builder
+def abort_in_flight():
+    c = TimedCase('abort_in_flight', 'reduced', 'cell 0 aborted twice while cells 1 to 3 run, each time with a '
+                  'doorbell in the next register write: with job 10 draining, job 11 being admitted and 12 to 17 '
+                  'posted, and after re-enable with job 18 draining and the fetch of 19 open')
+    cs = c.add_cell(0, 0x20_0000_0000, 8 * MIB, dring_size=32, cring_size=32)
+    for cell in (1, 2, 3):
+        c.add_cell(cell, 0x20_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+
+    # entries 0 to 9 fail the cell check, so the ring reaches entry 10 without data traffic
+    for i in range(10):
+        c.write_descriptor(0, Descriptor(cell=5, slot=200 + i, tag=0xA10A0000 + i))
+    kinds = {10: 'long', 11: 'long', 18: 'long', 19: 'mid', 21: 'mid'}
+    for i in range(10, 22):
+        kind = kinds.get(i, 'tiny')
+        jd = long_job(800 + i) if kind == 'long' else mid_job(800 + i) if kind == 'mid' else tiny_job(800 + i)
+        c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=200 + i, tag=0xA10A0000 + i)
+    for cell in (1, 2, 3):
+        for i in range(2):
+            c.add_job(cell, mid_job(820 + 2 * cell + i, prb_count=8), mode=1, cap=16, budget=10 ** 6,
+                      slot=220 + cell, tag=0xA10B0000 + 16 * cell + i)
+    c.start()
+
+    c.doorbell(0, 10)
+    c.service(0, 10)
+
+    # The model runs every job at its doorbell, so the aborts are written into the script only,
+    # and the model's cell is disabled before the doorbell that follows them.
+    c.doorbell(0, 18)
+    for cell in (1, 2, 3):
+        c.doorbell(cell, 1)
+    c.act('abort_at', 0, 19, PORT_GAP, 200000, '10:draining', '11:admitting')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.model_doorbell(0, 19)
+    c.service(0, 8)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.wait(500)
+    for off, value in ((tlm.C_CTRL, 0), (tlm.C_STATUS, 0), (tlm.C_DRING_CONS, 18), (tlm.C_DRING_PROD, 19),
+                       (tlm.C_CRING_PROD, 18)):
+        c.expect(cell_reg(0, off), value)
+
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 21)
+    for cell in (1, 2, 3):
+        c.doorbell(cell, 2)
+    c.act('abort_at', 0, 22, PORT_GAP, 200000, '18:draining', '19:fetch_open')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.model_doorbell(0, 22)
+    c.service(0, 3)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.wait(500)
+    for off, value in ((tlm.C_CTRL, 0), (tlm.C_STATUS, 0), (tlm.C_DRING_CONS, 21), (tlm.C_DRING_PROD, 22),
+                       (tlm.C_CRING_PROD, 21)):
+        c.expect(cell_reg(0, off), value)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 1)
+    for cell in (1, 2, 3):
+        c.service(cell, 2)
+
+    for index in range(10, 21):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        daddr = cs.dring_base + BEAT * index
+        if index in (10, 11, 18):
+            c.replace(pos, aborted(comp, daddr))
+        elif index == 19:
+            # fetched after the abort, so never started: nothing written and no counts
+            c.replace(pos, tlm.Completion(tlm.ST_ABORTED, 0, comp.tag, comp.slot, tlm.E_ABORT_READ, daddr), job=None)
+        else:
+            c.replace(pos, tlm.Completion(tlm.ST_ABORTED, 0, 0, 0, tlm.E_ABORT_UNREAD, daddr), job=None)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# W1C against the event that sets the bit
+
+DEADLINE_RACE = 700
+
+
+@builder
+def w1c_race():
+    c = TimedCase('w1c_race', 'reduced', 'W1C of IRQ_STATUS[2] aimed 2 cycles before to 2 cycles after a deadline '
+                  'miss, and of IRQ_STATUS[0] 1 cycle before to 1 cycle after a coalescing timer; the bit must '
+                  'stay set unless the write comes later')
+    c.add_cell(0, 0x21_0000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    offsets = ['calibrate', -2, -1, 0, 1, 2]
+    for i in range(len(offsets)):
+        c.add_job(0, mid_job(840 + i, prb_count=3, symbols=4, snr_db=4), mode=1, cap=16, budget=10 ** 6,
+                  deadline=DEADLINE_RACE, slot=240 + i, tag=0xD1C00000 + i)
+    timer_offsets = ['calibrate', -1, 0, 1]
+    for i in range(len(timer_offsets)):
+        c.write_descriptor(0, Descriptor(cell=6, slot=250 + i, tag=0xD1C10000 + i))
+    c.start()
+    c.act('memlat', 20, 20)
+
+    # deadline misses, irq on IRQ_STATUS[2] alone
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 4)
+    prod = 0
+    for offset in offsets:
+        prod += 1
+        c.act('w1c_race', 0, 2, prod, offset)
+        c.model_doorbell(0, prod)
+        c.take(0)
+    for index in range(len(offsets)):
+        c.record_at(0, index)[1][4].flags |= 1
+
+    # coalescing timer with count 2, so one completion waits for the timer
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 1)
+    c.write(cell_reg(0, tlm.C_COALESCE), 300 << 8 | 2)
+    for offset in timer_offsets:
+        prod += 1
+        c.act('w1c_race', 0, 0, prod, offset)
+        c.model_doorbell(0, prod)
+        c.take(0)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0)
+    c.check_counters()
+    c.read_dlmiss({0: len(offsets)})
+    return c
+
+
+# Doorbells back to back
+
+@builder
+def doorbells_back_to_back():
+    c = TimedCase('doorbells_back_to_back', 'reduced', 'six doorbells of cell 0 in successive register writes, '
+                  'then doorbells of cells 1 to 7 in successive writes, each as soon as the register port takes it')
+    for cell in range(8):
+        c.add_cell(cell, 0x22_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+    for i in range(6):
+        c.add_job(0, mid_job(860 + i, prb_count=1, symbols=2, snr_db=12), mode=i & 1, cap=8, budget=10 ** 6,
+                  slot=260 + i, tag=0xDB000000 + i)
+    for cell in range(1, 8):
+        c.add_job(cell, mid_job(870 + cell, prb_count=2, symbols=2, snr_db=12), mode=1, cap=8, budget=10 ** 6,
+                  slot=270 + cell, tag=0xDB100000 + cell)
+    c.start()
+    c.act('doorbells', PORT_GAP, *[v for prod in range(1, 7) for v in (0, prod)])
+    for prod in range(1, 7):
+        c.model_doorbell(0, prod)
+    c.act('doorbells', PORT_GAP, *[v for cell in range(1, 8) for v in (cell, 1)])
+    for cell in range(1, 8):
+        c.model_doorbell(cell, 1)
+    c.service(0, 6)
+    for cell in range(1, 8):
+        c.service(cell, 1)
+    c.check_counters()
+    return c
+
+
+# Reset with every cell busy
+
+@builder
+def reset_all_busy():
+    c = TimedCase('reset_all_busy', 'reduced', 'reset of the block and the memory while all eight cells run jobs; '
+                  'every register then reads its reset value, and a new job in cell 3 is bit-exact, its reads '
+                  'following the first doorbell')
+    for cell in range(8):
+        c.add_cell(cell, 0x23_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+    lost = []
+    for cell in range(8):
+        lost.append(c.add_job(cell, mid_job(880 + cell, prb_count=6, symbols=4, snr_db=6), mode=cell & 1, cap=16,
+                              budget=10 ** 6, slot=280 + cell, tag=0x4E500000 + cell))
+    after = c.add_job(3, mid_job(890, prb_count=3, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                      slot=290, tag=0x4E510000)
+    c.start()
+    for desc in lost:
+        job = tlm.run_job(desc, c.mem, 4)
+        c.extra_partial += job.outputs
+        c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(desc)]
+    for cell in range(8):
+        c.act('doorbell', cell, 1)
+    c.wait(2500)
+    for cell in range(8):
+        c.expect(cell_reg(cell, tlm.C_STATUS), 1, 1)
+    c.act('reset', 3)
+
+    c.block = Block(c.mem, **c.params)
+    c.read(tlm.R_ID)
+    c.expect(tlm.R_PARAMS, PARAMS[c.size])
+    c.read(tlm.R_CTRL)
+    c.read(tlm.R_STATUS)
+    c.read(tlm.R_IRQ_SUMMARY)
+    for cell in range(8):
+        for off, value in sorted(CELL_RESET.items()):
+            c.expect(cell_reg(cell, off), value)
+
+    # descriptor 1 of cell 3 becomes entry 0 of a ring one entry further on
+    cs = c.cells[3]
+    cs.dring_base += BEAT
+    c.program(cs)
+    c.write(tlm.R_CTRL, 1)
+    c.doorbell(3, 1)
+    c.act('first_reads', 3, 2500)
+    c.service(3, 1)
+    c.check_counters()
+    assert after.tag == c.block.records[-1][4].tag
+    return c
+
+
+# Cells interleaved with long searches
+
+def interleave_case(name, size, streams, layers, prb_count, symbols):
+    c = TimedCase(name, size, 'four cells of %dx%d 256QAM las jobs at 2 dB in 1-PRB blocks, cap 16, rung together '
+                  'so that their turns interleave while REs of earlier blocks still search' % (streams, layers))
+    for cell in range(4):
+        c.add_cell(cell, 0x24_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+    for cell in range(4):
+        for i in range(2):
+            jd = gen.make_job(900 + 10 * cell + i, streams=streams, layers=layers, qm=[3] * layers,
+                              prb_count=prb_count, symbols=symbols, snr_db=2)
+            c.add_job(cell, jd, mode=1, cap=16, budget=10 ** 6, slot=300 + cell, tag=0x51070000 + 16 * cell + i)
+    c.start()
+    c.act('doorbells', PORT_GAP, *[v for cell in range(4) for v in (cell, 2)])
+    for cell in range(4):
+        c.model_doorbell(cell, 2)
+    for cell in range(4):
+        c.service(cell, 2)
+    c.check_counters()
+    return c
+
+
+@builder
+def block_slot_interleave():
+    return interleave_case('block_slot_interleave', 'reduced', 16, 4, 12, 4)
+
+
+@builder
+def block_slot_interleave_full():
+    return interleave_case('block_slot_interleave_full', 'full', 32, 16, 2, 2)
+
+
+# 8-PRB 32x16 job
+
+@builder
+def smoke_32x16_8prb():
+    c = TimedCase('smoke_32x16_8prb', 'full', 'las, 32x16, 8 PRB, 4 symbols, QPSK to 256QAM per layer at 12 dB')
+    c.add_cell(0, 0x25_0000_0000, 4 * MIB)
+    jd = gen.make_job(910, streams=32, layers=16, qm=[2, 2, 2, 2, 1, 1, 1, 1, 0, 0, 0, 0, 3, 3, 3, 3], prb_count=8,
+                      symbols=4, snr_db=12)
+    c.add_job(0, jd, mode=1, cap=16, budget=400000, prb_start=40, slot=9, tag=0x5E0C0001)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 1)
+    c.check_counters()
+    return c
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument('--out', default=ROOT, help='folder to write the cases into')
+    parser.add_argument('names', nargs='*', help='cases to write (default: all)')
+    args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+    for name in args.names or list(BUILDERS):
+        case = BUILDERS[name]()
+        case.write_folder(out)
+        print('%-28s %s' % (name, case.description))
+
+
+if __name__ == '__main__':
+    main()

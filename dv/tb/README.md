@@ -41,6 +41,7 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `tb_top.sv` | clock (333 MHz), reset, `dl_top`, case runner, window monitor, watchdog |
 | `axi_mem.sv` | sparse AXI4 memory with random latency, backpressure and error injection |
 | `axil_host.sv` | AXI4-Lite write and read tasks with random channel skew and ready gaps |
+| `tb_races.sv` | host actions timed against the block (strobes, aimed W1C writes, aborts at a job state), included in `tb_top.sv` |
 | `axi_checker.sv` | protocol assertions, bound into `dl_top` |
 | `checkers/` | assertions on internal streams, bound into the units |
 | `tb_cases.py` | writes the directed `tb_*` case folders |
@@ -98,6 +99,11 @@ must hold no open transaction when the reset starts.
 | `reset N` | block and memory reset for N cycles |
 | `reset_block N` | block-only reset for N cycles with the memory running |
 | `timeout N` | cycle watchdog |
+| `write_strobe ADDR DATA STRB` | register write with the given `WSTRB` (hex), checks an OKAY response |
+| `doorbells GAP CELL PROD ...` | DRING_PROD writes with no channel skew and no ready gaps of the host, each of which must take effect at most GAP cycles after the one before |
+| `w1c_race CELL BIT PROD OFFSET` | rings the doorbell and writes 1 to IRQ_STATUS[BIT] OFFSET cycles after the edge of the event that sets it (a deadline miss for bit 2, the coalescing timer after the next completion for bit 0), then checks that the bit stays set unless the write came later; `calibrate` in place of OFFSET measures the event's delay from `irq` first |
+| `abort_at CELL PROD GAP LIMIT INDEX:STATE ...` | waits until the descriptor at each ring INDEX is in its STATE, then writes CTRL.abort and at once a doorbell PROD that must take effect at most GAP cycles after the abort; STATE is `fetch_open` (its read issued, no data yet), `fetched`, `admitting` (some of its IQ requested) or `draining` (every IQ byte requested, no completion) |
+| `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
 
 ## Plusargs
 
