@@ -96,19 +96,23 @@ Function
      - passing
    * - top_smoke_16x4
      - The 16x4 example job completes with status 0 and bit-exact LLRs and
-       SINR, in the full and the reduced build. Top case las_mixed_qm_reduced
-       runs a 16x4 las job bit-exact in the reduced build, and pytest
-       ``test_reduced_cases_hold_at_full_size`` shows its expected values also
-       hold at full size. The example job of the specification and the
-       full-build run are still planned.
+       SINR, in the full and the reduced build. Top case example_16x4 runs the
+       example job of the interface specification (cell 5, PRBs 100 to 109, 14
+       symbols, the documented descriptor words W0 to W3, buffer addresses and
+       llr_stride 13,440) in both builds. Its generator checks the descriptor
+       words and padded extents against the specification and that the model
+       gives the same expected values at both sizes. Top case
+       las_mixed_qm_reduced runs another 16x4 las job.
      - top
-     - planned
+     - passing
    * - top_smoke_32x16
      - A 32x16 las job of 8 PRBs completes bit-exact in the full build. Top
-       cases las_mixed_qm and edge_clamp run 32x16 las jobs of 2 PRBs
-       bit-exact. The 8-PRB job is still planned.
+       case smoke_32x16_8prb runs 8 PRBs of 4 symbols from PRB 40, with the
+       layer modulations of the capacity example (64QAM, 16QAM, QPSK and 256QAM
+       in groups of four) at 12 dB. Top cases las_mixed_qm and edge_clamp run
+       32x16 las jobs of 2 PRBs.
      - top
-     - planned
+     - passing
    * - top_mmse_mode
      - mode=mmse jobs report 0 iterations and 0 degraded REs and match the
        model. Run as top cases mmse (24x12, full) and mmse_reduced (12x4), with
@@ -124,9 +128,12 @@ Function
      - passing
    * - top_random_jobs
      - Random valid jobs on eight cells on fixed seeds, bit-exact, with each
-       descriptor completed exactly once and each LLR byte written once.
+       descriptor completed exactly once and each LLR byte written once. The
+       random-traffic cases of top_random_traffic below do this on eight cells,
+       with invalid descriptors, errors and aborts mixed in, and the testbench
+       fails any byte written twice.
      - top
-     - planned
+     - passing
    * - top_determinism
      - A job's LLRs are bit-identical whether it runs alone or beside seven
        busy cells. Pytest ``test_tlm.py::test_determinism_alone_or_shared``
@@ -140,11 +147,12 @@ Function
      - passing
    * - top_ring_wrap
      - Rings of 2 and 1024 entries wrap correctly through the modulo 2*size
-       indices. Top case cring_full wraps a 2-entry completion ring, and
-       tb_reg_reset_full and tb_reg_reset_reduced check that index bits above
-       2*size-1 are dropped. Wrapping a 1024-entry ring is still planned.
+       indices. Top case cring_full wraps a 2-entry completion ring,
+       ring_wrap_1024 wraps 1024-entry descriptor and completion rings (see the
+       row of the same name below), and tb_reg_reset_full and
+       tb_reg_reset_reduced check that index bits above 2*size-1 are dropped.
      - top
-     - planned
+     - passing
 
 Corner cases of the requirements
 ================================
@@ -360,10 +368,15 @@ finding's number.
    * - top_block_slot_interleave
      - R1. Several cells interleaved with long searches stay bit-exact, and the
        bound checker sees no block slot reallocated while an RE refers to it.
-       The block slot checks run in both unit tests, and unit_chan holds every
-       slot in one run. The interleaved top test is still planned.
+       Top cases block_slot_interleave (reduced build, two 12-PRB 16x4 jobs per
+       cell) and block_slot_interleave_full (full build, two 2-PRB 32x16 jobs
+       per cell) ring four cells together with every layer 256QAM at 2 dB, cap
+       16, 4 symbols and 1-PRB blocks, and every output is bit-exact. The bound
+       checkers of dl_chan and dl_las, with their block slot checks, run in
+       every top case. The block slot checks also run in both unit tests, and
+       unit_chan holds every slot in one run.
      - top
-     - planned
+     - passing
    * - model_tp_no_worse
      - R2. With a transform-precoded layer present, the searched layers are no
        worse than MMSE. Run as pytest
@@ -386,11 +399,14 @@ finding's number.
      - passing
    * - unit_chan_cycles
      - R6. dl_chan takes at most 480 cycles per 32x16 block and reports its
-       cycles per block for each shape against the 432-cycle design goal. Both
-       unit_chan runs print the cycles per block on an idle unit and back to
-       back, but the 480-cycle limit is not checked yet.
+       cycles per block against the 432-cycle design goal. Both unit_chan runs
+       print the cycles per block on an idle unit and back to back, and the run
+       script fails unit_chan_full when the largest commit-to-commit interval
+       of full-size blocks sent back to back is above 480 cycles or is not
+       printed. The last run of unit_chan_full printed a mean of 416 and a
+       largest interval of 417 cycles.
      - unit
-     - planned
+     - passing
    * - top_sharing_unequal_stats
      - R8 and S4. Eight backlogged cells, the weight-4 cell fed pure noise at
        cap 16 and the others at the accuracy SNR. The combined charge
@@ -403,12 +419,15 @@ finding's number.
    * - top_reset_mid_traffic
      - R9. Reset with all cells busy and the memory reset too. Afterwards every
        register reads its reset value and a new job is bit-exact. Top case
-       tb_reset_midtraffic resets a cell during a job and then runs a new
-       descriptor, and unit_las_full resets dl_las in mid-traffic. Resetting
-       the memory, reading every register afterwards and a bit-exact new job
-       are still planned.
+       reset_all_busy (reduced build) reads STATUS.busy as 1 in all eight cells
+       and then resets the block and the memory. ID, PARAMS, the global
+       registers and every register of every cell must then read their reset
+       values, a new job in cell 3 is bit-exact, and the output bytes of the
+       cut jobs hold either their final or their initial value. Top case
+       tb_reset_midtraffic resets one cell's job and runs a new descriptor, and
+       unit_las_full resets dl_las in mid-traffic.
      - top
-     - planned
+     - passing
    * - top_reset_quiesce
      - R9. Global enable cleared, STATUS.idle awaited, then the block alone is
        reset while the memory keeps running. No stale response reaches the
@@ -424,31 +443,41 @@ finding's number.
        While rst_n is low no ready or valid named in the specification is
        asserted. Top case tb_first_cycle covers register writes and reads in
        the first cycle after reset, and a write and a read of one register
-       presented together in that cycle. The AXI checker asserts the quiet
-       ports while rst_n is low in every top case. The doorbell reads right
-       after reset are still planned.
+       presented together in that cycle. In top case reset_all_busy the first
+       doorbell after the reset must be followed by the cell's first H read
+       within 2,500 cycles, the latency figure of the specification. The last
+       run took 5 cycles to the descriptor read and 51 to the first H read. The
+       AXI checker asserts the quiet ports while rst_n is low in every top
+       case.
      - top
-     - planned
+     - passing
    * - top_abort_in_flight
-     - R10. Descriptors 10 to 17 posted, job 10 draining, 11 admitting and the
-       fetch of 12 outstanding, then an abort and a doorbell two cycles later.
-       Descriptors 10 to 17 complete once each with status 5 in ring order
-       (0x50 for 10 to 12, 0x51 for the rest), the new descriptor runs only
-       after re-enable, and the other cells stay bit-exact. Pytest
+     - R10. Descriptors posted with jobs draining, admitting and fetched, then
+       an abort and a doorbell right after it. Every descriptor up to the abort
+       index completes once with status 5 in ring order, the new descriptor
+       runs only after re-enable, and the other cells stay bit-exact. Top case
+       abort_in_flight (reduced build) first runs descriptors 0 to 9 of cell 0,
+       which fail the cell check, then posts 10 to 17 and aborts once job 10
+       has requested every IQ byte without completing and job 11 has requested
+       part of its IQ. Records 10 and 11 must carry code 0x50 with their tag
+       and slot, and 12 to 17 code 0x51 with tag and slot 0. After re-enable it
+       posts 19 and 20 and aborts while job 18 drains and the fetch of 19 is
+       open. Record 18 carries 0x50, 19 carries 0x50 with zero counts and
+       nothing written, and 20 carries 0x51. Each abort is followed by a
+       doorbell in the next register write, which must take effect at most 3
+       cycles after the abort. For 500 cycles after each abort DRING_CONS and
+       CRING_PROD stay at the abort index and CTRL and STATUS read 0, and the
+       descriptor posted during the second abort then completes bit-exact.
+       Cells 1 to 3 run two jobs each across both aborts, bit-exact. The
+       testbench fails the case when a state is not reached or is left during
+       the abort write. The three states of the finding cannot meet at one
+       abort, because a cell holds two jobs, and in the runs made the fetch of
+       12 was issued only after job 10 completed. Pytest
        ``test_tlm.py::test_abort_order`` checks the completion order and a
-       doorbell during the abort in the model. Top case abort_contexts aborts
-       eight posted descriptors of which two are running, with a doorbell
-       right after the abort write, and checks the order, the statuses, the
-       indices after the abort and the two descriptors served after
-       re-enable. Top case abort_fetch aborts 20 cycles after a doorbell while
-       the first descriptor's fetch is outstanding at a mean read latency of
-       2,000 cycles. That descriptor fails validation, so its record must be
-       status 5 with code 0x50, its tag and slot, and not a descriptor error.
-       The two cases cover the parts of the finding separately, and one case
-       with a job draining, one admitting and a fetch outstanding at the same
-       abort is still planned.
+       doorbell during the abort in the model, and top cases abort_contexts and
+       abort_fetch abort search contexts and a first fetch.
      - top
-     - planned
+     - passing
    * - top_two_bank_deadlock
      - S1. All layers 256QAM and 12 symbols, two seven-tile turns hold staging,
        then two idle cells ring. Every job completes, because blocks are
@@ -505,13 +534,19 @@ Registers, rings and interrupts
        sizes and weights are ignored. A read at the same edge as a write
        returns the old value. The cases tb_reg_reset_full and
        tb_reg_reset_reduced cover unmapped addresses, read-only registers, ring
-       sizes, weights and address bits 1:0. Top case tb_reg_write_read
-       presents 30 writes each together with a read of the same register,
-       the read delayed by 0 to 6 cycles, and checks the old or new value by
-       the edges that raised RVALID and BVALID.
-       Partial strobes are still planned.
+       sizes, weights and address bits 1:0. Top case tb_reg_write_read presents
+       30 writes each together with a read of the same register, the read
+       delayed by 0 to 6 cycles, and checks the old or new value by the edges
+       that raised RVALID and BVALID. Top case tb_reg_strobe writes every
+       register class (global and cell CTRL, read-only, WEIGHT, DEADLINE,
+       COALESCE, IRQ_ENABLE, the locked window and ring registers, DRING_SIZE
+       and CRING_SIZE, DRING_PROD, CRING_CONS and IRQ_STATUS) with the strobes
+       0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x7 and 0xE and checks that nothing
+       changes: no abort starts, a partial doorbell posts nothing in 3,000
+       cycles, a partial ring-size write clears no index, and a set IRQ_STATUS
+       bit stays set.
      - top
-     - planned
+     - passing
    * - top_regs_locked
      - Writes of window and ring registers while the cell is enabled or busy
        are ignored and read back the old value. The cases tb_reg_reset_full and
@@ -559,9 +594,18 @@ Registers, rings and interrupts
      - top
      - passing
    * - top_irq_w1c_race
-     - A W1C write and a new event in the same cycle leave the bit set.
+     - A W1C write and a new event in the same cycle leave the bit set. Top
+       case w1c_race (reduced build) aims a W1C write of IRQ_STATUS[2] at the
+       edge of a deadline miss, from 2 cycles before to 2 cycles after, and of
+       IRQ_STATUS[0] at the edge of a coalescing-timer expiry (count 2, timer
+       300), from 1 cycle before to 1 cycle after. A first run of each event
+       measures its edge through irq, which follows IRQ_STATUS one cycle later.
+       Afterwards the bit must read 1 when the write took effect at or before
+       the event and 0 when it came later, and STATUS[3] must read the same as
+       IRQ_STATUS[2]. The case fails when a write misses the edge it was aimed
+       at. The deadline jobs are bit-exact with C0[24] set.
      - top
-     - planned
+     - passing
    * - top_counters
      - CNT_JOBS, CNT_ITERS, CNT_DEGRADED and CNT_DLMISS match the model, and
        CNT_CYCLES matches the tile charges. The generated top cases read back
@@ -573,9 +617,16 @@ Registers, rings and interrupts
      - top
      - passing
    * - top_doorbells_same_time
-     - Doorbells of two cells in successive cycles are both served.
+     - Doorbells of two cells in successive cycles are both served. The
+       register port applies one write at a time, so two doorbells never share
+       a cycle (*Delos-MIMO interface*, Ordering), and this design takes a
+       write every 3 cycles at best. Top case doorbells_back_to_back writes six
+       doorbells of cell 0, one descriptor each, so that the doorbell records
+       merge, and then doorbells of cells 1 to 7, each in the next write the
+       port takes. It fails if a doorbell takes effect more than 3 cycles after
+       the one before, and all 13 jobs are bit-exact.
      - top
-     - planned
+     - passing
 
 Errors and deadlines
 ====================

@@ -307,7 +307,7 @@ def block_slot_interleave():
 
 @builder
 def block_slot_interleave_full():
-    return interleave_case('block_slot_interleave_full', 'full', 32, 16, 2, 2)
+    return interleave_case('block_slot_interleave_full', 'full', 32, 16, 12, 2)
 
 
 # 8-PRB 32x16 job
@@ -322,6 +322,34 @@ def smoke_32x16_8prb():
     c.start()
     c.doorbell(0)
     c.service(0, 1)
+    c.check_counters()
+    return c
+
+
+# The 16x4 example job of the interface specification, in both builds
+
+@builder
+def example_16x4():
+    reduced = example_16x4_at('reduced')
+    assert reduced.expected() == example_16x4_at('full').expected()
+    reduced.size = 'any'
+    return reduced
+
+
+def example_16x4_at(size):
+    c = TimedCase('example_16x4', size, 'the 16x4 example job of the interface specification: cell 5, PRBs 100 to '
+                  '109, 14 symbols, QPSK to 256QAM, 4-PRB blocks, las, at the documented addresses')
+    cs = c.add_cell(5, 0x0_8000_0000, 256 * 1024, dring_size=2, cring_size=2)
+    cs.dring_base, cs.cring_base = 0x0_8003_0000, 0x0_8003_1000
+    c.regions = [(cs.cring_base, cs.cring_base + 2 * 32 - 1)]
+    jd = gen.make_job(920, streams=16, layers=4, qm=[0, 1, 2, 3], prb_count=10, symbols=14, chblk=2, snr_db=14)
+    d = c.add_job(5, jd, mode=1, cap=16, budget=10 ** 6, prb_start=100, slot=3, tag=0x16040005, iq=0x0_8000_0000,
+                  h=0x0_8002_0000, noise=0x0_8002_1000, sinr=0x0_8002_1040, llr=0x0_8002_2000, llr_stride=13440)
+    assert d.words()[:4] == [0x00030105, 0x000A0064, 0x0204100E, 0x000000E4]
+    assert [e for _, _, e in d.extents()][:3] == [112640, 3072, 64]
+    c.start()
+    c.doorbell(5)
+    c.service(5, 1)
     c.check_counters()
     return c
 
