@@ -384,11 +384,17 @@ finding's number.
      - model
      - passing
    * - top_tp_layers
-     - R2. A las job with transform-precoded layers (case tp_layers) is
-       bit-exact and runs at 4 dl_mf cycles per RE. Top case tp_layers is
-       bit-exact. The dl_mf rate of 4 cycles per RE is not measured yet.
+     - R2. A las job with transform-precoded layers is bit-exact and runs at 4
+       dl_mf cycles per RE. Top case tp_layers (20x8, layers 0, 2 and 7
+       transform-precoded) is bit-exact. Performance case tp_rate runs a 20x8
+       las job with the same layers transform-precoded, 8 PRBs of 12 symbols in
+       4-PRB blocks at 25 dB, so that dl_mf sets the pace, and reduces the
+       spacing of the last RE of each tile leaving dl_mf to cycles per RE
+       (target at most 4). It runs in perf_short and in ``make perf``, and the
+       last run (``dv/tb/run_perf.sh short tp_rate``) measured 4.0 cycles per
+       RE, bit-exact.
      - top
-     - planned
+     - passing
    * - top_window_top_13sym
      - R4. A 13-symbol job and a 1-PRB, 1-symbol job (cases sym13_top and
        small_1prb_1sym) placed against the top of the cell window complete with

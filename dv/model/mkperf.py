@@ -412,6 +412,21 @@ def two_jobs_case(name):
     return c
 
 
+def tp_rate_case(name):
+    c = PerfCase(name, 'a 20x8 las job with layers 0, 2 and 7 transform-precoded, 8 PRBs of 12 symbols in 4-PRB '
+                 'blocks at 25 dB, so that dl_mf sets the pace', timeout=200_000)
+    c.add_cell(0, 0x1_1000_0000, 64 * MIB)
+    jd = gen.make_job(9700, streams=20, layers=8, qm=[1, 1, 2, 0, 3, 1, 2, 1], tp=0b10000101, prb_count=8,
+                      symbols=12, chblk=2, snr_db=25)
+    c.add_job(0, jd, mode=1, cap=12, budget=10 ** 6, slot=4, tag=0x7E000000)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 1)
+    c.check_counters()
+    c.perf.append('mf_rate %d 4' % (12 * 12))
+    return c
+
+
 BUILDERS = {
     'capacity': lambda s: capacity_case('capacity', s, 'rayleigh', 'the 32x16 capacity job over %d PRBs at the '
                                         'accuracy SNR'),
@@ -427,6 +442,7 @@ BUILDERS = {
     'latency_eight': lambda s: latency_eight_case('latency_eight', s),
     'determinism': lambda s: determinism_case('determinism', s),
     'two_jobs_chblk4': lambda s: two_jobs_case('two_jobs_chblk4'),
+    'tp_rate': lambda s: tp_rate_case('tp_rate'),
 }
 
 

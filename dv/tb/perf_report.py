@@ -68,6 +68,8 @@ def read_spec(folder):
                 spec['isolate'] = (int(t[1]), int(t[2]))
             elif t[0] == 'same':
                 spec['same'] = int(t[1])
+            elif t[0] == 'mf_rate':
+                spec['mf_rate'] = (int(t[1]), int(t[2]))
             else:
                 raise ValueError('perf.txt line not understood: %s' % line.strip())
     return spec
@@ -154,6 +156,16 @@ def rates(report, spec, log):
             continue
         tiles_after_first, first, last, count = seen
         report.at_most('%s_cycles_per_tile' % unit, round((last - first) / tiles_after_first, 1), limit)
+
+
+def mf_rate(report, spec, log):
+    res, limit = spec['mf_rate']
+    seen = log['unit'].get('mf')
+    if not seen or seen[0] <= 0:
+        report.figure('mf_cycles_per_re', 'none', '<=%d' % limit, False)
+        return
+    tiles_after_first, first, last, _ = seen
+    report.at_most('mf_cycles_per_re', round((last - first) / tiles_after_first / res, 2), limit)
 
 
 def latency(report, spec, log):
@@ -274,6 +286,8 @@ def reduce_case(folder, log_path):
         isolation(report, spec, log)
     if 'same' in spec:
         determinism(report, spec, log)
+    if 'mf_rate' in spec:
+        mf_rate(report, spec, log)
     return report, log['verdict'] == 'PASS'
 
 
