@@ -51,10 +51,13 @@ Function
      - The fixed-point model follows the double-precision model of the same
        algorithm on random 32x16 and 16x4 blocks. Pytest
        ``test_numerics.py::test_fixed_matches_double_at_high_snr`` and
-       ``test_mixed_orders_with_power_spread_track_double`` cover 32x16. The
-       16x4 blocks are still to be written.
+       ``test_mixed_orders_with_power_spread_track_double`` cover 32x16.
+       ``test_fixed_matches_double_16x4`` covers 16x4 blocks of 16QAM, 64QAM,
+       256QAM and mixed layers at 30 dB, with the SINR within 0.1 dB, the MMSE
+       estimate within 0.01, equal search points that match the transmitted
+       symbols, and equal LLR signs.
      - model
-     - planned
+     - passing
    * - model_las_invariants
      - After every accepted move z equals H^H y - G d exactly, every d stays in
        its layer's grid and the cost strictly falls. Run as pytest
@@ -558,9 +561,13 @@ Registers, rings and interrupts
        are ignored and read back the old value. The cases tb_reg_reset_full and
        tb_reg_reset_reduced cover an enabled cell, and pytest
        ``test_tlm.py::test_locked_registers_and_index_wrap`` covers the model.
-       A busy cell is still planned.
+       Top case locked_busy disables cell 0 while its job runs and, with
+       STATUS.busy reading 1, writes all ten window and ring registers. Each
+       must read its old value, the ring-size writes must leave DRING_PROD
+       alone, and the job completes bit-exact. Once STATUS.busy reads 0 the
+       writes take effect.
      - top
-     - planned
+     - passing
    * - top_desc_validation
      - Every validation code 0x01 to 0x14 with status and error address, and no
        data read for a rejected descriptor. The codes, statuses and error
@@ -718,14 +725,29 @@ Errors and deadlines
      - passing
    * - top_deadline_same_cycle
      - A job rerun with its deadline equal to its measured age at completion
-       issue is not counted as a miss.
+       issue is not counted as a miss. Top case deadline_same_cycle (reduced
+       build) runs a 16x4 job with the memory at zero latency and always ready,
+       then reruns it 16 times with the DEADLINE register set to the age (C3)
+       that the run two before reported, or one cycle less. Each record must
+       carry C0[24] exactly when its age is above its deadline, the reruns must
+       include one issued in the cycle its deadline was reached and one issued
+       a cycle later, and CNT_DLMISS must equal the number of flagged records.
+       The ages of the reruns differ by a few cycles, so the case relies on the
+       spread to meet both.
      - top
-     - planned
+     - passing
    * - top_deadline_merge
      - Five doorbells with four records held. The descriptors of the merged
-       doorbell count from the earlier time.
+       doorbell count from the earlier time. Top case deadline_merge (reduced
+       build) writes five doorbells 20,000 cycles apart to a disabled cell, one
+       descriptor each, and then enables it. Descriptor 4 has a 10,000-cycle
+       deadline, which has passed from the fourth doorbell but not from the
+       fifth, so its record must carry C0[24]. Descriptor 3 has a 30,000-cycle
+       deadline, which has passed only from an earlier doorbell than its own,
+       so its record must not. CNT_DLMISS must read 1, and every job is bit-
+       exact.
      - top
-     - planned
+     - passing
 
 Tests outside the plan
 ======================

@@ -37,8 +37,10 @@ def builder(fn):
 
 def format_timed(a):
     kind = a[0]
-    if kind in ('first_reads', 'w1c_race', 'abort_at', 'doorbells'):
+    if kind in ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check', 'deadline_summary'):
         return ' '.join([kind] + [str(v) for v in a[1:]])
+    if kind == 'write_ignored':
+        return 'write_ignored %03X %08X' % a[1:]
     if kind == 'write_strobe':
         return 'write_strobe %03X %08X %X' % a[1:]
     return format_extra(a)
@@ -323,6 +325,104 @@ def smoke_32x16_8prb():
     c.doorbell(0)
     c.service(0, 1)
     c.check_counters()
+    return c
+
+
+# Locked registers of a disabled cell that is still busy
+
+@builder
+def locked_busy():
+    c = TimedCase('locked_busy', 'reduced', 'cell 0 disabled while its job runs: writes of every window and ring '
+                  'register are ignored while STATUS.busy reads 1, and take effect once the job has completed')
+    cs = c.add_cell(0, 0x26_0000_0000, 4 * MIB)
+    c.add_job(0, long_job(930, prb_count=4), mode=1, cap=16, budget=10 ** 6, slot=330, tag=0x10C00001)
+    c.start()
+    c.doorbell(0)
+    c.wait(1500)
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.expect(cell_reg(0, tlm.C_STATUS), 1, 1)
+    held = ((tlm.C_WIN_BASE_LO, cs.win_base & 0xFFFFFFFF), (tlm.C_WIN_BASE_HI, cs.win_base >> 32),
+            (tlm.C_WIN_LIMIT_LO, cs.win_limit & 0xFFFFFFFF), (tlm.C_WIN_LIMIT_HI, cs.win_limit >> 32),
+            (tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF), (tlm.C_DRING_BASE_HI, cs.dring_base >> 32),
+            (tlm.C_DRING_SIZE, cs.dring_size), (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF),
+            (tlm.C_CRING_BASE_HI, cs.cring_base >> 32), (tlm.C_CRING_SIZE, cs.cring_size))
+    for off, value in held:
+        low = off in (tlm.C_WIN_BASE_LO, tlm.C_WIN_LIMIT_LO, tlm.C_DRING_BASE_LO, tlm.C_CRING_BASE_LO)
+        other = 4 if off in (tlm.C_DRING_SIZE, tlm.C_CRING_SIZE) else value ^ (0x40 if low else 1)
+        c.act('write_ignored', cell_reg(0, off), other)
+    for off, value in held:
+        c.expect(cell_reg(0, off), value)
+    c.expect(cell_reg(0, tlm.C_DRING_PROD), 1)
+    c.expect(cell_reg(0, tlm.C_STATUS), 1, 1)
+    c.service(0, 1)
+    c.poll(cell_reg(0, tlm.C_STATUS), 0, 1)
+    c.write(cell_reg(0, tlm.C_WIN_LIMIT_HI), (cs.win_limit >> 32) + 1)
+    c.expect(cell_reg(0, tlm.C_WIN_LIMIT_HI), (cs.win_limit >> 32) + 1)
+    c.write(cell_reg(0, tlm.C_DRING_SIZE), 4)
+    c.expect(cell_reg(0, tlm.C_DRING_SIZE), 4)
+    c.expect(cell_reg(0, tlm.C_DRING_PROD), 0)
+    c.expect(cell_reg(0, tlm.C_DRING_CONS), 0)
+    c.check_counters()
+    return c
+
+
+# Deadlines meeting the completion, and merged doorbells
+
+RERUNS = 16
+
+
+@builder
+def deadline_same_cycle():
+    c = TimedCase('deadline_same_cycle', 'reduced', 'a job rerun %d times with the memory at fixed timing and the '
+                  'DEADLINE register set from the age an earlier run reported, the same or one cycle less; a run '
+                  'issued in the cycle its deadline is reached is no miss' % RERUNS, timeout=600000)
+    c.add_cell(0, 0x27_0000_0000, 4 * MIB, dring_size=32, cring_size=32)
+    jd = mid_job(940, prb_count=2, symbols=2, snr_db=12)
+    for i in range(RERUNS + 1):
+        c.add_job(0, jd, mode=0, cap=1, budget=0, slot=340 + i, tag=0xDD000000 + i)
+    c.start()
+    c.act('memlat', 0, 0, 100, 100)
+    c.doorbell(0, 1)
+    c.service(0, 1)
+
+    # Ages alternate with the cell's H-store entry, so each run takes its deadline from the run
+    # two before it.
+    for index in range(1, RERUNS + 1):
+        c.act('c3_deadline', 0, max(0, index - 2), -1 if (index // 2) % 2 else 0)
+        c.doorbell(0, index + 1)
+        c.service(0, 1)
+        c.act('deadline_check', 0, index)
+        c.record_at(0, index)[1][4].loose.add('flags')
+    c.act('deadline_summary', 0)
+    c.check_counters()
+    return c
+
+
+MERGE_SPACING = 20000
+
+
+@builder
+def deadline_merge():
+    c = TimedCase('deadline_merge', 'reduced', 'five doorbells %d cycles apart to a disabled cell, so the fifth '
+                  'merges into the fourth record; descriptor 4 must count its deadline from the fourth doorbell '
+                  'and descriptor 3 from its own' % MERGE_SPACING, timeout=600000)
+    c.add_cell(0, 0x28_0000_0000, 4 * MIB)
+    deadlines = [0, 0, 0, MERGE_SPACING + MERGE_SPACING // 2, MERGE_SPACING // 2]
+    for i, deadline in enumerate(deadlines):
+        c.add_job(0, mid_job(950 + i, prb_count=1, symbols=2, snr_db=12), mode=0, cap=1, budget=0, deadline=deadline,
+                  slot=350 + i, tag=0xDE000000 + i)
+    c.start()
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    for prod in range(1, 6):
+        if prod > 1:
+            c.wait(MERGE_SPACING)
+        c.doorbell(0, prod)
+    c.wait(100)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 5)
+    c.record_at(0, 4)[1][4].flags |= 1
+    c.check_counters()
+    c.read_dlmiss({0: 1})
     return c
 
 

@@ -369,6 +369,33 @@ def test_fixed_matches_double_at_high_snr():
             assert np.array_equal(np.sign(a.astype(int)), np.sign(b))
 
 
+def test_fixed_matches_double_16x4():
+    rng = np.random.default_rng(41)
+    for q in (1, 2, 3, [0, 1, 2, 3]):
+        blk = rayleigh_block(rng, 4, 16, q, 30.0, 48)
+        qm = blk['qm']
+        fc = fixed.chan_block(blk['hq'], blk['noise'], qm, 0, 4, 16)
+
+        # the double model takes log10 of the zero SINR of unused layers before masking it
+        with np.errstate(divide='ignore'):
+            dc = double.chan_block(blk['h'], blk['sigma2'], qm, 0, 4, 16)
+        sinr = fc['sinr_record'].view(np.int16)[:4] / 256
+        assert np.abs(sinr - dc['sinr_db'][:4]).max() < 0.1
+        z0, d0, x = fixed.mf_batch(fc, blk['yq'], 1, 0)
+        zd, dd, xd = double.mf_batch(dc, blk['y'], 1, 0)
+        assert np.abs(x / 1024 - xd).max() < 0.01
+        d, z, iters, conv, _ = fixed.las_batch(fc, z0, d0, 16)
+        d2, z2, iters2, conv2 = double.las_batch(dc, zd, dd, 16)
+        assert np.array_equal(d, d2)
+        scale = np.sqrt([K.ENERGY[v] for v in qm])
+        truth = np.concatenate([blk['sym'].real * scale, blk['sym'].imag * scale], axis=1)
+        assert np.array_equal(np.concatenate([d[:, :4], d[:, 16:20]], axis=1), np.rint(truth))
+        llr = fixed.soft_batch(fc, x, d, z, True)
+        llr2 = double.soft_batch(dc, xd, d2, z2, True)
+        for a, b in zip(llr, llr2):
+            assert np.array_equal(np.sign(a.astype(int)), np.sign(b))
+
+
 def test_mixed_orders_with_power_spread_track_double():
     """Weak 256QAM layers next to strong QPSK ones, 20 dB spread, at high SNR."""
     rng = np.random.default_rng(50)

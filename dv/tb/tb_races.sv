@@ -1,12 +1,10 @@
-// Race host actions of tb_top: strobes, timed W1C writes, aborts at a chosen job state, first reads
+// Host actions timed against the block, included in tb_top
 
   // Edges as first seen by a monitor, so a register takes effect one cycle before its bvalid is seen
   logic [11:0] race_aw_addr;
   longint unsigned race_write_seen = 0;
-  logic [11:0] race_write_addr;
   longint unsigned doorbell_edge[8];
   longint unsigned irq_rise[8];
-  longint unsigned irq_fall[8];
   logic [7:0] irq_q = '0;
   logic race_bvalid_q = 1'b0;
 
@@ -33,17 +31,13 @@
       if (s_axil_awvalid && s_axil_awready) race_aw_addr <= s_axil_awaddr;
       if (s_axil_bvalid && !race_bvalid_q) begin
         race_write_seen <= cycle;
-        race_write_addr <= race_aw_addr;
         if (race_aw_addr >= 12'h100 && race_aw_addr < 12'h500 && race_aw_addr[6:0] == 7'h2C) begin
           doorbell_edge[(race_aw_addr-12'h100)>>7] <= cycle;
           desc_read_at[(race_aw_addr-12'h100)>>7] <= 0;
           h_read_at[(race_aw_addr-12'h100)>>7] <= 0;
         end
       end
-      for (int c = 0; c < 8; c++) begin
-        if (irq[c] && !irq_q[c]) irq_rise[c] <= cycle;
-        if (!irq[c] && irq_q[c]) irq_fall[c] <= cycle;
-      end
+      for (int c = 0; c < 8; c++) if (irq[c] && !irq_q[c]) irq_rise[c] <= cycle;
       if (m_axi_arvalid && m_axi_arready) begin
         race_read_addr[m_axi_arid] <= m_axi_araddr;
         race_read_open[m_axi_arid] <= 1;
@@ -61,8 +55,10 @@
             desc_read_at[c] <= cycle;
       end
       if (m_axi_rvalid && m_axi_rready) begin
-        if (read_owner[m_axi_rid].kind == OWNER_DESCRIPTOR && m_axi_rresp == 2'b00)
+        if (read_owner[m_axi_rid].kind == OWNER_DESCRIPTOR && m_axi_rresp == 2'b00) begin
           race_desc[read_owner[m_axi_rid].first] = m_axi_rdata;
+          race_iq_bytes[read_owner[m_axi_rid].first] = 0;
+        end
         if (m_axi_rlast) race_read_open[m_axi_rid] <= 0;
       end
     end
@@ -295,20 +291,90 @@
     end
   endtask
 
+  // Deadlines set from the age a completion record reports in C3
+  longint unsigned deadline_written[8];
+
+  function automatic logic [255:0] record_at(int cell_index, int unsigned index);
+    longint unsigned addr = {cring_base[cell_index][39:5], 5'd0} + 32 * (index % cring_size[cell_index]);
+    logic [511:0] beat = u_mem.peek_beat(40'(addr & ~64'h3F));
+    return beat[8*(addr%64)+:256];
+  endfunction
+
+  task automatic c3_deadline(int cell_index, int unsigned index, longint delta);
+    logic [255:0] record = record_at(cell_index, index);
+    deadline_written[cell_index] = longint'(record[96+:32]) + delta;
+    host_write(cell_reg(cell_index, 'h1C), 32'(deadline_written[cell_index]));
+  endtask
+
+  // A job misses only when its age reached the deadline before the record was issued
+  int unsigned deadline_hits[8];
+  int unsigned deadline_late_by_one[8];
+  int unsigned deadline_flags[8];
+
+  task automatic deadline_check(int cell_index, int unsigned index);
+    logic [255:0] record = record_at(cell_index, index);
+    longint unsigned age = record[96+:32];
+    longint unsigned deadline = deadline_written[cell_index];
+    $display("NOTE %s: record %0d of cell %0d, age %0d, deadline %0d, miss flag %0d", case_name, index, cell_index,
+             age, deadline, record[24]);
+    if (record[24] !== (age > deadline))
+      error($sformatf("host.txt line %0d: record %0d of cell %0d has miss flag %0d with age %0d and deadline %0d",
+                      host_line, index, cell_index, record[24], age, deadline));
+    if (age == deadline) deadline_hits[cell_index]++;
+    if (age == deadline + 1) deadline_late_by_one[cell_index]++;
+    if (record[24]) deadline_flags[cell_index]++;
+  endtask
+
+  // The runs must have met a deadline in the cycle of the issue and one cycle before it, and
+  // CNT_DLMISS must count the flagged records
+  task automatic deadline_summary(int cell_index);
+    logic [31:0] misses;
+    host_read(cell_reg(cell_index, 'h6C), misses);
+    $display("NOTE %s: cell %0d, %0d records issued at their deadline, %0d one cycle after, %0d flagged",
+             case_name, cell_index, deadline_hits[cell_index], deadline_late_by_one[cell_index],
+             deadline_flags[cell_index]);
+    if (deadline_hits[cell_index] == 0 || deadline_late_by_one[cell_index] == 0)
+      error($sformatf("host.txt line %0d: cell %0d issued %0d records at their deadline and %0d one cycle after",
+                      host_line, cell_index, deadline_hits[cell_index], deadline_late_by_one[cell_index]));
+    if (misses != deadline_flags[cell_index])
+      error($sformatf("host.txt line %0d: CNT_DLMISS of cell %0d reads %0d, %0d records are flagged", host_line,
+                      cell_index, misses, deadline_flags[cell_index]));
+  endtask
+
+  function automatic bit parse_signed(string token, output longint value);
+    longint unsigned magnitude;
+    bit negative = token.len() > 1 && token[0] == "-";
+    if (!parse_number(negative ? token.substr(1, token.len() - 1) : token, 0, magnitude)) return 0;
+    value = negative ? -longint'(magnitude) : longint'(magnitude);
+    return 1;
+  endfunction
+
   task automatic race_action(string tokens[$], output bit understood);
     longint unsigned a, b, c, d, e;
+    longint delta;
     understood = 1;
     if (tokens[0] == "write_strobe" && tokens.size() == 4 && parse_number(tokens[1], 1, a) &&
-             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && c < 16) begin
+        parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && c < 16) begin
       u_host.strobe = 4'(c);
       host_write(12'(a), 32'(b));
       u_host.strobe = 4'hF;
-    end else if (tokens[0] == "w1c_race" && tokens.size() == 5 && parse_number(tokens[1], 0, a) && a < 8 &&
+    end else if (tokens[0] == "write_ignored" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
+                 parse_number(tokens[2], 1, b)) begin
+      logic [1:0] resp;
+      u_host.write(12'(a), 32'(b), resp);
+      if (resp !== 2'b00) error($sformatf("register write %03h = %08h answered %0d", a, b, resp));
+    end else if (tokens[0] == "c3_deadline" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a < 8 &&
+                 parse_number(tokens[2], 0, b) && parse_signed(tokens[3], delta))
+      c3_deadline(int'(a), int'(b), delta);
+    else if (tokens[0] == "deadline_check" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_number(tokens[2], 0, b))
+      deadline_check(int'(a), int'(b));
+    else if (tokens[0] == "deadline_summary" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a < 8)
+      deadline_summary(int'(a));
+    else if (tokens[0] == "w1c_race" && tokens.size() == 5 && parse_number(tokens[1], 0, a) && a < 8 &&
                  parse_number(tokens[2], 0, b) && b < 3 && parse_number(tokens[3], 0, c)) begin
       if (tokens[4] == "calibrate") w1c_race(int'(a), int'(b), int'(c), 1, 0);
-      else if (tokens[4].len() > 1 && tokens[4][0] == "-" && parse_number(tokens[4].substr(1, tokens[4].len() - 1), 0, d))
-        w1c_race(int'(a), int'(b), int'(c), 0, -int'(d));
-      else if (parse_number(tokens[4], 0, d)) w1c_race(int'(a), int'(b), int'(c), 0, int'(d));
+      else if (parse_signed(tokens[4], delta)) w1c_race(int'(a), int'(b), int'(c), 0, int'(delta));
       else understood = 0;
     end else if (tokens[0] == "abort_at" && tokens.size() >= 6 && parse_number(tokens[1], 0, a) && a < 8 &&
                  parse_number(tokens[2], 0, b) && parse_number(tokens[3], 0, c) && parse_number(tokens[4], 0, d)) begin
@@ -328,8 +394,7 @@
         cond_state.push_back(name == "fetched" ? 1 : name == "admitting" ? 2 : name == "draining" ? 3 : 5);
       end
       abort_at(int'(a), int'(b), int'(c), d);
-    end
-    else if (tokens[0] == "doorbells" && tokens.size() >= 4 && tokens.size() % 2 == 0 &&
+    end else if (tokens[0] == "doorbells" && tokens.size() >= 4 && tokens.size() % 2 == 0 &&
              parse_number(tokens[1], 0, a))
       doorbells(tokens, int'(a), understood);
     else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
