@@ -727,15 +727,16 @@ Errors and deadlines
      - A job rerun with its deadline equal to its measured age at completion
        issue is not counted as a miss. Top case deadline_same_cycle (reduced
        build) runs a 16x4 job with the memory at zero latency and always ready,
-       then reruns it 16 times with the DEADLINE register set to the age (C3)
-       that the run two before reported, or one cycle less. Each record must
-       carry C0[24] exactly when its age is above its deadline, the reruns must
-       include one issued in the cycle its deadline was reached and one issued
-       a cycle later, and CNT_DLMISS must equal the number of flagged records.
-       The ages of the reruns differ by a few cycles, so the case relies on the
-       spread to meet both.
+       then reruns it 24 times with the DEADLINE register set to the smallest
+       age (C3) that the earlier reruns reported. Each record must carry C0[24]
+       exactly when its age is above its deadline, the reruns must include one
+       issued in the cycle its deadline was reached and one issued a cycle
+       later, and CNT_DLMISS must equal the number of flagged records. The last
+       run (top_reduced) fails. The records issued at age 480 against a
+       deadline of 480 carry no flag, as required, but so do those issued at
+       ages 481 and 482, and only ages from 483 on are flagged.
      - top
-     - passing
+     - failing
    * - top_deadline_merge
      - Five doorbells with four records held. The descriptors of the merged
        doorbell count from the earlier time. Top case deadline_merge (reduced

@@ -368,14 +368,14 @@ def locked_busy():
 
 # Deadlines meeting the completion, and merged doorbells
 
-RERUNS = 16
+RERUNS = 24
 
 
 @builder
 def deadline_same_cycle():
     c = TimedCase('deadline_same_cycle', 'reduced', 'a job rerun %d times with the memory at fixed timing and the '
-                  'DEADLINE register set from the age an earlier run reported, the same or one cycle less; a run '
-                  'issued in the cycle its deadline is reached is no miss' % RERUNS, timeout=600000)
+                  'DEADLINE register set to the smallest age the earlier reruns reported; a run issued in the cycle '
+                  'its deadline is reached is no miss, one issued a cycle later is' % RERUNS, timeout=600000)
     c.add_cell(0, 0x27_0000_0000, 4 * MIB, dring_size=32, cring_size=32)
     jd = mid_job(940, prb_count=2, symbols=2, snr_db=12)
     for i in range(RERUNS + 1):
@@ -385,10 +385,10 @@ def deadline_same_cycle():
     c.doorbell(0, 1)
     c.service(0, 1)
 
-    # Ages alternate with the cell's H-store entry, so each run takes its deadline from the run
-    # two before it.
+    # The age still varies by a few cycles with the phase of the doorbell, so the smallest age
+    # seen, the commonest, is both met and missed by one cycle over the reruns.
     for index in range(1, RERUNS + 1):
-        c.act('c3_deadline', 0, max(0, index - 2), -1 if (index // 2) % 2 else 0)
+        c.act('c3_deadline', 0, min(1, index - 1), max(0, index - 1), 0)
         c.doorbell(0, index + 1)
         c.service(0, 1)
         c.act('deadline_check', 0, index)

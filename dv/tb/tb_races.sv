@@ -300,9 +300,13 @@
     return beat[8*(addr%64)+:256];
   endfunction
 
-  task automatic c3_deadline(int cell_index, int unsigned index, longint delta);
-    logic [255:0] record = record_at(cell_index, index);
-    deadline_written[cell_index] = longint'(record[96+:32]) + delta;
+  task automatic c3_deadline(int cell_index, int unsigned first, int unsigned last, longint delta);
+    longint unsigned youngest = 0;
+    for (int unsigned index = first; index <= last; index++) begin
+      logic [255:0] record = record_at(cell_index, index);
+      if (index == first || record[96+:32] < youngest) youngest = record[96+:32];
+    end
+    deadline_written[cell_index] = longint'(youngest) + delta;
     host_write(cell_reg(cell_index, 'h1C), 32'(deadline_written[cell_index]));
   endtask
 
@@ -363,9 +367,10 @@
       logic [1:0] resp;
       u_host.write(12'(a), 32'(b), resp);
       if (resp !== 2'b00) error($sformatf("register write %03h = %08h answered %0d", a, b, resp));
-    end else if (tokens[0] == "c3_deadline" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a < 8 &&
-                 parse_number(tokens[2], 0, b) && parse_signed(tokens[3], delta))
-      c3_deadline(int'(a), int'(b), delta);
+    end else if (tokens[0] == "c3_deadline" && tokens.size() == 5 && parse_number(tokens[1], 0, a) && a < 8 &&
+                 parse_number(tokens[2], 0, b) && parse_number(tokens[3], 0, c) && c >= b &&
+                 parse_signed(tokens[4], delta))
+      c3_deadline(int'(a), int'(b), int'(c), delta);
     else if (tokens[0] == "deadline_check" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
              parse_number(tokens[2], 0, b))
       deadline_check(int'(a), int'(b));

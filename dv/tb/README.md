@@ -104,7 +104,7 @@ must hold no open transaction when the reset starts.
 | `doorbells GAP CELL PROD ...` | DRING_PROD writes with no channel skew and no ready gaps of the host, each of which must take effect at most GAP cycles after the one before |
 | `w1c_race CELL BIT PROD OFFSET` | rings the doorbell and writes 1 to IRQ_STATUS[BIT] OFFSET cycles after the edge of the event that sets it (a deadline miss for bit 2, the coalescing timer after the next completion for bit 0), then checks that the bit stays set unless the write came later; `calibrate` in place of OFFSET measures the event's delay from `irq` first |
 | `abort_at CELL PROD GAP LIMIT INDEX:STATE ...` | waits until the descriptor at each ring INDEX is in its STATE, then writes CTRL.abort and at once a doorbell PROD that must take effect at most GAP cycles after the abort; STATE is `fetch_open` (its read issued, no data yet), `fetched`, `admitting` (some of its IQ requested) or `draining` (every IQ byte requested, no completion) |
-| `c3_deadline CELL INDEX DELTA` | writes DEADLINE with the age (C3) of completion record INDEX of the cell plus DELTA |
+| `c3_deadline CELL FIRST LAST DELTA` | writes DEADLINE with the smallest age (C3) of the cell's completion records FIRST to LAST plus DELTA |
 | `deadline_check CELL INDEX` | completion record INDEX must carry the miss flag C0[24] exactly when its age (C3) is above the DEADLINE last written by `c3_deadline` |
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
