@@ -371,13 +371,14 @@ finding's number.
    * - top_block_slot_interleave
      - R1. Several cells interleaved with long searches stay bit-exact, and the
        bound checker sees no block slot reallocated while an RE refers to it.
-       Top cases block_slot_interleave (reduced build, two 12-PRB 16x4 jobs per
-       cell) and block_slot_interleave_full (full build, two 2-PRB 32x16 jobs
-       per cell) ring four cells together with every layer 256QAM at 2 dB, cap
-       16, 4 symbols and 1-PRB blocks, and every output is bit-exact. The bound
-       checkers of dl_chan and dl_las, with their block slot checks, run in
-       every top case. The block slot checks also run in both unit tests, and
-       unit_chan holds every slot in one run.
+       Top cases block_slot_interleave (reduced build, two 12-PRB 16x4 jobs of
+       4 symbols per cell) and block_slot_interleave_full (full build, two
+       12-PRB 32x16 jobs of 2 symbols per cell) ring four cells together with
+       every layer 256QAM at 2 dB, cap 16 and 1-PRB blocks, so that every job
+       takes two turns and the scheduler has four backlogged cells. Every
+       output is bit-exact. The bound checkers of dl_chan and dl_las, with
+       their block slot checks, run in every top case. The block slot checks
+       also run in both unit tests, and unit_chan holds every slot in one run.
      - top
      - passing
    * - model_tp_no_worse

@@ -35,14 +35,16 @@ def builder(fn):
     return fn
 
 
+TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
+                 'deadline_summary')
+
+
 def format_timed(a):
     kind = a[0]
-    if kind in ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check', 'deadline_summary'):
+    if kind in TIMED_ACTIONS:
         return ' '.join([kind] + [str(v) for v in a[1:]])
     if kind == 'write_ignored':
         return 'write_ignored %03X %08X' % a[1:]
-    if kind == 'write_strobe':
-        return 'write_strobe %03X %08X %X' % a[1:]
     return format_extra(a)
 
 
