@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I . dl_defs.vh dl_las_pool.v dl_las_pool_formal.sv
+prep -flatten -top dl_las_pool_formal
+memory_map
+opt -fast
+
+[files]
+../../../rtl/dl_defs.vh
+../../../rtl/dl_las_pool.v
+dl_las_pool_formal.sv
