@@ -39,7 +39,7 @@ run_one() {
   local start
   start=$(date +%s)
   rm -rf "$out"
-  (cd "$here/$name" && timeout "$limit" sby -f "$sby" -d "$out" >"$build/$name.log" 2>&1)
+  (cd "$here/$name" && timeout -k 10 "$limit" sby -f "$sby" -d "$out" >"$build/$name.log" 2>&1)
   local rc=$?
   local status
   status=$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' "$build/$name.log" | tail -n 1)

@@ -156,6 +156,8 @@ module dl_las_pool_checker (
     input logic [`DL_JOB_W-1:0] kill_job,
     input logic [`DL_JOB_W-1:0] query_job,
     input logic [`DL_CAP_W-1:0] query_cap,
+    input logic [`DL_ITERS_W-1:0] query_allowance,
+    input logic query_wait,
     input logic take_valid,
     input logic [`DL_JOB_W-1:0] take_job,
     input logic [`DL_ITERS_W-1:0] take_allowance,
@@ -205,6 +207,45 @@ module dl_las_pool_checker (
   a_short_take_exact :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid && take_allowance < query_cap |->
       in_engines[take_job] == 0 && longint'(take_allowance) == budget[take_job] - used[take_job]);
+  // The pool takes a credit one cycle after it is offered. A job counts as
+  // loaded from its budget until its kill, unless a credit met the load.
+  logic [N_JOBS-1:0] loaded;
+  logic credit_last;
+  logic [`DL_JOB_W-1:0] credit_last_job;
+  longint refund_last;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j))) loaded[j] <= 1'b0;
+      else if (budget_valid && budget_job == `DL_JOB_W'(j))
+        loaded[j] <= !(credit_valid && credit_job == `DL_JOB_W'(j));
+    end
+    credit_last <= rst_n && credit_valid && !(kill_valid && kill_job == credit_job) &&
+        !(budget_valid && budget_job == credit_job);
+    credit_last_job <= credit_job;
+    refund_last <= longint'(credit_allowance) - longint'(credit_iters);
+  end
+
+  logic seen_credit;
+  longint seen_slack;
+  int seen_engines;
+
+  always_comb begin
+    seen_credit = credit_last && credit_last_job == query_job;
+    seen_slack = budget[query_job] - used[query_job] - outstanding[query_job] -
+        (seen_credit ? refund_last : 0);
+    seen_engines = in_engines[query_job] + int'(seen_credit);
+  end
+
+  // An RE waits exactly while the slack is short of its cap and REs of its
+  // job are in the engines, and otherwise gets the smaller of the two
+  a_wait_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] |->
+      query_wait == (seen_slack < longint'(query_cap) && seen_engines != 0));
+  a_allowance_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && !query_wait |->
+      longint'(query_allowance) == (seen_slack < longint'(query_cap) ? seen_slack : longint'(query_cap)));
+
   a_credit_within_allowance :
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid |->
       credit_allowance != 0 && credit_iters <= credit_allowance && in_engines[credit_job] > 0);
@@ -455,6 +496,8 @@ bind dl_las_pool dl_las_pool_checker u_dl_las_pool_checker (
     .kill_job(kill_job),
     .query_job(query_job),
     .query_cap(query_cap),
+    .query_allowance(query_allowance),
+    .query_wait(query_wait),
     .take_valid(take_valid),
     .take_job(take_job),
     .take_allowance(take_allowance),

@@ -128,3 +128,34 @@ The monitor stays silent in a case without `perf.txt`. Three host actions serve 
 | `sample PERIOD COUNT` | read CNT_CYCLES and CNT_ITERS of every cell every PERIOD cycles, COUNT times |
 | `counters` | read the five counters of every cell once |
 | `same A B LENGTH` | count the bytes that differ between two memory ranges |
+
+## Formal proofs
+
+`make formal` runs `dv/formal/run_formal.sh`, which runs every SymbiYosys proof under `dv/formal/`
+(two at a time) and ends with `N passed, N failed`. A proof passes only when SymbiYosys reports
+PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 600 seconds) and a
+missing tool all fail the target. Logs and traces go to `$BUILD_DIR/<proof>` (default
+`build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one proof.
+
+Each folder holds a `.sby` file and a wrapper `<module>_formal.sv` that instantiates the module at a
+small size. Yosys reads the files with `read_slang`, and the SymbiYosys flow takes immediate
+assumptions and clocked `assert property` statements of one expression only, so we write every
+property that way. The wrapper holds reset in the first cycle and releases it for good, drives
+the inputs freely under `assume` statements that follow the handshake rules of the ports, and
+keeps its own shadow of what the outputs must show. Values that must stay fixed for a run (a
+tracked job, two tracked FIFO entries, a window) are wrapper inputs assumed equal to their value
+of the previous cycle.
+
+| Proof | Size | Engine | Mode, depth |
+|---|---|---|---|
+| `dl_soft_fifo` | WIDTH 6, DEPTH 4, job in bits 5:2, two tracked entries | bitwuzla | k-induction, 8 |
+| `dl_las_pool` | N_ENGINES 1, one tracked job of the 16 | bitwuzla | k-induction, 4 |
+| `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
+| `dl_dma_rd` | as built, 32 commands and 16 IDs | bitwuzla | bounded, see the test plan |
+
+The properties are written from the ports. Induction also needs helper invariants on the
+module's own registers (the `h_` assertions: where a tracked entry sits in the FIFO, the pool
+counters of the tracked job, the contents of each cutter stage). They name internal registers, so
+a change to those registers needs the helpers updated, while the port properties stay as they
+are. Each port property also runs in simulation as concurrent SVA in a bound checker:
+`dl_soft_fifo_checker.sv`, `dl_dma_cut_checker.sv` and the pool checker in `dl_las_checker.sv`.
