@@ -831,6 +831,124 @@ pass on their own while the planned row they belong to is still open.
      - top
      - passing
 
+Formal proofs
+=============
+
+``make formal`` proves these properties with SymbiYosys on single units at
+small sizes. Each is a property of the unit's ports, and the same property runs
+as concurrent SVA in the unit's bound checker in every top test, except where a
+row says otherwise. A proof in mode *prove* is a k-induction proof at the given
+depth and holds for every reachable state. A *bounded* proof holds only for the
+given number of cycles after reset. The setup is described in the testbench
+README under Formal proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 14 8 12
+
+   * - Proof
+     - Property
+     - Mode
+     - Depth
+     - Status
+   * - dl_soft_fifo
+     - Two tracked entries, pushed in that order: each is shown only while it
+       is held, at most once, never after its job's kill, and not before the
+       earlier one. A held entry of a live job stays held until it is shown.
+       (``a_a_inside``, ``a_b_inside``, ``a_order``, ``h_held_a``,
+       ``h_held_b``; SVA ``a_fifo_order``)
+     - prove
+     - 8
+     - passing
+   * - dl_soft_fifo
+     - No entry of a job is shown in the cycle of its kill
+       (``a_kill_masked``; SVA ``a_fifo_kill_masked``).
+     - prove
+     - 8
+     - passing
+   * - dl_soft_fifo
+     - ``used`` never exceeds DEPTH+2 and is not 0 while an entry is held.
+       With ``m_ready`` high for three cycles, ``used`` falls below its value
+       three cycles earlier plus the pushes since, so an entry leaves
+       (``a_used_range``, ``a_used_counts``, ``a_progress``; SVA
+       ``a_fifo_used``, ``a_fifo_progress``).
+     - prove
+     - 8
+     - passing
+   * - dl_las_pool
+     - Every allowance given to the tracked job is at most its cap, and the
+       iterations used plus the allowances out plus the new one stay at or
+       below the budget (``a_within_cap``, ``a_within_budget``; SVA
+       ``a_take_within_cap``, ``a_take_within_budget``).
+     - prove
+     - 4
+     - passing
+   * - dl_las_pool
+     - An allowance below the cap is given only when none of the job's REs is
+       in the engines, and it is the budget less the iterations used
+       (``a_short_exact``; SVA ``a_short_take_exact``).
+     - prove
+     - 4
+     - passing
+   * - dl_las_pool
+     - An RE waits exactly while the slack is below its cap and REs of its job
+       are in the engines, and otherwise gets the smaller of the slack and the
+       cap. A credit reaches the pool one cycle after it is offered
+       (``a_wait_allowed``, ``a_allowance``; SVA ``a_wait_exact``,
+       ``a_allowance_exact``).
+     - prove
+     - 4
+     - passing
+   * - dl_dma_cut
+     - The bursts of each command follow in address order with consecutive
+       offsets and the command's tag, commands in the order taken, each burst
+       as long as 16 beats, the 4 KiB page and the rest of the command allow,
+       ``burst_last`` on the last, and a zero-beat command as one refused
+       burst (``a_order``, ``a_length``, ``a_zero``, ``a_no_stray``; SVA
+       ``a_cut_burst``).
+     - prove
+     - 5
+     - passing
+   * - dl_dma_cut
+     - No burst crosses a 4 KiB boundary (``a_page``), and the window verdict
+       is true exactly when the whole burst lies in the command's window
+       (``a_window``; SVA ``a_cut_burst``).
+     - prove
+     - 5
+     - passing
+   * - dl_dma_cut
+     - An offered burst holds until taken, and with ``burst_ready`` high a
+       taken command shows a burst within three cycles (``a_held``,
+       ``a_progress``; SVA ``a_cut_held``, ``a_cut_progress``).
+     - prove
+     - 5
+     - passing
+   * - dl_dma_rd
+     - Every AR uses an ID below 16 that is not open, so at most 16 reads are
+       outstanding (``a_arid_free``, ``a_reads_bound``; SVA ``a_arid_free``
+       in the dl_dma checker and the read count of the AXI checker).
+     - bounded
+     - 12
+     - passing
+   * - dl_dma_rd
+     - Every AR burst starts on a beat, is 1 to 16 beats and stays in its 4 KiB
+       page (``a_burst_shape``), and lies in the window of its command
+       (``a_burst_window``; SVA ``ar_shape`` and ``ar_4k`` of the AXI checker,
+       and the window monitor of the testbench).
+     - bounded
+     - 12
+     - passing
+   * - dl_dma_rd
+     - Every read data beat carries the job and destination of the command
+       whose burst fetched it. The memory of the proof returns each beat's
+       address as its data (``a_data_route``). There is no SVA counterpart,
+       because simulated data does not carry its address. The top tests
+       compare every written byte, which catches a misrouted beat only
+       through its effect on the outputs.
+     - bounded
+     - 12
+     - passing
+
 Cover points
 ============
 

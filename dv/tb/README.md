@@ -151,7 +151,7 @@ of the previous cycle.
 | `dl_soft_fifo` | WIDTH 6, DEPTH 4, job in bits 5:2, two tracked entries | bitwuzla | k-induction, 8 |
 | `dl_las_pool` | N_ENGINES 1, one tracked job of the 16 | bitwuzla | k-induction, 4 |
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
-| `dl_dma_rd` | as built, 32 commands and 16 IDs | bitwuzla | bounded, see the test plan |
+| `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 
 The properties are written from the ports. Induction also needs helper invariants on the
 module's own registers (the `h_` assertions: where a tracked entry sits in the FIFO, the pool
