@@ -948,6 +948,29 @@ README under Formal proofs.
      - bounded
      - 12
      - passing
+   * - dl_dma_wr
+     - Every AW uses an ID below 8 that is not open, so at most 8 writes are
+       outstanding (``a_awid_free``, ``a_writes_bound``; SVA ``a_awid_free``
+       in the dl_dma checker and the write count of the AXI checker).
+     - bounded
+     - 12
+     - passing
+   * - dl_dma_wr
+     - Every AW burst starts on a beat, is 1 to 16 beats, stays in its 4 KiB
+       page (``a_burst_shape``) and lies in the window of its command
+       (``a_burst_window``; SVA ``aw_shape`` and ``aw_4k`` of the AXI checker,
+       and the window monitor of the testbench).
+     - bounded
+     - 12
+     - passing
+   * - dl_dma_wr
+     - W beats follow their AW, in AW order, with WLAST on the last beat of
+       each burst (``a_w_order``; SVA of the AXI checker on W ahead of AW and
+       on WLAST), and every write status names a job with a command open
+       (``a_status_job``; the SVA ``a_wrs_balance`` counts per source only).
+     - bounded
+     - 12
+     - passing
 
 Cover points
 ============

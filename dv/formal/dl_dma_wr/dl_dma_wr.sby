@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I . dl_defs.vh dl_dma_pick.v dl_dma_cut.v dl_dma_wr.v dl_dma_wr_formal.sv
+prep -flatten -top dl_dma_wr_formal
+memory_map
+opt -fast
+
+[files]
+../../../rtl/dl_defs.vh
+../../../rtl/dl_dma_pick.v
+../../../rtl/dl_dma_cut.v
+../../../rtl/dl_dma_wr.v
+dl_dma_wr_formal.sv

@@ -152,6 +152,13 @@ of the previous cycle.
 | `dl_las_pool` | N_ENGINES 1, one tracked job of the 16 | bitwuzla | k-induction, 4 |
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
+| `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
+
+The two DMA engines are too large for induction in the time we allow, so their proofs are bounded
+at 12 cycles after reset. The first burst can leave about five cycles after reset, so only a handful
+of bursts are covered and the proofs never reach 16 reads or 8 writes outstanding. The bound on
+outstanding transactions rests on the ID property (every new burst takes a free ID below 16 or 8),
+which the proofs do reach.
 
 The properties are written from the ports. Induction also needs helper invariants on the
 module's own registers (the `h_` assertions: where a tracked entry sits in the FIFO, the pool
