@@ -839,8 +839,9 @@ small sizes. Each is a property of the unit's ports, and the same property runs
 as concurrent SVA in the unit's bound checker in every top test, except where a
 row says otherwise. A proof in mode *prove* is a k-induction proof at the given
 depth and holds for every reachable state. A *bounded* proof holds only for the
-given number of cycles after reset. The setup is described in the testbench
-README under Formal proofs.
+given number of cycles after reset. The statuses are from the last run of
+``make formal``, and the setup is described in the testbench README under
+Formal proofs.
 
 .. list-table::
    :header-rows: 1

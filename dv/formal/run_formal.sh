@@ -83,7 +83,7 @@ for name in "${proofs[@]}"; do
       passed=$((passed + 1))
     else
       failed=$((failed + 1))
-      grep -h 'failed assertion\|ERROR' "$build/$name.log" | head -n 5
+      grep -h "failed assertion\|ERROR" "$build/$name.log" 2>/dev/null | head -n 5
     fi
   else
     echo "FAIL $name (no verdict)"
