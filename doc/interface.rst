@@ -1326,8 +1326,11 @@ Deadlines
 The deadline of a descriptor is W6, or the cell's DEADLINE register at fetch
 time when W6 is 0. When both are 0 the job has no deadline. The job's age
 counts from its doorbell. A job misses its deadline when its age reaches the
-deadline before its completion record is issued. When both happen in the same
-cycle the completion wins and there is no miss. A miss is counted once per job,
+deadline before its completion record is issued. A record is issued in the
+cycle the completion writer accepts it, ahead of its memory write, and C3 holds
+the age in that cycle. When both happen in the same cycle the completion wins,
+so a record whose C3 equals the deadline is no miss and one with C3 above it
+is a miss. A miss is counted once per job,
 at the moment it happens. A descriptor fetched after its deadline has passed
 misses it at once, and with abort_on_deadline it completes with status 6
 without any data read. Deadlines apply only to descriptors that pass

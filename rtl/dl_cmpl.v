@@ -209,7 +209,7 @@ module dl_cmpl (
             rec_tag_reg <= cmp_tag;
             rec_slot_reg <= cmp_slot;
             rec_res_reg <= cmp_res;
-            rec_age_reg <= (cmp_age == 32'hFFFF_FFFF) ? cmp_age : cmp_age + 32'd1;
+            rec_age_reg <= cmp_age;
             rec_iters_reg <= cmp_has_job ? job_iters_reg[cmp_job] : 32'd0;
             rec_degraded_reg <= cmp_has_job ? job_degraded_reg[cmp_job] : 32'd0;
             rec_err_addr_reg <= cmp_err_addr;
@@ -219,7 +219,6 @@ module dl_cmpl (
 
         ST_PREP: begin
           rec_entry_addr_reg <= rec_base + rec_offset;
-          rec_age_reg <= (rec_age_reg == 32'hFFFF_FFFF) ? rec_age_reg : rec_age_reg + 32'd1;
           wrc_done_reg <= 1'b0;
           wrd_done_reg <= 1'b0;
           if (rec_drop_reg || fail_reg[rec_cell_reg]) begin
