@@ -7,7 +7,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
 SLANG := slang --quiet -Wextra
 
 .PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean \
-	capacity sharing isolation latency determinism perf
+	capacity sharing isolation latency determinism perf coverage
 
 all: lint test elab
 
@@ -49,6 +49,10 @@ random:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+# Line, branch and cover-point coverage of both builds and the unit testbenches (dv/coverage)
+coverage:
+	BUILD_DIR=$(abspath $(BUILD))/coverage PYTHON=$(PYTHON) bash dv/coverage/run_coverage.sh
 
 # Capacity, sharing, isolation, latency and determinism at full size (outside CI, long)
 PERF_RUN := BUILD_DIR=$(BUILD)/perf PYTHON=$(PYTHON) bash dv/tb/run_perf.sh full

@@ -6,7 +6,9 @@
 # STOP_ON_FAIL (start no further case once one has failed, for mutant runs),
 # CASE_TIMEOUT (seconds per case, default 300), RTL_FILES (file list, default rtl/dl_<size>.f),
 # CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run),
-# BUILD_JOBS (Verilator build threads, default all), OPT_FAST and OPT_GLOBAL (C++ optimization).
+# BUILD_JOBS (Verilator build threads, default all), OPT_FAST and OPT_GLOBAL (C++ optimization),
+# COVERAGE (when set, line and user coverage with dv/coverage/cover_points.sv, one cov_<case>.dat
+# per run in the build folder).
 set -u
 
 size=${1:-}
@@ -69,14 +71,16 @@ fi
 # Build once per size. The C++ is compiled at -O1 because -Os spends many minutes on the
 # largest generated files, and the cases are short enough that run time hardly matters.
 checkers=${CHECKERS-$(ls "$tb"/checkers/*.sv 2>/dev/null || true)}
+coverage_options=${COVERAGE:+--coverage-line --coverage-user}
+coverage_files=${COVERAGE:+$root/dv/coverage/cover_points.sv}
 mkdir -p "$obj_dir"
-if ! (cd "$root" && verilator --binary --timing --assert -j "${BUILD_JOBS:-0}" -O2 \
+if ! (cd "$root" && verilator --binary --timing --assert -j "${BUILD_JOBS:-0}" -O2 $coverage_options \
   --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=${OPT_GLOBAL:--O1}" \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module tb_top $defines -Irtl \
   -f "$rtl_files" \
-  "$tb/tb_pkg.sv" "$tb/axi_checker.sv" "$tb/axi_mem.sv" "$tb/axil_host.sv" $checkers "$tb/tb_top.sv" \
+  "$tb/tb_pkg.sv" "$tb/axi_checker.sv" "$tb/axi_mem.sv" "$tb/axil_host.sv" $checkers $coverage_files "$tb/tb_top.sv" \
   --Mdir "$obj_dir" -o Vtb_top) >"$obj_dir/build.log" 2>&1; then
   tail -n 30 "$obj_dir/build.log"
   echo "FAIL build ($size): see $obj_dir/build.log"
@@ -121,16 +125,17 @@ if [ ${#cases[@]} -eq 0 ]; then
 fi
 
 run_one() {
-  local dir=$1 name log status
+  local dir=$1 name log status coverage_file=
   dir=$(cd "$dir" && pwd)
   name=$(basename "$dir")
   log=$obj_dir/run_$name.log
+  [ -n "${COVERAGE:-}" ] && coverage_file=+verilator+coverage+file+$obj_dir/cov_$name.dat
   if [ -n "${STOP_ON_FAIL:-}" ] && [ -e "$obj_dir/stop" ]; then
     echo "SKIP $size/$name (an earlier case failed)" >"$obj_dir/result_$name.txt"
     return
   fi
   timeout "$case_timeout" "$obj_dir/Vtb_top" +CASE="$dir" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 ${PLUSARGS:-} >"$log" 2>&1
+    +verilator+seed+"$seed" +verilator+rand+reset+2 $coverage_file ${PLUSARGS:-} >"$log" 2>&1
   status=$?
   {
     if [ $status -eq 0 ] && grep -q "^PASS " "$log"; then
@@ -151,7 +156,7 @@ run_one() {
   } >"$obj_dir/result_$name.txt"
 }
 export -f run_one
-export obj_dir seed case_timeout size PLUSARGS STOP_ON_FAIL
+export obj_dir seed case_timeout size PLUSARGS STOP_ON_FAIL COVERAGE
 
 # Results are printed in case order once every run has finished
 rm -f "$obj_dir/stop"

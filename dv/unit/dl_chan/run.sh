@@ -1,6 +1,7 @@
 #!/bin/bash
 # dl_chan unit test: vectors from the model, Verilator build and run.
 # Usage: BUILD_DIR=<dir> SIZE=full|reduced dv/unit/dl_chan/run.sh
+# COVERAGE=1 adds line and user coverage, written to coverage.dat in the build folder.
 set -euo pipefail
 
 HERE="$(cd "$(dirname "$0")" && pwd)"
@@ -19,7 +20,7 @@ esac
 mkdir -p "$OUT"
 python3 "$HERE/gen_vectors.py" --size "$SIZE" --seed "$SEED" --out "$OUT/vectors.txt"
 
-verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${COVERAGE:+--coverage-line --coverage-user} \
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-0}" -CFLAGS "${CFLAGS_OPT:--O1}" \
   -I"$ROOT/rtl" -I"$ROOT/rtl/ram" --top-module tb_dl_chan $PARAMS \
   --Mdir "$OUT/obj" -o tb_dl_chan \
@@ -27,4 +28,4 @@ verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   "$ROOT"/rtl/dl_chan*.v "$ROOT/rtl/dl_recip.v" "$ROOT/rtl/ram/dl_ram_1r1w.v" \
   > "$OUT/build.log" 2>&1 || { tail -30 "$OUT/build.log"; echo "BUILD FAILED"; echo "0 passed, 1 failed"; exit 2; }
 
-"$OUT/obj/tb_dl_chan" ${PLUSARGS:-} +verilator+rand+reset+2 +verilator+seed+"$SEED" +vectors="$OUT/vectors.txt"
+"$OUT/obj/tb_dl_chan" ${PLUSARGS:-} ${COVERAGE:++verilator+coverage+file+$OUT/coverage.dat} +verilator+rand+reset+2 +verilator+seed+"$SEED" +vectors="$OUT/vectors.txt"
