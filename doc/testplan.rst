@@ -834,12 +834,34 @@ pass on their own while the planned row they belong to is still open.
 Cover points
 ============
 
-Coverage is collected in every top test. Besides line and branch coverage,
-these points must each be hit:
+``make coverage`` collects line, branch and user coverage outside CI. It builds
+the top testbench at both sizes and the dl_chan, dl_las and dl_jobq_sched unit
+testbenches with coverage, runs every reduced-size case, eight reduced-size
+random-traffic seeds, a directed case of its own and a list of full-size cases,
+and merges the runs. The target is 90 % of the lines and of the branches of
+``rtl/``, counted per file and in total. Every exclusion is listed with its
+reason in ``dv/coverage/exclusions.txt``, and a file or a total below 90 % is
+reported as a miss.
 
-* every completion status and every error code of the specification
+The cover points are covergroups in ``dv/coverage/cover_points.sv``, bound into
+the units, and each must be hit:
+
+* every completion status and every error code of the specification, with the
+  ring errors 0x80 to 0x84
 * every modulation on every layer position, and every chblk code
-* a completion ring full, a ring wrap, and an abort with a fetch outstanding
+* a completion ring full, a wrap of each ring, and an abort with a fetch
+  outstanding
 * a W1C write meeting an event, and a deadline meeting a completion
 * 16 read and 8 write transactions outstanding together
 * read data of different IDs interleaved, and every response type
+
+The corner cases of the requirements have points of their own:
+
+* a block with QPSK and 256QAM layers, and a step clamped at the lower and at
+  the upper grid edge in a QPSK and in a 256QAM lane
+* a singular block in a job whose blocks have zero noise variance
+* an RE given part of its cap by the budget pool, an RE given none, and an RE
+  waiting for the pool
+* a kill while an engine holds search contexts of the killed job
+* a DECERR on a read beat that is neither the first nor the last of its burst
+* every search context of an engine in use, and the block FIFO of dl_jobq full

@@ -17,6 +17,10 @@ module dl_top_cover #(
     input logic blk_ready,
     input logic [`DL_LAYERS_W-1:0] blk_layers,
     input logic [`DL_QM_VEC_W-1:0] blk_qm,
+    input logic [`DL_NOISE_W-1:0] blk_noise,
+    input logic [`DL_JOB_W-1:0] blk_job,
+    input logic chan_singular_valid,
+    input logic [`DL_JOB_W-1:0] chan_singular_job,
 
     input logic m_axi_arvalid,
     input logic m_axi_arready,
@@ -93,7 +97,15 @@ module dl_top_cover #(
     }
   endgroup
 
+  covergroup cg_top_corner with function sample (
+      logic mixed_block, logic singular_zero_noise, logic decerr_mid_burst);
+    cp_qpsk_256qam_block : coverpoint mixed_block {bins hit = {1'b1};}
+    cp_singular_zero_noise : coverpoint singular_zero_noise {bins hit = {1'b1};}
+    cp_decerr_mid_burst : coverpoint decerr_mid_burst {bins hit = {1'b1};}
+  endgroup
+
   cg_completion completion_cover = new;
+  cg_top_corner corner_cover = new;
   cg_layer_qm layer_qm_cover = new;
   cg_manager_port port_cover = new;
   cg_read_response read_response_cover = new;
@@ -103,6 +115,9 @@ module dl_top_cover #(
   int reads_out;
   int writes_out;
   logic [IDS-1:0] open_reg;
+  logic [(1<<`DL_JOB_W)-1:0] zero_noise_reg;
+  logic has_qpsk;
+  logic has_qam256;
 
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
@@ -113,11 +128,15 @@ module dl_top_cover #(
       reads_out <= 0;
       writes_out <= 0;
       open_reg <= '0;
+      zero_noise_reg <= '0;
     end else begin
       reads_out <= reads_out + int'(m_axi_arvalid && m_axi_arready) - int'(r_fire && m_axi_rlast);
       writes_out <= writes_out + int'(m_axi_awvalid && m_axi_awready) - int'(b_fire);
       if (r_fire) begin
         open_reg[m_axi_rid] <= !m_axi_rlast;
+      end
+      if (blk_valid && blk_ready) begin
+        zero_noise_reg[blk_job] <= blk_noise == '0;
       end
     end
   end
@@ -128,11 +147,22 @@ module dl_top_cover #(
         completion_cover.sample(cmp_status, cmp_code);
       end
       if (blk_valid && blk_ready) begin
+        has_qpsk = 1'b0;
+        has_qam256 = 1'b0;
         for (int layer = 0; layer < N_LAYERS; layer++) begin
           if (layer < int'(blk_layers)) begin
             layer_qm_cover.sample(layer, blk_qm[2*layer+:2]);
+            has_qpsk |= blk_qm[2*layer+:2] == `DL_QM_QPSK;
+            has_qam256 |= blk_qm[2*layer+:2] == `DL_QM_256QAM;
           end
         end
+        corner_cover.sample(has_qpsk && has_qam256, 1'b0, 1'b0);
+      end
+      if (chan_singular_valid && zero_noise_reg[chan_singular_job]) begin
+        corner_cover.sample(1'b0, 1'b1, 1'b0);
+      end
+      if (r_fire && m_axi_rresp == 2'd3 && open_reg[m_axi_rid] && !m_axi_rlast) begin
+        corner_cover.sample(1'b0, 1'b0, 1'b1);
       end
       port_cover.sample(reads_out >= 16, writes_out >= 8, reads_out >= 16 && writes_out >= 8, interleaved);
       if (r_fire) begin
@@ -268,7 +298,8 @@ module dl_jobq_cover (
     input logic clk,
     input logic rst_n,
     input logic turn_pick,
-    input logic [`DL_CHBLK_W-1:0] turn_chblk
+    input logic [`DL_CHBLK_W-1:0] turn_chblk,
+    input logic fifo_full
 );
 
   covergroup cg_chblk with function sample (logic [1:0] chblk);
@@ -279,11 +310,102 @@ module dl_jobq_cover (
     }
   endgroup
 
+  covergroup cg_jobq_full with function sample (logic full);
+    cp_block_fifo_full : coverpoint full {bins hit = {1'b1};}
+  endgroup
+
   cg_chblk chblk_cover = new;
+  cg_jobq_full full_cover = new;
 
   always_ff @(posedge clk) begin
     if (rst_n && turn_pick) begin
       chblk_cover.sample(turn_chblk);
+    end
+    if (rst_n && fifo_full) begin
+      full_cover.sample(fifo_full);
+    end
+  end
+
+endmodule
+
+// Budget pool of dl_las
+module dl_las_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic take,
+    input logic las,
+    input logic [`DL_ITERS_W-1:0] allowance,
+    input logic [`DL_CAP_W-1:0] cap,
+    input logic wait_pool
+);
+
+  covergroup cg_budget with function sample (logic partial, logic exhausted, logic waiting);
+    cp_partial_allowance : coverpoint partial {bins hit = {1'b1};}
+    cp_zero_allowance : coverpoint exhausted {bins hit = {1'b1};}
+    cp_pool_wait : coverpoint waiting {bins hit = {1'b1};}
+  endgroup
+
+  cg_budget budget_cover = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && las && (take || wait_pool)) begin
+      budget_cover.sample(take && allowance != '0 && allowance < `DL_ITERS_W'(cap), take && allowance == '0,
+                          wait_pool);
+    end
+  end
+
+endmodule
+
+// Search contexts of one engine
+module dl_las_engine_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] ctx_valid,
+    input logic [15:0] ctx_killed,
+    input logic kill_valid
+);
+
+  covergroup cg_engine with function sample (logic all_busy, logic kill_held);
+    cp_contexts_full : coverpoint all_busy {bins hit = {1'b1};}
+    cp_kill_with_contexts : coverpoint kill_held {bins hit = {1'b1};}
+  endgroup
+
+  cg_engine engine_cover = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && (&ctx_valid || kill_valid)) begin
+      engine_cover.sample(&ctx_valid, kill_valid && (ctx_valid & ctx_killed) != '0);
+    end
+  end
+
+endmodule
+
+// Step clamps of one search lane
+module dl_las_lane_cover (
+    input logic clk,
+    input logic enable,
+    input logic [1:0] qm,
+    input logic clamp_up,
+    input logic clamp_down
+);
+
+  covergroup cg_lane_clamp with function sample (logic [1:0] qm, logic up);
+    cp_qm : coverpoint qm {
+      bins qpsk = {`DL_QM_QPSK};
+      bins qam256 = {`DL_QM_256QAM};
+    }
+    cp_edge : coverpoint up {
+      bins lower = {1'b0};
+      bins upper = {1'b1};
+    }
+    x_qm_edge : cross cp_qm, cp_edge;
+  endgroup
+
+  cg_lane_clamp clamp_cover = new;
+
+  always_ff @(posedge clk) begin
+    if (enable && (clamp_up || clamp_down)) begin
+      clamp_cover.sample(qm, clamp_up);
     end
   end
 
@@ -302,6 +424,10 @@ bind dl_top dl_top_cover #(
     .blk_ready(blk_ready),
     .blk_layers(blk_layers),
     .blk_qm(blk_qm),
+    .blk_noise(blk_noise),
+    .blk_job(blk_job),
+    .chan_singular_valid(chan_singular_valid),
+    .chan_singular_job(chan_singular_job),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rid(m_axi_rid),
@@ -357,5 +483,40 @@ bind dl_jobq dl_jobq_cover u_cover_jobq (
     .clk(clk),
     .rst_n(rst_n),
     .turn_pick(turn_pick),
-    .turn_chblk(c_turn_chblk[turn_pick_cell])
+    .turn_chblk(c_turn_chblk[turn_pick_cell]),
+    .fifo_full(fifo_full)
+);
+
+bind dl_las dl_las_cover u_cover_las (
+    .clk(clk),
+    .rst_n(rst_n),
+    .take(dispatch),
+    .las(in_las),
+    .allowance(in_allowance),
+    .cap(in_cap_reg),
+    .wait_pool(in_valid_reg && in_wait)
+);
+
+// A context is killed when it holds a job of the kill broadcast
+bind dl_las_engine dl_las_engine_cover u_cover_engine (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctx_valid(ctx_valid_reg),
+    .ctx_killed({
+      ctx_job_reg[15] == kill_job, ctx_job_reg[14] == kill_job, ctx_job_reg[13] == kill_job,
+      ctx_job_reg[12] == kill_job, ctx_job_reg[11] == kill_job, ctx_job_reg[10] == kill_job,
+      ctx_job_reg[9] == kill_job, ctx_job_reg[8] == kill_job, ctx_job_reg[7] == kill_job,
+      ctx_job_reg[6] == kill_job, ctx_job_reg[5] == kill_job, ctx_job_reg[4] == kill_job,
+      ctx_job_reg[3] == kill_job, ctx_job_reg[2] == kill_job, ctx_job_reg[1] == kill_job,
+      ctx_job_reg[0] == kill_job
+    }),
+    .kill_valid(kill_valid)
+);
+
+bind dl_las_lane dl_las_lane_cover u_cover_lane (
+    .clk(clk),
+    .enable(enable1_reg),
+    .qm(qm1_reg),
+    .clamp_up(step_free > step_up),
+    .clamp_down(step_free < step_down)
 );

@@ -19,19 +19,20 @@ while read -r name; do
   [ -n "$name" ] && full_cases+=("$root/dv/tests/cases/$name")
 done < <(grep -v '^#' "$here/full_cases.txt")
 
-rm -rf "$build_dir/top" "$build_dir/unit" "$build_dir/random_cases"
+rm -rf "$build_dir/top" "$build_dir/unit" "$build_dir/random_cases" "$build_dir/directed_cases"
 mkdir -p "$build_dir/logs"
-rm -f "$build_dir"/logs/*.log "$build_dir/merged.dat"
+rm -f "$build_dir"/logs/*.log "$build_dir"/logs/*.status "$build_dir/merged.dat" "$build_dir/holes.txt"
 
 # shellcheck disable=SC2086
-if ! "$python" "$root/dv/model/mkrandom.py" --out "$build_dir/random_cases" --size reduced --small $random_seeds \
-  >"$build_dir/logs/random_gen.log" 2>&1; then
-  tail -n 20 "$build_dir/logs/random_gen.log"
-  echo "coverage: random case generation failed, see $build_dir/logs/random_gen.log"
+if ! { "$python" "$root/dv/model/mkrandom.py" --out "$build_dir/random_cases" --size reduced --small $random_seeds &&
+  "$python" "$here/mkcover.py" --out "$build_dir/directed_cases"; } >"$build_dir/logs/case_gen.log" 2>&1; then
+  tail -n 20 "$build_dir/logs/case_gen.log"
+  echo "coverage: case generation failed, see $build_dir/logs/case_gen.log"
   exit 1
 fi
 
-# Every run of one group shares a build; the groups run side by side
+# Every run of one group shares a build, and the groups run side by side. The unit testbenches run at
+# reduced size only, because at full size they reach no line that the full-size top cases miss.
 run_group() {
   local name=$1
   shift
@@ -42,16 +43,17 @@ run_group() {
 
 top_reduced() {
   SIZE_FILTER=1 BUILD_DIR=$build_dir/top BUILD_JOBS=2 JOBS=2 bash "$root/dv/tb/run_tests.sh" reduced \
-    "$root"/dv/tests/cases/*/ "$here"/cases/*/ "$build_dir"/random_cases/random_*
+    "$root"/dv/tests/cases/*/ "$here"/cases/*/ "$build_dir"/random_cases/random_* "$build_dir"/directed_cases/*/
 }
 
 top_full() {
-  BUILD_DIR=$build_dir/top BUILD_JOBS=2 JOBS=2 bash "$root/dv/tb/run_tests.sh" full "${full_cases[@]}"
+  SIZE_FILTER=1 BUILD_DIR=$build_dir/top BUILD_JOBS=4 JOBS=2 bash "$root/dv/tb/run_tests.sh" full "${full_cases[@]}" \
+    "$build_dir"/directed_cases/*/
 }
 
 units() {
   local failed=0
-  for entry in "dl_chan reduced" "dl_las reduced" "dl_jobq_sched -" "dl_chan full" "dl_las full"; do
+  for entry in "dl_chan reduced" "dl_las reduced" "dl_jobq_sched -"; do
     set -- $entry
     echo "== $1 $2"
     SIZE=$2 BUILD_DIR=$build_dir/unit/$1 BUILD_JOBS=2 bash "$root/dv/unit/$1/run.sh" 2>&1 | tail -n 5
