@@ -837,8 +837,8 @@ Cover points
 ``make coverage`` collects line, branch and user coverage outside CI. It builds
 the top testbench at both sizes and the dl_chan, dl_las and dl_jobq_sched unit
 testbenches with coverage, runs every reduced-size case, eight reduced-size
-random-traffic seeds, a directed case of its own and a list of full-size cases,
-and merges the runs. The target is 90 % of the lines and of the branches of
+random-traffic seeds, three directed cases of its own and a list of full-size
+cases, and merges the runs. The target is 90 % of the lines and of the branches of
 ``rtl/``, counted per file and in total. Every exclusion is listed with its
 reason in ``dv/coverage/exclusions.txt``, and a file or a total below 90 % is
 reported as a miss.
@@ -865,3 +865,11 @@ The corner cases of the requirements have points of their own:
 * a kill while an engine holds search contexts of the killed job
 * a DECERR on a read beat that is neither the first nor the last of its burst
 * every search context of an engine in use, and the block FIFO of dl_jobq full
+
+The last run of ``make coverage`` reached 99.4 % of the lines and 98.3 % of the
+branches of ``rtl/``, with no file below 90 %, and hit 133 of the 139 cover
+points. The W1C race and the deadline meeting a completion have no test yet
+(top_irq_w1c_race and top_deadline_same_cycle above). Code 0x18 is raised only
+by the window check of dl_dma, and validation keeps every burst of an admitted
+job inside its window. The block FIFO of dl_jobq was never full in the cases
+that were run.
