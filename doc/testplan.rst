@@ -837,7 +837,7 @@ Cover points
 ``make coverage`` collects line, branch and user coverage outside CI. It builds
 the top testbench at both sizes and the dl_chan, dl_las and dl_jobq_sched unit
 testbenches with coverage, runs every reduced-size case, eight reduced-size
-random-traffic seeds, three directed cases of its own and a list of full-size
+random-traffic seeds, five directed cases of its own and a list of full-size
 cases, and merges the runs. The target is 90 % of the lines and of the branches of
 ``rtl/``, counted per file and in total. Every exclusion is listed with its
 reason in ``dv/coverage/exclusions.txt``, and a file or a total below 90 % is

@@ -7,7 +7,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.append(os.path.join(ROOT, 'dv', 'model'))
 
-from dlmodel import gen  # noqa: E402
+from dlmodel import gen, tlm  # noqa: E402
 from mkerrors import ErrorCase  # noqa: E402
 
 MIB = 1 << 20
@@ -45,12 +45,57 @@ def short_block():
     return c
 
 
+def enable_during_abort():
+    """An enable written while the abort of three posted descriptors is still completing them.
+
+    The model finishes the abort inside its register write, so it takes that enable, while the block
+    ignores it. The cell is enabled again after the abort, so both end in the same state.
+    """
+    c = ErrorCase('enable_during_abort', 'reduced', 'an enable written during the abort of a disabled cell with '
+                  'three posted descriptors, then an enable after the abort and one more job',
+                  timeout=200000, generator='dv/coverage/mkcover.py')
+    c.add_cell(5, 0x23_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    for i in range(4):
+        jd = gen.make_job(7300 + i, streams=2, layers=1, qm=[0], prb_count=1, symbols=1, snr_db=15.0)
+        c.add_job(5, jd, mode=1, cap=4, budget=40, slot=60 + i, tag=0x5E000000 + i)
+    c.start()
+    c.write(tlm.cell_reg(5, tlm.C_CTRL), 0)
+    c.doorbell(5, 3)
+    c.write(tlm.cell_reg(5, tlm.C_CTRL), 4)
+    c.write(tlm.cell_reg(5, tlm.C_CTRL), 1)
+    c.service(5, 3)
+    c.wait(200)
+    c.write(tlm.cell_reg(5, tlm.C_CTRL), 1)
+    c.doorbell(5, 4)
+    c.service(5, 1)
+    c.check_counters()
+    return c
+
+
+def doorbell_records():
+    """Five doorbells of a disabled cell, one descriptor each, so the fifth finds every doorbell record in use."""
+    c = ErrorCase('doorbell_records', 'reduced', 'five doorbells of one descriptor each to a disabled cell, '
+                  'then an enable', timeout=200000, generator='dv/coverage/mkcover.py')
+    c.add_cell(6, 0x24_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    for i in range(5):
+        jd = gen.make_job(7400 + i, streams=4, layers=2, qm=[1, 2], prb_count=1, symbols=1, snr_db=15.0)
+        c.add_job(6, jd, mode=1, cap=4, budget=10 ** 6, slot=70 + i, tag=0x5D000000 + i)
+    c.start()
+    c.write(tlm.cell_reg(6, tlm.C_CTRL), 0)
+    for prod in range(1, 6):
+        c.doorbell(6, prod)
+    c.write(tlm.cell_reg(6, tlm.C_CTRL), 1)
+    c.service(6, 5)
+    c.check_counters()
+    return c
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument('--out', required=True, help='folder to write the cases into')
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    for build in (layer_qm_rotation, short_block):
+    for build in (layer_qm_rotation, short_block, enable_during_abort, doorbell_records):
         print(build().write_folder(os.path.abspath(args.out)))
 
 

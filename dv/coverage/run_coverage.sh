@@ -1,13 +1,12 @@
 #!/usr/bin/env bash
 # Coverage builds of the top and unit testbenches, merged into one report against the 90% target.
 #   dv/coverage/run_coverage.sh
-# Environment: BUILD_DIR (default build/coverage), JOBS (parallel runs, default 4), PYTHON.
+# Environment: BUILD_DIR (default build/coverage), PYTHON.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build_dir=${BUILD_DIR:-$root/build/coverage}
 build_dir=$(mkdir -p "$build_dir" && cd "$build_dir" && pwd)
-jobs=${JOBS:-4}
 python=${PYTHON:-python3}
 here=$root/dv/coverage
 export COVERAGE=1 PYTHON=$python

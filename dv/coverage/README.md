@@ -58,5 +58,5 @@ report reads the bins from the merged file, and `points.txt` lists the bins that
 | `points.txt` | bins that the report lists and requires |
 | `full_cases.txt` | full-size cases of `dv/tests/cases` that are run |
 | `random_seeds.txt` | reduced-size random-traffic seeds |
-| `mkcover.py` | writes the directed cases `layer_qm_rotation` (every modulation on every layer position, full size) and `short_block` (a block of three tiles) into the build folder |
+| `mkcover.py` | writes the directed cases into the build folder: `layer_qm_rotation` (every modulation on every layer position, full size), `short_block` (a block of three tiles), `enable_during_abort` (an enable written during an abort) and `doorbell_records` (a doorbell with every doorbell record in use) |
 | `cases/reg_locked` | window and ring base registers of an enabled cell ignore writes |
