@@ -240,15 +240,21 @@ def main():
         if not wanted:
             raise ReportError("no cover points listed in %s" % args.points)
         hit_points = 0
+        listed = 0
+        missed = []
         for name in wanted:
             pattern = re.compile(name)
             matches = [point for point in user.values() if pattern.fullmatch(point["name"])]
             if not matches:
                 raise ReportError("cover point %s is not in the coverage data" % name)
-            for point in sorted(matches, key=lambda point: point["name"]):
-                hit_points += point["count"] > 0
-                print("  %-62s %10d  %s" % (point["name"], point["count"], "hit" if point["count"] else "MISS"))
-        listed = sum(1 for point in user.values() if any(re.fullmatch(name, point["name"]) for name in wanted))
+            hit = [point for point in matches if point["count"] > 0]
+            hit_points += len(hit)
+            listed += len(matches)
+            missed += sorted(point["name"] for point in matches if point["count"] == 0)
+            label = name.replace("\\.", ".").replace(".*", "").rstrip(".")
+            print("  %-52s %4d of %4d hit" % (label, len(hit), len(matches)))
+        for name in missed:
+            print("  MISS %s" % name)
         print("cover points %d of %d hit" % (hit_points, listed))
 
     except (ReportError, OSError) as error:
