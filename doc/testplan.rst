@@ -866,7 +866,7 @@ The corner cases of the requirements have points of their own:
 * a DECERR on a read beat that is neither the first nor the last of its burst
 * every search context of an engine in use, and the block FIFO of dl_jobq full
 
-The last run of ``make coverage`` reached 99.4 % of the lines and 98.3 % of the
+The last run of ``make coverage`` reached 99.4 % of the lines and 98.4 % of the
 branches of ``rtl/``, with no file below 90 %, and hit 133 of the 139 cover
 points. The W1C race and the deadline meeting a completion have no test yet
 (top_irq_w1c_race and top_deadline_same_cycle above). Code 0x18 is raised only
