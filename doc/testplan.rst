@@ -633,6 +633,14 @@ Errors and deadlines
        broadcast to follow.
      - top
      - passing
+   * - top_random_reduced
+     - Random traffic of seed 36 in the reduced build, written by
+       ``dv/model/mkrandom.py --size reduced --small``. A DECERR on beat 4 of
+       a 12-beat IQ burst kills its job, and beat 5 of the burst still reaches
+       the killed job, which the dl_dma bound checker rejects. Found by
+       running reduced-size seeds for coverage.
+     - top
+     - failing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
