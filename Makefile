@@ -8,7 +8,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
 SLANG := slang --quiet -Wextra
 
 .PHONY: all lint lint-full lint-reduced test elab elab-full elab-reduced ber cases mutants clean \
-	capacity sharing isolation latency determinism perf formal
+	capacity sharing isolation latency determinism perf formal coverage
 
 all: lint test elab
 
@@ -54,6 +54,10 @@ mutants:
 # SymbiYosys proofs, one folder per proof under dv/formal
 formal:
 	BUILD_DIR=$(BUILD)/formal bash dv/formal/run_formal.sh
+
+# Line, branch and cover-point coverage of both builds and the unit testbenches (dv/coverage)
+coverage:
+	BUILD_DIR=$(abspath $(BUILD))/coverage PYTHON=$(PYTHON) bash dv/coverage/run_coverage.sh
 
 # Capacity, sharing, isolation, latency and determinism at full size (outside CI, long)
 PERF_RUN := BUILD_DIR=$(BUILD)/perf PYTHON=$(PYTHON) bash dv/tb/run_perf.sh full

@@ -698,6 +698,14 @@ Errors and deadlines
        broadcast to follow.
      - top
      - passing
+   * - top_random_reduced
+     - Random traffic of seed 36 in the reduced build, written by
+       ``dv/model/mkrandom.py --size reduced --small``. A DECERR on beat 4 of
+       a 12-beat IQ burst kills its job, and beat 5 of the burst still reaches
+       the killed job, which the dl_dma bound checker rejects. Found by
+       running reduced-size seeds for coverage.
+     - top
+     - failing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
@@ -1057,12 +1065,42 @@ Formal proofs.
 Cover points
 ============
 
-Coverage is collected in every top test. Besides line and branch coverage,
-these points must each be hit:
+``make coverage`` collects line, branch and user coverage outside CI. It builds
+the top testbench at both sizes and the dl_chan, dl_las and dl_jobq_sched unit
+testbenches with coverage, runs every reduced-size case, eight reduced-size
+random-traffic seeds, five directed cases of its own and a list of full-size
+cases, and merges the runs. The target is 90 % of the lines and of the branches of
+``rtl/``, counted per file and in total. Every exclusion is listed with its
+reason in ``dv/coverage/exclusions.txt``, and a file or a total below 90 % is
+reported as a miss.
 
-* every completion status and every error code of the specification
+The cover points are covergroups in ``dv/coverage/cover_points.sv``, bound into
+the units, and each must be hit:
+
+* every completion status and every error code of the specification, with the
+  ring errors 0x80 to 0x84
 * every modulation on every layer position, and every chblk code
-* a completion ring full, a ring wrap, and an abort with a fetch outstanding
+* a completion ring full, a wrap of each ring, and an abort with a fetch
+  outstanding
 * a W1C write meeting an event, and a deadline meeting a completion
 * 16 read and 8 write transactions outstanding together
 * read data of different IDs interleaved, and every response type
+
+The corner cases of the requirements have points of their own:
+
+* a block with QPSK and 256QAM layers, and a step clamped at the lower and at
+  the upper grid edge in a QPSK and in a 256QAM lane
+* a singular block in a job whose blocks have zero noise variance
+* an RE given part of its cap by the budget pool, an RE given none, and an RE
+  waiting for the pool
+* a kill while an engine holds search contexts of the killed job
+* a DECERR on a read beat that is neither the first nor the last of its burst
+* every search context of an engine in use, and the block FIFO of dl_jobq full
+
+The last run of ``make coverage`` reached 99.4 % of the lines and 98.4 % of the
+branches of ``rtl/``, with no file below 90 %, and hit 133 of the 139 cover
+points. The W1C race and the deadline meeting a completion have no test yet
+(top_irq_w1c_race and top_deadline_same_cycle above). Code 0x18 is raised only
+by the window check of dl_dma, and validation keeps every burst of an admitted
+job inside its window. The block FIFO of dl_jobq was never full in the cases
+that were run.
