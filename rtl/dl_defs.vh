@@ -42,7 +42,7 @@
 `define DL_CODE_W 8
 `define DL_FLAGS_W 8
 `define DL_DEST_W 2
-`define DL_DEST_INDEX_W 3
+`define DL_DEST_INDEX_W 4
 `define DL_WR_TAG_W 9
 `define DL_COUNTER_W 32
 

@@ -32,6 +32,7 @@ module dl_dma_rd (
     input wire [`DL_BEATS_W-1:0] irc_beats,
     input wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     input wire [`DL_JOB_W-1:0] irc_job,
+    input wire irc_killed,
     input wire [`DL_ADDR_W-1:0] irc_win_base,
     input wire [`DL_ADDR_W-1:0] irc_win_limit,
 
@@ -337,7 +338,7 @@ module dl_dma_rd (
         if (load_any && (cmd_free_index == i[CMD_W-1:0])) begin
           cmd_valid_reg[i] <= 1'b1;
           cmd_cut_done_reg[i] <= 1'b0;
-          cmd_killed_reg[i] <= kill_valid && (kill_job == load_job);
+          cmd_killed_reg[i] <= (kill_valid && (kill_job == load_job)) || (load_irc && irc_killed);
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};

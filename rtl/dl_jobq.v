@@ -131,7 +131,6 @@ module dl_jobq #(
     input  wire [`DL_TURN_RES_W-1:0] turn_done_res,
     input  wire                      hdone_valid,
     input  wire [  `DL_HENTRY_W-1:0] hdone_hentry,
-    output wire [    `DL_NCELLS-1:0] h_fill_entry,
     output wire [    `DL_NCELLS-1:0] h_use_entry,
 
     // Kill broadcast
@@ -182,6 +181,7 @@ module dl_jobq #(
   reg [31:0] now_reg;
 
   // Cell outputs
+  wire [NCELLS-1:0] h_fill_entry;
   wire [NCELLS-1:0] rq_valid;
   wire [NCELLS-1:0] rq_urgent;
   wire [`DL_DEST_W-1:0] rq_dest[0:NCELLS-1];
@@ -470,6 +470,7 @@ module dl_jobq #(
   reg [`DL_DEST_W-1:0] rdc_dest_reg;
   reg [`DL_JOB_W-1:0] rdc_job_reg;
   reg [`DL_CELL_W-1:0] rdc_cell_reg;
+  reg rdc_entry_reg;
   reg rdc_urgent_reg;
   reg [`DL_CELL_W-1:0] read_pointer_reg;
 
@@ -491,6 +492,7 @@ module dl_jobq #(
       rdc_dest_reg <= 2'd0;
       rdc_job_reg <= {`DL_JOB_W{1'b0}};
       rdc_cell_reg <= {`DL_CELL_W{1'b0}};
+      rdc_entry_reg <= 1'b0;
       rdc_urgent_reg <= 1'b0;
       read_pointer_reg <= {`DL_CELL_W{1'b0}};
     end else begin
@@ -501,6 +503,7 @@ module dl_jobq #(
         rdc_dest_reg <= rq_dest[read_cell];
         rdc_job_reg <= rq_job[read_cell];
         rdc_cell_reg <= read_cell;
+        rdc_entry_reg <= (rq_dest[read_cell] == `DL_RD_HSTORE) && h_fill_entry[read_cell];
         rdc_urgent_reg <= rq_urgent[read_cell];
         read_pointer_reg <= read_cell + 3'd1;
       end else if (rdc_ready) begin
@@ -513,7 +516,7 @@ module dl_jobq #(
   assign rdc_addr = rdc_addr_reg;
   assign rdc_beats = rdc_beats_reg;
   assign rdc_dest = rdc_dest_reg;
-  assign rdc_dest_index = rdc_cell_reg;
+  assign rdc_dest_index = {rdc_entry_reg, rdc_cell_reg};
   assign rdc_job = rdc_job_reg;
   assign rdc_cell = rdc_cell_reg;
   assign rdc_urgent = rdc_urgent_reg;

@@ -1,7 +1,7 @@
 // Admission state of the job a cell is admitting
 //
 // We walk the job in turns of up to eight tiles, keep the cell's two H-store
-// entries filled ahead of dl_chan, and hold the noise words of the oldest turn
+// entries filled ahead of dl_chan with a read in flight for each, and hold the noise words of the oldest turn
 // whose blocks have not all gone to dl_chan. At most two turns are open,
 // because the noise bank serves one turn at a time.
 
@@ -117,11 +117,10 @@ module dl_jobq_admit #(
   reg [`DL_ADDR_W-1:0] iq_next_reg;
   reg [`DL_PRB_W-1:0] blocks_sent_reg;
 
-  // H-store entries, filled alternately
+  // H-store entries
   reg [1:0] h_state_reg[0:1];
   reg [`DL_PRB_W-1:0] h_block_reg[0:1];
   reg [1:0] h_slot_reg;
-  reg h_fill_reg;
   reg [`DL_PRB_W-1:0] h_next_reg;
   reg [`DL_ADDR_W-1:0] h_addr_reg;
 
@@ -169,22 +168,30 @@ module dl_jobq_admit #(
   end
 
   // Inputs addressed to this cell
-  wire rdd_noise = rdd_valid && rdd_dest == `DL_RD_NOISE && rdd_dest_index == CELL_ID &&
+  // The H-store index carries the entry above the cell
+  wire [`DL_DEST_INDEX_W-1:0] own_index = {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, CELL_ID};
+  wire rds_entry = rds_dest_index[`DL_CELL_W];
+  wire rdd_noise = rdd_valid && rdd_dest == `DL_RD_NOISE && rdd_dest_index == own_index &&
       noise_state_reg == NOISE_READING;
-  wire rds_h = rds_valid && rds_dest == `DL_RD_HSTORE && rds_dest_index == CELL_ID &&
-      h_state_reg[h_fill_reg] == H_READING;
-  wire rds_noise = rds_valid && rds_dest == `DL_RD_NOISE && rds_dest_index == CELL_ID &&
+  wire rds_h = rds_valid && rds_dest == `DL_RD_HSTORE && rds_dest_index[`DL_CELL_W-1:0] == CELL_ID &&
+      h_state_reg[rds_entry] == H_READING;
+  wire rds_noise = rds_valid && rds_dest == `DL_RD_NOISE && rds_dest_index == own_index &&
       noise_state_reg == NOISE_READING;
   wire hdone_mine = hdone_valid && hdone_hentry == CELL_ID;
 
-  // The entry filled before the last one is the older, so while it still
-  // waits it goes to dl_chan first. dl_chan reads the entry it was sent, or
-  // the one being sent in the cycle it takes the block.
-  wire h_older = h_state_reg[h_fill_reg] == H_LANDED ? h_fill_reg : !h_fill_reg;
+  // Both entries can be read at once and land in any order, so the entry
+  // holding the job's next block is the one sent. dl_chan reads the entry it
+  // was sent, or the one being sent in the cycle it takes the block.
+  wire fill_entry = h_state_reg[0] != H_FREE;
+  wire [1:0] h_next_landed;
+  assign h_next_landed[0] = h_state_reg[0] == H_LANDED && h_slot_reg[0] == admit_slot &&
+      h_block_reg[0] == blocks_sent_reg;
+  assign h_next_landed[1] = h_state_reg[1] == H_LANDED && h_slot_reg[1] == admit_slot &&
+      h_block_reg[1] == blocks_sent_reg;
+  wire h_send = h_next_landed[1];
   wire h_any_sent = h_state_reg[0] == H_SENT || h_state_reg[1] == H_SENT;
   wire h_sent_entry = h_state_reg[1] == H_SENT;
-  wire h_fill_dead = slot_dead[h_slot_reg[h_fill_reg]];
-  wire h_take_landed = rds_h && !rds_error && !h_fill_dead;
+  wire h_take_landed = rds_h && !rds_error && !slot_dead[h_slot_reg[rds_entry]];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,7 +210,6 @@ module dl_jobq_admit #(
       h_block_reg[0] <= 9'd0;
       h_block_reg[1] <= 9'd0;
       h_slot_reg <= 2'b00;
-      h_fill_reg <= 1'b0;
       h_next_reg <= 9'd0;
       h_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_count_reg <= 2'd0;
@@ -264,25 +270,21 @@ module dl_jobq_admit #(
 
       // H-store entries
       if (grant_h) begin
-        h_state_reg[h_fill_reg] <= H_READING;
-        h_block_reg[h_fill_reg] <= h_next_reg;
-        h_slot_reg[h_fill_reg] <= admit_slot;
+        h_state_reg[fill_entry] <= H_READING;
+        h_block_reg[fill_entry] <= h_next_reg;
+        h_slot_reg[fill_entry] <= admit_slot;
         h_next_reg <= h_next_reg + 9'd1;
         h_addr_reg <= h_addr_reg + {{(`DL_ADDR_W - 12) {1'b0}}, block_kib_reg, 10'd0};
       end
 
-      // A failed or dead read frees its entry, and the next read refills the
-      // same entry so that the fill order stays the send order.
+      // A failed or dead read frees its entry
       if (rds_h) begin
-        h_state_reg[h_fill_reg] <= h_take_landed ? H_LANDED : H_FREE;
-      end
-      if (h_take_landed) begin
-        h_fill_reg <= !h_fill_reg;
+        h_state_reg[rds_entry] <= h_take_landed ? H_LANDED : H_FREE;
       end
 
       for (i = 0; i < 2; i = i + 1) begin
         if (h_state_reg[i] == H_LANDED) begin
-          if (blk_taken && h_older == i[0]) begin
+          if (blk_taken && h_send == i[0]) begin
             h_state_reg[i] <= H_SENT;
           end else if (slot_dead[h_slot_reg[i]]) begin
             h_state_reg[i] <= H_FREE;
@@ -327,17 +329,18 @@ module dl_jobq_admit #(
   end
 
   // Reads
-  assign want_h = admit_live && h_state_reg[h_fill_reg] == H_FREE && h_next_reg < nblocks_reg;
+  assign want_h = admit_live && (h_state_reg[0] == H_FREE || h_state_reg[1] == H_FREE) &&
+      h_next_reg < nblocks_reg;
   assign h_first = h_next_reg == 9'd0;
   assign h_addr = h_addr_reg;
   assign h_beats = {3'd0, h_beats_reg};
   assign want_noise = admit_live && rec_count_reg != 2'd0 && noise_state_reg == NOISE_EMPTY;
   assign noise_addr = desc_noise + {{(`DL_ADDR_W - 11) {1'b0}}, noise_beat0, 6'd0};
   assign noise_beats = (noise_beat1 == noise_beat0) ? 9'd1 : 9'd2;
-  assign h_reading = (h_state_reg[h_fill_reg] == H_READING) ? (2'b01 << h_slot_reg[h_fill_reg]) :
-      2'b00;
-  assign h_fill_entry = h_fill_reg;
-  assign h_use_entry = h_any_sent ? h_sent_entry : h_older;
+  assign h_reading = ((h_state_reg[0] == H_READING) ? (2'b01 << h_slot_reg[0]) : 2'b00) |
+      ((h_state_reg[1] == H_READING) ? (2'b01 << h_slot_reg[1]) : 2'b00);
+  assign h_fill_entry = fill_entry;
+  assign h_use_entry = h_any_sent ? h_sent_entry : h_send;
   assign noise_reading = (noise_state_reg == NOISE_READING) ? (2'b01 << noise_slot_reg) : 2'b00;
 
   // Turns
@@ -365,12 +368,11 @@ module dl_jobq_admit #(
   assign job_sinr_addr = {desc[`DL_DESC_SINR_HI], desc[`DL_DESC_SINR_LO]};
 
   // Block start
-  assign blk_ready = admit_live && h_state_reg[h_older] == H_LANDED && !h_any_sent &&
-      h_slot_reg[h_older] == admit_slot && noise_state_reg == NOISE_LANDED &&
-      rec_count_reg != 2'd0 && h_block_reg[h_older] >= noise_first &&
-      h_block_reg[h_older] <= noise_last;
-  assign blk_block = h_block_reg[h_older];
-  assign blk_noise = noise_word_reg[h_block_reg[h_older][2:0]];
+  assign blk_ready = admit_live && (h_next_landed != 2'b00) && !h_any_sent &&
+      noise_state_reg == NOISE_LANDED && rec_count_reg != 2'd0 &&
+      blocks_sent_reg >= noise_first && blocks_sent_reg <= noise_last;
+  assign blk_block = blocks_sent_reg;
+  assign blk_noise = noise_word_reg[blocks_sent_reg[2:0]];
   assign blk_last = blocks_sent_reg + 9'd1 == nblocks_reg;
 
   // The cell reads the remaining descriptor fields itself

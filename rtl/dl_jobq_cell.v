@@ -275,7 +275,8 @@ module dl_jobq_cell #(
       can_reserve && !buffer_busy && (slot0_free || slot1_free);
 
   // Inputs addressed to this cell
-  wire rdd_desc = rdd_valid && rdd_dest == `DL_RD_DESC && rdd_dest_index == CELL_ID;
+  wire rdd_desc = rdd_valid && rdd_dest == `DL_RD_DESC &&
+      rdd_dest_index == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, CELL_ID};
   wire rds_mine = rds_valid && rds_job[`DL_JOB_W-1:1] == CELL_ID;
   wire rds_desc = rds_mine && rds_dest == `DL_RD_DESC;
   wire rds_iq = rds_mine && rds_dest == `DL_RD_IQ;

@@ -62,6 +62,7 @@ module dl_tile #(
     output wire [`DL_BEATS_W-1:0] irc_beats,
     output wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     output wire [`DL_JOB_W-1:0] irc_job,
+    output wire irc_killed,
     output wire [`DL_CELL_W-1:0] irc_cell,
     output wire [`DL_ADDR_W-1:0] irc_win_base,
     output wire [`DL_ADDR_W-1:0] irc_win_limit,
@@ -78,7 +79,6 @@ module dl_tile #(
     input wire chan_h_rd,
     input wire [`DL_HENTRY_W-1:0] chan_h_entry,
     input wire [5:0] chan_h_beat,
-    input wire [`DL_NCELLS-1:0] h_fill_entry,
     input wire [`DL_NCELLS-1:0] h_use_entry,
     output wire [`DL_DATA_W-1:0] chan_h_data,
 
@@ -181,6 +181,7 @@ module dl_tile #(
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
+      .irc_killed(irc_killed),
       .irc_cell(irc_cell),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),
@@ -205,7 +206,6 @@ module dl_tile #(
       .chan_h_entry(chan_h_entry),
       .chan_h_beat(chan_h_beat),
       .chan_h_data(chan_h_data),
-      .h_fill_entry(h_fill_entry),
       .h_use_entry(h_use_entry)
   );
 

@@ -2,12 +2,12 @@
 
 // IQ input slots and H store of dl_tile
 //
-// An admitted tile takes one of four IQ slots and we issue its IQ read at
-// once. Read beats land in the slot by their beat number, and once all of a
+// An admitted tile waits in a short queue for one of four IQ slots, and we
+// issue its IQ read as soon as it holds one. Read beats land in the slot by their beat number, and once all of a
 // tile's beats are in we stream it to dl_mf, tiles in admission order. The H
-// store holds two channel blocks per cell, one filled by the read engine while
-// dl_chan reads the other with a fixed two-cycle latency. dl_jobq names the
-// entry of each cell being filled and the one in use.
+// store holds two channel blocks per cell, filled by the read engine at the
+// entry named in the read's index while dl_chan reads the other with a fixed
+// two-cycle latency. dl_jobq names the entry of each cell in use.
 module dl_tile_iq (
     input wire clk,
     input wire rst_n,
@@ -32,6 +32,7 @@ module dl_tile_iq (
     output wire [`DL_BEATS_W-1:0] irc_beats,
     output wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     output wire [`DL_JOB_W-1:0] irc_job,
+    output wire irc_killed,
     output wire [`DL_CELL_W-1:0] irc_cell,
     output wire [`DL_ADDR_W-1:0] irc_win_base,
     output wire [`DL_ADDR_W-1:0] irc_win_limit,
@@ -63,7 +64,6 @@ module dl_tile_iq (
     input wire [`DL_HENTRY_W-1:0] chan_h_entry,
     input wire [5:0] chan_h_beat,
     output wire [`DL_DATA_W-1:0] chan_h_data,
-    input wire [`DL_NCELLS-1:0] h_fill_entry,
     input wire [`DL_NCELLS-1:0] h_use_entry
 );
 
@@ -78,6 +78,8 @@ module dl_tile_iq (
   localparam H_ADDR_W = 9;
   localparam OUT_N = 4;
   localparam OUT_W = 2;
+  localparam WAIT_N = 4;
+  localparam WAIT_W = 2;
 
 
   // Slot table
@@ -110,44 +112,119 @@ module dl_tile_iq (
     end
   end
 
+  // Admitted tiles waiting for a slot
+  //
+  // A tile is admitted before it holds a slot, so dl_chan can start its block
+  // while the slots still hold earlier tiles. Without the queue a slot would
+  // be held over the whole dl_chan latency of its block as well as the IQ read.
+  reg [WAIT_W:0] wait_count_reg;
+  reg [WAIT_W-1:0] wait_head_reg;
+  reg [WAIT_W-1:0] wait_tail_reg;
+  reg [WAIT_N-1:0] wait_killed_reg;
+  reg [`DL_JOB_W-1:0] wait_job_reg[0:WAIT_N-1];
+  reg [`DL_CELL_W-1:0] wait_cell_reg[0:WAIT_N-1];
+  reg [`DL_ADDR_W-1:0] wait_iq_addr_reg[0:WAIT_N-1];
+  reg [`DL_BEATS_W-1:0] wait_beats_reg[0:WAIT_N-1];
+  reg [`DL_STREAMS_W-1:0] wait_streams_reg[0:WAIT_N-1];
+  reg [`DL_SYMBOLS_W-1:0] wait_symbols_reg[0:WAIT_N-1];
+  reg [`DL_TAG_W-1:0] wait_tag_reg[0:WAIT_N-1];
+  reg [`DL_ADDR_W-1:0] wait_win_base_reg[0:WAIT_N-1];
+  reg [`DL_ADDR_W-1:0] wait_win_limit_reg[0:WAIT_N-1];
+
   // IQ read command
   reg irc_valid_reg;
   reg [`DL_ADDR_W-1:0] irc_addr_reg;
   reg [`DL_BEATS_W-1:0] irc_beats_reg;
   reg [SLOT_W-1:0] irc_slot_reg;
   reg [`DL_JOB_W-1:0] irc_job_reg;
+  reg irc_killed_reg;
   reg [`DL_CELL_W-1:0] irc_cell_reg;
   reg [`DL_ADDR_W-1:0] irc_win_base_reg;
   reg [`DL_ADDR_W-1:0] irc_win_limit_reg;
 
-  assign adm_ready = slot_free_found && !irc_valid_reg;
+  assign adm_ready = wait_count_reg < WAIT_N;
   wire admit = adm_valid && adm_ready;
+  wire wait_present = wait_count_reg != 0;
+  wire alloc = wait_present && slot_free_found && (!irc_valid_reg || irc_ready);
+  wire [`DL_JOB_W-1:0] alloc_job = wait_job_reg[wait_head_reg];
+  wire alloc_killed = wait_killed_reg[wait_head_reg] || (kill_valid && (kill_job == alloc_job));
+
+  always @(posedge clk) begin : wait_update
+    integer i;
+    if (!rst_n) begin
+      wait_count_reg  <= {(WAIT_W + 1) {1'b0}};
+      wait_head_reg   <= {WAIT_W{1'b0}};
+      wait_tail_reg   <= {WAIT_W{1'b0}};
+      wait_killed_reg <= {WAIT_N{1'b0}};
+    end else begin
+      wait_count_reg <= wait_count_reg + {{WAIT_W{1'b0}}, admit} - {{WAIT_W{1'b0}}, alloc};
+      if (admit) begin
+        wait_tail_reg <= wait_tail_reg + 1'b1;
+      end
+      if (alloc) begin
+        wait_head_reg <= wait_head_reg + 1'b1;
+      end
+      for (i = 0; i < WAIT_N; i = i + 1) begin
+        if (admit && (wait_tail_reg == i[WAIT_W-1:0])) begin
+          wait_killed_reg[i] <= kill_valid && (kill_job == adm_job);
+        end else if (kill_valid && (kill_job == wait_job_reg[i])) begin
+          wait_killed_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (admit) begin
+      wait_job_reg[wait_tail_reg] <= adm_job;
+      wait_cell_reg[wait_tail_reg] <= adm_cell;
+      wait_iq_addr_reg[wait_tail_reg] <= adm_iq_addr;
+      wait_beats_reg[wait_tail_reg] <= adm_beats;
+      wait_streams_reg[wait_tail_reg] <= adm_streams;
+      wait_symbols_reg[wait_tail_reg] <= adm_symbols;
+      wait_tag_reg[wait_tail_reg] <= adm_tag;
+      wait_win_base_reg[wait_tail_reg] <= adm_win_base;
+      wait_win_limit_reg[wait_tail_reg] <= adm_win_limit;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       irc_valid_reg <= 1'b0;
-    end else if (admit) begin
+    end else if (alloc) begin
       irc_valid_reg <= 1'b1;
     end else if (irc_ready) begin
       irc_valid_reg <= 1'b0;
     end
   end
 
+  // A tile killed while it waited still sends its command, marked, so that
+  // dl_dma reports it home without reading
   always @(posedge clk) begin
-    if (admit) begin
-      irc_addr_reg <= adm_iq_addr;
-      irc_beats_reg <= adm_beats;
+    if (!rst_n) begin
+      irc_killed_reg <= 1'b0;
+    end else if (alloc) begin
+      irc_killed_reg <= alloc_killed;
+    end else if (kill_valid && (kill_job == irc_job_reg)) begin
+      irc_killed_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      irc_addr_reg <= wait_iq_addr_reg[wait_head_reg];
+      irc_beats_reg <= wait_beats_reg[wait_head_reg];
       irc_slot_reg <= slot_free_index;
-      irc_job_reg <= adm_job;
-      irc_cell_reg <= adm_cell;
-      irc_win_base_reg <= adm_win_base;
-      irc_win_limit_reg <= adm_win_limit;
+      irc_job_reg <= alloc_job;
+      irc_cell_reg <= wait_cell_reg[wait_head_reg];
+      irc_win_base_reg <= wait_win_base_reg[wait_head_reg];
+      irc_win_limit_reg <= wait_win_limit_reg[wait_head_reg];
     end
   end
 
   // IQ writes from the read engine
   wire [SLOT_W-1:0] wr_slot = rdd_dest_index[SLOT_W-1:0];
-  wire iq_write = rdd_valid && (rdd_dest == `DL_RD_IQ) && !rdd_dest_index[2] &&
+  wire iq_write = rdd_valid && (rdd_dest == `DL_RD_IQ) && (rdd_dest_index[`DL_DEST_INDEX_W-1:SLOT_W] == 0) &&
       slot_busy_reg[wr_slot] && !slot_killed_reg[wr_slot] &&
       (slot_job_reg[wr_slot] == rdd_job) && (rdd_beat < SLOT_BEATS) &&
       !(kill_valid && (kill_job == rdd_job));
@@ -213,9 +290,9 @@ module dl_tile_iq (
       order_tail_reg  <= {SLOT_W{1'b0}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (admit && (slot_free_index == i[SLOT_W-1:0])) begin
+        if (alloc && (slot_free_index == i[SLOT_W-1:0])) begin
           slot_busy_reg[i] <= 1'b1;
-          slot_killed_reg[i] <= kill_valid && (kill_job == adm_job);
+          slot_killed_reg[i] <= alloc_killed;
           slot_received_reg[i] <= {`DL_BEATS_W{1'b0}};
         end else if (slot_busy_reg[i]) begin
           if (order_pop && (head == i[SLOT_W-1:0])) begin
@@ -232,7 +309,7 @@ module dl_tile_iq (
         end
       end
 
-      if (admit) begin
+      if (alloc) begin
         order_tail_reg <= order_tail_reg + 1'b1;
       end
 
@@ -244,13 +321,14 @@ module dl_tile_iq (
 
   // A tile of 17 to 32 streams takes two beats per RE.
   always @(posedge clk) begin
-    if (admit) begin
+    if (alloc) begin
       order_reg[order_tail_reg] <= slot_free_index;
-      slot_wide_reg[slot_free_index] <= (adm_streams > 6'd16);
-      slot_job_reg[slot_free_index] <= adm_job;
-      slot_tag_reg[slot_free_index] <= adm_tag;
-      slot_beats_reg[slot_free_index] <= adm_beats;
-      slot_last_re_reg[slot_free_index] <= {1'b0, adm_symbols, 3'b0} + {2'b0, adm_symbols, 2'b0} - 8'd1;
+      slot_wide_reg[slot_free_index] <= (wait_streams_reg[wait_head_reg] > 6'd16);
+      slot_job_reg[slot_free_index] <= alloc_job;
+      slot_tag_reg[slot_free_index] <= wait_tag_reg[wait_head_reg];
+      slot_beats_reg[slot_free_index] <= wait_beats_reg[wait_head_reg];
+      slot_last_re_reg[slot_free_index] <= {1'b0, wait_symbols_reg[wait_head_reg], 3'b0} +
+          {2'b0, wait_symbols_reg[wait_head_reg], 2'b0} - 8'd1;
     end
   end
 
@@ -360,7 +438,7 @@ module dl_tile_iq (
 
   // H store
   wire h_write = rdd_valid && (rdd_dest == `DL_RD_HSTORE) && (rdd_beat < H_BEATS);
-  wire [H_ADDR_W-1:0] h_wr_addr = {rdd_dest_index, h_fill_entry[rdd_dest_index], rdd_beat[4:0]};
+  wire [H_ADDR_W-1:0] h_wr_addr = {rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W], rdd_beat[4:0]};
   wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[4:0]};
   wire [`DL_DATA_W-1:0] h_rd_data;
   reg [`DL_DATA_W-1:0] h_data_reg;
@@ -390,8 +468,9 @@ module dl_tile_iq (
   assign irc_valid = irc_valid_reg;
   assign irc_addr = irc_addr_reg;
   assign irc_beats = irc_beats_reg;
-  assign irc_dest_index = {1'b0, irc_slot_reg};
+  assign irc_dest_index = {{(`DL_DEST_INDEX_W - SLOT_W) {1'b0}}, irc_slot_reg};
   assign irc_job = irc_job_reg;
+  assign irc_killed = irc_killed_reg;
   assign irc_cell = irc_cell_reg;
   assign irc_win_base = irc_win_base_reg;
   assign irc_win_limit = irc_win_limit_reg;

@@ -221,6 +221,7 @@ module dl_top #(
   wire [`DL_BEATS_W-1:0] irc_beats;
   wire [`DL_DEST_INDEX_W-1:0] irc_dest_index;
   wire [`DL_JOB_W-1:0] irc_job;
+  wire irc_killed;
   wire [`DL_CELL_W-1:0] irc_cell;
   wire [`DL_ADDR_W-1:0] irc_win_base;
   wire [`DL_ADDR_W-1:0] irc_win_limit;
@@ -254,7 +255,6 @@ module dl_top #(
   wire [5:0] chan_h_beat;
   wire hdone_valid;
   wire [`DL_HENTRY_W-1:0] hdone_hentry;
-  wire [`DL_NCELLS-1:0] h_fill_entry;
   wire [`DL_NCELLS-1:0] h_use_entry;
   wire lcf_valid;
   wire [`DL_SLOT_W-1:0] lcf_slot;
@@ -575,7 +575,6 @@ module dl_top #(
       .turn_done_res(turn_done_res),
       .hdone_valid(hdone_valid),
       .hdone_hentry(hdone_hentry),
-      .h_fill_entry(h_fill_entry),
       .h_use_entry(h_use_entry),
       .kill_valid(kill_valid),
       .kill_job(kill_job),
@@ -624,6 +623,7 @@ module dl_top #(
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
+      .irc_killed(irc_killed),
       .irc_cell(irc_cell),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),
@@ -752,6 +752,7 @@ module dl_top #(
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
+      .irc_killed(irc_killed),
       .irc_cell(irc_cell),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),
@@ -765,7 +766,6 @@ module dl_top #(
       .chan_h_entry(chan_h_entry),
       .chan_h_beat(chan_h_beat),
       .chan_h_data(chan_h_data),
-      .h_fill_entry(h_fill_entry),
       .h_use_entry(h_use_entry),
       .iq_valid(iq_valid),
       .iq_ready(iq_ready),

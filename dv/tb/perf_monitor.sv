@@ -272,3 +272,239 @@ module perf_monitor (
 endmodule
 
 bind dl_top perf_monitor u_perf_monitor (.*);
+
+// Handshake states and per-block event times on the tile path, bound into dl_top
+//
+// Every handshake is counted as busy (valid and ready), blocked (valid, not
+// ready), starved (ready or waiting, not valid) or idle, with the blocking
+// cause where one unit can have several. Event times are kept per kind in
+// order, so with one cell the k-th event of every kind belongs to block k.
+module perf_pace_probe (
+    input logic clk,
+    input logic rst_n,
+
+    input logic turn_valid,
+    input logic turn_ready,
+    input logic tile_valid,
+    input logic tile_ready,
+    input logic iq_slot_free,
+    input logic iq_cmd_pending,
+    input logic irc_valid,
+    input logic irc_ready,
+    input logic rdc_valid,
+    input logic rdc_ready,
+    input logic [1:0] rdc_dest,
+    input logic rds_valid,
+    input logic [1:0] rds_dest,
+    input logic blk_head_valid,
+    input logic blk_valid,
+    input logic blk_ready,
+    input logic hdone_valid,
+    input logic [1:0] chan_front_state,
+    input logic [7:0] chan_slot_busy,
+    input logic chan_bank_free,
+    input logic chan_factor_busy,
+    input logic chan_factor_finished,
+    input logic chan_to_factor,
+    input logic chan_to_post,
+    input logic chan_post_busy,
+    input logic chan_amat_busy,
+    input logic mfb_done_valid,
+    input logic [3:0] mfb_free,
+    input logic iq_head_present,
+    input logic iq_head_loaded,
+    input logic iq_valid,
+    input logic iq_ready,
+    input logic iq_first,
+    input logic iq_last,
+    input logic [7:0] iq_re,
+    input logic iq_tile_last_re,
+    input logic mf_bank_ready,
+    input logic mf_context_free,
+    input logic mre_valid,
+    input logic mre_ready,
+    input logic mre_last_of_tile,
+    input logic lre_valid,
+    input logic lre_ready,
+    input logic lre_last_of_tile,
+    input logic llr_valid,
+    input logic llr_ready,
+    input logic slot_free_valid
+);
+
+  typedef enum int {
+    E_TURN,
+    E_TILE,
+    E_IRC,
+    E_IQ_LAND,
+    E_H_READ,
+    E_H_LAND,
+    E_BLK,
+    E_H_DONE,
+    E_FACTOR,
+    E_POST,
+    E_COMMIT,
+    E_MF_START,
+    E_MF_END,
+    E_MRE,
+    E_LRE,
+    E_BANK_FREE,
+    E_SLOT_FREE,
+    E_COUNT
+  } event_t;
+
+  localparam string EVENT_NAMES[E_COUNT] = '{
+      "turn", "tile", "irc", "iq_land", "h_read", "h_land", "blk", "h_done", "factor", "post", "commit",
+      "mf_start", "mf_end", "mre", "lre", "bank_free", "slot_free"};
+
+  bit active = 0;
+  longint unsigned cycle = 0;
+  longint unsigned times[E_COUNT][$];
+  longint unsigned counts[string];
+  logic mfb_done_q;
+  logic [3:0] mfb_free_q;
+
+  initial begin
+    string case_dir;
+    active = $value$plusargs("CASE=%s", case_dir);
+  end
+
+  function automatic void note(event_t kind, int repeat_count = 1);
+    for (int i = 0; i < repeat_count; i++) times[kind].push_back(cycle);
+  endfunction
+
+  function automatic void count(string name);
+    if (counts.exists(name)) counts[name]++;
+    else counts[name] = 1;
+  endfunction
+
+  // One handshake, with the cause of a block or a starve named by the caller
+  function automatic void handshake(string name, logic valid, logic ready, string blocked_cause = "",
+                                    string starved_cause = "");
+    if (valid && ready) count({name, ".busy"});
+    else if (valid) count({name, ".blocked", blocked_cause});
+    else if (ready) count({name, ".starved", starved_cause});
+    else count({name, ".idle", starved_cause});
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    mfb_done_q <= mfb_done_valid;
+    mfb_free_q <= mfb_free;
+    if (active && rst_n) begin
+
+      // Events
+      if (turn_valid && turn_ready) note(E_TURN);
+      if (tile_valid && tile_ready) note(E_TILE);
+      if (irc_valid && irc_ready) note(E_IRC);
+      if (rds_valid && rds_dest == 2'd2) note(E_IQ_LAND);
+      if (rdc_valid && rdc_ready && rdc_dest == 2'd1) note(E_H_READ);
+      if (rds_valid && rds_dest == 2'd1) note(E_H_LAND);
+      if (blk_valid && blk_ready) note(E_BLK);
+      if (hdone_valid) note(E_H_DONE);
+      if (chan_to_factor) note(E_FACTOR);
+      if (chan_to_post) note(E_POST);
+      if (mfb_done_valid && !mfb_done_q) note(E_COMMIT);
+      if (iq_valid && iq_ready && iq_first && iq_re == 0) note(E_MF_START);
+      if (iq_valid && iq_ready && iq_last && iq_tile_last_re) note(E_MF_END);
+      if (mre_valid && mre_ready && mre_last_of_tile) note(E_MRE);
+      if (lre_valid && lre_ready && lre_last_of_tile) note(E_LRE);
+      note(E_BANK_FREE, $countones(mfb_free & ~mfb_free_q));
+      if (slot_free_valid) note(E_SLOT_FREE);
+
+      // Handshakes, counted from the first block command on
+      if (times[E_BLK].size() > 0 || (blk_valid && blk_ready)) begin
+        count("cycles");
+        handshake("turn", turn_valid, turn_ready);
+        handshake("tile", tile_valid, tile_ready,
+                  !iq_slot_free ? "_iq_slots" : iq_cmd_pending ? "_iq_command" : "_other",
+                  turn_valid ? "_turn" : "");
+        handshake("irc", irc_valid, irc_ready);
+        handshake("h_read", rdc_valid && rdc_dest == 2'd1, rdc_ready);
+        handshake("blk", blk_valid, blk_ready,
+                  chan_front_state != 2'd0 ? "_front" : chan_slot_busy == 8'hff ? "_block_slots" :
+                  !chan_bank_free ? "_mf_bank" : "_other",
+                  blk_head_valid ? "_h_store" : "_no_tile");
+        count($sformatf("chan_front.state%0d", chan_front_state));
+        if (chan_factor_busy && !chan_factor_finished) count(chan_amat_busy ? "chan_factor.work_a_held" :
+                                                                              "chan_factor.work");
+        else if (chan_factor_busy) count("chan_factor.blocked_post");
+        else count("chan_factor.idle");
+        count(chan_post_busy ? "chan_post.busy" : "chan_post.idle");
+        count($sformatf("chan_slots.used%0d", $countones(chan_slot_busy)));
+        count($sformatf("mf_banks.full%0d", $countones(~mfb_free)));
+        handshake("iq", iq_valid, iq_ready,
+                  !mf_bank_ready ? "_mf_bank" : !mf_context_free ? "_mf_context" : "_mf_array",
+                  !iq_head_present ? "_no_tile" : !iq_head_loaded ? "_iq_landing" : "_queue");
+        handshake("mre", mre_valid, mre_ready);
+        handshake("lre", lre_valid, lre_ready);
+        handshake("llr", llr_valid, llr_ready);
+      end
+    end
+  end
+
+  final begin
+    if (active) begin
+      foreach (counts[name]) $display("PERF pace_count %s %0d", name, counts[name]);
+      for (int kind = 0; kind < E_COUNT; kind++) begin
+        string line;
+        line = $sformatf("PERF pace_event %s", EVENT_NAMES[kind]);
+        foreach (times[kind][i]) line = {line, $sformatf(" %0d", times[kind][i])};
+        $display("%s", line);
+      end
+    end
+  end
+
+endmodule
+
+bind dl_top perf_pace_probe u_perf_pace_probe (
+    .clk(clk),
+    .rst_n(rst_n),
+    .turn_valid(turn_valid),
+    .turn_ready(turn_ready),
+    .tile_valid(tile_valid),
+    .tile_ready(tile_ready),
+    .iq_slot_free(u_tile.u_iq.slot_free_found),
+    .iq_cmd_pending(u_tile.u_iq.irc_valid_reg),
+    .irc_valid(irc_valid),
+    .irc_ready(irc_ready),
+    .rdc_valid(rdc_valid),
+    .rdc_ready(rdc_ready),
+    .rdc_dest(rdc_dest),
+    .rds_valid(rds_valid),
+    .rds_dest(rds_dest),
+    .blk_head_valid(u_jobq.head_valid),
+    .blk_valid(blk_valid),
+    .blk_ready(blk_ready),
+    .hdone_valid(hdone_valid),
+    .chan_front_state(u_chan.f_state_reg),
+    .chan_slot_busy(u_chan.slot_busy_reg),
+    .chan_bank_free(u_chan.mfb_free[u_chan.bank_next_reg]),
+    .chan_factor_busy(u_chan.l_busy_reg),
+    .chan_factor_finished(u_chan.l_finished),
+    .chan_to_factor(u_chan.to_factor),
+    .chan_to_post(u_chan.to_post),
+    .chan_post_busy(u_chan.post_busy),
+    .chan_amat_busy(u_chan.amat_busy),
+    .mfb_done_valid(mfb_done_valid),
+    .mfb_free(mfb_free),
+    .iq_head_present(u_tile.u_iq.head_present),
+    .iq_head_loaded(u_tile.u_iq.head_loaded),
+    .iq_valid(iq_valid),
+    .iq_ready(iq_ready),
+    .iq_first(iq_first),
+    .iq_last(iq_last),
+    .iq_re(iq_re),
+    .iq_tile_last_re(iq_tile_last_re),
+    .mf_bank_ready(u_mf.bank_ready),
+    .mf_context_free(u_mf.context_free),
+    .mre_valid(mre_valid),
+    .mre_ready(mre_ready),
+    .mre_last_of_tile(mre_last_of_tile),
+    .lre_valid(lre_valid),
+    .lre_ready(lre_ready),
+    .lre_last_of_tile(lre_last_of_tile),
+    .llr_valid(llr_valid),
+    .llr_ready(llr_ready),
+    .slot_free_valid(slot_free_valid)
+);

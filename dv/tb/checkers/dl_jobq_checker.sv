@@ -14,7 +14,7 @@ module dl_jobq_checker (
     input logic [`DL_ADDR_W-1:0] rdc_addr,
     input logic [`DL_BEATS_W-1:0] rdc_beats,
     input logic [1:0] rdc_dest,
-    input logic [2:0] rdc_dest_index,
+    input logic [3:0] rdc_dest_index,
     input logic [`DL_JOB_W-1:0] rdc_job,
     input logic rdc_urgent,
 
