@@ -2,8 +2,9 @@
 //
 // We walk the job in turns of up to eight tiles, keep the cell's two H-store
 // entries filled ahead of dl_chan with a read in flight for each, and hold the noise words of the oldest turn
-// whose blocks have not all gone to dl_chan. At most two turns are open,
-// because the noise bank serves one turn at a time.
+// whose blocks have not all gone to dl_chan, or of the next turn while none
+// is open. At most two turns are open, because the noise bank serves one turn
+// at a time.
 
 `include "dl_defs.vh"
 
@@ -130,6 +131,8 @@ module dl_jobq_admit #(
   reg [1:0] rec_count_reg;
   reg [1:0] noise_state_reg;
   reg noise_slot_reg;
+  reg [`DL_PRB_W-1:0] noise_first_reg;
+  reg [`DL_PRB_W-1:0] noise_last_reg;
   reg [31:0] noise_word_reg[0:7];
 
   // Descriptor fields
@@ -146,14 +149,18 @@ module dl_jobq_admit #(
   wire [`DL_TURN_TILES_W-1:0] turn_blocks = (ntiles + chblk_minus_one) >> chblk;
   wire [`DL_PRB_W-1:0] block0 = turn_prb_reg >> chblk;
 
-  // Noise read covers the beats holding the head turn's words
-  wire [8:0] noise_first = rec_block0_reg[0];
-  wire [8:0] noise_last = rec_block0_reg[0] + {5'd0, rec_nblocks_reg[0]} - 9'd1;
-  wire [4:0] noise_beat0 = noise_first[8:4];
-  wire [4:0] noise_beat1 = noise_last[8:4];
+  // Noise read covers the beats holding the head turn's words. With no turn
+  // open it reads the next turn's words, so the first block of a turn does
+  // not wait a memory latency after the turn is taken.
+  wire [`DL_PRB_W-1:0] head_first = rec_block0_reg[0];
+  wire [`DL_PRB_W-1:0] head_last = rec_block0_reg[0] + {5'd0, rec_nblocks_reg[0]} - 9'd1;
+  wire [`DL_PRB_W-1:0] read_first = (rec_count_reg != 2'd0) ? head_first : block0;
+  wire [`DL_PRB_W-1:0] read_last = (rec_count_reg != 2'd0) ? head_last : block0 + {5'd0, turn_blocks} - 9'd1;
+  wire [4:0] noise_beat0 = noise_first_reg[8:4];
 
   // Open turn records
-  wire record_pop = blk_taken && rec_count_reg != 2'd0 && blk_block == noise_last;
+  wire record_pop = blk_taken && rec_count_reg != 2'd0 && blk_block == head_last;
+  wire noise_used = blk_taken && blk_block == noise_last_reg;
   wire record_push_index = rec_count_reg[0] ^ record_pop;
 
   // Noise words of the beat that fall inside the head turn
@@ -163,7 +170,7 @@ module dl_jobq_admit #(
   always @(*) begin
     for (i = 0; i < 16; i = i + 1) begin
       noise_word_block[i] = {noise_rdd_beat, i[3:0]};
-      noise_in_turn[i] = noise_word_block[i] >= noise_first && noise_word_block[i] <= noise_last;
+      noise_in_turn[i] = noise_word_block[i] >= noise_first_reg && noise_word_block[i] <= noise_last_reg;
     end
   end
 
@@ -219,6 +226,8 @@ module dl_jobq_admit #(
       rec_nblocks_reg[1] <= 4'd0;
       noise_state_reg <= NOISE_EMPTY;
       noise_slot_reg <= 1'b0;
+      noise_first_reg <= 9'd0;
+      noise_last_reg <= 9'd0;
       for (i = 0; i < 8; i = i + 1) begin
         noise_word_reg[i] <= 32'd0;
       end
@@ -302,6 +311,8 @@ module dl_jobq_admit #(
           if (grant_noise) begin
             noise_state_reg <= NOISE_READING;
             noise_slot_reg  <= admit_slot;
+            noise_first_reg <= read_first;
+            noise_last_reg  <= read_last;
           end
         end
         NOISE_READING: begin
@@ -311,7 +322,7 @@ module dl_jobq_admit #(
           end
         end
         NOISE_LANDED: begin
-          if (record_pop || slot_dead[noise_slot_reg]) begin
+          if (noise_used || slot_dead[noise_slot_reg]) begin
             noise_state_reg <= NOISE_EMPTY;
           end
         end
@@ -334,9 +345,10 @@ module dl_jobq_admit #(
   assign h_first = h_next_reg == 9'd0;
   assign h_addr = h_addr_reg;
   assign h_beats = {3'd0, h_beats_reg};
-  assign want_noise = admit_live && rec_count_reg != 2'd0 && noise_state_reg == NOISE_EMPTY;
-  assign noise_addr = desc_noise + {{(`DL_ADDR_W - 11) {1'b0}}, noise_beat0, 6'd0};
-  assign noise_beats = (noise_beat1 == noise_beat0) ? 9'd1 : 9'd2;
+  assign want_noise = admit_live && (rec_count_reg != 2'd0 || turn_prb_reg < prb_count) &&
+      noise_state_reg == NOISE_EMPTY;
+  assign noise_addr = desc_noise + {{(`DL_ADDR_W - 11) {1'b0}}, read_first[8:4], 6'd0};
+  assign noise_beats = (read_last[8:4] == read_first[8:4]) ? 9'd1 : 9'd2;
   assign h_reading = ((h_state_reg[0] == H_READING) ? (2'b01 << h_slot_reg[0]) : 2'b00) |
       ((h_state_reg[1] == H_READING) ? (2'b01 << h_slot_reg[1]) : 2'b00);
   assign h_fill_entry = fill_entry;
@@ -370,7 +382,7 @@ module dl_jobq_admit #(
   // Block start
   assign blk_ready = admit_live && (h_next_landed != 2'b00) && !h_any_sent &&
       noise_state_reg == NOISE_LANDED && rec_count_reg != 2'd0 &&
-      blocks_sent_reg >= noise_first && blocks_sent_reg <= noise_last;
+      blocks_sent_reg >= noise_first_reg && blocks_sent_reg <= noise_last_reg;
   assign blk_block = blocks_sent_reg;
   assign blk_noise = noise_word_reg[blocks_sent_reg[2:0]];
   assign blk_last = blocks_sent_reg + 9'd1 == nblocks_reg;
