@@ -93,9 +93,19 @@ others. A turn always holds whole channel blocks. When a turn starts, dl_tile
 reserves the LLR and SINR staging of every tile in it, so a tile that has been
 admitted can always finish, and a stalled write channel stops admission but
 never deadlocks the pipe. dl_chan starts a block only once the block's first
-tile holds an input slot and its staging is reserved. Without that rule two
-blocks that cannot get staging could hold both dl_mf coefficient banks and
-stop every cell.
+tile has been admitted to dl_tile and its staging is reserved. Without that
+rule two blocks that cannot get staging could hold both dl_mf coefficient
+banks and stop every cell.
+
+An admitted tile waits in a queue of four in dl_tile until one of the four
+input slots is free, and the slots are taken in admission order. The IQ read
+of a tile starts when it gets its slot, and the slot is freed when dl_mf has
+taken the tile's last beat. Because slots, blocks and banks all follow
+admission order, the oldest tile always holds a slot and the queue cannot
+deadlock. The queue exists for the pace. When a tile took its slot at
+admission, the slot was held over the dl_chan latency of its block (about 900
+cycles from block start to bank commit) as well as the IQ read and dl_mf,
+and four slots then carried only about 470 cycles per tile.
 
 The H of a block is read into one of the cell's own two H-store entries ahead
 of time, so a cell coming out of idle never waits behind the traffic of other
@@ -106,16 +116,24 @@ A cell has two H-store entries because with one, the next block's H could be
 read only once dl_chan had finished reading the current one. The read then
 took a full memory latency per block (about 400 cycles for the later of two
 1 KiB bursts at 300 cycles mean latency) on top of the front stage of dl_chan,
-and the short capacity case ran at about 700 cycles per tile. With two entries, one
-is filled while dl_chan reads the other. dl_jobq fills them alternately and
-sends them in the same order, at most one H read of a cell is in flight, and
-a failed or killed read frees its entry for the next read. The H store holds
-32 KiB at full size.
+and the short capacity case ran at about 700 cycles per tile. With two
+entries, both can be read at once, and dl_jobq sends dl_chan the entry that
+holds the job's next block. The read index carries the entry above the cell,
+so the beats of two reads of one cell can land interleaved and in either
+order. A failed or killed read frees its entry. When only one H read of a cell
+could be in flight, each read waited for the previous one to land, and the
+reads alone took about 510 cycles per block at 300 cycles mean latency. The H
+store holds 32 KiB at full size.
 
 dl_dma cuts the commands of dl_jobq and of dl_tile in separate cutters, and
 the urgent commands, the other dl_jobq commands and the IQ commands take the
 AR channel in that order. An H or noise read therefore waits at most for a
 free read ID, never for the rest of an IQ tile of 18 bursts.
+
+A cell reads the noise words of a turn once, into one noise bank. While none
+of its turns is open, the bank is filled with the words of the turn it will
+take next, so the first block of a turn does not wait a memory latency after
+the turn is taken.
 
 Block slots
 -----------
@@ -240,6 +258,17 @@ largest turns (2 x 1,344 REs) fit, so one turn fills while the other drains.
 That is 336 KiB at full size, more than the 256 KiB of the plan. When a turn
 is complete, dl_tile shifts each layer-symbol row into place and writes it with
 byte strobes.
+
+The drain walks a turn symbol by symbol, and the layers of a symbol one after
+the other. The REs of a symbol sit together in staging, so their words are
+freed as soon as the last layer's row of that symbol has been read, and the
+rest of the turn is freed with the turn report. A drain of an eight-tile turn
+takes about 3,500 cycles, because it reads each RE word once per layer and
+issues 192 row commands. When staging was freed only at the end of the drain,
+a turn could be reserved only after the whole drain of the turn two before
+it, and the capacity job lost about 1,200 cycles at every turn boundary. A
+capacity turn needs 144 of the 336 groups, so the next one can now be
+reserved once eight of the twelve symbols of the oldest turn are read.
 
 Because a row spans every tile of its turn, a tile counts as done only when
 every row of the turn was issued and no failed burst carried any of its bytes.

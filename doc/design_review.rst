@@ -144,8 +144,9 @@ exist yet.
        staging. The turns holding staging cannot get a bank, and every cell
        hangs.
      - hang
-     - dl_chan starts a block only when the block's first tile holds an input
-       slot and staging is reserved for every tile of the block. Turns and the
+     - dl_chan starts a block only when the block's first tile has been
+       admitted to dl_tile and staging is reserved for every tile of the
+       block. Turns and the
        fast path admit whole blocks. H is still prefetched early.
      - Top-level case stage_pressure (two cells of 256QAM jobs holding
        staging, two idle cells ringing, one with a 4-PRB block).

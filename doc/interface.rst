@@ -1090,8 +1090,8 @@ stays within 2 points of ``w / sum(w)``. This holds also when the cells have
 different job shapes or channel statistics.
 
 A channel block is admitted as a whole. It starts in dl_chan only when its
-first tile holds an input slot and LLR and SINR staging is reserved for every
-tile of the block. Turns and the doorbell fast path both admit whole blocks, so
+first tile has been admitted to dl_tile and LLR and SINR staging is reserved
+for every tile of the block. Turns and the doorbell fast path both admit whole blocks, so
 the coefficient banks of dl_mf are never held by a block that cannot proceed.
 
 A tile starts in the cycle ``m_axi_arvalid`` is first asserted for the first

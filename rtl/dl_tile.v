@@ -231,6 +231,7 @@ module dl_tile #(
   wire [`DL_ADDR_W-1:0] tail_win_limit;
   wire [8:0] tail_base_group;
   wire [3:0] tail_row_groups;
+  wire release_symbol;
   wire release_tail;
 
   wire stage_rd_en;
@@ -302,6 +303,7 @@ module dl_tile #(
       .tail_win_limit(tail_win_limit),
       .tail_base_group(tail_base_group),
       .tail_row_groups(tail_row_groups),
+      .release_symbol(release_symbol),
       .release_tail(release_tail),
       .stage_rd_en(stage_rd_en),
       .stage_rd_group(stage_rd_group),
@@ -347,6 +349,7 @@ module dl_tile #(
       .tail_win_limit(tail_win_limit),
       .tail_base_group(tail_base_group),
       .tail_row_groups(tail_row_groups),
+      .release_symbol(release_symbol),
       .release_tail(release_tail),
       .stage_rd_en(stage_rd_en),
       .stage_rd_group(stage_rd_group),

@@ -3,12 +3,14 @@
 // Turn drain of dl_tile
 //
 // The oldest turn is written once all of its LLRs and SINR records are in.
-// We walk its rows layer by layer and symbol by symbol, issue one write
+// We walk its rows symbol by symbol and layer by layer, issue one write
 // command per row (the row spans every tile of the turn) and feed the row's
 // staged REs to the packer in groups of eight, then write the turn's SINR
-// records as one more command. The staging is released and the turn reported
-// after the last write status has come back. A tile counts as done only when
-// every row was issued and no failed burst of any row touched its bytes.
+// records as one more command. The staging of a symbol is released as soon as
+// its last layer has been read, and the rest of the turn's staging and the
+// turn report after the last write status has come back. A tile counts as
+// done only when every row was issued and no failed burst of any row touched
+// its bytes.
 module dl_tile_drain (
     input wire clk,
     input wire rst_n,
@@ -35,6 +37,7 @@ module dl_tile_drain (
     input wire [`DL_ADDR_W-1:0] tail_win_limit,
     input wire [8:0] tail_base_group,
     input wire [3:0] tail_row_groups,
+    output wire release_symbol,
     output wire release_tail,
 
     // Staging reads
@@ -95,7 +98,7 @@ module dl_tile_drain (
   localparam TAG_QM_LOW = 6;
 
   localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_LAYER = 4'd1;
+  localparam [3:0] S_SYMBOL = 4'd1;
   localparam [3:0] S_ROW = 4'd2;
   localparam [3:0] S_CMD = 4'd3;
   localparam [3:0] S_DATA = 4'd4;
@@ -115,9 +118,9 @@ module dl_tile_drain (
   reg [`DL_ADDR_W-1:0] layer_base_reg;
   reg [`DL_ADDR_W-1:0] row_addr_reg;
   reg [8:0] row_group_reg;
-  reg [14:0] prb_offset_reg;
-  reg [14:0] symbol_step_reg;
+  reg [15:0] symbol_res_reg;
   reg [9:0] row_bytes_reg;
+  reg release_symbol_reg;
   reg stop_reg;
   reg rows_done_reg;
   reg error_reg;
@@ -150,6 +153,21 @@ module dl_tile_drain (
         `DL_QM_16QAM: times_qm = {1'b0, value, 2'b0};
         `DL_QM_64QAM: times_qm = {1'b0, value, 2'b0} + {2'b0, value, 1'b0};
         default: times_qm = {value, 3'b0};
+      endcase
+    end
+  endfunction
+
+  // Byte offset of a row's first RE, whose index in its layer plane can
+  // reach 14 symbols of 273 PRBs
+  function [18:0] offset_qm;
+    input [15:0] value;
+    input [1:0] code;
+    begin
+      case (code)
+        `DL_QM_QPSK: offset_qm = {2'b0, value, 1'b0};
+        `DL_QM_16QAM: offset_qm = {1'b0, value, 2'b0};
+        `DL_QM_64QAM: offset_qm = {1'b0, value, 2'b0} + {2'b0, value, 1'b0};
+        default: offset_qm = {value, 3'b0};
       endcase
     end
   endfunction
@@ -234,10 +252,10 @@ module dl_tile_drain (
     case (state_reg)
       S_IDLE: begin
         if (tail_valid && (tail_killed || (tail_complete && !tail_failed))) begin
-          state_next = tail_killed ? S_WAIT : S_LAYER;
+          state_next = tail_killed ? S_WAIT : S_SYMBOL;
         end
       end
-      S_LAYER: state_next = S_ROW;
+      S_SYMBOL: state_next = S_ROW;
       S_ROW: state_next = S_CMD;
       S_CMD: begin
         if (halt) begin
@@ -248,10 +266,10 @@ module dl_tile_drain (
       end
       S_DATA: begin
         if (llr_issue && last_group) begin
-          if (!last_symbol) begin
+          if (!last_layer) begin
             state_next = S_ROW;
-          end else if (!last_layer) begin
-            state_next = S_LAYER;
+          end else if (!last_symbol) begin
+            state_next = S_SYMBOL;
           end else begin
             state_next = S_SINR_ROW;
           end
@@ -285,6 +303,7 @@ module dl_tile_drain (
       state_reg <= S_IDLE;
       wrc_valid_reg <= 1'b0;
       done_valid_reg <= 1'b0;
+      release_symbol_reg <= 1'b0;
       outstanding_reg <= 8'd0;
       stop_reg <= 1'b0;
       rows_done_reg <= 1'b0;
@@ -296,6 +315,7 @@ module dl_tile_drain (
     end else begin
       state_reg <= state_next;
       done_valid_reg <= (state_reg == S_DONE);
+      release_symbol_reg <= llr_issue && last_group && last_layer;
 
       if (wrc_load) begin
         wrc_valid_reg <= 1'b1;
@@ -354,34 +374,33 @@ module dl_tile_drain (
 
     case (state_reg)
       S_IDLE: begin
-        layer_reg <= 4'd0;
-      end
-      S_LAYER: begin
-        qm_code_reg <= layer_qm;
-        prb_offset_reg <= times_qm(prb0_res, layer_qm);
-        symbol_step_reg <= times_qm(prb_count_res, layer_qm);
-        row_bytes_reg <= layer_row_bytes[9:0];
-        layer_base_reg <= (layer_reg == 4'd0) ? tail_llr_addr :
-            layer_base_reg + {8'b0, tail_llr_stride};
         symbol_reg <= 4'd0;
       end
-      S_ROW: begin
+      S_SYMBOL: begin
+        layer_reg <= 4'd0;
+        layer_base_reg <= tail_llr_addr;
         if (symbol_reg == 4'd0) begin
-          row_addr_reg  <= layer_base_reg + {25'b0, prb_offset_reg};
-          row_group_reg <= tail_base_group;
+          symbol_res_reg <= {4'b0, prb0_res};
+          row_group_reg  <= tail_base_group;
         end else begin
-          row_addr_reg  <= row_addr_reg + {25'b0, symbol_step_reg};
-          row_group_reg <= next_row_group;
+          symbol_res_reg <= symbol_res_reg + {4'b0, prb_count_res};
+          row_group_reg  <= next_row_group;
         end
+      end
+      S_ROW: begin
+        qm_code_reg   <= layer_qm;
+        row_bytes_reg <= layer_row_bytes[9:0];
+        row_addr_reg  <= layer_base_reg + {21'b0, offset_qm(symbol_res_reg, layer_qm)};
       end
       S_DATA: begin
         if (llr_issue) begin
           if (last_group) begin
             group_reg <= 4'd0;
-            if (last_symbol) begin
-              layer_reg <= layer_reg + 4'd1;
-            end else begin
+            if (last_layer) begin
               symbol_reg <= symbol_reg + 4'd1;
+            end else begin
+              layer_reg <= layer_reg + 4'd1;
+              layer_base_reg <= layer_base_reg + {8'b0, tail_llr_stride};
             end
           end else begin
             group_reg <= group_reg + 4'd1;
@@ -432,6 +451,7 @@ module dl_tile_drain (
   assign req_last = (state_reg == S_SINR_DATA) ? last_record : last_group;
   assign req_offset = row_addr_reg[5:0];
 
+  assign release_symbol = release_symbol_reg;
   assign release_tail = (state_reg == S_DONE);
 
   assign wrc_valid = wrc_valid_reg;

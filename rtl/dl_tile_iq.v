@@ -438,7 +438,9 @@ module dl_tile_iq (
 
   // H store
   wire h_write = rdd_valid && (rdd_dest == `DL_RD_HSTORE) && (rdd_beat < H_BEATS);
-  wire [H_ADDR_W-1:0] h_wr_addr = {rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W], rdd_beat[4:0]};
+  wire [H_ADDR_W-1:0] h_wr_addr = {
+    rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W], rdd_beat[4:0]
+  };
   wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[4:0]};
   wire [`DL_DATA_W-1:0] h_rd_data;
   reg [`DL_DATA_W-1:0] h_data_reg;

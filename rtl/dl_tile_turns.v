@@ -81,6 +81,7 @@ module dl_tile_turns #(
     output wire [`DL_ADDR_W-1:0] tail_win_limit,
     output wire [8:0] tail_base_group,
     output wire [3:0] tail_row_groups,
+    input wire release_symbol,
     input wire release_tail,
 
     // Staging read port
@@ -132,6 +133,7 @@ module dl_tile_turns #(
   reg [TURN_W:0] count_reg;
   reg [GROUP_W-1:0] head_group_reg;
   reg [GROUP_W-1:0] used_groups_reg;
+  reg [7:0] tail_released_reg;
 
   // Reservation size
   wire [6:0] turn_row_res = {turn_ntiles, 3'b0} + {1'b0, turn_ntiles, 2'b0};
@@ -331,6 +333,7 @@ module dl_tile_turns #(
       count_reg <= {(TURN_W + 1) {1'b0}};
       head_group_reg <= {GROUP_W{1'b0}};
       used_groups_reg <= {GROUP_W{1'b0}};
+      tail_released_reg <= 8'd0;
     end else begin
       for (i = 0; i < TURNS; i = i + 1) begin
         if (turn_accept && (head_reg == i[TURN_W-1:0])) begin
@@ -377,8 +380,16 @@ module dl_tile_turns #(
         count_reg <= count_reg - 1'b1;
       end
 
+      // The drain frees the oldest turn's staging one symbol at a time, and
+      // the rest with the turn
+      if (release_tail) begin
+        tail_released_reg <= 8'd0;
+      end else if (release_symbol) begin
+        tail_released_reg <= tail_released_reg + {4'd0, row_groups_reg[tail_reg]};
+      end
       used_groups_reg <= used_groups_reg + (turn_accept ? {1'b0, turn_groups} : {GROUP_W{1'b0}}) -
-          (release_tail ? {1'b0, groups_reg[tail_reg]} : {GROUP_W{1'b0}});
+          (release_symbol ? {5'b0, row_groups_reg[tail_reg]} : {GROUP_W{1'b0}}) -
+          (release_tail ? {1'b0, groups_reg[tail_reg] - tail_released_reg} : {GROUP_W{1'b0}});
     end
   end
 

@@ -79,7 +79,8 @@ WIDTHS = {'doorbell': 3, 'latency': 4, 'complete': 5, 'traffic': 7, 'unit': 5, '
 
 def read_log(path):
     log = {'doorbell': [], 'latency': [], 'complete': [], 'traffic': None, 'unit': {}, 'sample': [],
-           'counters': [], 'same': [], 'verdict': None, 'differ': False, 'read_errors': 0, 'matched': False, 'cut': 0}
+           'counters': [], 'same': [], 'verdict': None, 'differ': False, 'read_errors': 0, 'matched': False, 'cut': 0,
+           'pace_count': {}, 'pace_event': {}}
     with open(path, errors='replace') as f:
         for line in f:
             if line.startswith('PASS '):
@@ -115,6 +116,10 @@ def read_log(path):
                 log['counters'].append(tuple(int(v) for v in values))
             elif kind == 'same':
                 log['same'].append((values[0], values[1], int(values[2]), int(values[3])))
+            elif kind == 'pace_count' and len(values) == 2:
+                log['pace_count'][values[0]] = int(values[1])
+            elif kind == 'pace_event' and values:
+                log['pace_event'][values[0]] = [int(v) for v in values[1:]]
     return log
 
 
@@ -154,6 +159,49 @@ def rates(report, spec, log):
             continue
         tiles_after_first, first, last, count = seen
         report.at_most('%s_cycles_per_tile' % unit, round((last - first) / tiles_after_first, 1), limit)
+
+
+def pace(report, log):
+    """Where the cycles of a tile go, from the pace probe of a one-cell case."""
+    events, counts = log['pace_event'], log['pace_count']
+    blocks = events.get('blk', [])
+    if len(blocks) < 8 or 'cycles' not in counts:
+        report.note('pace: no probe lines in the log')
+        return
+    low, high = len(blocks) // 4, len(blocks) - 1
+
+    def after_start(kind):
+        times = events.get(kind, [])
+        if len(times) < high:
+            return 'none'
+        return '%+.0f' % (sum(times[k] - blocks[k] for k in range(low, high)) / (high - low))
+
+    report.note('pace: per block from its dl_chan start (blocks %d to %d): tile admitted %s, IQ read %s, IQ landed '
+                '%s, H read %s, H landed %s, bank commit %s, dl_mf start %s, dl_mf end %s, dl_las end %s'
+                % (low, high - 1, after_start('tile'), after_start('irc'), after_start('iq_land'),
+                   after_start('h_read'), after_start('h_land'), after_start('commit'), after_start('mf_start'),
+                   after_start('mf_end'), after_start('lre')))
+    gaps = sorted(blocks[k] - blocks[k - 1] for k in range(low, high))
+    report.note('pace: dl_chan block starts every %.1f cycles, median gap %d, largest %d'
+                % ((blocks[high - 1] - blocks[low - 1]) / (high - low), gaps[len(gaps) // 2], gaps[-1]))
+    cycles = counts['cycles']
+
+    def share(*names):
+        return '%.1f%%' % (100.0 * sum(counts.get(n, 0) for n in names) / cycles)
+
+    report.note('pace: dl_chan block command blocked by the front stage %s, by the dl_mf bank %s, waiting for H or '
+                'noise %s, waiting for a tile %s'
+                % (share('blk.blocked_front'), share('blk.blocked_mf_bank'),
+                   share('blk.idle_h_store', 'blk.starved_h_store'), share('blk.idle_no_tile', 'blk.starved_no_tile')))
+    report.note('pace: turn offers blocked by staging %s, tile offers blocked by IQ slots %s, dl_mf waiting for IQ '
+                'landing %s, for a tile %s, IQ beats blocked by the dl_mf bank %s'
+                % (share('turn.blocked'), share('tile.blocked_iq_slots', 'tile.blocked_iq_command'),
+                   share('iq.idle_iq_landing'), share('iq.idle_no_tile'), share('iq.blocked_mf_bank')))
+    turns, ends = events.get('turn', []), events.get('lre', [])
+    waits = [turns[t] - ends[8 * (t - 2) + 7] for t in range(2, len(turns)) if 8 * (t - 2) + 7 < len(ends)]
+    if waits:
+        report.note('pace: a turn is accepted %.0f cycles after the last dl_las tile of the turn two before it'
+                    % (sum(waits) / len(waits)))
 
 
 def latency(report, spec, log):
@@ -266,6 +314,7 @@ def reduce_case(folder, log_path):
         capacity(report, spec, log)
     if 'rates' in spec:
         rates(report, spec, log)
+        pace(report, log)
     if 'latency_target' in spec:
         latency(report, spec, log)
     if 'share' in spec:
