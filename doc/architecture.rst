@@ -177,7 +177,7 @@ Pipeline and rates
      - Rate
    * - Read
      - 18 KiB of IQ and 2 KiB of H in about 20 bursts
-     - about 400 cycles with 16 reads in flight at 300 cycles latency
+     - about 455 cycles with all 16 reads in flight at 300 cycles mean latency
    * - dl_chan
      - one 32x16 block on 32 complex MACs
      - at most 480 cycles, designed for 432
@@ -202,6 +202,13 @@ fourth cycle per RE, because those layers are cancelled at their unsliced MMSE
 estimate instead of a grid point. dl_mf holds four coefficient banks, filled
 by dl_chan and drained in order, so dl_chan prepares the next blocks while
 dl_mf works on the current one.
+
+This holds when reads are quick. At 300 cycles mean read latency the reads
+set the pace instead. A tile takes 20 read bursts (18 of IQ, 2 of H), and a
+burst holds its read ID for about 360 cycles on average, because its 16 beats
+share the R channel with the other bursts in flight. Sixteen IDs then carry
+one tile per about 455 cycles. The short capacity case runs at 432 cycles per
+tile with zero read latency and at about 457 with 300.
 
 dl_chan itself is three stages deep, so up to three blocks are in flight in
 it. The front stage reads H twice (once for each column's peak, once for the
@@ -262,13 +269,15 @@ byte strobes.
 The drain walks a turn symbol by symbol, and the layers of a symbol one after
 the other. The REs of a symbol sit together in staging, so their words are
 freed as soon as the last layer's row of that symbol has been read, and the
-rest of the turn is freed with the turn report. A drain of an eight-tile turn
-takes about 3,500 cycles, because it reads each RE word once per layer and
-issues 192 row commands. When staging was freed only at the end of the drain,
-a turn could be reserved only after the whole drain of the turn two before
-it, and the capacity job lost about 1,200 cycles at every turn boundary. A
-capacity turn needs 144 of the 336 groups, so the next one can now be
-reserved once eight of the twelve symbols of the oldest turn are read.
+rest of the turn is freed with the turn report. A drain of an eight-tile
+capacity turn takes more than 3,000 cycles, because it reads each RE word once
+per layer and issues 192 row commands. When staging was freed only at the end
+of the drain, a turn could be reserved only after the whole drain of the turn
+two before it, and the short capacity case lost about 1,300 cycles at every
+turn boundary. A capacity turn needs 144 of the 336 groups, so the next one
+can now be reserved once eight of the twelve symbols of the oldest turn are
+read. The drain sets up the next layer's row of a symbol while it issues the
+current one, so a row costs one cycle more than its groups.
 
 Because a row spans every tile of its turn, a tile counts as done only when
 every row of the turn was issued and no failed burst carried any of its bytes.

@@ -120,6 +120,9 @@ module dl_tile_drain (
   reg [8:0] row_group_reg;
   reg [15:0] symbol_res_reg;
   reg [9:0] row_bytes_reg;
+  reg [1:0] next_qm_code_reg;
+  reg [`DL_ADDR_W-1:0] next_row_addr_reg;
+  reg [9:0] next_row_bytes_reg;
   reg release_symbol_reg;
   reg stop_reg;
   reg rows_done_reg;
@@ -178,6 +181,10 @@ module dl_tile_drain (
   wire [11:0] row_res = {5'b0, tail_ntiles, 3'b0} + {6'b0, tail_ntiles, 2'b0};
   wire [1:0] layer_qm = tail_qm[{layer_reg, 1'b0}+:2];
   wire [14:0] layer_row_bytes = times_qm(row_res, layer_qm);
+  wire [3:0] next_layer = layer_reg + 4'd1;
+  wire [1:0] next_layer_qm = tail_qm[{next_layer, 1'b0}+:2];
+  wire [14:0] next_layer_row_bytes = times_qm(row_res, next_layer_qm);
+  wire [`DL_ADDR_W-1:0] next_layer_base = layer_base_reg + {8'b0, tail_llr_stride};
 
   // Row position
   wire last_group = (group_reg == tail_row_groups - 4'd1);
@@ -191,7 +198,7 @@ module dl_tile_drain (
   wire [8:0] next_row_group = (next_row_sum >= STAGE_GROUPS) ?
       next_row_sum[8:0] - STAGE_GROUPS[8:0] : next_row_sum[8:0];
   wire [10:0] row_span = {5'b0, row_addr_reg[5:0]} + {1'b0, row_bytes_reg} + 11'd63;
-  wire unused_bits = &{1'b0, layer_row_bytes[14:10], row_span[5:0]};
+  wire unused_bits = &{1'b0, layer_row_bytes[14:10], next_layer_row_bytes[14:10], row_span[5:0]};
 
   wire [1:0] need = last_group ? 2'd2 : 2'd1;
   wire room_ok = (room >= {3'b0, need});
@@ -267,7 +274,7 @@ module dl_tile_drain (
       S_DATA: begin
         if (llr_issue && last_group) begin
           if (!last_layer) begin
-            state_next = S_ROW;
+            state_next = S_CMD;
           end else if (!last_symbol) begin
             state_next = S_SYMBOL;
           end else begin
@@ -387,6 +394,13 @@ module dl_tile_drain (
           row_group_reg  <= next_row_group;
         end
       end
+      // The next layer's row of the symbol is set up while this one is
+      // issued, so it goes straight to its command
+      S_CMD: begin
+        next_qm_code_reg   <= next_layer_qm;
+        next_row_bytes_reg <= next_layer_row_bytes[9:0];
+        next_row_addr_reg  <= next_layer_base + {21'b0, offset_qm(symbol_res_reg, next_layer_qm)};
+      end
       S_ROW: begin
         qm_code_reg   <= layer_qm;
         row_bytes_reg <= layer_row_bytes[9:0];
@@ -399,8 +413,11 @@ module dl_tile_drain (
             if (last_layer) begin
               symbol_reg <= symbol_reg + 4'd1;
             end else begin
-              layer_reg <= layer_reg + 4'd1;
-              layer_base_reg <= layer_base_reg + {8'b0, tail_llr_stride};
+              layer_reg <= next_layer;
+              layer_base_reg <= next_layer_base;
+              qm_code_reg <= next_qm_code_reg;
+              row_bytes_reg <= next_row_bytes_reg;
+              row_addr_reg <= next_row_addr_reg;
             end
           end else begin
             group_reg <= group_reg + 4'd1;
