@@ -70,8 +70,9 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: failing. The capacity job needs 155,084 cycles, with
-       198.5 write beats per tile, and 314,960 at a 300-cycle write latency.
+       test). Status: passing for the capacity job, which needs 135,324
+       cycles with 198.5 write beats per tile. At a 300-cycle write latency
+       it needs 313,532, which is reported, not a target.
    * - R6
      - On input where every search runs to the cap, dl_chan at 480 cycles per
        block set the pace and the capacity job needed about 151,000 cycles.
@@ -80,8 +81,10 @@ exist yet.
        pace.
      - dl_chan unit test reports 416 cycles per 32x16 block back to back.
        Top case capacity_noise (``make capacity``). Status: failing. The job
-       is bit-exact but takes 162,659 cycles, because the whole pipe runs at
-       about 570 cycles per tile.
+       is bit-exact but takes 150,422 cycles. While the budget lasts the
+       engines run every search to the cap and dl_mf waits for dl_las (526
+       cycles per tile), and the drains of the last two turns end about
+       5,800 cycles after the last tile leaves dl_soft.
    * - R7
      - The sharing charge counted dl_mf cycles only. A cell posting 6-symbol
        jobs beside 12-symbol jobs took half the pipe at weight 4.

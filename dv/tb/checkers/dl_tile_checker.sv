@@ -189,6 +189,28 @@ module dl_tile_checker (
   a_staging_bound :
   assert property (@(posedge clk) disable iff (!rst_n) staging_used <= STAGE_GROUPS);
 
+  // Every admitted tile sends its IQ command, in admission order and at most
+  // five tiles behind (four waiting and one offered), whether or not it was
+  // killed meanwhile
+  logic [`DL_ADDR_W+`DL_BEATS_W-1:0] admitted_tiles[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted_tiles.delete();
+    end else begin
+      if (irc_valid && irc_ready) begin
+        if (admitted_tiles.size() == 0) $error("dl_tile_checker: IQ command without an admitted tile");
+        else if (admitted_tiles[0] != {irc_addr, irc_beats})
+          $error("dl_tile_checker: IQ command %h out of admission order, expected %h", irc_addr,
+                 admitted_tiles[0][`DL_ADDR_W+`DL_BEATS_W-1:`DL_BEATS_W]);
+        else void'(admitted_tiles.pop_front());
+      end
+      if (tile_valid && tile_ready) admitted_tiles.push_back({tile_iq_addr, tile_beats});
+      if (admitted_tiles.size() > 5)
+        $error("dl_tile_checker: %0d admitted tiles without an IQ command", admitted_tiles.size());
+    end
+  end
+
   // LLRs arrive only for a reserved turn, and none of a job after its kill
   a_llr_turn :
   assert property (@(posedge clk) disable iff (!rst_n)

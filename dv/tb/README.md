@@ -45,9 +45,9 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `checkers/` | assertions on internal streams, bound into the units |
 | `tb_cases.py` | writes the directed `tb_*` case folders |
 | `run_random.sh` | writes random-traffic cases for given seeds with `dv/model/mkrandom.py` into the build folder and runs them |
-| `perf_monitor.sv` | doorbell, first H read and completion times, channel beats and unit tile rates, bound into `dl_top` |
+| `perf_monitor.sv` | doorbell, first H read and completion times, channel beats and unit tile rates, and a pace probe with the busy, blocked and starved cycles of each handshake on the tile path and the times of every block's steps, bound into `dl_top` |
 | `run_perf.sh` | writes the performance cases with `dv/model/mkperf.py`, runs them and calls `perf_report.py` |
-| `perf_report.py` | reduces the `PERF` lines of the logs to one `figure` line per figure |
+| `perf_report.py` | reduces the `PERF` lines of the logs to one `figure` line per figure, with notes on where the cycles of a tile go |
 
 A case passes when every host read matches, every expected byte matches, the memory falls quiet
 after the last host action, and no assertion, region or window check has fired. Bytes in
