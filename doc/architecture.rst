@@ -177,7 +177,7 @@ Pipeline and rates
      - Rate
    * - Read
      - 18 KiB of IQ and 2 KiB of H in about 20 bursts
-     - about 455 cycles with all 16 reads in flight at 300 cycles mean latency
+     - about 460 cycles with all 16 reads in flight at 300 cycles mean latency
    * - dl_chan
      - one 32x16 block on 32 complex MACs
      - at most 480 cycles, designed for 432
@@ -207,8 +207,8 @@ This holds when reads are quick. At 300 cycles mean read latency the reads
 set the pace instead. A tile takes 20 read bursts (18 of IQ, 2 of H), and a
 burst holds its read ID for about 360 cycles on average, because its 16 beats
 share the R channel with the other bursts in flight. Sixteen IDs then carry
-one tile per about 455 cycles. The short capacity case runs at 432 cycles per
-tile with zero read latency and at about 457 with 300.
+one tile per about 460 cycles. The short capacity case runs at 432 cycles per
+tile with zero read latency and at about 466 with 300.
 
 dl_chan itself is three stages deep, so up to three blocks are in flight in
 it. The front stage reads H twice (once for each column's peak, once for the
