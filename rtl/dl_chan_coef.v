@@ -58,6 +58,10 @@ module dl_chan_coef #(
   localparam GZ_W = `DL_GZ_W;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
+  localparam ROW_W = N * 2 * GZ_W;
+  localparam RINV_W = M_W + E_W;
+  // G_pp is never negative, so 2 G_pp drops the sign bit
+  localparam PIVOT_W = GZ_W - 1;
 
   integer k;
 
@@ -98,6 +102,10 @@ module dl_chan_coef #(
   // G rows with the c exponent bitlen(sum_q (|Re G_mq| + |Im G_mq|) * (M_q - 1)) - 4
   wire row_go = busy_reg && (row_reg < N_COUNT);
   wire [IDX_W-1:0] row = row_reg[IDX_W-1:0];
+  // Every select into gmat picks a whole row with a plain index times the
+  // row width. Yosys maps that onto a mux tree, while an index with an added
+  // term becomes a shifter over all 12,288 bits.
+  wire [ROW_W-1:0] g_row = gmat[row*ROW_W+:ROW_W];
   reg [39:0] reach;
   reg [GZ_W-1:0] part_re;
   reg [GZ_W-1:0] part_im;
@@ -105,8 +113,8 @@ module dl_chan_coef #(
   always @(*) begin
     reach = 40'd0;
     for (k = 0; k < N; k = k + 1) begin
-      part_re = gmat[(row*N+k)*2*GZ_W+:GZ_W];
-      part_im = gmat[(row*N+k)*2*GZ_W+GZ_W+:GZ_W];
+      part_re = g_row[k*2*GZ_W+:GZ_W];
+      part_im = g_row[k*2*GZ_W+GZ_W+:GZ_W];
       if (k < count) begin
         reach = reach + ({16'd0, part_re[GZ_W-1] ? -part_re : part_re} +
                          {16'd0, part_im[GZ_W-1] ? -part_im : part_im}) * pam_max(qm[2*k+:2]);
@@ -116,9 +124,10 @@ module dl_chan_coef #(
 
   wire [6:0] reach_length = bit_length({24'd0, reach});
   wire [7:0] row_c_exp = (reach_length > 7'd4) ? {1'b0, reach_length} - 8'd4 : 8'd0;
+  wire [5:0] row_col_shift = col_shift[row*6+:6];
   // Row shifts lie in -128..127
   wire signed [8:0] row_c_shift = (row_reg < count) ? 9'sd16 - $signed(
-      {{3{col_shift[6*row+5]}}, col_shift[6*row+:6]}
+      {{3{row_col_shift[5]}}, row_col_shift}
   ) + gshift : 9'sd0;
   reg [N*8-1:0] c_exp_reg;
   reg g_valid_reg;
@@ -132,11 +141,21 @@ module dl_chan_coef #(
       g_valid_reg <= row_go;
     end
     g_row_reg  <= row;
-    g_data_reg <= {row_c_shift[7:0], row_c_exp, gmat[row*N*2*GZ_W+:N*2*GZ_W]};
-    if (row_go) begin
-      c_exp_reg[row*8+:8] <= row_c_exp;
-    end
+    g_data_reg <= {row_c_shift[7:0], row_c_exp, g_row};
   end
+
+  // c exponents, one enable per layer
+  genvar layer;
+
+  generate
+    for (layer = 0; layer < N; layer = layer + 1) begin : g_c_exp
+      always @(posedge clk) begin
+        if (row_go && (row == layer)) begin
+          c_exp_reg[layer*8+:8] <= row_c_exp;
+        end
+      end
+    end
+  endgenerate
 
   assign mfg_wr_valid = g_valid_reg;
   assign mfg_wr_bank = bank;
@@ -146,26 +165,40 @@ module dl_chan_coef #(
 
   // Reciprocals of 2 G_pp for every layer, then sigma^2
   wire [IDX_W:0] request_index = request_reg[IDX_W:0];
-  wire [31:0] request_position = {{(32 - IDX_W) {1'b0}}, request_index[IDX_W-1:0]};
+  wire [IDX_W-1:0] request_layer = request_index[IDX_W-1:0];
   wire request_pending = busy_reg && (request_reg <= N_WIDE);
+  wire [N*PIVOT_W-1:0] g_diag;
+
+  generate
+    for (layer = 0; layer < N; layer = layer + 1) begin : g_diag_select
+      assign g_diag[layer*PIVOT_W+:PIVOT_W] = gmat[(layer*N+layer)*2*GZ_W+:PIVOT_W];
+    end
+  endgenerate
+
+  wire [PIVOT_W-1:0] request_pivot = g_diag[request_layer*PIVOT_W+:PIVOT_W];
 
   assign rcp_req_valid = request_pending;
   assign rcp_req_index = request_index;
-  assign rcp_req_x = (request_reg == N_WIDE) ? {1'b0, sigma2} :
-      {25'd0, gmat[(request_position*N+request_position)*2*GZ_W+:GZ_W-1], 1'b0};
+  assign rcp_req_x = (request_reg == N_WIDE) ? {1'b0, sigma2} : {25'd0, request_pivot, 1'b0};
 
-  reg [M_W+E_W-1:0] rinv_reg[0:N-1];
-  reg [M_W+E_W-1:0] inv_sigma2_reg;
+  reg [N*RINV_W-1:0] rinv_reg;
+  reg [  RINV_W-1:0] inv_sigma2_reg;
 
   always @(posedge clk) begin
-    if (rcp_valid) begin
-      if (rcp_index == N_COUNT) begin
-        inv_sigma2_reg <= {rcp_e, rcp_m};
-      end else begin
-        rinv_reg[rcp_index[IDX_W-1:0]] <= {rcp_e, rcp_m};
-      end
+    if (rcp_valid && (rcp_index == N_COUNT)) begin
+      inv_sigma2_reg <= {rcp_e, rcp_m};
     end
   end
+
+  generate
+    for (layer = 0; layer < N; layer = layer + 1) begin : g_rinv
+      always @(posedge clk) begin
+        if (rcp_valid && (rcp_index == layer)) begin
+          rinv_reg[layer*RINV_W+:RINV_W] <= {rcp_e, rcp_m};
+        end
+      end
+    end
+  endgenerate
 
   assign inv_sigma2 = inv_sigma2_reg;
 
@@ -179,7 +212,8 @@ module dl_chan_coef #(
   wire [7:0] column_wide = {{(6 - IDX_W) {1'b0}}, column_reg};
   reg [`DL_COORD_W-1:0] lcf_col_reg;
   reg [2*N*GZ_W-1:0] lcf_gcol_reg;
-  reg [M_W+E_W-1:0] lcf_rinv_reg;
+  reg [RINV_W-1:0] lcf_rinv_reg;
+  wire [ROW_W-1:0] g_column = gmat[column_layer*ROW_W+:ROW_W];
 
   // Column l of the complex G is the conjugate of row l
   always @(posedge clk) begin
@@ -189,14 +223,14 @@ module dl_chan_coef #(
       lcf_valid_reg <= column_go;
     end
     lcf_col_reg  <= column_wide[4:0];
-    lcf_rinv_reg <= rinv_reg[column_layer];
+    lcf_rinv_reg <= rinv_reg[column_layer*RINV_W+:RINV_W];
     for (k = 0; k < N; k = k + 1) begin
       if (!column_imag) begin
-        lcf_gcol_reg[k*GZ_W+:GZ_W] <= gmat[(column_layer*N+k)*2*GZ_W+:GZ_W];
-        lcf_gcol_reg[(N+k)*GZ_W+:GZ_W] <= -gmat[(column_layer*N+k)*2*GZ_W+GZ_W+:GZ_W];
+        lcf_gcol_reg[k*GZ_W+:GZ_W] <= g_column[k*2*GZ_W+:GZ_W];
+        lcf_gcol_reg[(N+k)*GZ_W+:GZ_W] <= -g_column[k*2*GZ_W+GZ_W+:GZ_W];
       end else begin
-        lcf_gcol_reg[k*GZ_W+:GZ_W] <= gmat[(column_layer*N+k)*2*GZ_W+GZ_W+:GZ_W];
-        lcf_gcol_reg[(N+k)*GZ_W+:GZ_W] <= gmat[(column_layer*N+k)*2*GZ_W+:GZ_W];
+        lcf_gcol_reg[k*GZ_W+:GZ_W] <= g_column[k*2*GZ_W+GZ_W+:GZ_W];
+        lcf_gcol_reg[(N+k)*GZ_W+:GZ_W] <= g_column[k*2*GZ_W+:GZ_W];
       end
     end
   end

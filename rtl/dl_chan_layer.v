@@ -39,6 +39,9 @@ module dl_chan_layer #(
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
   localparam SE_W = `DL_SCALE_E_W;
+  localparam RCP_W = M_W + E_W;
+  localparam SCALE_W = M_W + SE_W;
+  localparam ROW_W = N * 2 * A_W;
   localparam OUT_W = `DL_A_W;
   localparam [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
 
@@ -95,8 +98,9 @@ module dl_chan_layer #(
   // Stage 1 inputs
   wire [MU_W-1:0] mu = mu_flat[index*MU_W+:MU_W];
   wire [MU_W-1:0] nu = nu_flat[index*MU_W+:MU_W];
-  wire [M_W-1:0] nu_m = nu_rcp_flat[index*(M_W+E_W)+:M_W];
-  wire [E_W-1:0] nu_e = nu_rcp_flat[index*(M_W+E_W)+M_W+:E_W];
+  wire [RCP_W-1:0] nu_rcp = nu_rcp_flat[index*RCP_W+:RCP_W];
+  wire [M_W-1:0] nu_m = nu_rcp[M_W-1:0];
+  wire [E_W-1:0] nu_e = nu_rcp[M_W+:E_W];
 
   // log2 of mu and nu in units of 2^-12
   wire [6:0] mu_length = bit_length({{(B_W - MU_W) {1'b0}}, mu});
@@ -121,6 +125,9 @@ module dl_chan_layer #(
   wire [18:0] nu_log = {nu_length[6:0] - 1'b1, 12'd0} + {7'd0, nu_table};
 
   // Row of A scaled by 2^k_m
+  // The row is picked whole with a plain index times the row width, which
+  // Yosys maps onto a mux tree rather than a shifter over all of amat.
+  wire [ROW_W-1:0] a_row = amat[index*ROW_W+:ROW_W];
   reg [B_W-1:0] b_re[0:N-1];
   reg [B_W-1:0] b_im[0:N-1];
   reg [B_W-1:0] peak;
@@ -131,8 +138,8 @@ module dl_chan_layer #(
     peak = {B_W{1'b0}};
     for (m = 0; m < N; m = m + 1) begin
       if (m < layers_reg) begin
-        b_re[m] = {{(B_W - A_W) {amat[(index*N+m)*2*A_W+A_W-1]}}, amat[(index*N+m)*2*A_W+:A_W]} << c_exp[m*8+:8];
-        b_im[m] = {{(B_W - A_W) {amat[(index*N+m)*2*A_W+2*A_W-1]}}, amat[(index*N+m)*2*A_W+A_W+:A_W]} << c_exp[m*8+:8];
+        b_re[m] = {{(B_W - A_W) {a_row[m*2*A_W+A_W-1]}}, a_row[m*2*A_W+:A_W]} << c_exp[m*8+:8];
+        b_im[m] = {{(B_W - A_W) {a_row[m*2*A_W+2*A_W-1]}}, a_row[m*2*A_W+A_W+:A_W]} << c_exp[m*8+:8];
       end else begin
         b_re[m] = {B_W{1'b0}};
         b_im[m] = {B_W{1'b0}};
@@ -169,7 +176,7 @@ module dl_chan_layer #(
     s1_used_reg <= used;
     s1_index_reg <= index;
     s1_product_reg <= mu * nu_m;
-    s1_power_reg <= column_power(qm[2*index+:2]);
+    s1_power_reg <= column_power(qm[index*2+:2]);
     s1_e_reg <= nu_e;
     s1_log_diff_reg <= {1'b0, mu_log} - {1'b0, nu_log};
     for (m = 0; m < N; m = m + 1) begin
@@ -240,7 +247,7 @@ module dl_chan_layer #(
   wire scale_carry = product_rounded[16];
   wire [35:0] db_biased = s2_db_reg + 36'd32768 - {35'd0, s2_db_reg[35]};
 
-  reg [N*(M_W+SE_W)-1:0] llr_scale_reg;
+  reg [N*SCALE_W-1:0] llr_scale_reg;
   reg [N*16-1:0] sinr_reg;
   reg row_valid_reg;
   reg [IDX_W-1:0] row_index_reg;
@@ -255,17 +262,6 @@ module dl_chan_layer #(
       done_reg <= s2_valid_reg && (s2_index_reg == {IDX_W{1'b1}});
     end
     row_index_reg <= s2_index_reg;
-    if (s2_valid_reg) begin
-      if (!s2_used_reg) begin
-        llr_scale_reg[s2_index_reg*(M_W+SE_W)+:M_W+SE_W] <= {(M_W + SE_W) {1'b0}};
-        sinr_reg[s2_index_reg*16+:16] <= 16'd0;
-      end else begin
-        llr_scale_reg[s2_index_reg*(M_W+SE_W)+:M_W+SE_W] <= scale_carry ?
-            {scale_e[SE_W-1:0] - 1'b1, 1'b1, {(M_W - 1) {1'b0}}} :
-            {scale_e[SE_W-1:0], product_rounded[M_W-1:0]};
-        sinr_reg[s2_index_reg*16+:16] <= db_biased[31:16];
-      end
-    end
     for (m = 0; m < N; m = m + 1) begin
       row_data_reg[m*2*OUT_W+:OUT_W] <= s2_used_reg ? normalize(
           s2_b_re_reg[m*B_W+:B_W], s2_row_shift_reg
@@ -276,6 +272,24 @@ module dl_chan_layer #(
     end
     row_data_reg[N*2*OUT_W+:8] <= s2_used_reg ? $signed({1'b0, a_frac}) - s2_row_shift_reg : 8'd0;
   end
+
+  // LLR scale and SINR, one enable per layer
+  wire [SCALE_W-1:0] scale_value = !s2_used_reg ? {SCALE_W{1'b0}} : scale_carry ?
+      {scale_e[SE_W-1:0] - 1'b1, 1'b1, {(M_W - 1) {1'b0}}} :
+      {scale_e[SE_W-1:0], product_rounded[M_W-1:0]};
+  wire [15:0] sinr_value = s2_used_reg ? db_biased[31:16] : 16'd0;
+  genvar layer;
+
+  generate
+    for (layer = 0; layer < N; layer = layer + 1) begin : g_layer_write
+      always @(posedge clk) begin
+        if (s2_valid_reg && (s2_index_reg == layer)) begin
+          llr_scale_reg[layer*SCALE_W+:SCALE_W] <= scale_value;
+          sinr_reg[layer*16+:16] <= sinr_value;
+        end
+      end
+    end
+  endgenerate
 
   assign llr_scale = llr_scale_reg;
   assign sinr = sinr_reg;
