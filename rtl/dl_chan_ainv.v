@@ -55,6 +55,8 @@ module dl_chan_ainv #(
   reg [N*L_W-1:0] pair_b_re;
   reg [N*L_W-1:0] pair_b_im;
   reg [N*M_W-1:0] term_scale;
+  reg [N*L_W-1:0] w_row_re;
+  reg [N*L_W-1:0] w_row_im;
   reg [N*7-1:0] term_shift;
   wire [31:0] first_row_position = {{(32 - IDX_W) {1'b0}}, first_row_in};
   wire [31:0] first_col_position = {{(32 - IDX_W) {1'b0}}, first_col_in};
@@ -65,11 +67,14 @@ module dl_chan_ainv #(
     for (t = 0; t < N; t = t + 1) begin
       term_scale[t*M_W+:M_W] = pivot_m[t*M_W+:M_W];
       term_shift[t*7+:7] = 7'd36 + {1'b0, pivot_e[t*E_W+:E_W]} - frac;
+      // Row t of W first, so every entry select is a plain index times L_W
+      w_row_re = w_re[t*N*L_W+:N*L_W];
+      w_row_im = w_im[t*N*L_W+:N*L_W];
       if ((t >= first_col_position) && (t < count) && !dropped[t]) begin
-        first_a_re[t*L_W+:L_W] = (t == first_row_position) ? W_ONE : w_re[t*N*L_W+first_row_in*L_W+:L_W];
-        first_a_im[t*L_W+:L_W] = (t == first_row_position) ? {L_W{1'b0}} : w_im[t*N*L_W+first_row_in*L_W+:L_W];
-        first_b_re[t*L_W+:L_W] = (t == first_col_position) ? W_ONE : w_re[t*N*L_W+first_col_in*L_W+:L_W];
-        first_b_im[t*L_W+:L_W] = (t == first_col_position) ? {L_W{1'b0}} : w_im[t*N*L_W+first_col_in*L_W+:L_W];
+        first_a_re[t*L_W+:L_W] = (t == first_row_position) ? W_ONE : w_row_re[first_row_in*L_W+:L_W];
+        first_a_im[t*L_W+:L_W] = (t == first_row_position) ? {L_W{1'b0}} : w_row_im[first_row_in*L_W+:L_W];
+        first_b_re[t*L_W+:L_W] = (t == first_col_position) ? W_ONE : w_row_re[first_col_in*L_W+:L_W];
+        first_b_im[t*L_W+:L_W] = (t == first_col_position) ? {L_W{1'b0}} : w_row_im[first_col_in*L_W+:L_W];
       end else begin
         first_a_re[t*L_W+:L_W] = {L_W{1'b0}};
         first_a_im[t*L_W+:L_W] = {L_W{1'b0}};
@@ -77,12 +82,12 @@ module dl_chan_ainv #(
         first_b_im[t*L_W+:L_W] = {L_W{1'b0}};
       end
       if ((t >= second_col_position) && (t < count) && !dropped[t]) begin
-        pair_a_re[t*L_W+:L_W] = (t == second_row_position) ? W_ONE : w_re[t*N*L_W+second_row_in*L_W+:L_W];
+        pair_a_re[t*L_W+:L_W] = (t == second_row_position) ? W_ONE : w_row_re[second_row_in*L_W+:L_W];
         pair_a_im[t*L_W+:L_W] = (t == second_row_position) ? {L_W{1'b0}} :
-            w_im[t*N*L_W+second_row_in*L_W+:L_W];
-        pair_b_re[t*L_W+:L_W] = (t == second_col_position) ? W_ONE : w_re[t*N*L_W+second_col_in*L_W+:L_W];
+            w_row_im[second_row_in*L_W+:L_W];
+        pair_b_re[t*L_W+:L_W] = (t == second_col_position) ? W_ONE : w_row_re[second_col_in*L_W+:L_W];
         pair_b_im[t*L_W+:L_W] = (t == second_col_position) ? {L_W{1'b0}} :
-            w_im[t*N*L_W+second_col_in*L_W+:L_W];
+            w_row_im[second_col_in*L_W+:L_W];
       end else begin
         pair_a_re[t*L_W+:L_W] = {L_W{1'b0}};
         pair_a_im[t*L_W+:L_W] = {L_W{1'b0}};

@@ -315,27 +315,35 @@ module dl_chan_gram #(
   assign hs_beat  = scaled_beat_reg;
   assign hs_data  = scaled_reg;
 
-  // Column buffers
-  reg [COL_W-1:0] buf_re_reg[0:1];
-  reg [COL_W-1:0] buf_im_reg[0:1];
+  // Column buffers, one enable per stream and buffer
+  reg [2*COL_W-1:0] buf_re_reg;
+  reg [2*COL_W-1:0] buf_im_reg;
   reg [1:0] buf_full_reg;
+  genvar b;
 
-  integer k;
-  always @(posedge clk) begin
-    if (scaled_valid_reg) begin
-      for (k = 0; k < BEAT_STREAMS; k = k + 1) begin
-        if (scaled_beat_reg * BEAT_STREAMS + k < N_STREAMS) begin
-          buf_re_reg[scaled_col_reg[0]][(scaled_beat_reg*BEAT_STREAMS+k)*HS_W+:HS_W] <= scaled_reg[2*HS_W*k+:HS_W];
-          buf_im_reg[scaled_col_reg[0]][(scaled_beat_reg*BEAT_STREAMS+k)*HS_W+:HS_W] <= scaled_reg[2*HS_W*k+HS_W+:HS_W];
-        end
-        // With one beat per layer the upper half of the column is unused
-        if ((BEATS_PER_LAYER > 1) && !two_beats && (BEAT_STREAMS + k < N_STREAMS)) begin
-          buf_re_reg[scaled_col_reg[0]][(BEAT_STREAMS+k)*HS_W+:HS_W] <= {HS_W{1'b0}};
-          buf_im_reg[scaled_col_reg[0]][(BEAT_STREAMS+k)*HS_W+:HS_W] <= {HS_W{1'b0}};
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_buffer
+      for (s = 0; s < N_STREAMS; s = s + 1) begin : g_stream
+        localparam integer BEAT_INDEX = s / BEAT_STREAMS;
+        localparam [0:0] BEAT = BEAT_INDEX[0:0];
+        localparam PART = s % BEAT_STREAMS;
+
+        always @(posedge clk) begin
+          if (scaled_valid_reg && (scaled_col_reg[0] == b)) begin
+            if (scaled_beat_reg == BEAT) begin
+              buf_re_reg[(b*N_STREAMS+s)*HS_W+:HS_W] <= scaled_reg[2*HS_W*PART+:HS_W];
+              buf_im_reg[(b*N_STREAMS+s)*HS_W+:HS_W] <= scaled_reg[2*HS_W*PART+HS_W+:HS_W];
+            end
+            // With one beat per layer the upper half of the column is unused
+            if ((BEATS_PER_LAYER > 1) && !two_beats && (s >= BEAT_STREAMS)) begin
+              buf_re_reg[(b*N_STREAMS+s)*HS_W+:HS_W] <= {HS_W{1'b0}};
+              buf_im_reg[(b*N_STREAMS+s)*HS_W+:HS_W] <= {HS_W{1'b0}};
+            end
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // Column store, read as the left operand of later columns
   wire col_complete = scaled_valid_reg && scaled_last_reg;
@@ -362,7 +370,9 @@ module dl_chan_gram #(
       .clk(clk),
       .wr_en(store_write_reg),
       .wr_addr(store_col_reg),
-      .wr_data({buf_im_reg[store_col_reg[0]], buf_re_reg[store_col_reg[0]]}),
+      .wr_data({
+        buf_im_reg[store_col_reg[0]*COL_W+:COL_W], buf_re_reg[store_col_reg[0]*COL_W+:COL_W]
+      }),
       .rd_en(store_rd_en),
       .rd_addr(store_rd_addr),
       .rd_data(store_rd_data)
@@ -448,10 +458,10 @@ module dl_chan_gram #(
   end
 
   wire diagonal = operand_row_reg == operand_col_reg;
-  wire [COL_W-1:0] left_re = diagonal ? buf_re_reg[operand_col_reg[0]] : store_rd_data[COL_W-1:0];
-  wire [COL_W-1:0] left_im = diagonal ? buf_im_reg[operand_col_reg[0]] : store_rd_data[2*COL_W-1:COL_W];
-  wire [COL_W-1:0] right_re = buf_re_reg[operand_col_reg[0]];
-  wire [COL_W-1:0] right_im = buf_im_reg[operand_col_reg[0]];
+  wire [COL_W-1:0] left_re = diagonal ? buf_re_reg[operand_col_reg[0]*COL_W+:COL_W] : store_rd_data[COL_W-1:0];
+  wire [COL_W-1:0] left_im = diagonal ? buf_im_reg[operand_col_reg[0]*COL_W+:COL_W] : store_rd_data[2*COL_W-1:COL_W];
+  wire [COL_W-1:0] right_re = buf_re_reg[operand_col_reg[0]*COL_W+:COL_W];
+  wire [COL_W-1:0] right_im = buf_im_reg[operand_col_reg[0]*COL_W+:COL_W];
 
   wire [CHAN_MACS*HS_W-1:0] mac_a_re = left_re[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
   wire [CHAN_MACS*HS_W-1:0] mac_a_im = left_im[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];

@@ -44,6 +44,8 @@ module dl_chan_ldl #(
   localparam N = N_LAYERS;
   localparam IDX_W = $clog2(N_LAYERS);
   localparam GZ_W = `DL_GZ_W;
+  localparam G_ENTRY_W = 2 * GZ_W;
+  localparam G_ROW_W = N * G_ENTRY_W;
   localparam U_W = 33;
   localparam L_W = 26;
   localparam OP_A_W = 33;
@@ -447,10 +449,13 @@ module dl_chan_ldl #(
   endfunction
 
   // M entry of the element in the sum stage
-  wire [31:0] sum_row_position = {{(32 - IDX_W) {1'b0}}, sum_row_reg};
-  wire [31:0] sum_col_position = {{(32 - IDX_W) {1'b0}}, sum_col_reg};
-  wire [GZ_W-1:0] m_re = gmat[(sum_row_position*N+sum_col_position)*2*GZ_W+:GZ_W];
-  wire [GZ_W-1:0] m_im = gmat[(sum_row_position*N+sum_col_position)*2*GZ_W+GZ_W+:GZ_W];
+  // Row first, then the entry, so both selects are a plain index times a
+  // width. Yosys maps those onto mux trees, while a summed index becomes a
+  // shifter over all of gmat.
+  wire [G_ROW_W-1:0] m_row = gmat[sum_row_reg*G_ROW_W+:G_ROW_W];
+  wire [G_ENTRY_W-1:0] m_entry = m_row[sum_col_reg*G_ENTRY_W+:G_ENTRY_W];
+  wire [GZ_W-1:0] m_re = m_entry[GZ_W-1:0];
+  wire [GZ_W-1:0] m_im = m_entry[G_ENTRY_W-1:GZ_W];
   wire sum_diagonal = sum_row_reg == sum_col_reg;
   wire [LAMBDA_W-1:0] lambda_entry = lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W];
   wire [SUM_W-1:0] lambda_rounded = ({{(SUM_W - LAMBDA_W) {1'b0}}, lambda_entry} +

@@ -115,8 +115,15 @@ module dl_chan_post #(
 
   wire nu_go = (state_reg == PS_NU) && (nu_index_reg < N_COUNT);
   wire [IDX_W-1:0] nu_index = nu_index_reg[IDX_W-1:0];
-  wire [31:0] nu_position = {{(32 - IDX_W) {1'b0}}, nu_index};
-  wire [A_W-1:0] a_diag = amat[(nu_position*N+nu_position)*2*A_W+:A_W];
+  wire [N*A_W-1:0] a_diag_all;
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_a_diag
+      assign a_diag_all[gi*A_W+:A_W] = amat[(gi*N+gi)*2*A_W+:A_W];
+    end
+  endgenerate
+
+  wire [A_W-1:0] a_diag = a_diag_all[nu_index*A_W+:A_W];
   wire signed [8:0] nu_shift = $signed({2'b00, a_frac}) + LAMBDA_FRAC - 9'sd24;
   wire nu_negative = nu_product_reg[LAMBDA_W+A_W-1];
   reg [LAMBDA_W+A_W+63:0] nu_wide;

@@ -129,10 +129,20 @@ module dl_soft #(
     scf_sigma_reg <= {scf_inv_sigma2_e, scf_inv_sigma2_m};
     row_slot_reg <= scf_slot_reg;
     row_sigma_reg <= scf_sigma_reg;
-    if (scf_valid_reg) begin
-      row_reg[scf_layer_reg*LAYER_COEF_W+:LAYER_COEF_W] <= scf_layer_coef_reg;
-    end
   end
+
+  // One enable per layer of the row
+  genvar layer;
+
+  generate
+    for (layer = 0; layer < N_LAYERS; layer = layer + 1) begin : g_row_layer
+      always @(posedge clk) begin
+        if (scf_valid_reg && (scf_layer_reg == layer)) begin
+          row_reg[layer*LAYER_COEF_W+:LAYER_COEF_W] <= scf_layer_coef_reg;
+        end
+      end
+    end
+  endgenerate
 
   wire [ROW_W-1:0] coef_row;
   wire lre_accept = lre_valid && lre_ready;
