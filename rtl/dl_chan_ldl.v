@@ -48,6 +48,8 @@ module dl_chan_ldl #(
   localparam G_ROW_W = N * G_ENTRY_W;
   localparam U_W = 33;
   localparam L_W = 26;
+  localparam U_ROW_W = N * U_W;
+  localparam L_ROW_W = N * L_W;
   localparam OP_A_W = 33;
   localparam OP_B_W = 26;
   localparam PROD_W = OP_A_W + OP_B_W;
@@ -66,15 +68,17 @@ module dl_chan_ldl #(
   wire [IDX_W:0] count = layers_reg[IDX_W:0];
   wire [8:0] count_wide = {{(8 - IDX_W) {1'b0}}, count};
 
-  // Factor storage, one row vector per index
-  reg [N*U_W-1:0] u_re_reg[0:N-1];
-  reg [N*U_W-1:0] u_im_reg[0:N-1];
-  reg [N*L_W-1:0] l_re_reg[0:N-1];
-  reg [N*L_W-1:0] l_im_reg[0:N-1];
-  reg [N*L_W-1:0] w_re_reg[0:N-1];
-  reg [N*L_W-1:0] w_im_reg[0:N-1];
-  reg [N*A_W-1:0] a_re_reg[0:N-1];
-  reg [N*A_W-1:0] a_im_reg[0:N-1];
+  // Factor storage, entry (r, c) of a matrix at (r*N+c) times the entry width
+  // Every entry is a register of its own with its own write enable, because
+  // row arrays with column-slice writes are inferred as memories.
+  reg [N*N*U_W-1:0] u_re_reg;
+  reg [N*N*U_W-1:0] u_im_reg;
+  reg [N*N*L_W-1:0] l_re_reg;
+  reg [N*N*L_W-1:0] l_im_reg;
+  reg [N*N*L_W-1:0] w_re_reg;
+  reg [N*N*L_W-1:0] w_im_reg;
+  reg [N*N*A_W-1:0] a_re_reg;
+  reg [N*N*A_W-1:0] a_im_reg;
   reg [N-1:0] u_valid_reg[0:N-1];
   reg [N-1:0] l_valid_reg[0:N-1];
   reg [N-1:0] w_valid_reg[0:N-1];
@@ -231,6 +235,23 @@ module dl_chan_ldl #(
       ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + 7'd2 : span_limit + 7'd2;
 
   integer t;
+
+  // Operand rows, U by minor, L by major and column minor of W
+  wire [N*U_W-1:0] u_re_minor = u_re_reg[minor_reg*U_ROW_W+:U_ROW_W];
+  wire [N*U_W-1:0] u_im_minor = u_im_reg[minor_reg*U_ROW_W+:U_ROW_W];
+  wire [N*L_W-1:0] l_re_major = l_re_reg[major_reg*L_ROW_W+:L_ROW_W];
+  wire [N*L_W-1:0] l_im_major = l_im_reg[major_reg*L_ROW_W+:L_ROW_W];
+  wire [N*L_W-1:0] w_re_minor;
+  wire [N*L_W-1:0] w_im_minor;
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_w_column
+      wire [N*L_W-1:0] w_re_row = w_re_reg[gi*L_ROW_W+:L_ROW_W];
+      wire [N*L_W-1:0] w_im_row = w_im_reg[gi*L_ROW_W+:L_ROW_W];
+      assign w_re_minor[gi*L_W+:L_W] = w_re_row[minor_reg*L_W+:L_W];
+      assign w_im_minor[gi*L_W+:L_W] = w_im_row[minor_reg*L_W+:L_W];
+    end
+  endgenerate
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_reg <= 1'b0;
@@ -254,10 +275,10 @@ module dl_chan_ldl #(
       case (phase_reg)
         PH_U: begin
           if (t < major_position) begin
-            op_a_re_reg[t*OP_A_W+:OP_A_W] <= u_re_reg[minor_reg][t*U_W+:U_W];
-            op_a_im_reg[t*OP_A_W+:OP_A_W] <= u_im_reg[minor_reg][t*U_W+:U_W];
-            op_b_re_reg[t*OP_B_W+:OP_B_W] <= l_re_reg[major_reg][t*L_W+:L_W];
-            op_b_im_reg[t*OP_B_W+:OP_B_W] <= l_im_reg[major_reg][t*L_W+:L_W];
+            op_a_re_reg[t*OP_A_W+:OP_A_W] <= u_re_minor[t*U_W+:U_W];
+            op_a_im_reg[t*OP_A_W+:OP_A_W] <= u_im_minor[t*U_W+:U_W];
+            op_b_re_reg[t*OP_B_W+:OP_B_W] <= l_re_major[t*L_W+:L_W];
+            op_b_im_reg[t*OP_B_W+:OP_B_W] <= l_im_major[t*L_W+:L_W];
           end else begin
             op_a_re_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
             op_a_im_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
@@ -267,10 +288,10 @@ module dl_chan_ldl #(
         end
         default: begin
           if ((t >= minor_position) && (t < major_position)) begin
-            op_a_re_reg[t*OP_A_W+:OP_A_W] <= wide_l(l_re_reg[major_reg][t*L_W+:L_W]);
-            op_a_im_reg[t*OP_A_W+:OP_A_W] <= wide_l(l_im_reg[major_reg][t*L_W+:L_W]);
-            op_b_re_reg[t*OP_B_W+:OP_B_W] <= (t == minor_position) ? W_ONE : w_re_reg[t][minor_reg*L_W+:L_W];
-            op_b_im_reg[t*OP_B_W+:OP_B_W] <= (t == minor_position) ? {L_W{1'b0}} : w_im_reg[t][minor_reg*L_W+:L_W];
+            op_a_re_reg[t*OP_A_W+:OP_A_W] <= wide_l(l_re_major[t*L_W+:L_W]);
+            op_a_im_reg[t*OP_A_W+:OP_A_W] <= wide_l(l_im_major[t*L_W+:L_W]);
+            op_b_re_reg[t*OP_B_W+:OP_B_W] <= (t == minor_position) ? W_ONE : w_re_minor[t*L_W+:L_W];
+            op_b_im_reg[t*OP_B_W+:OP_B_W] <= (t == minor_position) ? {L_W{1'b0}} : w_im_minor[t*L_W+:L_W];
           end else begin
             op_a_re_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
             op_a_im_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
@@ -520,12 +541,13 @@ module dl_chan_ldl #(
   wire [A_W-1:0] pair_re;
   wire [A_W-1:0] pair_im;
 
+  assign w_re_flat = w_re_reg;
+  assign w_im_flat = w_im_reg;
+
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_flat
-      assign w_re_flat[gi*N*L_W+:N*L_W] = w_re_reg[gi];
-      assign w_im_flat[gi*N*L_W+:N*L_W] = w_im_reg[gi];
-      assign pivot_m_flat[gi*M_W+:M_W]  = pivot_m_reg[gi];
-      assign pivot_e_flat[gi*E_W+:E_W]  = pivot_e_reg[gi];
+      assign pivot_m_flat[gi*M_W+:M_W] = pivot_m_reg[gi];
+      assign pivot_e_flat[gi*E_W+:E_W] = pivot_e_reg[gi];
     end
   endgenerate
 
@@ -598,6 +620,9 @@ module dl_chan_ldl #(
   wire [L_W-1:0] lq_re;
   wire [L_W-1:0] lq_im;
 
+  wire [N*U_W-1:0] u_re_lrow = u_re_reg[lrow_reg*U_ROW_W+:U_ROW_W];
+  wire [N*U_W-1:0] u_im_lrow = u_im_reg[lrow_reg*U_ROW_W+:U_ROW_W];
+
   dl_chan_lscale #(
       .N_LAYERS(N_LAYERS),
       .U_W(U_W),
@@ -608,8 +633,8 @@ module dl_chan_ldl #(
       .in_valid(l_go),
       .in_row(lrow_reg),
       .in_col(lcol_reg),
-      .in_u_re(u_re_reg[lrow_reg][lcol_reg*U_W+:U_W]),
-      .in_u_im(u_im_reg[lrow_reg][lcol_reg*U_W+:U_W]),
+      .in_u_re(u_re_lrow[lcol_reg*U_W+:U_W]),
+      .in_u_im(u_im_lrow[lcol_reg*U_W+:U_W]),
       .in_m(pivot_m_reg[lcol_reg]),
       .in_e(pivot_e_reg[lcol_reg]),
       .out_valid(lq_valid),
@@ -679,36 +704,59 @@ module dl_chan_ldl #(
   end
 
   always @(posedge clk) begin
-    if (res_valid_reg && res_is_u_reg) begin
-      u_re_reg[res_row_reg][res_col_reg*U_W+:U_W] <= res_re_reg;
-      u_im_reg[res_row_reg][res_col_reg*U_W+:U_W] <= res_im_reg;
-    end
-    if (res_valid_reg && !res_is_u_reg) begin
-      w_re_reg[res_row_reg][res_col_reg*L_W+:L_W] <= res_re_reg[L_W-1:0];
-      w_im_reg[res_row_reg][res_col_reg*L_W+:L_W] <= res_im_reg[L_W-1:0];
-    end
-    if (lq_valid) begin
-      l_re_reg[lq_row][lq_col*L_W+:L_W] <= lq_re;
-      l_im_reg[lq_row][lq_col*L_W+:L_W] <= lq_im;
-    end
     if (rcp_valid) begin
       pivot_m_reg[rcp_index] <= dropped_reg[rcp_index] ? {M_W{1'b0}} : rcp_m;
       pivot_e_reg[rcp_index] <= dropped_reg[rcp_index] ? {E_W{1'b0}} : rcp_e;
     end
-    // The term units return conj(A_lm), so A_ml directly and A_lm by negation
-    if (first_valid) begin
-      a_re_reg[first_col][first_row*A_W+:A_W] <= first_re;
-      a_im_reg[first_col][first_row*A_W+:A_W] <= first_im;
-      a_re_reg[first_row][first_col*A_W+:A_W] <= first_re;
-      a_im_reg[first_row][first_col*A_W+:A_W] <= -first_im;
-    end
-    if (pair_valid) begin
-      a_re_reg[pair_col][pair_row*A_W+:A_W] <= pair_re;
-      a_im_reg[pair_col][pair_row*A_W+:A_W] <= pair_im;
-      a_re_reg[pair_row][pair_col*A_W+:A_W] <= pair_re;
-      a_im_reg[pair_row][pair_col*A_W+:A_W] <= -pair_im;
-    end
   end
+
+  // Entry writes, one enable per entry
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_write_row
+      genvar gj;
+      for (gj = 0; gj < N; gj = gj + 1) begin : g_write_entry
+        wire res_here = (res_row_reg == gi) && (res_col_reg == gj);
+        wire lq_here = (lq_row == gi) && (lq_col == gj);
+        wire first_lower = (first_col == gi) && (first_row == gj);
+        wire first_upper = (first_row == gi) && (first_col == gj);
+        wire pair_lower = (pair_col == gi) && (pair_row == gj);
+        wire pair_upper = (pair_row == gi) && (pair_col == gj);
+
+        always @(posedge clk) begin
+          if (res_valid_reg && res_is_u_reg && res_here) begin
+            u_re_reg[(gi*N+gj)*U_W+:U_W] <= res_re_reg;
+            u_im_reg[(gi*N+gj)*U_W+:U_W] <= res_im_reg;
+          end
+          if (res_valid_reg && !res_is_u_reg && res_here) begin
+            w_re_reg[(gi*N+gj)*L_W+:L_W] <= res_re_reg[L_W-1:0];
+            w_im_reg[(gi*N+gj)*L_W+:L_W] <= res_im_reg[L_W-1:0];
+          end
+          if (lq_valid && lq_here) begin
+            l_re_reg[(gi*N+gj)*L_W+:L_W] <= lq_re;
+            l_im_reg[(gi*N+gj)*L_W+:L_W] <= lq_im;
+          end
+          // The term units return conj(A_lm), so A_ml directly and A_lm by
+          // negation. On the diagonal both meet one entry and the upper wins.
+          if (first_valid && first_lower) begin
+            a_re_reg[(gi*N+gj)*A_W+:A_W] <= first_re;
+            a_im_reg[(gi*N+gj)*A_W+:A_W] <= first_im;
+          end
+          if (first_valid && first_upper) begin
+            a_re_reg[(gi*N+gj)*A_W+:A_W] <= first_re;
+            a_im_reg[(gi*N+gj)*A_W+:A_W] <= -first_im;
+          end
+          if (pair_valid && pair_lower) begin
+            a_re_reg[(gi*N+gj)*A_W+:A_W] <= pair_re;
+            a_im_reg[(gi*N+gj)*A_W+:A_W] <= pair_im;
+          end
+          if (pair_valid && pair_upper) begin
+            a_re_reg[(gi*N+gj)*A_W+:A_W] <= pair_re;
+            a_im_reg[(gi*N+gj)*A_W+:A_W] <= -pair_im;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // Completion
   wire [8:0] a_total = (count_wide * (count_wide + 9'd1)) >> 1;
@@ -735,8 +783,8 @@ module dl_chan_ldl #(
     for (gi = 0; gi < N; gi = gi + 1) begin : g_out
       genvar gj;
       for (gj = 0; gj < N; gj = gj + 1) begin : g_entry
-        assign amat[(gi*N+gj)*2*A_W+:A_W] = a_re_reg[gi][gj*A_W+:A_W];
-        assign amat[(gi*N+gj)*2*A_W+A_W+:A_W] = a_im_reg[gi][gj*A_W+:A_W];
+        assign amat[(gi*N+gj)*2*A_W+:A_W] = a_re_reg[(gi*N+gj)*A_W+:A_W];
+        assign amat[(gi*N+gj)*2*A_W+A_W+:A_W] = a_im_reg[(gi*N+gj)*A_W+:A_W];
       end
     end
   endgenerate
