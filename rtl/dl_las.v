@@ -137,10 +137,20 @@ module dl_las #(
     lcf_rcp_m_reg <= lcf_rcp_m;
     lcf_rcp_e_reg <= lcf_rcp_e;
     coef_row_slot_reg <= lcf_slot_reg;
-    if (lcf_valid_reg) begin
-      coef_row_reg[lcf_col_reg*COEF_W+:COEF_W] <= {lcf_rcp_e_reg, lcf_rcp_m_reg, lcf_gpp};
-    end
   end
+
+  // One enable per layer of the coefficient row
+  genvar c;
+
+  generate
+    for (c = 0; c < N_LAYERS; c = c + 1) begin : g_coef_layer
+      always @(posedge clk) begin
+        if (lcf_valid_reg && (lcf_col_reg == c)) begin
+          coef_row_reg[c*COEF_W+:COEF_W] <= {lcf_rcp_e_reg, lcf_rcp_m_reg, lcf_gpp};
+        end
+      end
+    end
+  endgenerate
 
   // Kill broadcast, registered once for the whole unit. An RE of the killed
   // job may still leave in the cycle the kill arrives, because dl_soft drops
