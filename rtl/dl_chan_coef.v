@@ -62,6 +62,10 @@ module dl_chan_coef #(
   localparam RINV_W = M_W + E_W;
   // G_pp is never negative, so 2 G_pp drops the sign bit
   localparam PIVOT_W = GZ_W - 1;
+  localparam MAG_W = GZ_W + 1;
+  localparam QUARTERS = (N + 3) / 4;
+  localparam QUARTER_W = MAG_W + 6;
+  localparam REACH_W = QUARTER_W + 2;
 
   integer k;
 
@@ -100,33 +104,85 @@ module dl_chan_coef #(
   wire [IDX_W:0] count = layers_all[IDX_W:0];
 
   // G rows with the c exponent bitlen(sum_q (|Re G_mq| + |Im G_mq|) * (M_q - 1)) - 4
+  // The exponent takes three cycles: magnitudes, weighted quarter sums, then
+  // the total and its bit length. The row data is selected again in the last
+  // cycle, which is cheaper than carrying 768 bits along. Rows finish long
+  // before the columns, so the extra cycles never reach the block time.
   wire row_go = busy_reg && (row_reg < N_COUNT);
   wire [IDX_W-1:0] row = row_reg[IDX_W-1:0];
   // Every select into gmat picks a whole row with a plain index times the
   // row width. Yosys maps that onto a mux tree, while an index with an added
   // term becomes a shifter over all 12,288 bits.
   wire [ROW_W-1:0] g_row = gmat[row*ROW_W+:ROW_W];
-  reg [39:0] reach;
+
+  // Magnitudes
+  reg mag_valid_reg;
+  reg [IDX_W-1:0] mag_row_reg;
+  reg [N*MAG_W-1:0] mag_reg;
+  reg [N*MAG_W-1:0] mag_next;
   reg [GZ_W-1:0] part_re;
   reg [GZ_W-1:0] part_im;
 
   always @(*) begin
-    reach = 40'd0;
     for (k = 0; k < N; k = k + 1) begin
       part_re = g_row[k*2*GZ_W+:GZ_W];
       part_im = g_row[k*2*GZ_W+GZ_W+:GZ_W];
-      if (k < count) begin
-        reach = reach + ({16'd0, part_re[GZ_W-1] ? -part_re : part_re} +
-                         {16'd0, part_im[GZ_W-1] ? -part_im : part_im}) * pam_max(qm[2*k+:2]);
-      end
+      mag_next[k*MAG_W+:MAG_W] = (k < count) ? {1'b0, part_re[GZ_W-1] ? -part_re : part_re} +
+          {1'b0, part_im[GZ_W-1] ? -part_im : part_im} : {MAG_W{1'b0}};
     end
   end
 
-  wire [6:0] reach_length = bit_length({24'd0, reach});
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mag_valid_reg <= 1'b0;
+    end else begin
+      mag_valid_reg <= row_go;
+    end
+    mag_row_reg <= row;
+    mag_reg <= mag_next;
+  end
+
+  // Weighted quarter sums
+  reg quarter_valid_reg;
+  reg [IDX_W-1:0] quarter_row_reg;
+  reg [QUARTERS*QUARTER_W-1:0] quarter_reg;
+  reg [QUARTERS*QUARTER_W-1:0] quarter_next;
+  integer q;
+
+  always @(*) begin
+    quarter_next = {(QUARTERS * QUARTER_W) {1'b0}};
+    for (k = 0; k < N; k = k + 1) begin
+      quarter_next[(k/4)*QUARTER_W+:QUARTER_W] = quarter_next[(k/4)*QUARTER_W+:QUARTER_W] +
+          mag_reg[k*MAG_W+:MAG_W] * pam_max(qm[2*k+:2]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quarter_valid_reg <= 1'b0;
+    end else begin
+      quarter_valid_reg <= mag_valid_reg;
+    end
+    quarter_row_reg <= mag_row_reg;
+    quarter_reg <= quarter_next;
+  end
+
+  // Total, exponent and row write
+  reg [REACH_W-1:0] reach;
+
+  always @(*) begin
+    reach = {REACH_W{1'b0}};
+    for (q = 0; q < QUARTERS; q = q + 1) begin
+      reach = reach + {{(REACH_W - QUARTER_W) {1'b0}}, quarter_reg[q*QUARTER_W+:QUARTER_W]};
+    end
+  end
+
+  wire [6:0] reach_length = bit_length({{(64 - REACH_W) {1'b0}}, reach});
   wire [7:0] row_c_exp = (reach_length > 7'd4) ? {1'b0, reach_length} - 8'd4 : 8'd0;
-  wire [5:0] row_col_shift = col_shift[row*6+:6];
+  wire [ROW_W-1:0] out_row = gmat[quarter_row_reg*ROW_W+:ROW_W];
+  wire [5:0] row_col_shift = col_shift[quarter_row_reg*6+:6];
   // Row shifts lie in -128..127
-  wire signed [8:0] row_c_shift = (row_reg < count) ? 9'sd16 - $signed(
+  wire signed [8:0] row_c_shift = ({1'b0, quarter_row_reg} < count) ? 9'sd16 - $signed(
       {{3{row_col_shift[5]}}, row_col_shift}
   ) + gshift : 9'sd0;
   reg [N*8-1:0] c_exp_reg;
@@ -138,10 +194,10 @@ module dl_chan_coef #(
     if (!rst_n) begin
       g_valid_reg <= 1'b0;
     end else begin
-      g_valid_reg <= row_go;
+      g_valid_reg <= quarter_valid_reg;
     end
-    g_row_reg  <= row;
-    g_data_reg <= {row_c_shift[7:0], row_c_exp, g_row};
+    g_row_reg  <= quarter_row_reg;
+    g_data_reg <= {row_c_shift[7:0], row_c_exp, out_row};
   end
 
   // c exponents, one enable per layer
@@ -150,7 +206,7 @@ module dl_chan_coef #(
   generate
     for (layer = 0; layer < N; layer = layer + 1) begin : g_c_exp
       always @(posedge clk) begin
-        if (row_go && (row == layer)) begin
+        if (quarter_valid_reg && (quarter_row_reg == layer)) begin
           c_exp_reg[layer*8+:8] <= row_c_exp;
         end
       end
@@ -273,7 +329,8 @@ module dl_chan_coef #(
       if (column_go) begin
         column_reg <= column_reg + 1'b1;
       end
-      if (busy_reg && (column_reg == N_TWICE) && !lcf_valid_reg && (row_reg == N_COUNT)) begin
+      if (busy_reg && (column_reg == N_TWICE) && !lcf_valid_reg && (row_reg == N_COUNT) &&
+          !mag_valid_reg && !quarter_valid_reg) begin
         busy_reg <= 1'b0;
         done_reg <= 1'b1;
       end
