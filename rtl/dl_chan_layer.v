@@ -130,12 +130,9 @@ module dl_chan_layer #(
   wire [ROW_W-1:0] a_row = amat[index*ROW_W+:ROW_W];
   reg [B_W-1:0] b_re[0:N-1];
   reg [B_W-1:0] b_im[0:N-1];
-  reg [B_W-1:0] peak;
-  reg [B_W-1:0] magnitude;
   integer m;
 
   always @(*) begin
-    peak = {B_W{1'b0}};
     for (m = 0; m < N; m = m + 1) begin
       if (m < layers_reg) begin
         b_re[m] = {{(B_W - A_W) {a_row[m*2*A_W+A_W-1]}}, a_row[m*2*A_W+:A_W]} << c_exp[m*8+:8];
@@ -143,14 +140,6 @@ module dl_chan_layer #(
       end else begin
         b_re[m] = {B_W{1'b0}};
         b_im[m] = {B_W{1'b0}};
-      end
-      magnitude = b_re[m][B_W-1] ? -b_re[m] : b_re[m];
-      if (magnitude > peak) begin
-        peak = magnitude;
-      end
-      magnitude = b_im[m][B_W-1] ? -b_im[m] : b_im[m];
-      if (magnitude > peak) begin
-        peak = magnitude;
       end
     end
   end
@@ -165,7 +154,6 @@ module dl_chan_layer #(
   reg [19:0] s1_log_diff_reg;
   reg [N*B_W-1:0] s1_b_re_reg;
   reg [N*B_W-1:0] s1_b_im_reg;
-  reg [6:0] s1_peak_length_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -183,10 +171,25 @@ module dl_chan_layer #(
       s1_b_re_reg[m*B_W+:B_W] <= b_re[m];
       s1_b_im_reg[m*B_W+:B_W] <= b_im[m];
     end
-    s1_peak_length_reg <= bit_length(peak);
   end
 
   // Stage 2
+  // The bit length of the largest magnitude is that of the OR of all
+  // magnitudes, which avoids a chain of wide compares.
+  reg [B_W-1:0] peak_bits;
+  reg [B_W-1:0] magnitude;
+
+  always @(*) begin
+    peak_bits = {B_W{1'b0}};
+    for (m = 0; m < N; m = m + 1) begin
+      magnitude = s1_b_re_reg[m*B_W+B_W-1] ? -s1_b_re_reg[m*B_W+:B_W] : s1_b_re_reg[m*B_W+:B_W];
+      peak_bits = peak_bits | magnitude;
+      magnitude = s1_b_im_reg[m*B_W+B_W-1] ? -s1_b_im_reg[m*B_W+:B_W] : s1_b_im_reg[m*B_W+:B_W];
+      peak_bits = peak_bits | magnitude;
+    end
+  end
+
+  wire [6:0] peak_length = bit_length(peak_bits);
   reg s2_valid_reg;
   reg s2_used_reg;
   reg [IDX_W-1:0] s2_index_reg;
@@ -210,7 +213,7 @@ module dl_chan_layer #(
     s2_db_reg <= $signed({{16{s1_log_diff_reg[19]}}, s1_log_diff_reg}) * 36'sd12330;
     s2_b_re_reg <= s1_b_re_reg;
     s2_b_im_reg <= s1_b_im_reg;
-    s2_row_shift_reg <= $signed({1'b0, s1_peak_length_reg}) - 8'sd15;
+    s2_row_shift_reg <= $signed({1'b0, peak_length}) - 8'sd15;
   end
 
   // Stage 3
