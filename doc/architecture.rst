@@ -134,6 +134,13 @@ taken for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
 committed and dl_mf has let it go.
 
+dl_dma is the exception. dl_jobq and dl_tile may keep offering a read command
+of a job after its kill has landed, so dl_dma keeps a killed bit per job number
+and loads such a command as killed. It issues no burst for it and still reports
+it, so the job's reads are counted home. The bit clears when the job number's
+next descriptor fetch is loaded, because by then every read of the old job has
+reported.
+
 Every unit that takes the kill broadcast registers it where it enters and
 acts on it one cycle later. Work of the job that moves on in the cycle of the
 broadcast itself (a read beat from dl_dma, an IQ beat from dl_tile, an RE or an

@@ -142,7 +142,33 @@ module dl_dma_rd (
   assign rdc_ready = rdc_urgent ? (urgent_cmd_ready && cmd_free_found) : rdc_normal_ok;
   assign irc_ready = irc_ok;
 
+  // Killed job numbers
+  // dl_jobq and dl_tile may keep offering a read command of a job after its
+  // kill has landed, so we keep a killed bit per job number and load such a
+  // command as killed. The bit clears when the number's next descriptor fetch
+  // is loaded, which happens only after every read of the old job has reported.
+  reg [`DL_NJOBS-1:0] job_killed_reg;
+  wire rdc_job_killed = job_killed_reg[rdc_job];
+  wire irc_job_killed = job_killed_reg[irc_job];
+  wire load_desc = (load_urgent || load_rdc_normal) && (rdc_dest == `DL_RD_DESC);
+
+  always @(posedge clk) begin : job_kill_marks
+    integer j;
+    if (!rst_n) begin
+      job_killed_reg <= {`DL_NJOBS{1'b0}};
+    end else begin
+      for (j = 0; j < `DL_NJOBS; j = j + 1) begin
+        if (kill_valid && (kill_job == j[`DL_JOB_W-1:0])) begin
+          job_killed_reg[j] <= 1'b1;
+        end else if (load_desc && (rdc_job == j[`DL_JOB_W-1:0])) begin
+          job_killed_reg[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
   wire [`DL_JOB_W-1:0] load_job = load_irc ? irc_job : rdc_job;
+  wire load_job_killed = load_irc ? irc_job_killed : (rdc_job_killed && !load_desc);
   wire [`DL_DEST_W-1:0] load_dest = load_irc ? `DL_RD_IQ : rdc_dest;
   wire [`DL_DEST_INDEX_W-1:0] load_index = load_irc ? irc_dest_index : rdc_dest_index;
 
@@ -337,7 +363,7 @@ module dl_dma_rd (
         if (load_any && (cmd_free_index == i[CMD_W-1:0])) begin
           cmd_valid_reg[i] <= 1'b1;
           cmd_cut_done_reg[i] <= 1'b0;
-          cmd_killed_reg[i] <= kill_valid && (kill_job == load_job);
+          cmd_killed_reg[i] <= load_job_killed || (kill_valid && (kill_job == load_job));
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
