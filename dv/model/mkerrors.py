@@ -662,6 +662,25 @@ def kill_block_waiting():
     return c
 
 
+@builder
+def kill_rderr_held_iq():
+    c = ErrorCase('kill_rderr_held_iq', 'full', 'DECERR on beat 4 of the first IQ burst of a 4-PRB 12-symbol job in '
+                  'cell 0 at 300 cycles mean latency, so the kill lands while dl_tile still offers a later tile, '
+                  'then two valid jobs in cell 0, the second on the killed job number', timeout=200000)
+    c.add_cell(0, 0x14_4000_0000, 2 * MIB)
+    bad = c.add_job(0, gen.make_job(718, streams=32, layers=4, qm=[1, 2, 3, 0], prb_count=4, symbols=12,
+                                    snr_db=15), mode=1, cap=16, budget=10 ** 6, slot=188, tag=0x71B40000)
+    c.add_job(0, side_job(719, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=189, tag=0x71B40001)
+    c.add_job(0, side_job(720, 32, 4), mode=1, cap=16, budget=10 ** 6, slot=190, tag=0x71B40002)
+    c.start()
+    c.act('memlat', 300, 100)
+    c.rderr(bad.iq + 4 * BEAT, tlm.DECERR)
+    c.doorbell(0)
+    c.service(0, 3)
+    c.check_counters()
+    return c
+
+
 # Block-only reset
 
 @builder
