@@ -700,12 +700,16 @@ Errors and deadlines
      - passing
    * - top_random_reduced
      - Random traffic of seed 36 in the reduced build, written by
-       ``dv/model/mkrandom.py --size reduced --small``. A DECERR on beat 4 of
-       a 12-beat IQ burst kills its job, and beat 5 of the burst still reaches
-       the killed job, which the dl_dma bound checker rejects. Found by
-       running reduced-size seeds for coverage.
+       ``dv/model/mkrandom.py --size reduced --small``. A DECERR on an H read
+       kills a job of cell 6 while dl_tile still offers the job's next IQ
+       tile, and dl_dma takes that command after the kill has landed. dl_dma
+       must load it as killed, so no beat of the job reaches dl_tile, which the
+       dl_dma bound checker asserts. Top case kill_rderr_held_iq reaches the
+       same path at full size with a DECERR on beat 4 of the job's first IQ
+       burst at 300 cycles mean latency, and a later job on the killed job
+       number checks that the mark clears. Reduced-size seeds 1 to 48 pass.
      - top
-     - failing
+     - passing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the
