@@ -49,4 +49,68 @@ foreach entry [lsort -integer -decreasing -index 1 $costs] {
 }
 close $list
 
+# Module hierarchy
+# One line per module with the modules it instances, for the bottom-up
+# timing runs
+set hier [open $::env(SYN_OUT)/hierarchy.txt w]
+foreach module $modules {
+  set children [tee -q -s result.string select -list-mod =$module/c:* %M =A:blackbox %d]
+  puts $hier [string trim "$module [join [split [string trim $children] "\n"] " "]"]
+}
+close $hier
+
 write_rtlil $::env(SYN_OUT)/elab.il
+
+# Module fingerprints
+# Each module netlist depends on rtlil/<module>.il, which is rewritten only
+# when the module's elaborated text changes. Private names carry a counter
+# that runs over the whole design, and source attributes carry line numbers,
+# so the names are numbered per module and the attributes dropped first.
+# Memory names and function results keep the counter ($81252), which is
+# then renumbered in order of appearance.
+proc counter_map { text } {
+  set numbers [dict create]
+  foreach number [regexp -all -inline {\$[0-9]+} $text] {
+    if { ![dict exists $numbers $number] } {
+      dict set numbers $number "\$#[expr { [dict size $numbers] + 1 }]"
+    }
+  }
+
+  # Longest first, so that $8125 never replaces the start of $81252
+  set entries {}
+  dict for {number name} $numbers {
+    lappend entries [list [string length $number] $number $name]
+  }
+  set map {}
+  foreach entry [lsort -integer -decreasing -index 0 $entries] {
+    lappend map [lindex $entry 1] [lindex $entry 2]
+  }
+  return $map
+}
+
+yosys rename -enumerate =A:blackbox %n
+setattr -unset src =A:blackbox %n
+setattr -mod -unset src =A:blackbox %n
+file mkdir $::env(SYN_OUT)/rtlil
+foreach module $modules {
+  set path $::env(SYN_OUT)/rtlil/$module.il
+  select =$module
+  write_rtlil -selected $path.new
+  select -clear
+  set file [open $path.new]
+  set text [regsub -line -all {^(#|autoidx ).*$} [read $file] ""]
+  close $file
+  set text [string map [counter_map $text] $text]
+  file delete $path.new
+  set old ""
+  if { [file exists $path] } {
+    set file [open $path]
+    set old [read $file]
+    close $file
+  }
+  if { $text ne $old } {
+    set file [open $path w]
+    puts -nonewline $file $text
+    close $file
+  }
+}

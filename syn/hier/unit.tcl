@@ -33,14 +33,17 @@ set map_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogg
 synth -top $module -flatten -run :fine {*}$map_args
 
 # Memories above 4,096 bits belong in the RAM wrappers, which map them onto
-# macros, so any other one stops the run, as in the OpenROAD flow
+# macros, so any other one stops the run, as in the OpenROAD flow. An array
+# with at least one read port per word is read in parallel and can only be
+# built from flops, so it passes (the row arrays of dl_chan_ldl).
 foreach memory [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if { $memory == "" } {
     continue
   }
   set cell [string range $memory [expr { [string first "/" $memory] + 1 }] end]
-  set bits [expr { [rtlil::get_param -uint $module $cell WIDTH] * [rtlil::get_param -uint $module $cell SIZE] }]
-  if { $bits > 4096 } {
+  set size [rtlil::get_param -uint $module $cell SIZE]
+  set bits [expr { [rtlil::get_param -uint $module $cell WIDTH] * $size }]
+  if { $bits > 4096 && [rtlil::get_param -uint $module $cell RD_PORTS] < $size } {
     error "unit.tcl: memory $memory has $bits bits, above the 4,096 allowed outside the RAM wrappers"
   }
 }

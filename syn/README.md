@@ -6,35 +6,71 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 | Target | Design | Typical run time |
 |---|---|---|
-| `make synth` | full-size `dl_top`, one Yosys run per unique module, then OpenSTA on the whole netlist | not known, no run has finished yet |
+| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | not known, no run has finished yet |
+| `make synth-module SYN_MODULE=dl_soft_coord` | one module of the full-size build and everything below it, mapped and timed as in `make synth` | minutes to hours |
 | `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
-`make synth` is not part of CI. Its steps are file targets, so a run that was stopped resumes with the modules still missing. A change to the RTL starts over from the elaboration, while a change to `unit.tcl` needs `make clean` or removing `$(BUILD)/synth/dl_top`. `SYN_JOBS` (default 4) sets how many Yosys runs go in parallel, and `SYN_TOP` picks another top for a quick trial of the same flow (for example `SYN_TOP=dl_dma`). `PARAMS` of `synth-unit` takes name and value pairs, and `SYN_CORES` (default 3) sets the flow's core count. Both targets fail when the timing report cannot be produced or shows negative setup or hold slack.
+`make synth` is not part of CI. `SYN_JOBS` (default 4) sets how many Yosys or OpenSTA runs go in parallel, and `SYN_TOP` picks another top for a quick trial of the same flow (for example `SYN_TOP=dl_dma`, about 4 minutes). `SYN_MEM_KB` caps the virtual memory of each Yosys run, and `SYN_SKIP` holds name patterns of modules that are not to be mapped (`SYN_SKIP=dl_chan_coef%`). `PARAMS` of `synth-unit` takes name and value pairs, and `SYN_CORES` (default 3) sets the flow's core count.
+
+`make synth` fails when a module is skipped or cannot be mapped, when any timing run cannot write its report, and when the slack of any run is negative. The reports of everything that could be timed are still written, and `make -k synth` goes on past a failed module to time the rest.
 
 ## Full-size build
 
-A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. We therefore map every module once per parameter set and let the netlist keep the hierarchy.
+A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. The whole netlist does not fit OpenSTA on a shared machine either, because timing `dl_mf_array` alone (2.8 million cells) grew past 5.8 GB. We therefore map every module once per parameter set, time it once on its own netlist, and hand its parent an extracted timing model in its place.
 
-1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). The list in `modules.txt` puts the largest modules first, counting a multiplier as 100 cells.
-2. `syn/hier/modules.mk` runs `syn/hier/unit.tcl` for every module, `SYN_JOBS` at a time. Each run maps one module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. In a trial of similar rounds on `dl_chan_coef`, 17 of its 100 such shifters remained, with a 15- or 16-bit shift. That is still too many, and its synthesis run grew past 7.8 GB in techmap and was stopped by the kernel. `dl_chan_layer` indexes a 24,576-bit vector in the same way. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow.
-3. The module netlists are joined into `netlist.v`, `syn/hier/stat.tcl` counts the cells of every unit including its submodules, and `syn/hier/sta.tcl` times the whole hierarchical netlist in OpenSTA at WC.
+1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). `modules.txt` lists the modules with the largest first, counting a multiplier as 100 cells, and `hierarchy.txt` gives the modules that each one instances.
+2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it has at least one read port per word. Such an array is read in parallel and can only be built from flops (the 16-row arrays of `dl_chan_ldl`).
+3. `syn/hier/model.tcl` times every module below the top on its own netlist, with its submodules replaced by their models, and writes the module's own model (OpenSTA `write_timing_model`).
+4. `syn/hier/sta.tcl` times `dl_top` with its units as models under `constraints.sdc`, and gathers the figures of each unit.
+5. The module netlists are joined into `netlist.v`, and `syn/hier/stat.tcl` counts the cells of every unit including its submodules and the RAM macros by shape.
 
-Optimization stops at module boundaries, so constant or unused ports of a repeated module are not trimmed per instance. Results go to `$(BUILD)/synth/dl_top/`:
+Optimization stops at module boundaries, so constant or unused ports of a repeated module are not trimmed per instance.
+
+Every step is a file target, so a run that was stopped resumes with what is missing. Elaboration runs again after any RTL change, but each module netlist depends only on `rtlil/<module>.il`, the module's elaborated text, which is rewritten only when that text changes. The text is written with private names numbered per module and without source attributes, because the frontend's name counter runs over the whole design and the attributes carry line numbers. For example, after a change to one expression of `dl_dma_cut.v` and a blank line added to `dl_regs.v`, only `dl_dma_cut_TAG_W4` and `dl_dma_cut_TAG_W5` had new text. A module's timing run and every run above it then follow from the changed netlist. A change to `unit.tcl` takes effect once the netlists in `modules/` are removed.
+
+### What each run covers
+
+| Run | Paths timed | Constraints |
+|---|---|---|
+| Module run, `timing/<module>/` | from the flops, RAM macros and submodule model outputs of the module to its flops, RAM macros and submodule model inputs | `clk` only, ports left free |
+| Top run, `sta/` | every path of the top netlist, between top-level ports, the top's own flops and the pins of the unit models | `constraints.sdc` |
+
+Each register-to-register or macro path is therefore timed once, in the run of the lowest module that holds both of its ends. A path from an input port of a module into its logic is timed in the parent's run, through the setup and hold margins of the module's model.
+
+A model keeps, for each port:
+
+| Port | Kept | Lost |
+|---|---|---|
+| Input | setup and hold margin to `clk`, the worst over every flop, macro and submodule input the port reaches, as one value | the margin's dependence on the input slew, because the model is built with an ideal edge at the port |
+| Output | delay from `clk`, the latest path only, as a table over the load | the earliest path, so a hold check in the parent sees the latest delay and is optimistic |
+| Input to output | the largest delay of a path through the module without a flop, as a table over the load | the smallest delay, as above |
+| Every port | its pin capacitance | |
+
+Paths wholly inside the module are not in the model at all, because its own run times them. A parent's report ends at the model pin, so the endpoint inside the module is found in the module's own reports.
+
+The figures agree closely with a flat run. On `dl_dma` (49,466 cells) the flat netlist with `syn/sta.tcl` gives a setup WNS of +963.3 ps and a hold WNS of +62.2 ps, and the bottom-up flow gives +970.4 ps and +62.0 ps. The 7 ps are the slew of the port driver, which the model margins do not see.
+
+### Per-unit figures
+
+A unit is an instance of the top. Its setup figure is the lesser of two slacks. The first is the worst setup slack of the module runs in its subtree, and a module that appears in several places gives the same figure to every instance. The second is the worst path of the top run that ends at an input pin of the unit model, whether it starts at a top-level port, in the top or in another unit. The hold figure is formed the same way. The worst path between units is the worst path of the top run from the `clk` pin of one unit model to an input pin of another.
+
+### Results
+
+Results go to `$(BUILD)/synth/dl_top/`:
 
 | File | Contents |
 |---|---|
 | `modules/<module>.v`, `.log`, `.stat` | netlist, Yosys log and cell statistics of each module |
+| `rtlil/<module>.il` | elaborated text of each module, which the netlist depends on |
+| `timing/<module>/summary.txt` | setup and hold WNS of the module run, with the start and end of each worst path |
+| `timing/<module>/setup.rpt`, `hold.rpt` | the worst setup and hold path of the module run |
+| `timing/<module>/setup_violations.rpt`, `hold_violations.rpt` | every endpoint with negative slack |
+| `timing/<module>/model.lib` | the extracted timing model |
 | `cells.txt` | cells of the top and of each unit including submodules, RAM macros by shape |
-| `sta/summary.txt` | setup WNS and TNS, hold WNS, worst endpoint of each unit, worst path into each unit |
-| `sta/setup.rpt`, `hold.rpt`, `setup_endpoints.rpt` | worst paths of the whole design and its 50 worst endpoints |
-| `sta/units.rpt`, `between_units.rpt` | the path behind each unit figure and each path into a unit |
+| `sta/summary.txt` | design-wide setup and hold WNS, the worst path between units, and one line per unit with its cells, setup and hold figures and where they come from |
+| `sta/setup.rpt`, `hold.rpt`, `setup_violations.rpt`, `hold_violations.rpt` | the same reports for the top run |
+| `sta/between_units.rpt` | the worst path into each unit from another unit |
 | `sta/reset.rpt` | worst path from `rst_n` |
-
-`make synth-module-sta SYN_MODULE=<module>` times one module of `modules.txt` and everything below it, from whatever module netlists exist, with the module's own ports under the port budgets below. Its reports go to `sta-<module>/` next to `sta/`. This is how a unit is timed before every module of the design has been mapped. `SYN_MODELS` names modules to be replaced by extracted timing models (`syn/hier/model.tcl`, OpenSTA `write_timing_model` with only the clock set). A model keeps each input's setup and hold to the clock and each output's delay, so paths across the module's ports are still timed, while the paths inside it are timed once in its own run. For example, `dl_mf_array` is timed with `SYN_MODELS=dl_mf_mac_46e644d9`.
-
-The whole netlist may be too large for OpenSTA on a shared machine. Timing `dl_mf_array` alone (2.8 million cells, 256 `dl_mf_mac` instances) grew past 5.8 GB before its first report and was stopped by the kernel, and the full design is about three times larger. The way out is to time each module once and give its parent an extracted timing model in its place. `synth-module-sta` can do this for chosen modules (below), while `make synth` does not use models yet.
-
-The timing of `make synth` covers every register-to-register, macro and port path of the full netlist, within and between units, with the top-level ports constrained as below. A unit's figure is its worst setup slack at the flops and macro inputs inside it. The worst path into a unit is the worst path through any of its input pins, whether it starts in another unit, in the top or at a top-level port.
 
 ## Unit runs
 
