@@ -44,11 +44,12 @@ SYN_SKIP ?=
 SYN_MEM_KB ?=
 
 # Memories above 4,096 bits that are mapped to flops all the same
-# The row arrays l_re_reg and l_im_reg of dl_chan_ldl (16 x 416 bits) are
-# written one column slice at a time, which the whole-word RAM wrappers
+# The row arrays of L (16 x 416 bits) and U (16 x 528 bits) in dl_chan_ldl
+# are written one column slice at a time, which the whole-word RAM wrappers
 # cannot do, and are read one row at a time. They stay flops until the RTL
 # holds them in another form.
-SYN_FLOP_MEMORIES ?= dl_chan_ldl_*/l_re_reg dl_chan_ldl_*/l_im_reg
+SYN_FLOP_MEMORIES ?= dl_chan_ldl_*/l_re_reg dl_chan_ldl_*/l_im_reg \
+                     dl_chan_ldl_*/u_re_reg dl_chan_ldl_*/u_im_reg
 SYN_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat rtl/dl_full.f)) \
           $(SYN_DIR)/asap7/dl_ram_sp.v $(SYN_DIR)/asap7/dl_ram_1r1w.v
 syn_flow_var = $$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \

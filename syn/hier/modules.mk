@@ -40,7 +40,7 @@ $(MODELS): $(WORK)/timing/%/model.lib: $(WORK)/modules/%.v $$(call model_libs,$$
 	$(unsigned) $< > $(@D)/netlist.v
 	STA_LIBS="$(SYN_LIBS) $(call model_libs,$*)" STA_NETLIST=$(@D)/netlist.v STA_TOP=$* \
 	  STA_PERIOD=$(SYN_PERIOD) STA_REPORT_DIR=$(@D) $(STA_RUN) $(SYN_DIR)/hier/model.tcl > $(@D)/sta.log
-	@tail -1 $(@D)/sta.log
+	@grep -m1 "setup WNS" $(@D)/sta.log
 
 # Top run
 $(WORK)/sta/summary.txt: $(WORK)/modules/$(SYN_TOP).v $$(call model_libs,$(SYN_TOP)) \
