@@ -119,6 +119,22 @@ The flow refuses inferred memories above 4,096 bits. The synthesis views of `dl_
 
 The macros have no write mask, which matches the wrappers' whole-word writes. A one-port macro also drives its output on a write, and no macro is guaranteed to hold its output between reads. Both views therefore capture the read word one cycle after the read and hold it in flops, so `rd_data` behaves as in the RTL model. The cost is one register of the word width per mapped RAM.
 
-The platform has no two-port macro deeper than 128 words or wider than 64 bits. The large two-port stores are therefore built from many small macros. At full size the design uses 544 `fakeregfile_128x64`, 411 `fakeregfile_32x46` and 4 `fakeregfile_64x64`, of which the IQ store (1,536 x 512 bits) takes 96 and each of the eight LLR staging banks (384 x 1,024 bits) takes 48. The shallow but wide stores of the search engines, such as the 16 x 1,248 state RAMs, use half the depth of each `fakeregfile_32x46`.
+The platform has no two-port macro deeper than 128 words or wider than 64 bits, so the large two-port stores are built from many small macros. At full size the elaborated design holds 975 macros:
+
+| Store | Instances | Depth x width | Macro | Macros | Depth used |
+|---|---|---|---|---|---|
+| `dl_tile_iq` IQ store | 1 | 1,536 x 512 | `fakeregfile_128x64` | 96 | 100% |
+| `dl_tile_iq` H store | 1 | 512 x 512 | `fakeregfile_128x64` | 32 | 100% |
+| `dl_tile_turns` LLR staging banks | 8 | 336 x 1,024 | `fakeregfile_128x64` | 384 | 88% |
+| `dl_tile_turns` | 1 | 64 x 256 | `fakeregfile_64x64` | 4 | 100% |
+| `dl_las_engine` Gram rows | 4 | 128 x 768 | `fakeregfile_128x64` | 48 | 100% |
+| `dl_las_engine` state A and B | 8 | 16 x 1,248 | `fakeregfile_32x46` | 224 | 50% |
+| `dl_las_engine` side data | 4 | 16 x 592 | `fakeregfile_32x46` | 52 | 50% |
+| `dl_las_engine` coefficients | 4 | 8 x 720 | `fakeregfile_32x46` | 64 | 25% |
+| `dl_chan_gram` store | 1 | 16 x 1,024 | `fakeregfile_32x46` | 23 | 50% |
+| `dl_soft` coefficients | 1 | 8 x 1,110 | `fakeregfile_32x46` | 25 | 25% |
+| `dl_soft_fifo` | 1 | 8 x 1,057 | `fakeregfile_32x46` | 23 | 25% |
+
+Deeper one-port macros would cut the count but not the area. The IQ store would take 12 `fakeram7_256x256` (33,500 um2) in place of 96 `fakeregfile_128x64` (27,000 um2), and the staging banks 64 in place of 384 (179,000 against 108,000 um2). Both need reads and writes of one bank never to meet in a cycle, which the RTL would have to arrange with two halves in turn. With the 2 um placement halo the IQ store comes out at 39,300 against 44,600 um2, so the gain is in macro count and placement effort. The depth-8 stores use a quarter of each `fakeregfile_32x46`. As flops they would take about the same area (0.29 um2 per flop against 0.28 um2 per used bit of a quarter-filled macro), but an array of that size in flops is refused by the memory rule above. The views are therefore left as they are.
 
 The fakeregfile Verilog models in the platform do not have the pins of their LEF and Liberty views. A gate-level simulation of a netlist with these macros needs its own models.
