@@ -43,13 +43,6 @@ SYN_PERIOD = 3000
 SYN_SKIP ?=
 SYN_MEM_KB ?=
 
-# Memories above 4,096 bits that are mapped to flops all the same
-# The row arrays of L (16 x 416 bits) and U (16 x 528 bits) in dl_chan_ldl
-# are written one column slice at a time, which the whole-word RAM wrappers
-# cannot do, and are read one row at a time. They stay flops until the RTL
-# holds them in another form.
-SYN_FLOP_MEMORIES ?= dl_chan_ldl_*/l_re_reg dl_chan_ldl_*/l_im_reg \
-                     dl_chan_ldl_*/u_re_reg dl_chan_ldl_*/u_im_reg
 SYN_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat rtl/dl_full.f)) \
           $(SYN_DIR)/asap7/dl_ram_sp.v $(SYN_DIR)/asap7/dl_ram_1r1w.v
 syn_flow_var = $$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
@@ -57,7 +50,7 @@ syn_flow_var = $$($(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIG
 syn_modules = SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
   $(MAKE) --no-print-directory -f $(SYN_DIR)/hier/modules.mk SYN_DIR=$(SYN_DIR) WORK=$(SYN_FULL) \
   SYN_TOP=$(SYN_TOP) SYN_PERIOD=$(SYN_PERIOD) SYN_SDC=$(SYN_DIR)/asap7/constraints.sdc \
-  SYN_SKIP="$(SYN_SKIP)" SYN_MEM_KB=$(SYN_MEM_KB) SYN_FLOP_MEMORIES="$(SYN_FLOP_MEMORIES)"
+  SYN_SKIP="$(SYN_SKIP)" SYN_MEM_KB=$(SYN_MEM_KB)
 
 .PHONY: synth synth-unit synth-module
 

@@ -59,7 +59,10 @@ foreach module $modules {
 }
 close $hier
 
-write_rtlil $::env(SYN_OUT)/elab.il
+# Written under another name and renamed, so that a module run starting
+# meanwhile reads either the old or the new design whole
+write_rtlil $::env(SYN_OUT)/elab.il.new
+file rename -force $::env(SYN_OUT)/elab.il.new $::env(SYN_OUT)/elab.il
 
 # Module fingerprints
 # Each module netlist depends on rtlil/<module>.il, which is rewritten only

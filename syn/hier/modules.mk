@@ -27,7 +27,6 @@ $(WORK)/hierarchy.mk: $(WORK)/hierarchy.txt
 $(NETLISTS): $(WORK)/modules/%.v: $(WORK)/rtlil/%.il
 	$(if $(filter $(SYN_SKIP),$*),@echo "$*: not mapped (SYN_SKIP)"; exit 1)
 	$(if $(SYN_MEM_KB),ulimit -v $(SYN_MEM_KB) &&) SYN_MODULE=$* SYN_OUT=$(WORK)/modules SYN_ELAB=$(WORK)/elab.il \
-	  SYN_FLOP_MEMORIES="$(SYN_FLOP_MEMORIES)" \
 	  yosys -q -l $(WORK)/modules/$*.log -c $(SYN_DIR)/hier/unit.tcl > /dev/null
 	@grep -m1 'cells$$' $(WORK)/modules/$*.stat | awk '{print "$*:", $$1, "cells"}'
 

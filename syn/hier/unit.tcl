@@ -35,12 +35,7 @@ synth -top $module -flatten -run :fine {*}$map_args
 # Memories above 4,096 bits belong in the RAM wrappers, which map them onto
 # macros, so any other one stops the run, as in the OpenROAD flow. An array
 # with at least one read port per word is read in parallel and can only be
-# built from flops, so it passes. SYN_FLOP_MEMORIES names further memories,
-# as module/memory patterns, that are mapped to flops with a written reason.
-set flop_memories {}
-if { [info exists ::env(SYN_FLOP_MEMORIES)] } {
-  set flop_memories $::env(SYN_FLOP_MEMORIES)
-}
+# built from flops, so it passes.
 foreach memory [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if { $memory == "" } {
     continue
@@ -48,14 +43,7 @@ foreach memory [split [string trim [tee -q -s result.string select -list t:\$mem
   set cell [string range $memory [expr { [string first "/" $memory] + 1 }] end]
   set size [rtlil::get_param -uint $module $cell SIZE]
   set bits [expr { [rtlil::get_param -uint $module $cell WIDTH] * $size }]
-  set waived 0
-  foreach pattern $flop_memories {
-    if { [string match $pattern $memory] } {
-      puts "unit.tcl: memory $memory of $bits bits mapped to flops by SYN_FLOP_MEMORIES"
-      set waived 1
-    }
-  }
-  if { $bits > 4096 && [rtlil::get_param -uint $module $cell RD_PORTS] < $size && !$waived } {
+  if { $bits > 4096 && [rtlil::get_param -uint $module $cell RD_PORTS] < $size } {
     error "unit.tcl: memory $memory has $bits bits, above the 4,096 allowed outside the RAM wrappers"
   }
 }
