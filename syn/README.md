@@ -6,7 +6,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 | Target | Design | Typical run time |
 |---|---|---|
-| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | not known, no run has finished yet |
+| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | over 2.5 hours, no run has finished yet |
 | `make synth-module SYN_MODULE=dl_soft_coord` | one module of the full-size build and everything below it, mapped and timed as in `make synth` | minutes to hours |
 | `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
@@ -71,6 +71,70 @@ Results go to `$(BUILD)/synth/dl_top/`:
 | `sta/setup.rpt`, `hold.rpt`, `setup_violations.rpt`, `hold_violations.rpt` | the same reports for the top run |
 | `sta/between_units.rpt` | the worst path into each unit from another unit |
 | `sta/reset.rpt` | worst path from `rst_n` |
+
+## Full-size status
+
+The full-size build has not finished. It ran with `SYN_JOBS=3` and `SYN_MEM_KB=4000000` on a shared machine, starting over from the elaboration after each RTL change, and later as single-unit goals of `syn/hier/modules.mk` (goals that `make synth` reaches on its way). Three Yosys runs in parallel peaked at 8.5 GB together. The largest modules take 30 to over 60 minutes each to map. Six units are timed through the module runs of their subtrees, while the top run, the paths between units and the cell count of the whole design are still missing.
+
+| Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
+|---|---|---|---|
+| `dl_tile` | -4,233.7 | `dl_tile_turns`, staging write address | +47.9 |
+| `dl_las` | +99.9 | `dl_las_engine`, into `ctx_converged_reg` | +47.9 |
+| `dl_soft` | +1,040.0 | `dl_soft`, into a `dl_soft_coord` model input | +47.3 |
+| `dl_dma` | +1,754.3 | `dl_dma_wr` | +99.4 |
+| `dl_cmpl` | +2,044.9 | `dl_cmpl` | +101.5 |
+| `dl_regs` | +2,051.5 | `dl_regs` | +95.1 |
+
+The three negative paths of `dl_tile` each end on one unbuffered net that reaches the address pins of 96 or 384 RAM macros (240 fF per staging bank), and their logic fits the period. Buffering at placement or a registered address copy per bank will decide them. The worst positive path of `dl_las_engine` also carries two such nets (659 ps clock to output and 958 ps on one buffer).
+
+Every module run that finished:
+
+| Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) |
+|---|---|---|---|---|
+| `dl_tile_pack_N_LAYERS16` | 1 | 58,102 | +2,203.7 | +97.0 |
+| `dl_las_engine_450486fd` | 4 | 53,553 | +99.9 | +47.9 |
+| `dl_soft_coord` | 16 | 36,318 | +1,199.1 | +73.8 |
+| `dl_las_e3fb1084` | 1 | 33,485 | +1,021.8 | +67.2 |
+| `dl_dma_rd` | 1 | 26,103 | +1,973.8 | +101.4 |
+| `dl_tile_turns_N_LAYERS16` | 1 | 24,640 | -4,233.7 | +47.9 |
+| `dl_regs_e3db6885` | 1 | 20,345 | +2,051.5 | +95.1 |
+| `dl_cmpl` | 1 | 17,389 | +2,044.9 | +101.5 |
+| `dl_dma_wr` | 1 | 16,235 | +1,754.3 | +100.8 |
+| `dl_soft_31d5cc7b` | 1 | 16,151 | +1,040.0 | +47.3 |
+| `dl_las_queue_4908a7b1` | 5 | 16,126 | +2,519.4 | +104.0 |
+| `dl_tile_iq` | 1 | 12,748 | -641.8 | +101.4 |
+| `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
+| `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
+| `dl_ram_1r1w_35777d1c` | 1 | 8,608 | +2,560.6 | +103.4 |
+| `dl_las_pool_N_ENGINES4` | 1 | 8,187 | +2,045.2 | +119.2 |
+| `dl_ram_1r1w_088c145f` | 8 | 7,010 | +2,634.5 | +107.7 |
+| `dl_las_lane_6fa9e51b` | 128 | 6,486 | +1,676.5 | +73.8 |
+| `dl_ram_1r1w_b303eeaf` | 8 | 4,052 | +2,710.0 | +101.8 |
+| `dl_ram_1r1w_d2c18005` | 1 | 3,605 | +2,713.8 | +101.8 |
+| `dl_ram_1r1w_189569ee` | 1 | 3,524 | +2,639.8 | +105.4 |
+| `dl_ram_1r1w_33220925` | 1 | 3,432 | +2,713.9 | +101.8 |
+| `dl_tile_drain` | 1 | 3,164 | +2,110.9 | +97.5 |
+| `dl_ram_1r1w_6ff831aa` | 4 | 2,489 | +2,710.0 | +101.8 |
+| `dl_ram_1r1w_8f8bde27` | 4 | 2,339 | +2,710.0 | +101.8 |
+| `dl_ram_1r1w_4d803456` | 4 | 1,924 | +2,710.0 | +101.8 |
+| `dl_dma_cut_TAG_W4` | 1 | 1,794 | +2,297.7 | +99.4 |
+| `dl_dma_cut_TAG_W5` | 3 | 1,723 | +2,241.1 | +103.2 |
+| `dl_ram_1r1w_581a0d3f` | 1 | 831 | +2,710.0 | +101.8 |
+| `dl_dma_pick_750c469a` | 1 | 78 | none | none |
+| `dl_dma` | 1 | 52 | +2,148.7 | +211.8 |
+| `dl_dma_pick_e1a65020` | 2 | 35 | none | none |
+| `dl_dma_pick_0d85ebcb` | 1 | 17 | none | none |
+| `dl_tile_N_LAYERS16` | 1 | 17 | -3,703.8 | +113.6 |
+
+Cells are those of the module itself, without its submodules. A module without flops (`dl_dma_pick`) has no path of its own and reports none. The rest is held up as follows:
+
+| Module | Reason |
+|---|---|
+| `dl_mf` | `ctx_z_reg` (8 x 1,088 bits, one clocked read and one write) is a memory above 4,096 bits outside the RAM wrappers |
+| `dl_mf_gd` | its Yosys run passed the 4 GB cap in techmap, and needs a run with a larger cap and fewer parallel runs |
+| `dl_mf_result` | its mapping ran for over 45 minutes and had not finished |
+| `dl_chan` and its submodules | mapped again after each RTL change, and the largest (`dl_chan_gram` with 104,386 cells, `dl_chan_mac`, `dl_chan_aterm`, `dl_chan_ldl`) take 30 to over 60 minutes each |
+| `dl_jobq`, `dl_mf_array` | not reached |
 
 ## Unit runs
 
