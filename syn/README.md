@@ -104,11 +104,18 @@ Every module run that finished:
 | `dl_las_queue_4908a7b1` | 5 | 16,126 | +2,519.4 | +104.0 |
 | `dl_tile_iq` | 1 | 12,748 | -641.8 | +101.4 |
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
+| `dl_mf_mac_46e644d9` | 256 | 10,844 | +1,456.3 | +115.4 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
+| `dl_jobq_cell_CELL1` | 1 | 9,671 | +1,916.9 | +95.6 |
+| `dl_jobq_cell_CELL0` | 1 | 9,521 | +1,901.8 | +95.6 |
+| `dl_jobq_check_858bdba1` | 1 | 9,325 | +1,217.1 | +103.9 |
 | `dl_ram_1r1w_35777d1c` | 1 | 8,608 | +2,560.6 | +103.4 |
 | `dl_las_pool_N_ENGINES4` | 1 | 8,187 | +2,045.2 | +119.2 |
 | `dl_ram_1r1w_088c145f` | 8 | 7,010 | +2,634.5 | +107.7 |
 | `dl_las_lane_6fa9e51b` | 128 | 6,486 | +1,676.5 | +73.8 |
+| `dl_jobq_sched_b6521219` | 1 | 5,852 | +1,366.4 | +99.5 |
+| `dl_jobq_admit_CELL1` | 1 | 4,387 | +2,073.5 | +113.5 |
+| `dl_jobq_admit_CELL0` | 1 | 4,239 | +2,028.1 | +113.5 |
 | `dl_ram_1r1w_b303eeaf` | 8 | 4,052 | +2,710.0 | +101.8 |
 | `dl_ram_1r1w_d2c18005` | 1 | 3,605 | +2,713.8 | +101.8 |
 | `dl_ram_1r1w_189569ee` | 1 | 3,524 | +2,639.8 | +105.4 |
@@ -134,7 +141,8 @@ Cells are those of the module itself, without its submodules. A module without f
 | `dl_mf_gd` | its Yosys run passed the 4 GB cap in techmap, and needs a run with a larger cap and fewer parallel runs |
 | `dl_mf_result` | its mapping ran for over 45 minutes and had not finished |
 | `dl_chan` and its submodules | mapped again after each RTL change, and the largest (`dl_chan_gram` with 104,386 cells, `dl_chan_mac`, `dl_chan_aterm`, `dl_chan_ldl`) take 30 to over 60 minutes each |
-| `dl_jobq`, `dl_mf_array` | not reached |
+| `dl_jobq` | its cells and admission units were still being mapped and timed |
+| `dl_mf_array` | not reached, while its MAC (`dl_mf_mac`, 256 instances) is timed |
 
 ## Unit runs
 
