@@ -243,7 +243,7 @@ def reset_all_busy():
         c.add_cell(cell, 0x23_0000_0000 + cell * 0x1000_0000, 2 * MIB)
     lost = []
     for cell in range(8):
-        lost.append(c.add_job(cell, mid_job(880 + cell, prb_count=6, symbols=4, snr_db=6), mode=cell & 1, cap=16,
+        lost.append(c.add_job(cell, mid_job(880 + cell, prb_count=6, symbols=8, snr_db=6), mode=cell & 1, cap=16,
                               budget=10 ** 6, slot=280 + cell, tag=0x4E500000 + cell))
     after = c.add_job(3, mid_job(890, prb_count=3, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
                       slot=290, tag=0x4E510000)
@@ -254,7 +254,8 @@ def reset_all_busy():
         c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(desc)]
     for cell in range(8):
         c.act('doorbell', cell, 1)
-    c.wait(2500)
+    # Early enough that no job has finished at the faster pace
+    c.wait(1500)
     for cell in range(8):
         c.expect(cell_reg(cell, tlm.C_STATUS), 1, 1)
     c.act('reset', 3)
