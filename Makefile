@@ -43,6 +43,7 @@ ber:
 cases:
 	$(PYTHON) dv/model/mkcases.py
 	$(PYTHON) dv/model/mkerrors.py
+	$(PYTHON) dv/model/mktiming.py
 
 # Random traffic on ten seeds beyond those of make test, full size (outside CI)
 random:
