@@ -76,6 +76,8 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 The full-size build has not finished. It ran with `SYN_JOBS=3` and `SYN_MEM_KB=4000000` on a shared machine, starting over from the elaboration after each RTL change, and later as single-unit goals of `syn/hier/modules.mk` (goals that `make synth` reaches on its way). Three Yosys runs in parallel peaked at 8.5 GB together. The largest modules take 30 to over 60 minutes each to map. Six units are timed through the module runs of their subtrees, while the top run, the paths between units and the cell count of the whole design are still missing.
 
+The figures below were measured before the last changes to `dl_tile` (the input-slot queue and the drain by symbols), `dl_jobq` (H and noise reads ahead), `dl_dma_rd` (the killed-job marks) and `dl_chan_layer` (the row peak one stage later). Those modules have not been timed in their current form.
+
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
 | `dl_tile` | -4,233.7 | `dl_tile_turns`, staging write address | +47.9 |
