@@ -485,9 +485,12 @@ finding's number.
        12 was issued only after job 10 completed. Pytest
        ``test_tlm.py::test_abort_order`` checks the completion order and a
        doorbell during the abort in the model, and top cases abort_contexts and
-       abort_fetch abort search contexts and a first fetch.
+       abort_fetch abort search contexts and a first fetch. Since the drain
+       frees staging by symbol, job 10 finishes draining before job 11 starts
+       requesting IQ, so the first abort never finds its states and the case
+       fails (listed as a known failure).
      - top
-     - passing
+     - failing
    * - top_two_bank_deadlock
      - S1. All layers 256QAM and 12 symbols, two seven-tile turns hold staging,
        then two idle cells ring. Every job completes, because blocks are
