@@ -743,18 +743,19 @@ def ring_wrap_1024():
     return c
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def write_cases(builders, description):
+    """Command line shared by the case generators: --out and the case names."""
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument('--out', default=ROOT, help='folder to write the cases into')
     parser.add_argument('names', nargs='*', help='cases to write (default: all)')
     args = parser.parse_args()
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
-    for name in args.names or list(BUILDERS):
-        case = BUILDERS[name]()
+    for name in args.names or list(builders):
+        case = builders[name]()
         case.write_folder(out)
         print('%-28s %s' % (name, case.description))
 
 
 if __name__ == '__main__':
-    main()
+    write_cases(BUILDERS, __doc__)

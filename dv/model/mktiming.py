@@ -2,7 +2,6 @@
 """Write the case folders of dv/tests/cases whose host actions are timed against the block:
 aborts at a chosen job state, register races, resets under traffic and interleaved cells."""
 
-import argparse
 import os
 import sys
 
@@ -11,7 +10,7 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.case import Block  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
-from mkerrors import ROOT, ErrorCase, aborted, format_extra, tiny_job  # noqa: E402
+from mkerrors import ErrorCase, aborted, format_extra, tiny_job, write_cases  # noqa: E402
 
 MIB = 1 << 20
 THIS = 'dv/model/mktiming.py'
@@ -457,18 +456,5 @@ def example_16x4_at(size):
     return c
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument('--out', default=ROOT, help='folder to write the cases into')
-    parser.add_argument('names', nargs='*', help='cases to write (default: all)')
-    args = parser.parse_args()
-    out = os.path.abspath(args.out)
-    os.makedirs(out, exist_ok=True)
-    for name in args.names or list(BUILDERS):
-        case = BUILDERS[name]()
-        case.write_folder(out)
-        print('%-28s %s' % (name, case.description))
-
-
 if __name__ == '__main__':
-    main()
+    write_cases(BUILDERS, __doc__)
