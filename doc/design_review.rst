@@ -28,7 +28,8 @@ exist yet.
        its slot number.
      - Bound checker in dl_las: no slot rewritten or released while an RE
        refers to it. Top-level cases with several cells (rderr_decerr,
-       stage_pressure).
+       stage_pressure), and block_slot_interleave and
+       block_slot_interleave_full with cells interleaved and long searches.
    * - R2
      - A transform-precoded layer was sliced to a grid point and frozen, so z
        carried the slicing error as false residual and degraded the other
@@ -118,7 +119,9 @@ exist yet.
        memory reset too, then a new job), reset_quiesce (enable cleared, idle
        awaited, the block alone reset with the memory running, then a new
        job) and tb_first_cycle (a register write and read together in the
-       first cycle). The AXI checker asserts quiet ports during reset.
+       first cycle), and reset_all_busy (block and memory reset with all
+       eight cells running, every register at its reset value afterwards, a
+       new job bit-exact). The AXI checker asserts quiet ports during reset.
    * - R10
      - Host abort with descriptors 10 to 17 posted and a fetch in flight:
        descriptors 12 to 17 never completed, and a doorbell right after the
@@ -132,7 +135,10 @@ exist yet.
        run, their outputs bit-exact) and abort_contexts (eight descriptors of
        which two are searching, a doorbell right after the abort, re-enable)
        and abort_fetch (the first descriptor's fetch outstanding at the
-       abort, completed with code 0x50 and not validated).
+       abort, completed with code 0x50 and not validated). Case
+       abort_in_flight (one job draining while the next admits, then a
+       drain with the next fetch open) fails at the current pace, because
+       its first pair of states no longer meets (known issue).
    * - R11
      - Reading the noise word per tile put the read channel at 441 cycles per
        tile, above the 432-cycle pace.
@@ -140,6 +146,9 @@ exist yet.
      - The noise words are read once per turn.
      - Top case capacity reports the read beats per tile, 320 against the
        432-cycle pace (``make capacity``). Status: passing for this figure.
+       The reads still set the pace of the capacity job at about 470 cycles
+       per tile, because each of the 16 read IDs is held about 360 cycles
+       per burst, so the plan's 400 cycles per tile was optimistic.
    * - S1
      - All layers 256QAM with 12 symbols, so a tile needs 18 KiB of staging.
        Two seven-tile turns hold 252 KiB. Two idle cells ring, their H is read
