@@ -54,12 +54,15 @@ and the block moves all data over one AXI4 manager port.
 - A bit-exact Python model (`dv/model/dlmodel`), a double-precision model of
   the same algorithm, a seeded channel generator, and a SystemVerilog testbench
   with an AXI4 memory model, an AXI protocol checker, a per-cell window
-  monitor, random multi-cell traffic and bound checkers on every unit.
+  monitor, random multi-cell traffic and bound checkers on every unit,
+  SymbiYosys proofs of the FIFO, budget pool and DMA rules, and a coverage
+  target with cover points for the corner cases.
 
 ## Building and testing
 
 The test command is `make test`. `.ci/run` installs what the checks import and
-runs `make lint`, `make test`, `make elab` and `make mutants` in that order.
+runs `make lint` and `make elab`, then `make test`, then `make formal` beside
+`make mutants`.
 
 | Target | What it does |
 |---|---|
@@ -67,14 +70,16 @@ runs `make lint`, `make test`, `make elab` and `make mutants` in that order.
 | `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, three random-traffic seeds and the short performance cases, then one closing line `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its reduced-size test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
+| `make formal` | SymbiYosys proofs under `dv/formal/` (dl_soft_fifo, dl_las_pool and dl_dma_cut by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles), failing on any proof that does not pass |
+| `make coverage` | line, branch and cover-point coverage of both builds and the reduced-size unit testbenches against 90% (outside CI, `dv/coverage/README.md`) |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
 | `make random` | ten more random-traffic seeds at full size (outside CI) |
 | `make capacity`, `make sharing`, `make isolation`, `make latency`, `make determinism`, `make perf` | the full-size performance cases (outside CI, long) |
-| `make synth`, `make synth-unit` | ASAP7 synthesis and timing (`syn/README.md`) |
+| `make synth`, `make synth-module`, `make synth-unit` | ASAP7 synthesis and timing (`syn/README.md`) |
 | `make cases` | regenerates the model-written cases in `dv/tests/cases/` |
 
-Tools: Verilator 5, slang, Yosys with read_slang and eqy, Python 3 with NumPy,
-pytest and py3gpp 0.6.0.
+Tools: Verilator 5, slang, Yosys with read_slang, eqy, SymbiYosys with
+bitwuzla, OpenSTA, Python 3 with NumPy, pytest and py3gpp 0.6.0.
 
 ## Measured results
 
@@ -82,61 +87,71 @@ pytest and py3gpp 0.6.0.
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.001 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.002 dB | within 0.25 dB | `make ber` |
-| Top-level cases, full size | 67 of 67 pass | all | `make test` (top_full) |
-| Top-level cases, reduced size | 9 of 9 pass | all | `make test` (top_reduced) |
-| Random multi-cell traffic, full size | 3 of 3 seeds pass | all | `make test` (top_random) |
-| Capacity, requirements' example descriptor, doorbell to completion | 155,084 cycles (541.9 per tile), bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 162,659 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
-| Capacity at a 300-cycle mean write latency | 314,960 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
+| Top-level cases, reduced size | 18 of 19 pass, abort_in_flight listed as a known failure | all | `make test` (top_reduced) |
+| Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
+| Capacity, requirements' example descriptor, doorbell to completion | 135,324 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 150,422 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity at a 300-cycle mean write latency | 313,532 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| Pace of the capacity job, dl_chan, dl_mf and dl_las | 468.2, 470.2 and 470.1 cycles per tile | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.1 and 198.5 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 698 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
-| Doorbell to first tile, eight idle cells ringing together | at most 666 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 669 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, eight idle cells ringing together | at most 750 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
 | Isolation, pure-noise cell beside seven 12-PRB jobs with deadlines | no deadline miss, bit-exact | no miss | `make test` (perf_short/isolation) |
-| Determinism, 16-PRB job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make determinism` |
-| Sharing, 4:2:1:1:1:1:1:1, equal shapes, 66,600-cycle windows | worst combined shares 0.367, 0.148 and up to 0.109 | w/sum(w) within 2 points | `make test` (perf_short/sharing_equal) |
-| dl_chan cycles per 32x16 block, back to back | 416 | at most 480, goal 432 | `make test` (unit_chan_full) |
+| Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
+| Sharing, 4:2:1:1:1:1:1:1, equal shapes, 66,600-cycle windows | worst combined shares 0.365, 0.139 and 0.067 to 0.070 | w/sum(w) within 2 points | `make test` (perf_short/sharing_equal) |
+| dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
+| dl_chan cycles per 32x16 block, back to back | 416 (largest interval 417) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs | 0.983 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.99 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 2 proved equivalent by eqy, 2 waived | every row killed, proved or waived (at most two) | `make mutants` |
+| Formal proofs | 5 of 5 pass | all | `make formal` |
+| Line and branch coverage, both builds and the unit testbenches | 99.4% of lines and 98.4% of branches, measured before the last changes to dl_tile, dl_jobq, dl_dma_rd and dl_chan | 90% | `make coverage` |
+| Cover points | 133 of 139, measured as above | all | `make coverage` |
 
-Unit timing before placement at the slow corner (WC), 3.0 ns clock, ideal
-clocks and no wire load. The rows marked earlier were measured on an earlier
-revision of the RTL, before the kill broadcast was registered and the widths
-were named, and have not been run again.
+Timing before placement at the slow corner (WC), 3.0 ns clock, ideal clocks
+and no wire load, from the module runs of the full-size build. The figures
+were measured before the last changes to dl_tile, dl_jobq, dl_dma_rd and
+dl_chan_layer, and the top run, which times the paths between units, has not
+been reached (`syn/README.md`).
 
-| Unit | Parameters | Cells | Worst setup slack | Measured by |
-|---|---|---|---|---|
-| dl_las (pool, queue, one engine) | N_LAYERS 4, N_LANES 8, N_ENGINES 1 | 113,836 | +1,116 ps | `make synth-unit` |
-| dl_jobq_sched | default | 6,327 | +981 ps | `make synth-unit` |
-| dl_mf_array, full size, `dl_mf_mac` as timing models | 16x16 | not counted | +1,400 ps | `make synth-module-sta` |
-| dl_mf_mac, one complex MAC | default | 10,844 | +641 ps | `make synth-module-sta` |
-| dl_las_lane (earlier) | default | 6,481 | +1,098 ps | `make synth-unit` |
-| dl_las_tree (earlier) | N_LANES 32 | 9,256 | +1,548 ps | `make synth-unit` |
-| dl_soft_coord (earlier) | default | 36,700 | +533 ps | `make synth-unit` |
-| dl_recip (earlier) | default | 9,254 | +1,224 ps | `make synth-unit` |
-| dl_chan_mac (earlier) | 8 lanes | 72,653 | +356 ps | `make synth-unit` |
-| dl_dma_cut (earlier) | default | 1,763 | +1,779 ps | `make synth-unit` |
+| Unit | Worst setup inside | Where | Measured by |
+|---|---|---|---|
+| dl_tile | -4,233.7 ps | dl_tile_turns, staging write address to 384 macro pins | `make synth` |
+| dl_las | +99.9 ps | dl_las_engine | `make synth` |
+| dl_soft | +1,040.0 ps | dl_soft | `make synth` |
+| dl_dma | +1,754.3 ps | dl_dma_wr | `make synth` |
+| dl_cmpl | +2,044.9 ps | dl_cmpl | `make synth` |
+| dl_regs | +2,051.5 ps | dl_regs | `make synth` |
+| dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth` |
+| dl_las_lane, one of 128 lanes | +1,676.5 ps | | `make synth` |
+| dl_chan_coef, full size | +679.8 ps | | `make synth-module` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Capacity target missed | the example descriptor takes 155,084 cycles against 150,000 (`make capacity`), at 541.9 cycles per tile where the plan expects 432. Two changes were made (two H-store entries per cell, and a read cutter of its own for dl_jobq reads, which took the pace from about 700 cycles per tile to 542). About 12 of the 16 reads are in flight on average. The next H read of a cell still starts only when dl_chan releases an entry, and at zero read latency the pace is still 466 cycles per tile, for a reason not yet found. On pure noise the job takes 162,659 cycles. The short versions in `make test` are listed in `dv/known_failures.txt`. |
-| Capacity at a 300-cycle write latency | 314,960 cycles (`make capacity`), with 7.5 of the 8 writes in flight. Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles, as the architecture document states. The requirements give no write latency, so this figure is reported, not a target. |
-| Sharing target not met | with eight backlogged cells weighted 4:2:1:1:1:1:1:1, the worst combined shares over the short run's 66,600-cycle windows are 0.367 for the weight-4 cell and up to 0.109 for weight-1 cells with equal shapes, and 0.384 and 0.394 for the weight-4 cell with mixed shapes and on noise (`make test`, perf_short). The full run over 333,000-cycle windows (`make sharing`) has not finished on the current RTL, so the target figure is not measured. The short versions in `make test` (66,600-cycle windows) are listed in `dv/known_failures.txt`. Iteration charges arrive after the next turn may already be picked, so a cell can take one turn on a stale deficit, and a cell with a job in flight that cannot take turns banks up to four refills. |
+| Capacity on pure noise | the example descriptor on pure noise takes 150,422 cycles against 150,000 (`make capacity`). While the budget lasts, the engines run every search to the cap and dl_mf waits for dl_las (526 cycles per tile), and the drains of the last two turns end about 5,800 cycles after the last tile leaves dl_soft. The short version in `make test` is listed in `dv/known_failures.txt`. On Rayleigh input the job takes 135,324 cycles, where the pace is set by the 16 read IDs (about 470 cycles per tile at 300 cycles mean read latency, against the 432 of dl_mf). |
+| Capacity at a 300-cycle write latency | 313,532 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles, as the architecture document states. The requirements give no write latency, so this figure is reported, not a target. |
+| Sharing target not met | with eight backlogged cells weighted 4:2:1:1:1:1:1:1, the worst combined shares over the short run's 66,600-cycle windows are 0.365 for the weight-4 cell and 0.139 for the weight-2 cell with equal shapes, and 0.366 and 0.367 for the weight-4 cell with mixed shapes and on noise (`make test`, perf_short). The full run over 333,000-cycle windows (`make sharing`) has not been run on the current RTL, so the target figure is not measured. The short versions are listed in `dv/known_failures.txt`. Iteration charges arrive after the next turn may already be picked, so a cell can take one turn on a stale deficit, and a cell with a job in flight that cannot take turns banks up to four refills. |
+| abort_in_flight fails | the case waits for job 10 draining while job 11 admits. Since the drain frees staging by symbol, job 10 finishes draining before job 11 starts requesting IQ, so the abort comes after both are done and job 11's LLRs fall outside the regions the case allows. The case needs job shapes that bring the two states together at the current pace. |
 | Budget waits hold the dl_las input | an RE whose job's budget no longer covers a full cap waits in the dl_las input register until earlier REs of its job leave, and every other job's REs wait behind it, for up to 32 x cap + 320 cycles per wait. |
 | Held write-error turn | dl_tile holds a job's next turn after a write error until its kill lands, with one marker. A second job's failed turn finishing in the few cycles before the first kill lands would overwrite it. No test reaches this. |
-| Timing-dependent regressions | cases `tile_after_last_block` and `kill_block_waiting` reach their path through read latency and the dl_mf pace, so a pacing change can stop them reaching it while they still pass. |
+| Killed-job marks in dl_dma_rd | a read command that dl_tile or dl_jobq still offers after its job's kill is loaded as killed, using one mark per job number that clears at that number's next descriptor fetch. This rests on the rule that a job number fetches again only after every read of the old job has reported, which no checker asserts. The write side has not been checked for the same gap. |
+| Timing-dependent regressions | cases `tile_after_last_block`, `kill_block_waiting` and `kill_rderr_held_iq` reach their path through read latency and the pace, so a pacing change can stop them reaching it while they still pass. `abort_in_flight` above is one that stopped. |
 | Singular blocks not flagged | a layer built from several earlier, badly conditioned layers can keep a pivot far above the threshold of the numerics specification and is not flagged. |
 | Killed-slot release bound | the bound checker expects a killed block's slot back within 12,000 cycles. The figure is an estimate, and a stalled write channel could trip it without a leak. |
 | Model after a failed completion write | the transaction-level model adds CNT_ITERS and CNT_DEGRADED only when a record is written, where the specification counts iterations as each RE leaves the search. After a failed completion write during an abort the model also leaves DRING_CONS one past the failed entry, where the RTL moves it to the abort index as the specification says. Case `ring_errors` corrects its expected values, and `tlm.py` is not yet changed. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| Full-size synthesis not finished | `make synth` maps each unique module once, but only 9 of the 77 modules were mapped. `dl_chan_coef` runs out of memory in techmap on part-selects at a computed index into its 12,288-bit `gmat`, and `dl_chan_layer` has the same pattern on a 24,576-bit vector, so both need a mux select in the RTL. Whole-netlist timing in OpenSTA does not fit the machine without extracted timing models (`dl_mf_array` alone grew past 5.8 GB). No per-unit slack, paths between units or macro count of the full size come from a run. |
+| Full-size synthesis not finished | `make synth` maps every unique module once and times it with its submodules as extracted models, then the top with its units as models. Two attempts have not finished it. In the last, 41 of 79 modules were mapped in about 2.5 hours. `dl_mf` stops because `ctx_z_reg` (8 x 1,088 bits, one read and one write) is a memory above 4,096 bits outside the RAM wrappers, `dl_mf_gd` passes the 4 GB per-run cap in techmap, and `dl_mf_result` and the largest dl_chan modules take 30 to over 60 minutes each. The top run, the paths between units, hold across units and the cell count of the whole design are not measured. |
+| Negative paths in dl_tile | before placement `dl_tile_turns` has -4,233.7 ps, `dl_tile` -3,703.8 ps and `dl_tile_iq` -641.8 ps (`make synth`, on the RTL before the last dl_tile changes). Each ends on one unbuffered address net that reaches 96 or 384 RAM macros, and the logic before it fits the period. A registered address copy per bank is the planned fix and is not made. `dl_las_engine` passes with +99.9 ps but carries two such nets. |
+| Arrays above 4,096 bits as flops | the full-size flow builds two kinds of array above 4,096 bits from flops instead of refusing them: arrays read in parallel (a read port per word) and arrays with an unclocked read. No macro can serve either. The OpenROAD flow refuses both, so this is a written relaxation of its rule. |
 | No layout | `make pnr` does not exist yet. |
-| Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto about 960 small macros (544 `fakeregfile_128x64`, 411 `fakeregfile_32x46` and 4 `fakeregfile_64x64`, counted from the elaborated design). The IQ store would take 12 one-port `fakeram7_256x256` instead of 96 macros, and each LLR staging bank 8 instead of 48, if reads and writes of one bank never meet in a cycle. The shallow wide RAMs use 25 to 50% of their macros' depth. |
-| dl_mf_array fan-out | each column operand register drives all 16 rows. The array has +1,400 ps before placement, and the registers may need duplicating after it. |
-| Testbench limits | the host issues one register access at a time except in `write_read`, and bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Some test plan rows are still planned: a write-1-to-clear race, doorbells of two cells in successive cycles, partial strobes, and an abort that meets a draining job, an admitting job and a fetch at once. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
+| Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 975 small macros (560 `fakeregfile_128x64`, 411 `fakeregfile_32x46` and 4 `fakeregfile_64x64`, counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
+| dl_mf_array fan-out | each column operand register drives all 16 rows. The array had +1,400 ps before placement, and the registers may need duplicating after it. |
+| Formal limits | the dl_dma_rd and dl_dma_wr proofs are bounded at 12 cycles after reset, so they never reach 16 reads or 8 writes outstanding. The dl_las_pool proof takes about 4 to 5 minutes. The scheduler's progress and one completion per descriptor have no proof. The pool proof assumes a budget and a kill of one job never arrive in the same cycle. |
+| Coverage outside CI | `make coverage` took 13.9 minutes on the shared machine, so it is not part of `.ci/run`. Its figures were measured before the last changes to dl_tile, dl_jobq, dl_dma_rd and dl_chan. Of the 6 missed cover points, the W1C race and the deadline meeting a completion now have cases that were not in that run, code 0x18 is raised only by dl_dma's window check, which validation keeps from firing, and the dl_jobq block FIFO may never fill (argued, not proved). Coverage is summed over instances and both builds. |
+| Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
-| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. |
-| CI time | `.ci/run` took 23.3 minutes on 8 cores while other long simulations shared the machine, against an aim of 10 minutes. `make test` took about 11 minutes of it (the short performance cases 5.5) and `make mutants` 9. |
-| No coverage or formal targets | not built yet. |
+| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The four longest reduced cases are left out of the mutant runs to keep the cycle cap short. |
+| CI time | `.ci/run` took 25.2 minutes on a clean clone with an empty HOME, against an aim of 10 minutes for lint, test and elab and half an hour with formal, mutants and coverage. Lint and elab took about 2 minutes, `make test` about 8 (its entries run three at a time), and `make formal` (5.4 minutes in a run of its own) ran beside `make mutants` (15.4 minutes). `make coverage` is not part of it (above). |
