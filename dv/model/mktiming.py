@@ -82,6 +82,20 @@ def long_job(seed, prb_count=8):
     return gen.make_job(seed, streams=16, layers=4, qm=[3] * 4, prb_count=prb_count, symbols=12, snr_db=2)
 
 
+def abort_with_doorbell(c, prod, states, records):
+    """Abort cell 0 once its jobs reach the states, with a doorbell to prod in the next register write;
+    the cell then stays disabled with its indices at the abort index."""
+    c.act('abort_at', 0, prod, PORT_GAP, 200000, *states)
+    c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.model_doorbell(0, prod)
+    c.service(0, records)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.wait(500)
+    for off, value in ((tlm.C_CTRL, 0), (tlm.C_STATUS, 0), (tlm.C_DRING_CONS, prod - 1), (tlm.C_DRING_PROD, prod),
+                       (tlm.C_CRING_PROD, prod - 1)):
+        c.expect(cell_reg(0, off), value)
+
+
 @builder
 def abort_in_flight():
     c = TimedCase('abort_in_flight', 'reduced', 'cell 0 aborted twice while cells 1 to 3 run, each time with a '
@@ -113,29 +127,13 @@ def abort_in_flight():
     c.doorbell(0, 18)
     for cell in (1, 2, 3):
         c.doorbell(cell, 1)
-    c.act('abort_at', 0, 19, PORT_GAP, 200000, '10:draining', '11:admitting')
-    c.block.write(cell_reg(0, tlm.C_CTRL), 0)
-    c.model_doorbell(0, 19)
-    c.service(0, 8)
-    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
-    c.wait(500)
-    for off, value in ((tlm.C_CTRL, 0), (tlm.C_STATUS, 0), (tlm.C_DRING_CONS, 18), (tlm.C_DRING_PROD, 19),
-                       (tlm.C_CRING_PROD, 18)):
-        c.expect(cell_reg(0, off), value)
+    abort_with_doorbell(c, 19, ('10:draining', '11:admitting'), 8)
 
     c.write(cell_reg(0, tlm.C_CTRL), 1)
     c.doorbell(0, 21)
     for cell in (1, 2, 3):
         c.doorbell(cell, 2)
-    c.act('abort_at', 0, 22, PORT_GAP, 200000, '18:draining', '19:fetch_open')
-    c.block.write(cell_reg(0, tlm.C_CTRL), 0)
-    c.model_doorbell(0, 22)
-    c.service(0, 3)
-    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
-    c.wait(500)
-    for off, value in ((tlm.C_CTRL, 0), (tlm.C_STATUS, 0), (tlm.C_DRING_CONS, 21), (tlm.C_DRING_PROD, 22),
-                       (tlm.C_CRING_PROD, 21)):
-        c.expect(cell_reg(0, off), value)
+    abort_with_doorbell(c, 22, ('18:draining', '19:fetch_open'), 3)
     c.write(cell_reg(0, tlm.C_CTRL), 1)
     c.service(0, 1)
     for cell in (1, 2, 3):
