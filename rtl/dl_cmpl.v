@@ -13,19 +13,19 @@ module dl_cmpl (
     input wire clk,
     input wire rst_n,
 
-    input  wire                    cmp_valid,
-    output wire                    cmp_ready,
-    input  wire [   `DL_JOB_W-1:0] cmp_job,
-    input  wire                    cmp_has_job,
-    input  wire [  `DL_CELL_W-1:0] cmp_cell,
-    input  wire [`DL_STATUS_W-1:0] cmp_status,
-    input  wire [  `DL_CODE_W-1:0] cmp_code,
-    input  wire [ `DL_FLAGS_W-1:0] cmp_flags,
-    input  wire [            31:0] cmp_tag,
-    input  wire [            15:0] cmp_slot,
-    input  wire [            31:0] cmp_res,
-    input  wire [            31:0] cmp_age,
-    input  wire [  `DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                      cmp_valid,
+    output wire                      cmp_ready,
+    input  wire [     `DL_JOB_W-1:0] cmp_job,
+    input  wire                      cmp_has_job,
+    input  wire [    `DL_CELL_W-1:0] cmp_cell,
+    input  wire [  `DL_STATUS_W-1:0] cmp_status,
+    input  wire [    `DL_CODE_W-1:0] cmp_code,
+    input  wire [   `DL_FLAGS_W-1:0] cmp_flags,
+    input  wire [ `DL_REC_TAG_W-1:0] cmp_tag,
+    input  wire [`DL_REC_SLOT_W-1:0] cmp_slot,
+    input  wire [`DL_REC_WORD_W-1:0] cmp_res,
+    input  wire [`DL_REC_WORD_W-1:0] cmp_age,
+    input  wire [    `DL_ADDR_W-1:0] cmp_err_addr,
 
     input wire                   racc_valid,
     input wire [  `DL_JOB_W-1:0] racc_job,
@@ -56,7 +56,7 @@ module dl_cmpl (
     input wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_cring_base,
     input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_size,
     input wire [               `DL_NCELLS-1:0] cell_cring_clear,
-    input wire [            `DL_NCELLS*32-1:0] cell_coalesce,
+    input wire [`DL_NCELLS*`DL_COALESCE_W-1:0] cell_coalesce,
     input wire [               `DL_NCELLS-1:0] cell_halted,
 
     output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_prod,
@@ -77,18 +77,27 @@ module dl_cmpl (
   localparam NCELLS = `DL_NCELLS;
   localparam NJOBS = `DL_NJOBS;
   localparam IW = `DL_RING_IDX_W;
+  localparam TAG_W = `DL_REC_TAG_W;
+  localparam WORD_W = `DL_REC_WORD_W;
+  localparam COUNT_W = `DL_COALESCE_COUNT_W;
+  localparam TIMER_W = `DL_COALESCE_TIMER_W;
+  localparam CO_W = `DL_COALESCE_W;
+  localparam ENTRY_SHIFT = `DL_REC_ENTRY_SHIFT;
+  localparam REC_W = `DL_REC_W;
+  localparam REC_BYTES = REC_W / 8;
 
-  localparam [7:0] ERR_CRING_WRITE = 8'h82;
-  localparam [7:0] ERR_CRING_WINDOW = 8'h83;
+  localparam [`DL_CODE_W-1:0] ERR_CRING_WRITE = `DL_RERR_CMPL_WRITE;
+  localparam [`DL_CODE_W-1:0] ERR_CRING_WINDOW = `DL_RERR_CMPL_WINDOW;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_PREP = 3'd1;
-  localparam [2:0] ST_ISSUE = 3'd2;
-  localparam [2:0] ST_WAIT = 3'd3;
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+  localparam [STATE_W-1:0] ST_PREP = 2'd1;
+  localparam [STATE_W-1:0] ST_ISSUE = 2'd2;
+  localparam [STATE_W-1:0] ST_WAIT = 2'd3;
 
   integer n;
 
-  reg [2:0] state_reg;
+  reg [STATE_W-1:0] state_reg;
 
   // Record under way
   reg [`DL_CELL_W-1:0] rec_cell_reg;
@@ -96,12 +105,12 @@ module dl_cmpl (
   reg [`DL_STATUS_W-1:0] rec_status_reg;
   reg [`DL_CODE_W-1:0] rec_code_reg;
   reg [`DL_FLAGS_W-1:0] rec_flags_reg;
-  reg [31:0] rec_tag_reg;
-  reg [15:0] rec_slot_reg;
-  reg [31:0] rec_res_reg;
-  reg [31:0] rec_age_reg;
-  reg [31:0] rec_iters_reg;
-  reg [31:0] rec_degraded_reg;
+  reg [TAG_W-1:0] rec_tag_reg;
+  reg [`DL_REC_SLOT_W-1:0] rec_slot_reg;
+  reg [WORD_W-1:0] rec_res_reg;
+  reg [WORD_W-1:0] rec_age_reg;
+  reg [WORD_W-1:0] rec_iters_reg;
+  reg [WORD_W-1:0] rec_degraded_reg;
   reg [`DL_ADDR_W-1:0] rec_err_addr_reg;
   reg [`DL_ADDR_W-1:0] rec_entry_addr_reg;
   reg rec_drop_reg;
@@ -111,15 +120,15 @@ module dl_cmpl (
   reg retire_failed_reg;
 
   // Per-job RE accounting
-  reg [31:0] job_iters_reg[0:NJOBS-1];
-  reg [31:0] job_degraded_reg[0:NJOBS-1];
+  reg [WORD_W-1:0] job_iters_reg[0:NJOBS-1];
+  reg [WORD_W-1:0] job_degraded_reg[0:NJOBS-1];
 
   // Per-cell ring, coalescing and counters
   reg [IW-1:0] cring_prod_reg[0:NCELLS-1];
   reg [NCELLS-1:0] fail_reg;
   reg [NCELLS-1:0] halted_prev_reg;
-  reg [7:0] pending_reg[0:NCELLS-1];
-  reg [23:0] pending_age_reg[0:NCELLS-1];
+  reg [COUNT_W-1:0] pending_reg[0:NCELLS-1];
+  reg [TIMER_W-1:0] pending_age_reg[0:NCELLS-1];
   reg [NCELLS-1:0] irq_set_reg;
   reg [`DL_COUNTER_W-1:0] cnt_iters_reg[0:NCELLS-1];
   reg [`DL_COUNTER_W-1:0] cnt_degraded_reg[0:NCELLS-1];
@@ -147,11 +156,13 @@ module dl_cmpl (
   wire [IW-1:0] rec_size = cell_cring_size[rec_cell_reg*IW+:IW];
   wire [IW-1:0] rec_entry_mask = rec_size - {{(IW - 1) {1'b0}}, 1'b1};
   wire [IW-1:0] rec_entry = cring_prod_reg[rec_cell_reg] & rec_entry_mask;
-  wire [`DL_ADDR_W-1:0] rec_offset = {{(`DL_ADDR_W - IW - 5) {1'b0}}, rec_entry, 5'd0};
+  wire [`DL_ADDR_W-1:0] rec_offset = {
+    {(`DL_ADDR_W - IW - ENTRY_SHIFT) {1'b0}}, rec_entry, {ENTRY_SHIFT{1'b0}}
+  };
   wire [`DL_ADDR_W-1:0] rec_base = cell_cring_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
 
   // Record words C0 to C7
-  wire [255:0] record = {
+  wire [REC_W-1:0] record = {
     rec_slot_reg,
     8'd0,
     rec_err_addr_reg[39:32],
@@ -167,7 +178,7 @@ module dl_cmpl (
     rec_code_reg,
     rec_status_reg
   };
-  wire upper_half = rec_entry_addr_reg[5];
+  wire upper_half = rec_entry_addr_reg[ENTRY_SHIFT];
 
   // Record state machine
   always @(posedge clk) begin
@@ -175,15 +186,15 @@ module dl_cmpl (
       state_reg <= ST_IDLE;
       rec_cell_reg <= {`DL_CELL_W{1'b0}};
       rec_job_reg <= {`DL_JOB_W{1'b0}};
-      rec_status_reg <= 8'd0;
-      rec_code_reg <= 8'd0;
-      rec_flags_reg <= 8'd0;
-      rec_tag_reg <= 32'd0;
-      rec_slot_reg <= 16'd0;
-      rec_res_reg <= 32'd0;
-      rec_age_reg <= 32'd0;
-      rec_iters_reg <= 32'd0;
-      rec_degraded_reg <= 32'd0;
+      rec_status_reg <= {`DL_STATUS_W{1'b0}};
+      rec_code_reg <= {`DL_CODE_W{1'b0}};
+      rec_flags_reg <= {`DL_FLAGS_W{1'b0}};
+      rec_tag_reg <= {TAG_W{1'b0}};
+      rec_slot_reg <= {`DL_REC_SLOT_W{1'b0}};
+      rec_res_reg <= {WORD_W{1'b0}};
+      rec_age_reg <= {WORD_W{1'b0}};
+      rec_iters_reg <= {WORD_W{1'b0}};
+      rec_degraded_reg <= {WORD_W{1'b0}};
       rec_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_entry_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_drop_reg <= 1'b0;
@@ -192,7 +203,7 @@ module dl_cmpl (
       retire_reg <= 1'b0;
       retire_failed_reg <= 1'b0;
       err_valid_reg <= 1'b0;
-      err_code_reg <= 8'd0;
+      err_code_reg <= {`DL_CODE_W{1'b0}};
     end else begin
       err_valid_reg <= 1'b0;
       retire_reg <= 1'b0;
@@ -210,8 +221,8 @@ module dl_cmpl (
             rec_slot_reg <= cmp_slot;
             rec_res_reg <= cmp_res;
             rec_age_reg <= cmp_age;
-            rec_iters_reg <= cmp_has_job ? job_iters_reg[cmp_job] : 32'd0;
-            rec_degraded_reg <= cmp_has_job ? job_degraded_reg[cmp_job] : 32'd0;
+            rec_iters_reg <= cmp_has_job ? job_iters_reg[cmp_job] : {WORD_W{1'b0}};
+            rec_degraded_reg <= cmp_has_job ? job_degraded_reg[cmp_job] : {WORD_W{1'b0}};
             rec_err_addr_reg <= cmp_err_addr;
             rec_drop_reg <= fail_reg[cmp_cell];
           end
@@ -265,17 +276,17 @@ module dl_cmpl (
   always @(posedge clk) begin
     if (!rst_n) begin
       for (n = 0; n < NJOBS; n = n + 1) begin
-        job_iters_reg[n] <= 32'd0;
-        job_degraded_reg[n] <= 32'd0;
+        job_iters_reg[n] <= {WORD_W{1'b0}};
+        job_degraded_reg[n] <= {WORD_W{1'b0}};
       end
     end else begin
       for (n = 0; n < NJOBS; n = n + 1) begin
         if (take_job[n]) begin
-          job_iters_reg[n] <= 32'd0;
-          job_degraded_reg[n] <= 32'd0;
+          job_iters_reg[n] <= {WORD_W{1'b0}};
+          job_degraded_reg[n] <= {WORD_W{1'b0}};
         end else if (racc_job_hit[n]) begin
-          job_iters_reg[n] <= job_iters_reg[n] + {27'd0, racc_iters};
-          job_degraded_reg[n] <= job_degraded_reg[n] + {31'd0, racc_degraded};
+          job_iters_reg[n] <= job_iters_reg[n] + {{(WORD_W - `DL_ITERS_W) {1'b0}}, racc_iters};
+          job_degraded_reg[n] <= job_degraded_reg[n] + {{(WORD_W - 1) {1'b0}}, racc_degraded};
         end
       end
     end
@@ -283,34 +294,35 @@ module dl_cmpl (
 
   // Coalescing, where the timer fires before a new record counts afresh
   wire [IW-1:0] rec_index_mask = {rec_size[IW-2:0], 1'b0} - {{(IW - 1) {1'b0}}, 1'b1};
-  reg [7:0] pending_next[0:NCELLS-1];
-  reg [23:0] pending_age_next[0:NCELLS-1];
+  reg [COUNT_W-1:0] pending_next[0:NCELLS-1];
+  reg [TIMER_W-1:0] pending_age_next[0:NCELLS-1];
   reg [NCELLS-1:0] irq_fire;
   reg [NCELLS-1:0] timer_fire;
-  reg [8:0] pending_base;
+  reg [COUNT_W:0] pending_base;
 
   always @(*) begin
-    pending_base = 9'd0;
+    pending_base = {(COUNT_W + 1) {1'b0}};
     for (n = 0; n < NCELLS; n = n + 1) begin
-      timer_fire[n] = pending_reg[n] != 8'd0 && cell_coalesce[n*32+8+:24] != 24'd0 &&
-          {1'b0, pending_age_reg[n]} + 25'd1 >= {1'b0, cell_coalesce[n*32+8+:24]};
-      pending_base = timer_fire[n] ? 9'd0 : {1'b0, pending_reg[n]};
+      timer_fire[n] = pending_reg[n] != {COUNT_W{1'b0}} &&
+          cell_coalesce[n*CO_W+COUNT_W+:TIMER_W] != {TIMER_W{1'b0}} &&
+          {1'b0, pending_age_reg[n]} + 1'b1 >= {1'b0, cell_coalesce[n*CO_W+COUNT_W+:TIMER_W]};
+      pending_base = timer_fire[n] ? {(COUNT_W + 1) {1'b0}} : {1'b0, pending_reg[n]};
       irq_fire[n] = timer_fire[n];
-      pending_next[n] = pending_base[7:0];
-      pending_age_next[n] = timer_fire[n] ? 24'd0 : pending_age_reg[n];
-      if (pending_base != 9'd0 && pending_age_reg[n] != 24'hFF_FFFF) begin
-        pending_age_next[n] = pending_age_reg[n] + 24'd1;
+      pending_next[n] = pending_base[COUNT_W-1:0];
+      pending_age_next[n] = timer_fire[n] ? {TIMER_W{1'b0}} : pending_age_reg[n];
+      if (pending_base != {(COUNT_W + 1) {1'b0}} && pending_age_reg[n] != {TIMER_W{1'b1}}) begin
+        pending_age_next[n] = pending_age_reg[n] + 1'b1;
       end
 
       if (good_cell[n]) begin
-        if (pending_base + 9'd1 >= {1'b0, cell_coalesce[n*32+:8]}) begin
+        if (pending_base + 1'b1 >= {1'b0, cell_coalesce[n*CO_W+:COUNT_W]}) begin
           irq_fire[n] = 1'b1;
-          pending_next[n] = 8'd0;
-          pending_age_next[n] = 24'd0;
+          pending_next[n] = {COUNT_W{1'b0}};
+          pending_age_next[n] = {TIMER_W{1'b0}};
         end else begin
-          pending_next[n] = pending_base[7:0] + 8'd1;
-          if (pending_base == 9'd0) begin
-            pending_age_next[n] = 24'd0;
+          pending_next[n] = pending_base[COUNT_W-1:0] + 1'b1;
+          if (pending_base == {(COUNT_W + 1) {1'b0}}) begin
+            pending_age_next[n] = {TIMER_W{1'b0}};
           end
         end
       end
@@ -322,11 +334,11 @@ module dl_cmpl (
     if (!rst_n) begin
       for (n = 0; n < NCELLS; n = n + 1) begin
         cring_prod_reg[n] <= {IW{1'b0}};
-        pending_reg[n] <= 8'd0;
-        pending_age_reg[n] <= 24'd0;
-        cnt_iters_reg[n] <= 32'd0;
-        cnt_degraded_reg[n] <= 32'd0;
-        cnt_jobs_reg[n] <= 32'd0;
+        pending_reg[n] <= {COUNT_W{1'b0}};
+        pending_age_reg[n] <= {TIMER_W{1'b0}};
+        cnt_iters_reg[n] <= {`DL_COUNTER_W{1'b0}};
+        cnt_degraded_reg[n] <= {`DL_COUNTER_W{1'b0}};
+        cnt_jobs_reg[n] <= {`DL_COUNTER_W{1'b0}};
       end
       fail_reg <= {NCELLS{1'b0}};
       halted_prev_reg <= {NCELLS{1'b0}};
@@ -343,7 +355,7 @@ module dl_cmpl (
         // A record counted by CRING_PROD
         if (good_cell[n]) begin
           cring_prod_reg[n] <= (cring_prod_reg[n] + {{(IW - 1) {1'b0}}, 1'b1}) & rec_index_mask;
-          cnt_jobs_reg[n]   <= cnt_jobs_reg[n] + 32'd1;
+          cnt_jobs_reg[n]   <= cnt_jobs_reg[n] + 1'b1;
         end
 
         if (cell_cring_clear[n]) begin
@@ -358,8 +370,8 @@ module dl_cmpl (
         end
 
         if (racc_cell_hit[n]) begin
-          cnt_iters_reg[n] <= cnt_iters_reg[n] + {27'd0, racc_iters};
-          cnt_degraded_reg[n] <= cnt_degraded_reg[n] + {31'd0, racc_degraded};
+          cnt_iters_reg[n] <= cnt_iters_reg[n] + {{(`DL_COUNTER_W - `DL_ITERS_W) {1'b0}}, racc_iters};
+          cnt_degraded_reg[n] <= cnt_degraded_reg[n] + {{(`DL_COUNTER_W - 1) {1'b0}}, racc_degraded};
         end
       end
     end
@@ -368,15 +380,15 @@ module dl_cmpl (
   // Write command and data
   assign cmp_ready = state_reg == ST_IDLE;
   assign wrc_valid = state_reg == ST_ISSUE && !wrc_done_reg;
-  assign wrc_addr = {rec_entry_addr_reg[`DL_ADDR_W-1:6], 6'd0};
+  assign wrc_addr = {rec_entry_addr_reg[`DL_ADDR_W-1:`DL_BEAT_SHIFT], {`DL_BEAT_SHIFT{1'b0}}};
   assign wrc_beats = {{(`DL_BEATS_W - 1) {1'b0}}, 1'b1};
   assign wrc_job = rec_job_reg;
   assign wrc_cell = rec_cell_reg;
   assign wrc_win_base = cell_win_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
   assign wrc_win_limit = cell_win_limit[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
   assign wrd_valid = state_reg == ST_ISSUE && !wrd_done_reg;
-  assign wrd_data = upper_half ? {record, 256'd0} : {256'd0, record};
-  assign wrd_strb = upper_half ? {{32{1'b1}}, 32'd0} : {32'd0, {32{1'b1}}};
+  assign wrd_data = upper_half ? {record, {REC_W{1'b0}}} : {{REC_W{1'b0}}, record};
+  assign wrd_strb = upper_half ? {{REC_BYTES{1'b1}}, {REC_BYTES{1'b0}}} : {{REC_BYTES{1'b0}}, {REC_BYTES{1'b1}}};
 
   assign retire_valid = retire_reg;
   assign retire_cell = rec_cell_reg;

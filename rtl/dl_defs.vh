@@ -169,4 +169,15 @@
 `define DL_SINR_W 16
 `define DL_NOISE_FRAC 4
 
+// Completion record and coalescing fields
+`define DL_REC_W 256
+`define DL_REC_TAG_W 32
+`define DL_REC_SLOT_W 16
+`define DL_REC_WORD_W 32
+`define DL_REC_ENTRY_SHIFT 5
+`define DL_BEAT_SHIFT 6
+`define DL_COALESCE_W 32
+`define DL_COALESCE_COUNT_W 8
+`define DL_COALESCE_TIMER_W 24
+
 `endif
