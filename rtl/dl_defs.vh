@@ -50,6 +50,7 @@
 `define DL_AXI_ID_W 5
 `define DL_AXIL_ADDR_W 12
 `define DL_AXIL_DATA_W 32
+`define DL_AXI_RESP_OKAY 2'b00
 
 // Descriptor fields (bit positions in the 512-bit beat, word w at [32w+31:32w])
 `define DL_DESC_CELL 2:0

@@ -55,7 +55,7 @@ module dl_regs #(
     output wire [    `DL_NCELLS*`DL_ADDR_W-1:0] cell_cring_base,
     output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_size,
     output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_cons,
-    output wire [            `DL_NCELLS*32-1:0] cell_coalesce,
+    output wire [`DL_NCELLS*`DL_COALESCE_W-1:0] cell_coalesce,
 
     input wire                                 dma_idle,
     input wire [               `DL_NCELLS-1:0] cell_busy,
@@ -84,52 +84,77 @@ module dl_regs #(
 
   localparam NCELLS = `DL_NCELLS;
   localparam IW = `DL_RING_IDX_W;
-  localparam [31:0] ID_VALUE = 32'h444C_4D31;
+  localparam DW = `DL_AXIL_DATA_W;
+  localparam [DW-1:0] ID_VALUE = 32'h444C_4D31;
+
+  // Address map: global page at 0x000, cell n at 0x100 + n * 0x80
+  localparam PAGE_LSB = 8;
+  localparam CELL_LSB = 7;
+  localparam BLOCK_W = `DL_AXIL_ADDR_W - CELL_LSB;
+  localparam [BLOCK_W-1:0] CELL_FIRST_BLOCK = 5'd2;
+  localparam [BLOCK_W-1:0] CELL_LAST_BLOCK = CELL_FIRST_BLOCK + NCELLS - 1;
+  localparam WORD_W = CELL_LSB - 2;
+  localparam GWORD_W = `DL_AXIL_ADDR_W - 2;
+
+  // Addresses above 32 bits, window and ring base granules
+  localparam ADDR_HI_W = `DL_ADDR_W - 32;
+  localparam WIN_LSB = `DL_BEAT_SHIFT;
+  localparam CRING_LSB = `DL_REC_ENTRY_SHIFT;
+
+  // Interrupt status bits
+  localparam IRQ_W = 3;
+  localparam IRQ_CMPL = 0;
+  localparam IRQ_RING_ERR = 1;
+  localparam IRQ_DLMISS = 2;
+
+  localparam [`DL_WEIGHT_W-1:0] WEIGHT_MAX = 4'd8;
 
   // Word offsets inside a cell context
-  localparam [4:0] REG_CTRL = 5'h00;
-  localparam [4:0] REG_STATUS = 5'h01;
-  localparam [4:0] REG_WIN_BASE_LO = 5'h02;
-  localparam [4:0] REG_WIN_BASE_HI = 5'h03;
-  localparam [4:0] REG_WIN_LIMIT_LO = 5'h04;
-  localparam [4:0] REG_WIN_LIMIT_HI = 5'h05;
-  localparam [4:0] REG_WEIGHT = 5'h06;
-  localparam [4:0] REG_DEADLINE = 5'h07;
-  localparam [4:0] REG_DRING_BASE_LO = 5'h08;
-  localparam [4:0] REG_DRING_BASE_HI = 5'h09;
-  localparam [4:0] REG_DRING_SIZE = 5'h0A;
-  localparam [4:0] REG_DRING_PROD = 5'h0B;
-  localparam [4:0] REG_DRING_CONS = 5'h0C;
-  localparam [4:0] REG_CRING_BASE_LO = 5'h0D;
-  localparam [4:0] REG_CRING_BASE_HI = 5'h0E;
-  localparam [4:0] REG_CRING_SIZE = 5'h0F;
-  localparam [4:0] REG_CRING_PROD = 5'h10;
-  localparam [4:0] REG_CRING_CONS = 5'h11;
-  localparam [4:0] REG_IRQ_STATUS = 5'h12;
-  localparam [4:0] REG_IRQ_ENABLE = 5'h13;
-  localparam [4:0] REG_COALESCE = 5'h14;
-  localparam [4:0] REG_ERR_CODE = 5'h15;
-  localparam [4:0] REG_ERR_ADDR_LO = 5'h16;
-  localparam [4:0] REG_ERR_ADDR_HI = 5'h17;
-  localparam [4:0] REG_CNT_CYCLES = 5'h18;
-  localparam [4:0] REG_CNT_ITERS = 5'h19;
-  localparam [4:0] REG_CNT_DEGRADED = 5'h1A;
-  localparam [4:0] REG_CNT_DLMISS = 5'h1B;
-  localparam [4:0] REG_CNT_JOBS = 5'h1C;
+  localparam [WORD_W-1:0] REG_CTRL = 5'h00;
+  localparam [WORD_W-1:0] REG_STATUS = 5'h01;
+  localparam [WORD_W-1:0] REG_WIN_BASE_LO = 5'h02;
+  localparam [WORD_W-1:0] REG_WIN_BASE_HI = 5'h03;
+  localparam [WORD_W-1:0] REG_WIN_LIMIT_LO = 5'h04;
+  localparam [WORD_W-1:0] REG_WIN_LIMIT_HI = 5'h05;
+  localparam [WORD_W-1:0] REG_WEIGHT = 5'h06;
+  localparam [WORD_W-1:0] REG_DEADLINE = 5'h07;
+  localparam [WORD_W-1:0] REG_DRING_BASE_LO = 5'h08;
+  localparam [WORD_W-1:0] REG_DRING_BASE_HI = 5'h09;
+  localparam [WORD_W-1:0] REG_DRING_SIZE = 5'h0A;
+  localparam [WORD_W-1:0] REG_DRING_PROD = 5'h0B;
+  localparam [WORD_W-1:0] REG_DRING_CONS = 5'h0C;
+  localparam [WORD_W-1:0] REG_CRING_BASE_LO = 5'h0D;
+  localparam [WORD_W-1:0] REG_CRING_BASE_HI = 5'h0E;
+  localparam [WORD_W-1:0] REG_CRING_SIZE = 5'h0F;
+  localparam [WORD_W-1:0] REG_CRING_PROD = 5'h10;
+  localparam [WORD_W-1:0] REG_CRING_CONS = 5'h11;
+  localparam [WORD_W-1:0] REG_IRQ_STATUS = 5'h12;
+  localparam [WORD_W-1:0] REG_IRQ_ENABLE = 5'h13;
+  localparam [WORD_W-1:0] REG_COALESCE = 5'h14;
+  localparam [WORD_W-1:0] REG_ERR_CODE = 5'h15;
+  localparam [WORD_W-1:0] REG_ERR_ADDR_LO = 5'h16;
+  localparam [WORD_W-1:0] REG_ERR_ADDR_HI = 5'h17;
+  localparam [WORD_W-1:0] REG_CNT_CYCLES = 5'h18;
+  localparam [WORD_W-1:0] REG_CNT_ITERS = 5'h19;
+  localparam [WORD_W-1:0] REG_CNT_DEGRADED = 5'h1A;
+  localparam [WORD_W-1:0] REG_CNT_DLMISS = 5'h1B;
+  localparam [WORD_W-1:0] REG_CNT_JOBS = 5'h1C;
 
   // Global word offsets
-  localparam [9:0] GREG_ID = 10'h000;
-  localparam [9:0] GREG_PARAMS = 10'h001;
-  localparam [9:0] GREG_CTRL = 10'h002;
-  localparam [9:0] GREG_STATUS = 10'h003;
-  localparam [9:0] GREG_IRQ_SUMMARY = 10'h004;
+  localparam [GWORD_W-1:0] GREG_ID = 10'h000;
+  localparam [GWORD_W-1:0] GREG_PARAMS = 10'h001;
+  localparam [GWORD_W-1:0] GREG_CTRL = 10'h002;
+  localparam [GWORD_W-1:0] GREG_STATUS = 10'h003;
+  localparam [GWORD_W-1:0] GREG_IRQ_SUMMARY = 10'h004;
 
-  localparam [7:0] ERR_DOORBELL = 8'h84;
+  localparam [`DL_CODE_W-1:0] ERR_DOORBELL = `DL_RERR_PROD_OVERRUN;
 
   localparam [5:0] PARAM_STREAMS = N_STREAMS[5:0];
   localparam [4:0] PARAM_LAYERS = N_LAYERS[4:0];
   localparam [2:0] PARAM_ENGINES = N_ENGINES[2:0];
-  localparam [31:0] PARAMS_VALUE = {13'd0, PARAM_ENGINES, 3'd0, PARAM_LAYERS, 2'd0, PARAM_STREAMS};
+  localparam [DW-1:0] PARAMS_VALUE = {
+    13'd0, PARAM_ENGINES, 3'd0, PARAM_LAYERS, 2'd0, PARAM_STREAMS
+  };
 
   integer n;
 
@@ -154,19 +179,19 @@ module dl_regs #(
   reg ctrl_enable_reg[0:NCELLS-1];
   reg ctrl_abort_on_deadline_reg[0:NCELLS-1];
   reg halted_reg[0:NCELLS-1];
-  reg [`DL_ADDR_W-1:6] win_base_reg[0:NCELLS-1];
-  reg [`DL_ADDR_W-1:6] win_limit_reg[0:NCELLS-1];
+  reg [`DL_ADDR_W-1:WIN_LSB] win_base_reg[0:NCELLS-1];
+  reg [`DL_ADDR_W-1:WIN_LSB] win_limit_reg[0:NCELLS-1];
   reg [`DL_WEIGHT_W-1:0] weight_reg[0:NCELLS-1];
   reg [`DL_DEADLINE_W-1:0] deadline_reg[0:NCELLS-1];
-  reg [`DL_ADDR_W-1:6] dring_base_reg[0:NCELLS-1];
+  reg [`DL_ADDR_W-1:WIN_LSB] dring_base_reg[0:NCELLS-1];
   reg [IW-1:0] dring_size_reg[0:NCELLS-1];
   reg [IW-1:0] dring_prod_reg[0:NCELLS-1];
-  reg [`DL_ADDR_W-1:5] cring_base_reg[0:NCELLS-1];
+  reg [`DL_ADDR_W-1:CRING_LSB] cring_base_reg[0:NCELLS-1];
   reg [IW-1:0] cring_size_reg[0:NCELLS-1];
   reg [IW-1:0] cring_cons_reg[0:NCELLS-1];
-  reg [2:0] irq_status_reg[0:NCELLS-1];
-  reg [2:0] irq_enable_reg[0:NCELLS-1];
-  reg [31:0] coalesce_reg[0:NCELLS-1];
+  reg [IRQ_W-1:0] irq_status_reg[0:NCELLS-1];
+  reg [IRQ_W-1:0] irq_enable_reg[0:NCELLS-1];
+  reg [`DL_COALESCE_W-1:0] coalesce_reg[0:NCELLS-1];
   reg [`DL_CODE_W-1:0] err_code_reg[0:NCELLS-1];
   reg [`DL_ADDR_W-1:0] err_addr_reg[0:NCELLS-1];
   reg [`DL_COUNTER_W-1:0] cnt_dlmiss_reg[0:NCELLS-1];
@@ -189,24 +214,25 @@ module dl_regs #(
   assign s_axil_wready  = rst_n && !w_full_reg;
   assign s_axil_arready = rst_n && !ar_full_reg && !rvalid_reg;
   assign s_axil_bvalid  = bvalid_reg;
-  assign s_axil_bresp   = 2'b00;
+  assign s_axil_bresp   = `DL_AXI_RESP_OKAY;
   assign s_axil_rvalid  = rvalid_reg;
-  assign s_axil_rresp   = 2'b00;
+  assign s_axil_rresp   = `DL_AXI_RESP_OKAY;
   assign s_axil_rdata   = rdata_reg;
 
   // Write decode
-  wire write_global = (aw_addr_reg[11:8] == 4'h0);
-  wire write_in_cells = (aw_addr_reg[11:7] >= 5'd2) && (aw_addr_reg[11:7] <= 5'd9);
-  wire [`DL_CELL_W-1:0] write_cell = aw_addr_reg[9:7] - 3'd2;
-  wire [4:0] write_word = aw_addr_reg[6:2];
-  wire [31:0] wdata = w_data_reg;
+  wire [BLOCK_W-1:0] write_block = aw_addr_reg[`DL_AXIL_ADDR_W-1:CELL_LSB];
+  wire write_global = aw_addr_reg[`DL_AXIL_ADDR_W-1:PAGE_LSB] == {(`DL_AXIL_ADDR_W - PAGE_LSB) {1'b0}};
+  wire write_in_cells = (write_block >= CELL_FIRST_BLOCK) && (write_block <= CELL_LAST_BLOCK);
+  wire [`DL_CELL_W-1:0] write_cell = write_block[`DL_CELL_W-1:0] - CELL_FIRST_BLOCK[`DL_CELL_W-1:0];
+  wire [WORD_W-1:0] write_word = aw_addr_reg[CELL_LSB-1:2];
+  wire [DW-1:0] wdata = w_data_reg;
   wire write_ok = write_apply && w_strb_full_reg;
 
   // Legal ring size, a power of two from 2 to 1024
-  wire [31:0] wdata_minus_one = wdata - 32'd1;
-  wire size_legal = (wdata[31:11] == 21'd0) && (wdata[10:1] != 10'd0) &&
-      ((wdata & wdata_minus_one) == 32'd0);
-  wire weight_legal = (wdata != 32'd0) && (wdata <= 32'd8);
+  wire [DW-1:0] wdata_minus_one = wdata - 1'b1;
+  wire size_legal = (wdata[DW-1:IW] == {(DW - IW) {1'b0}}) && (wdata[IW-1:1] != {(IW - 1) {1'b0}}) &&
+      ((wdata & wdata_minus_one) == {DW{1'b0}});
+  wire weight_legal = (wdata != {DW{1'b0}}) && (wdata <= {{(DW - `DL_WEIGHT_W) {1'b0}}, WEIGHT_MAX});
 
   // Selected cell views for the write path
   wire [IW-1:0] sel_dring_size = dring_size_reg[write_cell];
@@ -235,7 +261,7 @@ module dl_regs #(
       aw_full_reg <= 1'b0;
       aw_addr_reg <= {(`DL_AXIL_ADDR_W - 2) {1'b0}};
       w_full_reg <= 1'b0;
-      w_data_reg <= 32'd0;
+      w_data_reg <= {DW{1'b0}};
       w_strb_full_reg <= 1'b0;
       bvalid_reg <= 1'b0;
       ar_full_reg <= 1'b0;
@@ -282,7 +308,7 @@ module dl_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       global_enable_reg <= 1'b0;
-    end else if (write_ok && write_global && aw_addr_reg[7:2] == GREG_CTRL[5:0]) begin
+    end else if (write_ok && write_global && aw_addr_reg[PAGE_LSB-1:2] == GREG_CTRL[PAGE_LSB-3:0]) begin
       global_enable_reg <= wdata[0];
     end
   end
@@ -294,22 +320,22 @@ module dl_regs #(
         ctrl_enable_reg[n] <= 1'b0;
         ctrl_abort_on_deadline_reg[n] <= 1'b0;
         halted_reg[n] <= 1'b0;
-        win_base_reg[n] <= {(`DL_ADDR_W - 6) {1'b0}};
-        win_limit_reg[n] <= {(`DL_ADDR_W - 6) {1'b0}};
-        weight_reg[n] <= 4'd1;
-        deadline_reg[n] <= 32'd0;
-        dring_base_reg[n] <= {(`DL_ADDR_W - 6) {1'b0}};
+        win_base_reg[n] <= {(`DL_ADDR_W - WIN_LSB) {1'b0}};
+        win_limit_reg[n] <= {(`DL_ADDR_W - WIN_LSB) {1'b0}};
+        weight_reg[n] <= {{(`DL_WEIGHT_W - 1) {1'b0}}, 1'b1};
+        deadline_reg[n] <= {`DL_DEADLINE_W{1'b0}};
+        dring_base_reg[n] <= {(`DL_ADDR_W - WIN_LSB) {1'b0}};
         dring_size_reg[n] <= 2;
         dring_prod_reg[n] <= {IW{1'b0}};
-        cring_base_reg[n] <= {(`DL_ADDR_W - 5) {1'b0}};
+        cring_base_reg[n] <= {(`DL_ADDR_W - CRING_LSB) {1'b0}};
         cring_size_reg[n] <= 2;
         cring_cons_reg[n] <= {IW{1'b0}};
-        irq_status_reg[n] <= 3'd0;
-        irq_enable_reg[n] <= 3'd0;
-        coalesce_reg[n] <= 32'd0;
-        err_code_reg[n] <= 8'd0;
+        irq_status_reg[n] <= {IRQ_W{1'b0}};
+        irq_enable_reg[n] <= {IRQ_W{1'b0}};
+        coalesce_reg[n] <= {`DL_COALESCE_W{1'b0}};
+        err_code_reg[n] <= {`DL_CODE_W{1'b0}};
         err_addr_reg[n] <= {`DL_ADDR_W{1'b0}};
-        cnt_dlmiss_reg[n] <= 32'd0;
+        cnt_dlmiss_reg[n] <= {`DL_COUNTER_W{1'b0}};
       end
       abort_start_reg <= {NCELLS{1'b0}};
       doorbell_reg <= {NCELLS{1'b0}};
@@ -337,14 +363,17 @@ module dl_regs #(
                 halted_reg[n] <= 1'b0;
               end
             end
-            REG_WIN_BASE_LO: if (!sel_locked) win_base_reg[n][31:6] <= wdata[31:6];
-            REG_WIN_BASE_HI: if (!sel_locked) win_base_reg[n][39:32] <= wdata[7:0];
-            REG_WIN_LIMIT_LO: if (!sel_locked) win_limit_reg[n][31:6] <= wdata[31:6];
-            REG_WIN_LIMIT_HI: if (!sel_locked) win_limit_reg[n][39:32] <= wdata[7:0];
-            REG_WEIGHT: if (weight_legal) weight_reg[n] <= wdata[3:0];
+            REG_WIN_BASE_LO: if (!sel_locked) win_base_reg[n][31:WIN_LSB] <= wdata[31:WIN_LSB];
+            REG_WIN_BASE_HI:
+            if (!sel_locked) win_base_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+            REG_WIN_LIMIT_LO: if (!sel_locked) win_limit_reg[n][31:WIN_LSB] <= wdata[31:WIN_LSB];
+            REG_WIN_LIMIT_HI:
+            if (!sel_locked) win_limit_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+            REG_WEIGHT: if (weight_legal) weight_reg[n] <= wdata[`DL_WEIGHT_W-1:0];
             REG_DEADLINE: deadline_reg[n] <= wdata;
-            REG_DRING_BASE_LO: if (!sel_locked) dring_base_reg[n][31:6] <= wdata[31:6];
-            REG_DRING_BASE_HI: if (!sel_locked) dring_base_reg[n][39:32] <= wdata[7:0];
+            REG_DRING_BASE_LO: if (!sel_locked) dring_base_reg[n][31:WIN_LSB] <= wdata[31:WIN_LSB];
+            REG_DRING_BASE_HI:
+            if (!sel_locked) dring_base_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
             REG_DRING_SIZE: begin
               if (!sel_locked && size_legal) begin
                 dring_size_reg[n]  <= wdata[IW-1:0];
@@ -358,8 +387,10 @@ module dl_regs #(
                 doorbell_reg[n] <= 1'b1;
               end
             end
-            REG_CRING_BASE_LO: if (!sel_locked) cring_base_reg[n][31:5] <= wdata[31:5];
-            REG_CRING_BASE_HI: if (!sel_locked) cring_base_reg[n][39:32] <= wdata[7:0];
+            REG_CRING_BASE_LO:
+            if (!sel_locked) cring_base_reg[n][31:CRING_LSB] <= wdata[31:CRING_LSB];
+            REG_CRING_BASE_HI:
+            if (!sel_locked) cring_base_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
             REG_CRING_SIZE: begin
               if (!sel_locked && size_legal) begin
                 cring_size_reg[n]  <= wdata[IW-1:0];
@@ -368,8 +399,8 @@ module dl_regs #(
               end
             end
             REG_CRING_CONS: cring_cons_reg[n] <= wdata[IW-1:0] & sel_cring_mask;
-            REG_IRQ_STATUS: irq_status_reg[n] <= irq_status_reg[n] & ~wdata[2:0];
-            REG_IRQ_ENABLE: irq_enable_reg[n] <= wdata[2:0];
+            REG_IRQ_STATUS: irq_status_reg[n] <= irq_status_reg[n] & ~wdata[IRQ_W-1:0];
+            REG_IRQ_ENABLE: irq_enable_reg[n] <= wdata[IRQ_W-1:0];
             REG_COALESCE: coalesce_reg[n] <= wdata;
             default: ;
           endcase
@@ -377,32 +408,32 @@ module dl_regs #(
 
         // Interrupt events win over a clear in the same cycle
         if (irq_cmpl_set[n]) begin
-          irq_status_reg[n][0] <= 1'b1;
+          irq_status_reg[n][IRQ_CMPL] <= 1'b1;
         end
         if (irq_dlmiss_set[n]) begin
-          irq_status_reg[n][2] <= 1'b1;
-          cnt_dlmiss_reg[n] <= cnt_dlmiss_reg[n] + 32'd1;
+          irq_status_reg[n][IRQ_DLMISS] <= 1'b1;
+          cnt_dlmiss_reg[n] <= cnt_dlmiss_reg[n] + 1'b1;
         end
 
         // Ring errors, lowest priority first
         if (jobq_err_hit[n]) begin
           halted_reg[n] <= 1'b1;
           ctrl_enable_reg[n] <= 1'b0;
-          irq_status_reg[n][1] <= 1'b1;
+          irq_status_reg[n][IRQ_RING_ERR] <= 1'b1;
           err_code_reg[n] <= jobq_err_code;
           err_addr_reg[n] <= jobq_err_addr;
         end
         if (cmpl_err_hit[n]) begin
           halted_reg[n] <= 1'b1;
           ctrl_enable_reg[n] <= 1'b0;
-          irq_status_reg[n][1] <= 1'b1;
+          irq_status_reg[n][IRQ_RING_ERR] <= 1'b1;
           err_code_reg[n] <= cmpl_err_code;
           err_addr_reg[n] <= cmpl_err_addr;
         end
         if (cell_write[n] && write_word == REG_DRING_PROD && doorbell_overrun) begin
           halted_reg[n] <= 1'b1;
           ctrl_enable_reg[n] <= 1'b0;
-          irq_status_reg[n][1] <= 1'b1;
+          irq_status_reg[n][IRQ_RING_ERR] <= 1'b1;
           err_code_reg[n] <= ERR_DOORBELL;
           err_addr_reg[n] <= {`DL_ADDR_W{1'b0}};
         end
@@ -422,10 +453,11 @@ module dl_regs #(
   end
 
   // Read decode
-  wire read_global = (ar_addr_reg[11:8] == 4'h0);
-  wire read_in_cells = (ar_addr_reg[11:7] >= 5'd2) && (ar_addr_reg[11:7] <= 5'd9);
-  wire [`DL_CELL_W-1:0] read_cell = ar_addr_reg[9:7] - 3'd2;
-  wire [4:0] read_word = ar_addr_reg[6:2];
+  wire [BLOCK_W-1:0] read_block = ar_addr_reg[`DL_AXIL_ADDR_W-1:CELL_LSB];
+  wire read_global = ar_addr_reg[`DL_AXIL_ADDR_W-1:PAGE_LSB] == {(`DL_AXIL_ADDR_W - PAGE_LSB) {1'b0}};
+  wire read_in_cells = (read_block >= CELL_FIRST_BLOCK) && (read_block <= CELL_LAST_BLOCK);
+  wire [`DL_CELL_W-1:0] read_cell = read_block[`DL_CELL_W-1:0] - CELL_FIRST_BLOCK[`DL_CELL_W-1:0];
+  wire [WORD_W-1:0] read_word = ar_addr_reg[CELL_LSB-1:2];
   wire [IW-1:0] read_dring_size = dring_size_reg[read_cell];
   wire [IW-1:0] read_dring_mask = read_dring_size | (read_dring_size - {{(IW - 1) {1'b0}}, 1'b1});
   wire [IW-1:0] read_cring_size = cring_size_reg[read_cell];
@@ -433,15 +465,15 @@ module dl_regs #(
   wire [`DL_ADDR_W-1:0] read_err_addr = err_addr_reg[read_cell];
   wire [IW-1:0] read_dring_cons = cell_dring_cons[read_cell*IW+:IW] & read_dring_mask;
   wire [IW-1:0] read_cring_prod = cell_cring_prod[read_cell*IW+:IW] & read_cring_mask;
-  wire [`DL_ADDR_W-1:6] read_win_base = win_base_reg[read_cell];
-  wire [`DL_ADDR_W-1:6] read_win_limit = win_limit_reg[read_cell];
-  wire [`DL_ADDR_W-1:6] read_dring_base = dring_base_reg[read_cell];
-  wire [`DL_ADDR_W-1:5] read_cring_base = cring_base_reg[read_cell];
+  wire [`DL_ADDR_W-1:WIN_LSB] read_win_base = win_base_reg[read_cell];
+  wire [`DL_ADDR_W-1:WIN_LSB] read_win_limit = win_limit_reg[read_cell];
+  wire [`DL_ADDR_W-1:WIN_LSB] read_dring_base = dring_base_reg[read_cell];
+  wire [`DL_ADDR_W-1:CRING_LSB] read_cring_base = cring_base_reg[read_cell];
   wire block_idle = !(|cell_busy) && dma_idle;
 
-  reg [31:0] read_cell_data;
-  reg [31:0] read_global_data;
-  reg [31:0] read_data;
+  reg [DW-1:0] read_cell_data;
+  reg [DW-1:0] read_global_data;
+  reg [DW-1:0] read_data;
 
   always @(*) begin
     case (read_word)
@@ -456,7 +488,7 @@ module dl_regs #(
       REG_STATUS: begin
         read_cell_data = {
           28'd0,
-          irq_status_reg[read_cell][2],
+          irq_status_reg[read_cell][IRQ_DLMISS],
           halted_reg[read_cell],
           cell_aborting[read_cell],
           cell_busy[read_cell]
@@ -489,18 +521,18 @@ module dl_regs #(
       REG_CNT_DEGRADED: read_cell_data = cell_cnt_degraded[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
       REG_CNT_DLMISS: read_cell_data = cnt_dlmiss_reg[read_cell];
       REG_CNT_JOBS: read_cell_data = cell_cnt_jobs[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
-      default: read_cell_data = 32'd0;
+      default: read_cell_data = {DW{1'b0}};
     endcase
   end
 
   always @(*) begin
-    case (ar_addr_reg[11:2])
+    case (ar_addr_reg[`DL_AXIL_ADDR_W-1:2])
       GREG_ID: read_global_data = ID_VALUE;
       GREG_PARAMS: read_global_data = PARAMS_VALUE;
       GREG_CTRL: read_global_data = {31'd0, global_enable_reg};
       GREG_STATUS: read_global_data = {31'd0, block_idle};
       GREG_IRQ_SUMMARY: read_global_data = {{(32 - NCELLS) {1'b0}}, irq_reg};
-      default: read_global_data = 32'd0;
+      default: read_global_data = {DW{1'b0}};
     endcase
   end
 
@@ -510,13 +542,13 @@ module dl_regs #(
     end else if (read_in_cells) begin
       read_data = read_cell_data;
     end else begin
-      read_data = 32'd0;
+      read_data = {DW{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdata_reg <= 32'd0;
+      rdata_reg <= {DW{1'b0}};
     end else if (ar_full_reg) begin
       rdata_reg <= read_data;
     end
@@ -529,17 +561,17 @@ module dl_regs #(
       assign cell_enable[c] = ctrl_enable_reg[c];
       assign cell_abort_on_deadline[c] = ctrl_abort_on_deadline_reg[c];
       assign cell_halted[c] = halted_reg[c];
-      assign cell_win_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {win_base_reg[c], 6'd0};
-      assign cell_win_limit[c*`DL_ADDR_W+:`DL_ADDR_W] = {win_limit_reg[c], 6'h3F};
+      assign cell_win_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {win_base_reg[c], {WIN_LSB{1'b0}}};
+      assign cell_win_limit[c*`DL_ADDR_W+:`DL_ADDR_W] = {win_limit_reg[c], {WIN_LSB{1'b1}}};
       assign cell_weight[c*`DL_WEIGHT_W+:`DL_WEIGHT_W] = weight_reg[c];
       assign cell_deadline[c*`DL_DEADLINE_W+:`DL_DEADLINE_W] = deadline_reg[c];
-      assign cell_dring_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {dring_base_reg[c], 6'd0};
+      assign cell_dring_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {dring_base_reg[c], {WIN_LSB{1'b0}}};
       assign cell_dring_size[c*IW+:IW] = dring_size_reg[c];
       assign cell_dring_prod[c*IW+:IW] = dring_prod_reg[c];
-      assign cell_cring_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {cring_base_reg[c], 5'd0};
+      assign cell_cring_base[c*`DL_ADDR_W+:`DL_ADDR_W] = {cring_base_reg[c], {CRING_LSB{1'b0}}};
       assign cell_cring_size[c*IW+:IW] = cring_size_reg[c];
       assign cell_cring_cons[c*IW+:IW] = cring_cons_reg[c];
-      assign cell_coalesce[c*32+:32] = coalesce_reg[c];
+      assign cell_coalesce[c*`DL_COALESCE_W+:`DL_COALESCE_W] = coalesce_reg[c];
     end
   endgenerate
 

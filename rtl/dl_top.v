@@ -102,7 +102,7 @@ module dl_top #(
   wire [`DL_NCELLS*`DL_ADDR_W-1:0] cell_cring_base;
   wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_size;
   wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_cons;
-  wire [`DL_NCELLS*32-1:0] cell_coalesce;
+  wire [`DL_NCELLS*`DL_COALESCE_W-1:0] cell_coalesce;
 
   // Job queue
   wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_cons;
