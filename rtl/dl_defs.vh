@@ -168,6 +168,9 @@
 `define DL_MU_W 24
 `define DL_LLR_W 8
 `define DL_SINR_W 16
+`define DL_QM_W 2
+`define DL_COORD_BITS 4
+`define DL_PAM_LEVELS 16
 `define DL_NOISE_FRAC 4
 
 // Completion record and coalescing fields

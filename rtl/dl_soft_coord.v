@@ -15,7 +15,7 @@ module dl_soft_coord (
     input wire [`DL_X_W-1:0] x,
     input wire [`DL_D_W-1:0] d,
     input wire [`DL_Z_W-1:0] z,
-    input wire [1:0] qm,
+    input wire [`DL_QM_W-1:0] qm,
     input wire search,
     input wire [`DL_GZ_W-2:0] gpp,
     input wire [`DL_RCP_W-1:0] mu_m,
@@ -23,7 +23,7 @@ module dl_soft_coord (
     input wire [`DL_RCP_W-1:0] scale_m,
     input wire [`DL_SCALE_E_W-1:0] scale_shift,
 
-    output wire [4*`DL_LLR_W-1:0] llr
+    output wire [`DL_COORD_BITS*`DL_LLR_W-1:0] llr
 );
 
   localparam X_W = `DL_X_W;
@@ -43,6 +43,14 @@ module dl_soft_coord (
   localparam DELTA_W = C_W + 1;
   localparam SCALED_W = DELTA_W + RCP_W;
   localparam U_MAX = 32767;
+  localparam QM_W = `DL_QM_W;
+  localparam BITS = `DL_COORD_BITS;
+  localparam LEVELS = `DL_PAM_LEVELS;
+  localparam HALF = LEVELS / 2;
+  localparam MMSE_G_SHIFT = 20;
+  localparam MMSE_W_SHIFT = 10;
+  localparam U_EXP_BIAS = 24;
+  localparam [LLR_W-1:0] LLR_MAX = {1'b0, {(LLR_W - 1) {1'b1}}};
 
   // Stage 1: x*(1/mu) and G_pp*d
   reg [XM_W-2:0] xm_magnitude_reg;
@@ -51,7 +59,7 @@ module dl_soft_coord (
   reg signed [Z_W-1:0] z1_reg;
   reg [GPP_W-1:0] gpp1_reg;
   reg [RCP_E_W-1:0] mu_e1_reg;
-  reg [1:0] qm1_reg;
+  reg [QM_W-1:0] qm1_reg;
   reg search1_reg;
   reg [RCP_W-1:0] scale_m1_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift1_reg;
@@ -73,7 +81,7 @@ module dl_soft_coord (
   end
 
   // Stage 2: unbiased estimate u = sat(rnd(x*m, e - 24)) or residual w
-  wire signed [RCP_E_W:0] u_shift = $signed({1'b0, mu_e1_reg}) - 24;
+  wire signed [RCP_E_W:0] u_shift = $signed({1'b0, mu_e1_reg}) - U_EXP_BIAS;
   wire u_shift_left = (u_shift <= 0);
   wire [RCP_E_W:0] left_amount = -u_shift;
   wire [RCP_E_W:0] right_amount = u_shift - 1;
@@ -81,21 +89,21 @@ module dl_soft_coord (
   wire [XM_W-1:0] u_truncated = {1'b0, xm_magnitude_reg} >> right_amount;
   wire [XM_W-1:0] u_right = (u_truncated + 1'b1) >> 1;
   wire [XM_W+7:0] u_rounded = u_shift_left ? u_left : {8'd0, u_right};
-  wire [X_W-2:0] u_magnitude = (u_rounded > U_MAX) ? 15'd32767 : u_rounded[X_W-2:0];
+  wire [X_W-2:0] u_magnitude = (u_rounded > U_MAX) ? U_MAX[X_W-2:0] : u_rounded[X_W-2:0];
   wire signed [W_W-1:0] u_wide = {{(W_W - X_W + 1) {1'b0}}, u_magnitude};
 
   reg [GPP_W-1:0] g_reg;
   reg signed [W_W-1:0] w_reg;
-  reg [1:0] qm2_reg;
+  reg [QM_W-1:0] qm2_reg;
   reg [RCP_W-1:0] scale_m2_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift2_reg;
 
   always @(posedge clk) begin
-    g_reg <= search1_reg ? gpp1_reg : (1 << 20);
+    g_reg <= search1_reg ? gpp1_reg : (1 << MMSE_G_SHIFT);
     if (search1_reg) begin
       w_reg <= {z1_reg[Z_W-1], z1_reg} + {{(W_W - GD_W) {gd_reg[GD_W-1]}}, gd_reg};
     end else begin
-      w_reg <= xm_negative_reg ? -(u_wide <<< 10) : (u_wide <<< 10);
+      w_reg <= xm_negative_reg ? -(u_wide <<< MMSE_W_SHIFT) : (u_wide <<< MMSE_W_SHIFT);
     end
     qm2_reg <= qm1_reg;
     scale_m2_reg <= scale_m1_reg;
@@ -104,17 +112,17 @@ module dl_soft_coord (
 
   // Stage 3: a^2*g and 2a*w for a = 1, 3, ..., 15, and the slope signs
   // at the midpoints 2j - 14 between grid positions j and j + 1
-  reg [8*P_W-1:0] square_reg;
-  reg [8*Q_W-1:0] linear_reg;
-  reg [14:0] falling_reg;
-  reg [1:0] qm3_reg;
+  reg [HALF*P_W-1:0] square_reg;
+  reg [HALF*Q_W-1:0] linear_reg;
+  reg [LEVELS-2:0] falling_reg;
+  reg [QM_W-1:0] qm3_reg;
   reg [RCP_W-1:0] scale_m3_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift3_reg;
 
   genvar a;
   genvar j;
   generate
-    for (a = 0; a < 8; a = a + 1) begin : g_level
+    for (a = 0; a < HALF; a = a + 1) begin : g_level
       localparam [8:0] SQUARE = (2 * a + 1) * (2 * a + 1);
       localparam [5:0] TWICE = 2 * (2 * a + 1);
       always @(posedge clk) begin
@@ -123,8 +131,8 @@ module dl_soft_coord (
       end
     end
 
-    for (j = 0; j < 15; j = j + 1) begin : g_mid
-      localparam signed [5:0] MID = 2 * j - 14;
+    for (j = 0; j < LEVELS - 1; j = j + 1) begin : g_mid
+      localparam signed [5:0] MID = 2 * j - (LEVELS - 2);
       wire signed [T_W-1:0] slope = $signed({1'b0, g_reg}) * MID - w_reg;
       always @(posedge clk) begin
         falling_reg[j] <= slope[T_W-1];
@@ -139,11 +147,11 @@ module dl_soft_coord (
   end
 
   // Stage 4: cost of every grid position (v = 2j - 15) and the selects
-  reg [15:0] valid_mask;
-  reg [15:0] low_mask;
-  reg [15:0] high_mask;
-  reg [63:0] label_mask;
-  reg [ 3:0] bit_used;
+  reg [LEVELS-1:0] valid_mask;
+  reg [LEVELS-1:0] low_mask;
+  reg [LEVELS-1:0] high_mask;
+  reg [BITS*LEVELS-1:0] label_mask;
+  reg [BITS-1:0] bit_used;
 
   // Bit labels of TS 38.211 section 5.1 by grid position, bit i at [16i+15:16i]
   always @(*) begin
@@ -179,35 +187,35 @@ module dl_soft_coord (
     endcase
   end
 
-  wire [15:0] below = ({1'b0, falling_reg} | low_mask) & high_mask;
-  wire [15:0] at_min = {below[14:0], 1'b1} & ~below;
+  wire [LEVELS-1:0] below = ({1'b0, falling_reg} | low_mask) & high_mask;
+  wire [LEVELS-1:0] at_min = {below[LEVELS-2:0], 1'b1} & ~below;
 
-  reg [16*C_W-1:0] cost_reg;
-  reg [63:0] prev_select_reg;
-  reg [63:0] next_select_reg;
-  reg [15:0] min_select_reg;
-  reg [3:0] min_bit_reg;
-  reg [3:0] bit_used_reg;
+  reg [LEVELS*C_W-1:0] cost_reg;
+  reg [BITS*LEVELS-1:0] prev_select_reg;
+  reg [BITS*LEVELS-1:0] next_select_reg;
+  reg [LEVELS-1:0] min_select_reg;
+  reg [BITS-1:0] min_bit_reg;
+  reg [BITS-1:0] bit_used_reg;
   reg [RCP_W-1:0] scale_m4_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift4_reg;
 
   generate
-    for (j = 0; j < 16; j = j + 1) begin : g_cost
-      localparam LEVEL = (j >= 8) ? j - 8 : 7 - j;
+    for (j = 0; j < LEVELS; j = j + 1) begin : g_cost
+      localparam LEVEL = (j >= HALF) ? j - HALF : HALF - 1 - j;
       wire signed [C_W-1:0] square_wide = {{(C_W - P_W) {1'b0}}, square_reg[LEVEL*P_W+:P_W]};
       wire signed [C_W-1:0] linear_wide = {linear_reg[LEVEL*Q_W+Q_W-1], linear_reg[LEVEL*Q_W+:Q_W]};
       always @(posedge clk) begin
-        cost_reg[j*C_W+:C_W] <= (j >= 8) ? square_wide - linear_wide : square_wide + linear_wide;
+        cost_reg[j*C_W+:C_W] <= (j >= HALF) ? square_wide - linear_wide : square_wide + linear_wide;
       end
     end
 
-    for (j = 0; j < 4; j = j + 1) begin : g_bit
-      wire [15:0] ones = label_mask[16*j+:16];
+    for (j = 0; j < BITS; j = j + 1) begin : g_bit
+      wire [LEVELS-1:0] ones = label_mask[16*j+:16];
       wire min_bit = |(at_min & ones);
-      wire [15:0] other = (min_bit ? ~ones : ones) & valid_mask;
-      wire [15:0] lower = other & below;
-      wire [15:0] upper = other & ~below & ~at_min;
-      wire [15:0] lower_smear = lower | (lower >> 1) | (lower >> 2) | (lower >> 3) | (lower >> 4) |
+      wire [LEVELS-1:0] other = (min_bit ? ~ones : ones) & valid_mask;
+      wire [LEVELS-1:0] lower = other & below;
+      wire [LEVELS-1:0] upper = other & ~below & ~at_min;
+      wire [LEVELS-1:0] lower_smear = lower | (lower >> 1) | (lower >> 2) | (lower >> 3) | (lower >> 4) |
           (lower >> 5) | (lower >> 6) | (lower >> 7) | (lower >> 8) | (lower >> 9) | (lower >> 10) |
           (lower >> 11) | (lower >> 12) | (lower >> 13) | (lower >> 14) | (lower >> 15);
       always @(posedge clk) begin
@@ -226,30 +234,30 @@ module dl_soft_coord (
   end
 
   // Stage 5: costs at the minimum and at the nearest other labels
-  reg [4*C_W-1:0] cost_min_reg;
-  reg [4*C_W-1:0] cost_prev_reg;
-  reg [4*C_W-1:0] cost_next_reg;
-  reg [3:0] has_prev_reg;
-  reg [3:0] has_next_reg;
-  reg [3:0] min_bit5_reg;
-  reg [3:0] bit_used5_reg;
+  reg [BITS*C_W-1:0] cost_min_reg;
+  reg [BITS*C_W-1:0] cost_prev_reg;
+  reg [BITS*C_W-1:0] cost_next_reg;
+  reg [BITS-1:0] has_prev_reg;
+  reg [BITS-1:0] has_next_reg;
+  reg [BITS-1:0] min_bit5_reg;
+  reg [BITS-1:0] bit_used5_reg;
   reg [RCP_W-1:0] scale_m5_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift5_reg;
 
   function automatic [C_W-1:0] pick_cost;
-    input [15:0] select;
-    input [16*C_W-1:0] costs;
+    input [LEVELS-1:0] select;
+    input [LEVELS*C_W-1:0] costs;
     integer position;
     begin
       pick_cost = {C_W{1'b0}};
-      for (position = 0; position < 16; position = position + 1) begin
+      for (position = 0; position < LEVELS; position = position + 1) begin
         pick_cost = pick_cost | (costs[position*C_W+:C_W] & {C_W{select[position]}});
       end
     end
   endfunction
 
   generate
-    for (j = 0; j < 4; j = j + 1) begin : g_pick
+    for (j = 0; j < BITS; j = j + 1) begin : g_pick
       always @(posedge clk) begin
         cost_min_reg[j*C_W+:C_W] <= pick_cost(min_select_reg, cost_reg);
         cost_prev_reg[j*C_W+:C_W] <= pick_cost(prev_select_reg[16*j+:16], cost_reg);
@@ -269,14 +277,14 @@ module dl_soft_coord (
 
   // Stage 6: |LLR| before scaling, never negative because C is smallest at
   // the minimum
-  reg [4*DELTA_W-1:0] delta_reg;
-  reg [3:0] min_bit6_reg;
-  reg [3:0] bit_used6_reg;
+  reg [BITS*DELTA_W-1:0] delta_reg;
+  reg [BITS-1:0] min_bit6_reg;
+  reg [BITS-1:0] bit_used6_reg;
   reg [RCP_W-1:0] scale_m6_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift6_reg;
 
   generate
-    for (j = 0; j < 4; j = j + 1) begin : g_delta
+    for (j = 0; j < BITS; j = j + 1) begin : g_delta
       wire signed [DELTA_W-1:0] cost_min = {cost_min_reg[j*C_W+C_W-1], cost_min_reg[j*C_W+:C_W]};
       wire signed [DELTA_W-1:0] cost_prev = {cost_prev_reg[j*C_W+C_W-1], cost_prev_reg[j*C_W+:C_W]};
       wire signed [DELTA_W-1:0] cost_next = {cost_next_reg[j*C_W+C_W-1], cost_next_reg[j*C_W+:C_W]};
@@ -297,13 +305,13 @@ module dl_soft_coord (
   end
 
   // Stage 7: scale
-  reg [4*SCALED_W-1:0] scaled_reg;
-  reg [3:0] min_bit7_reg;
-  reg [3:0] bit_used7_reg;
+  reg [BITS*SCALED_W-1:0] scaled_reg;
+  reg [BITS-1:0] min_bit7_reg;
+  reg [BITS-1:0] bit_used7_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift7_reg;
 
   generate
-    for (j = 0; j < 4; j = j + 1) begin : g_scale
+    for (j = 0; j < BITS; j = j + 1) begin : g_scale
       always @(posedge clk) begin
         scaled_reg[j*SCALED_W+:SCALED_W] <= delta_reg[j*DELTA_W+:DELTA_W] * scale_m6_reg;
       end
@@ -318,15 +326,15 @@ module dl_soft_coord (
 
   // Stage 8: round, clip to 127 and sign. 255 or more before the last halving
   // always clips, so the shifted value is cut to eight bits.
-  reg [4*LLR_W-1:0] llr_reg;
+  reg [BITS*LLR_W-1:0] llr_reg;
 
   generate
-    for (j = 0; j < 4; j = j + 1) begin : g_round
+    for (j = 0; j < BITS; j = j + 1) begin : g_round
       wire [SCALED_W-1:0] shifted = scaled_reg[j*SCALED_W+:SCALED_W] >> (scale_shift7_reg - 1'b1);
-      wire [7:0] halved = (shifted >= 255) ? 8'd127 : ((shifted[7:0] + 1'b1) >> 1);
-      wire [7:0] magnitude = halved;
+      wire [LLR_W-1:0] magnitude = (shifted >= {{(SCALED_W - LLR_W) {1'b0}}, {LLR_W{1'b1}}}) ? LLR_MAX :
+          ((shifted[LLR_W-1:0] + 1'b1) >> 1);
       always @(posedge clk) begin
-        llr_reg[j*LLR_W+:LLR_W] <= !bit_used7_reg[j] ? 8'd0 : min_bit7_reg[j] ? -magnitude : magnitude;
+        llr_reg[j*LLR_W+:LLR_W] <= !bit_used7_reg[j] ? {LLR_W{1'b0}} : min_bit7_reg[j] ? -magnitude : magnitude;
       end
     end
   endgenerate
