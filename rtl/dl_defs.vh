@@ -171,6 +171,7 @@
 `define DL_QM_W 2
 `define DL_COORD_BITS 4
 `define DL_PAM_LEVELS 16
+`define DL_RE_LLR_W (2 * `DL_COORD_BITS * `DL_LLR_W)
 `define DL_NOISE_FRAC 4
 
 // Completion record and coalescing fields

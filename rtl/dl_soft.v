@@ -53,7 +53,7 @@ module dl_soft #(
     output wire [`DL_JOB_W-1:0] llr_job,
     output wire [`DL_TAG_W-1:0] llr_tag,
     output wire [`DL_RE_W-1:0] llr_re,
-    output wire [N_LAYERS*64-1:0] llr_data,
+    output wire [N_LAYERS*`DL_RE_LLR_W-1:0] llr_data,
 
     output reg slot_free_valid,
     output reg [`DL_SLOT_W-1:0] slot_free_slot,
@@ -81,6 +81,13 @@ module dl_soft #(
   localparam LAYER_COEF_W = GPP_W + SCALE_E_W + RCP_W + RCP_E_W + RCP_W;
   localparam ROW_W = N_LAYERS * LAYER_COEF_W + RCP_E_W + RCP_W;
   localparam LATENCY = 8;
+  localparam IN_FLIGHT_W = $clog2(LATENCY + 2);
+  localparam LLR_W = `DL_LLR_W;
+  localparam BITS = `DL_COORD_BITS;
+  localparam COORD_LLR_W = BITS * LLR_W;
+  localparam LAYER_LLR_W = `DL_RE_LLR_W;
+  localparam [SCALE_E_W-1:0] LLR_SHIFT_BIAS = 18;
+  localparam [SCALE_E_W-1:0] SIGMA_SHIFT_BIAS = 2;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_SPACE = QUEUE_DEPTH + 2;
   localparam integer LAST_LAYER_INDEX = N_LAYERS - 1;
@@ -185,13 +192,13 @@ module dl_soft #(
   reg [LATENCY:1] pipe_valid_reg;
   reg [LATENCY:1] pipe_pass_reg;
   wire [$clog2(QUEUE_DEPTH)+1:0] queue_used;
-  reg [4:0] in_flight;
+  reg [IN_FLIGHT_W-1:0] in_flight;
   integer stage;
 
   always @(*) begin
-    in_flight = {4'd0, hold_valid_reg};
+    in_flight = {{(IN_FLIGHT_W - 1) {1'b0}}, hold_valid_reg};
     for (stage = 1; stage <= LATENCY; stage = stage + 1) begin
-      in_flight = in_flight + {4'd0, pipe_valid_reg[stage] && pipe_pass_reg[stage]};
+      in_flight = in_flight + {{(IN_FLIGHT_W - 1) {1'b0}}, pipe_valid_reg[stage] && pipe_pass_reg[stage]};
     end
   end
 
@@ -246,7 +253,7 @@ module dl_soft #(
 
   // Coordinate units, one per layer
   wire [RCP_E_W+RCP_W-1:0] sigma = coef_row[ROW_W-1-:RCP_E_W+RCP_W];
-  wire [  N_LAYERS*32-1:0] unit_llr;
+  wire [N_LAYERS*COORD_LLR_W-1:0] unit_llr;
 
   genvar l;
   generate
@@ -264,8 +271,8 @@ module dl_soft #(
       wire [RCP_E_W-1:0] sigma_e = sigma[RCP_W+:RCP_E_W];
 
       wire search = hold_searched_reg && !hold_tp_reg[l];
-      wire [SCALE_E_W-1:0] llr_shift = llr_e + 7'd18;
-      wire [SCALE_E_W-1:0] sigma_shift = {1'b0, sigma_e} - 7'd2;
+      wire [SCALE_E_W-1:0] llr_shift = llr_e + LLR_SHIFT_BIAS;
+      wire [SCALE_E_W-1:0] sigma_shift = {1'b0, sigma_e} - SIGMA_SHIFT_BIAS;
 
       dl_soft_coord u_coord (
           .clk(clk),
@@ -279,7 +286,7 @@ module dl_soft #(
           .mu_e(mu_e),
           .scale_m(search ? sigma_m : llr_m),
           .scale_shift(search ? sigma_shift : llr_shift),
-          .llr(unit_llr[l*32+:32])
+          .llr(unit_llr[l*COORD_LLR_W+:COORD_LLR_W])
       );
     end
   endgenerate
@@ -329,7 +336,7 @@ module dl_soft #(
   wire out_killed = kill_valid_reg && (kill_job_reg == out_job);
   wire [`DL_LAYERS_W-1:0] out_layers = out_tags[TAGS_W-JOB_W-SLOT_W-`DL_TAG_W-`DL_RE_W-1-:`DL_LAYERS_W];
 
-  reg [N_LAYERS*32-1:0] real_llr_reg;
+  reg [N_LAYERS*COORD_LLR_W-1:0] real_llr_reg;
 
   always @(posedge clk) begin
     if (out_valid && !out_pass) begin
@@ -337,22 +344,24 @@ module dl_soft #(
     end
   end
 
-  wire [N_LAYERS*64-1:0] merged;
+  wire [N_LAYERS*LAYER_LLR_W-1:0] merged;
 
   generate
     for (l = 0; l < N_LAYERS; l = l + 1) begin : g_merge
       localparam [`DL_LAYERS_W-1:0] LAYER = l;
       wire used = (LAYER < out_layers);
       genvar i;
-      for (i = 0; i < 4; i = i + 1) begin : g_bit
-        assign merged[l*64+16*i+:8]   = used ? real_llr_reg[l*32+8*i+:8] : 8'd0;
-        assign merged[l*64+16*i+8+:8] = used ? unit_llr[l*32+8*i+:8] : 8'd0;
+      for (i = 0; i < BITS; i = i + 1) begin : g_bit
+        assign merged[l*LAYER_LLR_W+2*LLR_W*i+:LLR_W] =
+            used ? real_llr_reg[l*COORD_LLR_W+LLR_W*i+:LLR_W] : {LLR_W{1'b0}};
+        assign merged[l*LAYER_LLR_W+2*LLR_W*i+LLR_W+:LLR_W] =
+            used ? unit_llr[l*COORD_LLR_W+LLR_W*i+:LLR_W] : {LLR_W{1'b0}};
       end
     end
   endgenerate
 
   // Result queue
-  localparam RESULT_W = TAGS_W + N_LAYERS * 64;
+  localparam RESULT_W = TAGS_W + N_LAYERS * LAYER_LLR_W;
 
   wire push = out_valid && out_pass && !out_killed;
   wire queue_valid;
@@ -399,7 +408,7 @@ module dl_soft #(
 
   assign llr_valid = queue_valid;
   assign llr_job   = queue_job;
-  assign llr_data  = queue_data[N_LAYERS*64-1:0];
+  assign llr_data  = queue_data[N_LAYERS*LAYER_LLR_W-1:0];
 
   // Slot release and RE accounting when an RE leaves
   wire llr_done = llr_valid && llr_ready;

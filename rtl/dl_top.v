@@ -349,7 +349,7 @@ module dl_top #(
   wire [`DL_JOB_W-1:0] llr_job;
   wire [`DL_TAG_W-1:0] llr_tag;
   wire [`DL_RE_W-1:0] llr_re;
-  wire [N_LAYERS*64-1:0] llr_data;
+  wire [N_LAYERS*`DL_RE_LLR_W-1:0] llr_data;
   wire slot_free_valid;
   wire [`DL_SLOT_W-1:0] slot_free_slot;
   wire racc_valid;
