@@ -169,4 +169,22 @@
 `define DL_SINR_W 16
 `define DL_NOISE_FRAC 4
 
+// dl_tile
+`define DL_TURN_INDEX_W 3
+`define DL_TURN_TILES 8
+`define DL_STAGE_GROUPS 336
+`define DL_STAGE_GROUP_W 9
+`define DL_STAGE_BANKS 8
+`define DL_ROW_GROUPS_W 4
+`define DL_TURN_GROUPS_W 8
+`define DL_TURN_RES_COUNT_W 11
+`define DL_SINR_REC_W 256
+`define DL_SINR_ADDR_W 6
+`define DL_LAYER_INDEX_W 4
+`define DL_QM_W 2
+`define DL_PACK_COUNT_W 4
+`define DL_PACK_ROOM_W 5
+`define DL_ROW_OFFSET_W 6
+`define DL_H_BEAT_W 6
+
 `endif

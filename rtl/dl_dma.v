@@ -30,7 +30,6 @@ module dl_dma (
     input wire [`DL_BEATS_W-1:0] irc_beats,
     input wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     input wire [`DL_JOB_W-1:0] irc_job,
-    input wire irc_killed,
     input wire [`DL_CELL_W-1:0] irc_cell,
     input wire [`DL_ADDR_W-1:0] irc_win_base,
     input wire [`DL_ADDR_W-1:0] irc_win_limit,
@@ -144,6 +143,8 @@ module dl_dma (
     end
   end
 
+  wire [`DL_NJOBS-1:0] job_killed;
+
   dl_dma_rd u_rd (
       .clk(clk),
       .rst_n(rst_n),
@@ -163,7 +164,6 @@ module dl_dma (
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
-      .irc_killed(irc_killed),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),
       .rdd_valid(rdd_valid),
@@ -181,6 +181,7 @@ module dl_dma (
       .rds_err_window(rds_err_window),
       .kill_valid(kill_valid_reg),
       .kill_job(kill_job_reg),
+      .job_killed(job_killed),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
@@ -219,6 +220,9 @@ module dl_dma (
       .wrs_err_first(wrs_err_first),
       .wrs_err_end(wrs_err_end),
       .wrs_tag(wrs_tag),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
+      .job_killed(job_killed),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

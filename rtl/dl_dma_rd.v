@@ -32,7 +32,6 @@ module dl_dma_rd (
     input wire [`DL_BEATS_W-1:0] irc_beats,
     input wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     input wire [`DL_JOB_W-1:0] irc_job,
-    input wire irc_killed,
     input wire [`DL_ADDR_W-1:0] irc_win_base,
     input wire [`DL_ADDR_W-1:0] irc_win_limit,
 
@@ -55,6 +54,7 @@ module dl_dma_rd (
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
+    output wire [`DL_NJOBS-1:0] job_killed,
 
     // AXI4 read channels
     output wire [`DL_AXI_ID_W-1:0] m_axi_arid,
@@ -364,8 +364,7 @@ module dl_dma_rd (
         if (load_any && (cmd_free_index == i[CMD_W-1:0])) begin
           cmd_valid_reg[i] <= 1'b1;
           cmd_cut_done_reg[i] <= 1'b0;
-          cmd_killed_reg[i] <= load_job_killed || (kill_valid && (kill_job == load_job)) ||
-              (load_irc && irc_killed);
+          cmd_killed_reg[i] <= load_job_killed || (kill_valid && (kill_job == load_job));
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
@@ -586,6 +585,8 @@ module dl_dma_rd (
   assign rdd_beat = rdd_beat_reg;
   assign rdd_data = rdd_data_reg;
   assign rdd_job = rdd_job_reg;
+
+  assign job_killed = job_killed_reg;
 
   assign rds_valid = rds_valid_reg;
   assign rds_job = rds_job_reg;

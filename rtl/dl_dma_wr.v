@@ -40,6 +40,10 @@ module dl_dma_wr (
     output wire [`DL_BEATS_W-1:0] wrs_err_end,
     output wire [`DL_WR_TAG_W-1:0] wrs_tag,
 
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+    input wire [`DL_NJOBS-1:0] job_killed,
+
     // AXI4 write channels
     output wire [`DL_AXI_ID_W-1:0] m_axi_awid,
     output wire [`DL_ADDR_W-1:0] m_axi_awaddr,
@@ -73,6 +77,7 @@ module dl_dma_wr (
   reg [CMD_N-1:0] cmd_error_reg;
   reg [CMD_N-1:0] cmd_err_window_reg;
   reg [CMD_N-1:0] cmd_src_reg;
+  reg [CMD_N-1:0] cmd_killed_reg;
   reg [`DL_JOB_W-1:0] cmd_job_reg[0:CMD_N-1];
   reg [`DL_ADDR_W-1:0] cmd_err_addr_reg[0:CMD_N-1];
   reg [`DL_BEATS_W-1:0] cmd_err_first_reg[0:CMD_N-1];
@@ -134,6 +139,12 @@ module dl_dma_wr (
   wire [`DL_WR_TAG_W-1:0] load_tag = load_src ? wrc_tag[`DL_WR_TAG_W+:`DL_WR_TAG_W] :
       wrc_tag[0+:`DL_WR_TAG_W];
 
+  // A dl_tile command offered after its job's kill has landed is loaded as
+  // killed, from the killed-job marks of the read engine. Completion records
+  // of a killed job must still be written, so source 1 is never killed.
+  wire load_killed = !load_src &&
+      (job_killed[load_job] || (kill_valid && (kill_job == load_job)));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prefer_src1_reg <= 1'b0;
@@ -190,13 +201,21 @@ module dl_dma_wr (
   reg [`DL_ADDR_W-1:0] aw_addr_reg;
   reg [3:0] aw_len_reg;
 
+  // A burst of a killed command is dropped like a refused one, without an
+  // error, and its beats are still taken from the source. Bursts whose AW
+  // has gone finish normally.
   wire aw_free = !aw_valid_reg || m_axi_awready;
   wire burst_src = cmd_src_reg[burst_tag];
-  wire refuse = burst_valid && !burst_in_window && !wq_full;
-  wire issue = burst_valid && burst_in_window && !wq_full && aw_free && id_free_found;
-  wire wq_push = refuse || issue;
+  wire [`DL_JOB_W-1:0] burst_job = cmd_job_reg[burst_tag];
+  wire burst_dead = !burst_src &&
+      (cmd_killed_reg[burst_tag] || (kill_valid && (kill_job == burst_job)));
+  wire drop = burst_valid && (burst_dead || !burst_in_window) && !wq_full;
+  wire refuse = drop && !burst_dead;
+  wire issue = burst_valid && burst_in_window && !burst_dead && !wq_full && aw_free &&
+      id_free_found;
+  wire wq_push = drop || issue;
 
-  assign burst_ready = refuse || issue;
+  assign burst_ready = drop || issue;
 
   // B capture
   reg b_valid_reg;
@@ -245,6 +264,7 @@ module dl_dma_wr (
       cmd_cut_done_reg <= {CMD_N{1'b0}};
       cmd_error_reg <= {CMD_N{1'b0}};
       cmd_err_window_reg <= {CMD_N{1'b0}};
+      cmd_killed_reg <= {CMD_N{1'b0}};
       for (i = 0; i < CMD_N; i = i + 1) begin
         cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
       end
@@ -252,6 +272,7 @@ module dl_dma_wr (
       for (i = 0; i < CMD_N; i = i + 1) begin
         if (load && (cmd_free_index == i[CMD_W-1:0])) begin
           cmd_valid_reg[i] <= 1'b1;
+          cmd_killed_reg[i] <= load_killed;
           cmd_cut_done_reg[i] <= 1'b0;
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
@@ -259,6 +280,10 @@ module dl_dma_wr (
           cmd_err_end_reg[i] <= {`DL_BEATS_W{1'b0}};
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
         end else if (cmd_valid_reg[i]) begin
+          if (kill_valid && (kill_job == cmd_job_reg[i]) && !cmd_src_reg[i]) begin
+            cmd_killed_reg[i] <= 1'b1;
+          end
+
           if (burst_ready && burst_last && (burst_tag == i[CMD_W-1:0])) begin
             cmd_cut_done_reg[i] <= 1'b1;
           end
@@ -432,7 +457,7 @@ module dl_dma_wr (
   always @(posedge clk) begin
     if (wq_push) begin
       wq_src_reg[wq_tail_reg]  <= burst_src;
-      wq_drop_reg[wq_tail_reg] <= refuse;
+      wq_drop_reg[wq_tail_reg] <= drop;
       wq_len_reg[wq_tail_reg]  <= burst_len;
     end
 

@@ -126,6 +126,7 @@ module dl_las_engine #(
   end
 
   wire [CTX_W-1:0] lane_in_ctx = pipe_ctx_reg[CTX_W+:CTX_W];
+  wire [CTX_W-1:0] tree_ahead_ctx = pipe_ctx_reg[(ST_TREE-1)*CTX_W+:CTX_W];
   wire [CTX_W-1:0] tree_ctx = pipe_ctx_reg[ST_TREE*CTX_W+:CTX_W];
   wire [CTX_W-1:0] update_ctx = pipe_ctx_reg[ST_UPDATE*CTX_W+:CTX_W];
   wire [CTX_W-1:0] wb_ctx = pipe_ctx_reg[ST_WB*CTX_W+:CTX_W];
@@ -137,7 +138,6 @@ module dl_las_engine #(
   wire [G_BUS-1:0] gcol_data;
   wire [SIDE_W-1:0] side_data;
 
-  wire state_wr_en;
   wire [STATE_W-1:0] state_wr_data;
   wire insert;
 
@@ -161,16 +161,55 @@ module dl_las_engine #(
   reg [LAMBDA_W-1:0] gcol_lambda_negated_reg;
   reg [LANE_W-1:0] gcol_index_reg;
 
+  // RAM address and enable copies
+  //
+  // The context number and the state write enable each reach the pins of
+  // every state and side macro, so every RAM gets its own copies, registered
+  // a cycle ahead from the stage before. keep stops synthesis from merging
+  // them with the loop registers. The state write enable is widened to every
+  // cycle in which a pass reaches write-back or an RE may be inserted. A
+  // write in the extra cycles only lands in a context that is free or being
+  // freed, because a context is refilled only through insert.
+  reg [CTX_W-1:0] state_a_rd_ctx_reg;
+  reg [CTX_W-1:0] state_a_wr_ctx_reg;
+  reg [CTX_W-1:0] state_b_rd_ctx_reg;
+  reg [CTX_W-1:0] state_b_wr_ctx_reg;
+  reg [CTX_W-1:0] side_wr_ctx_reg;
+  reg state_a_wr_en_reg;
+  reg state_b_wr_en_reg;
+  wire state_wr_ahead = pipe_valid_reg[ST_UPDATE] || buf_valid_reg || s_valid;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_a_rd_ctx_reg <= {CTX_W{1'b0}};
+      state_a_wr_en_reg  <= 1'b0;
+      state_b_wr_en_reg  <= 1'b0;
+    end else begin
+      state_a_rd_ctx_reg <= rr_reg + 1'b1;
+      state_a_wr_en_reg  <= state_wr_ahead;
+      state_b_wr_en_reg  <= state_wr_ahead;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    state_a_wr_ctx_reg <= update_ctx;
+    state_b_wr_ctx_reg <= update_ctx;
+    side_wr_ctx_reg <= update_ctx;
+    state_b_rd_ctx_reg <= tree_ahead_ctx;
+  end
+
   dl_ram_1r1w #(
       .WIDTH(STATE_W),
       .DEPTH(N_CTX)
   ) u_state_a (
       .clk(clk),
-      .wr_en(state_wr_en),
-      .wr_addr(wb_ctx),
+      .wr_en(state_a_wr_en_reg),
+      .wr_addr(state_a_wr_ctx_reg),
       .wr_data(state_wr_data),
       .rd_en(read_valid),
-      .rd_addr(rr_reg),
+      .rd_addr(state_a_rd_ctx_reg),
       .rd_data(state_a_data)
   );
 
@@ -181,11 +220,11 @@ module dl_las_engine #(
       .DEPTH(N_CTX)
   ) u_state_b (
       .clk(clk),
-      .wr_en(state_wr_en),
-      .wr_addr(wb_ctx),
+      .wr_en(state_b_wr_en_reg),
+      .wr_addr(state_b_wr_ctx_reg),
       .wr_data(state_wr_data),
       .rd_en(1'b1),
-      .rd_addr(tree_ctx),
+      .rd_addr(state_b_rd_ctx_reg),
       .rd_data(state_b_data)
   );
 
@@ -223,7 +262,7 @@ module dl_las_engine #(
   ) u_side (
       .clk(clk),
       .wr_en(insert),
-      .wr_addr(wb_ctx),
+      .wr_addr(side_wr_ctx_reg),
       .wr_data(buf_side_reg),
       .rd_en(1'b1),
       .rd_addr(update_ctx),
@@ -379,7 +418,6 @@ module dl_las_engine #(
   wire hold = wb_live && !emit;
 
   assign insert = buf_valid_reg && !buf_killed && (!ctx_valid_reg[wb_ctx] || emit);
-  assign state_wr_en = insert || hold;
   assign state_wr_data = insert ? buf_state_reg : {wb_d_reg, wb_z_reg};
 
   always @(posedge clk) begin

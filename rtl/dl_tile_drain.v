@@ -132,8 +132,7 @@ module dl_tile_drain (
   reg [7:0] outstanding_reg;
   reg [TURN_TILES-1:0] bad_tiles_reg;
   reg kill_seen_reg;
-  reg failed_valid_reg;
-  reg [`DL_JOB_W-1:0] failed_job_reg;
+  reg [`DL_NJOBS-1:0] failed_reg;
 
   reg wrc_valid_reg;
   reg [`DL_ADDR_W-1:0] wrc_addr_reg;
@@ -211,9 +210,10 @@ module dl_tile_drain (
 
   // A write error kills the job only once dl_jobq has seen the turn report
   // and its kill has come back here. The job's next turn must not start
-  // writing in those few cycles, so we hold it until the kill lands.
-  wire tail_failed = failed_valid_reg && (failed_job_reg == tail_job);
-  wire failed_killed = kill_valid && (kill_job == failed_job_reg);
+  // writing in those few cycles, so we hold it until the kill lands. Another
+  // job's turn can fail in the meantime, so every job number has its own mark.
+  wire tail_failed = failed_reg[tail_job];
+  wire mark_failed = (state_reg == S_DONE) && error_reg && !kill_seen_reg && !kill_tail;
 
   wire wrs_ours = wrs_valid && (wrs_src == `DL_WR_TILE);
 
@@ -305,7 +305,8 @@ module dl_tile_drain (
     endcase
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : control_update
+    integer j;
     if (!rst_n) begin
       state_reg <= S_IDLE;
       wrc_valid_reg <= 1'b0;
@@ -317,8 +318,7 @@ module dl_tile_drain (
       error_reg <= 1'b0;
       bad_tiles_reg <= {TURN_TILES{1'b0}};
       kill_seen_reg <= 1'b0;
-      failed_valid_reg <= 1'b0;
-      failed_job_reg <= {`DL_JOB_W{1'b0}};
+      failed_reg <= {`DL_NJOBS{1'b0}};
     end else begin
       state_reg <= state_next;
       done_valid_reg <= (state_reg == S_DONE);
@@ -336,11 +336,12 @@ module dl_tile_drain (
         outstanding_reg <= outstanding_reg - 8'd1;
       end
 
-      if ((state_reg == S_DONE) && error_reg && !kill_seen_reg && !kill_tail) begin
-        failed_valid_reg <= 1'b1;
-        failed_job_reg   <= tail_job;
-      end else if (failed_killed) begin
-        failed_valid_reg <= 1'b0;
+      for (j = 0; j < `DL_NJOBS; j = j + 1) begin
+        if (mark_failed && (tail_job == j[`DL_JOB_W-1:0])) begin
+          failed_reg[j] <= 1'b1;
+        end else if (kill_valid && (kill_job == j[`DL_JOB_W-1:0])) begin
+          failed_reg[j] <= 1'b0;
+        end
       end
 
       if (state_reg == S_IDLE) begin

@@ -32,7 +32,6 @@ module dl_tile_iq (
     output wire [`DL_BEATS_W-1:0] irc_beats,
     output wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     output wire [`DL_JOB_W-1:0] irc_job,
-    output wire irc_killed,
     output wire [`DL_CELL_W-1:0] irc_cell,
     output wire [`DL_ADDR_W-1:0] irc_win_base,
     output wire [`DL_ADDR_W-1:0] irc_win_limit,
@@ -70,8 +69,7 @@ module dl_tile_iq (
   localparam SLOTS = 4;
   localparam SLOT_W = 2;
   localparam SLOT_BEATS = 384;
-  localparam IQ_DEPTH = SLOTS * SLOT_BEATS;
-  localparam IQ_ADDR_W = 11;
+  localparam SLOT_ADDR_W = 9;
   localparam H_BEATS = 32;
   localparam H_ENTRIES = 2;
   localparam H_DEPTH = `DL_NCELLS * H_ENTRIES * H_BEATS;
@@ -137,7 +135,6 @@ module dl_tile_iq (
   reg [`DL_BEATS_W-1:0] irc_beats_reg;
   reg [SLOT_W-1:0] irc_slot_reg;
   reg [`DL_JOB_W-1:0] irc_job_reg;
-  reg irc_killed_reg;
   reg [`DL_CELL_W-1:0] irc_cell_reg;
   reg [`DL_ADDR_W-1:0] irc_win_base_reg;
   reg [`DL_ADDR_W-1:0] irc_win_limit_reg;
@@ -198,18 +195,8 @@ module dl_tile_iq (
     end
   end
 
-  // A tile killed while it waited still sends its command, marked, so that
-  // dl_dma reports it home without reading
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      irc_killed_reg <= 1'b0;
-    end else if (alloc) begin
-      irc_killed_reg <= alloc_killed;
-    end else if (kill_valid && (kill_job == irc_job_reg)) begin
-      irc_killed_reg <= 1'b1;
-    end
-  end
-
+  // A tile killed while it waited still sends its command, and dl_dma loads
+  // it as killed from its own marks and reports it home without reading.
   always @(posedge clk) begin
     if (alloc) begin
       irc_addr_reg <= wait_iq_addr_reg[wait_head_reg];
@@ -228,8 +215,42 @@ module dl_tile_iq (
       slot_busy_reg[wr_slot] && !slot_killed_reg[wr_slot] &&
       (slot_job_reg[wr_slot] == rdd_job) && (rdd_beat < SLOT_BEATS) &&
       !(kill_valid && (kill_job == rdd_job));
-  wire [IQ_ADDR_W-1:0] wr_base = {1'b0, wr_slot, 8'b0} + {2'b0, wr_slot, 7'b0};
-  wire [IQ_ADDR_W-1:0] iq_wr_addr = wr_base + {2'b0, rdd_beat};
+
+  // IQ writes are registered per slot before they reach the store, so each
+  // address copy drives only its own slot's 24 macros. A beat is counted in
+  // its slot in the cycle it is written.
+  reg iq_wr_valid_reg;
+  reg [SLOT_W-1:0] iq_wr_slot_reg;
+  reg [`DL_DATA_W-1:0] iq_wr_data_reg;
+  reg [SLOTS-1:0] slot_wr_en_reg;
+  reg [SLOT_ADDR_W-1:0] slot_wr_addr_reg[0:SLOTS-1];
+
+  always @(posedge clk) begin : iq_write_enables
+    integer i;
+    if (!rst_n) begin
+      iq_wr_valid_reg <= 1'b0;
+      slot_wr_en_reg  <= {SLOTS{1'b0}};
+    end else begin
+      iq_wr_valid_reg <= iq_write;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_wr_en_reg[i] <= iq_write && (wr_slot == i[SLOT_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : iq_write_fields
+    integer i;
+    if (iq_write) begin
+      iq_wr_slot_reg <= wr_slot;
+      iq_wr_data_reg <= rdd_data;
+    end
+
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (iq_write && (wr_slot == i[SLOT_W-1:0])) begin
+        slot_wr_addr_reg[i] <= rdd_beat[SLOT_ADDR_W-1:0];
+      end
+    end
+  end
 
   // Streaming
   wire [SLOT_W-1:0] head = order_reg[order_head_reg];
@@ -241,15 +262,27 @@ module dl_tile_iq (
   reg stream_half_reg;
 
   reg [OUT_W:0] out_count_reg;
+  reg read_valid_reg;
+  reg read_first_reg;
+  reg read_last_reg;
+  reg [`DL_RE_W-1:0] read_re_reg;
+  reg read_tile_last_reg;
+  reg [`DL_JOB_W-1:0] read_job_reg;
+  reg [`DL_TAG_W-1:0] read_tag_reg;
+  reg [SLOT_W-1:0] read_slot_reg;
+
   reg pend_valid_reg;
+  reg pend_killed_reg;
   reg pend_first_reg;
   reg pend_last_reg;
   reg [`DL_RE_W-1:0] pend_re_reg;
   reg pend_tile_last_reg;
   reg [`DL_JOB_W-1:0] pend_job_reg;
   reg [`DL_TAG_W-1:0] pend_tag_reg;
+  reg [SLOT_W-1:0] pend_slot_reg;
 
-  wire out_room = ({1'b0, out_count_reg} + {{OUT_W{1'b0}}, pend_valid_reg}) < OUT_N;
+  wire out_room = ({1'b0, out_count_reg} + {{OUT_W{1'b0}}, read_valid_reg} +
+      {{OUT_W{1'b0}}, pend_valid_reg}) < OUT_N;
   wire stream_issue = head_present && !head_dead && head_loaded && out_room;
   wire beat_last = !slot_wide_reg[head] || stream_half_reg;
   wire re_last = (stream_re_reg == slot_last_re_reg[head]);
@@ -257,11 +290,8 @@ module dl_tile_iq (
   wire head_drop = head_present && head_dead;
   wire order_pop = tile_end || head_drop;
 
-  wire [IQ_ADDR_W-1:0] rd_base = {1'b0, head, 8'b0} + {2'b0, head, 7'b0};
-  wire [IQ_ADDR_W-1:0] rd_offset = slot_wide_reg[head] ? {2'b0, stream_re_reg, stream_half_reg} :
-      {3'b0, stream_re_reg};
-  wire [IQ_ADDR_W-1:0] iq_rd_addr = rd_base + rd_offset;
-  wire [`DL_DATA_W-1:0] iq_rd_data;
+  wire [SLOT_ADDR_W-1:0] rd_offset = slot_wide_reg[head] ? {stream_re_reg, stream_half_reg} :
+      {1'b0, stream_re_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -303,7 +333,7 @@ module dl_tile_iq (
             slot_killed_reg[i] <= 1'b1;
           end
 
-          if (iq_write && (wr_slot == i[SLOT_W-1:0])) begin
+          if (iq_wr_valid_reg && (iq_wr_slot_reg == i[SLOT_W-1:0])) begin
             slot_received_reg[i] <= slot_received_reg[i] + 1'b1;
           end
         end
@@ -333,37 +363,80 @@ module dl_tile_iq (
   end
 
   // Read pipeline
-  always @(posedge clk) begin
+  //
+  // The read address goes to the store through a registered copy per slot,
+  // formed in the cycle the beat is picked, so the word comes out two cycles
+  // after the pick.
+  reg [SLOTS-1:0] slot_rd_en_reg;
+  reg [SLOT_ADDR_W-1:0] slot_rd_addr_reg[0:SLOTS-1];
+
+  always @(posedge clk) begin : read_enables
+    integer i;
     if (!rst_n) begin
+      read_valid_reg <= 1'b0;
       pend_valid_reg <= 1'b0;
+      slot_rd_en_reg <= {SLOTS{1'b0}};
     end else begin
-      pend_valid_reg <= stream_issue;
+      read_valid_reg <= stream_issue;
+      pend_valid_reg <= read_valid_reg;
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        slot_rd_en_reg[i] <= stream_issue && (head == i[SLOT_W-1:0]);
+      end
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : read_fields
+    integer i;
     if (stream_issue) begin
-      pend_first_reg <= !stream_half_reg;
-      pend_last_reg <= beat_last;
-      pend_re_reg <= stream_re_reg;
-      pend_tile_last_reg <= re_last;
-      pend_job_reg <= slot_job_reg[head];
-      pend_tag_reg <= slot_tag_reg[head];
+      read_first_reg <= !stream_half_reg;
+      read_last_reg <= beat_last;
+      read_re_reg <= stream_re_reg;
+      read_tile_last_reg <= re_last;
+      read_job_reg <= slot_job_reg[head];
+      read_tag_reg <= slot_tag_reg[head];
+      read_slot_reg <= head;
+    end
+
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (stream_issue && (head == i[SLOT_W-1:0])) begin
+        slot_rd_addr_reg[i] <= rd_offset;
+      end
+    end
+
+    if (read_valid_reg) begin
+      pend_killed_reg <= kill_valid && (kill_job == read_job_reg);
+      pend_first_reg <= read_first_reg;
+      pend_last_reg <= read_last_reg;
+      pend_re_reg <= read_re_reg;
+      pend_tile_last_reg <= read_tile_last_reg;
+      pend_job_reg <= read_job_reg;
+      pend_tag_reg <= read_tag_reg;
+      pend_slot_reg <= read_slot_reg;
     end
   end
 
-  dl_ram_1r1w #(
-      .WIDTH(`DL_DATA_W),
-      .DEPTH(IQ_DEPTH)
-  ) u_iq_ram (
-      .clk(clk),
-      .wr_en(iq_write),
-      .wr_addr(iq_wr_addr),
-      .wr_data(rdd_data),
-      .rd_en(stream_issue),
-      .rd_addr(iq_rd_addr),
-      .rd_data(iq_rd_data)
-  );
+  // IQ store, one RAM per slot
+  wire [`DL_DATA_W-1:0] slot_rd_data[0:SLOTS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      dl_ram_1r1w #(
+          .WIDTH(`DL_DATA_W),
+          .DEPTH(SLOT_BEATS)
+      ) u_iq_ram (
+          .clk(clk),
+          .wr_en(slot_wr_en_reg[g]),
+          .wr_addr(slot_wr_addr_reg[g]),
+          .wr_data(iq_wr_data_reg),
+          .rd_en(slot_rd_en_reg[g]),
+          .rd_addr(slot_rd_addr_reg[g]),
+          .rd_data(slot_rd_data[g])
+      );
+    end
+  endgenerate
+
+  wire [`DL_DATA_W-1:0] iq_rd_data = slot_rd_data[pend_slot_reg];
 
   // Output queue
   reg [OUT_N-1:0] out_killed_reg;
@@ -407,7 +480,7 @@ module dl_tile_iq (
 
       for (i = 0; i < OUT_N; i = i + 1) begin
         if (out_push && (out_tail_reg == i[OUT_W-1:0])) begin
-          out_killed_reg[i] <= kill_valid && (kill_job == pend_job_reg);
+          out_killed_reg[i] <= pend_killed_reg || (kill_valid && (kill_job == pend_job_reg));
         end else if (kill_valid && (kill_job == out_job_reg[i])) begin
           out_killed_reg[i] <= 1'b1;
         end
@@ -472,7 +545,6 @@ module dl_tile_iq (
   assign irc_beats = irc_beats_reg;
   assign irc_dest_index = {{(`DL_DEST_INDEX_W - SLOT_W) {1'b0}}, irc_slot_reg};
   assign irc_job = irc_job_reg;
-  assign irc_killed = irc_killed_reg;
   assign irc_cell = irc_cell_reg;
   assign irc_win_base = irc_win_base_reg;
   assign irc_win_limit = irc_win_limit_reg;

@@ -17,17 +17,17 @@ module dl_tile_pack #(
 
     input wire req_valid,
     input wire req_sinr,
-    input wire [3:0] req_layer,
-    input wire [1:0] req_qm,
-    input wire [3:0] req_count,
+    input wire [`DL_LAYER_INDEX_W-1:0] req_layer,
+    input wire [`DL_QM_W-1:0] req_qm,
+    input wire [`DL_PACK_COUNT_W-1:0] req_count,
     input wire req_first,
     input wire req_last,
-    input wire [5:0] req_offset,
-    output wire [4:0] room,
+    input wire [`DL_ROW_OFFSET_W-1:0] req_offset,
+    output wire [`DL_PACK_ROOM_W-1:0] room,
     output wire busy,
 
-    input wire [8*N_LAYERS*64-1:0] stage_rd_data,
-    input wire [255:0] sinr_rd_data,
+    input wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data,
+    input wire [`DL_SINR_REC_W-1:0] sinr_rd_data,
 
     output wire wrd_valid,
     input wire wrd_ready,
@@ -41,15 +41,16 @@ module dl_tile_pack #(
   localparam OUT_W = 3;
 
 
-  // Request in flight to the RAMs
+  // Request in flight to the RAMs, which see it a cycle later through their
+  // registered address copies
   reg sel_valid_reg;
   reg sel_sinr_reg;
   reg [LAYER_W-1:0] sel_layer_reg;
-  reg [1:0] sel_qm_reg;
-  reg [3:0] sel_count_reg;
+  reg [`DL_QM_W-1:0] sel_qm_reg;
+  reg [`DL_PACK_COUNT_W-1:0] sel_count_reg;
   reg sel_first_reg;
   reg sel_last_reg;
-  reg [5:0] sel_offset_reg;
+  reg [`DL_ROW_OFFSET_W-1:0] sel_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -71,6 +72,36 @@ module dl_tile_pack #(
     end
   end
 
+  // Request whose words are at the RAM outputs
+  reg pick_valid_reg;
+  reg pick_sinr_reg;
+  reg [LAYER_W-1:0] pick_layer_reg;
+  reg [`DL_QM_W-1:0] pick_qm_reg;
+  reg [`DL_PACK_COUNT_W-1:0] pick_count_reg;
+  reg pick_first_reg;
+  reg pick_last_reg;
+  reg [`DL_ROW_OFFSET_W-1:0] pick_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else begin
+      pick_valid_reg <= sel_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_valid_reg) begin
+      pick_sinr_reg <= sel_sinr_reg;
+      pick_layer_reg <= sel_layer_reg;
+      pick_qm_reg <= sel_qm_reg;
+      pick_count_reg <= sel_count_reg;
+      pick_first_reg <= sel_first_reg;
+      pick_last_reg <= sel_last_reg;
+      pick_offset_reg <= sel_offset_reg;
+    end
+  end
+
   wire unused_layer_bits = &{1'b0, req_layer};
 
   // Layer select
@@ -79,7 +110,7 @@ module dl_tile_pack #(
   genvar j;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_chunk
-      assign chunks[g*64+:64] = stage_rd_data[g*LLR_W+sel_layer_reg*64+:64];
+      assign chunks[g*64+:64] = stage_rd_data[g*LLR_W+pick_layer_reg*64+:64];
     end
   endgenerate
 
@@ -115,42 +146,42 @@ module dl_tile_pack #(
   reg [511:0] packed_llr;
   reg [  6:0] llr_bytes;
   always @(*) begin
-    case (sel_qm_reg)
+    case (pick_qm_reg)
       `DL_QM_QPSK: begin
         packed_llr = packed_qpsk;
-        llr_bytes  = {2'b0, sel_count_reg, 1'b0};
+        llr_bytes  = {2'b0, pick_count_reg, 1'b0};
       end
       `DL_QM_16QAM: begin
         packed_llr = packed_16qam;
-        llr_bytes  = {1'b0, sel_count_reg, 2'b0};
+        llr_bytes  = {1'b0, pick_count_reg, 2'b0};
       end
       `DL_QM_64QAM: begin
         packed_llr = packed_64qam;
-        llr_bytes  = {1'b0, sel_count_reg, 2'b0} + {2'b0, sel_count_reg, 1'b0};
+        llr_bytes  = {1'b0, pick_count_reg, 2'b0} + {2'b0, pick_count_reg, 1'b0};
       end
       default: begin
         packed_llr = packed_256qam;
-        llr_bytes  = {sel_count_reg, 3'b0};
+        llr_bytes  = {pick_count_reg, 3'b0};
       end
     endcase
   end
 
-  wire [ 6:0] sel_bytes = sel_sinr_reg ? 7'd32 : llr_bytes;
+  wire [ 6:0] pick_bytes = pick_sinr_reg ? 7'd32 : llr_bytes;
 
-  reg  [63:0] sel_mask;
+  reg  [63:0] pick_mask;
   always @(*) begin : byte_mask
     integer i;
     for (i = 0; i < 64; i = i + 1) begin
-      sel_mask[i] = (i < sel_bytes);
+      pick_mask[i] = (i < pick_bytes);
     end
   end
 
-  wire [511:0] sel_source = sel_sinr_reg ? {256'b0, sinr_rd_data} : packed_llr;
-  reg  [511:0] sel_data;
+  wire [511:0] pick_source = pick_sinr_reg ? {256'b0, sinr_rd_data} : packed_llr;
+  reg  [511:0] pick_data;
   always @(*) begin : byte_select
     integer i;
     for (i = 0; i < 64; i = i + 1) begin
-      sel_data[i*8+:8] = sel_mask[i] ? sel_source[i*8+:8] : 8'd0;
+      pick_data[i*8+:8] = pick_mask[i] ? pick_source[i*8+:8] : 8'd0;
     end
   end
 
@@ -167,18 +198,18 @@ module dl_tile_pack #(
     if (!rst_n) begin
       mrg_valid_reg <= 1'b0;
     end else begin
-      mrg_valid_reg <= sel_valid_reg;
+      mrg_valid_reg <= pick_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (sel_valid_reg) begin
-      mrg_data_reg   <= sel_data;
-      mrg_mask_reg   <= sel_mask;
-      mrg_bytes_reg  <= sel_bytes;
-      mrg_first_reg  <= sel_first_reg;
-      mrg_last_reg   <= sel_last_reg;
-      mrg_offset_reg <= sel_offset_reg;
+    if (pick_valid_reg) begin
+      mrg_data_reg   <= pick_data;
+      mrg_mask_reg   <= pick_mask;
+      mrg_bytes_reg  <= pick_bytes;
+      mrg_first_reg  <= pick_first_reg;
+      mrg_last_reg   <= pick_last_reg;
+      mrg_offset_reg <= pick_offset_reg;
     end
   end
 
@@ -261,7 +292,7 @@ module dl_tile_pack #(
   end
 
   assign room = 5'd8 - {1'b0, out_count_reg} - {1'b0, reserved_reg};
-  assign busy = sel_valid_reg || mrg_valid_reg || (out_count_reg != 0);
+  assign busy = sel_valid_reg || pick_valid_reg || mrg_valid_reg || (out_count_reg != 0);
 
   assign wrd_valid = (out_count_reg != 0);
   assign wrd_data = out_data_reg[out_head_reg];

@@ -54,7 +54,7 @@ module dl_tile_turns #(
     output wire sinr_ready,
     input wire [`DL_JOB_W-1:0] sinr_job,
     input wire [`DL_PRB_W-1:0] sinr_block,
-    input wire [255:0] sinr_data,
+    input wire [`DL_SINR_REC_W-1:0] sinr_data,
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
@@ -63,7 +63,7 @@ module dl_tile_turns #(
     output wire tail_valid,
     output wire tail_complete,
     output wire tail_killed,
-    output wire [2:0] tail_index,
+    output wire [`DL_TURN_INDEX_W-1:0] tail_index,
     output wire [`DL_JOB_W-1:0] tail_job,
     output wire [`DL_CELL_W-1:0] tail_cell,
     output wire [`DL_TURN_TILES_W-1:0] tail_ntiles,
@@ -79,28 +79,41 @@ module dl_tile_turns #(
     output wire [`DL_ADDR_W-1:0] tail_sinr_addr,
     output wire [`DL_ADDR_W-1:0] tail_win_base,
     output wire [`DL_ADDR_W-1:0] tail_win_limit,
-    output wire [8:0] tail_base_group,
-    output wire [3:0] tail_row_groups,
+    output wire [`DL_STAGE_GROUP_W-1:0] tail_base_group,
+    output wire [`DL_ROW_GROUPS_W-1:0] tail_row_groups,
     input wire release_symbol,
     input wire release_tail,
 
     // Staging read port
     input wire stage_rd_en,
-    input wire [8:0] stage_rd_group,
-    output wire [8*N_LAYERS*64-1:0] stage_rd_data,
+    input wire [`DL_STAGE_GROUP_W-1:0] stage_rd_group,
+    output wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data,
     input wire sinr_rd_en,
-    input wire [5:0] sinr_rd_addr,
-    output wire [255:0] sinr_rd_data
+    input wire [`DL_SINR_ADDR_W-1:0] sinr_rd_addr,
+    output wire [`DL_SINR_REC_W-1:0] sinr_rd_data
 );
 
   localparam TURNS = 8;
-  localparam TURN_W = 3;
-  localparam BANKS = 8;
+  localparam TURN_W = `DL_TURN_INDEX_W;
+  localparam TILE_W = 3;
+  localparam BANKS = `DL_STAGE_BANKS;
+  localparam BANK_W = 3;
   localparam LLR_W = N_LAYERS * 64;
-  // Two turns of eight 14-symbol tiles, in groups of eight REs
-  localparam STAGE_GROUPS = 2 * 14 * 12;
-  localparam GROUP_W = 9;
-
+  localparam STAGE_GROUPS = `DL_STAGE_GROUPS;
+  localparam GROUP_W = `DL_STAGE_GROUP_W;
+  localparam ROW_GROUPS_W = `DL_ROW_GROUPS_W;
+  localparam GROUPS_W = `DL_TURN_GROUPS_W;
+  localparam RES_W = `DL_TURN_RES_COUNT_W;
+  localparam ROW_RES_W = 7;
+  localparam POSITION_W = 7;
+  localparam SYMBOL_W = `DL_SYMBOLS_W;
+  localparam SUBCARRIER_W = 4;
+  localparam BLOCK_OFFSET_W = 3;
+  localparam SINR_W = `DL_SINR_REC_W;
+  localparam SINR_DEPTH = TURNS * 8;
+  // r * 171 >> 11 equals r / 12 for every RE index r below 168
+  localparam [15:0] DIV12_FACTOR = 16'd171;
+  localparam DIV12_SHIFT = 11;
 
   // Turn table
   reg [TURNS-1:0] valid_reg;
@@ -121,26 +134,27 @@ module dl_tile_turns #(
   reg [`DL_ADDR_W-1:0] win_base_reg[0:TURNS-1];
   reg [`DL_ADDR_W-1:0] win_limit_reg[0:TURNS-1];
   reg [GROUP_W-1:0] base_group_reg[0:TURNS-1];
-  reg [3:0] row_groups_reg[0:TURNS-1];
-  reg [7:0] groups_reg[0:TURNS-1];
+  reg [ROW_GROUPS_W-1:0] row_groups_reg[0:TURNS-1];
+  reg [GROUPS_W-1:0] groups_reg[0:TURNS-1];
   reg [`DL_TURN_TILES_W-1:0] admitted_reg[0:TURNS-1];
-  reg [10:0] res_expected_reg[0:TURNS-1];
-  reg [10:0] res_count_reg[0:TURNS-1];
-  reg [3:0] sinr_count_reg[0:TURNS-1];
+  reg [RES_W-1:0] res_expected_reg[0:TURNS-1];
+  reg [RES_W-1:0] res_count_reg[0:TURNS-1];
+  reg [`DL_TURN_TILES_W-1:0] sinr_count_reg[0:TURNS-1];
 
   reg [TURN_W-1:0] head_reg;
   reg [TURN_W-1:0] tail_reg;
   reg [TURN_W:0] count_reg;
   reg [GROUP_W-1:0] head_group_reg;
   reg [GROUP_W-1:0] used_groups_reg;
-  reg [7:0] tail_released_reg;
+  reg [GROUPS_W-1:0] tail_released_reg;
 
   // Reservation size
-  wire [6:0] turn_row_res = {turn_ntiles, 3'b0} + {1'b0, turn_ntiles, 2'b0};
-  wire [3:0] turn_row_groups = turn_row_res[6:3] + {3'b0, (turn_row_res[2:0] != 3'd0)};
-  wire [7:0] turn_groups = turn_symbols * turn_row_groups;
+  wire [ROW_RES_W-1:0] turn_row_res = {turn_ntiles, 3'b0} + {1'b0, turn_ntiles, 2'b0};
+  wire [ROW_GROUPS_W-1:0] turn_row_groups = turn_row_res[ROW_RES_W-1:BANK_W] +
+      {{(ROW_GROUPS_W - 1) {1'b0}}, (turn_row_res[BANK_W-1:0] != {BANK_W{1'b0}})};
+  wire [GROUPS_W-1:0] turn_groups = turn_symbols * turn_row_groups;
   wire [GROUP_W-1:0] free_groups = STAGE_GROUPS[GROUP_W-1:0] - used_groups_reg;
-  wire [10:0] turn_res = turn_row_res * turn_symbols;
+  wire [RES_W-1:0] turn_res = turn_row_res * turn_symbols;
 
   assign turn_ready = (count_reg != TURNS) && ({1'b0, turn_groups} <= free_groups);
   wire turn_accept = turn_valid && turn_ready;
@@ -166,18 +180,18 @@ module dl_tile_turns #(
   end
 
   assign adm_match = match_found;
-  assign adm_tag = {match_index, admitted_reg[match_index][2:0]};
+  assign adm_tag = {match_index, admitted_reg[match_index][TILE_W-1:0]};
   assign adm_win_base = win_base_reg[match_index];
   assign adm_win_limit = win_limit_reg[match_index];
 
   // LLR fill, stage 1
   reg fill1_valid_reg;
   reg [TURN_W-1:0] fill1_turn_reg;
-  reg [2:0] fill1_tile_reg;
+  reg [TILE_W-1:0] fill1_tile_reg;
   reg [`DL_RE_W-1:0] fill1_re_reg;
   reg [LLR_W-1:0] fill1_data_reg;
 
-  wire [TURN_W-1:0] llr_turn = llr_tag[`DL_TAG_W-1:3];
+  wire [TURN_W-1:0] llr_turn = llr_tag[`DL_TAG_W-1:TILE_W];
   wire llr_take = llr_valid && valid_reg[llr_turn] && !killed_reg[llr_turn] &&
       (job_reg[llr_turn] == llr_job) && !(kill_valid && (kill_job == llr_job));
 
@@ -194,67 +208,115 @@ module dl_tile_turns #(
   always @(posedge clk) begin
     if (llr_take) begin
       fill1_turn_reg <= llr_turn;
-      fill1_tile_reg <= llr_tag[2:0];
+      fill1_tile_reg <= llr_tag[TILE_W-1:0];
       fill1_re_reg   <= llr_re;
       fill1_data_reg <= llr_data;
     end
   end
 
-  // Symbol and subcarrier of the RE. r*171 >> 11 equals r/12 for every
-  // r below 168.
-  wire [15:0] re_times_171 = {8'b0, fill1_re_reg} * 16'd171;
-  wire [3:0] fill1_symbol = re_times_171[14:11];
-  wire [3:0] fill1_symbol_res_low = {fill1_symbol[0], 3'b0} + {fill1_symbol[1:0], 2'b0};
-  wire [3:0] fill1_subcarrier = fill1_re_reg[3:0] - fill1_symbol_res_low;
-  wire unused_product = &{1'b0, re_times_171[15], re_times_171[10:0]};
-  wire [6:0] fill1_position = {fill1_tile_reg, 3'b0} + {1'b0, fill1_tile_reg, 2'b0} +
+  // Symbol, subcarrier and staging group of the RE
+  wire [15:0] re_times_171 = {8'b0, fill1_re_reg} * DIV12_FACTOR;
+  wire [SYMBOL_W-1:0] fill1_symbol = re_times_171[DIV12_SHIFT+:SYMBOL_W];
+  wire [SUBCARRIER_W-1:0] fill1_symbol_res_low = {fill1_symbol[0], 3'b0} +
+      {fill1_symbol[1:0], 2'b0};
+  wire [SUBCARRIER_W-1:0] fill1_subcarrier = fill1_re_reg[SUBCARRIER_W-1:0] - fill1_symbol_res_low;
+  wire unused_product = &{1'b0, re_times_171[15], re_times_171[DIV12_SHIFT-1:0]};
+  wire [POSITION_W-1:0] fill1_position = {fill1_tile_reg, 3'b0} + {1'b0, fill1_tile_reg, 2'b0} +
       {3'b0, fill1_subcarrier};
 
+  wire [GROUPS_W-1:0] fill1_row_offset = fill1_symbol * row_groups_reg[fill1_turn_reg];
+  wire [GROUP_W:0] fill1_group_sum = {1'b0, base_group_reg[fill1_turn_reg]} +
+      {2'b0, fill1_row_offset} + {6'b0, fill1_position[POSITION_W-1:BANK_W]};
+  wire [GROUP_W-1:0] fill1_group = (fill1_group_sum >= STAGE_GROUPS) ?
+      fill1_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : fill1_group_sum[GROUP_W-1:0];
+  wire fill1_write = fill1_valid_reg && valid_reg[fill1_turn_reg] && !killed_reg[fill1_turn_reg] &&
+      !(kill_valid && (kill_job == job_reg[fill1_turn_reg]));
+
   // LLR fill, stage 2
-  reg fill2_valid_reg;
+  //
+  // The staging address fans out to 48 macros per bank, so every bank gets
+  // its own registered copy of the group and the enable, formed a cycle
+  // ahead. A copy loads only with its own bank, so synthesis cannot merge
+  // the copies back into one net.
+  reg fill2_write_reg;
   reg [TURN_W-1:0] fill2_turn_reg;
-  reg [3:0] fill2_symbol_reg;
-  reg [6:0] fill2_position_reg;
   reg [LLR_W-1:0] fill2_data_reg;
+  reg [BANKS-1:0] bank_wr_en_reg;
+  reg [GROUP_W-1:0] bank_wr_group_reg[0:BANKS-1];
+
+  always @(posedge clk) begin : fill2_enables
+    integer j;
+    if (!rst_n) begin
+      fill2_write_reg <= 1'b0;
+      bank_wr_en_reg  <= {BANKS{1'b0}};
+    end else begin
+      fill2_write_reg <= fill1_write;
+      for (j = 0; j < BANKS; j = j + 1) begin
+        bank_wr_en_reg[j] <= fill1_write && (fill1_position[BANK_W-1:0] == j[BANK_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin : fill2_fields
+    integer j;
+    if (fill1_write) begin
+      fill2_turn_reg <= fill1_turn_reg;
+      fill2_data_reg <= fill1_data_reg;
+    end
+
+    for (j = 0; j < BANKS; j = j + 1) begin
+      if (fill1_write && (fill1_position[BANK_W-1:0] == j[BANK_W-1:0])) begin
+        bank_wr_group_reg[j] <= fill1_group;
+      end
+    end
+  end
+
+  // Staging reads, registered per bank for the same reason, so the drain's
+  // request reaches the RAMs a cycle after it is made. These copies all load
+  // together, and keep stops synthesis from merging them.
+  reg stage_rd_en_reg;
+  reg sinr_rd_en_reg;
+  reg [`DL_SINR_ADDR_W-1:0] sinr_rd_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill2_valid_reg <= 1'b0;
+      stage_rd_en_reg <= 1'b0;
+      sinr_rd_en_reg  <= 1'b0;
     end else begin
-      fill2_valid_reg <= fill1_valid_reg;
+      stage_rd_en_reg <= stage_rd_en;
+      sinr_rd_en_reg  <= sinr_rd_en;
     end
   end
 
   always @(posedge clk) begin
-    if (fill1_valid_reg) begin
-      fill2_turn_reg <= fill1_turn_reg;
-      fill2_symbol_reg <= fill1_symbol;
-      fill2_position_reg <= fill1_position;
-      fill2_data_reg <= fill1_data_reg;
+    if (sinr_rd_en) begin
+      sinr_rd_addr_reg <= sinr_rd_addr;
     end
   end
-
-  wire [7:0] fill2_row_offset = fill2_symbol_reg * row_groups_reg[fill2_turn_reg];
-  wire [GROUP_W:0] fill2_group_sum = {1'b0, base_group_reg[fill2_turn_reg]} +
-      {2'b0, fill2_row_offset} + {6'b0, fill2_position_reg[6:3]};
-  wire [GROUP_W-1:0] fill2_group = (fill2_group_sum >= STAGE_GROUPS) ?
-      fill2_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : fill2_group_sum[GROUP_W-1:0];
-  wire fill2_write = fill2_valid_reg && valid_reg[fill2_turn_reg] && !killed_reg[fill2_turn_reg];
 
   // Staging banks
   genvar b;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      reg [GROUP_W-1:0] rd_group_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (stage_rd_en) begin
+          rd_group_reg <= stage_rd_group;
+        end
+      end
+
       dl_ram_1r1w #(
           .WIDTH(LLR_W),
           .DEPTH(STAGE_GROUPS)
       ) u_stage_ram (
           .clk(clk),
-          .wr_en(fill2_write && (fill2_position_reg[2:0] == b)),
-          .wr_addr(fill2_group),
+          .wr_en(bank_wr_en_reg[b]),
+          .wr_addr(bank_wr_group_reg[b]),
           .wr_data(fill2_data_reg),
-          .rd_en(stage_rd_en),
-          .rd_addr(stage_rd_group),
+          .rd_en(stage_rd_en_reg),
+          .rd_addr(rd_group_reg),
           .rd_data(stage_rd_data[b*LLR_W+:LLR_W])
       );
     end
@@ -263,21 +325,21 @@ module dl_tile_turns #(
   // SINR fill
   reg sinr_found;
   reg [TURN_W-1:0] sinr_index;
-  reg [2:0] sinr_offset;
-  reg [8:0] sinr_diff;
+  reg [BLOCK_OFFSET_W-1:0] sinr_offset;
+  reg [`DL_PRB_W-1:0] sinr_diff;
   always @(*) begin : sinr_lookup
     integer i;
     sinr_found  = 1'b0;
     sinr_index  = {TURN_W{1'b0}};
-    sinr_offset = 3'd0;
-    sinr_diff   = 9'd0;
+    sinr_offset = {BLOCK_OFFSET_W{1'b0}};
+    sinr_diff   = {`DL_PRB_W{1'b0}};
     for (i = TURNS - 1; i >= 0; i = i - 1) begin
       sinr_diff = sinr_block - block0_reg[i];
       if (valid_reg[i] && !killed_reg[i] && (job_reg[i] == sinr_job) &&
-          (sinr_block >= block0_reg[i]) && (sinr_diff < {5'b0, nblocks_reg[i]})) begin
+          (sinr_block >= block0_reg[i]) && (sinr_diff < {{(`DL_PRB_W - `DL_TURN_TILES_W) {1'b0}}, nblocks_reg[i]})) begin
         sinr_found  = 1'b1;
         sinr_index  = i[TURN_W-1:0];
-        sinr_offset = sinr_diff[2:0];
+        sinr_offset = sinr_diff[BLOCK_OFFSET_W-1:0];
       end
     end
   end
@@ -288,8 +350,8 @@ module dl_tile_turns #(
 
   reg sinr_wr_valid_reg;
   reg [TURN_W-1:0] sinr_wr_turn_reg;
-  reg [2:0] sinr_wr_offset_reg;
-  reg [255:0] sinr_wr_data_reg;
+  reg [BLOCK_OFFSET_W-1:0] sinr_wr_offset_reg;
+  reg [SINR_W-1:0] sinr_wr_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -310,15 +372,15 @@ module dl_tile_turns #(
   wire sinr_write = sinr_wr_valid_reg && valid_reg[sinr_wr_turn_reg] && !killed_reg[sinr_wr_turn_reg];
 
   dl_ram_1r1w #(
-      .WIDTH(256),
-      .DEPTH(TURNS * 8)
+      .WIDTH(SINR_W),
+      .DEPTH(SINR_DEPTH)
   ) u_sinr_ram (
       .clk(clk),
       .wr_en(sinr_write),
       .wr_addr({sinr_wr_turn_reg, sinr_wr_offset_reg}),
       .wr_data(sinr_wr_data_reg),
-      .rd_en(sinr_rd_en),
-      .rd_addr(sinr_rd_addr),
+      .rd_en(sinr_rd_en_reg),
+      .rd_addr(sinr_rd_addr_reg),
       .rd_data(sinr_rd_data)
   );
 
@@ -333,15 +395,15 @@ module dl_tile_turns #(
       count_reg <= {(TURN_W + 1) {1'b0}};
       head_group_reg <= {GROUP_W{1'b0}};
       used_groups_reg <= {GROUP_W{1'b0}};
-      tail_released_reg <= 8'd0;
+      tail_released_reg <= {GROUPS_W{1'b0}};
     end else begin
       for (i = 0; i < TURNS; i = i + 1) begin
         if (turn_accept && (head_reg == i[TURN_W-1:0])) begin
           valid_reg[i] <= 1'b1;
           killed_reg[i] <= kill_valid && (kill_job == turn_job);
-          admitted_reg[i] <= 4'd0;
-          res_count_reg[i] <= 11'd0;
-          sinr_count_reg[i] <= 4'd0;
+          admitted_reg[i] <= {`DL_TURN_TILES_W{1'b0}};
+          res_count_reg[i] <= {RES_W{1'b0}};
+          sinr_count_reg[i] <= {`DL_TURN_TILES_W{1'b0}};
         end else if (valid_reg[i]) begin
           if (release_tail && (tail_reg == i[TURN_W-1:0])) begin
             valid_reg[i] <= 1'b0;
@@ -352,15 +414,15 @@ module dl_tile_turns #(
           end
 
           if (adm_fire && match_found && (match_index == i[TURN_W-1:0])) begin
-            admitted_reg[i] <= admitted_reg[i] + 4'd1;
+            admitted_reg[i] <= admitted_reg[i] + 1'b1;
           end
 
-          if (fill2_write && (fill2_turn_reg == i[TURN_W-1:0])) begin
-            res_count_reg[i] <= res_count_reg[i] + 11'd1;
+          if (fill2_write_reg && (fill2_turn_reg == i[TURN_W-1:0])) begin
+            res_count_reg[i] <= res_count_reg[i] + 1'b1;
           end
 
           if (sinr_write && (sinr_wr_turn_reg == i[TURN_W-1:0])) begin
-            sinr_count_reg[i] <= sinr_count_reg[i] + 4'd1;
+            sinr_count_reg[i] <= sinr_count_reg[i] + 1'b1;
           end
         end
       end
@@ -383,12 +445,14 @@ module dl_tile_turns #(
       // The drain frees the oldest turn's staging one symbol at a time, and
       // the rest with the turn
       if (release_tail) begin
-        tail_released_reg <= 8'd0;
+        tail_released_reg <= {GROUPS_W{1'b0}};
       end else if (release_symbol) begin
-        tail_released_reg <= tail_released_reg + {4'd0, row_groups_reg[tail_reg]};
+        tail_released_reg <= tail_released_reg +
+            {{(GROUPS_W - ROW_GROUPS_W) {1'b0}}, row_groups_reg[tail_reg]};
       end
       used_groups_reg <= used_groups_reg + (turn_accept ? {1'b0, turn_groups} : {GROUP_W{1'b0}}) -
-          (release_symbol ? {5'b0, row_groups_reg[tail_reg]} : {GROUP_W{1'b0}}) -
+          (release_symbol ? {{(GROUP_W - ROW_GROUPS_W) {1'b0}}, row_groups_reg[tail_reg]} :
+          {GROUP_W{1'b0}}) -
           (release_tail ? {1'b0, groups_reg[tail_reg] - tail_released_reg} : {GROUP_W{1'b0}});
     end
   end

@@ -221,7 +221,6 @@ module dl_top #(
   wire [`DL_BEATS_W-1:0] irc_beats;
   wire [`DL_DEST_INDEX_W-1:0] irc_dest_index;
   wire [`DL_JOB_W-1:0] irc_job;
-  wire irc_killed;
   wire [`DL_CELL_W-1:0] irc_cell;
   wire [`DL_ADDR_W-1:0] irc_win_base;
   wire [`DL_ADDR_W-1:0] irc_win_limit;
@@ -623,7 +622,6 @@ module dl_top #(
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
-      .irc_killed(irc_killed),
       .irc_cell(irc_cell),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),
@@ -752,7 +750,6 @@ module dl_top #(
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
-      .irc_killed(irc_killed),
       .irc_cell(irc_cell),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),

@@ -99,6 +99,7 @@ module dl_dma_rd_formal (
       .rds_err_window(rds_err_window),
       .kill_valid(kill_valid),
       .kill_job(kill_job),
+      .job_killed(),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),

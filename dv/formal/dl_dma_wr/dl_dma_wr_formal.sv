@@ -23,6 +23,10 @@ module dl_dma_wr_formal (
     input logic [1:0] m_axi_bresp,
     input logic m_axi_bvalid,
 
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job,
+    input logic [`DL_NJOBS-1:0] job_killed,
+
     input logic [15:0] window_low,
     input logic [15:0] window_high
 );
@@ -79,6 +83,9 @@ module dl_dma_wr_formal (
       .wrs_err_first(wrs_err_first),
       .wrs_err_end(wrs_err_end),
       .wrs_tag(wrs_tag),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
+      .job_killed(job_killed),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

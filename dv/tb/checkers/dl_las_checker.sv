@@ -481,7 +481,7 @@ bind dl_las_engine dl_las_engine_checker #(
     .update_state_reg(update_state_reg),
     .pipe_valid_reg(pipe_valid_reg),
     .state_wr_data(state_wr_data),
-    .state_wr_en(state_wr_en),
+    .state_wr_en(state_a_wr_en_reg),
     .state_a_data(state_a_data),
     .lane_in_ctx(lane_in_ctx)
 );

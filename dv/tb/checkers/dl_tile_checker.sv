@@ -20,8 +20,9 @@ module dl_tile_checker (
     input logic [`DL_TURN_TILES_W-1:0] tail_ntiles,
     input logic [`DL_SYMBOLS_W-1:0] tail_symbols,
     input logic [`DL_LAYERS_W-1:0] tail_layers,
-    input logic drain_failed_hold,
-    input logic [8:0] staging_used,
+    input logic turn_done_error,
+    input logic [`DL_NJOBS-1:0] drain_failed_hold,
+    input logic [`DL_STAGE_GROUP_W-1:0] staging_used,
     input logic irc_valid,
     input logic irc_ready,
     input logic [`DL_ADDR_W-1:0] irc_addr,
@@ -232,16 +233,37 @@ module dl_tile_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     wrs_valid && wrs_src == `DL_WR_TILE && wrs_error |-> wrs_err_first < wrs_err_end);
 
-  // A job whose turn failed a write is held only until its kill lands
-  int failed_hold_cycles;
+  // A job whose turn failed a write is held only until its kill lands, each
+  // job on its own
+  int failed_hold_cycles[`DL_NJOBS];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !drain_failed_hold) failed_hold_cycles <= 0;
-    else failed_hold_cycles <= failed_hold_cycles + 1;
+  for (genvar j = 0; j < `DL_NJOBS; j++) begin : g_failed_job
+    always_ff @(posedge clk) begin
+      if (!rst_n || !drain_failed_hold[j]) failed_hold_cycles[j] <= 0;
+      else failed_hold_cycles[j] <= failed_hold_cycles[j] + 1;
+    end
+
+    a_failed_hold_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) failed_hold_cycles[j] < 64);
   end
 
-  a_failed_hold_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) failed_hold_cycles < 64);
+  // After a failed turn report and before the job's kill lands, no write
+  // command of the job is offered, whatever other jobs fail meanwhile
+  logic [`DL_NJOBS-1:0] write_failed_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_failed_open <= '0;
+    end else begin
+      if (turn_done_valid && turn_done_error && !job_killed[turn_done_job] &&
+          !(kill_landed && kill_landed_job == turn_done_job))
+        write_failed_open[turn_done_job] <= 1'b1;
+      if (kill_landed) write_failed_open[kill_landed_job] <= 1'b0;
+    end
+  end
+
+  a_failed_no_wrc :
+  assert property (@(posedge clk) disable iff (!rst_n) wrc_valid |-> !write_failed_open[wrc_job]);
 
   // REs done count exactly the tiles whose every row burst came back OKAY
   a_turn_done_res :
@@ -269,7 +291,8 @@ bind dl_tile dl_tile_checker u_dl_tile_checker (
     .tail_ntiles(tail_ntiles),
     .tail_symbols(tail_symbols),
     .tail_layers(tail_layers),
-    .drain_failed_hold(u_drain.failed_valid_reg),
+    .turn_done_error(turn_done_error),
+    .drain_failed_hold(u_drain.failed_reg),
     .staging_used(u_turns.used_groups_reg),
     .irc_valid(irc_valid),
     .irc_ready(irc_ready),
