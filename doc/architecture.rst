@@ -152,12 +152,18 @@ taken for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
 committed and dl_mf has let it go.
 
-dl_dma is the exception. dl_jobq and dl_tile may keep offering a read command
-of a job after its kill has landed, so dl_dma keeps a killed bit per job number
-and loads such a command as killed. It issues no burst for it and still reports
-it, so the job's reads are counted home. The bit clears when the job number's
-next descriptor fetch is loaded, because by then every read of the old job has
-reported.
+dl_dma is the exception. dl_jobq and dl_tile may keep offering a command of a
+job after its kill has landed. An IQ tile killed while it waits for a slot
+still sends its read, and a row command of the drain can be waiting for the
+write engine when the kill comes. dl_dma therefore keeps a killed bit per job
+number, and both engines load such a command as killed. They issue no burst
+for it and still report it, so the job's reads and writes are counted home.
+The write engine also drops the remaining bursts of a command whose job is
+killed after it was loaded, and takes their beats from dl_tile without
+issuing them. Completion records are never dropped this way. The bit clears
+when the job number's next descriptor fetch is loaded, because by then every
+read and every dl_tile write of the old job has reported. The bound checker of
+dl_dma asserts that rule.
 
 Every unit that takes the kill broadcast registers it where it enters and
 acts on it one cycle later. Work of the job that moves on in the cycle of the
@@ -265,7 +271,17 @@ Memory and RAMs
 ---------------
 
 Every RAM sits behind a ``dl_ram_sp`` (one port) or ``dl_ram_1r1w`` wrapper
-with whole-word writes, because the ASAP7 macros have no byte masks. The LLR
+with whole-word writes, because the ASAP7 macros have no byte masks.
+
+The large stores are built from many small macros, and an address or enable
+net that reached all of them was the slowest path of dl_tile (an address of the
+eight staging banks reaches 384 macros). Each bank of staging, each IQ slot
+and each context RAM of an engine therefore gets its own registered copy of
+its address and enables, formed one cycle ahead, so one flop drives at most
+48 macros. This adds one cycle to a staging read, which dl_tile_pack absorbs
+in one more request stage, and one cycle each to the IQ write and the IQ read.
+None of these cycles is visible at the ports beyond the latency of the tile
+path. The IQ store is one RAM per input slot for the same reason. The LLR
 staging keeps each RE's LLRs as one word of 8 bytes per layer, so it is
 written without masks and reserved by REs rather than bytes. Two of the
 largest turns (2 x 1,344 REs) fit, so one turn fills while the other drains.
@@ -295,9 +311,12 @@ reports the REs of the other tiles. For example, a 256QAM row of eight tiles
 that starts 512 bytes below a 4 KiB boundary leaves as two bursts. When only
 the second burst fails, tiles 5 to 7 are lost and tiles 0 to 4 still count.
 A row is at most 13 beats and leaves as at most two bursts, so the span never
-covers a burst that succeeded. After a failed status the drain holds the job's
-next turn until the kill from dl_jobq lands, so no row of the job is written
-after its write error has been seen.
+covers a burst that succeeded. After a failed status the drain marks the job
+and holds its next turn until the kill from dl_jobq lands, so no row of the
+job is written after its write error has been seen. The mark is kept per job
+number, because a turn of another job can drain and fail in the cycles before
+the first kill lands. With a single marker, the second failure replaced the
+first, and the first job's next turn was written.
 
 Sizes
 -----

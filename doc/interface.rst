@@ -1287,12 +1287,23 @@ Errors, aborts and deadlines
        killed and completes with status 6.
 
 A kill drops every tile and RE of the job in every unit. The job's outstanding
-reads are drained and their data discarded, writes already issued finish, and
-staged LLRs not yet issued are dropped. The completion is issued only after
-every read and write of the job has its response, so no access of the job
-follows its completion. A job that meets a second error after it was killed
+reads are drained and their data discarded. A write burst whose AW has been
+issued finishes with all of its beats, and every other LLR and SINR write of
+the job is dropped. This includes a row whose write was already waiting for a
+free write ID or command entry when the kill took effect. The completion is
+issued only after every read and write of the job has its response, so no
+access of the job follows its completion. A job that meets a second error after it was killed
 keeps the status of the first. Errors of one job never change the data or the
 status of any other job.
+
+A write error stops the job's writes at the turn that failed. Rows of that turn
+already being written may still complete, but no further row of it starts, and
+no LLR or SINR byte of a later turn of the job is written. Every job is held on
+its own. When the writes of two jobs fail within a few cycles of each other,
+for example turn 3 of a job of cell 0 and then turn 5 of a job of cell 1 before
+the first job's kill has taken effect, neither job writes a byte of a later
+turn, both complete once with status 3, and the LLRs of every other job stay
+exact.
 
 Abort
 -----

@@ -77,7 +77,7 @@ module dl_tile #(
     // H store read port
     input wire chan_h_rd,
     input wire [`DL_HENTRY_W-1:0] chan_h_entry,
-    input wire [5:0] chan_h_beat,
+    input wire [`DL_H_BEAT_W-1:0] chan_h_beat,
     input wire [`DL_NCELLS-1:0] h_use_entry,
     output wire [`DL_DATA_W-1:0] chan_h_data,
 
@@ -97,7 +97,7 @@ module dl_tile #(
     output wire sinr_ready,
     input wire [`DL_JOB_W-1:0] sinr_job,
     input wire [`DL_PRB_W-1:0] sinr_block,
-    input wire [255:0] sinr_data,
+    input wire [`DL_SINR_REC_W-1:0] sinr_data,
 
     // LLRs from dl_soft
     input wire llr_valid,
@@ -211,7 +211,7 @@ module dl_tile #(
   wire tail_valid;
   wire tail_complete;
   wire tail_killed;
-  wire [2:0] tail_index;
+  wire [`DL_TURN_INDEX_W-1:0] tail_index;
   wire [`DL_JOB_W-1:0] tail_job;
   wire [`DL_CELL_W-1:0] tail_cell;
   wire [`DL_TURN_TILES_W-1:0] tail_ntiles;
@@ -227,17 +227,17 @@ module dl_tile #(
   wire [`DL_ADDR_W-1:0] tail_sinr_addr;
   wire [`DL_ADDR_W-1:0] tail_win_base;
   wire [`DL_ADDR_W-1:0] tail_win_limit;
-  wire [8:0] tail_base_group;
-  wire [3:0] tail_row_groups;
+  wire [`DL_STAGE_GROUP_W-1:0] tail_base_group;
+  wire [`DL_ROW_GROUPS_W-1:0] tail_row_groups;
   wire release_symbol;
   wire release_tail;
 
   wire stage_rd_en;
-  wire [8:0] stage_rd_group;
-  wire [8*N_LAYERS*64-1:0] stage_rd_data;
+  wire [`DL_STAGE_GROUP_W-1:0] stage_rd_group;
+  wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data;
   wire sinr_rd_en;
-  wire [5:0] sinr_rd_addr;
-  wire [255:0] sinr_rd_data;
+  wire [`DL_SINR_ADDR_W-1:0] sinr_rd_addr;
+  wire [`DL_SINR_REC_W-1:0] sinr_rd_data;
 
   dl_tile_turns #(
       .N_LAYERS(N_LAYERS)
@@ -314,13 +314,13 @@ module dl_tile #(
   // Drain
   wire req_valid;
   wire req_sinr;
-  wire [3:0] req_layer;
-  wire [1:0] req_qm;
-  wire [3:0] req_count;
+  wire [`DL_LAYER_INDEX_W-1:0] req_layer;
+  wire [`DL_QM_W-1:0] req_qm;
+  wire [`DL_PACK_COUNT_W-1:0] req_count;
   wire req_first;
   wire req_last;
-  wire [5:0] req_offset;
-  wire [4:0] pack_room;
+  wire [`DL_ROW_OFFSET_W-1:0] req_offset;
+  wire [`DL_PACK_ROOM_W-1:0] pack_room;
   wire pack_busy;
 
   dl_tile_drain u_drain (

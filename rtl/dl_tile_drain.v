@@ -19,7 +19,7 @@ module dl_tile_drain (
     input wire tail_valid,
     input wire tail_complete,
     input wire tail_killed,
-    input wire [2:0] tail_index,
+    input wire [`DL_TURN_INDEX_W-1:0] tail_index,
     input wire [`DL_JOB_W-1:0] tail_job,
     input wire [`DL_CELL_W-1:0] tail_cell,
     input wire [`DL_TURN_TILES_W-1:0] tail_ntiles,
@@ -35,27 +35,27 @@ module dl_tile_drain (
     input wire [`DL_ADDR_W-1:0] tail_sinr_addr,
     input wire [`DL_ADDR_W-1:0] tail_win_base,
     input wire [`DL_ADDR_W-1:0] tail_win_limit,
-    input wire [8:0] tail_base_group,
-    input wire [3:0] tail_row_groups,
+    input wire [`DL_STAGE_GROUP_W-1:0] tail_base_group,
+    input wire [`DL_ROW_GROUPS_W-1:0] tail_row_groups,
     output wire release_symbol,
     output wire release_tail,
 
     // Staging reads
     output wire stage_rd_en,
-    output wire [8:0] stage_rd_group,
+    output wire [`DL_STAGE_GROUP_W-1:0] stage_rd_group,
     output wire sinr_rd_en,
-    output wire [5:0] sinr_rd_addr,
+    output wire [`DL_SINR_ADDR_W-1:0] sinr_rd_addr,
 
     // Packer requests
     output wire req_valid,
     output wire req_sinr,
-    output wire [3:0] req_layer,
-    output wire [1:0] req_qm,
-    output wire [3:0] req_count,
+    output wire [`DL_LAYER_INDEX_W-1:0] req_layer,
+    output wire [`DL_QM_W-1:0] req_qm,
+    output wire [`DL_PACK_COUNT_W-1:0] req_count,
     output wire req_first,
     output wire req_last,
-    output wire [5:0] req_offset,
-    input wire [4:0] room,
+    output wire [`DL_ROW_OFFSET_W-1:0] req_offset,
+    input wire [`DL_PACK_ROOM_W-1:0] room,
     input wire pack_busy,
 
     // Write commands and status
@@ -89,47 +89,66 @@ module dl_tile_drain (
     output wire [`DL_TURN_RES_W-1:0] turn_done_res
 );
 
-  localparam STAGE_GROUPS = 2 * 14 * 12;
-  localparam TURN_TILES = 8;
+  localparam STAGE_GROUPS = `DL_STAGE_GROUPS;
+  localparam GROUP_W = `DL_STAGE_GROUP_W;
+  localparam TURN_TILES = `DL_TURN_TILES;
   localparam RES_PER_SYMBOL = 12;
+  localparam LAYER_W = `DL_LAYER_INDEX_W;
+  localparam QM_W = `DL_QM_W;
+  localparam ROW_GROUPS_W = `DL_ROW_GROUPS_W;
+  localparam BEAT_OFFSET_W = `DL_ROW_OFFSET_W;
+  localparam [BEAT_OFFSET_W-1:0] BEAT_LAST_BYTE = 6'd63;
+  // PRBs and tiles in REs (273 PRBs of 12 REs), a row's first RE in its layer
+  // plane (14 symbols of 273 PRBs), a row's bytes (8 tiles of 12 REs of 8
+  // bytes) and a byte offset within a row or a layer plane
+  localparam PRB_RES_W = 12;
+  localparam SYMBOL_RES_W = 16;
+  localparam ROW_BYTES_W = 10;
+  localparam QM_BYTES_W = SYMBOL_RES_W + 3;
+  localparam SPAN_W = ROW_BYTES_W + 1;
+  localparam OUTSTANDING_W = 8;
+  localparam SINR_SHIFT = 5;
+  localparam RES_W = `DL_TURN_RES_COUNT_W;
+  localparam SYMBOL_TILES_W = 8;
 
   // Write tag: an LLR row, its layer's qm code and its first byte in the beat
   localparam TAG_ROW = 8;
   localparam TAG_QM_LOW = 6;
 
-  localparam [3:0] S_IDLE = 4'd0;
-  localparam [3:0] S_SYMBOL = 4'd1;
-  localparam [3:0] S_ROW = 4'd2;
-  localparam [3:0] S_CMD = 4'd3;
-  localparam [3:0] S_DATA = 4'd4;
-  localparam [3:0] S_SINR_ROW = 4'd5;
-  localparam [3:0] S_SINR_CMD = 4'd6;
-  localparam [3:0] S_SINR_DATA = 4'd7;
-  localparam [3:0] S_WAIT = 4'd8;
-  localparam [3:0] S_DONE = 4'd9;
+  localparam STATE_W = 4;
+  localparam [STATE_W-1:0] S_IDLE = 4'd0;
+  localparam [STATE_W-1:0] S_SYMBOL = 4'd1;
+  localparam [STATE_W-1:0] S_ROW = 4'd2;
+  localparam [STATE_W-1:0] S_CMD = 4'd3;
+  localparam [STATE_W-1:0] S_DATA = 4'd4;
+  localparam [STATE_W-1:0] S_SINR_ROW = 4'd5;
+  localparam [STATE_W-1:0] S_SINR_CMD = 4'd6;
+  localparam [STATE_W-1:0] S_SINR_DATA = 4'd7;
+  localparam [STATE_W-1:0] S_WAIT = 4'd8;
+  localparam [STATE_W-1:0] S_DONE = 4'd9;
 
-  reg [3:0] state_reg;
-  reg [3:0] state_next;
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
 
-  reg [3:0] layer_reg;
+  reg [LAYER_W-1:0] layer_reg;
   reg [`DL_SYMBOLS_W-1:0] symbol_reg;
-  reg [3:0] group_reg;
-  reg [1:0] qm_code_reg;
+  reg [ROW_GROUPS_W-1:0] group_reg;
+  reg [QM_W-1:0] qm_code_reg;
   reg [`DL_ADDR_W-1:0] layer_base_reg;
   reg [`DL_ADDR_W-1:0] row_addr_reg;
-  reg [8:0] row_group_reg;
-  reg [15:0] symbol_res_reg;
-  reg [9:0] row_bytes_reg;
-  reg [1:0] next_qm_code_reg;
+  reg [GROUP_W-1:0] row_group_reg;
+  reg [SYMBOL_RES_W-1:0] symbol_res_reg;
+  reg [ROW_BYTES_W-1:0] row_bytes_reg;
+  reg [QM_W-1:0] next_qm_code_reg;
   reg [`DL_ADDR_W-1:0] next_row_addr_reg;
-  reg [9:0] next_row_bytes_reg;
+  reg [ROW_BYTES_W-1:0] next_row_bytes_reg;
   reg release_symbol_reg;
   reg stop_reg;
   reg rows_done_reg;
   reg error_reg;
   reg [`DL_ADDR_W-1:0] err_addr_reg;
   reg err_window_reg;
-  reg [7:0] outstanding_reg;
+  reg [OUTSTANDING_W-1:0] outstanding_reg;
   reg [TURN_TILES-1:0] bad_tiles_reg;
   reg kill_seen_reg;
   reg [`DL_NJOBS-1:0] failed_reg;
@@ -146,9 +165,10 @@ module dl_tile_drain (
   reg done_err_window_reg;
   reg [`DL_TURN_RES_W-1:0] done_res_reg;
 
-  function [14:0] times_qm;
-    input [11:0] value;
-    input [1:0] code;
+  // Bytes of a count of REs in one layer, qm bytes per RE
+  function [QM_BYTES_W-1:0] times_qm;
+    input [SYMBOL_RES_W-1:0] value;
+    input [QM_W-1:0] code;
     begin
       case (code)
         `DL_QM_QPSK: times_qm = {2'b0, value, 1'b0};
@@ -159,48 +179,43 @@ module dl_tile_drain (
     end
   endfunction
 
-  // Byte offset of a row's first RE, whose index in its layer plane can
-  // reach 14 symbols of 273 PRBs
-  function [18:0] offset_qm;
-    input [15:0] value;
-    input [1:0] code;
-    begin
-      case (code)
-        `DL_QM_QPSK: offset_qm = {2'b0, value, 1'b0};
-        `DL_QM_16QAM: offset_qm = {1'b0, value, 2'b0};
-        `DL_QM_64QAM: offset_qm = {1'b0, value, 2'b0} + {2'b0, value, 1'b0};
-        default: offset_qm = {value, 3'b0};
-      endcase
-    end
-  endfunction
-
   // Turn shape
-  wire [11:0] prb0_res = {tail_prb0, 3'b0} + {1'b0, tail_prb0, 2'b0};
-  wire [11:0] prb_count_res = {tail_prb_count, 3'b0} + {1'b0, tail_prb_count, 2'b0};
-  wire [11:0] row_res = {5'b0, tail_ntiles, 3'b0} + {6'b0, tail_ntiles, 2'b0};
-  wire [1:0] layer_qm = tail_qm[{layer_reg, 1'b0}+:2];
-  wire [14:0] layer_row_bytes = times_qm(row_res, layer_qm);
-  wire [3:0] next_layer = layer_reg + 4'd1;
-  wire [1:0] next_layer_qm = tail_qm[{next_layer, 1'b0}+:2];
-  wire [14:0] next_layer_row_bytes = times_qm(row_res, next_layer_qm);
-  wire [`DL_ADDR_W-1:0] next_layer_base = layer_base_reg + {8'b0, tail_llr_stride};
+  wire [PRB_RES_W-1:0] prb0_res = {tail_prb0, 3'b0} + {1'b0, tail_prb0, 2'b0};
+  wire [PRB_RES_W-1:0] prb_count_res = {tail_prb_count, 3'b0} + {1'b0, tail_prb_count, 2'b0};
+  wire [SYMBOL_RES_W-1:0] row_res = {{(SYMBOL_RES_W - `DL_TURN_TILES_W - 3) {1'b0}}, tail_ntiles, 3'b0} +
+      {{(SYMBOL_RES_W - `DL_TURN_TILES_W - 2) {1'b0}}, tail_ntiles, 2'b0};
+  wire [QM_W-1:0] layer_qm = tail_qm[{layer_reg, 1'b0}+:QM_W];
+  wire [QM_BYTES_W-1:0] layer_row_bytes = times_qm(row_res, layer_qm);
+  wire [LAYER_W-1:0] next_layer = layer_reg + 1'b1;
+  wire [QM_W-1:0] next_layer_qm = tail_qm[{next_layer, 1'b0}+:QM_W];
+  wire [QM_BYTES_W-1:0] next_layer_row_bytes = times_qm(row_res, next_layer_qm);
+  wire [`DL_ADDR_W-1:0] next_layer_base = layer_base_reg +
+      {{(`DL_ADDR_W - `DL_STRIDE_W) {1'b0}}, tail_llr_stride};
 
   // Row position
-  wire last_group = (group_reg == tail_row_groups - 4'd1);
-  wire last_symbol = (symbol_reg == tail_symbols - 4'd1);
-  wire last_layer = ({1'b0, layer_reg} == tail_layers - 5'd1);
-  wire last_record = (group_reg == tail_nblocks - 4'd1);
-  wire [9:0] group_sum = {1'b0, row_group_reg} + {6'b0, group_reg};
-  wire [8:0] group_addr = (group_sum >= STAGE_GROUPS) ? group_sum[8:0] - STAGE_GROUPS[8:0] :
-      group_sum[8:0];
-  wire [9:0] next_row_sum = {1'b0, row_group_reg} + {6'b0, tail_row_groups};
-  wire [8:0] next_row_group = (next_row_sum >= STAGE_GROUPS) ?
-      next_row_sum[8:0] - STAGE_GROUPS[8:0] : next_row_sum[8:0];
-  wire [10:0] row_span = {5'b0, row_addr_reg[5:0]} + {1'b0, row_bytes_reg} + 11'd63;
-  wire unused_bits = &{1'b0, layer_row_bytes[14:10], next_layer_row_bytes[14:10], row_span[5:0]};
+  wire last_group = (group_reg == tail_row_groups - 1'b1);
+  wire last_symbol = (symbol_reg == tail_symbols - 1'b1);
+  wire last_layer = ({1'b0, layer_reg} == tail_layers - 1'b1);
+  wire last_record = (group_reg == tail_nblocks - 1'b1);
+  wire [GROUP_W:0] group_sum = {1'b0, row_group_reg} +
+      {{(GROUP_W + 1 - ROW_GROUPS_W) {1'b0}}, group_reg};
+  wire [GROUP_W-1:0] group_addr = (group_sum >= STAGE_GROUPS) ?
+      group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : group_sum[GROUP_W-1:0];
+  wire [GROUP_W:0] next_row_sum = {1'b0, row_group_reg} +
+      {{(GROUP_W + 1 - ROW_GROUPS_W) {1'b0}}, tail_row_groups};
+  wire [GROUP_W-1:0] next_row_group = (next_row_sum >= STAGE_GROUPS) ?
+      next_row_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : next_row_sum[GROUP_W-1:0];
+  wire [SPAN_W-1:0] row_span = {{(SPAN_W - BEAT_OFFSET_W) {1'b0}}, row_addr_reg[BEAT_OFFSET_W-1:0]} +
+      {1'b0, row_bytes_reg} + {{(SPAN_W - BEAT_OFFSET_W) {1'b0}}, BEAT_LAST_BYTE};
+  wire unused_bits = &{
+    1'b0,
+    layer_row_bytes[QM_BYTES_W-1:ROW_BYTES_W],
+    next_layer_row_bytes[QM_BYTES_W-1:ROW_BYTES_W],
+    row_span[BEAT_OFFSET_W-1:0]
+  };
 
   wire [1:0] need = last_group ? 2'd2 : 2'd1;
-  wire room_ok = (room >= {3'b0, need});
+  wire room_ok = (room >= {{(`DL_PACK_ROOM_W - 2) {1'b0}}, need});
   wire llr_issue = (state_reg == S_DATA) && room_ok;
   wire sinr_issue = (state_reg == S_SINR_DATA) && room_ok;
   wire wrc_free = !wrc_valid_reg;
@@ -222,19 +237,23 @@ module dl_tile_drain (
   // the row's first beat, and tile t holds row bytes t*12*qm up to
   // (t+1)*12*qm from the row's first byte.
   wire wrs_row_error = wrs_ours && wrs_error && wrs_tag[TAG_ROW];
-  wire [1:0] err_qm = wrs_tag[TAG_QM_LOW+:2];
-  wire [5:0] err_offset = wrs_tag[5:0];
-  wire [14:0] err_low = {wrs_err_first, 6'b0};
-  wire [14:0] err_high = {wrs_err_end, 6'b0};
+  wire [QM_W-1:0] err_qm = wrs_tag[TAG_QM_LOW+:QM_W];
+  wire [BEAT_OFFSET_W-1:0] err_offset = wrs_tag[BEAT_OFFSET_W-1:0];
+  wire [QM_BYTES_W-1:0] err_low = {{(QM_BYTES_W - `DL_BEATS_W - BEAT_OFFSET_W) {1'b0}}, wrs_err_first,
+      {BEAT_OFFSET_W{1'b0}}};
+  wire [QM_BYTES_W-1:0] err_high = {{(QM_BYTES_W - `DL_BEATS_W - BEAT_OFFSET_W) {1'b0}}, wrs_err_end,
+      {BEAT_OFFSET_W{1'b0}}};
   wire [TURN_TILES-1:0] err_tiles;
 
   genvar t;
   generate
     for (t = 0; t < TURN_TILES; t = t + 1) begin : g_err_tile
-      localparam [11:0] START_RES = t * RES_PER_SYMBOL;
-      localparam [11:0] END_RES = (t + 1) * RES_PER_SYMBOL;
-      wire [14:0] tile_start = {9'b0, err_offset} + times_qm(START_RES, err_qm);
-      wire [14:0] tile_end = {9'b0, err_offset} + times_qm(END_RES, err_qm);
+      localparam [SYMBOL_RES_W-1:0] START_RES = t * RES_PER_SYMBOL;
+      localparam [SYMBOL_RES_W-1:0] END_RES = (t + 1) * RES_PER_SYMBOL;
+      wire [QM_BYTES_W-1:0] tile_start = {{(QM_BYTES_W - BEAT_OFFSET_W) {1'b0}}, err_offset} +
+          times_qm(START_RES, err_qm);
+      wire [QM_BYTES_W-1:0] tile_end = {{(QM_BYTES_W - BEAT_OFFSET_W) {1'b0}}, err_offset} +
+          times_qm(END_RES, err_qm);
       assign err_tiles[t] = (tile_start < err_high) && (tile_end > err_low);
     end
   endgenerate
@@ -243,16 +262,16 @@ module dl_tile_drain (
   reg [`DL_TURN_TILES_W-1:0] good_tiles;
   always @(*) begin : count_good
     integer i;
-    good_tiles = 4'd0;
+    good_tiles = {`DL_TURN_TILES_W{1'b0}};
     for (i = 0; i < TURN_TILES; i = i + 1) begin
       if ((i < tail_ntiles) && !bad_tiles_reg[i]) begin
-        good_tiles = good_tiles + 4'd1;
+        good_tiles = good_tiles + 1'b1;
       end
     end
   end
 
-  wire [ 7:0] good_symbol_tiles = {4'b0, good_tiles} * {4'b0, tail_symbols};
-  wire [10:0] good_res = {good_symbol_tiles, 3'b0} + {1'b0, good_symbol_tiles, 2'b0};
+  wire [SYMBOL_TILES_W-1:0] good_symbol_tiles = good_tiles * tail_symbols;
+  wire [RES_W-1:0] good_res = {good_symbol_tiles, 3'b0} + {1'b0, good_symbol_tiles, 2'b0};
 
   always @(*) begin
     state_next = state_reg;
@@ -296,7 +315,7 @@ module dl_tile_drain (
         end
       end
       S_WAIT: begin
-        if (wrc_free && !pack_busy && (outstanding_reg == 8'd0)) begin
+        if (wrc_free && !pack_busy && (outstanding_reg == {OUTSTANDING_W{1'b0}})) begin
           state_next = S_DONE;
         end
       end
@@ -312,7 +331,7 @@ module dl_tile_drain (
       wrc_valid_reg <= 1'b0;
       done_valid_reg <= 1'b0;
       release_symbol_reg <= 1'b0;
-      outstanding_reg <= 8'd0;
+      outstanding_reg <= {OUTSTANDING_W{1'b0}};
       stop_reg <= 1'b0;
       rows_done_reg <= 1'b0;
       error_reg <= 1'b0;
@@ -331,9 +350,9 @@ module dl_tile_drain (
       end
 
       if ((wrc_valid_reg && wrc_ready) && !wrs_ours) begin
-        outstanding_reg <= outstanding_reg + 8'd1;
+        outstanding_reg <= outstanding_reg + 1'b1;
       end else if (!(wrc_valid_reg && wrc_ready) && wrs_ours) begin
-        outstanding_reg <= outstanding_reg - 8'd1;
+        outstanding_reg <= outstanding_reg - 1'b1;
       end
 
       for (j = 0; j < `DL_NJOBS; j = j + 1) begin
@@ -382,16 +401,16 @@ module dl_tile_drain (
 
     case (state_reg)
       S_IDLE: begin
-        symbol_reg <= 4'd0;
+        symbol_reg <= {`DL_SYMBOLS_W{1'b0}};
       end
       S_SYMBOL: begin
-        layer_reg <= 4'd0;
+        layer_reg <= {LAYER_W{1'b0}};
         layer_base_reg <= tail_llr_addr;
-        if (symbol_reg == 4'd0) begin
-          symbol_res_reg <= {4'b0, prb0_res};
+        if (symbol_reg == {`DL_SYMBOLS_W{1'b0}}) begin
+          symbol_res_reg <= {{(SYMBOL_RES_W - PRB_RES_W) {1'b0}}, prb0_res};
           row_group_reg  <= tail_base_group;
         end else begin
-          symbol_res_reg <= symbol_res_reg + {4'b0, prb_count_res};
+          symbol_res_reg <= symbol_res_reg + {{(SYMBOL_RES_W - PRB_RES_W) {1'b0}}, prb_count_res};
           row_group_reg  <= next_row_group;
         end
       end
@@ -399,20 +418,22 @@ module dl_tile_drain (
       // issued, so it goes straight to its command
       S_CMD: begin
         next_qm_code_reg   <= next_layer_qm;
-        next_row_bytes_reg <= next_layer_row_bytes[9:0];
-        next_row_addr_reg  <= next_layer_base + {21'b0, offset_qm(symbol_res_reg, next_layer_qm)};
+        next_row_bytes_reg <= next_layer_row_bytes[ROW_BYTES_W-1:0];
+        next_row_addr_reg  <= next_layer_base +
+            {{(`DL_ADDR_W - QM_BYTES_W) {1'b0}}, times_qm(symbol_res_reg, next_layer_qm)};
       end
       S_ROW: begin
         qm_code_reg   <= layer_qm;
-        row_bytes_reg <= layer_row_bytes[9:0];
-        row_addr_reg  <= layer_base_reg + {21'b0, offset_qm(symbol_res_reg, layer_qm)};
+        row_bytes_reg <= layer_row_bytes[ROW_BYTES_W-1:0];
+        row_addr_reg  <= layer_base_reg +
+            {{(`DL_ADDR_W - QM_BYTES_W) {1'b0}}, times_qm(symbol_res_reg, layer_qm)};
       end
       S_DATA: begin
         if (llr_issue) begin
           if (last_group) begin
-            group_reg <= 4'd0;
+            group_reg <= {ROW_GROUPS_W{1'b0}};
             if (last_layer) begin
-              symbol_reg <= symbol_reg + 4'd1;
+              symbol_reg <= symbol_reg + 1'b1;
             end else begin
               layer_reg <= next_layer;
               layer_base_reg <= next_layer_base;
@@ -421,17 +442,19 @@ module dl_tile_drain (
               row_addr_reg <= next_row_addr_reg;
             end
           end else begin
-            group_reg <= group_reg + 4'd1;
+            group_reg <= group_reg + 1'b1;
           end
         end
       end
       S_SINR_ROW: begin
-        row_addr_reg  <= tail_sinr_addr + {26'b0, tail_block0, 5'b0};
-        row_bytes_reg <= {1'b0, tail_nblocks, 5'b0};
+        row_addr_reg  <= tail_sinr_addr +
+            {{(`DL_ADDR_W - `DL_PRB_W - SINR_SHIFT) {1'b0}}, tail_block0, {SINR_SHIFT{1'b0}}};
+        row_bytes_reg <= {{(ROW_BYTES_W - `DL_TURN_TILES_W - SINR_SHIFT) {1'b0}}, tail_nblocks,
+            {SINR_SHIFT{1'b0}}};
       end
       S_SINR_DATA: begin
         if (sinr_issue) begin
-          group_reg <= group_reg + 4'd1;
+          group_reg <= group_reg + 1'b1;
         end
       end
       default: begin
@@ -439,10 +462,11 @@ module dl_tile_drain (
     endcase
 
     if (wrc_load) begin
-      group_reg <= 4'd0;
-      wrc_addr_reg <= {row_addr_reg[`DL_ADDR_W-1:6], 6'b0};
-      wrc_beats_reg <= {4'b0, row_span[10:6]};
-      wrc_tag_reg <= {(state_reg == S_CMD), qm_code_reg, row_addr_reg[5:0]};
+      group_reg <= {ROW_GROUPS_W{1'b0}};
+      wrc_addr_reg <= {row_addr_reg[`DL_ADDR_W-1:BEAT_OFFSET_W], {BEAT_OFFSET_W{1'b0}}};
+      wrc_beats_reg <= {{(`DL_BEATS_W - SPAN_W + BEAT_OFFSET_W) {1'b0}},
+          row_span[SPAN_W-1:BEAT_OFFSET_W]};
+      wrc_tag_reg <= {(state_reg == S_CMD), qm_code_reg, row_addr_reg[BEAT_OFFSET_W-1:0]};
     end
 
     if (state_reg == S_DONE) begin
@@ -450,14 +474,15 @@ module dl_tile_drain (
       done_error_reg <= error_reg;
       done_err_addr_reg <= error_reg ? err_addr_reg : {`DL_ADDR_W{1'b0}};
       done_err_window_reg <= error_reg && err_window_reg;
-      done_res_reg <= rows_done_reg ? {5'b0, good_res} : {`DL_TURN_RES_W{1'b0}};
+      done_res_reg <= rows_done_reg ? {{(`DL_TURN_RES_W - RES_W) {1'b0}}, good_res} :
+          {`DL_TURN_RES_W{1'b0}};
     end
   end
 
   assign stage_rd_en = llr_issue;
   assign stage_rd_group = group_addr;
   assign sinr_rd_en = sinr_issue;
-  assign sinr_rd_addr = {tail_index, group_reg[2:0]};
+  assign sinr_rd_addr = {tail_index, group_reg[`DL_SINR_ADDR_W-`DL_TURN_INDEX_W-1:0]};
 
   assign req_valid = llr_issue || sinr_issue;
   assign req_sinr = (state_reg == S_SINR_DATA);
@@ -465,9 +490,9 @@ module dl_tile_drain (
   assign req_qm = qm_code_reg;
   // A row of an odd number of tiles ends in a half group.
   assign req_count = (last_group && tail_ntiles[0]) ? 4'd4 : 4'd8;
-  assign req_first = (group_reg == 4'd0);
+  assign req_first = (group_reg == {ROW_GROUPS_W{1'b0}});
   assign req_last = (state_reg == S_SINR_DATA) ? last_record : last_group;
-  assign req_offset = row_addr_reg[5:0];
+  assign req_offset = row_addr_reg[BEAT_OFFSET_W-1:0];
 
   assign release_symbol = release_symbol_reg;
   assign release_tail = (state_reg == S_DONE);

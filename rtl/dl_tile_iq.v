@@ -61,7 +61,7 @@ module dl_tile_iq (
     // H store read port
     input wire chan_h_rd,
     input wire [`DL_HENTRY_W-1:0] chan_h_entry,
-    input wire [5:0] chan_h_beat,
+    input wire [`DL_H_BEAT_W-1:0] chan_h_beat,
     output wire [`DL_DATA_W-1:0] chan_h_data,
     input wire [`DL_NCELLS-1:0] h_use_entry
 );
@@ -70,6 +70,8 @@ module dl_tile_iq (
   localparam SLOT_W = 2;
   localparam SLOT_BEATS = 384;
   localparam SLOT_ADDR_W = 9;
+  localparam H_BEAT_W = 5;
+  localparam [`DL_STREAMS_W-1:0] NARROW_STREAMS = 6'd16;
   localparam H_BEATS = 32;
   localparam H_ENTRIES = 2;
   localparam H_DEPTH = `DL_NCELLS * H_ENTRIES * H_BEATS;
@@ -353,12 +355,12 @@ module dl_tile_iq (
   always @(posedge clk) begin
     if (alloc) begin
       order_reg[order_tail_reg] <= slot_free_index;
-      slot_wide_reg[slot_free_index] <= (wait_streams_reg[wait_head_reg] > 6'd16);
+      slot_wide_reg[slot_free_index] <= (wait_streams_reg[wait_head_reg] > NARROW_STREAMS);
       slot_job_reg[slot_free_index] <= alloc_job;
       slot_tag_reg[slot_free_index] <= wait_tag_reg[wait_head_reg];
       slot_beats_reg[slot_free_index] <= wait_beats_reg[wait_head_reg];
       slot_last_re_reg[slot_free_index] <= {1'b0, wait_symbols_reg[wait_head_reg], 3'b0} +
-          {2'b0, wait_symbols_reg[wait_head_reg], 2'b0} - 8'd1;
+          {2'b0, wait_symbols_reg[wait_head_reg], 2'b0} - 1'b1;
     end
   end
 
@@ -512,9 +514,9 @@ module dl_tile_iq (
   // H store
   wire h_write = rdd_valid && (rdd_dest == `DL_RD_HSTORE) && (rdd_beat < H_BEATS);
   wire [H_ADDR_W-1:0] h_wr_addr = {
-    rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W], rdd_beat[4:0]
+    rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W], rdd_beat[H_BEAT_W-1:0]
   };
-  wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[4:0]};
+  wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[H_BEAT_W-1:0]};
   wire [`DL_DATA_W-1:0] h_rd_data;
   reg [`DL_DATA_W-1:0] h_data_reg;
 
@@ -536,7 +538,7 @@ module dl_tile_iq (
   end
 
   // Beat 32 and above lie outside a 2 KiB block.
-  wire unused_h_beat = chan_h_beat[5];
+  wire unused_h_beat = chan_h_beat[`DL_H_BEAT_W-1];
 
   assign chan_h_data = h_data_reg;
 

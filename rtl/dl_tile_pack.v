@@ -39,6 +39,14 @@ module dl_tile_pack #(
   localparam LAYER_W = (N_LAYERS > 1) ? $clog2(N_LAYERS) : 1;
   localparam OUT_N = 8;
   localparam OUT_W = 3;
+  localparam DATA_W = `DL_DATA_W;
+  localparam BEAT_BYTES = `DL_STRB_W;
+  localparam WINDOW_W = 2 * DATA_W;
+  localparam WINDOW_BYTES = 2 * BEAT_BYTES;
+  localparam BYTES_W = 7;
+  localparam FILL_W = `DL_ROW_OFFSET_W;
+  localparam RESERVED_W = 4;
+  localparam [BYTES_W-1:0] SINR_BYTES = 7'd32;
 
 
   // Request in flight to the RAMs, which see it a cycle later through their
@@ -105,7 +113,7 @@ module dl_tile_pack #(
   wire unused_layer_bits = &{1'b0, req_layer};
 
   // Layer select
-  wire [511:0] chunks;
+  wire [DATA_W-1:0] chunks;
   genvar g;
   genvar j;
   generate
@@ -115,12 +123,12 @@ module dl_tile_pack #(
   endgenerate
 
   // Byte compaction, one fixed map per modulation
-  wire [511:0] packed_qpsk;
-  wire [511:0] packed_16qam;
-  wire [511:0] packed_64qam;
-  wire [511:0] packed_256qam;
+  wire [DATA_W-1:0] packed_qpsk;
+  wire [DATA_W-1:0] packed_16qam;
+  wire [DATA_W-1:0] packed_64qam;
+  wire [DATA_W-1:0] packed_256qam;
   generate
-    for (j = 0; j < 64; j = j + 1) begin : g_map
+    for (j = 0; j < BEAT_BYTES; j = j + 1) begin : g_map
       if (j < 16) begin : g_qpsk
         assign packed_qpsk[j*8+:8] = chunks[(j/2)*64+(j%2)*8+:8];
       end else begin : g_qpsk_zero
@@ -143,8 +151,8 @@ module dl_tile_pack #(
     end
   endgenerate
 
-  reg [511:0] packed_llr;
-  reg [  6:0] llr_bytes;
+  reg [DATA_W-1:0] packed_llr;
+  reg [BYTES_W-1:0] llr_bytes;
   always @(*) begin
     case (pick_qm_reg)
       `DL_QM_QPSK: begin
@@ -166,33 +174,34 @@ module dl_tile_pack #(
     endcase
   end
 
-  wire [ 6:0] pick_bytes = pick_sinr_reg ? 7'd32 : llr_bytes;
+  wire [BYTES_W-1:0] pick_bytes = pick_sinr_reg ? SINR_BYTES : llr_bytes;
 
-  reg  [63:0] pick_mask;
+  reg  [BEAT_BYTES-1:0] pick_mask;
   always @(*) begin : byte_mask
     integer i;
-    for (i = 0; i < 64; i = i + 1) begin
+    for (i = 0; i < BEAT_BYTES; i = i + 1) begin
       pick_mask[i] = (i < pick_bytes);
     end
   end
 
-  wire [511:0] pick_source = pick_sinr_reg ? {256'b0, sinr_rd_data} : packed_llr;
-  reg  [511:0] pick_data;
+  wire [DATA_W-1:0] pick_source = pick_sinr_reg ?
+      {{(DATA_W - `DL_SINR_REC_W) {1'b0}}, sinr_rd_data} : packed_llr;
+  reg  [DATA_W-1:0] pick_data;
   always @(*) begin : byte_select
     integer i;
-    for (i = 0; i < 64; i = i + 1) begin
+    for (i = 0; i < BEAT_BYTES; i = i + 1) begin
       pick_data[i*8+:8] = pick_mask[i] ? pick_source[i*8+:8] : 8'd0;
     end
   end
 
   // Packed group
   reg mrg_valid_reg;
-  reg [511:0] mrg_data_reg;
-  reg [63:0] mrg_mask_reg;
-  reg [6:0] mrg_bytes_reg;
+  reg [DATA_W-1:0] mrg_data_reg;
+  reg [BEAT_BYTES-1:0] mrg_mask_reg;
+  reg [BYTES_W-1:0] mrg_bytes_reg;
   reg mrg_first_reg;
   reg mrg_last_reg;
-  reg [5:0] mrg_offset_reg;
+  reg [FILL_W-1:0] mrg_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -214,33 +223,33 @@ module dl_tile_pack #(
   end
 
   // Merge into the beat window
-  reg [1023:0] window_reg;
-  reg [127:0] window_mask_reg;
-  reg [5:0] fill_reg;
+  reg [WINDOW_W-1:0] window_reg;
+  reg [WINDOW_BYTES-1:0] window_mask_reg;
+  reg [FILL_W-1:0] fill_reg;
 
-  wire [5:0] fill = mrg_first_reg ? mrg_offset_reg : fill_reg;
-  wire [1023:0] window_base = mrg_first_reg ? 1024'd0 : window_reg;
-  wire [127:0] window_mask_base = mrg_first_reg ? 128'd0 : window_mask_reg;
-  wire [1023:0] window_next = window_base | ({512'd0, mrg_data_reg} << {fill, 3'b0});
-  wire [127:0] window_mask_next = window_mask_base | ({64'd0, mrg_mask_reg} << fill);
-  wire [7:0] fill_total = {2'b0, fill} + {1'b0, mrg_bytes_reg};
-  wire beat_full = fill_total[6];
-  wire push_low = mrg_valid_reg && (beat_full || (mrg_last_reg && (fill_total != 8'd0)));
-  wire push_high = mrg_valid_reg && mrg_last_reg && beat_full && (fill_total[5:0] != 6'd0);
+  wire [FILL_W-1:0] fill = mrg_first_reg ? mrg_offset_reg : fill_reg;
+  wire [WINDOW_W-1:0] window_base = mrg_first_reg ? {WINDOW_W{1'b0}} : window_reg;
+  wire [WINDOW_BYTES-1:0] window_mask_base = mrg_first_reg ? {WINDOW_BYTES{1'b0}} : window_mask_reg;
+  wire [WINDOW_W-1:0] window_next = window_base | ({{DATA_W{1'b0}}, mrg_data_reg} << {fill, 3'b0});
+  wire [WINDOW_BYTES-1:0] window_mask_next = window_mask_base | ({{BEAT_BYTES{1'b0}}, mrg_mask_reg} << fill);
+  wire [BYTES_W:0] fill_total = {2'b0, fill} + {1'b0, mrg_bytes_reg};
+  wire beat_full = fill_total[FILL_W];
+  wire push_low = mrg_valid_reg && (beat_full || (mrg_last_reg && (fill_total != {(BYTES_W + 1) {1'b0}})));
+  wire push_high = mrg_valid_reg && mrg_last_reg && beat_full && (fill_total[FILL_W-1:0] != {FILL_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_reg <= 6'd0;
+      fill_reg <= {FILL_W{1'b0}};
     end else if (mrg_valid_reg) begin
-      fill_reg <= fill_total[5:0];
+      fill_reg <= fill_total[FILL_W-1:0];
     end
   end
 
   always @(posedge clk) begin
     if (mrg_valid_reg) begin
       if (beat_full) begin
-        window_reg <= {512'd0, window_next[1023:512]};
-        window_mask_reg <= {64'd0, window_mask_next[127:64]};
+        window_reg <= {{DATA_W{1'b0}}, window_next[WINDOW_W-1:DATA_W]};
+        window_mask_reg <= {{BEAT_BYTES{1'b0}}, window_mask_next[WINDOW_BYTES-1:BEAT_BYTES]};
       end else begin
         window_reg <= window_next;
         window_mask_reg <= window_mask_next;
@@ -254,7 +263,7 @@ module dl_tile_pack #(
   reg [OUT_W-1:0] out_head_reg;
   reg [OUT_W-1:0] out_tail_reg;
   reg [OUT_W:0] out_count_reg;
-  reg [3:0] reserved_reg;
+  reg [RESERVED_W-1:0] reserved_reg;
 
   wire out_pop = wrd_ready && (out_count_reg != 0);
   wire [1:0] push_count = {1'b0, push_low} + {1'b0, push_high};
@@ -266,12 +275,12 @@ module dl_tile_pack #(
       out_head_reg  <= {OUT_W{1'b0}};
       out_tail_reg  <= {OUT_W{1'b0}};
       out_count_reg <= {(OUT_W + 1) {1'b0}};
-      reserved_reg  <= 4'd0;
+      reserved_reg  <= {RESERVED_W{1'b0}};
     end else begin
       out_tail_reg <= out_tail_reg + {1'b0, push_count};
       out_count_reg <= out_count_reg + {2'b0, push_count} - {3'b0, out_pop};
-      reserved_reg <= reserved_reg + (req_valid ? {2'b0, req_need} : 4'd0) -
-          (mrg_valid_reg ? {2'b0, mrg_need} : 4'd0);
+      reserved_reg <= reserved_reg + (req_valid ? {2'b0, req_need} : {RESERVED_W{1'b0}}) -
+          (mrg_valid_reg ? {2'b0, mrg_need} : {RESERVED_W{1'b0}});
 
       if (out_pop) begin
         out_head_reg <= out_head_reg + 1'b1;
@@ -281,17 +290,17 @@ module dl_tile_pack #(
 
   always @(posedge clk) begin
     if (push_low) begin
-      out_data_reg[out_tail_reg] <= window_next[511:0];
-      out_strb_reg[out_tail_reg] <= window_mask_next[63:0];
+      out_data_reg[out_tail_reg] <= window_next[DATA_W-1:0];
+      out_strb_reg[out_tail_reg] <= window_mask_next[BEAT_BYTES-1:0];
     end
 
     if (push_high) begin
-      out_data_reg[out_tail_reg+1'b1] <= window_next[1023:512];
-      out_strb_reg[out_tail_reg+1'b1] <= window_mask_next[127:64];
+      out_data_reg[out_tail_reg+1'b1] <= window_next[WINDOW_W-1:DATA_W];
+      out_strb_reg[out_tail_reg+1'b1] <= window_mask_next[WINDOW_BYTES-1:BEAT_BYTES];
     end
   end
 
-  assign room = 5'd8 - {1'b0, out_count_reg} - {1'b0, reserved_reg};
+  assign room = OUT_N[`DL_PACK_ROOM_W-1:0] - {1'b0, out_count_reg} - {1'b0, reserved_reg};
   assign busy = sel_valid_reg || pick_valid_reg || mrg_valid_reg || (out_count_reg != 0);
 
   assign wrd_valid = (out_count_reg != 0);

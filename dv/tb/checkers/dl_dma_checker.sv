@@ -24,12 +24,17 @@ module dl_dma_checker (
     input logic [1:0] wrc_ready,
     input logic [2*`DL_ADDR_W-1:0] wrc_addr,
     input logic [2*`DL_BEATS_W-1:0] wrc_beats,
+    input logic [2*`DL_JOB_W-1:0] wrc_job,
     input logic [1:0] wrd_valid,
     input logic [1:0] wrd_ready,
     input logic [2*`DL_DATA_W-1:0] wrd_data,
     input logic [2*`DL_STRB_W-1:0] wrd_strb,
     input logic wrs_valid,
     input logic wrs_src,
+    input logic [`DL_JOB_W-1:0] wrs_job,
+    input logic wr_issue,
+    input logic wr_issue_src,
+    input logic [`DL_JOB_W-1:0] wr_issue_job,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job,
     input logic dma_idle,
@@ -105,6 +110,48 @@ module dl_dma_checker (
       end
     end
   end
+
+  // Commands open per job number: reads of both sources, and dl_tile writes.
+  // Completion records are left out, because a job's record may still be
+  // written after its number is taken again.
+  logic [6:0] job_reads_open[`DL_NJOBS];
+  logic [5:0] job_writes_open[`DL_NJOBS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < `DL_NJOBS; j++) begin
+        job_reads_open[j]  <= '0;
+        job_writes_open[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < `DL_NJOBS; j++) begin
+        job_reads_open[j] <= job_reads_open[j] + 7'(rdc_valid && rdc_ready && rdc_job == j) +
+            7'(irc_valid && irc_ready && irc_job == j) - 7'(rds_valid && rds_job == j);
+        job_writes_open[j] <= job_writes_open[j] +
+            6'(wrc_valid[`DL_WR_TILE] && wrc_ready[`DL_WR_TILE] && wrc_job[0+:`DL_JOB_W] == j) -
+            6'(wrs_valid && wrs_src == `DL_WR_TILE && wrs_job == j);
+      end
+    end
+  end
+
+  // The killed-job marks clear at a job number's next descriptor fetch. That
+  // is safe only because the number fetches again once every read and every
+  // dl_tile write of its old job has reported (a report in the same cycle
+  // counts).
+  a_fetch_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdc_valid && rdc_ready && rdc_dest == `DL_RD_DESC |->
+        job_reads_open[rdc_job] == 7'(rds_valid && rds_job == rdc_job));
+
+  a_fetch_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdc_valid && rdc_ready && rdc_dest == `DL_RD_DESC |->
+        job_writes_open[rdc_job] == 6'(wrs_valid && wrs_src == `DL_WR_TILE && wrs_job == rdc_job));
+
+  // No dl_tile write burst of a job is issued once its kill has landed
+  a_kill_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_issue && wr_issue_src == `DL_WR_TILE |-> !job_killed[wr_issue_job]);
 
   // Nothing leaves while in reset
   a_quiet_in_reset :
@@ -203,12 +250,17 @@ bind dl_dma dl_dma_checker u_dl_dma_checker (
     .wrc_ready(wrc_ready),
     .wrc_addr(wrc_addr),
     .wrc_beats(wrc_beats),
+    .wrc_job(wrc_job),
     .wrd_valid(wrd_valid),
     .wrd_ready(wrd_ready),
     .wrd_data(wrd_data),
     .wrd_strb(wrd_strb),
     .wrs_valid(wrs_valid),
     .wrs_src(wrs_src),
+    .wrs_job(wrs_job),
+    .wr_issue(u_wr.issue),
+    .wr_issue_src(u_wr.burst_src),
+    .wr_issue_job(u_wr.burst_job),
     .kill_valid(kill_valid),
     .kill_job(kill_job),
     .dma_idle(dma_idle),
