@@ -187,4 +187,12 @@
 `define DL_ROW_OFFSET_W 6
 `define DL_H_BEAT_W 6
 
+// dl_dma
+`define DL_BURST_LEN_W 4
+`define DL_AXI_LEN_W 8
+`define DL_AXI_RESP_W 2
+`define DL_PAGE_BEAT_W 6
+`define DL_BEAT_OFFSET_W 6
+`define DL_WR_SRC_N 2
+
 `endif

@@ -24,16 +24,20 @@ module dl_dma_cut #(
     output wire burst_valid,
     input wire burst_ready,
     output wire [`DL_ADDR_W-1:0] burst_addr,
-    output wire [3:0] burst_len,
+    output wire [`DL_BURST_LEN_W-1:0] burst_len,
     output wire [`DL_BEATS_W-1:0] burst_offset,
     output wire burst_last,
     output wire burst_in_window,
     output wire [TAG_W-1:0] burst_tag
 );
 
-  localparam BEAT_BITS = 6;
+  localparam BEAT_BITS = `DL_BEAT_OFFSET_W;
   localparam PAGE_BITS = 12;
   localparam MAX_BEATS = 16;
+  localparam LEN_W = `DL_BURST_LEN_W;
+  localparam CUT_W = LEN_W + 1;
+  localparam PAGE_BEATS_W = PAGE_BITS - BEAT_BITS + 1;
+  localparam [PAGE_BEATS_W-1:0] PAGE_BEATS = 7'd64;
 
   // Command being cut
   reg active_reg;
@@ -47,7 +51,7 @@ module dl_dma_cut #(
   // Cut stage
   reg cut_valid_reg;
   reg [`DL_ADDR_W-1:0] cut_addr_reg;
-  reg [4:0] cut_beats_reg;
+  reg [CUT_W-1:0] cut_beats_reg;
   reg [PAGE_BITS-1:0] cut_end_reg;
   reg [`DL_BEATS_W-1:0] cut_offset_reg;
   reg cut_last_reg;
@@ -58,7 +62,7 @@ module dl_dma_cut #(
   // Checked stage
   reg out_valid_reg;
   reg [`DL_ADDR_W-1:0] out_addr_reg;
-  reg [3:0] out_len_reg;
+  reg [LEN_W-1:0] out_len_reg;
   reg [`DL_BEATS_W-1:0] out_offset_reg;
   reg out_last_reg;
   reg out_in_window_reg;
@@ -69,17 +73,21 @@ module dl_dma_cut #(
   wire cut_fire = active_reg && cut_free;
 
   // Burst length
-  wire [6:0] page_beats = 7'd64 - {1'b0, addr_reg[PAGE_BITS-1:BEAT_BITS]};
-  wire [6:0] cap_beats = (page_beats > MAX_BEATS) ? MAX_BEATS : page_beats;
-  wire [4:0] beats = (remaining_reg < {2'b0, cap_beats}) ? remaining_reg[4:0] : cap_beats[4:0];
-  wire [PAGE_BITS-1:0] end_byte = {addr_reg[PAGE_BITS-1:BEAT_BITS] + {1'b0, beats} - 6'd1, 6'h3f};
-  wire last_cut = ({4'b0, beats} == remaining_reg);
+  wire [PAGE_BEATS_W-1:0] page_beats = PAGE_BEATS - {1'b0, addr_reg[PAGE_BITS-1:BEAT_BITS]};
+  wire [PAGE_BEATS_W-1:0] cap_beats = (page_beats > MAX_BEATS) ? MAX_BEATS : page_beats;
+  wire [CUT_W-1:0] beats = (remaining_reg < {{(`DL_BEATS_W - PAGE_BEATS_W) {1'b0}}, cap_beats}) ?
+      remaining_reg[CUT_W-1:0] : cap_beats[CUT_W-1:0];
+  wire [PAGE_BITS-1:0] end_byte = {
+    addr_reg[PAGE_BITS-1:BEAT_BITS] + {{(PAGE_BITS - BEAT_BITS - CUT_W) {1'b0}}, beats} - 1'b1,
+    {BEAT_BITS{1'b1}}
+  };
+  wire last_cut = ({{(`DL_BEATS_W - CUT_W) {1'b0}}, beats} == remaining_reg);
 
   // Window check
   wire [`DL_ADDR_W-1:0] cut_end_addr = {cut_addr_reg[`DL_ADDR_W-1:PAGE_BITS], cut_end_reg};
   // A command of zero beats leaves as one refused burst, so its owner still
   // gets a status.
-  wire in_window = (cut_beats_reg != 5'd0) && (cut_addr_reg >= cut_win_base_reg) &&
+  wire in_window = (cut_beats_reg != {CUT_W{1'b0}}) && (cut_addr_reg >= cut_win_base_reg) &&
       (cut_end_addr <= cut_win_limit_reg);
 
   assign cmd_ready = !active_reg;
@@ -115,9 +123,9 @@ module dl_dma_cut #(
       win_limit_reg <= cmd_win_limit;
       tag_reg <= cmd_tag;
     end else if (cut_fire) begin
-      addr_reg <= addr_reg + {{(`DL_ADDR_W - 11) {1'b0}}, beats, 6'b0};
-      remaining_reg <= remaining_reg - {4'b0, beats};
-      offset_reg <= offset_reg + {4'b0, beats};
+      addr_reg <= addr_reg + {{(`DL_ADDR_W - CUT_W - BEAT_BITS) {1'b0}}, beats, {BEAT_BITS{1'b0}}};
+      remaining_reg <= remaining_reg - {{(`DL_BEATS_W - CUT_W) {1'b0}}, beats};
+      offset_reg <= offset_reg + {{(`DL_BEATS_W - CUT_W) {1'b0}}, beats};
     end
 
     if (cut_fire) begin
@@ -133,7 +141,7 @@ module dl_dma_cut #(
 
     if (out_free && cut_valid_reg) begin
       out_addr_reg <= cut_addr_reg;
-      out_len_reg <= cut_beats_reg[3:0] - 4'd1;
+      out_len_reg <= cut_beats_reg[LEN_W-1:0] - 1'b1;
       out_offset_reg <= cut_offset_reg;
       out_last_reg <= cut_last_reg;
       out_in_window_reg <= in_window;

@@ -59,12 +59,12 @@ module dl_dma_rd (
     // AXI4 read channels
     output wire [`DL_AXI_ID_W-1:0] m_axi_arid,
     output wire [`DL_ADDR_W-1:0] m_axi_araddr,
-    output wire [7:0] m_axi_arlen,
+    output wire [`DL_AXI_LEN_W-1:0] m_axi_arlen,
     output wire m_axi_arvalid,
     input wire m_axi_arready,
     input wire [`DL_AXI_ID_W-1:0] m_axi_rid,
     input wire [`DL_DATA_W-1:0] m_axi_rdata,
-    input wire [1:0] m_axi_rresp,
+    input wire [`DL_AXI_RESP_W-1:0] m_axi_rresp,
     input wire m_axi_rlast,
     input wire m_axi_rvalid,
     output wire m_axi_rready,
@@ -99,7 +99,7 @@ module dl_dma_rd (
   reg [`DL_DEST_W-1:0] id_dest_reg[0:ID_N-1];
   reg [`DL_DEST_INDEX_W-1:0] id_index_reg[0:ID_N-1];
   reg [`DL_BEATS_W-1:0] id_offset_reg[0:ID_N-1];
-  reg [3:0] id_count_reg[0:ID_N-1];
+  reg [`DL_BURST_LEN_W-1:0] id_count_reg[0:ID_N-1];
   reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
 
   // Free command entry and free ID
@@ -144,10 +144,11 @@ module dl_dma_rd (
   assign irc_ready = irc_ok;
 
   // Killed job numbers
-  // dl_jobq and dl_tile may keep offering a read command of a job after its
-  // kill has landed, so we keep a killed bit per job number and load such a
-  // command as killed. The bit clears when the number's next descriptor fetch
-  // is loaded, which happens only after every read of the old job has reported.
+  // dl_jobq and dl_tile may keep offering a command of a job after its kill
+  // has landed, so we keep a killed bit per job number and load such a
+  // command as killed. The write engine uses the same bits. A bit clears when
+  // the number's next descriptor fetch is loaded, which happens only after
+  // every read and every dl_tile write of the old job has reported.
   reg [`DL_NJOBS-1:0] job_killed_reg;
   wire rdc_job_killed = job_killed_reg[rdc_job];
   wire irc_job_killed = job_killed_reg[irc_job];
@@ -177,7 +178,7 @@ module dl_dma_rd (
   wire urgent_valid;
   wire urgent_ready;
   wire [`DL_ADDR_W-1:0] urgent_addr;
-  wire [3:0] urgent_len;
+  wire [`DL_BURST_LEN_W-1:0] urgent_len;
   wire [`DL_BEATS_W-1:0] urgent_offset;
   wire urgent_last;
   wire urgent_in_window;
@@ -186,7 +187,7 @@ module dl_dma_rd (
   wire jobq_valid;
   wire jobq_ready;
   wire [`DL_ADDR_W-1:0] jobq_addr;
-  wire [3:0] jobq_len;
+  wire [`DL_BURST_LEN_W-1:0] jobq_len;
   wire [`DL_BEATS_W-1:0] jobq_offset;
   wire jobq_last;
   wire jobq_in_window;
@@ -195,7 +196,7 @@ module dl_dma_rd (
   wire iq_valid;
   wire iq_ready;
   wire [`DL_ADDR_W-1:0] iq_addr;
-  wire [3:0] iq_len;
+  wire [`DL_BURST_LEN_W-1:0] iq_len;
   wire [`DL_BEATS_W-1:0] iq_offset;
   wire iq_last;
   wire iq_in_window;
@@ -273,7 +274,7 @@ module dl_dma_rd (
   reg ar_valid_reg;
   reg [ID_W-1:0] ar_id_reg;
   reg [`DL_ADDR_W-1:0] ar_addr_reg;
-  reg [3:0] ar_len_reg;
+  reg [`DL_BURST_LEN_W-1:0] ar_len_reg;
 
   wire ar_free = !ar_valid_reg || m_axi_arready;
 
@@ -308,7 +309,7 @@ module dl_dma_rd (
   wire issue = urgent_issue || jobq_issue || iq_issue;
   wire [CMD_W-1:0] issue_cmd = urgent_issue ? urgent_tag : jobq_issue ? jobq_tag : iq_tag;
   wire [`DL_ADDR_W-1:0] issue_addr = urgent_issue ? urgent_addr : jobq_issue ? jobq_addr : iq_addr;
-  wire [3:0] issue_len = urgent_issue ? urgent_len : jobq_issue ? jobq_len : iq_len;
+  wire [`DL_BURST_LEN_W-1:0] issue_len = urgent_issue ? urgent_len : jobq_issue ? jobq_len : iq_len;
   wire [`DL_BEATS_W-1:0] issue_offset = urgent_issue ? urgent_offset :
       jobq_issue ? jobq_offset : iq_offset;
 
@@ -316,7 +317,7 @@ module dl_dma_rd (
   reg r_valid_reg;
   reg [`DL_AXI_ID_W-1:0] r_id_reg;
   reg [`DL_DATA_W-1:0] r_data_reg;
-  reg [1:0] r_resp_reg;
+  reg [`DL_AXI_RESP_W-1:0] r_resp_reg;
   reg r_last_reg;
   reg r_ready_reg;
 
@@ -329,8 +330,14 @@ module dl_dma_rd (
   wire r_first_error = r_known && r_bad && !r_killed && !id_error_reg[r_id];
   wire r_done = r_known && r_last_reg;
   wire [CMD_W-1:0] r_cmd = id_cmd_reg[r_id];
-  wire [5:0] r_beat_in_page = id_addr_reg[r_id][11:6] + {2'b0, id_count_reg[r_id]};
-  wire [`DL_ADDR_W-1:0] r_err_addr = {id_addr_reg[r_id][`DL_ADDR_W-1:12], r_beat_in_page, 6'b0};
+  wire [`DL_PAGE_BEAT_W-1:0] r_beat_in_page =
+      id_addr_reg[r_id][`DL_PAGE_BEAT_W+`DL_BEAT_OFFSET_W-1:`DL_BEAT_OFFSET_W] +
+      {{(`DL_PAGE_BEAT_W - `DL_BURST_LEN_W) {1'b0}}, id_count_reg[r_id]};
+  wire [`DL_ADDR_W-1:0] r_err_addr = {
+    id_addr_reg[r_id][`DL_ADDR_W-1:`DL_PAGE_BEAT_W+`DL_BEAT_OFFSET_W],
+    r_beat_in_page,
+    {`DL_BEAT_OFFSET_W{1'b0}}
+  };
 
   // Status picker
   reg report_found;
@@ -480,10 +487,10 @@ module dl_dma_rd (
         id_dest_reg[i] <= cmd_dest_reg[issue_cmd];
         id_index_reg[i] <= cmd_index_reg[issue_cmd];
         id_offset_reg[i] <= issue_offset;
-        id_count_reg[i] <= 4'd0;
+        id_count_reg[i] <= {`DL_BURST_LEN_W{1'b0}};
         id_addr_reg[i] <= issue_addr;
       end else if (r_known && (r_id == i[ID_W-1:0])) begin
-        id_count_reg[i] <= id_count_reg[i] + 4'd1;
+        id_count_reg[i] <= id_count_reg[i] + 1'b1;
       end
     end
   end
@@ -598,7 +605,7 @@ module dl_dma_rd (
 
   assign m_axi_arid = {1'b0, ar_id_reg};
   assign m_axi_araddr = ar_addr_reg;
-  assign m_axi_arlen = {4'b0, ar_len_reg};
+  assign m_axi_arlen = {{(`DL_AXI_LEN_W - `DL_BURST_LEN_W) {1'b0}}, ar_len_reg};
   assign m_axi_arvalid = ar_valid_reg;
   assign m_axi_rready = r_ready_reg;
 

@@ -14,8 +14,8 @@ module dl_dma_wr (
     input wire rst_n,
 
     // Commands, one lane per source
-    input wire [1:0] wrc_valid,
-    output wire [1:0] wrc_ready,
+    input wire [`DL_WR_SRC_N-1:0] wrc_valid,
+    output wire [`DL_WR_SRC_N-1:0] wrc_ready,
     input wire [2*`DL_ADDR_W-1:0] wrc_addr,
     input wire [2*`DL_BEATS_W-1:0] wrc_beats,
     input wire [2*`DL_JOB_W-1:0] wrc_job,
@@ -24,8 +24,8 @@ module dl_dma_wr (
     input wire [2*`DL_WR_TAG_W-1:0] wrc_tag,
 
     // Data, one lane per source
-    input wire [1:0] wrd_valid,
-    output wire [1:0] wrd_ready,
+    input wire [`DL_WR_SRC_N-1:0] wrd_valid,
+    output wire [`DL_WR_SRC_N-1:0] wrd_ready,
     input wire [2*`DL_DATA_W-1:0] wrd_data,
     input wire [2*`DL_STRB_W-1:0] wrd_strb,
 
@@ -47,7 +47,7 @@ module dl_dma_wr (
     // AXI4 write channels
     output wire [`DL_AXI_ID_W-1:0] m_axi_awid,
     output wire [`DL_ADDR_W-1:0] m_axi_awaddr,
-    output wire [7:0] m_axi_awlen,
+    output wire [`DL_AXI_LEN_W-1:0] m_axi_awlen,
     output wire m_axi_awvalid,
     input wire m_axi_awready,
     output wire [`DL_DATA_W-1:0] m_axi_wdata,
@@ -56,7 +56,7 @@ module dl_dma_wr (
     output wire m_axi_wvalid,
     input wire m_axi_wready,
     input wire [`DL_AXI_ID_W-1:0] m_axi_bid,
-    input wire [1:0] m_axi_bresp,
+    input wire [`DL_AXI_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
 
@@ -90,7 +90,7 @@ module dl_dma_wr (
   reg [CMD_W-1:0] id_cmd_reg[0:ID_N-1];
   reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
   reg [`DL_BEATS_W-1:0] id_offset_reg[0:ID_N-1];
-  reg [3:0] id_len_reg[0:ID_N-1];
+  reg [`DL_BURST_LEN_W-1:0] id_len_reg[0:ID_N-1];
 
   // Free command entry and free ID
   wire cmd_free_found;
@@ -157,7 +157,7 @@ module dl_dma_wr (
   wire burst_valid;
   wire burst_ready;
   wire [`DL_ADDR_W-1:0] burst_addr;
-  wire [3:0] burst_len;
+  wire [`DL_BURST_LEN_W-1:0] burst_len;
   wire [`DL_BEATS_W-1:0] burst_offset;
   wire burst_last;
   wire burst_in_window;
@@ -191,15 +191,15 @@ module dl_dma_wr (
   reg [WQ_W-1:0] wq_tail_reg;
   reg [WQ_N-1:0] wq_src_reg;
   reg [WQ_N-1:0] wq_drop_reg;
-  reg [3:0] wq_len_reg[0:WQ_N-1];
+  reg [`DL_BURST_LEN_W-1:0] wq_len_reg[0:WQ_N-1];
 
   wire wq_full = (wq_count_reg == WQ_N);
 
-  // Issue or refuse
+  // Issue, refuse or drop
   reg aw_valid_reg;
   reg [ID_W-1:0] aw_id_reg;
   reg [`DL_ADDR_W-1:0] aw_addr_reg;
-  reg [3:0] aw_len_reg;
+  reg [`DL_BURST_LEN_W-1:0] aw_len_reg;
 
   // A burst of a killed command is dropped like a refused one, without an
   // error, and its beats are still taken from the source. Bursts whose AW
@@ -220,7 +220,7 @@ module dl_dma_wr (
   // B capture
   reg b_valid_reg;
   reg [`DL_AXI_ID_W-1:0] b_id_reg;
-  reg [1:0] b_resp_reg;
+  reg [`DL_AXI_RESP_W-1:0] b_resp_reg;
   reg b_ready_reg;
 
   wire [ID_W-1:0] b_id = b_id_reg[ID_W-1:0];
@@ -385,8 +385,8 @@ module dl_dma_wr (
   wire wq_active = (wq_count_reg != 0);
   wire w_src = wq_src_reg[wq_head_reg];
   wire w_drop = wq_drop_reg[wq_head_reg];
-  wire [3:0] w_len = wq_len_reg[wq_head_reg];
-  reg [3:0] w_beat_reg;
+  wire [`DL_BURST_LEN_W-1:0] w_len = wq_len_reg[wq_head_reg];
+  reg [`DL_BURST_LEN_W-1:0] w_beat_reg;
 
   reg w_valid_reg;
   reg [`DL_DATA_W-1:0] w_data_reg;
@@ -425,7 +425,7 @@ module dl_dma_wr (
       wq_count_reg <= {(WQ_W + 1) {1'b0}};
       wq_head_reg  <= {WQ_W{1'b0}};
       wq_tail_reg  <= {WQ_W{1'b0}};
-      w_beat_reg   <= 4'd0;
+      w_beat_reg   <= {`DL_BURST_LEN_W{1'b0}};
       w_valid_reg  <= 1'b0;
     end else begin
       if (wq_push) begin
@@ -443,9 +443,9 @@ module dl_dma_wr (
       end
 
       if (w_end) begin
-        w_beat_reg <= 4'd0;
+        w_beat_reg <= {`DL_BURST_LEN_W{1'b0}};
       end else if (w_take) begin
-        w_beat_reg <= w_beat_reg + 4'd1;
+        w_beat_reg <= w_beat_reg + 1'b1;
       end
 
       if (w_out_free) begin
@@ -532,7 +532,7 @@ module dl_dma_wr (
 
   assign m_axi_awid = {{(`DL_AXI_ID_W - ID_W) {1'b0}}, aw_id_reg};
   assign m_axi_awaddr = aw_addr_reg;
-  assign m_axi_awlen = {4'b0, aw_len_reg};
+  assign m_axi_awlen = {{(`DL_AXI_LEN_W - `DL_BURST_LEN_W) {1'b0}}, aw_len_reg};
   assign m_axi_awvalid = aw_valid_reg;
   assign m_axi_wdata = w_data_reg;
   assign m_axi_wstrb = w_strb_reg;

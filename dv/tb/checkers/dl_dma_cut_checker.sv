@@ -16,7 +16,7 @@ module dl_dma_cut_checker #(
     input logic burst_valid,
     input logic burst_ready,
     input logic [`DL_ADDR_W-1:0] burst_addr,
-    input logic [3:0] burst_len,
+    input logic [`DL_BURST_LEN_W-1:0] burst_len,
     input logic [`DL_BEATS_W-1:0] burst_offset,
     input logic burst_last,
     input logic burst_in_window,
