@@ -280,8 +280,9 @@ and each context RAM of an engine therefore gets its own registered copy of
 its address and enables, formed one cycle ahead, so one flop drives at most
 48 macros. This adds one cycle to a staging read, which dl_tile_pack absorbs
 in one more request stage, and one cycle each to the IQ write and the IQ read.
-None of these cycles is visible at the ports beyond the latency of the tile
-path. The IQ store is one RAM per input slot for the same reason. The LLR
+These cycles only lengthen the tile path inside dl_tile, and no rule at the
+ports depends on them. The IQ store is one RAM per input slot for the same
+reason. The LLR
 staging keeps each RE's LLRs as one word of 8 bytes per layer, so it is
 written without masks and reserved by REs rather than bytes. Two of the
 largest turns (2 x 1,344 REs) fit, so one turn fills while the other drains.

@@ -112,7 +112,8 @@ module dl_tile_turns #(
   localparam SINR_W = `DL_SINR_REC_W;
   localparam SINR_DEPTH = TURNS * 8;
   // r * 171 >> 11 equals r / 12 for every RE index r below 168
-  localparam [15:0] DIV12_FACTOR = 16'd171;
+  localparam DIV12_W = 16;
+  localparam [DIV12_W-1:0] DIV12_FACTOR = 16'd171;
   localparam DIV12_SHIFT = 11;
 
   // Turn table
@@ -215,12 +216,12 @@ module dl_tile_turns #(
   end
 
   // Symbol, subcarrier and staging group of the RE
-  wire [15:0] re_times_171 = {8'b0, fill1_re_reg} * DIV12_FACTOR;
+  wire [DIV12_W-1:0] re_times_171 = {{(DIV12_W - `DL_RE_W) {1'b0}}, fill1_re_reg} * DIV12_FACTOR;
   wire [SYMBOL_W-1:0] fill1_symbol = re_times_171[DIV12_SHIFT+:SYMBOL_W];
   wire [SUBCARRIER_W-1:0] fill1_symbol_res_low = {fill1_symbol[0], 3'b0} +
       {fill1_symbol[1:0], 2'b0};
   wire [SUBCARRIER_W-1:0] fill1_subcarrier = fill1_re_reg[SUBCARRIER_W-1:0] - fill1_symbol_res_low;
-  wire unused_product = &{1'b0, re_times_171[15], re_times_171[DIV12_SHIFT-1:0]};
+  wire unused_product = &{1'b0, re_times_171[DIV12_W-1], re_times_171[DIV12_SHIFT-1:0]};
   wire [POSITION_W-1:0] fill1_position = {fill1_tile_reg, 3'b0} + {1'b0, fill1_tile_reg, 2'b0} +
       {3'b0, fill1_subcarrier};
 
