@@ -76,35 +76,45 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 The full-size build has not finished. It ran with `SYN_JOBS=3` and `SYN_MEM_KB=4000000` on a shared machine, starting over from the elaboration after each RTL change, and later as single-unit goals of `syn/hier/modules.mk` (goals that `make synth` reaches on its way). Three Yosys runs in parallel peaked at 8.5 GB together. The largest modules take 30 to over 60 minutes each to map. Six units are timed through the module runs of their subtrees, while the top run, the paths between units and the cell count of the whole design are still missing.
 
-The figures below were measured before the last changes to `dl_tile` (the input-slot queue and the drain by symbols), `dl_jobq` (H and noise reads ahead), `dl_dma_rd` (the killed-job marks) and `dl_chan_layer` (the row peak one stage later). Those modules have not been timed in their current form.
+The `dl_tile` and `dl_dma` rows and their modules were measured on the current RTL with `make synth-module SYN_MODULE=dl_tile_N_LAYERS16` and `SYN_MODULE=dl_dma` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
 
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
-| `dl_tile` | -4,233.7 | `dl_tile_turns`, staging write address | +47.9 |
+| `dl_tile` | +1,207.7 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.8 |
 | `dl_las` | +99.9 | `dl_las_engine`, into `ctx_converged_reg` | +47.9 |
 | `dl_soft` | +1,040.0 | `dl_soft`, into a `dl_soft_coord` model input | +47.3 |
-| `dl_dma` | +1,754.3 | `dl_dma_wr` | +99.4 |
+| `dl_dma` | +1,801.5 | `dl_dma_wr`, into `cmd_err_end_reg` | +98.8 |
 | `dl_cmpl` | +2,044.9 | `dl_cmpl` | +101.5 |
 | `dl_regs` | +2,051.5 | `dl_regs` | +95.1 |
 
-The three negative paths of `dl_tile` each end on one unbuffered net that reaches the address pins of 96 or 384 RAM macros (240 fF per staging bank), and their logic fits the period. Buffering at placement or a registered address copy per bank will decide them. The worst positive path of `dl_las_engine` also carries two such nets (659 ps clock to output and 958 ps on one buffer).
+### Address copies
+
+Before placement, `dl_tile` had three negative paths: -4,233.7 ps in `dl_tile_turns`, -3,703.8 ps in `dl_tile` and -641.8 ps in `dl_tile_iq`. Each ended on one unbuffered net of a staging or IQ-store address or enable that reached 96 or 384 RAM macros (240 fF per staging bank), while the logic before it fitted the period. Because the module runs see the macros as pins with no wire load, such a net shows up as one slow gate output. We therefore register a copy of the address and enables per RAM, one cycle ahead, so each flop drives a bounded number of macros:
+
+| Store | Copies | Macros per copy |
+|---|---|---|
+| `dl_tile_turns` staging, write and read | one per bank, 8 | 48 |
+| `dl_tile_iq` IQ store, now one RAM per slot, write and read | one per slot, 4 | 24 |
+| `dl_las_engine` state A, state B and side data | one per RAM | 28, 28 and 13 |
+
+A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`.
 
 Every module run that finished:
 
 | Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) |
 |---|---|---|---|---|
-| `dl_tile_pack_N_LAYERS16` | 1 | 58,102 | +2,203.7 | +97.0 |
+| `dl_tile_pack_N_LAYERS16` | 1 | 58,452 | +2,255.1 | +97.0 |
 | `dl_las_engine_450486fd` | 4 | 53,553 | +99.9 | +47.9 |
 | `dl_soft_coord` | 16 | 36,318 | +1,199.1 | +73.8 |
 | `dl_las_e3fb1084` | 1 | 33,485 | +1,021.8 | +67.2 |
-| `dl_dma_rd` | 1 | 26,103 | +1,973.8 | +101.4 |
-| `dl_tile_turns_N_LAYERS16` | 1 | 24,640 | -4,233.7 | +47.9 |
+| `dl_dma_rd` | 1 | 27,040 | +1,989.0 | +99.3 |
+| `dl_tile_turns_N_LAYERS16` | 1 | 24,957 | +1,694.9 | +47.8 |
+| `dl_tile_iq` | 1 | 21,649 | +2,255.7 | +77.6 |
 | `dl_regs_e3db6885` | 1 | 20,345 | +2,051.5 | +95.1 |
 | `dl_cmpl` | 1 | 17,389 | +2,044.9 | +101.5 |
-| `dl_dma_wr` | 1 | 16,235 | +1,754.3 | +100.8 |
+| `dl_dma_wr` | 1 | 16,322 | +1,801.5 | +98.8 |
 | `dl_soft_31d5cc7b` | 1 | 16,151 | +1,040.0 | +47.3 |
 | `dl_las_queue_4908a7b1` | 5 | 16,126 | +2,519.4 | +104.0 |
-| `dl_tile_iq` | 1 | 12,748 | -641.8 | +101.4 |
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
 | `dl_mf_mac_46e644d9` | 256 | 10,844 | +1,456.3 | +115.4 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
@@ -115,7 +125,6 @@ Every module run that finished:
 | `dl_jobq_cell_CELL3` | 1 | 9,378 | +1,888.3 | +95.6 |
 | `dl_jobq_check_858bdba1` | 1 | 9,325 | +1,217.1 | +103.9 |
 | `dl_jobq_cell_CELL4` | 1 | 9,319 | +1,891.9 | +95.6 |
-| `dl_ram_1r1w_35777d1c` | 1 | 8,608 | +2,560.6 | +103.4 |
 | `dl_las_pool_N_ENGINES4` | 1 | 8,187 | +2,045.2 | +119.2 |
 | `dl_ram_1r1w_088c145f` | 8 | 7,010 | +2,634.5 | +107.7 |
 | `dl_las_lane_6fa9e51b` | 128 | 6,486 | +1,676.5 | +73.8 |
@@ -127,10 +136,11 @@ Every module run that finished:
 | `dl_jobq_admit_CELL5` | 1 | 4,263 | +1,962.2 | +113.5 |
 | `dl_jobq_admit_CELL0` | 1 | 4,239 | +2,028.1 | +113.5 |
 | `dl_ram_1r1w_b303eeaf` | 8 | 4,052 | +2,710.0 | +101.8 |
+| `dl_tile_drain` | 1 | 3,700 | +1,997.2 | +101.1 |
 | `dl_ram_1r1w_d2c18005` | 1 | 3,605 | +2,713.8 | +101.8 |
 | `dl_ram_1r1w_189569ee` | 1 | 3,524 | +2,639.8 | +105.4 |
+| `dl_ram_1r1w_e7891100` | 4 | 3,516 | +2,636.5 | +107.7 |
 | `dl_ram_1r1w_33220925` | 1 | 3,432 | +2,713.9 | +101.8 |
-| `dl_tile_drain` | 1 | 3,164 | +2,110.9 | +97.5 |
 | `dl_ram_1r1w_6ff831aa` | 4 | 2,489 | +2,710.0 | +101.8 |
 | `dl_ram_1r1w_8f8bde27` | 4 | 2,339 | +2,710.0 | +101.8 |
 | `dl_ram_1r1w_4d803456` | 4 | 1,924 | +2,710.0 | +101.8 |
@@ -138,10 +148,10 @@ Every module run that finished:
 | `dl_dma_cut_TAG_W5` | 3 | 1,723 | +2,241.1 | +103.2 |
 | `dl_ram_1r1w_581a0d3f` | 1 | 831 | +2,710.0 | +101.8 |
 | `dl_dma_pick_750c469a` | 1 | 78 | none | none |
-| `dl_dma` | 1 | 52 | +2,148.7 | +211.8 |
+| `dl_dma` | 1 | 52 | +2,003.7 | +194.9 |
 | `dl_dma_pick_e1a65020` | 2 | 35 | none | none |
 | `dl_dma_pick_0d85ebcb` | 1 | 17 | none | none |
-| `dl_tile_N_LAYERS16` | 1 | 17 | -3,703.8 | +113.6 |
+| `dl_tile_N_LAYERS16` | 1 | 17 | +1,207.7 | +124.7 |
 
 Cells are those of the module itself, without its submodules. A module without flops (`dl_dma_pick`) has no path of its own and reports none. The rest is held up as follows:
 
@@ -205,7 +215,7 @@ The platform has no two-port macro deeper than 128 words or wider than 64 bits, 
 
 | Store | Instances | Depth x width | Macro | Macros | Depth used |
 |---|---|---|---|---|---|
-| `dl_tile_iq` IQ store | 1 | 1,536 x 512 | `fakeregfile_128x64` | 96 | 100% |
+| `dl_tile_iq` IQ store, one RAM per slot | 4 | 384 x 512 | `fakeregfile_128x64` | 96 | 100% |
 | `dl_tile_iq` H store | 1 | 512 x 512 | `fakeregfile_128x64` | 32 | 100% |
 | `dl_tile_turns` LLR staging banks | 8 | 336 x 1,024 | `fakeregfile_128x64` | 384 | 88% |
 | `dl_tile_turns` | 1 | 64 x 256 | `fakeregfile_64x64` | 4 | 100% |
