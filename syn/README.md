@@ -97,7 +97,7 @@ Before placement, `dl_tile` had three negative paths: -4,233.7 ps in `dl_tile_tu
 | `dl_tile_iq` IQ store, now one RAM per slot, write and read | one per slot, 4 | 24 |
 | `dl_las_engine` state A, state B and side data | one per RAM | 28, 28 and 13 |
 
-A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`.
+A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`. The `dl_las_engine` copies have not been timed. Its module run did not finish on the shared machine, so its figures above (+99.9 ps and +47.9 ps) are those of the RTL before the copies.
 
 Every module run that finished:
 
