@@ -76,12 +76,12 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 The full-size build has not finished. It ran with `SYN_JOBS=3` and `SYN_MEM_KB=4000000` on a shared machine, starting over from the elaboration after each RTL change, and later as single-unit goals of `syn/hier/modules.mk` (goals that `make synth` reaches on its way). Three Yosys runs in parallel peaked at 8.5 GB together. The largest modules take 30 to over 60 minutes each to map. Six units are timed through the module runs of their subtrees, while the top run, the paths between units and the cell count of the whole design are still missing.
 
-The `dl_tile` and `dl_dma` rows and their modules were measured on the current RTL with `make synth-module SYN_MODULE=dl_tile_N_LAYERS16` and `SYN_MODULE=dl_dma` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
+The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
 
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
 | `dl_tile` | +1,207.7 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.8 |
-| `dl_las` | +99.9 | `dl_las_engine`, into `ctx_converged_reg` | +47.9 |
+| `dl_las` | +555.3 | `dl_las_engine`, from `state_a_rd_ctx_reg` into `pipe_valid_reg` | +47.9 |
 | `dl_soft` | +1,040.0 | `dl_soft`, into a `dl_soft_coord` model input | +47.3 |
 | `dl_dma` | +1,801.5 | `dl_dma_wr`, into `cmd_err_end_reg` | +98.8 |
 | `dl_cmpl` | +2,044.9 | `dl_cmpl` | +101.5 |
@@ -97,14 +97,14 @@ Before placement, `dl_tile` had three negative paths: -4,233.7 ps in `dl_tile_tu
 | `dl_tile_iq` IQ store, now one RAM per slot, write and read | one per slot, 4 | 24 |
 | `dl_las_engine` state A, state B and side data | one per RAM | 28, 28 and 13 |
 
-A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`. The `dl_las_engine` copies have not been timed. Its module run did not finish on the shared machine, so its figures above (+99.9 ps and +47.9 ps) are those of the RTL before the copies.
+A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`. In `dl_las_engine` (`make synth-module SYN_MODULE=dl_las_engine_450486fd`) the worst path went from +99.9 ps to +555.3 ps. It now starts at `state_a_rd_ctx_reg`, because Yosys merged the round-robin counter `rr_reg` into that copy, which carries `keep` while the counter does not, so the one flop still drives the context muxes as well as the state A read address.
 
 Every module run that finished:
 
 | Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) |
 |---|---|---|---|---|
 | `dl_tile_pack_N_LAYERS16` | 1 | 58,452 | +2,255.1 | +97.0 |
-| `dl_las_engine_450486fd` | 4 | 53,553 | +99.9 | +47.9 |
+| `dl_las_engine_450486fd` | 4 | 53,090 | +555.3 | +47.9 |
 | `dl_soft_coord` | 16 | 36,318 | +1,199.1 | +73.8 |
 | `dl_las_e3fb1084` | 1 | 33,485 | +1,021.8 | +67.2 |
 | `dl_dma_rd` | 1 | 27,040 | +1,989.0 | +99.3 |
