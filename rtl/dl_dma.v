@@ -30,7 +30,6 @@ module dl_dma (
     input wire [`DL_BEATS_W-1:0] irc_beats,
     input wire [`DL_DEST_INDEX_W-1:0] irc_dest_index,
     input wire [`DL_JOB_W-1:0] irc_job,
-    input wire irc_killed,
     input wire [`DL_CELL_W-1:0] irc_cell,
     input wire [`DL_ADDR_W-1:0] irc_win_base,
     input wire [`DL_ADDR_W-1:0] irc_win_limit,
@@ -51,8 +50,8 @@ module dl_dma (
     output wire rds_err_window,
 
     // Write commands and data, lane 0 from dl_tile, lane 1 from dl_cmpl
-    input wire [1:0] wrc_valid,
-    output wire [1:0] wrc_ready,
+    input wire [`DL_WR_SRC_N-1:0] wrc_valid,
+    output wire [`DL_WR_SRC_N-1:0] wrc_ready,
     input wire [2*`DL_ADDR_W-1:0] wrc_addr,
     input wire [2*`DL_BEATS_W-1:0] wrc_beats,
     input wire [2*`DL_JOB_W-1:0] wrc_job,
@@ -60,8 +59,8 @@ module dl_dma (
     input wire [2*`DL_ADDR_W-1:0] wrc_win_base,
     input wire [2*`DL_ADDR_W-1:0] wrc_win_limit,
     input wire [2*`DL_WR_TAG_W-1:0] wrc_tag,
-    input wire [1:0] wrd_valid,
-    output wire [1:0] wrd_ready,
+    input wire [`DL_WR_SRC_N-1:0] wrd_valid,
+    output wire [`DL_WR_SRC_N-1:0] wrd_ready,
     input wire [2*`DL_DATA_W-1:0] wrd_data,
     input wire [2*`DL_STRB_W-1:0] wrd_strb,
 
@@ -84,7 +83,7 @@ module dl_dma (
     // AXI4 manager
     output wire [`DL_AXI_ID_W-1:0] m_axi_awid,
     output wire [`DL_ADDR_W-1:0] m_axi_awaddr,
-    output wire [7:0] m_axi_awlen,
+    output wire [`DL_AXI_LEN_W-1:0] m_axi_awlen,
     output wire [2:0] m_axi_awsize,
     output wire [1:0] m_axi_awburst,
     output wire m_axi_awlock,
@@ -99,12 +98,12 @@ module dl_dma (
     output wire m_axi_wvalid,
     input wire m_axi_wready,
     input wire [`DL_AXI_ID_W-1:0] m_axi_bid,
-    input wire [1:0] m_axi_bresp,
+    input wire [`DL_AXI_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
     output wire [`DL_AXI_ID_W-1:0] m_axi_arid,
     output wire [`DL_ADDR_W-1:0] m_axi_araddr,
-    output wire [7:0] m_axi_arlen,
+    output wire [`DL_AXI_LEN_W-1:0] m_axi_arlen,
     output wire [2:0] m_axi_arsize,
     output wire [1:0] m_axi_arburst,
     output wire m_axi_arlock,
@@ -115,7 +114,7 @@ module dl_dma (
     input wire m_axi_arready,
     input wire [`DL_AXI_ID_W-1:0] m_axi_rid,
     input wire [`DL_DATA_W-1:0] m_axi_rdata,
-    input wire [1:0] m_axi_rresp,
+    input wire [`DL_AXI_RESP_W-1:0] m_axi_rresp,
     input wire m_axi_rlast,
     input wire m_axi_rvalid,
     output wire m_axi_rready
@@ -144,6 +143,8 @@ module dl_dma (
     end
   end
 
+  wire [`DL_NJOBS-1:0] job_killed;
+
   dl_dma_rd u_rd (
       .clk(clk),
       .rst_n(rst_n),
@@ -163,7 +164,6 @@ module dl_dma (
       .irc_beats(irc_beats),
       .irc_dest_index(irc_dest_index),
       .irc_job(irc_job),
-      .irc_killed(irc_killed),
       .irc_win_base(irc_win_base),
       .irc_win_limit(irc_win_limit),
       .rdd_valid(rdd_valid),
@@ -181,6 +181,7 @@ module dl_dma (
       .rds_err_window(rds_err_window),
       .kill_valid(kill_valid_reg),
       .kill_job(kill_job_reg),
+      .job_killed(job_killed),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),
       .m_axi_arlen(m_axi_arlen),
@@ -219,6 +220,9 @@ module dl_dma (
       .wrs_err_first(wrs_err_first),
       .wrs_err_end(wrs_err_end),
       .wrs_tag(wrs_tag),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
+      .job_killed(job_killed),
       .m_axi_awid(m_axi_awid),
       .m_axi_awaddr(m_axi_awaddr),
       .m_axi_awlen(m_axi_awlen),

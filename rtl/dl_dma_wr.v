@@ -14,8 +14,8 @@ module dl_dma_wr (
     input wire rst_n,
 
     // Commands, one lane per source
-    input wire [1:0] wrc_valid,
-    output wire [1:0] wrc_ready,
+    input wire [`DL_WR_SRC_N-1:0] wrc_valid,
+    output wire [`DL_WR_SRC_N-1:0] wrc_ready,
     input wire [2*`DL_ADDR_W-1:0] wrc_addr,
     input wire [2*`DL_BEATS_W-1:0] wrc_beats,
     input wire [2*`DL_JOB_W-1:0] wrc_job,
@@ -24,8 +24,8 @@ module dl_dma_wr (
     input wire [2*`DL_WR_TAG_W-1:0] wrc_tag,
 
     // Data, one lane per source
-    input wire [1:0] wrd_valid,
-    output wire [1:0] wrd_ready,
+    input wire [`DL_WR_SRC_N-1:0] wrd_valid,
+    output wire [`DL_WR_SRC_N-1:0] wrd_ready,
     input wire [2*`DL_DATA_W-1:0] wrd_data,
     input wire [2*`DL_STRB_W-1:0] wrd_strb,
 
@@ -40,10 +40,14 @@ module dl_dma_wr (
     output wire [`DL_BEATS_W-1:0] wrs_err_end,
     output wire [`DL_WR_TAG_W-1:0] wrs_tag,
 
+    input wire kill_valid,
+    input wire [`DL_JOB_W-1:0] kill_job,
+    input wire [`DL_NJOBS-1:0] job_killed,
+
     // AXI4 write channels
     output wire [`DL_AXI_ID_W-1:0] m_axi_awid,
     output wire [`DL_ADDR_W-1:0] m_axi_awaddr,
-    output wire [7:0] m_axi_awlen,
+    output wire [`DL_AXI_LEN_W-1:0] m_axi_awlen,
     output wire m_axi_awvalid,
     input wire m_axi_awready,
     output wire [`DL_DATA_W-1:0] m_axi_wdata,
@@ -52,7 +56,7 @@ module dl_dma_wr (
     output wire m_axi_wvalid,
     input wire m_axi_wready,
     input wire [`DL_AXI_ID_W-1:0] m_axi_bid,
-    input wire [1:0] m_axi_bresp,
+    input wire [`DL_AXI_RESP_W-1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
 
@@ -73,6 +77,7 @@ module dl_dma_wr (
   reg [CMD_N-1:0] cmd_error_reg;
   reg [CMD_N-1:0] cmd_err_window_reg;
   reg [CMD_N-1:0] cmd_src_reg;
+  reg [CMD_N-1:0] cmd_killed_reg;
   reg [`DL_JOB_W-1:0] cmd_job_reg[0:CMD_N-1];
   reg [`DL_ADDR_W-1:0] cmd_err_addr_reg[0:CMD_N-1];
   reg [`DL_BEATS_W-1:0] cmd_err_first_reg[0:CMD_N-1];
@@ -85,7 +90,7 @@ module dl_dma_wr (
   reg [CMD_W-1:0] id_cmd_reg[0:ID_N-1];
   reg [`DL_ADDR_W-1:0] id_addr_reg[0:ID_N-1];
   reg [`DL_BEATS_W-1:0] id_offset_reg[0:ID_N-1];
-  reg [3:0] id_len_reg[0:ID_N-1];
+  reg [`DL_BURST_LEN_W-1:0] id_len_reg[0:ID_N-1];
 
   // Free command entry and free ID
   wire cmd_free_found;
@@ -134,6 +139,12 @@ module dl_dma_wr (
   wire [`DL_WR_TAG_W-1:0] load_tag = load_src ? wrc_tag[`DL_WR_TAG_W+:`DL_WR_TAG_W] :
       wrc_tag[0+:`DL_WR_TAG_W];
 
+  // A dl_tile command offered after its job's kill has landed is loaded as
+  // killed, from the killed-job marks of the read engine. Completion records
+  // of a killed job must still be written, so source 1 is never killed.
+  wire load_killed = !load_src &&
+      (job_killed[load_job] || (kill_valid && (kill_job == load_job)));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prefer_src1_reg <= 1'b0;
@@ -146,7 +157,7 @@ module dl_dma_wr (
   wire burst_valid;
   wire burst_ready;
   wire [`DL_ADDR_W-1:0] burst_addr;
-  wire [3:0] burst_len;
+  wire [`DL_BURST_LEN_W-1:0] burst_len;
   wire [`DL_BEATS_W-1:0] burst_offset;
   wire burst_last;
   wire burst_in_window;
@@ -180,28 +191,36 @@ module dl_dma_wr (
   reg [WQ_W-1:0] wq_tail_reg;
   reg [WQ_N-1:0] wq_src_reg;
   reg [WQ_N-1:0] wq_drop_reg;
-  reg [3:0] wq_len_reg[0:WQ_N-1];
+  reg [`DL_BURST_LEN_W-1:0] wq_len_reg[0:WQ_N-1];
 
   wire wq_full = (wq_count_reg == WQ_N);
 
-  // Issue or refuse
+  // Issue, refuse or drop
   reg aw_valid_reg;
   reg [ID_W-1:0] aw_id_reg;
   reg [`DL_ADDR_W-1:0] aw_addr_reg;
-  reg [3:0] aw_len_reg;
+  reg [`DL_BURST_LEN_W-1:0] aw_len_reg;
 
+  // A burst of a killed command is dropped like a refused one, without an
+  // error, and its beats are still taken from the source. Bursts whose AW
+  // has gone finish normally.
   wire aw_free = !aw_valid_reg || m_axi_awready;
   wire burst_src = cmd_src_reg[burst_tag];
-  wire refuse = burst_valid && !burst_in_window && !wq_full;
-  wire issue = burst_valid && burst_in_window && !wq_full && aw_free && id_free_found;
-  wire wq_push = refuse || issue;
+  wire [`DL_JOB_W-1:0] burst_job = cmd_job_reg[burst_tag];
+  wire burst_dead = !burst_src &&
+      (cmd_killed_reg[burst_tag] || (kill_valid && (kill_job == burst_job)));
+  wire drop = burst_valid && (burst_dead || !burst_in_window) && !wq_full;
+  wire refuse = drop && !burst_dead;
+  wire issue = burst_valid && burst_in_window && !burst_dead && !wq_full && aw_free &&
+      id_free_found;
+  wire wq_push = drop || issue;
 
-  assign burst_ready = refuse || issue;
+  assign burst_ready = drop || issue;
 
   // B capture
   reg b_valid_reg;
   reg [`DL_AXI_ID_W-1:0] b_id_reg;
-  reg [1:0] b_resp_reg;
+  reg [`DL_AXI_RESP_W-1:0] b_resp_reg;
   reg b_ready_reg;
 
   wire [ID_W-1:0] b_id = b_id_reg[ID_W-1:0];
@@ -245,6 +264,7 @@ module dl_dma_wr (
       cmd_cut_done_reg <= {CMD_N{1'b0}};
       cmd_error_reg <= {CMD_N{1'b0}};
       cmd_err_window_reg <= {CMD_N{1'b0}};
+      cmd_killed_reg <= {CMD_N{1'b0}};
       for (i = 0; i < CMD_N; i = i + 1) begin
         cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
       end
@@ -252,6 +272,7 @@ module dl_dma_wr (
       for (i = 0; i < CMD_N; i = i + 1) begin
         if (load && (cmd_free_index == i[CMD_W-1:0])) begin
           cmd_valid_reg[i] <= 1'b1;
+          cmd_killed_reg[i] <= load_killed;
           cmd_cut_done_reg[i] <= 1'b0;
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
@@ -259,6 +280,10 @@ module dl_dma_wr (
           cmd_err_end_reg[i] <= {`DL_BEATS_W{1'b0}};
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
         end else if (cmd_valid_reg[i]) begin
+          if (kill_valid && (kill_job == cmd_job_reg[i]) && !cmd_src_reg[i]) begin
+            cmd_killed_reg[i] <= 1'b1;
+          end
+
           if (burst_ready && burst_last && (burst_tag == i[CMD_W-1:0])) begin
             cmd_cut_done_reg[i] <= 1'b1;
           end
@@ -360,8 +385,8 @@ module dl_dma_wr (
   wire wq_active = (wq_count_reg != 0);
   wire w_src = wq_src_reg[wq_head_reg];
   wire w_drop = wq_drop_reg[wq_head_reg];
-  wire [3:0] w_len = wq_len_reg[wq_head_reg];
-  reg [3:0] w_beat_reg;
+  wire [`DL_BURST_LEN_W-1:0] w_len = wq_len_reg[wq_head_reg];
+  reg [`DL_BURST_LEN_W-1:0] w_beat_reg;
 
   reg w_valid_reg;
   reg [`DL_DATA_W-1:0] w_data_reg;
@@ -400,7 +425,7 @@ module dl_dma_wr (
       wq_count_reg <= {(WQ_W + 1) {1'b0}};
       wq_head_reg  <= {WQ_W{1'b0}};
       wq_tail_reg  <= {WQ_W{1'b0}};
-      w_beat_reg   <= 4'd0;
+      w_beat_reg   <= {`DL_BURST_LEN_W{1'b0}};
       w_valid_reg  <= 1'b0;
     end else begin
       if (wq_push) begin
@@ -418,9 +443,9 @@ module dl_dma_wr (
       end
 
       if (w_end) begin
-        w_beat_reg <= 4'd0;
+        w_beat_reg <= {`DL_BURST_LEN_W{1'b0}};
       end else if (w_take) begin
-        w_beat_reg <= w_beat_reg + 4'd1;
+        w_beat_reg <= w_beat_reg + 1'b1;
       end
 
       if (w_out_free) begin
@@ -432,7 +457,7 @@ module dl_dma_wr (
   always @(posedge clk) begin
     if (wq_push) begin
       wq_src_reg[wq_tail_reg]  <= burst_src;
-      wq_drop_reg[wq_tail_reg] <= refuse;
+      wq_drop_reg[wq_tail_reg] <= drop;
       wq_len_reg[wq_tail_reg]  <= burst_len;
     end
 
@@ -507,7 +532,7 @@ module dl_dma_wr (
 
   assign m_axi_awid = {{(`DL_AXI_ID_W - ID_W) {1'b0}}, aw_id_reg};
   assign m_axi_awaddr = aw_addr_reg;
-  assign m_axi_awlen = {4'b0, aw_len_reg};
+  assign m_axi_awlen = {{(`DL_AXI_LEN_W - `DL_BURST_LEN_W) {1'b0}}, aw_len_reg};
   assign m_axi_awvalid = aw_valid_reg;
   assign m_axi_wdata = w_data_reg;
   assign m_axi_wstrb = w_strb_reg;

@@ -17,17 +17,17 @@ module dl_tile_pack #(
 
     input wire req_valid,
     input wire req_sinr,
-    input wire [3:0] req_layer,
-    input wire [1:0] req_qm,
-    input wire [3:0] req_count,
+    input wire [`DL_LAYER_INDEX_W-1:0] req_layer,
+    input wire [`DL_QM_W-1:0] req_qm,
+    input wire [`DL_PACK_COUNT_W-1:0] req_count,
     input wire req_first,
     input wire req_last,
-    input wire [5:0] req_offset,
-    output wire [4:0] room,
+    input wire [`DL_ROW_OFFSET_W-1:0] req_offset,
+    output wire [`DL_PACK_ROOM_W-1:0] room,
     output wire busy,
 
-    input wire [8*N_LAYERS*64-1:0] stage_rd_data,
-    input wire [255:0] sinr_rd_data,
+    input wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data,
+    input wire [`DL_SINR_REC_W-1:0] sinr_rd_data,
 
     output wire wrd_valid,
     input wire wrd_ready,
@@ -39,17 +39,26 @@ module dl_tile_pack #(
   localparam LAYER_W = (N_LAYERS > 1) ? $clog2(N_LAYERS) : 1;
   localparam OUT_N = 8;
   localparam OUT_W = 3;
+  localparam DATA_W = `DL_DATA_W;
+  localparam BEAT_BYTES = `DL_STRB_W;
+  localparam WINDOW_W = 2 * DATA_W;
+  localparam WINDOW_BYTES = 2 * BEAT_BYTES;
+  localparam BYTES_W = 7;
+  localparam FILL_W = `DL_ROW_OFFSET_W;
+  localparam RESERVED_W = 4;
+  localparam [BYTES_W-1:0] SINR_BYTES = 7'd32;
 
 
-  // Request in flight to the RAMs
+  // Request in flight to the RAMs, which see it a cycle later through their
+  // registered address copies
   reg sel_valid_reg;
   reg sel_sinr_reg;
   reg [LAYER_W-1:0] sel_layer_reg;
-  reg [1:0] sel_qm_reg;
-  reg [3:0] sel_count_reg;
+  reg [`DL_QM_W-1:0] sel_qm_reg;
+  reg [`DL_PACK_COUNT_W-1:0] sel_count_reg;
   reg sel_first_reg;
   reg sel_last_reg;
-  reg [5:0] sel_offset_reg;
+  reg [`DL_ROW_OFFSET_W-1:0] sel_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -71,25 +80,55 @@ module dl_tile_pack #(
     end
   end
 
+  // Request whose words are at the RAM outputs
+  reg pick_valid_reg;
+  reg pick_sinr_reg;
+  reg [LAYER_W-1:0] pick_layer_reg;
+  reg [`DL_QM_W-1:0] pick_qm_reg;
+  reg [`DL_PACK_COUNT_W-1:0] pick_count_reg;
+  reg pick_first_reg;
+  reg pick_last_reg;
+  reg [`DL_ROW_OFFSET_W-1:0] pick_offset_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+    end else begin
+      pick_valid_reg <= sel_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sel_valid_reg) begin
+      pick_sinr_reg <= sel_sinr_reg;
+      pick_layer_reg <= sel_layer_reg;
+      pick_qm_reg <= sel_qm_reg;
+      pick_count_reg <= sel_count_reg;
+      pick_first_reg <= sel_first_reg;
+      pick_last_reg <= sel_last_reg;
+      pick_offset_reg <= sel_offset_reg;
+    end
+  end
+
   wire unused_layer_bits = &{1'b0, req_layer};
 
   // Layer select
-  wire [511:0] chunks;
+  wire [DATA_W-1:0] chunks;
   genvar g;
   genvar j;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_chunk
-      assign chunks[g*64+:64] = stage_rd_data[g*LLR_W+sel_layer_reg*64+:64];
+      assign chunks[g*64+:64] = stage_rd_data[g*LLR_W+pick_layer_reg*64+:64];
     end
   endgenerate
 
   // Byte compaction, one fixed map per modulation
-  wire [511:0] packed_qpsk;
-  wire [511:0] packed_16qam;
-  wire [511:0] packed_64qam;
-  wire [511:0] packed_256qam;
+  wire [DATA_W-1:0] packed_qpsk;
+  wire [DATA_W-1:0] packed_16qam;
+  wire [DATA_W-1:0] packed_64qam;
+  wire [DATA_W-1:0] packed_256qam;
   generate
-    for (j = 0; j < 64; j = j + 1) begin : g_map
+    for (j = 0; j < BEAT_BYTES; j = j + 1) begin : g_map
       if (j < 16) begin : g_qpsk
         assign packed_qpsk[j*8+:8] = chunks[(j/2)*64+(j%2)*8+:8];
       end else begin : g_qpsk_zero
@@ -112,104 +151,105 @@ module dl_tile_pack #(
     end
   endgenerate
 
-  reg [511:0] packed_llr;
-  reg [  6:0] llr_bytes;
+  reg [DATA_W-1:0] packed_llr;
+  reg [BYTES_W-1:0] llr_bytes;
   always @(*) begin
-    case (sel_qm_reg)
+    case (pick_qm_reg)
       `DL_QM_QPSK: begin
         packed_llr = packed_qpsk;
-        llr_bytes  = {2'b0, sel_count_reg, 1'b0};
+        llr_bytes  = {2'b0, pick_count_reg, 1'b0};
       end
       `DL_QM_16QAM: begin
         packed_llr = packed_16qam;
-        llr_bytes  = {1'b0, sel_count_reg, 2'b0};
+        llr_bytes  = {1'b0, pick_count_reg, 2'b0};
       end
       `DL_QM_64QAM: begin
         packed_llr = packed_64qam;
-        llr_bytes  = {1'b0, sel_count_reg, 2'b0} + {2'b0, sel_count_reg, 1'b0};
+        llr_bytes  = {1'b0, pick_count_reg, 2'b0} + {2'b0, pick_count_reg, 1'b0};
       end
       default: begin
         packed_llr = packed_256qam;
-        llr_bytes  = {sel_count_reg, 3'b0};
+        llr_bytes  = {pick_count_reg, 3'b0};
       end
     endcase
   end
 
-  wire [ 6:0] sel_bytes = sel_sinr_reg ? 7'd32 : llr_bytes;
+  wire [BYTES_W-1:0] pick_bytes = pick_sinr_reg ? SINR_BYTES : llr_bytes;
 
-  reg  [63:0] sel_mask;
+  reg  [BEAT_BYTES-1:0] pick_mask;
   always @(*) begin : byte_mask
     integer i;
-    for (i = 0; i < 64; i = i + 1) begin
-      sel_mask[i] = (i < sel_bytes);
+    for (i = 0; i < BEAT_BYTES; i = i + 1) begin
+      pick_mask[i] = (i < pick_bytes);
     end
   end
 
-  wire [511:0] sel_source = sel_sinr_reg ? {256'b0, sinr_rd_data} : packed_llr;
-  reg  [511:0] sel_data;
+  wire [DATA_W-1:0] pick_source = pick_sinr_reg ?
+      {{(DATA_W - `DL_SINR_REC_W) {1'b0}}, sinr_rd_data} : packed_llr;
+  reg  [DATA_W-1:0] pick_data;
   always @(*) begin : byte_select
     integer i;
-    for (i = 0; i < 64; i = i + 1) begin
-      sel_data[i*8+:8] = sel_mask[i] ? sel_source[i*8+:8] : 8'd0;
+    for (i = 0; i < BEAT_BYTES; i = i + 1) begin
+      pick_data[i*8+:8] = pick_mask[i] ? pick_source[i*8+:8] : 8'd0;
     end
   end
 
   // Packed group
   reg mrg_valid_reg;
-  reg [511:0] mrg_data_reg;
-  reg [63:0] mrg_mask_reg;
-  reg [6:0] mrg_bytes_reg;
+  reg [DATA_W-1:0] mrg_data_reg;
+  reg [BEAT_BYTES-1:0] mrg_mask_reg;
+  reg [BYTES_W-1:0] mrg_bytes_reg;
   reg mrg_first_reg;
   reg mrg_last_reg;
-  reg [5:0] mrg_offset_reg;
+  reg [FILL_W-1:0] mrg_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mrg_valid_reg <= 1'b0;
     end else begin
-      mrg_valid_reg <= sel_valid_reg;
+      mrg_valid_reg <= pick_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (sel_valid_reg) begin
-      mrg_data_reg   <= sel_data;
-      mrg_mask_reg   <= sel_mask;
-      mrg_bytes_reg  <= sel_bytes;
-      mrg_first_reg  <= sel_first_reg;
-      mrg_last_reg   <= sel_last_reg;
-      mrg_offset_reg <= sel_offset_reg;
+    if (pick_valid_reg) begin
+      mrg_data_reg   <= pick_data;
+      mrg_mask_reg   <= pick_mask;
+      mrg_bytes_reg  <= pick_bytes;
+      mrg_first_reg  <= pick_first_reg;
+      mrg_last_reg   <= pick_last_reg;
+      mrg_offset_reg <= pick_offset_reg;
     end
   end
 
   // Merge into the beat window
-  reg [1023:0] window_reg;
-  reg [127:0] window_mask_reg;
-  reg [5:0] fill_reg;
+  reg [WINDOW_W-1:0] window_reg;
+  reg [WINDOW_BYTES-1:0] window_mask_reg;
+  reg [FILL_W-1:0] fill_reg;
 
-  wire [5:0] fill = mrg_first_reg ? mrg_offset_reg : fill_reg;
-  wire [1023:0] window_base = mrg_first_reg ? 1024'd0 : window_reg;
-  wire [127:0] window_mask_base = mrg_first_reg ? 128'd0 : window_mask_reg;
-  wire [1023:0] window_next = window_base | ({512'd0, mrg_data_reg} << {fill, 3'b0});
-  wire [127:0] window_mask_next = window_mask_base | ({64'd0, mrg_mask_reg} << fill);
-  wire [7:0] fill_total = {2'b0, fill} + {1'b0, mrg_bytes_reg};
-  wire beat_full = fill_total[6];
-  wire push_low = mrg_valid_reg && (beat_full || (mrg_last_reg && (fill_total != 8'd0)));
-  wire push_high = mrg_valid_reg && mrg_last_reg && beat_full && (fill_total[5:0] != 6'd0);
+  wire [FILL_W-1:0] fill = mrg_first_reg ? mrg_offset_reg : fill_reg;
+  wire [WINDOW_W-1:0] window_base = mrg_first_reg ? {WINDOW_W{1'b0}} : window_reg;
+  wire [WINDOW_BYTES-1:0] window_mask_base = mrg_first_reg ? {WINDOW_BYTES{1'b0}} : window_mask_reg;
+  wire [WINDOW_W-1:0] window_next = window_base | ({{DATA_W{1'b0}}, mrg_data_reg} << {fill, 3'b0});
+  wire [WINDOW_BYTES-1:0] window_mask_next = window_mask_base | ({{BEAT_BYTES{1'b0}}, mrg_mask_reg} << fill);
+  wire [BYTES_W:0] fill_total = {2'b0, fill} + {1'b0, mrg_bytes_reg};
+  wire beat_full = fill_total[FILL_W];
+  wire push_low = mrg_valid_reg && (beat_full || (mrg_last_reg && (fill_total != {(BYTES_W + 1) {1'b0}})));
+  wire push_high = mrg_valid_reg && mrg_last_reg && beat_full && (fill_total[FILL_W-1:0] != {FILL_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_reg <= 6'd0;
+      fill_reg <= {FILL_W{1'b0}};
     end else if (mrg_valid_reg) begin
-      fill_reg <= fill_total[5:0];
+      fill_reg <= fill_total[FILL_W-1:0];
     end
   end
 
   always @(posedge clk) begin
     if (mrg_valid_reg) begin
       if (beat_full) begin
-        window_reg <= {512'd0, window_next[1023:512]};
-        window_mask_reg <= {64'd0, window_mask_next[127:64]};
+        window_reg <= {{DATA_W{1'b0}}, window_next[WINDOW_W-1:DATA_W]};
+        window_mask_reg <= {{BEAT_BYTES{1'b0}}, window_mask_next[WINDOW_BYTES-1:BEAT_BYTES]};
       end else begin
         window_reg <= window_next;
         window_mask_reg <= window_mask_next;
@@ -223,7 +263,7 @@ module dl_tile_pack #(
   reg [OUT_W-1:0] out_head_reg;
   reg [OUT_W-1:0] out_tail_reg;
   reg [OUT_W:0] out_count_reg;
-  reg [3:0] reserved_reg;
+  reg [RESERVED_W-1:0] reserved_reg;
 
   wire out_pop = wrd_ready && (out_count_reg != 0);
   wire [1:0] push_count = {1'b0, push_low} + {1'b0, push_high};
@@ -235,12 +275,12 @@ module dl_tile_pack #(
       out_head_reg  <= {OUT_W{1'b0}};
       out_tail_reg  <= {OUT_W{1'b0}};
       out_count_reg <= {(OUT_W + 1) {1'b0}};
-      reserved_reg  <= 4'd0;
+      reserved_reg  <= {RESERVED_W{1'b0}};
     end else begin
       out_tail_reg <= out_tail_reg + {1'b0, push_count};
       out_count_reg <= out_count_reg + {2'b0, push_count} - {3'b0, out_pop};
-      reserved_reg <= reserved_reg + (req_valid ? {2'b0, req_need} : 4'd0) -
-          (mrg_valid_reg ? {2'b0, mrg_need} : 4'd0);
+      reserved_reg <= reserved_reg + (req_valid ? {2'b0, req_need} : {RESERVED_W{1'b0}}) -
+          (mrg_valid_reg ? {2'b0, mrg_need} : {RESERVED_W{1'b0}});
 
       if (out_pop) begin
         out_head_reg <= out_head_reg + 1'b1;
@@ -250,18 +290,18 @@ module dl_tile_pack #(
 
   always @(posedge clk) begin
     if (push_low) begin
-      out_data_reg[out_tail_reg] <= window_next[511:0];
-      out_strb_reg[out_tail_reg] <= window_mask_next[63:0];
+      out_data_reg[out_tail_reg] <= window_next[DATA_W-1:0];
+      out_strb_reg[out_tail_reg] <= window_mask_next[BEAT_BYTES-1:0];
     end
 
     if (push_high) begin
-      out_data_reg[out_tail_reg+1'b1] <= window_next[1023:512];
-      out_strb_reg[out_tail_reg+1'b1] <= window_mask_next[127:64];
+      out_data_reg[out_tail_reg+1'b1] <= window_next[WINDOW_W-1:DATA_W];
+      out_strb_reg[out_tail_reg+1'b1] <= window_mask_next[WINDOW_BYTES-1:BEAT_BYTES];
     end
   end
 
-  assign room = 5'd8 - {1'b0, out_count_reg} - {1'b0, reserved_reg};
-  assign busy = sel_valid_reg || mrg_valid_reg || (out_count_reg != 0);
+  assign room = OUT_N[`DL_PACK_ROOM_W-1:0] - {1'b0, out_count_reg} - {1'b0, reserved_reg};
+  assign busy = sel_valid_reg || pick_valid_reg || mrg_valid_reg || (out_count_reg != 0);
 
   assign wrd_valid = (out_count_reg != 0);
   assign wrd_data = out_data_reg[out_head_reg];
