@@ -602,11 +602,10 @@ def ring_errors():
     c.read(tlm.R_IRQ_SUMMARY)
     c.check_counters()
 
-    # CNT_ITERS and CNT_DEGRADED count REs as they leave the search, so a job whose record
-    # is lost is still counted. The model adds them only with a written record.
+    # the lost records still count their REs in CNT_ITERS and CNT_DEGRADED
     for cell, comp in lost_counts.items():
-        c.fix_read(cell_reg(cell, tlm.C_CNT_ITERS), comp.iters)
-        c.fix_read(cell_reg(cell, tlm.C_CNT_DEGRADED), comp.degraded)
+        assert c.block.read(cell_reg(cell, tlm.C_CNT_ITERS)) == comp.iters
+        assert c.block.read(cell_reg(cell, tlm.C_CNT_DEGRADED)) == comp.degraded
     return c
 
 

@@ -379,6 +379,35 @@ def test_ring_errors():
     assert block.read(cell_reg(0, tlm.C_ERR_ADDR_LO)) == 0
 
 
+def test_lost_record_still_counts_iterations():
+    mem = Memory()
+    block = Block(mem)
+    setup_cell(block, 0, 0x2_0000_0000)
+    d = place_job(mem, 0, 0x2_0000_0000, 0, tiny(12, snr_db=3), mode=1, cap=16, budget=1000)
+    mem.write_errors[0x2_0001_0000] = tlm.SLVERR
+    block.write(cell_reg(0, tlm.C_DRING_PROD), 1)
+    assert not block.records
+    assert block.read(cell_reg(0, tlm.C_ERR_CODE)) == tlm.RING_WRITE
+    job = tlm.run_job(d, mem)
+    assert job.completion.iters > 0
+    assert block.read(cell_reg(0, tlm.C_CNT_ITERS)) == job.completion.iters
+    assert block.read(cell_reg(0, tlm.C_CNT_DEGRADED)) == job.completion.degraded
+    assert block.read(cell_reg(0, tlm.C_CNT_JOBS)) == 0
+
+
+def test_failed_record_ends_abort_at_abort_index():
+    mem, block, _ = ring_of_jobs(6, dring=8, cring=8, enable=False)
+    block.write(cell_reg(0, tlm.C_DRING_PROD), 5)
+    mem.write_errors[0x4_0001_0000 + 64] = tlm.DECERR
+    block.write(cell_reg(0, tlm.C_CTRL), 4)
+    got = records(block, 0)
+    assert [(c.status, c.code) for _, c in got] == [(5, tlm.E_ABORT_UNREAD)] * 2
+    assert block.read(cell_reg(0, tlm.C_ERR_CODE)) == tlm.RING_WRITE
+    assert block.read(cell_reg(0, tlm.C_CRING_PROD)) == 2
+    assert block.read(cell_reg(0, tlm.C_DRING_CONS)) == 5
+    assert block.read(cell_reg(0, tlm.C_CTRL)) & 4 == 0
+
+
 def test_locked_registers_and_index_wrap():
     block = Block(Memory())
     setup_cell(block, 1, 0x3_0000_0000, dring=2, cring=2)

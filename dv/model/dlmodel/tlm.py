@@ -755,6 +755,8 @@ class Block:
             comp = Completion(ST_ABORTED, c, code=E_ABORT_UNREAD, err_addr=daddr)
             cs.regs[C_DRING_CONS] = (cons + 1) % (2 * size)
             if not self._write_completion(c, comp, None):
+                # the abort ends at once, and DRING_CONS still ends at the abort index
+                cs.regs[C_DRING_CONS] = cs.abort_index
                 cs.aborting = False
             return True
 
@@ -782,6 +784,10 @@ class Block:
         else:
             job = run_job(desc, self.mem, self.n_layers, self.numerics)
             comp = job.completion
+
+            # every RE leaves the search whether or not the record is written later
+            cs.counters['iters'] += comp.iters
+            cs.counters['degraded'] += comp.degraded
             if not job.partial:
                 for addr, data in job.outputs:
                     self.mem.write(addr, data)
@@ -804,8 +810,6 @@ class Block:
         self.records.append((c, prod, addr, job, comp))
         cs.regs[C_CRING_PROD] = (prod + 1) % (2 * size)
         cs.counters['jobs'] += 1
-        cs.counters['iters'] += comp.iters
-        cs.counters['degraded'] += comp.degraded
 
         # coalescing by count only, the timer is not modelled
         cs.pending_irq += 1
