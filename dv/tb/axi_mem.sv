@@ -53,6 +53,8 @@ module axi_mem #(
     int unsigned     next_beat;
     longint unsigned due;
     logic [1:0]      resp[16];
+    bit              held;
+    longint unsigned hold_key;
   } read_burst_t;
 
   typedef struct {
@@ -61,12 +63,16 @@ module axi_mem #(
     int unsigned     len;
     int unsigned     beats_done;
     logic [1:0]      resp;
+    logic [63:0]     strb[16];
   } write_burst_t;
 
   typedef struct {
     logic [ID_W-1:0] id;
     logic [1:0]      resp;
     longint unsigned due;
+    bit              held;
+    longint unsigned hold_key;
+    int unsigned     released;
   } write_resp_t;
 
   typedef struct {
@@ -105,6 +111,17 @@ module axi_mem #(
   bit regions_armed;
   int unsigned region_errors;
   int unsigned rewrite_errors;
+
+  // Held ranges: a burst that touches an active range gets no read data or write response until
+  // the range is released
+  range_t holds[$];
+  int unsigned release_serial;
+  longint unsigned hold_delivered[longint unsigned];
+  longint unsigned presented_key;
+  bit presented_released;
+
+  // bytes stored by write bursts that answered OKAY
+  logic [63:0] good_since_reset[longint unsigned];
 
   // knobs
   int unsigned read_latency_mean;
@@ -150,6 +167,8 @@ module axi_mem #(
     regions_armed = 0;
     region_errors = 0;
     rewrite_errors = 0;
+    release_serial = 0;
+    presented_released = 0;
   end
 
   // Content access for the harness
@@ -233,6 +252,56 @@ module axi_mem #(
       $display("ERROR axi_mem: bytes of beat %010h written twice (mask %016h)", addr, again);
   endfunction
 
+  function automatic void arm_hold(longint unsigned base, longint unsigned limit);
+    range_t r;
+    r.base  = base;
+    r.limit = limit;
+    holds.push_back(r);
+    hold_delivered.delete(base);
+  endfunction
+
+  function automatic bit hold_key_of(longint unsigned first, longint unsigned last, output longint unsigned key);
+    foreach (holds[i])
+      if (first <= holds[i].limit && last >= holds[i].base) begin
+        key = holds[i].base;
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  // Open transactions held by the range that starts at base
+  function automatic int unsigned held_count(longint unsigned base);
+    int unsigned n = 0;
+    foreach (read_q[i]) if (read_q[i].held && read_q[i].hold_key == base) n++;
+    foreach (bresp_q[i]) if (bresp_q[i].held && bresp_q[i].hold_key == base) n++;
+    return n;
+  endfunction
+
+  // Released write responses go out first, in release order, on the next free cycle of B
+  function automatic void release_hold(longint unsigned base);
+    foreach (holds[i])
+      if (holds[i].base == base) begin
+        holds.delete(i);
+        break;
+      end
+    release_serial++;
+    foreach (read_q[i])
+      if (read_q[i].held && read_q[i].hold_key == base) begin
+        read_q[i].held = 0;
+        read_q[i].due  = cycle;
+      end
+    foreach (bresp_q[i])
+      if (bresp_q[i].held && bresp_q[i].hold_key == base) begin
+        bresp_q[i].held = 0;
+        bresp_q[i].due = cycle;
+        bresp_q[i].released = release_serial;
+      end
+  endfunction
+
+  function automatic logic [63:0] good_mask(longint unsigned addr);
+    return good_since_reset.exists(addr >> 6) ? good_since_reset[addr>>6] : '0;
+  endfunction
+
   function automatic bit idle();
     return read_q.size() == 0 && write_q.size() == 0 && wbeat_q.size() == 0 &&
         bresp_q.size() == 0 && !awvalid && !wvalid && !arvalid;
@@ -286,6 +355,7 @@ module axi_mem #(
       for (int b = 0; b < 64; b++) if (beat.strb[b]) old[8*b+:8] = beat.data[8*b+:8];
       beats[addr>>6] = old;
     end
+    write_q[0].strb[write_q[0].beats_done] = beat.strb;
     write_q[0].beats_done++;
     write_beats_total++;
   endfunction
@@ -312,6 +382,7 @@ module axi_mem #(
       // Open transactions are dropped on reset, the content stays.
       read_q.delete();
       written_since_reset.delete();
+      good_since_reset.delete();
       write_q.delete();
       wbeat_q.delete();
       bresp_q.delete();
@@ -338,6 +409,7 @@ module axi_mem #(
         rb.next_beat = 0;
         rb.due = cycle + draw_latency(read_latency_mean);
         read_bursts_seen++;
+        rb.held = hold_key_of(araddr, araddr + 64 * (longint'(arlen) + 1) - 1, rb.hold_key);
         for (int k = 0; k < 16; k++) begin
           automatic longint unsigned beat_addr = araddr + 64 * k;
           rb.resp[k] = RESP_OKAY;
@@ -371,7 +443,8 @@ module axi_mem #(
       end
       if (!read_presented) begin
         automatic int eligible[$];
-        foreach (read_q[i]) if (read_q[i].due <= cycle && first_of_id(read_q[i].id, i)) eligible.push_back(i);
+        foreach (read_q[i])
+          if (!read_q[i].held && read_q[i].due <= cycle && first_of_id(read_q[i].id, i)) eligible.push_back(i);
         if (eligible.size() != 0 && chance(valid_percent)) begin
           automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
           automatic int unsigned k = read_q[i].next_beat;
@@ -410,7 +483,16 @@ module axi_mem #(
           wr.id   = write_q[0].id;
           wr.resp = write_q[0].resp;
           wr.due  = cycle + draw_latency(write_latency_mean);
+          wr.held = hold_key_of(write_q[0].addr, write_q[0].addr + 64 * (longint'(write_q[0].len) + 1) - 1,
+                                wr.hold_key);
+          wr.released = 0;
           bresp_q.push_back(wr);
+          if (wr.resp == RESP_OKAY)
+            for (int k = 0; k <= write_q[0].len; k++) begin
+              automatic longint unsigned beat_index = (write_q[0].addr >> 6) + k;
+              if (!good_since_reset.exists(beat_index)) good_since_reset[beat_index] = '0;
+              good_since_reset[beat_index] |= write_q[0].strb[k];
+            end
           void'(write_q.pop_front());
         end
       end
@@ -419,15 +501,25 @@ module axi_mem #(
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         if (bresp != RESP_OKAY) error_responses++;
+        if (presented_released && !hold_delivered.exists(presented_key)) hold_delivered[presented_key] = cycle;
       end
       if (!bvalid || bready) begin
         automatic int eligible[$];
-        foreach (bresp_q[i]) if (bresp_q[i].due <= cycle && first_bresp_of_id(bresp_q[i].id, i)) eligible.push_back(i);
-        if (eligible.size() != 0 && chance(valid_percent)) begin
-          automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
+        automatic int first_released = -1;
+        foreach (bresp_q[i])
+          if (!bresp_q[i].held && bresp_q[i].due <= cycle && first_bresp_of_id(bresp_q[i].id, i)) begin
+            eligible.push_back(i);
+            if (bresp_q[i].released != 0 &&
+                (first_released < 0 || bresp_q[i].released < bresp_q[first_released].released))
+              first_released = i;
+          end
+        if (first_released >= 0 || (eligible.size() != 0 && chance(valid_percent))) begin
+          automatic int i = (first_released >= 0) ? first_released : eligible[$urandom_range(eligible.size() - 1, 0)];
           bid    <= bresp_q[i].id;
           bresp  <= bresp_q[i].resp;
           bvalid <= 1'b1;
+          presented_released = bresp_q[i].released != 0;
+          presented_key = bresp_q[i].hold_key;
           bresp_q.delete(i);
         end
       end

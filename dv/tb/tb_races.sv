@@ -14,6 +14,14 @@
   longint unsigned race_read_addr[32];
   bit race_read_open[32];
 
+  // Port events of each job by ring address: first error read beat, first error write response,
+  // first IQ read of each tile (keyed ring address << 8 | tile), write bursts issued
+  longint unsigned race_rderr_at[longint unsigned];
+  longint unsigned race_wrerr_at[longint unsigned];
+  longint unsigned race_tile_at[longint unsigned];
+  int unsigned race_writes[longint unsigned];
+  bit race_frozen[longint unsigned];
+
   // First descriptor and H reads of each cell since its last doorbell
   longint unsigned desc_read_at[8];
   longint unsigned h_read_at[8];
@@ -43,8 +51,12 @@
         race_read_open[m_axi_arid] <= 1;
         foreach (jobs[i]) begin
           if (!jobs[i].closed && inside_span(m_axi_araddr, m_axi_araddr + (longint'(m_axi_arlen) + 1) * 64 - 1,
-                                             jobs[i].in_base[0], jobs[i].in_len[0]))
+                                             jobs[i].in_base[0], jobs[i].in_len[0])) begin
+            automatic longint unsigned key = jobs[i].ring_addr << 8 |
+                                              (m_axi_araddr - jobs[i].in_base[0]) / tile_span(jobs[i].ring_addr);
             race_iq_bytes[jobs[i].ring_addr] += (longint'(m_axi_arlen) + 1) * 64;
+            if (!race_tile_at.exists(key)) race_tile_at[key] = cycle;
+          end
           if (!jobs[i].closed && h_read_at[jobs[i].cell_index] == 0 &&
               inside_span(m_axi_araddr, m_axi_araddr, jobs[i].in_base[1], jobs[i].in_len[1]))
             h_read_at[jobs[i].cell_index] <= cycle;
@@ -56,11 +68,21 @@
       end
       if (m_axi_rvalid && m_axi_rready) begin
         if (read_owner[m_axi_rid].kind == OWNER_DESCRIPTOR && m_axi_rresp == 2'b00) begin
-          race_desc[read_owner[m_axi_rid].first] = m_axi_rdata;
-          race_iq_bytes[read_owner[m_axi_rid].first] = 0;
+          automatic longint unsigned addr = read_owner[m_axi_rid].first;
+          race_desc[addr] = m_axi_rdata;
+          race_iq_bytes[addr] = 0;
+          race_rderr_at.delete(addr);
+          race_wrerr_at.delete(addr);
+          race_writes.delete(addr);
+          race_frozen.delete(addr);
+          for (longint unsigned t = 0; t < 256; t++) race_tile_at.delete(addr << 8 | t);
         end
+        if (m_axi_rresp != 2'b00 && read_owner[m_axi_rid].job >= 0 && read_owner[m_axi_rid].job < jobs.size() &&
+            !race_rderr_at.exists(jobs[read_owner[m_axi_rid].job].ring_addr))
+          race_rderr_at[jobs[read_owner[m_axi_rid].job].ring_addr] = cycle;
         if (m_axi_rlast) race_read_open[m_axi_rid] <= 0;
       end
+
     end
   end
 
@@ -72,6 +94,30 @@
     for (int i = jobs.size() - 1; i >= 0; i--)
       if (jobs[i].cell_index == cell_index && jobs[i].ring_addr == ring_addr) return i;
     return -1;
+  endfunction
+
+  // Write bursts and failed write responses of each job, called from the job tracking
+  function automatic void race_note_write(owner_t o);
+    longint unsigned addr;
+    if (o.job < 0) return;
+    addr = jobs[o.job].ring_addr;
+    race_writes[addr] = race_writes.exists(addr) ? race_writes[addr] + 1 : 1;
+    if (race_frozen.exists(addr))
+      error($sformatf("write burst %010h..%010h of cell %0d tag %08h after its job was killed", o.first, o.last,
+                      jobs[o.job].cell_index, jobs[o.job].tag));
+  endfunction
+
+  function automatic void race_note_write_error(owner_t o);
+    if (o.job >= 0 && o.job < jobs.size() && !race_wrerr_at.exists(jobs[o.job].ring_addr))
+      race_wrerr_at[jobs[o.job].ring_addr] = cycle;
+  endfunction
+
+  // IQ stride of one tile, padded to 1 KiB
+  function automatic longint unsigned tile_span(longint unsigned ring_addr);
+    logic [511:0] beat = race_desc[ring_addr];
+    longint unsigned symbols = beat[64+:4];
+    longint unsigned streams = beat[64+8+:6];
+    return (symbols * 12 * ((streams <= 16) ? 64 : 128) + 1023) / 1024 * 1024;
   endfunction
 
   // IQ bytes of a job, symbols*12*re_stride per PRB
@@ -100,15 +146,56 @@
     return (got >= iq_total(ring_addr)) ? 3 : 2;
   endfunction
 
-  // Abort conditions as ring index and wanted state: 1 fetched, 2 admitting, 3 every IQ byte
-  // requested, 5 fetch open
+  // Job conditions as ring index and wanted state: 1 fetched, 2 admitting, 3 every IQ byte
+  // requested, 4 completed, 5 fetch open, 6 fetched at least, 7 fetched and not completed,
+  // 8 no write burst issued, 9 some write burst issued
+  localparam string STATE_NAMES[10] = '{"", "fetched", "admitting", "draining", "done", "fetch_open", "seen",
+                                         "open", "unwritten", "written"};
   int unsigned cond_index[$];
   int unsigned cond_state[$];
 
+  function automatic bit cond_is(int cell_index, int unsigned index, int unsigned state);
+    longint unsigned addr = ring_entry(cell_index, index);
+    int now = job_state(cell_index, addr);
+    int unsigned writes = race_writes.exists(addr) ? race_writes[addr] : 0;
+    case (state)
+      5: return fetch_open(addr);
+      6: return now >= 1;
+      7: return now >= 1 && now <= 3;
+      8: return writes == 0;
+      9: return writes != 0;
+      default: return now == state;
+    endcase
+  endfunction
+
   function automatic bit cond_holds(int cell_index, int k);
-    longint unsigned addr = ring_entry(cell_index, cond_index[k]);
-    if (cond_state[k] == 5) return fetch_open(addr);
-    return job_state(cell_index, addr) == cond_state[k];
+    return cond_is(cell_index, cond_index[k], cond_state[k]);
+  endfunction
+
+  // CELL:INDEX:STATE, or INDEX:STATE with the cell given
+  function automatic bit parse_cond(string token, bit with_cell, output int cell_index, output int unsigned index,
+                                    output int unsigned state);
+    string parts[$];
+    string part = "";
+    longint unsigned value;
+    for (int i = 0; i <= token.len(); i++)
+      if (i == token.len() || token[i] == ":") begin
+        parts.push_back(part);
+        part = "";
+      end else part = {part, string'(token[i])};
+    if (parts.size() != (with_cell ? 3 : 2)) return 0;
+    if (with_cell) begin
+      if (!parse_number(parts[0], 0, value) || value >= 8) return 0;
+      cell_index = int'(value);
+    end
+    if (!parse_number(parts[with_cell ? 1 : 0], 0, value)) return 0;
+    index = int'(value);
+    for (int s = 1; s < 10; s++)
+      if (parts[parts.size()-1] == STATE_NAMES[s]) begin
+        state = s;
+        return 1;
+      end
+    return 0;
   endfunction
 
   function automatic string abort_state(int cell_index);
@@ -143,7 +230,8 @@
   endtask
 
   // Abort once every condition holds, then a doorbell in the next write the port takes
-  task automatic abort_at(int cell_index, int unsigned prod, int unsigned gap, longint unsigned limit);
+  task automatic abort_at(int cell_index, bit with_doorbell, int unsigned prod, int unsigned gap,
+                          longint unsigned limit);
     longint unsigned start = cycle;
     longint unsigned abort_seen;
     longint unsigned doorbell_seen_at;
@@ -161,7 +249,8 @@
     end
     now = abort_state(cell_index);
     timed_write(cell_reg(cell_index, 'h00), 32'h4, abort_seen);
-    timed_write(cell_reg(cell_index, 'h2C), prod, doorbell_seen_at);
+    if (with_doorbell) timed_write(cell_reg(cell_index, 'h2C), prod, doorbell_seen_at);
+    else doorbell_seen_at = abort_seen;
     $display("NOTE %s: abort at cycle %0d with %s, doorbell %0d cycles later", case_name, abort_seen, now,
              doorbell_seen_at - abort_seen);
 
@@ -345,6 +434,184 @@
                       cell_index, misses, deadline_flags[cell_index]));
   endtask
 
+  // Reach checks. At the first cycle an event of a job is seen at the ports, every condition
+  // must hold; an event that never comes fails the case at its end.
+  string reach_text[$];
+  bit reach_met[$];
+
+  function automatic bit event_seen(string kind, int cell_index, int unsigned index, int unsigned tile);
+    longint unsigned addr = ring_entry(cell_index, index);
+    case (kind)
+      "rderr": return race_rderr_at.exists(addr);
+      "wrerr": return race_wrerr_at.exists(addr);
+      "iq": return race_tile_at.exists(addr << 8 | tile);
+      "fetched": return job_state(cell_index, addr) >= 1;
+      "written": return race_writes.exists(addr);
+      "done": return job_state(cell_index, addr) == 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic reach_watch(int k, string kind, int cell_index, int unsigned index, int unsigned tile,
+                             int cond_cell[$], int unsigned cond_idx[$], int unsigned cond_st[$]);
+    string states;
+    bit all_hold = 1;
+    while (!event_seen(kind, cell_index, index, tile)) @(negedge clk);
+    states = "";
+    foreach (cond_cell[i]) begin
+      longint unsigned addr = ring_entry(cond_cell[i], cond_idx[i]);
+      bit holds = cond_is(cond_cell[i], cond_idx[i], cond_st[i]);
+      all_hold &= holds;
+      states = {states, $sformatf("%0scell %0d descriptor %0d state %0d, %0d write bursts%0s (%0s %0s)",
+                                  i ? ", " : "", cond_cell[i], cond_idx[i], job_state(cond_cell[i], addr),
+                                  race_writes.exists(addr) ? race_writes[addr] : 0,
+                                  fetch_open(addr) ? ", fetch open" : "", STATE_NAMES[cond_st[i]],
+                                  holds ? "holds" : "fails")};
+    end
+    if (all_hold) begin
+      reach_met[k] = 1;
+      $display("NOTE %s: reach %s met at cycle %0d: %s", case_name, reach_text[k], cycle, states);
+    end else error($sformatf("reach %s missed at cycle %0d: %s", reach_text[k], cycle, states));
+  endtask
+
+  // reach NAME KIND:CELL:INDEX[:TILE] CELL:INDEX:STATE ...
+  task automatic reach_arm(string tokens[$], output bit understood);
+    string parts[$];
+    string part = "";
+    longint unsigned value[3];
+    int cond_cell[$];
+    int unsigned cond_idx[$];
+    int unsigned cond_st[$];
+    int k;
+    understood = 0;
+    for (int i = 0; i <= tokens[2].len(); i++)
+      if (i == tokens[2].len() || tokens[2][i] == ":") begin
+        parts.push_back(part);
+        part = "";
+      end else part = {part, string'(tokens[2][i])};
+    if (parts.size() < 3 || parts.size() > 4) return;
+    if (!(parts[0] == "rderr" || parts[0] == "wrerr" || parts[0] == "iq" || parts[0] == "fetched" ||
+          parts[0] == "written" || parts[0] == "done"))
+      return;
+    if ((parts[0] == "iq") != (parts.size() == 4)) return;
+    value[2] = 0;
+    for (int i = 1; i < parts.size(); i++) if (!parse_number(parts[i], 0, value[i-1])) return;
+    if (value[0] >= 8) return;
+    for (int i = 3; i < tokens.size(); i++) begin
+      int cell_index;
+      int unsigned index, state;
+      if (!parse_cond(tokens[i], 1, cell_index, index, state)) return;
+      cond_cell.push_back(cell_index);
+      cond_idx.push_back(index);
+      cond_st.push_back(state);
+    end
+    understood = 1;
+    k = reach_text.size();
+    reach_text.push_back(tokens[1]);
+    reach_met.push_back(0);
+    fork
+      reach_watch(k, parts[0], int'(value[0]), int'(value[1]), int'(value[2]), cond_cell, cond_idx, cond_st);
+    join_none
+  endtask
+
+  function automatic void reach_summary();
+    foreach (reach_text[k])
+      if (!reach_met[k]) error($sformatf("reach %s: its event was never seen", reach_text[k]));
+  endfunction
+
+  // A held range must catch a transaction within limit cycles
+  task automatic await_held(longint unsigned base, longint unsigned limit);
+    longint unsigned start = cycle;
+    while (u_mem.held_count(base) == 0) begin
+      if (cycle - start > limit) begin
+        error($sformatf("host.txt line %0d: nothing held at %010h after %0d cycles", host_line, base, limit));
+        return;
+      end
+      @(negedge clk);
+    end
+    $display("NOTE %s: %0d transactions held at %010h after %0d cycles", case_name, u_mem.held_count(base), base,
+             cycle - start);
+  endtask
+
+  // Two held write responses delivered gap cycles apart
+  task automatic release_spaced(int gap, longint unsigned first, longint unsigned second);
+    longint unsigned start = cycle;
+    longint signed spacing;
+    @(negedge clk);
+    u_mem.release_hold(first);
+    repeat (gap) @(negedge clk);
+    u_mem.release_hold(second);
+    while (!(u_mem.hold_delivered.exists(first) && u_mem.hold_delivered.exists(second))) begin
+      if (cycle - start > 10_000) begin
+        error($sformatf("host.txt line %0d: released responses at %010h and %010h not delivered", host_line, first,
+                        second));
+        return;
+      end
+      @(negedge clk);
+    end
+    spacing = longint'(u_mem.hold_delivered[second]) - longint'(u_mem.hold_delivered[first]);
+    $display("NOTE %s: write responses at %010h and %010h delivered %0d cycles apart", case_name, first, second,
+             spacing);
+    if (spacing < gap - 1 || spacing > gap + 1)
+      error($sformatf("host.txt line %0d: write responses delivered %0d cycles apart, not %0d", host_line, spacing,
+                      gap));
+  endtask
+
+  // The REs done of a record count only tiles whose every LLR byte was stored by a burst that
+  // answered OKAY
+  task automatic tiles_written(int cell_index, int unsigned index);
+    logic [255:0] record = record_at(cell_index, index);
+    longint unsigned done = record[64+:32];
+    int j = -1;
+    logic [511:0] beat;
+    longint unsigned prb_count, symbols, layers, stride, llr, full = 0;
+    foreach (jobs[i]) if (jobs[i].cell_index == cell_index && jobs[i].tag == record[32+:32]) j = i;
+    if (j < 0 || !race_desc.exists(jobs[j].ring_addr)) begin
+      error($sformatf("host.txt line %0d: record %0d of cell %0d matches no fetched descriptor", host_line, index,
+                      cell_index));
+      return;
+    end
+    beat = race_desc[jobs[j].ring_addr];
+    prb_count = beat[32+16+:9];
+    symbols = beat[64+:4];
+    layers = beat[64+16+:5];
+    stride = beat[7*32+:32];
+    llr = longint'(beat[13*32+24+:8]) << 32 | beat[11*32+:32];
+    for (longint unsigned p = 0; p < prb_count; p++) begin
+      bit whole = 1;
+      for (longint unsigned l = 0; l < layers && whole; l++) begin
+        longint unsigned q = 2 + 2 * beat[3*32+2*l+:2];
+        for (longint unsigned s = 0; s < symbols && whole; s++) begin
+          longint unsigned first = llr + l * stride + (s * prb_count * 12 + p * 12) * q;
+          for (longint unsigned a = first; a < first + 12 * q; a++) begin
+            logic [63:0] good = u_mem.good_mask(a & ~64'h3F);
+            if (!good[a%64]) begin
+              whole = 0;
+              break;
+            end
+          end
+        end
+      end
+      if (whole) full++;
+    end
+    $display("NOTE %s: record %0d of cell %0d reports %0d REs done, %0d of %0d tiles fully written", case_name,
+             index, cell_index, done, full, prb_count);
+    if (done % (symbols * 12) != 0 || done / (symbols * 12) > full)
+      error($sformatf("host.txt line %0d: record %0d of cell %0d reports %0d REs done with %0d tiles fully written",
+                      host_line, index, cell_index, done, full));
+  endtask
+
+  // No byte of the range written since reset
+  task automatic unwritten(longint unsigned base, longint unsigned limit);
+    int unsigned count = 0;
+    for (longint unsigned a = base & ~64'h3F; a <= limit; a += 64)
+      if (u_mem.written_since_reset.exists(a >> 6))
+        for (int b = 0; b < 64; b++)
+          if (a + b >= base && a + b <= limit && u_mem.written_since_reset[a>>6][b]) count++;
+    if (count != 0)
+      error($sformatf("host.txt line %0d: %0d bytes of %010h..%010h written", host_line, count, base, limit));
+  endtask
+
   function automatic bit parse_signed(string token, output longint value);
     longint unsigned magnitude;
     bit negative = token.len() > 1 && token[0] == "-";
@@ -382,23 +649,43 @@
       else if (parse_signed(tokens[4], delta)) w1c_race(int'(a), int'(b), int'(c), 0, int'(delta));
       else understood = 0;
     end else if (tokens[0] == "abort_at" && tokens.size() >= 6 && parse_number(tokens[1], 0, a) && a < 8 &&
-                 parse_number(tokens[2], 0, b) && parse_number(tokens[3], 0, c) && parse_number(tokens[4], 0, d)) begin
+                 (tokens[2] == "-" || parse_number(tokens[2], 0, b)) && parse_number(tokens[3], 0, c) &&
+                 parse_number(tokens[4], 0, d)) begin
       cond_index.delete();
       cond_state.delete();
       for (int k = 5; k < tokens.size(); k++) begin
-        int colon = -1;
-        string name;
-        for (int i = 0; i < tokens[k].len(); i++) if (tokens[k][i] == ":") colon = i;
-        name = (colon > 0) ? tokens[k].substr(colon + 1, tokens[k].len() - 1) : "";
-        if (colon <= 0 || !parse_number(tokens[k].substr(0, colon - 1), 0, e) ||
-            !(name == "fetched" || name == "admitting" || name == "draining" || name == "fetch_open")) begin
+        int cell_index;
+        int unsigned index, state;
+        if (!parse_cond(tokens[k], 0, cell_index, index, state) || state == 4) begin
           understood = 0;
           return;
         end
-        cond_index.push_back(int'(e));
-        cond_state.push_back(name == "fetched" ? 1 : name == "admitting" ? 2 : name == "draining" ? 3 : 5);
+        cond_index.push_back(index);
+        cond_state.push_back(state);
       end
-      abort_at(int'(a), int'(b), int'(c), d);
+      abort_at(int'(a), tokens[2] != "-", int'(b), int'(c), d);
+    end else if (tokens[0] == "reach" && tokens.size() >= 3) begin
+      reach_arm(tokens, understood);
+    end else if (tokens[0] == "hold" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
+                 parse_number(tokens[2], 1, b) && b >= a) begin
+      u_mem.arm_hold(a, b);
+    end else if (tokens[0] == "release" && tokens.size() == 2 && parse_number(tokens[1], 1, a)) begin
+      u_mem.release_hold(a);
+    end else if (tokens[0] == "await_held" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
+                 parse_number(tokens[2], 0, b)) begin
+      await_held(a, b);
+    end else if (tokens[0] == "release_spaced" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a >= 1 &&
+                 parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c)) begin
+      release_spaced(int'(a), b, c);
+    end else if (tokens[0] == "freeze" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+                 parse_number(tokens[2], 0, b)) begin
+      race_frozen[ring_entry(int'(a), int'(b))] = 1;
+    end else if (tokens[0] == "tiles_written" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+                 parse_number(tokens[2], 0, b)) begin
+      tiles_written(int'(a), int'(b));
+    end else if (tokens[0] == "unwritten" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
+                 parse_number(tokens[2], 1, b) && b >= a) begin
+      unwritten(a, b);
     end else if (tokens[0] == "doorbells" && tokens.size() >= 4 && tokens.size() % 2 == 0 &&
              parse_number(tokens[1], 0, a))
       doorbells(tokens, int'(a), understood);

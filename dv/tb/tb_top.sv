@@ -548,6 +548,7 @@ module tb_top;
         automatic owner_t o = find_owner(1, m_axi_awaddr, m_axi_awlen);
         check_owner_window(1, o);
         if (o.job >= 0) jobs[o.job].writes_open++;
+        race_note_write(o);
         write_owner[m_axi_awid] = o;
         w_order.push_back(o);
       end
@@ -561,6 +562,7 @@ module tb_top;
       if (m_axi_bvalid && m_axi_bready) begin
         automatic owner_t o = write_owner[m_axi_bid];
         if (o.job >= 0 && o.job < jobs.size()) jobs[o.job].writes_open--;
+        if (m_axi_bresp != 2'b00) race_note_write_error(o);
         if (o.kind == OWNER_COMPLETION && m_axi_bresp == 2'b00) completion_cycles[o.cell_index].push_back(cycle);
       end
     end
@@ -1148,6 +1150,7 @@ module tb_top;
     drain();
     compare_memory("expect.hex", 0);
     compare_memory("partial.hex", 1);
+    reach_summary();
     foreach (u_mem.burst_errors[e])
       if (u_mem.burst_errors[e].seen < u_mem.burst_errors[e].nth)
         error($sformatf("armed read error on burst %0d of %010h..%010h never fired (%0d bursts seen)",
