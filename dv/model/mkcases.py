@@ -324,6 +324,8 @@ def stage_pressure_case(name, abort):
     # Cells 2 and 3 ring once the turns of cells 0 and 1 hold their staging. Each big job
     # writes 258 KiB of LLRs, at least 4,032 W beats, so both are still running at the
     # abort and at either doorbell.
+    c.act('reach', 'staging_held_at_cell2', 'fetched:2:0', '0:0:started', '1:0:started')
+    c.act('reach', 'staging_held_at_cell3', 'fetched:3:0', '0:0:started')
     c.doorbell(0)
     c.doorbell(1)
     c.wait(1500)

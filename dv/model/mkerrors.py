@@ -171,6 +171,16 @@ def side_job(seed, streams=16, layers=4):
                         symbols=2, snr_db=15)
 
 
+# Cycles from a kill's cause at the ports to the point where no new write burst of the job
+# may start, and the deadline of the job killed by its deadline
+KILL_SETTLE = 500
+KILL_DEADLINE = 30000
+
+# The register port takes a write every 3 cycles at best, so a doorbell written right after
+# an abort takes effect 3 cycles after it.
+ABORT_GAP = 3
+
+
 def aborted(comp, daddr, code=tlm.E_ABORT_READ):
     killed = tlm.Completion(tlm.ST_ABORTED, comp.cell, comp.tag, comp.slot, code, daddr)
     killed.loose |= {'res_done', 'iters', 'degraded', 'flags'}
@@ -186,9 +196,10 @@ def abort_contexts():
     cs = c.add_cell(0, 0x0A_0000_0000, 4 * MIB, dring_size=16, cring_size=16)
     for cell in (1, 2, 3):
         c.add_cell(cell, 0x0A_0000_0000 + cell * 0x1000_0000, MIB)
+    descs = []
     for i in range(2):
         jd = gen.make_job(600 + i, streams=32, layers=16, qm=[3] * 16, prb_count=3, symbols=4, snr_db=4)
-        c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=80 + i, tag=0xAB0C0000 + i)
+        descs.append(c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=80 + i, tag=0xAB0C0000 + i))
     for i in range(2, 8):
         c.add_job(0, tiny_job(600 + i), mode=1, cap=4, budget=100, slot=80 + i, tag=0xAB0C0000 + i)
     c.add_job(1, side_job(611, 16, 8), mode=1, cap=16, budget=10 ** 6, slot=91, tag=0xAB1C0001)
@@ -198,10 +209,16 @@ def abort_contexts():
 
     for cell in (1, 2, 3):
         c.doorbell(cell)
+
+    # The response to the first LLR beat of job 0 is held until the abort, so job 0 still
+    # searches or drains when job 1 starts reading IQ, however fast the block runs.
+    first_row = descs[0].llr
+    c.act('hold', first_row, first_row + BEAT - 1)
     c.doorbell(0, 6)
-    c.wait(2400)
-    c.write(cell_reg(0, tlm.C_CTRL), 4)
-    c.doorbell(0, 8)
+    c.act('abort_at', 0, 8, ABORT_GAP, 200000, '0:draining', '1:admitting')
+    c.act('release', first_row)
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.block.write(cell_reg(0, tlm.C_DRING_PROD), 8)
     c.service(0, 6)
     c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
     c.read(cell_reg(0, tlm.C_CTRL))
@@ -237,10 +254,12 @@ def abort_fetch():
                   mode=1, cap=4, budget=100, slot=85 + i, tag=0xAB0F0000 + i)
     c.start()
     c.act('memlat', 2000, 100)
+    c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
     c.doorbell(0, 4)
-    c.wait(20)
-    c.write(cell_reg(0, tlm.C_CTRL), 4)
-    c.doorbell(0, 5)
+    c.act('abort_at', 0, 5, ABORT_GAP, 20000, '0:fetch_open')
+    c.act('release', cs.dring_base)
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.block.write(cell_reg(0, tlm.C_DRING_PROD), 5)
     c.service(0, 4)
     c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
     c.read(cell_reg(0, tlm.C_DRING_CONS))
@@ -271,9 +290,11 @@ def abort_cring_full():
     # The model keeps the cell disabled, so that it takes every descriptor through the abort.
     c.write(cell_reg(0, tlm.C_CTRL), 0)
     c.doorbell(0, 64)
+    c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
     c.act('write', cell_reg(0, tlm.C_CTRL), 1)
-    c.wait(20)
-    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.act('abort_at', 0, '-', ABORT_GAP, 20000, '0:fetch_open')
+    c.act('release', cs.dring_base)
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
     c.act('memlat', 300, 100)
     c.doorbell(1)
     c.wait(3000)
@@ -629,6 +650,7 @@ def tile_after_last_block():
 
     # Short read latency lets the second descriptor arrive well inside one dl_mf tile time
     c.act('memlat', 20, 20)
+    c.act('reach', 'tile1_after_next_fetch', 'iq:0:0:1', '0:1:seen')
     c.doorbell(1)
     c.wait(300)
     c.doorbell(0)
@@ -652,6 +674,7 @@ def kill_block_waiting():
     c.start()
     c.act('memlat', 20, 20)
     c.rderr(bad.iq, tlm.DECERR)
+    c.act('reach', 'kill_behind_cell1_block', 'rderr:0:0', '1:0:unwritten')
     c.doorbell(1)
     c.wait(150)
     c.doorbell(0)
@@ -674,9 +697,162 @@ def kill_rderr_held_iq():
     c.start()
     c.act('memlat', 300, 100)
     c.rderr(bad.iq + 4 * BEAT, tlm.DECERR)
+    c.act('reach', 'kill_with_iq_left', 'rderr:0:0', '0:0:admitting')
     c.doorbell(0)
     c.service(0, 3)
     c.check_counters()
+    return c
+
+
+# Kills that meet staged LLR rows
+
+def two_turn_job(seed, qm):
+    """16x4, 16 PRBs of 4 symbols, so a job takes two 8-tile turns of 16 LLR rows each."""
+    return gen.make_job(seed, streams=16, layers=4, qm=qm, prb_count=16, symbols=4, snr_db=15)
+
+
+def second_turn_rows(d):
+    """Byte ranges of the LLR rows of PRBs 8 to 15, one per layer and symbol."""
+    rows = []
+    for layer in range(d.layers):
+        for symbol in range(d.symbols):
+            rows.append((d.llr_addr(layer, symbol, 8 * 12), d.llr_addr(layer, symbol, 16 * 12) - 1))
+    return rows
+
+
+def llr_range(d):
+    return d.llr, d.llr + d.llr_stride * (d.layers - 1) + tlm.ceil_to(d.llr_size(d.layers - 1), BEAT) - 1
+
+
+WRERR_GAPS = (1, 3, 6)
+
+
+@builder
+def wrerr_pair():
+    c = ErrorCase('wrerr_pair', 'reduced', 'cells 0 and 1 each fail the first LLR row of a two-turn job, with the '
+                  'two error responses delivered %s cycles apart in three rounds, cells 2 and 3 running'
+                  % ', '.join(str(g) for g in WRERR_GAPS), timeout=600000)
+    for cell in range(4):
+        c.add_cell(cell, 0x15_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+    bad = {0: [], 1: []}
+    for rnd in range(len(WRERR_GAPS)):
+        for cell in (0, 1):
+            bad[cell].append(c.add_job(cell, two_turn_job(730 + 2 * rnd + cell, [1, 2, 3, 0]), mode=1, cap=16,
+                                       budget=10 ** 6, slot=230 + rnd, tag=0x3E800000 + 16 * cell + rnd))
+    c.add_job(2, side_job(737, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=237, tag=0x3E810002)
+    c.add_job(3, side_job(738, 12, 4), mode=0, cap=1, budget=0, slot=238, tag=0x3E810003)
+    c.start()
+
+    # The memory holds both failing responses until both bursts have been issued, then
+    # delivers them the given number of cycles apart, so the second error reaches the block
+    # before the kill of the first can have landed.
+    for rnd, gap in enumerate(WRERR_GAPS):
+        rows = [bad[cell][rnd].llr for cell in (0, 1)]
+        for cell, row in zip((0, 1), rows):
+            c.wrerr(row, tlm.SLVERR if cell == 0 else tlm.DECERR)
+            c.act('hold', row, row + BEAT - 1)
+        if rnd == 0:
+            c.doorbell(2)
+            c.doorbell(3)
+        c.doorbell(0, rnd + 1)
+        c.doorbell(1, rnd + 1)
+        for row in rows:
+            c.act('await_held', row, 200000)
+        c.act('release_spaced', gap, rows[0], rows[1])
+        c.service(0, 1)
+        c.service(1, 1)
+        for cell in (0, 1):
+            c.act('tiles_written', cell, rnd)
+            for first, last in second_turn_rows(bad[cell][rnd]):
+                c.act('unwritten', first, last)
+    c.service(2, 1)
+    c.service(3, 1)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+@builder
+def kill_staged_rows():
+    c = ErrorCase('kill_staged_rows', 'reduced', 'three two-turn jobs of cell 0 killed while the memory holds the '
+                  'write responses of their first turn, so LLR rows are still staged: by a read error on the '
+                  'second turn, by an abort and by a deadline; no write burst of a job may start after its kill',
+                  timeout=600000)
+    cs = c.add_cell(0, 0x16_0000_0000, 4 * MIB)
+    c.add_cell(1, 0x16_1000_0000, MIB)
+    jobs = [c.add_job(0, two_turn_job(740 + i, [3, 3, 3, 3]), mode=1, cap=16, budget=10 ** 6, slot=240 + i,
+                      tag=0x57A90000 + i, deadline=KILL_DEADLINE if i == 2 else 0) for i in range(3)]
+    last = c.add_job(0, side_job(743, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=243, tag=0x57A90003)
+    c.add_job(1, side_job(744, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=244, tag=0x57A90004)
+    c.start()
+    c.doorbell(1)
+
+    # read error on the first IQ beat of the second turn, delivered once the first turn's
+    # rows are held
+    d = jobs[0]
+    first, limit = llr_range(d)
+    tile8 = d.iq + 8 * tlm.tile_stride(d.symbols, d.streams)
+    c.rderr(tile8, tlm.SLVERR)
+    c.act('hold', first, limit)
+    c.act('hold', tile8, tile8 + BEAT - 1)
+    c.act('reach', 'rderr_with_rows_held', 'rderr:0:0', '0:0:written')
+    c.doorbell(0, 1)
+    c.act('await_held', first, 200000)
+    c.act('await_held', tile8, 200000)
+    c.act('release', tile8)
+    c.wait(KILL_SETTLE)
+    c.act('freeze', 0, 0)
+    c.act('release', first)
+    c.service(0, 1)
+    c.act('tiles_written', 0, 0)
+
+    # abort once the first turn's rows are held
+    d = jobs[1]
+    first, limit = llr_range(d)
+    c.act('hold', first, limit)
+    c.doorbell(0, 2)
+    c.act('await_held', first, 200000)
+    c.act('abort_at', 0, '-', ABORT_GAP, 200000, '1:written')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.wait(KILL_SETTLE)
+    c.act('freeze', 0, 1)
+    c.act('release', first)
+    c.service(0, 1)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.act('tiles_written', 0, 1)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+
+    # deadline kill; the deadline must still lie ahead when the rows are held
+    d = jobs[2]
+    first, limit = llr_range(d)
+    c.act('hold', first, limit)
+    c.doorbell(0, 3)
+    c.act('await_held', first, 200000)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0, 4)
+    c.poll(cell_reg(0, tlm.C_IRQ_STATUS), 4, 4)
+    c.wait(KILL_SETTLE)
+    c.act('freeze', 0, 2)
+    c.act('release', first)
+    c.service(0, 1)
+    c.act('tiles_written', 0, 2)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 4)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    for index in range(3):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        daddr = cs.dring_base + BEAT * index
+        if index == 1:
+            c.replace(pos, aborted(comp, daddr))
+        elif index == 2:
+            killed = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, daddr)
+            killed.flags = 1
+            killed.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, killed)
+    assert c.record_at(0, 3)[1][4].tag == last.tag
+    c.check_counters()
+    c.read_dlmiss({0: 1})
     return c
 
 
@@ -695,6 +871,8 @@ def reset_quiesce():
     c.doorbell(0, 1)
     c.doorbell(1)
     c.wait(1500)
+    for cell in (0, 1):
+        c.expect(cell_reg(cell, tlm.C_STATUS), 1, 1)
     c.write(tlm.R_CTRL, 0)
     c.poll(tlm.R_STATUS, 1, 1)
     c.service(0, 1)

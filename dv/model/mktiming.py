@@ -42,6 +42,7 @@ def format_timed(a):
     kind = a[0]
     if kind in TIMED_ACTIONS:
         return ' '.join([kind] + [str(v) for v in a[1:]])
+
     if kind == 'write_ignored':
         return 'write_ignored %03X %08X' % a[1:]
     return format_extra(a)
@@ -82,10 +83,12 @@ def long_job(seed, prb_count=8):
     return gen.make_job(seed, streams=16, layers=4, qm=[3] * 4, prb_count=prb_count, symbols=12, snr_db=2)
 
 
-def abort_with_doorbell(c, prod, states, records):
+def abort_with_doorbell(c, prod, states, records, held=()):
     """Abort cell 0 once its jobs reach the states, with a doorbell to prod in the next register write;
     the cell then stays disabled with its indices at the abort index."""
     c.act('abort_at', 0, prod, PORT_GAP, 200000, *states)
+    for base in held:
+        c.act('release', base)
     c.block.write(cell_reg(0, tlm.C_CTRL), 0)
     c.model_doorbell(0, prod)
     c.service(0, records)
@@ -109,10 +112,11 @@ def abort_in_flight():
     for i in range(10):
         c.write_descriptor(0, Descriptor(cell=5, slot=200 + i, tag=0xA10A0000 + i))
     kinds = {10: 'long', 11: 'long', 18: 'long', 19: 'mid', 21: 'mid'}
+    descs = {}
     for i in range(10, 22):
         kind = kinds.get(i, 'tiny')
         jd = long_job(800 + i) if kind == 'long' else mid_job(800 + i) if kind == 'mid' else tiny_job(800 + i)
-        c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=200 + i, tag=0xA10A0000 + i)
+        descs[i] = c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, slot=200 + i, tag=0xA10A0000 + i)
     for cell in (1, 2, 3):
         for i in range(2):
             c.add_job(cell, mid_job(820 + 2 * cell + i, prb_count=8), mode=1, cap=16, budget=10 ** 6,
@@ -124,16 +128,25 @@ def abort_in_flight():
 
     # The model runs every job at its doorbell, so the aborts are written into the script only,
     # and the model's cell is disabled before the doorbell that follows them.
+    # The memory holds the response to the first LLR beat of jobs 10 and 18 and the read of
+    # descriptor 19 until the abort, so that each job stays draining and the fetch stays open
+    # however fast the block runs.
+    first_row = descs[10].llr
+    c.act('hold', first_row, first_row + BEAT - 1)
     c.doorbell(0, 18)
     for cell in (1, 2, 3):
         c.doorbell(cell, 1)
-    abort_with_doorbell(c, 19, ('10:draining', '11:admitting'), 8)
+    abort_with_doorbell(c, 19, ('10:draining', '11:admitting'), 8, held=[first_row])
 
     c.write(cell_reg(0, tlm.C_CTRL), 1)
+    first_row = descs[18].llr
+    fetch = cs.dring_base + BEAT * 19
+    c.act('hold', first_row, first_row + BEAT - 1)
+    c.act('hold', fetch, fetch + BEAT - 1)
     c.doorbell(0, 21)
     for cell in (1, 2, 3):
         c.doorbell(cell, 2)
-    abort_with_doorbell(c, 22, ('18:draining', '19:fetch_open'), 3)
+    abort_with_doorbell(c, 22, ('18:draining', '19:fetch_open'), 3, held=[first_row, fetch])
     c.write(cell_reg(0, tlm.C_CTRL), 1)
     c.service(0, 1)
     for cell in (1, 2, 3):
@@ -293,6 +306,7 @@ def interleave_case(name, size, streams, layers, prb_count, symbols):
                               prb_count=prb_count, symbols=symbols, snr_db=2)
             c.add_job(cell, jd, mode=1, cap=16, budget=10 ** 6, slot=300 + cell, tag=0x51070000 + 16 * cell + i)
     c.start()
+    c.act('reach', 'second_turn_after_other_cells', 'iq:0:0:8', '1:0:started', '2:0:started', '3:0:started')
     c.act('doorbells', PORT_GAP, *[v for cell in range(4) for v in (cell, 2)])
     for cell in range(4):
         c.model_doorbell(cell, 2)

@@ -404,6 +404,10 @@ def reset_midtraffic(size):
     case.write(0x008, 1)
     case.host('doorbell %d 1' % cell)
     case.host('wait 5500')
+
+    # the job must still be running when the reset comes
+    case.read(reg(cell, STATUS), 1, 1)
+    case.read(reg(cell, CRING_PROD), 0)
     case.host('reset 3')
     case.read(reg(cell, DRING_PROD), 0)
     case.read(reg(cell, CNT_JOBS), 0)

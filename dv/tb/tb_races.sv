@@ -148,9 +148,9 @@
 
   // Job conditions as ring index and wanted state: 1 fetched, 2 admitting, 3 every IQ byte
   // requested, 4 completed, 5 fetch open, 6 fetched at least, 7 fetched and not completed,
-  // 8 no write burst issued, 9 some write burst issued
-  localparam string STATE_NAMES[10] = '{"", "fetched", "admitting", "draining", "done", "fetch_open", "seen",
-                                         "open", "unwritten", "written"};
+  // 8 no write burst issued, 9 some write burst issued, 10 admitting or draining
+  localparam string STATE_NAMES[11] = '{"", "fetched", "admitting", "draining", "done", "fetch_open", "seen",
+                                         "open", "unwritten", "written", "started"};
   int unsigned cond_index[$];
   int unsigned cond_state[$];
 
@@ -164,6 +164,7 @@
       7: return now >= 1 && now <= 3;
       8: return writes == 0;
       9: return writes != 0;
+      10: return now == 2 || now == 3;
       default: return now == state;
     endcase
   endfunction
@@ -190,7 +191,7 @@
     end
     if (!parse_number(parts[with_cell ? 1 : 0], 0, value)) return 0;
     index = int'(value);
-    for (int s = 1; s < 10; s++)
+    for (int s = 1; s < 11; s++)
       if (parts[parts.size()-1] == STATE_NAMES[s]) begin
         state = s;
         return 1;

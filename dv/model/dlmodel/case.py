@@ -265,4 +265,14 @@ def format_action(a):
         return 'service %d %d' % (a[1], a[2])
     if kind in ('rderr', 'wrerr'):
         return '%s %010X %d' % (kind, a[1], a[2])
+    if kind in ('reach', 'freeze', 'tiles_written', 'abort_at'):
+        return ' '.join([kind] + [str(v) for v in a[1:]])
+    if kind in ('hold', 'unwritten'):
+        return '%s %010X %010X' % a
+    if kind == 'release':
+        return 'release %010X' % a[1]
+    if kind == 'await_held':
+        return 'await_held %010X %d' % a[1:]
+    if kind == 'release_spaced':
+        return 'release_spaced %d %010X %010X' % a[1:]
     raise ValueError(kind)
