@@ -12,6 +12,20 @@ against the model unless the test says otherwise. They start from a random
 initial state of every flop and run with random memory latency, backpressure
 on every channel and assertions on.
 
+A top case written to reach a race carries its reach check in its own host
+script, so it fails when a run does not reach the state it was written for.
+The check is made during the run from what the testbench sees at the ports.
+A ``reach`` line names an event of one job (its first read error, its first
+failed write response, the first IQ read of one of its tiles, its fetch, its
+first write burst or its completion) and the job states that must hold in the
+cycle the event is first seen. A case fails when a state does not hold then,
+or when the event never comes. ``abort_at`` waits for its states and fails
+when they are not reached. Where a state would last only a few hundred cycles,
+the memory model holds the read data or the write response of the bursts that
+touch a given range until the script releases it, so the case reaches the
+state at any pace of the block. A held response is one the block is waiting
+for, which the AXI protocol allows for any length of time.
+
 A test is *planned* until it exists in the suite. It then shows *passing* or
 *failing* as last run in CI, and a failing test stays in the table with its
 entry in the known-issues list (``dv/known_failures.txt``).
@@ -224,8 +238,10 @@ Corner cases of the requirements
        contexts are freed, the cell's descriptors complete as aborted in ring
        order, and the other cells stay bit-exact. Run as top case
        abort_contexts: two 32x16 256QAM jobs of cell 0 and four more posted
-       descriptors are aborted about 2,400 cycles after the doorbell while
-       cells 1 to 3 run. The first record must carry code 0x50 with its tag
+       descriptors are aborted while cells 1 to 3 run, once job 0 has
+       requested every IQ byte and job 1 part of its IQ (``abort_at``). The
+       memory holds the response to job 0's first LLR beat until the abort,
+       so job 0 is still in flight whatever the pace. The first record must carry code 0x50 with its tag
        and slot, and each later one either 0x50 with its tag or 0x51 with tag
        0, because the fetch point depends on timing. The bound checkers of
        dl_las and dl_chan see the contexts and block slots released. The
@@ -375,7 +391,9 @@ finding's number.
        4 symbols per cell) and block_slot_interleave_full (full build, two
        12-PRB 32x16 jobs of 2 symbols per cell) ring four cells together with
        every layer 256QAM at 2 dB, cap 16 and 1-PRB blocks, so that every job
-       takes two turns and the scheduler has four backlogged cells. Every
+       takes two turns and the scheduler has four backlogged cells. A reach
+       check fails the case unless cells 1 to 3 have requested IQ of their
+       first jobs when cell 0 issues the first IQ read of its second job. Every
        output is bit-exact. The bound checkers of dl_chan and dl_las, with
        their block slot checks, run in every top case. The block slot checks
        also run in both unit tests, and unit_chan holds every slot in one run.
@@ -442,7 +460,8 @@ finding's number.
      - R9. Global enable cleared, STATUS.idle awaited, then the block alone is
        reset while the memory keeps running. No stale response reaches the
        block and a new job is bit-exact. Run as top case reset_quiesce, with
-       jobs running in cells 0 and 1 when the enable is cleared. The
+       jobs running in cells 0 and 1 when the enable is cleared, which the
+       case checks by reading STATUS.busy of both cells just before. The
        testbench checks that the memory holds no open transaction when the
        reset starts.
      - top
@@ -469,33 +488,40 @@ finding's number.
        abort_in_flight (reduced build) first runs descriptors 0 to 9 of cell 0,
        which fail the cell check, then posts 10 to 17 and aborts once job 10
        has requested every IQ byte without completing and job 11 has requested
-       part of its IQ. Records 10 and 11 must carry code 0x50 with their tag
-       and slot, and 12 to 17 code 0x51 with tag and slot 0. After re-enable it
-       posts 19 and 20 and aborts while job 18 drains and the fetch of 19 is
-       open. Record 18 carries 0x50, 19 carries 0x50 with zero counts and
-       nothing written, and 20 carries 0x51. Each abort is followed by a
-       doorbell in the next register write, which must take effect at most 3
-       cycles after the abort. For 500 cycles after each abort DRING_CONS and
-       CRING_PROD stay at the abort index and CTRL and STATUS read 0, and the
-       descriptor posted during the second abort then completes bit-exact.
-       Cells 1 to 3 run two jobs each across both aborts, bit-exact. The
-       testbench fails the case when a state is not reached or is left during
-       the abort write. The three states of the finding cannot meet at one
-       abort, because a cell holds two jobs, and in the runs made the fetch of
-       12 was issued only after job 10 completed. Pytest
-       ``test_tlm.py::test_abort_order`` checks the completion order and a
-       doorbell during the abort in the model, and top cases abort_contexts and
-       abort_fetch abort search contexts and a first fetch. Since the drain
-       frees staging by symbol, job 10 finishes draining before job 11 starts
-       requesting IQ, so the first abort never finds its states and the case
-       fails (listed as a known failure).
+       part of its IQ. The memory holds the response to job 10's first LLR
+       beat until the abort, so job 10 cannot complete before job 11 starts
+       reading, whatever the pace. Records 10 and 11 must carry code 0x50
+       with their tag and slot, and 12 to 17 code 0x51 with tag and slot 0.
+       After re-enable it posts 19 and 20 and aborts while job 18 drains and
+       the fetch of 19 is open, with the response to job 18's first LLR beat
+       and the read data of descriptor 19 held until the abort. Record 18
+       carries 0x50, 19 carries 0x50 with zero counts and nothing written,
+       and 20 carries 0x51. Each abort is followed by a doorbell in the next
+       register write, which must take effect at most 3 cycles after the
+       abort. For 500 cycles after each abort DRING_CONS and CRING_PROD stay
+       at the abort index and CTRL and STATUS read 0, and the descriptor
+       posted during the second abort then completes bit-exact. Cells 1 to 3
+       run two jobs each across both aborts, bit-exact. The testbench fails
+       the case when a state is not reached within 200,000 cycles or is left
+       during the abort write. The three states of the finding cannot meet at
+       one abort, because a cell holds two jobs. The case also passed with
+       seeds 2 to 4, at 30 and 20 cycles mean read and write latency and at
+       1,000 and 400 (``dv/tb/run_tests.sh reduced`` with ``SEED`` and
+       ``PLUSARGS`` set). Pytest ``test_tlm.py::test_abort_order`` checks the
+       completion order and a doorbell during the abort in the model. Top case
+       abort_contexts aborts search contexts, and abort_fetch aborts once the
+       first fetch is outstanding, with its read data held until the abort.
      - top
-     - failing
+     - passing
    * - top_two_bank_deadlock
      - S1. All layers 256QAM and 12 symbols, two seven-tile turns hold staging,
        then two idle cells ring. Every job completes, because blocks are
        admitted only whole. Run as top cases stage_pressure and
-       stage_pressure_abort, with 12-symbol 16x16 jobs on cells 0 and 1.
+       stage_pressure_abort, with 12-symbol 16x16 jobs on cells 0 and 1. A
+       reach check fails the case unless the big jobs of cells 0 and 1 are
+       still in flight when the descriptors of cells 2 and 3 are fetched (only
+       cell 0 in stage_pressure_abort, where cell 1 may have completed its
+       abort by then).
      - top
      - passing
    * - model_small_budget
@@ -518,8 +544,9 @@ finding's number.
    * - top_abort_cring_full
      - S3. The same at the top. All 64 completions arrive once each in ring
        order, none is lost or overwritten, and only this cell stalls. Run as
-       top case abort_cring_full. The abort lands while the first fetch is
-       outstanding, the host waits 3,000 cycles with the completion ring full
+       top case abort_cring_full. The abort waits until the first fetch is
+       outstanding, and the memory holds that fetch's read data until the
+       abort has been written. The host waits 3,000 cycles with the completion ring full
        while cell 1 completes a job, and then consumes all 64 records. The
        memory check sees only the last 16 records, because the ring wraps.
        The others are checked through CRING_PROD, DRING_CONS and CNT_JOBS.
@@ -677,7 +704,15 @@ Errors and deadlines
        and DECERR on LLR writes of several jobs followed by valid jobs, and
        wrerr_midturn an LLR row of tile 4 in the middle of an 8-PRB turn. The
        testbench fails any burst into a job's buffers after its completion
-       record, in every top case. Top case noise_sinr_errors covers DECERR on
+       record, in every top case. Top case wrerr_pair (reduced build) fails
+       the first LLR row of a two-turn job in cells 0 and 1 in three rounds.
+       The memory holds both error responses until both bursts are out and
+       then delivers them 1, 3 and 6 cycles apart, which the case checks, so
+       the second error reaches the block before the first kill can have
+       landed. Both jobs must complete once with status 3, no byte of their
+       second turns may be written, their REs done may count only tiles whose
+       LLR bytes were all stored by bursts that answered OKAY, and cells 2 and
+       3 stay bit-exact. Top case noise_sinr_errors covers DECERR on
        the SINR record of block 1.
      - top
      - passing
@@ -695,10 +730,13 @@ Errors and deadlines
        seen on these seeds have their own top cases. In tile_after_last_block
        a 2-PRB job in one 4-PRB block has its second tile admitted after its
        block went to dl_chan and after the cell fetched its next job, which
-       must still read its own first IQ tile. In kill_block_waiting a read
-       error kills a job while its block waits for dl_chan, so dl_jobq
-       withdraws the block and the dl_chan checker expects the job's kill
-       broadcast to follow.
+       must still read its own first IQ tile. Its reach check fails the case
+       unless the next descriptor has arrived when the first IQ read of tile 1
+       is issued. In kill_block_waiting a read error kills a job while its
+       block waits for dl_chan, so dl_jobq withdraws the block and the dl_chan
+       checker expects the job's kill broadcast to follow. Its reach check
+       fails the case unless cell 1's job has written nothing when the error
+       arrives, so that its block is still ahead in the pipe.
      - top
      - passing
    * - top_random_reduced
@@ -710,7 +748,28 @@ Errors and deadlines
        dl_dma bound checker asserts. Top case kill_rderr_held_iq reaches the
        same path at full size with a DECERR on beat 4 of the job's first IQ
        burst at 300 cycles mean latency, and a later job on the killed job
-       number checks that the mark clears. Reduced-size seeds 1 to 48 pass.
+       number checks that the mark clears. Its reach check fails the case
+       unless part of the job's IQ is still unrequested when the error
+       arrives. Reduced-size seeds 1 to 48 pass.
+     - top
+     - passing
+   * - top_kill_staged_rows
+     - A job killed while LLR rows of it are still staged issues no write
+       burst after the kill, and its REs done count only written tiles. Top
+       case kill_staged_rows (reduced build) runs three two-turn 16x4 256QAM
+       jobs in cell 0 while the memory holds the write responses of each
+       job's LLR buffers, so the drain stops with rows staged. The first job
+       is killed by an SLVERR on the first IQ beat of its second turn, whose
+       read data is held until the first turn's writes are held (a reach check
+       requires a write burst of the job before the error). The second is
+       aborted once it has issued a write burst, and the third has a
+       30,000-cycle deadline with abort_on_deadline, which must still lie
+       ahead when its writes are held. Each time, 500 cycles after the kill's
+       cause the testbench fails any new write burst of the job, the held
+       responses are then released, and the record must carry status 2, 5 or
+       6 with REs done no larger than the tiles whose LLR bytes were all
+       stored by bursts that answered OKAY. A valid job then completes
+       bit-exact.
      - top
      - passing
    * - top_abort_idle_cell
@@ -747,12 +806,11 @@ Errors and deadlines
        age (C3) that the earlier reruns reported. Each record must carry C0[24]
        exactly when its age is above its deadline, the reruns must include one
        issued in the cycle its deadline was reached and one issued a cycle
-       later, and CNT_DLMISS must equal the number of flagged records. The last
-       run (top_reduced) fails. The records issued at age 480 against a
-       deadline of 480 carry no flag, as required, but so do those issued at
-       ages 481 and 482, and only ages from 483 on are flagged.
+       later, and CNT_DLMISS must equal the number of flagged records. In the
+       last run of the case one record was issued at its deadline, two one
+       cycle after it, and 20 were flagged.
      - top
-     - failing
+     - passing
    * - top_deadline_merge
      - Five doorbells with four records held. The descriptors of the merged
        doorbell count from the earlier time. Top case deadline_merge (reduced
@@ -889,7 +947,8 @@ pass on their own while the planned row they belong to is still open.
      - passing
    * - top_stage_pressure_abort
      - The stage_pressure case with cell 1 aborted after its first turn has
-       started. The killed job's bytes hold either their final or their initial
+       started. The abort waits until cell 1 has requested IQ of its job
+       (``abort_at``). The killed job's bytes hold either their final or their initial
        value, and the other three cells stay bit-exact. Top case
        stage_pressure_abort.
      - top
@@ -903,7 +962,8 @@ pass on their own while the planned row they belong to is still open.
      - A reset 5,500 cycles into a 24-PRB job, after which DRING_PROD, CNT_JOBS
        and the global enable read zero and the reprogrammed cell completes a
        new descriptor (a window error on purpose). Top case
-       tb_reset_midtraffic.
+       tb_reset_midtraffic, which reads STATUS.busy as 1 and CRING_PROD as 0
+       just before the reset, so the job is still running.
      - top
      - passing
    * - unit_jobq_sched

@@ -324,14 +324,17 @@ def stage_pressure_case(name, abort):
     # Cells 2 and 3 ring once the turns of cells 0 and 1 hold their staging. Each big job
     # writes 258 KiB of LLRs, at least 4,032 W beats, so both are still running at the
     # abort and at either doorbell.
-    c.act('reach', 'staging_held_at_cell2', 'fetched:2:0', '0:0:started', '1:0:started')
-    c.act('reach', 'staging_held_at_cell3', 'fetched:3:0', '0:0:started')
+    busy = ('0:0:open',) if abort else ('0:0:open', '1:0:open')
+    c.act('reach', 'big_jobs_open_at_cell2', 'fetched:2:0', *busy)
+    c.act('reach', 'big_jobs_open_at_cell3', 'fetched:3:0', *busy)
     c.doorbell(0)
     c.doorbell(1)
     c.wait(1500)
     c.doorbell(2)
     if abort:
-        c.write(tlm.cell_reg(1, tlm.C_CTRL), 4)
+        # the abort waits until cell 1 has requested IQ of its job
+        c.act('abort_at', 1, '-', 3, 200000, '0:started')
+        c.block.write(tlm.cell_reg(1, tlm.C_CTRL), 4)
     c.wait(2500)
     c.doorbell(3)
     for cell in range(4):

@@ -176,6 +176,9 @@ def side_job(seed, streams=16, layers=4):
 KILL_SETTLE = 500
 KILL_DEADLINE = 30000
 
+# Write bursts dl_dma keeps open, so a drain with this many held has a row waiting
+WRITE_IDS = 8
+
 # The register port takes a write every 3 cycles at best, so a doorbell written right after
 # an abort takes effect 3 cycles after it.
 ABORT_GAP = 3
@@ -757,7 +760,7 @@ def wrerr_pair():
         c.doorbell(0, rnd + 1)
         c.doorbell(1, rnd + 1)
         for row in rows:
-            c.act('await_held', row, 200000)
+            c.act('await_held', row, 20000)
         c.act('release_spaced', gap, rows[0], rows[1])
         c.service(0, 1)
         c.service(1, 1)
@@ -775,7 +778,7 @@ def wrerr_pair():
 @builder
 def kill_staged_rows():
     c = ErrorCase('kill_staged_rows', 'reduced', 'three two-turn jobs of cell 0 killed while the memory holds the '
-                  'write responses of their first turn, so LLR rows are still staged: by a read error on the '
+                  'eight open write responses of their first turn, so LLR rows wait: by a read error on the '
                   'second turn, by an abort and by a deadline; no write burst of a job may start after its kill',
                   timeout=600000)
     cs = c.add_cell(0, 0x16_0000_0000, 4 * MIB)
@@ -797,7 +800,7 @@ def kill_staged_rows():
     c.act('hold', tile8, tile8 + BEAT - 1)
     c.act('reach', 'rderr_with_rows_held', 'rderr:0:0', '0:0:written')
     c.doorbell(0, 1)
-    c.act('await_held', first, 200000)
+    c.act('await_held', first, 200000, WRITE_IDS)
     c.act('await_held', tile8, 200000)
     c.act('release', tile8)
     c.wait(KILL_SETTLE)
@@ -811,7 +814,7 @@ def kill_staged_rows():
     first, limit = llr_range(d)
     c.act('hold', first, limit)
     c.doorbell(0, 2)
-    c.act('await_held', first, 200000)
+    c.act('await_held', first, 200000, WRITE_IDS)
     c.act('abort_at', 0, '-', ABORT_GAP, 200000, '1:written')
     c.block.write(cell_reg(0, tlm.C_CTRL), 4)
     c.wait(KILL_SETTLE)
@@ -827,7 +830,7 @@ def kill_staged_rows():
     first, limit = llr_range(d)
     c.act('hold', first, limit)
     c.doorbell(0, 3)
-    c.act('await_held', first, 200000)
+    c.act('await_held', first, 200000, WRITE_IDS)
     c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0, 4)
     c.poll(cell_reg(0, tlm.C_IRQ_STATUS), 4, 4)
     c.wait(KILL_SETTLE)

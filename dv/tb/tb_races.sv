@@ -439,6 +439,7 @@
   // must hold; an event that never comes fails the case at its end.
   string reach_text[$];
   bit reach_met[$];
+  bit reach_seen[$];
 
   function automatic bit event_seen(string kind, int cell_index, int unsigned index, int unsigned tile);
     longint unsigned addr = ring_entry(cell_index, index);
@@ -458,6 +459,7 @@
     string states;
     bit all_hold = 1;
     while (!event_seen(kind, cell_index, index, tile)) @(negedge clk);
+    reach_seen[k] = 1;
     states = "";
     foreach (cond_cell[i]) begin
       longint unsigned addr = ring_entry(cond_cell[i], cond_idx[i]);
@@ -510,6 +512,7 @@
     k = reach_text.size();
     reach_text.push_back(tokens[1]);
     reach_met.push_back(0);
+    reach_seen.push_back(0);
     fork
       reach_watch(k, parts[0], int'(value[0]), int'(value[1]), int'(value[2]), cond_cell, cond_idx, cond_st);
     join_none
@@ -517,15 +520,16 @@
 
   function automatic void reach_summary();
     foreach (reach_text[k])
-      if (!reach_met[k]) error($sformatf("reach %s: its event was never seen", reach_text[k]));
+      if (!reach_seen[k]) error($sformatf("reach %s: its event was never seen", reach_text[k]));
   endfunction
 
-  // A held range must catch a transaction within limit cycles
-  task automatic await_held(longint unsigned base, longint unsigned limit);
+  // A held range must catch count transactions within limit cycles
+  task automatic await_held(longint unsigned base, longint unsigned limit, int unsigned count);
     longint unsigned start = cycle;
-    while (u_mem.held_count(base) == 0) begin
+    while (u_mem.held_count(base) < count) begin
       if (cycle - start > limit) begin
-        error($sformatf("host.txt line %0d: nothing held at %010h after %0d cycles", host_line, base, limit));
+        error($sformatf("host.txt line %0d: %0d of %0d transactions held at %010h after %0d cycles", host_line,
+                        u_mem.held_count(base), count, base, limit));
         return;
       end
       @(negedge clk);
@@ -672,9 +676,11 @@
       u_mem.arm_hold(a, b);
     end else if (tokens[0] == "release" && tokens.size() == 2 && parse_number(tokens[1], 1, a)) begin
       u_mem.release_hold(a);
-    end else if (tokens[0] == "await_held" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
-                 parse_number(tokens[2], 0, b)) begin
-      await_held(a, b);
+    end else if (tokens[0] == "await_held" && (tokens.size() == 3 || tokens.size() == 4) &&
+                 parse_number(tokens[1], 1, a) && parse_number(tokens[2], 0, b)) begin
+      c = 1;
+      if (tokens.size() == 4 && !(parse_number(tokens[3], 0, c) && c >= 1)) understood = 0;
+      else await_held(a, b, int'(c));
     end else if (tokens[0] == "release_spaced" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a >= 1 &&
                  parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c)) begin
       release_spaced(int'(a), b, c);

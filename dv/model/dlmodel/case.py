@@ -272,7 +272,7 @@ def format_action(a):
     if kind == 'release':
         return 'release %010X' % a[1]
     if kind == 'await_held':
-        return 'await_held %010X %d' % a[1:]
+        return 'await_held %010X ' % a[1] + ' '.join('%d' % v for v in a[2:])
     if kind == 'release_spaced':
         return 'release_spaced %d %010X %010X' % a[1:]
     raise ValueError(kind)
