@@ -567,6 +567,9 @@ def test_case_expectations_cover_outputs():
 ACTIONS = {'write': 2, 'read': 3, 'wait': 1, 'doorbell': 2, 'service': 2, 'rderr': 2, 'wrerr': 2,
            'reset': 1, 'timeout': 1}
 
+# actions timed against the block, with their smallest number of fields
+TIMED = {'reach': 2, 'abort_at': 5}
+
 
 def parse_case(folder):
     """Read a case folder in the test case format; every line must parse."""
@@ -596,7 +599,9 @@ def parse_case(folder):
     with open(os.path.join(folder, 'host.txt')) as f:
         for line in f:
             fields = line.split('#')[0].split()
-            if fields:
+            if fields and fields[0] in TIMED:
+                assert len(fields) >= TIMED[fields[0]] + 1, line
+            elif fields:
                 assert len(fields) == ACTIONS[fields[0]] + 1, line
                 for value in fields[1:]:
                     int(value, 16)
