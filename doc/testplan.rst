@@ -392,8 +392,9 @@ finding's number.
        12-PRB 32x16 jobs of 2 symbols per cell) ring four cells together with
        every layer 256QAM at 2 dB, cap 16 and 1-PRB blocks, so that every job
        takes two turns and the scheduler has four backlogged cells. A reach
-       check fails the case unless cells 1 to 3 have requested IQ of their
-       first jobs when cell 0 issues the first IQ read of its second job. Every
+       check fails the case unless cells 1 to 3 have issued LLR writes of
+       their first jobs when cell 0 issues the first IQ read of its second
+       job. Every
        output is bit-exact. The bound checkers of dl_chan and dl_las, with
        their block slot checks, run in every top case. The block slot checks
        also run in both unit tests, and unit_chan holds every slot in one run.
@@ -704,15 +705,7 @@ Errors and deadlines
        and DECERR on LLR writes of several jobs followed by valid jobs, and
        wrerr_midturn an LLR row of tile 4 in the middle of an 8-PRB turn. The
        testbench fails any burst into a job's buffers after its completion
-       record, in every top case. Top case wrerr_pair (reduced build) fails
-       the first LLR row of a two-turn job in cells 0 and 1 in three rounds.
-       The memory holds both error responses until both bursts are out and
-       then delivers them 1, 3 and 6 cycles apart, which the case checks, so
-       the second error reaches the block before the first kill can have
-       landed. Both jobs must complete once with status 3, no byte of their
-       second turns may be written, their REs done may count only tiles whose
-       LLR bytes were all stored by bursts that answered OKAY, and cells 2 and
-       3 stay bit-exact. Top case noise_sinr_errors covers DECERR on
+       record, in every top case. Top case noise_sinr_errors covers DECERR on
        the SINR record of block 1.
      - top
      - passing
@@ -769,9 +762,31 @@ Errors and deadlines
        responses are then released, and the record must carry status 2, 5 or
        6 with REs done no larger than the tiles whose LLR bytes were all
        stored by bursts that answered OKAY. A valid job then completes
-       bit-exact.
+       bit-exact. The last run fails in all three rounds. In each, the row
+       burst that waited for a write ID is issued once the held responses
+       are released, about 500 cycles after the kill's cause (for example
+       the SLVERR delivered at cycle 2,639 and a row burst at 0x16_0001_1800
+       at cycle 3,140, and the abort written at cycle 5,842 and a row burst at
+       0x16_0002_8000 at cycle 6,348).
      - top
-     - passing
+     - failing
+   * - top_wrerr_pair
+     - Write errors of two cells within the kill latency of each other kill
+       both jobs and nothing else. Top case wrerr_pair (reduced build) fails
+       the first LLR row of a two-turn job in cells 0 and 1 in three rounds.
+       The memory holds both error responses until both bursts are out and
+       then delivers them 1, 3 and 6 cycles apart, which the case checks, so
+       the second error reaches the block before the first kill can have
+       landed. Both jobs must complete once with status 3, no byte of their
+       second turns may be written, their REs done may count only tiles whose
+       LLR bytes were all stored by bursts that answered OKAY, and cells 2 and
+       3 stay bit-exact. The last run fails its reach check in every round.
+       While the memory holds one cell's failing response, the other cell's
+       rows are never issued (20,000 cycles), because a drain starts its next
+       turn only after every response of the turn before has returned, so
+       the two failing bursts are never open together.
+     - top
+     - failing
    * - top_abort_idle_cell
      - An abort of a disabled cell with posted descriptors completes them all
        with code 0x51 and no memory read. Top case abort_idle covers the

@@ -306,7 +306,7 @@ def interleave_case(name, size, streams, layers, prb_count, symbols):
                               prb_count=prb_count, symbols=symbols, snr_db=2)
             c.add_job(cell, jd, mode=1, cap=16, budget=10 ** 6, slot=300 + cell, tag=0x51070000 + 16 * cell + i)
     c.start()
-    c.act('reach', 'next_job_after_other_cells', 'iq:0:1:0', '1:0:started', '2:0:started', '3:0:started')
+    c.act('reach', 'next_job_after_other_cells', 'iq:0:1:0', '1:0:written', '2:0:written', '3:0:written')
     c.act('doorbells', PORT_GAP, *[v for cell in range(4) for v in (cell, 2)])
     for cell in range(4):
         c.model_doorbell(cell, 2)
