@@ -51,7 +51,8 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `perf_report.py` | reduces the `PERF` lines of the logs to one `figure` line per figure, with notes on where the cycles of a tile go |
 
 A case passes when every host read matches, every expected byte matches, the memory falls quiet
-after the last host action, and no assertion, region or window check has fired. Bytes in
+after the last host action, every `reach` line has met its states, and no assertion, region or
+window check has fired. Bytes in
 `partial.hex` (outputs of killed jobs) may hold either the expected value or their initial value.
 
 The memory draws each read burst's latency uniformly from 0 to twice the mean and each write
@@ -103,7 +104,14 @@ must hold no open transaction when the reset starts.
 | `write_ignored ADDR DATA` | register write that the block must ignore, so the testbench keeps the ring placement it had |
 | `doorbells GAP CELL PROD ...` | DRING_PROD writes with no channel skew and no ready gaps of the host, each of which must take effect at most GAP cycles after the one before |
 | `w1c_race CELL BIT PROD OFFSET` | rings the doorbell and writes 1 to IRQ_STATUS[BIT] OFFSET cycles after the edge of the event that sets it (a deadline miss for bit 2, the coalescing timer after the next completion for bit 0), then checks that the bit stays set unless the write came later; `calibrate` in place of OFFSET measures the event's delay from `irq` first |
-| `abort_at CELL PROD GAP LIMIT INDEX:STATE ...` | waits until the descriptor at each ring INDEX is in its STATE, then writes CTRL.abort and at once a doorbell PROD that must take effect at most GAP cycles after the abort; STATE is `fetch_open` (its read issued, no data yet), `fetched`, `admitting` (some of its IQ requested) or `draining` (every IQ byte requested, no completion) |
+| `abort_at CELL PROD GAP LIMIT INDEX:STATE ...` | waits until the descriptor at each ring INDEX is in its STATE, then writes CTRL.abort and at once a doorbell PROD that must take effect at most GAP cycles after the abort (PROD `-` writes no doorbell); STATE is `fetch_open` (its read issued, no data yet), `fetched`, `admitting` (some of its IQ requested), `draining` (every IQ byte requested, no completion), `started` (admitting or draining), `seen` (fetched at least), `open` (fetched, no completion), `written` (a write burst of the job issued) or `unwritten` |
+| `reach NAME EVENT CELL:INDEX:STATE ...` | in the cycle EVENT is first seen, every job state must hold (STATE as for `abort_at`); EVENT is `rderr:CELL:INDEX` (first error read beat of the job), `wrerr:CELL:INDEX` (first failed write response), `iq:CELL:INDEX:TILE` (first IQ read of the tile), `fetched:CELL:INDEX`, `written:CELL:INDEX` (first write burst) or `done:CELL:INDEX`; the case fails when a state does not hold then or the event never comes |
+| `hold BASE LIMIT` | the memory holds the read data and the write response of every burst that touches BASE..LIMIT until `release BASE` |
+| `await_held BASE LIMIT [COUNT]` | waits until COUNT (default 1) transactions are held by the range at BASE, and fails after LIMIT cycles |
+| `release_spaced GAP FIRST SECOND` | releases two held write responses so that the block receives them GAP cycles apart, and fails when they arrive more than one cycle off |
+| `freeze CELL INDEX` | from now on any write burst of the job at ring INDEX fails the case |
+| `tiles_written CELL INDEX` | completion record INDEX must report REs done as a multiple of symbols*12 and no more tiles than have every LLR byte stored by write bursts that answered OKAY |
+| `unwritten BASE LIMIT` | no byte of the range may have been written since reset |
 | `c3_deadline CELL FIRST LAST DELTA` | writes DEADLINE with the smallest age (C3) of the cell's completion records FIRST to LAST plus DELTA |
 | `deadline_check CELL INDEX` | completion record INDEX must carry the miss flag C0[24] exactly when its age (C3) is above the DEADLINE last written by `c3_deadline` |
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
