@@ -241,9 +241,10 @@ Corner cases of the requirements
        descriptors are aborted while cells 1 to 3 run, once job 0 has
        requested every IQ byte and job 1 part of its IQ (``abort_at``). The
        memory holds the response to job 0's first LLR beat until the abort,
-       so job 0 is still in flight whatever the pace. The first record must carry code 0x50 with its tag
-       and slot, and each later one either 0x50 with its tag or 0x51 with tag
-       0, because the fetch point depends on timing. The bound checkers of
+       so job 0 is still in flight whatever the pace. The first record must
+       carry code 0x50 with its tag and slot, and each later one either 0x50
+       with its tag or 0x51 with tag 0, because the fetch point depends on
+       timing. The bound checkers of
        dl_las and dl_chan see the contexts and block slots released. The
        unit_las_full run also kills a job while its REs hold contexts and one
        of its REs waits for the budget pool.
@@ -394,9 +395,8 @@ finding's number.
        takes two turns and the scheduler has four backlogged cells. A reach
        check fails the case unless cells 1 to 3 have issued LLR writes of
        their first jobs when cell 0 issues the first IQ read of its second
-       job. Every
-       output is bit-exact. The bound checkers of dl_chan and dl_las, with
-       their block slot checks, run in every top case. The block slot checks
+       job. Every output is bit-exact. The bound checkers of dl_chan and
+       dl_las, with their block slot checks, run in every top case. The block slot checks
        also run in both unit tests, and unit_chan holds every slot in one run.
      - top
      - passing
@@ -547,9 +547,9 @@ finding's number.
        order, none is lost or overwritten, and only this cell stalls. Run as
        top case abort_cring_full. The abort waits until the first fetch is
        outstanding, and the memory holds that fetch's read data until the
-       abort has been written. The host waits 3,000 cycles with the completion ring full
-       while cell 1 completes a job, and then consumes all 64 records. The
-       memory check sees only the last 16 records, because the ring wraps.
+       abort has been written. The host waits 3,000 cycles with the
+       completion ring full while cell 1 completes a job, and then consumes
+       all 64 records. The memory check sees only the last 16 records, because the ring wraps.
        The others are checked through CRING_PROD, DRING_CONS and CNT_JOBS.
      - top
      - passing
@@ -963,8 +963,8 @@ pass on their own while the planned row they belong to is still open.
    * - top_stage_pressure_abort
      - The stage_pressure case with cell 1 aborted after its first turn has
        started. The abort waits until cell 1 has requested IQ of its job
-       (``abort_at``). The killed job's bytes hold either their final or their initial
-       value, and the other three cells stay bit-exact. Top case
+       (``abort_at``). The killed job's bytes hold either their final or their
+       initial value, and the other three cells stay bit-exact. Top case
        stage_pressure_abort.
      - top
      - passing
