@@ -578,7 +578,8 @@ Registers, rings and interrupts
        sizes, weights and address bits 1:0. Top case tb_reg_write_read presents
        30 writes each together with a read of the same register, the read
        delayed by 0 to 6 cycles, and checks the old or new value by the edges
-       that raised RVALID and BVALID. Top case tb_reg_strobe writes every
+       that raised RVALID and BVALID. It fails unless the pairs include a read
+       whose RVALID rose before BVALID, one at the same edge and one after. Top case tb_reg_strobe writes every
        register class (global and cell CTRL, read-only, WEIGHT, DEADLINE,
        COALESCE, IRQ_ENABLE, the locked window and ring registers, DRING_SIZE
        and CRING_SIZE, DRING_PROD, CRING_CONS and IRQ_STATUS) with the strobes

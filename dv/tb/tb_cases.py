@@ -312,6 +312,7 @@ def write_read(size):
         old[addr] = value
         if i % 4 == 3:
             case.host('wait %d' % (i % 5))
+    case.host('write_read_summary')
     for addr, value in sorted(old.items()):
         case.read(addr, value)
     return case

@@ -684,6 +684,11 @@
     end else if (tokens[0] == "release_spaced" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a >= 1 &&
                  parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c)) begin
       release_spaced(int'(a), b, c);
+    end else if (tokens[0] == "write_read_summary" && tokens.size() == 1) begin
+      $display("NOTE %s: write and read pairs with the read first %0d, at the same edge %0d, the write first %0d",
+               case_name, write_read_read_first, write_read_same_edge, write_read_write_first);
+      if (write_read_same_edge == 0 || write_read_read_first == 0 || write_read_write_first == 0)
+        error($sformatf("host.txt line %0d: the write and read pairs did not meet in all three orders", host_line));
     end else if (tokens[0] == "freeze" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
                  parse_number(tokens[2], 0, b)) begin
       race_frozen[ring_entry(int'(a), int'(b))] = 1;

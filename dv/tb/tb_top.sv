@@ -863,6 +863,10 @@ module tb_top;
     if (s_axil_rvalid && !s_rvalid_seen) rvalid_rise <= cycle;
   end
 
+  int unsigned write_read_same_edge = 0;
+  int unsigned write_read_read_first = 0;
+  int unsigned write_read_write_first = 0;
+
   task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old, int unsigned read_delay);
     logic [1:0] wresp;
     logic [1:0] rresp;
@@ -881,6 +885,9 @@ module tb_top;
       error($sformatf("host.txt line %0d: write and read of %03h answered %0d and %0d", host_line, addr, wresp,
                       rresp));
     expected = (rvalid_rise <= bvalid_rise) ? old : data;
+    if (rvalid_rise == bvalid_rise) write_read_same_edge++;
+    if (rvalid_rise < bvalid_rise) write_read_read_first++;
+    if (rvalid_rise > bvalid_rise) write_read_write_first++;
     if (seen !== expected)
       error($sformatf("host.txt line %0d: read of %03h with rvalid at cycle %0d and bvalid at %0d gave %08h, not %08h",
                       host_line, addr, rvalid_rise, bvalid_rise, seen, expected));
