@@ -548,6 +548,7 @@ module tb_top;
         automatic owner_t o = find_owner(1, m_axi_awaddr, m_axi_awlen);
         check_owner_window(1, o);
         if (o.job >= 0) jobs[o.job].writes_open++;
+        race_note_write(o);
         write_owner[m_axi_awid] = o;
         w_order.push_back(o);
       end
@@ -561,6 +562,7 @@ module tb_top;
       if (m_axi_bvalid && m_axi_bready) begin
         automatic owner_t o = write_owner[m_axi_bid];
         if (o.job >= 0 && o.job < jobs.size()) jobs[o.job].writes_open--;
+        if (m_axi_bresp != 2'b00) race_note_write_error(o);
         if (o.kind == OWNER_COMPLETION && m_axi_bresp == 2'b00) completion_cycles[o.cell_index].push_back(cycle);
       end
     end
@@ -861,6 +863,10 @@ module tb_top;
     if (s_axil_rvalid && !s_rvalid_seen) rvalid_rise <= cycle;
   end
 
+  int unsigned write_read_same_edge = 0;
+  int unsigned write_read_read_first = 0;
+  int unsigned write_read_write_first = 0;
+
   task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old, int unsigned read_delay);
     logic [1:0] wresp;
     logic [1:0] rresp;
@@ -879,6 +885,9 @@ module tb_top;
       error($sformatf("host.txt line %0d: write and read of %03h answered %0d and %0d", host_line, addr, wresp,
                       rresp));
     expected = (rvalid_rise <= bvalid_rise) ? old : data;
+    if (rvalid_rise == bvalid_rise) write_read_same_edge++;
+    if (rvalid_rise < bvalid_rise) write_read_read_first++;
+    if (rvalid_rise > bvalid_rise) write_read_write_first++;
     if (seen !== expected)
       error($sformatf("host.txt line %0d: read of %03h with rvalid at cycle %0d and bvalid at %0d gave %08h, not %08h",
                       host_line, addr, rvalid_rise, bvalid_rise, seen, expected));
@@ -1148,6 +1157,7 @@ module tb_top;
     drain();
     compare_memory("expect.hex", 0);
     compare_memory("partial.hex", 1);
+    reach_summary();
     foreach (u_mem.burst_errors[e])
       if (u_mem.burst_errors[e].seen < u_mem.burst_errors[e].nth)
         error($sformatf("armed read error on burst %0d of %010h..%010h never fired (%0d bursts seen)",
