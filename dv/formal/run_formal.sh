@@ -4,7 +4,7 @@ set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 build=${BUILD_DIR:-build/formal}
-jobs=${JOBS:-2}
+jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 limit=${PROOF_TIMEOUT:-600}
 export TMPDIR=${TMPDIR:-/tmp}
 

@@ -40,11 +40,6 @@ module dl_chan_checker #(
     input logic [3:0] kill_job
 );
 
-  // Cycles from a kill to the release of its slots. A killed block may wait
-  // for dl_chan to finish it and for three banks ahead of it in dl_mf, each of
-  // up to four tiles at four cycles per RE.
-  localparam int KILL_BOUND = 12000;
-
   // Cycles from a withdrawn block to its job's kill broadcast. dl_jobq drops
   // the block in the cycle after it marks the job killed, and the broadcast
   // follows one cycle later, or later still behind the kills of other jobs.
@@ -144,22 +139,45 @@ module dl_chan_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_free_valid |-> !kill_release[slot_free_slot]);
 
-  // Every slot of a killed block comes back within the bound
-  int kill_age[8];
+  // A killed slot comes back exactly when its block's bank commit has gone
+  // out and dl_mf has let that bank go in a later cycle, and never earlier.
+  // How long that takes is up to dl_chan and dl_mf, and the testbench's cycle
+  // watchdog catches a slot that never comes back.
+  logic [1:0] slot_bank[8];
+  logic [7:0] slot_committed;
+  logic [7:0] slot_bank_back;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < 8; s++) kill_age[s] <= 0;
+      slot_committed <= '0;
+      slot_bank_back <= '0;
     end else begin
       for (int s = 0; s < 8; s++) begin
-        kill_age[s] <= (slot_killed_reg[s] && slot_busy_reg[s]) ? kill_age[s] + 1 : 0;
+        if (blk_valid && blk_ready && free_slot == 3'(s)) begin
+          slot_bank[s] <= bank_next_reg;
+          slot_committed[s] <= 1'b0;
+          slot_bank_back[s] <= 1'b0;
+        end else if (mfb_done_valid && mfb_done_slot == 3'(s)) begin
+          slot_committed[s] <= 1'b1;
+          slot_bank_back[s] <= 1'b0;
+        end else if (slot_committed[s] && mfb_free[slot_bank[s]]) begin
+          slot_bank_back[s] <= 1'b1;
+        end
       end
     end
   end
 
-  for (genvar s = 0; s < 8; s++) begin : g_kill_bound
-    a_kill_release_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) kill_age[s] < KILL_BOUND);
+  a_commit_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid |->
+      mfb_done_bank == slot_bank[mfb_done_slot]);
+
+  for (genvar s = 0; s < 8; s++) begin : g_kill_release
+    a_kill_release_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_busy_reg[s] && slot_killed_reg[s] && slot_bank_back[s] |-> kill_release[s]);
+    a_kill_release_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill_release[s] |-> slot_committed[s] && slot_bank_back[s]);
   end
 
   // At most one singular pulse per block, ahead of the block's commit and with its job

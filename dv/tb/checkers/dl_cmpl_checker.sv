@@ -27,6 +27,13 @@ module dl_cmpl_checker #(
     input logic [`DL_NCELLS*IW-1:0] cell_cring_prod,
     input logic [`DL_NCELLS-1:0] cell_cring_clear,
     input logic retire_valid,
+    input logic [`DL_CELL_W-1:0] retire_cell,
+    input logic retire_failed,
+    input logic [`DL_CELL_W-1:0] cmp_cell,
+    input logic wrs_error,
+    input logic [`DL_CELL_W-1:0] wrc_cell,
+    input logic [`DL_NCELLS*`DL_ADDR_W-1:0] cell_cring_base,
+    input logic [`DL_NCELLS*IW-1:0] cell_cring_size,
     input logic [`DL_NCELLS*32-1:0] cell_cnt_iters,
     input logic [`DL_NCELLS*32-1:0] cell_cnt_degraded,
     input logic [`DL_NCELLS*32-1:0] cell_cnt_jobs
@@ -83,6 +90,70 @@ module dl_cmpl_checker #(
   a_retire_once :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |=> !retire_valid);
 
+  // The completion in hand: one record write, one retire for its own cell,
+  // and a good retire only after a good response
+  logic held;
+  logic [`DL_CELL_W-1:0] held_cell;
+  logic cmd_sent;
+  logic data_sent;
+  logic response_good;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+      cmd_sent <= 1'b0;
+      data_sent <= 1'b0;
+      response_good <= 1'b0;
+    end else begin
+      if (cmp_valid && cmp_ready) begin
+        held <= 1'b1;
+        held_cell <= cmp_cell;
+        cmd_sent <= 1'b0;
+        data_sent <= 1'b0;
+        response_good <= 1'b0;
+      end else if (retire_valid) begin
+        held <= 1'b0;
+      end
+      if (wrc_valid && wrc_ready) cmd_sent <= 1'b1;
+      if (wrd_valid && wrd_ready) data_sent <= 1'b1;
+      if (wrs_valid && wrs_src) response_good <= !wrs_error;
+    end
+  end
+
+  a_cmpl_one_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_ready |-> !held || retire_valid);
+  a_cmpl_retire_held :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> held && retire_cell == held_cell);
+  a_cmpl_retire_good :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid && !retire_failed |-> response_good);
+  a_cmpl_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (wrc_valid && wrc_ready |-> held && !cmd_sent && wrc_cell == held_cell) and
+    (wrd_valid && wrd_ready |-> held && !data_sent));
+
+  // The record goes to entry CRING_PROD mod CRING_SIZE of its cell, and
+  // CRING_PROD moves by one with the good response
+  logic [IW-1:0] held_size;
+  logic [IW-1:0] held_prod;
+  logic [`DL_ADDR_W-1:0] entry_addr;
+
+  always_comb begin
+    held_size = cell_cring_size[held_cell*IW+:IW];
+    held_prod = cell_cring_prod[held_cell*IW+:IW];
+    entry_addr = cell_cring_base[held_cell*`DL_ADDR_W+:`DL_ADDR_W] +
+        {{(`DL_ADDR_W - IW - 5) {1'b0}}, held_prod & (held_size - 1'b1), 5'd0};
+  end
+
+  a_cmpl_ring_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) wrc_valid && wrc_ready |->
+      wrc_addr == {entry_addr[`DL_ADDR_W-1:6], 6'd0} &&
+      wrd_strb == (entry_addr[5] ? {{32{1'b1}}, 32'd0} : {32'd0, {32{1'b1}}}));
+  a_cmpl_prod_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_good && !cell_cring_clear[rec_cell_reg] |=>
+      cell_cring_prod[$past(rec_cell_reg)*IW+:IW] ==
+      (($past(held_prod) + 1'b1) & (({$past(held_size), 1'b0}) - 1'b1)));
+
   // Counters only grow, by at most one RE or one record per cycle
   logic reset_seen;
   always_ff @(posedge clk) reset_seen <= rst_n;
@@ -126,6 +197,13 @@ bind dl_cmpl dl_cmpl_checker #(
     .cell_cring_prod(cell_cring_prod),
     .cell_cring_clear(cell_cring_clear),
     .retire_valid(retire_valid),
+    .retire_cell(retire_cell),
+    .retire_failed(retire_failed),
+    .cmp_cell(cmp_cell),
+    .wrs_error(wrs_error),
+    .wrc_cell(wrc_cell),
+    .cell_cring_base(cell_cring_base),
+    .cell_cring_size(cell_cring_size),
     .cell_cnt_iters(cell_cnt_iters),
     .cell_cnt_degraded(cell_cnt_degraded),
     .cell_cnt_jobs(cell_cnt_jobs)

@@ -1,0 +1,395 @@
+// Formal wrapper of dl_tile_turns: turn ring order and staging ownership
+`include "dl_defs.vh"
+
+module dl_tile_turns_formal #(
+    parameter int N_LAYERS = 1
+) (
+    input logic clk,
+
+    input logic turn_valid,
+    input logic [`DL_JOB_W-1:0] turn_job,
+    input logic [`DL_CELL_W-1:0] turn_cell,
+    input logic [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    input logic [`DL_PRB_W-1:0] turn_prb0,
+    input logic [`DL_PRB_W-1:0] turn_block0,
+    input logic [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    input logic [`DL_SYMBOLS_W-1:0] turn_symbols,
+    input logic [`DL_JOB_W-1:0] adm_job,
+    input logic adm_fire,
+    input logic llr_valid,
+    input logic [`DL_JOB_W-1:0] llr_job,
+    input logic [`DL_TAG_W-1:0] llr_tag,
+    input logic [3:0] llr_symbol,
+    input logic [3:0] llr_subcarrier,
+    input logic sinr_valid,
+    input logic [`DL_JOB_W-1:0] sinr_job,
+    input logic [`DL_PRB_W-1:0] sinr_block,
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job,
+    input logic release_symbol,
+    input logic release_tail
+);
+
+  localparam int TURNS = 8;
+  localparam int GROUPS = 2 * 14 * 12;
+  localparam int LLR_W = N_LAYERS * 64;
+
+  logic rst_n;
+  logic turn_ready;
+  logic adm_match;
+  logic [`DL_TAG_W-1:0] adm_tag;
+  logic [`DL_ADDR_W-1:0] adm_win_base;
+  logic [`DL_ADDR_W-1:0] adm_win_limit;
+  logic llr_ready;
+  logic sinr_ready;
+  logic tail_valid;
+  logic tail_complete;
+  logic tail_killed;
+  logic [2:0] tail_index;
+  logic [`DL_JOB_W-1:0] tail_job;
+  logic [`DL_CELL_W-1:0] tail_cell;
+  logic [`DL_TURN_TILES_W-1:0] tail_ntiles;
+  logic [`DL_PRB_W-1:0] tail_prb0;
+  logic [`DL_PRB_W-1:0] tail_block0;
+  logic [`DL_TURN_TILES_W-1:0] tail_nblocks;
+  logic [`DL_LAYERS_W-1:0] tail_layers;
+  logic [`DL_QM_VEC_W-1:0] tail_qm;
+  logic [`DL_SYMBOLS_W-1:0] tail_symbols;
+  logic [`DL_PRB_W-1:0] tail_prb_count;
+  logic [`DL_ADDR_W-1:0] tail_llr_addr;
+  logic [`DL_STRIDE_W-1:0] tail_llr_stride;
+  logic [`DL_ADDR_W-1:0] tail_sinr_addr;
+  logic [`DL_ADDR_W-1:0] tail_win_base;
+  logic [`DL_ADDR_W-1:0] tail_win_limit;
+  logic [8:0] tail_base_group;
+  logic [3:0] tail_row_groups;
+  logic [8*LLR_W-1:0] stage_rd_data;
+  logic [255:0] sinr_rd_data;
+  wire [`DL_RE_W-1:0] llr_re = 8'(llr_symbol) * 8'd12 + 8'(llr_subcarrier);
+
+  dl_tile_turns #(
+      .N_LAYERS(N_LAYERS)
+  ) u_turns (
+      .clk(clk),
+      .rst_n(rst_n),
+      .turn_valid(turn_valid),
+      .turn_ready(turn_ready),
+      .turn_job(turn_job),
+      .turn_cell(turn_cell),
+      .turn_ntiles(turn_ntiles),
+      .turn_prb0(turn_prb0),
+      .turn_block0(turn_block0),
+      .turn_nblocks(turn_nblocks),
+      .turn_layers(5'd1),
+      .turn_qm(32'd0),
+      .turn_symbols(turn_symbols),
+      .turn_prb_count(9'd0),
+      .turn_llr_addr(40'd0),
+      .turn_llr_stride(32'd0),
+      .turn_sinr_addr(40'd0),
+      .turn_win_base(40'd0),
+      .turn_win_limit(40'd0),
+      .adm_job(adm_job),
+      .adm_fire(adm_fire),
+      .adm_match(adm_match),
+      .adm_tag(adm_tag),
+      .adm_win_base(adm_win_base),
+      .adm_win_limit(adm_win_limit),
+      .llr_valid(llr_valid),
+      .llr_ready(llr_ready),
+      .llr_job(llr_job),
+      .llr_tag(llr_tag),
+      .llr_re(llr_re),
+      .llr_data('0),
+      .sinr_valid(sinr_valid),
+      .sinr_ready(sinr_ready),
+      .sinr_job(sinr_job),
+      .sinr_block(sinr_block),
+      .sinr_data(256'd0),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
+      .tail_valid(tail_valid),
+      .tail_complete(tail_complete),
+      .tail_killed(tail_killed),
+      .tail_index(tail_index),
+      .tail_job(tail_job),
+      .tail_cell(tail_cell),
+      .tail_ntiles(tail_ntiles),
+      .tail_prb0(tail_prb0),
+      .tail_block0(tail_block0),
+      .tail_nblocks(tail_nblocks),
+      .tail_layers(tail_layers),
+      .tail_qm(tail_qm),
+      .tail_symbols(tail_symbols),
+      .tail_prb_count(tail_prb_count),
+      .tail_llr_addr(tail_llr_addr),
+      .tail_llr_stride(tail_llr_stride),
+      .tail_sinr_addr(tail_sinr_addr),
+      .tail_win_base(tail_win_base),
+      .tail_win_limit(tail_win_limit),
+      .tail_base_group(tail_base_group),
+      .tail_row_groups(tail_row_groups),
+      .release_symbol(release_symbol),
+      .release_tail(release_tail),
+      .stage_rd_en(1'b0),
+      .stage_rd_group(9'd0),
+      .stage_rd_data(stage_rd_data),
+      .sinr_rd_en(1'b0),
+      .sinr_rd_addr(6'd0),
+      .sinr_rd_data(sinr_rd_data)
+  );
+
+  // Reset in the first cycle only
+  logic first_reg = 1'b1;
+
+  always_ff @(posedge clk) first_reg <= 1'b0;
+
+  assign rst_n = !first_reg;
+
+  // Shadow of the ring, one entry per turn index
+  logic [TURNS-1:0] live;
+  logic [TURNS-1:0] dead;
+  logic [`DL_JOB_W-1:0] sh_job[TURNS];
+  logic [`DL_CELL_W-1:0] sh_cell[TURNS];
+  logic [`DL_TURN_TILES_W-1:0] sh_ntiles[TURNS];
+  logic [`DL_SYMBOLS_W-1:0] sh_symbols[TURNS];
+  logic [8:0] sh_base[TURNS];
+  logic [3:0] sh_row[TURNS];
+  logic [7:0] sh_groups[TURNS];
+  logic [10:0] sh_expected[TURNS];
+  logic [10:0] sh_sent[TURNS];
+  logic [8:0] sh_freed[TURNS];
+  logic [2:0] head;
+  logic [2:0] tail;
+  logic [3:0] open;
+  logic [8:0] head_group;
+  logic [8:0] used;
+
+  // Reservation of the offered turn. Its size is taken from the unit, and
+  // the simulation checker works it out on its own.
+  wire [3:0] new_row = u_turns.turn_row_groups;
+  wire [7:0] new_groups = u_turns.turn_groups;
+  wire [10:0] new_expected = u_turns.turn_res;
+  wire accept = turn_valid && turn_ready;
+
+  // Offered LLR
+  wire [2:0] llr_turn = llr_tag[5:3];
+  wire [2:0] llr_tile = llr_tag[2:0];
+  wire kill_llr = kill_valid && kill_job == llr_job;
+  wire llr_take = llr_valid && live[llr_turn] && !dead[llr_turn] && !kill_llr;
+
+  // Turn inputs: 1 to 8 tiles of 1 to 14 symbols
+  always_comb begin
+    assume (turn_ntiles >= 4'd1 && turn_ntiles <= 4'd8);
+    assume (turn_symbols >= 4'd1 && turn_symbols <= 4'd14);
+    assume (turn_nblocks <= 4'd8);
+  end
+
+  // LLRs: an RE of a live turn, inside the turn, and no more REs than the turn
+  // holds
+  always_comb begin
+    if (llr_valid) begin
+      assume (live[llr_turn] && sh_job[llr_turn] == llr_job);
+      assume (4'(llr_tile) < sh_ntiles[llr_turn]);
+      assume (llr_symbol < sh_symbols[llr_turn] && llr_subcarrier < 4'd12);
+      assume (sh_sent[llr_turn] < sh_expected[llr_turn]);
+    end
+  end
+
+  // Drain: releases the oldest turn once it is complete or killed, symbol rows
+  // first, and never a row and the turn in one cycle
+  always_comb begin
+    if (release_symbol) begin
+      assume (tail_valid && (tail_complete || tail_killed) && !release_tail);
+      assume (sh_freed[tail] + 9'(sh_row[tail]) <= 9'(sh_groups[tail]));
+    end
+    if (release_tail) assume (tail_valid && (tail_complete || tail_killed));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      dead <= '0;
+      head <= '0;
+      tail <= '0;
+      open <= '0;
+      head_group <= '0;
+      used <= '0;
+    end else begin
+      for (int i = 0; i < TURNS; i++) begin
+        if (accept && head == 3'(i)) begin
+          live[i] <= 1'b1;
+          dead[i] <= kill_valid && kill_job == turn_job;
+          sh_job[i] <= turn_job;
+          sh_cell[i] <= turn_cell;
+          sh_ntiles[i] <= turn_ntiles;
+          sh_symbols[i] <= turn_symbols;
+          sh_base[i] <= head_group;
+          sh_row[i] <= new_row;
+          sh_groups[i] <= new_groups;
+          sh_expected[i] <= new_expected;
+          sh_sent[i] <= '0;
+          sh_freed[i] <= '0;
+        end else begin
+          if (release_tail && tail == 3'(i)) live[i] <= 1'b0;
+          if (kill_valid && kill_job == sh_job[i]) dead[i] <= 1'b1;
+          if (llr_valid && llr_turn == 3'(i)) sh_sent[i] <= sh_sent[i] + 11'd1;
+          if (release_symbol && tail == 3'(i)) begin
+            sh_freed[i] <= sh_freed[i] + 9'(sh_row[i]);
+          end
+        end
+      end
+      if (accept) begin
+        head <= head + 3'd1;
+        head_group <= (10'(head_group) + 10'(new_groups) >= 10'(GROUPS)) ?
+            9'(10'(head_group) + 10'(new_groups) - 10'(GROUPS)) : head_group + 9'(new_groups);
+      end
+      if (release_tail) tail <= tail + 3'd1;
+      open <= open + 4'(accept) - 4'(release_tail);
+      used <= used + (accept ? 9'(new_groups) : 9'd0) -
+          (release_symbol ? 9'(sh_row[tail]) : 9'd0) -
+          (release_tail ? 9'(sh_groups[tail]) - sh_freed[tail] : 9'd0);
+    end
+  end
+
+  // Staging write port and the LLR two cycles earlier
+  logic take1;
+  logic take2;
+  logic [2:0] turn1;
+  logic [2:0] turn2;
+
+  always_ff @(posedge clk) begin
+    take1 <= rst_n && llr_take;
+    take2 <= rst_n && take1;
+    turn1 <= llr_turn;
+    turn2 <= turn1;
+  end
+
+  wire stage_write = u_turns.fill2_write;
+
+  // Groups still held by live turns
+  logic [11:0] held_sum;
+
+  always_comb begin
+    held_sum = '0;
+    for (int i = 0; i < TURNS; i++) begin
+      if (live[i]) held_sum = held_sum + 12'(sh_groups[i]) - 12'(sh_freed[i]);
+    end
+  end
+
+  // Turns leave in the order they came, with the fields they came with, and
+  // never more than eight are held
+  logic ring_ok;
+
+  always_comb begin
+    ring_ok = open != 4'd0 && tail_index == tail && tail_job == sh_job[tail] &&
+        tail_cell == sh_cell[tail] && tail_ntiles == sh_ntiles[tail] &&
+        tail_symbols == sh_symbols[tail] && tail_base_group == sh_base[tail];
+  end
+
+  a_ring_order :
+  assert property (@(posedge clk) !rst_n || !release_tail || ring_ok);
+  a_ring_full :
+  assert property (@(posedge clk) !rst_n || !turn_ready || open < 4'd8);
+
+  // Live turns hold their staging back to back from the tail's base, so a
+  // reservation that starts at the head and fits beside what they still hold
+  // never takes a held group
+  a_reserve_fits :
+  assert property (@(posedge clk) !rst_n || !accept || held_sum + 12'(new_groups) <= 12'(GROUPS));
+
+  // A staging write comes from an LLR of a turn that is still held and not
+  // killed, taken two cycles earlier
+  a_write_owner :
+  assert property (@(posedge clk) !rst_n || !stage_write || (take2 && live[turn2] && !dead[turn2]));
+
+  // Helper invariants on the unit's own table
+  logic [5:0] pointers_ok;
+  logic pipe_ok;
+  logic [TURNS-1:0] entry_ok;
+  logic [TURNS-1:0] chain_ok;
+  logic [TURNS-1:0] dead_ok;
+  logic [TURNS-1:0] released_ok;
+  logic [TURNS-1:0] rows_ok;
+  logic [TURNS-1:0] flight_ok;
+
+  always_comb begin
+    pointers_ok[0] = u_turns.head_reg == head && u_turns.tail_reg == tail &&
+        u_turns.count_reg == open && head == tail + 3'(open) && open <= 4'd8;
+    pointers_ok[1] = u_turns.head_group_reg == head_group && head_group < 9'(GROUPS);
+    pointers_ok[2] = u_turns.used_groups_reg == used && used <= 9'(GROUPS);
+    pointers_ok[3] = 12'(used) == held_sum;
+    pointers_ok[4] = u_turns.valid_reg == live;
+    pointers_ok[5] = live[tail] || u_turns.tail_released_reg == 8'd0;
+
+    pipe_ok = u_turns.fill1_valid_reg == take1 && u_turns.fill2_valid_reg == take2 &&
+        (!take1 || (u_turns.fill1_turn_reg == turn1 && live[turn1] && !dead[turn1])) &&
+        (!take2 || (u_turns.fill2_turn_reg == turn2 && live[turn2]));
+
+    for (int i = 0; i < TURNS; i++) begin
+      logic [2:0] age;
+      logic [2:0] next;
+      logic [9:0] end_group;
+      logic [8:0] end_wrapped;
+      age = 3'(i) - tail;
+      next = 3'(i + 1);
+      end_group = 10'(sh_base[i]) + 10'(sh_groups[i]);
+      end_wrapped = (end_group >= 10'(GROUPS)) ? 9'(end_group - 10'(GROUPS)) : 9'(end_group);
+
+      entry_ok[i] = !live[i] ||
+          (u_turns.killed_reg[i] == dead[i] && u_turns.job_reg[i] == sh_job[i] &&
+           u_turns.cell_reg[i] == sh_cell[i] &&
+           u_turns.ntiles_reg[i] == sh_ntiles[i] && u_turns.symbols_reg[i] == sh_symbols[i] &&
+           u_turns.base_group_reg[i] == sh_base[i] && u_turns.row_groups_reg[i] == sh_row[i] &&
+           u_turns.groups_reg[i] == sh_groups[i] &&
+           u_turns.res_expected_reg[i] == sh_expected[i] &&
+           u_turns.res_count_reg[i] <= sh_sent[i] && sh_sent[i] <= sh_expected[i] &&
+           sh_expected[i] <= 11'd1344 &&
+           sh_base[i] < 9'(GROUPS) && sh_ntiles[i] >= 4'd1 && sh_ntiles[i] <= 4'd8 &&
+           sh_symbols[i] >= 4'd1 && sh_symbols[i] <= 4'd14 && sh_row[i] >= 4'd2 &&
+           sh_row[i] <= 4'd12 && sh_freed[i] <= 9'(sh_groups[i]) &&
+           (3'(i) == tail || sh_freed[i] == 9'd0) &&
+           {1'b0, age} < open);
+
+      // Live turns sit back to back from the tail to the head
+      chain_ok[i] = !live[i] ||
+          (next == head ? head_group == end_wrapped : live[next] && sh_base[next] == end_wrapped);
+      dead_ok[i] = live[i] || {1'b0, age} >= open;
+      released_ok[i] = !live[i] || 3'(i) != tail ||
+          9'(u_turns.tail_released_reg) == sh_freed[i] && sh_freed[i] <= 9'(sh_groups[i]);
+      rows_ok[i] = !live[i] || sh_freed[i] == 9'd0 || dead[i] ||
+          u_turns.res_count_reg[i] == sh_expected[i];
+      flight_ok[i] = !live[i] ||
+          12'(u_turns.res_count_reg[i]) + 12'(take1 && turn1 == 3'(i)) +
+          12'(take2 && turn2 == 3'(i)) <= 12'(sh_sent[i]);
+    end
+  end
+
+  h_ring :
+  assert property (@(posedge clk) !rst_n || pointers_ok[0]);
+  h_head_group :
+  assert property (@(posedge clk) !rst_n || pointers_ok[1]);
+  h_used :
+  assert property (@(posedge clk) !rst_n || pointers_ok[2]);
+  h_used_sum :
+  assert property (@(posedge clk) !rst_n || pointers_ok[3]);
+  h_valid :
+  assert property (@(posedge clk) !rst_n || pointers_ok[4]);
+  h_tail_released :
+  assert property (@(posedge clk) !rst_n || pointers_ok[5]);
+  h_pipe :
+  assert property (@(posedge clk) !rst_n || pipe_ok);
+  h_entry :
+  assert property (@(posedge clk) !rst_n || &entry_ok);
+  h_chain :
+  assert property (@(posedge clk) !rst_n || &chain_ok);
+  h_dead :
+  assert property (@(posedge clk) !rst_n || &dead_ok);
+  h_released :
+  assert property (@(posedge clk) !rst_n || &released_ok);
+  h_rows :
+  assert property (@(posedge clk) !rst_n || &rows_ok);
+  h_in_flight :
+  assert property (@(posedge clk) !rst_n || &flight_ok);
+
+endmodule
