@@ -150,7 +150,10 @@ killed job, dl_mf marks the job's banks and RE contexts, and dl_tile its input
 slots and turns, so a job slot can be reused at once without old work being
 taken for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
-committed and dl_mf has let it go.
+committed and dl_mf has let it go. The release follows in the next cycle, so
+it takes no time of its own beyond dl_chan finishing the block and dl_mf
+dropping its REs, and the bound checker asserts this rule instead of a cycle
+limit.
 
 dl_dma is the exception. dl_jobq and dl_tile may keep offering a read command
 of a job after its kill has landed, so dl_dma keeps a killed bit per job number

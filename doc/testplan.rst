@@ -1068,6 +1068,90 @@ Formal proofs.
      - bounded
      - 12
      - passing
+   * - dl_cmpl
+     - One completion is in hand at a time, and each one taken retires
+       exactly once, for its own cell, after one record command and one data
+       beat. A retire without the failed flag follows a good write response
+       (``a_one_at_a_time``, ``a_retire_once``, ``a_retire_good``,
+       ``a_write_once``, ``a_write_cell``, ``a_retire_bad``; SVA
+       ``a_cmpl_one_held``, ``a_cmpl_retire_held``, ``a_cmpl_retire_good``,
+       ``a_cmpl_write_once``). The status of the completion plays no part, so
+       aborted and killed jobs are covered alike.
+     - prove
+     - 6
+     - pending
+   * - dl_cmpl
+     - For a tracked cell, the record lands at entry CRING_PROD mod
+       CRING_SIZE in the half of the beat its address selects, and CRING_PROD
+       moves by one modulo 2*CRING_SIZE in the cycle after each good response,
+       together with the retire (``a_ring_entry``, ``a_ring_half``,
+       ``a_prod``; SVA ``a_cmpl_ring_entry``, ``a_cmpl_prod_moves``,
+       ``a_prod_step``).
+     - prove
+     - 6
+     - pending
+   * - dl_tile_turns
+     - Turns are released in the order they were accepted, with the job,
+       cell, tiles, symbols and staging base they were accepted with, and
+       ``turn_ready`` is low while eight turns are held (``a_ring_order``,
+       ``a_ring_full``; SVA ``a_turn_order``, ``a_turn_ring_full``).
+     - prove
+     - 3
+     - pending
+   * - dl_tile_turns
+     - A staging write comes only from an LLR of a turn that is still held
+       and not killed (``a_write_owner``). That the write lands in a group its
+       own turn still holds is checked only by the SVA ``a_stage_write_held``,
+       because its proof needs the products of the fill stage, which the
+       solvers did not get through in the time allowed.
+     - prove
+     - 3
+     - pending
+   * - dl_tile_staging
+     - A reservation fits beside the groups that live turns still hold
+       (``a_reserve_fits``). Live turns hold their staging back to back from
+       the oldest one's base, so no group is reserved twice. The SVA
+       ``a_stage_reserve_once`` keeps a map of every group and checks the
+       same in simulation.
+     - bounded
+     - 6
+     - pending
+
+The dl_cmpl proof tracks one cell and drives every cell with one ring base
+and size. It assumes that a write response comes only after the record's
+command and data, and that a ring is not cleared while its cell has a
+completion in hand, as the register rules of the interface specification
+allow. The dl_tile_turns proofs replace the stage RAMs with a model without
+storage and watch the write port. They assume the drain releases only the
+oldest turn, never a row and the turn in one cycle, and never while an LLR of
+that turn is on its way to staging. In the design the drain waits for a
+complete or killed turn, and completion counts the LLRs written, which is what
+keeps the two apart. That count is a product of tiles and symbols, and the
+solvers did not get through it, so the proofs take its outcome as the rule.
+
+Some properties are checked only by bound checkers in simulation, because a
+proof of them did not finish within the time we allow for ``make formal``:
+
+* Block slots (design review R1). ``a_alloc_free``, ``a_free_busy`` and
+  ``a_release_not_freed`` in the dl_chan checker, and ``a_slot_not_reused`` in
+  the dl_las checker, which sees no coefficient broadcast for a slot while an
+  RE of it is in dl_las. A killed slot comes back exactly in the cycle after
+  its bank commit has gone out and dl_mf has let that bank go in a later
+  cycle, and never earlier (``a_kill_release_due``, ``a_kill_release_early``,
+  ``a_commit_bank``). The time this takes is up to dl_chan and dl_mf, so no
+  cycle bound is asserted, and a slot that never comes back stops the test at
+  the testbench's cycle watchdog.
+* dl_las contexts, in ``dl_ctx_checker``: a context takes an RE only while it
+  is free or its RE leaves in that cycle (``a_ctx_single``), every RE taken is
+  in the input register or in exactly one context until it leaves for the
+  output queue or is dropped by a kill (``a_ctx_conserved``), and after a kill
+  no context holds an RE of the job (``a_ctx_kill_frees``). A proof with the
+  lanes left free did not close by induction at depth 20 and its base case did
+  not finish in five minutes.
+* Progress. The budget wait bound of the interface specification is
+  ``a_wait_bounded`` in the dl_las checker. The urgent first turn and the
+  release of every turn and slot have no bound checked, and only the cycle
+  watchdog stops a test that hangs.
 
 Cover points
 ============

@@ -142,7 +142,7 @@ The monitor stays silent in a case without `perf.txt`. Three host actions serve 
 ## Formal proofs
 
 `make formal` runs `dv/formal/run_formal.sh`, which runs every SymbiYosys proof under `dv/formal/`
-(two at a time) and ends with `N passed, N failed`. A proof passes only when SymbiYosys reports
+(as many at a time as `nproc` reports, or `JOBS`) and ends with `N passed, N failed`. A proof passes only when SymbiYosys reports
 PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 600 seconds) and a
 missing tool all fail the target. Logs and traces go to `$BUILD_DIR/<proof>` (default
 `build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one proof.
@@ -163,6 +163,9 @@ of the previous cycle.
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 | `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
+| `dl_cmpl` | as built (8 cells), one tracked cell, one ring base and size for every cell | bitwuzla | k-induction, 6 |
+| `dl_tile_turns` | N_LAYERS 1 (the table is 8 turns and 336 groups as built), stage RAMs without storage | bitwuzla | k-induction, 3 |
+| `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
 
 The two DMA engines are too large for induction in the time we allow, so their proofs are bounded
 at 12 cycles after reset. The first burst can leave about five cycles after reset, so only a handful
@@ -175,4 +178,8 @@ module's own registers (the `h_` assertions: where a tracked entry sits in the F
 counters of the tracked job, the contents of each cutter stage). They name internal registers, so
 a change to those registers needs the helpers updated, while the port properties stay as they
 are. Each port property also runs in simulation as concurrent SVA in a bound checker:
-`dl_soft_fifo_checker.sv`, `dl_dma_cut_checker.sv` and the pool checker in `dl_las_checker.sv`.
+`dl_soft_fifo_checker.sv`, `dl_dma_cut_checker.sv`, the pool checker in `dl_las_checker.sv`,
+`dl_cmpl_checker.sv` and `dl_turns_checker.sv`.
+
+The two dl_tile_turns proofs share one wrapper. The staging property is a separate, bounded proof
+because its induction did not finish, while the ring proof closes in seconds without it.
