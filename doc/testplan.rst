@@ -1079,7 +1079,7 @@ Formal proofs.
        aborted and killed jobs are covered alike.
      - prove
      - 6
-     - pending
+     - passing
    * - dl_cmpl
      - For a tracked cell, the record lands at entry CRING_PROD mod
        CRING_SIZE in the half of the beat its address selects, and CRING_PROD
@@ -1089,7 +1089,7 @@ Formal proofs.
        ``a_prod_step``).
      - prove
      - 6
-     - pending
+     - passing
    * - dl_tile_turns
      - Turns are released in the order they were accepted, with the job,
        cell, tiles, symbols and staging base they were accepted with, and
@@ -1097,7 +1097,7 @@ Formal proofs.
        ``a_ring_full``; SVA ``a_turn_order``, ``a_turn_ring_full``).
      - prove
      - 3
-     - pending
+     - passing
    * - dl_tile_turns
      - A staging write comes only from an LLR of a turn that is still held
        and not killed (``a_write_owner``). That the write lands in a group its
@@ -1106,7 +1106,7 @@ Formal proofs.
        solvers did not get through in the time allowed.
      - prove
      - 3
-     - pending
+     - passing
    * - dl_tile_staging
      - A reservation fits beside the groups that live turns still hold
        (``a_reserve_fits``). Live turns hold their staging back to back from
@@ -1115,7 +1115,7 @@ Formal proofs.
        same in simulation.
      - bounded
      - 6
-     - pending
+     - passing
 
 The dl_cmpl proof tracks one cell and drives every cell with one ring base
 and size. It assumes that a write response comes only after the record's
