@@ -3,10 +3,11 @@
 // The MAC array takes one IQ beat of 16 streams per cycle for c = Hs^H y and
 // one cycle per RE for x = A c~, so an RE of 32 streams costs three array
 // cycles. For las jobs with transform-precoded layers a fourth cycle forms
-// G_T x_T. Each RE holds a context from its first beat until it leaves in
-// order on mre_*, and G d0 runs on a separate array of constellation
-// multipliers. Coefficients come from dl_chan into four banks that are filled
-// and drained in round-robin order, so tiles pair with blocks in commit order.
+// G_T x_T. Each RE holds one of eight contexts from its first beat until it
+// leaves in order on mre_*, with its widest words (c, G_T x_T and z0) in
+// RAMs, and G d0 runs on a separate array of constellation multipliers.
+// Coefficients come from dl_chan into four banks that are filled and drained
+// in round-robin order, so tiles pair with blocks in commit order.
 `include "dl_defs.vh"
 
 module dl_mf #(
@@ -87,16 +88,16 @@ module dl_mf #(
   localparam C_W = `DL_C_W;
   localparam NB = 4;
   localparam H_ROW_W = COLS * 2 * HS_W;
-  localparam A_ROW_W = N * 2 * A16_W + 8;
-  localparam G_ROW_W = N * 2 * GZ_W + 16;
   localparam OP_A_W = GZ_W;
   localparam OP_B_W = 16;
   localparam SUM_W = 48;
   localparam CTX = 8;
   localparam CTX_W = 3;
-  localparam TAG_W = CTX_W + 5;
+  localparam TAG_W = CTX_W + 6;
   localparam GD_W = 34;
   localparam [1:0] OP_BEAT = 2'd0, OP_X = 2'd1, OP_T = 2'd2;
+  localparam C_CTX_W = 2 * N * C_W;
+  localparam Z_CTX_W = 2 * N * Z_W;
   localparam [2:0] CS_BEATS = 3'd0, CS_CT = 3'd1, CS_XWAIT = 3'd2, CS_TP = 3'd3, CS_TWAIT = 3'd4,
       CS_GD = 3'd5, CS_GWAIT = 3'd6, CS_DONE = 3'd7;
 
@@ -156,8 +157,8 @@ module dl_mf #(
 
   // Coefficient RAMs, one per array row: H beats, A rows, and two copies of G rows
   wire [MF_ROWS*H_ROW_W-1:0] h_rd_data;
-  wire [MF_ROWS*A_ROW_W-1:0] a_rd_data;
-  wire [MF_ROWS*G_ROW_W-1:0] g_rd_data;
+  wire [MF_ROWS*N*2*A16_W-1:0] a_rd_data;
+  wire [MF_ROWS*N*2*GZ_W-1:0] g_rd_data;
   wire [MF_ROWS*N*2*GZ_W-1:0] gd_rd_data;
   reg h_rd_en;
   reg [2:0] h_rd_addr;
@@ -184,29 +185,29 @@ module dl_mf #(
       );
 
       dl_ram_1r1w #(
-          .WIDTH(A_ROW_W),
+          .WIDTH(N * 2 * A16_W),
           .DEPTH(NB)
       ) u_a (
           .clk(clk),
           .wr_en(mfa_wr_valid && (mfa_wr_row == gl)),
           .wr_addr(mfa_wr_bank),
-          .wr_data(mfa_wr_data),
+          .wr_data(mfa_wr_data[N*2*A16_W-1:0]),
           .rd_en(a_rd_en),
           .rd_addr(a_rd_addr),
-          .rd_data(a_rd_data[gl*A_ROW_W+:A_ROW_W])
+          .rd_data(a_rd_data[gl*N*2*A16_W+:N*2*A16_W])
       );
 
       dl_ram_1r1w #(
-          .WIDTH(G_ROW_W),
+          .WIDTH(N * 2 * GZ_W),
           .DEPTH(NB)
       ) u_g (
           .clk(clk),
           .wr_en(mfg_wr_valid && (mfg_wr_row == gl)),
           .wr_addr(mfg_wr_bank),
-          .wr_data(mfg_wr_data),
+          .wr_data(mfg_wr_data[N*2*GZ_W-1:0]),
           .rd_en(g_rd_en),
           .rd_addr(g_rd_addr),
-          .rd_data(g_rd_data[gl*G_ROW_W+:G_ROW_W])
+          .rd_data(g_rd_data[gl*N*2*GZ_W+:N*2*GZ_W])
       );
 
       dl_ram_1r1w #(
@@ -234,15 +235,9 @@ module dl_mf #(
   reg ctx_last_tile_reg[0:CTX-1];
   reg ctx_last_block_reg[0:CTX-1];
   reg ctx_killed_reg[0:CTX-1];
-  reg ctx_beats_reg[0:CTX-1];
-  reg [N*SUM_W-1:0] ctx_acc_re_reg[0:CTX-1];
-  reg [N*SUM_W-1:0] ctx_acc_im_reg[0:CTX-1];
-  reg [2*N*C_W-1:0] ctx_c_reg[0:CTX-1];
   reg [N*2*16-1:0] ctx_ct_reg[0:CTX-1];
   reg [2*N*X_W-1:0] ctx_x_reg[0:CTX-1];
   reg [2*N*D_W-1:0] ctx_d_reg[0:CTX-1];
-  reg [2*N*Z_W-1:0] ctx_gtx_reg[0:CTX-1];
-  reg [2*N*Z_W-1:0] ctx_z_reg[0:CTX-1];
 
   reg [CTX_W-1:0] alloc_ptr_reg;
   reg [CTX_W-1:0] x_ptr_reg;
@@ -292,6 +287,7 @@ module dl_mf #(
   reg op_valid_reg;
   reg [1:0] op_kind_reg;
   reg [CTX_W-1:0] op_ctx_reg;
+  reg op_first_beat_reg;
   reg op_last_beat_reg;
   reg [COLS*OP_B_W-1:0] op_b_re_reg;
   reg [COLS*OP_B_W-1:0] op_b_im_reg;
@@ -319,6 +315,7 @@ module dl_mf #(
     end
     op_kind_reg <= x_go ? OP_X : t_go ? OP_T : OP_BEAT;
     op_ctx_reg <= x_go ? x_ptr_reg : t_go ? t_ptr_reg : beat_ctx;
+    op_first_beat_reg <= iq_first;
     op_last_beat_reg <= iq_last;
     op_bank_reg <= x_go ? ctx_bank_reg[x_ptr_reg] : t_go ? ctx_bank_reg[t_ptr_reg] : read_bank_reg;
     for (k = 0; k < COLS; k = k + 1) begin
@@ -335,68 +332,29 @@ module dl_mf #(
     end
   end
 
-  // Array operands: conj(Hs) y, A16 c~ or G x_T
-  reg [MF_ROWS*COLS*OP_A_W-1:0] array_a_re;
-  reg [MF_ROWS*COLS*OP_A_W-1:0] array_a_im;
-  integer r;
-  always @(*) begin
-    array_a_re = {(MF_ROWS * COLS * OP_A_W) {1'b0}};
-    array_a_im = {(MF_ROWS * COLS * OP_A_W) {1'b0}};
-    for (r = 0; r < MF_ROWS; r = r + 1) begin
-      for (k = 0; k < COLS; k = k + 1) begin
-        case (op_kind_reg)
-          OP_BEAT: begin
-            array_a_re[(r*COLS+k)*OP_A_W+:OP_A_W] = {
-              {(OP_A_W - HS_W) {h_rd_data[r*H_ROW_W+k*32+HS_W-1]}}, h_rd_data[r*H_ROW_W+k*32+:HS_W]
-            };
-            array_a_im[(r*COLS+k)*OP_A_W+:OP_A_W] = {
-              {(OP_A_W - HS_W) {h_rd_data[r*H_ROW_W+k*32+16+HS_W-1]}},
-              h_rd_data[r*H_ROW_W+k*32+16+:HS_W]
-            };
-          end
-          OP_X: begin
-            if (k < N) begin
-              array_a_re[(r*COLS+k)*OP_A_W+:OP_A_W] = {
-                {(OP_A_W - A16_W) {a_rd_data[r*A_ROW_W+k*32+A16_W-1]}},
-                a_rd_data[r*A_ROW_W+k*32+:A16_W]
-              };
-              array_a_im[(r*COLS+k)*OP_A_W+:OP_A_W] = {
-                {(OP_A_W - A16_W) {a_rd_data[r*A_ROW_W+k*32+16+A16_W-1]}},
-                a_rd_data[r*A_ROW_W+k*32+16+:A16_W]
-              };
-            end
-          end
-          default: begin
-            if (k < N) begin
-              array_a_re[(r*COLS+k)*OP_A_W+:OP_A_W] = g_rd_data[r*G_ROW_W+k*2*GZ_W+:GZ_W];
-              array_a_im[(r*COLS+k)*OP_A_W+:OP_A_W] = g_rd_data[r*G_ROW_W+k*2*GZ_W+GZ_W+:GZ_W];
-            end
-          end
-        endcase
-      end
-    end
-  end
-
+  // Array: conj(Hs) y, A16 c~ or G x_T, picked in each row
   wire array_valid;
   wire [TAG_W-1:0] array_tag;
   wire [MF_ROWS*SUM_W-1:0] array_re;
   wire [MF_ROWS*SUM_W-1:0] array_im;
 
   dl_mf_array #(
-      .ROWS (MF_ROWS),
-      .COLS (COLS),
-      .A_W  (OP_A_W),
-      .B_W  (OP_B_W),
+      .N_LAYERS(N_LAYERS),
+      .ROWS(MF_ROWS),
+      .COLS(COLS),
+      .A_W(OP_A_W),
+      .B_W(OP_B_W),
       .SUM_W(SUM_W),
       .TAG_W(TAG_W)
   ) u_array (
       .clk(clk),
       .rst_n(rst_n),
+      .sel_ahead({t_go, x_go, !x_go && !t_go}),
       .in_valid(op_valid_reg),
-      .in_conj(op_kind_reg == OP_BEAT),
-      .in_tag({op_kind_reg, op_last_beat_reg, op_ctx_reg, op_bank_reg}),
-      .in_a_re(array_a_re),
-      .in_a_im(array_a_im),
+      .in_tag({op_kind_reg, op_first_beat_reg, op_last_beat_reg, op_ctx_reg, op_bank_reg}),
+      .in_h(h_rd_data),
+      .in_a(a_rd_data),
+      .in_g(g_rd_data),
       .in_b_re(op_b_re_reg),
       .in_b_im(op_b_im_reg),
       .out_valid(array_valid),
@@ -406,7 +364,8 @@ module dl_mf #(
   );
 
   wire [1:0] res_kind = array_tag[TAG_W-1:TAG_W-2];
-  wire res_last = array_tag[TAG_W-3];
+  wire res_first = array_tag[TAG_W-3];
+  wire res_last = array_tag[TAG_W-4];
   wire [CTX_W-1:0] res_ctx = array_tag[CTX_W+1:2];
   wire [1:0] res_bank = array_tag[1:0];
 
@@ -417,7 +376,7 @@ module dl_mf #(
   reg [2*N*C_W-1:0] ct_stage_c_reg;
   wire [`DL_LAYER_MASK_W-1:0] res_tp = bank_tp_reg[res_bank];
   wire [`DL_LAYERS_W-1:0] res_layers = bank_layers_reg[res_bank];
-  wire [`DL_QM_VEC_W-1:0] res_qm = bank_qm_reg[res_bank];
+  wire [2*N-1:0] res_qm = bank_qm_reg[res_bank][2*N-1:0];
   wire [N*SUM_W-1:0] beat_sum_re;
   wire [N*SUM_W-1:0] beat_sum_im;
   wire [2*N*C_W-1:0] c_next;
@@ -426,21 +385,26 @@ module dl_mf #(
   wire [2*N*D_W-1:0] d_next;
   wire [2*N*Z_W-1:0] gtx_next;
 
+  // Only one RE takes beats at a time and its results leave the array in
+  // order, so a single accumulator serves every context
+  reg [N*SUM_W-1:0] acc_re_reg;
+  reg [N*SUM_W-1:0] acc_im_reg;
+
   dl_mf_result #(
       .N_LAYERS(N_LAYERS),
       .SUM_W(SUM_W)
   ) u_result (
       .array_re(array_re[N*SUM_W-1:0]),
       .array_im(array_im[N*SUM_W-1:0]),
-      .accumulate(ctx_beats_reg[res_ctx]),
-      .acc_re(ctx_acc_re_reg[res_ctx]),
-      .acc_im(ctx_acc_im_reg[res_ctx]),
+      .accumulate(!res_first),
+      .acc_re(acc_re_reg),
+      .acc_im(acc_im_reg),
       .c_shift(bank_c_shift_reg[res_bank]),
       .c_in(ct_stage_c_reg),
       .c_exp_in(bank_c_exp_reg[ct_stage_bank_reg]),
       .x_shift(bank_x_shift_reg[res_bank]),
       .layers(res_layers),
-      .tp(res_tp),
+      .tp(res_tp[N-1:0]),
       .qm(res_qm),
       .beat_sum_re(beat_sum_re),
       .beat_sum_im(beat_sum_im),
@@ -473,7 +437,45 @@ module dl_mf #(
     ct_stage_ctx_reg  <= res_ctx;
     ct_stage_bank_reg <= res_bank;
     ct_stage_c_reg    <= c_next;
+    if (array_valid && (res_kind == OP_BEAT)) begin
+      acc_re_reg <= beat_sum_re;
+      acc_im_reg <= beat_sum_im;
+    end
   end
+
+  // Context words read once, when z0 is formed: c and G_T x_T
+  // An RE without G_T x_T gets zeros written at its A product, because the
+  // RAM has no reset and the word may hold an earlier RE's product.
+  wire gd_ahead_valid;
+  wire [CTX_W-1:0] gd_ahead_ctx;
+  wire [C_CTX_W-1:0] c_rd_data;
+  wire [Z_CTX_W-1:0] gtx_rd_data;
+
+  dl_ram_1r1w #(
+      .WIDTH(C_CTX_W),
+      .DEPTH(CTX)
+  ) u_ctx_c (
+      .clk(clk),
+      .wr_en(array_valid && (res_kind == OP_BEAT) && res_last),
+      .wr_addr(res_ctx),
+      .wr_data(c_next),
+      .rd_en(gd_ahead_valid),
+      .rd_addr(gd_ahead_ctx),
+      .rd_data(c_rd_data)
+  );
+
+  dl_ram_1r1w #(
+      .WIDTH(Z_CTX_W),
+      .DEPTH(CTX)
+  ) u_ctx_gtx (
+      .clk(clk),
+      .wr_en(array_valid && ((res_kind == OP_T) || ((res_kind == OP_X) && !needs_t))),
+      .wr_addr(res_ctx),
+      .wr_data((res_kind == OP_T) ? gtx_next : {Z_CTX_W{1'b0}}),
+      .rd_en(gd_ahead_valid),
+      .rd_addr(gd_ahead_ctx),
+      .rd_data(gtx_rd_data)
+  );
 
   // G d0 on the constellation multipliers
   wire gd_go = ctx_valid_reg[gd_ptr_reg] && (ctx_state_reg[gd_ptr_reg] == CS_GD);
@@ -495,13 +497,6 @@ module dl_mf #(
     gd_ctx_reg <= gd_ptr_reg;
   end
 
-  wire [N*N*2*GZ_W-1:0] gd_matrix;
-  generate
-    for (gl = 0; gl < N; gl = gl + 1) begin : g_gd_rows
-      assign gd_matrix[gl*N*2*GZ_W+:N*2*GZ_W] = gd_rd_data[gl*N*2*GZ_W+:N*2*GZ_W];
-    end
-  endgenerate
-
   wire gd_out_valid;
   wire [CTX_W-1:0] gd_out_ctx;
   wire [2*N*GD_W-1:0] gd_out;
@@ -514,21 +509,40 @@ module dl_mf #(
       .rst_n(rst_n),
       .in_valid(gd_valid_reg),
       .in_tag(gd_ctx_reg),
-      .in_g(gd_matrix),
+      .in_g(gd_rd_data[N*N*2*GZ_W-1:0]),
       .in_d(ctx_d_reg[gd_ctx_reg]),
+      .ahead_valid(gd_ahead_valid),
+      .ahead_tag(gd_ahead_ctx),
       .out_valid(gd_out_valid),
       .out_tag(gd_out_ctx),
       .out_gd(gd_out)
   );
 
-  // z0 = c - G d0 - rnd(G_T x_T, 10)
-  reg [2*N*Z_W-1:0] z_next;
-  always @(*) begin
-    for (k = 0; k < 2 * N; k = k + 1) begin
-      z_next[k*Z_W+:Z_W] = {{(Z_W - C_W) {ctx_c_reg[gd_out_ctx][k*C_W+C_W-1]}}, ctx_c_reg[gd_out_ctx][k*C_W+:C_W]} -
-          gd_out[k*GD_W+:GD_W] - ctx_gtx_reg[gd_out_ctx][k*Z_W+:Z_W];
+  // z0 = c - G d0 - rnd(G_T x_T, 10), held until the RE leaves
+  wire [Z_CTX_W-1:0] z_next;
+  wire [Z_CTX_W-1:0] z_rd_data;
+  wire retire;
+
+  generate
+    for (gl = 0; gl < 2 * N; gl = gl + 1) begin : g_z
+      assign z_next[gl*Z_W+:Z_W] = {{(Z_W - C_W) {c_rd_data[gl*C_W+C_W-1]}}, c_rd_data[gl*C_W+:C_W]} -
+          gd_out[gl*GD_W+:GD_W] - gtx_rd_data[gl*Z_W+:Z_W];
     end
-  end
+  endgenerate
+
+  // The read word is the output register of mre_z
+  dl_ram_1r1w #(
+      .WIDTH(Z_CTX_W),
+      .DEPTH(CTX)
+  ) u_ctx_z (
+      .clk(clk),
+      .wr_en(gd_out_valid),
+      .wr_addr(gd_out_ctx),
+      .wr_data(z_next),
+      .rd_en(retire),
+      .rd_addr(retire_ptr_reg),
+      .rd_data(z_rd_data)
+  );
 
   // Context bookkeeping
   wire retire_ready = ctx_valid_reg[retire_ptr_reg] && (ctx_state_reg[retire_ptr_reg] == CS_DONE);
@@ -539,7 +553,7 @@ module dl_mf #(
   wire out_killed = kill_valid_reg && (kill_job_reg == out_job_reg);
   wire out_live = out_valid_reg && !out_killed;
   wire out_take = !out_live || mre_ready;
-  wire retire = retire_ready && out_take;
+  assign retire = retire_ready && out_take;
   wire retire_drop = ctx_killed_reg[retire_ptr_reg] ||
       (kill_valid_reg && (ctx_job_reg[retire_ptr_reg] == kill_job_reg));
 
@@ -589,34 +603,19 @@ module dl_mf #(
       ctx_job_reg[beat_ctx] <= iq_job;
       ctx_tag_reg[beat_ctx] <= iq_tag;
       ctx_re_reg[beat_ctx] <= iq_re;
-      ctx_beats_reg[beat_ctx] <= 1'b0;
       ctx_killed_reg[beat_ctx] <= kill_valid_reg && (kill_job_reg == iq_job);
-      ctx_gtx_reg[beat_ctx] <= {(2 * N * Z_W) {1'b0}};
     end
     if (beat_go && iq_last) begin
       ctx_last_tile_reg[beat_ctx]  <= iq_tile_last_re;
       ctx_last_block_reg[beat_ctx] <= block_end;
     end
-    if (array_valid) begin
-      case (res_kind)
-        OP_BEAT: begin
-          ctx_acc_re_reg[res_ctx] <= beat_sum_re;
-          ctx_acc_im_reg[res_ctx] <= beat_sum_im;
-          ctx_beats_reg[res_ctx]  <= 1'b1;
-          if (res_last) begin
-            ctx_c_reg[res_ctx] <= c_next;
-          end
-        end
-        OP_X: begin
-          ctx_x_reg[res_ctx] <= x_next;
-          ctx_d_reg[res_ctx] <= d_next;
-          ctx_state_reg[res_ctx] <= needs_t ? CS_TP : CS_GD;
-        end
-        default: begin
-          ctx_gtx_reg[res_ctx]   <= gtx_next;
-          ctx_state_reg[res_ctx] <= CS_GD;
-        end
-      endcase
+    if (array_valid && (res_kind == OP_X)) begin
+      ctx_x_reg[res_ctx] <= x_next;
+      ctx_d_reg[res_ctx] <= d_next;
+      ctx_state_reg[res_ctx] <= needs_t ? CS_TP : CS_GD;
+    end
+    if (array_valid && (res_kind == OP_T)) begin
+      ctx_state_reg[res_ctx] <= CS_GD;
     end
     if (ct_stage_valid_reg) begin
       ctx_ct_reg[ct_stage_ctx_reg] <= ct_next;
@@ -632,7 +631,6 @@ module dl_mf #(
       ctx_state_reg[gd_ptr_reg] <= CS_GWAIT;
     end
     if (gd_out_valid) begin
-      ctx_z_reg[gd_out_ctx] <= z_next;
       ctx_state_reg[gd_out_ctx] <= CS_DONE;
     end
     if (abandon) begin
@@ -697,7 +695,6 @@ module dl_mf #(
   reg [`DL_CAP_W-1:0] out_cap_reg;
   reg out_last_block_reg;
   reg out_last_tile_reg;
-  reg [2*N*Z_W-1:0] out_z_reg;
   reg [2*N*D_W-1:0] out_d_reg;
   reg [2*N*X_W-1:0] out_x_reg;
   wire [1:0] retire_bank = ctx_bank_reg[retire_ptr_reg];
@@ -720,7 +717,6 @@ module dl_mf #(
       out_cap_reg <= bank_cap_reg[retire_bank];
       out_last_block_reg <= ctx_last_block_reg[retire_ptr_reg];
       out_last_tile_reg <= ctx_last_tile_reg[retire_ptr_reg];
-      out_z_reg <= ctx_z_reg[retire_ptr_reg];
       out_d_reg <= ctx_d_reg[retire_ptr_reg];
       out_x_reg <= ctx_x_reg[retire_ptr_reg];
     end
@@ -738,7 +734,7 @@ module dl_mf #(
   assign mre_cap = out_cap_reg;
   assign mre_last_of_block = out_last_block_reg;
   assign mre_last_of_tile = out_last_tile_reg;
-  assign mre_z = out_z_reg;
+  assign mre_z = z_rd_data;
   assign mre_d = out_d_reg;
   assign mre_x = out_x_reg;
 

@@ -7,10 +7,10 @@ lint_off -rule UNUSEDPARAM -file "*/dl_top.v" -match "*'MF_COLS'*"
 
 // dl_chan: the cell travels with the block command, nothing in dl_chan depends on it
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'blk_cell'*"
-// dl_chan, dl_chan_aterm, dl_mf_result: the top bit of a shifted rounding word is a sign copy
+// dl_chan, dl_chan_aterm, dl_mf_result_layer: the top bit of a shifted rounding word is a sign copy
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_aterm.v" -match "*'shifted'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result.v" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result_layer.v" -match "*'shifted'*"
 // dl_chan: G fits 24 bits once the block shift is applied
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'rounded_re'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'rounded_im'*"
@@ -39,7 +39,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'product_rounded'
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'scale_e'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'db_biased'*"
 
-// dl_mf_gd: grid values stay within -15..15, so the top bit of the magnitude is clear
-lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_gd.v" -match "*'magnitude'*"
-// dl_mf_result: G_T x_T / 2^10 stays far inside the width of z
-lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result.v" -match "*'gtx_wide'*"
+// dl_mf_gd_row: grid values stay within -15..15, so the top bit of the magnitude is clear
+lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_gd_row.v" -match "*'magnitude'*"
+// dl_mf_result_layer: G_T x_T / 2^10 stays far inside the width of z
+lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result_layer.v" -match "*'gtx_wide'*"

@@ -3,6 +3,7 @@
 module dl_mf_array_checker (
     input logic clk,
     input logic rst_n,
+    input logic [2:0] sel_ahead,
     input logic in_valid,
     input logic out_valid
 );
@@ -17,6 +18,10 @@ module dl_mf_array_checker (
   a_out_follows_in :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> in_flight > 0);
 
+  // Every row picks exactly one operand source
+  a_sel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(sel_ahead));
+
   a_in_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 16);
 
@@ -25,6 +30,7 @@ endmodule
 bind dl_mf_array dl_mf_array_checker u_dl_mf_array_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .sel_ahead(sel_ahead),
     .in_valid(in_valid),
     .out_valid(out_valid)
 );

@@ -37,7 +37,17 @@ module dl_mf_checker #(
     input logic [3:0] read_bank_job,
     input logic read_bank_killed,
     input logic kill_valid,
-    input logic [3:0] kill_job
+    input logic [3:0] kill_job,
+    input logic array_valid,
+    input logic [1:0] res_kind,
+    input logic res_last,
+    input logic [2:0] res_ctx,
+    input logic gd_ahead_valid,
+    input logic [2:0] gd_ahead_ctx,
+    input logic gd_out_valid,
+    input logic [2:0] gd_out_ctx,
+    input logic retire,
+    input logic [2:0] retire_ptr_reg
 );
 
   // IQ beats and REs stay put until taken, or until a kill of their job. dl_tile
@@ -92,6 +102,26 @@ module dl_mf_checker #(
   a_pair_job :
   assert property (@(posedge clk) disable iff (!rst_n) beat_go |-> iq_job == read_bank_job && !read_bank_killed);
 
+  // Context RAMs: the early G d0 tag names the result of the next cycle, and
+  // no context word is written in the cycle it is read
+  a_gd_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gd_ahead_valid |=> gd_out_valid && gd_out_ctx == $past(
+      gd_ahead_ctx
+  ));
+
+  a_c_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gd_ahead_valid && array_valid && res_kind == 2'd0 && res_last |-> res_ctx != gd_ahead_ctx);
+
+  a_gtx_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gd_ahead_valid && array_valid && res_kind != 2'd0 |-> res_ctx != gd_ahead_ctx);
+
+  a_z_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gd_out_valid && retire |-> gd_out_ctx != retire_ptr_reg);
+
 endmodule
 
 bind dl_mf dl_mf_checker #(
@@ -131,5 +161,15 @@ bind dl_mf dl_mf_checker #(
     .read_bank_job(bank_job_reg[read_bank_reg]),
     .read_bank_killed(bank_killed_reg[read_bank_reg]),
     .kill_valid(kill_valid),
-    .kill_job(kill_job)
+    .kill_job(kill_job),
+    .array_valid(array_valid),
+    .res_kind(res_kind),
+    .res_last(res_last),
+    .res_ctx(res_ctx),
+    .gd_ahead_valid(gd_ahead_valid),
+    .gd_ahead_ctx(gd_ahead_ctx),
+    .gd_out_valid(gd_out_valid),
+    .gd_out_ctx(gd_out_ctx),
+    .retire(retire),
+    .retire_ptr_reg(retire_ptr_reg)
 );
