@@ -210,6 +210,67 @@ estimate instead of a grid point. dl_mf holds four coefficient banks, filled
 by dl_chan and drained in order, so dl_chan prepares the next blocks while
 dl_mf works on the current one.
 
+dl_mf is built from slices that are written once and repeated, so that
+synthesis maps each of them once. The MAC array is one ``dl_mf_row`` per row,
+each with 16 complex MACs (``dl_mf_mac``) and its own adder tree. A row picks
+its operand words from its own coefficient RAMs (conj(Hs), A16 or G) and
+registers them together with its own copy of the 16 column operands, so no
+register drives more than one row. G d0 is formed by one ``dl_mf_gd_row`` per
+layer, and the rescaling, slicing and rounding of G\ :sub:`T` x\ :sub:`T` by
+one ``dl_mf_result_layer`` per layer.
+
+An RE holds one of eight contexts from its first beat until it leaves. At
+full size an RE of an mmse job holds it for 23 cycles when nothing waits: two
+beats, five cycles in the array, two cycles to form c and c~, the A product
+(seven cycles), G d0 (six cycles) and the cycle it leaves in. Eight contexts
+therefore just carry one RE per three cycles, and a stage added anywhere on
+this path would lower the rate. The words of a context are kept as follows
+(sizes at full size, for the eight contexts together).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 20 52
+
+   * - Word
+     - Bits
+     - Storage
+     - Reason
+   * - Beat sum
+     - 2 x 6,144
+     - one accumulator
+     - Only one RE takes beats at a time and its results leave the array in
+       order, so one register of 2 x 768 bits serves every context.
+   * - c
+     - 7,936
+     - ``dl_ram_1r1w``
+     - Written at the last beat and read once, when z0 is formed.
+   * - c~
+     - 4,096
+     - flops
+     - Read by the A product two cycles after it is written.
+   * - x
+     - 4,096
+     - flops
+     - Read for the G\ :sub:`T` x\ :sub:`T` product and when the RE leaves.
+   * - d0
+     - 1,280
+     - flops
+     - Read by G d0 in the cycle its G words arrive.
+   * - G\ :sub:`T` x\ :sub:`T`
+     - 8,704
+     - ``dl_ram_1r1w``
+     - Read once, when z0 is formed. An RE without transform-precoded layers
+       gets zeros written at its A product.
+   * - z0
+     - 8,704
+     - ``dl_ram_1r1w``
+     - Written when G d0 leaves and read when the RE leaves. The read word is
+       the output register of ``mre_z``.
+
+c and G\ :sub:`T` x\ :sub:`T` are read one cycle before G d0 leaves
+``dl_mf_gd``, which gives its tag one stage ahead for that purpose, so forming
+z0 takes no extra cycle.
+
 This holds when reads are quick. At 300 cycles mean read latency the reads
 set the pace instead. A tile takes 20 read bursts (18 of IQ, 2 of H), and a
 burst holds its read ID for about 360 cycles on average, because its 16 beats
