@@ -390,30 +390,46 @@ module dl_mf #(
   reg [N*SUM_W-1:0] acc_re_reg;
   reg [N*SUM_W-1:0] acc_im_reg;
 
-  dl_mf_result #(
-      .N_LAYERS(N_LAYERS),
-      .SUM_W(SUM_W)
-  ) u_result (
-      .array_re(array_re[N*SUM_W-1:0]),
-      .array_im(array_im[N*SUM_W-1:0]),
-      .accumulate(!res_first),
-      .acc_re(acc_re_reg),
-      .acc_im(acc_im_reg),
-      .c_shift(bank_c_shift_reg[res_bank]),
-      .c_in(ct_stage_c_reg),
-      .c_exp_in(bank_c_exp_reg[ct_stage_bank_reg]),
-      .x_shift(bank_x_shift_reg[res_bank]),
-      .layers(res_layers),
-      .tp(res_tp[N-1:0]),
-      .qm(res_qm),
-      .beat_sum_re(beat_sum_re),
-      .beat_sum_im(beat_sum_im),
-      .c_next(c_next),
-      .ct_next(ct_next),
-      .x_next(x_next),
-      .d_next(d_next),
-      .gtx_next(gtx_next)
-  );
+  // Results per layer
+  wire [N*8-1:0] res_c_shift = bank_c_shift_reg[res_bank];
+  wire [N*8-1:0] res_c_exp = bank_c_exp_reg[ct_stage_bank_reg];
+  wire [N*8-1:0] res_x_shift = bank_x_shift_reg[res_bank];
+
+  generate
+    for (gl = 0; gl < N; gl = gl + 1) begin : g_result
+      wire used = gl < res_layers;
+
+      dl_mf_result_layer #(
+          .SUM_W(SUM_W)
+      ) u_result (
+          .array_re(array_re[gl*SUM_W+:SUM_W]),
+          .array_im(array_im[gl*SUM_W+:SUM_W]),
+          .accumulate(!res_first),
+          .acc_re(acc_re_reg[gl*SUM_W+:SUM_W]),
+          .acc_im(acc_im_reg[gl*SUM_W+:SUM_W]),
+          .c_shift(res_c_shift[gl*8+:8]),
+          .c_in_re(ct_stage_c_reg[gl*C_W+:C_W]),
+          .c_in_im(ct_stage_c_reg[(N+gl)*C_W+:C_W]),
+          .c_exp_in(res_c_exp[gl*8+:8]),
+          .x_shift(res_x_shift[gl*8+:8]),
+          .used(used),
+          .searched(used && !res_tp[gl]),
+          .qm(res_qm[2*gl+:2]),
+          .beat_sum_re(beat_sum_re[gl*SUM_W+:SUM_W]),
+          .beat_sum_im(beat_sum_im[gl*SUM_W+:SUM_W]),
+          .c_re(c_next[gl*C_W+:C_W]),
+          .c_im(c_next[(N+gl)*C_W+:C_W]),
+          .ct_re(ct_next[gl*32+:16]),
+          .ct_im(ct_next[gl*32+16+:16]),
+          .x_re(x_next[gl*X_W+:X_W]),
+          .x_im(x_next[(N+gl)*X_W+:X_W]),
+          .d_re(d_next[gl*D_W+:D_W]),
+          .d_im(d_next[(N+gl)*D_W+:D_W]),
+          .gtx_re(gtx_next[gl*Z_W+:Z_W]),
+          .gtx_im(gtx_next[(N+gl)*Z_W+:Z_W])
+      );
+    end
+  endgenerate
 
   wire [`DL_LAYER_MASK_W-1:0] res_tp_used = res_tp & below_layers(res_layers);
   wire needs_t = bank_mode_reg[res_bank] && (|res_tp_used);

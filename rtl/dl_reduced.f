@@ -36,7 +36,6 @@ rtl/dl_mf_array.v
 rtl/dl_mf_gd.v
 rtl/dl_mf_gd_row.v
 rtl/dl_mf_mac.v
-rtl/dl_mf_result.v
 rtl/dl_mf_result_layer.v
 rtl/dl_mf_row.v
 rtl/dl_mf_tree.v
