@@ -19,7 +19,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. The whole netlist does not fit OpenSTA on a shared machine either, because timing `dl_mf_array` alone (2.8 million cells) grew past 5.8 GB. We therefore map every module once per parameter set, time it once on its own netlist, and hand its parent an extracted timing model in its place.
 
 1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). `modules.txt` lists the modules with the largest first, counting a multiplier as 100 cells, and `hierarchy.txt` gives the modules that each one instances.
-2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel, and for an array with a read port that has no clock, because every macro registers its read (the context accumulators `ctx_acc_re_reg` and `ctx_acc_im_reg` of `dl_mf`, 8 x 768 bits each).
+2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel, and for an array with a read port that has no clock, because every macro registers its read.
 3. `syn/hier/model.tcl` times every module below the top on its own netlist, with its submodules replaced by their models, and writes the module's own model (OpenSTA `write_timing_model`).
 4. `syn/hier/sta.tcl` times `dl_top` with its units as models under `constraints.sdc`, and gathers the figures of each unit.
 5. The module netlists are joined into `netlist.v`, and `syn/hier/stat.tcl` counts the cells of every unit including its submodules and the RAM macros by shape.
@@ -106,7 +106,6 @@ Every module run that finished:
 | `dl_las_queue_4908a7b1` | 5 | 16,126 | +2,519.4 | +104.0 |
 | `dl_tile_iq` | 1 | 12,748 | -641.8 | +101.4 |
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
-| `dl_mf_mac_46e644d9` | 256 | 10,844 | +1,456.3 | +115.4 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
 | `dl_jobq_cell_CELL2` | 1 | 9,742 | +1,872.3 | +95.6 |
 | `dl_jobq_cell_CELL1` | 1 | 9,671 | +1,916.9 | +95.6 |
@@ -147,12 +146,41 @@ Cells are those of the module itself, without its submodules. A module without f
 
 | Module | Reason |
 |---|---|
-| `dl_mf` | `ctx_z_reg` (8 x 1,088 bits, one clocked read and one write) is a memory above 4,096 bits outside the RAM wrappers |
-| `dl_mf_gd` | its Yosys run passed the 4 GB cap in techmap, and needs a run with a larger cap and fewer parallel runs |
-| `dl_mf_result` | its mapping ran for over 45 minutes and had not finished |
 | `dl_chan` and its submodules | mapped again after each RTL change, and the largest (`dl_chan_gram` with 104,386 cells, `dl_chan_mac`, `dl_chan_aterm`, `dl_chan_ldl`) take 30 to over 60 minutes each |
 | `dl_jobq` | its cells and admission units were still being mapped and timed |
-| `dl_mf_array` | not reached, while its MAC (`dl_mf_mac`, 256 instances) is timed |
+
+### dl_mf
+
+`dl_mf` maps now. It used to stop the flow on its context arrays, while `dl_mf_gd` and `dl_mf_result` each formed a whole matrix in one module, so `dl_mf_gd` passed 4 GB in techmap and `dl_mf_result` had not finished mapping after 45 minutes. The MAC array, G d0 and the per-layer results are now rows and layers that are mapped once (*Delos-MIMO microarchitecture*, section Pipeline and rates). The arrays of `dl_mf` above 4,096 bits at full size went as follows:
+
+| Array | Bits | Now |
+|---|---|---|
+| `ctx_acc_re_reg`, `ctx_acc_im_reg` | 8 x 768 each | one accumulator of 2 x 768 bits in flops, because only one RE takes beats at a time and its results leave the array in order |
+| `ctx_c_reg` | 8 x 992 | `dl_ram_1r1w` (`u_ctx_c`), read one cycle before G d0 leaves `dl_mf_gd` |
+| `ctx_gtx_reg` | 8 x 1,088 | `dl_ram_1r1w` (`u_ctx_gtx`), read with c |
+| `ctx_z_reg` | 8 x 1,088 | `dl_ram_1r1w` (`u_ctx_z`), whose read word is the `mre_z` register |
+
+`ctx_ct_reg` and `ctx_x_reg` (8 x 512 bits each) and `ctx_d_reg` (8 x 160) stay in flops, because they are not above 4,096 bits. The bank arrays are at most 4 x 128 bits. The three new RAMs take 70 `fakeregfile_32x46` macros (22 + 24 + 24). The A and G coefficient RAMs no longer carry the row shifts, which `dl_mf` keeps in its bank registers, and stay in flops as before.
+
+Every module below `dl_mf` was mapped and timed with `make synth-module SYN_MODULE=<module> SYN_JOBS=1 SYN_MEM_KB=6000000`, one module after another from the bottom up, on a machine shared with other simulation and synthesis runs. Wall time and peak memory are those of `/usr/bin/time -v` around each call, so they include the module's timing run, and for `dl_mf_tree_801bf78a` a new elaboration of `dl_top` (2.5 minutes, 439 MB).
+
+| Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) | Wall time | Peak memory |
+|---|---|---|---|---|---|---|
+| `dl_mf_gd_row_3151fb7c` | 16 | 69,976 | +1,496.4 | +103.6 | 15 min 46 s | 401 MB |
+| `dl_ram_1r1w_71467389` (H, 8 x 512) | 16 | 21,548 | +2,748.6 | +103.9 | 2 min 18 s | 222 MB |
+| `dl_mf_result_layer_SUM_W48` | 16 | 18,522 | none | none | 7 min 50 s | 245 MB |
+| `dl_ram_1r1w_8b718c6b` (G, 4 x 768) | 32 | 15,539 | +2,779.0 | +104.0 | 1 min 31 s | 219 MB |
+| `dl_mf_mac_46e644d9` | 256 | 10,844 | +1,456.3 | +115.4 | 6 min 38 s | 219 MB |
+| `dl_ram_1r1w_e3841b3c` (A, 4 x 512) | 16 | 10,363 | +2,779.0 | +104.0 | 1 min 39 s | 219 MB |
+| `dl_mf_tree_801bf78a` | 16 | 7,917 | +1,799.2 | +112.0 | 7 min 13 s | 439 MB |
+| `dl_mf_tree_2434ca99` | 16 | 5,136 | +1,928.6 | +112.8 | 2 min 32 s | 218 MB |
+| `dl_ram_1r1w_4d5a9d09` (G_T x_T and z0) | 2 | 3,533 | +2,693.3 | +101.8 | 52 s | 218 MB |
+| `dl_ram_1r1w_5b73a5a3` (c) | 1 | 3,222 | +2,713.8 | +101.8 | 47 s | 218 MB |
+| `dl_mf_row_df80f914` | 16 | 2,356 | +1,456.9 | +81.6 | 38 s | 218 MB |
+| `dl_mf_array_941bd486` | 1 | 80 | +2,854.3 | +73.8 | 9 min 13 s | 300 MB |
+| `dl_mf_gd_080bc4ee` | 1 | 42 | +2,854.3 | +73.8 | 30 s | 218 MB |
+
+`dl_mf_result_layer` has no flops, so its paths are timed in `dl_mf`. Most of the wall time of `dl_mf_array` is spent extracting its timing model through the 16 row models. The worst path of `dl_mf_row` runs from its copy of a column operand into a MAC, and leaves 1,456.9 ps, so the registered copy per row keeps the fan-out of the column operands out of the MAC inputs.
 
 ## Unit runs
 
@@ -201,7 +229,7 @@ The flow refuses inferred memories above 4,096 bits. The synthesis views of `dl_
 
 The macros have no write mask, which matches the wrappers' whole-word writes. A one-port macro also drives its output on a write, and no macro is guaranteed to hold its output between reads. Both views therefore capture the read word one cycle after the read and hold it in flops, so `rd_data` behaves as in the RTL model. The cost is one register of the word width per mapped RAM.
 
-The platform has no two-port macro deeper than 128 words or wider than 64 bits, so the large two-port stores are built from many small macros. At full size the elaborated design holds 975 macros:
+The platform has no two-port macro deeper than 128 words or wider than 64 bits, so the large two-port stores are built from many small macros. At full size the elaborated design holds 1,045 macros:
 
 | Store | Instances | Depth x width | Macro | Macros | Depth used |
 |---|---|---|---|---|---|
@@ -215,6 +243,8 @@ The platform has no two-port macro deeper than 128 words or wider than 64 bits, 
 | `dl_las_engine` coefficients | 4 | 8 x 720 | `fakeregfile_32x46` | 64 | 25% |
 | `dl_chan_gram` store | 1 | 16 x 1,024 | `fakeregfile_32x46` | 23 | 50% |
 | `dl_soft` coefficients | 1 | 8 x 1,110 | `fakeregfile_32x46` | 25 | 25% |
+| `dl_mf` context words G_T x_T and z0 | 2 | 8 x 1,088 | `fakeregfile_32x46` | 48 | 25% |
+| `dl_mf` context word c | 1 | 8 x 992 | `fakeregfile_32x46` | 22 | 25% |
 | `dl_soft_fifo` | 1 | 8 x 1,057 | `fakeregfile_32x46` | 23 | 25% |
 
 Deeper one-port macros would cut the count but not the area. The IQ store would take 12 `fakeram7_256x256` (33,500 um2) in place of 96 `fakeregfile_128x64` (27,000 um2), and the staging banks 64 in place of 384 (179,000 against 108,000 um2). Both need reads and writes of one bank never to meet in a cycle, which the RTL would have to arrange with two halves in turn. With the 2 um placement halo the IQ store comes out at 39,300 against 44,600 um2, so the gain is in macro count and placement effort. The depth-8 stores use a quarter of each `fakeregfile_32x46`. As flops they would take about the same area (0.29 um2 per flop against 0.28 um2 per used bit of a quarter-filled macro), but an array of that size in flops is refused by the memory rule above. The views are therefore left as they are.
