@@ -162,10 +162,11 @@ Cells are those of the module itself, without its submodules. A module without f
 
 `ctx_ct_reg` and `ctx_x_reg` (8 x 512 bits each) and `ctx_d_reg` (8 x 160) stay in flops, because they are not above 4,096 bits. The bank arrays are at most 4 x 128 bits. The three new RAMs take 70 `fakeregfile_32x46` macros (22 + 24 + 24). The A and G coefficient RAMs no longer carry the row shifts, which `dl_mf` keeps in its bank registers, and stay in flops as before.
 
-Every module below `dl_mf` was mapped and timed with `make synth-module SYN_MODULE=<module> SYN_JOBS=1 SYN_MEM_KB=6000000`, one module after another from the bottom up, on a machine shared with other simulation and synthesis runs. Wall time and peak memory are those of `/usr/bin/time -v` around each call, so they include the module's timing run, and for `dl_mf_tree_801bf78a` a new elaboration of `dl_top` (2.5 minutes, 439 MB).
+`dl_mf` and every module below it were mapped and timed with `make synth-module SYN_MODULE=<module> SYN_JOBS=1 SYN_MEM_KB=6000000`, one module after another from the bottom up, on a machine shared with other simulation and synthesis runs. Wall time and peak memory are those of `/usr/bin/time -v` around each call, so they include the module's timing run, and for `dl_mf_tree_801bf78a` a new elaboration of `dl_top` (2.5 minutes, 439 MB).
 
 | Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) | Wall time | Peak memory |
 |---|---|---|---|---|---|---|
+| `dl_mf_2b037cf6` | 1 | 98,224 | +640.3 | +71.5 | 10 min 59 s | 822 MB |
 | `dl_mf_gd_row_3151fb7c` | 16 | 69,976 | +1,496.4 | +103.6 | 15 min 46 s | 401 MB |
 | `dl_ram_1r1w_71467389` (H, 8 x 512) | 16 | 21,548 | +2,748.6 | +103.9 | 2 min 18 s | 222 MB |
 | `dl_mf_result_layer_SUM_W48` | 16 | 18,522 | none | none | 7 min 50 s | 245 MB |
@@ -180,7 +181,16 @@ Every module below `dl_mf` was mapped and timed with `make synth-module SYN_MODU
 | `dl_mf_array_941bd486` | 1 | 80 | +2,854.3 | +73.8 | 9 min 13 s | 300 MB |
 | `dl_mf_gd_080bc4ee` | 1 | 42 | +2,854.3 | +73.8 | 30 s | 218 MB |
 
-`dl_mf_result_layer` has no flops, so its paths are timed in `dl_mf`. Most of the wall time of `dl_mf_array` is spent extracting its timing model through the 16 row models. The worst path of `dl_mf_row` runs from its copy of a column operand into a MAC, and leaves 1,456.9 ps, so the registered copy per row keeps the fan-out of the column operands out of the MAC inputs.
+The Yosys run of `dl_mf` took 8 min 21 s and 392 MB, and the rest of its wall time and memory went to its timing run. Its worst setup path runs from the context pointer of G d0 through the read of d0 into `dl_mf_gd`, where the last gate (`AO21x1`, 442 ps) drives d0 into the 16 rows unbuffered. `dl_mf_result_layer` has no flops, so its paths are timed in `dl_mf`. A wrapper that held the 16 layers had no flops either, and its timing run was stopped after 12 minutes of extracting a model through them, so `dl_mf` instances the layers itself. Most of the wall time of `dl_mf_array` is spent extracting its timing model through the 16 row models. The worst path of `dl_mf_row` runs from its copy of a column operand into a MAC and leaves 1,456.9 ps. A `report_checks` query on the netlist of `dl_mf` gave the paths through the array's inputs and the per-layer results:
+
+| Path in `dl_mf` | Setup slack (ps) |
+|---|---|
+| column operand register (8.4 fF, the 16 row copies) into `dl_mf_array` | +2,867.8 |
+| array pointer through the operand select into `sel_ahead` | +2,258.6 |
+| array tag through `dl_mf_result_layer` into `ctx_d_reg` | +716.5 |
+| G_T x_T read word through z0 into `u_ctx_z` | +1,365.7 |
+
+The column operands therefore no longer load 16 rows of multipliers from one register.
 
 ## Unit runs
 
