@@ -190,7 +190,7 @@ The Yosys run of `dl_mf` took 8 min 21 s and 392 MB, and the rest of its wall ti
 | array tag through `dl_mf_result_layer` into `ctx_d_reg` | +716.5 |
 | G_T x_T read word through z0 into `u_ctx_z` | +1,365.7 |
 
-The column operands therefore no longer load 16 rows of multipliers from one register.
+The column operands therefore no longer load 16 rows of multipliers from one register. The paths between the ports of `dl_mf` and the other units are timed only in the top run, which has not run on this version.
 
 ## Unit runs
 
