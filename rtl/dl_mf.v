@@ -459,7 +459,7 @@ module dl_mf #(
     end
   end
 
-  // Context words read once, when z0 is formed: c and G_T x_T
+  // c and G_T x_T, read once when z0 is formed
   // An RE without G_T x_T gets zeros written at its A product, because the
   // RAM has no reset and the word may hold an earlier RE's product.
   wire gd_ahead_valid;
