@@ -1,5 +1,6 @@
 // Bound assertions of dl_tile_turns: turn ring order and staging ownership
 `include "dl_defs.vh"
+`default_nettype none
 
 module dl_turns_checker (
     input logic clk,
@@ -17,8 +18,8 @@ module dl_turns_checker (
     input logic [3:0] tail_row_groups,
     input logic release_symbol,
     input logic release_tail,
-    input logic stage_write,
-    input logic [8:0] stage_group,
+    input logic [`DL_STAGE_BANKS-1:0] stage_write,
+    input logic [8:0] stage_group[`DL_STAGE_BANKS],
     input logic [2:0] stage_turn
 );
 
@@ -99,9 +100,11 @@ module dl_turns_checker (
   // its own turn still holds
   a_stage_reserve_once :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> overlap == 0);
-  a_stage_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_write |->
-      held[stage_group] && owner[stage_group] == stage_turn);
+  for (genvar b = 0; b < `DL_STAGE_BANKS; b++) begin : g_bank
+    a_stage_write_held :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_write[b] |->
+        held[stage_group[b]] && owner[stage_group[b]] == stage_turn);
+  end
 
 endmodule
 
@@ -121,7 +124,9 @@ bind dl_tile_turns dl_turns_checker u_dl_turns_checker (
     .tail_row_groups(tail_row_groups),
     .release_symbol(release_symbol),
     .release_tail(release_tail),
-    .stage_write(fill2_write),
-    .stage_group(fill2_group),
+    .stage_write(bank_wr_en_reg),
+    .stage_group(bank_wr_group_reg),
     .stage_turn(fill2_turn_reg)
 );
+
+`default_nettype wire
