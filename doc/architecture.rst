@@ -87,9 +87,10 @@ so at most 168 REs, and RE r of a tile is symbol r/12, subcarrier r mod 12. A
 channel block is 1, 2 or 4 PRBs, counted from the job's first PRB.
 
 dl_jobq gives a cell a turn of up to eight consecutive tiles of its current
-job. Turns go to the cells by weighted deficit as the interface specification
-defines it, and the first turn of a cell coming out of idle goes ahead of the
-others. A turn always holds whole channel blocks. When a turn starts, dl_tile
+job. Turns go to the cells by credit per unit of weight as the interface
+specification defines it, and the first turn of a cell coming out of idle goes
+ahead of the others. A turn always holds whole channel blocks, and a job's
+short turn is its first, so the job ends on a full turn. When a turn starts, dl_tile
 reserves the LLR and SINR staging of every tile in it, so a tile that has been
 admitted can always finish, and a stalled write channel stops admission but
 never deadlocks the pipe. dl_chan starts a block only once the block's first

@@ -1039,7 +1039,14 @@ Scheduling and sharing
 A job is cut into tiles of one PRB across all its symbols. Tiles are started in
 PRB order and each cell runs at most two jobs at a time. The scheduler gives a
 cell turns of up to eight consecutive tiles of one job, always whole channel
-blocks, and a turn is shorter only at the end of a job.
+blocks. Only the first and the last turn of a job can be shorter. The first
+turn takes the PRBs beyond a multiple of eight, rounded up to whole blocks,
+and every later turn takes eight tiles, or what is left at the end. A job of
+273 PRBs in 1-PRB blocks is therefore taken as one tile and then 34 turns of
+eight, and a job of 10 PRBs in 4-PRB blocks as turns of 4 and 6 tiles. The
+short turn comes first because a turn's LLR rows are written only once all
+its tiles are staged, so a job that ended on a short turn would wait for two
+drains after its last search.
 
 Each cell is charged for what it used. The cycle charge of a tile is the
 larger of its share of its block's dl_chan cycles (the block's cycles divided
@@ -1057,37 +1064,55 @@ of a full block: 416 cycles at full size and 96 at reduced size. For example, a
 cycles, and a 6-symbol tile of the same shape in a 4-PRB block
 ``max(104, 72*3) = 216``.
 
-Every cell with a job in flight has a deficit. It is counted in units of
-``1/N_ENGINES`` cycle, so the combined charge needs no division. It is 20
-bits wide with sign and saturates at ``-2^19`` units. Charges are subtracted as they are counted. The
-scheduler runs in rounds of quantum 512 cycles. A round starts each time the
-cells with a job in flight have together been charged ``512*sum(w)`` cycles
-since the last round started, and it adds ``512*w`` cycles to the deficit of
-every such cell. A deficit is held at or below four refills (``2048*w``
-cycles), so a cell that has a job in flight but cannot take turns banks little
-credit. A new WEIGHT is used from the next refill. WEIGHT is never 0, because
-a write of 0 is ignored.
+Every cell with a job in flight holds a credit, counted per unit of weight in
+units of ``1/(16*N_ENGINES)`` cycle. A charge is divided by the cell's weight
+as it is counted: it is multiplied by ``round(4096/w)`` and divided by 256 with
+rounding, which is exact for weights that are powers of two. The credit is 24
+bits wide with sign and saturates at ``-2^23`` units. The scheduler runs in
+rounds of quantum ``Q = 64`` cycles. A round ends each time the cells with a
+job in flight have together been charged ``Q*sum(w)`` cycles since the last
+round ended, and then every such cell gets ``Q`` cycles of credit. A credit is
+held at or below eight refills (``A = 512`` cycles), so a cell that has a job
+in flight but cannot take turns banks little. A new WEIGHT is used from the
+next refill. WEIGHT is never 0, because a write of 0 is ignored.
 
-A turn goes to the cell with the largest deficit among the cells that ask for
-a turn and whose deficit is not negative, and ties go to the cell that follows
-the last one served in round-robin order. A cell whose deficit is negative
-gives up its turns until a refill brings it back to 0 or above. When every cell
-that asks for a turn is negative, the round ends and a refill follows at
-once. The refills are small against a turn (an 8-tile turn of 432-cycle
-tiles is charged 3,456 cycles, and a weight-1 cell gets 512 a round), so a
-cell of weight ``w`` gets about ``w`` turns for every turn of a weight-1 cell
-of the same shape, and its turns are spread among those of the other cells
-rather than taken back to back.
+A turn goes to the cell with the most credit among the cells that ask for a
+turn, and ties go to the cell that follows the last one served in round-robin
+order. A cell with a negative credit can take a turn when no other cell that
+asks has more. Because the credit is counted per unit of weight, a weight-1
+cell and a weight-4 cell that are both owed one eighth of a turn hold the same
+credit and compete equally. For example, with eight backlogged cells weighted
+4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes about every third
+turn and the weight-1 cells about one turn in twelve each, spread among the
+others rather than back to back.
 
 The first turn of a job of an idle cell goes ahead of every other turn,
-whatever the deficits hold, and is charged like any other. A cell that becomes
-idle has its deficit set to 0, so it neither banks credit nor carries debt
-into its next job.
+whatever the credits hold, and is charged like any other. A cell that becomes
+idle has its credit set to 0, so it neither banks credit nor carries debt into
+its next job.
 
-The scheduler refills the cells' deficits so that, among backlogged cells,
-each cell's combined charge over any window of two slots (333,000 cycles)
-stays within 2 points of ``w / sum(w)``. This holds also when the cells have
-different job shapes or channel statistics.
+The share of a cell ``c`` is its combined charge ``C`` over a window divided
+by the window's total ``T`` over all cells. While every cell in flight asks for
+turns and none is held at the cap, the refills and the charges balance, so
+``C - T*w/sum(w)`` equals ``w`` times the fall of the cell's credit over the
+window, plus at most ``w*Q`` from the round in progress. A cell's credit
+stays below ``A``, and it takes a turn only when no other cell that asks has
+more, which is at least ``-Q`` because the credits of all cells weighted by
+``w`` add up to between ``-Q*sum(w)`` and 0. The turn then costs the cell its
+combined charge ``L``, and iterations of earlier turns that were still being
+searched at the pick add at most ``P``. The deviation of a backlogged cell over
+a window of any length is therefore bounded by
+
+``|C - T*w/sum(w)| <= w*(A + 2*Q) + L + P``
+
+where ``L`` is the combined charge of the cell's largest turn and ``P`` the
+iteration part of one turn (``iterations/N_ENGINES``). For the weight-4 cell
+of eight backlogged 32x16 cells with 12-symbol tiles in 1-PRB blocks at the
+accuracy SNR (about 3.5 iterations per RE), ``L`` is about ``3,456 + 1,008``
+and the bound is ``2,560 + 4,464 + 1,008 = 8,032`` cycles. Over a 333,000-cycle
+window such cells are charged ``T`` of about 390,000 cycles, so the share lies
+within 2.1 points of ``w/sum(w)``. The bound holds at any window length, and
+its share in points shrinks as ``1/T``.
 
 A channel block is admitted as a whole. It starts in dl_chan only when its
 first tile has been admitted to dl_tile and LLR and SINR staging is reserved

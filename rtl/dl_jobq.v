@@ -715,7 +715,6 @@ module dl_jobq #(
       .turn_urgent(turn_urgent),
       .pick_valid(sched_pick_valid),
       .pick_cell(turn_pick_cell),
-      .pick_wanted(seq_state_reg == SEQ_IDLE),
       .pick_take(turn_pick),
       .tile_fire(seq_tile_fire),
       .tile_cell(seq_cell_reg),

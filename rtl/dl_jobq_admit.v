@@ -142,10 +142,14 @@ module dl_jobq_admit #(
   wire [`DL_PRB_W-1:0] prb_count = desc[`DL_DESC_PRB_COUNT];
   wire [`DL_CHBLK_W-1:0] chblk = desc[`DL_DESC_CHBLK];
 
-  // Turn geometry
+  // Turn geometry. The first turn takes the PRBs past a multiple of eight,
+  // rounded up to whole blocks, so that the job ends on a full turn and the
+  // drain of the turn before it overlaps the last turn's search.
   wire [8:0] prb_left = prb_count - turn_prb_reg;
-  wire [`DL_TURN_TILES_W-1:0] ntiles = (prb_left > 9'd8) ? 4'd8 : prb_left[3:0];
   wire [3:0] chblk_minus_one = (4'd1 << chblk) - 4'd1;
+  wire [3:0] head_tiles = ({1'b0, prb_count[2:0]} + chblk_minus_one) & ~chblk_minus_one;
+  wire head_turn = turn_prb_reg == 9'd0 && head_tiles != 4'd0 && prb_left > 9'd8;
+  wire [`DL_TURN_TILES_W-1:0] ntiles = head_turn ? head_tiles : (prb_left > 9'd8) ? 4'd8 : prb_left[3:0];
   wire [`DL_TURN_TILES_W-1:0] turn_blocks = (ntiles + chblk_minus_one) >> chblk;
   wire [`DL_PRB_W-1:0] block0 = turn_prb_reg >> chblk;
 

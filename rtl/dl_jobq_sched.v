@@ -1,21 +1,20 @@
-// Weighted-deficit turn scheduler and the CNT_CYCLES counters
+// Weighted turn scheduler and the CNT_CYCLES counters
 //
-// Each cell with a job in flight holds a deficit in units of 1/N_ENGINES
-// cycle, charged with a tile's cycles when it is admitted and with an RE's
-// iterations when it leaves the search. Each time the cells together have been
-// charged one round's worth, every cell is refilled by QUANTUM_CYCLES times its
-// weight. A turn goes to the requesting cell with the largest non-negative
-// deficit, after any urgent first turn of a cell that was idle, and a round
-// ends early when no requesting cell is left with a non-negative deficit.
+// Each cell with a job in flight holds a credit per unit of weight. A tile's
+// cycles are charged when it is admitted and an RE's iterations when it leaves
+// the search, both scaled by the reciprocal of the cell's weight. Each time the
+// cells together have been charged one round, every cell gets the same refill.
+// The next turn goes to the requesting cell with the most credit, after any
+// urgent first turn of a cell that was idle.
 
 `include "dl_defs.vh"
 
 module dl_jobq_sched #(
     parameter N_ENGINES         = 4,
     parameter CHAN_BLOCK_CYCLES = 416,
-    parameter QUANTUM_CYCLES    = 512,
-    parameter CAP_ROUNDS        = 4,
-    parameter DEFICIT_W         = 20
+    parameter QUANTUM_CYCLES    = 64,
+    parameter CAP_ROUNDS        = 8,
+    parameter DEFICIT_W         = 24
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,7 +27,6 @@ module dl_jobq_sched #(
     input  wire [`DL_NCELLS-1:0] turn_urgent,
     output wire                  pick_valid,
     output wire [`DL_CELL_W-1:0] pick_cell,
-    input  wire                  pick_wanted,
     input  wire                  pick_take,
 
     // Admitted tiles
@@ -53,8 +51,13 @@ module dl_jobq_sched #(
   localparam [`DL_STREAMS_W-1:0] MF_COLS = 16;
   localparam TILE_CYCLES_W = 10;
   localparam CHARGE_W = TILE_CYCLES_W + 3;
-  localparam ACC_W = DEFICIT_W;
+  localparam ACC_W = 20;
   localparam ROUND_W = 7;
+
+  // Credit is kept in 1/16 of a charge unit per unit of weight
+  localparam RECIP_W = 13;
+  localparam RECIP_SHIFT = 8;
+  localparam CREDIT_W = CHARGE_W + RECIP_W - RECIP_SHIFT;
 
   // Tile's share of its block's dl_chan cycles, rounded up
   localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_1 = CHAN_BLOCK_CYCLES;
@@ -62,7 +65,9 @@ module dl_jobq_sched #(
   localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_3 = (CHAN_BLOCK_CYCLES + 2) / 3;
   localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_4 = (CHAN_BLOCK_CYCLES + 3) / 4;
 
-  localparam signed [DEFICIT_W:0] QUANTUM = QUANTUM_CYCLES * N_ENGINES;
+  localparam [ACC_W:0] QUANTUM = QUANTUM_CYCLES * N_ENGINES;
+  localparam signed [DEFICIT_W+1:0] REFILL = QUANTUM_CYCLES * N_ENGINES * 16;
+  localparam signed [DEFICIT_W+1:0] DEFICIT_CAP = REFILL * CAP_ROUNDS;
   localparam signed [DEFICIT_W+1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 1));
 
   integer n;
@@ -145,14 +150,74 @@ module dl_jobq_sched #(
     end
   end
 
-  // Charges of this cycle in deficit units
+  // Charges of this cycle in charge units, for the round accumulator
   wire [CHARGE_W-1:0] tile_units = t2_valid_reg ? t2_cycles_reg * N_ENGINES : {CHARGE_W{1'b0}};
   wire [CHARGE_W-1:0] iter_units = r_valid_reg ? {{(CHARGE_W - `DL_ITERS_W) {1'b0}}, r_iters_reg} :
       {CHARGE_W{1'b0}};
 
-  // Deficits, weights in use and the round accumulator
-  reg signed [DEFICIT_W-1:0] deficit_reg[0:NCELLS-1];
   reg [WW-1:0] weight_reg[0:NCELLS-1];
+
+  // 4096/w rounded, exact for the powers of two
+  function [RECIP_W-1:0] reciprocal;
+    input [WW-1:0] weight;
+    begin
+      case (weight)
+        4'd2: reciprocal = 13'd2048;
+        4'd3: reciprocal = 13'd1365;
+        4'd4: reciprocal = 13'd1024;
+        4'd5: reciprocal = 13'd819;
+        4'd6: reciprocal = 13'd683;
+        4'd7: reciprocal = 13'd585;
+        4'd8: reciprocal = 13'd512;
+        4'd9: reciprocal = 13'd455;
+        4'd10: reciprocal = 13'd410;
+        4'd11: reciprocal = 13'd372;
+        4'd12: reciprocal = 13'd341;
+        4'd13: reciprocal = 13'd315;
+        4'd14: reciprocal = 13'd293;
+        4'd15: reciprocal = 13'd273;
+        default: reciprocal = 13'd4096;
+      endcase
+    end
+  endfunction
+
+  // Charges in credit, one register stage after the charge units
+  wire [CHARGE_W+RECIP_W-1:0] tile_product = t2_cycles_reg * N_ENGINES * reciprocal(weight_reg[t2_cell_reg]) +
+      (1 << (RECIP_SHIFT - 1));
+  wire [CHARGE_W+RECIP_W-1:0] iter_product = r_iters_reg * reciprocal(weight_reg[r_cell_reg]) +
+      (1 << (RECIP_SHIFT - 1));
+
+  reg t3_valid_reg;
+  reg [CW-1:0] t3_cell_reg;
+  reg [CREDIT_W-1:0] t3_credit_reg;
+  reg r2_valid_reg;
+  reg [CW-1:0] r2_cell_reg;
+  reg [CREDIT_W-1:0] r2_credit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      t3_valid_reg  <= 1'b0;
+      t3_cell_reg   <= {CW{1'b0}};
+      t3_credit_reg <= {CREDIT_W{1'b0}};
+      r2_valid_reg  <= 1'b0;
+      r2_cell_reg   <= {CW{1'b0}};
+      r2_credit_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      t3_valid_reg <= t2_valid_reg;
+      if (t2_valid_reg) begin
+        t3_cell_reg   <= t2_cell_reg;
+        t3_credit_reg <= tile_product[CHARGE_W+RECIP_W-1:RECIP_SHIFT];
+      end
+      r2_valid_reg <= r_valid_reg;
+      if (r_valid_reg) begin
+        r2_cell_reg   <= r_cell_reg;
+        r2_credit_reg <= iter_product[CHARGE_W+RECIP_W-1:RECIP_SHIFT];
+      end
+    end
+  end
+
+  // Credits, the round accumulator and the counters
+  reg signed [DEFICIT_W-1:0] deficit_reg[0:NCELLS-1];
   reg [ACC_W-1:0] acc_reg;
   reg [`DL_COUNTER_W-1:0] cnt_cycles_reg[0:NCELLS-1];
 
@@ -162,14 +227,14 @@ module dl_jobq_sched #(
   reg [NCELLS-1:0] urgent;
 
   // The round size follows the cells in flight one cycle late, which only
-  // delays a refill by a cycle, to keep the weight sum off the deficit path.
+  // delays a refill by a cycle, to keep the weight sum off the credit path.
   always @(*) begin
     round_weight_next = {ROUND_W{1'b0}};
     for (n = 0; n < NCELLS; n = n + 1) begin
       if (cell_in_flight[n]) begin
         round_weight_next = round_weight_next + {{(ROUND_W - WW) {1'b0}}, weight_reg[n]};
       end
-      eligible[n] = turn_req[n] && !deficit_reg[n][DEFICIT_W-1];
+      eligible[n] = turn_req[n];
       urgent[n]   = turn_req[n] && turn_urgent[n];
     end
   end
@@ -177,32 +242,26 @@ module dl_jobq_sched #(
   wire [ACC_W:0] round_units = round_weight_reg * QUANTUM;
   wire [ACC_W:0] acc_sum = {1'b0, acc_reg} + {{(ACC_W + 1 - CHARGE_W) {1'b0}}, tile_units} +
       {{(ACC_W + 1 - CHARGE_W) {1'b0}}, iter_units};
-  wire round_due = round_weight_reg != {ROUND_W{1'b0}} && acc_sum >= round_units;
+  wire refill = round_weight_reg != {ROUND_W{1'b0}} && acc_sum >= round_units;
 
   // A pick is offered only once every admitted tile has been charged
-  wire charges_settled = !tile_fire && !t1_valid_reg && !t2_valid_reg;
-  wire round_stuck = pick_wanted && charges_settled && (|turn_req) && !(|eligible) && !(|urgent);
-  wire refill = round_due || round_stuck;
+  wire charges_settled = !tile_fire && !t1_valid_reg && !t2_valid_reg && !t3_valid_reg;
 
   reg signed [DEFICIT_W+1:0] deficit_sum[0:NCELLS-1];
-  reg signed [DEFICIT_W+1:0] deficit_cap[0:NCELLS-1];
-  reg [WW-1:0] weight_next[0:NCELLS-1];
 
   always @(*) begin
     for (n = 0; n < NCELLS; n = n + 1) begin
-      weight_next[n] = refill ? cell_weight[n*WW+:WW] : weight_reg[n];
-      deficit_cap[n] = $signed({1'b0, weight_next[n]}) * QUANTUM * CAP_ROUNDS;
       deficit_sum[n] = {{2{deficit_reg[n][DEFICIT_W-1]}}, deficit_reg[n]};
       if (refill) begin
-        deficit_sum[n] = deficit_sum[n] + $signed({1'b0, weight_next[n]}) * QUANTUM;
+        deficit_sum[n] = deficit_sum[n] + REFILL;
       end
-      if (t2_valid_reg && t2_cell_reg == n[CW-1:0]) begin
+      if (t3_valid_reg && t3_cell_reg == n[CW-1:0]) begin
         deficit_sum[n] = deficit_sum[n] -
-            $signed({{(DEFICIT_W + 2 - CHARGE_W) {1'b0}}, tile_units});
+            $signed({{(DEFICIT_W + 2 - CREDIT_W) {1'b0}}, t3_credit_reg});
       end
-      if (r_valid_reg && r_cell_reg == n[CW-1:0]) begin
+      if (r2_valid_reg && r2_cell_reg == n[CW-1:0]) begin
         deficit_sum[n] = deficit_sum[n] -
-            $signed({{(DEFICIT_W + 2 - CHARGE_W) {1'b0}}, iter_units});
+            $signed({{(DEFICIT_W + 2 - CREDIT_W) {1'b0}}, r2_credit_reg});
       end
     end
   end
@@ -218,22 +277,24 @@ module dl_jobq_sched #(
       end
     end else begin
       round_weight_reg <= round_weight_next;
-      if (round_weight_reg == {ROUND_W{1'b0}} || round_stuck) begin
+      if (round_weight_reg == {ROUND_W{1'b0}}) begin
         acc_reg <= {ACC_W{1'b0}};
-      end else if (round_due) begin
+      end else if (refill) begin
         acc_reg <= acc_sum[ACC_W-1:0] - round_units[ACC_W-1:0];
       end else begin
         acc_reg <= acc_sum[ACC_W-1:0];
       end
 
       for (n = 0; n < NCELLS; n = n + 1) begin
-        weight_reg[n] <= weight_next[n];
+        if (refill) begin
+          weight_reg[n] <= cell_weight[n*WW+:WW];
+        end
 
         // An idle cell keeps neither credit nor debt
         if (!cell_in_flight[n]) begin
           deficit_reg[n] <= {DEFICIT_W{1'b0}};
-        end else if (deficit_sum[n] > deficit_cap[n]) begin
-          deficit_reg[n] <= deficit_cap[n][DEFICIT_W-1:0];
+        end else if (deficit_sum[n] > DEFICIT_CAP) begin
+          deficit_reg[n] <= DEFICIT_CAP[DEFICIT_W-1:0];
         end else if (deficit_sum[n] < DEFICIT_FLOOR) begin
           deficit_reg[n] <= DEFICIT_FLOOR[DEFICIT_W-1:0];
         end else begin
@@ -248,8 +309,9 @@ module dl_jobq_sched #(
     end
   end
 
-  // Pick: urgent first turns round robin, then the largest deficit with the
-  // cell after the last pick winning ties
+  // Pick: urgent first turns round robin, then the most credit with the cell
+  // after the last pick winning ties. The sign bit is flipped so that the
+  // keys compare unsigned.
   reg [CW-1:0] pointer_reg;
 
   function [CW:0] round_robin;
@@ -268,7 +330,7 @@ module dl_jobq_sched #(
     end
   endfunction
 
-  localparam KEY_W = DEFICIT_W - 1 + CW;
+  localparam KEY_W = DEFICIT_W + CW;
 
   reg [KEY_W-1:0] key[0:NCELLS-1];
   reg [3:0] level1_valid;
@@ -284,9 +346,8 @@ module dl_jobq_sched #(
   always @(*) begin
     for (n = 0; n < NCELLS; n = n + 1) begin
       distance = n[CW-1:0] - pointer_reg;
-      key[n]   = {deficit_reg[n][DEFICIT_W-2:0], ~distance};
+      key[n]   = {~deficit_reg[n][DEFICIT_W-1], deficit_reg[n][DEFICIT_W-2:0], ~distance};
     end
-
     for (n = 0; n < 4; n = n + 1) begin
       level1_valid[n] = eligible[2*n] || eligible[2*n+1];
       if (eligible[2*n] && (!eligible[2*n+1] || key[2*n] > key[2*n+1])) begin

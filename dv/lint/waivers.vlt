@@ -43,3 +43,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'db_biased'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_gd.v" -match "*'magnitude'*"
 // dl_mf_result: G_T x_T / 2^10 stays far inside the width of z
 lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result.v" -match "*'gtx_wide'*"
+
+// dl_jobq_sched: the rounding bits below a credit's LSB are dropped
+lint_off -rule UNUSEDSIGNAL -file "*/dl_jobq_sched.v" -match "*'tile_product'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_jobq_sched.v" -match "*'iter_product'*"

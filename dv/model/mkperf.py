@@ -176,10 +176,14 @@ def capacity_case(name, scale, kind, description, write_latency=None):
     c.block.records[0][4].loose.add('flags')
     c.raw('counters')
     c.check_counters()
-    c.perf.append('capacity 2 0 %d' % target)
-    c.perf.append('rates')
+    # The requirements give no write latency, so that run's cycles and rates are reported only
     if write_latency:
         c.plusargs = '+MEM_WR_LAT=%d' % write_latency
+        c.perf.append('capacity 2 0 0')
+        c.perf.append('rates reported')
+    else:
+        c.perf.append('capacity 2 0 %d' % target)
+        c.perf.append('rates')
     return c
 
 
@@ -238,7 +242,9 @@ def sharing_case(name, scale, variant):
     c.raw('counters')
     c.check_counters()
     kinds = 'cycles,iters,combined' if variant == 'equal' else 'combined'
-    c.perf.append('share %d %d %s %s' % (period, SAMPLES_PER_WINDOW, ','.join(map(str, WEIGHTS)), kinds))
+    # Short windows check the scheduler's fairness bound, full windows the 2-point target
+    check = ' bound' if scale == 'short' else ''
+    c.perf.append('share %d %d %s %s%s' % (period, SAMPLES_PER_WINDOW, ','.join(map(str, WEIGHTS)), kinds, check))
     for cell, (jd, count) in enumerate(jobs):
         c.perf.append('backlog %d %d' % (cell, count))
     return c

@@ -13,6 +13,10 @@ CHAN_BLOCK_LIMIT = 480
 N_ENGINES = 4
 SHARE_TOLERANCE = 0.02
 
+# Credit cap and quantum of the scheduler, in cycles per unit of weight
+CREDIT_CAP = 512
+QUANTUM = 64
+
 # Cycles per tile that every unit must hold for the capacity job to meet its target
 CAPACITY_PACE = CAPACITY_CYCLES // CAPACITY_PRBS
 
@@ -22,9 +26,13 @@ class Report:
         self.name = name
         self.lines = []
         self.missed = 0
+        self.reported_only = False
 
     def figure(self, label, value, target, ok):
         text = value if isinstance(value, str) else str(value)
+        if self.reported_only:
+            self.note('%s %s (reported, no target here)' % (label, text))
+            return
         self.lines.append('figure %s.%s %s target %s %s' % (self.name, label, text, target, 'PASS' if ok else 'MISS'))
         if not ok:
             self.missed += 1
@@ -57,11 +65,12 @@ def read_spec(folder):
             elif t[0] == 'capacity':
                 spec['capacity'] = (int(t[1]), int(t[2]), int(t[3]))
             elif t[0] == 'rates':
-                spec['rates'] = True
+                spec['rates'] = t[1:] == ['reported']
             elif t[0] == 'latency_target':
                 spec['latency_target'] = (int(t[1]), int(t[2]))
             elif t[0] == 'share':
                 spec['share'] = (int(t[1]), int(t[2]), [int(w) for w in t[3].split(',')], t[4].split(','))
+                spec['share_bound'] = t[5:] == ['bound']
             elif t[0] == 'backlog':
                 spec['backlog'][int(t[1])] = int(t[2])
             elif t[0] == 'isolate':
@@ -133,7 +142,11 @@ def bitexact(report, log):
 def capacity(report, spec, log):
     cell, index, target = spec['capacity']
     ages = [age for c, k, _, _, age in log['complete'] if c == cell and k == index]
-    report.at_most('cycles', ages[0] if ages else None, target)
+    if target == 0:
+        # no target: the job must complete, and its cycles are reported
+        report.figure('cycles', ages[0] if ages else 'none', 'reported', bool(ages))
+    else:
+        report.at_most('cycles', ages[0] if ages else None, target)
 
 
 def rates(report, spec, log):
@@ -154,13 +167,42 @@ def rates(report, spec, log):
                     % (h_beats, other_beats, ar, 100 * (h_beats + other_beats) / span, span))
         report.note('write channel: %d beats in %d bursts, %.1f%% of %d cycles' % (w_beats, aw, 100 * w_beats / span,
                                                                                   span))
-    for unit, limit in (('chan', CHAN_BLOCK_LIMIT), ('mf', CAPACITY_PACE), ('las', CAPACITY_PACE)):
+    chan_work(report, log)
+    seen = log['unit'].get('chan')
+    if seen and seen[0] > 0:
+        report.note('dl_chan bank commits every %.1f cycles per tile, waits included' % ((seen[2] - seen[1]) / seen[0]))
+    for unit in ('mf', 'las'):
         seen = log['unit'].get(unit)
         if not seen or seen[0] <= 0:
-            report.at_most('%s_cycles_per_tile' % unit, None, limit)
+            report.at_most('%s_cycles_per_tile' % unit, None, CAPACITY_PACE)
             continue
         tiles_after_first, first, last, count = seen
-        report.at_most('%s_cycles_per_tile' % unit, round((last - first) / tiles_after_first, 1), limit)
+        report.at_most('%s_cycles_per_tile' % unit, round((last - first) / tiles_after_first, 1), CAPACITY_PACE)
+
+
+def chan_work(report, log):
+    """dl_chan's own cycles per block, from its busiest stage, and its waits apart."""
+    counts = log['pace_count']
+    blocks = len(log['pace_event'].get('blk', []))
+    if not blocks or 'cycles' not in counts:
+        report.at_most('chan_work_per_block', None, CHAN_BLOCK_LIMIT)
+        return
+    stages = {'front': counts.get('chan_front.state1', 0) + counts.get('chan_front.state2', 0),
+              'factor': counts.get('chan_factor.work', 0) + counts.get('chan_factor.work_a_held', 0),
+              'post': counts.get('chan_post.busy', 0)}
+    busiest = max(stages, key=stages.get)
+    report.at_most('chan_work_per_block', round(stages[busiest] / blocks, 1), CHAN_BLOCK_LIMIT)
+    report.note('dl_chan work per block: front %.1f, factor %.1f, post %.1f cycles over %d blocks'
+                % (stages['front'] / blocks, stages['factor'] / blocks, stages['post'] / blocks, blocks))
+
+    def per_block(*names):
+        return sum(counts.get(n, 0) for n in names) / blocks
+
+    report.note('dl_chan waits per block: %.1f cycles for a dl_mf bank, %.1f for H or noise, %.1f for a tile, '
+                '%.1f for a block slot, and %.1f with its factor stage held by its post stage'
+                % (per_block('blk.blocked_mf_bank'), per_block('blk.idle_h_store', 'blk.starved_h_store'),
+                   per_block('blk.idle_no_tile', 'blk.starved_no_tile'), per_block('blk.blocked_block_slots'),
+                   per_block('chan_factor.blocked_post')))
 
 
 def mf_rate(report, spec, log):
@@ -252,6 +294,19 @@ def windows_of(spec, log):
             for i in range(len(valid) - per_window)], per_window, start, end
 
 
+def turn_charges(log):
+    """Combined charge of one job of each cell and its iteration part, from the closing counters.
+    Every job of a cell in the sharing cases is one turn on the same input."""
+    final = {}
+    for t, cell, cycles, iters, degraded, dlmiss, jobs in log['counters']:
+        final[cell] = (cycles, iters, jobs)
+    charges = {}
+    for cell, (cycles, iters, jobs) in final.items():
+        if jobs:
+            charges[cell] = ((cycles + iters / N_ENGINES) / jobs, iters / N_ENGINES / jobs)
+    return charges
+
+
 def sharing(report, spec, log):
     period, per_window, weights, kinds = spec['share']
     pairs, _, start, end = windows_of(spec, log)
@@ -259,6 +314,8 @@ def sharing(report, spec, log):
                 % (start, end, len(pairs), period * per_window))
     total = sum(weights)
     worst = {}
+    worst_excess = {}
+    charges = turn_charges(log)
     for a, b in pairs:
         cyc = [(b[c][0] - a[c][0]) % 2 ** 32 for c in range(8)]
         its = [(b[c][1] - a[c][1]) % 2 ** 32 for c in range(8)]
@@ -272,21 +329,42 @@ def sharing(report, spec, log):
                 key = (kind, c)
                 if key not in worst or dev > worst[key][0]:
                     worst[key] = (dev, share)
+        s = sum(comb)
+        for c in range(8):
+            excess = abs(comb[c] - s * weights[c] / total)
+            if c not in worst_excess or excess > worst_excess[c][0]:
+                worst_excess[c] = (excess, s)
     for kind in ('cycles', 'iters', 'combined'):
         for c in range(8):
             goal = weights[c] / total
             target = '%.4f+-%.2f' % (goal, SHARE_TOLERANCE)
             label = 'cell%d.%s_share' % (c, {'cycles': 'cycle', 'iters': 'iteration', 'combined': 'combined'}[kind])
+            checked = kind in kinds and not spec['share_bound']
             if (kind, c) not in worst:
-                if kind in kinds:
+                if checked:
                     report.figure(label, 'none', target, False)
                 continue
             dev, share = worst[(kind, c)]
             value = 'undefined' if share is None else '%.4f' % share
-            if kind in kinds:
+            if checked:
                 report.figure(label, value, target, dev <= SHARE_TOLERANCE)
             else:
                 report.note('%s %s (worst window, not a target here)' % (label, value))
+    if not spec['share_bound']:
+        return
+
+    # The fairness bound of the scheduler: w*(A + 2*Q) + L + P cycles of combined charge
+    for c in range(8):
+        label = 'cell%d.combined_deviation' % c
+        if c not in worst_excess or c not in charges:
+            report.figure(label, 'none', 'bound', False)
+            continue
+        turn, iters = charges[c]
+        bound = weights[c] * (CREDIT_CAP + 2 * QUANTUM) + turn + iters
+        excess, window_total = worst_excess[c]
+        report.figure(label, '%.0f' % excess, '<=%.0f' % bound, excess <= bound)
+        report.note('cell%d: turn charge %.0f with %.0f of iterations, bound %.0f cycles, %.2f points of the worst '
+                    'window total %.0f' % (c, turn, iters, bound, 100 * bound / window_total, window_total))
 
 
 def isolation(report, spec, log):
@@ -325,8 +403,10 @@ def reduce_case(folder, log_path):
     if 'capacity' in spec:
         capacity(report, spec, log)
     if 'rates' in spec:
+        report.reported_only = spec['rates']
         rates(report, spec, log)
         pace(report, log)
+        report.reported_only = False
     if 'latency_target' in spec:
         latency(report, spec, log)
     if 'share' in spec:

@@ -200,7 +200,8 @@ module dl_jobq_cell_checker #(
 endmodule
 
 module dl_jobq_sched_checker #(
-    parameter int DEFICIT_W = 20
+    parameter int DEFICIT_W = 24,
+    parameter longint DEFICIT_CAP = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -208,7 +209,6 @@ module dl_jobq_sched_checker #(
     input logic [`DL_NCELLS-1:0] eligible,
     input logic [`DL_NCELLS-1:0] urgent,
     input logic signed [DEFICIT_W-1:0] deficit_reg[`DL_NCELLS],
-    input logic signed [DEFICIT_W+1:0] deficit_cap[`DL_NCELLS],
     input logic pick_valid,
     input logic [`DL_CELL_W-1:0] pick_cell,
     input logic pick_take,
@@ -219,7 +219,6 @@ module dl_jobq_sched_checker #(
   logic signed [DEFICIT_W-1:0] deficit_seen[`DL_NCELLS];
   logic [`DL_NCELLS-1:0] eligible_seen;
   logic [`DL_NCELLS-1:0] urgent_seen;
-  logic signed [DEFICIT_W+1:0] cap_seen[`DL_NCELLS];
   logic [`DL_NCELLS-1:0] in_flight_seen;
   logic pick_is_largest;
 
@@ -230,7 +229,6 @@ module dl_jobq_sched_checker #(
     deficit_seen  <= deficit_reg;
     eligible_seen <= eligible;
     urgent_seen   <= urgent;
-    cap_seen      <= deficit_cap;
     in_flight_seen <= cell_in_flight;
   end
 
@@ -246,7 +244,7 @@ module dl_jobq_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && |urgent_seen |-> urgent_seen[pick_cell]);
 
-  // Otherwise no turn to a negative deficit, and none past a larger deficit
+  // Otherwise no turn past a requesting cell with more credit
   a_pick_largest :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && !(|urgent_seen) |-> pick_is_largest);
@@ -262,7 +260,7 @@ module dl_jobq_sched_checker #(
 
     a_deficit_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-      in_flight_seen[c] |-> deficit_reg[c] <= cap_seen[c]);
+      in_flight_seen[c] |-> deficit_reg[c] <= DEFICIT_CAP);
 
     // CNT_CYCLES only grows, by at most one tile charge per cycle
     a_cycles_monotonic :
@@ -345,7 +343,8 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
 );
 
 bind dl_jobq_sched dl_jobq_sched_checker #(
-    .DEFICIT_W(DEFICIT_W)
+    .DEFICIT_W(DEFICIT_W),
+    .DEFICIT_CAP(DEFICIT_CAP)
 ) u_dl_jobq_sched_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -353,7 +352,6 @@ bind dl_jobq_sched dl_jobq_sched_checker #(
     .eligible(eligible),
     .urgent(urgent),
     .deficit_reg(deficit_reg),
-    .deficit_cap(deficit_cap),
     .pick_valid(pick_valid),
     .pick_cell(pick_cell),
     .pick_take(pick_take),

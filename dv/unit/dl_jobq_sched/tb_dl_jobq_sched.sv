@@ -45,7 +45,6 @@ module tb_dl_jobq_sched;
       .turn_urgent(turn_urgent),
       .pick_valid(pick_valid),
       .pick_cell(pick_cell),
-      .pick_wanted(pick_wanted),
       .pick_take(pick_take),
       .tile_fire(tile_fire),
       .tile_cell(tile_cell),
