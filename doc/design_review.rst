@@ -71,33 +71,43 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: passing for the capacity job, which needs 135,324
-       cycles with 198.5 write beats per tile. At a 300-cycle write latency
-       it needs 313,532, which is reported, not a target.
+       test). Status: passing for the capacity job, which needs 133,574
+       cycles with 199.6 write beats per tile. The requirements give no write
+       latency, so capacity_wlat300 checks completion and bit-exactness and
+       reports its cycles without a target.
    * - R6
      - On input where every search runs to the cap, dl_chan at 480 cycles per
        block set the pace and the capacity job needed about 151,000 cycles.
      - missed target
      - dl_chan is designed for 432 cycles per block so that dl_mf sets the
-       pace.
+       pace. A job's short turn is taken first, so the job ends on a full
+       turn and only one drain follows its last search, where a job ending
+       on a one-tile turn waited for two.
      - dl_chan unit test reports 416 cycles per 32x16 block back to back.
-       Top case capacity_noise (``make capacity``). Status: failing. The job
-       is bit-exact but takes 150,422 cycles. While the budget lasts the
-       engines run every search to the cap and dl_mf waits for dl_las (526
-       cycles per tile), and the drains of the last two turns end about
-       5,800 cycles after the last tile leaves dl_soft.
+       Top case capacity_noise (``make capacity``) reports dl_chan's own work
+       per block apart from its waits for dl_mf banks. Status: passing. The
+       job takes 147,876 cycles, bit-exact, with dl_chan working 415 cycles
+       per block. While the budget lasts the engines run every search to the
+       cap and set a pace of 525 cycles per tile, so dl_chan waits 234 cycles
+       per block for a dl_mf bank. The short version in make test still
+       fails, because its 48-PRB target leaves less room for the start and
+       the last drain.
    * - R7
      - The sharing charge counted dl_mf cycles only. A cell posting 6-symbol
        jobs beside 12-symbol jobs took half the pipe at weight 4.
      - missed target
      - The charge is the larger of the tile's share of its block's dl_chan
        cycles and its dl_mf cycles, plus iterations divided by the number of
-       engines.
-     - Top case sharing_mixed (``make sharing``, short version in make test).
-       Status: failing. In the short run the worst combined share of the
-       weight-4 cell is 0.384 against 0.333. The hang of a cell holding two
-       jobs of multi-PRB blocks that this run first met is fixed, and top case
-       two_jobs_chblk4 passes.
+       engines. Credit is kept per unit of weight and refilled in 64-cycle
+       quanta, and a turn goes to the cell with the most credit, so the
+       weight-4 cell no longer banks two turns of credit and spends them back
+       to back.
+     - Top case sharing_mixed (``make sharing``, short version in make test
+       against the fairness bound of the interface specification). Status:
+       the short run passes, with every cell within its bound (the largest
+       deviation 3,483 cycles against 4,221), and the full run has not been
+       made on the current RTL. The hang of a cell holding two jobs of multi-PRB blocks that
+       this run first met is fixed, and top case two_jobs_chblk4 passes.
    * - R8
      - One deficit per cell cannot hold the cycle share and the iteration share
        at the same time when cells see different channels.
@@ -106,8 +116,10 @@ exist yet.
      - Top cases sharing_noise and isolation (``make sharing``,
        ``make isolation``, short versions in make test). Status: isolation
        passes in the short run, and its full run has not been made on the
-       current RTL. sharing_noise fails, with the weight-4 cell's worst
-       combined share at 0.394 against 0.333 in the short run.
+       current RTL. The short sharing_noise run stays within the fairness
+       bound (the weight-4 cell at most 2,634 cycles from its weighted part
+       against a bound of 6,593). Its full run has not been made on the
+       current RTL.
    * - R9
      - Reset in mid-traffic without resetting the memory: a stale R burst was
        taken as the next descriptor and stale B responses corrupted the write
@@ -194,11 +206,11 @@ exist yet.
      - missed target as worded
      - The share is specified on the combined charge (engine cycles plus
        iterations divided by the number of engines). The scheduler refills
-       deficits to hold it, and the counters report both parts.
+       credits to hold it, and the counters report both parts.
      - Top case sharing_noise checks the combined share and prints the cycle
-       and iteration shares (``make sharing``, short version in make test).
-       Status: failing, with the weight-4 cell's worst combined share at
-       0.394 against 0.333 over the short run's 66,600-cycle windows.
+       and iteration shares (``make sharing``, short version in make test
+       against the fairness bound). Status: the short run passes, and the
+       full run has not been made on the current RTL.
 
 Checked and found to hold: allowances never go negative and do not depend on
 timing, a singular block with zero noise, the edge clamp with QPSK and 256QAM

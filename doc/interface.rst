@@ -1106,13 +1106,20 @@ a window of any length is therefore bounded by
 ``|C - T*w/sum(w)| <= w*(A + 2*Q) + L + P``
 
 where ``L`` is the combined charge of the cell's largest turn and ``P`` the
-iteration part of one turn (``iterations/N_ENGINES``). For the weight-4 cell
-of eight backlogged 32x16 cells with 12-symbol tiles in 1-PRB blocks at the
-accuracy SNR (about 3.5 iterations per RE), ``L`` is about ``3,456 + 1,008``
-and the bound is ``2,560 + 4,464 + 1,008 = 8,032`` cycles. Over a 333,000-cycle
-window such cells are charged ``T`` of about 390,000 cycles, so the share lies
-within 2.1 points of ``w/sum(w)``. The bound holds at any window length, and
-its share in points shrinks as ``1/T``.
+iteration part of one turn (``iterations/N_ENGINES``). The bound holds at any
+window length, and in points it shrinks as ``1/T``.
+
+For example, take eight backlogged 32x16 cells weighted 4:2:1:1:1:1:1:1 with
+12-symbol tiles in 1-PRB blocks at the accuracy SNR, where a search takes about
+3.3 iterations per RE. A turn is charged ``L = 3,456 + 945`` cycles with
+``P = 945``, so the bound is 7,906 cycles for the weight-4 cell, 6,626 for the
+weight-2 cell and 5,986 for a weight-1 cell. At a pace of 470 cycles per tile,
+a 333,000-cycle window holds about 390,000 cycles of combined charge. The
+weight-1 and weight-2 cells are then bound to within 1.5 and 1.7 points, a
+margin of 0.5 and 0.3 points on the 2-point target. The bound of the weight-4
+cell is 2.0 points, so it leaves no margin, and the target rests on the
+measured share. On pure noise at cap 16, ``P`` grows to about 4,300 cycles and
+the bound of a weight-4 cell to about 3.4 points.
 
 A channel block is admitted as a whole. It starts in dl_chan only when its
 first tile has been admitted to dl_tile and LLR and SINR staging is reserved

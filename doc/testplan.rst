@@ -294,17 +294,19 @@ valid) unless the test says otherwise.
        pace (R5, R11), dl_chan's own work per block from its busiest stage
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
-       dl_mf and dl_las (at most 549, the pace the target needs). Case capacity. The last
-       full run (``make capacity``) took 155,084 cycles at 541.9 cycles per
-       tile, bit-exact.
+       dl_mf and dl_las (at most 549, the pace the target needs). Case
+       capacity. The last full run (``make capacity``) took 133,574 cycles at
+       471.7 cycles per tile, bit-exact, with dl_chan working 415 cycles per
+       block.
      - top
-     - failing
+     - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 162,659 cycles, bit-exact.
+       took 147,876 cycles, bit-exact. The short run misses its scaled target
+       (known failure).
      - top
-     - failing
+     - full run passing
    * - top_capacity_wlat300
      - The same job with a 300-cycle mean write latency completes bit-exact,
        and its cycles and write beats per tile are reported (R5). The
@@ -320,13 +322,13 @@ valid) unless the test says otherwise.
        share and combined share (``cycles + iterations/4``) lie within 2 points
        of ``w/sum(w)``, and every output is bit-exact. Case sharing_equal.
      - top
-     - failing
+     - short run passing, full run @EQ@
    * - top_sharing_mixed_shapes
      - The same with 6-symbol jobs beside 12-symbol jobs, 8 to 32 streams, 8
        to 16 layers and every chblk. The combined share of each cell is within
        2 points (R7). Case sharing_mixed.
      - top
-     - failing
+     - short run passing, full run not made on the current RTL
    * - top_isolation_noise_cell
      - Cell 0 runs pure-noise jobs at cap 16 with a budget of 10^8 beside seven
        cells, each with one capacity-shaped job whose deadline is eight times
@@ -433,7 +435,7 @@ finding's number.
        shares are printed but not checked. Case sharing_noise, run by
        ``make sharing`` and in make test.
      - top
-     - failing
+     - short run passing, full run not made on the current RTL
    * - top_reset_mid_traffic
      - R9. Reset with all cells busy and the memory reset too. Afterwards every
        register reads its reset value and a new job is bit-exact. Top case

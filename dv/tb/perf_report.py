@@ -198,11 +198,11 @@ def chan_work(report, log):
     def per_block(*names):
         return sum(counts.get(n, 0) for n in names) / blocks
 
-    report.note('dl_chan waits per block: %.1f cycles for a dl_mf bank, %.1f for H or noise, %.1f for a tile, '
-                '%.1f for a block slot, and %.1f with its factor stage held by its post stage'
-                % (per_block('blk.blocked_mf_bank'), per_block('blk.idle_h_store', 'blk.starved_h_store'),
-                   per_block('blk.idle_no_tile', 'blk.starved_no_tile'), per_block('blk.blocked_block_slots'),
-                   per_block('chan_factor.blocked_post')))
+    report.note('dl_chan waits per block: front stage idle %.1f cycles, of them %.1f with a block offered and no '
+                'dl_mf bank free, %.1f with a bank free and no block offered (%.1f for H or noise, %.1f for a tile)'
+                % (per_block('chan_front.state0'), per_block('blk.blocked_mf_bank'),
+                   per_block('blk.starved_h_store', 'blk.starved_no_tile'), per_block('blk.starved_h_store'),
+                   per_block('blk.starved_no_tile')))
 
 
 def mf_rate(report, spec, log):
