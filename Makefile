@@ -1,8 +1,15 @@
 # Delos-MIMO build targets
 BUILD ?= build
 PYTHON ?= python3
-TEST_JOBS ?= 3
 export TMPDIR := /tmp
+
+# Parallel steps follow the processors this make may use
+NPROC := $(shell nproc 2>/dev/null || echo 1)
+TEST_JOBS ?= $(shell echo $$(( $(NPROC) < 2 ? 1 : ($(NPROC) + 2) / 3 > 2 ? ($(NPROC) + 2) / 3 : 2 )))
+MUTANT_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 3 > 1 ? ($(NPROC) + 1) / 3 : 1 )))
+FORMAL_JOBS ?= $(shell echo $$(( $(NPROC) / 4 > 1 ? $(NPROC) / 4 : 1 )))
+# make test builds with coverage instrumentation, and make coverage merges what it wrote
+COVERAGE ?= 1
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing dv/lint/waivers.vlt
 SLANG := slang --quiet -Wextra
@@ -23,7 +30,7 @@ lint-reduced:
 	$(SLANG) -f rtl/dl_reduced.f --top dl_top_reduced
 
 test:
-	$(PYTHON) dv/run_suite.py --build $(BUILD) --jobs $(TEST_JOBS)
+	$(PYTHON) dv/run_suite.py --build $(BUILD) --jobs $(TEST_JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 elab: elab-full elab-reduced
 
@@ -50,15 +57,15 @@ random:
 	BUILD_DIR=$(abspath $(BUILD))/random bash dv/tb/run_random.sh 101 102 103 104 105 106 107 108 109 110
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 # SymbiYosys proofs, one folder per proof under dv/formal
 formal:
-	BUILD_DIR=$(BUILD)/formal bash dv/formal/run_formal.sh
+	BUILD_DIR=$(BUILD)/formal JOBS=$(FORMAL_JOBS) bash dv/formal/run_formal.sh
 
-# Line, branch and cover-point coverage of both builds and the unit testbenches (dv/coverage)
+# Line, branch and cover-point coverage of the last make test, which must have run with COVERAGE=1
 coverage:
-	BUILD_DIR=$(abspath $(BUILD))/coverage PYTHON=$(PYTHON) bash dv/coverage/run_coverage.sh
+	BUILD=$(abspath $(BUILD)) PYTHON=$(PYTHON) bash dv/coverage/run_coverage.sh
 
 # Capacity, sharing, isolation, latency and determinism at full size (outside CI, long)
 PERF_RUN := BUILD_DIR=$(BUILD)/perf PYTHON=$(PYTHON) bash dv/tb/run_perf.sh full

@@ -6,7 +6,6 @@ import os
 import re
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -43,31 +42,62 @@ def read_table(path, fields):
     return rows
 
 
+def default_jobs():
+    """One entry per three processors and at least two, so each entry's own builds and cases keep the rest busy."""
+    processors = len(os.sched_getaffinity(0))
+    return 1 if processors < 2 else max(2, (processors + 2) // 3)
+
+
+def run_outputs(folder):
+    """Coverage data and case results written by the runs under one entry's folder."""
+    found = []
+    for path, _, names in os.walk(folder):
+        found += [os.path.join(path, name) for name in names
+                  if name.endswith(".dat") and (name.startswith("cov_") or name == "coverage.dat")
+                  or name.startswith("result_") and name.endswith(".txt")]
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default=None, help="regular expression on entry names")
     parser.add_argument("--suite", default=os.path.join(ROOT, "dv", "suite.txt"))
-    parser.add_argument("--jobs", type=int, default=1, help="entries run side by side")
+    parser.add_argument("--jobs", type=int, default=0, help="entries run side by side, 0 to size from the processors")
+    parser.add_argument("--coverage", action="store_true", help="instrumented builds that write coverage data")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
+    jobs = args.jobs if args.jobs > 0 else default_jobs()
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"), 2)}
 
     entries = [row for row in read_table(args.suite, 3) if not args.only or re.search(args.only, row[0])]
-    # An entry that reuses the build folder of an earlier entry waits for it
     order = [row[0] for row in entries]
+    commands = {row[0]: row for row in entries}
+    # An entry that reuses the build folder of an earlier entry starts once that entry is done
     after = {name: [other for other in re.findall(r"\$BUILD_DIR/\.\./(\w+)", command)
                     if other in order[:order.index(name)]]
              for name, _, command in entries}
-    done = {name: threading.Event() for name in order}
+
+    # Stale data of an earlier run must not reach the merge
+    stamp = os.path.join(build, "logs", "coverage_entries.txt")
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    for name in order:
+        for path in run_outputs(os.path.join(build, name)):
+            os.remove(path)
 
     def run(entry):
         name, timeout, command = entry
-        for other in after[name]:
-            done[other].wait()
         env = dict(os.environ, BUILD_DIR=os.path.join(build, name))
+        env.pop("REUSE_BUILD", None)
+        if after[name]:
+            env["REUSE_BUILD"] = "1"
+        if args.coverage:
+            env["COVERAGE"] = "1"
+        else:
+            env.pop("COVERAGE", None)
         start = time.time()
         try:
             result = subprocess.run(command, shell=True, cwd=ROOT, env=env, timeout=int(timeout),
@@ -78,43 +108,68 @@ def main():
                 else (expired.stdout or "")
             output += "\nsuite: wall-clock time-out after %s s\n" % timeout
             code = -1
-        done[name].set()
         with open(os.path.join(build, "logs", name + ".log"), "w") as log:
             log.write(output)
         return output, code, time.time() - start
 
     passed = failed = 0
     regressions = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [(entry[0], pool.submit(run, entry)) for entry in entries]
-        for name, future in futures:
-            output, code, seconds = future.result()
-            counts = parse_counts(output)
-            ok = code == 0 and counts is not None and counts[1] == 0 and counts[0] > 0
-            if counts is None:
-                counts = (0, 1)
-            elif not ok and counts[1] == 0:
-                counts = (counts[0], 1)
-            passed += counts[0]
-            failed += counts[1]
+    verdicts = {}
+    suite_start = time.time()
+    # Entries that others wait for are started first
+    waited_for = {other for names in after.values() for other in names}
+    pending = sorted(order, key=lambda name: name not in waited_for)
+    running = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while pending or running:
+            for name in list(pending):
+                if len(running) >= jobs:
+                    break
+                if all(other in verdicts for other in after[name]):
+                    pending.remove(name)
+                    running[pool.submit(run, commands[name])] = name
+            if not running:
+                sys.exit("suite: entries %s wait for entries that never ran" % ", ".join(pending))
+            finished, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                name = running.pop(future)
+                output, code, seconds = future.result()
+                counts = parse_counts(output)
+                ok = code == 0 and counts is not None and counts[1] == 0 and counts[0] > 0
+                if counts is None:
+                    counts = (0, 1)
+                elif not ok and counts[1] == 0:
+                    counts = (counts[0], 1)
+                passed += counts[0]
+                failed += counts[1]
 
-            failing = ["%s/%s" % (name, case.split("/")[-1]) for case in FAILED_CASE.findall(output)]
-            if ok:
-                verdict = "PASS"
-            elif name in known:
-                verdict = "FAIL (known issue: %s)" % known[name]
-            elif failing and len(failing) == counts[1] and all(item in known for item in failing):
-                verdict = "FAIL (known issues: %s)" % ", ".join(failing)
-            else:
-                verdict = "FAIL"
-                regressions.append(name)
-            print("%-28s %-6s %4d passed %4d failed  %5.0f s  %s" % (name, verdict.split()[0], counts[0],
-                                                                   counts[1], seconds, verdict[5:]), flush=True)
-            if verdict == "FAIL":
-                print("\n".join("    " + line for line in output.splitlines()[-15:]))
+                failing = ["%s/%s" % (name, case.split("/")[-1]) for case in FAILED_CASE.findall(output)]
+                if ok:
+                    verdict = "PASS"
+                elif name in known:
+                    verdict = "FAIL (known issue: %s)" % known[name]
+                elif failing and len(failing) == counts[1] and all(item in known for item in failing):
+                    verdict = "FAIL (known issues: %s)" % ", ".join(failing)
+                else:
+                    verdict = "FAIL"
+                    regressions.append(name)
+                verdicts[name] = verdict.split()[0]
+                print("%-28s %-6s %4d passed %4d failed  %5.0f s  %s" % (name, verdict.split()[0], counts[0],
+                                                                       counts[1], seconds, verdict[5:]),
+                      flush=True)
+                if verdict == "FAIL":
+                    print("\n".join("    " + line for line in output.splitlines()[-15:]))
+
+    # make coverage merges only a whole suite run with coverage
+    if args.coverage:
+        with open(stamp, "w") as handle:
+            for name in order:
+                handle.write("%s | %s\n" % (name, verdicts[name]))
 
     if regressions:
         print("unexpected failures: " + ", ".join(regressions))
+    print("suite: %d entries, %d side by side, %.0f s%s" % (len(order), jobs, time.time() - suite_start,
+                                                            ", with coverage" if args.coverage else ""))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if regressions else 0
 

@@ -232,30 +232,64 @@ def main():
         # Cover points of the test plan, by the names listed in points.txt
         print("\nCover points")
         wanted = []
+        listed = []
         with open(args.points) as handle:
-            for text in handle:
+            for number, text in enumerate(handle, 1):
                 text = text.strip()
-                if text and not text.startswith("#"):
-                    wanted.append(text)
+                if not text or text.startswith("#"):
+                    continue
+                name, _, reason = (field.strip() for field in text.partition("|"))
+                try:
+                    pattern = re.compile(name)
+                except re.error as error:
+                    raise ReportError("%s:%d: %s" % (args.points, number, error))
+                if reason:
+                    listed.append(dict(pattern=pattern, reason=reason, line=number, used=0))
+                elif "|" in text:
+                    raise ReportError("%s:%d: a listed point needs its reason" % (args.points, number))
+                else:
+                    wanted.append((name, pattern))
         if not wanted:
             raise ReportError("no cover points listed in %s" % args.points)
         hit_points = 0
-        listed = 0
+        total_points = 0
         missed = []
-        for name in wanted:
-            pattern = re.compile(name)
+        for name, pattern in wanted:
             matches = [point for point in user.values() if pattern.fullmatch(point["name"])]
             if not matches:
                 raise ReportError("cover point %s is not in the coverage data" % name)
             hit = [point for point in matches if point["count"] > 0]
             hit_points += len(hit)
-            listed += len(matches)
+            total_points += len(matches)
             missed += sorted(point["name"] for point in matches if point["count"] == 0)
             label = name.replace("\\.", ".").replace(".*", "").rstrip(".")
             print("  %-52s %4d of %4d hit" % (label, len(hit), len(matches)))
+        unlisted = []
         for name in missed:
-            print("  MISS %s" % name)
-        print("cover points %d of %d hit" % (hit_points, listed))
+            row = next((row for row in listed if row["pattern"].fullmatch(name)), None)
+            if row:
+                row["used"] += 1
+                print("  not hit, listed: %s (%s)" % (name, row["reason"]))
+            else:
+                unlisted.append(name)
+                print("  MISS %s" % name)
+        for row in listed:
+            if not row["used"]:
+                print("  %s:%d lists a point that was hit or does not exist, remove the row" % (
+                    os.path.basename(args.points), row["line"]))
+        print("cover points %d of %d hit, %d listed, %d neither hit nor listed" % (
+            hit_points, total_points, len(missed) - len(unlisted), len(unlisted)))
+
+        failures = []
+        if line_total < args.target:
+            failures.append("line coverage below %.0f%%" % args.target)
+        if branch_total < args.target:
+            failures.append("branch coverage below %.0f%%" % args.target)
+        if unlisted:
+            failures.append("%d cover points neither hit nor listed" % len(unlisted))
+        print("coverage %s" % ("FAIL: " + ", ".join(failures) if failures else "PASS"))
+        if failures:
+            return 1
 
     except (ReportError, OSError) as error:
         print("coverage report failed: %s" % error)

@@ -210,13 +210,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--only", default=None, help="comma-separated mutant ids")
-    parser.add_argument("--jobs", type=int, default=3, help="mutants run side by side")
+    parser.add_argument("--jobs", type=int, default=0, help="mutants run side by side, 0 for one per three processors")
     parser.add_argument("--locate", action="store_true", help="only print where each row's line is today")
     parser.add_argument("--prove", action="store_true", help="prove each waived row equivalent with eqy")
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+    processors = len(os.sched_getaffinity(0))
+    if args.jobs <= 0:
+        args.jobs = max(1, (processors + 1) // 3)
+    # Each mutant's build gets its share of the processors, rounded up
+    os.environ["BUILD_JOBS"] = str(max(1, -(-processors // args.jobs)))
+    for name in ("COVERAGE", "REUSE_BUILD"):
+        os.environ.pop(name, None)
     active = {row[0] for row in read_table(os.path.join(HERE, "active.txt"), 1)}
     waived = {row[0]: row[1] for row in read_table(os.path.join(HERE, "waivers.txt"), 2)}
     tests = {row[0]: (row[1], row[2]) for row in read_table(os.path.join(HERE, "tests.txt"), 3)}

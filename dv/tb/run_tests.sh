@@ -6,7 +6,8 @@
 # STOP_ON_FAIL (start no further case once one has failed, for mutant runs),
 # CASE_TIMEOUT (seconds per case, default 300), RTL_FILES (file list, default rtl/dl_<size>.f),
 # CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run),
-# BUILD_JOBS (Verilator build threads, default all), OPT_FAST and OPT_GLOBAL (C++ optimization),
+# BUILD_JOBS (Verilator build threads, default nproc), OPT_FAST and OPT_GLOBAL (C++ optimization),
+# REUSE_BUILD (run on the folder's finished build instead of building),
 # COVERAGE (when set, line and user coverage with dv/coverage/cover_points.sv, one cov_<case>.dat
 # per run in the build folder).
 set -u
@@ -73,19 +74,33 @@ fi
 checkers=${CHECKERS-$(ls "$tb"/checkers/*.sv 2>/dev/null || true)}
 coverage_options=${COVERAGE:+--coverage-line --coverage-user}
 coverage_files=${COVERAGE:+$root/dv/coverage/cover_points.sv}
+build_options=(--binary --timing --assert -O2 $coverage_options
+  --x-assign unique --x-initial unique
+  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=${OPT_GLOBAL:--O1}"
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+  --top-module tb_top $defines -Irtl
+  -f "$rtl_files"
+  "$tb/tb_pkg.sv" "$tb/axi_checker.sv" "$tb/axi_mem.sv" "$tb/axil_host.sv" $checkers $coverage_files "$tb/tb_top.sv"
+  --Mdir "$obj_dir" -o Vtb_top)
 mkdir -p "$obj_dir"
-if ! (cd "$root" && verilator --binary --timing --assert -j "${BUILD_JOBS:-0}" -O2 $coverage_options \
-  --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=${OPT_GLOBAL:--O1}" \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  --top-module tb_top $defines -Irtl \
-  -f "$rtl_files" \
-  "$tb/tb_pkg.sv" "$tb/axi_checker.sv" "$tb/axi_mem.sv" "$tb/axil_host.sv" $checkers $coverage_files "$tb/tb_top.sv" \
-  --Mdir "$obj_dir" -o Vtb_top) >"$obj_dir/build.log" 2>&1; then
-  tail -n 30 "$obj_dir/build.log"
-  echo "FAIL build ($size): see $obj_dir/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
+
+# Suite entries that share a finished build set REUSE_BUILD, so that two of them never rebuild one
+# folder at the same time. The build they reuse must have been made with the same options.
+if [ -n "${REUSE_BUILD:-}" ]; then
+  if [ ! -x "$obj_dir/Vtb_top" ] || [ "$(cat "$obj_dir/build.ok" 2>/dev/null)" != "${build_options[*]}" ]; then
+    echo "FAIL build ($size): no finished build with these options in $obj_dir to reuse"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+else
+  rm -f "$obj_dir/build.ok"
+  if ! (cd "$root" && verilator -j "${BUILD_JOBS:-$(nproc)}" "${build_options[@]}") >"$obj_dir/build.log" 2>&1; then
+    tail -n 30 "$obj_dir/build.log"
+    echo "FAIL build ($size): see $obj_dir/build.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  echo "${build_options[*]}" >"$obj_dir/build.ok"
 fi
 
 # Cases of this size: case.txt names the size, a case without one runs in both
@@ -129,6 +144,7 @@ run_one() {
   dir=$(cd "$dir" && pwd)
   name=$(basename "$dir")
   log=$obj_dir/run_$name.log
+  rm -f "$obj_dir/cov_$name.dat"
   [ -n "${COVERAGE:-}" ] && coverage_file=+verilator+coverage+file+$obj_dir/cov_$name.dat
   if [ -n "${STOP_ON_FAIL:-}" ] && [ -e "$obj_dir/stop" ]; then
     echo "SKIP $size/$name (an earlier case failed)" >"$obj_dir/result_$name.txt"

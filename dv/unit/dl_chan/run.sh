@@ -21,7 +21,7 @@ mkdir -p "$OUT"
 python3 "$HERE/gen_vectors.py" --size "$SIZE" --seed "$SEED" --out "$OUT/vectors.txt"
 
 verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${COVERAGE:+--coverage-line --coverage-user} \
-  --x-assign unique --x-initial unique -j "${BUILD_JOBS:-0}" -CFLAGS "${CFLAGS_OPT:--O1}" \
+  --x-assign unique --x-initial unique -j "${BUILD_JOBS:-$(nproc)}" -CFLAGS "${CFLAGS_OPT:--O1}" \
   -I"$ROOT/rtl" -I"$ROOT/rtl/ram" --top-module tb_dl_chan $PARAMS \
   --Mdir "$OUT/obj" -o tb_dl_chan \
   "$HERE/tb_dl_chan.sv" "$ROOT/dv/tb/checkers/dl_chan_checker.sv" \

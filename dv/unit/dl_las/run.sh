@@ -20,7 +20,7 @@ mkdir -p "$OUT"
 
 python3 "$HERE/gen_vectors.py" --out "$OUT/vectors" --size "$SIZE" --seed "$SEED"
 
-verilator --binary --timing --assert --x-assign unique --x-initial unique -O1 -j "${BUILD_JOBS:-0}" \
+verilator --binary --timing --assert --x-assign unique --x-initial unique -O1 -j "${BUILD_JOBS:-$(nproc)}" \
   ${COVERAGE:+--coverage-line --coverage-user} \
   -Wall -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -I"$ROOT/rtl" --top-module tb_dl_las -GN_LAYERS=$LAYERS -GN_ENGINES=$ENGINES \
