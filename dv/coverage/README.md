@@ -1,23 +1,32 @@
 # Coverage
 
-`make coverage` builds the top testbench at both sizes and the unit testbenches with Verilator
-line and user coverage (`COVERAGE=1` in `dv/tb/run_tests.sh` and the unit `run.sh` scripts), runs
-them, merges every run with `verilator_coverage` and reports against the 90% target of the
-requirements. It runs outside CI because the two coverage builds of the top testbench take most of
-its time.
+Coverage is collected from the suite's own simulations. `make test` runs `dv/run_suite.py` with
+`--coverage` (the default, `COVERAGE=0` turns it off), which sets `COVERAGE=1` for every entry.
+The top testbench and the unit testbenches are then built with Verilator line and user coverage,
+the top build also compiles `cover_points.sv`, and every run writes its own data file
+(`cov_<case>.dat` beside the top build, `coverage.dat` in a unit build folder). `make coverage`
+builds and runs nothing. It merges the files of the last `make test` with `verilator_coverage` and
+reports them against the 90% target of the requirements.
 
-The runs are grouped by build and the three groups run side by side:
+Two suite entries run cases that exist for coverage, on the top builds of the other entries:
 
-| Group | Build | Runs |
+| Entry | Build | Cases |
 |---|---|---|
-| top_reduced | top testbench, reduced size | every case with `size=reduced` or `size=any`, the folders under `cases/`, the reduced-size cases of `mkcover.py` and the random-traffic seeds of `random_seeds.txt` |
-| top_full | top testbench, full size | the cases named in `full_cases.txt` and the full-size cases of `mkcover.py` |
-| units | dl_chan, dl_las (reduced size) and dl_jobq_sched unit testbenches | their usual vectors |
+| cover_reduced | top_reduced | `cases/reg_locked`, the reduced-size cases of `mkcover.py` and the random-traffic seeds of `random_seeds.txt` at reduced size |
+| cover_full | top_full | `cases/reg_locked` and the full-size case of `mkcover.py` |
 
-The unit testbenches run at reduced size only. At full size they reached no RTL line or branch
-that the full-size top cases missed. The full-size list was chosen the same way: the cases that add
-lines or branches to the reduced runs, the validation cases for the error codes, and the cases
-that hit a cover point nothing else hits.
+`run_cases.sh` writes these cases into the build folder and runs them. They are checked against
+the model like every other case, so they also run when coverage is off.
+
+## Merge
+
+`run_coverage.sh` takes the suite's build folder (`BUILD`, default `build`). `run_suite.py` clears
+the data files and case results of the entries it runs, and after a run with coverage it writes
+`logs/coverage_entries.txt` with every entry and its verdict. The merge fails when that file is
+missing or lacks an entry of `dv/suite.txt`, so a run with `--only` or without coverage is never
+reported. It also fails when a passing case wrote no data, when no data is found and when
+`verilator_coverage` cannot merge or annotate. Data of failing cases is merged and listed. The
+merged file, the annotated sources and `holes.txt` go to `coverage/` in the build folder.
 
 ## Report
 
@@ -25,13 +34,11 @@ that hit a cover point nothing else hits.
 branches hit. Points are summed over instances and over both builds, so a line counts as hit when
 any instance in either build ran it. A source line is hit when every block that holds it ran
 (Verilator counts each `case` item as a block), and every arm of an `if` and of a `?:` counts as a
-branch. Below 90% a file or total is marked
-`MISS`, which is reported but does not fail the target. Every unhit line and branch is written to
-`holes.txt` in the build folder, and annotated sources go to `annotated/`.
+branch. A file below 90% is marked `MISS`. Every unhit line and branch is written to `holes.txt`.
 
-The target fails when a run fails, when no coverage file was written, when the merge fails, on a
-line of the coverage file that does not parse, on a bad exclusion row and when a cover point of
-`points.txt` is missing from the data.
+The target fails when the total line or branch figure is below 90%, when a cover point is neither
+hit nor listed, on a line of the coverage file that does not parse, on a bad exclusion or
+`points.txt` row, and when a cover point of `points.txt` is missing from the data.
 
 ## Exclusions
 
@@ -44,19 +51,23 @@ changes. A row that matches nothing is listed as such in the report and should t
 ## Cover points
 
 `cover_points.sv` holds the covergroups of the test plan's cover points, bound into dl_top,
-dl_regs, dl_jobq, dl_jobq_cell, dl_las, dl_las_engine and dl_las_lane. It is compiled into the top
-testbench only when `COVERAGE` is set. Verilator counts every bin in the coverage file under the
-covergroup's name, summed over instances. `get_coverage()` returns 0 in this Verilator, so the
-report reads the bins from the merged file, and `points.txt` lists the bins that must be present.
+dl_regs, dl_jobq, dl_jobq_cell, dl_las, dl_las_engine and dl_las_lane. Verilator counts every bin
+in the coverage file under the covergroup's name, summed over instances. `get_coverage()` returns 0
+in this Verilator, so the report reads the bins from the merged file.
+
+`points.txt` lists the bins as regular expressions. A row with a name alone must match bins in the
+data, and each of them must be hit. A row with a name, a bar and a reason lists one bin that is
+allowed to stay unhit. The report prints it with its reason and asks for the row to be removed once
+the bin is hit.
 
 | File | Content |
 |---|---|
-| `run_coverage.sh` | builds, runs, merge and report |
+| `run_coverage.sh` | merge, annotation and report of the last suite run |
+| `run_cases.sh` | writes and runs the cases of cover_reduced and cover_full |
 | `report.py` | per-file line and branch figures, exclusions, holes and cover points |
 | `exclusions.txt` | excluded points with their reasons |
 | `cover_points.sv` | covergroups of the test plan's cover points |
-| `points.txt` | bins that the report lists and requires |
-| `full_cases.txt` | full-size cases of `dv/tests/cases` that are run |
+| `points.txt` | bins that the report lists and requires, and the unhit bins with their reasons |
 | `random_seeds.txt` | reduced-size random-traffic seeds |
-| `mkcover.py` | writes the directed cases into the build folder: `layer_qm_rotation` (every modulation on every layer position, full size), `short_block` (a block of three tiles), `enable_during_abort` (an enable written during an abort) and `doorbell_records` (a doorbell with every doorbell record in use) |
+| `mkcover.py` | writes the directed cases: `layer_qm_rotation` (every modulation on every layer position, full size), `short_block` (a block of three tiles), `enable_during_abort` (an enable written during an abort) and `doorbell_records` (a doorbell with every doorbell record in use) |
 | `cases/reg_locked` | window and ring base registers of an enabled cell ignore writes |

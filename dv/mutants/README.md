@@ -3,7 +3,8 @@
 Every row of `mutants.tsv` is a deliberate test bug: one RTL line, its original text, the faulty
 text and the test that must catch it. `make mutants` copies the tree once per row, puts the fault
 into the copy, and runs the row's test from `tests.txt` there. The product RTL is never changed.
-Rows of the units listed in `active.txt` run, three side by side by default (`--jobs`).
+Rows of the units listed in `active.txt` run side by side, one per three processors by default
+(`--jobs`, at least one).
 
 The runner finds the drawn line by carrying its number through `git diff` from the commit that
 first held the row, so a line that only moved is still found even when a line with the same text
@@ -19,10 +20,11 @@ was edited away is reported as `line gone` and must leave the table.
 | `unit_chan_reduced` | dl_chan unit testbench at reduced size | 40,000 |
 | `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 10,000 |
 
-Each build is compiled without C++ optimization on three threads, because a mutant run is mostly
-build time. The cycle caps are three to five times the longest passing run, so a mutant that hangs
-the design ends on the testbench's cycle watchdog after a few seconds of simulation. The
-wall-clock limits in `tests.txt` are only a safety net.
+Each build is compiled without C++ optimization, because a mutant run is mostly build time, and
+gets an equal share of the processors (`BUILD_JOBS`, rounded up). The cycle caps are three to five
+times the longest passing run, so a mutant that hangs the design ends on the testbench's cycle
+watchdog after a few seconds of simulation. The wall-clock limits in `tests.txt` are only a safety
+net.
 
 ## Verdicts
 

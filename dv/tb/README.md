@@ -31,7 +31,9 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `CHECKERS` | `dv/tb/checkers/*.sv` | bound checker files compiled with the design |
 | `PLUSARGS` | empty | plusargs added to every run, for example `+MEM_RD_LAT=20` |
 | `STOP_ON_FAIL` | empty | when set, no further case starts once one has failed |
-| `BUILD_JOBS` | 0 (all cores) | Verilator build threads |
+| `BUILD_JOBS` | `nproc` | Verilator build threads |
+| `REUSE_BUILD` | empty | when set, the cases run on the finished build of the folder, which must have been made with the same options, and nothing is rebuilt |
+| `COVERAGE` | empty | when set, the build adds line and user coverage and `dv/coverage/cover_points.sv`, and each run writes `cov_<case>.dat` |
 | `OPT_FAST`, `OPT_GLOBAL` | `-O1` | C++ optimization of the model and of the Verilator runtime |
 
 ## Harness
