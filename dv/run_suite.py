@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -58,6 +59,16 @@ def run_outputs(folder):
     return found
 
 
+def end_session(session):
+    """Kill every process of a session, including those that timeout moved to groups of their own."""
+    for pid in [int(name) for name in os.listdir("/proc") if name.isdigit()]:
+        try:
+            if os.getsid(pid) == session:
+                os.kill(pid, signal.SIGKILL)
+        except OSError:
+            pass
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
@@ -69,6 +80,9 @@ def main():
 
     build = os.path.abspath(args.build)
     jobs = args.jobs if args.jobs > 0 else default_jobs()
+    # The time-outs of suite.txt and of each case suit eight processors and no coverage
+    processors = len(os.sched_getaffinity(0))
+    scale = int(os.environ.get("TIMEOUT_SCALE") or -(-8 // processors) + (1 if args.coverage else 0))
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"), 2)}
 
@@ -90,7 +104,7 @@ def main():
 
     def run(entry):
         name, timeout, command = entry
-        env = dict(os.environ, BUILD_DIR=os.path.join(build, name))
+        env = dict(os.environ, BUILD_DIR=os.path.join(build, name), TIMEOUT_SCALE=str(scale))
         env.pop("REUSE_BUILD", None)
         if after[name]:
             env["REUSE_BUILD"] = "1"
@@ -99,14 +113,16 @@ def main():
         else:
             env.pop("COVERAGE", None)
         start = time.time()
+        # Each entry runs in its own session, so a time-out also ends its builds and simulations
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, start_new_session=True,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, env=env, timeout=int(timeout),
-                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-            output, code = result.stdout, result.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-                else (expired.stdout or "")
-            output += "\nsuite: wall-clock time-out after %s s\n" % timeout
+            output, _ = process.communicate(timeout=int(timeout) * scale)
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            end_session(process.pid)
+            output, _ = process.communicate()
+            output += "\nsuite: wall-clock time-out after %d s\n" % (int(timeout) * scale)
             code = -1
         with open(os.path.join(build, "logs", name + ".log"), "w") as log:
             log.write(output)
@@ -168,8 +184,8 @@ def main():
 
     if regressions:
         print("unexpected failures: " + ", ".join(regressions))
-    print("suite: %d entries, %d side by side, %.0f s%s" % (len(order), jobs, time.time() - suite_start,
-                                                            ", with coverage" if args.coverage else ""))
+    print("suite: %d entries, %d side by side, time-outs times %d, %.0f s%s" % (
+        len(order), jobs, scale, time.time() - suite_start, ", with coverage" if args.coverage else ""))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if regressions else 0
 

@@ -4,7 +4,8 @@
 # Environment: BUILD_DIR (default build/tb), SEED (default 1), JOBS (parallel runs),
 # EXCLUDE (regular expression of case names left out of a size's case list),
 # STOP_ON_FAIL (start no further case once one has failed, for mutant runs),
-# CASE_TIMEOUT (seconds per case, default 300), RTL_FILES (file list, default rtl/dl_<size>.f),
+# CASE_TIMEOUT (seconds per case, default 300, times TIMEOUT_SCALE, default 8 / nproc rounded up),
+# RTL_FILES (file list, default rtl/dl_<size>.f),
 # CHECKERS (bound checker files, default dv/tb/checkers/*.sv), PLUSARGS (added to every run),
 # BUILD_JOBS (Verilator build threads, default nproc), OPT_FAST and OPT_GLOBAL (C++ optimization),
 # REUSE_BUILD (run on the folder's finished build instead of building),
@@ -58,7 +59,9 @@ build_dir=${BUILD_DIR:-$root/build/tb}
 build_dir=$(mkdir -p "$build_dir" && cd "$build_dir" && pwd)
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
-case_timeout=${CASE_TIMEOUT:-300}
+# Case time-outs suit eight processors and are scaled up on smaller machines
+timeout_scale=${TIMEOUT_SCALE:-$(((8 + $(nproc) - 1) / $(nproc)))}
+case_timeout=$((${CASE_TIMEOUT:-300} * timeout_scale))
 rtl_files=${RTL_FILES:-$root/rtl/dl_$size.f}
 obj_dir=$build_dir/$size
 tb=$root/dv/tb

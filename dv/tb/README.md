@@ -26,7 +26,8 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `BUILD_DIR` | `build/tb` | build and log folder |
 | `SEED` | 1 | seed of every random choice and of the initial register state |
 | `JOBS` | `nproc` | cases run in parallel |
-| `CASE_TIMEOUT` | 300 | wall-clock seconds per case before the run is killed |
+| `CASE_TIMEOUT` | 300 | wall-clock seconds per case before the run is killed, multiplied by `TIMEOUT_SCALE` |
+| `TIMEOUT_SCALE` | 8 / `nproc`, rounded up | factor on the case time-out for machines with fewer processors (`make test` sets it, and adds 1 with coverage) |
 | `RTL_FILES` | `rtl/dl_<size>.f` | RTL file list |
 | `CHECKERS` | `dv/tb/checkers/*.sv` | bound checker files compiled with the design |
 | `PLUSARGS` | empty | plusargs added to every run, for example `+MEM_RD_LAT=20` |
