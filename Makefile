@@ -6,7 +6,9 @@ export TMPDIR := /tmp
 # Parallel steps follow the processors this make may use
 NPROC := $(shell nproc 2>/dev/null || echo 1)
 TEST_JOBS ?= $(shell echo $$(( $(NPROC) < 2 ? 1 : ($(NPROC) + 2) / 3 > 2 ? ($(NPROC) + 2) / 3 : 2 )))
-MUTANT_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 3 > 1 ? ($(NPROC) + 1) / 3 : 1 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) < 2 ? 1 : ($(NPROC) + 1) / 3 > 2 ? ($(NPROC) + 1) / 3 : 2 )))
+# On two processors or fewer the waived mutants are only located, because their runs decide nothing
+MUTANT_OPTIONS ?= $(if $(filter 1 2,$(NPROC)),--skip-waived)
 FORMAL_JOBS ?= $(shell echo $$(( $(NPROC) / 4 > 1 ? $(NPROC) / 4 : 1 )))
 # make test builds with coverage instrumentation, and make coverage merges what it wrote
 COVERAGE ?= 1
@@ -57,7 +59,7 @@ random:
 	BUILD_DIR=$(abspath $(BUILD))/random bash dv/tb/run_random.sh 101 102 103 104 105 106 107 108 109 110
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_OPTIONS)
 
 # SymbiYosys proofs, one folder per proof under dv/formal
 formal:

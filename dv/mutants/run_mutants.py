@@ -164,7 +164,7 @@ def prove_one(row, commit, build, jobs):
     return ident, verdict
 
 
-def run_one(row, tests, commit, build, waived):
+def run_one(row, tests, commit, build, waived, skip_waived=False):
     ident, unit, path, number, old, new, test = row[:7]
     start = time.time()
     copy = os.path.join(build, "m" + ident)
@@ -178,6 +178,8 @@ def run_one(row, tests, commit, build, waived):
         verdict = "no verdict (test %s not in tests.txt)" % test
     elif index is None:
         verdict = "line gone"
+    elif skip_waived and ident in waived:
+        verdict = "waived, not run"
     else:
         lines[index] = lines[index].replace(old, new, 1)
         with open(target, "w") as handle:
@@ -210,7 +212,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--only", default=None, help="comma-separated mutant ids")
-    parser.add_argument("--jobs", type=int, default=0, help="mutants run side by side, 0 for one per three processors")
+    parser.add_argument("--jobs", type=int, default=0, help="mutants run side by side, 0 to size from the processors")
+    parser.add_argument("--skip-waived", action="store_true",
+                        help="locate the waived rows without running them, to save time on small machines")
     parser.add_argument("--locate", action="store_true", help="only print where each row's line is today")
     parser.add_argument("--prove", action="store_true", help="prove each waived row equivalent with eqy")
     args = parser.parse_args()
@@ -219,7 +223,7 @@ def main():
     os.makedirs(build, exist_ok=True)
     processors = len(os.sched_getaffinity(0))
     if args.jobs <= 0:
-        args.jobs = max(1, (processors + 1) // 3)
+        args.jobs = 1 if processors < 2 else max(2, (processors + 1) // 3)
     # Each mutant's build gets its share of the processors, rounded up
     os.environ["BUILD_JOBS"] = str(max(1, -(-processors // args.jobs)))
     for name in ("COVERAGE", "REUSE_BUILD"):
@@ -259,10 +263,11 @@ def main():
 
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, tests, commits.get(row[0]), build, waived), chosen))
+        verdicts = list(pool.map(lambda row: run_one(row, tests, commits.get(row[0]), build, waived,
+                                                     args.skip_waived), chosen))
 
     killed = [ident for ident, verdict in verdicts if verdict.startswith("killed")]
-    waived_ids = [ident for ident, verdict in verdicts if verdict == "survived, waived"]
+    waived_ids = [ident for ident, verdict in verdicts if verdict in ("survived, waived", "waived, not run")]
     survived = [ident for ident, verdict in verdicts if verdict == "survived"]
     gone = [ident for ident, verdict in verdicts if verdict == "line gone"]
     open_rows = [ident for ident, verdict in verdicts if verdict.startswith("no verdict")]

@@ -3,8 +3,8 @@
 Every row of `mutants.tsv` is a deliberate test bug: one RTL line, its original text, the faulty
 text and the test that must catch it. `make mutants` copies the tree once per row, puts the fault
 into the copy, and runs the row's test from `tests.txt` there. The product RTL is never changed.
-Rows of the units listed in `active.txt` run side by side, one per three processors by default
-(`--jobs`, at least one).
+Rows of the units listed in `active.txt` run side by side, one per three processors and at least
+two by default (`--jobs`, one on a single processor).
 
 The runner finds the drawn line by carrying its number through `git diff` from the commit that
 first held the row, so a line that only moved is still found even when a line with the same text
@@ -33,11 +33,15 @@ net.
 | `killed` | a check of the test failed: a compare, a host read, a bound checker assertion or a unit testbench count | no |
 | `killed (cycle watchdog)` | the testbench's cycle watchdog ended the run | no |
 | `survived, waived` | the test passed and the row is listed in `waivers.txt` | no |
+| `waived, not run` | the row is listed in `waivers.txt`, its line was found, and `--skip-waived` kept it from running | no |
 | `survived` | the test passed | yes |
 | `line gone` | the drawn line is no longer in the file | yes |
 | `no verdict (...)` | a build error, a simulator crash, a wall-clock time-out or a test that printed no result | yes |
 
-A build error or a wall-clock time-out is never counted as a kill.
+A build error or a wall-clock time-out is never counted as a kill. `make mutants` passes
+`--skip-waived` on two processors or fewer to fit the CI time limit. A waived row's run can end
+only in a kill or a waived survival, neither of which fails the target, so only its line is
+checked.
 
 ## Waivers and proofs
 
