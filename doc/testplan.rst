@@ -1069,20 +1069,24 @@ Formal proofs.
      - 12
      - passing
 
-Cover points
-============
+Coverage
+========
 
-``make coverage`` collects line, branch and user coverage outside CI. It builds
-the top testbench at both sizes and the dl_chan, dl_las and dl_jobq_sched unit
-testbenches with coverage, runs every reduced-size case, eight reduced-size
-random-traffic seeds, five directed cases of its own and a list of full-size
-cases, and merges the runs. The target is 90 % of the lines and of the branches of
-``rtl/``, counted per file and in total. Every exclusion is listed with its
-reason in ``dv/coverage/exclusions.txt``, and a file or a total below 90 % is
-reported as a miss.
+Coverage is collected in CI from the simulations of ``make test``. The suite
+builds the top testbench at both sizes and every unit testbench with Verilator
+line and user coverage, every case and unit run writes its own data file, and
+``make coverage`` merges the files of the last suite run and reports them. Two
+entries run cases that exist for coverage on the top builds: cover_reduced runs
+``dv/coverage/cases``, the reduced-size cases of ``dv/coverage/mkcover.py`` and
+eight reduced-size random-traffic seeds, and cover_full runs the full-size ones.
+The target is 90 % of the lines and of the branches of ``rtl/`` in total, and
+a file below 90 % is reported. Every exclusion is listed with its reason in
+``dv/coverage/exclusions.txt``. ``make coverage`` fails below the target, on a
+cover point that is neither hit nor listed with its reason in
+``dv/coverage/points.txt``, and on data it cannot find or parse.
 
 The cover points are covergroups in ``dv/coverage/cover_points.sv``, bound into
-the units, and each must be hit:
+the units, and each must be hit or listed with its reason:
 
 * every completion status and every error code of the specification, with the
   ring errors 0x80 to 0x84
@@ -1104,10 +1108,4 @@ The corner cases of the requirements have points of their own:
 * a DECERR on a read beat that is neither the first nor the last of its burst
 * every search context of an engine in use, and the block FIFO of dl_jobq full
 
-The last run of ``make coverage`` reached 99.4 % of the lines and 98.4 % of the
-branches of ``rtl/``, with no file below 90 %, and hit 133 of the 139 cover
-points. The W1C race and the deadline meeting a completion have no test yet
-(top_irq_w1c_race and top_deadline_same_cycle above). Code 0x18 is raised only
-by the window check of dl_dma, and validation keeps every burst of an admitted
-job inside its window. The block FIFO of dl_jobq was never full in the cases
-that were run.
+RESULTS_PLACEHOLDER

@@ -92,8 +92,11 @@ def collapse(runs, rtl_prefix):
     for keys, count in runs:
         kind = keys.get("t")
         filename = keys.get("f", "")
-        if os.path.isabs(filename) and filename.startswith(ROOT + os.sep):
-            filename = os.path.relpath(filename, ROOT)
+        if os.path.isabs(filename):
+            if filename.startswith(ROOT + os.sep):
+                filename = os.path.relpath(filename, ROOT)
+            elif os.sep + rtl_prefix in filename:
+                raise ReportError("%s is outside %s, the data comes from another tree" % (filename, ROOT))
         if kind in ("line", "branch") and filename.startswith(rtl_prefix):
             key = (filename, kind, int(keys["l"]), keys.get("n", ""), keys.get("o", ""))
             point = code.setdefault(key, dict(file=filename, base=os.path.basename(filename), type=kind,

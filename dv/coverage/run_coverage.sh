@@ -32,11 +32,13 @@ grep -v '| PASS$' "$stamp" | sed 's/^/coverage: data of a failing entry: /'
 rm -rf "$out"
 mkdir -p "$out"
 
-# A case that passed must have written its data
+# A case that passed in a build with coverage must have written its data
 data=()
 for entry in "${entries[@]}"; do
   while IFS= read -r file; do data+=("$file"); done < <(find "$build/$entry" -name '*.dat' \( -name 'cov_*' -o -name coverage.dat \) 2>/dev/null | sort)
   while IFS= read -r result; do
+    # Entries may run on a build without coverage, and their cases write no data
+    grep -q -- --coverage-line "$(dirname "$result")/build.ok" 2>/dev/null || continue
     name=$(basename "$result" .txt)
     name=${name#result_}
     if [ ! -f "$(dirname "$result")/cov_$name.dat" ]; then

@@ -39,9 +39,8 @@ net.
 | `no verdict (...)` | a build error, a simulator crash, a wall-clock time-out or a test that printed no result | yes |
 
 A build error or a wall-clock time-out is never counted as a kill. `make mutants` passes
-`--skip-waived` on two processors or fewer to fit the CI time limit. A waived row's run can end
-only in a kill or a waived survival, neither of which fails the target, so only its line is
-checked.
+`--skip-waived` on two processors or fewer to fit the CI time limit. A waived row is equivalent or
+argued so, and its survival says nothing about the tests, so only its line is checked.
 
 ## Waivers and proofs
 
