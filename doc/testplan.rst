@@ -1108,4 +1108,88 @@ The corner cases of the requirements have points of their own:
 * a DECERR on a read beat that is neither the first nor the last of its burst
 * every search context of an engine in use, and the block FIFO of dl_jobq full
 
-RESULTS_PLACEHOLDER
+The figures below are from one run of ``make test`` and ``make coverage`` at
+two processors (``taskset -c 0,1``), on the RTL of this revision. The run
+reached 99.3 % of the lines (2,242 of 2,258) and 98.5 % of the branches (1,533
+of 1,557) of ``rtl/``, with no file below 90 % (the lowest are dl_jobq_cell at
+94.5 % of its lines and 91.7 % of its branches, and dl_dma_wr at 93.2 % of its
+branches), and hit 137 of the 139 cover points. The block FIFO of dl_jobq now
+fills, and the W1C race and the deadline meeting a completion are hit. Two bins
+are listed in ``points.txt`` with their reasons. Code 0x18 (window_burst) is
+raised only by the window check of dl_dma, and validation keeps every burst of
+an admitted job inside its window. No case aims a W1C write of IRQ_STATUS[1] at
+the cycle of a ring error, because w1c_race aims only the completion and
+deadline bits.
+
+Instrumentation makes the builds and the simulations slower. At two
+processors the full-size top build took 937 s with coverage and 551 s without,
+and the seven entries model, unit_las_full, unit_las_reduced, unit_chan_full,
+unit_chan_reduced, unit_jobq_sched and top_reduced took 2,295 s with coverage
+(summed over the entries) and 1,130 s without, of which unit_chan_full alone
+took 1,170 s and 271 s. The perf_short case sharing_mixed took about 500 s
+with coverage and 145 s without. perf_short therefore runs on a build of its
+own without coverage, because its twelve cases add no line, branch or cover
+point to the rest of the suite (checked by merging the run without them). The
+full-size unit entries stay instrumented, because they add a few saturation
+lines and branches of dl_chan and dl_chan_layer that no top case reaches.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the Debian and Python packages that the checks use, then
+runs ``make lint`` beside ``make elab``, ``make test`` with coverage,
+``make coverage``, and ``make formal`` beside ``make mutants``. It runs with an
+empty ``HOME``. Every parallel step is sized in the Makefile from ``nproc``,
+with at least one job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Rule
+     - 8 processors
+     - 2 processors
+   * - ``make -j`` of lint and elab
+     - nproc
+     - 8
+     - 2
+   * - ``TEST_JOBS`` (suite entries side by side)
+     - (nproc + 2) / 3, at least 2
+     - 3
+     - 2
+   * - ``JOBS`` and ``BUILD_JOBS`` of each entry
+     - nproc
+     - 8
+     - 2
+   * - ``TIMEOUT_SCALE`` (entry and case time-outs)
+     - 8 / nproc rounded up, plus 1 with coverage
+     - 2
+     - 5
+   * - ``MUTANT_JOBS`` (mutants side by side)
+     - (nproc + 1) / 3, at least 2
+     - 3
+     - 2
+   * - ``BUILD_JOBS`` of a mutant
+     - nproc / MUTANT_JOBS rounded up
+     - 3
+     - 1
+   * - ``FORMAL_JOBS`` (proofs side by side)
+     - nproc / 4
+     - 2
+     - 1
+
+The aim is 30 minutes at eight processors, and the limit is 120 minutes at two.
+On two processors the waived mutants are located but not run
+(``--skip-waived``), because their runs cannot change the verdict of
+``make mutants``.
+
+The steps were timed at two processors, pinned with ``taskset`` on the shared
+eight-processor machine while its load average stood between 29 and 35.
+``make lint`` and ``make elab`` took 188 s, ``make test`` took 3,293 s, and
+``make coverage`` took 23 s. ``make mutants`` took 3,744 s with one mutant at
+a time and every active row run, including 592 s for the four waived rows.
+FORMAL_PLACEHOLDER
+These steps sum to 121 minutes. That run came before three changes that
+were not timed together: perf_short on a build without coverage (its
+instrumented run took 1,676 s), two mutants side by side, and the waived
+mutants left out.

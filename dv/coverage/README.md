@@ -8,6 +8,10 @@ the top build also compiles `cover_points.sv`, and every run writes its own data
 builds and runs nothing. It merges the files of the last `make test` with `verilator_coverage` and
 reports them against the 90% target of the requirements.
 
+perf_short is the one entry without coverage. It clears `COVERAGE` in its suite entry and runs
+on a full-size build of its own, because its cases added no line, branch or cover point to the
+rest of the suite and ran about three times slower with coverage.
+
 Two suite entries run cases that exist for coverage, on the top builds of the other entries:
 
 | Entry | Build | Cases |
