@@ -1154,7 +1154,7 @@ with at least one job:
      - 8
      - 2
    * - ``TEST_JOBS`` (suite entries side by side)
-     - (nproc + 2) / 3, at least 2
+     - (nproc + 2) / 3, at least 2 (1 on one processor)
      - 3
      - 2
    * - ``JOBS`` and ``BUILD_JOBS`` of each entry
@@ -1166,7 +1166,7 @@ with at least one job:
      - 2
      - 5
    * - ``MUTANT_JOBS`` (mutants side by side)
-     - (nproc + 1) / 3, at least 2
+     - (nproc + 1) / 3, at least 2 (1 on one processor)
      - 3
      - 2
    * - ``BUILD_JOBS`` of a mutant
@@ -1180,16 +1180,18 @@ with at least one job:
 
 The aim is 30 minutes at eight processors, and the limit is 120 minutes at two.
 On two processors the waived mutants are located but not run
-(``--skip-waived``), because their runs cannot change the verdict of
-``make mutants``.
+(``--skip-waived``), because a waived row's survival says nothing about the
+tests.
 
 The steps were timed at two processors, pinned with ``taskset`` on the shared
 eight-processor machine while its load average stood between 29 and 35.
 ``make lint`` and ``make elab`` took 188 s, ``make test`` took 3,293 s, and
 ``make coverage`` took 23 s. ``make mutants`` took 3,744 s with one mutant at
 a time and every active row run, including 592 s for the four waived rows.
-FORMAL_PLACEHOLDER
-These steps sum to 121 minutes. That run came before three changes that
-were not timed together: perf_short on a build without coverage (its
-instrumented run took 1,676 s), two mutants side by side, and the waived
-mutants left out.
+``make formal`` took 455 s on its own with one proof at a time. In CI it runs
+beside the mutants, so the sum of 128 minutes is an upper bound for that
+configuration. These runs came before three changes that cut the time at two
+processors and were not timed together: perf_short on a build without coverage
+(its instrumented run took 1,676 s), two mutants side by side, and the waived
+mutants left out. Whether ``.ci/run`` now finishes within 120 minutes at two
+processors, and within 30 at eight, is not yet measured.
