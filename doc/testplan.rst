@@ -1192,6 +1192,7 @@ a time and every active row run, including 592 s for the four waived rows.
 beside the mutants, so the sum of 128 minutes is an upper bound for that
 configuration. These runs came before three changes that cut the time at two
 processors and were not timed together: perf_short on a build without coverage
-(its instrumented run took 1,676 s), two mutants side by side, and the waived
+(its instrumented run took 1,676 s, and a later run of the entry alone took
+1,058 s with its own 492 s build), two mutants side by side, and the waived
 mutants left out. Whether ``.ci/run`` now finishes within 120 minutes at two
 processors, and within 30 at eight, is not yet measured.
