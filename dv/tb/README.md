@@ -26,12 +26,15 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `BUILD_DIR` | `build/tb` | build and log folder |
 | `SEED` | 1 | seed of every random choice and of the initial register state |
 | `JOBS` | `nproc` | cases run in parallel |
-| `CASE_TIMEOUT` | 300 | wall-clock seconds per case before the run is killed |
+| `CASE_TIMEOUT` | 300 | wall-clock seconds per case before the run is killed, multiplied by `TIMEOUT_SCALE` |
+| `TIMEOUT_SCALE` | 8 / `nproc`, rounded up | factor on the case time-out for machines with fewer processors (`make test` sets it, and adds 1 with coverage) |
 | `RTL_FILES` | `rtl/dl_<size>.f` | RTL file list |
 | `CHECKERS` | `dv/tb/checkers/*.sv` | bound checker files compiled with the design |
 | `PLUSARGS` | empty | plusargs added to every run, for example `+MEM_RD_LAT=20` |
 | `STOP_ON_FAIL` | empty | when set, no further case starts once one has failed |
-| `BUILD_JOBS` | 0 (all cores) | Verilator build threads |
+| `BUILD_JOBS` | `nproc` | Verilator build threads |
+| `REUSE_BUILD` | empty | when set, the cases run on the finished build of the folder, which must have been made with the same options, and nothing is rebuilt |
+| `COVERAGE` | empty | when set, the build adds line and user coverage and `dv/coverage/cover_points.sv`, and each run writes `cov_<case>.dat` |
 | `OPT_FAST`, `OPT_GLOBAL` | `-O1` | C++ optimization of the model and of the Verilator runtime |
 
 ## Harness
