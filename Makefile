@@ -80,3 +80,4 @@ clean:
 
 # ASAP7 synthesis and timing: make synth, make synth-unit UNIT=... PARAMS=...
 include syn/synth.mk
+include syn/pnr.mk

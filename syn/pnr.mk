@@ -1,0 +1,45 @@
+# Layout of the units at reduced size (included from the top Makefile)
+
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))/pnr
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+PNR_UNITS = dl_regs dl_cmpl dl_soft dl_dma dl_jobq dl_las dl_chan dl_tile dl_mf
+
+# The flow on one design in the unit's folder $(PNR_WORK)/<unit>, where its
+# results stay, so a stopped run resumes from the last finished stage
+# $(1) unit, $(2) design, $(3) config
+pnr_flow = DL_UNIT=$(2) $(MAKE) --no-print-directory -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(3) NUM_CORES=$(PNR_CORES)
+
+# $(1) unit, $(2) design, $(3) config, $(4) nickname
+pnr_signoff = $(call pnr_flow,$(1),$(2),$(3)) run RUN_SCRIPT=$(PNR_DIR)/signoff.tcl \
+  RUN_LOG_NAME_STEM=signoff > /dev/null && \
+  $(PYTHON) $(PNR_DIR)/signoff.py $(PNR_WORK)/$(1) $(4) $(2)
+
+# Blocks first, then the unit. The block rules of the flow write one timing
+# model per corner but expect <block>_typ.lib, so the WC model is copied there.
+define pnr_unit
+	mkdir -p $(PNR_WORK)/$(1)
+	rm -f $(PNR_WORK)/$(1)/signoff_*.txt
+	blocks="$$($(call pnr_flow,$(1),$(1),$(PNR_DIR)/config.mk) -s print-BLOCKS | sed -n 's/^BLOCKS: //p')"; \
+	for block in $$blocks; do \
+	  results=$(PNR_WORK)/$(1)/results/asap7/delos_$$block/base; \
+	  $(call pnr_flow,$(1),$$block,$(PNR_DIR)/$$block/config.mk) generate_abstract && \
+	  cp $$results/$${block}_WC.lib $$results/$${block}_typ.lib && \
+	  $(call pnr_signoff,$(1),$$block,$(PNR_DIR)/$$block/config.mk,delos_$$block) || exit 1; \
+	done
+	$(call pnr_flow,$(1),$(1),$(PNR_DIR)/config.mk) finish
+	$(call pnr_signoff,$(1),$(1),$(PNR_DIR)/config.mk,delos)
+endef
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr:
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  cat $(PNR_WORK)/$$unit/signoff_*.txt 2>/dev/null || echo "$$unit: no sign-off figures"; done; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)):
+	$(call pnr_unit,$(patsubst pnr-%,%,$@))

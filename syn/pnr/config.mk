@@ -1,0 +1,50 @@
+# Layout of one Delos-MIMO unit at reduced size on ASAP7 (stock OpenROAD flow)
+
+DL_PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Unit
+# DL_UNIT comes from the environment (syn/pnr.mk), or from a block's own
+# config.mk, which sets it before including this file. It is never passed on
+# the make command line, because that would override the block configs in the
+# flow's sub-makes.
+DL_UNIT ?= dl_regs
+
+DL_PARAMS_dl_regs = N_STREAMS 16 N_LAYERS 4 N_ENGINES 1
+DL_PARAMS_dl_jobq = N_STREAMS 16 N_LAYERS 4 N_ENGINES 1 CHAN_BLOCK_CYCLES 96
+DL_PARAMS_dl_dma =
+DL_PARAMS_dl_tile = N_LAYERS 4
+DL_PARAMS_dl_chan = N_STREAMS 16 N_LAYERS 4 CHAN_MACS 8
+DL_PARAMS_dl_mf = N_LAYERS 4 MF_ROWS 4
+DL_PARAMS_dl_las = N_LAYERS 4 N_ENGINES 1 N_LANES 8
+DL_PARAMS_dl_soft = N_LAYERS 4 N_LANES 8
+DL_PARAMS_dl_cmpl =
+
+# Hardened submodules, each laid out first from <name>/config.mk
+DL_BLOCKS_dl_las = dl_las_lane
+DL_BLOCKS_dl_soft = dl_soft_coord
+DL_BLOCKS_dl_mf = dl_mf_mac
+
+export DESIGN_NAME = $(DL_UNIT)
+export DESIGN_NICKNAME = $(if $(DL_BLOCK),delos_$(DL_UNIT),delos)
+DL_PARAMS = $(DL_PARAMS_$(DL_UNIT))
+export BLOCKS = $(DL_BLOCKS_$(DL_UNIT))
+
+include $(DL_PNR_DIR)/../asap7/config.mk
+
+# Corners
+# A hardened block gets one timing model per corner. The flow's BLOCKS rules
+# also add <block>_typ.lib to ADDITIONAL_LIBS for synthesis, which syn/pnr.mk
+# copies from the WC model.
+DL_BLOCK_RESULTS = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block))
+DL_MACRO_LIBS = $(foreach macro,$(DL_MACROS),$(DL_PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(DL_MACRO_LIBS) $(addsuffix _WC.lib,$(DL_BLOCK_RESULTS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(DL_MACRO_LIBS) $(addsuffix _BC.lib,$(DL_BLOCK_RESULTS))
+
+# Floorplan and placement
+# A unit with many ports needs a longer die edge than its cells give at 40%,
+# because the pins sit on the edge at the M4 and M5 track pitch (dl_regs has
+# 3,692 ports and 3,432 pin positions at 40%).
+DL_UTIL_dl_regs = 30
+export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
+export MACRO_PLACE_HALO = 2 2
+export TMPDIR = /tmp
