@@ -81,3 +81,4 @@ clean:
 # ASAP7 synthesis and timing: make synth, make synth-unit UNIT=... PARAMS=...
 include syn/synth.mk
 include syn/pnr.mk
+include syn/netlist.mk

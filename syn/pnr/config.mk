@@ -45,6 +45,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(DL_MACRO_LIBS) $(addsuffix _BC.lib,
 # because the pins sit on the edge at the M4 and M5 track pitch (dl_regs has
 # 3,692 ports and 3,432 pin positions at 40%).
 DL_UTIL_dl_regs = 30
+DL_UTIL_dl_cmpl = 35
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
+
+# Timing-driven global placement takes most of the placement time on this
+# machine and is not needed by units that leave hundreds of picoseconds of
+# slack after synthesis. Repair after placement and CTS still runs.
+export GPL_TIMING_DRIVEN ?= 0
 export TMPDIR = /tmp

@@ -1,0 +1,44 @@
+# Gate-level checks of the reduced build (included from the top Makefile, after synth.mk)
+
+NETLIST_WORK = $(SYN_WORK)/dl_top_reduced
+NETLIST_CASE ?= dv/tests/cases/las_mixed_qm_reduced
+NETLIST_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_MODELS = $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v syn/netlist/fakeram_models.v
+NETLIST_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat rtl/dl_reduced.f)) \
+              $(SYN_DIR)/asap7/dl_ram_sp.v $(SYN_DIR)/asap7/dl_ram_1r1w.v
+
+.PHONY: netlist-synth netlist-sim netlist-reset netlist-reset-units
+
+# dl_top_reduced mapped module by module as in make synth, joined into one netlist
+netlist-synth: $(NETLIST_WORK)/elab.il
+	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
+	  $(MAKE) --no-print-directory -f $(SYN_DIR)/hier/modules.mk SYN_DIR=$(SYN_DIR) WORK=$(NETLIST_WORK) \
+	  SYN_TOP=dl_top_reduced SYN_PERIOD=$(SYN_PERIOD) SYN_SDC=$(SYN_DIR)/asap7/constraints.sdc \
+	  SYN_MEM_KB=$(SYN_MEM_KB) -j$(SYN_JOBS) $(NETLIST_WORK)/netlist.v
+
+$(NETLIST_WORK)/elab.il: $(NETLIST_RTL) rtl/dl_defs.vh $(SYN_DIR)/hier/elab.tcl
+	mkdir -p $(NETLIST_WORK)/modules
+	SYN_MACRO_LIBS="$(call syn_flow_var,ADDITIONAL_LIBS)" SYN_INCDIR=rtl SYN_RTL="$(NETLIST_RTL)" \
+	  SYN_TOP=dl_top_reduced SYN_OUT=$(NETLIST_WORK) yosys -q -l $(NETLIST_WORK)/elab.log -c $(SYN_DIR)/hier/elab.tcl > /dev/null
+
+# One case of the top-level suite on the netlist, Verilator
+netlist-sim:
+	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-sim: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
+	BUILD_DIR=$(abspath $(BUILD))/netlist/sim bash syn/netlist/run_sim.sh $(NETLIST_CASE) $(NETLIST_WORK)/netlist.v
+
+# Control outputs known from the first cycle after reset, Icarus from X
+netlist-reset:
+	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-reset: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
+	$(PYTHON) syn/netlist/reset_check.py --top dl_top_reduced --work $(abspath $(BUILD))/netlist/reset \
+	  --models $(NETLIST_MODELS) -- $(NETLIST_WORK)/netlist.v
+
+# The same check on the layout netlist of every unit that make pnr finished,
+# with its hardened blocks
+netlist-reset-units:
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  results=$(PNR_WORK)/$$unit/results/asap7; \
+	  if [ ! -f $$results/delos/base/6_final.v ]; then echo "FAIL $$unit: no layout netlist"; status=1; continue; fi; \
+	  $(PYTHON) syn/netlist/reset_check.py --top $$unit --work $(abspath $(BUILD))/netlist/reset_$$unit \
+	    --models $(NETLIST_MODELS) -- $$results/delos/base/6_final.v \
+	    $$(ls $$results/delos_*/base/6_final.v 2>/dev/null) | tail -n 3 || status=1; \
+	done; exit $$status
