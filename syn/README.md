@@ -220,3 +220,78 @@ The platform has no two-port macro deeper than 128 words or wider than 64 bits, 
 Deeper one-port macros would cut the count but not the area. The IQ store would take 12 `fakeram7_256x256` (33,500 um2) in place of 96 `fakeregfile_128x64` (27,000 um2), and the staging banks 64 in place of 384 (179,000 against 108,000 um2). Both need reads and writes of one bank never to meet in a cycle, which the RTL would have to arrange with two halves in turn. With the 2 um placement halo the IQ store comes out at 39,300 against 44,600 um2, so the gain is in macro count and placement effort. The depth-8 stores use a quarter of each `fakeregfile_32x46`. As flops they would take about the same area (0.29 um2 per flop against 0.28 um2 per used bit of a quarter-filled macro), but an array of that size in flops is refused by the memory rule above. The views are therefore left as they are.
 
 The fakeregfile Verilog models in the platform do not have the pins of their LEF and Liberty views. A gate-level simulation of a netlist with these macros needs its own models.
+
+## Layout
+
+`make pnr` lays out each unit on its own at reduced size, with the stock OpenROAD flow on ASAP7. `make pnr UNIT=dl_regs` runs one unit, and `make pnr` alone runs all nine in turn (`dl_regs`, `dl_cmpl`, `dl_soft`, `dl_dma`, `dl_jobq`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf`) and fails if any of them misses. The runs are not part of CI. `PNR_CORES` (default 4) sets the flow's thread count.
+
+Every run uses `syn/pnr/config.mk`, which includes `syn/asap7/config.mk` and its constraints, so the layout sees the same sources, RAM views, corners and port budgets as `make synth`. The unit's parameters are those that `dl_top_reduced` gives it:
+
+| Unit | Parameters |
+|---|---|
+| `dl_regs` | `N_STREAMS` 16, `N_LAYERS` 4, `N_ENGINES` 1 |
+| `dl_jobq` | `N_STREAMS` 16, `N_LAYERS` 4, `N_ENGINES` 1, `CHAN_BLOCK_CYCLES` 96 |
+| `dl_tile` | `N_LAYERS` 4 |
+| `dl_chan` | `N_STREAMS` 16, `N_LAYERS` 4, `CHAN_MACS` 8 |
+| `dl_mf` | `N_LAYERS` 4, `MF_ROWS` 4 (a 4 x 16 MAC array) |
+| `dl_las` | `N_LAYERS` 4, `N_ENGINES` 1, `N_LANES` 8 |
+| `dl_soft` | `N_LAYERS` 4, `N_LANES` 8 |
+| `dl_dma`, `dl_cmpl` | none |
+
+The unit is picked by `DL_UNIT` in the environment, which `syn/pnr.mk` sets. It is never passed on the flow's command line, because a command-line variable would also override the block configurations in the flow's sub-makes.
+
+Each unit has its own folder, `$(BUILD)/pnr/<unit>/`, with the flow's `results/`, `logs/` and `reports/`. The flow's targets are files, so a stopped run resumes from the last stage that finished. A changed setting in `config.mk` takes effect only for the stages that run after it, so the stage results from the first affected stage on must be removed by hand.
+
+### Partition
+
+A partition of about 60,000 cells takes 18 GB to route on ASAP7, and about 30,000 cells route in an hour on this machine. The repeated submodules are therefore hardened first with the flow's `BLOCKS` mechanism. Each block is laid out from `syn/pnr/<block>/config.mk`, which includes the shared configuration with its own `DL_UNIT`, and its LEF and one timing model per corner are placed in the parent as a macro.
+
+| Unit | Hardened blocks | Instances |
+|---|---|---|
+| `dl_las` | `dl_las_lane` | 8 |
+| `dl_soft` | `dl_soft_coord` | 4 |
+| `dl_mf` | `dl_mf_mac` | 64 |
+
+The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box.
+
+### Floorplan and placement
+
+The die is sized from `CORE_UTILIZATION`, 40% by default. A unit with many ports needs a longer edge than its cells give, because the pins sit on the die edge at the M4 and M5 track pitch, about 10 pins per micrometre of perimeter. `dl_regs` (3,692 port bits) and `dl_cmpl` (3,205) therefore use 30% and 35%. The macros keep a 2 um halo (`MACRO_PLACE_HALO`).
+
+Global placement runs without timing drive (`GPL_TIMING_DRIVEN = 0`), because it takes most of the placement time on a shared machine and the small units leave hundreds of picoseconds of setup slack after synthesis. Timing repair after placement, CTS and global routing still runs. A unit with a tight path should be run with `GPL_TIMING_DRIVEN=1` in the environment.
+
+### Sign-off
+
+After `finish`, `syn/pnr/signoff.tcl` loads the final database with its extracted parasitics (`6_final.spef`), times it at both corners with propagated clocks and counts the signal nets with at least two pins that carry no routed wire. `syn/pnr/signoff.py` then reads those figures, the flow's final metrics (`6_report.json`) and the router's violation count (`5_2_route.json`), prints one line per run and writes it to `signoff_<design>.txt` in the unit's folder. A run passes when every net is routed, the router leaves no DRC violation and no setup or hold slack is negative at WC or BC. A report, metric or line that the script cannot find or parse fails the run. Every hardened block is signed off the same way before its parent is laid out.
+
+## Netlist checks
+
+Three targets check the synthesized reduced build at gate level. None of them is part of CI.
+
+| Target | Check | Simulator |
+|---|---|---|
+| `make netlist-synth` | maps `dl_top_reduced` module by module with the steps of `make synth` and joins the modules into `$(BUILD)/synth/dl_top_reduced/netlist.v` | Yosys |
+| `make netlist-sim` | one case of the top-level suite (`NETLIST_CASE`, by default `las_mixed_qm_reduced`, a 16 x 4 las job of one cell) on that netlist, with the testbench's own checks | Verilator |
+| `make netlist-reset` | the netlist, started from X, leaves an 8-cycle reset with every valid, ready, last, response and interrupt output at 0 or 1, checked on each of the first 16 cycles after reset | Icarus |
+| `make netlist-reset-units` | the same check on the layout netlist (`6_final.v`) of every unit that `make pnr` finished, with its hardened blocks | Icarus |
+
+Both simulators take the ASAP7 cell models (`*RVT*.v` and `empty.v` of the platform's `verilog/stdcell`). The platform has no usable models of the RAM macros, so `syn/netlist/fakeram_models.v` gives every macro of the RAM views a behavioural model with the pins of its LEF and Liberty views. The models read as X wherever the views leave the result open: the output after a cycle without a read, a read of the word written in the same cycle, and any access with an unknown enable or address (which also spoils the whole array). A netlist that relies on any of these shows it in simulation.
+
+`netlist-sim` runs `dv/tb/tb_top.sv` from a copy in the build folder. Two lines differ, because `dl_top` is no longer a module of its own in the netlist. The AXI checker is bound to `dl_top_reduced`, and the performance monitors, which probe signals inside the units, are left out. A case passes as in `make test`, when the run ends with its `PASS` line.
+
+The reset check writes its own testbench from the ports of the netlist's top. Every input other than `clk` and `rst_n` is held at 0. A run without reset (`--reset-cycles 0`) of the `dl_regs` netlist shows 96 unknown values over 16 cycles, which confirms that the check sees X.
+
+## Layout results
+
+The figures below were measured by `make pnr` on a machine shared with several synthesis and simulation runs (load average 30 on 8 cores), so the run times are long and only indicative.
+
+| Unit | Cells after synthesis | Port bits | Layout |
+|---|---|---|---|
+| `dl_regs` | 21,289 (2,680 um2) | 3,692 | detailed routing started, see below |
+| `dl_cmpl` | 18,864 (2,530 um2) | 3,205 | not started |
+| `dl_dma` | 52,986 (7,100 um2) | 3,660 | not started |
+| `dl_jobq`, `dl_soft`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf` | | | not started |
+
+The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay.
+
+`dl_jobq` cannot use the `BLOCKS` mechanism for its job cells, because each of the eight `dl_jobq_cell` and `dl_jobq_admit` instances has its own `CELL` parameter and so is a module of its own. At full size a cell and its admission unit map to about 14,000 cells, so the eight of them come to over 100,000 cells, beyond what routes on this machine in one partition.
