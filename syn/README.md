@@ -287,11 +287,22 @@ The figures below were measured by `make pnr` on a machine shared with several s
 
 | Unit | Cells after synthesis | Port bits | Layout |
 |---|---|---|---|
-| `dl_regs` | 21,289 (2,680 um2) | 3,692 | detailed routing started, see below |
+| `dl_regs` | 21,289 (2,680 um2) | 3,692 | stopped in detailed routing, see below |
 | `dl_cmpl` | 18,864 (2,530 um2) | 3,205 | not started |
 | `dl_dma` | 52,986 (7,100 um2) | 3,660 | not started |
-| `dl_jobq`, `dl_soft`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf` | | | not started |
+| `dl_jobq` | not measured, its synthesis was stopped in ABC | | not started |
+| `dl_soft`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf` | not measured | | not started |
 
-The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay.
+The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay. Global routing routed all 26,001 nets. Detailed routing then spent 25 minutes in pin access again and had completed 20% of its first iteration, without violations, after another 10 minutes, when the run was stopped. No unit has therefore been signed off yet. The run resumes from `5_1_grt.odb`, so `make pnr UNIT=dl_regs` starts at detailed routing.
 
-`dl_jobq` cannot use the `BLOCKS` mechanism for its job cells, because each of the eight `dl_jobq_cell` and `dl_jobq_admit` instances has its own `CELL` parameter and so is a module of its own. At full size a cell and its admission unit map to about 14,000 cells, so the eight of them come to over 100,000 cells, beyond what routes on this machine in one partition.
+Pin access is the largest single cost of these units, and it grows with the port count. Every pin of the 3,692 ports and every cell pin is analysed twice, once before global routing and once before detailed routing.
+
+`dl_jobq` cannot use the `BLOCKS` mechanism for its job cells, because each of the eight `dl_jobq_cell` and `dl_jobq_admit` instances has its own `CELL` parameter and so is a module of its own. At full size a cell and its admission unit map to about 14,000 cells. If the reduced build is similar, the eight of them come to over 100,000 cells, beyond what routes on this machine in one partition, and the unit has to be split in the RTL or laid out with the job cells as separately configured blocks.
+
+## Netlist check results
+
+The reduced netlist of `dl_top_reduced` does not exist yet, so `make netlist-sim` and `make netlist-reset` have not run on it and fail with a missing netlist. Its elaboration for `make netlist-synth` took 1 minute 22 seconds and 371 MB and gives 80 unique modules. The mapping of the first and largest of them (`dl_dma_rd`) had not finished after 95 minutes at the lowest priority on the shared machine, when it was stopped. At full size the module runs of `make synth` take 30 to over 60 minutes each for the largest modules, so a whole reduced netlist needs several hours of mapping with a few parallel runs.
+
+The reset check ran on two `dl_regs` netlists from the layout flow. On the synthesized netlist (`1_2_yosys.v`) and on the netlist after CTS, hold repair and global routing (written from `5_1_grt.odb` with `write_verilog`), the 8 control outputs (`irq` and the AXI-Lite ready, valid and response outputs) are known on each of the first 16 cycles after reset. All 28 outputs of the synthesized netlist are known as well.
+
+`make netlist-sim` has been checked only up to the Verilator build of the RTL in place of the netlist, which was still compiling when it was stopped, so the testbench copy and the file list have not yet run a case.
