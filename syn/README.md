@@ -293,7 +293,7 @@ The figures below were measured by `make pnr` on a machine shared with several s
 | `dl_jobq` | not measured, its synthesis was stopped in ABC | | not started |
 | `dl_soft`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf` | not measured | | not started |
 
-The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay. Global routing routed all 26,001 nets. Detailed routing then spent 25 minutes in pin access again and had completed 20% of its first iteration, without violations, after another 10 minutes, when the run was stopped. No unit has therefore been signed off yet. The run resumes from `5_1_grt.odb`, so `make pnr UNIT=dl_regs` starts at detailed routing.
+The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay. Global routing routed all 26,001 nets. Detailed routing then spent 25 minutes in pin access again and had completed 60% of its first iteration (2,413 open violations, which the later iterations repair) after another 23 minutes, when the run was stopped. No unit has therefore been signed off yet. The run resumes from `5_1_grt.odb`, so `make pnr UNIT=dl_regs` starts at detailed routing.
 
 Pin access is the largest single cost of these units, and it grows with the port count. Every pin of the 3,692 ports and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
