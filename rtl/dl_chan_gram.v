@@ -66,36 +66,6 @@ module dl_chan_gram #(
   localparam IQ_W = 16;
   localparam [5:0] BEAT_LIMIT = 6'd16;
 
-  localparam [HS_W-1:0] HS_MAX = {1'b0, {(HS_W - 1) {1'b1}}};
-
-  // Hs = sat(rnd(h * C, k), 2^15 - 1) with the column shift k
-  function automatic [HS_W-1:0] scale_part;
-    input signed [IQ_W-1:0] value;
-    input signed [5:0] shift;
-    input [1:0] qm_code;
-    reg signed [IQ_W+18:0] product;
-    reg signed [IQ_W+34:0] wide;
-    reg signed [IQ_W+34:0] rounded;
-    reg [IQ_W+34:0] biased;
-    begin
-      product = value * $signed({1'b0, column_scale(qm_code)});
-      wide = {{16{product[IQ_W+18]}}, product};
-      if (shift <= 0) begin
-        rounded = wide <<< (-shift);
-      end else begin
-        biased  = wide + ({{(IQ_W + 34) {1'b0}}, 1'b1} << (shift - 1)) - {{(IQ_W + 34) {1'b0}}, wide[IQ_W+34]};
-        rounded = $signed(biased) >>> shift;
-      end
-      if (rounded > $signed({{(IQ_W + 35 - HS_W) {1'b0}}, HS_MAX})) begin
-        scale_part = HS_MAX;
-      end else if (rounded < -$signed({{(IQ_W + 35 - HS_W) {1'b0}}, HS_MAX})) begin
-        scale_part = -HS_MAX;
-      end else begin
-        scale_part = rounded[HS_W-1:0];
-      end
-    end
-  endfunction
-
   function automatic [16:0] column_scale;
     input [1:0] qm_code;
     begin
@@ -273,29 +243,36 @@ module dl_chan_gram #(
 
   // Column scaling
   wire [1:0] ret_qm = qm_reg[2*ret_col+:2];
-  reg [BEAT_STREAMS*2*HS_W-1:0] scaled_reg;
+  wire [BEAT_STREAMS*2*HS_W-1:0] scaled_reg;
   reg scaled_valid_reg;
   reg [LAYER_W-1:0] scaled_col_reg;
   reg scaled_beat_reg;
   reg scaled_last_reg;
+
+  wire [16:0] ret_scale = column_scale(ret_qm);
+  wire [5:0] ret_shift = col_shift_reg[ret_col];
 
   genvar s;
   generate
     for (s = 0; s < BEAT_STREAMS; s = s + 1) begin : g_scale
       localparam [5:0] STREAM = s;
       wire [5:0] stream = ret_beat ? BEAT_LIMIT + STREAM : STREAM;
-      wire in_use = stream < streams_reg;
-      wire signed [IQ_W-1:0] h_re = chan_h_data[32*s+:IQ_W];
-      wire signed [IQ_W-1:0] h_im = chan_h_data[32*s+IQ_W+:IQ_W];
 
-      always @(posedge clk) begin
-        scaled_reg[2*HS_W*s+:HS_W] <= in_use ? scale_part(
-            h_re, col_shift_reg[ret_col], ret_qm
-        ) : {HS_W{1'b0}};
-        scaled_reg[2*HS_W*s+HS_W+:HS_W] <= in_use ? scale_part(
-            h_im, col_shift_reg[ret_col], ret_qm
-        ) : {HS_W{1'b0}};
-      end
+      dl_chan_hscale #(
+          .IQ_W(IQ_W),
+          .SCALE_W(17),
+          .SHIFT_W(6),
+          .HS_W(HS_W)
+      ) u_scale (
+          .clk(clk),
+          .in_use(stream < streams_reg),
+          .in_re(chan_h_data[32*s+:IQ_W]),
+          .in_im(chan_h_data[32*s+IQ_W+:IQ_W]),
+          .in_scale(ret_scale),
+          .in_shift(ret_shift),
+          .out_re(scaled_reg[2*HS_W*s+:HS_W]),
+          .out_im(scaled_reg[2*HS_W*s+HS_W+:HS_W])
+      );
     end
   endgenerate
 

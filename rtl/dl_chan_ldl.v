@@ -310,47 +310,27 @@ module dl_chan_ldl #(
     end
   endfunction
 
-  reg prod_conj_reg;
-  // Products, then lane sums (a*conj(b) for U, a*b for W)
-  reg [N*PROD_W-1:0] prod_rr_reg;
-  reg [N*PROD_W-1:0] prod_ii_reg;
-  reg [N*PROD_W-1:0] prod_ri_reg;
-  reg [N*PROD_W-1:0] prod_ir_reg;
-  reg [N*LANE_W-1:0] lane_re_reg;
-  reg [N*LANE_W-1:0] lane_im_reg;
+  // Products and lane sums (a*conj(b) for U, a*b for W). The lane takes L or
+  // W as its left operand, so its conj(a)*b is the a*conj(b) wanted here.
+  wire [N*LANE_W-1:0] lane_re;
+  wire [N*LANE_W-1:0] lane_im;
 
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_lane
-      wire signed [OP_A_W-1:0] a_re = op_a_re_reg[gi*OP_A_W+:OP_A_W];
-      wire signed [OP_A_W-1:0] a_im = op_a_im_reg[gi*OP_A_W+:OP_A_W];
-      wire signed [OP_B_W-1:0] b_re = op_b_re_reg[gi*OP_B_W+:OP_B_W];
-      wire signed [OP_B_W-1:0] b_im = op_b_im_reg[gi*OP_B_W+:OP_B_W];
-      wire signed [LANE_W-1:0] rr = {
-        prod_rr_reg[gi*PROD_W+PROD_W-1], prod_rr_reg[gi*PROD_W+:PROD_W]
-      };
-      wire signed [LANE_W-1:0] ii = {
-        prod_ii_reg[gi*PROD_W+PROD_W-1], prod_ii_reg[gi*PROD_W+:PROD_W]
-      };
-      wire signed [LANE_W-1:0] ri = {
-        prod_ri_reg[gi*PROD_W+PROD_W-1], prod_ri_reg[gi*PROD_W+:PROD_W]
-      };
-      wire signed [LANE_W-1:0] ir = {
-        prod_ir_reg[gi*PROD_W+PROD_W-1], prod_ir_reg[gi*PROD_W+:PROD_W]
-      };
-
-      always @(posedge clk) begin
-        prod_rr_reg[gi*PROD_W+:PROD_W] <= a_re * b_re;
-        prod_ii_reg[gi*PROD_W+:PROD_W] <= a_im * b_im;
-        prod_ri_reg[gi*PROD_W+:PROD_W] <= a_re * b_im;
-        prod_ir_reg[gi*PROD_W+:PROD_W] <= a_im * b_re;
-        if (prod_conj_reg) begin
-          lane_re_reg[gi*LANE_W+:LANE_W] <= rr + ii;
-          lane_im_reg[gi*LANE_W+:LANE_W] <= ir - ri;
-        end else begin
-          lane_re_reg[gi*LANE_W+:LANE_W] <= rr - ii;
-          lane_im_reg[gi*LANE_W+:LANE_W] <= ri + ir;
-        end
-      end
+      dl_chan_cmul #(
+          .A_W  (OP_B_W),
+          .B_W  (OP_A_W),
+          .OUT_W(LANE_W)
+      ) u_lane (
+          .clk(clk),
+          .in_conj(op_conj_reg),
+          .in_a_re(op_b_re_reg[gi*OP_B_W+:OP_B_W]),
+          .in_a_im(op_b_im_reg[gi*OP_B_W+:OP_B_W]),
+          .in_b_re(op_a_re_reg[gi*OP_A_W+:OP_A_W]),
+          .in_b_im(op_a_im_reg[gi*OP_A_W+:OP_A_W]),
+          .out_re(lane_re[gi*LANE_W+:LANE_W]),
+          .out_im(lane_im[gi*LANE_W+:LANE_W])
+      );
     end
   endgenerate
 
@@ -371,7 +351,6 @@ module dl_chan_ldl #(
       prod_valid_reg <= op_valid_reg;
       lane_valid_reg <= prod_valid_reg;
     end
-    prod_conj_reg  <= op_conj_reg;
     prod_phase_reg <= op_phase_reg;
     prod_row_reg   <= op_row_reg;
     prod_col_reg   <= op_col_reg;
@@ -403,10 +382,10 @@ module dl_chan_ldl #(
       quarter_im[q] = {SUM_W{1'b0}};
       for (t = 0; t < N; t = t + 1) begin
         if (t % 4 == q) begin
-          quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {lane_re_reg[t*LANE_W+LANE_W-1]}},
-                                           lane_re_reg[t*LANE_W+:LANE_W]};
-          quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {lane_im_reg[t*LANE_W+LANE_W-1]}},
-                                           lane_im_reg[t*LANE_W+:LANE_W]};
+          quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {lane_re[t*LANE_W+LANE_W-1]}},
+                                           lane_re[t*LANE_W+:LANE_W]};
+          quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {lane_im[t*LANE_W+LANE_W-1]}},
+                                           lane_im[t*LANE_W+:LANE_W]};
         end
       end
     end

@@ -169,4 +169,7 @@
 `define DL_SINR_W 16
 `define DL_NOISE_FRAC 4
 
+// dl_chan
+`define DL_CHAN_SHIFT_W 7
+
 `endif

@@ -4,9 +4,12 @@ rtl/ram/dl_ram_1r1w.v
 rtl/ram/dl_ram_sp.v
 rtl/dl_chan.v
 rtl/dl_chan_ainv.v
+rtl/dl_chan_alane.v
 rtl/dl_chan_aterm.v
+rtl/dl_chan_cmul.v
 rtl/dl_chan_coef.v
 rtl/dl_chan_gram.v
+rtl/dl_chan_hscale.v
 rtl/dl_chan_layer.v
 rtl/dl_chan_ldl.v
 rtl/dl_chan_log2.v
