@@ -222,27 +222,47 @@ positive definite M never reaches, because \|U_ij\|² <= M_ii M_jj < 2^62:
 
 L needs its 18 fraction bits for a weak layer below strong ones, where L_ij is around 2^-9.
 
-**Singular blocks.** A pivot is dropped when D_j <= M_jj >> 12, that is when the layer has lost
-12 bits or more to the layers before it. An exactly dependent layer never reaches D_j = 0, because
-the reciprocal's 16-bit mantissa is rounded down, so each L entry is low by up to 2^-15 of itself
-and the 18 fraction bits of L add their own rounding. A layer that repeats an earlier column
-therefore keeps a pivot of up to about 2^-13 of M_jj, and the threshold sits a factor
-of two above that. Two equal columns with zero noise, for example, leave a pivot of 35 against
-M_jj = 1839400, which is below the threshold of 449.
+**Singular blocks.** Pivot j is dropped when
+
+``D_j <= M_jj >> 12``
+
+where D_j is the real part of U_jj and M_jj the diagonal of M, both exactly as computed above. The
+comparison is signed, so a D_j at or below zero is dropped as well. A dropped pivot means that the
+layer has lost 12 bits or more to the layers before it. An exactly dependent layer never reaches
+D_j = 0, because the reciprocal's 16-bit mantissa is rounded down, so each L entry is low by up to
+2^-15 of itself and the 18 fraction bits of L add their own rounding. A layer that repeats an
+earlier column therefore keeps a pivot of up to about 2^-13 of M_jj, and the threshold sits a
+factor of two above that. Two equal columns with zero noise, for example, leave a pivot of 35
+against M_jj = 1839400, which is below the threshold of 449.
 
 A dropped pivot uses (m_j, e_j) = (0, 0), so its column of L and of W is the unit vector and the
 layer adds nothing to A. Its row and column of A are zero, so its MMSE estimate x_l is 0. It gets
 ν_l = 2^24 − 1 and μ_l = 1 (see "Bias and SINR"), so its MMSE LLRs are 0 and its SINR record reads
 −72.23 dB (−18492 in Q7.8). The search still moves its coordinates with the block's G, and the
-other layers are computed as usual. A block with at least one dropped pivot among its used layers
-is singular, and dl_chan reports it to the completion of its job, which sets C0[25]. Blocks of a
-job that has been killed are not reported.
+other layers are computed as usual.
+
+C0[25] (singular block seen) is set in a job's completion exactly when at least one block of the
+job drops the pivot of a used layer (j below the job's layer count). dl_chan reports such a block
+to the completion of its job. Blocks of a job that has been killed are not reported, and nothing
+else sets the bit. The flag therefore says that some layer got the defined outputs above, and it
+is a property of M as the hardware factors it, not of the rank of H.
 
 With noise above zero, D_j is at least about Λ_j, so only a nearly singular channel at very high
-SNR, or zero noise, drops a pivot. The rule catches a layer that repeats one earlier column,
-also negated or doubled. A layer that is a combination of several earlier layers that are themselves
-badly conditioned can keep a larger pivot from the rounding of those layers, and is then not
-flagged. It is still factored with bounded words, only its estimate is poor.
+SNR, or zero noise, drops a pivot. With zero noise, a layer that is an exact combination of
+earlier layers is flagged when it repeats one earlier column (also negated or doubled), and in
+most other cases. It is not flagged when the layers it is built from are themselves nearly
+dependent. Their L entries are then large, and their rounding to 2^-18 leaves the dependent layer
+a pivot of the same order as theirs. The model test of this case (`make test`, model) builds 197
+blocks with zero noise whose last layer is an integer combination of 2 to 5 earlier layers, most
+of them nearly parallel. 191 are flagged. In each of the other 6, a layer that the last one is
+built from keeps only 2^-5.0 to 2^-11.3 of its diagonal, and the last layer keeps 2^-6.5 to
+2^-11.4 of its own, so it is kept like the nearly dependent layers before it.
+
+This is acceptable to software for two reasons. A kept pivot in that range cannot be told apart
+from the pivot of a layer that is nearly but not exactly dependent, which must be kept, so no
+threshold on D_j would separate the two. And the block is still factored with bounded words, so
+every output of it follows the rules of this document and only the estimate of the dependent
+layer is poor. Software that must detect exact dependence at zero noise has to test H itself.
 
 **Inverse.** The inverse unit triangle W = L^-1 (Q7.18, W_jj = 2^18) is
 
@@ -540,8 +560,8 @@ Model checks
 against a brute-force search of the grid, the z invariant and the cost decrease after every move on
 random blocks at both sizes (with and without transform-precoded layers, and on pure-noise and
 full-scale inputs), the edge clamp at both edges with QPSK and 256QAM layers in one RE, the tie
-rule, the iteration count, singular blocks with zero noise (two equal columns, and 200 random
-blocks with one copied or negated column), a near-singular block that keeps its pivots and slices
+rule, the iteration count, singular blocks with zero noise (two equal columns, 200 random
+blocks with one copied or negated column, and 197 blocks with one combined layer), a near-singular block that keeps its pivots and slices
 to the sent symbols, the reciprocal at zero and negative
 inputs, the QAM labels and LLR signs against the TS 38.211 formulas, agreement with the double
 model at high SNR and in the mixed-order case above, and the gain of the search over MMSE on the

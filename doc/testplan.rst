@@ -188,11 +188,15 @@ Corner cases of the requirements
    * - unit_chan_singular
      - A singular block with zero noise variance gives the defined finite
        outputs and one chan_singular_valid pulse with its job. Run as the
-       directed block of unit_chan_full and unit_chan_reduced with equal
-       columns and zero noise. In the model, pytest ``test_numerics.py`` checks
-       the equal columns of singular_zero_noise, 200 random blocks with one
-       copied or negated column, a near-singular block that must not be
-       flagged, and a block with three dependent columns.
+       directed blocks of unit_chan_full and unit_chan_reduced with zero
+       noise: equal columns, and two blocks whose last layer is an exact
+       combination of nearly parallel layers, one with a dropped pivot and one
+       that keeps every pivot and must not be flagged. In the model, pytest
+       ``test_numerics.py`` checks the equal columns of singular_zero_noise,
+       200 random blocks with one copied or negated column, a near-singular
+       block that must not be flagged, a block with three dependent columns,
+       and 197 blocks with a combined layer, where an unflagged block must
+       have the pivot ranges that the numerics state.
      - unit
      - passing
    * - top_singular_zero_noise

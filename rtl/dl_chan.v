@@ -36,7 +36,7 @@ module dl_chan #(
     // H store
     output wire chan_h_rd,
     output wire [`DL_HENTRY_W-1:0] chan_h_entry,
-    output wire [5:0] chan_h_beat,
+    output wire [`DL_CHAN_H_BEAT_W-1:0] chan_h_beat,
     input wire [`DL_DATA_W-1:0] chan_h_data,
     output wire hdone_valid,
     output wire [`DL_HENTRY_W-1:0] hdone_entry,
@@ -60,7 +60,7 @@ module dl_chan #(
     // dl_soft broadcast
     output wire scf_valid,
     output wire [`DL_SLOT_W-1:0] scf_slot,
-    output wire [3:0] scf_layer,
+    output wire [`DL_CHAN_LAYER_W-1:0] scf_layer,
     output wire [`DL_GZ_W-2:0] scf_gpp,
     output wire [`DL_RCP_W-1:0] scf_inv_mu_m,
     output wire [`DL_RCP_E_W-1:0] scf_inv_mu_e,
@@ -74,29 +74,29 @@ module dl_chan #(
     input wire sinr_ready,
     output wire [`DL_JOB_W-1:0] sinr_job,
     output wire [`DL_PRB_W-1:0] sinr_block,
-    output wire [255:0] sinr_data,
+    output wire [`DL_CHAN_SINR_REC_W-1:0] sinr_data,
 
     // Singular block
     output wire chan_singular_valid,
     output wire [`DL_JOB_W-1:0] chan_singular_job,
 
     // dl_mf coefficient banks
-    input wire [3:0] mfb_free,
+    input wire [`DL_CHAN_BANKS-1:0] mfb_free,
     output wire mfh_wr_valid,
-    output wire [1:0] mfh_wr_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfh_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfh_wr_row,
     output wire mfh_wr_beat,
     output wire [`DL_DATA_W-1:0] mfh_wr_data,
     output wire mfg_wr_valid,
-    output wire [1:0] mfg_wr_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfg_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
     output wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
     output wire mfa_wr_valid,
-    output wire [1:0] mfa_wr_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfa_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfa_wr_row,
     output wire [N_LAYERS*2*`DL_A_W+8-1:0] mfa_wr_data,
     output wire mfb_done_valid,
-    output wire [1:0] mfb_done_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfb_done_bank,
     output wire [`DL_JOB_W-1:0] mfb_done_job,
     output wire [`DL_SLOT_W-1:0] mfb_done_slot,
     output wire [`DL_LAYERS_W-1:0] mfb_done_layers,
@@ -115,27 +115,36 @@ module dl_chan #(
   localparam [IDX_W:0] N_COUNT = N_WORD[IDX_W:0];
   localparam GZ_W = `DL_GZ_W;
   localparam HS_W = `DL_HS_W;
-  localparam RAW_W = 40;
-  localparam LAMBDA_W = 38;
-  localparam LAMBDA_FRAC = 8;
-  localparam A_W = 48;
+  localparam RAW_W = `DL_CHAN_RAW_W;
+  localparam LAMBDA_W = `DL_CHAN_LAMBDA_W;
+  localparam LAMBDA_FRAC = `DL_CHAN_LAMBDA_FRAC;
+  localparam A_W = `DL_CHAN_A_W;
+  localparam FRAC_W = `DL_CHAN_FRAC_W;
+  localparam RCP_IN_W = `DL_CHAN_RCP_IN_W;
+  localparam SIGMA2_W = `DL_CHAN_SIGMA2_W;
+  localparam BANK_W = `DL_CHAN_BANK_W;
+  localparam SLOTS = `DL_NBLOCK_SLOTS;
+  localparam COL_SHIFT_W = `DL_CHAN_COL_SHIFT_W;
+  localparam SHIFT_W = `DL_CHAN_BLOCK_SHIFT_W;
+  localparam C_EXP_W = 8;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
   localparam RCP_TAG_W = IDX_W + 3;
-  localparam [LAMBDA_W-1:0] LAMBDA_MAX = {LAMBDA_W{1'b1}};
-  localparam [1:0] F_IDLE = 2'd0, F_GRAM = 2'd1, F_FINAL = 2'd2, F_WAIT = 2'd3;
-  localparam [1:0] RK_PIVOT = 2'd0, RK_COEF = 2'd1, RK_POST = 2'd2;
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] F_IDLE = 2'd0, F_GRAM = 2'd1, F_FINAL = 2'd2, F_WAIT = 2'd3;
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] RK_PIVOT = 2'd0, RK_COEF = 2'd1, RK_POST = 2'd2;
 
   integer k;
   genvar gi;
 
   // Block slots
-  reg [7:0] slot_busy_reg;
+  reg [SLOTS-1:0] slot_busy_reg;
   reg [`DL_SLOT_W-1:0] free_slot;
 
   always @(*) begin
     free_slot = {`DL_SLOT_W{1'b0}};
-    for (k = 7; k >= 0; k = k - 1) begin
+    for (k = SLOTS - 1; k >= 0; k = k - 1) begin
       if (!slot_busy_reg[k]) begin
         free_slot = k[`DL_SLOT_W-1:0];
       end
@@ -143,14 +152,14 @@ module dl_chan #(
   end
 
   // Front stage: command, banks in round-robin order
-  reg [1:0] f_state_reg;
-  reg [1:0] bank_next_reg;
+  reg [STATE_W-1:0] f_state_reg;
+  reg [BANK_W-1:0] bank_next_reg;
   reg final_started_reg;
   reg [IDX_W:0] final_row_reg;
 
   // At most three banks are held here, so the next one in order is never ours;
   // it is free once dl_mf has released it
-  assign blk_ready = (f_state_reg == F_IDLE) && (slot_busy_reg != 8'hff) && mfb_free[bank_next_reg];
+  assign blk_ready = (f_state_reg == F_IDLE) && (slot_busy_reg != {SLOTS{1'b1}}) && mfb_free[bank_next_reg];
   wire accept = blk_valid && blk_ready;
 
   // Kill broadcast, registered on entry
@@ -173,34 +182,34 @@ module dl_chan #(
   // kill unless dl_soft frees it in that cycle. It is released once its bank
   // commit has gone out and dl_mf has let the bank go, and by then the kill
   // has cleared every RE of the block from dl_las and dl_soft.
-  reg [`DL_JOB_W-1:0] slot_job_reg[0:7];
-  reg [1:0] slot_bank_reg[0:7];
-  reg [7:0] slot_killed_reg;
-  reg [7:0] slot_committed_reg;
-  reg [7:0] slot_banked_reg;
-  reg [7:0] soft_free;
-  reg [7:0] kill_hit;
-  reg [7:0] bank_gone;
+  reg [`DL_JOB_W-1:0] slot_job_reg[0:SLOTS-1];
+  reg [BANK_W-1:0] slot_bank_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_killed_reg;
+  reg [SLOTS-1:0] slot_committed_reg;
+  reg [SLOTS-1:0] slot_banked_reg;
+  reg [SLOTS-1:0] soft_free;
+  reg [SLOTS-1:0] kill_hit;
+  reg [SLOTS-1:0] bank_gone;
 
   always @(*) begin
-    for (k = 0; k < 8; k = k + 1) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
       soft_free[k] = slot_free_valid && (slot_free_slot == k[`DL_SLOT_W-1:0]);
       kill_hit[k]  = kill_valid_reg && (slot_job_reg[k] == kill_job_reg);
       bank_gone[k] = mfb_free[slot_bank_reg[k]];
     end
   end
 
-  wire [7:0] kill_release = slot_busy_reg & slot_killed_reg & slot_committed_reg & ~slot_banked_reg;
-  wire [7:0] alloc = accept ? (8'd1 << free_slot) : 8'd0;
-  wire [7:0] commit = mfb_done_valid ? (8'd1 << mfb_done_slot) : 8'd0;
+  wire [SLOTS-1:0] kill_release = slot_busy_reg & slot_killed_reg & slot_committed_reg & ~slot_banked_reg;
+  wire [SLOTS-1:0] alloc = accept ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << free_slot) : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] commit = mfb_done_valid ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << mfb_done_slot) : {SLOTS{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_busy_reg <= 8'h00;
-      slot_killed_reg <= 8'h00;
-      slot_committed_reg <= 8'h00;
-      slot_banked_reg <= 8'h00;
-      bank_next_reg <= 2'd0;
+      slot_busy_reg <= {SLOTS{1'b0}};
+      slot_killed_reg <= {SLOTS{1'b0}};
+      slot_committed_reg <= {SLOTS{1'b0}};
+      slot_banked_reg <= {SLOTS{1'b0}};
+      bank_next_reg <= {BANK_W{1'b0}};
     end else begin
       slot_busy_reg <= (slot_busy_reg & ~soft_free & ~kill_release) | alloc;
       slot_killed_reg <= (slot_killed_reg & ~alloc) | (slot_busy_reg & kill_hit & ~soft_free & ~kill_release) |
@@ -225,7 +234,7 @@ module dl_chan #(
 
   reg [`DL_JOB_W-1:0] f_job_reg;
   reg [`DL_SLOT_W-1:0] f_slot_reg;
-  reg [1:0] f_bank_reg;
+  reg [BANK_W-1:0] f_bank_reg;
   reg [`DL_LAYERS_W-1:0] f_layers_reg;
   reg [`DL_QM_VEC_W-1:0] f_qm_reg;
   reg [`DL_LAYER_MASK_W-1:0] f_tp_reg;
@@ -257,7 +266,7 @@ module dl_chan #(
 
   // Channel load and Gram
   wire gram_done;
-  wire [6*N-1:0] col_shift;
+  wire [COL_SHIFT_W*N-1:0] col_shift;
   wire h_read_done;
   wire hs_valid;
   wire [IDX_W-1:0] hs_layer;
@@ -375,80 +384,58 @@ module dl_chan #(
     end
   end
 
-  function automatic [6:0] bit_length;
-    input [63:0] value;
+  // Block shift, regularizer and noise
+  localparam WORD_W = 64;
+  localparam WIDE_W = 160;
+  localparam LENGTH_W = 7;
+  localparam signed [SHIFT_W-1:0] LEVEL_NONE = {1'b1, {(SHIFT_W - 1) {1'b0}}};
+  // G units are 2^-32 of the scaled Gram, and G keeps 22 bits of magnitude
+  localparam signed [SHIFT_W-1:0] GRAM_FRAC = 32;
+  localparam signed [SHIFT_W-1:0] G_BITS = `DL_GZ_W - 2;
+  localparam signed [SHIFT_W-1:0] NOISE_FRAC = `DL_NOISE_FRAC;
+  // P_l carries 20 fraction bits
+  localparam signed [SHIFT_W-1:0] POWER_FRAC = 20;
+  localparam [WORD_W-1:0] SIGMA2_MAX = {{(WORD_W - SIGMA2_W + 1) {1'b0}}, {(SIGMA2_W - 1) {1'b1}}};
+
+  function automatic [LENGTH_W-1:0] bit_length;
+    input [WORD_W-1:0] value;
     integer b;
     begin
-      bit_length = 7'd0;
-      for (b = 0; b < 64; b = b + 1) begin
+      bit_length = {LENGTH_W{1'b0}};
+      for (b = 0; b < WORD_W; b = b + 1) begin
         if (value[b]) begin
-          bit_length = b[6:0] + 1'b1;
+          bit_length = b[LENGTH_W-1:0] + 1'b1;
         end
       end
     end
   endfunction
 
-  // rnd(v, k) of a 64-bit value, and v << -k for k <= 0
-  function automatic [63:0] round_shift;
-    input [63:0] value;
-    input signed [8:0] shift;
-    reg [64:0] biased;
-    // The top bit of the shifted word is a sign copy
-    reg [64:0] shifted;
-    begin
-      if (shift <= 0) begin
-        round_shift = value << (-shift);
-      end else if (shift > 9'sd62) begin
-        round_shift = 64'd0;
-      end else begin
-        biased = {value[63], value} + ({{64{1'b0}}, 1'b1} << (shift - 1)) - {{64{1'b0}}, value[63]};
-        shifted = $signed(biased) >>> shift;
-        round_shift = shifted[63:0];
-      end
-    end
-  endfunction
-
-  // Block shift, regularizer and noise
-  localparam WIDE_W = 160;
-
   // sat(rnd(v, k), limit) of a non-negative value, left shift for k <= 0
-  function automatic [63:0] round_limit;
-    input [63:0] value;
-    input signed [8:0] shift;
-    input [63:0] limit;
+  function automatic [WORD_W-1:0] round_limit;
+    input [WORD_W-1:0] value;
+    input signed [SHIFT_W-1:0] shift;
+    input [WORD_W-1:0] limit;
     reg [WIDE_W-1:0] wide;
     begin
       if (shift <= 0) begin
-        wide = {{(WIDE_W - 64) {1'b0}}, value} << (-shift);
+        wide = {{(WIDE_W - WORD_W) {1'b0}}, value} << (-shift);
       end else begin
-        wide = ({{(WIDE_W - 64) {1'b0}}, value} + ({{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 1))) >> shift;
+        wide = ({{(WIDE_W - WORD_W) {1'b0}}, value} + ({{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 1))) >> shift;
       end
-      round_limit = (wide > {{(WIDE_W - 64) {1'b0}}, limit}) ? limit : wide[63:0];
-    end
-  endfunction
-
-  function automatic [19:0] column_power;
-    input [1:0] qm_code;
-    begin
-      case (qm_code)
-        `DL_QM_QPSK: column_power = 20'd524288;
-        `DL_QM_16QAM: column_power = 20'd104858;
-        `DL_QM_64QAM: column_power = 20'd24966;
-        default: column_power = 20'd6168;
-      endcase
+      round_limit = (wide > {{(WIDE_W - WORD_W) {1'b0}}, limit}) ? limit : wide[WORD_W-1:0];
     end
   endfunction
 
   // s = max over used layers of bitlen(Gram_ll) + 2 k_l - 32, minus 22
-  reg signed [8:0] level_max;
+  reg signed [SHIFT_W-1:0] level_max;
   reg level_any;
-  reg signed [8:0] level;
+  reg signed [SHIFT_W-1:0] level;
   always @(*) begin
-    level_max = -9'sd256;
+    level_max = LEVEL_NONE;
     level_any = 1'b0;
     for (k = 0; k < N; k = k + 1) begin
-      level = $signed({2'b00, bit_length({{(64 - RAW_W) {1'b0}}, raw_re_reg[k][k*RAW_W+:RAW_W]})}) +
-          2 * $signed({{3{col_shift[6*k+5]}}, col_shift[6*k+:6]}) - 9'sd32;
+      level = $signed({{(SHIFT_W - LENGTH_W) {1'b0}}, bit_length({{(WORD_W - RAW_W) {1'b0}}, raw_re_reg[k][k*RAW_W+:RAW_W]})}) +
+          2 * $signed({{(SHIFT_W - COL_SHIFT_W) {col_shift[COL_SHIFT_W*k+COL_SHIFT_W-1]}}, col_shift[COL_SHIFT_W*k+:COL_SHIFT_W]}) - GRAM_FRAC;
       if ((k < f_count) && (raw_re_reg[k][k*RAW_W+:RAW_W] != {RAW_W{1'b0}})) begin
         level_any = 1'b1;
         if (level > level_max) begin
@@ -458,18 +445,18 @@ module dl_chan #(
     end
   end
 
-  reg signed [8:0] gshift_reg;
+  reg signed [SHIFT_W-1:0] gshift_reg;
   reg [N*LAMBDA_W-1:0] lambda_reg;
-  reg [47:0] sigma2_reg;
-  wire signed [8:0] sigma_shift = 9'sd4 + gshift_reg;
-  wire signed [8:0] lambda_shift = 9'sd24 - LAMBDA_FRAC + gshift_reg;
-  wire [63:0] sigma2_full = round_limit({32'd0, f_noise_reg}, sigma_shift, 64'h7fff_ffff_ffff);
+  reg [SIGMA2_W-1:0] sigma2_reg;
+  wire signed [SHIFT_W-1:0] sigma_shift = NOISE_FRAC + gshift_reg;
+  wire signed [SHIFT_W-1:0] lambda_shift = POWER_FRAC + NOISE_FRAC - LAMBDA_FRAC + gshift_reg;
+  wire [WORD_W-1:0] sigma2_full = round_limit({{(WORD_W - `DL_NOISE_W) {1'b0}}, f_noise_reg}, sigma_shift, SIGMA2_MAX);
 
   // Shifted G, finalized one row per cycle with the entry shift 32 - k_i - k_j + s
   reg [N*2*GZ_W-1:0] g_row_reg[0:N-1];
   wire [IDX_W-1:0] final_row = final_row_reg[IDX_W-1:0];
   wire final_go = (f_state_reg == F_FINAL) && (final_row_reg < N_COUNT);
-  wire signed [5:0] final_row_shift = col_shift[6*final_row+:6];
+  wire signed [COL_SHIFT_W-1:0] final_row_shift = col_shift[COL_SHIFT_W*final_row+:COL_SHIFT_W];
 
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_final
@@ -477,20 +464,31 @@ module dl_chan #(
       wire [RAW_W-1:0] raw_re = upper ? raw_re_reg[final_row][gi*RAW_W+:RAW_W] : raw_re_reg[gi][final_row*RAW_W+:RAW_W];
       wire [RAW_W-1:0] raw_im = upper ? raw_im_reg[final_row][gi*RAW_W+:RAW_W] : raw_im_reg[gi][final_row*RAW_W+:RAW_W];
       wire used = (gi < f_count) && (final_row_reg < f_count);
-      wire signed [8:0] entry_shift = 9'sd32 - $signed(
-          {{3{final_row_shift[5]}}, final_row_shift}
+      wire signed [SHIFT_W-1:0] entry_shift = GRAM_FRAC - $signed(
+          {{(SHIFT_W - COL_SHIFT_W) {final_row_shift[COL_SHIFT_W-1]}}, final_row_shift}
       ) - $signed(
-          {{3{col_shift[6*gi+5]}}, col_shift[6*gi+:6]}
+          {{(SHIFT_W - COL_SHIFT_W) {col_shift[COL_SHIFT_W*gi+COL_SHIFT_W-1]}}, col_shift[COL_SHIFT_W*gi+:COL_SHIFT_W]}
       ) + gshift_reg;
-      // G fits 24 bits once the block shift is applied
-      wire [63:0] rounded_re = round_shift({{(64 - RAW_W) {raw_re[RAW_W-1]}}, raw_re}, entry_shift);
-      wire [63:0] rounded_im = round_shift({{(64 - RAW_W) {raw_im[RAW_W-1]}}, raw_im}, entry_shift);
+      wire [GZ_W-1:0] entry_re;
+      wire [GZ_W-1:0] entry_im;
+
+      dl_chan_gentry #(
+          .RAW_W(RAW_W),
+          .SHIFT_W(SHIFT_W)
+      ) u_entry (
+          .used(used),
+          .upper(upper),
+          .raw_re(raw_re),
+          .raw_im(raw_im),
+          .shift(entry_shift),
+          .g_re(entry_re),
+          .g_im(entry_im)
+      );
 
       always @(posedge clk) begin
         if (final_go) begin
-          g_row_reg[final_row][gi*2*GZ_W+:GZ_W] <= used ? rounded_re[GZ_W-1:0] : {GZ_W{1'b0}};
-          g_row_reg[final_row][gi*2*GZ_W+GZ_W+:GZ_W] <= !used ? {GZ_W{1'b0}} :
-              upper ? rounded_im[GZ_W-1:0] : -rounded_im[GZ_W-1:0];
+          g_row_reg[final_row][gi*2*GZ_W+:GZ_W] <= entry_re;
+          g_row_reg[final_row][gi*2*GZ_W+GZ_W+:GZ_W] <= entry_im;
         end
       end
     end
@@ -498,21 +496,30 @@ module dl_chan #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gshift_reg <= 9'sd0;
+      gshift_reg <= {SHIFT_W{1'b0}};
     end else if ((f_state_reg == F_FINAL) && (final_row_reg == 0) && !final_started_reg) begin
-      gshift_reg <= level_any ? level_max - 9'sd22 : 9'sd0;
+      gshift_reg <= level_any ? level_max - G_BITS : {SHIFT_W{1'b0}};
     end
   end
 
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_lambda
-      wire [63:0] product = {32'd0, f_noise_reg} * {44'd0, column_power(f_qm_reg[2*gi+:2])};
-      // Limited to 2^38 - 1 by round_limit
-      wire [63:0] scaled = round_limit(product, lambda_shift, {26'd0, LAMBDA_MAX});
+      wire [LAMBDA_W-1:0] scaled;
+
+      dl_chan_lambda #(
+          .LAMBDA_W(LAMBDA_W),
+          .SHIFT_W(SHIFT_W)
+      ) u_lambda (
+          .used(gi < f_count),
+          .noise(f_noise_reg),
+          .qm(f_qm_reg[2*gi+:2]),
+          .shift(lambda_shift),
+          .lambda(scaled)
+      );
 
       always @(posedge clk) begin
         if (final_go && (final_row_reg == 0)) begin
-          lambda_reg[gi*LAMBDA_W+:LAMBDA_W] <= (gi < f_count) ? scaled[LAMBDA_W-1:0] : {LAMBDA_W{1'b0}};
+          lambda_reg[gi*LAMBDA_W+:LAMBDA_W] <= scaled;
         end
       end
     end
@@ -520,7 +527,7 @@ module dl_chan #(
 
   always @(posedge clk) begin
     if (final_go && (final_row_reg == 0)) begin
-      sigma2_reg <= (sigma2_full == 64'd0) ? 48'd1 : sigma2_full[47:0];
+      sigma2_reg <= (sigma2_full == {WORD_W{1'b0}}) ? {{(SIGMA2_W - 1) {1'b0}}, 1'b1} : sigma2_full[SIGMA2_W-1:0];
     end
   end
 
@@ -590,12 +597,12 @@ module dl_chan #(
   // Factor stage copies
   reg [N*2*GZ_W-1:0] l_g_reg[0:N-1];
   reg [N*LAMBDA_W-1:0] l_lambda_reg;
-  reg [47:0] l_sigma2_reg;
-  reg signed [8:0] l_gshift_reg;
-  reg [6*N-1:0] l_col_shift_reg;
+  reg [SIGMA2_W-1:0] l_sigma2_reg;
+  reg signed [SHIFT_W-1:0] l_gshift_reg;
+  reg [COL_SHIFT_W*N-1:0] l_col_shift_reg;
   reg [`DL_JOB_W-1:0] l_job_reg;
   reg [`DL_SLOT_W-1:0] l_slot_reg;
-  reg [1:0] l_bank_reg;
+  reg [BANK_W-1:0] l_bank_reg;
   reg [`DL_LAYERS_W-1:0] l_layers_reg;
   reg [`DL_QM_VEC_W-1:0] l_qm_reg;
   reg [`DL_LAYER_MASK_W-1:0] l_tp_reg;
@@ -635,13 +642,13 @@ module dl_chan #(
 
   // Reciprocal unit: pivots first, then the factor stage, then the result stage
   wire ldl_rcp_valid;
-  wire [48:0] ldl_rcp_x;
+  wire [RCP_IN_W-1:0] ldl_rcp_x;
   wire [IDX_W-1:0] ldl_rcp_index;
   wire coef_rcp_valid;
-  wire [48:0] coef_rcp_x;
+  wire [RCP_IN_W-1:0] coef_rcp_x;
   wire [IDX_W:0] coef_rcp_index;
   wire post_rcp_valid;
-  wire [48:0] post_rcp_x;
+  wire [RCP_IN_W-1:0] post_rcp_x;
   wire [IDX_W:0] post_rcp_index;
   wire coef_grant = coef_rcp_valid && !ldl_rcp_valid;
   wire post_grant = post_rcp_valid && !ldl_rcp_valid && !coef_rcp_valid;
@@ -649,7 +656,7 @@ module dl_chan #(
   wire [M_W-1:0] rcp_out_m;
   wire [E_W-1:0] rcp_out_e;
   wire [RCP_TAG_W-1:0] rcp_out_tag;
-  reg [48:0] rcp_in_x;
+  reg [RCP_IN_W-1:0] rcp_in_x;
   reg [RCP_TAG_W-1:0] rcp_in_tag;
 
   always @(*) begin
@@ -666,7 +673,7 @@ module dl_chan #(
   end
 
   dl_recip #(
-      .IN_W (49),
+      .IN_W (RCP_IN_W),
       .TAG_W(RCP_TAG_W)
   ) u_recip (
       .clk(clk),
@@ -680,12 +687,12 @@ module dl_chan #(
       .out_tag(rcp_out_tag)
   );
 
-  wire [1:0] rcp_out_kind = rcp_out_tag[RCP_TAG_W-1:IDX_W+1];
+  wire [KIND_W-1:0] rcp_out_kind = rcp_out_tag[RCP_TAG_W-1:IDX_W+1];
 
   // Factorization
   wire [N*N*2*A_W-1:0] amat;
   wire [N-1:0] dropped;
-  wire [6:0] a_frac;
+  wire [FRAC_W-1:0] a_frac;
   wire amat_busy;
 
   dl_chan_ldl #(
@@ -711,7 +718,7 @@ module dl_chan #(
       .done(ldl_done)
   );
 
-  wire [N*8-1:0] c_exp;
+  wire [N*C_EXP_W-1:0] c_exp;
   wire [M_W+E_W-1:0] inv_sigma2;
 
   dl_chan_coef #(
@@ -754,7 +761,7 @@ module dl_chan #(
   // Result stage copies
   reg [`DL_JOB_W-1:0] p_job_reg;
   reg [`DL_SLOT_W-1:0] p_slot_reg;
-  reg [1:0] p_bank_reg;
+  reg [BANK_W-1:0] p_bank_reg;
   reg [`DL_LAYERS_W-1:0] p_layers_reg;
   reg [`DL_QM_VEC_W-1:0] p_qm_reg;
   reg [`DL_LAYER_MASK_W-1:0] p_tp_reg;
@@ -764,8 +771,8 @@ module dl_chan #(
   reg [`DL_PRB_W-1:0] p_block_reg;
   reg [N*LAMBDA_W-1:0] p_lambda_reg;
   reg [N-1:0] p_dropped_reg;
-  reg [6:0] p_a_frac_reg;
-  reg [N*8-1:0] p_c_exp_reg;
+  reg [FRAC_W-1:0] p_a_frac_reg;
+  reg [N*C_EXP_W-1:0] p_c_exp_reg;
   reg [N*(GZ_W-1)-1:0] p_gpp_reg;
   reg [M_W+E_W-1:0] p_inv_sigma2_reg;
 

@@ -20,7 +20,7 @@ module dl_chan_ainv #(
     input wire [$clog2(N_LAYERS)-1:0] second_col_in,
     input wire [$clog2(N_LAYERS):0] count,
     input wire [N_LAYERS-1:0] dropped,
-    input wire [6:0] frac,
+    input wire [`DL_CHAN_FRAC_W-1:0] frac,
     input wire [N_LAYERS*`DL_RCP_W-1:0] pivot_m,
     input wire [N_LAYERS*`DL_RCP_E_W-1:0] pivot_e,
     input wire [N_LAYERS*N_LAYERS*L_W-1:0] w_re,
@@ -42,22 +42,19 @@ module dl_chan_ainv #(
   localparam IDX_W = $clog2(N_LAYERS);
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
-  localparam [L_W-1:0] W_ONE = 26'd262144;
+  localparam SHIFT_W = `DL_CHAN_SHIFT_W;
+  localparam [SHIFT_W-1:0] TERM_SHIFT = 2 * `DL_CHAN_L_FRAC;
 
   integer t;
 
-  reg [N*L_W-1:0] first_a_re;
-  reg [N*L_W-1:0] first_a_im;
-  reg [N*L_W-1:0] first_b_re;
-  reg [N*L_W-1:0] first_b_im;
-  reg [N*L_W-1:0] pair_a_re;
-  reg [N*L_W-1:0] pair_a_im;
-  reg [N*L_W-1:0] pair_b_re;
-  reg [N*L_W-1:0] pair_b_im;
   reg [N*M_W-1:0] term_scale;
-  reg [N*L_W-1:0] w_row_re;
-  reg [N*L_W-1:0] w_row_im;
-  reg [N*7-1:0] term_shift;
+  reg [N*SHIFT_W-1:0] term_shift;
+  reg [N-1:0] first_keep;
+  reg [N-1:0] first_row_hit;
+  reg [N-1:0] first_col_hit;
+  reg [N-1:0] second_keep;
+  reg [N-1:0] second_row_hit;
+  reg [N-1:0] second_col_hit;
   wire [31:0] first_row_position = {{(32 - IDX_W) {1'b0}}, first_row_in};
   wire [31:0] first_col_position = {{(32 - IDX_W) {1'b0}}, first_col_in};
   wire [31:0] second_row_position = {{(32 - IDX_W) {1'b0}}, second_row_in};
@@ -66,36 +63,56 @@ module dl_chan_ainv #(
   always @(*) begin
     for (t = 0; t < N; t = t + 1) begin
       term_scale[t*M_W+:M_W] = pivot_m[t*M_W+:M_W];
-      term_shift[t*7+:7] = 7'd36 + {1'b0, pivot_e[t*E_W+:E_W]} - frac;
-      // Row t of W first, so every entry select is a plain index times L_W
-      w_row_re = w_re[t*N*L_W+:N*L_W];
-      w_row_im = w_im[t*N*L_W+:N*L_W];
-      if ((t >= first_col_position) && (t < count) && !dropped[t]) begin
-        first_a_re[t*L_W+:L_W] = (t == first_row_position) ? W_ONE : w_row_re[first_row_in*L_W+:L_W];
-        first_a_im[t*L_W+:L_W] = (t == first_row_position) ? {L_W{1'b0}} : w_row_im[first_row_in*L_W+:L_W];
-        first_b_re[t*L_W+:L_W] = (t == first_col_position) ? W_ONE : w_row_re[first_col_in*L_W+:L_W];
-        first_b_im[t*L_W+:L_W] = (t == first_col_position) ? {L_W{1'b0}} : w_row_im[first_col_in*L_W+:L_W];
-      end else begin
-        first_a_re[t*L_W+:L_W] = {L_W{1'b0}};
-        first_a_im[t*L_W+:L_W] = {L_W{1'b0}};
-        first_b_re[t*L_W+:L_W] = {L_W{1'b0}};
-        first_b_im[t*L_W+:L_W] = {L_W{1'b0}};
-      end
-      if ((t >= second_col_position) && (t < count) && !dropped[t]) begin
-        pair_a_re[t*L_W+:L_W] = (t == second_row_position) ? W_ONE : w_row_re[second_row_in*L_W+:L_W];
-        pair_a_im[t*L_W+:L_W] = (t == second_row_position) ? {L_W{1'b0}} :
-            w_row_im[second_row_in*L_W+:L_W];
-        pair_b_re[t*L_W+:L_W] = (t == second_col_position) ? W_ONE : w_row_re[second_col_in*L_W+:L_W];
-        pair_b_im[t*L_W+:L_W] = (t == second_col_position) ? {L_W{1'b0}} :
-            w_row_im[second_col_in*L_W+:L_W];
-      end else begin
-        pair_a_re[t*L_W+:L_W] = {L_W{1'b0}};
-        pair_a_im[t*L_W+:L_W] = {L_W{1'b0}};
-        pair_b_re[t*L_W+:L_W] = {L_W{1'b0}};
-        pair_b_im[t*L_W+:L_W] = {L_W{1'b0}};
-      end
+      term_shift[t*SHIFT_W+:SHIFT_W] = TERM_SHIFT + {1'b0, pivot_e[t*E_W+:E_W]} - frac;
+      first_keep[t] = (t >= first_col_position) && (t < count) && !dropped[t];
+      first_row_hit[t] = t == first_row_position;
+      first_col_hit[t] = t == first_col_position;
+      second_keep[t] = (t >= second_col_position) && (t < count) && !dropped[t];
+      second_row_hit[t] = t == second_row_position;
+      second_col_hit[t] = t == second_col_position;
     end
   end
+
+  // Row t of W gives entry t of each column operand
+  wire [N*L_W-1:0] first_a_re;
+  wire [N*L_W-1:0] first_a_im;
+  wire [N*L_W-1:0] first_b_re;
+  wire [N*L_W-1:0] first_b_im;
+  wire [N*L_W-1:0] pair_a_re;
+  wire [N*L_W-1:0] pair_a_im;
+  wire [N*L_W-1:0] pair_b_re;
+  wire [N*L_W-1:0] pair_b_im;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_row
+      dl_chan_wsel #(
+          .N_LAYERS(N_LAYERS),
+          .L_W(L_W)
+      ) u_select (
+          .row_re(w_re[gi*N*L_W+:N*L_W]),
+          .row_im(w_im[gi*N*L_W+:N*L_W]),
+          .first_row(first_row_in),
+          .first_col(first_col_in),
+          .second_row(second_row_in),
+          .second_col(second_col_in),
+          .first_keep(first_keep[gi]),
+          .first_row_hit(first_row_hit[gi]),
+          .first_col_hit(first_col_hit[gi]),
+          .second_keep(second_keep[gi]),
+          .second_row_hit(second_row_hit[gi]),
+          .second_col_hit(second_col_hit[gi]),
+          .first_a_re(first_a_re[gi*L_W+:L_W]),
+          .first_a_im(first_a_im[gi*L_W+:L_W]),
+          .first_b_re(first_b_re[gi*L_W+:L_W]),
+          .first_b_im(first_b_im[gi*L_W+:L_W]),
+          .second_a_re(pair_a_re[gi*L_W+:L_W]),
+          .second_a_im(pair_a_im[gi*L_W+:L_W]),
+          .second_b_re(pair_b_re[gi*L_W+:L_W]),
+          .second_b_im(pair_b_im[gi*L_W+:L_W])
+      );
+    end
+  endgenerate
 
   wire [2*IDX_W-1:0] first_tag;
   wire [2*IDX_W-1:0] pair_tag;

@@ -18,55 +18,64 @@ module dl_chan_ldl #(
     input wire start,
     input wire [`DL_LAYERS_W-1:0] layers,
     input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] gmat,
-    input wire [N_LAYERS*38-1:0] lambda,
+    input wire [N_LAYERS*`DL_CHAN_LAMBDA_W-1:0] lambda,
     input wire a_hold,
 
     output wire rcp_req_valid,
-    output wire [48:0] rcp_req_x,
+    output wire [`DL_CHAN_RCP_IN_W-1:0] rcp_req_x,
     output wire [$clog2(N_LAYERS)-1:0] rcp_req_index,
     input wire rcp_valid,
     input wire [$clog2(N_LAYERS)-1:0] rcp_index,
     input wire [`DL_RCP_W-1:0] rcp_m,
     input wire [`DL_RCP_E_W-1:0] rcp_e,
 
-    output wire [N_LAYERS*N_LAYERS*2*48-1:0] amat,
+    output wire [N_LAYERS*N_LAYERS*2*`DL_CHAN_A_W-1:0] amat,
     output wire [N_LAYERS-1:0] dropped,
-    output wire [6:0] a_frac,
+    output wire [`DL_CHAN_FRAC_W-1:0] a_frac,
     output wire done
 );
 
-  localparam LAMBDA_W = 38;
-  localparam LAMBDA_FRAC = 8;
-  localparam A_W = 48;
-  localparam A_SPAN = 20;
-  localparam L_FRAC = 18;
-  localparam PIVOT_DROP = 12;
+  localparam LAMBDA_W = `DL_CHAN_LAMBDA_W;
+  localparam LAMBDA_FRAC = `DL_CHAN_LAMBDA_FRAC;
+  localparam A_W = `DL_CHAN_A_W;
+  localparam A_SPAN = `DL_CHAN_A_SPAN;
+  localparam L_FRAC = `DL_CHAN_L_FRAC;
+  localparam PIVOT_DROP = `DL_CHAN_PIVOT_DROP;
+  localparam FRAC_W = `DL_CHAN_FRAC_W;
+  localparam RCP_IN_W = `DL_CHAN_RCP_IN_W;
+  // f = 2 + min(max e, min e + 20)
+  localparam [FRAC_W-1:0] FRAC_HEAD = 2;
   localparam N = N_LAYERS;
   localparam IDX_W = $clog2(N_LAYERS);
   localparam GZ_W = `DL_GZ_W;
   localparam G_ENTRY_W = 2 * GZ_W;
   localparam G_ROW_W = N * G_ENTRY_W;
-  localparam U_W = 33;
-  localparam L_W = 26;
+  localparam U_W = `DL_CHAN_U_W;
+  localparam L_W = `DL_CHAN_L_W;
+  // M_jj is below 2^31, so the pivot test looks at 32 bits of it
+  localparam M_DIAG_W = 32;
+  // Entry counts of a triangle up to N (N + 1) / 2
+  localparam COUNT_W = 2 * IDX_W + 1;
   localparam U_ROW_W = N * U_W;
   localparam L_ROW_W = N * L_W;
-  localparam OP_A_W = 33;
-  localparam OP_B_W = 26;
+  localparam OP_A_W = U_W;
+  localparam OP_B_W = L_W;
   localparam PROD_W = OP_A_W + OP_B_W;
   localparam LANE_W = PROD_W + 1;
   localparam SUM_W = LANE_W + IDX_W + 1;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
-  localparam [1:0] PH_U = 2'd0, PH_W = 2'd1, PH_A = 2'd2, PH_IDLE = 2'd3;
+  localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_A = 2'd2, PH_IDLE = 2'd3;
   localparam [U_W-1:0] U_MAX = {1'b0, {(U_W - 1) {1'b1}}};
   localparam [IDX_W:0] TWO = 2;
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
-  localparam [L_W-1:0] W_ONE = 26'd262144;
+  localparam [L_W-1:0] W_ONE = 1 << L_FRAC;
 
   // Layer counts never exceed N_LAYERS
   reg [`DL_LAYERS_W-1:0] layers_reg;
   wire [IDX_W:0] count = layers_reg[IDX_W:0];
-  wire [8:0] count_wide = {{(8 - IDX_W) {1'b0}}, count};
+  wire [COUNT_W-1:0] count_wide = {{(COUNT_W - IDX_W - 1) {1'b0}}, count};
 
   // Factor storage, entry (r, c) of a matrix at (r*N+c) times the entry width
   // Every entry is a register of its own with its own write enable, because
@@ -89,8 +98,8 @@ module dl_chan_ldl #(
   reg [E_W-1:0] min_e_reg;
   reg [E_W-1:0] max_e_reg;
   reg kept_any_reg;
-  reg [8:0] a_count_reg;
-  reg [8:0] w_count_reg;
+  reg [COUNT_W-1:0] a_count_reg;
+  reg [COUNT_W-1:0] w_count_reg;
   reg busy_reg;
 
   // Masks
@@ -116,7 +125,7 @@ module dl_chan_ldl #(
   endfunction
 
   // Issue order: U column j, W row j, ..., then the upper triangle of A
-  reg [1:0] phase_reg;
+  reg [PHASE_W-1:0] phase_reg;
   reg [IDX_W-1:0] major_reg;
   reg [IDX_W-1:0] minor_reg;
 
@@ -142,7 +151,7 @@ module dl_chan_ldl #(
   wire w_col_ok = (w_column_valid & w_col_need) == w_col_need;
   wire factor_done = (pivot_valid_reg == below(
       count
-  )) && (w_count_reg == ((count_wide * (count_wide - 9'd1)) >> 1));
+  )) && (w_count_reg == ((count_wide * (count_wide - 1'b1)) >> 1));
 
   reg issue_ok;
   always @(*) begin
@@ -221,7 +230,7 @@ module dl_chan_ldl #(
 
   // Operand stage
   reg op_valid_reg;
-  reg [1:0] op_phase_reg;
+  reg [PHASE_W-1:0] op_phase_reg;
   reg [IDX_W-1:0] op_row_reg;
   reg [IDX_W-1:0] op_col_reg;
   reg op_conj_reg;
@@ -230,9 +239,9 @@ module dl_chan_ldl #(
   reg [N*OP_B_W-1:0] op_b_re_reg;
   reg [N*OP_B_W-1:0] op_b_im_reg;
 
-  wire [6:0] span_limit = {1'b0, min_e_reg} + A_SPAN;
-  wire [6:0] frac = !kept_any_reg ? 7'd0 :
-      ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + 7'd2 : span_limit + 7'd2;
+  wire [FRAC_W-1:0] span_limit = {1'b0, min_e_reg} + A_SPAN;
+  wire [FRAC_W-1:0] frac = !kept_any_reg ? {FRAC_W{1'b0}} :
+      ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + FRAC_HEAD : span_limit + FRAC_HEAD;
 
   integer t;
 
@@ -335,11 +344,11 @@ module dl_chan_ldl #(
   endgenerate
 
   reg prod_valid_reg;
-  reg [1:0] prod_phase_reg;
+  reg [PHASE_W-1:0] prod_phase_reg;
   reg [IDX_W-1:0] prod_row_reg;
   reg [IDX_W-1:0] prod_col_reg;
   reg lane_valid_reg;
-  reg [1:0] lane_phase_reg;
+  reg [PHASE_W-1:0] lane_phase_reg;
   reg [IDX_W-1:0] lane_row_reg;
   reg [IDX_W-1:0] lane_col_reg;
 
@@ -366,8 +375,8 @@ module dl_chan_ldl #(
   reg [SUM_W-1:0] sum_im_reg;
   reg part_valid_reg;
   reg sum_valid_reg;
-  reg [1:0] part_phase_reg;
-  reg [1:0] sum_phase_reg;
+  reg [PHASE_W-1:0] part_phase_reg;
+  reg [PHASE_W-1:0] sum_phase_reg;
   reg [IDX_W-1:0] part_row_reg;
   reg [IDX_W-1:0] part_col_reg;
   reg [IDX_W-1:0] sum_row_reg;
@@ -490,18 +499,18 @@ module dl_chan_ldl #(
       res_re_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_re_reg))};
       res_im_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_im_reg))};
     end
-    // Pivot dropped when D_j <= M_jj >> 12. M_jj is below 2^31, so 32 bits hold it.
+    // Pivot dropped when D_j <= M_jj >> 12
     res_drop_reg <= $signed(
         sat_u(m_full_re - round_l(sum_re_reg))
     ) <= $signed(
-        {{(U_W - 32 + PIVOT_DROP) {1'b0}}, m_full_re[31:PIVOT_DROP]}
+        {{(U_W - M_DIAG_W + PIVOT_DROP) {1'b0}}, m_full_re[M_DIAG_W-1:PIVOT_DROP]}
     );
   end
 
   wire pivot_out = res_valid_reg && res_is_u_reg && (res_row_reg == res_col_reg);
 
   assign rcp_req_valid = pivot_out;
-  assign rcp_req_x = {{(49 - U_W) {res_re_reg[U_W-1]}}, res_re_reg};
+  assign rcp_req_x = {{(RCP_IN_W - U_W) {res_re_reg[U_W-1]}}, res_re_reg};
   assign rcp_req_index = res_col_reg;
 
   // A term units
@@ -580,7 +589,7 @@ module dl_chan_ldl #(
     end else if (start) begin
       lcol_reg <= {IDX_W{1'b0}};
       lrow_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1};
-      lcol_active_reg <= layers > 5'd1;
+      lcol_active_reg <= layers > 1;
     end else if (l_go) begin
       if (!l_last_row) begin
         lrow_reg <= lrow_reg + 1'b1;
@@ -637,8 +646,8 @@ module dl_chan_ldl #(
       min_e_reg <= {E_W{1'b1}};
       max_e_reg <= {E_W{1'b0}};
       kept_any_reg <= 1'b0;
-      a_count_reg <= 9'd0;
-      w_count_reg <= 9'd0;
+      a_count_reg <= {COUNT_W{1'b0}};
+      w_count_reg <= {COUNT_W{1'b0}};
     end else if (start) begin
       for (r = 0; r < N; r = r + 1) begin
         u_valid_reg[r] <= {N{1'b0}};
@@ -650,8 +659,8 @@ module dl_chan_ldl #(
       min_e_reg <= {E_W{1'b1}};
       max_e_reg <= {E_W{1'b0}};
       kept_any_reg <= 1'b0;
-      a_count_reg <= 9'd0;
-      w_count_reg <= 9'd0;
+      a_count_reg <= {COUNT_W{1'b0}};
+      w_count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (res_valid_reg && res_is_u_reg) begin
         u_valid_reg[res_row_reg][res_col_reg] <= 1'b1;
@@ -678,7 +687,7 @@ module dl_chan_ldl #(
           kept_any_reg <= 1'b1;
         end
       end
-      a_count_reg <= a_count_reg + {8'd0, first_valid} + {8'd0, pair_valid};
+      a_count_reg <= a_count_reg + first_valid + pair_valid;
     end
   end
 
@@ -689,24 +698,37 @@ module dl_chan_ldl #(
     end
   end
 
-  // Entry writes, one enable per entry
+  // Entry writes, one enable per entry from one-hot row and column decodes
+  wire [N-1:0] res_row_hot = {{(N - 1) {1'b0}}, 1'b1} << res_row_reg;
+  wire [N-1:0] res_col_hot = {{(N - 1) {1'b0}}, 1'b1} << res_col_reg;
+  wire [N-1:0] lq_row_hot = {{(N - 1) {1'b0}}, 1'b1} << lq_row;
+  wire [N-1:0] lq_col_hot = {{(N - 1) {1'b0}}, 1'b1} << lq_col;
+  wire [N-1:0] first_row_hot = {{(N - 1) {1'b0}}, 1'b1} << first_row;
+  wire [N-1:0] first_col_hot = {{(N - 1) {1'b0}}, 1'b1} << first_col;
+  wire [N-1:0] pair_row_hot = {{(N - 1) {1'b0}}, 1'b1} << pair_row;
+  wire [N-1:0] pair_col_hot = {{(N - 1) {1'b0}}, 1'b1} << pair_col;
+  wire u_write = res_valid_reg && res_is_u_reg;
+  wire w_write = res_valid_reg && !res_is_u_reg;
+  wire [A_W-1:0] first_im_neg = -first_im;
+  wire [A_W-1:0] pair_im_neg = -pair_im;
+
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_write_row
       genvar gj;
       for (gj = 0; gj < N; gj = gj + 1) begin : g_write_entry
-        wire res_here = (res_row_reg == gi) && (res_col_reg == gj);
-        wire lq_here = (lq_row == gi) && (lq_col == gj);
-        wire first_lower = (first_col == gi) && (first_row == gj);
-        wire first_upper = (first_row == gi) && (first_col == gj);
-        wire pair_lower = (pair_col == gi) && (pair_row == gj);
-        wire pair_upper = (pair_row == gi) && (pair_col == gj);
+        wire res_here = res_row_hot[gi] && res_col_hot[gj];
+        wire lq_here = lq_row_hot[gi] && lq_col_hot[gj];
+        wire first_lower = first_valid && first_col_hot[gi] && first_row_hot[gj];
+        wire first_upper = first_valid && first_row_hot[gi] && first_col_hot[gj];
+        wire pair_lower = pair_valid && pair_col_hot[gi] && pair_row_hot[gj];
+        wire pair_upper = pair_valid && pair_row_hot[gi] && pair_col_hot[gj];
 
         always @(posedge clk) begin
-          if (res_valid_reg && res_is_u_reg && res_here) begin
+          if (u_write && res_here) begin
             u_re_reg[(gi*N+gj)*U_W+:U_W] <= res_re_reg;
             u_im_reg[(gi*N+gj)*U_W+:U_W] <= res_im_reg;
           end
-          if (res_valid_reg && !res_is_u_reg && res_here) begin
+          if (w_write && res_here) begin
             w_re_reg[(gi*N+gj)*L_W+:L_W] <= res_re_reg[L_W-1:0];
             w_im_reg[(gi*N+gj)*L_W+:L_W] <= res_im_reg[L_W-1:0];
           end
@@ -716,21 +738,21 @@ module dl_chan_ldl #(
           end
           // The term units return conj(A_lm), so A_ml directly and A_lm by
           // negation. On the diagonal both meet one entry and the upper wins.
-          if (first_valid && first_lower) begin
+          if (first_lower) begin
             a_re_reg[(gi*N+gj)*A_W+:A_W] <= first_re;
             a_im_reg[(gi*N+gj)*A_W+:A_W] <= first_im;
           end
-          if (first_valid && first_upper) begin
+          if (first_upper) begin
             a_re_reg[(gi*N+gj)*A_W+:A_W] <= first_re;
-            a_im_reg[(gi*N+gj)*A_W+:A_W] <= -first_im;
+            a_im_reg[(gi*N+gj)*A_W+:A_W] <= first_im_neg;
           end
-          if (pair_valid && pair_lower) begin
+          if (pair_lower) begin
             a_re_reg[(gi*N+gj)*A_W+:A_W] <= pair_re;
             a_im_reg[(gi*N+gj)*A_W+:A_W] <= pair_im;
           end
-          if (pair_valid && pair_upper) begin
+          if (pair_upper) begin
             a_re_reg[(gi*N+gj)*A_W+:A_W] <= pair_re;
-            a_im_reg[(gi*N+gj)*A_W+:A_W] <= -pair_im;
+            a_im_reg[(gi*N+gj)*A_W+:A_W] <= pair_im_neg;
           end
         end
       end
@@ -738,20 +760,20 @@ module dl_chan_ldl #(
   endgenerate
 
   // Completion
-  wire [8:0] a_total = (count_wide * (count_wide + 9'd1)) >> 1;
+  wire [COUNT_W-1:0] a_total = (count_wide * (count_wide + 1'b1)) >> 1;
   reg done_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg   <= 1'b0;
       done_reg   <= 1'b0;
-      layers_reg <= 5'd0;
+      layers_reg <= {`DL_LAYERS_W{1'b0}};
     end else begin
       done_reg <= 1'b0;
       if (start) begin
         busy_reg   <= 1'b1;
         layers_reg <= layers;
-      end else if (busy_reg && (a_count_reg == a_total) && (a_total != 9'd0)) begin
+      end else if (busy_reg && (a_count_reg == a_total) && (a_total != {COUNT_W{1'b0}})) begin
         busy_reg <= 1'b0;
         done_reg <= 1'b1;
       end

@@ -27,7 +27,8 @@ module dl_chan_lscale #(
   localparam IDX_W = $clog2(N_LAYERS);
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
-  localparam L_FRAC = 18;
+  localparam L_FRAC = `DL_CHAN_L_FRAC;
+  localparam SHIFT_W = E_W + 1;
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
 
   integer t;
@@ -75,7 +76,7 @@ module dl_chan_lscale #(
     reg [U_W+M_W+3:0] biased;
     // Only the saturated low bits leave the function
     reg [U_W+M_W+3:0] shifted;
-    reg signed [6:0] shift;
+    reg signed [SHIFT_W-1:0] shift;
     begin
       wide  = {{3{value[U_W+M_W]}}, value};
       shift = $signed({1'b0, exponent}) - L_FRAC;

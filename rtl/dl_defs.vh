@@ -170,6 +170,25 @@
 `define DL_NOISE_FRAC 4
 
 // dl_chan
+`define DL_CHAN_RAW_W 40
+`define DL_CHAN_LAMBDA_W 38
+`define DL_CHAN_LAMBDA_FRAC 8
+`define DL_CHAN_SIGMA2_W 48
+`define DL_CHAN_COL_SHIFT_W 6
+`define DL_CHAN_BLOCK_SHIFT_W 9
+`define DL_CHAN_U_W 33
+`define DL_CHAN_L_W 26
+`define DL_CHAN_L_FRAC 18
+`define DL_CHAN_PIVOT_DROP 12
+`define DL_CHAN_A_W 48
+`define DL_CHAN_A_SPAN 20
+`define DL_CHAN_FRAC_W 7
 `define DL_CHAN_SHIFT_W 7
+`define DL_CHAN_RCP_IN_W 49
+`define DL_CHAN_H_BEAT_W 6
+`define DL_CHAN_BANKS 4
+`define DL_CHAN_BANK_W 2
+`define DL_CHAN_LAYER_W 4
+`define DL_CHAN_SINR_REC_W 256
 
 `endif

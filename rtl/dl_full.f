@@ -8,8 +8,10 @@ rtl/dl_chan_alane.v
 rtl/dl_chan_aterm.v
 rtl/dl_chan_cmul.v
 rtl/dl_chan_coef.v
+rtl/dl_chan_gentry.v
 rtl/dl_chan_gram.v
 rtl/dl_chan_hscale.v
+rtl/dl_chan_lambda.v
 rtl/dl_chan_layer.v
 rtl/dl_chan_ldl.v
 rtl/dl_chan_log2.v
@@ -17,6 +19,7 @@ rtl/dl_chan_lscale.v
 rtl/dl_chan_mac.v
 rtl/dl_chan_post.v
 rtl/dl_chan_tree.v
+rtl/dl_chan_wsel.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v
 rtl/dl_dma_cut.v

@@ -28,6 +28,7 @@ module dl_recip #(
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
   localparam STEPS = M_W - 1;
+  localparam [E_W-1:0] E_BIAS = M_W - 1;
   localparam STAGES = (STEPS + STEPS_PER_STAGE - 1) / STEPS_PER_STAGE;
   localparam R_W = IN_W + 1;
 
@@ -87,7 +88,7 @@ module dl_recip #(
     stage_rem_reg[0] <= ones - {1'b0, x_reg};
     stage_div_reg[0] <= {1'b0, x_reg};
     stage_q_reg[0] <= {1'b1, {(M_W - 1) {1'b0}}};
-    stage_e_reg[0] <= length + 5'd15;
+    stage_e_reg[0] <= length + E_BIAS;
     stage_tag_reg[0] <= in_tag_reg;
   end
 

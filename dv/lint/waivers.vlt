@@ -7,15 +7,15 @@ lint_off -rule UNUSEDPARAM -file "*/dl_top.v" -match "*'MF_COLS'*"
 
 // dl_chan: the cell travels with the block command, nothing in dl_chan depends on it
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'blk_cell'*"
-// dl_chan, dl_chan_aterm, dl_mf_result: the top bit of a shifted rounding word is a sign copy
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'shifted'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_aterm.v" -match "*'shifted'*"
+// dl_chan_gentry, dl_chan_alane, dl_mf_result: the top bit of a shifted rounding word is a sign copy
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_alane.v" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result.v" -match "*'shifted'*"
-// dl_chan: G fits 24 bits once the block shift is applied
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'rounded_re'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'rounded_im'*"
-// dl_chan: the regularizer is limited to 2^38 - 1 by its rounding
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'scaled'*"
+// dl_chan_gentry: G fits 24 bits once the block shift is applied
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'rounded_re'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'rounded_im'*"
+// dl_chan_lambda: the regularizer is limited to 2^38 - 1 by its rounding
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_lambda.v" -match "*'limited'*"
 
 // dl_chan_coef, dl_chan_gram, dl_chan_ldl: layer counts never exceed N_LAYERS
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'layers_all'*"

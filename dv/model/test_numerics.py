@@ -286,6 +286,46 @@ def test_near_singular_block_not_flagged():
     assert np.array_equal(d0[:, 4:], sent.imag.astype(np.int64))
 
 
+def combined_layer_blocks(seed, trials):
+    """Zero noise, the last layer an exact integer combination of 2 to 5 earlier layers, which are
+    nearly parallel to the first of them by an offset of 10^-3.5 to 10^0.5 of the level."""
+    rng = np.random.default_rng(seed)
+    for _ in range(trials):
+        layers = int(rng.integers(3, 17))
+        streams = int(rng.integers(layers, 33))
+        level = 10 ** rng.uniform(1.5, 3.8)
+        h = (rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams))) * level / np.sqrt(2)
+        parts = sorted(int(v) for v in rng.choice(layers - 1, int(rng.integers(2, min(5, layers - 1) + 1)),
+                                                 replace=False))
+        offset = 10 ** rng.uniform(-3.5, 0.5)
+        for k in parts[1:]:
+            h[k] = h[parts[0]] * rng.uniform(-2, 2) + offset * level * (rng.standard_normal(streams) +
+                                                                      1j * rng.standard_normal(streams))
+        h = np.clip(np.rint(h.real), -32767, 32767) + 1j * np.clip(np.rint(h.imag), -32767, 32767)
+        weights = rng.integers(-2, 3, len(parts))
+        weights[weights == 0] = 1
+        h[layers - 1] = sum(int(w) * h[k] for w, k in zip(weights, parts))
+        if np.abs(h[layers - 1].real).max() > 32767 or np.abs(h[layers - 1].imag).max() > 32767:
+            continue
+        qm = [int(q) for q in rng.integers(0, 4, layers)]
+        yield parts, fixed.chan_block(h, 0, qm, 0, layers, streams)
+
+
+def test_combined_layers_flag():
+    # A dependent layer escapes the flag only when a layer it is built from lost more than 4 bits
+    # itself, and then keeps a pivot below 2^-6 of its diagonal, as the numerics state
+    flagged = unflagged = 0
+    for parts, coef in combined_layer_blocks(11, 200):
+        if coef['singular']:
+            flagged += 1
+            continue
+        unflagged += 1
+        last = coef['layers'] - 1
+        assert min(pivot_ratio(coef, k) for k in parts) < 2 ** -4
+        assert 2 ** -12 < pivot_ratio(coef, last) < 2 ** -6
+    assert flagged > 150 and unflagged >= 3
+
+
 def test_zero_channel_and_unused_layers():
     coef = fixed.chan_block(np.zeros((3, 8)), 160, [1, 1, 1], 0, 3, 8, n_layers=4)
     assert list(coef['sinr_record'][3:]) == [0]

@@ -38,6 +38,21 @@ def random_h(rng, layers, streams, level, equal_columns=False):
     return hi, hq
 
 
+def combined_h(seed, layers, streams, level):
+    """Layers 1 to layers-2 nearly parallel to layer 0, the last an exact integer combination of the others."""
+    rng = np.random.default_rng(seed)
+    h = (rng.normal(size=(layers, streams)) + 1j * rng.normal(size=(layers, streams))) * level / np.sqrt(2)
+    offset = 10 ** rng.uniform(-3, -1)
+    for l in range(1, layers - 1):
+        h[l] = h[0] * rng.uniform(-2, 2) + offset * level * (rng.normal(size=streams) + 1j * rng.normal(size=streams))
+    hi = np.clip(np.rint(h.real), -32767, 32767).astype(np.int64)
+    hq = np.clip(np.rint(h.imag), -32767, 32767).astype(np.int64)
+    weights = rng.integers(1, 3, size=layers - 1) * rng.choice([-1, 1], size=layers - 1)
+    hi[layers - 1] = weights @ hi[:layers - 1]
+    hq[layers - 1] = weights @ hq[:layers - 1]
+    return hi, hq
+
+
 def h_beats(rng, hi, hq, layers, streams):
     stride = 64 if streams <= 16 else 128
     image = bytearray(rng.integers(0, 256, size=layers * stride, dtype=np.uint8).tobytes())
@@ -136,6 +151,12 @@ def make_blocks(rng, n_streams, n_layers):
     for i in range(3):
         plan.append(dict(shape=full, qm=qms(n_layers), noise=noise_for(1500, 22), level=1500, gap=0, hold=5,
                          kill=KILL_COMMIT if i == 1 else KILL_NONE))
+    # zero noise, last layer an exact combination of nearly parallel layers: one seed per size where a
+    # pivot is dropped and one where the rounding of the earlier layers keeps every pivot
+    seeds = {16: ((0, True), (80, False)), 4: ((0, True), (158, False))}[n_layers]
+    for seed, singular in seeds:
+        plan.append(dict(shape=full, qm=[1] * n_layers, noise=0, level=1000, gap=0, hold=5,
+                         combine=seed, singular=singular))
     return plan
 
 
@@ -161,10 +182,14 @@ def main():
                    qm_word=qm_word, tp=tp, mode=int(rng.integers(0, 2)), cap=int(rng.integers(1, 17)),
                    noise=spec["noise"], ntiles=int(rng.integers(1, 5)), block=int(rng.integers(0, 512)))
         hi, hq = random_h(rng, layers, streams, spec["level"], spec.get("equal", False))
+        if "combine" in spec:
+            hi, hq = combined_h(spec["combine"], layers, streams, spec["level"])
         beats = h_beats(rng, hi, hq, layers, streams)
         if args.only is not None and b != args.only:
             continue
         coef = fixed.chan_block((hi, hq), cmd["noise"], qm, tp, layers, streams, n_layers=n_layers)
+        if "singular" in spec and coef["singular"] != spec["singular"]:
+            sys.exit("block %d: singular flag %d, planned %d" % (b, coef["singular"], spec["singular"]))
         lines.append("B %x %x %x %x %x %x %x %x %x %x %x %d %d %d %d" % (
             cmd["job"], cmd["cell"], layers, streams, qm_word, tp, cmd["mode"], cmd["cap"], cmd["noise"],
             cmd["ntiles"], cmd["block"], spec["gap"], spec["hold"], len(beats), kill))
