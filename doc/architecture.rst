@@ -227,6 +227,35 @@ dl_soft, writes the SINR record and commits the dl_mf bank. Every reciprocal
 goes through one restoring divider that takes one input per cycle. Back to
 back, a 32x16 block takes 416 cycles.
 
+Work that repeats per stream, per layer or per product is written once as a
+slice module and instanced for every lane, so that a reader sees one lane and
+the synthesis flow maps it once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - One instance does
+     - Instances at full size
+   * - dl_chan_hscale
+     - scales one stream of an H beat by its column's QAM factor and shift
+     - 16
+   * - dl_chan_cmul
+     - one complex product with its lane sum, in the Gram MACs and the LDL\ :sup:`H` array
+     - 32 and 16
+   * - dl_chan_gentry
+     - rounds one entry of a G row to the block exponent
+     - 16
+   * - dl_chan_lambda
+     - forms one layer's regularizer from the noise word
+     - 16
+   * - dl_chan_wsel
+     - picks one row's entries of W for the two A entries in flight
+     - 16
+   * - dl_chan_alane
+     - scales and rounds one term of an A entry
+     - 32, 16 for each of the two entries
+
 Search engines
 --------------
 

@@ -90,11 +90,11 @@ module dl_chan #(
     output wire mfg_wr_valid,
     output wire [`DL_CHAN_BANK_W-1:0] mfg_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
-    output wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
+    output wire [N_LAYERS*2*`DL_GZ_W+2*`DL_CHAN_C_EXP_W-1:0] mfg_wr_data,
     output wire mfa_wr_valid,
     output wire [`DL_CHAN_BANK_W-1:0] mfa_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfa_wr_row,
-    output wire [N_LAYERS*2*`DL_A_W+8-1:0] mfa_wr_data,
+    output wire [N_LAYERS*2*`DL_A_W+`DL_CHAN_XSHIFT_W-1:0] mfa_wr_data,
     output wire mfb_done_valid,
     output wire [`DL_CHAN_BANK_W-1:0] mfb_done_bank,
     output wire [`DL_JOB_W-1:0] mfb_done_job,
@@ -126,7 +126,7 @@ module dl_chan #(
   localparam SLOTS = `DL_NBLOCK_SLOTS;
   localparam COL_SHIFT_W = `DL_CHAN_COL_SHIFT_W;
   localparam SHIFT_W = `DL_CHAN_BLOCK_SHIFT_W;
-  localparam C_EXP_W = 8;
+  localparam C_EXP_W = `DL_CHAN_C_EXP_W;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
   localparam RCP_TAG_W = IDX_W + 3;

@@ -16,14 +16,14 @@ module dl_chan_coef #(
     input wire [`DL_LAYERS_W-1:0] layers,
     input wire [`DL_QM_VEC_W-1:0] qm,
     input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] gmat,
-    input wire [6*N_LAYERS-1:0] col_shift,
-    input wire signed [8:0] gshift,
-    input wire [47:0] sigma2,
+    input wire [`DL_CHAN_COL_SHIFT_W*N_LAYERS-1:0] col_shift,
+    input wire signed [`DL_CHAN_BLOCK_SHIFT_W-1:0] gshift,
+    input wire [`DL_CHAN_SIGMA2_W-1:0] sigma2,
     input wire [`DL_SLOT_W-1:0] slot,
-    input wire [1:0] bank,
+    input wire [`DL_CHAN_BANK_W-1:0] bank,
 
     output wire rcp_req_valid,
-    output wire [48:0] rcp_req_x,
+    output wire [`DL_CHAN_RCP_IN_W-1:0] rcp_req_x,
     output wire [$clog2(N_LAYERS):0] rcp_req_index,
     input wire rcp_grant,
     input wire rcp_valid,
@@ -32,9 +32,9 @@ module dl_chan_coef #(
     input wire [`DL_RCP_E_W-1:0] rcp_e,
 
     output wire mfg_wr_valid,
-    output wire [1:0] mfg_wr_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfg_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
-    output wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
+    output wire [N_LAYERS*2*`DL_GZ_W+2*`DL_CHAN_C_EXP_W-1:0] mfg_wr_data,
 
     output wire lcf_valid,
     output wire [`DL_SLOT_W-1:0] lcf_slot,
@@ -43,7 +43,7 @@ module dl_chan_coef #(
     output wire [`DL_RCP_W-1:0] lcf_rcp_m,
     output wire [`DL_RCP_E_W-1:0] lcf_rcp_e,
 
-    output wire [N_LAYERS*8-1:0] c_exp,
+    output wire [N_LAYERS*`DL_CHAN_C_EXP_W-1:0] c_exp,
     output wire [`DL_RCP_E_W+`DL_RCP_W-1:0] inv_sigma2,
     output wire done
 );
@@ -66,24 +66,34 @@ module dl_chan_coef #(
   localparam QUARTERS = (N + 3) / 4;
   localparam QUARTER_W = MAG_W + 6;
   localparam REACH_W = QUARTER_W + 2;
+  localparam WORD_W = 64;
+  localparam LENGTH_W = 7;
+  localparam PAM_W = 4;
+  localparam QM_W = 2;
+  localparam C_EXP_W = `DL_CHAN_C_EXP_W;
+  localparam SHIFT_W = `DL_CHAN_BLOCK_SHIFT_W;
+  localparam COL_SHIFT_W = `DL_CHAN_COL_SHIFT_W;
+  // c_exp = max(0, bitlen(reach) - 4), and the matched filter shift is 16 - t_l + s
+  localparam [LENGTH_W-1:0] C_EXP_HEAD = 4;
+  localparam signed [SHIFT_W-1:0] MF_FRAC = 16;
 
   integer k;
 
-  function automatic [6:0] bit_length;
-    input [63:0] value;
+  function automatic [LENGTH_W-1:0] bit_length;
+    input [WORD_W-1:0] value;
     integer b;
     begin
-      bit_length = 7'd0;
-      for (b = 0; b < 64; b = b + 1) begin
+      bit_length = {LENGTH_W{1'b0}};
+      for (b = 0; b < WORD_W; b = b + 1) begin
         if (value[b]) begin
-          bit_length = b[6:0] + 1'b1;
+          bit_length = b[LENGTH_W-1:0] + 1'b1;
         end
       end
     end
   endfunction
 
-  function automatic [3:0] pam_max;
-    input [1:0] qm_code;
+  function automatic [PAM_W-1:0] pam_max;
+    input [QM_W-1:0] qm_code;
     begin
       case (qm_code)
         `DL_QM_QPSK: pam_max = 4'd1;
@@ -177,18 +187,18 @@ module dl_chan_coef #(
     end
   end
 
-  wire [6:0] reach_length = bit_length({{(64 - REACH_W) {1'b0}}, reach});
-  wire [7:0] row_c_exp = (reach_length > 7'd4) ? {1'b0, reach_length} - 8'd4 : 8'd0;
+  wire [LENGTH_W-1:0] reach_length = bit_length({{(WORD_W - REACH_W) {1'b0}}, reach});
+  wire [C_EXP_W-1:0] row_c_exp = (reach_length > C_EXP_HEAD) ? {1'b0, reach_length - C_EXP_HEAD} : {C_EXP_W{1'b0}};
   wire [ROW_W-1:0] out_row = gmat[quarter_row_reg*ROW_W+:ROW_W];
-  wire [5:0] row_col_shift = col_shift[quarter_row_reg*6+:6];
+  wire [COL_SHIFT_W-1:0] row_col_shift = col_shift[quarter_row_reg*COL_SHIFT_W+:COL_SHIFT_W];
   // Row shifts lie in -128..127
-  wire signed [8:0] row_c_shift = ({1'b0, quarter_row_reg} < count) ? 9'sd16 - $signed(
-      {{3{row_col_shift[5]}}, row_col_shift}
-  ) + gshift : 9'sd0;
-  reg [N*8-1:0] c_exp_reg;
+  wire signed [SHIFT_W-1:0] row_c_shift = ({1'b0, quarter_row_reg} < count) ? MF_FRAC - $signed(
+      {{(SHIFT_W - COL_SHIFT_W) {row_col_shift[COL_SHIFT_W-1]}}, row_col_shift}
+  ) + gshift : {SHIFT_W{1'b0}};
+  reg [N*C_EXP_W-1:0] c_exp_reg;
   reg g_valid_reg;
   reg [IDX_W-1:0] g_row_reg;
-  reg [N*2*GZ_W+16-1:0] g_data_reg;
+  reg [N*2*GZ_W+2*C_EXP_W-1:0] g_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -197,7 +207,7 @@ module dl_chan_coef #(
       g_valid_reg <= quarter_valid_reg;
     end
     g_row_reg  <= quarter_row_reg;
-    g_data_reg <= {row_c_shift[7:0], row_c_exp, out_row};
+    g_data_reg <= {row_c_shift[C_EXP_W-1:0], row_c_exp, out_row};
   end
 
   // c exponents, one enable per layer
@@ -207,7 +217,7 @@ module dl_chan_coef #(
     for (layer = 0; layer < N; layer = layer + 1) begin : g_c_exp
       always @(posedge clk) begin
         if (quarter_valid_reg && (quarter_row_reg == layer)) begin
-          c_exp_reg[layer*8+:8] <= row_c_exp;
+          c_exp_reg[layer*C_EXP_W+:C_EXP_W] <= row_c_exp;
         end
       end
     end

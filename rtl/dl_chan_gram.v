@@ -26,16 +26,16 @@ module dl_chan_gram #(
 
     output wire chan_h_rd,
     output wire [`DL_HENTRY_W-1:0] chan_h_entry,
-    output wire [5:0] chan_h_beat,
+    output wire [`DL_CHAN_H_BEAT_W-1:0] chan_h_beat,
     input wire [`DL_DATA_W-1:0] chan_h_data,
 
     output wire h_read_done,
-    output wire [6*N_LAYERS-1:0] col_shift,
+    output wire [`DL_CHAN_COL_SHIFT_W*N_LAYERS-1:0] col_shift,
 
     output wire hs_valid,
     output wire [$clog2(N_LAYERS)-1:0] hs_layer,
     output wire hs_beat,
-    output wire [`DL_DATA_W/32*2*HS_W-1:0] hs_data,
+    output wire [`DL_DATA_W/`DL_CHAN_H_WORD_W*2*HS_W-1:0] hs_data,
 
     output wire mac_req_valid,
     output wire [CHAN_MACS*HS_W-1:0] mac_req_a_re,
@@ -57,17 +57,29 @@ module dl_chan_gram #(
 );
 
   localparam LAYER_W = $clog2(N_LAYERS);
-  localparam BEAT_STREAMS = `DL_DATA_W / 32;
+  localparam WORD_W = `DL_CHAN_H_WORD_W;
+  localparam BEAT_STREAMS = `DL_DATA_W / WORD_W;
   localparam BEATS_PER_LAYER = (N_STREAMS + BEAT_STREAMS - 1) / BEAT_STREAMS;
   localparam PASSES = N_STREAMS / CHAN_MACS;
   localparam PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
   localparam COL_W = N_STREAMS * HS_W;
   localparam TAG_W = 2 * LAYER_W + 1;
-  localparam IQ_W = 16;
-  localparam [5:0] BEAT_LIMIT = 6'd16;
+  localparam IQ_W = WORD_W / 2;
+  localparam STREAM_W = `DL_STREAMS_W;
+  localparam BEAT_W = `DL_CHAN_H_BEAT_W;
+  localparam SHIFT_W = `DL_CHAN_COL_SHIFT_W;
+  localparam SCALE_W = 17;
+  localparam QM_W = 2;
+  localparam BUFFERS = 2;
+  // The peak times C is below 2^34
+  localparam PEAK_W = IQ_W + SCALE_W + 1;
+  localparam LENGTH_W = 7;
+  localparam [SHIFT_W-1:0] HS_BITS = 15;
+  localparam [31:0] BEAT_WORD = BEAT_STREAMS;
+  localparam [STREAM_W-1:0] BEAT_LIMIT = BEAT_WORD[STREAM_W-1:0];
 
-  function automatic [16:0] column_scale;
-    input [1:0] qm_code;
+  function automatic [SCALE_W-1:0] column_scale;
+    input [QM_W-1:0] qm_code;
     begin
       case (qm_code)
         `DL_QM_QPSK: column_scale = 17'd46341;
@@ -90,10 +102,10 @@ module dl_chan_gram #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      layers_reg <= 5'd0;
-      streams_reg <= 6'd0;
-      qm_reg <= 32'd0;
-      hentry_reg <= 3'd0;
+      layers_reg <= {`DL_LAYERS_W{1'b0}};
+      streams_reg <= {`DL_STREAMS_W{1'b0}};
+      qm_reg <= {`DL_QM_VEC_W{1'b0}};
+      hentry_reg <= {`DL_HENTRY_W{1'b0}};
     end else if (start) begin
       layers_reg <= layers;
       streams_reg <= streams;
@@ -106,8 +118,8 @@ module dl_chan_gram #(
   reg peak_pass_reg;
   reg [LAYER_W:0] read_col_reg;
   reg read_beat_reg;
-  reg [1:0] buf_busy_reg;
-  reg [1:0] buf_busy_next;
+  reg [BUFFERS-1:0] buf_busy_reg;
+  reg [BUFFERS-1:0] buf_busy_next;
   reg peak_done_reg;
 
   reg peak_last_reg;
@@ -137,11 +149,11 @@ module dl_chan_gram #(
     end
   end
 
-  wire [5:0] read_col_wide = {{(5 - LAYER_W) {1'b0}}, read_col_reg};
+  wire [BEAT_W-1:0] read_col_wide = {{(BEAT_W - 1 - LAYER_W) {1'b0}}, read_col_reg};
 
   assign chan_h_rd = read_go;
   assign chan_h_entry = hentry_reg;
-  assign chan_h_beat = two_beats ? {read_col_wide[4:0], read_beat_reg} : read_col_wide;
+  assign chan_h_beat = two_beats ? {read_col_wide[BEAT_W-2:0], read_beat_reg} : read_col_wide;
 
   // Return path, two cycles behind the read
   reg [1:0] ret_valid_reg;
@@ -172,14 +184,14 @@ module dl_chan_gram #(
   reg [IQ_W:0] peak_reg[0:N_LAYERS-1];
   reg [IQ_W:0] beat_peak;
   reg [IQ_W:0] part_abs;
-  reg signed [5:0] col_shift_reg[0:N_LAYERS-1];
+  reg signed [SHIFT_W-1:0] col_shift_reg[0:N_LAYERS-1];
   integer p;
 
   always @(*) begin
     beat_peak = {(IQ_W + 1) {1'b0}};
     for (p = 0; p < 2 * BEAT_STREAMS; p = p + 1) begin
-      part_abs = chan_h_data[16*p+IQ_W-1] ? -{chan_h_data[16*p+IQ_W-1], chan_h_data[16*p+:IQ_W]} :
-          {1'b0, chan_h_data[16*p+:IQ_W]};
+      part_abs = chan_h_data[IQ_W*p+IQ_W-1] ? -{chan_h_data[IQ_W*p+IQ_W-1], chan_h_data[IQ_W*p+:IQ_W]} :
+          {1'b0, chan_h_data[IQ_W*p+:IQ_W]};
       if ((ret_beat * BEAT_STREAMS + p / 2 < streams_reg) && (part_abs > beat_peak)) begin
         beat_peak = part_abs;
       end
@@ -191,15 +203,15 @@ module dl_chan_gram #(
   reg shift_valid_reg;
   reg [LAYER_W-1:0] shift_col_reg;
   reg [IQ_W:0] shift_peak_reg;
-  reg [1:0] shift_qm_reg;
+  reg [QM_W-1:0] shift_qm_reg;
   // The bit length of a 34-bit value never reaches 64
-  reg [6:0] peak_length;
-  reg [33:0] peak_scaled;
+  reg [LENGTH_W-1:0] peak_length;
+  reg [PEAK_W-1:0] peak_scaled;
 
   always @(*) begin
     peak_scaled = shift_peak_reg * column_scale(shift_qm_reg);
-    peak_length = 7'd0;
-    for (p = 0; p < 34; p = p + 1) begin
+    peak_length = {LENGTH_W{1'b0}};
+    for (p = 0; p < PEAK_W; p = p + 1) begin
       if (peak_scaled[p]) begin
         peak_length = p[6:0] + 1'b1;
       end
@@ -214,7 +226,7 @@ module dl_chan_gram #(
     shift_peak_reg <= col_peak;
     shift_qm_reg   <= qm_reg[2*ret_col+:2];
     if (shift_valid_reg) begin
-      col_shift_reg[shift_col_reg] <= peak_length[5:0] - 6'd15;
+      col_shift_reg[shift_col_reg] <= peak_length[SHIFT_W-1:0] - HS_BITS;
     end
   end
 
@@ -237,37 +249,37 @@ module dl_chan_gram #(
   genvar c;
   generate
     for (c = 0; c < N_LAYERS; c = c + 1) begin : g_shift_out
-      assign col_shift[6*c+:6] = col_shift_reg[c];
+      assign col_shift[SHIFT_W*c+:SHIFT_W] = col_shift_reg[c];
     end
   endgenerate
 
   // Column scaling
-  wire [1:0] ret_qm = qm_reg[2*ret_col+:2];
+  wire [QM_W-1:0] ret_qm = qm_reg[QM_W*ret_col+:QM_W];
   wire [BEAT_STREAMS*2*HS_W-1:0] scaled_reg;
   reg scaled_valid_reg;
   reg [LAYER_W-1:0] scaled_col_reg;
   reg scaled_beat_reg;
   reg scaled_last_reg;
 
-  wire [16:0] ret_scale = column_scale(ret_qm);
-  wire [5:0] ret_shift = col_shift_reg[ret_col];
+  wire [SCALE_W-1:0] ret_scale = column_scale(ret_qm);
+  wire [SHIFT_W-1:0] ret_shift = col_shift_reg[ret_col];
 
   genvar s;
   generate
     for (s = 0; s < BEAT_STREAMS; s = s + 1) begin : g_scale
-      localparam [5:0] STREAM = s;
-      wire [5:0] stream = ret_beat ? BEAT_LIMIT + STREAM : STREAM;
+      localparam [STREAM_W-1:0] STREAM = s;
+      wire [STREAM_W-1:0] stream = ret_beat ? BEAT_LIMIT + STREAM : STREAM;
 
       dl_chan_hscale #(
           .IQ_W(IQ_W),
-          .SCALE_W(17),
-          .SHIFT_W(6),
+          .SCALE_W(SCALE_W),
+          .SHIFT_W(SHIFT_W),
           .HS_W(HS_W)
       ) u_scale (
           .clk(clk),
           .in_use(stream < streams_reg),
-          .in_re(chan_h_data[32*s+:IQ_W]),
-          .in_im(chan_h_data[32*s+IQ_W+:IQ_W]),
+          .in_re(chan_h_data[WORD_W*s+:IQ_W]),
+          .in_im(chan_h_data[WORD_W*s+IQ_W+:IQ_W]),
           .in_scale(ret_scale),
           .in_shift(ret_shift),
           .out_re(scaled_reg[2*HS_W*s+:HS_W]),
@@ -295,7 +307,7 @@ module dl_chan_gram #(
   // Column buffers, one enable per stream and buffer
   reg [2*COL_W-1:0] buf_re_reg;
   reg [2*COL_W-1:0] buf_im_reg;
-  reg [1:0] buf_full_reg;
+  reg [BUFFERS-1:0] buf_full_reg;
   genvar b;
 
   generate
@@ -412,14 +424,14 @@ module dl_chan_gram #(
     if (!rst_n) begin
       operand_valid_reg <= 1'b0;
       operand_col_finish_reg <= 1'b0;
-      buf_busy_reg <= 2'b00;
-      buf_full_reg <= 2'b00;
+      buf_busy_reg <= {BUFFERS{1'b0}};
+      buf_full_reg <= {BUFFERS{1'b0}};
     end else begin
       operand_valid_reg <= gram_go;
       operand_col_finish_reg <= gram_col_finish;
-      buf_busy_reg <= start ? 2'b00 : buf_busy_next;
+      buf_busy_reg <= start ? {BUFFERS{1'b0}} : buf_busy_next;
       if (start) begin
-        buf_full_reg <= 2'b00;
+        buf_full_reg <= {BUFFERS{1'b0}};
       end else begin
         if (col_complete) begin
           buf_full_reg[scaled_col_reg[0]] <= 1'b1;

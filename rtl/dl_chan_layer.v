@@ -14,18 +14,18 @@ module dl_chan_layer #(
     input wire start,
     input wire [`DL_LAYERS_W-1:0] layers,
     input wire [`DL_QM_VEC_W-1:0] qm,
-    input wire [6:0] a_frac,
-    input wire [N_LAYERS*N_LAYERS*2*48-1:0] amat,
-    input wire [N_LAYERS*8-1:0] c_exp,
+    input wire [`DL_CHAN_FRAC_W-1:0] a_frac,
+    input wire [N_LAYERS*N_LAYERS*2*`DL_CHAN_A_W-1:0] amat,
+    input wire [N_LAYERS*`DL_CHAN_C_EXP_W-1:0] c_exp,
     input wire [N_LAYERS*`DL_MU_W-1:0] mu_flat,
     input wire [N_LAYERS*`DL_MU_W-1:0] nu_flat,
     input wire [N_LAYERS*(`DL_RCP_W+`DL_RCP_E_W)-1:0] nu_rcp_flat,
 
     output wire [N_LAYERS*(`DL_RCP_W+`DL_SCALE_E_W)-1:0] llr_scale,
-    output wire [N_LAYERS*16-1:0] sinr,
+    output wire [N_LAYERS*`DL_SINR_W-1:0] sinr,
     output wire row_valid,
     output wire [$clog2(N_LAYERS)-1:0] row_index,
-    output wire [N_LAYERS*2*`DL_A_W+8-1:0] row_data,
+    output wire [N_LAYERS*2*`DL_A_W+`DL_CHAN_XSHIFT_W-1:0] row_data,
     output wire done
 );
 
@@ -33,7 +33,7 @@ module dl_chan_layer #(
   localparam IDX_W = $clog2(N_LAYERS);
   localparam [31:0] N_WORD = N_LAYERS;
   localparam [IDX_W:0] N_COUNT = N_WORD[IDX_W:0];
-  localparam A_W = 48;
+  localparam A_W = `DL_CHAN_A_W;
   localparam B_W = 80;
   localparam MU_W = `DL_MU_W;
   localparam M_W = `DL_RCP_W;
@@ -43,23 +43,40 @@ module dl_chan_layer #(
   localparam SCALE_W = M_W + SE_W;
   localparam ROW_W = N * 2 * A_W;
   localparam OUT_W = `DL_A_W;
-  localparam [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
+  localparam C_EXP_W = `DL_CHAN_C_EXP_W;
+  localparam XSHIFT_W = `DL_CHAN_XSHIFT_W;
+  localparam SINR_W = `DL_SINR_W;
+  localparam LENGTH_W = 7;
+  localparam QM_W = 2;
+  localparam POWER_W = 20;
+  // log2 in units of 2^-12, indexed by the eight bits below the leading one
+  localparam LOG_INDEX_W = 8;
+  localparam LOG_FRAC = 12;
+  localparam LOG_W = LENGTH_W + LOG_FRAC;
+  // SINR record: the log2 difference times 10 log10(2) (12330 in units of 2^-12), rounded to Q7.8
+  localparam DB_W = 36;
+  localparam [DB_W-1:0] DB_PER_LOG2 = 12330;
+  localparam DB_ROUND = 16;
+  // Rows of A are normalized to 16 bits, and P_l has 20 fraction bits
+  localparam signed [XSHIFT_W-1:0] ROW_BITS = 15;
+  localparam [LENGTH_W-1:0] SCALE_BITS = M_W;
+  localparam [SE_W-1:0] POWER_FRAC = POWER_W;
 
-  function automatic [6:0] bit_length;
+  function automatic [LENGTH_W-1:0] bit_length;
     input [B_W-1:0] value;
     integer b;
     begin
-      bit_length = 7'd0;
+      bit_length = {LENGTH_W{1'b0}};
       for (b = 0; b < B_W; b = b + 1) begin
         if (value[b]) begin
-          bit_length = b[6:0] + 1'b1;
+          bit_length = b[LENGTH_W-1:0] + 1'b1;
         end
       end
     end
   endfunction
 
-  function automatic [19:0] column_power;
-    input [1:0] qm_code;
+  function automatic [POWER_W-1:0] column_power;
+    input [QM_W-1:0] qm_code;
     begin
       case (qm_code)
         `DL_QM_QPSK: column_power = 20'd524288;
@@ -83,7 +100,7 @@ module dl_chan_layer #(
     if (!rst_n) begin
       busy_reg   <= 1'b0;
       index_reg  <= {(IDX_W + 1) {1'b0}};
-      layers_reg <= 5'd0;
+      layers_reg <= {`DL_LAYERS_W{1'b0}};
     end else if (start) begin
       busy_reg   <= 1'b1;
       index_reg  <= {(IDX_W + 1) {1'b0}};
@@ -103,57 +120,40 @@ module dl_chan_layer #(
   wire [E_W-1:0] nu_e = nu_rcp[M_W+:E_W];
 
   // log2 of mu and nu in units of 2^-12
-  wire [6:0] mu_length = bit_length({{(B_W - MU_W) {1'b0}}, mu});
-  wire [6:0] nu_length = bit_length({{(B_W - MU_W) {1'b0}}, nu});
-  // The table index is the eight bits below the leading one
-  wire [MU_W+7:0] mu_shifted = {mu, 8'd0} >> (mu_length - 1'b1);
-  wire [MU_W+7:0] nu_shifted = {nu, 8'd0} >> (nu_length - 1'b1);
-  wire [11:0] mu_table;
-  wire [11:0] nu_table;
+  wire [LENGTH_W-1:0] mu_length = bit_length({{(B_W - MU_W) {1'b0}}, mu});
+  wire [LENGTH_W-1:0] nu_length = bit_length({{(B_W - MU_W) {1'b0}}, nu});
+  wire [MU_W+LOG_INDEX_W-1:0] mu_shifted = {mu, {LOG_INDEX_W{1'b0}}} >> (mu_length - 1'b1);
+  wire [MU_W+LOG_INDEX_W-1:0] nu_shifted = {nu, {LOG_INDEX_W{1'b0}}} >> (nu_length - 1'b1);
+  wire [LOG_FRAC-1:0] mu_table;
+  wire [LOG_FRAC-1:0] nu_table;
 
   dl_chan_log2 u_log2_mu (
-      .index(mu_shifted[7:0]),
+      .index(mu_shifted[LOG_INDEX_W-1:0]),
       .value(mu_table)
   );
 
   dl_chan_log2 u_log2_nu (
-      .index(nu_shifted[7:0]),
+      .index(nu_shifted[LOG_INDEX_W-1:0]),
       .value(nu_table)
   );
 
-  wire [18:0] mu_log = {mu_length[6:0] - 1'b1, 12'd0} + {7'd0, mu_table};
-  wire [18:0] nu_log = {nu_length[6:0] - 1'b1, 12'd0} + {7'd0, nu_table};
+  wire [LOG_W-1:0] mu_log = {mu_length - 1'b1, {LOG_FRAC{1'b0}}} + {{LENGTH_W{1'b0}}, mu_table};
+  wire [LOG_W-1:0] nu_log = {nu_length - 1'b1, {LOG_FRAC{1'b0}}} + {{LENGTH_W{1'b0}}, nu_table};
 
   // Row of A scaled by 2^k_m
   // The row is picked whole with a plain index times the row width, which
   // Yosys maps onto a mux tree rather than a shifter over all of amat.
   wire [ROW_W-1:0] a_row = amat[index*ROW_W+:ROW_W];
-  reg [B_W-1:0] b_re[0:N-1];
-  reg [B_W-1:0] b_im[0:N-1];
   integer m;
-
-  always @(*) begin
-    for (m = 0; m < N; m = m + 1) begin
-      if (m < layers_reg) begin
-        b_re[m] = {{(B_W - A_W) {a_row[m*2*A_W+A_W-1]}}, a_row[m*2*A_W+:A_W]} << c_exp[m*8+:8];
-        b_im[m] = {{(B_W - A_W) {a_row[m*2*A_W+2*A_W-1]}}, a_row[m*2*A_W+A_W+:A_W]} << c_exp[m*8+:8];
-      end else begin
-        b_re[m] = {B_W{1'b0}};
-        b_im[m] = {B_W{1'b0}};
-      end
-    end
-  end
 
   // Stage 1
   reg s1_valid_reg;
   reg s1_used_reg;
   reg [IDX_W-1:0] s1_index_reg;
   reg [MU_W+M_W-1:0] s1_product_reg;
-  reg [19:0] s1_power_reg;
+  reg [POWER_W-1:0] s1_power_reg;
   reg [E_W-1:0] s1_e_reg;
-  reg [19:0] s1_log_diff_reg;
-  reg [N*B_W-1:0] s1_b_re_reg;
-  reg [N*B_W-1:0] s1_b_im_reg;
+  reg [LOG_W:0] s1_log_diff_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -164,41 +164,57 @@ module dl_chan_layer #(
     s1_used_reg <= used;
     s1_index_reg <= index;
     s1_product_reg <= mu * nu_m;
-    s1_power_reg <= column_power(qm[index*2+:2]);
+    s1_power_reg <= column_power(qm[index*QM_W+:QM_W]);
     s1_e_reg <= nu_e;
     s1_log_diff_reg <= {1'b0, mu_log} - {1'b0, nu_log};
-    for (m = 0; m < N; m = m + 1) begin
-      s1_b_re_reg[m*B_W+:B_W] <= b_re[m];
-      s1_b_im_reg[m*B_W+:B_W] <= b_im[m];
-    end
   end
+
+  // Entries of the row, scaled, then normalized in stage 3
+  wire [N*B_W-1:0] entry_peak;
+  wire [N*2*OUT_W-1:0] entry_out;
+  reg s2_used_reg;
+  reg signed [XSHIFT_W-1:0] s2_row_shift_reg;
+  genvar gi;
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_entry
+      dl_chan_anorm #(
+          .A_W(A_W),
+          .B_W(B_W),
+          .OUT_W(OUT_W)
+      ) u_entry (
+          .clk(clk),
+          .keep(gi < layers_reg),
+          .in_re(a_row[gi*2*A_W+:A_W]),
+          .in_im(a_row[gi*2*A_W+A_W+:A_W]),
+          .c_exp(c_exp[gi*C_EXP_W+:C_EXP_W]),
+          .used(s2_used_reg),
+          .row_shift(s2_row_shift_reg),
+          .peak_bits(entry_peak[gi*B_W+:B_W]),
+          .out_re(entry_out[gi*2*OUT_W+:OUT_W]),
+          .out_im(entry_out[gi*2*OUT_W+OUT_W+:OUT_W])
+      );
+    end
+  endgenerate
 
   // Stage 2
   // The bit length of the largest magnitude is that of the OR of all
   // magnitudes, which avoids a chain of wide compares.
   reg [B_W-1:0] peak_bits;
-  reg [B_W-1:0] magnitude;
 
   always @(*) begin
     peak_bits = {B_W{1'b0}};
     for (m = 0; m < N; m = m + 1) begin
-      magnitude = s1_b_re_reg[m*B_W+B_W-1] ? -s1_b_re_reg[m*B_W+:B_W] : s1_b_re_reg[m*B_W+:B_W];
-      peak_bits = peak_bits | magnitude;
-      magnitude = s1_b_im_reg[m*B_W+B_W-1] ? -s1_b_im_reg[m*B_W+:B_W] : s1_b_im_reg[m*B_W+:B_W];
-      peak_bits = peak_bits | magnitude;
+      peak_bits = peak_bits | entry_peak[m*B_W+:B_W];
     end
   end
 
-  wire [6:0] peak_length = bit_length(peak_bits);
+  wire [LENGTH_W-1:0] peak_length = bit_length(peak_bits);
   reg s2_valid_reg;
-  reg s2_used_reg;
   reg [IDX_W-1:0] s2_index_reg;
-  reg [MU_W+M_W+19:0] s2_product_reg;
+  reg [MU_W+M_W+POWER_W-1:0] s2_product_reg;
   reg [E_W-1:0] s2_e_reg;
-  reg [35:0] s2_db_reg;
-  reg [N*B_W-1:0] s2_b_re_reg;
-  reg [N*B_W-1:0] s2_b_im_reg;
-  reg signed [7:0] s2_row_shift_reg;
+  reg [DB_W-1:0] s2_db_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -210,51 +226,28 @@ module dl_chan_layer #(
     s2_index_reg <= s1_index_reg;
     s2_product_reg <= s1_product_reg * s1_power_reg;
     s2_e_reg <= s1_e_reg;
-    s2_db_reg <= $signed({{16{s1_log_diff_reg[19]}}, s1_log_diff_reg}) * 36'sd12330;
-    s2_b_re_reg <= s1_b_re_reg;
-    s2_b_im_reg <= s1_b_im_reg;
-    s2_row_shift_reg <= $signed({1'b0, peak_length}) - 8'sd15;
+    s2_db_reg <= $signed({{(DB_W - LOG_W - 1) {s1_log_diff_reg[LOG_W]}}, s1_log_diff_reg}) * $signed(DB_PER_LOG2);
+    s2_row_shift_reg <= $signed({1'b0, peak_length}) - ROW_BITS;
   end
 
   // Stage 3
-  function automatic [OUT_W-1:0] normalize;
-    input [B_W-1:0] value;
-    input signed [7:0] shift;
-    reg [B_W:0] biased;
-    reg [B_W:0] shifted;
-    begin
-      if (shift <= 0) begin
-        shifted = {value[B_W-1], value} << (-shift);
-      end else begin
-        biased  = {value[B_W-1], value} + ({{B_W{1'b0}}, 1'b1} << (shift - 1)) - {{B_W{1'b0}}, value[B_W-1]};
-        shifted = $signed(biased) >>> shift;
-      end
-      if ($signed(shifted) > $signed({{(B_W + 1 - OUT_W) {1'b0}}, OUT_MAX})) begin
-        normalize = OUT_MAX;
-      end else if ($signed(shifted) < -$signed({{(B_W + 1 - OUT_W) {1'b0}}, OUT_MAX})) begin
-        normalize = -OUT_MAX;
-      end else begin
-        normalize = shifted[OUT_W-1:0];
-      end
-    end
-  endfunction
-
-  wire [6:0] product_length = bit_length({{(B_W - MU_W - M_W - 20) {1'b0}}, s2_product_reg});
-  wire [6:0] product_shift = product_length - 7'd16;
-  wire [MU_W+M_W+20:0] product_biased = {1'b0, s2_product_reg} +
-      ({{(MU_W + M_W + 20) {1'b0}}, 1'b1} << (product_shift - 1'b1));
+  wire [LENGTH_W-1:0] product_length = bit_length({{(B_W - MU_W - M_W - POWER_W) {1'b0}}, s2_product_reg});
+  wire [LENGTH_W-1:0] product_shift = product_length - SCALE_BITS;
+  wire [MU_W+M_W+POWER_W:0] product_biased = {1'b0, s2_product_reg} +
+      ({{(MU_W + M_W + POWER_W) {1'b0}}, 1'b1} << (product_shift - 1'b1));
   // The rounded mantissa is 16 bits plus a carry, the exponent 7 bits and the
   // record the middle 16 bits of the scaled difference
-  wire [MU_W+M_W+20:0] product_rounded = product_biased >> product_shift;
-  wire [SE_W:0] scale_e = {1'b0, s2_e_reg} + 7'd20 - product_shift;
-  wire scale_carry = product_rounded[16];
-  wire [35:0] db_biased = s2_db_reg + 36'd32768 - {35'd0, s2_db_reg[35]};
+  wire [MU_W+M_W+POWER_W:0] product_rounded = product_biased >> product_shift;
+  wire [SE_W:0] scale_e = {1'b0, s2_e_reg} + POWER_FRAC - product_shift;
+  wire scale_carry = product_rounded[M_W];
+  wire [DB_W-1:0] db_biased = s2_db_reg + ({{(DB_W - 1) {1'b0}}, 1'b1} << (DB_ROUND - 1)) -
+      {{(DB_W - 1) {1'b0}}, s2_db_reg[DB_W-1]};
 
   reg [N*SCALE_W-1:0] llr_scale_reg;
-  reg [N*16-1:0] sinr_reg;
+  reg [N*SINR_W-1:0] sinr_reg;
   reg row_valid_reg;
   reg [IDX_W-1:0] row_index_reg;
-  reg [N*2*OUT_W+8-1:0] row_data_reg;
+  reg [XSHIFT_W-1:0] row_shift_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -265,22 +258,14 @@ module dl_chan_layer #(
       done_reg <= s2_valid_reg && (s2_index_reg == {IDX_W{1'b1}});
     end
     row_index_reg <= s2_index_reg;
-    for (m = 0; m < N; m = m + 1) begin
-      row_data_reg[m*2*OUT_W+:OUT_W] <= s2_used_reg ? normalize(
-          s2_b_re_reg[m*B_W+:B_W], s2_row_shift_reg
-      ) : {OUT_W{1'b0}};
-      row_data_reg[m*2*OUT_W+OUT_W+:OUT_W] <= s2_used_reg ? normalize(
-          s2_b_im_reg[m*B_W+:B_W], s2_row_shift_reg
-      ) : {OUT_W{1'b0}};
-    end
-    row_data_reg[N*2*OUT_W+:8] <= s2_used_reg ? $signed({1'b0, a_frac}) - s2_row_shift_reg : 8'd0;
+    row_shift_reg <= s2_used_reg ? $signed({1'b0, a_frac}) - s2_row_shift_reg : {XSHIFT_W{1'b0}};
   end
 
   // LLR scale and SINR, one enable per layer
   wire [SCALE_W-1:0] scale_value = !s2_used_reg ? {SCALE_W{1'b0}} : scale_carry ?
       {scale_e[SE_W-1:0] - 1'b1, 1'b1, {(M_W - 1) {1'b0}}} :
       {scale_e[SE_W-1:0], product_rounded[M_W-1:0]};
-  wire [15:0] sinr_value = s2_used_reg ? db_biased[31:16] : 16'd0;
+  wire [SINR_W-1:0] sinr_value = s2_used_reg ? db_biased[DB_ROUND+SINR_W-1:DB_ROUND] : {SINR_W{1'b0}};
   genvar layer;
 
   generate
@@ -288,7 +273,7 @@ module dl_chan_layer #(
       always @(posedge clk) begin
         if (s2_valid_reg && (s2_index_reg == layer)) begin
           llr_scale_reg[layer*SCALE_W+:SCALE_W] <= scale_value;
-          sinr_reg[layer*16+:16] <= sinr_value;
+          sinr_reg[layer*SINR_W+:SINR_W] <= sinr_value;
         end
       end
     end
@@ -298,7 +283,7 @@ module dl_chan_layer #(
   assign sinr = sinr_reg;
   assign row_valid = row_valid_reg;
   assign row_index = row_index_reg;
-  assign row_data = row_data_reg;
+  assign row_data = {row_shift_reg, entry_out};
   assign done = done_reg;
 
 endmodule

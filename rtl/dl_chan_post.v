@@ -16,7 +16,7 @@ module dl_chan_post #(
     input wire start,
     input wire [`DL_JOB_W-1:0] job,
     input wire [`DL_SLOT_W-1:0] slot,
-    input wire [1:0] bank,
+    input wire [`DL_CHAN_BANK_W-1:0] bank,
     input wire [`DL_LAYERS_W-1:0] layers,
     input wire [`DL_QM_VEC_W-1:0] qm,
     input wire [`DL_LAYER_MASK_W-1:0] tp,
@@ -24,18 +24,18 @@ module dl_chan_post #(
     input wire [`DL_CAP_W-1:0] cap,
     input wire [`DL_BLOCK_TILES_W-1:0] ntiles,
     input wire [`DL_PRB_W-1:0] block,
-    input wire [N_LAYERS*38-1:0] lambda,
+    input wire [N_LAYERS*`DL_CHAN_LAMBDA_W-1:0] lambda,
     input wire [N_LAYERS-1:0] dropped,
-    input wire [6:0] a_frac,
-    input wire [N_LAYERS*N_LAYERS*2*48-1:0] amat,
-    input wire [N_LAYERS*8-1:0] c_exp,
+    input wire [`DL_CHAN_FRAC_W-1:0] a_frac,
+    input wire [N_LAYERS*N_LAYERS*2*`DL_CHAN_A_W-1:0] amat,
+    input wire [N_LAYERS*`DL_CHAN_C_EXP_W-1:0] c_exp,
     input wire [N_LAYERS*(`DL_GZ_W-1)-1:0] gpp,
     input wire [`DL_RCP_E_W+`DL_RCP_W-1:0] inv_sigma2,
     output wire amat_busy,
     output wire busy,
 
     output wire rcp_req_valid,
-    output wire [48:0] rcp_req_x,
+    output wire [`DL_CHAN_RCP_IN_W-1:0] rcp_req_x,
     output wire [$clog2(N_LAYERS):0] rcp_req_index,
     input wire rcp_grant,
     input wire rcp_valid,
@@ -44,13 +44,13 @@ module dl_chan_post #(
     input wire [`DL_RCP_E_W-1:0] rcp_e,
 
     output wire mfa_wr_valid,
-    output wire [1:0] mfa_wr_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfa_wr_bank,
     output wire [$clog2(N_LAYERS)-1:0] mfa_wr_row,
-    output wire [N_LAYERS*2*`DL_A_W+8-1:0] mfa_wr_data,
+    output wire [N_LAYERS*2*`DL_A_W+`DL_CHAN_XSHIFT_W-1:0] mfa_wr_data,
 
     output wire scf_valid,
     output wire [`DL_SLOT_W-1:0] scf_slot,
-    output wire [3:0] scf_layer,
+    output wire [`DL_CHAN_LAYER_W-1:0] scf_layer,
     output wire [`DL_GZ_W-2:0] scf_gpp,
     output wire [`DL_RCP_W-1:0] scf_inv_mu_m,
     output wire [`DL_RCP_E_W-1:0] scf_inv_mu_e,
@@ -63,12 +63,12 @@ module dl_chan_post #(
     input wire sinr_ready,
     output wire [`DL_JOB_W-1:0] sinr_job,
     output wire [`DL_PRB_W-1:0] sinr_block,
-    output wire [255:0] sinr_data,
+    output wire [`DL_CHAN_SINR_REC_W-1:0] sinr_data,
 
     output wire singular_valid,
 
     output wire mfb_done_valid,
-    output wire [1:0] mfb_done_bank,
+    output wire [`DL_CHAN_BANK_W-1:0] mfb_done_bank,
     output wire [`DL_JOB_W-1:0] mfb_done_job,
     output wire [`DL_SLOT_W-1:0] mfb_done_slot,
     output wire [`DL_LAYERS_W-1:0] mfb_done_layers,
@@ -86,21 +86,29 @@ module dl_chan_post #(
   localparam [IDX_W:0] N_COUNT = N_WORD[IDX_W:0];
   localparam [IDX_W+1:0] N_WIDE = N_WORD[IDX_W+1:0];
   localparam [IDX_W+1:0] N_TWICE = {N_WORD[IDX_W:0], 1'b0};
-  localparam LAMBDA_W = 38;
-  localparam LAMBDA_FRAC = 8;
-  localparam A_W = 48;
+  localparam LAMBDA_W = `DL_CHAN_LAMBDA_W;
+  localparam LAMBDA_FRAC = `DL_CHAN_LAMBDA_FRAC;
+  localparam A_W = `DL_CHAN_A_W;
+  localparam FRAC_W = `DL_CHAN_FRAC_W;
+  localparam RCP_IN_W = `DL_CHAN_RCP_IN_W;
+  localparam SHIFT_W = `DL_CHAN_BLOCK_SHIFT_W;
+  localparam SINR_W = `DL_SINR_W;
+  localparam LAYER_W = `DL_CHAN_LAYER_W;
+  localparam INDEX_W = 8;
+  localparam NU_PAD_W = 64;
   localparam GZ_W = `DL_GZ_W;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
   localparam SE_W = `DL_SCALE_E_W;
   localparam MU_W = `DL_MU_W;
   localparam [MU_W-1:0] NU_MAX = {MU_W{1'b1}};
-  localparam [2:0] PS_IDLE = 3'd0, PS_NU = 3'd1, PS_RCP = 3'd2, PS_LAYER = 3'd3, PS_OUT = 3'd4, PS_COMMIT = 3'd5;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] PS_IDLE = 3'd0, PS_NU = 3'd1, PS_RCP = 3'd2, PS_LAYER = 3'd3, PS_OUT = 3'd4, PS_COMMIT = 3'd5;
 
   integer k;
   genvar gi;
 
-  reg [2:0] state_reg;
+  reg [STATE_W-1:0] state_reg;
   wire [IDX_W:0] count = layers[IDX_W:0];
 
   // nu = clip(rnd(Lambda * A_ll, f + 8 - 24), 1, 2^24 - 1) and mu = 2^24 - nu
@@ -124,15 +132,16 @@ module dl_chan_post #(
   endgenerate
 
   wire [A_W-1:0] a_diag = a_diag_all[nu_index*A_W+:A_W];
-  wire signed [8:0] nu_shift = $signed({2'b00, a_frac}) + LAMBDA_FRAC - 9'sd24;
+  wire signed [SHIFT_W-1:0] nu_shift = $signed({{(SHIFT_W - FRAC_W) {1'b0}}, a_frac}) + LAMBDA_FRAC - MU_W;
   wire nu_negative = nu_product_reg[LAMBDA_W+A_W-1];
-  reg [LAMBDA_W+A_W+63:0] nu_wide;
+  reg [LAMBDA_W+A_W+NU_PAD_W-1:0] nu_wide;
 
   always @(*) begin
     if (nu_shift <= 0) begin
-      nu_wide = {64'd0, nu_product_reg} << (-nu_shift);
+      nu_wide = {{NU_PAD_W{1'b0}}, nu_product_reg} << (-nu_shift);
     end else begin
-      nu_wide = ({64'd0, nu_product_reg} + ({{(LAMBDA_W + A_W + 63) {1'b0}}, 1'b1} << (nu_shift - 1))) >> nu_shift;
+      nu_wide = ({{NU_PAD_W{1'b0}}, nu_product_reg} + ({{(LAMBDA_W + A_W + NU_PAD_W - 1) {1'b0}}, 1'b1} << (nu_shift - 1))) >>
+          nu_shift;
     end
   end
 
@@ -174,7 +183,7 @@ module dl_chan_post #(
   wire [IDX_W-1:0] request_layer = request_layer_wide[IDX_W-1:0];
 
   assign rcp_req_valid = request_pending;
-  assign rcp_req_x = {25'd0, request_nu ? nu_reg[request_layer] : mu_reg[request_layer]};
+  assign rcp_req_x = {{(RCP_IN_W - MU_W) {1'b0}}, request_nu ? nu_reg[request_layer] : mu_reg[request_layer]};
   assign rcp_req_index = {request_nu, request_layer};
 
   reg [M_W+E_W-1:0] inv_mu_reg[0:N-1];
@@ -195,7 +204,7 @@ module dl_chan_post #(
   wire [N*MU_W-1:0] nu_flat;
   wire [N*(M_W+E_W)-1:0] nu_rcp_flat;
   wire [N*(M_W+SE_W)-1:0] llr_scale;
-  wire [N*16-1:0] sinr_values;
+  wire [N*SINR_W-1:0] sinr_values;
   wire layer_done;
 
   generate
@@ -235,9 +244,9 @@ module dl_chan_post #(
   reg sinr_sent_reg;
   wire out_scf = (state_reg == PS_OUT) && (out_index_reg < N_COUNT);
   wire [IDX_W-1:0] out_layer = out_index_reg[IDX_W-1:0];
-  wire [7:0] out_index_wide = {{(7 - IDX_W) {1'b0}}, out_index_reg};
+  wire [INDEX_W-1:0] out_index_wide = {{(INDEX_W - 1 - IDX_W) {1'b0}}, out_index_reg};
   reg scf_valid_reg;
-  reg [3:0] scf_layer_reg;
+  reg [LAYER_W-1:0] scf_layer_reg;
   reg [M_W+E_W-1:0] scf_inv_mu_reg;
   reg [M_W+SE_W-1:0] scf_llr_scale_reg;
   reg [GZ_W-2:0] scf_gpp_reg;
@@ -248,7 +257,7 @@ module dl_chan_post #(
     end else begin
       scf_valid_reg <= out_scf;
     end
-    scf_layer_reg <= out_index_wide[3:0];
+    scf_layer_reg <= out_index_wide[LAYER_W-1:0];
     scf_inv_mu_reg <= (out_index_reg < count) ? inv_mu_reg[out_layer] : {(M_W + E_W) {1'b0}};
     scf_llr_scale_reg <= llr_scale[out_layer*(M_W+SE_W)+:M_W+SE_W];
     scf_gpp_reg <= gpp[out_layer*(GZ_W-1)+:GZ_W-1];
@@ -265,11 +274,11 @@ module dl_chan_post #(
   assign scf_inv_sigma2_m = inv_sigma2[M_W-1:0];
   assign scf_inv_sigma2_e = inv_sigma2[M_W+E_W-1:M_W];
 
-  reg [255:0] sinr_data_next;
+  reg [`DL_CHAN_SINR_REC_W-1:0] sinr_data_next;
   always @(*) begin
-    sinr_data_next = 256'd0;
+    sinr_data_next = {`DL_CHAN_SINR_REC_W{1'b0}};
     for (k = 0; k < N; k = k + 1) begin
-      sinr_data_next[16*k+:16] = sinr_values[16*k+:16];
+      sinr_data_next[SINR_W*k+:SINR_W] = sinr_values[SINR_W*k+:SINR_W];
     end
   end
 

@@ -176,6 +176,8 @@
 `define DL_CHAN_SIGMA2_W 48
 `define DL_CHAN_COL_SHIFT_W 6
 `define DL_CHAN_BLOCK_SHIFT_W 9
+`define DL_CHAN_C_EXP_W 8
+`define DL_CHAN_XSHIFT_W 8
 `define DL_CHAN_U_W 33
 `define DL_CHAN_L_W 26
 `define DL_CHAN_L_FRAC 18
@@ -186,6 +188,7 @@
 `define DL_CHAN_SHIFT_W 7
 `define DL_CHAN_RCP_IN_W 49
 `define DL_CHAN_H_BEAT_W 6
+`define DL_CHAN_H_WORD_W 32
 `define DL_CHAN_BANKS 4
 `define DL_CHAN_BANK_W 2
 `define DL_CHAN_LAYER_W 4

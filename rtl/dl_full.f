@@ -5,6 +5,7 @@ rtl/ram/dl_ram_sp.v
 rtl/dl_chan.v
 rtl/dl_chan_ainv.v
 rtl/dl_chan_alane.v
+rtl/dl_chan_anorm.v
 rtl/dl_chan_aterm.v
 rtl/dl_chan_cmul.v
 rtl/dl_chan_coef.v
