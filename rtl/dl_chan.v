@@ -362,25 +362,14 @@ module dl_chan #(
   assign mfh_wr_beat  = hs_beat;
   assign mfh_wr_data  = hs_data;
 
-  // Raw Gram entries (upper triangle) and the largest diagonal
+  // Raw Gram entries (upper triangle)
   reg [N*RAW_W-1:0] raw_re_reg[0:N-1];
   reg [N*RAW_W-1:0] raw_im_reg[0:N-1];
-  reg [RAW_W-1:0] diag_max_reg;
 
   always @(posedge clk) begin
     if (g_valid) begin
       raw_re_reg[g_row][g_col*RAW_W+:RAW_W] <= g_re;
       raw_im_reg[g_row][g_col*RAW_W+:RAW_W] <= g_im;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      diag_max_reg <= {RAW_W{1'b0}};
-    end else if (accept) begin
-      diag_max_reg <= {RAW_W{1'b0}};
-    end else if (g_valid && (g_row == g_col) && (g_re > diag_max_reg)) begin
-      diag_max_reg <= g_re;
     end
   end
 
@@ -427,21 +416,28 @@ module dl_chan #(
   endfunction
 
   // s = max over used layers of bitlen(Gram_ll) + 2 k_l - 32, minus 22
-  reg signed [SHIFT_W-1:0] level_max;
-  reg level_any;
-  reg signed [SHIFT_W-1:0] level;
-  always @(*) begin
-    level_max = LEVEL_NONE;
-    level_any = 1'b0;
-    for (k = 0; k < N; k = k + 1) begin
-      level = $signed({{(SHIFT_W - LENGTH_W) {1'b0}}, bit_length({{(WORD_W - RAW_W) {1'b0}}, raw_re_reg[k][k*RAW_W+:RAW_W]})}) +
-          2 * $signed({{(SHIFT_W - COL_SHIFT_W) {col_shift[COL_SHIFT_W*k+COL_SHIFT_W-1]}}, col_shift[COL_SHIFT_W*k+:COL_SHIFT_W]}) - GRAM_FRAC;
-      if ((k < f_count) && (raw_re_reg[k][k*RAW_W+:RAW_W] != {RAW_W{1'b0}})) begin
-        level_any = 1'b1;
-        if (level > level_max) begin
-          level_max = level;
-        end
-      end
+  // The maximum is kept as the diagonals arrive, so no compare chain over
+  // all layers sits in front of the block shift.
+  wire [COL_SHIFT_W-1:0] g_col_shift = col_shift[COL_SHIFT_W*g_col+:COL_SHIFT_W];
+  wire signed [SHIFT_W-1:0] g_level = $signed(
+      {{(SHIFT_W - LENGTH_W) {1'b0}}, bit_length({{(WORD_W - RAW_W) {1'b0}}, g_re})}
+  ) + 2 * $signed(
+      {{(SHIFT_W - COL_SHIFT_W) {g_col_shift[COL_SHIFT_W-1]}}, g_col_shift}
+  ) - GRAM_FRAC;
+  wire g_level_valid = g_valid && (g_row == g_col) && (g_re != {RAW_W{1'b0}});
+  reg signed [SHIFT_W-1:0] level_max_reg;
+  reg level_any_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_max_reg <= LEVEL_NONE;
+      level_any_reg <= 1'b0;
+    end else if (accept) begin
+      level_max_reg <= LEVEL_NONE;
+      level_any_reg <= 1'b0;
+    end else if (g_level_valid && (g_level > level_max_reg)) begin
+      level_max_reg <= g_level;
+      level_any_reg <= 1'b1;
     end
   end
 
@@ -498,7 +494,7 @@ module dl_chan #(
     if (!rst_n) begin
       gshift_reg <= {SHIFT_W{1'b0}};
     end else if ((f_state_reg == F_FINAL) && (final_row_reg == 0) && !final_started_reg) begin
-      gshift_reg <= level_any ? level_max - G_BITS : {SHIFT_W{1'b0}};
+      gshift_reg <= level_any_reg ? level_max_reg - G_BITS : {SHIFT_W{1'b0}};
     end
   end
 
