@@ -255,6 +255,9 @@ the synthesis flow maps it once:
    * - dl_chan_alane
      - scales and rounds one term of an A entry
      - 32, 16 for each of the two entries
+   * - dl_chan_anorm
+     - scales one entry of an A row for dl_mf and normalizes it to the row's peak
+     - 16
 
 Search engines
 --------------
