@@ -4,9 +4,15 @@ rtl/ram/dl_ram_1r1w.v
 rtl/ram/dl_ram_sp.v
 rtl/dl_chan.v
 rtl/dl_chan_ainv.v
+rtl/dl_chan_alane.v
+rtl/dl_chan_anorm.v
 rtl/dl_chan_aterm.v
+rtl/dl_chan_cmul.v
 rtl/dl_chan_coef.v
+rtl/dl_chan_gentry.v
 rtl/dl_chan_gram.v
+rtl/dl_chan_hscale.v
+rtl/dl_chan_lambda.v
 rtl/dl_chan_layer.v
 rtl/dl_chan_ldl.v
 rtl/dl_chan_log2.v
@@ -14,6 +20,7 @@ rtl/dl_chan_lscale.v
 rtl/dl_chan_mac.v
 rtl/dl_chan_post.v
 rtl/dl_chan_tree.v
+rtl/dl_chan_wsel.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v
 rtl/dl_dma_cut.v
