@@ -9,7 +9,9 @@ two by default (`--jobs`, one on a single processor).
 The runner finds the drawn line by carrying its number through `git diff` from the commit that
 first held the row, so a line that only moved is still found even when a line with the same text
 sits nearby. Without git history it takes the nearest line with the same text. A row whose line
-was edited away is reported as `line gone` and must leave the table.
+was edited away is reported as `line gone` and must leave the table. Its place is drawn again with
+`draw.py --units UNIT=1`, which appends a new row. Row 31 (`dl_mf_array`) left this way when the MAC
+array was rebuilt from row modules, and row 34 replaced it.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
 ## Tests
