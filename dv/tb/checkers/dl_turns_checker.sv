@@ -93,6 +93,9 @@ module dl_turns_checker (
   assert property (@(posedge clk) disable iff (!rst_n) release_tail |->
       open > 0 && tail_index == tail && tail_job == job[tail] && tail_ntiles == ntiles[tail] &&
       tail_symbols == symbols[tail] && tail_base_group == base[tail]);
+  // Both releases in one cycle would free a row of the tail twice
+  a_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(release_symbol && release_tail));
   a_turn_ring_full :
   assert property (@(posedge clk) disable iff (!rst_n) turn_ready |-> open < TURNS);
 
