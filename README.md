@@ -34,52 +34,65 @@ and the block moves all data over one AXI4 manager port.
 - Nine units in Verilog-2005 (`rtl/`), one clock, one synchronous reset, all
   RAMs behind `dl_ram_sp` and `dl_ram_1r1w` wrappers. Two builds: full size
   (`dl_top`: 32 streams, 16 layers, 4 engines of 32 lanes) and reduced size
-  (`dl_top_reduced`: 16 streams, 4 layers, 1 engine of 8 lanes).
+  (`dl_top_reduced`: 16 streams, 4 layers, 1 engine of 8 lanes). Large
+  arrays are built from repeated row, lane and entry modules, so synthesis
+  maps each kind once.
 - QPSK to 256QAM per layer, transform-precoded layers with MMSE soft bits,
   `mode=mmse` and `mode=las`, channel blocks of 1, 2 and 4 PRBs.
 - Per-block exponent in dl_chan, LDL^H with one pipelined reciprocal unit, and
   an exact integer search: z equals H^H y - G d after every move. Singular
-  blocks get defined outputs and set the singular flag of the completion.
+  blocks get defined outputs and set the singular flag of the completion by
+  the pivot rule of the numerics specification.
 - Search engines with 16 RE contexts served round robin, a per-job iteration
   budget pool whose allowances do not depend on timing, and max-log LLRs from
   the MMSE estimate or from every single-coordinate move of the final search
   point.
-- A weighted-deficit scheduler that gives each cell turns of up to eight
-  tiles and charges it after the fact for engine cycles and LAS iterations,
-  with a doorbell fast path for idle cells.
+- A weighted-credit scheduler that gives each cell turns of up to eight
+  tiles, charges it after the fact for engine cycles and LAS iterations per
+  unit of weight, and holds a stated fairness bound, with a doorbell fast path
+  for idle cells. A job's short turn comes first, so its last drain follows a
+  full turn.
 - Descriptor validation against the cell window and the size limits, aborts,
   deadlines, ring errors, completion rings with a consumer index, count and
   timer coalescing, per-cell counters for cycles, iterations, degraded REs,
-  deadline misses and jobs. A kill is registered where it enters each unit.
+  deadline misses and jobs. A kill is registered where it enters each unit,
+  and a killed job issues no further read or write burst.
 - A bit-exact Python model (`dv/model/dlmodel`), a double-precision model of
   the same algorithm, a seeded channel generator, and a SystemVerilog testbench
-  with an AXI4 memory model, an AXI protocol checker, a per-cell window
-  monitor, random multi-cell traffic and bound checkers on every unit,
-  SymbiYosys proofs of the FIFO, budget pool and DMA rules, and a coverage
-  target with cover points for the corner cases.
+  with an AXI4 memory model that can hold responses, an AXI protocol checker,
+  a per-cell window monitor, random multi-cell traffic, race cases that fail
+  when they miss their state, and bound checkers on every unit. SymbiYosys
+  proofs of the FIFO, budget pool, DMA rules, completion writer and turn ring,
+  and line, branch and cover-point coverage collected from the suite's own
+  runs.
 
 ## Building and testing
 
-The test command is `make test`. `.ci/run` installs what the checks import and
-runs `make lint` and `make elab`, then `make test`, then `make formal` beside
-`make mutants`.
+The test command is `make test`, which builds every testbench with coverage
+(`COVERAGE=0` to skip). `.ci/run` installs what the checks use and runs
+`make lint` beside `make elab`, then `make test`, then `make coverage`, which
+merges the data the suite wrote, then `make formal` beside `make mutants`.
+Every parallel step is sized from `nproc`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers in `dv/lint/waivers.vlt` |
-| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, three random-traffic seeds and the short performance cases, then one closing line `N passed, N failed` |
+| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, random-traffic seeds, the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its reduced-size test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
-| `make formal` | SymbiYosys proofs under `dv/formal/` (dl_soft_fifo, dl_las_pool and dl_dma_cut by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles), failing on any proof that does not pass |
-| `make coverage` | line, branch and cover-point coverage of both builds and the reduced-size unit testbenches against 90% (outside CI, `dv/coverage/README.md`) |
+| `make coverage` | merges and reports the coverage of the last `make test` against 90% and the cover points (`dv/coverage/README.md`) |
+| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_dma_cut, dl_cmpl and dl_tile_turns by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, side by side on `nproc` jobs, failing on any proof that does not pass |
+| `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
 | `make random` | ten more random-traffic seeds at full size (outside CI) |
 | `make capacity`, `make sharing`, `make isolation`, `make latency`, `make determinism`, `make perf` | the full-size performance cases (outside CI, long) |
-| `make synth`, `make synth-module`, `make synth-unit` | ASAP7 synthesis and timing (`syn/README.md`) |
+| `make synth`, `make synth-module`, `make synth-unit` | ASAP7 synthesis and timing of the full size (`syn/README.md`) |
+| `make pnr`, `make pnr UNIT=dl_regs` | layout of each unit at reduced size on the OpenROAD flow, with sign-off (`syn/README.md`) |
+| `make netlist-synth`, `make netlist-sim`, `make netlist-reset` | the reduced-size netlist, one top-level case on it in Verilator, and the reset check from X in Icarus (`syn/README.md`) |
 | `make cases` | regenerates the model-written cases in `dv/tests/cases/` |
 
 Tools: Verilator 5, slang, Yosys with read_slang, eqy, SymbiYosys with
-bitwuzla, OpenSTA, Python 3 with NumPy, pytest and py3gpp 0.6.0.
+bitwuzla, OpenSTA, the OpenROAD flow scripts, Icarus Verilog, Python 3 with
+NumPy, pytest and py3gpp 0.6.0.
 
 ## Measured results
 
