@@ -82,7 +82,7 @@ module dl_mf_gd_row #(
   // Row sums
   wire [2*SUM_W-1:0] row_sum;
 
-  dl_mf_tree #(
+  dl_sum_tree #(
       .LANES(2),
       .TERMS(N),
       .W(SUM_W)

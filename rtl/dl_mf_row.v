@@ -113,7 +113,7 @@ module dl_mf_row #(
   // Row sums
   wire [2*SUM_W-1:0] row_sum;
 
-  dl_mf_tree #(
+  dl_sum_tree #(
       .LANES(2),
       .TERMS(COLS),
       .W(SUM_W)

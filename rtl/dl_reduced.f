@@ -45,7 +45,7 @@ rtl/dl_mf_gd_row.v
 rtl/dl_mf_mac.v
 rtl/dl_mf_result_layer.v
 rtl/dl_mf_row.v
-rtl/dl_mf_tree.v
+rtl/dl_sum_tree.v
 rtl/dl_recip.v
 rtl/dl_regs.v
 rtl/dl_soft.v

@@ -72,6 +72,8 @@ if [ ! -f "$rtl_files" ]; then
   exit 1
 fi
 
+# A bound checker port tied to a signal the design no longer has would become an
+# implicit net, so IMPLICIT stops the build.
 # Build once per size. The C++ is compiled at -O1 because -Os spends many minutes on the
 # largest generated files, and the cases are short enough that run time hardly matters.
 checkers=${CHECKERS-$(ls "$tb"/checkers/*.sv 2>/dev/null || true)}
@@ -80,7 +82,7 @@ coverage_files=${COVERAGE:+$root/dv/coverage/cover_points.sv}
 build_options=(--binary --timing --assert -O2 $coverage_options
   --x-assign unique --x-initial unique
   -MAKEFLAGS "OPT_FAST=${OPT_FAST:--O1} OPT_SLOW=-O0 OPT_GLOBAL=${OPT_GLOBAL:--O1}"
-  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Werror-IMPLICIT
   --top-module tb_top $defines -Irtl
   -f "$rtl_files"
   "$tb/tb_pkg.sv" "$tb/axi_checker.sv" "$tb/axi_mem.sv" "$tb/axil_host.sv" $checkers $coverage_files "$tb/tb_top.sv"

@@ -194,17 +194,22 @@ module dl_tile_turns_formal #(
   // Staging write port and the LLR two cycles earlier
   logic take1;
   logic take2;
+  logic write2;
   logic [2:0] turn1;
   logic [2:0] turn2;
+
+  // An LLR of a turn killed by the time it is placed is dropped there
+  wire write1 = take1 && live[turn1] && !dead[turn1] && !(kill_valid && kill_job == sh_job[turn1]);
 
   always_ff @(posedge clk) begin
     take1 <= rst_n && llr_take;
     take2 <= rst_n && take1;
+    write2 <= rst_n && write1;
     turn1 <= llr_turn;
     turn2 <= turn1;
   end
 
-  wire stage_write = u_turns.fill2_write;
+  wire stage_write = u_turns.fill2_write_reg;
 
   // Drain: releases the oldest turn row by row and then whole, never a row
   // and the turn in one cycle, and never while an LLR of the turn is on its
@@ -292,8 +297,8 @@ module dl_tile_turns_formal #(
 `endif
 
 `ifndef STAGING
-  // A staging write comes from an LLR of a turn that is still held and not
-  // killed, taken two cycles earlier
+  // A staging write comes from an LLR of a turn that is still held and was
+  // not killed when the LLR was placed, taken two cycles earlier
   a_write_owner :
   assert property (@(posedge clk) !rst_n || !stage_write || (take2 && live[turn2] && !dead[turn2]));
 `endif
@@ -310,9 +315,9 @@ module dl_tile_turns_formal #(
     pointers_ok[1] = u_turns.head_group_reg == head_group && head_group < 9'(GROUPS);
     pointers_ok[2] = u_turns.valid_reg == live;
 
-    pipe_ok = u_turns.fill1_valid_reg == take1 && u_turns.fill2_valid_reg == take2 &&
+    pipe_ok = u_turns.fill1_valid_reg == take1 && u_turns.fill2_write_reg == write2 &&
         (!take1 || (u_turns.fill1_turn_reg == turn1 && live[turn1] && !dead[turn1])) &&
-        (!take2 || (u_turns.fill2_turn_reg == turn2 && live[turn2]));
+        (!write2 || (u_turns.fill2_turn_reg == turn2 && live[turn2] && take2));
 
     for (int i = 0; i < TURNS; i++) begin
       logic [2:0] age;

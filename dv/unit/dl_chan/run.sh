@@ -20,12 +20,12 @@ esac
 mkdir -p "$OUT"
 python3 "$HERE/gen_vectors.py" --size "$SIZE" --seed "$SEED" --out "$OUT/vectors.txt"
 
-verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${COVERAGE:+--coverage-line --coverage-user} \
+verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Werror-IMPLICIT ${COVERAGE:+--coverage-line --coverage-user} \
   --x-assign unique --x-initial unique -j "${BUILD_JOBS:-$(nproc)}" -CFLAGS "${CFLAGS_OPT:--O1}" \
   -I"$ROOT/rtl" -I"$ROOT/rtl/ram" --top-module tb_dl_chan $PARAMS \
   --Mdir "$OUT/obj" -o tb_dl_chan \
   "$HERE/tb_dl_chan.sv" "$ROOT/dv/tb/checkers/dl_chan_checker.sv" \
-  "$ROOT"/rtl/dl_chan*.v "$ROOT/rtl/dl_recip.v" "$ROOT/rtl/ram/dl_ram_1r1w.v" \
+  "$ROOT"/rtl/dl_chan*.v "$ROOT/rtl/dl_sum_tree.v" "$ROOT/rtl/dl_recip.v" "$ROOT/rtl/ram/dl_ram_1r1w.v" \
   > "$OUT/build.log" 2>&1 || { tail -30 "$OUT/build.log"; echo "BUILD FAILED"; echo "0 passed, 1 failed"; exit 2; }
 
 status=0

@@ -14,7 +14,7 @@ mkdir -p "$OUT"
 # The checker file also binds into dl_jobq and dl_jobq_cell, so their files are compiled too
 verilator --binary --timing --assert --x-assign unique --x-initial unique -O1 -j "${BUILD_JOBS:-$(nproc)}" \
   ${COVERAGE:+--coverage-line --coverage-user} \
-  -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -Wno-fatal -Wno-lint -Wno-style -Werror-IMPLICIT -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -I"$ROOT/rtl" --top-module tb_dl_jobq_sched \
   -Mdir "$OUT/obj" -o sim \
   "$ROOT"/rtl/dl_jobq*.v "$ROOT/dv/tb/checkers/dl_jobq_checker.sv" \

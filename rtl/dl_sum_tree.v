@@ -1,10 +1,10 @@
-// Pipelined adder tree of the dl_mf rows, data only
+// Pipelined adder tree, data only
 //
 // LANES sums of TERMS signed values each (the count is padded to a power of
 // two), registered after every second level and after the last, so a sum
-// leaves (clog2(TERMS) + 1) / 2 cycles after its terms. The rows that use it
-// carry their valid and tag alongside at the array level.
-module dl_mf_tree #(
+// leaves (clog2(TERMS) + 1) / 2 cycles after its terms. Users carry their
+// valid and tag alongside.
+module dl_sum_tree #(
     parameter LANES = 2,
     parameter TERMS = 16,
     parameter W = 48

@@ -172,7 +172,7 @@ Cells are those of the module itself, without its submodules. A module without f
 
 `ctx_ct_reg` and `ctx_x_reg` (8 x 512 bits each) and `ctx_d_reg` (8 x 160) stay in flops, because they are not above 4,096 bits. The bank arrays are at most 4 x 128 bits. The three new RAMs take 70 `fakeregfile_32x46` macros (22 + 24 + 24). The A and G coefficient RAMs no longer carry the row shifts, which `dl_mf` keeps in its bank registers, and stay in flops as before.
 
-`dl_mf` and every module below it were mapped and timed with `make synth-module SYN_MODULE=<module> SYN_JOBS=1 SYN_MEM_KB=6000000`, one module after another from the bottom up, on a machine shared with other simulation and synthesis runs. Wall time and peak memory are those of `/usr/bin/time -v` around each call, so they include the module's timing run, and for `dl_mf_tree_801bf78a` a new elaboration of `dl_top` (2.5 minutes, 439 MB).
+`dl_mf` and every module below it were mapped and timed with `make synth-module SYN_MODULE=<module> SYN_JOBS=1 SYN_MEM_KB=6000000`, one module after another from the bottom up, on a machine shared with other simulation and synthesis runs. Wall time and peak memory are those of `/usr/bin/time -v` around each call, so they include the module's timing run, and for `dl_sum_tree_801bf78a` a new elaboration of `dl_top` (2.5 minutes, 439 MB).
 
 | Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) | Wall time | Peak memory |
 |---|---|---|---|---|---|---|
@@ -183,8 +183,8 @@ Cells are those of the module itself, without its submodules. A module without f
 | `dl_ram_1r1w_8b718c6b` (G, 4 x 768) | 32 | 15,539 | +2,779.0 | +104.0 | 1 min 31 s | 219 MB |
 | `dl_mf_mac_46e644d9` | 256 | 10,844 | +1,456.3 | +115.4 | 6 min 38 s | 219 MB |
 | `dl_ram_1r1w_e3841b3c` (A, 4 x 512) | 16 | 10,363 | +2,779.0 | +104.0 | 1 min 39 s | 219 MB |
-| `dl_mf_tree_801bf78a` | 16 | 7,917 | +1,799.2 | +112.0 | 7 min 13 s | 439 MB |
-| `dl_mf_tree_2434ca99` | 16 | 5,136 | +1,928.6 | +112.8 | 2 min 32 s | 218 MB |
+| `dl_sum_tree_801bf78a` | 16 | 7,917 | +1,799.2 | +112.0 | 7 min 13 s | 439 MB |
+| `dl_sum_tree_2434ca99` | 16 | 5,136 | +1,928.6 | +112.8 | 2 min 32 s | 218 MB |
 | `dl_ram_1r1w_4d5a9d09` (G_T x_T and z0) | 2 | 3,533 | +2,693.3 | +101.8 | 52 s | 218 MB |
 | `dl_ram_1r1w_5b73a5a3` (c) | 1 | 3,222 | +2,713.8 | +101.8 | 47 s | 218 MB |
 | `dl_mf_row_df80f914` | 16 | 2,356 | +1,456.9 | +81.6 | 38 s | 218 MB |
