@@ -1282,12 +1282,14 @@ The corner cases of the requirements have points of their own:
 * a DECERR on a read beat that is neither the first nor the last of its burst
 * every search context of an engine in use, and the block FIFO of dl_jobq full
 
-The figures below are from one run of ``make test`` and ``make coverage`` at
-two processors (``taskset -c 0,1``), on the RTL of this revision. The run
-reached 99.3 % of the lines (2,242 of 2,258) and 98.5 % of the branches (1,533
-of 1,557) of ``rtl/``, with no file below 90 % (the lowest are dl_jobq_cell at
-94.5 % of its lines and 91.7 % of its branches, and dl_dma_wr at 93.2 % of its
-branches), and hit 137 of the 139 cover points. The block FIFO of dl_jobq now
+The figures below are from one run of ``.ci/run`` on a clean clone at eight
+processors, on the merged RTL of this revision. The run reached 98.9 % of the
+lines (2,210 of 2,235) and 98.4 % of the branches (1,534 of 1,559) of ``rtl/``,
+and hit 137 of the 139 cover points. Two files are below 90 %. In
+dl_jobq_sched (84.9 % of its lines) the weight table rows of weights 3, 5, 6,
+7, 10 and 12 to 15 are never read, because no case uses those weights, and in
+dl_chan_lambda (83.3 % of its branches) the arm for a shift of zero or less is
+never taken. The block FIFO of dl_jobq now
 fills, and the W1C race and the deadline meeting a completion are hit. Two bins
 are listed in ``points.txt`` with their reasons. Code 0x18 (window_burst) is
 raised only by the window check of dl_dma, and validation keeps every burst of
