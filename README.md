@@ -166,5 +166,5 @@ synth`, which times the paths between units, has not been reached
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. Two cover points are listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing, and a W1C write of IRQ_STATUS[1] in the cycle of a ring error, which no case aims at. Two files are below 90%: no case uses the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` reads only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The kill latency the race cases allow (500 cycles) is not in the interface specification. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
-| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The four longest reduced cases are left out of the mutant runs to keep the cycle cap short. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. |
+| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. |
 | CI time | CI_TIME |
