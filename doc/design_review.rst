@@ -51,7 +51,8 @@ exist yet.
      - Top cases latency_eight (eight idle cells ringing back to back) and
        latency_backlog (an idle cell ringing beside seven backlogged cells),
        run by ``make latency`` and in make test. Status: passing, with at most
-       666 cycles in the short runs of make test.
+       706 cycles in the full runs of ``make latency`` and 607 in the short
+       runs of make test.
    * - R4
      - A 13-symbol job or a small H block read past the end of its buffer or
        across a 4 KiB boundary and killed a valid job at the top of its
@@ -71,7 +72,7 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: passing for the capacity job, which needs 133,574
+       test). Status: passing for the capacity job, which needs 132,375
        cycles with 199.6 write beats per tile. The requirements give no write
        latency, so capacity_wlat300 checks completion and bit-exactness and
        reports its cycles without a target.
@@ -86,7 +87,7 @@ exist yet.
      - dl_chan unit test reports 416 cycles per 32x16 block back to back.
        Top case capacity_noise (``make capacity``) reports dl_chan's own work
        per block apart from its waits for dl_mf banks. Status: passing. The
-       job takes 147,876 cycles, bit-exact, with dl_chan working 415 cycles
+       job takes 148,274 cycles, bit-exact, with dl_chan working 415 cycles
        per block. While the budget lasts the engines run every search to the
        cap and set a pace of 525 cycles per tile, so dl_chan waits 234 cycles
        per block for a dl_mf bank. The short version in make test still
@@ -149,8 +150,9 @@ exist yet.
        and abort_fetch (the first descriptor's fetch outstanding at the
        abort, completed with code 0x50 and not validated). Case
        abort_in_flight (one job draining while the next admits, then a
-       drain with the next fetch open) fails at the current pace, because
-       its first pair of states no longer meets (known issue).
+       drain with the next fetch open) holds a write response and a
+       descriptor read until the abort, so it reaches both states at any
+       pace, and passes.
    * - R11
      - Reading the noise word per tile put the read channel at 441 cycles per
        tile, above the 432-cycle pace.

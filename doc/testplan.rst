@@ -316,15 +316,15 @@ valid) unless the test says otherwise.
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
        dl_mf and dl_las (at most 549, the pace the target needs). Case
-       capacity. The last full run (``make capacity``) took 133,574 cycles at
-       471.7 cycles per tile, bit-exact, with dl_chan working 415 cycles per
+       capacity. The last full run (``make capacity``) took 132,375 cycles at
+       466.5 cycles per tile, bit-exact, with dl_chan working 415 cycles per
        block.
      - top
      - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 147,876 cycles, bit-exact. The short run misses its scaled target
+       took 148,274 cycles, bit-exact. The short run misses its scaled target
        (known failure).
      - top
      - full run passing
@@ -777,14 +777,12 @@ Errors and deadlines
        responses are then released, and the record must carry status 2, 5 or
        6 with REs done no larger than the tiles whose LLR bytes were all
        stored by bursts that answered OKAY. A valid job then completes
-       bit-exact. The last run fails in all three rounds. In each, the row
-       burst that waited for a write ID is issued once the held responses
-       are released, about 500 cycles after the kill's cause (for example
-       the SLVERR delivered at cycle 2,639 and a row burst at 0x16_0001_1800
-       at cycle 3,140, and the abort written at cycle 5,842 and a row burst at
-       0x16_0002_8000 at cycle 6,348).
+       bit-exact. The case found that a row burst waiting for a write ID was
+       issued after the kill once the held responses were released, which
+       dl_dma_wr now drops with the killed-job marks. It passes in
+       ``make test``.
      - top
-     - failing
+     - passing
    * - top_wrerr_pair
      - Write errors of two cells within the kill latency of each other kill
        both jobs and nothing else. Top case wrerr_pair (reduced build) fails
