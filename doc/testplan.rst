@@ -1282,7 +1282,7 @@ The corner cases of the requirements have points of their own:
 
 The figures below are from one run of ``.ci/run`` on a clean clone at eight
 processors, on the merged RTL of this revision. The run reached 98.9 % of the
-lines (2,210 of 2,235) and 98.4 % of the branches (1,534 of 1,559) of ``rtl/``,
+lines (2,208 of 2,233) and 98.4 % of the branches (1,534 of 1,559) of ``rtl/``,
 and hit 137 of the 139 cover points. Two files are below 90 %. In
 dl_jobq_sched (84.9 % of its lines) the weight table rows of weights 3, 5, 6,
 7, 10 and 12 to 15 are never read, because no case uses those weights, and in

@@ -38,7 +38,11 @@ endef
 # timing models, and finally the top with its units as models.
 SYN_TOP ?= dl_top
 SYN_FULL = $(SYN_WORK)/$(SYN_TOP)
-SYN_JOBS ?= 4
+# Parallel runs from the memory each may take (about 3 GB at most for the
+# largest module seen) and the processors, whichever allows fewer
+SYN_JOB_KB ?= 3000000
+SYN_JOBS ?= $(shell mem=$$(awk '/^MemTotal/ {print $$2}' /proc/meminfo); cpus=$$(nproc); \
+  jobs=$$((mem / $(SYN_JOB_KB))); [ $$jobs -gt $$cpus ] && jobs=$$cpus; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
 SYN_PERIOD = 3000
 SYN_SKIP ?=
 SYN_MEM_KB ?=

@@ -122,16 +122,16 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | dl_chan cycles per 32x16 block, back to back | 416 (largest interval 417) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs | 0.983 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.96 | at most 3 | `make test` (unit_las_full) |
-| Mutant table, 30 rows of deliberate test bugs | MUTANTS | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | FORMAL | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,210 of 2,235) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
+| Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
+| Formal proofs | 8 of 8 pass | all | `make formal` |
+| Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
 | Cover points | 137 of 139, the other 2 listed with reasons | all | `make coverage` |
 
 Timing before placement at the slow corner (WC), 3.0 ns clock, ideal clocks
 and no wire load, from module runs of the full-size build (`make
-synth-module`, one module and everything below it). The top run of `make
-synth`, which times the paths between units, has not been reached
-(`syn/README.md`).
+synth-module`, one module and everything below it, or the module runs of
+`make synth`). The top run of `make synth`, which times the paths between
+units, has not been reached (`syn/README.md`).
 
 | Unit | Worst setup inside | Where | Measured by |
 |---|---|---|---|
@@ -142,7 +142,7 @@ synth`, which times the paths between units, has not been reached
 | dl_jobq_sched | +1,484.0 ps | dl_jobq_sched | `make synth-module` |
 | dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
 | dl_soft, dl_cmpl, dl_regs | +1,040.0, +2,044.9 and +2,051.5 ps, measured before their widths were named | | `make synth` |
-| dl_chan | not measured on the current RTL | | `make synth-module` |
+| dl_chan | -6,666.7 ps | dl_chan_gram, `ret_tag_reg` into `peak_reg` (known issue) | `make synth` |
 
 ## Known issues
 
@@ -155,8 +155,9 @@ synth`, which times the paths between units, has not been reached
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| Full-size synthesis not finished | SYNTH_STATUS |
-| dl_chan not timed | the dl_chan modules were split into lane, entry and row modules, but none has been mapped since, so dl_chan has no timing figure on the current RTL. Its largest remaining parts are the A storage of `dl_chan_ldl` (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
+| Full-size synthesis not finished | in the last `make synth` run, started on the current RTL beside other jobs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
+| Negative path in dl_chan_gram | the module run of `make synth` gives `dl_chan_gram` -6,666.7 ps before placement, from `ret_tag_reg` into `peak_reg`: the beat peak is a serial compare chain over the 32 parts of a beat. A tree of compares, or the OR of the magnitudes that `dl_chan_layer` uses for its row peak, is the fix and is not made. Every other module timed so far has positive setup slack (worst +344.3 ps in `dl_chan_layer`) and at least +47.8 ps of hold. |
+| dl_chan_ldl size | `dl_chan_ldl` maps to 448,726 cells, most of them the A storage (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
 | Arrays above 4,096 bits as flops | three arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` (16 x 768 bits) and `raw_re_reg` and `raw_im_reg` (16 x 640 bits each), found in the elaborated full-size design. The arrays of `dl_mf` above that size now sit behind `dl_ram_1r1w` or were replaced by one accumulator. |
 | dl_las_engine round-robin counter | Yosys merges `rr_reg` into its registered address copy, so one flop still drives the context muxes and the state A read address (+555.3 ps before placement). A `keep` on `rr_reg` would separate them and has not been tried. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` does not fit one partition and cannot harden its job cells as one block, because each cell is a module of its own parameter. |
@@ -167,4 +168,4 @@ synth`, which times the paths between units, has not been reached
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The kill latency the race cases allow (500 cycles) is not in the interface specification. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. |
-| CI time | CI_TIME |
+| CI time | `.ci/run` took 34.4 minutes on a clean clone with an empty HOME on this 8-core machine, while a synthesis run and a layout run shared it (lint and elab 94 s, `make test` 1,033 s, `make coverage` 11 s, `make formal` beside `make mutants` 891 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`) an earlier arrangement of the same steps took about 121 minutes on a machine with a load average of 29 to 35. Since then perf_short runs on a build without coverage, two mutants run side by side and the waived rows are only located at two processors or fewer, and the run has not been timed again at two processors. |

@@ -10,7 +10,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 | `make synth-module SYN_MODULE=dl_soft_coord` | one module of the full-size build and everything below it, mapped and timed as in `make synth` | minutes to hours |
 | `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
-`make synth` is not part of CI. `SYN_JOBS` (default 4) sets how many Yosys or OpenSTA runs go in parallel, and `SYN_TOP` picks another top for a quick trial of the same flow (for example `SYN_TOP=dl_dma`, about 4 minutes). `SYN_MEM_KB` caps the virtual memory of each Yosys run, and `SYN_SKIP` holds name patterns of modules that are not to be mapped (`SYN_SKIP=dl_chan_coef%`). `PARAMS` of `synth-unit` takes name and value pairs, and `SYN_CORES` (default 3) sets the flow's core count.
+`make synth` is not part of CI. `SYN_JOBS` sets how many Yosys or OpenSTA runs go in parallel, by default the processor count or one run per 3 GB of memory (`SYN_JOB_KB`), whichever is smaller, and `SYN_TOP` picks another top for a quick trial of the same flow (for example `SYN_TOP=dl_dma`, about 4 minutes). `SYN_MEM_KB` caps the virtual memory of each Yosys run, and `SYN_SKIP` holds name patterns of modules that are not to be mapped (`SYN_SKIP=dl_chan_coef%`). `PARAMS` of `synth-unit` takes name and value pairs, and `SYN_CORES` (default 3) sets the flow's core count.
 
 `make synth` fails when a module is skipped or cannot be mapped, when any timing run cannot write its report, and when the slack of any run is negative. The reports of everything that could be timed are still written, and `make -k synth` goes on past a failed module to time the rest.
 
@@ -74,7 +74,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-The full-size build has not finished. It ran with `SYN_JOBS=3` and `SYN_MEM_KB=4000000` on a shared machine, starting over from the elaboration after each RTL change, and later as single-unit goals of `syn/hier/modules.mk` (goals that `make synth` reaches on its way). Three Yosys runs in parallel peaked at 8.5 GB together. The largest modules take 30 to over 60 minutes each to map. Six units are timed through the module runs of their subtrees, while the top run, the paths between units and the cell count of the whole design are still missing.
+The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run started at a session's start finishes within three hours is not shown. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
 The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
 
