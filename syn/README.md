@@ -206,15 +206,7 @@ The column operands therefore no longer load 16 rows of multipliers from one reg
 
 Before the split described here, `dl_chan_mac`, `dl_chan_aterm` and `dl_chan_ldl` each spent over 55 minutes in ABC without finishing (three Yosys runs in parallel on the shared machine), and `dl_chan_gram` mapped to 104,386 cells. Most of that was copies of one lane flattened into its parent. Every operation that repeats per stream, layer or product is now a module of its own, so the flow maps it once: `dl_chan_cmul` (one complex product with its lane sum, in `dl_chan_mac` and `dl_chan_ldl`), `dl_chan_alane` (one scaled and rounded term of an A entry), `dl_chan_hscale` (one stream of the H scaling), `dl_chan_gentry` (one G entry rounded to the block exponent), `dl_chan_lambda` (one layer's regularizer), `dl_chan_wsel` (one row of W for the A terms) and `dl_chan_anorm` (one entry of an A row for dl_mf). `dl_chan_ldl` writes its 256 entries from one-hot row and column decodes with one shared negation of each A term, where it had a comparator pair and a negator per entry, and `dl_chan` keeps the block level as a running maximum while the Gram diagonals arrive, in place of 16 leading-one detectors and a compare chain. The unit stays bit-exact with the model and takes 416 cycles per 32x16 block back to back, as before.
 
-No dl_chan module has a figure after the split yet. The runs use `make synth-module BUILD=<dir> SYN_MODULE=<module> SYN_JOBS=1 SYN_MEM_KB=5000000`, one module after another on the shared machine (load average about 30 on 8 cores), and stood as follows:
-
-| Module | Status |
-|---|---|
-| `dl_chan_ldl_N_LAYERS16` | elaboration and coarse synthesis took 14 minutes, and ABC had then run for over 44 minutes at about 30% of one core without finishing |
-| `dl_chan_ainv`, `dl_chan_aterm`, `dl_chan_alane`, `dl_chan_wsel`, `dl_chan_lscale`, `dl_chan_cmul`, `dl_chan_tree` | queued behind `dl_chan_ldl` as its submodules, not mapped |
-| `dl_chan_mac`, `dl_chan_gram`, `dl_chan_hscale`, `dl_chan_post`, `dl_chan_layer`, `dl_chan_anorm`, `dl_chan_coef`, `dl_recip`, `dl_chan`, `dl_chan_gentry`, `dl_chan_lambda` | queued, not mapped |
-
-`dl_chan_layer` is therefore not re-timed, and whether `make synth` completes within three hours on this machine is not known. The next run should map the lane modules first, because each is small and its figure stands for all its instances.
+After the split the module runs of `make synth` mapped every dl_chan module (`dl_chan_ldl` in 39 minutes, to 448,726 cells, the others within a few minutes each). `dl_chan_gram` is negative at -6,666.7 ps, from `ret_tag_reg` into `peak_reg`, because the beat peak is a serial compare chain over the 32 parts of a beat. `dl_chan_layer` has +344.3 ps and `dl_chan_cmul` +1,072.6 ps. The per-module reports are in `$(BUILD)/synth/dl_top/timing/`.
 
 ## Unit runs
 
