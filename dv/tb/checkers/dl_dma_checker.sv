@@ -11,20 +11,29 @@ module dl_dma_checker (
     input logic [1:0] rdc_dest,
     input logic [`DL_JOB_W-1:0] rdc_job,
     input logic rdc_urgent,
+    input logic [`DL_ADDR_W-1:0] rdc_win_base,
+    input logic [`DL_ADDR_W-1:0] rdc_win_limit,
     input logic irc_valid,
     input logic irc_ready,
     input logic [`DL_ADDR_W-1:0] irc_addr,
     input logic [`DL_BEATS_W-1:0] irc_beats,
     input logic [`DL_JOB_W-1:0] irc_job,
+    input logic [`DL_ADDR_W-1:0] irc_win_base,
+    input logic [`DL_ADDR_W-1:0] irc_win_limit,
     input logic rdd_valid,
     input logic [`DL_JOB_W-1:0] rdd_job,
     input logic rds_valid,
     input logic [`DL_JOB_W-1:0] rds_job,
+    input logic [1:0] rds_dest,
+    input logic rds_error,
+    input logic rds_err_window,
     input logic [1:0] wrc_valid,
     input logic [1:0] wrc_ready,
     input logic [2*`DL_ADDR_W-1:0] wrc_addr,
     input logic [2*`DL_BEATS_W-1:0] wrc_beats,
     input logic [2*`DL_JOB_W-1:0] wrc_job,
+    input logic [2*`DL_ADDR_W-1:0] wrc_win_base,
+    input logic [2*`DL_ADDR_W-1:0] wrc_win_limit,
     input logic [1:0] wrd_valid,
     input logic [1:0] wrd_ready,
     input logic [2*`DL_DATA_W-1:0] wrd_data,
@@ -32,6 +41,8 @@ module dl_dma_checker (
     input logic wrs_valid,
     input logic wrs_src,
     input logic [`DL_JOB_W-1:0] wrs_job,
+    input logic wrs_error,
+    input logic wrs_err_window,
     input logic wr_issue,
     input logic wr_issue_src,
     input logic [`DL_JOB_W-1:0] wr_issue_job,
@@ -219,6 +230,42 @@ module dl_dma_checker (
   a_rds_balance :
   assert property (@(posedge clk) disable iff (!rst_n) rds_valid |-> read_cmds_open != 0);
 
+  // Job commands lie inside their cell's window, so the window check of
+  // dl_dma never refuses a burst of a job and code 0x18 cannot be raised.
+  // Commands of a killed job are loaded as killed and issue no burst, and the
+  // cell's window registers may change after its abort, so they are left out.
+  function automatic logic in_window(logic [`DL_ADDR_W-1:0] addr, logic [`DL_BEATS_W-1:0] beats,
+                                     logic [`DL_ADDR_W-1:0] base, logic [`DL_ADDR_W-1:0] limit);
+    logic [`DL_ADDR_W:0] end_byte;
+    end_byte = {1'b0, addr} + ((`DL_ADDR_W + 1)'(beats) << `DL_BEAT_SHIFT) - 1'b1;
+    return beats != 0 && addr >= base && end_byte <= {1'b0, limit};
+  endfunction
+
+  a_rdc_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdc_valid && rdc_dest != `DL_RD_DESC && !job_killed[rdc_job] |->
+        in_window(rdc_addr, rdc_beats, rdc_win_base, rdc_win_limit));
+
+  a_irc_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    irc_valid && !job_killed[irc_job] |-> in_window(irc_addr, irc_beats, irc_win_base, irc_win_limit));
+
+  a_wrc_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrc_valid[`DL_WR_TILE] && !job_killed[wrc_job[0+:`DL_JOB_W]] |->
+        in_window(wrc_addr[0+:`DL_ADDR_W], wrc_beats[0+:`DL_BEATS_W], wrc_win_base[0+:`DL_ADDR_W],
+                  wrc_win_limit[0+:`DL_ADDR_W]));
+
+  // Only descriptor fetches and completion records meet a window refusal,
+  // and those raise ring errors, never code 0x18
+  a_rds_window_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rds_valid && rds_error && rds_err_window |-> rds_dest == `DL_RD_DESC);
+
+  a_wrs_window_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrs_valid && wrs_error && wrs_err_window |-> wrs_src == `DL_WR_CMPL);
+
   // Idle means no transaction open
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,20 +284,29 @@ bind dl_dma dl_dma_checker u_dl_dma_checker (
     .rdc_dest(rdc_dest),
     .rdc_job(rdc_job),
     .rdc_urgent(rdc_urgent),
+    .rdc_win_base(rdc_win_base),
+    .rdc_win_limit(rdc_win_limit),
     .irc_valid(irc_valid),
     .irc_ready(irc_ready),
     .irc_addr(irc_addr),
     .irc_beats(irc_beats),
     .irc_job(irc_job),
+    .irc_win_base(irc_win_base),
+    .irc_win_limit(irc_win_limit),
     .rdd_valid(rdd_valid),
     .rdd_job(rdd_job),
     .rds_valid(rds_valid),
     .rds_job(rds_job),
+    .rds_dest(rds_dest),
+    .rds_error(rds_error),
+    .rds_err_window(rds_err_window),
     .wrc_valid(wrc_valid),
     .wrc_ready(wrc_ready),
     .wrc_addr(wrc_addr),
     .wrc_beats(wrc_beats),
     .wrc_job(wrc_job),
+    .wrc_win_base(wrc_win_base),
+    .wrc_win_limit(wrc_win_limit),
     .wrd_valid(wrd_valid),
     .wrd_ready(wrd_ready),
     .wrd_data(wrd_data),
@@ -258,6 +314,8 @@ bind dl_dma dl_dma_checker u_dl_dma_checker (
     .wrs_valid(wrs_valid),
     .wrs_src(wrs_src),
     .wrs_job(wrs_job),
+    .wrs_error(wrs_error),
+    .wrs_err_window(wrs_err_window),
     .wr_issue(u_wr.issue),
     .wr_issue_src(u_wr.burst_src),
     .wr_issue_job(u_wr.burst_job),

@@ -11,6 +11,8 @@ module dl_las_checker #(
     input logic [`DL_JOB_W-1:0] kill_job,
     input logic kill_valid_reg,
     input logic [`DL_JOB_W-1:0] kill_job_reg,
+    input logic budget_valid,
+    input logic [`DL_JOB_W-1:0] budget_job,
 
     input logic in_valid_reg,
     input logic in_wait,
@@ -126,6 +128,16 @@ module dl_las_checker #(
   a_last_not_missed :
   assert property (@(posedge clk) disable iff (!rst_n) leave && !lre_last_of_block |->
       !(last_seen[lre_slot] && resident[lre_slot] == 1));
+
+  // No budget of a job meets its kill, in the cycle of the broadcast or in
+  // the next, when the pool takes the registered kill. The pool proof assumes
+  // this. dl_jobq withdraws a killed job's blocks from the cycle it marks
+  // the job, ahead of the broadcast, and a new job in the slot needs its
+  // descriptor fetched first.
+  a_budget_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    budget_valid |-> !(kill_valid && kill_job == budget_job) &&
+        !(kill_valid_reg && kill_job_reg == budget_job));
 
   // An RE that waits for its job's budget pool holds the input for at most
   // 32 x cap + 320 cycles, not counting cycles in which dl_soft holds off a
@@ -424,6 +436,8 @@ bind dl_las dl_las_checker #(
     .kill_job(kill_job),
     .kill_valid_reg(kill_valid_reg),
     .kill_job_reg(kill_job_reg),
+    .budget_valid(budget_valid),
+    .budget_job(budget_job),
     .in_valid_reg(in_valid_reg),
     .in_wait(in_wait),
     .in_cap_reg(in_cap_reg),
