@@ -1,0 +1,296 @@
+// Formal wrapper of dl_las_engine: an RE keeps its context until it leaves or is killed
+`include "dl_defs.vh"
+
+module dl_las_ctx_formal #(
+    parameter int N_LAYERS = 2,
+    parameter int N_LANES = 2 * N_LAYERS,
+    parameter int SIDE_W = 2,
+    parameter int ITER_W = `DL_ITERS_W
+) (
+    input logic clk,
+    input logic track,
+    input logic [SIDE_W-1:0] tag,
+    input logic s_valid,
+    input logic [`DL_JOB_W-1:0] s_job,
+    input logic [`DL_SLOT_W-1:0] s_slot,
+    input logic [2*N_LAYERS-1:0] s_qm,
+    input logic [N_LAYERS-1:0] s_search,
+    input logic [ITER_W-1:0] s_allowance,
+    input logic [SIDE_W-1:0] s_side,
+    input logic m_ready,
+    input logic kill_valid,
+    input logic [`DL_JOB_W-1:0] kill_job
+);
+
+  localparam int N_CTX = 16;
+
+  logic rst_n;
+  logic s_ready;
+  logic free_context;
+  logic m_valid;
+  logic [N_LANES*`DL_Z_W-1:0] m_z;
+  logic [N_LANES*`DL_D_W-1:0] m_d;
+  logic [`DL_JOB_W-1:0] m_job;
+  logic [`DL_SLOT_W-1:0] m_slot;
+  logic [ITER_W-1:0] m_iters;
+  logic m_converged;
+  logic [SIDE_W-1:0] m_side;
+
+  // The coefficients and the search state play no part here, and the
+  // comparator tree is cut in the script, so every pass may or may not move
+  dl_las_engine #(
+      .N_LAYERS(N_LAYERS),
+      .N_LANES(N_LANES),
+      .SIDE_W(SIDE_W),
+      .ITER_W(ITER_W)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cf_g_valid(1'b0),
+      .cf_g_slot('0),
+      .cf_g_col('0),
+      .cf_g_data('0),
+      .cf_row_valid(1'b0),
+      .cf_row_slot('0),
+      .cf_row_data('0),
+      .s_valid(s_valid),
+      .s_ready(s_ready),
+      .free_context(free_context),
+      .s_z('0),
+      .s_d('0),
+      .s_job(s_job),
+      .s_slot(s_slot),
+      .s_qm(s_qm),
+      .s_search(s_search),
+      .s_allowance(s_allowance),
+      .s_side(s_side),
+      .m_valid(m_valid),
+      .m_ready(m_ready),
+      .m_z(m_z),
+      .m_d(m_d),
+      .m_job(m_job),
+      .m_slot(m_slot),
+      .m_iters(m_iters),
+      .m_converged(m_converged),
+      .m_side(m_side),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job)
+  );
+
+  // Reset in the first cycle only
+  logic first_reg = 1'b1;
+
+  always_ff @(posedge clk) first_reg <= 1'b0;
+
+  assign rst_n = !first_reg;
+
+  // The loop's context numbers are not reset and are right only once the
+  // round robin has gone round, so no RE arrives in the first N_CTX cycles
+  logic [4:0] age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) age <= '0;
+    else if (age != 5'(N_CTX)) age <= age + 5'd1;
+  end
+
+  // Tag of the tracked RE, fixed for the run and carried by no other RE
+  logic [SIDE_W-1:0] tag_reg;
+
+  always_ff @(posedge clk) tag_reg <= tag;
+
+  // Where the tracked RE is: not yet taken, in the input buffer, in a
+  // context, in the output queue, or gone (left or killed)
+  typedef enum logic [2:0] {
+    T_NONE,
+    T_BUF,
+    T_CTX,
+    T_OUT,
+    T_GONE
+  } where_t;
+
+  where_t where;
+  logic [3:0] track_ctx;
+  logic [`DL_JOB_W-1:0] track_job;
+  logic [`DL_SLOT_W-1:0] track_slot;
+  logic [ITER_W-1:0] track_allowance;
+
+  wire accept = s_valid && s_ready;
+  wire take_tracked = accept && track && where == T_NONE;
+  wire insert = u_engine.insert;
+  wire emit = u_engine.emit;
+  wire [3:0] wb_ctx = u_engine.wb_ctx;
+  wire killed = kill_valid && kill_job == track_job;
+  wire leave = m_valid && m_ready && m_side == tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      where <= T_NONE;
+    end else begin
+      case (where)
+        T_NONE: begin
+          if (take_tracked) begin
+            where <= T_BUF;
+            track_job <= s_job;
+            track_slot <= s_slot;
+            track_allowance <= s_allowance;
+          end
+        end
+        T_BUF: begin
+          if (killed) where <= T_GONE;
+          else if (insert) begin
+            where <= T_CTX;
+            track_ctx <= wb_ctx;
+          end
+        end
+        T_CTX: begin
+          if (emit && wb_ctx == track_ctx) where <= T_OUT;
+          else if (killed) where <= T_GONE;
+        end
+        T_OUT: begin
+          if (killed || leave) where <= T_GONE;
+        end
+        default: where <= T_GONE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (!first_reg) begin
+      assume (tag == tag_reg);
+      assume (!accept || (s_side == tag) == take_tracked);
+      assume (!s_valid || s_allowance != 0);
+      assume (!s_valid || age == 5'(N_CTX));
+    end
+  end
+
+  // Context state of the tracked RE's context
+  logic track_valid;
+  logic [`DL_JOB_W-1:0] ctx_job;
+  logic [`DL_SLOT_W-1:0] ctx_slot;
+  logic [ITER_W-1:0] ctx_allowance;
+  logic [SIDE_W-1:0] ctx_side;
+
+  always_comb begin
+    track_valid = u_engine.ctx_valid_reg[track_ctx];
+    ctx_job = u_engine.ctx_job_reg[track_ctx];
+    ctx_slot = u_engine.ctx_slot_reg[track_ctx];
+    ctx_allowance = u_engine.ctx_allowance_reg[track_ctx];
+    ctx_side = u_engine.u_side.mem[track_ctx];
+  end
+
+  // The input buffer keeps the RE until it takes a context
+  a_buf_held :
+  assert property (@(posedge clk) first_reg || where != T_BUF ||
+      (u_engine.buf_valid_reg && u_engine.buf_job_reg == track_job && !accept));
+
+  // A context holding the RE is neither released nor given another RE
+  // until the RE leaves it, unless its job is killed
+  a_ctx_held :
+  assert property (@(posedge clk) first_reg || where != T_CTX ||
+      (track_valid && ctx_job == track_job && ctx_slot == track_slot &&
+       ctx_allowance == track_allowance));
+  a_ctx_not_taken :
+  assert property (@(posedge clk) first_reg || where != T_CTX || !insert || wb_ctx != track_ctx ||
+      emit);
+
+  // The RE leaves once, with its own job, slot and tag, never after its
+  // kill, and within its allowance
+  a_leave :
+  assert property (@(posedge clk) first_reg || !(m_valid && m_side == tag) ||
+      (where == T_OUT && m_job == track_job && m_slot == track_slot && m_iters <= track_allowance));
+
+  // Helper invariants for the induction: no other RE in the buffer, a
+  // context or the output queue carries the tag, the tracked RE's count
+  // stays below its allowance, and the queue holds it only while it is out
+  localparam int ENTRY_SIDE = `DL_JOB_W + `DL_SLOT_W + ITER_W + 1;
+
+  logic [N_CTX-1:0] side_is_tag;
+  logic [1:0] entry_tag;
+  logic [1:0] entry_owner;
+  logic [1:0] entry_present;
+  logic [ITER_W-1:0] ctx_iters;
+
+  always_comb begin
+    for (int c = 0; c < N_CTX; c++) side_is_tag[c] = u_engine.u_side.mem[c] == tag;
+    for (int k = 0; k < 2; k++) begin
+      entry_tag[k] = u_engine.u_out.entry_reg[k][ENTRY_SIDE+:SIDE_W] == tag;
+      entry_owner[k] = u_engine.u_out.entry_reg[k][ITER_W+1+:`DL_SLOT_W] == track_slot &&
+          u_engine.u_out.entry_reg[k][`DL_SLOT_W+ITER_W+1+:`DL_JOB_W] == track_job &&
+          u_engine.u_out.entry_reg[k][1+:ITER_W] <= track_allowance;
+      entry_present[k] = u_engine.u_out.count_reg == 2'd2 ||
+          (u_engine.u_out.count_reg == 2'd1 && u_engine.u_out.rd_reg == 1'(k));
+    end
+    ctx_iters = u_engine.ctx_iters_reg[track_ctx];
+  end
+
+  h_queue_count :
+  assert property (@(posedge clk) first_reg || (u_engine.u_out.count_reg <= 2'd2 &&
+      u_engine.u_out.wr_reg == (u_engine.u_out.rd_reg ^ u_engine.u_out.count_reg[0])));
+
+  // Loop depth of the engine: read, five lane stages, the tree levels, g_s,
+  // product, update and write-back
+  localparam int LOOP_DEPTH = 10 + $clog2(N_LANES);
+
+  logic [LOOP_DEPTH-1:1] pipe_in_step;
+  logic side_read_right;
+
+  always_comb begin
+    for (int stage = 1; stage < LOOP_DEPTH; stage++) begin
+      pipe_in_step[stage] = u_engine.pipe_ctx_reg[stage*4+:4] == u_engine.rr_reg - 4'(stage) &&
+          u_engine.pipe_done_reg[stage] ==
+          u_engine.ctx_done_reg[u_engine.pipe_ctx_reg[stage*4+:4]];
+    end
+    side_read_right = u_engine.u_side.rd_data == u_engine.u_side.mem[wb_ctx];
+  end
+
+  for (genvar stage = 1; stage < LOOP_DEPTH; stage++) begin : g_stage
+    h_loop :
+    assert property (@(posedge clk) first_reg || age <= 5'(stage) || pipe_in_step[stage]);
+  end
+
+  h_side :
+  assert property (@(posedge clk) first_reg || age <= 5'(LOOP_DEPTH) ||
+      (u_engine.side_wr_ctx_reg == wb_ctx && side_read_right));
+
+  h_allowance :
+  assert property (@(posedge clk) first_reg || where == T_NONE || where == T_GONE ||
+      track_allowance != 0);
+
+  h_young :
+  assert property (@(posedge clk) first_reg || age == 5'(N_CTX) ||
+      (!u_engine.buf_valid_reg && u_engine.ctx_valid_reg == '0 && u_engine.u_out.count_reg == 2'd0 &&
+       where == T_NONE));
+
+  h_out_held :
+  assert property (@(posedge clk) first_reg || where != T_OUT ||
+      (entry_present & u_engine.u_out.live_reg & entry_tag & entry_owner) != 2'b00);
+
+  h_one_entry :
+  assert property (@(posedge clk) first_reg ||
+      (entry_present & u_engine.u_out.live_reg & entry_tag) != 2'b11);
+
+  h_ctx_side :
+  assert property (@(posedge clk) first_reg || where != T_CTX ||
+      (side_is_tag[track_ctx] && ctx_iters <= track_allowance &&
+       (ctx_iters < track_allowance || u_engine.ctx_done_reg[track_ctx])));
+  h_buf_side :
+  assert property (@(posedge clk) first_reg || !u_engine.buf_valid_reg || where == T_BUF ||
+      u_engine.buf_side_reg != tag);
+  h_buf_owner :
+  assert property (@(posedge clk) first_reg || where != T_BUF ||
+      (u_engine.buf_side_reg == tag && u_engine.buf_slot_reg == track_slot &&
+       u_engine.buf_allowance_reg == track_allowance));
+
+  for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
+    h_other_side :
+    assert property (@(posedge clk) first_reg || !u_engine.ctx_valid_reg[c] ||
+        (where == T_CTX && track_ctx == 4'(c)) || !side_is_tag[c]);
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_entry
+    h_entry :
+    assert property (@(posedge clk) first_reg || !entry_present[k] || !u_engine.u_out.live_reg[k] ||
+        !entry_tag[k] || (where == T_OUT && entry_owner[k]));
+  end
+
+endmodule
