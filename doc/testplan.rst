@@ -1204,6 +1204,51 @@ Formal proofs.
      - bounded
      - 6
      - passing
+   * - dl_jobq_cell
+     - A job slot takes a descriptor only once the completion of its last
+       one has been taken or dropped, every completion taken is one owed by a
+       slot, the older one first, and a completion of an unread entry comes
+       only in an abort with both slots free (``a_fetch_free``,
+       ``a_cmp_owed``, ``a_unread_abort``). Once both slots are free nothing
+       is owed (``a_idle_settled``), so every descriptor taken gets exactly
+       one completion unless its fetch fails with a ring error or a failed
+       record write drops it, as the interface specification defines (SVA of
+       the same names in the dl_jobq_cell checker).
+     - prove
+     - 4
+     - passing
+   * - dl_chan_slots
+     - No coefficient broadcast to dl_las or dl_soft and no bank commit goes
+       to a slot from its bank commit until dl_soft frees it, or, for a killed
+       block, until dl_mf has let its bank go after the commit
+       (``a_lcf_free``, ``a_scf_free``, ``a_commit_free``; SVA
+       ``a_lcf_not_held``, ``a_scf_not_held``, ``a_commit_not_held``).
+     - prove
+     - 4
+     - passing
+   * - dl_jobq_sched
+     - While a cell asks for an urgent first turn, at most eight turns of
+       other cells are taken before its own (one picked just before it asked,
+       and each other urgent cell once), and the idle sequencer waits at most
+       four cycles for each pick (``a_passed``, ``a_idle_run``,
+       ``a_idle_bounded``; SVA ``a_urgent_passed`` and ``a_urgent_idle`` in
+       the dl_jobq checker).
+     - prove
+     - 8
+     - passing
+   * - dl_las_ctx
+     - A tracked RE stays in the input buffer until it takes a context, and
+       that context is neither released nor given another RE until the RE
+       leaves for the output queue or its job is killed. It leaves once, with
+       its own job, slot and tag, never after its kill, and with at most its
+       allowance of iterations (``a_buf_held``, ``a_ctx_held``,
+       ``a_ctx_not_taken``, ``a_leave``, ``a_leave_next``; SVA
+       ``a_ctx_single``,
+       ``a_ctx_emit_live``, ``a_ctx_conserved`` and ``a_ctx_kill_frees`` in
+       ``dl_ctx_checker``).
+     - prove
+     - 4
+     - passing
 
 The dl_cmpl proof tracks one cell and drives every cell with one ring base
 and size. It assumes that a write response comes only after the record's
@@ -1217,29 +1262,60 @@ complete or killed turn, and completion counts the LLRs written, which is what
 keeps the two apart. That count is a product of tiles and symbols, and the
 solvers did not get through it, so the proofs take its outcome as the rule.
 
-Some properties are checked only by bound checkers in simulation, because a
-proof of them did not finish within the time we allow for ``make formal``:
+The dl_las_pool proof assumes that a job's budget never arrives in the cycle
+of the job's kill. ``a_budget_not_killed`` in the dl_las checker asserts this
+at the pool's inputs in every top test, and also for the kill broadcast one
+cycle before the pool sees it.
 
-* Block slots (design review R1). ``a_alloc_free``, ``a_free_busy`` and
-  ``a_release_not_freed`` in the dl_chan checker, and ``a_slot_not_reused`` in
-  the dl_las checker, which sees no coefficient broadcast for a slot while an
-  RE of it is in dl_las. A killed slot comes back exactly in the cycle after
-  its bank commit has gone out and dl_mf has let that bank go in a later
-  cycle, and never earlier (``a_kill_release_due``, ``a_kill_release_early``,
-  ``a_commit_bank``). The time this takes is up to dl_chan and dl_mf, so no
-  cycle bound is asserted, and a slot that never comes back stops the test at
-  the testbench's cycle watchdog.
-* dl_las contexts, in ``dl_ctx_checker``: a context takes an RE only while it
-  is free or its RE leaves in that cycle (``a_ctx_single``), every RE taken is
-  in the input register or in exactly one context until it leaves for the
-  output queue or is dropped by a kill (``a_ctx_conserved``), and after a kill
-  no context holds an RE of the job (``a_ctx_kill_frees``). A proof with the
-  lanes left free did not close by induction at depth 20 and its base case did
-  not finish in five minutes.
-* Progress. The budget wait bound of the interface specification is
-  ``a_wait_bounded`` in the dl_las checker. The urgent first turn and the
-  release of every turn and slot have no bound checked, and only the cycle
-  watchdog stops a test that hangs.
+The four proofs below close the properties that were checked only in
+simulation before. Each is a k-induction proof, so no depth argument is
+needed, and each takes a few seconds on one core.
+
+* dl_jobq_cell runs one cell with its two job slots, where the slot
+  completions and the unread completions of an abort compete for one port.
+  The neighbours follow the handshakes, a descriptor status comes only for a
+  fetch in flight, a retire only for a completion taken, and the ring is
+  cleared only while the cell is idle, which the register rules of the
+  interface specification guarantee. The proof needs helpers on the slot
+  states and the older-slot pointer.
+* dl_chan_slots runs dl_chan with 4 streams, 2 layers and 2 MACs, with all
+  eight slots, so three blocks in flight meet the frees of committed slots.
+  dl_soft frees only a committed slot that has not been released. A kill
+  before the commit is taken from ``mfb_done_killed``. The proof covers the
+  dl_chan part of the block-slot rule: the REs of a block appear only after
+  its commit, and dl_soft frees a slot only after the block's last RE has
+  left, which ``a_release_when_empty`` in the dl_soft checker and
+  ``a_last_is_last`` in the dl_las checker assert in simulation only.
+* dl_jobq_sched runs all eight cells. The sequencer of dl_jobq is modelled
+  as it is built: it takes a pick in every idle cycle in which the picked
+  cell still asks, admits tiles only while it runs a turn, and stays idle
+  until it takes the next pick. Every request is held until its turn is
+  taken. A kill withdraws a request in the design, which the proof leaves
+  out, so the SVA restarts its idle count then. The bound is on turns and
+  idle cycles, not on the time a turn takes in dl_tile.
+* dl_las_ctx runs one engine with 2 layers (4 lanes) and all 16 contexts.
+  The comparator tree's candidate and cost are cut points, so every pass may
+  or may not move, and the coefficients and search state play no part. The
+  tracked RE is the one carrying a tag no other RE carries. Every RE has an
+  allowance of at least one, because dl_las sends REs without one past the
+  engines, and no RE arrives in the first 16 cycles after reset. The helper
+  invariants describe the loop once the round robin has gone round, because
+  its context numbers (``pipe_ctx_reg``) are not reset. In the design the
+  first RE comes hundreds of cycles after reset, and a bounded run of 40
+  cycles with REs from the first cycle on, by hand, also passed.
+
+Each of the four wrappers was also run by hand in cover mode, to see that the
+states the proof relies on are reached: a second completion with both slots owed and
+an unread completion (dl_jobq_cell), a bank commit (dl_chan_slots), and an RE
+that leaves after several passes, one killed in its context and a context
+taken by a new RE in the cycle its RE leaves (dl_las_ctx).
+
+Some progress properties are checked only in simulation or not at all. The
+budget wait bound of the interface specification is ``a_wait_bounded`` in the
+dl_las checker, without a proof. The urgent first turn has no bound on the
+time from the doorbell, because that includes the descriptor fetch and the H
+read. The release of every turn has no bound checked, and only the
+testbench's cycle watchdog stops a test that hangs.
 
 Coverage
 ========
@@ -1290,8 +1366,10 @@ dl_chan_lambda (83.3 % of its branches) the arm for a shift of zero or less is
 never taken. The block FIFO of dl_jobq now
 fills, and the W1C race and the deadline meeting a completion are hit. Two bins
 are listed in ``points.txt`` with their reasons. Code 0x18 (window_burst) is
-raised only by the window check of dl_dma, and validation keeps every burst of
-an admitted job inside its window. No case aims a W1C write of IRQ_STATUS[1] at
+raised only by the window check of dl_dma, and validation keeps every command
+of an admitted job inside its window, which the dl_dma checker asserts in
+every top test (``a_rdc_in_window``, ``a_irc_in_window``, ``a_wrc_in_window``,
+``a_rds_window_ring``, ``a_wrs_window_ring``). No case aims a W1C write of IRQ_STATUS[1] at
 the cycle of a ring error, because w1c_race aims only the completion and
 deadline bits.
 

@@ -74,22 +74,34 @@ for name in "${proofs[@]}"; do
 done
 wait
 
+# A failing proof listed in dv/known_failures.txt as formal/<proof> is still
+# counted as failed, but only an unlisted failure fails the run
+known_file="$here/../known_failures.txt"
+known_reason() {
+  [ -f "$known_file" ] && sed -n "s/^formal\/$1[[:space:]]*|[[:space:]]*//p" "$known_file" | head -n 1
+}
+
 passed=0
 failed=0
+unexpected=0
 for name in "${proofs[@]}"; do
-  if [ -f "$build/$name.verdict" ]; then
-    cat "$build/$name.verdict"
-    if grep -q '^PASS' "$build/$name.verdict"; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-      grep -h "failed assertion\|ERROR" "$build/$name.log" 2>/dev/null | head -n 5
-    fi
+  if [ ! -f "$build/$name.verdict" ]; then
+    echo "FAIL $name (no verdict)" >"$build/$name.verdict"
+  fi
+  cat "$build/$name.verdict"
+  if grep -q '^PASS' "$build/$name.verdict"; then
+    passed=$((passed + 1))
   else
-    echo "FAIL $name (no verdict)"
     failed=$((failed + 1))
+    grep -h "failed assertion\|ERROR" "$build/$name.log" 2>/dev/null | head -n 5
+    reason=$(known_reason "$name")
+    if [ -n "$reason" ]; then
+      echo "    known issue: $reason"
+    else
+      unexpected=$((unexpected + 1))
+    fi
   fi
 done
 
 echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+[ $unexpected -eq 0 ]

@@ -84,8 +84,9 @@ module dl_las_ctx_formal #(
 
   assign rst_n = !first_reg;
 
-  // The loop's context numbers are not reset and are right only once the
-  // round robin has gone round, so no RE arrives in the first N_CTX cycles
+  // The helpers describe the loop once the round robin has gone round after
+  // reset, because its context numbers are not reset, so no RE arrives in
+  // the first N_CTX cycles
   logic [4:0] age;
 
   always_ff @(posedge clk) begin
@@ -199,6 +200,19 @@ module dl_las_ctx_formal #(
   assert property (@(posedge clk) first_reg || !(m_valid && m_side == tag) ||
       (where == T_OUT && m_job == track_job && m_slot == track_slot && m_iters <= track_allowance));
 
+  // Once out, the RE is at most one place behind the head of the queue, so
+  // at most one other RE leaves ahead of it, and it never leaves with
+  // another tag
+  logic [1:0] ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || where != T_OUT) ahead <= '0;
+    else if (m_valid && m_ready && m_side != tag && ahead != 2'd3) ahead <= ahead + 2'd1;
+  end
+
+  a_leave_next :
+  assert property (@(posedge clk) first_reg || ahead <= 2'd1);
+
   // Helper invariants for the induction: no other RE in the buffer, a
   // context or the output queue carries the tag, the tracked RE's count
   // stays below its allowance, and the queue holds it only while it is out
@@ -264,6 +278,12 @@ module dl_las_ctx_formal #(
   h_out_held :
   assert property (@(posedge clk) first_reg || where != T_OUT ||
       (entry_present & u_engine.u_out.live_reg & entry_tag & entry_owner) != 2'b00);
+
+  wire head = u_engine.u_out.rd_reg;
+
+  h_ahead :
+  assert property (@(posedge clk) first_reg || where != T_OUT || ahead == 2'd0 ||
+      (entry_present[head] && u_engine.u_out.live_reg[head] && entry_tag[head] && entry_owner[head]));
 
   h_one_entry :
   assert property (@(posedge clk) first_reg ||

@@ -34,6 +34,7 @@ module dl_chan_checker #(
     input logic [7:0] slot_killed_reg,
     input logic [7:0] kill_release,
     input logic [3:0] mfb_done_job,
+    input logic mfb_done_killed,
     input logic chan_singular_valid,
     input logic [3:0] chan_singular_job,
     input logic kill_valid,
@@ -180,6 +181,48 @@ module dl_chan_checker #(
       kill_release[s] |-> slot_committed[s] && slot_bank_back[s]);
   end
 
+  // A slot is held from its bank commit, when REs start to refer to it,
+  // until dl_soft frees it or, for a killed block, until dl_mf has let its
+  // bank go after the commit. No broadcast and no commit goes to a held
+  // slot. The dl_chan_slots proof proves the same properties.
+  logic [7:0] held;
+  logic [7:0] held_killed;
+  logic [7:0] held_bank_back;
+  logic [3:0] held_job[8];
+  logic [1:0] held_bank[8];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+      held_killed <= '0;
+      held_bank_back <= '0;
+    end else begin
+      for (int s = 0; s < 8; s++) begin
+        if (mfb_done_valid && mfb_done_slot == 3'(s)) begin
+          held[s] <= 1'b1;
+          held_killed[s] <= mfb_done_killed || (kill_valid && kill_job == mfb_done_job);
+          held_bank_back[s] <= 1'b0;
+          held_job[s] <= mfb_done_job;
+          held_bank[s] <= mfb_done_bank;
+        end else begin
+          if ((slot_free_valid && slot_free_slot == 3'(s)) ||
+              (held_killed[s] && held_bank_back[s])) begin
+            held[s] <= 1'b0;
+          end
+          if (kill_valid && kill_job == held_job[s]) held_killed[s] <= 1'b1;
+          if (mfb_free[held_bank[s]]) held_bank_back[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_lcf_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lcf_valid |-> !held[lcf_slot]);
+  a_scf_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) scf_valid |-> !held[scf_slot]);
+  a_commit_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mfb_done_valid |-> !held[mfb_done_slot]);
+
   // At most one singular pulse per block, ahead of the block's commit and with its job
   logic singular_pending;
   logic [3:0] singular_job;
@@ -236,6 +279,7 @@ bind dl_chan dl_chan_checker #(
     .slot_killed_reg(slot_killed_reg),
     .kill_release(kill_release),
     .mfb_done_job(mfb_done_job),
+    .mfb_done_killed(mfb_done_killed),
     .chan_singular_valid(chan_singular_valid),
     .chan_singular_job(chan_singular_job),
     .kill_valid(kill_valid),

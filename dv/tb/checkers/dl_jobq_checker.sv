@@ -52,6 +52,12 @@ module dl_jobq_checker (
     input logic [31:0] cmp_tag,
     input logic [31:0] cmp_res,
 
+    input logic [`DL_NCELLS-1:0] cell_turn_req,
+    input logic [`DL_NCELLS-1:0] cell_turn_urgent,
+    input logic seq_idle,
+    input logic turn_pick,
+    input logic [`DL_CELL_W-1:0] turn_pick_cell,
+
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job
 );
@@ -121,13 +127,64 @@ module dl_jobq_checker (
     cmp_valid |-> (cmp_status == `DL_ST_OK) == (cmp_code == 8'd0) &&
         cmp_status <= `DL_ST_DEADLINE_KILL);
 
+  // An urgent first turn waits for at most eight other turns, and the idle
+  // sequencer for at most four cycles per turn, as the dl_jobq_sched proof
+  // shows. That proof takes every request as held until its turn is taken,
+  // so a request withdrawn by a kill restarts the idle count here.
+  logic [`DL_NCELLS-1:0] req_last;
+  logic [`DL_NCELLS-1:0] taken_last;
+  wire withdrawn = |(req_last & ~taken_last & ~cell_turn_req);
+
+  always_ff @(posedge clk) begin
+    req_last <= rst_n ? cell_turn_req : '0;
+    taken_last <= turn_pick ? (`DL_NCELLS'(1) << turn_pick_cell) : '0;
+  end
+
+  for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_urgent
+    wire waiting = cell_turn_req[c] && cell_turn_urgent[c];
+    int passed;
+    int idle_waited;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !waiting || (turn_pick && turn_pick_cell == c)) begin
+        passed <= 0;
+        idle_waited <= 0;
+      end else begin
+        if (turn_pick) passed <= passed + 1;
+        if (withdrawn) idle_waited <= 0;
+        else if (seq_idle && !turn_pick) idle_waited <= idle_waited + 1;
+      end
+    end
+
+    a_urgent_passed :
+    assert property (@(posedge clk) disable iff (!rst_n) passed <= `DL_NCELLS);
+    a_urgent_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_waited <= 4 * (`DL_NCELLS + 1));
+  end
+
 endmodule
 
 module dl_jobq_cell_checker #(
-    parameter int IW = 11
+    parameter int IW = 11,
+    parameter int CELL = 0
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rq_valid,
+    input logic rq_grant,
+    input logic [1:0] rq_dest,
+    input logic [`DL_JOB_W-1:0] rq_job,
+    input logic rds_valid,
+    input logic [1:0] rds_dest,
+    input logic [`DL_JOB_W-1:0] rds_job,
+    input logic rds_error,
+    input logic aborting,
+    input logic abort_start,
+    input logic retire_valid,
+    input logic retire_failed,
+    input logic cmp_req,
+    input logic [`DL_JOB_W-1:0] cmp_job,
+    input logic in_flight,
     input logic dring_clear,
     input logic [IW-1:0] dring_size,
     input logic [IW-1:0] cring_size,
@@ -196,6 +253,54 @@ module dl_jobq_cell_checker #(
   a_abort_index :
   assert property (@(posedge clk) disable iff (!rst_n)
     aborting_reg |-> ((abort_index_reg - cons_reg) & dring_mask) <= dring_size);
+
+  // Completions owed by each job slot from its fetch grant until the record
+  // is taken, the fetch fails with a ring error, or a failed record write
+  // drops it. The dl_jobq_cell proof proves the same properties.
+  logic [1:0] owed;
+  logic [1:0] owed_next;
+  logic older;
+  logic older_next;
+
+  wire fetch = rq_valid && rq_grant && rq_dest == `DL_RD_DESC;
+  wire desc_status = rds_valid && rds_dest == `DL_RD_DESC && rds_job[`DL_JOB_W-1:1] == `DL_CELL_W'(CELL);
+  wire ring_error = desc_status && rds_error && !(aborting || abort_start);
+  wire taken = cmp_req && cmp_ack;
+  wire unread = taken && owed == 2'b00;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      owed_next[s] = owed[s] && !(retire_valid && retire_failed) &&
+          !(ring_error && rds_job[0] == 1'(s)) && !(taken && cmp_job[0] == 1'(s));
+      if (fetch && rq_job[0] == 1'(s)) owed_next[s] = 1'b1;
+    end
+    if (fetch && !owed_next[!rq_job[0]]) older_next = rq_job[0];
+    else if (!owed_next[older]) older_next = !older;
+    else older_next = older;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed  <= '0;
+      older <= 1'b0;
+    end else begin
+      owed  <= owed_next;
+      older <= older_next;
+    end
+  end
+
+  a_fetch_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !owed[rq_job[0]]);
+
+  a_cmp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    taken && !unread |-> owed[cmp_job[0]] && (cmp_job[0] == older || !owed[older]));
+
+  a_unread_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) unread |-> aborting && !in_flight);
+
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_flight |-> owed == 2'b00);
 
 endmodule
 
@@ -314,15 +419,36 @@ bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .cmp_code(cmp_code),
     .cmp_tag(cmp_tag),
     .cmp_res(cmp_res),
+    .cell_turn_req(turn_req),
+    .cell_turn_urgent(turn_urgent),
+    .seq_idle(seq_state_reg == SEQ_IDLE),
+    .turn_pick(turn_pick),
+    .turn_pick_cell(turn_pick_cell),
     .kill_valid(kill_valid),
     .kill_job(kill_job)
 );
 
 bind dl_jobq_cell dl_jobq_cell_checker #(
-    .IW(`DL_RING_IDX_W)
+    .IW  (`DL_RING_IDX_W),
+    .CELL(CELL)
 ) u_dl_jobq_cell_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .rq_valid(rq_valid),
+    .rq_grant(rq_grant),
+    .rq_dest(rq_dest),
+    .rq_job(rq_job),
+    .rds_valid(rds_valid),
+    .rds_dest(rds_dest),
+    .rds_job(rds_job),
+    .rds_error(rds_error),
+    .aborting(aborting),
+    .abort_start(abort_start),
+    .retire_valid(retire_valid),
+    .retire_failed(retire_failed),
+    .cmp_req(cmp_req),
+    .cmp_job(cmp_job),
+    .in_flight(in_flight),
     .dring_clear(dring_clear),
     .dring_size(dring_size),
     .cring_size(cring_size),

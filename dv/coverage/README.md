@@ -64,6 +64,14 @@ data, and each of them must be hit. A row with a name, a bar and a reason lists 
 allowed to stay unhit. The report prints it with its reason and asks for the row to be removed once
 the bin is hit.
 
+Code 0x18 (`window_burst`) is listed as unreachable. Only the window check of dl_dma raises it,
+for a job's H, noise or IQ read or its LLR or SINR write, and validation in dl_jobq keeps every
+such command inside the cell's window while the window registers are locked. The dl_dma checker
+asserts this in every top test: every command of a live job lies inside its window
+(`a_rdc_in_window`, `a_irc_in_window`, `a_wrc_in_window`), and a window refusal reaches only a
+descriptor fetch or a completion record, which raise ring errors instead (`a_rds_window_ring`,
+`a_wrs_window_ring`). It is an assertion in simulation, not a proof.
+
 | File | Content |
 |---|---|
 | `run_coverage.sh` | merge, annotation and report of the last suite run |

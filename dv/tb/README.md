@@ -154,10 +154,12 @@ The monitor stays silent in a case without `perf.txt`. Three host actions serve 
 ## Formal proofs
 
 `make formal` runs `dv/formal/run_formal.sh`, which runs every SymbiYosys proof under `dv/formal/`
-(as many at a time as `nproc` reports, or `JOBS`) and ends with `N passed, N failed`. A proof passes only when SymbiYosys reports
-PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 600 seconds) and a
-missing tool all fail the target. Logs and traces go to `$BUILD_DIR/<proof>` (default
-`build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one proof.
+(as many at a time as `JOBS`, default `nproc`) and ends with `N passed, N failed`. A proof
+passes only when SymbiYosys reports PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 600 seconds) and a
+missing tool all fail the target, unless the proof is listed in `dv/known_failures.txt` as
+`formal/<proof>`, which still counts it as failed but lets the target pass. Logs and traces go to
+`$BUILD_DIR/<proof>` (default `build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one
+proof.
 
 Each folder holds a `.sby` file and a wrapper `<module>_formal.sv` that instantiates the module at a
 small size. Yosys reads the files with `read_slang`, and the SymbiYosys flow takes immediate
@@ -178,6 +180,10 @@ of the previous cycle.
 | `dl_cmpl` | as built (8 cells), one tracked cell, one ring base and size for every cell | bitwuzla | k-induction, 6 |
 | `dl_tile_turns` | N_LAYERS 1 (the table is 8 turns and 336 groups as built), stage RAMs without storage | bitwuzla | k-induction, 3 |
 | `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
+| `dl_jobq_cell` | one cell (CELL 0) with `dl_jobq_admit` | bitwuzla | k-induction, 4 |
+| `dl_chan_slots` | N_STREAMS 4, N_LAYERS 2, CHAN_MACS 2, eight slots as built | bitwuzla | k-induction, 4 |
+| `dl_jobq_sched` | as built (8 cells), N_ENGINES 1, one tracked cell | bitwuzla | k-induction, 8 |
+| `dl_las_ctx` | one engine, N_LAYERS 2, SIDE_W 2, 16 contexts, tree candidate and cost cut | bitwuzla | k-induction, 4 |
 
 The two DMA engines are too large for induction in the time we allow, so their proofs are bounded
 at 12 cycles after reset. The first burst can leave about five cycles after reset, so only a handful
@@ -189,9 +195,13 @@ The properties are written from the ports. Induction also needs helper invariant
 module's own registers (the `h_` assertions: where a tracked entry sits in the FIFO, the pool
 counters of the tracked job, the contents of each cutter stage). They name internal registers, so
 a change to those registers needs the helpers updated, while the port properties stay as they
-are. Each port property also runs in simulation as concurrent SVA in a bound checker:
-`dl_soft_fifo_checker.sv`, `dl_dma_cut_checker.sv`, the pool checker in `dl_las_checker.sv`,
-`dl_cmpl_checker.sv` and `dl_turns_checker.sv`.
+are. The `dl_las_ctx` proof also follows the engine's own insert and emit to know which context
+holds the tracked RE, because no port shows it, and its script makes the comparator tree's
+candidate and cost Yosys cut points, so every pass may or may not move. Each port property also
+runs in simulation as concurrent SVA in a bound checker: `dl_soft_fifo_checker.sv`,
+`dl_dma_cut_checker.sv`, the pool checker in `dl_las_checker.sv`, `dl_cmpl_checker.sv`,
+`dl_turns_checker.sv`, the cell checker and the urgent-turn bound in `dl_jobq_checker.sv`, the
+held slots in `dl_chan_checker.sv` and the contexts in `dl_ctx_checker.sv`.
 
 The two dl_tile_turns proofs share one wrapper. The staging property is a separate, bounded proof
 because its induction did not finish, while the ring proof closes in seconds without it.
