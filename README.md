@@ -168,4 +168,4 @@ units, has not been reached (`syn/README.md`).
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The kill latency the race cases allow (500 cycles) is not in the interface specification. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. |
-| CI time | `.ci/run` took 34.4 minutes on a clean clone with an empty HOME on this 8-core machine, while a synthesis run and a layout run shared it (lint and elab 94 s, `make test` 1,033 s, `make coverage` 11 s, `make formal` beside `make mutants` 891 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`) an earlier arrangement of the same steps took about 121 minutes on a machine with a load average of 29 to 35. Since then perf_short runs on a build without coverage, two mutants run side by side and the waived rows are only located at two processors or fewer, and the run has not been timed again at two processors. |
+| CI time | `.ci/run` took 34.4 minutes on a clean clone with an empty HOME on this 8-core machine, while a synthesis run and a layout run shared it (lint and elab 94 s, `make test` 1,033 s, `make coverage` 11 s, `make formal` beside `make mutants` 891 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`) on a clean clone with an empty HOME it passed in 27.3 minutes (`make test` 898 s, `make formal` beside `make mutants` 670 s), measured before the dl_chan storage and dl_las budget-wait changes. |
