@@ -235,4 +235,12 @@
 `define DL_CHAN_LAYER_W 4
 `define DL_CHAN_SINR_REC_W 256
 
+// dl_mf
+`define DL_MF_IQ_W 16
+`define DL_MF_CT_W 16
+`define DL_MF_CT_FRAC 10
+`define DL_MF_SUM_W 48
+`define DL_MF_GD_W 34
+`define DL_MF_OPS 3
+
 `endif

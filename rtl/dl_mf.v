@@ -18,22 +18,22 @@ module dl_mf #(
     input wire rst_n,
 
     // Coefficient banks from dl_chan
-    output wire [3:0] mfb_free,
+    output wire [`DL_CHAN_BANKS-1:0] mfb_free,
     input wire mfh_wr_valid,
-    input wire [1:0] mfh_wr_bank,
+    input wire [`DL_CHAN_BANK_W-1:0] mfh_wr_bank,
     input wire [$clog2(N_LAYERS)-1:0] mfh_wr_row,
     input wire mfh_wr_beat,
     input wire [`DL_DATA_W-1:0] mfh_wr_data,
     input wire mfg_wr_valid,
-    input wire [1:0] mfg_wr_bank,
+    input wire [`DL_CHAN_BANK_W-1:0] mfg_wr_bank,
     input wire [$clog2(N_LAYERS)-1:0] mfg_wr_row,
-    input wire [N_LAYERS*2*`DL_GZ_W+16-1:0] mfg_wr_data,
+    input wire [N_LAYERS*2*`DL_GZ_W+2*`DL_CHAN_C_EXP_W-1:0] mfg_wr_data,
     input wire mfa_wr_valid,
-    input wire [1:0] mfa_wr_bank,
+    input wire [`DL_CHAN_BANK_W-1:0] mfa_wr_bank,
     input wire [$clog2(N_LAYERS)-1:0] mfa_wr_row,
-    input wire [N_LAYERS*2*`DL_A_W+8-1:0] mfa_wr_data,
+    input wire [N_LAYERS*2*`DL_A_W+`DL_CHAN_XSHIFT_W-1:0] mfa_wr_data,
     input wire mfb_done_valid,
-    input wire [1:0] mfb_done_bank,
+    input wire [`DL_CHAN_BANK_W-1:0] mfb_done_bank,
     input wire [`DL_JOB_W-1:0] mfb_done_job,
     input wire [`DL_SLOT_W-1:0] mfb_done_slot,
     input wire [`DL_LAYERS_W-1:0] mfb_done_layers,
@@ -78,7 +78,6 @@ module dl_mf #(
 );
 
   localparam N = N_LAYERS;
-  localparam COLS = 16;
   localparam GZ_W = `DL_GZ_W;
   localparam Z_W = `DL_Z_W;
   localparam D_W = `DL_D_W;
@@ -86,27 +85,48 @@ module dl_mf #(
   localparam HS_W = `DL_HS_W;
   localparam A16_W = `DL_A_W;
   localparam C_W = `DL_C_W;
-  localparam NB = 4;
+  localparam CT_W = `DL_MF_CT_W;
+  localparam IQ_W = `DL_MF_IQ_W;
+  localparam QM_W = `DL_QM_W;
+  localparam C_SHIFT_W = `DL_CHAN_C_EXP_W;
+  localparam C_EXP_W = `DL_CHAN_C_EXP_W;
+  localparam X_SHIFT_W = `DL_CHAN_XSHIFT_W;
+  localparam COLS = `DL_DATA_W / (2 * IQ_W);
+  localparam NB = `DL_CHAN_BANKS;
+  localparam BANK_W = `DL_CHAN_BANK_W;
+  localparam H_BEATS = 2;
+  localparam H_ADDR_W = BANK_W + $clog2(H_BEATS);
   localparam H_ROW_W = COLS * 2 * HS_W;
   localparam OP_A_W = GZ_W;
-  localparam OP_B_W = 16;
-  localparam SUM_W = 48;
+  localparam OP_B_W = IQ_W;
+  localparam SUM_W = `DL_MF_SUM_W;
   localparam CTX = 8;
-  localparam CTX_W = 3;
-  localparam TAG_W = CTX_W + 6;
-  localparam GD_W = 34;
-  localparam [1:0] OP_BEAT = 2'd0, OP_X = 2'd1, OP_T = 2'd2;
+  localparam CTX_W = $clog2(CTX);
+  localparam GD_W = `DL_MF_GD_W;
   localparam C_CTX_W = 2 * N * C_W;
   localparam Z_CTX_W = 2 * N * Z_W;
-  localparam [2:0] CS_BEATS = 3'd0, CS_CT = 3'd1, CS_XWAIT = 3'd2, CS_TP = 3'd3, CS_TWAIT = 3'd4,
-      CS_GD = 3'd5, CS_GWAIT = 3'd6, CS_DONE = 3'd7;
+
+  // Array operations and their tag: kind, first beat, last beat, context, bank
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] OP_BEAT = 0, OP_X = 1, OP_T = 2;
+  localparam TAG_BANK = 0;
+  localparam TAG_CTX = TAG_BANK + BANK_W;
+  localparam TAG_LAST = TAG_CTX + CTX_W;
+  localparam TAG_FIRST = TAG_LAST + 1;
+  localparam TAG_KIND = TAG_FIRST + 1;
+  localparam TAG_W = TAG_KIND + KIND_W;
+
+  // Context states
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] CS_BEATS = 0, CS_CT = 1, CS_XWAIT = 2, CS_TP = 3, CS_TWAIT = 4, CS_GD = 5,
+      CS_GWAIT = 6, CS_DONE = 7;
 
   integer k;
   genvar gl;
 
   // Bank state
   reg [NB-1:0] bank_full_reg;
-  reg [1:0] read_bank_reg;
+  reg [BANK_W-1:0] read_bank_reg;
   reg [`DL_JOB_W-1:0] bank_job_reg[0:NB-1];
   reg [`DL_SLOT_W-1:0] bank_slot_reg[0:NB-1];
   reg [`DL_LAYERS_W-1:0] bank_layers_reg[0:NB-1];
@@ -115,9 +135,9 @@ module dl_mf #(
   reg bank_mode_reg[0:NB-1];
   reg [`DL_CAP_W-1:0] bank_cap_reg[0:NB-1];
   reg [`DL_BLOCK_TILES_W-1:0] bank_ntiles_reg[0:NB-1];
-  reg [N*8-1:0] bank_c_shift_reg[0:NB-1];
-  reg [N*8-1:0] bank_c_exp_reg[0:NB-1];
-  reg [N*8-1:0] bank_x_shift_reg[0:NB-1];
+  reg [N*C_SHIFT_W-1:0] bank_c_shift_reg[0:NB-1];
+  reg [N*C_EXP_W-1:0] bank_c_exp_reg[0:NB-1];
+  reg [N*X_SHIFT_W-1:0] bank_x_shift_reg[0:NB-1];
   reg [NB-1:0] bank_killed_reg;
 
   assign mfb_free = ~bank_full_reg;
@@ -137,11 +157,11 @@ module dl_mf #(
 
   always @(posedge clk) begin
     if (mfg_wr_valid) begin
-      bank_c_shift_reg[mfg_wr_bank][mfg_wr_row*8+:8] <= mfg_wr_data[N*2*GZ_W+8+:8];
-      bank_c_exp_reg[mfg_wr_bank][mfg_wr_row*8+:8]   <= mfg_wr_data[N*2*GZ_W+:8];
+      bank_c_shift_reg[mfg_wr_bank][mfg_wr_row*C_SHIFT_W+:C_SHIFT_W] <= mfg_wr_data[N*2*GZ_W+C_EXP_W+:C_SHIFT_W];
+      bank_c_exp_reg[mfg_wr_bank][mfg_wr_row*C_EXP_W+:C_EXP_W] <= mfg_wr_data[N*2*GZ_W+:C_EXP_W];
     end
     if (mfa_wr_valid) begin
-      bank_x_shift_reg[mfa_wr_bank][mfa_wr_row*8+:8] <= mfa_wr_data[N*2*A16_W+:8];
+      bank_x_shift_reg[mfa_wr_bank][mfa_wr_row*X_SHIFT_W+:X_SHIFT_W] <= mfa_wr_data[N*2*A16_W+:X_SHIFT_W];
     end
     if (mfb_done_valid) begin
       bank_job_reg[mfb_done_bank] <= mfb_done_job;
@@ -161,19 +181,19 @@ module dl_mf #(
   wire [MF_ROWS*N*2*GZ_W-1:0] g_rd_data;
   wire [MF_ROWS*N*2*GZ_W-1:0] gd_rd_data;
   reg h_rd_en;
-  reg [2:0] h_rd_addr;
+  reg [H_ADDR_W-1:0] h_rd_addr;
   reg a_rd_en;
-  reg [1:0] a_rd_addr;
+  reg [BANK_W-1:0] a_rd_addr;
   reg g_rd_en;
-  reg [1:0] g_rd_addr;
+  reg [BANK_W-1:0] g_rd_addr;
   reg gd_rd_en;
-  reg [1:0] gd_rd_addr;
+  reg [BANK_W-1:0] gd_rd_addr;
 
   generate
     for (gl = 0; gl < MF_ROWS; gl = gl + 1) begin : g_ram
       dl_ram_1r1w #(
           .WIDTH(H_ROW_W),
-          .DEPTH(2 * NB)
+          .DEPTH(H_BEATS * NB)
       ) u_h (
           .clk(clk),
           .wr_en(mfh_wr_valid && (mfh_wr_row == gl)),
@@ -227,15 +247,15 @@ module dl_mf #(
 
   // RE contexts
   reg [CTX-1:0] ctx_valid_reg;
-  reg [2:0] ctx_state_reg[0:CTX-1];
-  reg [1:0] ctx_bank_reg[0:CTX-1];
+  reg [STATE_W-1:0] ctx_state_reg[0:CTX-1];
+  reg [BANK_W-1:0] ctx_bank_reg[0:CTX-1];
   reg [`DL_JOB_W-1:0] ctx_job_reg[0:CTX-1];
   reg [`DL_TAG_W-1:0] ctx_tag_reg[0:CTX-1];
   reg [`DL_RE_W-1:0] ctx_re_reg[0:CTX-1];
   reg ctx_last_tile_reg[0:CTX-1];
   reg ctx_last_block_reg[0:CTX-1];
   reg ctx_killed_reg[0:CTX-1];
-  reg [N*2*16-1:0] ctx_ct_reg[0:CTX-1];
+  reg [N*2*CT_W-1:0] ctx_ct_reg[0:CTX-1];
   reg [2*N*X_W-1:0] ctx_x_reg[0:CTX-1];
   reg [2*N*D_W-1:0] ctx_d_reg[0:CTX-1];
 
@@ -285,13 +305,13 @@ module dl_mf #(
 
   // Operand stage: RAM read now, array input next cycle
   reg op_valid_reg;
-  reg [1:0] op_kind_reg;
+  reg [KIND_W-1:0] op_kind_reg;
   reg [CTX_W-1:0] op_ctx_reg;
   reg op_first_beat_reg;
   reg op_last_beat_reg;
   reg [COLS*OP_B_W-1:0] op_b_re_reg;
   reg [COLS*OP_B_W-1:0] op_b_im_reg;
-  reg [1:0] op_bank_reg;
+  reg [BANK_W-1:0] op_bank_reg;
 
   always @(*) begin
     h_rd_en   = beat_go;
@@ -320,14 +340,14 @@ module dl_mf #(
     op_bank_reg <= x_go ? ctx_bank_reg[x_ptr_reg] : t_go ? ctx_bank_reg[t_ptr_reg] : read_bank_reg;
     for (k = 0; k < COLS; k = k + 1) begin
       if (x_go) begin
-        op_b_re_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*32+:16] : 16'd0;
-        op_b_im_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*32+16+:16] : 16'd0;
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*2*CT_W+:CT_W] : {OP_B_W{1'b0}};
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*2*CT_W+CT_W+:CT_W] : {OP_B_W{1'b0}};
       end else if (t_go) begin
-        op_b_re_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][k*X_W+:X_W] : 16'd0;
-        op_b_im_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][(N+k)*X_W+:X_W] : 16'd0;
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][k*X_W+:X_W] : {OP_B_W{1'b0}};
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][(N+k)*X_W+:X_W] : {OP_B_W{1'b0}};
       end else begin
-        op_b_re_reg[k*OP_B_W+:OP_B_W] <= iq_data[32*k+:16];
-        op_b_im_reg[k*OP_B_W+:OP_B_W] <= iq_data[32*k+16+:16];
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= iq_data[2*IQ_W*k+:IQ_W];
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= iq_data[2*IQ_W*k+IQ_W+:IQ_W];
       end
     end
   end
@@ -363,24 +383,24 @@ module dl_mf #(
       .out_im(array_im)
   );
 
-  wire [1:0] res_kind = array_tag[TAG_W-1:TAG_W-2];
-  wire res_first = array_tag[TAG_W-3];
-  wire res_last = array_tag[TAG_W-4];
-  wire [CTX_W-1:0] res_ctx = array_tag[CTX_W+1:2];
-  wire [1:0] res_bank = array_tag[1:0];
+  wire [KIND_W-1:0] res_kind = array_tag[TAG_KIND+:KIND_W];
+  wire res_first = array_tag[TAG_FIRST];
+  wire res_last = array_tag[TAG_LAST];
+  wire [CTX_W-1:0] res_ctx = array_tag[TAG_CTX+:CTX_W];
+  wire [BANK_W-1:0] res_bank = array_tag[TAG_BANK+:BANK_W];
 
   // Results of the array per row
   reg ct_stage_valid_reg;
   reg [CTX_W-1:0] ct_stage_ctx_reg;
-  reg [1:0] ct_stage_bank_reg;
+  reg [BANK_W-1:0] ct_stage_bank_reg;
   reg [2*N*C_W-1:0] ct_stage_c_reg;
   wire [`DL_LAYER_MASK_W-1:0] res_tp = bank_tp_reg[res_bank];
   wire [`DL_LAYERS_W-1:0] res_layers = bank_layers_reg[res_bank];
-  wire [2*N-1:0] res_qm = bank_qm_reg[res_bank][2*N-1:0];
+  wire [QM_W*N-1:0] res_qm = bank_qm_reg[res_bank][QM_W*N-1:0];
   wire [N*SUM_W-1:0] beat_sum_re;
   wire [N*SUM_W-1:0] beat_sum_im;
   wire [2*N*C_W-1:0] c_next;
-  wire [N*32-1:0] ct_next;
+  wire [N*2*CT_W-1:0] ct_next;
   wire [2*N*X_W-1:0] x_next;
   wire [2*N*D_W-1:0] d_next;
   wire [2*N*Z_W-1:0] gtx_next;
@@ -391,9 +411,9 @@ module dl_mf #(
   reg [N*SUM_W-1:0] acc_im_reg;
 
   // Results per layer
-  wire [N*8-1:0] res_c_shift = bank_c_shift_reg[res_bank];
-  wire [N*8-1:0] res_c_exp = bank_c_exp_reg[ct_stage_bank_reg];
-  wire [N*8-1:0] res_x_shift = bank_x_shift_reg[res_bank];
+  wire [N*C_SHIFT_W-1:0] res_c_shift = bank_c_shift_reg[res_bank];
+  wire [N*C_EXP_W-1:0] res_c_exp = bank_c_exp_reg[ct_stage_bank_reg];
+  wire [N*X_SHIFT_W-1:0] res_x_shift = bank_x_shift_reg[res_bank];
 
   generate
     for (gl = 0; gl < N; gl = gl + 1) begin : g_result
@@ -407,20 +427,20 @@ module dl_mf #(
           .accumulate(!res_first),
           .acc_re(acc_re_reg[gl*SUM_W+:SUM_W]),
           .acc_im(acc_im_reg[gl*SUM_W+:SUM_W]),
-          .c_shift(res_c_shift[gl*8+:8]),
+          .c_shift(res_c_shift[gl*C_SHIFT_W+:C_SHIFT_W]),
           .c_in_re(ct_stage_c_reg[gl*C_W+:C_W]),
           .c_in_im(ct_stage_c_reg[(N+gl)*C_W+:C_W]),
-          .c_exp_in(res_c_exp[gl*8+:8]),
-          .x_shift(res_x_shift[gl*8+:8]),
+          .c_exp_in(res_c_exp[gl*C_EXP_W+:C_EXP_W]),
+          .x_shift(res_x_shift[gl*X_SHIFT_W+:X_SHIFT_W]),
           .used(used),
           .searched(used && !res_tp[gl]),
-          .qm(res_qm[2*gl+:2]),
+          .qm(res_qm[QM_W*gl+:QM_W]),
           .beat_sum_re(beat_sum_re[gl*SUM_W+:SUM_W]),
           .beat_sum_im(beat_sum_im[gl*SUM_W+:SUM_W]),
           .c_re(c_next[gl*C_W+:C_W]),
           .c_im(c_next[(N+gl)*C_W+:C_W]),
-          .ct_re(ct_next[gl*32+:16]),
-          .ct_im(ct_next[gl*32+16+:16]),
+          .ct_re(ct_next[gl*2*CT_W+:CT_W]),
+          .ct_im(ct_next[gl*2*CT_W+CT_W+:CT_W]),
           .x_re(x_next[gl*X_W+:X_W]),
           .x_im(x_next[(N+gl)*X_W+:X_W]),
           .d_re(d_next[gl*D_W+:D_W]),
@@ -519,6 +539,7 @@ module dl_mf #(
 
   dl_mf_gd #(
       .N_LAYERS(N_LAYERS),
+      .SUM_W(GD_W),
       .TAG_W(CTX_W)
   ) u_gd (
       .clk(clk),
@@ -669,7 +690,7 @@ module dl_mf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       bank_full_reg   <= {NB{1'b0}};
-      read_bank_reg   <= 2'd0;
+      read_bank_reg   <= {BANK_W{1'b0}};
       tiles_done_reg  <= {`DL_BLOCK_TILES_W{1'b0}};
       bank_killed_reg <= {NB{1'b0}};
     end else begin
@@ -713,7 +734,7 @@ module dl_mf #(
   reg out_last_tile_reg;
   reg [2*N*D_W-1:0] out_d_reg;
   reg [2*N*X_W-1:0] out_x_reg;
-  wire [1:0] retire_bank = ctx_bank_reg[retire_ptr_reg];
+  wire [BANK_W-1:0] retire_bank = ctx_bank_reg[retire_ptr_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin

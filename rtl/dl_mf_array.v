@@ -20,11 +20,11 @@ module dl_mf_array #(
     input wire clk,
     input wire rst_n,
 
-    input wire [2:0] sel_ahead,
+    input wire [`DL_MF_OPS-1:0] sel_ahead,
     input wire in_valid,
     input wire [TAG_W-1:0] in_tag,
-    input wire [ROWS*COLS*32-1:0] in_h,
-    input wire [ROWS*N_LAYERS*32-1:0] in_a,
+    input wire [ROWS*COLS*2*`DL_HS_W-1:0] in_h,
+    input wire [ROWS*N_LAYERS*2*`DL_A_W-1:0] in_a,
     input wire [ROWS*N_LAYERS*2*`DL_GZ_W-1:0] in_g,
     input wire [COLS*B_W-1:0] in_b_re,
     input wire [COLS*B_W-1:0] in_b_im,
@@ -36,6 +36,8 @@ module dl_mf_array #(
 );
 
   localparam N = N_LAYERS;
+  localparam H_ROW_W = COLS * 2 * `DL_HS_W;
+  localparam A_ROW_W = N * 2 * `DL_A_W;
   localparam G_W = N * 2 * `DL_GZ_W;
   localparam TREE_LEVELS = (COLS > 1) ? $clog2(COLS) : 1;
   localparam CYCLES = 3 + (TREE_LEVELS + 1) / 2;
@@ -53,8 +55,8 @@ module dl_mf_array #(
       ) u_row (
           .clk(clk),
           .sel_ahead(sel_ahead),
-          .in_h(in_h[r*COLS*32+:COLS*32]),
-          .in_a(in_a[r*N*32+:N*32]),
+          .in_h(in_h[r*H_ROW_W+:H_ROW_W]),
+          .in_a(in_a[r*A_ROW_W+:A_ROW_W]),
           .in_g(in_g[r*G_W+:G_W]),
           .in_b_re(in_b_re),
           .in_b_im(in_b_im),

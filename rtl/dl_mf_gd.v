@@ -8,6 +8,7 @@
 
 module dl_mf_gd #(
     parameter N_LAYERS = 16,
+    parameter SUM_W = 34,
     parameter TAG_W = 4
 ) (
     input wire clk,
@@ -22,12 +23,11 @@ module dl_mf_gd #(
     output wire [TAG_W-1:0] ahead_tag,
     output wire out_valid,
     output wire [TAG_W-1:0] out_tag,
-    output wire [2*N_LAYERS*34-1:0] out_gd
+    output wire [2*N_LAYERS*SUM_W-1:0] out_gd
 );
 
   localparam N = N_LAYERS;
   localparam G_W = N * 2 * `DL_GZ_W;
-  localparam SUM_W = 34;
   localparam TREE_LEVELS = (N > 1) ? $clog2(N) : 1;
   localparam CYCLES = 2 + (TREE_LEVELS + 1) / 2;
 

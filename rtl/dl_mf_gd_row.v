@@ -22,7 +22,7 @@ module dl_mf_gd_row #(
   localparam N = N_LAYERS;
   localparam GZ_W = `DL_GZ_W;
   localparam D_W = `DL_D_W;
-  localparam TERM_W = GZ_W + 5;
+  localparam TERM_W = GZ_W + D_W;
 
   // g * d for an odd d in -15..15 from shifted copies of g
   function automatic [TERM_W-1:0] grid_product;
@@ -33,7 +33,7 @@ module dl_mf_gd_row #(
     reg [D_W-1:0] magnitude;
     reg [TERM_W-1:0] sum;
     begin
-      wide = {{5{g[GZ_W-1]}}, g};
+      wide = {{D_W{g[GZ_W-1]}}, g};
       magnitude = d[D_W-1] ? -d : d;
       sum = (magnitude[0] ? wide : {TERM_W{1'b0}}) + (magnitude[1] ? wide << 1 : {TERM_W{1'b0}}) +
           (magnitude[2] ? wide << 2 : {TERM_W{1'b0}}) + (magnitude[3] ? wide << 3 : {TERM_W{1'b0}});

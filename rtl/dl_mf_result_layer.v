@@ -14,21 +14,21 @@ module dl_mf_result_layer #(
     input wire accumulate,
     input wire [SUM_W-1:0] acc_re,
     input wire [SUM_W-1:0] acc_im,
-    input wire [7:0] c_shift,
+    input wire [`DL_CHAN_C_EXP_W-1:0] c_shift,
     input wire [`DL_C_W-1:0] c_in_re,
     input wire [`DL_C_W-1:0] c_in_im,
-    input wire [7:0] c_exp_in,
-    input wire [7:0] x_shift,
+    input wire [`DL_CHAN_C_EXP_W-1:0] c_exp_in,
+    input wire [`DL_CHAN_XSHIFT_W-1:0] x_shift,
     input wire used,
     input wire searched,
-    input wire [1:0] qm,
+    input wire [`DL_QM_W-1:0] qm,
 
     output wire [SUM_W-1:0] beat_sum_re,
     output wire [SUM_W-1:0] beat_sum_im,
     output wire [`DL_C_W-1:0] c_re,
     output wire [`DL_C_W-1:0] c_im,
-    output wire [15:0] ct_re,
-    output wire [15:0] ct_im,
+    output wire [`DL_MF_CT_W-1:0] ct_re,
+    output wire [`DL_MF_CT_W-1:0] ct_im,
     output wire [`DL_X_W-1:0] x_re,
     output wire [`DL_X_W-1:0] x_im,
     output wire [`DL_D_W-1:0] d_re,
@@ -41,25 +41,43 @@ module dl_mf_result_layer #(
   localparam X_W = `DL_X_W;
   localparam D_W = `DL_D_W;
   localparam Z_W = `DL_Z_W;
+  localparam CT_W = `DL_MF_CT_W;
+  localparam CT_FRAC = `DL_MF_CT_FRAC;
+  localparam C_SHIFT_W = `DL_CHAN_C_EXP_W;
+  localparam C_EXP_W = `DL_CHAN_C_EXP_W;
+  localparam X_SHIFT_W = `DL_CHAN_XSHIFT_W;
+  localparam PAM_W = `DL_COORD_BITS;
   localparam [C_W-1:0] C_MAX = {1'b0, {(C_W - 1) {1'b1}}};
-  localparam [15:0] V16_MAX = 16'h7fff;
+  localparam [CT_W-1:0] WORD_MAX = {1'b0, {(CT_W - 1) {1'b1}}};
+
+  // Rounding works on a wide word with a signed shift one bit wider than the stored shifts
+  localparam WIDE_W = 80;
+  localparam SHIFT_W = C_SHIFT_W + 1;
+  localparam signed [SHIFT_W-1:0] MAX_ROUND_SHIFT = WIDE_W - 2;
+  localparam signed [SHIFT_W-1:0] GTX_SHIFT = `DL_X_FRAC;
+  localparam signed [C_SHIFT_W-1:0] MAX_LEFT_SHIFT = C_W;
+
+  // The slice takes x in units of two grid steps
+  localparam SLICE_SHIFT = `DL_X_FRAC + 1;
+  localparam [PAM_W-1:0] EDGE_QPSK = 1, EDGE_16QAM = 3, EDGE_64QAM = 7, EDGE_256QAM = 15;
 
   // Rounding helpers
-  function automatic [79:0] round_wide;
-    input [79:0] value;
-    input signed [8:0] shift;
-    reg [80:0] biased;
+  function automatic [WIDE_W-1:0] round_wide;
+    input [WIDE_W-1:0] value;
+    input signed [SHIFT_W-1:0] shift;
+    reg [WIDE_W:0] biased;
     // The top bit of the shifted word is a sign copy
-    reg [80:0] shifted;
+    reg [WIDE_W:0] shifted;
     begin
       if (shift <= 0) begin
         round_wide = value << (-shift);
-      end else if (shift > 9'sd78) begin
-        round_wide = 80'd0;
+      end else if (shift > MAX_ROUND_SHIFT) begin
+        round_wide = {WIDE_W{1'b0}};
       end else begin
-        biased = {value[79], value} + ({{80{1'b0}}, 1'b1} << (shift - 1)) - {{80{1'b0}}, value[79]};
+        biased = {value[WIDE_W-1], value} + ({{WIDE_W{1'b0}}, 1'b1} << (shift - 1)) -
+            {{WIDE_W{1'b0}}, value[WIDE_W-1]};
         shifted = $signed(biased) >>> shift;
-        round_wide = shifted[79:0];
+        round_wide = shifted[WIDE_W-1:0];
       end
     end
   endfunction
@@ -67,21 +85,23 @@ module dl_mf_result_layer #(
   // sat(rnd(v, k), limit) with the left shift saturating as well
   function automatic [C_W-1:0] rescale_c;
     input [SUM_W-1:0] value;
-    input signed [7:0] shift;
-    reg [79:0] wide;
-    reg [79:0] scaled;
+    input signed [C_SHIFT_W-1:0] shift;
+    reg [WIDE_W-1:0] wide;
+    reg [WIDE_W-1:0] scaled;
     begin
-      wide = {{(80 - SUM_W) {value[SUM_W-1]}}, value};
-      if ((shift < 0) && (wide != 80'd0) && ($signed(wide) > 0) && (-shift > 8'sd31)) begin
-        scaled = {49'd0, C_MAX};
-      end else if ((shift < 0) && ($signed(wide) < 0) && (-shift > 8'sd31)) begin
-        scaled = -{49'd0, C_MAX};
+      wide = {{(WIDE_W - SUM_W) {value[SUM_W-1]}}, value};
+      if ((shift < 0) && (wide != {WIDE_W{1'b0}}) && ($signed(
+              wide
+          ) > 0) && (-shift > MAX_LEFT_SHIFT)) begin
+        scaled = {{(WIDE_W - C_W) {1'b0}}, C_MAX};
+      end else if ((shift < 0) && ($signed(wide) < 0) && (-shift > MAX_LEFT_SHIFT)) begin
+        scaled = -{{(WIDE_W - C_W) {1'b0}}, C_MAX};
       end else begin
-        scaled = round_wide(wide, {shift[7], shift});
+        scaled = round_wide(wide, {shift[C_SHIFT_W-1], shift});
       end
-      if ($signed(scaled) > $signed({49'd0, C_MAX})) begin
+      if ($signed(scaled) > $signed({{(WIDE_W - C_W) {1'b0}}, C_MAX})) begin
         rescale_c = C_MAX;
-      end else if ($signed(scaled) < -$signed({49'd0, C_MAX})) begin
+      end else if ($signed(scaled) < -$signed({{(WIDE_W - C_W) {1'b0}}, C_MAX})) begin
         rescale_c = -C_MAX;
       end else begin
         rescale_c = scaled[C_W-1:0];
@@ -89,42 +109,45 @@ module dl_mf_result_layer #(
     end
   endfunction
 
-  function automatic [15:0] sat16;
-    input [79:0] value;
+  // Saturation of c~ and x, which share the 16-bit word
+  function automatic [CT_W-1:0] saturate_word;
+    input [WIDE_W-1:0] value;
     begin
-      if ($signed(value) > $signed({64'd0, V16_MAX})) begin
-        sat16 = V16_MAX;
-      end else if ($signed(value) < -$signed({64'd0, V16_MAX})) begin
-        sat16 = -V16_MAX;
+      if ($signed(value) > $signed({{(WIDE_W - CT_W) {1'b0}}, WORD_MAX})) begin
+        saturate_word = WORD_MAX;
+      end else if ($signed(value) < -$signed({{(WIDE_W - CT_W) {1'b0}}, WORD_MAX})) begin
+        saturate_word = -WORD_MAX;
       end else begin
-        sat16 = value[15:0];
+        saturate_word = value[CT_W-1:0];
       end
     end
   endfunction
 
   // c~ from the registered c, 10 fraction bits
-  function automatic [15:0] scale_ct;
+  function automatic [CT_W-1:0] scale_ct;
     input [C_W-1:0] c;
-    input [7:0] exponent;
+    input [C_EXP_W-1:0] exponent;
     begin
-      scale_ct = sat16(round_wide({{(80 - C_W - 10) {c[C_W-1]}}, c, 10'd0}, {1'b0, exponent}));
+      scale_ct = saturate_word(round_wide({{(WIDE_W - C_W - CT_FRAC) {c[C_W-1]}}, c,
+                                           {CT_FRAC{1'b0}}}, {1'b0, exponent}));
     end
   endfunction
 
   function automatic [X_W-1:0] scale_x;
     input [SUM_W-1:0] value;
-    input [7:0] shift;
+    input [X_SHIFT_W-1:0] shift;
     begin
-      scale_x = sat16(round_wide({{(80 - SUM_W) {value[SUM_W-1]}}, value}, {shift[7], shift}));
+      scale_x = saturate_word(
+          round_wide({{(WIDE_W - SUM_W) {value[SUM_W-1]}}, value}, {shift[X_SHIFT_W-1], shift}));
     end
   endfunction
 
   // G_T x_T / 2^10 stays far inside the width of z
   function automatic [Z_W-1:0] scale_gtx;
     input [SUM_W-1:0] value;
-    reg [79:0] gtx_wide;
+    reg [WIDE_W-1:0] gtx_wide;
     begin
-      gtx_wide  = round_wide({{(80 - SUM_W) {value[SUM_W-1]}}, value}, 9'sd10);
+      gtx_wide  = round_wide({{(WIDE_W - SUM_W) {value[SUM_W-1]}}, value}, GTX_SHIFT);
       scale_gtx = gtx_wide[Z_W-1:0];
     end
   endfunction
@@ -132,22 +155,22 @@ module dl_mf_result_layer #(
   // Slice to the nearest odd grid point, 2 * (x >>> 11) + 1, clamped to the layer's grid
   function automatic [D_W-1:0] slice;
     input [D_W-1:0] x_whole;
-    input [3:0] edge_point;
+    input [PAM_W-1:0] edge_point;
     reg [D_W:0] point;
     begin
       point = {x_whole, 1'b1};
-      if ($signed(point) > $signed({2'b00, edge_point})) begin
-        slice = {1'b0, edge_point};
-      end else if ($signed(point) < -$signed({2'b00, edge_point})) begin
-        slice = -{1'b0, edge_point};
+      if ($signed(point) > $signed({{(D_W + 1 - PAM_W) {1'b0}}, edge_point})) begin
+        slice = {{(D_W - PAM_W) {1'b0}}, edge_point};
+      end else if ($signed(point) < -$signed({{(D_W + 1 - PAM_W) {1'b0}}, edge_point})) begin
+        slice = -{{(D_W - PAM_W) {1'b0}}, edge_point};
       end else begin
         slice = point[D_W-1:0];
       end
     end
   endfunction
 
-  wire [3:0] pam = (qm == `DL_QM_QPSK) ? 4'd1 : (qm == `DL_QM_16QAM) ? 4'd3 :
-      (qm == `DL_QM_64QAM) ? 4'd7 : 4'd15;
+  wire [PAM_W-1:0] pam = (qm == `DL_QM_QPSK) ? EDGE_QPSK : (qm == `DL_QM_16QAM) ? EDGE_16QAM :
+      (qm == `DL_QM_64QAM) ? EDGE_64QAM : EDGE_256QAM;
 
   // Matched filter and c
   assign beat_sum_re = array_re + (accumulate ? acc_re : {SUM_W{1'b0}});
@@ -162,8 +185,8 @@ module dl_mf_result_layer #(
   // MMSE estimate and start point
   assign x_re = used ? scale_x(array_re, x_shift) : {X_W{1'b0}};
   assign x_im = used ? scale_x(array_im, x_shift) : {X_W{1'b0}};
-  assign d_re = searched ? slice(x_re[11+:D_W], pam) : {D_W{1'b0}};
-  assign d_im = searched ? slice(x_im[11+:D_W], pam) : {D_W{1'b0}};
+  assign d_re = searched ? slice(x_re[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
+  assign d_im = searched ? slice(x_im[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
 
   // G_T x_T
   assign gtx_re = scale_gtx(array_re);

@@ -17,9 +17,9 @@ module dl_mf_row #(
 ) (
     input wire clk,
 
-    input wire [2:0] sel_ahead,
-    input wire [COLS*32-1:0] in_h,
-    input wire [N_LAYERS*32-1:0] in_a,
+    input wire [`DL_MF_OPS-1:0] sel_ahead,
+    input wire [COLS*2*`DL_HS_W-1:0] in_h,
+    input wire [N_LAYERS*2*`DL_A_W-1:0] in_a,
     input wire [N_LAYERS*2*`DL_GZ_W-1:0] in_g,
     input wire [COLS*B_W-1:0] in_b_re,
     input wire [COLS*B_W-1:0] in_b_im,
@@ -37,7 +37,7 @@ module dl_mf_row #(
   localparam SEL_T = 2;
 
   // Select copy
-  reg [2:0] sel_reg;
+  reg [`DL_MF_OPS-1:0] sel_reg;
 
   always @(posedge clk) begin
     sel_reg <= sel_ahead;
@@ -53,8 +53,10 @@ module dl_mf_row #(
   genvar c;
   generate
     for (c = 0; c < COLS; c = c + 1) begin : g_operand
-      wire [A_W-1:0] h_re = {{(A_W - HS_W) {in_h[c*32+HS_W-1]}}, in_h[c*32+:HS_W]};
-      wire [A_W-1:0] h_im = {{(A_W - HS_W) {in_h[c*32+16+HS_W-1]}}, in_h[c*32+16+:HS_W]};
+      wire [A_W-1:0] h_re = {{(A_W - HS_W) {in_h[c*2*HS_W+HS_W-1]}}, in_h[c*2*HS_W+:HS_W]};
+      wire [A_W-1:0] h_im = {
+        {(A_W - HS_W) {in_h[c*2*HS_W+HS_W+HS_W-1]}}, in_h[c*2*HS_W+HS_W+:HS_W]
+      };
       wire [A_W-1:0] a_re;
       wire [A_W-1:0] a_im;
       wire [A_W-1:0] g_re;
@@ -62,8 +64,10 @@ module dl_mf_row #(
 
       // A and G have N columns, the rest of the row multiplies by zero
       if (c < N) begin : g_layer
-        assign a_re = {{(A_W - A16_W) {in_a[c*32+A16_W-1]}}, in_a[c*32+:A16_W]};
-        assign a_im = {{(A_W - A16_W) {in_a[c*32+16+A16_W-1]}}, in_a[c*32+16+:A16_W]};
+        assign a_re = {{(A_W - A16_W) {in_a[c*2*A16_W+A16_W-1]}}, in_a[c*2*A16_W+:A16_W]};
+        assign a_im = {
+          {(A_W - A16_W) {in_a[c*2*A16_W+A16_W+A16_W-1]}}, in_a[c*2*A16_W+A16_W+:A16_W]
+        };
         assign g_re = in_g[c*2*GZ_W+:GZ_W];
         assign g_im = in_g[c*2*GZ_W+GZ_W+:GZ_W];
       end else begin : g_unused
