@@ -1243,9 +1243,8 @@ Formal proofs.
        its own job, slot and tag, never after its kill, and with at most its
        allowance of iterations (``a_buf_held``, ``a_ctx_held``,
        ``a_ctx_not_taken``, ``a_leave``, ``a_leave_next``; SVA
-       ``a_ctx_single``,
-       ``a_ctx_emit_live``, ``a_ctx_conserved`` and ``a_ctx_kill_frees`` in
-       ``dl_ctx_checker``).
+       ``a_ctx_single``, ``a_ctx_emit_live``, ``a_ctx_conserved`` and
+       ``a_ctx_kill_frees`` in ``dl_ctx_checker``).
      - prove
      - 4
      - passing
@@ -1267,9 +1266,9 @@ of the job's kill. ``a_budget_not_killed`` in the dl_las checker asserts this
 at the pool's inputs in every top test, and also for the kill broadcast one
 cycle before the pool sees it.
 
-The four proofs below close the properties that were checked only in
-simulation before. Each is a k-induction proof, so no depth argument is
-needed, and each takes a few seconds on one core.
+The last four proofs of the table close properties that were checked only in
+simulation before. Each is a k-induction proof, so it holds for every
+reachable state and needs no argument for its depth.
 
 * dl_jobq_cell runs one cell with its two job slots, where the slot
   completions and the unread completions of an abort compete for one port.
@@ -1304,11 +1303,14 @@ needed, and each takes a few seconds on one core.
   first RE comes hundreds of cycles after reset, and a bounded run of 40
   cycles with REs from the first cycle on, by hand, also passed.
 
-Each of the four wrappers was also run by hand in cover mode, to see that the
-states the proof relies on are reached: a second completion with both slots owed and
-an unread completion (dl_jobq_cell), a bank commit (dl_chan_slots), and an RE
-that leaves after several passes, one killed in its context and a context
-taken by a new RE in the cycle its RE leaves (dl_las_ctx).
+Three of the wrappers were also run by hand in cover mode, to see that the
+states their proofs rely on are reached: a second completion with both slots
+owed and an unread completion (dl_jobq_cell), a bank commit at step 81
+(dl_chan_slots, where the reuse of a freed slot was not reached within 15
+minutes), and an RE that leaves after several passes, one killed in its
+context and a context taken by a new RE in the cycle its RE leaves
+(dl_las_ctx). In dl_jobq_sched a bound of three idle cycles per pick fails
+with a trace from reset, so the bound of four is tight.
 
 Some progress properties are checked only in simulation or not at all. The
 budget wait bound of the interface specification is ``a_wait_bounded`` in the
