@@ -1002,9 +1002,19 @@ pass on their own while the planned row they belong to is still open.
        With weights 4:2:1:1:1:1:1:1, every combined-charge share stays within 2
        points of its weight over every 333,000-cycle window for one shape, a
        noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
-       coming out of idle takes the next turn. The charges come from the
-       testbench model, not from dl_tile, dl_mf and dl_las. The top-level
-       sharing rows above measure the real charges.
+       coming out of idle takes the next turn. Three further runs of 2,000,000
+       cycles use every weight from 1 to 15 (weights 1 to 8, weights 9 to 15
+       beside a weight-1 cell, and eight odd and inexact weights with mixed
+       shapes and searches). In them every cell's combined charge over every
+       window between two 5,000-cycle samples, the whole run included, stays
+       within the fairness bound ``w*(A + 2*Q) + L + P`` of the interface
+       specification (Scheduling and sharing). A weight that is charged more
+       than about 3 % off its share over the run breaks the bound. Weights 9
+       to 15 are never written to WEIGHT, which ignores them, so they reach
+       the scheduler only at the unit's port, and we hold them to the same
+       rule. The charges come from the testbench model, not from dl_tile,
+       dl_mf and dl_las. The top-level sharing rows above measure the real
+       charges.
      - unit
      - passing
    * - top_two_jobs_chblk4

@@ -9,6 +9,8 @@ module tb_dl_jobq_sched;
   localparam int SAMPLE = 5_000;
   localparam int WARMUP = 60_000;
   localparam real LIMIT_POINTS = 2.0;
+  localparam int QUANTUM = 64;
+  localparam int CREDIT_CAP = 512;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -220,6 +222,69 @@ module tb_dl_jobq_sched;
              name, worst, worst_cell, charge_samples.size() - WINDOW / SAMPLE, WINDOW);
   endtask
 
+  // Deviation bound of the interface specification, w*(A + 2*Q) + L + P in cycles
+  function automatic real deviation_bound(int c);
+    real iteration_part = 8.0 * symbols[c] * 12 * iters_per_re[c] / N_ENGINES;
+    real largest_turn = 8.0 * tile_cycles(c) + iteration_part;
+    return real'(weight[c]) * (CREDIT_CAP + 2 * QUANTUM) + largest_turn + iteration_part;
+  endfunction
+
+  // Every window between two samples, the whole run included, against the deviation bound
+  task automatic run_bound(string name, int cycles);
+    real sample[NCELLS];
+    real worst = 0.0;
+    int worst_cell = 0;
+    int weight_sum = 0;
+    int windows = 0;
+    charge_samples.delete();
+    for (int c = 0; c < NCELLS; c++) if (active[c]) weight_sum += weight[c];
+    repeat (WARMUP) @(posedge clk);
+    for (int t = 0; t <= cycles; t += SAMPLE) begin
+      for (int c = 0; c < NCELLS; c++) sample[c] = combined(c);
+      charge_samples.push_back(sample);
+      repeat (SAMPLE) @(posedge clk);
+    end
+
+    for (int first = 0; first < charge_samples.size(); first++) begin
+      for (int last = first + 1; last < charge_samples.size(); last++) begin
+        real total = 0.0;
+        windows++;
+        for (int c = 0; c < NCELLS; c++) total += charge_samples[last][c] - charge_samples[first][c];
+        for (int c = 0; c < NCELLS; c++) begin
+          real deviation;
+          real ratio;
+          if (!active[c]) continue;
+          deviation = charge_samples[last][c] - charge_samples[first][c] - total * weight[c] / weight_sum;
+          if (deviation < 0.0) deviation = -deviation;
+          ratio = deviation / deviation_bound(c);
+          if (ratio > worst) begin
+            worst = ratio;
+            worst_cell = c;
+          end
+          if (ratio > 1.0 && errors < 20) begin
+            error($sformatf("%s: weight-%0d cell %0d off its share by %.0f cycles of %.0f against a bound of %.0f, samples %0d to %0d",
+                            name, weight[c], c, deviation, total, deviation_bound(c), first, last));
+          end
+        end
+      end
+    end
+
+    // Whole run
+    begin
+      real total = 0.0;
+      int last = charge_samples.size() - 1;
+      for (int c = 0; c < NCELLS; c++) total += charge_samples[last][c] - charge_samples[0][c];
+      for (int c = 0; c < NCELLS; c++) begin
+        if (!active[c]) continue;
+        $display("%s: weight %0d, %.0f cycles charged, %.0f expected", name, weight[c],
+                 charge_samples[last][c] - charge_samples[0][c], total * weight[c] / weight_sum);
+      end
+    end
+    checks++;
+    $display("%s: worst deviation %.2f of its bound (cell %0d, weight %0d) over %0d windows", name, worst,
+             worst_cell, weight[worst_cell], windows);
+  endtask
+
   task automatic set_cell(int c, int w, int sym, int str, int tp4, int blk, int iters);
     weight[c] = w;
     symbols[c] = sym;
@@ -311,13 +376,36 @@ module tb_dl_jobq_sched;
     run_scenario("mixed shapes", 1_000_000);
     stop_and_drain();
 
+    // Every weight the table holds. WEIGHT takes only 1 to 8, so weights 9 to 15 reach the
+    // scheduler only at this port, and we check them against the same charge rule.
+    for (int c = 0; c < NCELLS; c++) set_cell(c, c + 1, 12, 32, 0, 1, 0);
+    run_bound("weights 1 to 8", 2_000_000);
+    stop_and_drain();
+
+    for (int c = 0; c < NCELLS - 1; c++) set_cell(c, c + 9, 12, 32, 0, 1, c % 3);
+    set_cell(NCELLS - 1, 1, 6, 16, 1, 2, 4);
+    run_bound("weights 9 to 15 and 1", 2_000_000);
+    stop_and_drain();
+
+    // Odd weights, whose factors round(4096/w) are inexact, with mixed shapes and searches
+    set_cell(0, 3, 12, 32, 0, 1, 2);
+    set_cell(1, 5, 6, 32, 1, 4, 1);
+    set_cell(2, 7, 12, 16, 0, 2, 3);
+    set_cell(3, 11, 6, 16, 0, 1, 0);
+    set_cell(4, 13, 12, 32, 0, 1, 1);
+    set_cell(5, 15, 6, 32, 0, 2, 2);
+    set_cell(6, 6, 12, 32, 1, 1, 0);
+    set_cell(7, 10, 12, 16, 0, 4, 4);
+    run_bound("odd weights", 2_000_000);
+    stop_and_drain();
+
     $display("%0d passed, %0d failed", (errors == 0) ? checks : 0, (errors == 0) ? 0 : checks);
     $finish;
   end
 
   // Watchdog
   initial begin
-    #(3 * 64'd10_000_000);
+    #(3 * 64'd25_000_000);
     $display("ERROR watchdog");
     $display("0 passed, 1 failed");
     $finish;
