@@ -1008,8 +1008,9 @@ pass on their own while the planned row they belong to is still open.
        shapes and searches). In them every cell's combined charge over every
        window between two 5,000-cycle samples, the whole run included, stays
        within the fairness bound ``w*(A + 2*Q) + L + P`` of the interface
-       specification (Scheduling and sharing). A weight that is charged more
-       than about 3 % off its share over the run breaks the bound. Weights 9
+       specification (Scheduling and sharing). A weight charged more than 3 to
+       12 % off its share over the run breaks the bound, the heavier weights
+       at the lower figure. Weights 9
        to 15 are never written to WEIGHT, which ignores them, so they reach
        the scheduler only at the unit's port, and we hold them to the same
        rule. The charges come from the testbench model, not from dl_tile,
