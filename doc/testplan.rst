@@ -663,7 +663,12 @@ Registers, rings and interrupts
        Afterwards the bit must read 1 when the write took effect at or before
        the event and 0 when it came later, and STATUS[3] must read the same as
        IRQ_STATUS[2]. The case fails when a write misses the edge it was aimed
-       at. The deadline jobs are bit-exact with C0[24] set.
+       at. The deadline jobs are bit-exact with C0[24] set. Top case
+       w1c_ring_error (reduced build) does the same for IRQ_STATUS[1], aimed
+       from 2 cycles before to 2 cycles after the ring error 0x81 of a
+       descriptor ring placed below the window. Each round halts the cell on
+       descriptor 0 and checks ERR_CODE, ERR_ADDR and DRING_CONS, then writes
+       DRING_SIZE to clear the indices and enables the cell again.
      - top
      - passing
    * - top_counters
@@ -1300,11 +1305,12 @@ dl_jobq_sched (84.9 % of its lines) the weight table rows of weights 3, 5, 6,
 dl_chan_lambda (83.3 % of its branches) the arm for a shift of zero or less is
 never taken. The block FIFO of dl_jobq now
 fills, and the W1C race and the deadline meeting a completion are hit. Two bins
-are listed in ``points.txt`` with their reasons. Code 0x18 (window_burst) is
-raised only by the window check of dl_dma, and validation keeps every burst of
-an admitted job inside its window. No case aims a W1C write of IRQ_STATUS[1] at
-the cycle of a ring error, because w1c_race aims only the completion and
-deadline bits.
+were not hit in that run. Code 0x18 (window_burst) is raised only by the window
+check of dl_dma, and validation keeps every burst of an admitted job inside its
+window, so it stays listed in ``points.txt`` with that reason. A W1C write of
+IRQ_STATUS[1] in the cycle of a ring error had no case then. Case
+w1c_ring_error now aims at it, and its own run with coverage hit the bin, so the
+bin is no longer listed.
 
 Instrumentation makes the builds and the simulations slower. At two
 processors the full-size top build took 937 s with coverage and 551 s without,

@@ -214,6 +214,32 @@ def w1c_race():
     return c
 
 
+@builder
+def w1c_ring_error():
+    c = TimedCase('w1c_ring_error', 'reduced', 'W1C of IRQ_STATUS[1] aimed 2 cycles before to 2 cycles after the '
+                  'ring error 0x81 of a descriptor ring outside the window; the bit must stay set unless the '
+                  'write comes later')
+    cs = c.add_cell(0, 0x21_4000_0000, MIB)
+    cs.dring_base = cs.win_base - 0x1000
+    c.start()
+
+    # Every round halts the cell on descriptor 0, then clears the indices and enables it again
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 2)
+    for offset in ['calibrate', -2, -1, 0, 1, 2]:
+        c.act('w1c_race', 0, 1, 1, offset)
+        c.model_doorbell(0, 1)
+        c.poll(cell_reg(0, tlm.C_STATUS), 4, 4)
+        for off in (tlm.C_CTRL, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI, tlm.C_DRING_CONS):
+            c.read(cell_reg(0, off))
+        c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+        c.write(cell_reg(0, tlm.C_DRING_SIZE), cs.dring_size)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0)
+    c.check_counters()
+    return c
+
+
 # Doorbells back to back
 
 @builder

@@ -267,8 +267,8 @@
                       doorbell_seen_at - abort_seen, gap));
   endtask
 
-  // W1C write of IRQ_STATUS[bit] aimed at the cycle of the event that sets it. Bit 2 counts from
-  // the doorbell this action writes, bit 0 from the write response of the next completion record.
+  // W1C write of IRQ_STATUS[bit] aimed at the cycle of the event that sets it. Bits 1 and 2 count
+  // from the doorbell this action writes, bit 0 from the write response of the next completion record.
   // The first call for a bit measures the event delay and the host write latency.
   task automatic w1c_race(int cell_index, int bit_index, int unsigned prod, bit calibrate, int offset);
     logic [11:0] status_addr = cell_reg(cell_index, 'h48);
@@ -283,7 +283,7 @@
     bit rose;
 
     timed_write(cell_reg(cell_index, 'h2C), prod, write_seen);
-    if (bit_index == 2) ref_cycle = doorbell_edge[cell_index];
+    if (bit_index != 0) ref_cycle = doorbell_edge[cell_index];
     else begin
       while (completion_cycles[cell_index].size() <= first) @(posedge clk);
       ref_cycle = completion_cycles[cell_index][first];
