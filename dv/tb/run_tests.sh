@@ -72,6 +72,15 @@ if [ ! -f "$rtl_files" ]; then
   exit 1
 fi
 
+# The park probes of dl_las, which the interface specification names, are read only when the
+# RTL declares them, so that a design without them still builds and the cases that need them fail.
+for file in $(grep -E '(^|/)dl_las\.v$' "$rtl_files"); do
+  [ "${file#/}" = "$file" ] && file=$root/$file
+  if grep -qw park_valid "$file" 2>/dev/null; then
+    defines="$defines +define+DL_LAS_PARK_PROBES"
+  fi
+done
+
 # A bound checker port tied to a signal the design no longer has would become an
 # implicit net, so IMPLICIT stops the build.
 # Build once per size. The C++ is compiled at -O1 because -Os spends many minutes on the

@@ -435,6 +435,78 @@
                       cell_index, misses, deadline_flags[cell_index]));
   endtask
 
+  // Budget parking in dl_las, seen through the probes the interface specification names in u_las.
+  // An RE of a job with no parked RE that enters an engine while another job's RE has been parked
+  // for PARK_SETTLE cycles is the park_beside event. park_progress fails when such an RE waits at
+  // the dl_las input for more than its limit while a job is parked, not counting cycles in which
+  // an RE is held at the input or dl_soft holds off a search result, because the specification
+  // lets both stop the input.
+  localparam int PARK_SETTLE = 32;
+  int unsigned park_count[`DL_NJOBS];
+  longint unsigned park_start[`DL_NJOBS];
+  int unsigned parks_seen = 0;
+  int unsigned resolves_seen = 0;
+  int unsigned beside_takes = 0;
+  longint unsigned beside_at = 0;
+  longint unsigned park_stall = 0;
+  longint unsigned park_stall_worst = 0;
+  longint unsigned park_stall_limit = 0;
+  bit park_progress_on = 0;
+  bit park_progress_failed = 0;
+
+`ifdef DL_LAS_PARK_PROBES
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (park_count[j]) park_count[j] <= 0;
+      park_stall <= 0;
+    end else begin
+      automatic bit parked = 0;
+      automatic bit parked_long = 0;
+      automatic bit other_take = u_dut.u_las.engine_take_valid && park_count[u_dut.u_las.engine_take_job] == 0 &&
+                                 !(u_dut.u_las.park_valid && u_dut.u_las.park_job == u_dut.u_las.engine_take_job);
+      automatic bit other_waiting = u_dut.u_las.mre_valid && park_count[u_dut.u_las.mre_job] == 0;
+      automatic bit excused = u_dut.u_las.hold_valid || (u_dut.u_las.lre_valid && !u_dut.u_las.lre_ready);
+      for (int j = 0; j < `DL_NJOBS; j++)
+        if (park_count[j] != 0) begin
+          parked = 1;
+          if (cycle - park_start[j] >= PARK_SETTLE) parked_long = 1;
+        end
+
+      if (other_take && parked_long) begin
+        beside_takes++;
+        if (beside_at == 0) beside_at = cycle;
+      end
+
+      if (!parked || !other_waiting || other_take || excused) park_stall <= 0;
+      else begin
+        park_stall <= park_stall + 1;
+        if (park_stall + 1 > park_stall_worst) park_stall_worst <= park_stall + 1;
+        if (park_progress_on && !park_progress_failed && park_stall + 1 > park_stall_limit) begin
+          park_progress_failed <= 1;
+          error($sformatf("an RE of job slot %0d waited %0d cycles at the dl_las input while a job was parked",
+                          u_dut.u_las.mre_job, park_stall + 1));
+        end
+      end
+
+      for (int j = 0; j < `DL_NJOBS; j++) begin
+        automatic bit add = u_dut.u_las.park_valid && u_dut.u_las.park_job == j;
+        automatic bit remove = u_dut.u_las.resolve_valid && u_dut.u_las.resolve_job == j;
+        if (add && park_count[j] == 0) park_start[j] <= cycle;
+        park_count[j] <= park_count[j] + add - remove;
+        if (remove && park_count[j] == 0) error($sformatf("job slot %0d resolved with no RE parked", j));
+      end
+      if (u_dut.u_las.park_valid) parks_seen++;
+      if (u_dut.u_las.resolve_valid) resolves_seen++;
+    end
+  end
+`endif
+
+  function automatic void park_summary();
+    if (!park_progress_on) return;
+    $display("NOTE %s: %0d REs parked, %0d resolved, %0d REs of other jobs entered beside a parked RE, longest wait %0d cycles",
+             case_name, parks_seen, resolves_seen, beside_takes, park_stall_worst);
+  endfunction
+
   // Reach checks. At the first cycle an event of a job is seen at the ports, every condition
   // must hold; an event that never comes fails the case at its end.
   string reach_text[$];
@@ -450,6 +522,7 @@
       "fetched": return job_state(cell_index, addr) >= 1;
       "written": return race_writes.exists(addr);
       "done": return job_state(cell_index, addr) == 4;
+      "park_beside": return beside_at != 0;
       default: return 0;
     endcase
   endfunction
@@ -492,12 +565,18 @@
         parts.push_back(part);
         part = "";
       end else part = {part, string'(tokens[2][i])};
-    if (parts.size() < 3 || parts.size() > 4) return;
-    if (!(parts[0] == "rderr" || parts[0] == "wrerr" || parts[0] == "iq" || parts[0] == "fetched" ||
-          parts[0] == "written" || parts[0] == "done"))
-      return;
-    if ((parts[0] == "iq") != (parts.size() == 4)) return;
-    value[2] = 0;
+    value = '{0, 0, 0};
+    if (parts.size() == 1 && parts[0] == "park_beside") begin
+`ifndef DL_LAS_PARK_PROBES
+      error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
+`endif
+    end else begin
+      if (parts.size() < 3 || parts.size() > 4) return;
+      if (!(parts[0] == "rderr" || parts[0] == "wrerr" || parts[0] == "iq" || parts[0] == "fetched" ||
+            parts[0] == "written" || parts[0] == "done"))
+        return;
+      if ((parts[0] == "iq") != (parts.size() == 4)) return;
+    end
     for (int i = 1; i < parts.size(); i++) if (!parse_number(parts[i], 0, value[i-1])) return;
     if (value[0] >= 8) return;
     for (int i = 3; i < tokens.size(); i++) begin
@@ -701,7 +780,13 @@
     end else if (tokens[0] == "doorbells" && tokens.size() >= 4 && tokens.size() % 2 == 0 &&
              parse_number(tokens[1], 0, a))
       doorbells(tokens, int'(a), understood);
-    else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+    else if (tokens[0] == "park_progress" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a > 0) begin
+`ifndef DL_LAS_PARK_PROBES
+      error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
+`endif
+      park_progress_on = 1;
+      park_stall_limit = a;
+    end else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
              parse_number(tokens[2], 0, b))
       first_reads(int'(a), b);
     else understood = 0;

@@ -1158,6 +1158,7 @@ module tb_top;
     compare_memory("expect.hex", 0);
     compare_memory("partial.hex", 1);
     reach_summary();
+    park_summary();
     foreach (u_mem.burst_errors[e])
       if (u_mem.burst_errors[e].seen < u_mem.burst_errors[e].nth)
         error($sformatf("armed read error on burst %0d of %010h..%010h never fired (%0d bursts seen)",
