@@ -440,10 +440,12 @@
   // for PARK_SETTLE cycles is the park_beside event. park_progress fails when such an RE waits at
   // the dl_las input for more than its limit while a job is parked, not counting cycles in which
   // an RE is held at the input or dl_soft holds off a search result, because the specification
-  // lets both stop the input.
+  // lets both stop the input. A kill drops parked REs without a resolve, so these actions suit
+  // cases without kills.
   localparam int PARK_SETTLE = 32;
-  int unsigned park_count[`DL_NJOBS];
-  longint unsigned park_start[`DL_NJOBS];
+  localparam int JOB_SLOTS = 16;
+  int unsigned park_count[JOB_SLOTS];
+  longint unsigned park_start[JOB_SLOTS];
   int unsigned parks_seen = 0;
   int unsigned resolves_seen = 0;
   int unsigned beside_takes = 0;
@@ -455,6 +457,22 @@
   bit park_progress_failed = 0;
 
 `ifdef DL_LAS_PARK_PROBES
+`ifdef DL_REDUCED
+`define TB_LAS u_dut.u_top.u_las
+`else
+`define TB_LAS u_dut.u_las
+`endif
+  wire las_park_valid = `TB_LAS.park_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_park_job = `TB_LAS.park_job;
+  wire las_resolve_valid = `TB_LAS.resolve_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_resolve_job = `TB_LAS.resolve_job;
+  wire las_hold_valid = `TB_LAS.hold_valid;
+  wire las_take_valid = `TB_LAS.engine_take_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_take_job = `TB_LAS.engine_take_job;
+  wire las_in_valid = `TB_LAS.mre_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_in_job = `TB_LAS.mre_job;
+  wire las_out_stalled = `TB_LAS.lre_valid && !`TB_LAS.lre_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (park_count[j]) park_count[j] <= 0;
@@ -462,11 +480,11 @@
     end else begin
       automatic bit parked = 0;
       automatic bit parked_long = 0;
-      automatic bit other_take = u_dut.u_las.engine_take_valid && park_count[u_dut.u_las.engine_take_job] == 0 &&
-                                 !(u_dut.u_las.park_valid && u_dut.u_las.park_job == u_dut.u_las.engine_take_job);
-      automatic bit other_waiting = u_dut.u_las.mre_valid && park_count[u_dut.u_las.mre_job] == 0;
-      automatic bit excused = u_dut.u_las.hold_valid || (u_dut.u_las.lre_valid && !u_dut.u_las.lre_ready);
-      for (int j = 0; j < `DL_NJOBS; j++)
+      automatic bit other_take = las_take_valid && park_count[las_take_job] == 0 &&
+                                 !(las_park_valid && las_park_job == las_take_job);
+      automatic bit other_waiting = las_in_valid && park_count[las_in_job] == 0;
+      automatic bit excused = las_hold_valid || las_out_stalled;
+      for (int j = 0; j < JOB_SLOTS; j++)
         if (park_count[j] != 0) begin
           parked = 1;
           if (cycle - park_start[j] >= PARK_SETTLE) parked_long = 1;
@@ -484,19 +502,19 @@
         if (park_progress_on && !park_progress_failed && park_stall + 1 > park_stall_limit) begin
           park_progress_failed <= 1;
           error($sformatf("an RE of job slot %0d waited %0d cycles at the dl_las input while a job was parked",
-                          u_dut.u_las.mre_job, park_stall + 1));
+                          las_in_job, park_stall + 1));
         end
       end
 
-      for (int j = 0; j < `DL_NJOBS; j++) begin
-        automatic bit add = u_dut.u_las.park_valid && u_dut.u_las.park_job == j;
-        automatic bit remove = u_dut.u_las.resolve_valid && u_dut.u_las.resolve_job == j;
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        automatic bit add = las_park_valid && las_park_job == j;
+        automatic bit remove = las_resolve_valid && las_resolve_job == j;
         if (add && park_count[j] == 0) park_start[j] <= cycle;
         park_count[j] <= park_count[j] + add - remove;
         if (remove && park_count[j] == 0) error($sformatf("job slot %0d resolved with no RE parked", j));
       end
-      if (u_dut.u_las.park_valid) parks_seen++;
-      if (u_dut.u_las.resolve_valid) resolves_seen++;
+      if (las_park_valid) parks_seen++;
+      if (las_resolve_valid) resolves_seen++;
     end
   end
 `endif
