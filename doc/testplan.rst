@@ -239,19 +239,23 @@ Corner cases of the requirements
      - passing
    * - top_budget_park_beside
      - A budget wait beside another cell's tiles holds no RE of the other cell.
-       Top case budget_park_beside (reduced build) rings a cell 0 job of 2
-       PRBs, 12 symbols and four 256QAM layers at -14 dB, cap 16, whose budget
-       runs out at RE 272 near the end of its second tile, and then a cell 1
-       job of 8 PRBs of 16QAM at 20 dB with cap 4 and a budget that covers
-       every RE. Its reach check needs an RE of cell 1 to enter an engine
-       while an RE of cell 0 has been parked for 32 cycles, with both jobs in
+       Top case budget_park_beside (reduced build) rings a cell 1 job of 24
+       PRBs of 16QAM at 20 dB with cap 4 and a budget that covers every RE,
+       and then a cell 0 job of 2 PRBs, 12 symbols and four 256QAM layers at
+       -14 dB with cap 8, whose budget runs out at RE 276, 11 REs before the
+       end of its second tile. The REs parked behind RE 276 wait for its
+       search, so they are still parked when the REs of cell 1's next turn
+       arrive. The reach check needs an RE of cell 1 to enter an engine while
+       an RE of cell 0 has been parked for 32 cycles, with both jobs in
        flight. The case also fails when, during a park, an RE of another job
-       waits at the dl_las input for more than 384 cycles (16 passes of 16
-       cycles at cap 16, and half as much again), not counting cycles in
-       which dl_las holds an RE at its input or dl_soft holds off a result.
-       Both jobs are bit-exact with C4 and C5 matching the model. The parking
-       rule and the probes the case reads belong to the coming dl_las change,
-       so the case fails on this revision (see the known-issues list).
+       waits at the dl_las input for more than 384 cycles (three searches at
+       cap 8), not counting cycles in which dl_las holds an RE at its input or
+       dl_soft holds off a result. Both jobs are bit-exact with C4 and C5
+       matching the model. The parking rule and the probes the case reads
+       belong to the coming dl_las change, so the case fails on this revision
+       (see the known-issues list). On that change it passed at seeds 1 to 4,
+       with 8 REs of cell 0 parked and 40 to 43 REs of cell 1 entering beside
+       them.
      - top
      - failing
    * - top_abort_search_contexts

@@ -242,13 +242,12 @@ def w1c_ring_error():
 
 # Budget wait beside another cell
 
-# The longest search at cap 16 holds a context for 16 passes of 16 cycles, and we allow half as
-# much again for the engine pipeline.
+# A search at cap 8 holds a context for at most 8 passes of 16 cycles, and we allow three times that.
 PARK_STALL_LIMIT = 384
 
 
 def park_job():
-    """16x4 256QAM at -14 dB and 12 symbols, where a search takes about 10 passes."""
+    """16x4 256QAM at -14 dB and 12 symbols, where nearly every search runs to a cap of 8."""
     return gen.make_job(930, streams=16, layers=4, qm=[3] * 4, prb_count=2, symbols=12, snr_db=-14)
 
 
@@ -256,32 +255,34 @@ def park_job():
 def budget_park_beside():
     probe = TimedCase('probe', 'reduced', '')
     probe.add_cell(0, 0x21_8000_0000, 4 * MIB)
-    probe.add_job(0, park_job(), mode=1, cap=16, budget=10 ** 6)
+    probe.add_job(0, park_job(), mode=1, cap=8, budget=10 ** 6)
     probe.start()
     probe.doorbell(0)
     probe.service(0, 1)
     iters = [r[4] for r in probe.block.records[0][3].re_results]
 
-    # first RE near the end of tile 1 that needs at least two passes, so that the job's last REs
-    # wait for its searches while the next turn, cell 1's, reaches the engines
-    per_tile = 144
-    r = next(i for i in range(per_tile + 128, 2 * per_tile) if iters[i] >= 2)
+    # The budget runs out a few REs before the end of tile 1, at an RE that needs six passes or
+    # more. Its allowance is then decided only when every earlier RE has left the search, and the
+    # REs parked behind it wait for its own search, so they are still parked when the REs of
+    # cell 1's next turn arrive.
+    res = 2 * 144
+    r = next(i for i in range(res - 12, res - 4) if iters[i] >= 6)
     budget = sum(iters[:r]) + iters[r] - 1
 
-    c = TimedCase('budget_park_beside', 'reduced', 'cell 0 runs a 2-PRB 256QAM job whose iter_budget %d runs out '
-                  'at RE %d, in tile 1, and cell 1 a 16QAM job of 8 PRBs; REs of cell 1 must keep entering the '
-                  'engines while REs of cell 0 wait for the budget' % (budget, r))
+    c = TimedCase('budget_park_beside', 'reduced', 'cell 0 runs a 2-PRB 256QAM job at cap 8 whose iter_budget %d '
+                  'runs out at RE %d, in tile 1, between turns of a 24-PRB 16QAM job of cell 1; REs of cell 1 must '
+                  'keep entering the engines while REs of cell 0 are parked for the budget' % (budget, r))
     c.add_cell(0, 0x21_8000_0000, 4 * MIB)
     c.add_cell(1, 0x21_9000_0000, 8 * MIB)
-    c.add_job(0, park_job(), mode=1, cap=16, budget=budget, slot=300, tag=0xB0D60000)
-    c.add_job(1, gen.make_job(931, streams=16, layers=4, qm=[1] * 4, prb_count=8, symbols=12, snr_db=20), mode=1,
+    c.add_job(0, park_job(), mode=1, cap=8, budget=budget, slot=300, tag=0xB0D60000)
+    c.add_job(1, gen.make_job(931, streams=16, layers=4, qm=[1] * 4, prb_count=24, symbols=12, snr_db=20), mode=1,
               cap=4, budget=10 ** 6, slot=301, tag=0xB0D60001)
     c.start()
 
     c.act('reach', 'cell1_beside_parked_cell0', 'park_beside', '0:0:started', '1:0:started')
     c.act('park_progress', PARK_STALL_LIMIT)
-    c.doorbell(0)
     c.doorbell(1)
+    c.doorbell(0)
     c.service(0, 1)
     c.service(1, 1)
     c.check_counters()

@@ -152,7 +152,7 @@ units, has not been reached (`syn/README.md`).
 | Sharing at 333,000-cycle windows | `make sharing` has not been run on the current RTL, because each variant simulates about a million full-size cycles. The fairness bound stated in the interface specification gives at most 1.5 points for a weight-1 cell and 1.7 for the weight-2 cell at that window, but 2.0 points for the weight-4 cell, with no margin, and about 3.4 points for it on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
 | Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose job's budget no longer covers a full cap waits in the dl_las input register until earlier REs of its job leave, and every other job's REs wait behind it, for up to 32 x cap + 320 cycles per wait. |
-| budget_park_beside fails | the case runs a cell 0 job whose budget runs out near the end of its second tile beside a cell 1 job, and needs REs of cell 1 to keep entering the dl_las engines while REs of cell 0 wait for the budget. That is the budget wait of the coming dl_las change, which parks a waiting RE in an engine context. The dl_las of this revision holds its input during the wait, as this revision's interface specification says, and has no park probes, so the case's reach check fails. Listed in `dv/known_failures.txt` until the change is merged. |
+| budget_park_beside fails | the case runs a cell 0 job whose budget runs out 11 REs before the end of its second tile between turns of a cell 1 job, and needs REs of cell 1 to keep entering the dl_las engines while REs of cell 0 wait for the budget. That is the budget wait of the coming dl_las change, which parks a waiting RE in an engine context. The dl_las of this revision holds its input during the wait, as this revision's interface specification says, and has no park probes, so the case's reach check fails. Listed in `dv/known_failures.txt` until the change is merged. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
