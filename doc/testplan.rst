@@ -1324,8 +1324,11 @@ and hit 137 of the 139 cover points. Two files are below 90 %. In
 dl_jobq_sched (84.9 % of its lines) the weight table rows of weights 3, 5, 6,
 7, 10 and 12 to 15 are never read, because no case uses those weights, and in
 dl_chan_lambda (83.3 % of its branches) the arm for a shift of zero or less is
-never taken. The block FIFO of dl_jobq now
-fills, and the W1C race and the deadline meeting a completion are hit. Two bins
+never taken. unit_jobq_sched has since been given every weight from 1 to
+15. Run alone with coverage, it now reads 70 of the 73 lines of
+dl_jobq_sched, against 59 before. Weights 9 to 15 reach the scheduler only at
+the unit's port, because WEIGHT ignores writes above 8. The block FIFO of
+dl_jobq now fills, and the W1C race and the deadline meeting a completion are hit. Two bins
 were not hit in that run. Code 0x18 (window_burst) is raised only by the window
 check of dl_dma, and validation keeps every burst of an admitted job inside its
 window, so it stays listed in ``points.txt`` with that reason. A W1C write of
