@@ -237,6 +237,27 @@ Corner cases of the requirements
        budget_midtile.
      - top
      - passing
+   * - top_budget_park_beside
+     - A budget wait beside another cell's tiles holds no RE of the other cell.
+       Top case budget_park_beside (reduced build) rings a cell 1 job of 24
+       PRBs of 16QAM at 20 dB with cap 4 and a budget that covers every RE,
+       and then a cell 0 job of 2 PRBs, 12 symbols and four 256QAM layers at
+       -14 dB with cap 8, whose budget runs out at RE 276, 11 REs before the
+       end of its second tile. The REs parked behind RE 276 wait for its
+       search, so they are still parked when the REs of cell 1's next turn
+       arrive. The reach check needs an RE of cell 1 to enter an engine while
+       an RE of cell 0 has been parked for 32 cycles, with both jobs in
+       flight. The case also fails when, during a park, an RE of another job
+       waits at the dl_las input for more than 384 cycles (three searches at
+       cap 8), not counting cycles in which dl_las holds an RE at its input or
+       dl_soft holds off a result. Both jobs are bit-exact with C4 and C5
+       matching the model. The parking rule and the probes the case reads
+       belong to the coming dl_las change, so the case fails on this revision
+       (see the known-issues list). On that change it passed at seeds 1 to 4,
+       with 8 REs of cell 0 parked and 40 to 43 REs of cell 1 entering beside
+       them.
+     - top
+     - failing
    * - top_abort_search_contexts
      - A host abort of one cell while its REs hold search contexts. The
        contexts are freed, the cell's descriptors complete as aborted in ring
@@ -663,7 +684,12 @@ Registers, rings and interrupts
        Afterwards the bit must read 1 when the write took effect at or before
        the event and 0 when it came later, and STATUS[3] must read the same as
        IRQ_STATUS[2]. The case fails when a write misses the edge it was aimed
-       at. The deadline jobs are bit-exact with C0[24] set.
+       at. The deadline jobs are bit-exact with C0[24] set. Top case
+       w1c_ring_error (reduced build) does the same for IRQ_STATUS[1], aimed
+       from 2 cycles before to 2 cycles after the ring error 0x81 of a
+       descriptor ring placed below the window. Each round halts the cell on
+       descriptor 0 and checks ERR_CODE, ERR_ADDR and DRING_CONS, then writes
+       DRING_SIZE to clear the indices and enables the cell again.
      - top
      - passing
    * - top_counters
@@ -1002,9 +1028,20 @@ pass on their own while the planned row they belong to is still open.
        With weights 4:2:1:1:1:1:1:1, every combined-charge share stays within 2
        points of its weight over every 333,000-cycle window for one shape, a
        noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
-       coming out of idle takes the next turn. The charges come from the
-       testbench model, not from dl_tile, dl_mf and dl_las. The top-level
-       sharing rows above measure the real charges.
+       coming out of idle takes the next turn. Three further runs of 2,000,000
+       cycles use every weight from 1 to 15 (weights 1 to 8, weights 9 to 15
+       beside a weight-1 cell, and eight odd and inexact weights with mixed
+       shapes and searches). In them every cell's combined charge over every
+       window between two 5,000-cycle samples, the whole run included, stays
+       within the fairness bound ``w*(A + 2*Q) + L + P`` of the interface
+       specification (Scheduling and sharing). A weight charged more than 3 to
+       12 % off its share over the run breaks the bound, the heavier weights
+       at the lower figure. Weights 9
+       to 15 are never written to WEIGHT, which ignores them, so they reach
+       the scheduler only at the unit's port, and we hold them to the same
+       rule. The charges come from the testbench model, not from dl_tile,
+       dl_mf and dl_las. The top-level sharing rows above measure the real
+       charges.
      - unit
      - passing
    * - top_two_jobs_chblk4
@@ -1287,13 +1324,17 @@ and hit 137 of the 139 cover points. Two files are below 90 %. In
 dl_jobq_sched (84.9 % of its lines) the weight table rows of weights 3, 5, 6,
 7, 10 and 12 to 15 are never read, because no case uses those weights, and in
 dl_chan_lambda (83.3 % of its branches) the arm for a shift of zero or less is
-never taken. The block FIFO of dl_jobq now
-fills, and the W1C race and the deadline meeting a completion are hit. Two bins
-are listed in ``points.txt`` with their reasons. Code 0x18 (window_burst) is
-raised only by the window check of dl_dma, and validation keeps every burst of
-an admitted job inside its window. No case aims a W1C write of IRQ_STATUS[1] at
-the cycle of a ring error, because w1c_race aims only the completion and
-deadline bits.
+never taken. unit_jobq_sched has since been given every weight from 1 to
+15. Run alone with coverage, it now reads 70 of the 73 lines of
+dl_jobq_sched, against 59 before. Weights 9 to 15 reach the scheduler only at
+the unit's port, because WEIGHT ignores writes above 8. The block FIFO of
+dl_jobq now fills, and the W1C race and the deadline meeting a completion are hit. Two bins
+were not hit in that run. Code 0x18 (window_burst) is raised only by the window
+check of dl_dma, and validation keeps every burst of an admitted job inside its
+window, so it stays listed in ``points.txt`` with that reason. A W1C write of
+IRQ_STATUS[1] in the cycle of a ring error had no case then. Case
+w1c_ring_error now aims at it, and its own run with coverage hit the bin, so the
+bin is no longer listed.
 
 Instrumentation makes the builds and the simulations slower. At two
 processors the full-size top build took 937 s with coverage and 551 s without,

@@ -35,7 +35,7 @@ def builder(fn):
 
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
-                 'deadline_summary')
+                 'deadline_summary', 'park_progress')
 
 
 def format_timed(a):
@@ -211,6 +211,81 @@ def w1c_race():
     c.expect(cell_reg(0, tlm.C_STATUS), 0)
     c.check_counters()
     c.read_dlmiss({0: len(offsets)})
+    return c
+
+
+@builder
+def w1c_ring_error():
+    c = TimedCase('w1c_ring_error', 'reduced', 'W1C of IRQ_STATUS[1] aimed 2 cycles before to 2 cycles after the '
+                  'ring error 0x81 of a descriptor ring outside the window; the bit must stay set unless the '
+                  'write comes later')
+    cs = c.add_cell(0, 0x21_4000_0000, MIB)
+    cs.dring_base = cs.win_base - 0x1000
+    c.start()
+
+    # Every round halts the cell on descriptor 0, then clears the indices and enables it again
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 2)
+    for offset in ['calibrate', -2, -1, 0, 1, 2]:
+        c.act('w1c_race', 0, 1, 1, offset)
+        c.model_doorbell(0, 1)
+        c.poll(cell_reg(0, tlm.C_STATUS), 4, 4)
+        for off in (tlm.C_CTRL, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI, tlm.C_DRING_CONS):
+            c.read(cell_reg(0, off))
+        c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+        c.write(cell_reg(0, tlm.C_DRING_SIZE), cs.dring_size)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0)
+    c.check_counters()
+    return c
+
+
+# Budget wait beside another cell
+
+# A search at cap 8 holds a context for at most 8 passes of 16 cycles, and we allow three times that.
+PARK_STALL_LIMIT = 384
+
+
+def park_job():
+    """16x4 256QAM at -14 dB and 12 symbols, where nearly every search runs to a cap of 8."""
+    return gen.make_job(930, streams=16, layers=4, qm=[3] * 4, prb_count=2, symbols=12, snr_db=-14)
+
+
+@builder
+def budget_park_beside():
+    probe = TimedCase('probe', 'reduced', '')
+    probe.add_cell(0, 0x21_8000_0000, 4 * MIB)
+    probe.add_job(0, park_job(), mode=1, cap=8, budget=10 ** 6)
+    probe.start()
+    probe.doorbell(0)
+    probe.service(0, 1)
+    iters = [r[4] for r in probe.block.records[0][3].re_results]
+
+    # The budget runs out a few REs before the end of tile 1, at an RE that needs six passes or
+    # more. Its allowance is then decided only when every earlier RE has left the search, and the
+    # REs parked behind it wait for its own search, so they are still parked when the REs of
+    # cell 1's next turn arrive.
+    res = 2 * 144
+    r = next(i for i in range(res - 12, res - 4) if iters[i] >= 6)
+    budget = sum(iters[:r]) + iters[r] - 1
+
+    c = TimedCase('budget_park_beside', 'reduced', 'cell 0 runs a 2-PRB 256QAM job at cap 8 whose iter_budget %d '
+                  'runs out at RE %d, in tile 1, between turns of a 24-PRB 16QAM job of cell 1; REs of cell 1 must '
+                  'keep entering the engines while REs of cell 0 are parked for the budget' % (budget, r))
+    c.add_cell(0, 0x21_8000_0000, 4 * MIB)
+    c.add_cell(1, 0x21_9000_0000, 8 * MIB)
+    c.add_job(0, park_job(), mode=1, cap=8, budget=budget, slot=300, tag=0xB0D60000)
+    c.add_job(1, gen.make_job(931, streams=16, layers=4, qm=[1] * 4, prb_count=24, symbols=12, snr_db=20), mode=1,
+              cap=4, budget=10 ** 6, slot=301, tag=0xB0D60001)
+    c.start()
+
+    c.act('reach', 'cell1_beside_parked_cell0', 'park_beside', '0:0:started', '1:0:started')
+    c.act('park_progress', PARK_STALL_LIMIT)
+    c.doorbell(1)
+    c.doorbell(0)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
     return c
 
 

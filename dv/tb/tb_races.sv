@@ -267,8 +267,8 @@
                       doorbell_seen_at - abort_seen, gap));
   endtask
 
-  // W1C write of IRQ_STATUS[bit] aimed at the cycle of the event that sets it. Bit 2 counts from
-  // the doorbell this action writes, bit 0 from the write response of the next completion record.
+  // W1C write of IRQ_STATUS[bit] aimed at the cycle of the event that sets it. Bits 1 and 2 count
+  // from the doorbell this action writes, bit 0 from the write response of the next completion record.
   // The first call for a bit measures the event delay and the host write latency.
   task automatic w1c_race(int cell_index, int bit_index, int unsigned prod, bit calibrate, int offset);
     logic [11:0] status_addr = cell_reg(cell_index, 'h48);
@@ -283,7 +283,7 @@
     bit rose;
 
     timed_write(cell_reg(cell_index, 'h2C), prod, write_seen);
-    if (bit_index == 2) ref_cycle = doorbell_edge[cell_index];
+    if (bit_index != 0) ref_cycle = doorbell_edge[cell_index];
     else begin
       while (completion_cycles[cell_index].size() <= first) @(posedge clk);
       ref_cycle = completion_cycles[cell_index][first];
@@ -435,6 +435,96 @@
                       cell_index, misses, deadline_flags[cell_index]));
   endtask
 
+  // Budget parking in dl_las, seen through the probes the interface specification names in u_las.
+  // An RE of a job with no parked RE that enters an engine while another job's RE has been parked
+  // for PARK_SETTLE cycles is the park_beside event. park_progress fails when such an RE waits at
+  // the dl_las input for more than its limit while a job is parked, not counting cycles in which
+  // an RE is held at the input or dl_soft holds off a search result, because the specification
+  // lets both stop the input. A kill drops parked REs without a resolve, so these actions suit
+  // cases without kills.
+  localparam int PARK_SETTLE = 32;
+  localparam int JOB_SLOTS = 16;
+  int unsigned park_count[JOB_SLOTS];
+  longint unsigned park_start[JOB_SLOTS];
+  int unsigned parks_seen = 0;
+  int unsigned resolves_seen = 0;
+  int unsigned beside_takes = 0;
+  longint unsigned beside_at = 0;
+  longint unsigned park_stall = 0;
+  longint unsigned park_stall_worst = 0;
+  longint unsigned park_stall_limit = 0;
+  bit park_progress_on = 0;
+  bit park_progress_failed = 0;
+
+`ifdef DL_LAS_PARK_PROBES
+`ifdef DL_REDUCED
+`define TB_LAS u_dut.u_top.u_las
+`else
+`define TB_LAS u_dut.u_las
+`endif
+  wire las_park_valid = `TB_LAS.park_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_park_job = `TB_LAS.park_job;
+  wire las_resolve_valid = `TB_LAS.resolve_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_resolve_job = `TB_LAS.resolve_job;
+  wire las_hold_valid = `TB_LAS.hold_valid;
+  wire las_take_valid = `TB_LAS.engine_take_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_take_job = `TB_LAS.engine_take_job;
+  wire las_in_valid = `TB_LAS.mre_valid;
+  wire [$clog2(JOB_SLOTS)-1:0] las_in_job = `TB_LAS.mre_job;
+  wire las_out_stalled = `TB_LAS.lre_valid && !`TB_LAS.lre_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (park_count[j]) park_count[j] <= 0;
+      park_stall <= 0;
+    end else begin
+      automatic bit parked = 0;
+      automatic bit parked_long = 0;
+      automatic bit other_take = las_take_valid && park_count[las_take_job] == 0 &&
+                                 !(las_park_valid && las_park_job == las_take_job);
+      automatic bit other_waiting = las_in_valid && park_count[las_in_job] == 0;
+      automatic bit excused = las_hold_valid || las_out_stalled;
+      for (int j = 0; j < JOB_SLOTS; j++)
+        if (park_count[j] != 0) begin
+          parked = 1;
+          if (cycle - park_start[j] >= PARK_SETTLE) parked_long = 1;
+        end
+
+      if (other_take && parked_long) begin
+        beside_takes++;
+        if (beside_at == 0) beside_at = cycle;
+      end
+
+      if (!parked || !other_waiting || other_take || excused) park_stall <= 0;
+      else begin
+        park_stall <= park_stall + 1;
+        if (park_stall + 1 > park_stall_worst) park_stall_worst <= park_stall + 1;
+        if (park_progress_on && !park_progress_failed && park_stall + 1 > park_stall_limit) begin
+          park_progress_failed <= 1;
+          error($sformatf("an RE of job slot %0d waited %0d cycles at the dl_las input while a job was parked",
+                          las_in_job, park_stall + 1));
+        end
+      end
+
+      for (int j = 0; j < JOB_SLOTS; j++) begin
+        automatic bit add = las_park_valid && las_park_job == j;
+        automatic bit remove = las_resolve_valid && las_resolve_job == j;
+        if (add && park_count[j] == 0) park_start[j] <= cycle;
+        park_count[j] <= park_count[j] + add - remove;
+        if (remove && park_count[j] == 0) error($sformatf("job slot %0d resolved with no RE parked", j));
+      end
+      if (las_park_valid) parks_seen++;
+      if (las_resolve_valid) resolves_seen++;
+    end
+  end
+`endif
+
+  function automatic void park_summary();
+    if (!park_progress_on) return;
+    $display("NOTE %s: %0d REs parked, %0d resolved, %0d REs of other jobs entered beside a parked RE, longest wait %0d cycles",
+             case_name, parks_seen, resolves_seen, beside_takes, park_stall_worst);
+  endfunction
+
   // Reach checks. At the first cycle an event of a job is seen at the ports, every condition
   // must hold; an event that never comes fails the case at its end.
   string reach_text[$];
@@ -450,6 +540,7 @@
       "fetched": return job_state(cell_index, addr) >= 1;
       "written": return race_writes.exists(addr);
       "done": return job_state(cell_index, addr) == 4;
+      "park_beside": return beside_at != 0;
       default: return 0;
     endcase
   endfunction
@@ -492,12 +583,18 @@
         parts.push_back(part);
         part = "";
       end else part = {part, string'(tokens[2][i])};
-    if (parts.size() < 3 || parts.size() > 4) return;
-    if (!(parts[0] == "rderr" || parts[0] == "wrerr" || parts[0] == "iq" || parts[0] == "fetched" ||
-          parts[0] == "written" || parts[0] == "done"))
-      return;
-    if ((parts[0] == "iq") != (parts.size() == 4)) return;
-    value[2] = 0;
+    value = '{0, 0, 0};
+    if (parts.size() == 1 && parts[0] == "park_beside") begin
+`ifndef DL_LAS_PARK_PROBES
+      error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
+`endif
+    end else begin
+      if (parts.size() < 3 || parts.size() > 4) return;
+      if (!(parts[0] == "rderr" || parts[0] == "wrerr" || parts[0] == "iq" || parts[0] == "fetched" ||
+            parts[0] == "written" || parts[0] == "done"))
+        return;
+      if ((parts[0] == "iq") != (parts.size() == 4)) return;
+    end
     for (int i = 1; i < parts.size(); i++) if (!parse_number(parts[i], 0, value[i-1])) return;
     if (value[0] >= 8) return;
     for (int i = 3; i < tokens.size(); i++) begin
@@ -701,7 +798,13 @@
     end else if (tokens[0] == "doorbells" && tokens.size() >= 4 && tokens.size() % 2 == 0 &&
              parse_number(tokens[1], 0, a))
       doorbells(tokens, int'(a), understood);
-    else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+    else if (tokens[0] == "park_progress" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a > 0) begin
+`ifndef DL_LAS_PARK_PROBES
+      error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
+`endif
+      park_progress_on = 1;
+      park_stall_limit = a;
+    end else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
              parse_number(tokens[2], 0, b))
       first_reads(int'(a), b);
     else understood = 0;
