@@ -356,6 +356,7 @@ module dl_jobq_cell_formal (
   assert property (@(posedge clk) first_reg ||
       (owed[1] == (state[1] != 3'd0 && !no_completion[1]) && fetch_out[1] == (state[1] == 3'd1) &&
        state[1] <= 3'd5));
+
   wire [1:0] busy_slots = {state[1] != 3'd0, state[0] != 3'd0};
   wire older_reg = u_cell.older_reg;
 
