@@ -1263,6 +1263,15 @@ Formal proofs.
      - prove
      - 4
      - passing
+   * - dl_soft_slot
+     - The slot of a block is not freed while the block's last RE is in
+       dl_soft, and is freed in the cycle after that RE's LLRs leave. The RE
+       leaves once, with its job, and never after its kill, so a killed
+       block's slot is not freed here (``a_not_early``, ``a_freed``,
+       ``a_leave``; SVA ``a_release_when_empty`` in the dl_soft checker).
+     - prove
+     - 4
+     - passing
    * - dl_jobq_sched
      - While a cell asks for an urgent first turn, at most eight turns of
        other cells are taken before its own (one picked just before it asked,
@@ -1303,7 +1312,7 @@ of the job's kill. ``a_budget_not_killed`` in the dl_las checker asserts this
 at the pool's inputs in every top test, and also for the kill broadcast one
 cycle before the pool sees it.
 
-The last four proofs of the table close properties that were checked only in
+The last five proofs of the table close properties that were checked only in
 simulation before. Each is a k-induction proof, so it holds for every
 reachable state and needs no argument for its depth.
 
@@ -1317,11 +1326,19 @@ reachable state and needs no argument for its depth.
 * dl_chan_slots runs dl_chan with 4 streams, 2 layers and 2 MACs, with all
   eight slots, so three blocks in flight meet the frees of committed slots.
   dl_soft frees only a committed slot that has not been released. A kill
-  before the commit is taken from ``mfb_done_killed``. The proof covers the
-  dl_chan part of the block-slot rule: the REs of a block appear only after
-  its commit, and dl_soft frees a slot only after the block's last RE has
-  left, which ``a_release_when_empty`` in the dl_soft checker and
-  ``a_last_is_last`` in the dl_las checker assert in simulation only.
+  before the commit is taken from ``mfb_done_killed``.
+* dl_soft_slot runs dl_soft with 2 layers and its queue of eight as built,
+  and tracks the last RE of a block in one slot, known by a tag and RE
+  index no other RE carries. No RE of the slot enters while the last RE of
+  the slot's previous block is inside, until the slot is freed or that
+  block's kill has reached dl_soft, which is what dl_chan and the order of
+  dl_las give. The helpers list every place an RE can be (the hold
+  register, each pipeline stage, the queue's head slots, its RAM read and
+  its RAM window).
+* Together the two block-slot proofs give the rule from the bank commit to
+  the free. Two links are still simulation checks only: that dl_mf makes the
+  REs of a block only after its commit, and that dl_las passes the block's
+  last RE after all its others (``a_last_is_last`` in the dl_las checker).
 * dl_jobq_sched runs all eight cells. The sequencer of dl_jobq is modelled
   as it is built: it takes a pick in every idle cycle in which the picked
   cell still asks, admits tiles only while it runs a turn, and stays idle
@@ -1340,8 +1357,10 @@ reachable state and needs no argument for its depth.
   first RE comes hundreds of cycles after reset, and a bounded run of 40
   cycles with REs from the first cycle on, by hand, also passed.
 
-Three of the wrappers were also run by hand in cover mode, to see that the
-states their proofs rely on are reached: a second completion with both slots
+Four of the wrappers were also run by hand in cover mode, to see that the
+states their proofs rely on are reached: a slot freed after its last RE with
+an earlier RE of the slot ahead of it, and a last RE killed while the queue
+holds entries (dl_soft_slot), a second completion with both slots
 owed and an unread completion (dl_jobq_cell), a bank commit at step 81
 (dl_chan_slots, where the reuse of a freed slot was not reached within 15
 minutes), and an RE that leaves after several passes, one killed in its

@@ -63,9 +63,9 @@ and the block moves all data over one AXI4 manager port.
   a per-cell window monitor, random multi-cell traffic, race cases that fail
   when they miss their state, and bound checkers on every unit. SymbiYosys
   proofs of the FIFO, budget pool, DMA rules, completion writer, turn ring,
-  completions per descriptor, block slots in dl_chan, the urgent-turn bound
-  and the dl_las engine contexts, and line, branch and cover-point coverage
-  collected from the suite's own runs.
+  completions per descriptor, block slots in dl_chan and dl_soft, the
+  urgent-turn bound and the dl_las engine contexts, and line, branch and
+  cover-point coverage collected from the suite's own runs.
 
 ## Building and testing
 
@@ -81,7 +81,7 @@ Every parallel step is sized from `nproc`.
 | `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, random-traffic seeds, the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges and reports the coverage of the last `make test` against 90% and the cover points (`dv/coverage/README.md`) |
-| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_dma_cut, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
+| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_dma_cut, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
 | `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
 | `make random` | ten more random-traffic seeds at full size (outside CI) |
@@ -165,7 +165,7 @@ units, has not been reached (`syn/README.md`).
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` does not fit one partition and cannot harden its job cells as one block, because each cell is a module of its own parameter. |
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
-| Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proof covers dl_chan only: that REs appear after the bank commit and that dl_soft frees a slot only after the block's last RE are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The budget wait bound is a simulation check only. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. |
+| Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The budget wait bound is a simulation check only. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). A W1C write of IRQ_STATUS[1] in the cycle of a ring error was the second, and case w1c_ring_error now hits it. Two files were below 90% in the last suite run: no case used the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` read only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). unit_jobq_sched now runs every weight from 1 to 15, and its own run with coverage reads 70 of the 73 lines of `dl_jobq_sched` (59 before). The suite has not been run again since. WEIGHT ignores writes above 8, so whatever `dl_jobq_sched` holds for weights 9 to 15 is reached only at the unit's port and never in `dl_top`. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The kill latency the race cases allow (500 cycles) is not in the interface specification. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |

@@ -188,6 +188,7 @@ of the previous cycle.
 | `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
 | `dl_jobq_cell` | one cell (CELL 0) with `dl_jobq_admit` | bitwuzla | k-induction, 4 |
 | `dl_chan_slots` | N_STREAMS 4, N_LAYERS 2, CHAN_MACS 2, eight slots as built | bitwuzla | k-induction, 4 |
+| `dl_soft_slot` | N_LAYERS 2, queue of 8 as built, one tracked slot and last RE | bitwuzla | k-induction, 4 |
 | `dl_jobq_sched` | as built (8 cells), N_ENGINES 1, one tracked cell | bitwuzla | k-induction, 8 |
 | `dl_las_ctx` | one engine, N_LAYERS 2, SIDE_W 2, 16 contexts, tree candidate and cost cut | bitwuzla | k-induction, 4 |
 
@@ -207,7 +208,8 @@ candidate and cost Yosys cut points, so every pass may or may not move. Each por
 runs in simulation as concurrent SVA in a bound checker: `dl_soft_fifo_checker.sv`,
 `dl_dma_cut_checker.sv`, the pool checker in `dl_las_checker.sv`, `dl_cmpl_checker.sv`,
 `dl_turns_checker.sv`, the cell checker and the urgent-turn bound in `dl_jobq_checker.sv`, the
-held slots in `dl_chan_checker.sv` and the contexts in `dl_ctx_checker.sv`.
+held slots in `dl_chan_checker.sv`, the slot release in `dl_soft_checker.sv` and the contexts in
+`dl_ctx_checker.sv`.
 
 The two dl_tile_turns proofs share one wrapper. The staging property is a separate, bounded proof
 because its induction did not finish, while the ring proof closes in seconds without it.
