@@ -181,28 +181,90 @@ module dl_chan_gram #(
   assign h_read_done = ret_gram && ret_block_last_reg[1];
 
   // Peak magnitude per column, then the column shift bitlen(peak * C) - 15
-  reg [IQ_W:0] peak_reg[0:N_LAYERS-1];
-  reg [IQ_W:0] beat_peak;
-  reg [IQ_W:0] part_abs;
+  //
+  // The beat peak is a compare tree over the parts of a beat, registered
+  // after its first two levels, so the peak pass ends one cycle later.
+  localparam PARTS = 2 * BEAT_STREAMS;
+  localparam PEAK_LEVELS = $clog2(PARTS);
+  localparam PEAK_CUT = 2;
+  localparam MAG_W = IQ_W + 1;
+
+  function automatic [MAG_W-1:0] larger;
+    input [MAG_W-1:0] first;
+    input [MAG_W-1:0] second;
+    begin
+      larger = (second > first) ? second : first;
+    end
+  endfunction
+
+  wire ret_peak = ret_valid_reg[1] && ret_peak_reg[1];
+  wire [BEAT_STREAMS-1:0] ret_stream_used;
+  wire [PARTS*MAG_W-1:0] peak_level[0:PEAK_LEVELS];
+
+  genvar v;
+  genvar k;
+  generate
+    for (k = 0; k < PARTS; k = k + 1) begin : g_part
+      wire [ IQ_W-1:0] part = chan_h_data[IQ_W*k+:IQ_W];
+      wire [MAG_W-1:0] magnitude = part[IQ_W-1] ? -{part[IQ_W-1], part} : {1'b0, part};
+
+      assign peak_level[0][MAG_W*k+:MAG_W] = ret_stream_used[k/2] ? magnitude : {MAG_W{1'b0}};
+    end
+
+    for (v = 0; v < PEAK_LEVELS; v = v + 1) begin : g_peak_level
+      localparam NODES = PARTS >> (v + 1);
+      wire [NODES*MAG_W-1:0] node;
+
+      for (k = 0; k < NODES; k = k + 1) begin : g_node
+        assign node[MAG_W*k+:MAG_W] = larger(
+            peak_level[v][MAG_W*2*k+:MAG_W], peak_level[v][MAG_W*(2*k+1)+:MAG_W]
+        );
+      end
+
+      if (v == PEAK_CUT - 1) begin : g_reg
+        reg [NODES*MAG_W-1:0] node_reg;
+
+        always @(posedge clk) begin
+          if (ret_peak) begin
+            node_reg <= node;
+          end
+        end
+
+        assign peak_level[v+1] = {{((PARTS - NODES) * MAG_W) {1'b0}}, node_reg};
+      end else begin : g_wire
+        assign peak_level[v+1] = {{((PARTS - NODES) * MAG_W) {1'b0}}, node};
+      end
+    end
+  endgenerate
+
+  // Second half of the tree, merged with the column's first beat
+  reg peak_valid_reg;
+  reg [LAYER_W-1:0] peak_col_reg;
+  reg peak_beat_reg;
+  reg peak_col_last_reg;
+  reg peak_block_last_reg;
+  reg [MAG_W-1:0] peak_reg[0:N_LAYERS-1];
   reg signed [SHIFT_W-1:0] col_shift_reg[0:N_LAYERS-1];
   integer p;
 
-  always @(*) begin
-    beat_peak = {(IQ_W + 1) {1'b0}};
-    for (p = 0; p < 2 * BEAT_STREAMS; p = p + 1) begin
-      part_abs = chan_h_data[IQ_W*p+IQ_W-1] ? -{chan_h_data[IQ_W*p+IQ_W-1], chan_h_data[IQ_W*p+:IQ_W]} :
-          {1'b0, chan_h_data[IQ_W*p+:IQ_W]};
-      if ((ret_beat * BEAT_STREAMS + p / 2 < streams_reg) && (part_abs > beat_peak)) begin
-        beat_peak = part_abs;
-      end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_valid_reg <= 1'b0;
+    end else begin
+      peak_valid_reg <= ret_peak;
     end
+    peak_col_reg <= ret_col;
+    peak_beat_reg <= ret_beat;
+    peak_col_last_reg <= ret_last_reg[1];
+    peak_block_last_reg <= ret_block_last_reg[1];
   end
 
-  wire ret_peak = ret_valid_reg[1] && ret_peak_reg[1];
-  wire [IQ_W:0] col_peak = (ret_beat && (beat_peak < peak_reg[ret_col])) ? peak_reg[ret_col] : beat_peak;
+  wire [MAG_W-1:0] beat_peak = peak_level[PEAK_LEVELS][MAG_W-1:0];
+  wire [MAG_W-1:0] held_peak = peak_reg[peak_col_reg];
+  wire [MAG_W-1:0] col_peak = (peak_beat_reg && (beat_peak < held_peak)) ? held_peak : beat_peak;
   reg shift_valid_reg;
   reg [LAYER_W-1:0] shift_col_reg;
-  reg [IQ_W:0] shift_peak_reg;
+  reg [MAG_W-1:0] shift_peak_reg;
   reg [QM_W-1:0] shift_qm_reg;
   // The bit length of a 34-bit value never reaches 64
   reg [LENGTH_W-1:0] peak_length;
@@ -219,12 +281,12 @@ module dl_chan_gram #(
   end
 
   always @(posedge clk) begin
-    if (ret_peak) begin
-      peak_reg[ret_col] <= col_peak;
+    if (peak_valid_reg) begin
+      peak_reg[peak_col_reg] <= col_peak;
     end
-    shift_col_reg  <= ret_col;
+    shift_col_reg  <= peak_col_reg;
     shift_peak_reg <= col_peak;
-    shift_qm_reg   <= qm_reg[2*ret_col+:2];
+    shift_qm_reg   <= qm_reg[QM_W*peak_col_reg+:QM_W];
     if (shift_valid_reg) begin
       col_shift_reg[shift_col_reg] <= peak_length[SHIFT_W-1:0] - HS_BITS;
     end
@@ -236,8 +298,8 @@ module dl_chan_gram #(
       peak_last_reg   <= 1'b0;
       peak_done_reg   <= 1'b0;
     end else begin
-      shift_valid_reg <= ret_peak && ret_last_reg[1];
-      peak_last_reg   <= ret_peak && ret_block_last_reg[1];
+      shift_valid_reg <= peak_valid_reg && peak_col_last_reg;
+      peak_last_reg   <= peak_valid_reg && peak_block_last_reg;
       if (start) begin
         peak_done_reg <= 1'b0;
       end else if (read_go && peak_pass_reg && read_last_beat && read_last_col) begin
@@ -270,6 +332,8 @@ module dl_chan_gram #(
       localparam [STREAM_W-1:0] STREAM = s;
       wire [STREAM_W-1:0] stream = ret_beat ? BEAT_LIMIT + STREAM : STREAM;
 
+      assign ret_stream_used[s] = stream < streams_reg;
+
       dl_chan_hscale #(
           .IQ_W(IQ_W),
           .SCALE_W(SCALE_W),
@@ -277,7 +341,7 @@ module dl_chan_gram #(
           .HS_W(HS_W)
       ) u_scale (
           .clk(clk),
-          .in_use(stream < streams_reg),
+          .in_use(ret_stream_used[s]),
           .in_re(chan_h_data[WORD_W*s+:IQ_W]),
           .in_im(chan_h_data[WORD_W*s+IQ_W+:IQ_W]),
           .in_scale(ret_scale),
