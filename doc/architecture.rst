@@ -298,6 +298,15 @@ dl_soft, writes the SINR record and commits the dl_mf bank. Every reciprocal
 goes through one restoring divider that takes one input per cycle. Back to
 back, a 32x16 block takes 416 cycles.
 
+The peak pass finds each column's peak with a compare tree over the 32 parts
+of a beat, registered after its first two levels. The raw Gram entries then
+wait in one RAM per layer until the block shift is known. Word r of RAM m holds
+the upper-triangle entry of layers m and r, so every entry is written twice,
+once into each of its layers' RAMs, and the row of G finalized in a cycle reads
+one word from every RAM. For example, entry (2, 5) goes to word 5 of RAM 2 and
+to word 2 of RAM 5, and row 5 finds it in RAM 2 and conjugates it. At full
+size each RAM holds 16 words of 80 bits.
+
 Work that repeats per stream, per layer or per product is written once as a
 slice module and instanced for every lane, so that a reader sees one lane and
 the synthesis flow maps it once:

@@ -362,16 +362,35 @@ module dl_chan #(
   assign mfh_wr_beat  = hs_beat;
   assign mfh_wr_data  = hs_data;
 
-  // Raw Gram entries (upper triangle)
-  reg [N*RAW_W-1:0] raw_re_reg[0:N-1];
-  reg [N*RAW_W-1:0] raw_im_reg[0:N-1];
+  // Raw Gram entries, one RAM per layer
+  //
+  // Word r of RAM m holds the entry of layers m and r from the upper triangle,
+  // so entry (i, j) is written to RAM i and RAM j and every row of G reads one
+  // word from each RAM. A row is read in the cycle before it is finalized. The
+  // first F_FINAL cycle finalizes row 0 with a stale block shift and repeats
+  // it, so that cycle takes the held word of an earlier read.
+  wire raw_rd_en = f_state_reg == F_FINAL;
+  wire [IDX_W-1:0] raw_rd_row = final_row_reg[IDX_W-1:0] + {{(IDX_W - 1) {1'b0}}, final_started_reg};
+  wire [N*2*RAW_W-1:0] raw_row;
 
-  always @(posedge clk) begin
-    if (g_valid) begin
-      raw_re_reg[g_row][g_col*RAW_W+:RAW_W] <= g_re;
-      raw_im_reg[g_row][g_col*RAW_W+:RAW_W] <= g_im;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_raw
+      wire column_write = g_col == gi;
+
+      dl_ram_1r1w #(
+          .WIDTH(2 * RAW_W),
+          .DEPTH(N)
+      ) u_raw (
+          .clk(clk),
+          .wr_en(g_valid && ((g_row == gi) || column_write)),
+          .wr_addr(column_write ? g_row : g_col),
+          .wr_data({g_im, g_re}),
+          .rd_en(raw_rd_en),
+          .rd_addr(raw_rd_row),
+          .rd_data(raw_row[gi*2*RAW_W+:2*RAW_W])
+      );
     end
-  end
+  endgenerate
 
   // Block shift, regularizer and noise
   localparam WORD_W = 64;
@@ -457,8 +476,8 @@ module dl_chan #(
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_final
       wire upper = gi >= final_row;
-      wire [RAW_W-1:0] raw_re = upper ? raw_re_reg[final_row][gi*RAW_W+:RAW_W] : raw_re_reg[gi][final_row*RAW_W+:RAW_W];
-      wire [RAW_W-1:0] raw_im = upper ? raw_im_reg[final_row][gi*RAW_W+:RAW_W] : raw_im_reg[gi][final_row*RAW_W+:RAW_W];
+      wire [RAW_W-1:0] raw_re = raw_row[gi*2*RAW_W+:RAW_W];
+      wire [RAW_W-1:0] raw_im = raw_row[gi*2*RAW_W+RAW_W+:RAW_W];
       wire used = (gi < f_count) && (final_row_reg < f_count);
       wire signed [SHIFT_W-1:0] entry_shift = GRAM_FRAC - $signed(
           {{(SHIFT_W - COL_SHIFT_W) {final_row_shift[COL_SHIFT_W-1]}}, final_row_shift}

@@ -33,10 +33,9 @@ set map_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogg
 synth -top $module -flatten -run :fine {*}$map_args
 
 # Memories above 4,096 bits belong in the RAM wrappers, which map them onto
-# macros, so any other one stops the run, as in the OpenROAD flow. Two kinds
-# can only be built from flops and pass: an array with at least one read port
-# per word, which is read in parallel, and an array with a read port that has
-# no clock, because every macro registers its read.
+# macros, so any other one stops the run, as in the OpenROAD flow. An array
+# with at least one read port per word is read in parallel, can only be built
+# from flops and passes.
 foreach memory [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if { $memory == "" } {
     continue
@@ -45,8 +44,7 @@ foreach memory [split [string trim [tee -q -s result.string select -list t:\$mem
   set size [rtlil::get_param -uint $module $cell SIZE]
   set bits [expr { [rtlil::get_param -uint $module $cell WIDTH] * $size }]
   set parallel [expr { [rtlil::get_param -uint $module $cell RD_PORTS] >= $size }]
-  set unclocked [expr { [string first 0 [rtlil::get_param $module $cell RD_CLK_ENABLE]] >= 0 }]
-  if { $bits > 4096 && ($parallel || $unclocked) } {
+  if { $bits > 4096 && $parallel } {
     puts "unit.tcl: memory $memory of $bits bits is built from flops"
   } elseif { $bits > 4096 } {
     error "unit.tcl: memory $memory has $bits bits, above the 4,096 allowed outside the RAM wrappers"
