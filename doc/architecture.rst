@@ -320,8 +320,10 @@ the synthesis flow maps it once:
    * - dl_chan_hscale
      - scales one stream of an H beat by its column's QAM factor and shift
      - 16
-   * - dl_chan_cmul
-     - one complex product with its lane sum, in the Gram MACs and the LDL\ :sup:`H` array
+   * - dl_mf_mac
+     - one complex product with its lane sum, the same module as in the dl_mf
+       array. The Gram MACs instance it directly and the LDL\ :sup:`H` array
+       through dl_chan_cmul
      - 32 and 16
    * - dl_chan_gentry
      - rounds one entry of a G row to the block exponent

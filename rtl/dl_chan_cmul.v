@@ -1,4 +1,4 @@
-// One complex product lane of dl_chan, conj(a)*b or a*b, two stages
+// One complex product lane of dl_chan_ldl, on the shared dl_mf_mac product
 `include "dl_defs.vh"
 
 module dl_chan_cmul #(
@@ -18,42 +18,19 @@ module dl_chan_cmul #(
     output wire [OUT_W-1:0] out_im
 );
 
-  localparam PROD_W = A_W + B_W;
-
-  // Products
-  reg signed [PROD_W-1:0] rr_reg;
-  reg signed [PROD_W-1:0] ii_reg;
-  reg signed [PROD_W-1:0] ri_reg;
-  reg signed [PROD_W-1:0] ir_reg;
-  reg conj_reg;
-
-  always @(posedge clk) begin
-    rr_reg   <= $signed(in_a_re) * $signed(in_b_re);
-    ii_reg   <= $signed(in_a_im) * $signed(in_b_im);
-    ri_reg   <= $signed(in_a_re) * $signed(in_b_im);
-    ir_reg   <= $signed(in_a_im) * $signed(in_b_re);
-    conj_reg <= in_conj;
-  end
-
-  // Lane sum
-  wire signed [OUT_W-1:0] rr = {{(OUT_W - PROD_W) {rr_reg[PROD_W-1]}}, rr_reg};
-  wire signed [OUT_W-1:0] ii = {{(OUT_W - PROD_W) {ii_reg[PROD_W-1]}}, ii_reg};
-  wire signed [OUT_W-1:0] ri = {{(OUT_W - PROD_W) {ri_reg[PROD_W-1]}}, ri_reg};
-  wire signed [OUT_W-1:0] ir = {{(OUT_W - PROD_W) {ir_reg[PROD_W-1]}}, ir_reg};
-  reg [OUT_W-1:0] re_reg;
-  reg [OUT_W-1:0] im_reg;
-
-  always @(posedge clk) begin
-    if (conj_reg) begin
-      re_reg <= rr + ii;
-      im_reg <= ri - ir;
-    end else begin
-      re_reg <= rr - ii;
-      im_reg <= ri + ir;
-    end
-  end
-
-  assign out_re = re_reg;
-  assign out_im = im_reg;
+  dl_mf_mac #(
+      .A_W  (A_W),
+      .B_W  (B_W),
+      .SUM_W(OUT_W)
+  ) u_product (
+      .clk(clk),
+      .conj(in_conj),
+      .a_re(in_a_re),
+      .a_im(in_a_im),
+      .b_re(in_b_re),
+      .b_im(in_b_im),
+      .out_re(out_re),
+      .out_im(out_im)
+  );
 
 endmodule

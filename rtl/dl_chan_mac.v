@@ -1,8 +1,8 @@
 // Complex multiply-accumulate array of dl_chan
 //
-// LANES complex products a_k*b_k (or conj(a_k)*b_k) come from one lane module
-// each and are summed by a pipelined adder tree. A tag rides along with each
-// operation and comes out with its sum.
+// LANES complex products a_k*b_k (or conj(a_k)*b_k) come from one dl_mf_mac
+// each, the product that the dl_mf array uses, and are summed by a pipelined
+// adder tree. A tag rides along with each operation and comes out with its sum.
 `include "dl_defs.vh"
 
 module dl_chan_mac #(
@@ -38,17 +38,17 @@ module dl_chan_mac #(
   genvar k;
   generate
     for (k = 0; k < LANES; k = k + 1) begin : g_lane
-      dl_chan_cmul #(
+      dl_mf_mac #(
           .A_W  (A_W),
           .B_W  (B_W),
-          .OUT_W(SUM_W)
+          .SUM_W(SUM_W)
       ) u_lane (
           .clk(clk),
-          .in_conj(in_conj),
-          .in_a_re(in_a_re[k*A_W+:A_W]),
-          .in_a_im(in_a_im[k*A_W+:A_W]),
-          .in_b_re(in_b_re[k*B_W+:B_W]),
-          .in_b_im(in_b_im[k*B_W+:B_W]),
+          .conj(in_conj),
+          .a_re(in_a_re[k*A_W+:A_W]),
+          .a_im(in_a_im[k*A_W+:A_W]),
+          .b_re(in_b_re[k*B_W+:B_W]),
+          .b_im(in_b_im[k*B_W+:B_W]),
           .out_re(lane_re[k*SUM_W+:SUM_W]),
           .out_im(lane_im[k*SUM_W+:SUM_W])
       );

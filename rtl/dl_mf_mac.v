@@ -1,8 +1,8 @@
-// One complex product of dl_mf_array, a * b or conj(a) * b
+// One complex product, a * b or conj(a) * b, of dl_mf_array and the dl_chan MACs
 //
 // The four real products are registered, then combined into the real and
-// imaginary parts. Every entry of the array is one instance, so synthesis
-// maps this module once however large the array is.
+// imaginary parts. Every entry of an array is one instance, so synthesis
+// maps this module once per operand width however large the array is.
 `include "dl_defs.vh"
 
 module dl_mf_mac #(
