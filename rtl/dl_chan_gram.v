@@ -316,15 +316,22 @@ module dl_chan_gram #(
   endgenerate
 
   // Column scaling
-  wire [QM_W-1:0] ret_qm = qm_reg[QM_W*ret_col+:QM_W];
   wire [BEAT_STREAMS*2*HS_W-1:0] scaled_reg;
   reg scaled_valid_reg;
   reg [LAYER_W-1:0] scaled_col_reg;
   reg scaled_beat_reg;
   reg scaled_last_reg;
 
-  wire [SCALE_W-1:0] ret_scale = column_scale(ret_qm);
-  wire [SHIFT_W-1:0] ret_shift = col_shift_reg[ret_col];
+  // The column's scale and shift are looked up a cycle before its beat
+  // returns, because they fan out to every stream's multiplier
+  wire [LAYER_W-1:0] early_col = ret_tag_reg[LAYER_W:1];
+  reg [SCALE_W-1:0] ret_scale_reg;
+  reg [SHIFT_W-1:0] ret_shift_reg;
+
+  always @(posedge clk) begin
+    ret_scale_reg <= column_scale(qm_reg[QM_W*early_col+:QM_W]);
+    ret_shift_reg <= col_shift_reg[early_col];
+  end
 
   genvar s;
   generate
@@ -344,8 +351,8 @@ module dl_chan_gram #(
           .in_use(ret_stream_used[s]),
           .in_re(chan_h_data[WORD_W*s+:IQ_W]),
           .in_im(chan_h_data[WORD_W*s+IQ_W+:IQ_W]),
-          .in_scale(ret_scale),
-          .in_shift(ret_shift),
+          .in_scale(ret_scale_reg),
+          .in_shift(ret_shift_reg),
           .out_re(scaled_reg[2*HS_W*s+:HS_W]),
           .out_im(scaled_reg[2*HS_W*s+HS_W+:HS_W])
       );
