@@ -12,9 +12,9 @@ module dl_mf_array #(
     parameter N_LAYERS = 16,
     parameter ROWS = 16,
     parameter COLS = 16,
-    parameter A_W = 24,
-    parameter B_W = 16,
-    parameter SUM_W = 48,
+    parameter A_W = `DL_GZ_W,
+    parameter B_W = `DL_MF_IQ_W,
+    parameter SUM_W = `DL_MF_SUM_W,
     parameter TAG_W = 8
 ) (
     input wire clk,

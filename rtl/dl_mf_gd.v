@@ -8,7 +8,7 @@
 
 module dl_mf_gd #(
     parameter N_LAYERS = 16,
-    parameter SUM_W = 34,
+    parameter SUM_W = `DL_MF_GD_W,
     parameter TAG_W = 4
 ) (
     input wire clk,

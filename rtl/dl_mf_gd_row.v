@@ -8,7 +8,7 @@
 
 module dl_mf_gd_row #(
     parameter N_LAYERS = 16,
-    parameter SUM_W = 34
+    parameter SUM_W = `DL_MF_GD_W
 ) (
     input wire clk,
 

@@ -6,9 +6,9 @@
 `include "dl_defs.vh"
 
 module dl_mf_mac #(
-    parameter A_W   = 24,
-    parameter B_W   = 16,
-    parameter SUM_W = 48
+    parameter A_W   = `DL_GZ_W,
+    parameter B_W   = `DL_MF_IQ_W,
+    parameter SUM_W = `DL_MF_SUM_W
 ) (
     input wire clk,
 

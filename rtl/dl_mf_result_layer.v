@@ -7,7 +7,7 @@
 `include "dl_defs.vh"
 
 module dl_mf_result_layer #(
-    parameter SUM_W = 48
+    parameter SUM_W = `DL_MF_SUM_W
 ) (
     input wire [SUM_W-1:0] array_re,
     input wire [SUM_W-1:0] array_im,
