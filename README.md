@@ -142,7 +142,7 @@ units, has not been reached (`syn/README.md`).
 | dl_jobq_sched | +1,484.0 ps | dl_jobq_sched | `make synth-module` |
 | dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
 | dl_soft, dl_cmpl, dl_regs | +1,040.0, +2,044.9 and +2,051.5 ps, measured before their widths were named | | `make synth` |
-| dl_chan | -6,666.7 ps | dl_chan_gram, `ret_tag_reg` into `peak_reg` (known issue) | `make synth` |
+| dl_chan | +344.3 ps | dl_chan_layer. dl_chan_gram gives +855.6 ps since its beat peak became a compare tree, and dl_chan itself has not been timed with its raw Gram RAMs | `make synth`, and `make synth-module` for dl_chan_gram |
 
 ## Known issues
 
@@ -156,7 +156,6 @@ units, has not been reached (`syn/README.md`).
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | Full-size synthesis not finished | in the last `make synth` run, started on the current RTL beside other jobs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
-| Negative path in dl_chan_gram | the module run of `make synth` gives `dl_chan_gram` -6,666.7 ps before placement, from `ret_tag_reg` into `peak_reg`: the beat peak is a serial compare chain over the 32 parts of a beat. A tree of compares, or the OR of the magnitudes that `dl_chan_layer` uses for its row peak, is the fix and is not made. Every other module timed so far has positive setup slack (worst +344.3 ps in `dl_chan_layer`) and at least +47.8 ps of hold. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 448,726 cells, most of them the A storage (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
 | Arrays above 4,096 bits as flops | two arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` and its factor-stage copy `l_g_reg` (16 x 768 bits each), found in the elaborated full-size design. The raw Gram entries now sit in 16 `dl_ram_1r1w` of 16 x 80 bits, one per layer, and the arrays of `dl_mf` above that size sit behind `dl_ram_1r1w` or were replaced by one accumulator. Each raw Gram RAM is below the limit, so the RAM view still builds it from flops (20,480 bits in all, as before, plus 1,280 bits of registered read words). |
 | dl_las_engine round-robin counter | Yosys merges `rr_reg` into its registered address copy, so one flop still drives the context muxes and the state A read address (+555.3 ps before placement). A `keep` on `rr_reg` would separate them and has not been tried. |

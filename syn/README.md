@@ -74,7 +74,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
+The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs of that build only `dl_chan_gram` was negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak), which has since been rebuilt and gives +855.6 ps on its own (see dl_chan below). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
 The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
 
@@ -206,7 +206,25 @@ The column operands therefore no longer load 16 rows of multipliers from one reg
 
 Before the split described here, `dl_chan_mac`, `dl_chan_aterm` and `dl_chan_ldl` each spent over 55 minutes in ABC without finishing (three Yosys runs in parallel on the shared machine), and `dl_chan_gram` mapped to 104,386 cells. Most of that was copies of one lane flattened into its parent. Every operation that repeats per stream, layer or product is now a module of its own, so the flow maps it once: `dl_chan_cmul` (one complex product with its lane sum, in `dl_chan_mac` and `dl_chan_ldl`), `dl_chan_alane` (one scaled and rounded term of an A entry), `dl_chan_hscale` (one stream of the H scaling), `dl_chan_gentry` (one G entry rounded to the block exponent), `dl_chan_lambda` (one layer's regularizer), `dl_chan_wsel` (one row of W for the A terms) and `dl_chan_anorm` (one entry of an A row for dl_mf). `dl_chan_ldl` writes its 256 entries from one-hot row and column decodes with one shared negation of each A term, where it had a comparator pair and a negator per entry, and `dl_chan` keeps the block level as a running maximum while the Gram diagonals arrive, in place of 16 leading-one detectors and a compare chain. The unit stays bit-exact with the model and takes 416 cycles per 32x16 block back to back, as before.
 
-After the split the module runs of `make synth` mapped every dl_chan module (`dl_chan_ldl` in 39 minutes, to 448,726 cells, the others within a few minutes each). `dl_chan_gram` is negative at -6,666.7 ps, from `ret_tag_reg` into `peak_reg`, because the beat peak is a serial compare chain over the 32 parts of a beat. `dl_chan_layer` has +344.3 ps and `dl_chan_cmul` +1,072.6 ps. The per-module reports are in `$(BUILD)/synth/dl_top/timing/`.
+After the split the module runs of `make synth` mapped every dl_chan module (`dl_chan_ldl` in 39 minutes, to 448,726 cells, the others within a few minutes each). `dl_chan_gram` was negative there at -6,666.7 ps, from `ret_tag_reg` into `peak_reg`, because the beat peak was a serial compare chain over the 32 parts of a beat. `dl_chan_layer` has +344.3 ps and `dl_chan_cmul` had +1,072.6 ps. The per-module reports are in `$(BUILD)/synth/dl_top/timing/`.
+
+The beat peak is now a compare tree, registered after two of its five levels. The peak pass therefore ends one cycle later (743 cycles from start to last coefficient on an idle unit, against 742), and the unit bench still gives a mean of 416 and a maximum of 417 cycles per 32x16 block back to back. With the chain gone, the next path was -611.5 ps from the returning column through the QAM scale lookup into the 16 stream multipliers of `dl_chan_hscale`, whose inputs need 1,861 ps before the clock. The column's scale and shift are therefore looked up one stage earlier in the return pipeline and registered. The complex product of `dl_chan_mac` and `dl_chan_ldl` is now `dl_mf_mac`, the module of the dl_mf array. `dl_chan_mac` instances it directly and `dl_chan_ldl` through `dl_chan_cmul`, which holds no logic of its own. The ldl lane (`dl_mf_mac_6c07d662`) gives the +1,072.6 ps that `dl_chan_cmul` gave before.
+
+These modules were mapped and timed with `make synth-module BUILD=build SYN_JOBS=1 SYN_MEM_KB=5000000` and `SYN_MODULE` set to `dl_chan_gram_03b43014`, `dl_chan_mac_a1b0fdbf` and `dl_chan_cmul_7b62abcd`, each call with everything below the module, one after another on the shared machine. The `dl_chan_gram` call took 2 min 55 s and 416 MB (`/usr/bin/time -v`), the other two 1 min 40 s and 3 min 40 s at about 220 MB.
+
+| Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) |
+|---|---|---|---|---|
+| `dl_chan_gram_03b43014` | 1 | 24,025 | +855.6 | +73.8 |
+| `dl_chan_hscale_8d752d72` | 16 | 8,570 | none | none |
+| `dl_ram_1r1w_5684a4f2` (column store, 16 x 1,024) | 1 | 3,326 | +2,691.3 | +101.8 |
+| `dl_mf_mac_6c07d662` (ldl lane) | 16 | 23,227 | +1,072.6 | +104.3 |
+| `dl_sum_tree_a9e21e26` | 1 | 12,396 | +1,706.8 | +112.0 |
+| `dl_mf_mac_7921e85f` (Gram lane) | 32 | 7,848 | +1,591.5 | +115.5 |
+| `dl_chan_mac_a1b0fdbf` | 1 | 55 | +1,703.5 | +71.5 |
+| `dl_chan_tree_f9e236e4` | 1 | 34 | +2,855.4 | +73.8 |
+| `dl_chan_cmul_7b62abcd` | 16 | 1 | none | none |
+
+The worst path of `dl_chan_gram` now runs from `ret_scale_reg` into the `dl_chan_hscale` models. `dl_chan_hscale` and `dl_chan_cmul` have no path between their own flops, so theirs are timed in `dl_chan_gram` and `dl_chan_ldl`. `dl_chan` itself, with the raw Gram RAMs described next, has not been timed, because its call maps `dl_chan_ldl` below it (39 minutes).
 
 The raw Gram entries of `dl_chan` (`raw_re_reg` and `raw_im_reg`, 16 x 640 bits each) were read a row or a column at a time without a clock, and passed the memory rule only under a clause for such reads. They now sit in 16 `dl_ram_1r1w` of 16 x 80 bits, one per layer, which hold every entry of the upper triangle twice, so that each row of G reads one word per RAM (*Delos-MIMO microarchitecture*, section Pipeline and rates). The clause is gone from `unit.tcl`. Each RAM is 1,280 bits, below the limit, so the RAM view builds it from flops, and the storage is still 20,480 flops, plus 1,280 for the registered read words. `g_row_reg` and its copy `l_g_reg` (16 x 768 bits each) are read in parallel and stay in flops.
 
