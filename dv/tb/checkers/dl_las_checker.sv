@@ -46,8 +46,11 @@ module dl_las_checker #(
 
   localparam int N_SLOTS = `DL_NBLOCK_SLOTS;
 
-  // dl_mf drops its REs in the cycle the kill arrives, dl_las one cycle later
+  // An RE of a killed job may leave the dl_las input in the kill cycle or the
+  // cycle after, because dl_mf registers the kill on entry and masks its output
+  // one cycle late. dl_las drops it either way.
   wire mre_killed = kill_valid && (kill_job == mre_job);
+  wire mre_withdrawn = mre_killed || (kill_valid_reg && (kill_job_reg == mre_job));
   wire lre_killed = kill_valid_reg && (kill_job_reg == lre_job);
 
   // Handshakes: valid holds and the payload is stable until ready, unless the
@@ -62,14 +65,14 @@ module dl_las_checker #(
   assert property (held(
       mre_valid,
       mre_ready,
-      mre_killed,
+      mre_withdrawn,
       2048'({
         mre_job, mre_slot, mre_tag, mre_re, mre_last_of_block
       })
   ));
   a_mre_data_held :
   assert property (@(posedge clk) disable iff (!rst_n) mre_valid && !mre_ready |=>
-      mre_killed || $stable(
+      mre_withdrawn || $stable(
       {mre_z, mre_d, mre_x}
   ));
   a_lre_held :

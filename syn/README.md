@@ -191,6 +191,8 @@ Cells are those of the module itself, without its submodules. A module without f
 | `dl_mf_array_941bd486` | 1 | 80 | +2,854.3 | +73.8 | 9 min 13 s | 300 MB |
 | `dl_mf_gd_080bc4ee` | 1 | 42 | +2,854.3 | +73.8 | 30 s | 218 MB |
 
+The widths of the dl_mf files are now named. Against the RTL before, the elaborated text (`rtlil/`) of every dl_mf module is the same apart from function result names, which carry source line numbers, and the name of `dl_mf_gd`, now `dl_mf_gd_c488b681` for its `SUM_W` parameter. The figures above therefore stand and were not measured again.
+
 The Yosys run of `dl_mf` took 8 min 21 s and 392 MB, and the rest of its wall time and memory went to its timing run. Its worst setup path runs from the context pointer of G d0 through the read of d0 into `dl_mf_gd`, where the last gate (`AO21x1`, 442 ps) drives d0 into the 16 rows unbuffered. `dl_mf_result_layer` has no flops, so its paths are timed in `dl_mf`. A wrapper that held the 16 layers had no flops either, and its timing run was stopped after 12 minutes of extracting a model through them, so `dl_mf` instances the layers itself. Most of the wall time of `dl_mf_array` is spent extracting its timing model through the 16 row models. The worst path of `dl_mf_row` runs from its copy of a column operand into a MAC and leaves 1,456.9 ps. A `report_checks` query on the netlist of `dl_mf` gave the paths through the array's inputs and the per-layer results:
 
 | Path in `dl_mf` | Setup slack (ps) |
