@@ -1,14 +1,14 @@
-// One complex product of dl_mf_array, a * b or conj(a) * b
+// One complex product, a * b or conj(a) * b, of dl_mf_array and the dl_chan MACs
 //
 // The four real products are registered, then combined into the real and
-// imaginary parts. Every entry of the array is one instance, so synthesis
-// maps this module once however large the array is.
+// imaginary parts. Every entry of an array is one instance, so synthesis
+// maps this module once per operand width however large the array is.
 `include "dl_defs.vh"
 
 module dl_mf_mac #(
-    parameter A_W   = 24,
-    parameter B_W   = 16,
-    parameter SUM_W = 48
+    parameter A_W   = `DL_GZ_W,
+    parameter B_W   = `DL_MF_IQ_W,
+    parameter SUM_W = `DL_MF_SUM_W
 ) (
     input wire clk,
 
