@@ -1368,6 +1368,43 @@ context and a context taken by a new RE in the cycle its RE leaves
 (dl_las_ctx). In dl_jobq_sched a bound of three idle cycles per pick fails
 with a trace from reset, so the bound of four is tight.
 
+Each proof was timed alone on one processor (``taskset``), with the shared
+machine at a load average of about 20, so the base case and the induction
+step of a k-induction proof, which SymbiYosys starts as two processes, shared
+that processor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Time
+   * - dl_soft_fifo
+     - 3 s
+   * - dl_las_pool
+     - 84 s
+   * - dl_dma_cut
+     - 23 s
+   * - dl_dma_rd
+     - 51 s
+   * - dl_dma_wr
+     - 8 s
+   * - dl_cmpl
+     - 2 s
+   * - dl_tile_turns
+     - 2 s
+   * - dl_tile_staging
+     - 7 s
+   * - dl_jobq_cell
+     - 2 s
+   * - dl_chan_slots
+     - 3 s
+   * - dl_soft_slot
+     - 21 s
+   * - dl_jobq_sched
+     - 2 s
+   * - dl_las_ctx
+     - 3 s
+
 Some progress properties are checked only in simulation or not at all. The
 budget wait bound of the interface specification is ``a_wait_bounded`` in the
 dl_las checker, without a proof. The urgent first turn has no bound on the
