@@ -269,11 +269,14 @@ module dl_jobq #(
 
   generate
     for (c = 0; c < NCELLS; c = c + 1) begin : g_cell
-      dl_jobq_cell #(
-          .CELL(c)
-      ) u_cell (
+      // The index is a port tied to a constant, not a parameter, so that the
+      // eight cells are one module and can be hardened as one block.
+      localparam [`DL_CELL_W-1:0] CELL_INDEX = c;
+
+      dl_jobq_cell u_cell (
           .clk(clk),
           .rst_n(rst_n),
+          .cell_index(CELL_INDEX),
           .now(now_reg),
           .global_enable(global_enable),
           .enable(cell_enable[c]),

@@ -8,11 +8,11 @@
 
 `include "dl_defs.vh"
 
-module dl_jobq_admit #(
-    parameter CELL = 0
-) (
+module dl_jobq_admit (
     input wire clk,
     input wire rst_n,
+
+    input wire [`DL_CELL_W-1:0] cell_index,
 
     // Job set-up and control from the cell
     input wire [ `DL_DATA_W-1:0] desc,
@@ -88,8 +88,6 @@ module dl_jobq_admit #(
     output wire                   blk_last,
     input  wire                   blk_taken
 );
-
-  localparam [`DL_CELL_W-1:0] CELL_ID = CELL;
 
   // H-store entry states
   localparam [1:0] H_FREE = 2'd0;
@@ -180,15 +178,15 @@ module dl_jobq_admit #(
 
   // Inputs addressed to this cell
   // The H-store index carries the entry above the cell
-  wire [`DL_DEST_INDEX_W-1:0] own_index = {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, CELL_ID};
+  wire [`DL_DEST_INDEX_W-1:0] own_index = {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index};
   wire rds_entry = rds_dest_index[`DL_CELL_W];
   wire rdd_noise = rdd_valid && rdd_dest == `DL_RD_NOISE && rdd_dest_index == own_index &&
       noise_state_reg == NOISE_READING;
-  wire rds_h = rds_valid && rds_dest == `DL_RD_HSTORE && rds_dest_index[`DL_CELL_W-1:0] == CELL_ID &&
+  wire rds_h = rds_valid && rds_dest == `DL_RD_HSTORE && rds_dest_index[`DL_CELL_W-1:0] == cell_index &&
       h_state_reg[rds_entry] == H_READING;
   wire rds_noise = rds_valid && rds_dest == `DL_RD_NOISE && rds_dest_index == own_index &&
       noise_state_reg == NOISE_READING;
-  wire hdone_mine = hdone_valid && hdone_hentry == CELL_ID;
+  wire hdone_mine = hdone_valid && hdone_hentry == cell_index;
 
   // Both entries can be read at once and land in any order, so the entry
   // holding the job's next block is the one sent. dl_chan reads the entry it

@@ -9,11 +9,11 @@
 
 `include "dl_defs.vh"
 
-module dl_jobq_cell #(
-    parameter CELL = 0
-) (
+module dl_jobq_cell (
     input wire clk,
     input wire rst_n,
+
+    input wire [`DL_CELL_W-1:0] cell_index,
 
     input wire [31:0] now,
 
@@ -157,7 +157,6 @@ module dl_jobq_cell #(
 );
 
   localparam IW = `DL_RING_IDX_W;
-  localparam [`DL_CELL_W-1:0] CELL_ID = CELL;
   localparam NRECORDS = 4;
   localparam [2:0] RECORDS_FULL = 3'd4;
 
@@ -266,7 +265,7 @@ module dl_jobq_cell #(
       (state_reg[0] == JOB_ADMIT) || (state_reg[1] == JOB_FETCH) ||
       (state_reg[1] == JOB_CHECK) || (state_reg[1] == JOB_ADMIT);
   wire admit_live = state_reg[admit_slot_reg] == JOB_ADMIT && !killed_reg[admit_slot_reg];
-  wire [`DL_JOB_W-1:0] admit_job = {CELL_ID, admit_slot_reg};
+  wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
 
   // Oldest head record gives the doorbell time
   wire [31:0] doorbell_time = (record_count_reg != 3'd0) ? record_time_reg[0] : now;
@@ -276,11 +275,11 @@ module dl_jobq_cell #(
 
   // Inputs addressed to this cell
   wire rdd_desc = rdd_valid && rdd_dest == `DL_RD_DESC &&
-      rdd_dest_index == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, CELL_ID};
-  wire rds_mine = rds_valid && rds_job[`DL_JOB_W-1:1] == CELL_ID;
+      rdd_dest_index == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index};
+  wire rds_mine = rds_valid && rds_job[`DL_JOB_W-1:1] == cell_index;
   wire rds_desc = rds_mine && rds_dest == `DL_RD_DESC;
   wire rds_iq = rds_mine && rds_dest == `DL_RD_IQ;
-  wire done_mine = turn_done_valid && turn_done_job[`DL_JOB_W-1:1] == CELL_ID;
+  wire done_mine = turn_done_valid && turn_done_job[`DL_JOB_W-1:1] == cell_index;
   wire chk_mine = chk_done && state_reg[admit_slot_reg] == JOB_CHECK;
   wire check_pass = chk_mine && chk_status == `DL_ST_OK && !killed_reg[admit_slot_reg];
 
@@ -311,7 +310,7 @@ module dl_jobq_cell #(
     rq_dest = `DL_RD_DESC;
     rq_addr = cons_addr;
     rq_beats = 9'd1;
-    rq_job = {CELL_ID, free_slot};
+    rq_job = {cell_index, free_slot};
     if (want_fetch) begin
       rq_valid  = 1'b1;
       rq_urgent = cell_idle;
@@ -368,7 +367,7 @@ module dl_jobq_cell #(
         kill_code[i] = CODE_ABORT_READ;
         kill_addr[i] = desc_addr_reg[i];
       end
-      if (rds_valid && rds_error && rds_job == {CELL_ID, i[0]} &&
+      if (rds_valid && rds_error && rds_job == {cell_index, i[0]} &&
           (rds_dest == `DL_RD_IQ || rds_dest == `DL_RD_HSTORE || rds_dest == `DL_RD_NOISE) &&
           rds_err_window) begin
         kill_now[i] = 1'b1;
@@ -382,7 +381,7 @@ module dl_jobq_cell #(
         kill_code[i] = turn_done_err_window ? CODE_WINDOW : CODE_WRITE;
         kill_addr[i] = turn_done_err_addr;
       end
-      if (rds_valid && rds_error && rds_job == {CELL_ID, i[0]} &&
+      if (rds_valid && rds_error && rds_job == {cell_index, i[0]} &&
           (rds_dest == `DL_RD_IQ || rds_dest == `DL_RD_HSTORE || rds_dest == `DL_RD_NOISE) &&
           !rds_err_window) begin
         kill_now[i] = 1'b1;
@@ -570,7 +569,7 @@ module dl_jobq_cell #(
           missed_reg[i] <= 1'b1;
         end
 
-        if (chan_singular_valid && chan_singular_job == {CELL_ID, i[0]} &&
+        if (chan_singular_valid && chan_singular_job == {cell_index, i[0]} &&
             (state_reg[i] == JOB_ADMIT || state_reg[i] == JOB_DRAIN)) begin
           singular_reg[i] <= 1'b1;
         end
@@ -725,11 +724,10 @@ module dl_jobq_cell #(
   // next job, so we match them by slot.
   wire admit_tile_taken = tile_taken && tile_slot == admit_slot_reg;
 
-  dl_jobq_admit #(
-      .CELL(CELL)
-  ) u_admit (
+  dl_jobq_admit u_admit (
       .clk(clk),
       .rst_n(rst_n),
+      .cell_index(cell_index),
       .desc(desc_reg),
       .setup(admit_setup),
       .setup_tile_kib(chk_tile_kib),
@@ -815,7 +813,7 @@ module dl_jobq_cell #(
 
   assign kill_req = {kill_pending_reg[1], kill_pending_reg[0]};
 
-  assign cmp_job = {CELL_ID, cmp_slot_sel};
+  assign cmp_job = {cell_index, cmp_slot_sel};
   assign cmp_has_job = !cmp_unread && has_desc_reg[cmp_slot_sel];
   assign cmp_status = cmp_unread ? `DL_ST_ABORTED : status_reg[cmp_slot_sel];
   assign cmp_code = cmp_unread ? CODE_ABORT_UNREAD : code_reg[cmp_slot_sel];
