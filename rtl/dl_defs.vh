@@ -185,6 +185,15 @@
 `define DL_COALESCE_COUNT_W 8
 `define DL_COALESCE_TIMER_W 24
 
+// dl_jobq job geometry, tile and H block sizes in KiB
+`define DL_CELL_SLOTS 2
+`define DL_KIB_SHIFT 10
+`define DL_TILE_KIB_W 5
+`define DL_TILE_STRIDE_W 15
+`define DL_BLOCK_KIB_W 2
+`define DL_H_BEATS_W 6
+`define DL_TILE_LLR_BYTES_W 15
+
 // dl_tile
 `define DL_TURN_INDEX_W 3
 `define DL_TURN_TILES 8

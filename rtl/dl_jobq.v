@@ -138,22 +138,22 @@ module dl_jobq #(
     output wire [`DL_JOB_W-1:0] kill_job,
 
     // Completions to dl_cmpl
-    output wire                    cmp_valid,
-    input  wire                    cmp_ready,
-    output wire [   `DL_JOB_W-1:0] cmp_job,
-    output wire                    cmp_has_job,
-    output wire [  `DL_CELL_W-1:0] cmp_cell,
-    output wire [`DL_STATUS_W-1:0] cmp_status,
-    output wire [  `DL_CODE_W-1:0] cmp_code,
-    output wire [ `DL_FLAGS_W-1:0] cmp_flags,
-    output wire [            31:0] cmp_tag,
-    output wire [            15:0] cmp_slot,
-    output wire [            31:0] cmp_res,
-    output wire [            31:0] cmp_age,
-    output wire [  `DL_ADDR_W-1:0] cmp_err_addr,
-    input  wire                    retire_valid,
-    input  wire [  `DL_CELL_W-1:0] retire_cell,
-    input  wire                    retire_failed,
+    output wire                      cmp_valid,
+    input  wire                      cmp_ready,
+    output wire [     `DL_JOB_W-1:0] cmp_job,
+    output wire                      cmp_has_job,
+    output wire [    `DL_CELL_W-1:0] cmp_cell,
+    output wire [  `DL_STATUS_W-1:0] cmp_status,
+    output wire [    `DL_CODE_W-1:0] cmp_code,
+    output wire [   `DL_FLAGS_W-1:0] cmp_flags,
+    output wire [ `DL_REC_TAG_W-1:0] cmp_tag,
+    output wire [`DL_REC_SLOT_W-1:0] cmp_slot,
+    output wire [`DL_REC_WORD_W-1:0] cmp_res,
+    output wire [ `DL_COUNTER_W-1:0] cmp_age,
+    output wire [    `DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                      retire_valid,
+    input  wire [    `DL_CELL_W-1:0] retire_cell,
+    input  wire                      retire_failed,
 
     // Singular blocks from dl_chan and REs leaving the search
     input wire                   chan_singular_valid,
@@ -170,15 +170,21 @@ module dl_jobq #(
   localparam IW = `DL_RING_IDX_W;
   localparam AW = `DL_ADDR_W;
   localparam FIFO_DEPTH = 8;
+  localparam FIFO_INDEX_W = 3;
 
-  localparam [1:0] SEQ_IDLE = 2'd0;
-  localparam [1:0] SEQ_TURN = 2'd1;
-  localparam [1:0] SEQ_TILES = 2'd2;
+  localparam SEQ_W = 2;
+  localparam [SEQ_W-1:0] SEQ_IDLE = 0;
+  localparam [SEQ_W-1:0] SEQ_TURN = 1;
+  localparam [SEQ_W-1:0] SEQ_TILES = 2;
+
+  localparam [`DL_PRB_W-1:0] PRB_ONE = 1;
+  localparam [`DL_LAYERS_W-1:0] ALL_LAYERS = `DL_LAYER_MASK_W;
+  localparam [`DL_LAYER_MASK_W-1:0] LAYER_ONE = 1;
 
   integer n;
   genvar c;
 
-  reg [31:0] now_reg;
+  reg [`DL_COUNTER_W-1:0] now_reg;
 
   // Cell outputs
   wire [NCELLS-1:0] h_fill_entry;
@@ -199,7 +205,7 @@ module dl_jobq #(
   wire [`DL_TURN_TILES_W-1:0] c_turn_nblocks[0:NCELLS-1];
   wire [`DL_LLR_BYTES_W-1:0] c_turn_llr_bytes[0:NCELLS-1];
   wire [AW-1:0] c_turn_iq_addr[0:NCELLS-1];
-  wire [14:0] c_turn_tile_stride[0:NCELLS-1];
+  wire [`DL_TILE_STRIDE_W-1:0] c_turn_tile_stride[0:NCELLS-1];
   wire [`DL_BEATS_W-1:0] c_turn_tile_beats[0:NCELLS-1];
   wire [`DL_CHBLK_W-1:0] c_turn_chblk[0:NCELLS-1];
   wire [`DL_PRB_W-1:0] c_prb_count[0:NCELLS-1];
@@ -225,10 +231,10 @@ module dl_jobq #(
   wire [`DL_STATUS_W-1:0] c_cmp_status[0:NCELLS-1];
   wire [`DL_CODE_W-1:0] c_cmp_code[0:NCELLS-1];
   wire [`DL_FLAGS_W-1:0] c_cmp_flags[0:NCELLS-1];
-  wire [31:0] c_cmp_tag[0:NCELLS-1];
-  wire [15:0] c_cmp_slot[0:NCELLS-1];
-  wire [31:0] c_cmp_res[0:NCELLS-1];
-  wire [31:0] c_cmp_age[0:NCELLS-1];
+  wire [`DL_REC_TAG_W-1:0] c_cmp_tag[0:NCELLS-1];
+  wire [`DL_REC_SLOT_W-1:0] c_cmp_slot[0:NCELLS-1];
+  wire [`DL_REC_WORD_W-1:0] c_cmp_res[0:NCELLS-1];
+  wire [`DL_COUNTER_W-1:0] c_cmp_age[0:NCELLS-1];
   wire [AW-1:0] c_cmp_err_addr[0:NCELLS-1];
   wire [NCELLS-1:0] err_req;
   wire [NCELLS-1:0] in_flight;
@@ -253,12 +259,12 @@ module dl_jobq #(
   wire [`DL_STATUS_W-1:0] check_status;
   wire [`DL_CODE_W-1:0] check_code;
   wire [AW-1:0] check_err_addr;
-  wire [4:0] check_tile_kib;
+  wire [`DL_TILE_KIB_W-1:0] check_tile_kib;
   wire [`DL_BEATS_W-1:0] check_tile_beats;
-  wire [5:0] check_h_beats;
-  wire [1:0] check_block_kib;
+  wire [`DL_H_BEATS_W-1:0] check_h_beats;
+  wire [`DL_BLOCK_KIB_W-1:0] check_block_kib;
   wire [`DL_PRB_W-1:0] check_nblocks;
-  wire [14:0] check_tile_llr_bytes;
+  wire [`DL_TILE_LLR_BYTES_W-1:0] check_tile_llr_bytes;
   wire check_mode;
   reg check_start;
   reg [`DL_CELL_W-1:0] check_cell;
@@ -359,8 +365,8 @@ module dl_jobq #(
           .blk_block(c_blk_block[c]),
           .blk_noise(c_blk_noise[c]),
           .blk_taken(blk_taken[c]),
-          .job_killed(job_killed[2*c+:2]),
-          .job_held(job_held[2*c+:2]),
+          .job_killed(job_killed[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
+          .job_held(job_held[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .turn_done_valid(turn_done_valid),
           .turn_done_job(turn_done_job),
           .turn_done_error(turn_done_error),
@@ -371,8 +377,8 @@ module dl_jobq #(
           .hdone_hentry(hdone_hentry),
           .h_fill_entry(h_fill_entry[c]),
           .h_use_entry(h_use_entry[c]),
-          .kill_req(kill_req[2*c+:2]),
-          .kill_ack(kill_ack[2*c+:2]),
+          .kill_req(kill_req[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
+          .kill_ack(kill_ack[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .cmp_req(cmp_req[c]),
           .cmp_job(c_cmp_job[c]),
           .cmp_has_job(c_cmp_has_job[c]),
@@ -401,9 +407,9 @@ module dl_jobq #(
   // Cycle count for doorbell times and ages
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg <= 32'd0;
+      now_reg <= {`DL_COUNTER_W{1'b0}};
     end else begin
-      now_reg <= now_reg + 32'd1;
+      now_reg <= now_reg + 1'b1;
     end
   end
 
@@ -436,7 +442,7 @@ module dl_jobq #(
     if (!rst_n) begin
       check_pointer_reg <= {`DL_CELL_W{1'b0}};
     end else if (check_start) begin
-      check_pointer_reg <= check_cell + 3'd1;
+      check_pointer_reg <= check_cell + 1'b1;
     end
   end
 
@@ -492,7 +498,7 @@ module dl_jobq #(
       rdc_valid_reg <= 1'b0;
       rdc_addr_reg <= {AW{1'b0}};
       rdc_beats_reg <= {`DL_BEATS_W{1'b0}};
-      rdc_dest_reg <= 2'd0;
+      rdc_dest_reg <= {`DL_DEST_W{1'b0}};
       rdc_job_reg <= {`DL_JOB_W{1'b0}};
       rdc_cell_reg <= {`DL_CELL_W{1'b0}};
       rdc_entry_reg <= 1'b0;
@@ -508,7 +514,7 @@ module dl_jobq #(
         rdc_cell_reg <= read_cell;
         rdc_entry_reg <= (rq_dest[read_cell] == `DL_RD_HSTORE) && h_fill_entry[read_cell];
         rdc_urgent_reg <= rq_urgent[read_cell];
-        read_pointer_reg <= read_cell + 3'd1;
+        read_pointer_reg <= read_cell + 1'b1;
       end else if (rdc_ready) begin
         rdc_valid_reg <= 1'b0;
       end
@@ -527,7 +533,7 @@ module dl_jobq #(
   assign rdc_win_limit = cell_win_limit[rdc_cell_reg*AW+:AW];
 
   // Turn and tile sequencer
-  reg [1:0] seq_state_reg;
+  reg [SEQ_W-1:0] seq_state_reg;
   reg [`DL_CELL_W-1:0] seq_cell_reg;
   reg [`DL_JOB_W-1:0] seq_job_reg;
   reg [`DL_TURN_TILES_W-1:0] seq_ntiles_reg;
@@ -543,11 +549,11 @@ module dl_jobq #(
   reg [AW-1:0] seq_llr_addr_reg;
   reg [`DL_STRIDE_W-1:0] seq_llr_stride_reg;
   reg [AW-1:0] seq_sinr_addr_reg;
-  reg [14:0] seq_tile_stride_reg;
+  reg [`DL_TILE_STRIDE_W-1:0] seq_tile_stride_reg;
   reg [`DL_BEATS_W-1:0] seq_tile_beats_reg;
   reg [`DL_CHBLK_W-1:0] seq_chblk_reg;
   reg [`DL_PRB_W-1:0] seq_prb_reg;
-  reg [3:0] seq_tile_reg;
+  reg [`DL_TURN_TILES_W-1:0] seq_tile_reg;
   reg [AW-1:0] seq_iq_addr_reg;
   reg seq_fourth_cycle_reg;
 
@@ -557,16 +563,18 @@ module dl_jobq #(
   wire seq_killed = job_killed[seq_job_reg];
 
   // Tile position inside its channel block
-  wire [`DL_PRB_W-1:0] chblk_mask = (9'd1 << seq_chblk_reg) - 9'd1;
-  wire [`DL_PRB_W-1:0] seq_prb_next = seq_prb_reg + 9'd1;
-  wire first_of_block = (seq_prb_reg & chblk_mask) == 9'd0;
-  wire last_of_block = (seq_prb_next & chblk_mask) == 9'd0 || seq_prb_next == seq_prb_count_reg;
+  wire [`DL_PRB_W-1:0] chblk_mask = (PRB_ONE << seq_chblk_reg) - PRB_ONE;
+  wire [`DL_PRB_W-1:0] seq_prb_next = seq_prb_reg + PRB_ONE;
+  wire first_of_block = (seq_prb_reg & chblk_mask) == {`DL_PRB_W{1'b0}};
+  wire last_of_block = (seq_prb_next & chblk_mask) == {`DL_PRB_W{1'b0}} ||
+      seq_prb_next == seq_prb_count_reg;
   wire [`DL_PRB_W-1:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
-  wire [`DL_PRB_W-1:0] chblk_prbs = 9'd1 << seq_chblk_reg;
-  wire [`DL_BLOCK_TILES_W-1:0] block_tiles = (prb_remaining < chblk_prbs) ? prb_remaining[2:0] : chblk_prbs[2:0];
+  wire [`DL_PRB_W-1:0] chblk_prbs = PRB_ONE << seq_chblk_reg;
+  wire [`DL_BLOCK_TILES_W-1:0] block_tiles = (prb_remaining < chblk_prbs) ?
+      prb_remaining[`DL_BLOCK_TILES_W-1:0] : chblk_prbs[`DL_BLOCK_TILES_W-1:0];
   wire [`DL_PRB_W-1:0] seq_block_remaining = seq_prb_count_reg - (seq_prb_reg & ~chblk_mask);
-  wire [`DL_BLOCK_TILES_W-1:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ? seq_block_remaining[2:0] :
-      chblk_prbs[2:0];
+  wire [`DL_BLOCK_TILES_W-1:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ?
+      seq_block_remaining[`DL_BLOCK_TILES_W-1:0] : chblk_prbs[`DL_BLOCK_TILES_W-1:0];
 
   // Block order queue
   reg [`DL_CELL_W-1:0] fifo_cell_reg[0:FIFO_DEPTH-1];
@@ -574,8 +582,8 @@ module dl_jobq #(
   reg [`DL_PRB_W-1:0] fifo_block_reg[0:FIFO_DEPTH-1];
   reg [`DL_BLOCK_TILES_W-1:0] fifo_ntiles_reg[0:FIFO_DEPTH-1];
   reg [FIFO_DEPTH-1:0] fifo_valid_reg;
-  reg [2:0] fifo_read_reg;
-  reg [2:0] fifo_write_reg;
+  reg [FIFO_INDEX_W-1:0] fifo_read_reg;
+  reg [FIFO_INDEX_W-1:0] fifo_write_reg;
   wire fifo_full = &fifo_valid_reg;
 
   wire seq_turn_fire = turn_valid && turn_ready;
@@ -587,24 +595,24 @@ module dl_jobq #(
       seq_state_reg <= SEQ_IDLE;
       seq_cell_reg <= {`DL_CELL_W{1'b0}};
       seq_job_reg <= {`DL_JOB_W{1'b0}};
-      seq_ntiles_reg <= 4'd0;
-      seq_prb0_reg <= 9'd0;
-      seq_block0_reg <= 9'd0;
-      seq_nblocks_reg <= 4'd0;
-      seq_llr_bytes_reg <= 18'd0;
-      seq_layers_reg <= 5'd0;
-      seq_qm_reg <= 32'd0;
-      seq_symbols_reg <= 4'd0;
-      seq_streams_reg <= 6'd0;
-      seq_prb_count_reg <= 9'd0;
+      seq_ntiles_reg <= {`DL_TURN_TILES_W{1'b0}};
+      seq_prb0_reg <= {`DL_PRB_W{1'b0}};
+      seq_block0_reg <= {`DL_PRB_W{1'b0}};
+      seq_nblocks_reg <= {`DL_TURN_TILES_W{1'b0}};
+      seq_llr_bytes_reg <= {`DL_LLR_BYTES_W{1'b0}};
+      seq_layers_reg <= {`DL_LAYERS_W{1'b0}};
+      seq_qm_reg <= {`DL_QM_VEC_W{1'b0}};
+      seq_symbols_reg <= {`DL_SYMBOLS_W{1'b0}};
+      seq_streams_reg <= {`DL_STREAMS_W{1'b0}};
+      seq_prb_count_reg <= {`DL_PRB_W{1'b0}};
       seq_llr_addr_reg <= {AW{1'b0}};
-      seq_llr_stride_reg <= 32'd0;
+      seq_llr_stride_reg <= {`DL_STRIDE_W{1'b0}};
       seq_sinr_addr_reg <= {AW{1'b0}};
-      seq_tile_stride_reg <= 15'd0;
+      seq_tile_stride_reg <= {`DL_TILE_STRIDE_W{1'b0}};
       seq_tile_beats_reg <= {`DL_BEATS_W{1'b0}};
-      seq_chblk_reg <= 2'd0;
-      seq_prb_reg <= 9'd0;
-      seq_tile_reg <= 4'd0;
+      seq_chblk_reg <= {`DL_CHBLK_W{1'b0}};
+      seq_prb_reg <= {`DL_PRB_W{1'b0}};
+      seq_tile_reg <= {`DL_TURN_TILES_W{1'b0}};
       seq_iq_addr_reg <= {AW{1'b0}};
       seq_fourth_cycle_reg <= 1'b0;
     end else begin
@@ -632,10 +640,10 @@ module dl_jobq #(
             seq_chblk_reg <= c_turn_chblk[turn_pick_cell];
             seq_prb_reg <= c_turn_prb0[turn_pick_cell];
             seq_iq_addr_reg <= c_turn_iq_addr[turn_pick_cell];
-            seq_tile_reg <= 4'd0;
+            seq_tile_reg <= {`DL_TURN_TILES_W{1'b0}};
             seq_fourth_cycle_reg <= c_mode[turn_pick_cell] && (c_tp[turn_pick_cell] & layer_mask(
                 c_layers[turn_pick_cell]
-            )) != 16'd0;
+            )) != {`DL_LAYER_MASK_W{1'b0}};
           end
         end
 
@@ -652,9 +660,9 @@ module dl_jobq #(
             seq_state_reg <= SEQ_IDLE;
           end else if (seq_tile_fire) begin
             seq_prb_reg <= seq_prb_next;
-            seq_tile_reg <= seq_tile_reg + 4'd1;
-            seq_iq_addr_reg <= seq_iq_addr_reg + {{(AW - 15) {1'b0}}, seq_tile_stride_reg};
-            if (seq_tile_reg + 4'd1 == seq_ntiles_reg) begin
+            seq_tile_reg <= seq_tile_reg + 1'b1;
+            seq_iq_addr_reg <= seq_iq_addr_reg + {{(AW - `DL_TILE_STRIDE_W) {1'b0}}, seq_tile_stride_reg};
+            if (seq_tile_reg + 1'b1 == seq_ntiles_reg) begin
               seq_state_reg <= SEQ_IDLE;
             end
           end
@@ -702,7 +710,7 @@ module dl_jobq #(
   function [`DL_LAYER_MASK_W-1:0] layer_mask;
     input [`DL_LAYERS_W-1:0] layers;
     begin
-      layer_mask = (layers >= 5'd16) ? 16'hFFFF : ((16'd1 << layers) - 16'd1);
+      layer_mask = (layers >= ALL_LAYERS) ? {`DL_LAYER_MASK_W{1'b1}} : ((LAYER_ONE << layers) - LAYER_ONE);
     end
   endfunction
 
@@ -744,18 +752,18 @@ module dl_jobq #(
   always @(posedge clk) begin
     if (!rst_n) begin
       fifo_valid_reg <= {FIFO_DEPTH{1'b0}};
-      fifo_read_reg  <= 3'd0;
-      fifo_write_reg <= 3'd0;
+      fifo_read_reg  <= {FIFO_INDEX_W{1'b0}};
+      fifo_write_reg <= {FIFO_INDEX_W{1'b0}};
       for (n = 0; n < FIFO_DEPTH; n = n + 1) begin
         fifo_cell_reg[n] <= {`DL_CELL_W{1'b0}};
         fifo_job_reg[n] <= {`DL_JOB_W{1'b0}};
-        fifo_block_reg[n] <= 9'd0;
-        fifo_ntiles_reg[n] <= 3'd0;
+        fifo_block_reg[n] <= {`DL_PRB_W{1'b0}};
+        fifo_ntiles_reg[n] <= {`DL_BLOCK_TILES_W{1'b0}};
       end
     end else begin
       if (fifo_pop) begin
         fifo_valid_reg[fifo_read_reg] <= 1'b0;
-        fifo_read_reg <= fifo_read_reg + 3'd1;
+        fifo_read_reg <= fifo_read_reg + 1'b1;
       end
       if (fifo_push) begin
         fifo_valid_reg[fifo_write_reg] <= 1'b1;
@@ -763,7 +771,7 @@ module dl_jobq #(
         fifo_job_reg[fifo_write_reg] <= seq_job_reg;
         fifo_block_reg[fifo_write_reg] <= seq_prb_reg >> seq_chblk_reg;
         fifo_ntiles_reg[fifo_write_reg] <= block_tiles;
-        fifo_write_reg <= fifo_write_reg + 3'd1;
+        fifo_write_reg <= fifo_write_reg + 1'b1;
       end
     end
   end
@@ -841,10 +849,10 @@ module dl_jobq #(
   reg [`DL_STATUS_W-1:0] cmp_status_reg;
   reg [`DL_CODE_W-1:0] cmp_code_reg;
   reg [`DL_FLAGS_W-1:0] cmp_flags_reg;
-  reg [31:0] cmp_tag_reg;
-  reg [15:0] cmp_slot_reg;
-  reg [31:0] cmp_res_reg;
-  reg [31:0] cmp_age_reg;
+  reg [`DL_REC_TAG_W-1:0] cmp_tag_reg;
+  reg [`DL_REC_SLOT_W-1:0] cmp_slot_reg;
+  reg [`DL_REC_WORD_W-1:0] cmp_res_reg;
+  reg [`DL_COUNTER_W-1:0] cmp_age_reg;
   reg [AW-1:0] cmp_err_addr_reg;
   reg [`DL_CELL_W-1:0] cmp_pointer_reg;
 
@@ -862,13 +870,13 @@ module dl_jobq #(
       cmp_job_reg <= {`DL_JOB_W{1'b0}};
       cmp_has_job_reg <= 1'b0;
       cmp_cell_reg <= {`DL_CELL_W{1'b0}};
-      cmp_status_reg <= 8'd0;
-      cmp_code_reg <= 8'd0;
-      cmp_flags_reg <= 8'd0;
-      cmp_tag_reg <= 32'd0;
-      cmp_slot_reg <= 16'd0;
-      cmp_res_reg <= 32'd0;
-      cmp_age_reg <= 32'd0;
+      cmp_status_reg <= {`DL_STATUS_W{1'b0}};
+      cmp_code_reg <= {`DL_CODE_W{1'b0}};
+      cmp_flags_reg <= {`DL_FLAGS_W{1'b0}};
+      cmp_tag_reg <= {`DL_REC_TAG_W{1'b0}};
+      cmp_slot_reg <= {`DL_REC_SLOT_W{1'b0}};
+      cmp_res_reg <= {`DL_REC_WORD_W{1'b0}};
+      cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
       cmp_err_addr_reg <= {AW{1'b0}};
       cmp_pointer_reg <= {`DL_CELL_W{1'b0}};
     end else begin
@@ -885,11 +893,11 @@ module dl_jobq #(
         cmp_res_reg <= c_cmp_res[cmp_pick_cell];
         cmp_age_reg <= c_cmp_age[cmp_pick_cell];
         cmp_err_addr_reg <= c_cmp_err_addr[cmp_pick_cell];
-        cmp_pointer_reg <= cmp_pick_cell + 3'd1;
+        cmp_pointer_reg <= cmp_pick_cell + 1'b1;
       end else if (cmp_ready) begin
         cmp_valid_reg <= 1'b0;
-      end else if (cmp_valid_reg && cmp_age_reg != 32'hFFFF_FFFF) begin
-        cmp_age_reg <= cmp_age_reg + 32'd1;
+      end else if (cmp_valid_reg && cmp_age_reg != {`DL_COUNTER_W{1'b1}}) begin
+        cmp_age_reg <= cmp_age_reg + 1'b1;
       end
     end
   end
@@ -923,7 +931,7 @@ module dl_jobq #(
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
       err_cell_reg  <= {`DL_CELL_W{1'b0}};
-      err_code_reg  <= 8'd0;
+      err_code_reg  <= {`DL_CODE_W{1'b0}};
       err_addr_reg  <= {AW{1'b0}};
     end else begin
       err_valid_reg <= err_pick[`DL_CELL_W];

@@ -15,34 +15,34 @@ module dl_jobq_admit (
     input wire [`DL_CELL_W-1:0] cell_index,
 
     // Job set-up and control from the cell
-    input wire [ `DL_DATA_W-1:0] desc,
-    input wire                   setup,
-    input wire [            4:0] setup_tile_kib,
-    input wire [`DL_BEATS_W-1:0] setup_tile_beats,
-    input wire [            5:0] setup_h_beats,
-    input wire [            1:0] setup_block_kib,
-    input wire [  `DL_PRB_W-1:0] setup_nblocks,
-    input wire [           14:0] setup_tile_llr_bytes,
-    input wire                   setup_mode,
-    input wire                   admit_slot,
-    input wire                   admit_live,
-    input wire                   admit_kill,
-    input wire [            1:0] slot_dead,
+    input wire [          `DL_DATA_W-1:0] desc,
+    input wire                            setup,
+    input wire [      `DL_TILE_KIB_W-1:0] setup_tile_kib,
+    input wire [         `DL_BEATS_W-1:0] setup_tile_beats,
+    input wire [       `DL_H_BEATS_W-1:0] setup_h_beats,
+    input wire [     `DL_BLOCK_KIB_W-1:0] setup_block_kib,
+    input wire [           `DL_PRB_W-1:0] setup_nblocks,
+    input wire [`DL_TILE_LLR_BYTES_W-1:0] setup_tile_llr_bytes,
+    input wire                            setup_mode,
+    input wire                            admit_slot,
+    input wire                            admit_live,
+    input wire                            admit_kill,
+    input wire [      `DL_CELL_SLOTS-1:0] slot_dead,
 
     // Reads of H and noise
-    output wire                   want_h,
-    output wire                   h_first,
-    output wire [ `DL_ADDR_W-1:0] h_addr,
-    output wire [`DL_BEATS_W-1:0] h_beats,
-    input  wire                   grant_h,
-    output wire                   want_noise,
-    output wire [ `DL_ADDR_W-1:0] noise_addr,
-    output wire [`DL_BEATS_W-1:0] noise_beats,
-    input  wire                   grant_noise,
-    output wire [            1:0] h_reading,
-    output wire [            1:0] noise_reading,
-    output wire                   h_fill_entry,
-    output wire                   h_use_entry,
+    output wire                      want_h,
+    output wire                      h_first,
+    output wire [    `DL_ADDR_W-1:0] h_addr,
+    output wire [   `DL_BEATS_W-1:0] h_beats,
+    input  wire                      grant_h,
+    output wire                      want_noise,
+    output wire [    `DL_ADDR_W-1:0] noise_addr,
+    output wire [   `DL_BEATS_W-1:0] noise_beats,
+    input  wire                      grant_noise,
+    output wire [`DL_CELL_SLOTS-1:0] h_reading,
+    output wire [`DL_CELL_SLOTS-1:0] noise_reading,
+    output wire                      h_fill_entry,
+    output wire                      h_use_entry,
 
     input wire                        rdd_valid,
     input wire [      `DL_DEST_W-1:0] rdd_dest,
@@ -57,30 +57,30 @@ module dl_jobq_admit (
     input wire [    `DL_HENTRY_W-1:0] hdone_hentry,
 
     // Turn, tile and block admission
-    output wire                        turn_req,
-    output wire [       `DL_PRB_W-1:0] turn_prb0,
-    output wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
-    output wire [       `DL_PRB_W-1:0] turn_block0,
-    output wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
-    output wire [ `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
-    output wire [      `DL_ADDR_W-1:0] turn_iq_addr,
-    output wire [                14:0] turn_tile_stride,
-    output wire [     `DL_BEATS_W-1:0] turn_tile_beats,
-    output wire [     `DL_CHBLK_W-1:0] turn_chblk,
-    output wire [       `DL_PRB_W-1:0] job_prb_count,
-    output wire [    `DL_LAYERS_W-1:0] job_layers,
-    output wire [   `DL_STREAMS_W-1:0] job_streams,
-    output wire [   `DL_SYMBOLS_W-1:0] job_symbols,
-    output wire [    `DL_QM_VEC_W-1:0] job_qm,
-    output wire [`DL_LAYER_MASK_W-1:0] job_tp,
-    output wire                        job_mode,
-    output wire [       `DL_CAP_W-1:0] job_cap,
-    output wire [    `DL_BUDGET_W-1:0] job_budget,
-    output wire [      `DL_ADDR_W-1:0] job_llr_addr,
-    output wire [    `DL_STRIDE_W-1:0] job_llr_stride,
-    output wire [      `DL_ADDR_W-1:0] job_sinr_addr,
-    input  wire                        turn_taken,
-    input  wire                        tile_taken,
+    output wire                         turn_req,
+    output wire [        `DL_PRB_W-1:0] turn_prb0,
+    output wire [ `DL_TURN_TILES_W-1:0] turn_ntiles,
+    output wire [        `DL_PRB_W-1:0] turn_block0,
+    output wire [ `DL_TURN_TILES_W-1:0] turn_nblocks,
+    output wire [  `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    output wire [       `DL_ADDR_W-1:0] turn_iq_addr,
+    output wire [`DL_TILE_STRIDE_W-1:0] turn_tile_stride,
+    output wire [      `DL_BEATS_W-1:0] turn_tile_beats,
+    output wire [      `DL_CHBLK_W-1:0] turn_chblk,
+    output wire [        `DL_PRB_W-1:0] job_prb_count,
+    output wire [     `DL_LAYERS_W-1:0] job_layers,
+    output wire [    `DL_STREAMS_W-1:0] job_streams,
+    output wire [    `DL_SYMBOLS_W-1:0] job_symbols,
+    output wire [     `DL_QM_VEC_W-1:0] job_qm,
+    output wire [ `DL_LAYER_MASK_W-1:0] job_tp,
+    output wire                         job_mode,
+    output wire [        `DL_CAP_W-1:0] job_cap,
+    output wire [     `DL_BUDGET_W-1:0] job_budget,
+    output wire [       `DL_ADDR_W-1:0] job_llr_addr,
+    output wire [     `DL_STRIDE_W-1:0] job_llr_stride,
+    output wire [       `DL_ADDR_W-1:0] job_sinr_addr,
+    input  wire                         turn_taken,
+    input  wire                         tile_taken,
 
     output wire                   blk_ready,
     output wire [  `DL_PRB_W-1:0] blk_block,
@@ -90,25 +90,46 @@ module dl_jobq_admit (
 );
 
   // H-store entry states
-  localparam [1:0] H_FREE = 2'd0;
-  localparam [1:0] H_READING = 2'd1;
-  localparam [1:0] H_LANDED = 2'd2;
-  localparam [1:0] H_SENT = 2'd3;
+  localparam H_ENTRIES = 2;
+  localparam H_STATE_W = 2;
+  localparam [H_STATE_W-1:0] H_FREE = 0;
+  localparam [H_STATE_W-1:0] H_READING = 1;
+  localparam [H_STATE_W-1:0] H_LANDED = 2;
+  localparam [H_STATE_W-1:0] H_SENT = 3;
 
   // Noise bank states
-  localparam [1:0] NOISE_EMPTY = 2'd0;
-  localparam [1:0] NOISE_READING = 2'd1;
-  localparam [1:0] NOISE_LANDED = 2'd2;
+  localparam NOISE_STATE_W = 2;
+  localparam [NOISE_STATE_W-1:0] NOISE_EMPTY = 0;
+  localparam [NOISE_STATE_W-1:0] NOISE_READING = 1;
+  localparam [NOISE_STATE_W-1:0] NOISE_LANDED = 2;
+
+  // Open turns
+  localparam OPEN_W = 2;
+  localparam [OPEN_W-1:0] OPEN_MAX = 2;
+
+  // Turn and noise geometry: a turn holds up to eight tiles and blocks, a
+  // noise beat sixteen block words
+  localparam TILE_INDEX_W = 3;
+  localparam NOISE_PER_BEAT = `DL_DATA_W / `DL_NOISE_W;
+  localparam NOISE_WORD_W = 4;
+  localparam NOISE_BEAT_W = `DL_PRB_W - NOISE_WORD_W;
+  localparam [`DL_PRB_W-1:0] PRB_ONE = 1;
+  localparam [`DL_PRB_W-1:0] TURN_PRBS = `DL_TURN_TILES;
+  localparam [`DL_TURN_TILES_W-1:0] TURN_TILES = `DL_TURN_TILES;
+  localparam [`DL_TURN_TILES_W-1:0] TILES_ONE = 1;
+  localparam [`DL_BEATS_W-1:0] ONE_BEAT = 1;
+  localparam [`DL_BEATS_W-1:0] TWO_BEATS = 2;
+  localparam [`DL_CELL_SLOTS-1:0] SLOT_ONE = 1;
 
   integer i;
 
   // Job geometry
-  reg [4:0] tile_kib_reg;
+  reg [`DL_TILE_KIB_W-1:0] tile_kib_reg;
   reg [`DL_BEATS_W-1:0] tile_beats_reg;
-  reg [5:0] h_beats_reg;
-  reg [1:0] block_kib_reg;
+  reg [`DL_H_BEATS_W-1:0] h_beats_reg;
+  reg [`DL_BLOCK_KIB_W-1:0] block_kib_reg;
   reg [`DL_PRB_W-1:0] nblocks_reg;
-  reg [14:0] tile_llr_bytes_reg;
+  reg [`DL_TILE_LLR_BYTES_W-1:0] tile_llr_bytes_reg;
   reg mode_reg;
 
   // Progress
@@ -117,21 +138,21 @@ module dl_jobq_admit (
   reg [`DL_PRB_W-1:0] blocks_sent_reg;
 
   // H-store entries
-  reg [1:0] h_state_reg[0:1];
-  reg [`DL_PRB_W-1:0] h_block_reg[0:1];
-  reg [1:0] h_slot_reg;
+  reg [H_STATE_W-1:0] h_state_reg[0:H_ENTRIES-1];
+  reg [`DL_PRB_W-1:0] h_block_reg[0:H_ENTRIES-1];
+  reg [H_ENTRIES-1:0] h_slot_reg;
   reg [`DL_PRB_W-1:0] h_next_reg;
   reg [`DL_ADDR_W-1:0] h_addr_reg;
 
   // Open turns and their noise words
-  reg [8:0] rec_block0_reg[0:1];
-  reg [`DL_TURN_TILES_W-1:0] rec_nblocks_reg[0:1];
-  reg [1:0] rec_count_reg;
-  reg [1:0] noise_state_reg;
+  reg [`DL_PRB_W-1:0] rec_block0_reg[0:OPEN_MAX-1];
+  reg [`DL_TURN_TILES_W-1:0] rec_nblocks_reg[0:OPEN_MAX-1];
+  reg [OPEN_W-1:0] rec_count_reg;
+  reg [NOISE_STATE_W-1:0] noise_state_reg;
   reg noise_slot_reg;
   reg [`DL_PRB_W-1:0] noise_first_reg;
   reg [`DL_PRB_W-1:0] noise_last_reg;
-  reg [31:0] noise_word_reg[0:7];
+  reg [`DL_NOISE_W-1:0] noise_word_reg[0:`DL_TURN_TILES-1];
 
   // Descriptor fields
   wire [`DL_ADDR_W-1:0] desc_iq = {desc[`DL_DESC_IQ_HI], desc[`DL_DESC_IQ_LO]};
@@ -143,11 +164,14 @@ module dl_jobq_admit (
   // Turn geometry. The first turn takes the PRBs past a multiple of eight,
   // rounded up to whole blocks, so that the job ends on a full turn and the
   // drain of the turn before it overlaps the last turn's search.
-  wire [8:0] prb_left = prb_count - turn_prb_reg;
-  wire [3:0] chblk_minus_one = (4'd1 << chblk) - 4'd1;
-  wire [3:0] head_tiles = ({1'b0, prb_count[2:0]} + chblk_minus_one) & ~chblk_minus_one;
-  wire head_turn = turn_prb_reg == 9'd0 && head_tiles != 4'd0 && prb_left > 9'd8;
-  wire [`DL_TURN_TILES_W-1:0] ntiles = head_turn ? head_tiles : (prb_left > 9'd8) ? 4'd8 : prb_left[3:0];
+  wire [`DL_PRB_W-1:0] prb_left = prb_count - turn_prb_reg;
+  wire [`DL_TURN_TILES_W-1:0] chblk_minus_one = (TILES_ONE << chblk) - TILES_ONE;
+  wire [`DL_TURN_TILES_W-1:0] head_tiles = ({{(`DL_TURN_TILES_W - TILE_INDEX_W) {1'b0}},
+      prb_count[TILE_INDEX_W-1:0]} + chblk_minus_one) & ~chblk_minus_one;
+  wire head_turn = turn_prb_reg == {`DL_PRB_W{1'b0}} && head_tiles != {`DL_TURN_TILES_W{1'b0}} &&
+      prb_left > TURN_PRBS;
+  wire [`DL_TURN_TILES_W-1:0] ntiles = head_turn ? head_tiles : (prb_left > TURN_PRBS) ? TURN_TILES :
+      prb_left[`DL_TURN_TILES_W-1:0];
   wire [`DL_TURN_TILES_W-1:0] turn_blocks = (ntiles + chblk_minus_one) >> chblk;
   wire [`DL_PRB_W-1:0] block0 = turn_prb_reg >> chblk;
 
@@ -155,23 +179,25 @@ module dl_jobq_admit (
   // open it reads the next turn's words, so the first block of a turn does
   // not wait a memory latency after the turn is taken.
   wire [`DL_PRB_W-1:0] head_first = rec_block0_reg[0];
-  wire [`DL_PRB_W-1:0] head_last = rec_block0_reg[0] + {5'd0, rec_nblocks_reg[0]} - 9'd1;
-  wire [`DL_PRB_W-1:0] read_first = (rec_count_reg != 2'd0) ? head_first : block0;
-  wire [`DL_PRB_W-1:0] read_last = (rec_count_reg != 2'd0) ? head_last : block0 + {5'd0, turn_blocks} - 9'd1;
-  wire [4:0] noise_beat0 = noise_first_reg[8:4];
+  wire [`DL_PRB_W-1:0] head_last = rec_block0_reg[0] +
+      {{(`DL_PRB_W - `DL_TURN_TILES_W) {1'b0}}, rec_nblocks_reg[0]} - PRB_ONE;
+  wire [`DL_PRB_W-1:0] read_first = (rec_count_reg != {OPEN_W{1'b0}}) ? head_first : block0;
+  wire [`DL_PRB_W-1:0] read_last = (rec_count_reg != {OPEN_W{1'b0}}) ? head_last :
+      block0 + {{(`DL_PRB_W - `DL_TURN_TILES_W) {1'b0}}, turn_blocks} - PRB_ONE;
+  wire [NOISE_BEAT_W-1:0] noise_beat0 = noise_first_reg[`DL_PRB_W-1:NOISE_WORD_W];
 
   // Open turn records
-  wire record_pop = blk_taken && rec_count_reg != 2'd0 && blk_block == head_last;
+  wire record_pop = blk_taken && rec_count_reg != {OPEN_W{1'b0}} && blk_block == head_last;
   wire noise_used = blk_taken && blk_block == noise_last_reg;
   wire record_push_index = rec_count_reg[0] ^ record_pop;
 
   // Noise words of the beat that fall inside the head turn
-  reg [15:0] noise_in_turn;
-  reg [8:0] noise_word_block[0:15];
-  wire [4:0] noise_rdd_beat = noise_beat0 + rdd_beat[4:0];
+  reg [NOISE_PER_BEAT-1:0] noise_in_turn;
+  reg [`DL_PRB_W-1:0] noise_word_block[0:NOISE_PER_BEAT-1];
+  wire [NOISE_BEAT_W-1:0] noise_rdd_beat = noise_beat0 + rdd_beat[NOISE_BEAT_W-1:0];
   always @(*) begin
-    for (i = 0; i < 16; i = i + 1) begin
-      noise_word_block[i] = {noise_rdd_beat, i[3:0]};
+    for (i = 0; i < NOISE_PER_BEAT; i = i + 1) begin
+      noise_word_block[i] = {noise_rdd_beat, i[NOISE_WORD_W-1:0]};
       noise_in_turn[i] = noise_word_block[i] >= noise_first_reg && noise_word_block[i] <= noise_last_reg;
     end
   end
@@ -192,7 +218,7 @@ module dl_jobq_admit (
   // holding the job's next block is the one sent. dl_chan reads the entry it
   // was sent, or the one being sent in the cycle it takes the block.
   wire fill_entry = h_state_reg[0] != H_FREE;
-  wire [1:0] h_next_landed;
+  wire [H_ENTRIES-1:0] h_next_landed;
   assign h_next_landed[0] = h_state_reg[0] == H_LANDED && h_slot_reg[0] == admit_slot &&
       h_block_reg[0] == blocks_sent_reg;
   assign h_next_landed[1] = h_state_reg[1] == H_LANDED && h_slot_reg[1] == admit_slot &&
@@ -204,34 +230,34 @@ module dl_jobq_admit (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tile_kib_reg <= 5'd0;
+      tile_kib_reg <= {`DL_TILE_KIB_W{1'b0}};
       tile_beats_reg <= {`DL_BEATS_W{1'b0}};
-      h_beats_reg <= 6'd0;
-      block_kib_reg <= 2'd0;
-      nblocks_reg <= 9'd0;
-      tile_llr_bytes_reg <= 15'd0;
+      h_beats_reg <= {`DL_H_BEATS_W{1'b0}};
+      block_kib_reg <= {`DL_BLOCK_KIB_W{1'b0}};
+      nblocks_reg <= {`DL_PRB_W{1'b0}};
+      tile_llr_bytes_reg <= {`DL_TILE_LLR_BYTES_W{1'b0}};
       mode_reg <= 1'b0;
-      turn_prb_reg <= 9'd0;
+      turn_prb_reg <= {`DL_PRB_W{1'b0}};
       iq_next_reg <= {`DL_ADDR_W{1'b0}};
-      blocks_sent_reg <= 9'd0;
+      blocks_sent_reg <= {`DL_PRB_W{1'b0}};
       h_state_reg[0] <= H_FREE;
       h_state_reg[1] <= H_FREE;
-      h_block_reg[0] <= 9'd0;
-      h_block_reg[1] <= 9'd0;
-      h_slot_reg <= 2'b00;
-      h_next_reg <= 9'd0;
+      h_block_reg[0] <= {`DL_PRB_W{1'b0}};
+      h_block_reg[1] <= {`DL_PRB_W{1'b0}};
+      h_slot_reg <= {H_ENTRIES{1'b0}};
+      h_next_reg <= {`DL_PRB_W{1'b0}};
       h_addr_reg <= {`DL_ADDR_W{1'b0}};
-      rec_count_reg <= 2'd0;
-      rec_block0_reg[0] <= 9'd0;
-      rec_block0_reg[1] <= 9'd0;
-      rec_nblocks_reg[0] <= 4'd0;
-      rec_nblocks_reg[1] <= 4'd0;
+      rec_count_reg <= {OPEN_W{1'b0}};
+      rec_block0_reg[0] <= {`DL_PRB_W{1'b0}};
+      rec_block0_reg[1] <= {`DL_PRB_W{1'b0}};
+      rec_nblocks_reg[0] <= {`DL_TURN_TILES_W{1'b0}};
+      rec_nblocks_reg[1] <= {`DL_TURN_TILES_W{1'b0}};
       noise_state_reg <= NOISE_EMPTY;
       noise_slot_reg <= 1'b0;
-      noise_first_reg <= 9'd0;
-      noise_last_reg <= 9'd0;
-      for (i = 0; i < 8; i = i + 1) begin
-        noise_word_reg[i] <= 32'd0;
+      noise_first_reg <= {`DL_PRB_W{1'b0}};
+      noise_last_reg <= {`DL_PRB_W{1'b0}};
+      for (i = 0; i < `DL_TURN_TILES; i = i + 1) begin
+        noise_word_reg[i] <= {`DL_NOISE_W{1'b0}};
       end
     end else begin
       // Validation result sets up the job
@@ -243,26 +269,26 @@ module dl_jobq_admit (
         nblocks_reg <= setup_nblocks;
         tile_llr_bytes_reg <= setup_tile_llr_bytes;
         mode_reg <= setup_mode;
-        turn_prb_reg <= 9'd0;
+        turn_prb_reg <= {`DL_PRB_W{1'b0}};
         iq_next_reg <= desc_iq;
-        blocks_sent_reg <= 9'd0;
-        h_next_reg <= 9'd0;
+        blocks_sent_reg <= {`DL_PRB_W{1'b0}};
+        h_next_reg <= {`DL_PRB_W{1'b0}};
         h_addr_reg <= desc_h;
-        rec_count_reg <= 2'd0;
+        rec_count_reg <= {OPEN_W{1'b0}};
       end
 
       // A turn is picked only after every tile of the previous one, so the IQ
       // address of the next turn just follows the tiles
       if (turn_taken) begin
-        turn_prb_reg <= turn_prb_reg + {5'd0, ntiles};
+        turn_prb_reg <= turn_prb_reg + {{(`DL_PRB_W - `DL_TURN_TILES_W) {1'b0}}, ntiles};
       end
       if (tile_taken) begin
-        iq_next_reg <= iq_next_reg + {{(`DL_ADDR_W - 15) {1'b0}}, tile_kib_reg, 10'd0};
+        iq_next_reg <= iq_next_reg + {{(`DL_ADDR_W - `DL_TILE_STRIDE_W) {1'b0}}, turn_tile_stride};
       end
 
       // Open turn records, popped when a turn's last block is sent
       if (admit_kill) begin
-        rec_count_reg <= 2'd0;
+        rec_count_reg <= {OPEN_W{1'b0}};
       end else begin
         if (record_pop) begin
           rec_block0_reg[0]  <= rec_block0_reg[1];
@@ -272,11 +298,12 @@ module dl_jobq_admit (
           rec_block0_reg[record_push_index]  <= block0;
           rec_nblocks_reg[record_push_index] <= turn_blocks;
         end
-        rec_count_reg <= rec_count_reg + {1'b0, turn_taken} - {1'b0, record_pop};
+        rec_count_reg <= rec_count_reg + {{(OPEN_W - 1) {1'b0}}, turn_taken} -
+            {{(OPEN_W - 1) {1'b0}}, record_pop};
       end
 
       if (blk_taken) begin
-        blocks_sent_reg <= blocks_sent_reg + 9'd1;
+        blocks_sent_reg <= blocks_sent_reg + PRB_ONE;
       end
 
       // H-store entries
@@ -284,8 +311,9 @@ module dl_jobq_admit (
         h_state_reg[fill_entry] <= H_READING;
         h_block_reg[fill_entry] <= h_next_reg;
         h_slot_reg[fill_entry] <= admit_slot;
-        h_next_reg <= h_next_reg + 9'd1;
-        h_addr_reg <= h_addr_reg + {{(`DL_ADDR_W - 12) {1'b0}}, block_kib_reg, 10'd0};
+        h_next_reg <= h_next_reg + PRB_ONE;
+        h_addr_reg <= h_addr_reg + {{(`DL_ADDR_W - `DL_BLOCK_KIB_W - `DL_KIB_SHIFT) {1'b0}}, block_kib_reg,
+            {`DL_KIB_SHIFT{1'b0}}};
       end
 
       // A failed or dead read frees its entry
@@ -293,7 +321,7 @@ module dl_jobq_admit (
         h_state_reg[rds_entry] <= h_take_landed ? H_LANDED : H_FREE;
       end
 
-      for (i = 0; i < 2; i = i + 1) begin
+      for (i = 0; i < H_ENTRIES; i = i + 1) begin
         if (h_state_reg[i] == H_LANDED) begin
           if (blk_taken && h_send == i[0]) begin
             h_state_reg[i] <= H_SENT;
@@ -332,9 +360,9 @@ module dl_jobq_admit (
       endcase
 
       if (rdd_noise) begin
-        for (i = 0; i < 16; i = i + 1) begin
+        for (i = 0; i < NOISE_PER_BEAT; i = i + 1) begin
           if (noise_in_turn[i]) begin
-            noise_word_reg[noise_word_block[i][2:0]] <= rdd_data[32*i+:32];
+            noise_word_reg[noise_word_block[i][TILE_INDEX_W-1:0]] <= rdd_data[`DL_NOISE_W*i+:`DL_NOISE_W];
           end
         end
       end
@@ -344,28 +372,32 @@ module dl_jobq_admit (
   // Reads
   assign want_h = admit_live && (h_state_reg[0] == H_FREE || h_state_reg[1] == H_FREE) &&
       h_next_reg < nblocks_reg;
-  assign h_first = h_next_reg == 9'd0;
+  assign h_first = h_next_reg == {`DL_PRB_W{1'b0}};
   assign h_addr = h_addr_reg;
-  assign h_beats = {3'd0, h_beats_reg};
-  assign want_noise = admit_live && (rec_count_reg != 2'd0 || turn_prb_reg < prb_count) &&
+  assign h_beats = {{(`DL_BEATS_W - `DL_H_BEATS_W) {1'b0}}, h_beats_reg};
+  assign want_noise = admit_live && (rec_count_reg != {OPEN_W{1'b0}} || turn_prb_reg < prb_count) &&
       noise_state_reg == NOISE_EMPTY;
-  assign noise_addr = desc_noise + {{(`DL_ADDR_W - 11) {1'b0}}, read_first[8:4], 6'd0};
-  assign noise_beats = (read_last[8:4] == read_first[8:4]) ? 9'd1 : 9'd2;
-  assign h_reading = ((h_state_reg[0] == H_READING) ? (2'b01 << h_slot_reg[0]) : 2'b00) |
-      ((h_state_reg[1] == H_READING) ? (2'b01 << h_slot_reg[1]) : 2'b00);
+  assign noise_addr = desc_noise + {{(`DL_ADDR_W - NOISE_BEAT_W - `DL_BEAT_SHIFT) {1'b0}},
+      read_first[`DL_PRB_W-1:NOISE_WORD_W], {`DL_BEAT_SHIFT{1'b0}}};
+  assign noise_beats = (read_last[`DL_PRB_W-1:NOISE_WORD_W] == read_first[`DL_PRB_W-1:NOISE_WORD_W]) ?
+      ONE_BEAT : TWO_BEATS;
+  assign h_reading = ((h_state_reg[0] == H_READING) ? (SLOT_ONE << h_slot_reg[0]) : {`DL_CELL_SLOTS{1'b0}}) |
+      ((h_state_reg[1] == H_READING) ? (SLOT_ONE << h_slot_reg[1]) : {`DL_CELL_SLOTS{1'b0}});
   assign h_fill_entry = fill_entry;
   assign h_use_entry = h_any_sent ? h_sent_entry : h_send;
-  assign noise_reading = (noise_state_reg == NOISE_READING) ? (2'b01 << noise_slot_reg) : 2'b00;
+  assign noise_reading = (noise_state_reg == NOISE_READING) ? (SLOT_ONE << noise_slot_reg) :
+      {`DL_CELL_SLOTS{1'b0}};
 
   // Turns
-  assign turn_req = admit_live && turn_prb_reg < prb_count && rec_count_reg != 2'd2;
+  assign turn_req = admit_live && turn_prb_reg < prb_count && rec_count_reg != OPEN_MAX;
   assign turn_prb0 = turn_prb_reg;
   assign turn_ntiles = ntiles;
   assign turn_block0 = block0;
   assign turn_nblocks = turn_blocks;
-  assign turn_llr_bytes = {3'd0, tile_llr_bytes_reg} * {14'd0, ntiles};
+  assign turn_llr_bytes = {{(`DL_LLR_BYTES_W - `DL_TILE_LLR_BYTES_W) {1'b0}}, tile_llr_bytes_reg} *
+      {{(`DL_LLR_BYTES_W - `DL_TURN_TILES_W) {1'b0}}, ntiles};
   assign turn_iq_addr = iq_next_reg;
-  assign turn_tile_stride = {tile_kib_reg, 10'd0};
+  assign turn_tile_stride = {tile_kib_reg, {`DL_KIB_SHIFT{1'b0}}};
   assign turn_tile_beats = tile_beats_reg;
   assign turn_chblk = chblk;
   assign job_prb_count = prb_count;
@@ -382,17 +414,15 @@ module dl_jobq_admit (
   assign job_sinr_addr = {desc[`DL_DESC_SINR_HI], desc[`DL_DESC_SINR_LO]};
 
   // Block start
-  assign blk_ready = admit_live && (h_next_landed != 2'b00) && !h_any_sent &&
-      noise_state_reg == NOISE_LANDED && rec_count_reg != 2'd0 &&
+  assign blk_ready = admit_live && (h_next_landed != {H_ENTRIES{1'b0}}) && !h_any_sent &&
+      noise_state_reg == NOISE_LANDED && rec_count_reg != {OPEN_W{1'b0}} &&
       blocks_sent_reg >= noise_first_reg && blocks_sent_reg <= noise_last_reg;
   assign blk_block = blocks_sent_reg;
-  assign blk_noise = noise_word_reg[blocks_sent_reg[2:0]];
-  assign blk_last = blocks_sent_reg + 9'd1 == nblocks_reg;
+  assign blk_noise = noise_word_reg[blocks_sent_reg[TILE_INDEX_W-1:0]];
+  assign blk_last = blocks_sent_reg + PRB_ONE == nblocks_reg;
 
-  // The cell reads the remaining descriptor fields itself
-  wire unused_desc = ^{desc[`DL_DESC_CELL], desc[15:3], desc[`DL_DESC_SLOT], desc[47:32],
-      desc[63:57], desc[71:68], desc[79:78], desc[87:85], desc[95:90], desc[159:149],
-      desc[`DL_DESC_DEADLINE], desc[`DL_DESC_RSVD14], desc[`DL_DESC_TAG], desc_h[5:0],
-      rdd_beat[8:5]};
+  // The cell and the validator read the other descriptor fields, and H
+  // blocks start on a beat
+  wire unused_desc = ^{desc, desc_h[`DL_BEAT_SHIFT-1:0], rdd_beat[`DL_BEATS_W-1:NOISE_BEAT_W]};
 
 endmodule

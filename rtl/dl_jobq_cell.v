@@ -15,7 +15,7 @@ module dl_jobq_cell (
 
     input wire [`DL_CELL_W-1:0] cell_index,
 
-    input wire [31:0] now,
+    input wire [`DL_COUNTER_W-1:0] now,
 
     // Cell context
     input wire                      global_enable,
@@ -62,56 +62,56 @@ module dl_jobq_cell (
     input wire                        rds_err_window,
 
     // Validation
-    output wire                    chk_req,
-    output wire [  `DL_DATA_W-1:0] desc,
-    input  wire                    chk_done,
-    input  wire [`DL_STATUS_W-1:0] chk_status,
-    input  wire [  `DL_CODE_W-1:0] chk_code,
-    input  wire [  `DL_ADDR_W-1:0] chk_err_addr,
-    input  wire [             4:0] chk_tile_kib,
-    input  wire [ `DL_BEATS_W-1:0] chk_tile_beats,
-    input  wire [             5:0] chk_h_beats,
-    input  wire [             1:0] chk_block_kib,
-    input  wire [   `DL_PRB_W-1:0] chk_nblocks,
-    input  wire [            14:0] chk_tile_llr_bytes,
-    input  wire                    chk_mode,
+    output wire                            chk_req,
+    output wire [          `DL_DATA_W-1:0] desc,
+    input  wire                            chk_done,
+    input  wire [        `DL_STATUS_W-1:0] chk_status,
+    input  wire [          `DL_CODE_W-1:0] chk_code,
+    input  wire [          `DL_ADDR_W-1:0] chk_err_addr,
+    input  wire [      `DL_TILE_KIB_W-1:0] chk_tile_kib,
+    input  wire [         `DL_BEATS_W-1:0] chk_tile_beats,
+    input  wire [       `DL_H_BEATS_W-1:0] chk_h_beats,
+    input  wire [     `DL_BLOCK_KIB_W-1:0] chk_block_kib,
+    input  wire [           `DL_PRB_W-1:0] chk_nblocks,
+    input  wire [`DL_TILE_LLR_BYTES_W-1:0] chk_tile_llr_bytes,
+    input  wire                            chk_mode,
 
     // Turn, tile and block admission
-    output wire                        turn_req,
-    output wire                        turn_urgent,
-    output wire [       `DL_JOB_W-1:0] turn_job,
-    output wire [       `DL_PRB_W-1:0] turn_prb0,
-    output wire [`DL_TURN_TILES_W-1:0] turn_ntiles,
-    output wire [       `DL_PRB_W-1:0] turn_block0,
-    output wire [`DL_TURN_TILES_W-1:0] turn_nblocks,
-    output wire [ `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
-    output wire [      `DL_ADDR_W-1:0] turn_iq_addr,
-    output wire [                14:0] turn_tile_stride,
-    output wire [     `DL_BEATS_W-1:0] turn_tile_beats,
-    output wire [     `DL_CHBLK_W-1:0] turn_chblk,
-    output wire [       `DL_PRB_W-1:0] job_prb_count,
-    output wire [    `DL_LAYERS_W-1:0] job_layers,
-    output wire [   `DL_STREAMS_W-1:0] job_streams,
-    output wire [   `DL_SYMBOLS_W-1:0] job_symbols,
-    output wire [    `DL_QM_VEC_W-1:0] job_qm,
-    output wire [`DL_LAYER_MASK_W-1:0] job_tp,
-    output wire                        job_mode,
-    output wire [       `DL_CAP_W-1:0] job_cap,
-    output wire [    `DL_BUDGET_W-1:0] job_budget,
-    output wire [      `DL_ADDR_W-1:0] job_llr_addr,
-    output wire [    `DL_STRIDE_W-1:0] job_llr_stride,
-    output wire [      `DL_ADDR_W-1:0] job_sinr_addr,
-    input  wire                        turn_taken,
-    input  wire                        tile_taken,
-    input  wire                        tile_slot,
+    output wire                         turn_req,
+    output wire                         turn_urgent,
+    output wire [        `DL_JOB_W-1:0] turn_job,
+    output wire [        `DL_PRB_W-1:0] turn_prb0,
+    output wire [ `DL_TURN_TILES_W-1:0] turn_ntiles,
+    output wire [        `DL_PRB_W-1:0] turn_block0,
+    output wire [ `DL_TURN_TILES_W-1:0] turn_nblocks,
+    output wire [  `DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    output wire [       `DL_ADDR_W-1:0] turn_iq_addr,
+    output wire [`DL_TILE_STRIDE_W-1:0] turn_tile_stride,
+    output wire [      `DL_BEATS_W-1:0] turn_tile_beats,
+    output wire [      `DL_CHBLK_W-1:0] turn_chblk,
+    output wire [        `DL_PRB_W-1:0] job_prb_count,
+    output wire [     `DL_LAYERS_W-1:0] job_layers,
+    output wire [    `DL_STREAMS_W-1:0] job_streams,
+    output wire [    `DL_SYMBOLS_W-1:0] job_symbols,
+    output wire [     `DL_QM_VEC_W-1:0] job_qm,
+    output wire [ `DL_LAYER_MASK_W-1:0] job_tp,
+    output wire                         job_mode,
+    output wire [        `DL_CAP_W-1:0] job_cap,
+    output wire [     `DL_BUDGET_W-1:0] job_budget,
+    output wire [       `DL_ADDR_W-1:0] job_llr_addr,
+    output wire [     `DL_STRIDE_W-1:0] job_llr_stride,
+    output wire [       `DL_ADDR_W-1:0] job_sinr_addr,
+    input  wire                         turn_taken,
+    input  wire                         tile_taken,
+    input  wire                         tile_slot,
 
     output wire                   blk_ready,
     output wire [  `DL_PRB_W-1:0] blk_block,
     output wire [`DL_NOISE_W-1:0] blk_noise,
     input  wire                   blk_taken,
 
-    output wire [1:0] job_killed,
-    input  wire [1:0] job_held,
+    output wire [`DL_CELL_SLOTS-1:0] job_killed,
+    input  wire [`DL_CELL_SLOTS-1:0] job_held,
 
     input wire                      turn_done_valid,
     input wire [     `DL_JOB_W-1:0] turn_done_job,
@@ -126,21 +126,21 @@ module dl_jobq_cell (
     output wire                    h_use_entry,
 
     // Kill, completion and ring error requests
-    output wire [1:0] kill_req,
-    input  wire [1:0] kill_ack,
+    output wire [`DL_CELL_SLOTS-1:0] kill_req,
+    input  wire [`DL_CELL_SLOTS-1:0] kill_ack,
 
-    output wire                    cmp_req,
-    output wire [   `DL_JOB_W-1:0] cmp_job,
-    output wire                    cmp_has_job,
-    output wire [`DL_STATUS_W-1:0] cmp_status,
-    output wire [  `DL_CODE_W-1:0] cmp_code,
-    output wire [ `DL_FLAGS_W-1:0] cmp_flags,
-    output wire [            31:0] cmp_tag,
-    output wire [            15:0] cmp_slot,
-    output wire [            31:0] cmp_res,
-    output wire [            31:0] cmp_age,
-    output wire [  `DL_ADDR_W-1:0] cmp_err_addr,
-    input  wire                    cmp_ack,
+    output wire                      cmp_req,
+    output wire [     `DL_JOB_W-1:0] cmp_job,
+    output wire                      cmp_has_job,
+    output wire [  `DL_STATUS_W-1:0] cmp_status,
+    output wire [    `DL_CODE_W-1:0] cmp_code,
+    output wire [   `DL_FLAGS_W-1:0] cmp_flags,
+    output wire [ `DL_REC_TAG_W-1:0] cmp_tag,
+    output wire [`DL_REC_SLOT_W-1:0] cmp_slot,
+    output wire [`DL_REC_WORD_W-1:0] cmp_res,
+    output wire [ `DL_COUNTER_W-1:0] cmp_age,
+    output wire [    `DL_ADDR_W-1:0] cmp_err_addr,
+    input  wire                      cmp_ack,
 
     input wire retire_valid,
     input wire retire_failed,
@@ -158,27 +158,37 @@ module dl_jobq_cell (
 
   localparam IW = `DL_RING_IDX_W;
   localparam NRECORDS = 4;
-  localparam [2:0] RECORDS_FULL = 3'd4;
+  localparam RECORD_COUNT_W = 3;
+  localparam RECORD_INDEX_W = 2;
+  localparam [RECORD_COUNT_W-1:0] RECORDS_FULL = NRECORDS;
 
   // Job slot states
-  localparam [2:0] JOB_FREE = 3'd0;
-  localparam [2:0] JOB_FETCH = 3'd1;
-  localparam [2:0] JOB_CHECK = 3'd2;
-  localparam [2:0] JOB_ADMIT = 3'd3;
-  localparam [2:0] JOB_DRAIN = 3'd4;
-  localparam [2:0] JOB_DONE = 3'd5;
+  localparam JOB_STATE_W = 3;
+  localparam [JOB_STATE_W-1:0] JOB_FREE = 0;
+  localparam [JOB_STATE_W-1:0] JOB_FETCH = 1;
+  localparam [JOB_STATE_W-1:0] JOB_CHECK = 2;
+  localparam [JOB_STATE_W-1:0] JOB_ADMIT = 3;
+  localparam [JOB_STATE_W-1:0] JOB_DRAIN = 4;
+  localparam [JOB_STATE_W-1:0] JOB_DONE = 5;
+
+  // Outstanding turns and IQ reads of a slot
+  localparam TURNS_OUT_W = 5;
+  localparam IQ_OUT_W = 6;
+
+  localparam [`DL_BEATS_W-1:0] ONE_BEAT = 1;
+  localparam FLAG_BITS = 2;
 
   // Completion codes
-  localparam [7:0] CODE_IQ = 8'h20;
-  localparam [7:0] CODE_H = 8'h21;
-  localparam [7:0] CODE_NOISE = 8'h22;
-  localparam [7:0] CODE_WRITE = 8'h30;
-  localparam [7:0] CODE_WINDOW = 8'h18;
-  localparam [7:0] CODE_ABORT_READ = 8'h50;
-  localparam [7:0] CODE_ABORT_UNREAD = 8'h51;
-  localparam [7:0] CODE_DEADLINE = 8'h60;
-  localparam [7:0] ERR_DESC_READ = 8'h80;
-  localparam [7:0] ERR_DESC_WINDOW = 8'h81;
+  localparam [`DL_CODE_W-1:0] CODE_IQ = `DL_ERR_READ_IQ;
+  localparam [`DL_CODE_W-1:0] CODE_H = `DL_ERR_READ_H;
+  localparam [`DL_CODE_W-1:0] CODE_NOISE = `DL_ERR_READ_NOISE;
+  localparam [`DL_CODE_W-1:0] CODE_WRITE = `DL_ERR_WRITE;
+  localparam [`DL_CODE_W-1:0] CODE_WINDOW = `DL_ERR_WIN_BURST;
+  localparam [`DL_CODE_W-1:0] CODE_ABORT_READ = `DL_ERR_ABORT_READ;
+  localparam [`DL_CODE_W-1:0] CODE_ABORT_UNREAD = `DL_ERR_ABORT_UNREAD;
+  localparam [`DL_CODE_W-1:0] CODE_DEADLINE = `DL_ERR_DEADLINE;
+  localparam [`DL_CODE_W-1:0] ERR_DESC_READ = `DL_RERR_DESC_READ;
+  localparam [`DL_CODE_W-1:0] ERR_DESC_WINDOW = `DL_RERR_DESC_WINDOW;
 
   integer i;
 
@@ -203,33 +213,33 @@ module dl_jobq_cell (
 
   // Doorbell records
   reg [IW-1:0] record_index_reg[0:NRECORDS-1];
-  reg [31:0] record_time_reg[0:NRECORDS-1];
-  reg [2:0] record_count_reg;
+  reg [`DL_COUNTER_W-1:0] record_time_reg[0:NRECORDS-1];
+  reg [RECORD_COUNT_W-1:0] record_count_reg;
 
   // Descriptor buffer
   reg [`DL_DATA_W-1:0] desc_reg;
 
   // Job slots
-  reg [2:0] state_reg[0:1];
-  reg killed_reg[0:1];
-  reg kill_pending_reg[0:1];
-  reg no_completion_reg[0:1];
-  reg has_desc_reg[0:1];
-  reg urgent_reg[0:1];
-  reg missed_reg[0:1];
-  reg singular_reg[0:1];
-  reg validated_reg[0:1];
-  reg [`DL_STATUS_W-1:0] status_reg[0:1];
-  reg [`DL_CODE_W-1:0] code_reg[0:1];
-  reg [`DL_ADDR_W-1:0] job_err_addr_reg[0:1];
-  reg [`DL_ADDR_W-1:0] desc_addr_reg[0:1];
-  reg [31:0] tag_reg[0:1];
-  reg [15:0] slot_reg[0:1];
-  reg [31:0] res_reg[0:1];
-  reg [31:0] age_reg[0:1];
-  reg [`DL_DEADLINE_W-1:0] deadline_reg[0:1];
-  reg [4:0] turns_out_reg[0:1];
-  reg [5:0] iq_out_reg[0:1];
+  reg [JOB_STATE_W-1:0] state_reg[0:`DL_CELL_SLOTS-1];
+  reg killed_reg[0:`DL_CELL_SLOTS-1];
+  reg kill_pending_reg[0:`DL_CELL_SLOTS-1];
+  reg no_completion_reg[0:`DL_CELL_SLOTS-1];
+  reg has_desc_reg[0:`DL_CELL_SLOTS-1];
+  reg urgent_reg[0:`DL_CELL_SLOTS-1];
+  reg missed_reg[0:`DL_CELL_SLOTS-1];
+  reg singular_reg[0:`DL_CELL_SLOTS-1];
+  reg validated_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_STATUS_W-1:0] status_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_CODE_W-1:0] code_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_ADDR_W-1:0] job_err_addr_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_ADDR_W-1:0] desc_addr_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_REC_TAG_W-1:0] tag_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_REC_SLOT_W-1:0] slot_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_REC_WORD_W-1:0] res_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_COUNTER_W-1:0] age_reg[0:`DL_CELL_SLOTS-1];
+  reg [`DL_DEADLINE_W-1:0] deadline_reg[0:`DL_CELL_SLOTS-1];
+  reg [TURNS_OUT_W-1:0] turns_out_reg[0:`DL_CELL_SLOTS-1];
+  reg [IQ_OUT_W-1:0] iq_out_reg[0:`DL_CELL_SLOTS-1];
 
   // Admitting job, always the slot holding the descriptor buffer
   reg admit_slot_reg;
@@ -240,8 +250,8 @@ module dl_jobq_cell (
   wire want_noise;
   wire [`DL_ADDR_W-1:0] noise_addr;
   wire [`DL_BEATS_W-1:0] noise_beats;
-  wire [1:0] h_reading;
-  wire [1:0] noise_reading;
+  wire [`DL_CELL_SLOTS-1:0] h_reading;
+  wire [`DL_CELL_SLOTS-1:0] noise_reading;
   wire admit_turn_req;
   wire blk_last;
 
@@ -254,7 +264,8 @@ module dl_jobq_cell (
   wire [IW-1:0] cring_used = (cring_prod + reserved_now - cring_cons) & cring_mask;
   wire can_reserve = cring_used < cring_size;
   wire [IW-1:0] cons_entry = cons_reg & (dring_size - one_idx);
-  wire [`DL_ADDR_W-1:0] cons_addr = dring_base + {{(`DL_ADDR_W - IW - 6) {1'b0}}, cons_entry, 6'd0};
+  wire [`DL_ADDR_W-1:0] cons_addr = dring_base + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
+      {`DL_BEAT_SHIFT{1'b0}}};
 
   // Slot bookkeeping
   wire slot0_free = state_reg[0] == JOB_FREE;
@@ -268,7 +279,8 @@ module dl_jobq_cell (
   wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
 
   // Oldest head record gives the doorbell time
-  wire [31:0] doorbell_time = (record_count_reg != 3'd0) ? record_time_reg[0] : now;
+  wire [`DL_COUNTER_W-1:0] doorbell_time = (record_count_reg != {RECORD_COUNT_W{1'b0}}) ? record_time_reg[0] :
+      now;
 
   wire want_fetch = global_enable && enable && !halted && !fetch_stop_reg && !aborting_reg && posted != {IW{1'b0}} &&
       can_reserve && !buffer_busy && (slot0_free || slot1_free);
@@ -284,7 +296,7 @@ module dl_jobq_cell (
   wire check_pass = chk_mine && chk_status == `DL_ST_OK && !killed_reg[admit_slot_reg];
 
   // Deadlines only run for jobs that passed validation, from the cycle they pass
-  wire [1:0] deadline_live = {
+  wire [`DL_CELL_SLOTS-1:0] deadline_live = {
     validated_reg[1] || (check_pass && admit_slot_reg),
     validated_reg[0] || (check_pass && !admit_slot_reg)
   };
@@ -309,7 +321,7 @@ module dl_jobq_cell (
     rq_urgent = 1'b0;
     rq_dest = `DL_RD_DESC;
     rq_addr = cons_addr;
-    rq_beats = 9'd1;
+    rq_beats = ONE_BEAT;
     rq_job = {cell_index, free_slot};
     if (want_fetch) begin
       rq_valid  = 1'b1;
@@ -335,15 +347,15 @@ module dl_jobq_cell (
   wire grant_noise = rq_grant && !want_fetch && !want_h && want_noise;
 
   // Per-slot events
-  reg [1:0] kill_now;
-  reg [`DL_STATUS_W-1:0] kill_status[0:1];
-  reg [`DL_CODE_W-1:0] kill_code[0:1];
-  reg [`DL_ADDR_W-1:0] kill_addr[0:1];
-  reg [1:0] miss_now;
-  reg [1:0] drain_done;
+  reg [`DL_CELL_SLOTS-1:0] kill_now;
+  reg [`DL_STATUS_W-1:0] kill_status[0:`DL_CELL_SLOTS-1];
+  reg [`DL_CODE_W-1:0] kill_code[0:`DL_CELL_SLOTS-1];
+  reg [`DL_ADDR_W-1:0] kill_addr[0:`DL_CELL_SLOTS-1];
+  reg [`DL_CELL_SLOTS-1:0] miss_now;
+  reg [`DL_CELL_SLOTS-1:0] drain_done;
 
   always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
+    for (i = 0; i < `DL_CELL_SLOTS; i = i + 1) begin
       kill_now[i] = 1'b0;
       kill_status[i] = `DL_ST_ABORTED;
       kill_code[i] = CODE_ABORT_READ;
@@ -354,7 +366,7 @@ module dl_jobq_cell (
       if (retire_valid && retire_failed) begin
         kill_now[i] = 1'b1;
       end
-      if (deadline_live[i] && deadline_reg[i] != 32'd0 && !missed_reg[i] && abort_on_deadline &&
+      if (deadline_live[i] && deadline_reg[i] != {`DL_DEADLINE_W{1'b0}} && !missed_reg[i] && abort_on_deadline &&
           age_reg[i] >= deadline_reg[i]) begin
         kill_now[i] = 1'b1;
         kill_status[i] = `DL_ST_DEADLINE_KILL;
@@ -398,22 +410,22 @@ module dl_jobq_cell (
       end
 
       // Deadline miss, counted once per job. Slot 1 waits a cycle behind slot 0.
-      miss_now[i] = deadline_live[i] && deadline_reg[i] != 32'd0 && !missed_reg[i] &&
+      miss_now[i] = deadline_live[i] && deadline_reg[i] != {`DL_DEADLINE_W{1'b0}} && !missed_reg[i] &&
           age_reg[i] >= deadline_reg[i] && state_reg[i] != JOB_FREE &&
           !(cmp_ack && slot_ready && cmp_slot_sel == i[0]);
       if (i == 1 && miss_now[0]) begin
         miss_now[i] = 1'b0;
       end
 
-      drain_done[i] = state_reg[i] == JOB_DRAIN && turns_out_reg[i] == 5'd0 &&
-          iq_out_reg[i] == 6'd0 && !kill_pending_reg[i] && !job_held[i] &&
+      drain_done[i] = state_reg[i] == JOB_DRAIN && turns_out_reg[i] == {TURNS_OUT_W{1'b0}} &&
+          iq_out_reg[i] == {IQ_OUT_W{1'b0}} && !kill_pending_reg[i] && !job_held[i] &&
           !h_reading[i] && !noise_reading[i];
     end
   end
 
   // Ring, abort and doorbell records
   wire [IW-1:0] record_ahead = (record_index_reg[0] - cons_reg) & dring_mask;
-  wire pop_record = record_count_reg != 3'd0 &&
+  wire pop_record = record_count_reg != {RECORD_COUNT_W{1'b0}} &&
       (record_ahead == {IW{1'b0}} || record_ahead > posted);
   wire abort_now = aborting_reg || abort_start;
   wire cons_step_fetch = rds_desc && (!rds_error || abort_now);
@@ -423,7 +435,8 @@ module dl_jobq_cell (
   wire abort_fail = retire_valid && retire_failed && aborting_reg;
   wire abort_end = aborting_reg && cell_idle && cons_reg == abort_index_reg &&
       reserved_reg == {IW{1'b0}};
-  wire [2:0] record_count_popped = record_count_reg - {2'd0, pop_record};
+  wire [RECORD_COUNT_W-1:0] record_count_popped = record_count_reg -
+      {{(RECORD_COUNT_W - 1) {1'b0}}, pop_record};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -432,16 +445,16 @@ module dl_jobq_cell (
       aborting_reg <= 1'b0;
       abort_index_reg <= {IW{1'b0}};
       abort_err_reg <= 1'b0;
-      abort_err_code_reg <= 8'd0;
+      abort_err_code_reg <= {`DL_CODE_W{1'b0}};
       abort_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       err_req_reg <= 1'b0;
       fetch_stop_reg <= 1'b0;
-      err_code_reg <= 8'd0;
+      err_code_reg <= {`DL_CODE_W{1'b0}};
       err_addr_reg <= {`DL_ADDR_W{1'b0}};
-      record_count_reg <= 3'd0;
+      record_count_reg <= {RECORD_COUNT_W{1'b0}};
       for (i = 0; i < NRECORDS; i = i + 1) begin
         record_index_reg[i] <= {IW{1'b0}};
-        record_time_reg[i]  <= 32'd0;
+        record_time_reg[i]  <= {`DL_COUNTER_W{1'b0}};
       end
     end else begin
       // Consumer index
@@ -497,7 +510,7 @@ module dl_jobq_cell (
 
       // Doorbell records, where a fifth doorbell raises the newest index
       if (dring_clear) begin
-        record_count_reg <= 3'd0;
+        record_count_reg <= {RECORD_COUNT_W{1'b0}};
       end else begin
         if (pop_record) begin
           for (i = 0; i < NRECORDS - 1; i = i + 1) begin
@@ -509,12 +522,12 @@ module dl_jobq_cell (
           if (record_count_popped == RECORDS_FULL) begin
             record_index_reg[NRECORDS-1] <= dring_prod;
           end else begin
-            record_index_reg[record_count_popped[1:0]] <= dring_prod;
-            record_time_reg[record_count_popped[1:0]]  <= now;
+            record_index_reg[record_count_popped[RECORD_INDEX_W-1:0]] <= dring_prod;
+            record_time_reg[record_count_popped[RECORD_INDEX_W-1:0]]  <= now;
           end
         end
         record_count_reg <= record_count_popped +
-            {2'd0, doorbell && record_count_popped != RECORDS_FULL};
+            {{(RECORD_COUNT_W - 1) {1'b0}}, doorbell && record_count_popped != RECORDS_FULL};
       end
     end
   end
@@ -524,7 +537,7 @@ module dl_jobq_cell (
     if (!rst_n) begin
       older_reg  <= 1'b0;
       dlmiss_reg <= 1'b0;
-      for (i = 0; i < 2; i = i + 1) begin
+      for (i = 0; i < `DL_CELL_SLOTS; i = i + 1) begin
         state_reg[i] <= JOB_FREE;
         killed_reg[i] <= 1'b0;
         kill_pending_reg[i] <= 1'b0;
@@ -534,17 +547,17 @@ module dl_jobq_cell (
         missed_reg[i] <= 1'b0;
         singular_reg[i] <= 1'b0;
         validated_reg[i] <= 1'b0;
-        status_reg[i] <= 8'd0;
-        code_reg[i] <= 8'd0;
+        status_reg[i] <= {`DL_STATUS_W{1'b0}};
+        code_reg[i] <= {`DL_CODE_W{1'b0}};
         job_err_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
         desc_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
-        tag_reg[i] <= 32'd0;
-        slot_reg[i] <= 16'd0;
-        res_reg[i] <= 32'd0;
-        age_reg[i] <= 32'd0;
-        deadline_reg[i] <= 32'd0;
-        turns_out_reg[i] <= 5'd0;
-        iq_out_reg[i] <= 6'd0;
+        tag_reg[i] <= {`DL_REC_TAG_W{1'b0}};
+        slot_reg[i] <= {`DL_REC_SLOT_W{1'b0}};
+        res_reg[i] <= {`DL_REC_WORD_W{1'b0}};
+        age_reg[i] <= {`DL_COUNTER_W{1'b0}};
+        deadline_reg[i] <= {`DL_DEADLINE_W{1'b0}};
+        turns_out_reg[i] <= {TURNS_OUT_W{1'b0}};
+        iq_out_reg[i] <= {IQ_OUT_W{1'b0}};
       end
     end else begin
       dlmiss_reg <= miss_now[0] || miss_now[1];
@@ -559,10 +572,10 @@ module dl_jobq_cell (
         older_reg <= 1'b0;
       end
 
-      for (i = 0; i < 2; i = i + 1) begin
+      for (i = 0; i < `DL_CELL_SLOTS; i = i + 1) begin
         // Age runs from the doorbell and saturates
-        if (age_reg[i] != 32'hFFFF_FFFF) begin
-          age_reg[i] <= age_reg[i] + 32'd1;
+        if (age_reg[i] != {`DL_COUNTER_W{1'b1}}) begin
+          age_reg[i] <= age_reg[i] + 1'b1;
         end
 
         if (miss_now[i]) begin
@@ -590,12 +603,12 @@ module dl_jobq_cell (
 
         // Turn and tile accounting
         turns_out_reg[i] <= turns_out_reg[i] +
-            {4'd0, turn_taken && admit_slot_reg == i[0]} -
-            {4'd0, done_mine && turn_done_job[0] == i[0]};
-        iq_out_reg[i] <= iq_out_reg[i] + {5'd0, tile_taken && tile_slot == i[0]} -
-            {5'd0, rds_iq && rds_job[0] == i[0]};
+            {{(TURNS_OUT_W - 1) {1'b0}}, turn_taken && admit_slot_reg == i[0]} -
+            {{(TURNS_OUT_W - 1) {1'b0}}, done_mine && turn_done_job[0] == i[0]};
+        iq_out_reg[i] <= iq_out_reg[i] + {{(IQ_OUT_W - 1) {1'b0}}, tile_taken && tile_slot == i[0]} -
+            {{(IQ_OUT_W - 1) {1'b0}}, rds_iq && rds_job[0] == i[0]};
         if (done_mine && turn_done_job[0] == i[0]) begin
-          res_reg[i] <= res_reg[i] + {16'd0, turn_done_res};
+          res_reg[i] <= res_reg[i] + {{(`DL_REC_WORD_W - `DL_TURN_RES_W) {1'b0}}, turn_done_res};
         end
 
         case (state_reg[i])
@@ -611,16 +624,16 @@ module dl_jobq_cell (
               singular_reg[i] <= 1'b0;
               validated_reg[i] <= 1'b0;
               status_reg[i] <= `DL_ST_OK;
-              code_reg[i] <= 8'd0;
+              code_reg[i] <= {`DL_CODE_W{1'b0}};
               job_err_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
               desc_addr_reg[i] <= cons_addr;
-              tag_reg[i] <= 32'd0;
-              slot_reg[i] <= 16'd0;
-              res_reg[i] <= 32'd0;
+              tag_reg[i] <= {`DL_REC_TAG_W{1'b0}};
+              slot_reg[i] <= {`DL_REC_SLOT_W{1'b0}};
+              res_reg[i] <= {`DL_REC_WORD_W{1'b0}};
               age_reg[i] <= now - doorbell_time;
               deadline_reg[i] <= deadline_default;
-              turns_out_reg[i] <= 5'd0;
-              iq_out_reg[i] <= 6'd0;
+              turns_out_reg[i] <= {TURNS_OUT_W{1'b0}};
+              iq_out_reg[i] <= {IQ_OUT_W{1'b0}};
             end
           end
 
@@ -643,7 +656,7 @@ module dl_jobq_cell (
                 has_desc_reg[i] <= 1'b1;
                 tag_reg[i] <= desc_reg[`DL_DESC_TAG];
                 slot_reg[i] <= desc_reg[`DL_DESC_SLOT];
-                if (desc_deadline != 32'd0) begin
+                if (desc_deadline != {`DL_DEADLINE_W{1'b0}}) begin
                   deadline_reg[i] <= desc_deadline;
                 end
               end
@@ -715,7 +728,9 @@ module dl_jobq_cell (
   end
 
   // Admission of the job holding the buffer
-  wire [1:0] slot_dead = {killed_reg[1] || kill_now[1], killed_reg[0] || kill_now[0]};
+  wire [`DL_CELL_SLOTS-1:0] slot_dead = {
+    killed_reg[1] || kill_now[1], killed_reg[0] || kill_now[0]
+  };
   wire admit_setup = check_pass && !kill_now[admit_slot_reg];
   wire admit_kill = kill_now[admit_slot_reg] && state_reg[admit_slot_reg] == JOB_ADMIT;
 
@@ -806,7 +821,7 @@ module dl_jobq_cell (
   assign desc = desc_reg;
 
   assign turn_req = admit_turn_req;
-  assign turn_urgent = urgent_reg[admit_slot_reg] && turn_prb0 == 9'd0;
+  assign turn_urgent = urgent_reg[admit_slot_reg] && turn_prb0 == {`DL_PRB_W{1'b0}};
   assign turn_job = admit_job;
 
   assign job_killed = {killed_reg[1], killed_reg[0]};
@@ -817,11 +832,11 @@ module dl_jobq_cell (
   assign cmp_has_job = !cmp_unread && has_desc_reg[cmp_slot_sel];
   assign cmp_status = cmp_unread ? `DL_ST_ABORTED : status_reg[cmp_slot_sel];
   assign cmp_code = cmp_unread ? CODE_ABORT_UNREAD : code_reg[cmp_slot_sel];
-  assign cmp_flags = cmp_unread ? 8'd0 :
-      {6'd0, singular_reg[cmp_slot_sel], missed_reg[cmp_slot_sel]};
-  assign cmp_tag = cmp_unread ? 32'd0 : tag_reg[cmp_slot_sel];
-  assign cmp_slot = cmp_unread ? 16'd0 : slot_reg[cmp_slot_sel];
-  assign cmp_res = cmp_unread ? 32'd0 : res_reg[cmp_slot_sel];
+  assign cmp_flags = cmp_unread ? {`DL_FLAGS_W{1'b0}} :
+      {{(`DL_FLAGS_W - FLAG_BITS) {1'b0}}, singular_reg[cmp_slot_sel], missed_reg[cmp_slot_sel]};
+  assign cmp_tag = cmp_unread ? {`DL_REC_TAG_W{1'b0}} : tag_reg[cmp_slot_sel];
+  assign cmp_slot = cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : slot_reg[cmp_slot_sel];
+  assign cmp_res = cmp_unread ? {`DL_REC_WORD_W{1'b0}} : res_reg[cmp_slot_sel];
   assign cmp_age = cmp_unread ? now - doorbell_time : age_reg[cmp_slot_sel];
   assign cmp_err_addr = cmp_unread ? cons_addr : job_err_addr_reg[cmp_slot_sel];
 

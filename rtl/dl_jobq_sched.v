@@ -49,6 +49,9 @@ module dl_jobq_sched #(
   localparam CW = `DL_CELL_W;
   localparam WW = `DL_WEIGHT_W;
   localparam [`DL_STREAMS_W-1:0] MF_COLS = 16;
+  localparam TILE_RES_W = 8;
+  localparam RE_CYCLES_W = 3;
+  localparam STREAM_BEATS_W = 2;
   localparam TILE_CYCLES_W = 10;
   localparam CHARGE_W = TILE_CYCLES_W + 3;
   localparam ACC_W = 20;
@@ -70,23 +73,30 @@ module dl_jobq_sched #(
   localparam signed [DEFICIT_W+1:0] DEFICIT_CAP = REFILL * CAP_ROUNDS;
   localparam signed [DEFICIT_W+1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 1));
 
+  localparam [TILE_RES_W-1:0] RES_PER_SYMBOL = 12;
+  localparam [STREAM_BEATS_W-1:0] ONE_BEAT = 1;
+  localparam [STREAM_BEATS_W-1:0] TWO_BEATS = 2;
+  localparam [`DL_BLOCK_TILES_W-1:0] TWO_TILES = 2;
+  localparam [`DL_BLOCK_TILES_W-1:0] THREE_TILES = 3;
+  localparam [`DL_BLOCK_TILES_W-1:0] FOUR_TILES = 4;
+
   integer n;
 
   // Tile charge, stage 1: REs and dl_mf cycles per RE
   reg t1_valid_reg;
   reg [CW-1:0] t1_cell_reg;
-  reg [7:0] t1_res_reg;
-  reg [2:0] t1_re_cycles_reg;
+  reg [TILE_RES_W-1:0] t1_res_reg;
+  reg [RE_CYCLES_W-1:0] t1_re_cycles_reg;
   reg [TILE_CYCLES_W-1:0] t1_chan_reg;
 
-  wire [1:0] stream_beats = (tile_streams > MF_COLS) ? 2'd2 : 2'd1;
+  wire [STREAM_BEATS_W-1:0] stream_beats = (tile_streams > MF_COLS) ? TWO_BEATS : ONE_BEAT;
   reg [TILE_CYCLES_W-1:0] chan_share;
 
   always @(*) begin
     case (tile_block_tiles)
-      3'd2: chan_share = CHAN_SHARE_2;
-      3'd3: chan_share = CHAN_SHARE_3;
-      3'd4: chan_share = CHAN_SHARE_4;
+      TWO_TILES: chan_share = CHAN_SHARE_2;
+      THREE_TILES: chan_share = CHAN_SHARE_3;
+      FOUR_TILES: chan_share = CHAN_SHARE_4;
       default: chan_share = CHAN_SHARE_1;
     endcase
   end
@@ -95,15 +105,16 @@ module dl_jobq_sched #(
     if (!rst_n) begin
       t1_valid_reg <= 1'b0;
       t1_cell_reg <= {CW{1'b0}};
-      t1_res_reg <= 8'd0;
-      t1_re_cycles_reg <= 3'd0;
+      t1_res_reg <= {TILE_RES_W{1'b0}};
+      t1_re_cycles_reg <= {RE_CYCLES_W{1'b0}};
       t1_chan_reg <= {TILE_CYCLES_W{1'b0}};
     end else begin
       t1_valid_reg <= tile_fire;
       if (tile_fire) begin
         t1_cell_reg <= tile_cell;
-        t1_res_reg <= {tile_symbols, 3'd0} + {1'b0, tile_symbols, 2'd0};
-        t1_re_cycles_reg <= {1'b0, stream_beats} + 3'd1 + {2'd0, tile_fourth_cycle};
+        t1_res_reg <= tile_symbols * RES_PER_SYMBOL;
+        t1_re_cycles_reg <= {{(RE_CYCLES_W - STREAM_BEATS_W) {1'b0}}, stream_beats} + 1'b1 +
+            {{(RE_CYCLES_W - 1) {1'b0}}, tile_fourth_cycle};
         t1_chan_reg <= chan_share;
       end
     end
@@ -162,30 +173,32 @@ module dl_jobq_sched #(
     input [WW-1:0] weight;
     begin
       case (weight)
-        4'd2: reciprocal = 13'd2048;
-        4'd3: reciprocal = 13'd1365;
-        4'd4: reciprocal = 13'd1024;
-        4'd5: reciprocal = 13'd819;
-        4'd6: reciprocal = 13'd683;
-        4'd7: reciprocal = 13'd585;
-        4'd8: reciprocal = 13'd512;
-        4'd9: reciprocal = 13'd455;
-        4'd10: reciprocal = 13'd410;
-        4'd11: reciprocal = 13'd372;
-        4'd12: reciprocal = 13'd341;
-        4'd13: reciprocal = 13'd315;
-        4'd14: reciprocal = 13'd293;
-        4'd15: reciprocal = 13'd273;
-        default: reciprocal = 13'd4096;
+        2: reciprocal = 2048;
+        3: reciprocal = 1365;
+        4: reciprocal = 1024;
+        5: reciprocal = 819;
+        6: reciprocal = 683;
+        7: reciprocal = 585;
+        8: reciprocal = 512;
+        9: reciprocal = 455;
+        10: reciprocal = 410;
+        11: reciprocal = 372;
+        12: reciprocal = 341;
+        13: reciprocal = 315;
+        14: reciprocal = 293;
+        15: reciprocal = 273;
+        default: reciprocal = 4096;
       endcase
     end
   endfunction
 
   // Charges in credit, one register stage after the charge units
-  wire [CHARGE_W+RECIP_W-1:0] tile_product = t2_cycles_reg * N_ENGINES * reciprocal(weight_reg[t2_cell_reg]) +
-      (1 << (RECIP_SHIFT - 1));
-  wire [CHARGE_W+RECIP_W-1:0] iter_product = r_iters_reg * reciprocal(weight_reg[r_cell_reg]) +
-      (1 << (RECIP_SHIFT - 1));
+  wire [CHARGE_W+RECIP_W-1:0] tile_product = t2_cycles_reg * N_ENGINES * reciprocal(
+      weight_reg[t2_cell_reg]
+  ) + (1 << (RECIP_SHIFT - 1));
+  wire [CHARGE_W+RECIP_W-1:0] iter_product = r_iters_reg * reciprocal(
+      weight_reg[r_cell_reg]
+  ) + (1 << (RECIP_SHIFT - 1));
 
   reg t3_valid_reg;
   reg [CW-1:0] t3_cell_reg;
@@ -331,14 +344,16 @@ module dl_jobq_sched #(
   endfunction
 
   localparam KEY_W = DEFICIT_W + CW;
+  localparam LEVEL1_N = NCELLS / 2;
+  localparam LEVEL2_N = NCELLS / 4;
 
   reg [KEY_W-1:0] key[0:NCELLS-1];
-  reg [3:0] level1_valid;
-  reg [KEY_W-1:0] level1_key[0:3];
-  reg [CW-1:0] level1_cell[0:3];
-  reg [1:0] level2_valid;
-  reg [KEY_W-1:0] level2_key[0:1];
-  reg [CW-1:0] level2_cell[0:1];
+  reg [LEVEL1_N-1:0] level1_valid;
+  reg [KEY_W-1:0] level1_key[0:LEVEL1_N-1];
+  reg [CW-1:0] level1_cell[0:LEVEL1_N-1];
+  reg [LEVEL2_N-1:0] level2_valid;
+  reg [KEY_W-1:0] level2_key[0:LEVEL2_N-1];
+  reg [CW-1:0] level2_cell[0:LEVEL2_N-1];
   reg best_valid;
   reg [CW-1:0] best_cell;
   reg [CW-1:0] distance;
@@ -348,18 +363,18 @@ module dl_jobq_sched #(
       distance = n[CW-1:0] - pointer_reg;
       key[n]   = {~deficit_reg[n][DEFICIT_W-1], deficit_reg[n][DEFICIT_W-2:0], ~distance};
     end
-    for (n = 0; n < 4; n = n + 1) begin
+    for (n = 0; n < LEVEL1_N; n = n + 1) begin
       level1_valid[n] = eligible[2*n] || eligible[2*n+1];
       if (eligible[2*n] && (!eligible[2*n+1] || key[2*n] > key[2*n+1])) begin
         level1_key[n]  = key[2*n];
-        level1_cell[n] = {n[1:0], 1'b0};
+        level1_cell[n] = {n[CW-2:0], 1'b0};
       end else begin
         level1_key[n]  = key[2*n+1];
-        level1_cell[n] = {n[1:0], 1'b1};
+        level1_cell[n] = {n[CW-2:0], 1'b1};
       end
     end
 
-    for (n = 0; n < 2; n = n + 1) begin
+    for (n = 0; n < LEVEL2_N; n = n + 1) begin
       level2_valid[n] = level1_valid[2*n] || level1_valid[2*n+1];
       if (level1_valid[2*n] && (!level1_valid[2*n+1] || level1_key[2*n] > level1_key[2*n+1])) begin
         level2_key[n]  = level1_key[2*n];
