@@ -73,7 +73,6 @@ module dl_jobq_sched #(
   localparam signed [DEFICIT_W+1:0] DEFICIT_CAP = REFILL * CAP_ROUNDS;
   localparam signed [DEFICIT_W+1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 1));
 
-  localparam [TILE_RES_W-1:0] RES_PER_SYMBOL = 12;
   localparam [STREAM_BEATS_W-1:0] ONE_BEAT = 1;
   localparam [STREAM_BEATS_W-1:0] TWO_BEATS = 2;
   localparam [`DL_BLOCK_TILES_W-1:0] TWO_TILES = 2;
@@ -89,6 +88,7 @@ module dl_jobq_sched #(
   reg [RE_CYCLES_W-1:0] t1_re_cycles_reg;
   reg [TILE_CYCLES_W-1:0] t1_chan_reg;
 
+  wire [TILE_RES_W-1:0] tile_symbols_wide = {{(TILE_RES_W - `DL_SYMBOLS_W) {1'b0}}, tile_symbols};
   wire [STREAM_BEATS_W-1:0] stream_beats = (tile_streams > MF_COLS) ? TWO_BEATS : ONE_BEAT;
   reg [TILE_CYCLES_W-1:0] chan_share;
 
@@ -112,7 +112,8 @@ module dl_jobq_sched #(
       t1_valid_reg <= tile_fire;
       if (tile_fire) begin
         t1_cell_reg <= tile_cell;
-        t1_res_reg <= tile_symbols * RES_PER_SYMBOL;
+        // 12 REs per symbol, as eight plus four
+        t1_res_reg <= (tile_symbols_wide << 3) + (tile_symbols_wide << 2);
         t1_re_cycles_reg <= {{(RE_CYCLES_W - STREAM_BEATS_W) {1'b0}}, stream_beats} + 1'b1 +
             {{(RE_CYCLES_W - 1) {1'b0}}, tile_fourth_cycle};
         t1_chan_reg <= chan_share;
