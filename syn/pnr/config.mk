@@ -23,6 +23,7 @@ DL_PARAMS_dl_cmpl =
 DL_BLOCKS_dl_las = dl_las_lane
 DL_BLOCKS_dl_soft = dl_soft_coord
 DL_BLOCKS_dl_mf = dl_mf_mac
+DL_BLOCKS_dl_jobq = dl_jobq_cell
 
 export DESIGN_NAME = $(DL_UNIT)
 export DESIGN_NICKNAME = $(if $(DL_BLOCK),delos_$(DL_UNIT),delos)
