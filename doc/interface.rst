@@ -1359,6 +1359,48 @@ and the cell stays disabled. Doorbells written during the abort move
 DRING_PROD, and those descriptors are served after software sets CTRL.enable
 again. An abort also runs while the global enable is clear.
 
+The kill of an abort reaches the manager port within a fixed number of
+cycles, because it passes one register at each step. Count the edge that
+applies the CTRL write (the edge that raises ``s_axil_bvalid``) as edge 0. No
+read or write burst of a killed job is presented on the manager port after
+edge 3 + q, where q is the number of kills that dl_jobq broadcasts ahead of
+the job's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60
+
+   * - Edge
+     - Step
+   * - 0
+     - dl_regs applies the write and raises the cell's abort pulse for one
+       cycle.
+   * - 1
+     - The cell marks both of its job slots killed. From this edge it requests
+       no H or noise read for them, and dl_jobq offers no further turn or tile
+       of them.
+   * - 2 + q
+     - dl_jobq broadcasts the job's kill. It sends one kill per cycle, the
+       pending one with the lowest job number (2 x cell + slot) first.
+   * - 3 + q
+     - Every unit that takes the broadcast registers it. From this cycle
+       dl_dma drops every burst of the job that it has not issued and loads
+       any later command of the job as killed. A burst that dl_dma issued in
+       the cycle before is presented at this edge, and it is the last one.
+
+The two slots of the cell are killed in the same cycle, so slot 1 normally
+waits one cycle behind slot 0. An abort with no other kill pending presents
+its last burst by edge 3 for slot 0 and edge 4 for slot 1. Each job holds at
+most one pending kill, so when every job of the block is killed in the same
+cycle, 15 kills go ahead of the last one and the bound is edge 18. This bound
+holds as long as no kill of a lower-numbered job is raised again (by a further
+error of that job) while the job waits. A burst presented by the bound keeps
+ARVALID or AWVALID until its handshake, as AXI requires, and a write burst
+whose AW has been accepted sends all of its beats. A kill from a read error, a
+write error or a deadline takes the same steps from edge 1 on, counted from
+the cycle in which the cell learns of its cause (the read status from dl_dma,
+the failed turn from dl_tile, or the age reaching the deadline).
+
 If the outstanding descriptor fetch returns an error during an abort, the
 descriptor completes with code 0x51, and the cell records the ring error and
 halts when the abort ends.

@@ -772,9 +772,11 @@ Errors and deadlines
        requires a write burst of the job before the error). The second is
        aborted once it has issued a write burst, and the third has a
        30,000-cycle deadline with abort_on_deadline, which must still lie
-       ahead when its writes are held. Each time, 500 cycles after the kill's
-       cause the testbench fails any new write burst of the job, the held
-       responses are then released, and the record must carry status 2, 5 or
+       ahead when its writes are held. From 500 cycles after the read error
+       or the deadline miss, and from 18 cycles after the abort (the kill
+       latency of *Delos-MIMO interface*, Abort), the testbench fails any new
+       write burst of the job, the held responses are then released, and the
+       record must carry status 2, 5 or
        6 with REs done no larger than the tiles whose LLR bytes were all
        stored by bursts that answered OKAY. A valid job then completes
        bit-exact. The case found that a row burst waiting for a write ID was

@@ -171,9 +171,12 @@ def side_job(seed, streams=16, layers=4):
                         symbols=2, snr_db=15)
 
 
-# Cycles from a kill's cause at the ports to the point where no new write burst of the job
-# may start, and the deadline of the job killed by its deadline
+# Cycles from a read error or deadline kill's cause at the ports to the point where no new
+# write burst of the job may start, which takes in the read status and the register polling,
+# the kill latency of an abort (*Delos-MIMO interface*, Abort), and the deadline of
+# the job killed by its deadline
 KILL_SETTLE = 500
+KILL_ABORT = 18
 KILL_DEADLINE = 30000
 
 # Write bursts dl_dma keeps open, so a drain with this many held has a row waiting
@@ -817,7 +820,7 @@ def kill_staged_rows():
     c.act('await_held', first, 200000, WRITE_IDS)
     c.act('abort_at', 0, '-', ABORT_GAP, 200000, '1:written')
     c.block.write(cell_reg(0, tlm.C_CTRL), 4)
-    c.wait(KILL_SETTLE)
+    c.wait(KILL_ABORT)
     c.act('freeze', 0, 1)
     c.act('release', first)
     c.service(0, 1)

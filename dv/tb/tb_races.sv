@@ -30,15 +30,50 @@
   longint unsigned race_write_latency = 0;
   longint unsigned race_delay[8][3];
 
+  // Kill latency of an abort (*Delos-MIMO interface*, Abort): cycles from the edge that
+  // applies the CTRL write to the last edge at which a read or write burst of a killed job may
+  // still be presented. Every CTRL write with the abort bit sets the limit of each open job of
+  // its cell, by ring address, unless an earlier abort set one.
+  localparam longint unsigned KILL_LATENCY = 18;
+  longint unsigned race_kill_limit[longint unsigned];
+  logic [31:0] race_w_data;
+  logic [3:0] race_w_strb;
+
+  // Edge at which the AR and AW on the port were first presented, as first seen
+  longint unsigned race_ar_since = 0;
+  longint unsigned race_aw_since = 0;
+  bit race_ar_waiting = 0;
+  bit race_aw_waiting = 0;
+
   always @(posedge clk) begin
     irq_q <= irq;
     race_bvalid_q <= s_axil_bvalid;
+    race_ar_waiting <= m_axi_arvalid && !m_axi_arready;
+    race_aw_waiting <= m_axi_awvalid && !m_axi_awready;
+    if (m_axi_arvalid && !race_ar_waiting) race_ar_since <= cycle;
+    if (m_axi_awvalid && !race_aw_waiting) race_aw_since <= cycle;
     if (!rst_n) begin
       foreach (race_read_open[i]) race_read_open[i] <= 0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) race_aw_addr <= s_axil_awaddr;
+      if (s_axil_wvalid && s_axil_wready) begin
+        race_w_data <= s_axil_wdata;
+        race_w_strb <= s_axil_wstrb;
+      end
       if (s_axil_bvalid && !race_bvalid_q) begin
         race_write_seen <= cycle;
+        if (race_aw_addr >= 12'h100 && race_aw_addr < 12'h500 && race_aw_addr[6:0] == 7'h00 &&
+            race_w_strb == 4'hF && race_w_data[2]) begin
+          automatic int limited = 0;
+          foreach (jobs[i])
+            if (jobs[i].cell_index == (race_aw_addr - 12'h100) >> 7 && !jobs[i].closed &&
+                !race_kill_limit.exists(jobs[i].ring_addr)) begin
+              race_kill_limit[jobs[i].ring_addr] = cycle + KILL_LATENCY;
+              limited++;
+            end
+          $display("NOTE %s: abort of cell %0d seen at cycle %0d, kill latency checked on %0d open jobs", case_name,
+                   (race_aw_addr - 12'h100) >> 7, cycle, limited);
+        end
         if (race_aw_addr >= 12'h100 && race_aw_addr < 12'h500 && race_aw_addr[6:0] == 7'h2C) begin
           doorbell_edge[(race_aw_addr-12'h100)>>7] <= cycle;
           desc_read_at[(race_aw_addr-12'h100)>>7] <= 0;
@@ -47,6 +82,7 @@
       end
       for (int c = 0; c < 8; c++) if (irq[c] && !irq_q[c]) irq_rise[c] <= cycle;
       if (m_axi_arvalid && m_axi_arready) begin
+        race_check_kill(find_owner(0, m_axi_araddr, m_axi_arlen), race_ar_waiting ? race_ar_since : cycle, "read");
         race_read_addr[m_axi_arid] <= m_axi_araddr;
         race_read_open[m_axi_arid] <= 1;
         foreach (jobs[i]) begin
@@ -75,6 +111,7 @@
           race_wrerr_at.delete(addr);
           race_writes.delete(addr);
           race_frozen.delete(addr);
+          race_kill_limit.delete(addr);
           for (longint unsigned t = 0; t < 256; t++) race_tile_at.delete(addr << 8 | t);
         end
         if (m_axi_rresp != 2'b00 && read_owner[m_axi_rid].job >= 0 && read_owner[m_axi_rid].job < jobs.size() &&
@@ -96,10 +133,22 @@
     return -1;
   endfunction
 
+  // A burst of a job killed by an abort must be presented within the kill latency
+  function automatic void race_check_kill(owner_t o, longint unsigned presented, string kind);
+    longint unsigned addr;
+    if (o.job < 0 || o.job >= jobs.size()) return;
+    addr = jobs[o.job].ring_addr;
+    if (race_kill_limit.exists(addr) && presented > race_kill_limit[addr])
+      error($sformatf("%s burst %010h..%010h of cell %0d tag %08h presented %0d cycles after its abort, above %0d",
+                      kind, o.first, o.last, jobs[o.job].cell_index, jobs[o.job].tag,
+                      presented - (race_kill_limit[addr] - KILL_LATENCY), KILL_LATENCY));
+  endfunction
+
   // Write bursts and failed write responses of each job, called from the job tracking
   function automatic void race_note_write(owner_t o);
     longint unsigned addr;
     if (o.job < 0) return;
+    race_check_kill(o, race_aw_waiting ? race_aw_since : cycle, "write");
     addr = jobs[o.job].ring_addr;
     race_writes[addr] = race_writes.exists(addr) ? race_writes[addr] + 1 : 1;
     if (race_frozen.exists(addr))

@@ -121,6 +121,12 @@ must hold no open transaction when the reset starts.
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
 
+Every CTRL write with the abort bit, whether from `abort_at` or a plain `write`, also checks the
+kill latency of *Delos-MIMO interface*, section Abort: a read or write burst of any job of the cell that was
+open at the write and is presented on the manager port more than 18 cycles (`KILL_LATENCY` in
+`tb_races.sv`) after the write took effect fails the case. A burst counts from the cycle its
+ARVALID or AWVALID was first seen, not from its handshake.
+
 ## Plusargs
 
 | Plusarg | Default | Meaning |
