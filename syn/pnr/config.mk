@@ -32,6 +32,14 @@ export BLOCKS = $(DL_BLOCKS_$(DL_UNIT))
 
 include $(DL_PNR_DIR)/../asap7/config.mk
 
+# Slang imports a hardened block as a black box that carries every parameter
+# and localparam of its source, which OpenSTA cannot read in the parent's
+# netlist, so dl_jobq drops them before synthesis.
+ifeq ($(DL_UNIT),dl_jobq)
+export DL_HARD_BLOCKS = $(DL_BLOCKS_dl_jobq)
+export SYNTH_CANONICALIZE_TCL = $(DL_PNR_DIR)/block_params.tcl
+endif
+
 # Corners
 # A hardened block gets one timing model per corner. The flow's BLOCKS rules
 # also add <block>_typ.lib to ADDITIONAL_LIBS for synthesis, which syn/pnr.mk
