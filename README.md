@@ -139,7 +139,7 @@ units, has not been reached (`syn/README.md`).
 | dl_mf | +640.3 ps | dl_mf, G d0 context pointer through the d0 read | `make synth-module` |
 | dl_las | +555.3 ps | dl_las_engine, from `state_a_rd_ctx_reg` | `make synth-module` |
 | dl_dma | +1,801.5 ps | dl_dma_wr | `make synth-module` |
-| dl_jobq_sched | +1,484.0 ps | dl_jobq_sched | `make synth-module` |
+| dl_jobq_cell, dl_jobq_admit, dl_jobq_sched | +1,787.1, +1,783.0 and +1,559.2 ps | | `make synth-module` |
 | dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
 | dl_soft, dl_cmpl, dl_regs | +1,040.0, +2,044.9 and +2,051.5 ps, measured before their widths were named | | `make synth` |
 | dl_chan | -6,666.7 ps | dl_chan_gram, `ret_tag_reg` into `peak_reg` (known issue) | `make synth` |
@@ -160,12 +160,12 @@ units, has not been reached (`syn/README.md`).
 | dl_chan_ldl size | `dl_chan_ldl` maps to 448,726 cells, most of them the A storage (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
 | Arrays above 4,096 bits as flops | three arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` (16 x 768 bits) and `raw_re_reg` and `raw_im_reg` (16 x 640 bits each), found in the elaborated full-size design. The arrays of `dl_mf` above that size now sit behind `dl_ram_1r1w` or were replaced by one accumulator. |
 | dl_las_engine round-robin counter | Yosys merges `rr_reg` into its registered address copy, so one flop still drives the context muxes and the state A read address (+555.3 ps before placement). A `keep` on `rr_reg` would separate them and has not been tried. |
-| No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` does not fit one partition and cannot harden its job cells as one block, because each cell is a module of its own parameter. |
+| No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` hardens its eight job cells as one block (`dl_jobq_cell` with its `dl_jobq_admit`), which has been synthesized but not laid out. |
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. Block slots, dl_las contexts and one completion per descriptor are checked only by assertions in simulation, because their proofs did not close. Progress has no proof: the budget wait is a simulation check only, and the urgent first turn has no bound. The pool proof assumes a budget and a kill of one job never arrive in the same cycle. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. Two cover points are listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing, and a W1C write of IRQ_STATUS[1] in the cycle of a ring error, which no case aims at. Two files are below 90%: no case uses the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` reads only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). |
-| Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The kill latency the race cases allow (500 cycles) is not in the interface specification. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
+| Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job). A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
-| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. |
+| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. |
 | CI time | `.ci/run` took 34.4 minutes on a clean clone with an empty HOME on this 8-core machine, while a synthesis run and a layout run shared it (lint and elab 94 s, `make test` 1,033 s, `make coverage` 11 s, `make formal` beside `make mutants` 891 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`) an earlier arrangement of the same steps took about 121 minutes on a machine with a load average of 29 to 35. Since then perf_short runs on a build without coverage, two mutants run side by side and the waived rows are only located at two processors or fewer, and the run has not been timed again at two processors. |

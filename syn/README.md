@@ -18,7 +18,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. The whole netlist does not fit OpenSTA on a shared machine either, because timing `dl_mf_array` alone (2.8 million cells) grew past 5.8 GB. We therefore map every module once per parameter set, time it once on its own netlist, and hand its parent an extracted timing model in its place.
 
-1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). `modules.txt` lists the modules with the largest first, counting a multiplier as 100 cells, and `hierarchy.txt` gives the modules that each one instances.
+1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_dma_cut_TAG_W4`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). `modules.txt` lists the modules with the largest first, counting a multiplier as 100 cells, and `hierarchy.txt` gives the modules that each one instances.
 2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel, and for an array with a read port that has no clock, because every macro registers its read.
 3. `syn/hier/model.tcl` times every module below the top on its own netlist, with its submodules replaced by their models, and writes the module's own model (OpenSTA `write_timing_model`).
 4. `syn/hier/sta.tcl` times `dl_top` with its units as models under `constraints.sdc`, and gathers the figures of each unit.
@@ -76,7 +76,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
-The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
+The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. `dl_jobq_cell`, `dl_jobq_admit` and `dl_jobq_sched_b6521219` were measured the same way after the job cell took its index as a port and the widths of `dl_jobq` were named. The other figures were measured before the last changes to `dl_jobq_check` (named widths) and `dl_chan_layer` (the row peak one stage later), and those two modules have not been timed in their current form.
 
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
@@ -117,23 +117,13 @@ Every module run that finished:
 | `dl_las_queue_4908a7b1` | 5 | 16,126 | +2,519.4 | +104.0 |
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
-| `dl_jobq_cell_CELL2` | 1 | 9,742 | +1,872.3 | +95.6 |
-| `dl_jobq_cell_CELL1` | 1 | 9,671 | +1,916.9 | +95.6 |
-| `dl_jobq_cell_CELL5` | 1 | 9,607 | +1,931.3 | +102.4 |
-| `dl_jobq_cell_CELL0` | 1 | 9,521 | +1,901.8 | +95.6 |
-| `dl_jobq_cell_CELL3` | 1 | 9,378 | +1,888.3 | +95.6 |
+| `dl_jobq_cell` | 8 | 9,436 | +1,787.1 | +95.6 |
 | `dl_jobq_check_858bdba1` | 1 | 9,325 | +1,217.1 | +103.9 |
-| `dl_jobq_cell_CELL4` | 1 | 9,319 | +1,891.9 | +95.6 |
+| `dl_jobq_sched_b6521219` | 1 | 9,277 | +1,559.2 | +99.2 |
 | `dl_las_pool_N_ENGINES4` | 1 | 8,187 | +2,045.2 | +119.2 |
 | `dl_ram_1r1w_088c145f` | 8 | 7,010 | +2,634.5 | +107.7 |
 | `dl_las_lane_6fa9e51b` | 128 | 6,486 | +1,676.5 | +73.8 |
-| `dl_jobq_sched_b6521219` | 1 | 5,852 | +1,366.4 | +99.5 |
-| `dl_jobq_admit_CELL4` | 1 | 4,405 | +2,070.2 | +117.5 |
-| `dl_jobq_admit_CELL1` | 1 | 4,387 | +2,073.5 | +113.5 |
-| `dl_jobq_admit_CELL2` | 1 | 4,387 | +2,073.5 | +113.5 |
-| `dl_jobq_admit_CELL3` | 1 | 4,263 | +1,962.2 | +113.5 |
-| `dl_jobq_admit_CELL5` | 1 | 4,263 | +1,962.2 | +113.5 |
-| `dl_jobq_admit_CELL0` | 1 | 4,239 | +2,028.1 | +113.5 |
+| `dl_jobq_admit` | 8 | 4,569 | +1,783.0 | +104.1 |
 | `dl_ram_1r1w_b303eeaf` | 8 | 4,052 | +2,710.0 | +101.8 |
 | `dl_tile_drain` | 1 | 3,700 | +1,997.2 | +101.1 |
 | `dl_ram_1r1w_d2c18005` | 1 | 3,605 | +2,713.8 | +101.8 |
@@ -157,7 +147,7 @@ Cells are those of the module itself, without its submodules. A module without f
 | Module | Reason |
 |---|---|
 | `dl_chan` and its submodules | measured one module at a time after the split into lane modules, see below |
-| `dl_jobq` | its cells and admission units were still being mapped and timed |
+| `dl_jobq` | the unit module itself has not been timed, and `dl_jobq_check` only before its widths were named |
 
 ### dl_mf
 
@@ -307,8 +297,9 @@ A partition of about 60,000 cells takes 18 GB to route on ASAP7, and about 30,00
 | `dl_las` | `dl_las_lane` | 8 |
 | `dl_soft` | `dl_soft_coord` | 4 |
 | `dl_mf` | `dl_mf_mac` | 64 |
+| `dl_jobq` | `dl_jobq_cell`, with its `dl_jobq_admit` | 8 |
 
-The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box.
+The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. Slang still sets every parameter and localparam of the block's source on each black-box instance, and OpenSTA cannot read such an instance in the parent's netlist. For `dl_jobq` the flow's canonicalize step therefore runs `syn/pnr/block_params.tcl`, which removes them. The other units with blocks do not run it yet.
 
 ### Floorplan and placement
 
@@ -346,14 +337,14 @@ The figures below were measured by `make pnr` on a machine shared with several s
 | `dl_regs` | 21,289 (2,680 um2) | 3,692 | stopped in detailed routing, see below |
 | `dl_cmpl` | 18,864 (2,530 um2) | 3,205 | not started |
 | `dl_dma` | 52,986 (7,100 um2) | 3,660 | not started |
-| `dl_jobq` | not measured, its synthesis was stopped in ABC | | not started |
+| `dl_jobq` | 40,276 (4,412 um2) without its eight job cells, and 13,244 (1,733 um2) in each `dl_jobq_cell` block | | not started |
 | `dl_soft`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf` | not measured | | not started |
 
 The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay. Global routing routed all 26,001 nets. Detailed routing then spent 25 minutes in pin access again and had completed 60% of its first iteration (2,413 open violations, which the later iterations repair) after another 23 minutes, when the run was stopped. No unit has therefore been signed off yet. The run resumes from `5_1_grt.odb`, so `make pnr UNIT=dl_regs` starts at detailed routing.
 
 Pin access is the largest single cost of these units, and it grows with the port count. Every pin of the 3,692 ports and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
-`dl_jobq` cannot use the `BLOCKS` mechanism for its job cells, because each of the eight `dl_jobq_cell` and `dl_jobq_admit` instances has its own `CELL` parameter and so is a module of its own. At full size a cell and its admission unit map to about 14,000 cells. If the reduced build is similar, the eight of them come to over 100,000 cells, beyond what routes on this machine in one partition, and the unit has to be split in the RTL or laid out with the job cells as separately configured blocks.
+`dl_jobq` hardens its job cell as one block, because the cell takes its index as a port tied to a constant, so all eight instances are one module. The block holds the cell's `dl_jobq_admit`, which only the cell instances. Unflattened, the eight cells would come to about 106,000 cells, beyond what routes on this machine in one partition. The two figures in the table are the flow's synthesis step alone, run as `DL_UNIT=dl_jobq_cell make -C build/pnr/dl_jobq -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/dl_jobq_cell/config.mk synth` for the block (25 s) and, because the parent's synthesis needs the block's Liberty model from its layout, with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_jobq_cell` for the parent (85 s), which stops once the netlist is written, where the block's LEF is missing. The parent of 40,276 cells is still above the 30,000 that route in an hour here.
 
 ## Netlist check results
 

@@ -11,7 +11,8 @@ first held the row, so a line that only moved is still found even when a line wi
 sits nearby. Without git history it takes the nearest line with the same text. A row whose line
 was edited away is reported as `line gone` and must leave the table. Its place is drawn again with
 `draw.py --units UNIT=1`, which appends a new row. Row 31 (`dl_mf_array`) left this way when the MAC
-array was rebuilt from row modules, and row 34 replaced it.
+array was rebuilt from row modules, and row 34 replaced it. Row 6 (`dl_jobq_admit`) left when the
+widths of `dl_jobq` were named, and row 35 replaced it.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
 ## Tests
