@@ -139,7 +139,7 @@ units, has not been reached (`syn/README.md`).
 | dl_mf | +640.3 ps | dl_mf, G d0 context pointer through the d0 read | `make synth-module` |
 | dl_las | +555.3 ps | dl_las_engine, from `state_a_rd_ctx_reg` | `make synth-module` |
 | dl_dma | +1,801.5 ps | dl_dma_wr | `make synth-module` |
-| dl_jobq_cell, dl_jobq_admit, dl_jobq_sched | +1,787.1, +1,783.0 and +1,559.2 ps | | `make synth-module` |
+| dl_jobq_cell, dl_jobq_admit, dl_jobq_sched, dl_jobq_check | +1,102.5 ps | dl_jobq_check, into `tile_llr_bytes_reg` | `make synth-module` |
 | dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
 | dl_soft, dl_cmpl, dl_regs | +1,040.0, +2,044.9 and +2,051.5 ps, measured before their widths were named | | `make synth` |
 | dl_chan | -6,666.7 ps | dl_chan_gram, `ret_tag_reg` into `peak_reg` (known issue) | `make synth` |

@@ -76,7 +76,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
-The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. `dl_jobq_cell`, `dl_jobq_admit` and `dl_jobq_sched_b6521219` were measured the same way after the job cell took its index as a port and the widths of `dl_jobq` were named. The other figures were measured before the last changes to `dl_jobq_check` (named widths) and `dl_chan_layer` (the row peak one stage later), and those two modules have not been timed in their current form.
+The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. `dl_jobq_cell`, `dl_jobq_admit`, `dl_jobq_sched_b6521219` and `dl_jobq_check_858bdba1` were measured the same way after the job cell took its index as a port and the widths of `dl_jobq` were named. The other figures were measured before the last change to `dl_chan_layer` (the row peak one stage later), which has not been timed in its current form.
 
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
@@ -118,8 +118,8 @@ Every module run that finished:
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
 | `dl_jobq_cell` | 8 | 9,436 | +1,787.1 | +95.6 |
-| `dl_jobq_check_858bdba1` | 1 | 9,325 | +1,217.1 | +103.9 |
 | `dl_jobq_sched_b6521219` | 1 | 9,277 | +1,559.2 | +99.2 |
+| `dl_jobq_check_858bdba1` | 1 | 9,194 | +1,102.5 | +101.4 |
 | `dl_las_pool_N_ENGINES4` | 1 | 8,187 | +2,045.2 | +119.2 |
 | `dl_ram_1r1w_088c145f` | 8 | 7,010 | +2,634.5 | +107.7 |
 | `dl_las_lane_6fa9e51b` | 128 | 6,486 | +1,676.5 | +73.8 |
@@ -147,7 +147,7 @@ Cells are those of the module itself, without its submodules. A module without f
 | Module | Reason |
 |---|---|
 | `dl_chan` and its submodules | measured one module at a time after the split into lane modules, see below |
-| `dl_jobq` | the unit module itself has not been timed, and `dl_jobq_check` only before its widths were named |
+| `dl_jobq` | the unit module itself has not been timed, only its submodules |
 
 ### dl_mf
 
