@@ -13,19 +13,19 @@ module dl_jobq_checker (
     input logic rdc_ready,
     input logic [`DL_ADDR_W-1:0] rdc_addr,
     input logic [`DL_BEATS_W-1:0] rdc_beats,
-    input logic [1:0] rdc_dest,
-    input logic [3:0] rdc_dest_index,
+    input logic [`DL_DEST_W-1:0] rdc_dest,
+    input logic [`DL_DEST_INDEX_W-1:0] rdc_dest_index,
     input logic [`DL_JOB_W-1:0] rdc_job,
     input logic rdc_urgent,
 
     input logic turn_valid,
     input logic turn_ready,
     input logic [`DL_JOB_W-1:0] turn_job,
-    input logic [3:0] turn_ntiles,
-    input logic [8:0] turn_prb0,
-    input logic [8:0] turn_block0,
-    input logic [3:0] turn_nblocks,
-    input logic [17:0] turn_llr_bytes,
+    input logic [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    input logic [`DL_PRB_W-1:0] turn_prb0,
+    input logic [`DL_PRB_W-1:0] turn_block0,
+    input logic [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    input logic [`DL_LLR_BYTES_W-1:0] turn_llr_bytes,
 
     input logic tile_valid,
     input logic tile_ready,
@@ -38,23 +38,26 @@ module dl_jobq_checker (
     input logic blk_valid,
     input logic blk_ready,
     input logic [`DL_JOB_W-1:0] blk_job,
-    input logic [2:0] blk_hentry,
-    input logic [8:0] blk_block,
-    input logic [2:0] blk_ntiles,
-    input logic [31:0] blk_noise,
+    input logic [`DL_HENTRY_W-1:0] blk_hentry,
+    input logic [`DL_PRB_W-1:0] blk_block,
+    input logic [`DL_BLOCK_TILES_W-1:0] blk_ntiles,
+    input logic [`DL_NOISE_W-1:0] blk_noise,
 
     input logic cmp_valid,
     input logic cmp_ready,
     input logic [`DL_JOB_W-1:0] cmp_job,
     input logic [`DL_CELL_W-1:0] cmp_cell,
-    input logic [7:0] cmp_status,
-    input logic [7:0] cmp_code,
-    input logic [31:0] cmp_tag,
-    input logic [31:0] cmp_res,
+    input logic [`DL_STATUS_W-1:0] cmp_status,
+    input logic [`DL_CODE_W-1:0] cmp_code,
+    input logic [`DL_REC_TAG_W-1:0] cmp_tag,
+    input logic [`DL_REC_WORD_W-1:0] cmp_res,
 
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job
 );
+
+  // A channel block spans at most four PRBs
+  localparam int MAX_BLOCK_TILES = 4;
 
   // Read commands are never withdrawn
   a_rdc_stable :
@@ -66,7 +69,7 @@ module dl_jobq_checker (
 
   a_rdc_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rdc_valid |-> rdc_beats != '0 && rdc_addr[5:0] == 6'd0);
+    rdc_valid |-> rdc_beats != '0 && rdc_addr[`DL_BEAT_SHIFT-1:0] == '0);
 
   // Admission streams hold until taken, unless the job is killed meanwhile
   a_turn_stable :
@@ -78,7 +81,7 @@ module dl_jobq_checker (
 
   a_turn_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-    turn_valid |-> turn_ntiles >= 4'd1 && turn_ntiles <= 4'd8 && turn_nblocks >= 4'd1 &&
+    turn_valid |-> turn_ntiles >= 1 && turn_ntiles <= `DL_TURN_TILES && turn_nblocks >= 1 &&
         turn_nblocks <= turn_ntiles);
 
   a_tile_stable :
@@ -99,8 +102,8 @@ module dl_jobq_checker (
 
   a_blk_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-    blk_valid |-> blk_hentry == blk_job[`DL_JOB_W-1:1] && blk_ntiles >= 3'd1 &&
-        blk_ntiles <= 3'd4);
+    blk_valid |-> blk_hentry == blk_job[`DL_JOB_W-1:1] && blk_ntiles >= 1 &&
+        blk_ntiles <= MAX_BLOCK_TILES);
 
   // Nothing of a killed job is offered after its kill
   a_no_turn_after_kill :
@@ -118,7 +121,7 @@ module dl_jobq_checker (
 
   a_cmp_code :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmp_valid |-> (cmp_status == `DL_ST_OK) == (cmp_code == 8'd0) &&
+    cmp_valid |-> (cmp_status == `DL_ST_OK) == (cmp_code == `DL_ERR_NONE) &&
         cmp_status <= `DL_ST_DEADLINE_KILL);
 
 endmodule
@@ -215,6 +218,9 @@ module dl_jobq_sched_checker #(
     input logic [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles
 );
 
+  // A tile is charged at most 1,023 cycles
+  localparam logic [`DL_COUNTER_W-1:0] MAX_TILE_CYCLES = 1023;
+
   // The pick register holds the choice made from the state one cycle earlier
   logic signed [DEFICIT_W-1:0] deficit_seen[`DL_NCELLS];
   logic [`DL_NCELLS-1:0] eligible_seen;
@@ -267,7 +273,7 @@ module dl_jobq_sched_checker #(
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cell_cnt_cycles[c*`DL_COUNTER_W+:`DL_COUNTER_W] - $past(
         cell_cnt_cycles[c*`DL_COUNTER_W+:`DL_COUNTER_W]
-    ) <= 32'd1023);
+    ) <= MAX_TILE_CYCLES);
   end
 
 endmodule
