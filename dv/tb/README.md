@@ -127,6 +127,12 @@ names (Job execution, Search and budget). `run_tests.sh` compiles them in, with 
 only when the RTL's `dl_las.v` declares `park_valid`. In a build without them both actions fail the
 case.
 
+Every CTRL write with the abort bit, whether from `abort_at` or a plain `write`, also checks the
+kill latency of *Delos-MIMO interface*, section Abort: a read or write burst of any job of the cell that was
+open at the write and is presented on the manager port more than 18 cycles (`KILL_LATENCY` in
+`tb_races.sv`) after the write took effect fails the case. A burst counts from the cycle its
+ARVALID or AWVALID was first seen, not from its handshake.
+
 ## Plusargs
 
 | Plusarg | Default | Meaning |
