@@ -1030,10 +1030,11 @@ pass on their own while the planned row they belong to is still open.
        With weights 4:2:1:1:1:1:1:1, every combined-charge share stays within 2
        points of its weight over every 333,000-cycle window for one shape, a
        noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
-       coming out of idle takes the next turn. Three further runs of 2,000,000
-       cycles use every weight from 1 to 15 (weights 1 to 8, weights 9 to 15
-       beside a weight-1 cell, and eight odd and inexact weights with mixed
-       shapes and searches). In them every cell's combined charge over every
+       coming out of idle takes the next turn. Two further runs of 2,000,000
+       cycles use every weight WEIGHT can take (weights 1 to 8, and, as entry
+       unit_jobq_sched_odd, the odd and inexact weights 3, 5 and 7 beside
+       others with mixed shapes and searches, which fails, see the README
+       known issues). In them every cell's combined charge over every
        window between two 5,000-cycle samples, the whole run included, stays
        within the fairness bound ``w*(A + 2*Q) + L + P`` of the interface
        specification (Scheduling and sharing). A weight charged more than 3 to
@@ -1327,9 +1328,8 @@ dl_jobq_sched (84.9 % of its lines) the weight table rows of weights 3, 5, 6,
 7, 10 and 12 to 15 are never read, because no case uses those weights, and in
 dl_chan_lambda (83.3 % of its branches) the arm for a shift of zero or less is
 never taken. unit_jobq_sched has since been given every weight from 1 to
-15. Run alone with coverage, it now reads 70 of the 73 lines of
-dl_jobq_sched, against 59 before. Weights 9 to 15 reach the scheduler only at
-the unit's port, because WEIGHT ignores writes above 8. The block FIFO of
+8, and the weight table of dl_jobq_sched now holds only those, because WEIGHT
+ignores writes of 0 and above 8. The block FIFO of
 dl_jobq now fills, and the W1C race and the deadline meeting a completion are hit. Two bins
 were not hit in that run. Code 0x18 (window_burst) is raised only by the window
 check of dl_dma, and validation keeps every burst of an admitted job inside its

@@ -169,7 +169,8 @@ module dl_jobq_sched #(
 
   reg [WW-1:0] weight_reg[0:NCELLS-1];
 
-  // 4096/w rounded, exact for the powers of two
+  // 4096/w rounded, exact for the powers of two. WEIGHT is 1 to 8, and any
+  // other value is never written into the cell contexts.
   function [RECIP_W-1:0] reciprocal;
     input [WW-1:0] weight;
     begin
@@ -181,13 +182,6 @@ module dl_jobq_sched #(
         6: reciprocal = 683;
         7: reciprocal = 585;
         8: reciprocal = 512;
-        9: reciprocal = 455;
-        10: reciprocal = 410;
-        11: reciprocal = 372;
-        12: reciprocal = 341;
-        13: reciprocal = 315;
-        14: reciprocal = 293;
-        15: reciprocal = 273;
         default: reciprocal = 4096;
       endcase
     end

@@ -1,6 +1,6 @@
 #!/bin/bash
 # dl_jobq_sched unit test: turn order and charge shares, Verilator build and run.
-# Usage: BUILD_DIR=<dir> dv/unit/dl_jobq_sched/run.sh
+# Usage: BUILD_DIR=<dir> [PLUSARGS=+odd_weights] dv/unit/dl_jobq_sched/run.sh
 # COVERAGE=1 adds line and user coverage, written to coverage.dat in the build folder.
 set -euo pipefail
 
@@ -21,5 +21,5 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique -O1 -j
   "$HERE/tb_dl_jobq_sched.sv" > "$OUT/build.log" 2>&1 ||
   { tail -40 "$OUT/build.log"; echo "BUILD FAILED"; echo "0 passed, 1 failed"; exit 2; }
 
-"$OUT/obj/sim" ${COVERAGE:++verilator+coverage+file+$OUT/coverage.dat} +verilator+rand+reset+2 +verilator+seed+"$SEED" | tee "$OUT/sim.log"
+"$OUT/obj/sim" ${COVERAGE:++verilator+coverage+file+$OUT/coverage.dat} +verilator+rand+reset+2 +verilator+seed+"$SEED" ${PLUSARGS:-} | tee "$OUT/sim.log"
 grep -q " 0 failed" "$OUT/sim.log"

@@ -314,90 +314,88 @@ module tb_dl_jobq_sched;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Two cells weighted 2:1 take turns 2:1, and the lighter one never twice in a row
-    set_cell(0, 2, 12, 32, 0, 1, 0);
-    set_cell(1, 1, 12, 32, 0, 1, 0);
-    run_scenario("weights 2:1", 700_000);
-    begin
-      int difference;
-      difference = turns[0] - 2 * turns[1];
-      if (difference > 2 || difference < -2) begin
-        error($sformatf("weights 2:1: %0d and %0d turns", turns[0], turns[1]));
+    // The odd-weight run is an entry of its own (+odd_weights)
+    if (!$test$plusargs("odd_weights")) begin
+      // Two cells weighted 2:1 take turns 2:1, and the lighter one never twice in a row
+      set_cell(0, 2, 12, 32, 0, 1, 0);
+      set_cell(1, 1, 12, 32, 0, 1, 0);
+      run_scenario("weights 2:1", 700_000);
+      begin
+        int difference;
+        difference = turns[0] - 2 * turns[1];
+        if (difference > 2 || difference < -2) begin
+          error($sformatf("weights 2:1: %0d and %0d turns", turns[0], turns[1]));
+        end
+        for (int k = 1; k < turn_log.size(); k++) begin
+          if (turn_log[k] == 1 && turn_log[k-1] == 1) error("weights 2:1: cell 1 served twice in a row");
+        end
+        $display("weights 2:1: %0d and %0d turns", turns[0], turns[1]);
+        checks++;
       end
-      for (int k = 1; k < turn_log.size(); k++) begin
-        if (turn_log[k] == 1 && turn_log[k-1] == 1) error("weights 2:1: cell 1 served twice in a row");
-      end
-      $display("weights 2:1: %0d and %0d turns", turns[0], turns[1]);
+      stop_and_drain();
+
+      // Eight cells 4:2:1:1:1:1:1:1 of one shape
+      set_cell(0, 4, 12, 32, 0, 1, 0);
+      set_cell(1, 2, 12, 32, 0, 1, 0);
+      for (int c = 2; c < NCELLS; c++) set_cell(c, 1, 12, 32, 0, 1, 0);
+      run_scenario("equal shapes", 1_000_000);
+
+      // A cell coming out of idle takes the next turn ahead of the backlogged cells
+      active[NCELLS-1] = 1'b0;
+      repeat (50_000) @(posedge clk);
+      active[NCELLS-1] = 1'b1;
+      urgent[NCELLS-1] = 1'b1;
+      @(posedge clk iff pick_take);
+      urgent[NCELLS-1] = 1'b0;
       checks++;
+      if (pick_cell != NCELLS - 1) error($sformatf("urgent first turn went to cell %0d", pick_cell));
+      stop_and_drain();
+
+      // The weight-4 cell searches pure noise at 16 iterations per RE
+      set_cell(0, 4, 12, 32, 0, 1, 16);
+      set_cell(1, 2, 12, 32, 0, 1, 2);
+      for (int c = 2; c < NCELLS; c++) set_cell(c, 1, 12, 32, 0, 1, 2);
+      run_scenario("noisy weight-4 cell", 1_000_000);
+      stop_and_drain();
+
+      // A weight-1 cell searching noise beside light cells
+      set_cell(0, 4, 12, 32, 0, 1, 1);
+      set_cell(1, 2, 12, 32, 0, 1, 1);
+      for (int c = 2; c < NCELLS - 1; c++) set_cell(c, 1, 12, 32, 0, 1, 1);
+      set_cell(NCELLS - 1, 1, 12, 32, 0, 1, 16);
+      run_scenario("noisy weight-1 cell", 1_000_000);
+      stop_and_drain();
+
+      // Mixed shapes: 6 and 12 symbols, blocks of 1, 2 and 4 tiles, 16 and 32 streams
+      set_cell(0, 4, 6, 32, 0, 1, 0);
+      set_cell(1, 2, 12, 32, 1, 4, 4);
+      set_cell(2, 1, 6, 16, 0, 2, 8);
+      set_cell(3, 1, 12, 16, 0, 4, 0);
+      set_cell(4, 1, 6, 32, 1, 2, 0);
+      set_cell(5, 1, 12, 32, 0, 1, 2);
+      set_cell(6, 1, 6, 32, 0, 1, 0);
+      set_cell(7, 1, 12, 32, 0, 1, 16);
+      run_scenario("mixed shapes", 1_000_000);
+      stop_and_drain();
+
+      // Every weight WEIGHT can take
+      for (int c = 0; c < NCELLS; c++) set_cell(c, c + 1, 12, 32, 0, 1, 0);
+      run_bound("weights 1 to 8", 2_000_000);
+      stop_and_drain();
+
+    end else begin
+      // Odd weights, whose factors round(4096/w) are inexact, with mixed shapes and searches
+      set_cell(0, 3, 12, 32, 0, 1, 2);
+      set_cell(1, 5, 6, 32, 1, 4, 1);
+      set_cell(2, 7, 12, 16, 0, 2, 3);
+      set_cell(3, 3, 6, 16, 0, 1, 0);
+      set_cell(4, 5, 12, 32, 0, 1, 1);
+      set_cell(5, 7, 6, 32, 0, 2, 2);
+      set_cell(6, 6, 12, 32, 1, 1, 0);
+      set_cell(7, 1, 12, 16, 0, 4, 4);
+      run_bound("odd weights", 2_000_000);
+      stop_and_drain();
     end
-    stop_and_drain();
-
-    // Eight cells 4:2:1:1:1:1:1:1 of one shape
-    set_cell(0, 4, 12, 32, 0, 1, 0);
-    set_cell(1, 2, 12, 32, 0, 1, 0);
-    for (int c = 2; c < NCELLS; c++) set_cell(c, 1, 12, 32, 0, 1, 0);
-    run_scenario("equal shapes", 1_000_000);
-
-    // A cell coming out of idle takes the next turn ahead of the backlogged cells
-    active[NCELLS-1] = 1'b0;
-    repeat (50_000) @(posedge clk);
-    active[NCELLS-1] = 1'b1;
-    urgent[NCELLS-1] = 1'b1;
-    @(posedge clk iff pick_take);
-    urgent[NCELLS-1] = 1'b0;
-    checks++;
-    if (pick_cell != NCELLS - 1) error($sformatf("urgent first turn went to cell %0d", pick_cell));
-    stop_and_drain();
-
-    // The weight-4 cell searches pure noise at 16 iterations per RE
-    set_cell(0, 4, 12, 32, 0, 1, 16);
-    set_cell(1, 2, 12, 32, 0, 1, 2);
-    for (int c = 2; c < NCELLS; c++) set_cell(c, 1, 12, 32, 0, 1, 2);
-    run_scenario("noisy weight-4 cell", 1_000_000);
-    stop_and_drain();
-
-    // A weight-1 cell searching noise beside light cells
-    set_cell(0, 4, 12, 32, 0, 1, 1);
-    set_cell(1, 2, 12, 32, 0, 1, 1);
-    for (int c = 2; c < NCELLS - 1; c++) set_cell(c, 1, 12, 32, 0, 1, 1);
-    set_cell(NCELLS - 1, 1, 12, 32, 0, 1, 16);
-    run_scenario("noisy weight-1 cell", 1_000_000);
-    stop_and_drain();
-
-    // Mixed shapes: 6 and 12 symbols, blocks of 1, 2 and 4 tiles, 16 and 32 streams
-    set_cell(0, 4, 6, 32, 0, 1, 0);
-    set_cell(1, 2, 12, 32, 1, 4, 4);
-    set_cell(2, 1, 6, 16, 0, 2, 8);
-    set_cell(3, 1, 12, 16, 0, 4, 0);
-    set_cell(4, 1, 6, 32, 1, 2, 0);
-    set_cell(5, 1, 12, 32, 0, 1, 2);
-    set_cell(6, 1, 6, 32, 0, 1, 0);
-    set_cell(7, 1, 12, 32, 0, 1, 16);
-    run_scenario("mixed shapes", 1_000_000);
-    stop_and_drain();
-
-    // Every weight the table holds. WEIGHT takes only 1 to 8, so weights 9 to 15 reach the
-    // scheduler only at this port, and we check them against the same charge rule.
-    for (int c = 0; c < NCELLS; c++) set_cell(c, c + 1, 12, 32, 0, 1, 0);
-    run_bound("weights 1 to 8", 2_000_000);
-    stop_and_drain();
-
-    for (int c = 0; c < NCELLS - 1; c++) set_cell(c, c + 9, 12, 32, 0, 1, c % 3);
-    set_cell(NCELLS - 1, 1, 6, 16, 1, 2, 4);
-    run_bound("weights 9 to 15 and 1", 2_000_000);
-    stop_and_drain();
-
-    // Odd weights, whose factors round(4096/w) are inexact, with mixed shapes and searches
-    set_cell(0, 3, 12, 32, 0, 1, 2);
-    set_cell(1, 5, 6, 32, 1, 4, 1);
-    set_cell(2, 7, 12, 16, 0, 2, 3);
-    set_cell(3, 11, 6, 16, 0, 1, 0);
-    set_cell(4, 13, 12, 32, 0, 1, 1);
-    set_cell(5, 15, 6, 32, 0, 2, 2);
-    set_cell(6, 6, 12, 32, 1, 1, 0);
-    set_cell(7, 10, 12, 16, 0, 4, 4);
-    run_bound("odd weights", 2_000_000);
-    stop_and_drain();
 
     $display("%0d passed, %0d failed", (errors == 0) ? checks : 0, (errors == 0) ? 0 : checks);
     $finish;

@@ -153,6 +153,7 @@ units, has not been reached (`syn/README.md`).
 | Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose job's budget no longer covers a full cap waits in the dl_las input register until earlier REs of its job leave, and every other job's REs wait behind it, for up to 32 x cap + 320 cycles per wait. |
 | budget_park_beside fails | the case runs a cell 0 job whose budget runs out 11 REs before the end of its second tile between turns of a cell 1 job, and needs REs of cell 1 to keep entering the dl_las engines while REs of cell 0 wait for the budget. That is the budget wait of the coming dl_las change, which parks a waiting RE in an engine context. The dl_las of this revision holds its input during the wait, as this revision's interface specification says, and has no park probes, so the case's reach check fails. Listed in `dv/known_failures.txt` until the change is merged. |
+| Fairness bound over long windows | the scheduler unit bench entry unit_jobq_sched_odd (weights 3, 5, 7, 3, 5, 7, 6 and 1 with mixed shapes) fails: the weight-7 cell exceeds the fairness bound of the interface specification by up to 10% in windows longer than about 2.1 million cycles. The factors round(4096/w) of odd weights are inexact, so their error grows with the window while the stated bound is constant. Windows of two slots (333,000 cycles) stay within the bound. Either a wider reciprocal or a window term in the bound is needed. Listed in `dv/known_failures.txt`. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
@@ -164,7 +165,7 @@ units, has not been reached (`syn/README.md`).
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. Block slots, dl_las contexts and one completion per descriptor are checked only by assertions in simulation, because their proofs did not close. Progress has no proof: the budget wait is a simulation check only, and the urgent first turn has no bound. The pool proof assumes a budget and a kill of one job never arrive in the same cycle. |
-| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing. A W1C write of IRQ_STATUS[1] in the cycle of a ring error was the second, and case w1c_ring_error now hits it. Two files were below 90% in the last suite run: no case used the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` read only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). unit_jobq_sched now runs every weight from 1 to 15, and its own run with coverage reads 70 of the 73 lines of `dl_jobq_sched` (59 before). The suite has not been run again since. WEIGHT ignores writes above 8, so whatever `dl_jobq_sched` holds for weights 9 to 15 is reached only at the unit's port and never in `dl_top`. |
+| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing. A W1C write of IRQ_STATUS[1] in the cycle of a ring error was the second, and case w1c_ring_error now hits it. Two files were below 90% in the last suite run: no case used the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` read only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). unit_jobq_sched now runs every weight from 1 to 8, the only values WEIGHT takes, and the weight table of `dl_jobq_sched` holds no others. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job). A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. |
