@@ -23,6 +23,7 @@ DL_PARAMS_dl_cmpl =
 DL_BLOCKS_dl_las = dl_las_lane
 DL_BLOCKS_dl_soft = dl_soft_coord
 DL_BLOCKS_dl_mf = dl_mf_mac
+DL_BLOCKS_dl_jobq = dl_jobq_cell
 
 export DESIGN_NAME = $(DL_UNIT)
 export DESIGN_NICKNAME = $(if $(DL_BLOCK),delos_$(DL_UNIT),delos)
@@ -30,6 +31,14 @@ DL_PARAMS = $(DL_PARAMS_$(DL_UNIT))
 export BLOCKS = $(DL_BLOCKS_$(DL_UNIT))
 
 include $(DL_PNR_DIR)/../asap7/config.mk
+
+# Slang imports a hardened block as a black box that carries every parameter
+# and localparam of its source, which OpenSTA cannot read in the parent's
+# netlist, so dl_jobq drops them before synthesis.
+ifeq ($(DL_UNIT),dl_jobq)
+export DL_HARD_BLOCKS = $(DL_BLOCKS_dl_jobq)
+export SYNTH_CANONICALIZE_TCL = $(DL_PNR_DIR)/block_params.tcl
+endif
 
 # Corners
 # A hardened block gets one timing model per corner. The flow's BLOCKS rules

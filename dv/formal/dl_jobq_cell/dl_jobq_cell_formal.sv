@@ -3,7 +3,8 @@
 
 module dl_jobq_cell_formal (
     input logic clk,
-    input logic [31:0] now,
+    input logic [`DL_CELL_W-1:0] cell_index,
+    input logic [`DL_COUNTER_W-1:0] now,
     input logic global_enable,
     input logic enable,
     input logic abort_on_deadline,
@@ -35,18 +36,18 @@ module dl_jobq_cell_formal (
     input logic [`DL_STATUS_W-1:0] chk_status,
     input logic [`DL_CODE_W-1:0] chk_code,
     input logic [`DL_ADDR_W-1:0] chk_err_addr,
-    input logic [4:0] chk_tile_kib,
+    input logic [`DL_TILE_KIB_W-1:0] chk_tile_kib,
     input logic [`DL_BEATS_W-1:0] chk_tile_beats,
-    input logic [5:0] chk_h_beats,
-    input logic [1:0] chk_block_kib,
+    input logic [`DL_H_BEATS_W-1:0] chk_h_beats,
+    input logic [`DL_BLOCK_KIB_W-1:0] chk_block_kib,
     input logic [`DL_PRB_W-1:0] chk_nblocks,
-    input logic [14:0] chk_tile_llr_bytes,
+    input logic [`DL_TILE_LLR_BYTES_W-1:0] chk_tile_llr_bytes,
     input logic chk_mode,
     input logic turn_taken,
     input logic tile_taken,
     input logic tile_slot,
     input logic blk_taken,
-    input logic [1:0] job_held,
+    input logic [`DL_CELL_SLOTS-1:0] job_held,
     input logic turn_done_valid,
     input logic [`DL_JOB_W-1:0] turn_done_job,
     input logic turn_done_error,
@@ -55,7 +56,7 @@ module dl_jobq_cell_formal (
     input logic [`DL_TURN_RES_W-1:0] turn_done_res,
     input logic hdone_valid,
     input logic [`DL_HENTRY_W-1:0] hdone_hentry,
-    input logic [1:0] kill_ack,
+    input logic [`DL_CELL_SLOTS-1:0] kill_ack,
     input logic cmp_ack,
     input logic retire_valid,
     input logic retire_failed,
@@ -88,7 +89,7 @@ module dl_jobq_cell_formal (
   logic [`DL_TURN_TILES_W-1:0] turn_nblocks;
   logic [`DL_LLR_BYTES_W-1:0] turn_llr_bytes;
   logic [`DL_ADDR_W-1:0] turn_iq_addr;
-  logic [14:0] turn_tile_stride;
+  logic [`DL_TILE_STRIDE_W-1:0] turn_tile_stride;
   logic [`DL_BEATS_W-1:0] turn_tile_beats;
   logic [`DL_CHBLK_W-1:0] turn_chblk;
   logic [`DL_PRB_W-1:0] job_prb_count;
@@ -106,31 +107,30 @@ module dl_jobq_cell_formal (
   logic blk_ready;
   logic [`DL_PRB_W-1:0] blk_block;
   logic [`DL_NOISE_W-1:0] blk_noise;
-  logic [1:0] job_killed;
+  logic [`DL_CELL_SLOTS-1:0] job_killed;
   logic h_fill_entry;
   logic h_use_entry;
-  logic [1:0] kill_req;
+  logic [`DL_CELL_SLOTS-1:0] kill_req;
   logic cmp_req;
   logic [`DL_JOB_W-1:0] cmp_job;
   logic cmp_has_job;
   logic [`DL_STATUS_W-1:0] cmp_status;
   logic [`DL_CODE_W-1:0] cmp_code;
   logic [`DL_FLAGS_W-1:0] cmp_flags;
-  logic [31:0] cmp_tag;
-  logic [15:0] cmp_slot;
-  logic [31:0] cmp_res;
-  logic [31:0] cmp_age;
+  logic [`DL_REC_TAG_W-1:0] cmp_tag;
+  logic [`DL_REC_SLOT_W-1:0] cmp_slot;
+  logic [`DL_REC_WORD_W-1:0] cmp_res;
+  logic [`DL_COUNTER_W-1:0] cmp_age;
   logic [`DL_ADDR_W-1:0] cmp_err_addr;
   logic err_req;
   logic [`DL_CODE_W-1:0] err_code;
   logic [`DL_ADDR_W-1:0] err_addr;
   logic in_flight;
 
-  dl_jobq_cell #(
-      .CELL(0)
-  ) u_cell (
+  dl_jobq_cell u_cell (
       .clk(clk),
       .rst_n(rst_n),
+      .cell_index(cell_index),
       .now(now),
       .global_enable(global_enable),
       .enable(enable),
@@ -266,7 +266,7 @@ module dl_jobq_cell_formal (
 
   wire grant = rq_valid && rq_grant && rq_dest == `DL_RD_DESC;
   wire grant_slot = rq_job[0];
-  wire desc_status = rds_valid && rds_dest == `DL_RD_DESC && rds_job[`DL_JOB_W-1:1] == '0;
+  wire desc_status = rds_valid && rds_dest == `DL_RD_DESC && rds_job[`DL_JOB_W-1:1] == cell_index;
   wire ring_error = desc_status && rds_error && !(aborting || abort_start);
   wire dropped = retire_valid && retire_failed;
   wire taken = cmp_req && cmp_ack;
@@ -307,8 +307,14 @@ module dl_jobq_cell_formal (
   // Neighbours: handshakes as dl_jobq and dl_dma follow them, a descriptor
   // status only for a fetch in flight, a retire only for a completion taken,
   // and the ring cleared only while the cell is idle
+  // The cell's index is fixed for the run
+  logic [`DL_CELL_W-1:0] cell_index_reg;
+
+  always_ff @(posedge clk) cell_index_reg <= cell_index;
+
   always_comb begin
     if (!first_reg) begin
+      assume (cell_index == cell_index_reg);
       assume (!rq_grant || rq_valid);
       assume (!cmp_ack || cmp_req);
       assume (!err_ack || err_req);

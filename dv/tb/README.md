@@ -127,6 +127,12 @@ names (Job execution, Search and budget). `run_tests.sh` compiles them in, with 
 only when the RTL's `dl_las.v` declares `park_valid`. In a build without them both actions fail the
 case.
 
+Every CTRL write with the abort bit, whether from `abort_at` or a plain `write`, also checks the
+kill latency of *Delos-MIMO interface*, section Abort: a read or write burst of any job of the cell that was
+open at the write and is presented on the manager port more than 18 cycles (`KILL_LATENCY` in
+`tb_races.sv`) after the write took effect fails the case. A burst counts from the cycle its
+ARVALID or AWVALID was first seen, not from its handshake.
+
 ## Plusargs
 
 | Plusarg | Default | Meaning |
@@ -186,7 +192,7 @@ of the previous cycle.
 | `dl_cmpl` | as built (8 cells), one tracked cell, one ring base and size for every cell | bitwuzla | k-induction, 6 |
 | `dl_tile_turns` | N_LAYERS 1 (the table is 8 turns and 336 groups as built), stage RAMs without storage | bitwuzla | k-induction, 3 |
 | `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
-| `dl_jobq_cell` | one cell (CELL 0) with `dl_jobq_admit` | bitwuzla | k-induction, 4 |
+| `dl_jobq_cell` | one cell with `dl_jobq_admit`, its index free and fixed for the run | bitwuzla | k-induction, 4 |
 | `dl_chan_slots` | N_STREAMS 4, N_LAYERS 2, CHAN_MACS 2, eight slots as built | bitwuzla | k-induction, 4 |
 | `dl_soft_slot` | N_LAYERS 2, queue of 8 as built, one tracked slot and last RE | bitwuzla | k-induction, 4 |
 | `dl_jobq_sched` | as built (8 cells), N_ENGINES 1, one tracked cell | bitwuzla | k-induction, 8 |
