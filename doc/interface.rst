@@ -1012,26 +1012,86 @@ are given here.
 * The iterations an RE used count in every case.
 
 Jobs with mode 0 (mmse) use no iterations and have no degraded REs. A las job
-in which every layer is transform-precoded is run as an mmse job. The results
-never depend on timing, because hardware dispatches an RE with the full cap
-only while ``iter_budget - used - outstanding allowances >= cap``, where used
-counts the iterations of the job's REs that have left the search and
-outstanding the allowances of those still in it. Otherwise the RE waits until
-this holds again or until every earlier RE of the job has left the search, and
-then gets exactly ``a_i``.
-
-A waiting RE holds the input of the search engines, so REs of other jobs behind
-it wait as well. No RE enters an engine during the wait, and an RE in an engine
-makes one pass every 16 cycles, so a wait ends within ``32 x cap + 320``
-cycles (832 cycles with cap 16). Cycles in which the soft-output stage holds
-off a search result are not counted. A job whose iter_budget covers all its
-REs at the full cap never waits.
+in which every layer is transform-precoded is run as an mmse job.
 
 For example, take cap 4 and iter_budget 10. RE 0 gets 4 and converges after
 3. RE 1 gets 4 and uses all 4 without converging, and keeps its result because
 its allowance was the cap. RE 2 gets 3, uses all 3 without converging and is
 degraded. Every later RE gets 0 and is degraded. The completion reports 10
 iterations and the degraded REs from RE 2 on.
+
+The results never depend on timing, because hardware gives an RE its
+allowance only once ``a_i`` is certain, and gives the REs of one job their
+allowances in RE order. For each job it keeps the iterations used by its REs
+that have left the search (``used``), the number of its REs still searching
+(``searching``), the sum of their allowances (``outstanding``) and the slack
+``iter_budget - used - outstanding``. An RE that reaches the search engines
+with ``parked`` earlier REs of its job waiting gets, by the first rule that
+holds:
+
+* the cap, when ``parked = 0`` and the slack is at least the cap,
+* the slack, when ``parked = 0`` and ``searching = 0``,
+* 0, when ``iter_budget - used - searching <= parked``, because every RE
+  still searching and every waiting RE that gets an allowance uses at least
+  one iteration.
+
+Otherwise the RE is parked. It takes a context of an engine without
+searching, and the REs behind it, of its own job and of every other job, keep
+entering the engines. The oldest parked RE of a job gets its allowance by the
+same rules, with ``parked = 0``, once one of them holds. It then searches in
+its context, or leaves it at once with allowance 0. The other parked REs of
+the job follow in RE order. At most one parked RE gets its allowance per
+cycle, the one of the lowest job slot among those that can.
+
+A job parks at most ``8 x N_ENGINES`` REs, half of all contexts, so one job
+that waits leaves at least half of the contexts to the others. An RE that
+would be parked beyond that limit is held at the input of the engines, and
+the REs behind it wait as well until the oldest parked RE of its job has its
+allowance. An RE enters an engine only when the engine has a free context or
+a context whose RE is searching, so an RE with an allowance always reaches a
+context and leaves.
+
+A parked RE waits only for REs of its own job that already have an allowance,
+never for another parked RE or for a free context. The oldest parked RE of a
+job therefore gets its allowance within ``32 x cap + 320`` cycles of becoming
+the oldest (832 cycles with cap 16), also when every context of every engine
+holds a parked RE. A held RE is taken within the same bound from the start of
+its hold. Cycles in which the soft-output stage holds off a search result are
+not counted. A job whose iter_budget covers all its REs at the full cap never
+parks.
+
+For example, take cap 16 and iter_budget 20, with REs 0 to 2 of one job
+arriving back to back. RE 0 gets 16, which leaves a slack of 4. RE 1 finds RE
+0 searching and ``20 - 0 - 1 = 19`` above its 0 parked REs, so it is parked,
+and RE 2 is parked behind it (19 is above 1). REs of other jobs enter the
+engines meanwhile. RE 0 converges after 3 iterations, the slack becomes 17,
+and RE 1 gets 16. RE 2 waits for RE 1, which uses all 16 iterations without
+converging and keeps its result. RE 2 then gets the last iteration, and an RE
+of the job that arrives while RE 2 searches finds ``20 - 19 - 1 = 0`` and gets
+0 at once.
+
+Parking can be seen inside dl_las (``u_las`` in ``dl_top``), where a testbench
+may probe it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Asserted
+   * - ``park_valid``, ``park_job``
+     - for one cycle as an RE of job slot ``park_job`` is parked
+   * - ``resolve_valid``, ``resolve_job``, ``resolve_allowance``
+     - for one cycle as the oldest parked RE of ``resolve_job`` gets its
+       allowance
+   * - ``hold_valid``, ``hold_job``
+     - in every cycle an RE of ``hold_job`` is held at the input
+   * - ``engine_take_valid``, ``engine_take_job``
+     - for one cycle as an RE of ``engine_take_job`` enters an engine, parked
+       or with an allowance
+
+The bound checker of dl_las asserts the rules (``a_wait_exact``) and the
+bounds (``a_wait_bounded`` for the oldest parked RE, ``a_hold_bounded`` for a
+held RE).
 
 Scheduling and sharing
 ----------------------
