@@ -1083,8 +1083,9 @@ may probe it:
    * - ``resolve_valid``, ``resolve_job``, ``resolve_allowance``
      - for one cycle as the oldest parked RE of ``resolve_job`` gets its
        allowance
-   * - ``hold_valid``, ``hold_job``
-     - in every cycle an RE of ``hold_job`` is held at the input
+   * - ``hold_valid``
+     - in every cycle an RE is held at the input, with its job slot on
+       ``park_job``
    * - ``engine_take_valid``, ``engine_take_job``
      - for one cycle as an RE of ``engine_take_job`` enters an engine, parked
        or with an allowance

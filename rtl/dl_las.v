@@ -2,7 +2,8 @@
 //
 // REs from dl_mf are handed out in arrival order to any engine that can take
 // them, preferring one with a free context, with the allowance from their
-// job's budget pool. mmse REs and REs without an allowance skip the engines.
+// job's budget pool, or parked in a context when the allowance is not yet
+// certain. mmse REs and REs without an allowance skip the engines.
 // Results leave in any order, and we count the REs of each block slot inside
 // the unit so the last RE of a block to leave carries last_of_block, which
 // dl_soft turns into the slot release.
@@ -77,7 +78,14 @@ module dl_las #(
   localparam N_SLOTS = `DL_NBLOCK_SLOTS;
   localparam LAYER_W = $clog2(N_LAYERS);
   localparam ITER_W = `DL_ITERS_W;
-  localparam COUNT_W = 10;
+  localparam QM_W = `DL_QM_W;
+  // A job parks in at most half of the 16 contexts of every engine
+  localparam PARK_MAX = 8 * N_ENGINES;
+  localparam SEQ_W = $clog2(PARK_MAX);
+
+  // REs of the largest block: 4 PRBs of 12 subcarriers and 14 symbols
+  localparam BLOCK_RES = 4 * 12 * 14;
+  localparam COUNT_W = $clog2(BLOCK_RES + 1);
   localparam GZ_W = `DL_GZ_W;
   localparam Z_BUS = N_LANES * `DL_Z_W;
   localparam D_BUS = N_LANES * `DL_D_W;
@@ -90,10 +98,12 @@ module dl_las #(
 
   // Tags that ride with the RE unchanged
   localparam SIDE_W = X_BUS + `DL_TAG_W + `DL_RE_W + 1 + `DL_LAYER_MASK_W + `DL_QM_VEC_W +
-      `DL_LAYERS_W + `DL_CAP_W + ITER_W + 1 + 1;
+      `DL_LAYERS_W + `DL_CAP_W + 1 + 1;
 
   // Result record of an engine or of the bypass
-  localparam RESULT_SLOT_LSB = ITER_W + 1;
+  localparam RESULT_ITERS_LSB = 1;
+  localparam RESULT_ALLOWANCE_LSB = RESULT_ITERS_LSB + ITER_W;
+  localparam RESULT_SLOT_LSB = RESULT_ALLOWANCE_LSB + ITER_W;
   localparam RESULT_JOB_LSB = RESULT_SLOT_LSB + SLOT_W;
   localparam RESULT_SIDE_LSB = RESULT_JOB_LSB + JOB_W;
   localparam RESULT_D_LSB = RESULT_SIDE_LSB + SIDE_W;
@@ -234,17 +244,31 @@ module dl_las #(
 
   // Budget pool
   wire [ITER_W-1:0] in_allowance;
-  wire in_pool_wait;
+  wire in_pool_park;
+  wire in_pool_hold;
+  wire [SEQ_W-1:0] in_seq;
   wire in_las = (in_mode_reg == `DL_MODE_LAS);
-  wire in_wait = in_las && in_pool_wait;
+  wire in_park = in_las && in_pool_park;
+  wire in_wait = in_las && in_pool_hold;
   wire [N_ENGINES-1:0] engine_push;
+  wire hold_valid;
+  wire engine_take_valid = |engine_push;
+  wire [JOB_W-1:0] engine_take_job = in_job_reg;
+  wire park_valid = engine_take_valid && in_park;
+  wire [JOB_W-1:0] park_job = in_job_reg;
+  wire pool_resolve_valid;
+  wire [JOB_W-1:0] pool_resolve_job;
+  wire [SEQ_W-1:0] pool_resolve_seq;
+  wire [ITER_W-1:0] pool_resolve_allowance;
   wire credit_valid;
   wire [JOB_W-1:0] credit_job;
   wire [ITER_W-1:0] credit_allowance;
   wire [ITER_W-1:0] credit_iters;
 
   dl_las_pool #(
-      .N_ENGINES(N_ENGINES)
+      .N_ENGINES(N_ENGINES),
+      .PARK_MAX (PARK_MAX),
+      .SEQ_W    (SEQ_W)
   ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
@@ -256,15 +280,48 @@ module dl_las #(
       .query_job(in_job_reg),
       .query_cap(in_cap_reg),
       .query_allowance(in_allowance),
-      .query_wait(in_pool_wait),
-      .take_valid(|engine_push),
-      .take_job(in_job_reg),
+      .query_park(in_pool_park),
+      .query_hold(in_pool_hold),
+      .query_seq(in_seq),
+      .take_valid(engine_take_valid && !in_park),
+      .take_job(engine_take_job),
       .take_allowance(in_allowance),
+      .park_valid(park_valid),
+      .park_job(park_job),
+      .park_cap(in_cap_reg),
+      .resolve_valid(pool_resolve_valid),
+      .resolve_job(pool_resolve_job),
+      .resolve_seq(pool_resolve_seq),
+      .resolve_allowance(pool_resolve_allowance),
       .credit_valid(credit_valid),
       .credit_job(credit_job),
       .credit_allowance(credit_allowance),
       .credit_iters(credit_iters)
   );
+
+  // Allowance broadcast to the engines, registered
+  reg resolve_valid_reg;
+  reg [JOB_W-1:0] resolve_job_reg;
+  reg [SEQ_W-1:0] resolve_seq_reg;
+  reg [ITER_W-1:0] resolve_allowance_reg;
+
+  wire resolve_valid = resolve_valid_reg;
+  wire [JOB_W-1:0] resolve_job = resolve_job_reg;
+  wire [ITER_W-1:0] resolve_allowance = resolve_allowance_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resolve_valid_reg <= 1'b0;
+    end else begin
+      resolve_valid_reg <= pool_resolve_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    resolve_job_reg <= pool_resolve_job;
+    resolve_seq_reg <= pool_resolve_seq;
+    resolve_allowance_reg <= pool_resolve_allowance;
+  end
 
   reg [N_LAYERS-1:0] in_search;
   integer layer;
@@ -284,13 +341,12 @@ module dl_las #(
     in_qm_reg,
     in_layers_reg,
     in_cap_reg,
-    in_allowance,
     in_last_of_block_reg,
     in_last_of_tile_reg
   };
 
   // Dispatch
-  wire in_bypass = !in_las || (in_allowance == {ITER_W{1'b0}});
+  wire in_bypass = !in_las || (!in_park && !in_wait && (in_allowance == {ITER_W{1'b0}}));
   wire [N_ENGINES-1:0] engine_ready;
   wire [N_ENGINES-1:0] engine_free;
   wire [N_ENGINES-1:0] prefer = engine_ready & engine_free;
@@ -300,7 +356,9 @@ module dl_las #(
 
   wire in_space = in_bypass ? bypass_ready : (|engine_ready);
 
-  assign in_go = in_valid_reg && (in_killed || (!in_wait && in_space));
+  // An RE held at the input for its job's parking limit
+  assign hold_valid = in_valid_reg && !in_killed && in_wait;
+  assign in_go = in_valid_reg && !hold_valid && (in_killed || in_space);
 
   wire dispatch = in_valid_reg && !in_killed && !in_wait;
   wire bypass_push = dispatch && in_bypass;
@@ -319,7 +377,8 @@ module dl_las #(
           .N_LAYERS(N_LAYERS),
           .N_LANES (N_LANES),
           .SIDE_W  (SIDE_W),
-          .ITER_W  (ITER_W)
+          .ITER_W  (ITER_W),
+          .SEQ_W   (SEQ_W)
       ) u_engine (
           .clk(clk),
           .rst_n(rst_n),
@@ -337,17 +396,24 @@ module dl_las #(
           .s_d(in_d_reg),
           .s_job(in_job_reg),
           .s_slot(in_slot_reg),
-          .s_qm(in_qm_reg[2*N_LAYERS-1:0]),
+          .s_qm(in_qm_reg[QM_W*N_LAYERS-1:0]),
           .s_search(in_search),
           .s_allowance(in_allowance),
+          .s_park(in_park),
+          .s_seq(in_seq),
           .s_side(in_side),
+          .rs_valid(resolve_valid),
+          .rs_job(resolve_job),
+          .rs_seq(resolve_seq_reg),
+          .rs_allowance(resolve_allowance),
           .m_valid(source_valid[e]),
           .m_ready(source_ready[e]),
           .m_z(source_data[e*RESULT_W+RESULT_Z_LSB+:Z_BUS]),
           .m_d(source_data[e*RESULT_W+RESULT_D_LSB+:D_BUS]),
           .m_job(source_data[e*RESULT_W+RESULT_JOB_LSB+:JOB_W]),
           .m_slot(source_data[e*RESULT_W+RESULT_SLOT_LSB+:SLOT_W]),
-          .m_iters(source_data[e*RESULT_W+1+:ITER_W]),
+          .m_allowance(source_data[e*RESULT_W+RESULT_ALLOWANCE_LSB+:ITER_W]),
+          .m_iters(source_data[e*RESULT_W+RESULT_ITERS_LSB+:ITER_W]),
           .m_converged(source_data[e*RESULT_W]),
           .m_side(source_data[e*RESULT_W+RESULT_SIDE_LSB+:SIDE_W]),
           .kill_valid(kill_valid_reg),
@@ -364,7 +430,9 @@ module dl_las #(
       .rst_n(rst_n),
       .s_valid(bypass_push),
       .s_ready(bypass_ready),
-      .s_data({in_z_reg, in_d_reg, in_side, in_job_reg, in_slot_reg, {ITER_W{1'b0}}, 1'b0}),
+      .s_data({
+        in_z_reg, in_d_reg, in_side, in_job_reg, in_slot_reg, {ITER_W{1'b0}}, {ITER_W{1'b0}}, 1'b0
+      }),
       .m_valid(source_valid[N_ENGINES]),
       .m_ready(source_ready[N_ENGINES]),
       .m_data(source_data[N_ENGINES*RESULT_W+:RESULT_W]),
@@ -423,11 +491,13 @@ module dl_las #(
   wire [RESULT_W-1:0] pick = source_data[grant_index*RESULT_W+:RESULT_W];
   wire [SLOT_W-1:0] pick_slot = pick[RESULT_SLOT_LSB+:SLOT_W];
 
-  // Iterations go back to the pool as an engine result is taken
-  assign credit_valid = out_load && (grant_index != BYPASS_SOURCE);
+  // Iterations go back to the pool as an engine result is taken. A parked RE
+  // that was given 0 was never counted in the pool.
   assign credit_job = pick[RESULT_JOB_LSB+:JOB_W];
-  assign credit_allowance = pick[RESULT_SIDE_LSB+2+:ITER_W];
-  assign credit_iters = pick[1+:ITER_W];
+  assign credit_allowance = pick[RESULT_ALLOWANCE_LSB+:ITER_W];
+  assign credit_iters = pick[RESULT_ITERS_LSB+:ITER_W];
+  assign credit_valid = out_load && (grant_index != BYPASS_SOURCE) &&
+      (credit_allowance != {ITER_W{1'b0}});
 
   assign source_ready = out_load ? grant : {N_SOURCES{1'b0}};
 
@@ -500,7 +570,7 @@ module dl_las #(
 
   // Output fields
   wire [SIDE_W-1:0] out_side = out_result_reg[RESULT_SIDE_LSB+:SIDE_W];
-  wire [ITER_W-1:0] out_allowance;
+  wire [ITER_W-1:0] out_allowance = out_result_reg[RESULT_ALLOWANCE_LSB+:ITER_W];
   wire out_converged = out_result_reg[0];
   wire out_unused_last_of_block;
 
@@ -513,7 +583,6 @@ module dl_las #(
     lre_qm,
     lre_layers,
     lre_cap,
-    out_allowance,
     out_unused_last_of_block,
     lre_last_of_tile
   } = out_side;
@@ -529,7 +598,7 @@ module dl_las #(
   assign lre_last_of_block = out_last_of_block_reg;
   assign lre_z = out_result_reg[RESULT_Z_LSB+:Z_BUS];
   assign lre_d = out_result_reg[RESULT_D_LSB+:D_BUS];
-  assign lre_iters = out_result_reg[1+:ITER_W];
+  assign lre_iters = out_result_reg[RESULT_ITERS_LSB+:ITER_W];
   assign lre_searched = out_engine_reg && !out_degraded;
   assign lre_degraded = out_degraded;
 

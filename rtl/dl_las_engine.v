@@ -4,15 +4,18 @@
 // LOOP_DEPTH stages (read z and d, lanes, tree, read g_s, update, write back),
 // so every context makes one iteration every 16 cycles. An RE enters in the
 // write-back slot of a free context, or of a context whose RE leaves in that
-// same cycle, and leaves from write-back into a two-entry output queue. G,
-// G_pp and the reciprocals of every block slot are kept in the engine.
+// same cycle, and leaves from write-back into a two-entry output queue. An RE
+// that still waits for its allowance enters parked: its passes make no move
+// until the budget pool broadcasts its allowance. G, G_pp and the reciprocals
+// of every block slot are kept in the engine.
 `include "dl_defs.vh"
 
 module dl_las_engine #(
     parameter N_LAYERS = 16,
     parameter N_LANES  = 2 * N_LAYERS,
     parameter SIDE_W   = 64,
-    parameter ITER_W   = `DL_ITERS_W
+    parameter ITER_W   = `DL_ITERS_W,
+    parameter SEQ_W    = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,10 +37,18 @@ module dl_las_engine #(
     input wire [N_LANES*`DL_D_W-1:0] s_d,
     input wire [`DL_JOB_W-1:0] s_job,
     input wire [`DL_SLOT_W-1:0] s_slot,
-    input wire [2*N_LAYERS-1:0] s_qm,
+    input wire [`DL_QM_W*N_LAYERS-1:0] s_qm,
     input wire [N_LAYERS-1:0] s_search,
     input wire [ITER_W-1:0] s_allowance,
+    input wire s_park,
+    input wire [SEQ_W-1:0] s_seq,
     input wire [SIDE_W-1:0] s_side,
+
+    // allowance of a parked RE
+    input wire rs_valid,
+    input wire [`DL_JOB_W-1:0] rs_job,
+    input wire [SEQ_W-1:0] rs_seq,
+    input wire [ITER_W-1:0] rs_allowance,
 
     // RE out
     output wire m_valid,
@@ -46,6 +57,7 @@ module dl_las_engine #(
     output wire [N_LANES*`DL_D_W-1:0] m_d,
     output wire [`DL_JOB_W-1:0] m_job,
     output wire [`DL_SLOT_W-1:0] m_slot,
+    output wire [ITER_W-1:0] m_allowance,
     output wire [ITER_W-1:0] m_iters,
     output wire m_converged,
     output wire [SIDE_W-1:0] m_side,
@@ -55,7 +67,8 @@ module dl_las_engine #(
 );
 
   localparam N_CTX = 16;
-  localparam CTX_W = 4;
+  localparam CTX_W = $clog2(N_CTX);
+  localparam QM_W = `DL_QM_W;
   localparam N_SLOTS = `DL_NBLOCK_SLOTS;
   localparam SLOT_W = `DL_SLOT_W;
   localparam JOB_W = `DL_JOB_W;
@@ -83,9 +96,12 @@ module dl_las_engine #(
   localparam ST_WB = ST_TREE + 3;
   localparam LOOP_DEPTH = ST_WB + 1;
 
-  // Round robin
+  // Round robin. keep stops synthesis from merging the counter with its
+  // registered copy for the state A read address, which has the same input.
+  (* keep *)
   reg [CTX_W-1:0] rr_reg;
 
+  (* keep *)
   always @(posedge clk) begin
     if (!rst_n) begin
       rr_reg <= {CTX_W{1'b0}};
@@ -98,16 +114,19 @@ module dl_las_engine #(
   reg [N_CTX-1:0] ctx_valid_reg;
   reg [N_CTX-1:0] ctx_done_reg;
   reg [N_CTX-1:0] ctx_converged_reg;
+  reg [N_CTX-1:0] ctx_parked_reg;
+  reg [SEQ_W-1:0] ctx_seq_reg[0:N_CTX-1];
   reg [ITER_W-1:0] ctx_iters_reg[0:N_CTX-1];
   reg [ITER_W-1:0] ctx_allowance_reg[0:N_CTX-1];
   reg [JOB_W-1:0] ctx_job_reg[0:N_CTX-1];
   reg [SLOT_W-1:0] ctx_slot_reg[0:N_CTX-1];
-  reg [2*N_LAYERS-1:0] ctx_qm_reg[0:N_CTX-1];
+  reg [QM_W*N_LAYERS-1:0] ctx_qm_reg[0:N_CTX-1];
   reg [N_LAYERS-1:0] ctx_search_reg[0:N_CTX-1];
 
   // Pass control along the loop
   reg [LOOP_DEPTH-1:1] pipe_valid_reg;
   reg [LOOP_DEPTH-1:1] pipe_done_reg;
+  reg [LOOP_DEPTH-1:1] pipe_parked_reg;
   reg [CTX_W*LOOP_DEPTH-1:CTX_W] pipe_ctx_reg;
 
   wire read_valid = ctx_valid_reg[rr_reg];
@@ -121,8 +140,11 @@ module dl_las_engine #(
   end
 
   always @(posedge clk) begin
-    pipe_done_reg <= {pipe_done_reg[LOOP_DEPTH-2:1], ctx_done_reg[rr_reg]};
-    pipe_ctx_reg  <= {pipe_ctx_reg[CTX_W*(LOOP_DEPTH-1)-1:CTX_W], rr_reg};
+    pipe_done_reg <= {
+      pipe_done_reg[LOOP_DEPTH-2:1], ctx_done_reg[rr_reg] || ctx_parked_reg[rr_reg]
+    };
+    pipe_parked_reg <= {pipe_parked_reg[LOOP_DEPTH-2:1], ctx_parked_reg[rr_reg]};
+    pipe_ctx_reg <= {pipe_ctx_reg[CTX_W*(LOOP_DEPTH-1)-1:CTX_W], rr_reg};
   end
 
   wire [CTX_W-1:0] lane_in_ctx = pipe_ctx_reg[CTX_W+:CTX_W];
@@ -151,9 +173,11 @@ module dl_las_engine #(
   reg [STATE_W-1:0] buf_state_reg;
   reg [JOB_W-1:0] buf_job_reg;
   reg [SLOT_W-1:0] buf_slot_reg;
-  reg [2*N_LAYERS-1:0] buf_qm_reg;
+  reg [QM_W*N_LAYERS-1:0] buf_qm_reg;
   reg [N_LAYERS-1:0] buf_search_reg;
   reg [ITER_W-1:0] buf_allowance_reg;
+  reg buf_park_reg;
+  reg [SEQ_W-1:0] buf_seq_reg;
   reg [SIDE_W-1:0] buf_side_reg;
 
   reg tree_move_reg;
@@ -270,8 +294,8 @@ module dl_las_engine #(
   );
 
   // Lanes
-  reg [2*N_LAYERS-1:0] lane_qm;
-  reg [  N_LAYERS-1:0] lane_search;
+  reg [QM_W*N_LAYERS-1:0] lane_qm;
+  reg [N_LAYERS-1:0] lane_search;
 
   always @(*) begin
     lane_qm = ctx_qm_reg[lane_in_ctx];
@@ -303,7 +327,7 @@ module dl_las_engine #(
           .gpp(coef_data[COEF_LSB+:GPP_W]),
           .rcp_m(coef_data[COEF_LSB+GPP_W+:RCP_W]),
           .rcp_e(coef_data[COEF_LSB+GPP_W+RCP_W+:RCP_E_W]),
-          .qm(lane_qm[2*LAYER+:2]),
+          .qm(lane_qm[QM_W*LAYER+:QM_W]),
           .enable(lane_search[LAYER]),
           .candidate(leaf_candidate[p]),
           .cost(leaf_cost[p*F_W+:F_W]),
@@ -397,16 +421,35 @@ module dl_las_engine #(
     wb_move_reg <= update_move_reg;
   end
 
-  // Input buffer
+  // Input buffer. An engine whose contexts are all parked takes no RE, so an
+  // RE with an allowance never waits in the buffer behind parked REs.
   wire buf_killed = kill_valid && (kill_job == buf_job_reg);
   wire accept = s_valid && s_ready;
+  wire all_parked = &(ctx_valid_reg & ctx_parked_reg);
 
-  assign s_ready = !buf_valid_reg;
+  assign s_ready = !buf_valid_reg && !all_parked;
 
-  // Write back
+  // Allowance broadcast
+  wire buf_resolved = rs_valid && buf_valid_reg && buf_park_reg && (buf_job_reg == rs_job) &&
+      (buf_seq_reg == rs_seq);
+  wire buf_park = buf_park_reg && !buf_resolved;
+  wire [ITER_W-1:0] buf_allowance = buf_resolved ? rs_allowance : buf_allowance_reg;
+  wire rs_zero = (rs_allowance == {ITER_W{1'b0}});
+
+  reg [N_CTX-1:0] ctx_resolved;
+  integer ctx;
+
+  always @(*) begin
+    for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
+      ctx_resolved[ctx] = rs_valid && ctx_valid_reg[ctx] && ctx_parked_reg[ctx] &&
+          (ctx_job_reg[ctx] == rs_job) && (ctx_seq_reg[ctx] == rs_seq);
+    end
+  end
+
+  // Write back. A parked pass changes nothing.
   wire out_space;
 
-  wire wb_valid = pipe_valid_reg[ST_WB];
+  wire wb_valid = pipe_valid_reg[ST_WB] && !pipe_parked_reg[ST_WB];
   wire wb_done = pipe_done_reg[ST_WB];
   wire wb_killed = kill_valid && (kill_job == ctx_job_reg[wb_ctx]);
   wire wb_live = wb_valid && ctx_valid_reg[wb_ctx] && !wb_killed;
@@ -423,10 +466,15 @@ module dl_las_engine #(
   always @(posedge clk) begin
     if (!rst_n) begin
       buf_valid_reg <= 1'b0;
+      buf_park_reg  <= 1'b0;
     end else if (accept) begin
       buf_valid_reg <= 1'b1;
+      buf_park_reg  <= s_park;
     end else if (insert || buf_killed) begin
       buf_valid_reg <= 1'b0;
+      buf_park_reg  <= 1'b0;
+    end else if (buf_resolved) begin
+      buf_park_reg <= 1'b0;
     end
   end
 
@@ -438,24 +486,36 @@ module dl_las_engine #(
       buf_qm_reg <= s_qm;
       buf_search_reg <= s_search;
       buf_allowance_reg <= s_allowance;
+      buf_seq_reg <= s_seq;
       buf_side_reg <= s_side;
+    end else if (buf_resolved) begin
+      buf_allowance_reg <= rs_allowance;
     end
   end
 
-  integer ctx;
-
+  // Context status. A parked RE given 0 is marked done and leaves at its next
+  // pass with no iteration.
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctx_valid_reg <= {N_CTX{1'b0}};
-      ctx_done_reg  <= {N_CTX{1'b0}};
+      ctx_valid_reg  <= {N_CTX{1'b0}};
+      ctx_done_reg   <= {N_CTX{1'b0}};
+      ctx_parked_reg <= {N_CTX{1'b0}};
     end else begin
       if (insert) begin
-        ctx_valid_reg[wb_ctx] <= 1'b1;
-        ctx_done_reg[wb_ctx]  <= 1'b0;
+        ctx_valid_reg[wb_ctx]  <= 1'b1;
+        ctx_done_reg[wb_ctx]   <= !buf_park && (buf_allowance == {ITER_W{1'b0}});
+        ctx_parked_reg[wb_ctx] <= buf_park;
       end else if (emit) begin
         ctx_valid_reg[wb_ctx] <= 1'b0;
       end else if (hold) begin
         ctx_done_reg[wb_ctx] <= wb_exit;
+      end
+
+      for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
+        if (ctx_resolved[ctx]) begin
+          ctx_parked_reg[ctx] <= 1'b0;
+          ctx_done_reg[ctx]   <= rs_zero;
+        end
       end
 
       // A kill frees the job's contexts at once. The context taking a new RE
@@ -474,7 +534,8 @@ module dl_las_engine #(
     if (insert) begin
       ctx_iters_reg[wb_ctx] <= {ITER_W{1'b0}};
       ctx_converged_reg[wb_ctx] <= 1'b0;
-      ctx_allowance_reg[wb_ctx] <= buf_allowance_reg;
+      ctx_allowance_reg[wb_ctx] <= buf_allowance;
+      ctx_seq_reg[wb_ctx] <= buf_seq_reg;
       ctx_job_reg[wb_ctx] <= buf_job_reg;
       ctx_slot_reg[wb_ctx] <= buf_slot_reg;
       ctx_qm_reg[wb_ctx] <= buf_qm_reg;
@@ -483,16 +544,22 @@ module dl_las_engine #(
       ctx_iters_reg[wb_ctx] <= wb_iters;
       ctx_converged_reg[wb_ctx] <= wb_converged;
     end
+
+    for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
+      if (ctx_resolved[ctx]) begin
+        ctx_allowance_reg[ctx] <= rs_allowance;
+      end
+    end
   end
 
   assign free_context = ~&ctx_valid_reg;
 
   // Output queue
-  localparam OUT_W = STATE_W + SIDE_W + JOB_W + SLOT_W + ITER_W + 1;
+  localparam OUT_W = STATE_W + SIDE_W + JOB_W + SLOT_W + 2 * ITER_W + 1;
 
   dl_las_queue #(
       .WIDTH  (OUT_W),
-      .JOB_LSB(SLOT_W + ITER_W + 1)
+      .JOB_LSB(SLOT_W + 2 * ITER_W + 1)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
@@ -504,12 +571,13 @@ module dl_las_engine #(
         side_data,
         ctx_job_reg[wb_ctx],
         ctx_slot_reg[wb_ctx],
+        ctx_allowance_reg[wb_ctx],
         wb_iters,
         wb_converged
       }),
       .m_valid(m_valid),
       .m_ready(m_ready),
-      .m_data({m_d, m_z, m_side, m_job, m_slot, m_iters, m_converged}),
+      .m_data({m_d, m_z, m_side, m_job, m_slot, m_allowance, m_iters, m_converged}),
       .kill_valid(kill_valid),
       .kill_job(kill_job)
   );

@@ -23,7 +23,7 @@ module dl_las_lane #(
     input wire [GPP_W-1:0] gpp,
     input wire [RCP_W-1:0] rcp_m,
     input wire [RCP_E_W-1:0] rcp_e,
-    input wire [1:0] qm,
+    input wire [`DL_QM_W-1:0] qm,
     input wire enable,
 
     output reg candidate,
@@ -32,7 +32,7 @@ module dl_las_lane #(
 );
 
   localparam PROD_W = Z_W - 1 + RCP_W;
-  localparam HALF_W = 4;
+  localparam HALF_W = `DL_COORD_BITS;
   localparam SQ_W = 2 * LAMBDA_W;
   localparam GAIN_W = SQ_W + GPP_W;
   localparam ZL_W = Z_W + LAMBDA_W;
@@ -48,7 +48,7 @@ module dl_las_lane #(
   reg [GPP_W-1:0] gpp0_reg;
   reg [RCP_W-1:0] rcp_m0_reg;
   reg [RCP_E_W-1:0] rcp_e0_reg;
-  reg [1:0] qm0_reg;
+  reg [`DL_QM_W-1:0] qm0_reg;
   reg enable0_reg;
 
   always @(posedge clk) begin
@@ -70,7 +70,7 @@ module dl_las_lane #(
   reg signed [Z_W-1:0] z1_reg;
   reg signed [D_W-1:0] d1_reg;
   reg [GPP_W-1:0] gpp1_reg;
-  reg [1:0] qm1_reg;
+  reg [`DL_QM_W-1:0] qm1_reg;
   reg enable1_reg;
 
   always @(posedge clk) begin

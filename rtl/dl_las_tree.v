@@ -3,10 +3,12 @@
 // One tree level per register stage. A node takes its right child only when
 // that child is a candidate with a strictly smaller cost, so ties go to the
 // lower coordinate.
+`include "dl_defs.vh"
+
 module dl_las_tree #(
     parameter N_LANES = 32,
-    parameter F_W = 36,
-    parameter LAMBDA_W = 7,
+    parameter F_W = `DL_F_W,
+    parameter LAMBDA_W = `DL_LAMBDA_STEP_W,
     parameter INDEX_W = $clog2(N_LANES)
 ) (
     input wire clk,

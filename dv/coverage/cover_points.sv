@@ -494,7 +494,7 @@ bind dl_las dl_las_cover u_cover_las (
     .las(in_las),
     .allowance(in_allowance),
     .cap(in_cap_reg),
-    .wait_pool(in_valid_reg && in_wait)
+    .wait_pool(park_valid)
 );
 
 // A context is killed when it holds a job of the kill broadcast

@@ -12,9 +12,12 @@ module dl_las_checker #(
     input logic kill_valid_reg,
     input logic [`DL_JOB_W-1:0] kill_job_reg,
 
-    input logic in_valid_reg,
-    input logic in_wait,
     input logic [`DL_CAP_W-1:0] in_cap_reg,
+    input logic park_valid,
+    input logic [`DL_JOB_W-1:0] park_job,
+    input logic resolve_valid,
+    input logic [`DL_JOB_W-1:0] resolve_job,
+    input logic hold_valid,
 
     input logic lcf_valid,
     input logic [`DL_SLOT_W-1:0] lcf_slot,
@@ -127,18 +130,48 @@ module dl_las_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) leave && !lre_last_of_block |->
       !(last_seen[lre_slot] && resident[lre_slot] == 1));
 
-  // An RE that waits for its job's budget pool holds the input for at most
-  // 32 x cap + 320 cycles, not counting cycles in which dl_soft holds off a
-  // result.
-  int wait_cycles;
+  // The oldest parked RE of a job gets its allowance within 32 x cap + 320
+  // cycles of becoming the oldest, and an RE held at the input is taken within
+  // the same bound, not counting cycles in which dl_soft holds off a result.
+  // The allowance broadcast is seen one cycle after the pool's decision.
+  localparam int N_JOBS = `DL_NJOBS;
+
+  int parked[N_JOBS];
+  int park_cap[N_JOBS];
+  int oldest_cycles[N_JOBS];
+  int hold_cycles;
+  wire soft_stall = lre_valid && !lre_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !(in_valid_reg && in_wait)) wait_cycles <= 0;
-    else if (!(lre_valid && !lre_ready)) wait_cycles <= wait_cycles + 1;
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (!rst_n || (kill_valid_reg && kill_job_reg == `DL_JOB_W'(j))) begin
+        parked[j] <= 0;
+        oldest_cycles[j] <= 0;
+      end else begin
+        parked[j] <= parked[j] + int'(park_valid && park_job == `DL_JOB_W'(j))
+            - int'(resolve_valid && resolve_job == `DL_JOB_W'(j));
+        if (parked[j] == 0 || (resolve_valid && resolve_job == `DL_JOB_W'(j))) oldest_cycles[j] <= 0;
+        else if (!soft_stall) oldest_cycles[j] <= oldest_cycles[j] + 1;
+      end
+      if (park_valid && park_job == `DL_JOB_W'(j)) park_cap[j] <= int'(in_cap_reg);
+    end
+    if (!rst_n || !hold_valid) hold_cycles <= 0;
+    else if (!soft_stall) hold_cycles <= hold_cycles + 1;
+  end
+
+  logic oldest_ok;
+
+  always_comb begin
+    oldest_ok = 1'b1;
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (oldest_cycles[j] > 32 * park_cap[j] + 320) oldest_ok = 1'b0;
+    end
   end
 
   a_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= 32 * int'(in_cap_reg) + 320);
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_ok);
+  a_hold_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_cycles <= 32 * int'(in_cap_reg) + 320);
 
 endmodule
 
@@ -146,7 +179,10 @@ endmodule
 // allowances out, kept from the pool's own inputs. It is kept in this file
 // beside the unit checker it belongs to.
 /* verilator lint_off DECLFILENAME */
-module dl_las_pool_checker (
+module dl_las_pool_checker #(
+    parameter int PARK_MAX = 32,
+    parameter int SEQ_W = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic budget_valid,
@@ -157,10 +193,19 @@ module dl_las_pool_checker (
     input logic [`DL_JOB_W-1:0] query_job,
     input logic [`DL_CAP_W-1:0] query_cap,
     input logic [`DL_ITERS_W-1:0] query_allowance,
-    input logic query_wait,
+    input logic query_park,
+    input logic query_hold,
+    input logic [SEQ_W-1:0] query_seq,
     input logic take_valid,
     input logic [`DL_JOB_W-1:0] take_job,
     input logic [`DL_ITERS_W-1:0] take_allowance,
+    input logic park_valid,
+    input logic [`DL_JOB_W-1:0] park_job,
+    input logic [`DL_CAP_W-1:0] park_cap,
+    input logic resolve_valid,
+    input logic [`DL_JOB_W-1:0] resolve_job,
+    input logic [SEQ_W-1:0] resolve_seq,
+    input logic [`DL_ITERS_W-1:0] resolve_allowance,
     input logic credit_valid,
     input logic [`DL_JOB_W-1:0] credit_job,
     input logic [`DL_ITERS_W-1:0] credit_allowance,
@@ -173,28 +218,99 @@ module dl_las_pool_checker (
   longint used[N_JOBS];
   longint outstanding[N_JOBS];
   int in_engines[N_JOBS];
+  int parked[N_JOBS];
+  int head[N_JOBS];
+  int cap[N_JOBS];
+
+  wire resolve_take = resolve_valid && resolve_allowance != 0;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JOBS; j++) begin
-      if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j))) begin
-        budget[j] <= 0;
+      automatic bit took = take_valid && take_job == `DL_JOB_W'(j);
+      automatic bit resolved = resolve_valid && resolve_job == `DL_JOB_W'(j);
+      automatic bit credited = credit_valid && credit_job == `DL_JOB_W'(j);
+      if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j)) ||
+          (budget_valid && budget_job == `DL_JOB_W'(j))) begin
+        budget[j] <= (rst_n && budget_valid && budget_job == `DL_JOB_W'(j)) ? longint'(budget_iters) : 0;
         used[j] <= 0;
         outstanding[j] <= 0;
         in_engines[j] <= 0;
-      end else if (budget_valid && budget_job == `DL_JOB_W'(j)) begin
-        budget[j] <= longint'(budget_iters);
-        used[j] <= 0;
-        outstanding[j] <= 0;
-        in_engines[j] <= 0;
+        parked[j] <= 0;
+        head[j] <= 0;
       end else begin
-        used[j] <= used[j] + ((credit_valid && credit_job == `DL_JOB_W'(j)) ?
-            longint'(credit_iters) : 0);
-        outstanding[j] <= outstanding[j]
-            + ((take_valid && take_job == `DL_JOB_W'(j)) ? longint'(take_allowance) : 0)
-            - ((credit_valid && credit_job == `DL_JOB_W'(j)) ? longint'(credit_allowance) : 0);
-        in_engines[j] <= in_engines[j] + int'(take_valid && take_job == `DL_JOB_W'(j))
-            - int'(credit_valid && credit_job == `DL_JOB_W'(j));
+        used[j] <= used[j] + (credited ? longint'(credit_iters) : 0);
+        outstanding[j] <= outstanding[j] + (took ? longint'(take_allowance) : 0)
+            + ((resolved && resolve_take) ? longint'(resolve_allowance) : 0)
+            - (credited ? longint'(credit_allowance) : 0);
+        in_engines[j] <= in_engines[j] + int'(took) + int'(resolved && resolve_take) - int'(credited);
+        parked[j] <= parked[j] + int'(park_valid && park_job == `DL_JOB_W'(j)) - int'(resolved);
+        head[j] <= head[j] + int'(resolved);
+        if (park_valid && park_job == `DL_JOB_W'(j)) cap[j] <= int'(park_cap);
       end
+    end
+  end
+
+  // The pool takes a credit one cycle after it is offered. A job counts as
+  // loaded from its budget until its kill, unless a credit met the load.
+  logic [N_JOBS-1:0] loaded;
+  logic credit_last;
+  logic [`DL_JOB_W-1:0] credit_last_job;
+  longint refund_last;
+  longint iters_last;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j))) loaded[j] <= 1'b0;
+      else if (budget_valid && budget_job == `DL_JOB_W'(j))
+        loaded[j] <= !(credit_valid && credit_job == `DL_JOB_W'(j));
+    end
+    credit_last <= rst_n && credit_valid && !(kill_valid && kill_job == credit_job) &&
+        !(budget_valid && budget_job == credit_job);
+    credit_last_job <= credit_job;
+    refund_last <= longint'(credit_allowance) - longint'(credit_iters);
+    iters_last <= longint'(credit_iters);
+  end
+
+  // What the pool sees of a job: slack, REs searching and the bound on what
+  // is left (budget less the iterations used and one per RE searching)
+  function automatic longint seen_slack(logic [`DL_JOB_W-1:0] j);
+    return budget[j] - used[j] - outstanding[j] -
+        ((credit_last && credit_last_job == j) ? refund_last : 0);
+  endfunction
+
+  function automatic int seen_engines(logic [`DL_JOB_W-1:0] j);
+    return in_engines[j] + int'(credit_last && credit_last_job == j);
+  endfunction
+
+  function automatic longint seen_bound(logic [`DL_JOB_W-1:0] j);
+    return budget[j] - used[j] - longint'(in_engines[j]) +
+        ((credit_last && credit_last_job == j) ? iters_last - 1 : 0);
+  endfunction
+
+  // Allowance by the rules: the cap, the exact slack or 0, or none yet
+  function automatic bit decided(logic [`DL_JOB_W-1:0] j, longint c, int ahead, output longint allowance);
+    if (ahead == 0 && seen_slack(j) >= c) allowance = c;
+    else if (ahead == 0 && seen_engines(j) == 0) allowance = seen_slack(j);
+    else if (seen_bound(j) <= longint'(ahead)) allowance = 0;
+    else begin
+      allowance = -1;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  logic [`DL_JOB_W-1:0] q;
+  logic query_decided;
+  longint query_expect;
+  logic [N_JOBS-1:0] head_ready;
+  longint head_expect[N_JOBS];
+
+  always_comb begin
+    q = query_job;
+    query_decided = decided(query_job, longint'(query_cap), parked[q], query_expect);
+    for (int j = 0; j < N_JOBS; j++) begin
+      head_ready[j] = loaded[j] && parked[j] > 0 && decided(`DL_JOB_W'(j), longint'(cap[j]), 0, head_expect[j]) &&
+          !(kill_valid && kill_job == `DL_JOB_W'(j)) && !(budget_valid && budget_job == `DL_JOB_W'(j));
     end
   end
 
@@ -207,48 +323,54 @@ module dl_las_pool_checker (
   a_short_take_exact :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid && take_allowance < query_cap |->
       in_engines[take_job] == 0 && longint'(take_allowance) == budget[take_job] - used[take_job]);
-  // The pool takes a credit one cycle after it is offered. A job counts as
-  // loaded from its budget until its kill, unless a credit met the load.
-  logic [N_JOBS-1:0] loaded;
-  logic credit_last;
-  logic [`DL_JOB_W-1:0] credit_last_job;
-  longint refund_last;
 
-  always_ff @(posedge clk) begin
-    for (int j = 0; j < N_JOBS; j++) begin
-      if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j))) loaded[j] <= 1'b0;
-      else if (budget_valid && budget_job == `DL_JOB_W'(j))
-        loaded[j] <= !(credit_valid && credit_job == `DL_JOB_W'(j));
-    end
-    credit_last <= rst_n && credit_valid && !(kill_valid && kill_job == credit_job) &&
-        !(budget_valid && budget_job == credit_job);
-    credit_last_job <= credit_job;
-    refund_last <= longint'(credit_allowance) - longint'(credit_iters);
-  end
-
-  logic seen_credit;
-  longint seen_slack;
-  int seen_engines;
-
-  always_comb begin
-    seen_credit = credit_last && credit_last_job == query_job;
-    seen_slack = budget[query_job] - used[query_job] - outstanding[query_job] -
-        (seen_credit ? refund_last : 0);
-    seen_engines = in_engines[query_job] + int'(seen_credit);
-  end
-
-  // An RE waits exactly while the slack is short of its cap and REs of its
-  // job are in the engines, and otherwise gets the smaller of the two
+  // An RE is decided exactly when a rule holds, is parked otherwise while its
+  // job has room, and held beyond that
   a_wait_exact :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] |->
-      query_wait == (seen_slack < longint'(query_cap) && seen_engines != 0));
+      query_park == (!query_decided && parked[q] < PARK_MAX) &&
+      query_hold == (!query_decided && parked[q] >= PARK_MAX));
   a_allowance_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && !query_wait |->
-      longint'(query_allowance) == (seen_slack < longint'(query_cap) ? seen_slack : longint'(query_cap)));
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_decided |->
+      longint'(query_allowance) == query_expect);
+  a_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] |->
+      query_seq == SEQ_W'(head[q] + parked[q]));
+  a_park_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) park_valid |->
+      query_park && park_job == query_job && parked[park_job] < PARK_MAX);
+
+  // A zero allowance leaves nothing that the REs ahead could fail to use
+  a_zero_sound :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_decided &&
+      query_allowance == 0 |-> budget[q] - used[q] - longint'(in_engines[q]) <= longint'(parked[q]));
+
+  // The oldest parked RE of the lowest job that can be decided is decided
+  logic resolve_first;
+
+  always_comb begin
+    resolve_first = 1'b1;
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (head_ready[j] && (!resolve_valid || j < int'(resolve_job))) resolve_first = 1'b0;
+    end
+  end
+
+  a_resolve_first :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_first);
+  a_resolve_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_valid |->
+      head_ready[resolve_job] && resolve_seq == SEQ_W'(head[resolve_job]) &&
+      longint'(resolve_allowance) == head_expect[resolve_job]);
+  a_resolve_within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_take |->
+      used[resolve_job] + outstanding[resolve_job] + longint'(resolve_allowance) <= budget[resolve_job] &&
+      (int'(resolve_allowance) == cap[resolve_job] || (in_engines[resolve_job] == 0 &&
+       longint'(resolve_allowance) == budget[resolve_job] - used[resolve_job])));
 
   a_credit_within_allowance :
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid |->
-      credit_allowance != 0 && credit_iters <= credit_allowance && in_engines[credit_job] > 0);
+      credit_allowance != 0 && credit_iters != 0 && credit_iters <= credit_allowance &&
+      in_engines[credit_job] > 0);
 
 endmodule
 
@@ -424,9 +546,12 @@ bind dl_las dl_las_checker #(
     .kill_job(kill_job),
     .kill_valid_reg(kill_valid_reg),
     .kill_job_reg(kill_job_reg),
-    .in_valid_reg(in_valid_reg),
-    .in_wait(in_wait),
     .in_cap_reg(in_cap_reg),
+    .park_valid(park_valid),
+    .park_job(park_job),
+    .resolve_valid(resolve_valid),
+    .resolve_job(resolve_job),
+    .hold_valid(hold_valid),
     .lcf_valid(lcf_valid),
     .lcf_slot(lcf_slot),
     .mre_valid(mre_valid),
@@ -486,7 +611,10 @@ bind dl_las_engine dl_las_engine_checker #(
     .lane_in_ctx(lane_in_ctx)
 );
 
-bind dl_las_pool dl_las_pool_checker u_dl_las_pool_checker (
+bind dl_las_pool dl_las_pool_checker #(
+    .PARK_MAX(PARK_MAX),
+    .SEQ_W(SEQ_W)
+) u_dl_las_pool_checker (
     .clk(clk),
     .rst_n(rst_n),
     .budget_valid(budget_valid),
@@ -497,10 +625,19 @@ bind dl_las_pool dl_las_pool_checker u_dl_las_pool_checker (
     .query_job(query_job),
     .query_cap(query_cap),
     .query_allowance(query_allowance),
-    .query_wait(query_wait),
+    .query_park(query_park),
+    .query_hold(query_hold),
+    .query_seq(query_seq),
     .take_valid(take_valid),
     .take_job(take_job),
     .take_allowance(take_allowance),
+    .park_valid(park_valid),
+    .park_job(park_job),
+    .park_cap(park_cap),
+    .resolve_valid(resolve_valid),
+    .resolve_job(resolve_job),
+    .resolve_seq(resolve_seq),
+    .resolve_allowance(resolve_allowance),
     .credit_valid(credit_valid),
     .credit_job(credit_job),
     .credit_allowance(credit_allowance),

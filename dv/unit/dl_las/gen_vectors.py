@@ -247,6 +247,45 @@ def budget_block(w, rng, job, streams, count, cap, pick_budget, snr_db):
     return budget
 
 
+def park_all_blocks(w, rng, streams, engines):
+    """Every context of every engine parked: two jobs each park half of the contexts
+    while their first REs, at the cap, wait in the engine output queues behind a
+    stalled dl_soft. The oldest parked RE of each job must still get its allowance."""
+    n = w.n
+    held = 2 if engines > 1 else 1
+    park = 8 * engines
+    cap = 16
+    budget = 40 if held == 2 else 20
+    # both jobs start with slack below the cap and park every RE up to the limit
+    assert held * cap <= budget < (held + 1) * cap and budget - held > park
+    w.stim.write('Q 0\n')
+    w.killable = True
+    random_block(w, rng, 0, streams, 64, 0, 16)
+    w.killable = False
+    w.stim.write('G 0\n')
+    qm = [0] * n
+    jobs = (12, 13)
+    count = held + park
+    per_job = []
+    for job in jobs:
+        w.job_budget(job, budget)
+        h = channel(rng, streams, n)
+        points = qam_points(rng, qm, count)
+        y, noise = observe(rng, h, qm, points, 30)
+        coef = fixed.chan_block(h, noise, qm, 0, n, streams, n_layers=n)
+        slot = w.block(coef, job)
+        per_job.append((job, coef, slot, [fixed.mf_re(coef, y[r], 1, 0) for r in range(count)]))
+    order = [(j, r) for j in range(2) for r in range(held)]
+    order += [(j, r) for r in range(held, count) for j in range(2)]
+    for j, r in order:
+        job, coef, slot, res = per_job[j]
+        z0, d0, x = res[r]
+        w.re(coef, slot, job, 1, z0, d0, x, cap, r == count - 1, n, 0, qm)
+    w.stim.write('Y 20000\n')
+    w.stim.write('K 0\n')
+    w.stim.write('G 20\n')
+
+
 def middle_budget(used):
     budget = used[-1] * 11 // 20
     return budget + 1 if budget in used else budget
@@ -297,6 +336,9 @@ def main():
     random_block(w, rng, 15, streams, 24, 1, 16, layers=n, qm=full, snr_db=2)
     w.killable = False
     random_block(w, rng, 10, streams, 8, 1, 16)
+
+    w.drain()
+    park_all_blocks(w, rng, streams, 1 if n == 4 else 4)
 
     # jobs 12 to 14 start again with a budget that never runs out
     w.drain()

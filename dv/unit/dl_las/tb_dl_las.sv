@@ -275,16 +275,34 @@ module tb_dl_las;
     end
   endtask
 
-  // An armed job is killed as soon as one of its REs waits for the budget
-  // pool, while the driver waits for dl_las to take an RE
+  // An armed job is killed as soon as one of its REs is parked for the
+  // budget pool
   function automatic int armed_waiting();
     for (int j = 0; j < 16; j++) begin
-      if (kill_armed[j] && !killed[j] && u_las.in_valid_reg && u_las.in_wait &&
-          u_las.in_job_reg == 4'(j)) begin
-        return j;
-      end
+      if (kill_armed[j] && !killed[j] && u_las.u_pool.parked_reg[j] != 0) return j;
     end
     return -1;
+  endfunction
+
+  // Output stall: dl_soft is held off while the REs of the filler job fill it,
+  // and the filler stops once the dl_las output register is blocked
+  bit stall_output = 1'b0;
+  int stall_job = -1;
+  int all_parked_seen = 0;
+
+  function automatic bit output_blocked();
+    return u_las.out_valid_reg && !lre_ready;
+  endfunction
+
+  logic [N_ENGINES-1:0] engine_all_parked;
+
+  for (genvar e = 0; e < N_ENGINES; e++) begin : g_parked
+    assign engine_all_parked[e] = &(u_las.g_engine[e].u_engine.ctx_valid_reg &
+                                    u_las.g_engine[e].u_engine.ctx_parked_reg);
+  end
+
+  function automatic bit every_context_parked();
+    return &engine_all_parked;
   endfunction
 
   initial begin
@@ -440,6 +458,22 @@ module tb_dl_las;
         resets++;
       end else if (kind == "G") begin
         code = $fscanf(fd, "%d", gap_percent);
+      end else if (kind == "Q") begin
+        code = $fscanf(fd, "%h", job);
+        stall_output = 1'b1;
+        stall_job = int'(job);
+      end else if (kind == "Y") begin
+        int limit;
+        code = $fscanf(fd, "%d", limit);
+        mre_valid <= 1'b0;
+        while (!every_context_parked() && limit > 0) begin
+          @(posedge clk);
+          limit--;
+        end
+        if (every_context_parked()) all_parked_seen++;
+        else fail("not every context held a parked RE");
+        stall_output = 1'b0;
+        stall_job = -1;
       end else if (kind == "S") begin
         code = $fscanf(
             fd,
@@ -500,6 +534,18 @@ module tb_dl_las;
         );
         expect_job[id] = job;
         n_sent = int'(id) + 1;
+        if (armed_waiting() >= 0) begin
+          mre_valid <= 1'b0;
+          kill_now(4'(armed_waiting()));
+        end
+        if (stall_output && int'(job) == stall_job) begin
+          if (output_blocked()) begin
+            mre_valid <= 1'b0;
+            continue;
+          end
+          mre_valid <= 1'b0;
+          repeat (3) @(posedge clk);
+        end
         // dl_mf offers no RE of a job after its kill
         if (killed[job]) begin
           mre_valid <= 1'b0;
@@ -547,7 +593,7 @@ module tb_dl_las;
 
   // Output backpressure
   always @(posedge clk) begin
-    llr_ready <= ($urandom % 100) < READY_PERCENT;
+    llr_ready <= !stall_output && (($urandom % 100) < READY_PERCENT);
   end
 
   // dl_las monitor
@@ -644,23 +690,32 @@ module tb_dl_las;
   int soft_taken = 0;
 
   always @(posedge clk) begin
-    if (rst_n && gap_percent == 0 && lre_valid) begin
+    if (rst_n && gap_percent == 0 && !stall_output && lre_valid) begin
       soft_offered++;
       if (lre_ready) soft_taken++;
     end
   end
 
-  // Budget pool: longest wait, engines used by the budget jobs, and a kill
-  // landing on a waiting RE
+  // Budget pool: parked REs, longest hold at the input, engines used by the
+  // budget jobs, and a kill landing on a job with parked REs
   int wait_run = 0;
   int wait_longest = 0;
   int wait_count = 0;
+  int park_count = 0;
+  int other_taken = 0;
   logic [N_ENGINES-1:0] budget_engines = '0;
   int budget_last_id = -1;
   bit budget_out_of_order = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && u_las.in_valid_reg && u_las.in_wait) begin
+    if (rst_n && u_las.park_valid) park_count++;
+    if (rst_n && u_las.engine_take_valid && u_las.u_pool.parked_reg[u_las.engine_take_job] == 0) begin
+      bit any_parked;
+      any_parked = 1'b0;
+      for (int j = 0; j < 16; j++) if (u_las.u_pool.parked_reg[j] != 0) any_parked = 1'b1;
+      if (any_parked) other_taken++;
+    end
+    if (rst_n && u_las.hold_valid) begin
       if (wait_run == 0) wait_count++;
       wait_run++;
       if (wait_run > wait_longest) wait_longest = wait_run;
@@ -672,8 +727,7 @@ module tb_dl_las;
       if (int'({lre_tag, lre_re}) < budget_last_id) budget_out_of_order = 1'b1;
       else budget_last_id = int'({lre_tag, lre_re});
     end
-    if (rst_n && u_las.kill_valid_reg && u_las.in_valid_reg && u_las.in_wait &&
-        u_las.in_job_reg == u_las.kill_job_reg) begin
+    if (rst_n && u_las.kill_valid_reg && u_las.u_pool.parked_reg[u_las.kill_job_reg] != 0) begin
       kill_hit_wait[u_las.kill_job_reg] = 1'b1;
     end
   end
@@ -686,17 +740,19 @@ module tb_dl_las;
     pool_check_reg <= rst_n && u_las.kill_valid_reg;
     pool_check_job_reg <= u_las.kill_job_reg;
     if (pool_check_reg && (u_las.u_pool.slack_reg[pool_check_job_reg] != 0 ||
-                           u_las.u_pool.inside_reg[pool_check_job_reg] != 0)) begin
+                           u_las.u_pool.inside_reg[pool_check_job_reg] != 0 ||
+                           u_las.u_pool.parked_reg[pool_check_job_reg] != 0)) begin
       fail($sformatf("pool of killed job %0d not released", pool_check_job_reg));
     end
   end
 
-  // Engine occupancy: iterations per cycle while all 16 contexts are taken
+  // Engine occupancy: iterations per cycle while all 16 contexts are searching
   longint full_cycles = 0;
   longint full_iterations = 0;
 
   always @(posedge clk) begin
-    if (rst_n && (&u_las.g_engine[0].u_engine.ctx_valid_reg)) begin
+    if (rst_n && (&u_las.g_engine[0].u_engine.ctx_valid_reg) &&
+        !(|u_las.g_engine[0].u_engine.ctx_parked_reg)) begin
       full_cycles++;
       if (u_las.g_engine[0].u_engine.read_valid &&
           !u_las.g_engine[0].u_engine.ctx_done_reg[u_las.g_engine[0].u_engine.rr_reg]) begin
@@ -749,7 +805,11 @@ module tb_dl_las;
       fail($sformatf("budget job 12 used engines %b only", budget_engines));
     end
     if (!budget_out_of_order) fail("budget job 12 left dl_las in RE order");
-    $display("budget pool: %0d waits, longest %0d cycles", wait_count, wait_longest);
+    if (park_count == 0) fail("no RE was parked");
+    if (other_taken == 0) fail("no RE of another job entered an engine while a job had parked REs");
+    $display("budget pool: %0d REs parked, %0d REs of other jobs taken during a wait, %0d holds at the input, longest %0d cycles",
+             park_count, other_taken, wait_count, wait_longest);
+    $display("every context parked: reached %0d times", all_parked_seen);
     $display("REs %0d, iterations %0d, cycles %0d", las_count, iter_total, cycle);
     $display("dl_soft took %0d REs in %0d cycles of REs offered back to back (%0.2f cycles per RE)",
              soft_taken, soft_offered, real'(soft_offered) / real'(soft_taken));
