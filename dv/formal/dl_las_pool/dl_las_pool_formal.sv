@@ -1,4 +1,4 @@
-// Formal wrapper of dl_las_pool: budget accounting of one tracked job
+// Formal wrapper of dl_las_pool: budget accounting and parking of one tracked job
 `include "dl_defs.vh"
 
 module dl_las_pool_formal #(
@@ -7,6 +7,7 @@ module dl_las_pool_formal #(
     input logic clk,
     input logic rst_n,
     input logic [`DL_JOB_W-1:0] job,
+    input logic [`DL_CAP_W-1:0] job_cap,
     input logic budget_valid,
     input logic [`DL_JOB_W-1:0] budget_job,
     input logic [`DL_BUDGET_W-1:0] budget_iters,
@@ -15,6 +16,7 @@ module dl_las_pool_formal #(
     input logic [`DL_JOB_W-1:0] query_job,
     input logic [`DL_CAP_W-1:0] query_cap,
     input logic take_valid,
+    input logic park_valid,
     input logic credit_valid,
     input logic [`DL_JOB_W-1:0] credit_job,
     input logic [`DL_ITERS_W-1:0] credit_allowance,
@@ -22,13 +24,23 @@ module dl_las_pool_formal #(
 );
 
   localparam int CAPACITY = 19 * N_ENGINES;
+  localparam int PARK_MAX = 8 * N_ENGINES;
+  localparam int SEQ_W = $clog2(PARK_MAX);
   localparam int SUM_W = `DL_BUDGET_W + 2;
 
   logic [`DL_ITERS_W-1:0] query_allowance;
-  logic query_wait;
+  logic query_park;
+  logic query_hold;
+  logic [SEQ_W-1:0] query_seq;
+  logic resolve_valid;
+  logic [`DL_JOB_W-1:0] resolve_job;
+  logic [SEQ_W-1:0] resolve_seq;
+  logic [`DL_ITERS_W-1:0] resolve_allowance;
 
   dl_las_pool #(
-      .N_ENGINES(N_ENGINES)
+      .N_ENGINES(N_ENGINES),
+      .PARK_MAX (PARK_MAX),
+      .SEQ_W    (SEQ_W)
   ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
@@ -40,10 +52,19 @@ module dl_las_pool_formal #(
       .query_job(query_job),
       .query_cap(query_cap),
       .query_allowance(query_allowance),
-      .query_wait(query_wait),
+      .query_park(query_park),
+      .query_hold(query_hold),
+      .query_seq(query_seq),
       .take_valid(take_valid),
       .take_job(query_job),
       .take_allowance(query_allowance),
+      .park_valid(park_valid),
+      .park_job(query_job),
+      .park_cap(query_cap),
+      .resolve_valid(resolve_valid),
+      .resolve_job(resolve_job),
+      .resolve_seq(resolve_seq),
+      .resolve_allowance(resolve_allowance),
       .credit_valid(credit_valid),
       .credit_job(credit_job),
       .credit_allowance(credit_allowance),
@@ -57,25 +78,40 @@ module dl_las_pool_formal #(
 
   always_comb assume (rst_n == !first_reg);
 
-  // Tracked job, fixed for the run
+  // Tracked job and its cap, fixed for the run
   logic [`DL_JOB_W-1:0] job_reg;
+  logic [`DL_CAP_W-1:0] job_cap_reg;
 
-  always_ff @(posedge clk) job_reg <= job;
+  always_ff @(posedge clk) begin
+    job_reg <= job;
+    job_cap_reg <= job_cap;
+  end
 
-  always_comb assume (first_reg || job == job_reg);
+  always_comb begin
+    assume (first_reg || (job == job_reg && job_cap == job_cap_reg));
+    assume (job_cap != 0 && job_cap <= 16);
+    assume (query_job != job || query_cap == job_cap);
+  end
 
-  // Shadow of the tracked job: budget, iterations used, allowances out and
-  // REs in the engines, with a credit counted when it is offered
+  // Shadow of the tracked job: budget, iterations used, allowances out, REs
+  // searching and REs parked, with a credit counted when it is offered
   logic alive;
   logic [SUM_W-1:0] budget;
   logic [SUM_W-1:0] used;
   logic [SUM_W-1:0] outstanding;
   logic [7:0] in_engines;
+  logic [7:0] parked;
+  logic [SEQ_W-1:0] head;
 
   wire budget_j = budget_valid && budget_job == job;
   wire kill_j = kill_valid && kill_job == job;
   wire take_j = take_valid && query_job == job;
+  wire park_j = park_valid && query_job == job;
+  wire resolve_j = resolve_valid && resolve_job == job;
+  wire resolve_take_j = resolve_j && resolve_allowance != 0;
   wire credit_j = credit_valid && credit_job == job;
+  wire [SUM_W-1:0] granted = take_j ? SUM_W'(query_allowance)
+      : resolve_take_j ? SUM_W'(resolve_allowance) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill_j) begin
@@ -84,45 +120,67 @@ module dl_las_pool_formal #(
       used <= '0;
       outstanding <= '0;
       in_engines <= '0;
+      parked <= '0;
+      head <= '0;
     end else if (budget_j) begin
       alive <= 1'b1;
       budget <= SUM_W'(budget_iters);
       used <= '0;
       outstanding <= '0;
       in_engines <= '0;
+      parked <= '0;
+      head <= '0;
     end else begin
       used <= used + (credit_j ? SUM_W'(credit_iters) : '0);
-      outstanding <= outstanding + (take_j ? SUM_W'(query_allowance) : '0)
-          - (credit_j ? SUM_W'(credit_allowance) : '0);
-      in_engines <= in_engines + 8'(take_j) - 8'(credit_j);
+      outstanding <= outstanding + granted - (credit_j ? SUM_W'(credit_allowance) : '0);
+      in_engines <= in_engines + 8'(take_j || resolve_take_j) - 8'(credit_j);
+      parked <= parked + 8'(park_j) - 8'(resolve_j);
+      head <= head + SEQ_W'(resolve_j);
     end
   end
 
   // The pool takes a credit one cycle after it is offered
   logic credit_last;
   logic [SUM_W-1:0] refund_last;
+  logic [SUM_W-1:0] iters_last;
 
   always_ff @(posedge clk) begin
     credit_last <= rst_n && credit_j && !kill_j && !budget_j;
     refund_last <= SUM_W'(credit_allowance) - SUM_W'(credit_iters);
+    iters_last <= SUM_W'(credit_iters);
   end
 
-  wire [SUM_W-1:0] slack = budget - used - outstanding;
-  wire [SUM_W-1:0] seen_slack = slack - (credit_last ? refund_last : '0);
+  wire [SUM_W-1:0] cap = SUM_W'(job_cap);
+  wire [SUM_W-1:0] seen_slack = budget - used - outstanding - (credit_last ? refund_last : '0);
   wire [7:0] seen_engines = in_engines + 8'(credit_last);
-  wire [SUM_W-1:0] cap = SUM_W'(query_cap);
+  wire [SUM_W-1:0] seen_used = used - (credit_last ? iters_last : '0);
+  wire [SUM_W-1:0] seen_bound = budget - seen_used - SUM_W'(seen_engines);
   wire query_j = query_job == job && alive;
 
-  // Engines: an RE goes in only when the pool lets it, with a non-zero
-  // allowance, and comes back with at most its allowance used. Every RE left
-  // in the engines still holds at least one iteration.
+  // Allowance of the RE at the input by the rules, and of the oldest parked RE
+  wire query_cover = parked == 0 && seen_slack >= cap;
+  wire query_exact = parked == 0 && seen_engines == 0;
+  wire query_zero = seen_bound <= SUM_W'(parked);
+  wire query_decided = query_cover || query_exact || query_zero;
+  wire [SUM_W-1:0] query_expect = query_cover ? cap : query_exact ? seen_slack : '0;
+  wire head_cover = seen_slack >= cap;
+  wire head_exact = seen_engines == 0;
+  wire head_ready = alive && parked != 0 && (head_cover || head_exact || seen_bound == 0) &&
+      !kill_j && !budget_j;
+  wire [SUM_W-1:0] head_expect = head_cover ? cap : head_exact ? seen_slack : '0;
+
+  // Engines: an RE goes in with a non-zero allowance or parked, only as the
+  // pool says, and comes back with at most its allowance used and at least
+  // one iteration. Every RE left in the engines still holds an iteration.
   always_comb begin
-    assume (!take_valid || (!query_wait && query_allowance != 0));
-    assume (!take_j || (alive && !budget_j && in_engines < 8'(CAPACITY)));
-    assume (!budget_j || (!alive || in_engines == 0) && !kill_j);
+    assume (!take_valid || (!query_park && !query_hold && query_allowance != 0));
+    assume (!park_valid || query_park);
+    assume (!(take_valid && park_valid));
+    assume (!(take_j || park_j) || (alive && !budget_j && 32'(in_engines) + 32'(parked) < CAPACITY));
+    assume (!budget_j || ((!alive || (in_engines == 0 && parked == 0)) && !kill_j));
     if (credit_j) begin
       assume (alive && !budget_j && in_engines != 0 && credit_allowance != 0);
-      assume (credit_iters <= credit_allowance);
+      assume (credit_iters != 0 && credit_iters <= credit_allowance);
       assume (SUM_W'(credit_allowance) + SUM_W'(in_engines) - 1 <= outstanding);
       assume (in_engines != 1 || SUM_W'(credit_allowance) == outstanding);
     end
@@ -130,49 +188,80 @@ module dl_las_pool_formal #(
 
   // Every allowance within the cap and within the budget
   a_within_cap :
-  assert property (@(posedge clk) !rst_n || !query_j || query_wait || query_allowance <= query_cap);
+  assert property (@(posedge clk) !rst_n || ((!query_j || query_park || query_hold ||
+      query_allowance <= query_cap) && (!resolve_j || resolve_allowance <= job_cap)));
   a_within_budget :
-  assert property (@(posedge clk) !rst_n || !take_j ||
-      used + outstanding + SUM_W'(query_allowance) <= budget);
+  assert property (@(posedge clk) !rst_n || !(take_j || resolve_take_j) ||
+      used + outstanding + granted <= budget);
 
   // A short allowance is the whole remaining budget, once no earlier RE is out
   a_short_exact :
-  assert property (@(posedge clk) !rst_n || !take_j || SUM_W'(query_allowance) == cap ||
-      (in_engines == 0 && SUM_W'(query_allowance) == budget - used));
+  assert property (@(posedge clk) !rst_n || !(take_j || resolve_take_j) || granted == cap ||
+      (in_engines == 0 && granted == budget - used));
 
-  // An RE waits exactly while the slack is short of the cap and REs of its
-  // job are out
+  // A zero allowance leaves nothing that the REs ahead could fail to use
+  a_zero_sound :
+  assert property (@(posedge clk) !rst_n || ((!query_j || query_park || query_hold ||
+      query_allowance != 0 || budget - used - SUM_W'(in_engines) <= SUM_W'(parked)) &&
+      (!resolve_j || resolve_allowance != 0 || budget - used - SUM_W'(in_engines) == 0)));
+
+  // An RE is parked exactly when no rule decides it and its job has room
   a_wait_allowed :
   assert property (@(posedge clk) !rst_n || !query_j ||
-      query_wait == (seen_slack < cap && seen_engines != 0));
+      (query_park == (!query_decided && parked < PARK_MAX) &&
+       query_hold == (!query_decided && parked >= PARK_MAX)));
   a_allowance :
-  assert property (@(posedge clk) !rst_n || !query_j || query_wait ||
-      SUM_W'(query_allowance) == (seen_slack < cap ? seen_slack : cap));
+  assert property (@(posedge clk) !rst_n || !query_j || !query_decided ||
+      SUM_W'(query_allowance) == query_expect);
+  a_seq :
+  assert property (@(posedge clk) !rst_n || !query_j || query_seq == head + SEQ_W'(parked));
+
+  // The oldest parked RE is decided by the same rules, in order, and no
+  // later than any job above it
+  a_resolve :
+  assert property (@(posedge clk) !rst_n || !resolve_j ||
+      (head_ready && resolve_seq == head && SUM_W'(resolve_allowance) == head_expect));
+  a_resolve_first :
+  assert property (@(posedge clk) !rst_n || !head_ready || (resolve_valid && resolve_job <= job));
 
   // Helper invariants for the induction, on the pool's own state
   logic [SUM_W-1:0] pool_slack;
+  logic [SUM_W-1:0] pool_bound;
   logic [7:0] pool_engines;
+  logic [7:0] pool_parked;
+  logic [SEQ_W-1:0] pool_head;
+  logic [`DL_CAP_W-1:0] pool_cap;
 
   always_comb begin
+    pool_head = u_pool.head_reg[job];
+    pool_cap = u_pool.cap_reg[job];
     pool_slack = SUM_W'(u_pool.slack_reg[job]);
+    pool_bound = SUM_W'(u_pool.bound_reg[job]);
     pool_engines = 8'(u_pool.inside_reg[job]);
+    pool_parked = 8'(u_pool.parked_reg[job]);
   end
 
   h_slack :
   assert property (@(posedge clk) !rst_n || !alive ||
-      (pool_slack == seen_slack && used + outstanding <= budget));
+      (pool_slack == seen_slack && pool_bound == seen_bound && used + outstanding <= budget));
   h_inside :
   assert property (@(posedge clk) !rst_n || !alive || (pool_engines == seen_engines &&
-      in_engines <= 8'(CAPACITY)));
+      32'(in_engines) + 32'(parked) <= CAPACITY));
+  h_parked :
+  assert property (@(posedge clk) !rst_n || (pool_parked == parked && pool_head == head &&
+      parked <= PARK_MAX && (parked == 0 || pool_cap == job_cap)));
   h_credit :
-  assert property (@(posedge clk) !rst_n || !alive ||
+  assert property (@(posedge clk) !rst_n ||
       (credit_last == (u_pool.credit_valid_reg && u_pool.credit_job_reg == job) &&
-       (!credit_last || SUM_W'(u_pool.credit_refund_reg) == refund_last)));
+       (!credit_last || (SUM_W'(u_pool.credit_refund_reg) == refund_last &&
+        SUM_W'(u_pool.credit_extra_reg) == iters_last - 1))));
   h_idle :
-  assert property (@(posedge clk) !rst_n || alive || (in_engines == 0 && outstanding == 0));
+  assert property (@(posedge clk) !rst_n || alive || (in_engines == 0 && outstanding == 0 &&
+      parked == 0 && pool_slack == 0 && pool_bound == 0 && pool_engines == 0 && !credit_last));
   h_outstanding :
   assert property (@(posedge clk) !rst_n || (used <= budget && outstanding <= budget &&
       outstanding >= SUM_W'(in_engines) && (in_engines != 0 || outstanding == 0) &&
-      (!credit_last || refund_last <= 31)));
+      (!credit_last || (refund_last <= 31 && iters_last >= 1 && iters_last <= 31 &&
+       iters_last <= used))));
 
 endmodule
