@@ -338,7 +338,7 @@ def main():
     random_block(w, rng, 10, streams, 8, 1, 16)
 
     w.drain()
-    park_all_blocks(w, rng, streams, 1 if n == 4 else 4)
+    park_all_blocks(w, np.random.default_rng(args.seed + 1), streams, 1 if n == 4 else 4)
 
     # jobs 12 to 14 start again with a budget that never runs out
     w.drain()

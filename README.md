@@ -120,8 +120,8 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | not measured on the current RTL | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 416 (largest interval 417) | at most 480, goal 432 | `make test` (unit_chan_full) |
-| dl_las iterations per cycle, one engine with 16 REs | 0.983 | 1 | `make test` (unit_las_full) |
-| dl_soft cycles per RE | 1.96 | at most 3 | `make test` (unit_las_full) |
+| dl_las iterations per cycle, one engine with 16 REs searching | 0.966 | 1 | `make test` (unit_las_full) |
+| dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 8 of 8 pass | all | `make formal` |
 | Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
@@ -137,7 +137,7 @@ units, has not been reached (`syn/README.md`).
 |---|---|---|---|
 | dl_tile | +1,207.7 ps | dl_tile, from the dl_tile_turns model into the dl_tile_drain model | `make synth-module` |
 | dl_mf | +640.3 ps | dl_mf, G d0 context pointer through the d0 read | `make synth-module` |
-| dl_las | +555.3 ps | dl_las_engine, from `state_a_rd_ctx_reg` | `make synth-module` |
+| dl_las | +876.5 ps | dl_las_engine, from `rr_reg` | `make synth-module` |
 | dl_dma | +1,801.5 ps | dl_dma_wr | `make synth-module` |
 | dl_jobq_sched | +1,484.0 ps | dl_jobq_sched | `make synth-module` |
 | dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
@@ -151,7 +151,7 @@ units, has not been reached (`syn/README.md`).
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,682 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Sharing at 333,000-cycle windows | `make sharing` has not been run on the current RTL, because each variant simulates about a million full-size cycles. The fairness bound stated in the interface specification gives at most 1.5 points for a weight-1 cell and 1.7 for the weight-2 cell at that window, but 2.0 points for the weight-4 cell, with no margin, and about 3.4 points for it on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
 | Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
-| Budget waits hold the dl_las input | an RE whose job's budget no longer covers a full cap waits in the dl_las input register until earlier REs of its job leave, and every other job's REs wait behind it, for up to 32 x cap + 320 cycles per wait. |
+| Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. The rule that gives 0 at once only counts one iteration for every RE still searching, so while REs of the job search at the full cap it parks up to the limit, which happens on pure noise. Parked contexts make no moves, so a job that parks half the contexts of an engine halves its iterations per cycle until it is decided. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
@@ -159,11 +159,10 @@ units, has not been reached (`syn/README.md`).
 | Negative path in dl_chan_gram | the module run of `make synth` gives `dl_chan_gram` -6,666.7 ps before placement, from `ret_tag_reg` into `peak_reg`: the beat peak is a serial compare chain over the 32 parts of a beat. A tree of compares, or the OR of the magnitudes that `dl_chan_layer` uses for its row peak, is the fix and is not made. Every other module timed so far has positive setup slack (worst +344.3 ps in `dl_chan_layer`) and at least +47.8 ps of hold. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 448,726 cells, most of them the A storage (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
 | Arrays above 4,096 bits as flops | three arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` (16 x 768 bits) and `raw_re_reg` and `raw_im_reg` (16 x 640 bits each), found in the elaborated full-size design. The arrays of `dl_mf` above that size now sit behind `dl_ram_1r1w` or were replaced by one accumulator. |
-| dl_las_engine round-robin counter | Yosys merges `rr_reg` into its registered address copy, so one flop still drives the context muxes and the state A read address (+555.3 ps before placement). A `keep` on `rr_reg` would separate them and has not been tried. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` does not fit one partition and cannot harden its job cells as one block, because each cell is a module of its own parameter. |
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
-| Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. Block slots, dl_las contexts and one completion per descriptor are checked only by assertions in simulation, because their proofs did not close. Progress has no proof: the budget wait is a simulation check only, and the urgent first turn has no bound. The pool proof assumes a budget and a kill of one job never arrive in the same cycle. |
+| Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. Block slots, dl_las contexts and one completion per descriptor are checked only by assertions in simulation, because their proofs did not close. Progress has no proof: the budget wait bound is a simulation check only, the case with every context of every engine parked runs only in the dl_las unit testbench, and the urgent first turn has no bound. The pool proof assumes a budget and a kill of one job never arrive in the same cycle. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. Two cover points are listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing, and a W1C write of IRQ_STATUS[1] in the cycle of a ring error, which no case aims at. Two files are below 90%: no case uses the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` reads only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. The kill latency the race cases allow (500 cycles) is not in the interface specification. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |

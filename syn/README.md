@@ -76,12 +76,12 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
-The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
+The `dl_tile` and `dl_dma` rows were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16` and `dl_dma` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below, and the `dl_las` row the same way with `SYN_MODULE=dl_las_e3fb1084`, which maps and times `dl_las` and every module below it. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
 
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
 | `dl_tile` | +1,207.7 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.8 |
-| `dl_las` | +555.3 | `dl_las_engine`, from `state_a_rd_ctx_reg` into `pipe_valid_reg` | +47.9 |
+| `dl_las` | +876.5 | `dl_las_engine`, from `rr_reg` into `pipe_valid_reg` | +47.9 |
 | `dl_soft` | +1,040.0 | `dl_soft`, into a `dl_soft_coord` model input | +47.3 |
 | `dl_dma` | +1,801.5 | `dl_dma_wr`, into `cmd_err_end_reg` | +98.8 |
 | `dl_cmpl` | +2,044.9 | `dl_cmpl` | +101.5 |
@@ -97,16 +97,16 @@ Before placement, `dl_tile` had three negative paths: -4,233.7 ps in `dl_tile_tu
 | `dl_tile_iq` IQ store, now one RAM per slot, write and read | one per slot, 4 | 24 |
 | `dl_las_engine` state A, state B and side data | one per RAM | 28, 28 and 13 |
 
-A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`. In `dl_las_engine` (`make synth-module SYN_MODULE=dl_las_engine_450486fd`) the worst path went from +99.9 ps to +555.3 ps. It now starts at `state_a_rd_ctx_reg`, because Yosys merged the round-robin counter `rr_reg` into that copy, which carries `keep` while the counter does not, so the one flop still drives the context muxes as well as the state A read address.
+A staging address copy now drives 240.5 fF with 489.1 ps from clock to output and +2,460.9 ps of slack into the RAM model. Copies that load in the same cycles carry `keep` on their `always` block, because Yosys merges flops with equal inputs. The worst path of `dl_tile_turns` now runs from `fill1_re_reg` through the group arithmetic into `bank_wr_group_reg`. In `dl_las_engine` the worst path went from +99.9 ps to +555.3 ps with the copies alone, because Yosys merged the round-robin counter `rr_reg` into its copy `state_a_rd_ctx_reg`, which has the same input, so one flop still drove the context muxes as well as the state A read address. With `keep` on the counter as well, the two stay apart (four `rr_reg` and four `state_a_rd_ctx_reg` flops in the netlist of `make synth-module SYN_MODULE=dl_las_engine_d3a699d2`), and the worst path, from `rr_reg` into `pipe_valid_reg`, has +876.5 ps.
 
 Every module run that finished:
 
 | Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) |
 |---|---|---|---|---|
 | `dl_tile_pack_N_LAYERS16` | 1 | 58,452 | +2,255.1 | +97.0 |
-| `dl_las_engine_450486fd` | 4 | 53,090 | +555.3 | +47.9 |
+| `dl_las_engine_d3a699d2` | 4 | 54,505 | +876.5 | +47.9 |
 | `dl_soft_coord` | 16 | 36,318 | +1,199.1 | +73.8 |
-| `dl_las_e3fb1084` | 1 | 33,485 | +1,021.8 | +67.2 |
+| `dl_las_e3fb1084` | 1 | 31,918 | +999.9 | +67.2 |
 | `dl_dma_rd` | 1 | 27,040 | +1,989.0 | +99.3 |
 | `dl_tile_turns_N_LAYERS16` | 1 | 24,957 | +1,694.9 | +47.8 |
 | `dl_tile_iq` | 1 | 21,649 | +2,255.7 | +77.6 |
@@ -114,7 +114,8 @@ Every module run that finished:
 | `dl_cmpl` | 1 | 17,389 | +2,044.9 | +101.5 |
 | `dl_dma_wr` | 1 | 16,322 | +1,801.5 | +98.8 |
 | `dl_soft_31d5cc7b` | 1 | 16,151 | +1,040.0 | +47.3 |
-| `dl_las_queue_4908a7b1` | 5 | 16,126 | +2,519.4 | +104.0 |
+| `dl_las_queue_4a4d5ba2` | 5 | 16,126 | +2,520.0 | +104.0 |
+| `dl_las_pool_ac711e4a` | 1 | 14,639 | +1,386.8 | +105.6 |
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
 | `dl_jobq_cell_CELL2` | 1 | 9,742 | +1,872.3 | +95.6 |
@@ -124,7 +125,6 @@ Every module run that finished:
 | `dl_jobq_cell_CELL3` | 1 | 9,378 | +1,888.3 | +95.6 |
 | `dl_jobq_check_858bdba1` | 1 | 9,325 | +1,217.1 | +103.9 |
 | `dl_jobq_cell_CELL4` | 1 | 9,319 | +1,891.9 | +95.6 |
-| `dl_las_pool_N_ENGINES4` | 1 | 8,187 | +2,045.2 | +119.2 |
 | `dl_ram_1r1w_088c145f` | 8 | 7,010 | +2,634.5 | +107.7 |
 | `dl_las_lane_6fa9e51b` | 128 | 6,486 | +1,676.5 | +73.8 |
 | `dl_jobq_sched_b6521219` | 1 | 5,852 | +1,366.4 | +99.5 |
@@ -265,7 +265,7 @@ The platform has no two-port macro deeper than 128 words or wider than 64 bits, 
 | `dl_tile_turns` | 1 | 64 x 256 | `fakeregfile_64x64` | 4 | 100% |
 | `dl_las_engine` Gram rows | 4 | 128 x 768 | `fakeregfile_128x64` | 48 | 100% |
 | `dl_las_engine` state A and B | 8 | 16 x 1,248 | `fakeregfile_32x46` | 224 | 50% |
-| `dl_las_engine` side data | 4 | 16 x 592 | `fakeregfile_32x46` | 52 | 50% |
+| `dl_las_engine` side data | 4 | 16 x 587 | `fakeregfile_32x46` | 52 | 50% |
 | `dl_las_engine` coefficients | 4 | 8 x 720 | `fakeregfile_32x46` | 64 | 25% |
 | `dl_chan_gram` store | 1 | 16 x 1,024 | `fakeregfile_32x46` | 23 | 50% |
 | `dl_soft` coefficients | 1 | 8 x 1,110 | `fakeregfile_32x46` | 25 | 25% |
