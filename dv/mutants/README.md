@@ -20,7 +20,7 @@ array was rebuilt from row modules, and row 34 replaced it.
 |---|---|---|
 | `top_reduced` | `dl_top_reduced` with every reduced-size case, one at a time, stopping at the first failure | 20,000 per case |
 | `unit_chan_reduced` | dl_chan unit testbench at reduced size | 40,000 |
-| `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 10,000 |
+| `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 12,000 |
 
 Each build is compiled without C++ optimization, because a mutant run is mostly build time, and
 gets an equal share of the processors (`BUILD_JOBS`, rounded up). The cycle caps are three to five
