@@ -402,6 +402,7 @@ module dl_las_engine_checker #(
     input logic [$clog2(N_LANES)-1:0] update_index_reg,
     input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] update_state_reg,
     input logic [ST_UPDATE+1:1] pipe_valid_reg,
+    input logic [ST_UPDATE+1:1] pipe_parked_reg,
     input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] state_wr_data,
     input logic state_wr_en,
     input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] state_a_data,
@@ -528,6 +529,11 @@ module dl_las_engine_checker #(
   a_move_lowers_cost :
   assert property (@(posedge clk) disable iff (!rst_n) moved_reg |-> move_ok);
 
+  // A pass of a parked RE makes no move
+  a_parked_no_move :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_valid_reg[ST_UPDATE] &&
+      pipe_parked_reg[ST_UPDATE] |-> !update_move_reg);
+
   // The context store returns what was written
   a_state_kept :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_valid_reg[1] |->
@@ -605,6 +611,7 @@ bind dl_las_engine dl_las_engine_checker #(
     .update_index_reg(update_index_reg),
     .update_state_reg(update_state_reg),
     .pipe_valid_reg(pipe_valid_reg),
+    .pipe_parked_reg(pipe_parked_reg),
     .state_wr_data(state_wr_data),
     .state_wr_en(state_a_wr_en_reg),
     .state_a_data(state_a_data),
