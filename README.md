@@ -151,7 +151,7 @@ units, has not been reached (`syn/README.md`).
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,682 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Sharing at 333,000-cycle windows | `make sharing` has not been run on the current RTL, because each variant simulates about a million full-size cycles. The fairness bound stated in the interface specification gives at most 1.5 points for a weight-1 cell and 1.7 for the weight-2 cell at that window, but 2.0 points for the weight-4 cell, with no margin, and about 3.4 points for it on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
 | Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
-| Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. The rule that gives 0 at once only counts one iteration for every RE still searching, so while REs of the job search at the full cap it parks up to the limit, which happens on pure noise. Parked contexts make no moves, so a job that parks half the contexts of an engine halves its iterations per cycle until it is decided. |
+| Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
