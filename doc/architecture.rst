@@ -366,7 +366,7 @@ REs is searching, and with 0 when the upper bound does not exceed the REs
 parked ahead of it. An RE's iterations go back to the pool when its result is
 taken from the engine, and a kill empties the job's pool.
 
-Any other RE is parked: it goes to an engine like any other RE and takes a
+Any other RE is parked. It goes to an engine like any other RE and takes a
 context, marked parked, with a sequence number from its job's pool. A parked
 context is read every 16 cycles like the others but makes no move and counts
 no iteration. Each cycle the pool picks one job whose oldest parked RE can

@@ -5,9 +5,9 @@
 // so every context makes one iteration every 16 cycles. An RE enters in the
 // write-back slot of a free context, or of a context whose RE leaves in that
 // same cycle, and leaves from write-back into a two-entry output queue. An RE
-// that still waits for its allowance enters parked: its passes make no move
-// until the budget pool broadcasts its allowance. G, G_pp and the reciprocals
-// of every block slot are kept in the engine.
+// that still waits for its allowance enters parked, and its passes make no
+// move until the budget pool broadcasts its allowance. G, G_pp and the
+// reciprocals of every block slot are kept in the engine.
 `include "dl_defs.vh"
 
 module dl_las_engine #(
