@@ -251,13 +251,10 @@ Corner cases of the requirements
        waits at the dl_las input for more than 384 cycles (three searches at
        cap 8), not counting cycles in which dl_las holds an RE at its input or
        dl_soft holds off a result. Both jobs are bit-exact with C4 and C5
-       matching the model. The parking rule and the probes the case reads
-       belong to the coming dl_las change, so the case fails on this revision
-       (see the known-issues list). On that change it passed at seeds 1 to 4,
-       with 8 REs of cell 0 parked and 40 to 43 REs of cell 1 entering beside
-       them.
+       matching the model. It passed at seeds 1 to 4, with 8 REs of cell 0
+       parked and 40 to 43 REs of cell 1 entering beside them.
      - top
-     - failing
+     - passing
    * - top_abort_search_contexts
      - A host abort of one cell while its REs hold search contexts. The
        contexts are freed, the cell's descriptors complete as aborted in ring
