@@ -251,13 +251,10 @@ Corner cases of the requirements
        waits at the dl_las input for more than 384 cycles (three searches at
        cap 8), not counting cycles in which dl_las holds an RE at its input or
        dl_soft holds off a result. Both jobs are bit-exact with C4 and C5
-       matching the model. The parking rule and the probes the case reads
-       belong to the coming dl_las change, so the case fails on this revision
-       (see the known-issues list). On that change it passed at seeds 1 to 4,
-       with 8 REs of cell 0 parked and 40 to 43 REs of cell 1 entering beside
-       them.
+       matching the model. It passed at seeds 1 to 4, with 8 REs of cell 0
+       parked and 40 to 43 REs of cell 1 entering beside them.
      - top
-     - failing
+     - passing
    * - top_abort_search_contexts
      - A host abort of one cell while its REs hold search contexts. The
        contexts are freed, the cell's descriptors complete as aborted in ring
@@ -1101,26 +1098,33 @@ Formal proofs.
      - 8
      - passing
    * - dl_las_pool
-     - Every allowance given to the tracked job is at most its cap, and the
-       iterations used plus the allowances out plus the new one stay at or
-       below the budget (``a_within_cap``, ``a_within_budget``; SVA
-       ``a_take_within_cap``, ``a_take_within_budget``).
+     - Every allowance given to the tracked job, at once or to a parked RE, is
+       at most its cap, and the iterations used plus the allowances out plus
+       the new one stay at or below the budget (``a_within_cap``,
+       ``a_within_budget``; SVA ``a_take_within_cap``,
+       ``a_take_within_budget``, ``a_resolve_within_budget``).
      - prove
      - 4
      - passing
    * - dl_las_pool
      - An allowance below the cap is given only when none of the job's REs is
-       in the engines, and it is the budget less the iterations used
-       (``a_short_exact``; SVA ``a_short_take_exact``).
+       searching, and it is the budget less the iterations used. An
+       allowance of 0 is given only when the REs searching and parked ahead
+       could use all that is left (``a_short_exact``, ``a_zero_sound``; SVA
+       ``a_short_take_exact``, ``a_zero_sound``).
      - prove
      - 4
      - passing
    * - dl_las_pool
-     - An RE waits exactly while the slack is below its cap and REs of its job
-       are in the engines, and otherwise gets the smaller of the slack and the
-       cap. A credit reaches the pool one cycle after it is offered
-       (``a_wait_allowed``, ``a_allowance``; SVA ``a_wait_exact``,
-       ``a_allowance_exact``).
+     - An RE is parked exactly when no rule decides it and its job has fewer
+       than the parking limit parked, held at the input when the job is at
+       the limit, and otherwise gets the allowance the rules give. Parked REs
+       are numbered in order, and the oldest parked RE of the job is decided
+       by the same rules, in order, and no later than that of any job with a
+       higher number (``a_wait_allowed``, ``a_allowance``, ``a_seq``,
+       ``a_resolve``, ``a_resolve_first``; SVA ``a_wait_exact``,
+       ``a_allowance_exact``, ``a_seq``, ``a_resolve_exact``,
+       ``a_resolve_first``).
      - prove
      - 4
      - passing
@@ -1288,9 +1292,10 @@ Formal proofs.
    * - dl_las_ctx
      - A tracked RE stays in the input buffer until it takes a context, and
        that context is neither released nor given another RE until the RE
-       leaves for the output queue or its job is killed. It leaves once, with
-       its own job, slot and tag, never after its kill, and with at most its
-       allowance of iterations (``a_buf_held``, ``a_ctx_held``,
+       leaves for the output queue or its job is killed, parked or not. It
+       leaves once, with its own job, slot and tag, never while parked or
+       after its kill, and with its allowance (the pool's broadcast one if it
+       was parked) and at most that many iterations (``a_buf_held``, ``a_ctx_held``,
        ``a_ctx_not_taken``, ``a_leave``, ``a_leave_next``; SVA
        ``a_ctx_single``, ``a_ctx_emit_live``, ``a_ctx_conserved`` and
        ``a_ctx_kill_frees`` in ``dl_ctx_checker``).
@@ -1349,12 +1354,13 @@ reachable state and needs no argument for its depth.
   taken. A kill withdraws a request in the design, which the proof leaves
   out, so the SVA restarts its idle count then. The bound is on turns and
   idle cycles, not on the time a turn takes in dl_tile.
-* dl_las_ctx runs one engine with 2 layers (4 lanes) and all 16 contexts.
-  The comparator tree's candidate and cost are cut points, so every pass may
-  or may not move, and the coefficients and search state play no part. The
-  tracked RE is the one carrying a tag no other RE carries. Every RE has an
-  allowance of at least one, because dl_las sends REs without one past the
-  engines, and no RE arrives in the first 16 cycles after reset. The helper
+* dl_las_ctx runs one engine with 2 layers (4 lanes), all 16 contexts and
+  the engine as it parks REs. The comparator tree's candidate and cost are
+  cut points, so every pass may or may not move, and the coefficients and
+  search state play no part. The tracked RE is the one carrying a tag no
+  other RE carries. Allowance broadcasts come freely, and no parked RE
+  enters with the job and number of one still parked in the engine, as the
+  pool numbers them. No RE arrives in the first 16 cycles after reset. The helper
   invariants describe the loop once the round robin has gone round, because
   its context numbers (``pipe_ctx_reg``) are not reset. In the design the
   first RE comes hundreds of cycles after reset, and a bounded run of 40
@@ -1367,8 +1373,9 @@ holds entries (dl_soft_slot), a second completion with both slots
 owed and an unread completion (dl_jobq_cell), a bank commit at step 81
 (dl_chan_slots, where the reuse of a freed slot was not reached within 15
 minutes), and an RE that leaves after several passes, one killed in its
-context and a context taken by a new RE in the cycle its RE leaves
-(dl_las_ctx). In dl_jobq_sched a bound of three idle cycles per pick fails
+context, a context taken by a new RE in the cycle its RE leaves, a parked RE
+that gets its allowance and leaves after searching, and one killed while
+parked (dl_las_ctx). In dl_jobq_sched a bound of three idle cycles per pick fails
 with a trace from reset, so the bound of four is tight.
 
 Each proof was timed alone on one processor (``taskset``), with the shared

@@ -5,7 +5,8 @@ module dl_las_ctx_formal #(
     parameter int N_LAYERS = 2,
     parameter int N_LANES = 2 * N_LAYERS,
     parameter int SIDE_W = 2,
-    parameter int ITER_W = `DL_ITERS_W
+    parameter int ITER_W = `DL_ITERS_W,
+    parameter int SEQ_W = 3
 ) (
     input logic clk,
     input logic track,
@@ -13,10 +14,16 @@ module dl_las_ctx_formal #(
     input logic s_valid,
     input logic [`DL_JOB_W-1:0] s_job,
     input logic [`DL_SLOT_W-1:0] s_slot,
-    input logic [2*N_LAYERS-1:0] s_qm,
+    input logic [`DL_QM_W*N_LAYERS-1:0] s_qm,
     input logic [N_LAYERS-1:0] s_search,
     input logic [ITER_W-1:0] s_allowance,
+    input logic s_park,
+    input logic [SEQ_W-1:0] s_seq,
     input logic [SIDE_W-1:0] s_side,
+    input logic rs_valid,
+    input logic [`DL_JOB_W-1:0] rs_job,
+    input logic [SEQ_W-1:0] rs_seq,
+    input logic [ITER_W-1:0] rs_allowance,
     input logic m_ready,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job
@@ -32,6 +39,7 @@ module dl_las_ctx_formal #(
   logic [N_LANES*`DL_D_W-1:0] m_d;
   logic [`DL_JOB_W-1:0] m_job;
   logic [`DL_SLOT_W-1:0] m_slot;
+  logic [ITER_W-1:0] m_allowance;
   logic [ITER_W-1:0] m_iters;
   logic m_converged;
   logic [SIDE_W-1:0] m_side;
@@ -42,7 +50,8 @@ module dl_las_ctx_formal #(
       .N_LAYERS(N_LAYERS),
       .N_LANES(N_LANES),
       .SIDE_W(SIDE_W),
-      .ITER_W(ITER_W)
+      .ITER_W(ITER_W),
+      .SEQ_W(SEQ_W)
   ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
@@ -63,13 +72,20 @@ module dl_las_ctx_formal #(
       .s_qm(s_qm),
       .s_search(s_search),
       .s_allowance(s_allowance),
+      .s_park(s_park),
+      .s_seq(s_seq),
       .s_side(s_side),
+      .rs_valid(rs_valid),
+      .rs_job(rs_job),
+      .rs_seq(rs_seq),
+      .rs_allowance(rs_allowance),
       .m_valid(m_valid),
       .m_ready(m_ready),
       .m_z(m_z),
       .m_d(m_d),
       .m_job(m_job),
       .m_slot(m_slot),
+      .m_allowance(m_allowance),
       .m_iters(m_iters),
       .m_converged(m_converged),
       .m_side(m_side),
@@ -114,6 +130,8 @@ module dl_las_ctx_formal #(
   logic [`DL_JOB_W-1:0] track_job;
   logic [`DL_SLOT_W-1:0] track_slot;
   logic [ITER_W-1:0] track_allowance;
+  logic track_parked;
+  logic [SEQ_W-1:0] track_seq;
 
   wire accept = s_valid && s_ready;
   wire take_tracked = accept && track && where == T_NONE;
@@ -122,6 +140,18 @@ module dl_las_ctx_formal #(
   wire [3:0] wb_ctx = u_engine.wb_ctx;
   wire killed = kill_valid && kill_job == track_job;
   wire leave = m_valid && m_ready && m_side == tag;
+  wire resolved = rs_valid && rs_job == track_job && rs_seq == track_seq && track_parked &&
+      (where == T_BUF || where == T_CTX);
+
+  // A parked RE takes its allowance from the pool's broadcast
+  always_ff @(posedge clk) begin
+    if (take_tracked) begin
+      track_parked <= s_park;
+      track_seq <= s_seq;
+    end else if (resolved) begin
+      track_parked <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -137,6 +167,7 @@ module dl_las_ctx_formal #(
           end
         end
         T_BUF: begin
+          if (resolved) track_allowance <= rs_allowance;
           if (killed) where <= T_GONE;
           else if (insert) begin
             where <= T_CTX;
@@ -144,6 +175,7 @@ module dl_las_ctx_formal #(
           end
         end
         T_CTX: begin
+          if (resolved) track_allowance <= rs_allowance;
           if (emit && wb_ctx == track_ctx) where <= T_OUT;
           else if (killed) where <= T_GONE;
         end
@@ -155,11 +187,26 @@ module dl_las_ctx_formal #(
     end
   end
 
+  // The pool numbers the parked REs of a job apart, so no parked RE enters
+  // with the job and number of one still parked in the engine
+  logic seq_taken;
+
+  always_comb begin
+    seq_taken = u_engine.buf_valid_reg && u_engine.buf_park_reg && u_engine.buf_job_reg == s_job &&
+        u_engine.buf_seq_reg == s_seq;
+    for (int c = 0; c < N_CTX; c++) begin
+      if (u_engine.ctx_valid_reg[c] && u_engine.ctx_parked_reg[c] && u_engine.ctx_job_reg[c] == s_job &&
+          u_engine.ctx_seq_reg[c] == s_seq) begin
+        seq_taken = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (!first_reg) begin
       assume (tag == tag_reg);
       assume (!accept || (s_side == tag) == take_tracked);
-      assume (!s_valid || s_allowance != 0);
+      assume (!accept || !s_park || !seq_taken);
       assume (!s_valid || age == 5'(N_CTX));
     end
   end
@@ -189,7 +236,7 @@ module dl_las_ctx_formal #(
   a_ctx_held :
   assert property (@(posedge clk) first_reg || where != T_CTX ||
       (track_valid && ctx_job == track_job && ctx_slot == track_slot &&
-       ctx_allowance == track_allowance));
+       (track_parked || ctx_allowance == track_allowance)));
   a_ctx_not_taken :
   assert property (@(posedge clk) first_reg || where != T_CTX || !insert || wb_ctx != track_ctx ||
       emit);
@@ -198,7 +245,8 @@ module dl_las_ctx_formal #(
   // kill, and within its allowance
   a_leave :
   assert property (@(posedge clk) first_reg || !(m_valid && m_side == tag) ||
-      (where == T_OUT && m_job == track_job && m_slot == track_slot && m_iters <= track_allowance));
+      (where == T_OUT && !track_parked && m_job == track_job && m_slot == track_slot &&
+       m_allowance == track_allowance && m_iters <= track_allowance));
 
   // Once out, the RE is at most one place behind the head of the queue, so
   // at most one other RE leaves ahead of it, and it never leaves with
@@ -216,25 +264,28 @@ module dl_las_ctx_formal #(
   // Helper invariants for the induction: no other RE in the buffer, a
   // context or the output queue carries the tag, the tracked RE's count
   // stays below its allowance, and the queue holds it only while it is out
-  localparam int ENTRY_SIDE = `DL_JOB_W + `DL_SLOT_W + ITER_W + 1;
+  localparam int ENTRY_SIDE = `DL_JOB_W + `DL_SLOT_W + 2 * ITER_W + 1;
 
   logic [N_CTX-1:0] side_is_tag;
   logic [1:0] entry_tag;
   logic [1:0] entry_owner;
   logic [1:0] entry_present;
   logic [ITER_W-1:0] ctx_iters;
+  logic [SEQ_W-1:0] ctx_seq;
 
   always_comb begin
     for (int c = 0; c < N_CTX; c++) side_is_tag[c] = u_engine.u_side.mem[c] == tag;
     for (int k = 0; k < 2; k++) begin
       entry_tag[k] = u_engine.u_out.entry_reg[k][ENTRY_SIDE+:SIDE_W] == tag;
-      entry_owner[k] = u_engine.u_out.entry_reg[k][ITER_W+1+:`DL_SLOT_W] == track_slot &&
-          u_engine.u_out.entry_reg[k][`DL_SLOT_W+ITER_W+1+:`DL_JOB_W] == track_job &&
+      entry_owner[k] = u_engine.u_out.entry_reg[k][2*ITER_W+1+:`DL_SLOT_W] == track_slot &&
+          u_engine.u_out.entry_reg[k][`DL_SLOT_W+2*ITER_W+1+:`DL_JOB_W] == track_job &&
+          u_engine.u_out.entry_reg[k][ITER_W+1+:ITER_W] == track_allowance &&
           u_engine.u_out.entry_reg[k][1+:ITER_W] <= track_allowance;
       entry_present[k] = u_engine.u_out.count_reg == 2'd2 ||
           (u_engine.u_out.count_reg == 2'd1 && u_engine.u_out.rd_reg == 1'(k));
     end
     ctx_iters = u_engine.ctx_iters_reg[track_ctx];
+    ctx_seq = u_engine.ctx_seq_reg[track_ctx];
   end
 
   h_queue_count :
@@ -251,8 +302,9 @@ module dl_las_ctx_formal #(
   always_comb begin
     for (int stage = 1; stage < LOOP_DEPTH; stage++) begin
       pipe_in_step[stage] = u_engine.pipe_ctx_reg[stage*4+:4] == u_engine.rr_reg - 4'(stage) &&
-          u_engine.pipe_done_reg[stage] ==
-          u_engine.ctx_done_reg[u_engine.pipe_ctx_reg[stage*4+:4]];
+          (u_engine.pipe_parked_reg[stage] ||
+           (u_engine.pipe_done_reg[stage] == u_engine.ctx_done_reg[u_engine.pipe_ctx_reg[stage*4+:4]] &&
+            !u_engine.ctx_parked_reg[u_engine.pipe_ctx_reg[stage*4+:4]]));
     end
     side_read_right = u_engine.u_side.rd_data == u_engine.u_side.mem[wb_ctx];
   end
@@ -266,9 +318,8 @@ module dl_las_ctx_formal #(
   assert property (@(posedge clk) first_reg || age <= 5'(LOOP_DEPTH) ||
       (u_engine.side_wr_ctx_reg == wb_ctx && side_read_right));
 
-  h_allowance :
-  assert property (@(posedge clk) first_reg || where == T_NONE || where == T_GONE ||
-      track_allowance != 0);
+  h_out_parked :
+  assert property (@(posedge clk) first_reg || where != T_OUT || !track_parked);
 
   h_young :
   assert property (@(posedge clk) first_reg || age == 5'(N_CTX) ||
@@ -291,15 +342,20 @@ module dl_las_ctx_formal #(
 
   h_ctx_side :
   assert property (@(posedge clk) first_reg || where != T_CTX ||
-      (side_is_tag[track_ctx] && ctx_iters <= track_allowance &&
-       (ctx_iters < track_allowance || u_engine.ctx_done_reg[track_ctx])));
+      (side_is_tag[track_ctx] && u_engine.ctx_parked_reg[track_ctx] == track_parked &&
+       (track_parked ? (ctx_seq == track_seq && ctx_iters == 0 &&
+                        !u_engine.ctx_done_reg[track_ctx]) :
+        (ctx_iters <= track_allowance &&
+         (ctx_iters < track_allowance || u_engine.ctx_done_reg[track_ctx])))));
   h_buf_side :
   assert property (@(posedge clk) first_reg || !u_engine.buf_valid_reg || where == T_BUF ||
       u_engine.buf_side_reg != tag);
   h_buf_owner :
   assert property (@(posedge clk) first_reg || where != T_BUF ||
       (u_engine.buf_side_reg == tag && u_engine.buf_slot_reg == track_slot &&
-       u_engine.buf_allowance_reg == track_allowance));
+       u_engine.buf_park_reg == track_parked &&
+       (track_parked ? u_engine.buf_seq_reg == track_seq :
+        u_engine.buf_allowance_reg == track_allowance)));
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
     h_other_side :

@@ -121,8 +121,8 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | not measured on the current RTL | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 416 (largest interval 417) | at most 480, goal 432 | `make test` (unit_chan_full) |
-| dl_las iterations per cycle, one engine with 16 REs | 0.983 | 1 | `make test` (unit_las_full) |
-| dl_soft cycles per RE | 1.96 | at most 3 | `make test` (unit_las_full) |
+| dl_las iterations per cycle, one engine with 16 REs searching | 0.966 | 1 | `make test` (unit_las_full) |
+| dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 8 of 8 pass | all | `make formal` |
 | Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
@@ -138,7 +138,7 @@ units, has not been reached (`syn/README.md`).
 |---|---|---|---|
 | dl_tile | +1,207.7 ps | dl_tile, from the dl_tile_turns model into the dl_tile_drain model | `make synth-module` |
 | dl_mf | +640.3 ps | dl_mf, G d0 context pointer through the d0 read | `make synth-module` |
-| dl_las | +555.3 ps | dl_las_engine, from `state_a_rd_ctx_reg` | `make synth-module` |
+| dl_las | +876.5 ps | dl_las_engine, from `rr_reg` | `make synth-module` |
 | dl_dma | +1,801.5 ps | dl_dma_wr | `make synth-module` |
 | dl_jobq_cell, dl_jobq_admit, dl_jobq_sched, dl_jobq_check | +1,102.5 ps | dl_jobq_check, into `tile_llr_bytes_reg` | `make synth-module` |
 | dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
@@ -152,8 +152,7 @@ units, has not been reached (`syn/README.md`).
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,682 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Sharing at 333,000-cycle windows | `make sharing` has not been run on the current RTL, because each variant simulates about a million full-size cycles. The fairness bound stated in the interface specification gives at most 1.5 points for a weight-1 cell and 1.7 for the weight-2 cell at that window, but 2.0 points for the weight-4 cell, with no margin, and about 3.4 points for it on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
 | Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
-| Budget waits hold the dl_las input | an RE whose job's budget no longer covers a full cap waits in the dl_las input register until earlier REs of its job leave, and every other job's REs wait behind it, for up to 32 x cap + 320 cycles per wait. |
-| budget_park_beside fails | the case runs a cell 0 job whose budget runs out 11 REs before the end of its second tile between turns of a cell 1 job, and needs REs of cell 1 to keep entering the dl_las engines while REs of cell 0 wait for the budget. That is the budget wait of the coming dl_las change, which parks a waiting RE in an engine context. The dl_las of this revision holds its input during the wait, as this revision's interface specification says, and has no park probes, so the case's reach check fails. Listed in `dv/known_failures.txt` until the change is merged. |
+| Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
 | Fairness bound over long windows | the scheduler unit bench entry unit_jobq_sched_odd (weights 3, 5, 7, 3, 5, 7, 6 and 1 with mixed shapes) fails: the weight-7 cell exceeds the fairness bound of the interface specification by up to 10% in windows longer than about 2.1 million cycles. The factors round(4096/w) of odd weights are inexact, so their error grows with the window while the stated bound is constant. Windows of two slots (333,000 cycles) stay within the bound. Either a wider reciprocal or a window term in the bound is needed. Listed in `dv/known_failures.txt`. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
@@ -161,11 +160,10 @@ units, has not been reached (`syn/README.md`).
 | Full-size synthesis not finished | in the last `make synth` run, started on the current RTL beside other jobs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 448,726 cells, most of them the A storage (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
 | Arrays above 4,096 bits as flops | two arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` and its factor-stage copy `l_g_reg` (16 x 768 bits each), found in the elaborated full-size design. The raw Gram entries now sit in 16 `dl_ram_1r1w` of 16 x 80 bits, one per layer, and the arrays of `dl_mf` above that size sit behind `dl_ram_1r1w` or were replaced by one accumulator. Each raw Gram RAM is below the limit, so the RAM view still builds it from flops (20,480 bits in all, as before, plus 1,280 bits of registered read words). |
-| dl_las_engine round-robin counter | Yosys merges `rr_reg` into its registered address copy, so one flop still drives the context muxes and the state A read address (+555.3 ps before placement). A `keep` on `rr_reg` would separate them and has not been tried. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` hardens its eight job cells as one block (`dl_jobq_cell` with its `dl_jobq_admit`), which has been synthesized but not laid out. |
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
-| Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The budget wait bound is a simulation check only. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. |
+| Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). A W1C write of IRQ_STATUS[1] in the cycle of a ring error was the second, and case w1c_ring_error now hits it. Two files were below 90% in the last suite run: no case used the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` read only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). unit_jobq_sched now runs every weight from 1 to 8, the only values WEIGHT takes, and the weight table of `dl_jobq_sched` holds no others. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job). A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
