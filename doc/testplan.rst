@@ -1360,11 +1360,12 @@ reachable state and needs no argument for its depth.
   search state play no part. The tracked RE is the one carrying a tag no
   other RE carries. Allowance broadcasts come freely, and no parked RE
   enters with the job and number of one still parked in the engine, as the
-  pool numbers them. No RE arrives in the first 16 cycles after reset. The helper
-  invariants describe the loop once the round robin has gone round, because
-  its context numbers (``pipe_ctx_reg``) are not reset. In the design the
-  first RE comes hundreds of cycles after reset, and a bounded run of 40
-  cycles with REs from the first cycle on, by hand, also passed.
+  pool numbers them. No RE arrives in the first 16 cycles after reset. The loop's context
+  numbers (``pipe_ctx_reg``) are not reset, so in the first cycles an RE can
+  be written into a context that still has a pass in the loop. A bounded run
+  by hand without this restriction fails in 16 cycles, as the known-issues
+  list of the README describes. In the design the first RE comes hundreds of
+  cycles after reset.
 
 Four of the wrappers were also run by hand in cover mode, to see that the
 states their proofs rely on are reached: a slot freed after its last RE with
