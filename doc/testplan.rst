@@ -1392,7 +1392,7 @@ that processor.
    * - dl_soft_fifo
      - 3 s
    * - dl_las_pool
-     - 84 s
+     - 407 s
    * - dl_dma_cut
      - 23 s
    * - dl_dma_rd
@@ -1415,6 +1415,13 @@ that processor.
      - 2 s
    * - dl_las_ctx
      - 3 s
+
+The last ``make formal BUILD=build`` passed all 13 proofs in 477 s with two
+side by side, of which dl_las_pool took 444 s. The dl_las_pool proof of the
+parking pool is over the five minutes we aim for, nearly all of it in one solver call of the induction step. yices,
+boolector, ``abc pdr`` and depths 2 and 3 were tried by hand and did not
+finish sooner (they were stopped after four to six minutes). The proof
+time-out of ``make formal`` is 600 s.
 
 Some progress properties are checked only in simulation or not at all. The
 budget wait bound of the interface specification is ``a_wait_bounded`` in the
