@@ -449,7 +449,7 @@ module dl_chan #(
   wire [WORD_W-1:0] sigma2_full = round_limit({{(WORD_W - `DL_NOISE_W) {1'b0}}, f_noise_reg}, sigma_shift, SIGMA2_MAX);
 
   // Shifted G, finalized one row per cycle with the entry shift 32 - k_i - k_j + s
-  reg [N*2*GZ_W-1:0] g_row_reg[0:N-1];
+  wire [N*2*GZ_W-1:0] final_data;
   wire [IDX_W-1:0] final_row = final_row_reg[IDX_W-1:0];
   wire final_go = (f_state_reg == F_FINAL) && (final_row_reg < N_COUNT);
   wire signed [COL_SHIFT_W-1:0] final_row_shift = col_shift[COL_SHIFT_W*final_row+:COL_SHIFT_W];
@@ -481,14 +481,30 @@ module dl_chan #(
           .g_im(entry_im)
       );
 
-      always @(posedge clk) begin
-        if (final_go) begin
-          g_row_reg[final_row][gi*2*GZ_W+:GZ_W] <= entry_re;
-          g_row_reg[final_row][gi*2*GZ_W+GZ_W+:GZ_W] <= entry_im;
-        end
-      end
+      assign final_data[gi*2*GZ_W+:2*GZ_W] = {entry_im, entry_re};
     end
   endgenerate
+
+  // G store, two blocks deep: the front stage fills one half while the
+  // factor stage reads the other
+  reg g_half_reg;
+  reg l_half_reg;
+  wire g_rd_en;
+  wire [IDX_W-1:0] g_rd_row;
+  wire [N*2*GZ_W-1:0] g_rd_data;
+
+  dl_ram_1r1w #(
+      .WIDTH(N * 2 * GZ_W),
+      .DEPTH(2 * N)
+  ) u_g_store (
+      .clk(clk),
+      .wr_en(final_go),
+      .wr_addr({g_half_reg, final_row}),
+      .wr_data(final_data),
+      .rd_en(g_rd_en),
+      .rd_addr({l_half_reg, g_rd_row}),
+      .rd_data(g_rd_data)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -529,15 +545,18 @@ module dl_chan #(
 
 
   // Stage hand-over
+  //
+  // The factor stage hands its block on once the factors are done. A is then
+  // formed on the factor stage's A array while the result stage takes it and
+  // the next block is already being factored.
   reg  l_busy_reg;
   reg  l_start_reg;
-  reg  l_ldl_done_reg;
   reg  p_start_reg;
   wire coef_done;
-  wire ldl_done;
+  wire ldl_factored;
   wire post_busy;
   wire to_factor = (f_state_reg == F_WAIT) && !l_busy_reg;
-  wire l_finished = l_busy_reg && !l_start_reg && (l_ldl_done_reg || ldl_done) && coef_done;
+  wire l_finished = l_busy_reg && !l_start_reg && ldl_factored && coef_done;
   wire to_post = l_finished && !post_busy && !p_start_reg;
 
   always @(posedge clk) begin
@@ -547,8 +566,9 @@ module dl_chan #(
       final_started_reg <= 1'b0;
       l_busy_reg <= 1'b0;
       l_start_reg <= 1'b0;
-      l_ldl_done_reg <= 1'b0;
       p_start_reg <= 1'b0;
+      g_half_reg <= 1'b0;
+      l_half_reg <= 1'b0;
     end else begin
       l_start_reg <= to_factor;
       p_start_reg <= to_post;
@@ -581,17 +601,15 @@ module dl_chan #(
       endcase
       if (to_factor) begin
         l_busy_reg <= 1'b1;
-        l_ldl_done_reg <= 1'b0;
+        g_half_reg <= !g_half_reg;
+        l_half_reg <= g_half_reg;
       end else if (to_post) begin
         l_busy_reg <= 1'b0;
-      end else if (ldl_done) begin
-        l_ldl_done_reg <= 1'b1;
       end
     end
   end
 
   // Factor stage copies
-  reg [N*2*GZ_W-1:0] l_g_reg[0:N-1];
   reg [N*LAMBDA_W-1:0] l_lambda_reg;
   reg [SIGMA2_W-1:0] l_sigma2_reg;
   reg signed [SHIFT_W-1:0] l_gshift_reg;
@@ -609,9 +627,6 @@ module dl_chan #(
 
   always @(posedge clk) begin
     if (to_factor) begin
-      for (k = 0; k < N; k = k + 1) begin
-        l_g_reg[k] <= g_row_reg[k];
-      end
       l_lambda_reg <= lambda_reg;
       l_sigma2_reg <= sigma2_reg;
       l_gshift_reg <= gshift_reg;
@@ -628,13 +643,6 @@ module dl_chan #(
       l_block_reg <= f_block_reg;
     end
   end
-
-  wire [N*N*2*GZ_W-1:0] l_gmat;
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_gmat
-      assign l_gmat[gi*N*2*GZ_W+:N*2*GZ_W] = l_g_reg[gi];
-    end
-  endgenerate
 
   // Reciprocal unit: pivots first, then the factor stage, then the result stage
   wire ldl_rcp_valid;
@@ -686,10 +694,14 @@ module dl_chan #(
   wire [KIND_W-1:0] rcp_out_kind = rcp_out_tag[RCP_TAG_W-1:IDX_W+1];
 
   // Factorization
-  wire [N*N*2*A_W-1:0] amat;
+  wire m_valid;
+  wire [IDX_W-1:0] m_row;
   wire [N-1:0] dropped;
   wire [FRAC_W-1:0] a_frac;
-  wire amat_busy;
+  wire a_hold;
+  wire a_valid;
+  wire [IDX_W-1:0] a_row;
+  wire [N*2*A_W-1:0] a_data;
 
   dl_chan_ldl #(
       .N_LAYERS(N_LAYERS)
@@ -698,9 +710,10 @@ module dl_chan #(
       .rst_n(rst_n),
       .start(l_start_reg),
       .layers(l_layers_reg),
-      .gmat(l_gmat),
+      .m_valid(m_valid),
+      .m_row(m_row),
+      .m_data(g_rd_data),
       .lambda(l_lambda_reg),
-      .a_hold(amat_busy),
       .rcp_req_valid(ldl_rcp_valid),
       .rcp_req_x(ldl_rcp_x),
       .rcp_req_index(ldl_rcp_index),
@@ -708,13 +721,18 @@ module dl_chan #(
       .rcp_index(rcp_out_tag[IDX_W-1:0]),
       .rcp_m(rcp_out_m),
       .rcp_e(rcp_out_e),
-      .amat(amat),
+      .factored(ldl_factored),
       .dropped(dropped),
       .a_frac(a_frac),
-      .done(ldl_done)
+      .a_start(p_start_reg),
+      .a_hold(a_hold),
+      .a_valid(a_valid),
+      .a_row(a_row),
+      .a_data(a_data)
   );
 
   wire [N*C_EXP_W-1:0] c_exp;
+  wire [N*(GZ_W-1)-1:0] gpp;
   wire [M_W+E_W-1:0] inv_sigma2;
 
   dl_chan_coef #(
@@ -725,7 +743,11 @@ module dl_chan #(
       .start(l_start_reg),
       .layers(l_layers_reg),
       .qm(l_qm_reg),
-      .gmat(l_gmat),
+      .g_rd_en(g_rd_en),
+      .g_rd_row(g_rd_row),
+      .g_rd_data(g_rd_data),
+      .m_valid(m_valid),
+      .m_row(m_row),
       .col_shift(l_col_shift_reg),
       .gshift(l_gshift_reg),
       .sigma2(l_sigma2_reg),
@@ -750,6 +772,7 @@ module dl_chan #(
       .lcf_rcp_m(lcf_rcp_m),
       .lcf_rcp_e(lcf_rcp_e),
       .c_exp(c_exp),
+      .gpp(gpp),
       .inv_sigma2(inv_sigma2),
       .done(coef_done)
   );
@@ -788,9 +811,7 @@ module dl_chan #(
       p_dropped_reg <= dropped;
       p_a_frac_reg <= a_frac;
       p_c_exp_reg <= c_exp;
-      for (k = 0; k < N; k = k + 1) begin
-        p_gpp_reg[k*(GZ_W-1)+:GZ_W-1] <= l_g_reg[k][k*2*GZ_W+:GZ_W-1];
-      end
+      p_gpp_reg <= gpp;
       p_inv_sigma2_reg <= inv_sigma2;
     end
   end
@@ -816,11 +837,13 @@ module dl_chan #(
       .lambda(p_lambda_reg),
       .dropped(p_dropped_reg),
       .a_frac(p_a_frac_reg),
-      .amat(amat),
+      .a_valid(a_valid),
+      .a_row(a_row),
+      .a_data(a_data),
+      .a_hold(a_hold),
       .c_exp(p_c_exp_reg),
       .gpp(p_gpp_reg),
       .inv_sigma2(p_inv_sigma2_reg),
-      .amat_busy(amat_busy),
       .busy(post_busy),
       .rcp_req_valid(post_rcp_valid),
       .rcp_req_x(post_rcp_x),

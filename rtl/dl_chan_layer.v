@@ -1,8 +1,9 @@
 // Per-layer values of dl_chan: LLR scale, SINR and the normalized rows of A
 //
-// One layer enters per cycle once the bias reciprocals are back. Each row of
-// A is scaled by the per-layer exponents of the matched filter, normalized to
-// 16 bits with its own row shift and handed to the dl_mf bank.
+// Rows of A are taken as dl_chan_ldl streams them. Each is scaled by the
+// per-layer exponents of the matched filter, normalized to 16 bits with its
+// own row shift and handed to the dl_mf bank. The LLR scales and SINR values
+// follow later, one layer per cycle once the bias reciprocals are back.
 `include "dl_defs.vh"
 
 module dl_chan_layer #(
@@ -15,7 +16,9 @@ module dl_chan_layer #(
     input wire [`DL_LAYERS_W-1:0] layers,
     input wire [`DL_QM_VEC_W-1:0] qm,
     input wire [`DL_CHAN_FRAC_W-1:0] a_frac,
-    input wire [N_LAYERS*N_LAYERS*2*`DL_CHAN_A_W-1:0] amat,
+    input wire a_valid,
+    input wire [$clog2(N_LAYERS)-1:0] a_row,
+    input wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data,
     input wire [N_LAYERS*`DL_CHAN_C_EXP_W-1:0] c_exp,
     input wire [N_LAYERS*`DL_MU_W-1:0] mu_flat,
     input wire [N_LAYERS*`DL_MU_W-1:0] nu_flat,
@@ -41,7 +44,6 @@ module dl_chan_layer #(
   localparam SE_W = `DL_SCALE_E_W;
   localparam RCP_W = M_W + E_W;
   localparam SCALE_W = M_W + SE_W;
-  localparam ROW_W = N * 2 * A_W;
   localparam OUT_W = `DL_A_W;
   localparam C_EXP_W = `DL_CHAN_C_EXP_W;
   localparam XSHIFT_W = `DL_CHAN_XSHIFT_W;
@@ -140,10 +142,6 @@ module dl_chan_layer #(
   wire [LOG_W-1:0] mu_log = {mu_length - 1'b1, {LOG_FRAC{1'b0}}} + {{LENGTH_W{1'b0}}, mu_table};
   wire [LOG_W-1:0] nu_log = {nu_length - 1'b1, {LOG_FRAC{1'b0}}} + {{LENGTH_W{1'b0}}, nu_table};
 
-  // Row of A scaled by 2^k_m
-  // The row is picked whole with a plain index times the row width, which
-  // Yosys maps onto a mux tree rather than a shifter over all of amat.
-  wire [ROW_W-1:0] a_row = amat[index*ROW_W+:ROW_W];
   integer m;
 
   // Stage 1
@@ -169,48 +167,9 @@ module dl_chan_layer #(
     s1_log_diff_reg <= {1'b0, mu_log} - {1'b0, nu_log};
   end
 
-  // Entries of the row, scaled, then normalized in stage 3
-  wire [N*B_W-1:0] entry_peak;
-  wire [N*2*OUT_W-1:0] entry_out;
-  reg s2_used_reg;
-  reg signed [XSHIFT_W-1:0] s2_row_shift_reg;
-  genvar gi;
-
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_entry
-      dl_chan_anorm #(
-          .A_W(A_W),
-          .B_W(B_W),
-          .OUT_W(OUT_W)
-      ) u_entry (
-          .clk(clk),
-          .keep(gi < layers_reg),
-          .in_re(a_row[gi*2*A_W+:A_W]),
-          .in_im(a_row[gi*2*A_W+A_W+:A_W]),
-          .c_exp(c_exp[gi*C_EXP_W+:C_EXP_W]),
-          .used(s2_used_reg),
-          .row_shift(s2_row_shift_reg),
-          .peak_bits(entry_peak[gi*B_W+:B_W]),
-          .out_re(entry_out[gi*2*OUT_W+:OUT_W]),
-          .out_im(entry_out[gi*2*OUT_W+OUT_W+:OUT_W])
-      );
-    end
-  endgenerate
-
   // Stage 2
-  // The bit length of the largest magnitude is that of the OR of all
-  // magnitudes, which avoids a chain of wide compares.
-  reg [B_W-1:0] peak_bits;
-
-  always @(*) begin
-    peak_bits = {B_W{1'b0}};
-    for (m = 0; m < N; m = m + 1) begin
-      peak_bits = peak_bits | entry_peak[m*B_W+:B_W];
-    end
-  end
-
-  wire [LENGTH_W-1:0] peak_length = bit_length(peak_bits);
   reg s2_valid_reg;
+  reg s2_used_reg;
   reg [IDX_W-1:0] s2_index_reg;
   reg [MU_W+M_W+POWER_W-1:0] s2_product_reg;
   reg [E_W-1:0] s2_e_reg;
@@ -227,7 +186,6 @@ module dl_chan_layer #(
     s2_product_reg <= s1_product_reg * s1_power_reg;
     s2_e_reg <= s1_e_reg;
     s2_db_reg <= $signed({{(DB_W - LOG_W - 1) {s1_log_diff_reg[LOG_W]}}, s1_log_diff_reg}) * $signed(DB_PER_LOG2);
-    s2_row_shift_reg <= $signed({1'b0, peak_length}) - ROW_BITS;
   end
 
   // Stage 3
@@ -245,20 +203,13 @@ module dl_chan_layer #(
 
   reg [N*SCALE_W-1:0] llr_scale_reg;
   reg [N*SINR_W-1:0] sinr_reg;
-  reg row_valid_reg;
-  reg [IDX_W-1:0] row_index_reg;
-  reg [XSHIFT_W-1:0] row_shift_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_valid_reg <= 1'b0;
       done_reg <= 1'b0;
     end else begin
-      row_valid_reg <= s2_valid_reg;
       done_reg <= s2_valid_reg && (s2_index_reg == {IDX_W{1'b1}});
     end
-    row_index_reg <= s2_index_reg;
-    row_shift_reg <= s2_used_reg ? $signed({1'b0, a_frac}) - s2_row_shift_reg : {XSHIFT_W{1'b0}};
   end
 
   // LLR scale and SINR, one enable per layer
@@ -281,9 +232,78 @@ module dl_chan_layer #(
 
   assign llr_scale = llr_scale_reg;
   assign sinr = sinr_reg;
+  assign done = done_reg;
+
+  // Rows of A: scale by 2^k_m, peak and row shift, normalize
+  wire [N*B_W-1:0] entry_peak;
+  wire [N*2*OUT_W-1:0] entry_out;
+  reg r1_valid_reg;
+  reg r1_used_reg;
+  reg [IDX_W-1:0] r1_index_reg;
+  reg r2_valid_reg;
+  reg r2_used_reg;
+  reg [IDX_W-1:0] r2_index_reg;
+  reg signed [XSHIFT_W-1:0] r2_row_shift_reg;
+  genvar gi;
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_entry
+      dl_chan_anorm #(
+          .A_W(A_W),
+          .B_W(B_W),
+          .OUT_W(OUT_W)
+      ) u_entry (
+          .clk(clk),
+          .keep(gi < layers),
+          .in_re(a_data[gi*2*A_W+:A_W]),
+          .in_im(a_data[gi*2*A_W+A_W+:A_W]),
+          .c_exp(c_exp[gi*C_EXP_W+:C_EXP_W]),
+          .used(r2_used_reg),
+          .row_shift(r2_row_shift_reg),
+          .peak_bits(entry_peak[gi*B_W+:B_W]),
+          .out_re(entry_out[gi*2*OUT_W+:OUT_W]),
+          .out_im(entry_out[gi*2*OUT_W+OUT_W+:OUT_W])
+      );
+    end
+  endgenerate
+
+  // The bit length of the largest magnitude is that of the OR of all
+  // magnitudes, which avoids a chain of wide compares.
+  reg [B_W-1:0] peak_bits;
+
+  always @(*) begin
+    peak_bits = {B_W{1'b0}};
+    for (m = 0; m < N; m = m + 1) begin
+      peak_bits = peak_bits | entry_peak[m*B_W+:B_W];
+    end
+  end
+
+  wire [LENGTH_W-1:0] peak_length = bit_length(peak_bits);
+  reg row_valid_reg;
+  reg [IDX_W-1:0] row_index_reg;
+  reg [XSHIFT_W-1:0] row_shift_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg  <= 1'b0;
+      r2_valid_reg  <= 1'b0;
+      row_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg  <= a_valid;
+      r2_valid_reg  <= r1_valid_reg;
+      row_valid_reg <= r2_valid_reg;
+    end
+    r1_used_reg <= {{(`DL_LAYERS_W - IDX_W) {1'b0}}, a_row} < layers;
+    r1_index_reg <= a_row;
+    r2_used_reg <= r1_used_reg;
+    r2_index_reg <= r1_index_reg;
+    r2_row_shift_reg <= $signed({1'b0, peak_length}) - ROW_BITS;
+    row_index_reg <= r2_index_reg;
+    row_shift_reg <= r2_used_reg ? $signed({1'b0, a_frac}) - r2_row_shift_reg : {XSHIFT_W{1'b0}};
+  end
+
   assign row_valid = row_valid_reg;
   assign row_index = row_index_reg;
-  assign row_data = {row_shift_reg, entry_out};
-  assign done = done_reg;
+  assign row_data  = {row_shift_reg, entry_out};
 
 endmodule

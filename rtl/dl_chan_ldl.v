@@ -1,12 +1,13 @@
 // LDL^H factorization and inverse of dl_chan
 //
 // We factor M = G + diag(Lambda) column by column into the unnormalized
-// columns U and the unit triangle L, invert the triangle into W and form
-// A = W^H D^-1 W. Every element of U and W is one dot product of up to
-// N_LAYERS complex terms on a shared multiplier array, issued in a fixed
-// order and held back by valid bits until its operands are written. L
-// columns are scaled by the pivot reciprocals in a small unit of their own,
-// and A goes two entries per cycle once every pivot and row of W is known.
+// columns U and the unit triangle L, and invert the triangle into W. Every
+// element of U and W is one dot product on a shared multiplier array, issued
+// in a fixed order and held back by valid bits until its operands are
+// written. U and L sit in one small RAM per column and W in one RAM per row,
+// so each operand vector of a dot product is one word from every RAM. A is
+// formed afterwards on its own multipliers, row by row, from a second set of
+// W RAMs, so the next block can be factored while A of this one streams out.
 `include "dl_defs.vh"
 
 module dl_chan_ldl #(
@@ -17,9 +18,10 @@ module dl_chan_ldl #(
 
     input wire start,
     input wire [`DL_LAYERS_W-1:0] layers,
-    input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] gmat,
+    input wire m_valid,
+    input wire [$clog2(N_LAYERS)-1:0] m_row,
+    input wire [N_LAYERS*2*`DL_GZ_W-1:0] m_data,
     input wire [N_LAYERS*`DL_CHAN_LAMBDA_W-1:0] lambda,
-    input wire a_hold,
 
     output wire rcp_req_valid,
     output wire [`DL_CHAN_RCP_IN_W-1:0] rcp_req_x,
@@ -29,10 +31,15 @@ module dl_chan_ldl #(
     input wire [`DL_RCP_W-1:0] rcp_m,
     input wire [`DL_RCP_E_W-1:0] rcp_e,
 
-    output wire [N_LAYERS*N_LAYERS*2*`DL_CHAN_A_W-1:0] amat,
+    output wire factored,
     output wire [N_LAYERS-1:0] dropped,
     output wire [`DL_CHAN_FRAC_W-1:0] a_frac,
-    output wire done
+
+    input wire a_start,
+    input wire a_hold,
+    output wire a_valid,
+    output wire [$clog2(N_LAYERS)-1:0] a_row,
+    output wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data
 );
 
   localparam LAMBDA_W = `DL_CHAN_LAMBDA_W;
@@ -43,21 +50,17 @@ module dl_chan_ldl #(
   localparam PIVOT_DROP = `DL_CHAN_PIVOT_DROP;
   localparam FRAC_W = `DL_CHAN_FRAC_W;
   localparam RCP_IN_W = `DL_CHAN_RCP_IN_W;
+  localparam SHIFT_W = `DL_CHAN_SHIFT_W;
   // f = 2 + min(max e, min e + 20)
   localparam [FRAC_W-1:0] FRAC_HEAD = 2;
+  localparam [SHIFT_W-1:0] TERM_SHIFT = 2 * `DL_CHAN_L_FRAC;
   localparam N = N_LAYERS;
   localparam IDX_W = $clog2(N_LAYERS);
   localparam GZ_W = `DL_GZ_W;
-  localparam G_ENTRY_W = 2 * GZ_W;
-  localparam G_ROW_W = N * G_ENTRY_W;
   localparam U_W = `DL_CHAN_U_W;
   localparam L_W = `DL_CHAN_L_W;
   // M_jj is below 2^31, so the pivot test looks at 32 bits of it
   localparam M_DIAG_W = 32;
-  // Entry counts of a triangle up to N (N + 1) / 2
-  localparam COUNT_W = 2 * IDX_W + 1;
-  localparam U_ROW_W = N * U_W;
-  localparam L_ROW_W = N * L_W;
   localparam OP_A_W = U_W;
   localparam OP_B_W = L_W;
   localparam PROD_W = OP_A_W + OP_B_W;
@@ -65,32 +68,37 @@ module dl_chan_ldl #(
   localparam SUM_W = LANE_W + IDX_W + 1;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
+  // W rows are kept as words of two entries, columns 2w and 2w + 1
+  localparam W_WORDS = N / 2;
+  localparam WORD_W = (W_WORDS > 1) ? $clog2(W_WORDS) : 1;
+  localparam [31:0] LAST_WORD_WORD = W_WORDS - 1;
+  localparam [31:0] LAST_ROW_WORD = N_LAYERS - 1;
+  localparam [WORD_W-1:0] LAST_WORD = LAST_WORD_WORD[WORD_W-1:0];
+  localparam [IDX_W-1:0] LAST_ROW = LAST_ROW_WORD[IDX_W-1:0];
+  localparam U_WORD_W = 2 * U_W;
+  localparam L_WORD_W = 2 * L_W;
+  localparam W_WORD_W = 4 * L_W;
   localparam PHASE_W = 2;
-  localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_A = 2'd2, PH_IDLE = 2'd3;
+  localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_IDLE = 2'd2;
   localparam [U_W-1:0] U_MAX = {1'b0, {(U_W - 1) {1'b1}}};
   localparam [IDX_W:0] TWO = 2;
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
   localparam [L_W-1:0] W_ONE = 1 << L_FRAC;
 
+  integer t;
+  genvar gi;
+
   // Layer counts never exceed N_LAYERS
   reg [`DL_LAYERS_W-1:0] layers_reg;
   wire [IDX_W:0] count = layers_reg[IDX_W:0];
-  wire [COUNT_W-1:0] count_wide = {{(COUNT_W - IDX_W - 1) {1'b0}}, count};
+  reg busy_reg;
+  reg w_set_reg;
 
-  // Factor storage, entry (r, c) of a matrix at (r*N+c) times the entry width
-  // Every entry is a register of its own with its own write enable, because
-  // row arrays with column-slice writes are inferred as memories.
-  reg [N*N*U_W-1:0] u_re_reg;
-  reg [N*N*U_W-1:0] u_im_reg;
-  reg [N*N*L_W-1:0] l_re_reg;
-  reg [N*N*L_W-1:0] l_im_reg;
-  reg [N*N*L_W-1:0] w_re_reg;
-  reg [N*N*L_W-1:0] w_im_reg;
-  reg [N*N*A_W-1:0] a_re_reg;
-  reg [N*N*A_W-1:0] a_im_reg;
   reg [N-1:0] u_valid_reg[0:N-1];
   reg [N-1:0] l_valid_reg[0:N-1];
-  reg [N-1:0] w_valid_reg[0:N-1];
+  reg [W_WORDS-1:0] w_valid_reg[0:N-1];
+  reg [N-1:0] m_loaded_reg;
+  reg [GZ_W-1:0] m_diag_reg[0:N-1];
   reg [M_W-1:0] pivot_m_reg[0:N-1];
   reg [E_W-1:0] pivot_e_reg[0:N-1];
   reg [N-1:0] pivot_valid_reg;
@@ -98,9 +106,8 @@ module dl_chan_ldl #(
   reg [E_W-1:0] min_e_reg;
   reg [E_W-1:0] max_e_reg;
   reg kept_any_reg;
-  reg [COUNT_W-1:0] a_count_reg;
-  reg [COUNT_W-1:0] w_count_reg;
-  reg busy_reg;
+  reg [IDX_W:0] w_rows_reg;
+  reg factored_reg;
 
   // Masks
   function automatic [N-1:0] below;
@@ -124,23 +131,36 @@ module dl_chan_ldl #(
     end
   endfunction
 
-  // Issue order: U column j, W row j, ..., then the upper triangle of A
+  function automatic [U_W-1:0] wide_g;
+    input [GZ_W-1:0] value;
+    begin
+      wide_g = {{(U_W - GZ_W) {value[GZ_W-1]}}, value};
+    end
+  endfunction
+
+  function automatic [OP_A_W-1:0] wide_l;
+    input [L_W-1:0] value;
+    begin
+      wide_l = {{(OP_A_W - L_W) {value[L_W-1]}}, value};
+    end
+  endfunction
+
+  // Issue order: U column j, then W row j, for j = 0, 1, ...
   reg [PHASE_W-1:0] phase_reg;
   reg [IDX_W-1:0] major_reg;
   reg [IDX_W-1:0] minor_reg;
 
   wire [IDX_W:0] major = {1'b0, major_reg};
-  wire [31:0] major_position = {{(32 - IDX_W) {1'b0}}, major_reg};
-  wire [31:0] minor_position = {{(32 - IDX_W) {1'b0}}, minor_reg};
   wire [IDX_W:0] minor = {1'b0, minor_reg};
   wire last_index_major = major == count - 1'b1;
   wire last_index_minor = minor == count - 1'b1;
+  wire [WORD_W-1:0] minor_word = minor_reg[IDX_W-1:1];
 
   wire [N-1:0] w_column_valid;
-  genvar gi;
+
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_wcol
-      assign w_column_valid[gi] = w_valid_reg[gi][minor_reg];
+      assign w_column_valid[gi] = w_valid_reg[gi][minor_word];
     end
   endgenerate
 
@@ -149,29 +169,20 @@ module dl_chan_ldl #(
   wire u_row_ok = (u_valid_reg[minor_reg] & l_row_need) == l_row_need;
   wire [N-1:0] w_col_need = between(minor + 1'b1, major);
   wire w_col_ok = (w_column_valid & w_col_need) == w_col_need;
-  wire factor_done = (pivot_valid_reg == below(
-      count
-  )) && (w_count_reg == ((count_wide * (count_wide - 1'b1)) >> 1));
+  // Column 0 needs only its own row of M, later columns read M from the U
+  // RAMs, whose write port the M rows must have left by then
+  wire m_ok = (major_reg == {IDX_W{1'b0}}) ? m_loaded_reg[minor_reg] : (&m_loaded_reg);
 
   reg issue_ok;
   always @(*) begin
     case (phase_reg)
-      PH_U: issue_ok = l_row_ok && u_row_ok;
+      PH_U: issue_ok = l_row_ok && u_row_ok && m_ok;
       PH_W: issue_ok = l_row_ok && w_col_ok;
-      PH_A: issue_ok = factor_done && !a_hold;
       default: issue_ok = 1'b0;
     endcase
   end
 
   wire issue = busy_reg && issue_ok;
-
-  // A goes two entries of the upper triangle per cycle
-  wire second_valid = !(last_index_minor && last_index_major);
-  wire [IDX_W-1:0] second_major = last_index_minor ? major_reg + 1'b1 : major_reg;
-  wire [IDX_W-1:0] second_minor = last_index_minor ? major_reg + 1'b1 : minor_reg + 1'b1;
-  wire second_last_minor = {1'b0, second_minor} == count - 1'b1;
-  wire second_last_major = {1'b0, second_major} == count - 1'b1;
-  wire pair_end = !second_valid || (second_last_minor && second_last_major);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -191,133 +202,212 @@ module dl_chan_ldl #(
             phase_reg <= PH_W;
             minor_reg <= {IDX_W{1'b0}};
           end else if (last_index_major) begin
-            phase_reg <= PH_A;
-            major_reg <= {IDX_W{1'b0}};
-            minor_reg <= {IDX_W{1'b0}};
+            phase_reg <= PH_IDLE;
           end else begin
             major_reg <= major_reg + 1'b1;
             minor_reg <= major_reg + 1'b1;
           end
         end
-        PH_W: begin
+        default: begin
           if (minor_reg != major_reg - 1'b1) begin
             minor_reg <= minor_reg + 1'b1;
           end else if (last_index_major) begin
-            phase_reg <= PH_A;
-            major_reg <= {IDX_W{1'b0}};
-            minor_reg <= {IDX_W{1'b0}};
+            phase_reg <= PH_IDLE;
           end else begin
             phase_reg <= PH_U;
             major_reg <= major_reg + 1'b1;
             minor_reg <= major_reg + 1'b1;
           end
         end
-        PH_A: begin
-          if (pair_end) begin
-            phase_reg <= PH_IDLE;
-          end else if (second_last_minor) begin
-            major_reg <= second_major + 1'b1;
-            minor_reg <= second_major + 1'b1;
-          end else begin
-            major_reg <= second_major;
-            minor_reg <= second_minor + 1'b1;
-          end
-        end
-        default: phase_reg <= PH_IDLE;
       endcase
     end
   end
 
-  // Operand stage
+  // Factor RAMs
+  //
+  // U RAM k holds column k of U below the diagonal, row i at word i - k - 1,
+  // and starts out with the same entries of M. L RAM k holds column k of L
+  // the same way. W RAM j of each set holds row j of W, columns 2w and 2w + 1
+  // in word w. The diagonals of U are never read back, and those of L and W
+  // are one.
+  wire [N*U_WORD_W-1:0] u_rd_data;
+  wire [N*L_WORD_W-1:0] l_rd_data;
+  wire [2*N*W_WORD_W-1:0] w_rd_data;
+
+  wire res_valid;
+  wire res_is_u;
+  wire [IDX_W-1:0] res_row;
+  wire [IDX_W-1:0] res_col;
+  wire [U_W-1:0] res_re;
+  wire [U_W-1:0] res_im;
+  wire lq_valid;
+  wire [IDX_W-1:0] lq_row;
+  wire [IDX_W-1:0] lq_col;
+  wire [L_W-1:0] lq_re;
+  wire [L_W-1:0] lq_im;
+
+  // Column 0 of U equals M, which is already in place
+  wire u_write = res_valid && res_is_u && (res_row != res_col) && (res_col != {IDX_W{1'b0}});
+
+  generate
+    for (gi = 0; gi < N - 1; gi = gi + 1) begin : g_ul_ram
+      localparam DEPTH = (N - 1 - gi < 2) ? 2 : N - 1 - gi;
+      localparam AW = $clog2(DEPTH);
+      wire [IDX_W-1:0] m_word = m_row - gi - 1;
+      wire [IDX_W-1:0] u_word = res_row - gi - 1;
+      wire [IDX_W-1:0] u_rd_word = minor_reg - gi - 1;
+      wire [IDX_W-1:0] l_word = lq_row - gi - 1;
+      wire [IDX_W-1:0] l_rd_word = major_reg - gi - 1;
+      wire m_here = m_valid && (m_row > gi);
+      wire [GZ_W-1:0] g_re = m_data[gi*2*GZ_W+:GZ_W];
+      wire [GZ_W-1:0] g_im = m_data[gi*2*GZ_W+GZ_W+:GZ_W];
+
+      dl_ram_1r1w #(
+          .WIDTH(U_WORD_W),
+          .DEPTH(DEPTH)
+      ) u_u_ram (
+          .clk(clk),
+          .wr_en(m_here || (u_write && (res_col == gi))),
+          .wr_addr(m_here ? m_word[AW-1:0] : u_word[AW-1:0]),
+          .wr_data(m_here ? {wide_g(g_im), wide_g(g_re)} : {res_im, res_re}),
+          .rd_en(issue),
+          .rd_addr(u_rd_word[AW-1:0]),
+          .rd_data(u_rd_data[gi*U_WORD_W+:U_WORD_W])
+      );
+
+      dl_ram_1r1w #(
+          .WIDTH(L_WORD_W),
+          .DEPTH(DEPTH)
+      ) u_l_ram (
+          .clk(clk),
+          .wr_en(lq_valid && (lq_col == gi)),
+          .wr_addr(l_word[AW-1:0]),
+          .wr_data({lq_im, lq_re}),
+          .rd_en(issue),
+          .rd_addr(l_rd_word[AW-1:0]),
+          .rd_data(l_rd_data[gi*L_WORD_W+:L_WORD_W])
+      );
+    end
+  endgenerate
+
+  assign u_rd_data[(N-1)*U_WORD_W+:U_WORD_W] = {U_WORD_W{1'b0}};
+  assign l_rd_data[(N-1)*L_WORD_W+:L_WORD_W] = {L_WORD_W{1'b0}};
+
+  // W rows arrive in column order, so the even entry waits for its partner
+  reg [L_WORD_W-1:0] w_even_reg;
+  wire w_result = res_valid && !res_is_u;
+  wire w_row_end = {1'b0, res_col} == {1'b0, res_row} - 1'b1;
+  wire w_word_write = w_result && (res_col[0] || w_row_end);
+  wire [L_WORD_W-1:0] w_entry = {res_im[L_W-1:0], res_re[L_W-1:0]};
+  wire [W_WORD_W-1:0] w_word_data = res_col[0] ? {w_entry, w_even_reg} : {{L_WORD_W{1'b0}}, w_entry};
+  wire [WORD_W-1:0] res_word = res_col[IDX_W-1:1];
+
+  always @(posedge clk) begin
+    if (w_result && !res_col[0]) begin
+      w_even_reg <= w_entry;
+    end
+  end
+
+  // A reads the set of the block before, the factorization its own
+  reg a_busy_reg;
+  reg a_set_reg;
+  reg [IDX_W-1:0] a_row_reg;
+  reg [WORD_W-1:0] a_step_reg;
+  wire a_issue = a_busy_reg && !a_hold;
+  wire [WORD_W-1:0] a_word = a_row_reg[IDX_W-1:1] + a_step_reg;
+
+  generate
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_w_set
+      wire a_here = a_busy_reg && (a_set_reg == gi);
+      wire w_here = w_set_reg == gi;
+      genvar gj;
+
+      assign w_rd_data[gi*N*W_WORD_W+:W_WORD_W] = {W_WORD_W{1'b0}};
+
+      for (gj = 1; gj < N; gj = gj + 1) begin : g_row
+        localparam DEPTH = ((gj + 1) / 2 < 2) ? 2 : (gj + 1) / 2;
+        localparam AW = $clog2(DEPTH);
+        wire [WORD_W-1:0] rd_word = a_here ? a_word : minor_word;
+
+        dl_ram_1r1w #(
+            .WIDTH(W_WORD_W),
+            .DEPTH(DEPTH)
+        ) u_w_ram (
+            .clk(clk),
+            .wr_en(w_here && w_word_write && (res_row == gj)),
+            .wr_addr(res_word[AW-1:0]),
+            .wr_data(w_word_data),
+            .rd_en(a_here ? a_issue : w_here && issue),
+            .rd_addr(rd_word[AW-1:0]),
+            .rd_data(w_rd_data[(gi*N+gj)*W_WORD_W+:W_WORD_W])
+        );
+      end
+    end
+  endgenerate
+
+  // Operand stage, on the RAM words read at issue
   reg op_valid_reg;
   reg [PHASE_W-1:0] op_phase_reg;
   reg [IDX_W-1:0] op_row_reg;
   reg [IDX_W-1:0] op_col_reg;
   reg op_conj_reg;
-  reg [N*OP_A_W-1:0] op_a_re_reg;
-  reg [N*OP_A_W-1:0] op_a_im_reg;
-  reg [N*OP_B_W-1:0] op_b_re_reg;
-  reg [N*OP_B_W-1:0] op_b_im_reg;
+  reg [N-1:0] op_mask_reg;
+  reg [N-1:0] op_one_reg;
+  reg op_half_reg;
 
-  wire [FRAC_W-1:0] span_limit = {1'b0, min_e_reg} + A_SPAN;
-  wire [FRAC_W-1:0] frac = !kept_any_reg ? {FRAC_W{1'b0}} :
-      ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + FRAC_HEAD : span_limit + FRAC_HEAD;
-
-  integer t;
-
-  // Operand rows, U by minor, L by major and column minor of W
-  wire [N*U_W-1:0] u_re_minor = u_re_reg[minor_reg*U_ROW_W+:U_ROW_W];
-  wire [N*U_W-1:0] u_im_minor = u_im_reg[minor_reg*U_ROW_W+:U_ROW_W];
-  wire [N*L_W-1:0] l_re_major = l_re_reg[major_reg*L_ROW_W+:L_ROW_W];
-  wire [N*L_W-1:0] l_im_major = l_im_reg[major_reg*L_ROW_W+:L_ROW_W];
-  wire [N*L_W-1:0] w_re_minor;
-  wire [N*L_W-1:0] w_im_minor;
-
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_w_column
-      wire [N*L_W-1:0] w_re_row = w_re_reg[gi*L_ROW_W+:L_ROW_W];
-      wire [N*L_W-1:0] w_im_row = w_im_reg[gi*L_ROW_W+:L_ROW_W];
-      assign w_re_minor[gi*L_W+:L_W] = w_re_row[minor_reg*L_W+:L_W];
-      assign w_im_minor[gi*L_W+:L_W] = w_im_row[minor_reg*L_W+:L_W];
-    end
-  endgenerate
   always @(posedge clk) begin
     if (!rst_n) begin
       op_valid_reg <= 1'b0;
     end else begin
-      op_valid_reg <= issue && (phase_reg != PH_A);
+      op_valid_reg <= issue;
     end
     op_phase_reg <= phase_reg;
-    op_conj_reg  <= phase_reg == PH_U;
+    op_conj_reg <= phase_reg == PH_U;
+    op_half_reg <= minor_reg[0];
     // U(i, j): row i of U with row j of L. W(j, k): row j of L with column k of W.
-    case (phase_reg)
-      PH_U: begin
-        op_row_reg <= minor_reg;
-        op_col_reg <= major_reg;
-      end
-      default: begin
-        op_row_reg <= major_reg;
-        op_col_reg <= minor_reg;
-      end
-    endcase
-    for (t = 0; t < N; t = t + 1) begin
-      case (phase_reg)
-        PH_U: begin
-          if (t < major_position) begin
-            op_a_re_reg[t*OP_A_W+:OP_A_W] <= u_re_minor[t*U_W+:U_W];
-            op_a_im_reg[t*OP_A_W+:OP_A_W] <= u_im_minor[t*U_W+:U_W];
-            op_b_re_reg[t*OP_B_W+:OP_B_W] <= l_re_major[t*L_W+:L_W];
-            op_b_im_reg[t*OP_B_W+:OP_B_W] <= l_im_major[t*L_W+:L_W];
-          end else begin
-            op_a_re_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
-            op_a_im_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
-            op_b_re_reg[t*OP_B_W+:OP_B_W] <= {OP_B_W{1'b0}};
-            op_b_im_reg[t*OP_B_W+:OP_B_W] <= {OP_B_W{1'b0}};
-          end
-        end
-        default: begin
-          if ((t >= minor_position) && (t < major_position)) begin
-            op_a_re_reg[t*OP_A_W+:OP_A_W] <= wide_l(l_re_major[t*L_W+:L_W]);
-            op_a_im_reg[t*OP_A_W+:OP_A_W] <= wide_l(l_im_major[t*L_W+:L_W]);
-            op_b_re_reg[t*OP_B_W+:OP_B_W] <= (t == minor_position) ? W_ONE : w_re_minor[t*L_W+:L_W];
-            op_b_im_reg[t*OP_B_W+:OP_B_W] <= (t == minor_position) ? {L_W{1'b0}} : w_im_minor[t*L_W+:L_W];
-          end else begin
-            op_a_re_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
-            op_a_im_reg[t*OP_A_W+:OP_A_W] <= {OP_A_W{1'b0}};
-            op_b_re_reg[t*OP_B_W+:OP_B_W] <= {OP_B_W{1'b0}};
-            op_b_im_reg[t*OP_B_W+:OP_B_W] <= {OP_B_W{1'b0}};
-          end
-        end
-      endcase
+    if (phase_reg == PH_U) begin
+      op_row_reg  <= minor_reg;
+      op_col_reg  <= major_reg;
+      op_mask_reg <= below(major);
+      op_one_reg  <= {N{1'b0}};
+    end else begin
+      op_row_reg  <= major_reg;
+      op_col_reg  <= minor_reg;
+      op_mask_reg <= between(minor + 1'b1, major);
+      op_one_reg  <= {{(N - 1) {1'b0}}, 1'b1} << minor_reg;
     end
   end
 
-  function automatic [OP_A_W-1:0] wide_l;
-    input [L_W-1:0] value;
-    begin
-      wide_l = {{(OP_A_W - L_W) {value[L_W-1]}}, value};
+  wire op_u = op_phase_reg == PH_U;
+  wire [N*W_WORD_W-1:0] w_own = w_rd_data[w_set_reg*N*W_WORD_W+:N*W_WORD_W];
+  wire [N*OP_A_W-1:0] op_a_re;
+  wire [N*OP_A_W-1:0] op_a_im;
+  wire [N*OP_B_W-1:0] op_b_re;
+  wire [N*OP_B_W-1:0] op_b_im;
+
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_operand
+      wire [U_W-1:0] u_re = u_rd_data[gi*U_WORD_W+:U_W];
+      wire [U_W-1:0] u_im = u_rd_data[gi*U_WORD_W+U_W+:U_W];
+      wire [L_W-1:0] l_re = l_rd_data[gi*L_WORD_W+:L_W];
+      wire [L_W-1:0] l_im = l_rd_data[gi*L_WORD_W+L_W+:L_W];
+      wire [L_WORD_W-1:0] w_pick = op_half_reg ? w_own[gi*W_WORD_W+L_WORD_W+:L_WORD_W] :
+          w_own[gi*W_WORD_W+:L_WORD_W];
+      wire mask = op_mask_reg[gi];
+
+      // The W lane at column k multiplies L_jk by W_kk = 1
+      assign op_a_re[gi*OP_A_W+:OP_A_W] = !(mask || op_one_reg[gi]) ? {OP_A_W{1'b0}} : op_u ? u_re : wide_l(l_re);
+      assign op_a_im[gi*OP_A_W+:OP_A_W] = !(mask || op_one_reg[gi]) ? {OP_A_W{1'b0}} : op_u ? u_im : wide_l(l_im);
+      assign op_b_re[gi*OP_B_W+:OP_B_W] = op_one_reg[gi] ? W_ONE : !mask ? {OP_B_W{1'b0}} : op_u ? l_re :
+          w_pick[L_W-1:0];
+      assign op_b_im[gi*OP_B_W+:OP_B_W] = (op_one_reg[gi] || !mask) ? {OP_B_W{1'b0}} : op_u ? l_im :
+          w_pick[L_WORD_W-1:L_W];
     end
-  endfunction
+  endgenerate
+
+  // M_ij below the diagonal comes from U RAM j in the same read
+  wire [U_WORD_W-1:0] op_m_word = u_rd_data[op_col_reg*U_WORD_W+:U_WORD_W];
+  wire [2*GZ_W-1:0] op_m = {op_m_word[U_W+:GZ_W], op_m_word[GZ_W-1:0]};
 
   // Products and lane sums (a*conj(b) for U, a*b for W). The lane takes L or
   // W as its left operand, so its conj(a)*b is the a*conj(b) wanted here.
@@ -333,10 +423,10 @@ module dl_chan_ldl #(
       ) u_lane (
           .clk(clk),
           .in_conj(op_conj_reg),
-          .in_a_re(op_b_re_reg[gi*OP_B_W+:OP_B_W]),
-          .in_a_im(op_b_im_reg[gi*OP_B_W+:OP_B_W]),
-          .in_b_re(op_a_re_reg[gi*OP_A_W+:OP_A_W]),
-          .in_b_im(op_a_im_reg[gi*OP_A_W+:OP_A_W]),
+          .in_a_re(op_b_re[gi*OP_B_W+:OP_B_W]),
+          .in_a_im(op_b_im[gi*OP_B_W+:OP_B_W]),
+          .in_b_re(op_a_re[gi*OP_A_W+:OP_A_W]),
+          .in_b_im(op_a_im[gi*OP_A_W+:OP_A_W]),
           .out_re(lane_re[gi*LANE_W+:LANE_W]),
           .out_im(lane_im[gi*LANE_W+:LANE_W])
       );
@@ -347,10 +437,12 @@ module dl_chan_ldl #(
   reg [PHASE_W-1:0] prod_phase_reg;
   reg [IDX_W-1:0] prod_row_reg;
   reg [IDX_W-1:0] prod_col_reg;
+  reg [2*GZ_W-1:0] prod_m_reg;
   reg lane_valid_reg;
   reg [PHASE_W-1:0] lane_phase_reg;
   reg [IDX_W-1:0] lane_row_reg;
   reg [IDX_W-1:0] lane_col_reg;
+  reg [2*GZ_W-1:0] lane_m_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -363,9 +455,11 @@ module dl_chan_ldl #(
     prod_phase_reg <= op_phase_reg;
     prod_row_reg   <= op_row_reg;
     prod_col_reg   <= op_col_reg;
+    prod_m_reg     <= op_m;
     lane_phase_reg <= prod_phase_reg;
     lane_row_reg   <= prod_row_reg;
     lane_col_reg   <= prod_col_reg;
+    lane_m_reg     <= prod_m_reg;
   end
 
   // U and W: sum, round and saturate
@@ -381,6 +475,8 @@ module dl_chan_ldl #(
   reg [IDX_W-1:0] part_col_reg;
   reg [IDX_W-1:0] sum_row_reg;
   reg [IDX_W-1:0] sum_col_reg;
+  reg [2*GZ_W-1:0] part_m_reg;
+  reg [2*GZ_W-1:0] sum_m_reg;
 
   reg [SUM_W-1:0] quarter_re[0:3];
   reg [SUM_W-1:0] quarter_im[0:3];
@@ -415,11 +511,13 @@ module dl_chan_ldl #(
     part_phase_reg <= lane_phase_reg;
     part_row_reg <= lane_row_reg;
     part_col_reg <= lane_col_reg;
+    part_m_reg <= lane_m_reg;
     sum_re_reg <= part_re_reg[0] + part_re_reg[1] + part_re_reg[2] + part_re_reg[3];
     sum_im_reg <= part_im_reg[0] + part_im_reg[1] + part_im_reg[2] + part_im_reg[3];
     sum_phase_reg <= part_phase_reg;
     sum_row_reg <= part_row_reg;
     sum_col_reg <= part_col_reg;
+    sum_m_reg <= part_m_reg;
   end
 
   function automatic [SUM_W-1:0] round_l;
@@ -457,15 +555,10 @@ module dl_chan_ldl #(
     end
   endfunction
 
-  // M entry of the element in the sum stage
-  // Row first, then the entry, so both selects are a plain index times a
-  // width. Yosys maps those onto mux trees, while a summed index becomes a
-  // shifter over all of gmat.
-  wire [G_ROW_W-1:0] m_row = gmat[sum_row_reg*G_ROW_W+:G_ROW_W];
-  wire [G_ENTRY_W-1:0] m_entry = m_row[sum_col_reg*G_ENTRY_W+:G_ENTRY_W];
-  wire [GZ_W-1:0] m_re = m_entry[GZ_W-1:0];
-  wire [GZ_W-1:0] m_im = m_entry[G_ENTRY_W-1:GZ_W];
+  // M entry of the element in the sum stage, the diagonal with its regularizer
   wire sum_diagonal = sum_row_reg == sum_col_reg;
+  wire [GZ_W-1:0] m_re = sum_diagonal ? m_diag_reg[sum_col_reg] : sum_m_reg[GZ_W-1:0];
+  wire [GZ_W-1:0] m_im = sum_diagonal ? {GZ_W{1'b0}} : sum_m_reg[2*GZ_W-1:GZ_W];
   wire [LAMBDA_W-1:0] lambda_entry = lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W];
   wire [SUM_W-1:0] lambda_rounded = ({{(SUM_W - LAMBDA_W) {1'b0}}, lambda_entry} +
                                      {{(SUM_W - LAMBDA_FRAC) {1'b0}}, 1'b1, {(LAMBDA_FRAC - 1) {1'b0}}}) >>
@@ -507,69 +600,25 @@ module dl_chan_ldl #(
     );
   end
 
+  assign res_valid = res_valid_reg;
+  assign res_is_u = res_is_u_reg;
+  assign res_row = res_row_reg;
+  assign res_col = res_col_reg;
+  assign res_re = res_re_reg;
+  assign res_im = res_im_reg;
+
   wire pivot_out = res_valid_reg && res_is_u_reg && (res_row_reg == res_col_reg);
 
   assign rcp_req_valid = pivot_out;
   assign rcp_req_x = {{(RCP_IN_W - U_W) {res_re_reg[U_W-1]}}, res_re_reg};
   assign rcp_req_index = res_col_reg;
 
-  // A term units
-  wire [N*N*L_W-1:0] w_re_flat;
-  wire [N*N*L_W-1:0] w_im_flat;
-  wire [N*M_W-1:0] pivot_m_flat;
-  wire [N*E_W-1:0] pivot_e_flat;
-  wire first_valid;
-  wire [IDX_W-1:0] first_row;
-  wire [IDX_W-1:0] first_col;
-  wire [A_W-1:0] first_re;
-  wire [A_W-1:0] first_im;
-  wire pair_valid;
-  wire [IDX_W-1:0] pair_row;
-  wire [IDX_W-1:0] pair_col;
-  wire [A_W-1:0] pair_re;
-  wire [A_W-1:0] pair_im;
-
-  assign w_re_flat = w_re_reg;
-  assign w_im_flat = w_im_reg;
-
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_flat
-      assign pivot_m_flat[gi*M_W+:M_W] = pivot_m_reg[gi];
-      assign pivot_e_flat[gi*E_W+:E_W] = pivot_e_reg[gi];
-    end
-  endgenerate
-
-  dl_chan_ainv #(
-      .N_LAYERS(N_LAYERS),
-      .L_W(L_W),
-      .A_W(A_W)
-  ) u_ainv (
-      .clk(clk),
-      .rst_n(rst_n),
-      .issue(issue && (phase_reg == PH_A)),
-      .second_valid(second_valid),
-      .first_row_in(major_reg),
-      .first_col_in(minor_reg),
-      .second_row_in(second_major),
-      .second_col_in(second_minor),
-      .count(count),
-      .dropped(dropped_reg),
-      .frac(frac),
-      .pivot_m(pivot_m_flat),
-      .pivot_e(pivot_e_flat),
-      .w_re(w_re_flat),
-      .w_im(w_im_flat),
-      .first_valid(first_valid),
-      .first_row(first_row),
-      .first_col(first_col),
-      .first_re(first_re),
-      .first_im(first_im),
-      .pair_valid(pair_valid),
-      .pair_row(pair_row),
-      .pair_col(pair_col),
-      .pair_re(pair_re),
-      .pair_im(pair_im)
-  );
+  // U entries below the diagonal wait here for their pivot
+  reg [IDX_W-1:0] queue_wr_reg;
+  reg [IDX_W-1:0] queue_rd_reg;
+  reg [IDX_W:0] queue_count_reg;
+  wire [U_WORD_W-1:0] queue_data;
+  wire queue_push = res_valid_reg && res_is_u_reg && (res_row_reg != res_col_reg);
 
   // L columns, one row per cycle once the pivot is known
   reg [IDX_W-1:0] lcol_reg;
@@ -577,9 +626,42 @@ module dl_chan_ldl #(
   reg lcol_active_reg;
 
   wire [IDX_W:0] lrow = {1'b0, lrow_reg};
-  wire l_go = busy_reg && lcol_active_reg && pivot_valid_reg[lcol_reg] && u_valid_reg[lrow_reg][lcol_reg];
+  wire l_go = busy_reg && lcol_active_reg && pivot_valid_reg[lcol_reg] && (queue_count_reg != {(IDX_W + 1) {1'b0}});
   wire l_last_row = lrow == count - 1'b1;
   wire l_last_col = {1'b0, lcol_reg} + TWO >= count;
+
+  dl_ram_1r1w #(
+      .WIDTH(U_WORD_W),
+      .DEPTH(N)
+  ) u_queue (
+      .clk(clk),
+      .wr_en(queue_push),
+      .wr_addr(queue_wr_reg),
+      .wr_data({res_im_reg, res_re_reg}),
+      .rd_en(l_go),
+      .rd_addr(queue_rd_reg),
+      .rd_data(queue_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_wr_reg <= {IDX_W{1'b0}};
+      queue_rd_reg <= {IDX_W{1'b0}};
+      queue_count_reg <= {(IDX_W + 1) {1'b0}};
+    end else if (start) begin
+      queue_wr_reg <= {IDX_W{1'b0}};
+      queue_rd_reg <= {IDX_W{1'b0}};
+      queue_count_reg <= {(IDX_W + 1) {1'b0}};
+    end else begin
+      if (queue_push) begin
+        queue_wr_reg <= queue_wr_reg + 1'b1;
+      end
+      if (l_go) begin
+        queue_rd_reg <= queue_rd_reg + 1'b1;
+      end
+      queue_count_reg <= queue_count_reg + queue_push - l_go;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -602,14 +684,23 @@ module dl_chan_ldl #(
     end
   end
 
-  wire lq_valid;
-  wire [IDX_W-1:0] lq_row;
-  wire [IDX_W-1:0] lq_col;
-  wire [L_W-1:0] lq_re;
-  wire [L_W-1:0] lq_im;
+  reg scale_valid_reg;
+  reg [IDX_W-1:0] scale_row_reg;
+  reg [IDX_W-1:0] scale_col_reg;
+  reg [M_W-1:0] scale_m_reg;
+  reg [E_W-1:0] scale_e_reg;
 
-  wire [N*U_W-1:0] u_re_lrow = u_re_reg[lrow_reg*U_ROW_W+:U_ROW_W];
-  wire [N*U_W-1:0] u_im_lrow = u_im_reg[lrow_reg*U_ROW_W+:U_ROW_W];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid_reg <= 1'b0;
+    end else begin
+      scale_valid_reg <= l_go;
+    end
+    scale_row_reg <= lrow_reg;
+    scale_col_reg <= lcol_reg;
+    scale_m_reg   <= pivot_m_reg[lcol_reg];
+    scale_e_reg   <= pivot_e_reg[lcol_reg];
+  end
 
   dl_chan_lscale #(
       .N_LAYERS(N_LAYERS),
@@ -618,13 +709,13 @@ module dl_chan_ldl #(
   ) u_lscale (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(l_go),
-      .in_row(lrow_reg),
-      .in_col(lcol_reg),
-      .in_u_re(u_re_lrow[lcol_reg*U_W+:U_W]),
-      .in_u_im(u_im_lrow[lcol_reg*U_W+:U_W]),
-      .in_m(pivot_m_reg[lcol_reg]),
-      .in_e(pivot_e_reg[lcol_reg]),
+      .in_valid(scale_valid_reg),
+      .in_row(scale_row_reg),
+      .in_col(scale_col_reg),
+      .in_u_re(queue_data[U_W-1:0]),
+      .in_u_im(queue_data[U_WORD_W-1:U_W]),
+      .in_m(scale_m_reg),
+      .in_e(scale_e_reg),
       .out_valid(lq_valid),
       .out_row(lq_row),
       .out_col(lq_col),
@@ -632,45 +723,61 @@ module dl_chan_ldl #(
       .out_im(lq_im)
   );
 
-  // Write-back
+  // Bookkeeping
   integer r;
+  wire factor_end = (pivot_valid_reg == below(count)) && (w_rows_reg == count - 1'b1);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (r = 0; r < N; r = r + 1) begin
         u_valid_reg[r] <= {N{1'b0}};
         l_valid_reg[r] <= {N{1'b0}};
-        w_valid_reg[r] <= {N{1'b0}};
+        w_valid_reg[r] <= {W_WORDS{1'b0}};
       end
+      m_loaded_reg <= {N{1'b0}};
       pivot_valid_reg <= {N{1'b0}};
       dropped_reg <= {N{1'b0}};
       min_e_reg <= {E_W{1'b1}};
       max_e_reg <= {E_W{1'b0}};
       kept_any_reg <= 1'b0;
-      a_count_reg <= {COUNT_W{1'b0}};
-      w_count_reg <= {COUNT_W{1'b0}};
+      w_rows_reg <= {(IDX_W + 1) {1'b0}};
+      w_set_reg <= 1'b0;
+      busy_reg <= 1'b0;
+      factored_reg <= 1'b0;
+      layers_reg <= {`DL_LAYERS_W{1'b0}};
     end else if (start) begin
       for (r = 0; r < N; r = r + 1) begin
         u_valid_reg[r] <= {N{1'b0}};
         l_valid_reg[r] <= {N{1'b0}};
-        w_valid_reg[r] <= {N{1'b0}};
+        w_valid_reg[r] <= {W_WORDS{1'b0}};
       end
+      m_loaded_reg <= {N{1'b0}};
       pivot_valid_reg <= {N{1'b0}};
       dropped_reg <= {N{1'b0}};
       min_e_reg <= {E_W{1'b1}};
       max_e_reg <= {E_W{1'b0}};
       kept_any_reg <= 1'b0;
-      a_count_reg <= {COUNT_W{1'b0}};
-      w_count_reg <= {COUNT_W{1'b0}};
+      w_rows_reg <= {(IDX_W + 1) {1'b0}};
+      w_set_reg <= !w_set_reg;
+      busy_reg <= 1'b1;
+      factored_reg <= 1'b0;
+      layers_reg <= layers;
     end else begin
-      if (res_valid_reg && res_is_u_reg) begin
-        u_valid_reg[res_row_reg][res_col_reg] <= 1'b1;
-        if (res_row_reg == res_col_reg) begin
-          dropped_reg[res_col_reg] <= res_drop_reg;
-        end
+      if (m_valid) begin
+        m_loaded_reg[m_row] <= 1'b1;
+        u_valid_reg[m_row][0] <= 1'b1;
       end
-      if (res_valid_reg && !res_is_u_reg) begin
-        w_valid_reg[res_row_reg][res_col_reg] <= 1'b1;
-        w_count_reg <= w_count_reg + 1'b1;
+      if (u_write) begin
+        u_valid_reg[res_row_reg][res_col_reg] <= 1'b1;
+      end
+      if (pivot_out) begin
+        dropped_reg[res_col_reg] <= res_drop_reg;
+      end
+      if (w_word_write) begin
+        w_valid_reg[res_row_reg][res_word] <= 1'b1;
+      end
+      if (w_result && w_row_end) begin
+        w_rows_reg <= w_rows_reg + 1'b1;
       end
       if (lq_valid) begin
         l_valid_reg[lq_row][lq_col] <= 1'b1;
@@ -687,111 +794,91 @@ module dl_chan_ldl #(
           kept_any_reg <= 1'b1;
         end
       end
-      a_count_reg <= a_count_reg + first_valid + pair_valid;
+      if (busy_reg && factor_end) begin
+        busy_reg <= 1'b0;
+        factored_reg <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
+    if (m_valid) begin
+      m_diag_reg[m_row] <= m_data[m_row*2*GZ_W+:GZ_W];
+    end
     if (rcp_valid) begin
       pivot_m_reg[rcp_index] <= dropped_reg[rcp_index] ? {M_W{1'b0}} : rcp_m;
       pivot_e_reg[rcp_index] <= dropped_reg[rcp_index] ? {E_W{1'b0}} : rcp_e;
     end
   end
 
-  // Entry writes, one enable per entry from one-hot row and column decodes
-  wire [N-1:0] res_row_hot = {{(N - 1) {1'b0}}, 1'b1} << res_row_reg;
-  wire [N-1:0] res_col_hot = {{(N - 1) {1'b0}}, 1'b1} << res_col_reg;
-  wire [N-1:0] lq_row_hot = {{(N - 1) {1'b0}}, 1'b1} << lq_row;
-  wire [N-1:0] lq_col_hot = {{(N - 1) {1'b0}}, 1'b1} << lq_col;
-  wire [N-1:0] first_row_hot = {{(N - 1) {1'b0}}, 1'b1} << first_row;
-  wire [N-1:0] first_col_hot = {{(N - 1) {1'b0}}, 1'b1} << first_col;
-  wire [N-1:0] pair_row_hot = {{(N - 1) {1'b0}}, 1'b1} << pair_row;
-  wire [N-1:0] pair_col_hot = {{(N - 1) {1'b0}}, 1'b1} << pair_col;
-  wire u_write = res_valid_reg && res_is_u_reg;
-  wire w_write = res_valid_reg && !res_is_u_reg;
-  wire [A_W-1:0] first_im_neg = -first_im;
-  wire [A_W-1:0] pair_im_neg = -pair_im;
+  wire [FRAC_W-1:0] span_limit = {1'b0, min_e_reg} + A_SPAN;
+  wire [FRAC_W-1:0] frac = !kept_any_reg ? {FRAC_W{1'b0}} :
+      ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + FRAC_HEAD : span_limit + FRAC_HEAD;
 
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_write_row
-      genvar gj;
-      for (gj = 0; gj < N; gj = gj + 1) begin : g_write_entry
-        wire res_here = res_row_hot[gi] && res_col_hot[gj];
-        wire lq_here = lq_row_hot[gi] && lq_col_hot[gj];
-        wire first_lower = first_valid && first_col_hot[gi] && first_row_hot[gj];
-        wire first_upper = first_valid && first_row_hot[gi] && first_col_hot[gj];
-        wire pair_lower = pair_valid && pair_col_hot[gi] && pair_row_hot[gj];
-        wire pair_upper = pair_valid && pair_row_hot[gi] && pair_col_hot[gj];
+  assign factored = factored_reg;
+  assign dropped = dropped_reg;
+  assign a_frac = frac;
 
-        always @(posedge clk) begin
-          if (u_write && res_here) begin
-            u_re_reg[(gi*N+gj)*U_W+:U_W] <= res_re_reg;
-            u_im_reg[(gi*N+gj)*U_W+:U_W] <= res_im_reg;
-          end
-          if (w_write && res_here) begin
-            w_re_reg[(gi*N+gj)*L_W+:L_W] <= res_re_reg[L_W-1:0];
-            w_im_reg[(gi*N+gj)*L_W+:L_W] <= res_im_reg[L_W-1:0];
-          end
-          if (lq_valid && lq_here) begin
-            l_re_reg[(gi*N+gj)*L_W+:L_W] <= lq_re;
-            l_im_reg[(gi*N+gj)*L_W+:L_W] <= lq_im;
-          end
-          // The term units return conj(A_lm), so A_ml directly and A_lm by
-          // negation. On the diagonal both meet one entry and the upper wins.
-          if (first_lower) begin
-            a_re_reg[(gi*N+gj)*A_W+:A_W] <= first_re;
-            a_im_reg[(gi*N+gj)*A_W+:A_W] <= first_im;
-          end
-          if (first_upper) begin
-            a_re_reg[(gi*N+gj)*A_W+:A_W] <= first_re;
-            a_im_reg[(gi*N+gj)*A_W+:A_W] <= first_im_neg;
-          end
-          if (pair_lower) begin
-            a_re_reg[(gi*N+gj)*A_W+:A_W] <= pair_re;
-            a_im_reg[(gi*N+gj)*A_W+:A_W] <= pair_im;
-          end
-          if (pair_upper) begin
-            a_re_reg[(gi*N+gj)*A_W+:A_W] <= pair_re;
-            a_im_reg[(gi*N+gj)*A_W+:A_W] <= pair_im_neg;
-          end
-        end
-      end
-    end
-  endgenerate
-
-  // Completion
-  wire [COUNT_W-1:0] a_total = (count_wide * (count_wide + 1'b1)) >> 1;
-  reg done_reg;
+  // A, row l from columns l and m = 2w, 2w + 1 of W, starting at the word
+  // that holds column l. The pivots are copied, because the next block
+  // writes its own once it starts.
+  reg [N*M_W-1:0] a_scale_reg;
+  reg [N*SHIFT_W-1:0] a_shift_reg;
+  reg [N-1:0] a_keep_reg;
+  wire [N-1:0] kept = below(count) & ~dropped_reg;
+  wire a_row_end = a_step_reg == LAST_WORD;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg   <= 1'b0;
-      done_reg   <= 1'b0;
-      layers_reg <= {`DL_LAYERS_W{1'b0}};
-    end else begin
-      done_reg <= 1'b0;
-      if (start) begin
-        busy_reg   <= 1'b1;
-        layers_reg <= layers;
-      end else if (busy_reg && (a_count_reg == a_total) && (a_total != {COUNT_W{1'b0}})) begin
-        busy_reg <= 1'b0;
-        done_reg <= 1'b1;
+      a_busy_reg <= 1'b0;
+      a_set_reg  <= 1'b0;
+      a_row_reg  <= {IDX_W{1'b0}};
+      a_step_reg <= {WORD_W{1'b0}};
+    end else if (a_start) begin
+      a_busy_reg <= 1'b1;
+      a_set_reg  <= w_set_reg;
+      a_row_reg  <= {IDX_W{1'b0}};
+      a_step_reg <= {WORD_W{1'b0}};
+    end else if (a_issue) begin
+      a_step_reg <= a_row_end ? {WORD_W{1'b0}} : a_step_reg + 1'b1;
+      if (a_row_end) begin
+        a_row_reg <= a_row_reg + 1'b1;
+        if (a_row_reg == LAST_ROW) begin
+          a_busy_reg <= 1'b0;
+        end
       end
     end
   end
 
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_out
-      genvar gj;
-      for (gj = 0; gj < N; gj = gj + 1) begin : g_entry
-        assign amat[(gi*N+gj)*2*A_W+:A_W] = a_re_reg[(gi*N+gj)*A_W+:A_W];
-        assign amat[(gi*N+gj)*2*A_W+A_W+:A_W] = a_im_reg[(gi*N+gj)*A_W+:A_W];
+  always @(posedge clk) begin
+    if (a_start) begin
+      a_keep_reg <= kept;
+      for (t = 0; t < N; t = t + 1) begin
+        a_scale_reg[t*M_W+:M_W] <= pivot_m_reg[t];
+        a_shift_reg[t*SHIFT_W+:SHIFT_W] <= TERM_SHIFT + {1'b0, pivot_e_reg[t]} - frac;
       end
     end
-  endgenerate
+  end
 
-  assign dropped = dropped_reg;
-  assign a_frac = frac;
-  assign done = done_reg;
+  dl_chan_ainv #(
+      .N_LAYERS(N_LAYERS),
+      .L_W(L_W),
+      .A_W(A_W)
+  ) u_ainv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(a_issue),
+      .in_row(a_row_reg),
+      .in_word(a_word),
+      .in_first(a_step_reg == {WORD_W{1'b0}}),
+      .in_last(a_row_end),
+      .w_data(w_rd_data[a_set_reg*N*W_WORD_W+:N*W_WORD_W]),
+      .keep(a_keep_reg),
+      .scale(a_scale_reg),
+      .shift(a_shift_reg),
+      .out_valid(a_valid),
+      .out_row(a_row),
+      .out_data(a_data)
+  );
 
 endmodule

@@ -31,14 +31,12 @@ module dl_chan_lscale #(
   localparam SHIFT_W = E_W + 1;
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
 
-  integer t;
-  reg lq_valid_reg[0:2];
-  reg [IDX_W-1:0] lq_row_reg[0:2];
-  reg [IDX_W-1:0] lq_col_reg[0:2];
-  reg [U_W-1:0] lq_u_re_reg;
-  reg [U_W-1:0] lq_u_im_reg;
-  reg [M_W-1:0] lq_m_reg;
-  reg [E_W-1:0] lq_e_reg[0:2];
+  // The caller registers the U entry, pivot and exponent, so the product
+  // is taken straight from the inputs
+  reg lq_valid_reg[0:1];
+  reg [IDX_W-1:0] lq_row_reg[0:1];
+  reg [IDX_W-1:0] lq_col_reg[0:1];
+  reg [E_W-1:0] lq_e_reg[0:1];
   reg [U_W+M_W:0] lq_p_re_reg[0:1];
   reg [U_W+M_W:0] lq_p_im_reg[0:1];
 
@@ -46,27 +44,20 @@ module dl_chan_lscale #(
     if (!rst_n) begin
       lq_valid_reg[0] <= 1'b0;
       lq_valid_reg[1] <= 1'b0;
-      lq_valid_reg[2] <= 1'b0;
     end else begin
       lq_valid_reg[0] <= in_valid;
       lq_valid_reg[1] <= lq_valid_reg[0];
-      lq_valid_reg[2] <= lq_valid_reg[1];
     end
     lq_row_reg[0] <= in_row;
     lq_col_reg[0] <= in_col;
-    lq_u_re_reg <= in_u_re;
-    lq_u_im_reg <= in_u_im;
-    lq_m_reg <= in_m;
     lq_e_reg[0] <= in_e;
-    lq_p_re_reg[0] <= $signed(lq_u_re_reg) * $signed({1'b0, lq_m_reg});
-    lq_p_im_reg[0] <= $signed(lq_u_im_reg) * $signed({1'b0, lq_m_reg});
+    lq_p_re_reg[0] <= $signed(in_u_re) * $signed({1'b0, in_m});
+    lq_p_im_reg[0] <= $signed(in_u_im) * $signed({1'b0, in_m});
+    lq_row_reg[1] <= lq_row_reg[0];
+    lq_col_reg[1] <= lq_col_reg[0];
+    lq_e_reg[1] <= lq_e_reg[0];
     lq_p_re_reg[1] <= lq_p_re_reg[0];
     lq_p_im_reg[1] <= lq_p_im_reg[0];
-    for (t = 1; t < 3; t = t + 1) begin
-      lq_row_reg[t] <= lq_row_reg[t-1];
-      lq_col_reg[t] <= lq_col_reg[t-1];
-      lq_e_reg[t]   <= lq_e_reg[t-1];
-    end
   end
 
   function automatic [L_W-1:0] scale_l;
@@ -96,10 +87,10 @@ module dl_chan_lscale #(
     end
   endfunction
 
-  assign out_valid = lq_valid_reg[2];
-  assign out_row = lq_row_reg[2];
-  assign out_col = lq_col_reg[2];
-  assign out_re = scale_l(lq_p_re_reg[1], lq_e_reg[2]);
-  assign out_im = scale_l(lq_p_im_reg[1], lq_e_reg[2]);
+  assign out_valid = lq_valid_reg[1];
+  assign out_row = lq_row_reg[1];
+  assign out_col = lq_col_reg[1];
+  assign out_re = scale_l(lq_p_re_reg[1], lq_e_reg[1]);
+  assign out_im = scale_l(lq_p_im_reg[1], lq_e_reg[1]);
 
 endmodule

@@ -1,10 +1,11 @@
 // Per-layer results of dl_chan after the inverse is known
 //
-// We form nu and mu from the diagonal of A, fetch their reciprocals, let the
-// layer unit derive the LLR scales, SINR and normalized rows of A, and then
-// send the dl_soft broadcast, the SINR record and the singular pulse. The
-// dl_mf bank is committed last. While this stage reads A, the next block's
-// factorization is held before its A phase.
+// The stage starts as soon as a block is factored. It takes the rows of A as
+// dl_chan_ldl streams them, normalizes each for the dl_mf bank and keeps the
+// diagonal. From the diagonal we then form nu and mu, fetch their
+// reciprocals, let the layer unit derive the LLR scales and SINR, and send
+// the dl_soft broadcast, the SINR record and the singular pulse. The dl_mf
+// bank is committed last.
 `include "dl_defs.vh"
 
 module dl_chan_post #(
@@ -27,11 +28,13 @@ module dl_chan_post #(
     input wire [N_LAYERS*`DL_CHAN_LAMBDA_W-1:0] lambda,
     input wire [N_LAYERS-1:0] dropped,
     input wire [`DL_CHAN_FRAC_W-1:0] a_frac,
-    input wire [N_LAYERS*N_LAYERS*2*`DL_CHAN_A_W-1:0] amat,
+    input wire a_valid,
+    input wire [$clog2(N_LAYERS)-1:0] a_row,
+    input wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data,
+    output wire a_hold,
     input wire [N_LAYERS*`DL_CHAN_C_EXP_W-1:0] c_exp,
     input wire [N_LAYERS*(`DL_GZ_W-1)-1:0] gpp,
     input wire [`DL_RCP_E_W+`DL_RCP_W-1:0] inv_sigma2,
-    output wire amat_busy,
     output wire busy,
 
     output wire rcp_req_valid,
@@ -103,7 +106,8 @@ module dl_chan_post #(
   localparam MU_W = `DL_MU_W;
   localparam [MU_W-1:0] NU_MAX = {MU_W{1'b1}};
   localparam STATE_W = 3;
-  localparam [STATE_W-1:0] PS_IDLE = 3'd0, PS_NU = 3'd1, PS_RCP = 3'd2, PS_LAYER = 3'd3, PS_OUT = 3'd4, PS_COMMIT = 3'd5;
+  localparam [STATE_W-1:0] PS_IDLE = 3'd0, PS_ROWS = 3'd1, PS_NU = 3'd2, PS_RCP = 3'd3, PS_LAYER = 3'd4, PS_OUT = 3'd5,
+      PS_COMMIT = 3'd6;
 
   integer k;
   genvar gi;
@@ -123,15 +127,20 @@ module dl_chan_post #(
 
   wire nu_go = (state_reg == PS_NU) && (nu_index_reg < N_COUNT);
   wire [IDX_W-1:0] nu_index = nu_index_reg[IDX_W-1:0];
-  wire [N*A_W-1:0] a_diag_all;
+  // Rows of A, kept only for the diagonal
+  reg [A_W-1:0] a_diag_reg[0:N-1];
+  reg [IDX_W:0] a_rows_reg;
+  wire a_take = (state_reg == PS_ROWS) && a_valid;
 
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_a_diag
-      assign a_diag_all[gi*A_W+:A_W] = amat[(gi*N+gi)*2*A_W+:A_W];
+  always @(posedge clk) begin
+    if (a_take) begin
+      a_diag_reg[a_row] <= a_data[a_row*2*A_W+:A_W];
     end
-  endgenerate
+  end
 
-  wire [A_W-1:0] a_diag = a_diag_all[nu_index*A_W+:A_W];
+  assign a_hold = state_reg != PS_ROWS;
+
+  wire [A_W-1:0] a_diag = a_diag_reg[nu_index];
   wire signed [SHIFT_W-1:0] nu_shift = $signed({{(SHIFT_W - FRAC_W) {1'b0}}, a_frac}) + LAMBDA_FRAC - MU_W;
   wire nu_negative = nu_product_reg[LAMBDA_W+A_W-1];
   reg [LAMBDA_W+A_W+NU_PAD_W-1:0] nu_wide;
@@ -224,7 +233,9 @@ module dl_chan_post #(
       .layers(layers),
       .qm(qm),
       .a_frac(a_frac),
-      .amat(amat),
+      .a_valid(a_take),
+      .a_row(a_row),
+      .a_data(a_data),
       .c_exp(c_exp),
       .mu_flat(mu_flat),
       .nu_flat(nu_flat),
@@ -312,6 +323,7 @@ module dl_chan_post #(
     if (!rst_n) begin
       state_reg <= PS_IDLE;
       nu_index_reg <= {(IDX_W + 1) {1'b0}};
+      a_rows_reg <= {(IDX_W + 1) {1'b0}};
       request_reg <= {(IDX_W + 2) {1'b0}};
       returned_reg <= {(IDX_W + 2) {1'b0}};
       out_index_reg <= {(IDX_W + 1) {1'b0}};
@@ -321,9 +333,18 @@ module dl_chan_post #(
       commit_reg <= 1'b0;
       case (state_reg)
         PS_IDLE: begin
+          a_rows_reg <= {(IDX_W + 1) {1'b0}};
           if (start) begin
+            state_reg <= PS_ROWS;
+          end
+        end
+        PS_ROWS: begin
+          nu_index_reg <= {(IDX_W + 1) {1'b0}};
+          if (a_valid) begin
+            a_rows_reg <= a_rows_reg + 1'b1;
+          end
+          if (a_rows_reg == N_COUNT) begin
             state_reg <= PS_NU;
-            nu_index_reg <= {(IDX_W + 1) {1'b0}};
           end
         end
         PS_NU: begin
@@ -374,7 +395,6 @@ module dl_chan_post #(
     end
   end
 
-  assign amat_busy = (state_reg == PS_NU) || (state_reg == PS_RCP) || (state_reg == PS_LAYER);
   assign busy = state_reg != PS_IDLE;
 
   assign mfb_done_valid = commit_reg;

@@ -20,7 +20,6 @@ rtl/dl_chan_lscale.v
 rtl/dl_chan_mac.v
 rtl/dl_chan_post.v
 rtl/dl_chan_tree.v
-rtl/dl_chan_wsel.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v
 rtl/dl_dma_cut.v

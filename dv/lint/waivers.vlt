@@ -17,17 +17,31 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'rounded_im'*"
 // dl_chan_lambda: the regularizer is limited to 2^38 - 1 by its rounding
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_lambda.v" -match "*'limited'*"
 
-// dl_chan_coef, dl_chan_gram, dl_chan_ldl: layer counts never exceed N_LAYERS
+// dl_chan_coef, dl_chan_gram, dl_chan_ldl, dl_chan_layer: layer counts never exceed N_LAYERS
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'layers_all'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'layers_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'layers_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'layers_reg'*"
 // dl_chan_coef: row shifts lie in -128..127
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'row_c_shift'*"
 // dl_chan_coef, dl_chan_post: only the layer index bits of a coordinate count are used
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'column_layer_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'column_wide'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'row_layer_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_post.v" -match "*'request_layer_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_post.v" -match "*'out_index_wide'*"
+// dl_chan_ldl: a factor RAM is as deep as its column or row, so its address is the low bits of the offset
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'m_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'u_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'u_rd_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'l_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'l_rd_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'rd_word'*"
+// dl_chan_ldl: the U RAMs hold M as G words sign-extended to the width of U
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'op_m_word'*"
+// dl_chan_ainv: the odd term unit runs in step with the even one
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ainv.v" -match "*'odd_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ainv.v" -match "*'odd_tag'*"
 // dl_chan_gram: the bit length of a 34-bit value never reaches 64
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'peak_length'*"
 // dl_chan_layer: the log table index is the eight bits below the leading one

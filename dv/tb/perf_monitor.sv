@@ -308,7 +308,6 @@ module perf_pace_probe (
     input logic chan_to_factor,
     input logic chan_to_post,
     input logic chan_post_busy,
-    input logic chan_amat_busy,
     input logic mfb_done_valid,
     input logic [3:0] mfb_free,
     input logic iq_head_present,
@@ -426,8 +425,7 @@ module perf_pace_probe (
                   !chan_bank_free ? "_mf_bank" : "_other",
                   blk_head_valid ? "_h_store" : "_no_tile");
         count($sformatf("chan_front.state%0d", chan_front_state));
-        if (chan_factor_busy && !chan_factor_finished) count(chan_amat_busy ? "chan_factor.work_a_held" :
-                                                                              "chan_factor.work");
+        if (chan_factor_busy && !chan_factor_finished) count("chan_factor.work");
         else if (chan_factor_busy) count("chan_factor.blocked_post");
         else count("chan_factor.idle");
         count(chan_post_busy ? "chan_post.busy" : "chan_post.idle");
@@ -485,7 +483,6 @@ bind dl_top perf_pace_probe u_perf_pace_probe (
     .chan_to_factor(u_chan.to_factor),
     .chan_to_post(u_chan.to_post),
     .chan_post_busy(u_chan.post_busy),
-    .chan_amat_busy(u_chan.amat_busy),
     .mfb_done_valid(mfb_done_valid),
     .mfb_free(mfb_free),
     .iq_head_present(u_tile.u_iq.head_present),

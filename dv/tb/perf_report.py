@@ -188,7 +188,7 @@ def chan_work(report, log):
         report.at_most('chan_work_per_block', None, CHAN_BLOCK_LIMIT)
         return
     stages = {'front': counts.get('chan_front.state1', 0) + counts.get('chan_front.state2', 0),
-              'factor': counts.get('chan_factor.work', 0) + counts.get('chan_factor.work_a_held', 0),
+              'factor': counts.get('chan_factor.work', 0),
               'post': counts.get('chan_post.busy', 0)}
     busiest = max(stages, key=stages.get)
     report.at_most('chan_work_per_block', round(stages[busiest] / blocks, 1), CHAN_BLOCK_LIMIT)
