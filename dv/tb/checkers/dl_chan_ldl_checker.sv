@@ -1,0 +1,82 @@
+// Bound assertions of dl_chan_ldl: RAM ports, the U queue and the A stream
+
+module dl_chan_ldl_checker #(
+    parameter int N_LAYERS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic busy_reg,
+    input logic m_valid,
+    input logic u_write,
+    input logic queue_push,
+    input logic l_go,
+    input logic [$clog2(N_LAYERS):0] queue_count_reg,
+    input logic w_set_reg,
+    input logic a_start,
+    input logic a_busy_reg,
+    input logic a_set_reg,
+    input logic a_hold,
+    input logic a_valid,
+    input logic [$clog2(N_LAYERS)-1:0] a_row
+);
+
+  // M rows and U results share the write ports of the U RAMs, so the M rows
+  // must be in before the second column of U comes back
+  a_u_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_valid && u_write));
+
+  // The U queue holds at most one column below the diagonal
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= N_LAYERS);
+  a_queue_full :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push && !l_go |-> queue_count_reg < N_LAYERS);
+  a_queue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) l_go |-> queue_count_reg != 0);
+
+  // A reads the W set of the block before, never the one being written
+  a_w_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) a_busy_reg && busy_reg |-> a_set_reg != w_set_reg);
+  a_a_start :
+  assert property (@(posedge clk) disable iff (!rst_n) a_start |-> !a_busy_reg);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_reg);
+
+  // Rows of A leave in order 0 to N - 1, and only while the result stage takes them
+  logic [$clog2(N_LAYERS)-1:0] next_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || a_start) begin
+      next_row <= '0;
+    end else if (a_valid) begin
+      next_row <= next_row + 1'b1;
+    end
+  end
+
+  a_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid |-> a_row == next_row);
+  a_row_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid |-> !a_hold);
+
+endmodule
+
+bind dl_chan_ldl dl_chan_ldl_checker #(
+    .N_LAYERS(N_LAYERS)
+) u_dl_chan_ldl_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .busy_reg(busy_reg),
+    .m_valid(m_valid),
+    .u_write(u_write),
+    .queue_push(queue_push),
+    .l_go(l_go),
+    .queue_count_reg(queue_count_reg),
+    .w_set_reg(w_set_reg),
+    .a_start(a_start),
+    .a_busy_reg(a_busy_reg),
+    .a_set_reg(a_set_reg),
+    .a_hold(a_hold),
+    .a_valid(a_valid),
+    .a_row(a_row)
+);
