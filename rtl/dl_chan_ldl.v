@@ -42,12 +42,9 @@ module dl_chan_ldl #(
     output wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data
 );
 
-  localparam LAMBDA_W = `DL_CHAN_LAMBDA_W;
-  localparam LAMBDA_FRAC = `DL_CHAN_LAMBDA_FRAC;
   localparam A_W = `DL_CHAN_A_W;
   localparam A_SPAN = `DL_CHAN_A_SPAN;
   localparam L_FRAC = `DL_CHAN_L_FRAC;
-  localparam PIVOT_DROP = `DL_CHAN_PIVOT_DROP;
   localparam FRAC_W = `DL_CHAN_FRAC_W;
   localparam RCP_IN_W = `DL_CHAN_RCP_IN_W;
   localparam SHIFT_W = `DL_CHAN_SHIFT_W;
@@ -59,13 +56,10 @@ module dl_chan_ldl #(
   localparam GZ_W = `DL_GZ_W;
   localparam U_W = `DL_CHAN_U_W;
   localparam L_W = `DL_CHAN_L_W;
-  // M_jj is below 2^31, so the pivot test looks at 32 bits of it
-  localparam M_DIAG_W = 32;
   localparam OP_A_W = U_W;
   localparam OP_B_W = L_W;
   localparam PROD_W = OP_A_W + OP_B_W;
   localparam LANE_W = PROD_W + 1;
-  localparam SUM_W = LANE_W + IDX_W + 1;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
   // W rows are kept as words of two entries, columns 2w and 2w + 1
@@ -80,9 +74,7 @@ module dl_chan_ldl #(
   localparam W_WORD_W = 4 * L_W;
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_IDLE = 2'd2;
-  localparam [U_W-1:0] U_MAX = {1'b0, {(U_W - 1) {1'b1}}};
   localparam [IDX_W:0] TWO = 2;
-  localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
   localparam [L_W-1:0] W_ONE = 1 << L_FRAC;
 
   integer t;
@@ -463,162 +455,51 @@ module dl_chan_ldl #(
   end
 
   // U and W: sum, round and saturate
-  reg [SUM_W-1:0] part_re_reg[0:3];
-  reg [SUM_W-1:0] part_im_reg[0:3];
-  reg [SUM_W-1:0] sum_re_reg;
-  reg [SUM_W-1:0] sum_im_reg;
-  reg part_valid_reg;
-  reg sum_valid_reg;
-  reg [PHASE_W-1:0] part_phase_reg;
-  reg [PHASE_W-1:0] sum_phase_reg;
-  reg [IDX_W-1:0] part_row_reg;
-  reg [IDX_W-1:0] part_col_reg;
-  reg [IDX_W-1:0] sum_row_reg;
-  reg [IDX_W-1:0] sum_col_reg;
-  reg [2*GZ_W-1:0] part_m_reg;
-  reg [2*GZ_W-1:0] sum_m_reg;
+  wire res_drop;
+  wire [N*GZ_W-1:0] m_diag;
 
-  reg [SUM_W-1:0] quarter_re[0:3];
-  reg [SUM_W-1:0] quarter_im[0:3];
-  integer q;
-  always @(*) begin
-    for (q = 0; q < 4; q = q + 1) begin
-      quarter_re[q] = {SUM_W{1'b0}};
-      quarter_im[q] = {SUM_W{1'b0}};
-      for (t = 0; t < N; t = t + 1) begin
-        if (t % 4 == q) begin
-          quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {lane_re[t*LANE_W+LANE_W-1]}},
-                                           lane_re[t*LANE_W+:LANE_W]};
-          quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {lane_im[t*LANE_W+LANE_W-1]}},
-                                           lane_im[t*LANE_W+:LANE_W]};
-        end
-      end
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_m_diag
+      assign m_diag[gi*GZ_W+:GZ_W] = m_diag_reg[gi];
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      part_valid_reg <= 1'b0;
-      sum_valid_reg  <= 1'b0;
-    end else begin
-      part_valid_reg <= lane_valid_reg;
-      sum_valid_reg  <= part_valid_reg;
-    end
-    for (q = 0; q < 4; q = q + 1) begin
-      part_re_reg[q] <= quarter_re[q];
-      part_im_reg[q] <= quarter_im[q];
-    end
-    part_phase_reg <= lane_phase_reg;
-    part_row_reg <= lane_row_reg;
-    part_col_reg <= lane_col_reg;
-    part_m_reg <= lane_m_reg;
-    sum_re_reg <= part_re_reg[0] + part_re_reg[1] + part_re_reg[2] + part_re_reg[3];
-    sum_im_reg <= part_im_reg[0] + part_im_reg[1] + part_im_reg[2] + part_im_reg[3];
-    sum_phase_reg <= part_phase_reg;
-    sum_row_reg <= part_row_reg;
-    sum_col_reg <= part_col_reg;
-    sum_m_reg <= part_m_reg;
-  end
+  dl_chan_dotsum #(
+      .N_LAYERS(N_LAYERS),
+      .LANE_W(LANE_W)
+  ) u_dotsum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(lane_valid_reg),
+      .in_is_u(lane_phase_reg == PH_U),
+      .in_row(lane_row_reg),
+      .in_col(lane_col_reg),
+      .in_m(lane_m_reg),
+      .in_re(lane_re),
+      .in_im(lane_im),
+      .m_diag(m_diag),
+      .lambda(lambda),
+      .res_valid(res_valid),
+      .res_is_u(res_is_u),
+      .res_row(res_row),
+      .res_col(res_col),
+      .res_re(res_re),
+      .res_im(res_im),
+      .res_drop(res_drop)
+  );
 
-  function automatic [SUM_W-1:0] round_l;
-    input [SUM_W-1:0] value;
-    reg [SUM_W-1:0] biased;
-    begin
-      biased  = value + ({{(SUM_W - 1) {1'b0}}, 1'b1} << (L_FRAC - 1)) - {{(SUM_W - 1) {1'b0}}, value[SUM_W-1]};
-      round_l = {{L_FRAC{biased[SUM_W-1]}}, biased[SUM_W-1:L_FRAC]};
-    end
-  endfunction
-
-  function automatic [U_W-1:0] sat_u;
-    input [SUM_W-1:0] value;
-    begin
-      if ($signed(value) > $signed({{(SUM_W - U_W) {1'b0}}, U_MAX})) begin
-        sat_u = U_MAX;
-      end else if ($signed(value) < -$signed({{(SUM_W - U_W) {1'b0}}, U_MAX})) begin
-        sat_u = -U_MAX;
-      end else begin
-        sat_u = value[U_W-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [L_W-1:0] sat_l;
-    input [SUM_W-1:0] value;
-    begin
-      if ($signed(value) > $signed({{(SUM_W - L_W) {1'b0}}, L_MAX})) begin
-        sat_l = L_MAX;
-      end else if ($signed(value) < -$signed({{(SUM_W - L_W) {1'b0}}, L_MAX})) begin
-        sat_l = -L_MAX;
-      end else begin
-        sat_l = value[L_W-1:0];
-      end
-    end
-  endfunction
-
-  // M entry of the element in the sum stage, the diagonal with its regularizer
-  wire sum_diagonal = sum_row_reg == sum_col_reg;
-  wire [GZ_W-1:0] m_re = sum_diagonal ? m_diag_reg[sum_col_reg] : sum_m_reg[GZ_W-1:0];
-  wire [GZ_W-1:0] m_im = sum_diagonal ? {GZ_W{1'b0}} : sum_m_reg[2*GZ_W-1:GZ_W];
-  wire [LAMBDA_W-1:0] lambda_entry = lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W];
-  wire [SUM_W-1:0] lambda_rounded = ({{(SUM_W - LAMBDA_W) {1'b0}}, lambda_entry} +
-                                     {{(SUM_W - LAMBDA_FRAC) {1'b0}}, 1'b1, {(LAMBDA_FRAC - 1) {1'b0}}}) >>
-      LAMBDA_FRAC;
-  wire [SUM_W-1:0] m_full_re = {{(SUM_W - GZ_W) {m_re[GZ_W-1]}}, m_re} +
-      (sum_diagonal ? lambda_rounded : {SUM_W{1'b0}});
-
-  wire [SUM_W-1:0] m_full_im = {{(SUM_W - GZ_W) {m_im[GZ_W-1]}}, m_im};
-
-  reg res_valid_reg;
-  reg res_is_u_reg;
-  reg [IDX_W-1:0] res_row_reg;
-  reg [IDX_W-1:0] res_col_reg;
-  reg [U_W-1:0] res_re_reg;
-  reg [U_W-1:0] res_im_reg;
-  reg res_drop_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      res_valid_reg <= 1'b0;
-    end else begin
-      res_valid_reg <= sum_valid_reg;
-    end
-    res_is_u_reg <= sum_phase_reg == PH_U;
-    res_row_reg  <= sum_row_reg;
-    res_col_reg  <= sum_col_reg;
-    if (sum_phase_reg == PH_U) begin
-      res_re_reg <= sat_u(m_full_re - round_l(sum_re_reg));
-      res_im_reg <= sat_u(m_full_im - round_l(sum_im_reg));
-    end else begin
-      res_re_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_re_reg))};
-      res_im_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_im_reg))};
-    end
-    // Pivot dropped when D_j <= M_jj >> 12
-    res_drop_reg <= $signed(
-        sat_u(m_full_re - round_l(sum_re_reg))
-    ) <= $signed(
-        {{(U_W - M_DIAG_W + PIVOT_DROP) {1'b0}}, m_full_re[M_DIAG_W-1:PIVOT_DROP]}
-    );
-  end
-
-  assign res_valid = res_valid_reg;
-  assign res_is_u = res_is_u_reg;
-  assign res_row = res_row_reg;
-  assign res_col = res_col_reg;
-  assign res_re = res_re_reg;
-  assign res_im = res_im_reg;
-
-  wire pivot_out = res_valid_reg && res_is_u_reg && (res_row_reg == res_col_reg);
+  wire pivot_out = res_valid && res_is_u && (res_row == res_col);
 
   assign rcp_req_valid = pivot_out;
-  assign rcp_req_x = {{(RCP_IN_W - U_W) {res_re_reg[U_W-1]}}, res_re_reg};
-  assign rcp_req_index = res_col_reg;
+  assign rcp_req_x = {{(RCP_IN_W - U_W) {res_re[U_W-1]}}, res_re};
+  assign rcp_req_index = res_col;
 
   // U entries below the diagonal wait here for their pivot
   reg [IDX_W-1:0] queue_wr_reg;
   reg [IDX_W-1:0] queue_rd_reg;
   reg [IDX_W:0] queue_count_reg;
   wire [U_WORD_W-1:0] queue_data;
-  wire queue_push = res_valid_reg && res_is_u_reg && (res_row_reg != res_col_reg);
+  wire queue_push = res_valid && res_is_u && (res_row != res_col);
 
   // L columns, one row per cycle once the pivot is known
   reg [IDX_W-1:0] lcol_reg;
@@ -637,7 +518,7 @@ module dl_chan_ldl #(
       .clk(clk),
       .wr_en(queue_push),
       .wr_addr(queue_wr_reg),
-      .wr_data({res_im_reg, res_re_reg}),
+      .wr_data({res_im, res_re}),
       .rd_en(l_go),
       .rd_addr(queue_rd_reg),
       .rd_data(queue_data)
@@ -768,13 +649,13 @@ module dl_chan_ldl #(
         u_valid_reg[m_row][0] <= 1'b1;
       end
       if (u_write) begin
-        u_valid_reg[res_row_reg][res_col_reg] <= 1'b1;
+        u_valid_reg[res_row][res_col] <= 1'b1;
       end
       if (pivot_out) begin
-        dropped_reg[res_col_reg] <= res_drop_reg;
+        dropped_reg[res_col] <= res_drop;
       end
       if (w_word_write) begin
-        w_valid_reg[res_row_reg][res_word] <= 1'b1;
+        w_valid_reg[res_row][res_word] <= 1'b1;
       end
       if (w_result && w_row_end) begin
         w_rows_reg <= w_rows_reg + 1'b1;

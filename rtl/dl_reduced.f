@@ -9,6 +9,7 @@ rtl/dl_chan_anorm.v
 rtl/dl_chan_aterm.v
 rtl/dl_chan_cmul.v
 rtl/dl_chan_coef.v
+rtl/dl_chan_dotsum.v
 rtl/dl_chan_gentry.v
 rtl/dl_chan_gram.v
 rtl/dl_chan_hscale.v
