@@ -290,13 +290,102 @@ tile with zero read latency and at about 466 with 300.
 
 dl_chan itself is three stages deep, so up to three blocks are in flight in
 it. The front stage reads H twice (once for each column's peak, once for the
-scaling) and forms the Gram matrix on the complex MACs. The factor stage runs
-LDL\ :sup:`H` and the inverse on a separate array of wide multipliers, because
-the numerics need 33x26-bit products there, and broadcasts G to the engines.
-The result stage forms μ, the SINR and the LLR scales, broadcasts them to
-dl_soft, writes the SINR record and commits the dl_mf bank. Every reciprocal
-goes through one restoring divider that takes one input per cycle. Back to
-back, a 32x16 block takes 416 cycles.
+scaling), forms the Gram matrix on the complex MACs and writes the rounded G
+rows into the G store. The factor stage runs LDL\ :sup:`H` and the inverse on
+a separate array of wide multipliers, because the numerics need 33x26-bit
+products there, and broadcasts G to the engines. The result stage takes A row
+by row as it is formed, normalizes each row for the dl_mf bank, then forms μ,
+the SINR and the LLR scales, broadcasts them to dl_soft, writes the SINR
+record and commits the bank. Every reciprocal goes through one restoring
+divider that takes one input per cycle.
+
+The factor stage is bound by the pivots. Column j + 1 of U cannot start
+before L\ :sub:`j+1,j` is known, which takes the pivot's result stage, the
+reciprocal and the L scaling, about 22 cycles per column. The 16 products of
+a column of U and a row of W fit into that time. A is therefore not formed in
+the factor stage. Once a block's pivots and W are complete, the block moves
+to the result stage, and a second array of 32 term lanes forms A there, one
+row at a time and two entries per cycle, while the next block is already
+being factored. Each row of A is computed in full, lower triangle included,
+so no part of A is ever stored. This takes 128 cycles for 16 layers and
+hides behind the factor stage.
+
+.. list-table:: dl_chan block timing, 32 streams and 16 layers
+   :header-rows: 1
+
+   * - Figure
+     - Cycles
+   * - front stage
+     - 222
+   * - factor stage
+     - 341
+   * - result stage, A rows included
+     - 239
+   * - back to back, per block
+     - 342
+   * - idle unit, block start to last coefficient
+     - 805
+
+The figures were taken from the dl_chan unit testbench
+(``SIZE=full bash dv/unit/dl_chan/run.sh``, the last two as it prints them,
+the stage times from its ``+debug`` trace). Before A moved to the result
+stage, a block took 416 cycles back to back and 742 on an idle unit.
+
+Factor storage
+~~~~~~~~~~~~~~
+
+Every operand vector of a dot product is one word from each of a set of
+small RAMs, so no select wider than one word is needed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Organization
+     - Read per cycle
+   * - G
+     - one ``dl_ram_1r1w`` of 32 rows of 768 bits, two blocks deep, written
+       by the front stage one row per cycle
+     - one row, by dl_chan_coef
+   * - U
+     - one RAM per column k below the diagonal (15 RAMs, 15 - k words of
+       66 bits), first loaded with the same entries of M
+     - word i - k - 1 of every RAM, row i of U, and M\ :sub:`ij` from RAM j
+   * - L
+     - one RAM per column, laid out as U, 52-bit words
+     - row j of L
+   * - W
+     - one RAM per row j (15 RAMs, columns 2w and 2w + 1 in word w, 104
+       bits), two sets
+     - word w of every RAM, that is two columns of W
+   * - U queue
+     - one RAM of 16 words, the entries of U below the diagonal in the order
+       they are formed
+     - the head, for the L scaling once its pivot is back
+
+The G store is read three times per block. The first pass gives the c
+exponents and the diagonal to dl_chan_coef and the rows of M to dl_chan_ldl,
+which writes the strict lower triangle into the U RAMs and keeps the
+diagonal. U\ :sub:`i0` equals M\ :sub:`i0`, so column 0 of U is never
+written back, and the later columns come back only after every row of M is
+in, so the two never meet at a write port. The second pass writes the rows to
+the dl_mf bank and the third broadcasts the columns to dl_las. The
+diagonals of U, L and W are never stored, because U\ :sub:`jj` goes straight
+to the reciprocal unit and the others are one.
+
+W has two sets because A of one block is read from W while the next block
+writes its own. The factorization writes the set it took at its start, and
+the A array reads the other. A row of A begins at the word that holds
+column l, which is kept in a register for the rest of the row, and then
+reads every word of W once, so the 8 words of a row give its 16 entries. The
+pivot reciprocals and exponents that A needs are copied when A starts,
+because the next block overwrites them.
+
+The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ldl
+issues no A word while dl_chan_post holds, and dl_chan_post takes every row
+of a block once it has started it. dl_chan_post keeps only the diagonal of
+A, for ν and μ. The rows themselves are normalized on the way and written to
+the dl_mf bank, so the bank holds A long before it is committed.
 
 Work that repeats per stream, per layer or per product is written once as a
 slice module and instanced for every lane, so that a reader sees one lane and
@@ -319,9 +408,6 @@ the synthesis flow maps it once:
      - 16
    * - dl_chan_lambda
      - forms one layer's regularizer from the noise word
-     - 16
-   * - dl_chan_wsel
-     - picks one row's entries of W for the two A entries in flight
      - 16
    * - dl_chan_alane
      - scales and rounds one term of an A entry

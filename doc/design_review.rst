@@ -84,7 +84,9 @@ exist yet.
        pace. A job's short turn is taken first, so the job ends on a full
        turn and only one drain follows its last search, where a job ending
        on a one-tile turn waited for two.
-     - dl_chan unit test reports 416 cycles per 32x16 block back to back.
+     - dl_chan unit test reports 342 cycles per 32x16 block back to back
+       (416 before A moved to the result stage, when the capacity figures
+       below were measured; they have not been rerun since).
        Top case capacity_noise (``make capacity``) reports dl_chan's own work
        per block apart from its waits for dl_mf banks. Status: passing. The
        job takes 148,274 cycles, bit-exact, with dl_chan working 415 cycles

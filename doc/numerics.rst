@@ -276,7 +276,9 @@ and A = W^H D^-1 W is accumulated in units of 2^-f from terms that are rounded o
 
 The largest pivot's own term then carries 17 or 18 bits unless the pivots span more than 20 bits,
 in which case the smallest pivot's term is capped at about 38 bits. The shift of each term is at
-least 14. A is Hermitian exactly. f is 0 when every pivot is dropped, and A is then zero.
+least 14. A is Hermitian exactly. dl_chan forms both triangles of A, each entry from its own
+terms, and because rnd is odd-symmetric the two agree bit for bit (A_ml = conj(A_lm)). f is 0
+when every pivot is dropped, and A is then zero.
 
 **Bias and SINR.** With ν_l = clip(rnd(Λ_l · A_ll, f + 8 − 24), 1, 2^24 − 1) (UQ0.24, equal to
 1 − μ_l), the bias is μ_l = 2^24 − ν_l. A layer with a dropped pivot gets ν_l = 2^24 − 1, so its

@@ -446,8 +446,8 @@ finding's number.
        print the cycles per block on an idle unit and back to back, and the run
        script fails unit_chan_full when the largest commit-to-commit interval
        of full-size blocks sent back to back is above 480 cycles or is not
-       printed. The last run of unit_chan_full printed a mean of 416 and a
-       largest interval of 417 cycles.
+       printed. The last run of unit_chan_full printed a mean of 342 and a
+       largest interval of 343 cycles.
      - unit
      - passing
    * - top_sharing_unequal_stats

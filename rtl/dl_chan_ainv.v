@@ -70,8 +70,8 @@ module dl_chan_ainv #(
 
   wire [IDX_W-1:0] col_even = {word_reg, 1'b0};
   wire [IDX_W-1:0] col_odd = {word_reg, 1'b1};
-  wire [N-1:0] even_terms = keep & from(word_row_reg) & from(col_even);
-  wire [N-1:0] odd_terms = keep & from(word_row_reg) & from(col_odd);
+  wire [N-1:0] even_terms = keep & from (word_row_reg) & from (col_even);
+  wire [N-1:0] odd_terms = keep & from (word_row_reg) & from (col_odd);
 
   // Column l of W, entry k from row k, and the masked term operands
   reg [N*ENTRY_W-1:0] column_reg;
@@ -107,10 +107,10 @@ module dl_chan_ainv #(
       assign even_a_im[gi*L_W+:L_W] = even_keep ? a[ENTRY_W-1:L_W] : {L_W{1'b0}};
       assign even_b_re[gi*L_W+:L_W] = even_keep ? even_b[L_W-1:0] : {L_W{1'b0}};
       assign even_b_im[gi*L_W+:L_W] = even_keep ? even_b[ENTRY_W-1:L_W] : {L_W{1'b0}};
-      assign odd_a_re[gi*L_W+:L_W] = odd_keep ? a[L_W-1:0] : {L_W{1'b0}};
-      assign odd_a_im[gi*L_W+:L_W] = odd_keep ? a[ENTRY_W-1:L_W] : {L_W{1'b0}};
-      assign odd_b_re[gi*L_W+:L_W] = odd_keep ? odd_b[L_W-1:0] : {L_W{1'b0}};
-      assign odd_b_im[gi*L_W+:L_W] = odd_keep ? odd_b[ENTRY_W-1:L_W] : {L_W{1'b0}};
+      assign odd_a_re[gi*L_W+:L_W]  = odd_keep ? a[L_W-1:0] : {L_W{1'b0}};
+      assign odd_a_im[gi*L_W+:L_W]  = odd_keep ? a[ENTRY_W-1:L_W] : {L_W{1'b0}};
+      assign odd_b_re[gi*L_W+:L_W]  = odd_keep ? odd_b[L_W-1:0] : {L_W{1'b0}};
+      assign odd_b_im[gi*L_W+:L_W]  = odd_keep ? odd_b[ENTRY_W-1:L_W] : {L_W{1'b0}};
     end
   endgenerate
 
@@ -197,7 +197,7 @@ module dl_chan_ainv #(
   end
 
   assign out_valid = row_valid_reg;
-  assign out_row = row_index_reg;
-  assign out_data = row_reg;
+  assign out_row   = row_index_reg;
+  assign out_data  = row_reg;
 
 endmodule

@@ -225,9 +225,9 @@ module dl_chan_coef #(
     end
   end
 
-  wire [LENGTH_W-1:0] reach_length = bit_length({{(WORD_W - REACH_W) {1'b0}}, reach});
-  wire [C_EXP_W-1:0] row_c_exp = (reach_length > C_EXP_HEAD) ? {1'b0, reach_length - C_EXP_HEAD} : {C_EXP_W{1'b0}};
-  reg [N*C_EXP_W-1:0] c_exp_reg;
+  wire [ LENGTH_W-1:0] reach_length = bit_length({{(WORD_W - REACH_W) {1'b0}}, reach});
+  wire [  C_EXP_W-1:0] row_c_exp = (reach_length > C_EXP_HEAD) ? {1'b0, reach_length - C_EXP_HEAD} : {C_EXP_W{1'b0}};
+  reg  [N*C_EXP_W-1:0] c_exp_reg;
   genvar layer;
 
   generate
@@ -264,9 +264,9 @@ module dl_chan_coef #(
   end
 
   assign mfg_wr_valid = g_valid_reg;
-  assign mfg_wr_bank = bank;
-  assign mfg_wr_row = g_row_reg;
-  assign mfg_wr_data = g_data_reg;
+  assign mfg_wr_bank  = bank;
+  assign mfg_wr_row   = g_row_reg;
+  assign mfg_wr_data  = g_data_reg;
 
   // Diagonal, kept for the reciprocals and the result stage
   reg [N*PIVOT_W-1:0] diag_reg;

@@ -3,7 +3,7 @@
 
 module dl_chan_dotsum #(
     parameter N_LAYERS = 16,
-    parameter LANE_W = 60
+    parameter LANE_W   = 60
 ) (
     input wire clk,
     input wire rst_n,
@@ -68,10 +68,8 @@ module dl_chan_dotsum #(
       quarter_im[q] = {SUM_W{1'b0}};
       for (t = 0; t < N; t = t + 1) begin
         if (t % 4 == q) begin
-          quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {in_re[t*LANE_W+LANE_W-1]}},
-                                           in_re[t*LANE_W+:LANE_W]};
-          quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {in_im[t*LANE_W+LANE_W-1]}},
-                                           in_im[t*LANE_W+:LANE_W]};
+          quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {in_re[t*LANE_W+LANE_W-1]}}, in_re[t*LANE_W+:LANE_W]};
+          quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {in_im[t*LANE_W+LANE_W-1]}}, in_im[t*LANE_W+:LANE_W]};
         end
       end
     end

@@ -249,8 +249,8 @@ module dl_chan_layer #(
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_entry
       dl_chan_anorm #(
-          .A_W(A_W),
-          .B_W(B_W),
+          .A_W  (A_W),
+          .B_W  (B_W),
           .OUT_W(OUT_W)
       ) u_entry (
           .clk(clk),

@@ -354,8 +354,8 @@ module dl_chan_ldl #(
       op_valid_reg <= issue;
     end
     op_phase_reg <= phase_reg;
-    op_conj_reg <= phase_reg == PH_U;
-    op_half_reg <= minor_reg[0];
+    op_conj_reg  <= phase_reg == PH_U;
+    op_half_reg  <= minor_reg[0];
     // U(i, j): row i of U with row j of L. W(j, k): row j of L with column k of W.
     if (phase_reg == PH_U) begin
       op_row_reg  <= minor_reg;
@@ -383,8 +383,7 @@ module dl_chan_ldl #(
       wire [U_W-1:0] u_im = u_rd_data[gi*U_WORD_W+U_W+:U_W];
       wire [L_W-1:0] l_re = l_rd_data[gi*L_WORD_W+:L_W];
       wire [L_W-1:0] l_im = l_rd_data[gi*L_WORD_W+L_W+:L_W];
-      wire [L_WORD_W-1:0] w_pick = op_half_reg ? w_own[gi*W_WORD_W+L_WORD_W+:L_WORD_W] :
-          w_own[gi*W_WORD_W+:L_WORD_W];
+      wire [L_WORD_W-1:0] w_pick = op_half_reg ? w_own[gi*W_WORD_W+L_WORD_W+:L_WORD_W] : w_own[gi*W_WORD_W+:L_WORD_W];
       wire mask = op_mask_reg[gi];
 
       // The W lane at column k multiplies L_jk by W_kk = 1
@@ -399,7 +398,7 @@ module dl_chan_ldl #(
 
   // M_ij below the diagonal comes from U RAM j in the same read
   wire [U_WORD_W-1:0] op_m_word = u_rd_data[op_col_reg*U_WORD_W+:U_WORD_W];
-  wire [2*GZ_W-1:0] op_m = {op_m_word[U_W+:GZ_W], op_m_word[GZ_W-1:0]};
+  wire [  2*GZ_W-1:0] op_m = {op_m_word[U_W+:GZ_W], op_m_word[GZ_W-1:0]};
 
   // Products and lane sums (a*conj(b) for U, a*b for W). The lane takes L or
   // W as its left operand, so its conj(a)*b is the a*conj(b) wanted here.
@@ -466,7 +465,7 @@ module dl_chan_ldl #(
 
   dl_chan_dotsum #(
       .N_LAYERS(N_LAYERS),
-      .LANE_W(LANE_W)
+      .LANE_W  (LANE_W)
   ) u_dotsum (
       .clk(clk),
       .rst_n(rst_n),
@@ -645,7 +644,7 @@ module dl_chan_ldl #(
       layers_reg <= layers;
     end else begin
       if (m_valid) begin
-        m_loaded_reg[m_row] <= 1'b1;
+        m_loaded_reg[m_row]   <= 1'b1;
         u_valid_reg[m_row][0] <= 1'b1;
       end
       if (u_write) begin
@@ -697,8 +696,8 @@ module dl_chan_ldl #(
       ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + FRAC_HEAD : span_limit + FRAC_HEAD;
 
   assign factored = factored_reg;
-  assign dropped = dropped_reg;
-  assign a_frac = frac;
+  assign dropped  = dropped_reg;
+  assign a_frac   = frac;
 
   // A, row l from columns l and m = 2w, 2w + 1 of W, starting at the word
   // that holds column l. The pivots are copied, because the next block

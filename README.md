@@ -119,7 +119,7 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,843 of 4,342 cycles with equal shapes, 2,738 of 6,593 on noise, worst cell 3,435 of 4,221 with mixed shapes) | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | not measured on the current RTL | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
-| dl_chan cycles per 32x16 block, back to back | 416 (largest interval 417) | at most 480, goal 432 | `make test` (unit_chan_full) |
+| dl_chan cycles per 32x16 block, back to back | 342 (largest interval 343) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs | 0.983 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.96 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |

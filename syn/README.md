@@ -19,7 +19,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. The whole netlist does not fit OpenSTA on a shared machine either, because timing `dl_mf_array` alone (2.8 million cells) grew past 5.8 GB. We therefore map every module once per parameter set, time it once on its own netlist, and hand its parent an extracted timing model in its place.
 
 1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_jobq_cell_CELL3`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). `modules.txt` lists the modules with the largest first, counting a multiplier as 100 cells, and `hierarchy.txt` gives the modules that each one instances.
-2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel, and for an array with a read port that has no clock, because every macro registers its read.
+2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W]` in `dl_chan_dotsum`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel, and for an array with a read port that has no clock, because every macro registers its read.
 3. `syn/hier/model.tcl` times every module below the top on its own netlist, with its submodules replaced by their models, and writes the module's own model (OpenSTA `write_timing_model`).
 4. `syn/hier/sta.tcl` times `dl_top` with its units as models under `constraints.sdc`, and gathers the figures of each unit.
 5. The module netlists are joined into `netlist.v`, and `syn/hier/stat.tcl` counts the cells of every unit including its submodules and the RAM macros by shape.
