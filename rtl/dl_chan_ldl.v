@@ -65,9 +65,7 @@ module dl_chan_ldl #(
   // W rows are kept as words of two entries, columns 2w and 2w + 1
   localparam W_WORDS = N / 2;
   localparam WORD_W = (W_WORDS > 1) ? $clog2(W_WORDS) : 1;
-  localparam [31:0] LAST_WORD_WORD = W_WORDS - 1;
   localparam [31:0] LAST_ROW_WORD = N_LAYERS - 1;
-  localparam [WORD_W-1:0] LAST_WORD = LAST_WORD_WORD[WORD_W-1:0];
   localparam [IDX_W-1:0] LAST_ROW = LAST_ROW_WORD[IDX_W-1:0];
   localparam U_WORD_W = 2 * U_W;
   localparam L_WORD_W = 2 * L_W;
@@ -305,8 +303,13 @@ module dl_chan_ldl #(
   reg a_set_reg;
   reg [IDX_W-1:0] a_row_reg;
   reg [WORD_W-1:0] a_step_reg;
+  reg [IDX_W:0] a_count_reg;
+  reg [WORD_W-1:0] a_last_word_reg;
   wire a_issue = a_busy_reg && !a_hold;
-  wire [WORD_W-1:0] a_word = a_row_reg[IDX_W-1:1] + a_step_reg;
+  // Words wrap within those that hold used columns
+  wire [WORD_W:0] a_word_sum = {1'b0, a_row_reg[IDX_W-1:1]} + {1'b0, a_step_reg};
+  wire [WORD_W-1:0] a_word_wrap = a_word_sum[WORD_W-1:0] - a_last_word_reg - 1'b1;
+  wire [WORD_W-1:0] a_word = (a_word_sum > {1'b0, a_last_word_reg}) ? a_word_wrap : a_word_sum[WORD_W-1:0];
 
   generate
     for (gi = 0; gi < 2; gi = gi + 1) begin : g_w_set
@@ -700,13 +703,16 @@ module dl_chan_ldl #(
   assign a_frac   = frac;
 
   // A, row l from columns l and m = 2w, 2w + 1 of W, starting at the word
-  // that holds column l. The pivots are copied, because the next block
-  // writes its own once it starts.
+  // that holds column l. A row of an unused layer is zero and takes one
+  // cycle. The pivots are copied, because the next block writes its own
+  // once it starts.
   reg [N*M_W-1:0] a_scale_reg;
   reg [N*SHIFT_W-1:0] a_shift_reg;
   reg [N-1:0] a_keep_reg;
   wire [N-1:0] kept = below(count) & ~dropped_reg;
-  wire a_row_end = a_step_reg == LAST_WORD;
+  wire [IDX_W-1:0] last_column = count[IDX_W-1:0] - 1'b1;
+  wire a_row_used = {1'b0, a_row_reg} < a_count_reg;
+  wire a_row_end = !a_row_used || (a_step_reg == a_last_word_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -732,6 +738,8 @@ module dl_chan_ldl #(
 
   always @(posedge clk) begin
     if (a_start) begin
+      a_count_reg <= count;
+      a_last_word_reg <= last_column[IDX_W-1:1];
       a_keep_reg <= kept;
       for (t = 0; t < N; t = t + 1) begin
         a_scale_reg[t*M_W+:M_W] <= pivot_m_reg[t];

@@ -37,6 +37,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'u_rd_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'l_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'l_rd_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'rd_word'*"
+// dl_chan_ldl: a W word holds two columns, so the last used word is the last column over two
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'last_column'*"
 // dl_chan_ldl: the U RAMs hold M as G words sign-extended to the width of U
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'op_m_word'*"
 // dl_chan_ainv: the odd term unit runs in step with the even one
