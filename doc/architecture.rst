@@ -308,7 +308,9 @@ to the result stage, and a second array of 32 term lanes forms A there, one
 row at a time and two entries per cycle, while the next block is already
 being factored. Each row of A is computed in full, lower triangle included,
 so no part of A is ever stored. This takes 128 cycles for 16 layers and
-hides behind the factor stage.
+hides behind the factor stage. Computing only the upper triangle would halve
+those cycles but would need the upper triangle stored until its rows are
+sent (120 entries of 96 bits at 16 layers).
 
 .. list-table:: dl_chan block timing, 32 streams and 16 layers
    :header-rows: 1
@@ -377,9 +379,10 @@ W has two sets because A of one block is read from W while the next block
 writes its own. The factorization writes the set it took at its start, and
 the A array reads the other. A row of A begins at the word that holds
 column l, which is kept in a register for the rest of the row, and then
-reads every word of W once, so the 8 words of a row give its 16 entries. The
-pivot reciprocals and exponents that A needs are copied when A starts,
-because the next block overwrites them.
+reads every word that holds a used column once, so at 16 layers the 8 words
+of a row give its 16 entries. A row of an unused layer is zero and takes one
+cycle. The pivot reciprocals and exponents that A needs are copied when A
+starts, because the next block overwrites them.
 
 The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ldl
 issues no A word while dl_chan_post holds, and dl_chan_post takes every row

@@ -74,7 +74,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
+The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. That run predates the rebuild of the dl_chan factor storage described under dl_chan below. In the module runs so far only `dl_chan_gram` is negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
 The `dl_tile` and `dl_dma` rows, `dl_las_engine` and the modules below these were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16`, `dl_dma` and `dl_las_engine_450486fd` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below. The other figures were measured before the last changes to `dl_jobq` (H and noise reads ahead) and `dl_chan_layer` (the row peak one stage later), and those modules have not been timed in their current form.
 
@@ -204,9 +204,23 @@ The column operands therefore no longer load 16 rows of multipliers from one reg
 
 ### dl_chan
 
-Before the split described here, `dl_chan_mac`, `dl_chan_aterm` and `dl_chan_ldl` each spent over 55 minutes in ABC without finishing (three Yosys runs in parallel on the shared machine), and `dl_chan_gram` mapped to 104,386 cells. Most of that was copies of one lane flattened into its parent. Every operation that repeats per stream, layer or product is now a module of its own, so the flow maps it once: `dl_chan_cmul` (one complex product with its lane sum, in `dl_chan_mac` and `dl_chan_ldl`), `dl_chan_alane` (one scaled and rounded term of an A entry), `dl_chan_hscale` (one stream of the H scaling), `dl_chan_gentry` (one G entry rounded to the block exponent), `dl_chan_lambda` (one layer's regularizer), `dl_chan_wsel` (one row of W for the A terms) and `dl_chan_anorm` (one entry of an A row for dl_mf). `dl_chan_ldl` writes its 256 entries from one-hot row and column decodes with one shared negation of each A term, where it had a comparator pair and a negator per entry, and `dl_chan` keeps the block level as a running maximum while the Gram diagonals arrive, in place of 16 leading-one detectors and a compare chain. The unit stays bit-exact with the model and takes 416 cycles per 32x16 block back to back, as before.
+Before the split described here, `dl_chan_mac`, `dl_chan_aterm` and `dl_chan_ldl` each spent over 55 minutes in ABC without finishing (three Yosys runs in parallel on the shared machine), and `dl_chan_gram` mapped to 104,386 cells. Most of that was copies of one lane flattened into its parent. Every operation that repeats per stream, layer or product is now a module of its own, so the flow maps it once: `dl_chan_cmul` (one complex product with its lane sum, in `dl_chan_mac` and `dl_chan_ldl`), `dl_chan_alane` (one scaled and rounded term of an A entry), `dl_chan_hscale` (one stream of the H scaling), `dl_chan_gentry` (one G entry rounded to the block exponent), `dl_chan_lambda` (one layer's regularizer) and `dl_chan_anorm` (one entry of an A row for dl_mf). `dl_chan` keeps the block level as a running maximum while the Gram diagonals arrive, in place of 16 leading-one detectors and a compare chain. The unit stayed bit-exact with the model and took 416 cycles per 32x16 block back to back, as before.
 
 After the split the module runs of `make synth` mapped every dl_chan module (`dl_chan_ldl` in 39 minutes, to 448,726 cells, the others within a few minutes each). `dl_chan_gram` is negative at -6,666.7 ps, from `ret_tag_reg` into `peak_reg`, because the beat peak is a serial compare chain over the 32 parts of a beat. `dl_chan_layer` has +344.3 ps and `dl_chan_cmul` +1,072.6 ps. The per-module reports are in `$(BUILD)/synth/dl_top/timing/`.
+
+The factor storage of `dl_chan_ldl` was rebuilt after that run. It held U, L, W and A as whole-matrix flop arrays with a prioritized write per entry and 16:1 selects, took G in and gave A out as whole-matrix ports (12,288 and 24,576 bits), and that made most of its 448,726 cells. U and L now sit in one `dl_ram_1r1w` per column and W in one per row, in two sets, A is formed row by row in the result stage and streamed to `dl_chan_post`, and the G rows that were the flop array `g_row_reg` of `dl_chan` sit in one `dl_ram_1r1w` of 32 x 768 bits (*Delos-MIMO microarchitecture*, section Factor storage). No port between dl_chan modules carries a whole matrix. The sum and rounding stage of the dot products moved into `dl_chan_dotsum`. `make synth-module BUILD=build SYN_JOBS=1 SYN_MEM_KB=6000000 SYN_MODULE=dl_chan_ldl_N_LAYERS16` gives:
+
+| Module | Instances | Cells each, own | Setup WNS (ps) | Hold WNS (ps) |
+|---|---|---|---|---|
+| `dl_chan_ldl_N_LAYERS16` | 1 | 29,009 | +869.2 | +71.5 |
+| `dl_chan_dotsum` | 1 | 14,752 | +894.5 | +73.8 |
+| `dl_chan_lscale` | 1 | 11,570 | +2,854.3 | +73.8 |
+| `dl_chan_cmul` (U and W lanes) | 16 | 23,227 | +1,072.6 | +104.3 |
+| `dl_chan_ainv` | 1 | 16,204 | +2,493.6 | +72.6 |
+| `dl_chan_alane` (A term lanes, in two `dl_chan_aterm`) | 32 | 33,073 | +1,130.7 | +73.8 |
+| `dl_ram_1r1w`, 36 parameter sets | 61 | 154,073 together | +2,683.3 worst | +98.5 worst |
+
+With everything below it the module comes to 1,675,490 cells, of which the A term lanes take 1,058,336 and the U and W lanes 371,632, so its area is now set by its multipliers. The 61 RAMs are all below 4,096 bits (the largest is the U queue, 16 words of 66 bits) and stay as flops in the synthesis view. On the shared machine the first run of the target, which mapped and timed every module below `dl_chan_ldl` from scratch, took 16 minutes 45 seconds. After a change to `dl_chan_ldl` alone the run takes 33 seconds, because the netlists below it are reused. The worst path of `dl_chan_ldl` runs from the W set select through the W word half select and the operand masks into the multipliers of a U/W lane. `make synth-module` for `dl_chan_coef_N_LAYERS16` (24,470 cells, +1,476.1 ps), `dl_chan_post_N_LAYERS16` (31,705 cells, +684.5 ps) and `dl_chan_layer_N_LAYERS16` (13,814 cells, +106.2 ps, from `index_reg` through the log2 table of nu into `s1_log_diff_reg`) is positive as well.
 
 ## Unit runs
 
