@@ -6,8 +6,8 @@
 // in a fixed order and held back by valid bits until its operands are
 // written. U and L sit in one small RAM per column and W in one RAM per row,
 // so each operand vector of a dot product is one word from every RAM. A is
-// formed afterwards on its own multipliers, row by row, from a second set of
-// W RAMs, so the next block can be factored while A of this one streams out.
+// formed afterwards on its own multipliers, row by row, and the W RAMs come
+// in two sets, so the next block is factored while A of this one streams out.
 `include "dl_defs.vh"
 
 module dl_chan_ldl #(
