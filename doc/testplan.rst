@@ -96,7 +96,12 @@ Function
      - dl_chan's G, A, 1/(2G_pp), SINR and scale outputs match the model on
        random blocks at 32x16, 16x4 and small shapes. Run as unit_chan_full
        (32x16) and unit_chan_reduced (16x4), which include five small shapes
-       and a run that holds every block slot.
+       and a run that holds every block slot. The bound checker of
+       dl_chan_ldl runs in both and in every top case. It asserts that the M
+       rows and the U results never meet at a U RAM write port, that the U
+       queue neither overflows nor underflows, that A reads only the W set
+       the factorization is not writing, and that the A rows leave in order
+       and only while dl_chan_post takes them.
      - unit
      - passing
    * - unit_las_bitexact
