@@ -156,7 +156,7 @@ units, has not been reached (`syn/README.md`).
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| Full-size synthesis not finished | in the last `make synth` run, started on the current RTL beside other jobs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
+| Full-size synthesis not finished | in the last `make synth` run, started beside other jobs on the RTL before the dl_chan factor storage moved into RAMs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
 | Negative path in dl_chan_gram | the module run of `make synth` gives `dl_chan_gram` -6,666.7 ps before placement, from `ret_tag_reg` into `peak_reg`: the beat peak is a serial compare chain over the 32 parts of a beat. A tree of compares, or the OR of the magnitudes that `dl_chan_layer` uses for its row peak, is the fix and is not made. Every other module timed so far has positive setup slack (worst +344.3 ps in `dl_chan_layer`) and at least +47.8 ps of hold. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
 | Arrays above 4,096 bits as flops | two arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `raw_re_reg` and `raw_im_reg` (16 x 640 bits each), found in the elaborated full-size design. `g_row_reg` (16 x 768 bits) was replaced by the G store, a `dl_ram_1r1w` of 32 x 768 bits. The arrays of `dl_mf` above that size now sit behind `dl_ram_1r1w` or were replaced by one accumulator. |
