@@ -301,12 +301,12 @@ divider that takes one input per cycle.
 
 The factor stage is bound by the pivots. Column j + 1 of U cannot start
 before L\ :sub:`j+1,j` is known, which takes the pivot's result stage, the
-reciprocal and the L scaling, about 22 cycles per column. The 16 products of
-a column of U and a row of W fit into that time. A is therefore not formed in
-the factor stage. Once a block's pivots and W are complete, the block moves
-to the result stage, and a second array of 32 term lanes forms A there, one
-row at a time and two entries per cycle, while the next block is already
-being factored. Each row of A is computed in full, lower triangle included,
+reciprocal and the L scaling, about 22 cycles per column. The 16 dot
+products of column j of U and row j of W fit into that time. A is therefore
+not formed in the factor stage. Once a block's pivots and W are complete,
+the block moves to the result stage, and the 32 term lanes of dl_chan_ldl
+form its A, one row at a time and two entries per cycle, while the U and W
+lanes already factor the next block. Each row of A is computed in full, lower triangle included,
 so no part of A is ever stored. This takes 128 cycles for 16 layers and
 hides behind the factor stage. Computing only the upper triangle would halve
 those cycles but would need the upper triangle stored until its rows are
@@ -332,6 +332,35 @@ The figures were taken from the dl_chan unit testbench
 (``SIZE=full bash dv/unit/dl_chan/run.sh``, the last two as it prints them,
 the stage times from its ``+debug`` trace). Before A moved to the result
 stage, a block took 416 cycles back to back and 742 on an idle unit.
+
+Work that repeats per stream, per layer or per product is written once as a
+slice module and instanced for every lane, so that a reader sees one lane and
+the synthesis flow maps it once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - One instance does
+     - Instances at full size
+   * - dl_chan_hscale
+     - scales one stream of an H beat by its column's QAM factor and shift
+     - 16
+   * - dl_chan_cmul
+     - one complex product with its lane sum, in the Gram MACs and the LDL\ :sup:`H` array
+     - 32 and 16
+   * - dl_chan_gentry
+     - rounds one entry of a G row to the block exponent
+     - 16
+   * - dl_chan_lambda
+     - forms one layer's regularizer from the noise word
+     - 16
+   * - dl_chan_alane
+     - scales and rounds one term of an A entry
+     - 32, 16 for each of the two entries
+   * - dl_chan_anorm
+     - scales one entry of an A row for dl_mf and normalizes it to the row's peak
+     - 16
 
 Factor storage
 ~~~~~~~~~~~~~~
@@ -389,35 +418,6 @@ issues no A word while dl_chan_post holds, and dl_chan_post takes every row
 of a block once it has started it. dl_chan_post keeps only the diagonal of
 A, for ν and μ. The rows themselves are normalized on the way and written to
 the dl_mf bank, so the bank holds A long before it is committed.
-
-Work that repeats per stream, per layer or per product is written once as a
-slice module and instanced for every lane, so that a reader sees one lane and
-the synthesis flow maps it once:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - One instance does
-     - Instances at full size
-   * - dl_chan_hscale
-     - scales one stream of an H beat by its column's QAM factor and shift
-     - 16
-   * - dl_chan_cmul
-     - one complex product with its lane sum, in the Gram MACs and the LDL\ :sup:`H` array
-     - 32 and 16
-   * - dl_chan_gentry
-     - rounds one entry of a G row to the block exponent
-     - 16
-   * - dl_chan_lambda
-     - forms one layer's regularizer from the noise word
-     - 16
-   * - dl_chan_alane
-     - scales and rounds one term of an A entry
-     - 32, 16 for each of the two entries
-   * - dl_chan_anorm
-     - scales one entry of an A row for dl_mf and normalizes it to the row's peak
-     - 16
 
 Search engines
 --------------
