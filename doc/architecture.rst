@@ -333,6 +333,13 @@ The figures were taken from the dl_chan unit testbench
 the stage times from its ``+debug`` trace). Before A moved to the result
 stage, a block took 416 cycles back to back and 742 on an idle unit.
 
+The longer path to the bank commit has a cost. A dl_mf bank is held from the
+start of its block until dl_mf has taken the block's REs, so each bank is
+now held about 60 cycles longer. In the full capacity job (``make
+capacity``) dl_chan's own work fell from 415 to 341 cycles per block, but the
+job took 134,127 cycles against 132,375 before, because the front stage
+waited longer for a free bank.
+
 Work that repeats per stream, per layer or per product is written once as a
 slice module and instanced for every lane, so that a reader sees one lane and
 the synthesis flow maps it once:

@@ -72,7 +72,7 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: passing for the capacity job, which needs 132,375
+       test). Status: passing for the capacity job, which needs 134,127
        cycles with 199.6 write beats per tile. The requirements give no write
        latency, so capacity_wlat300 checks completion and bit-exactness and
        reports its cycles without a target.
@@ -85,13 +85,12 @@ exist yet.
        turn and only one drain follows its last search, where a job ending
        on a one-tile turn waited for two.
      - dl_chan unit test reports 342 cycles per 32x16 block back to back
-       (416 before A moved to the result stage, when the capacity figures
-       below were measured; they have not been rerun since).
+       (416 before A moved to the result stage).
        Top case capacity_noise (``make capacity``) reports dl_chan's own work
        per block apart from its waits for dl_mf banks. Status: passing. The
-       job takes 148,274 cycles, bit-exact, with dl_chan working 415 cycles
+       job takes 147,827 cycles, bit-exact, with dl_chan working 341 cycles
        per block. While the budget lasts the engines run every search to the
-       cap and set a pace of 525 cycles per tile, so dl_chan waits 234 cycles
+       cap and set a pace of 523 cycles per tile, so dl_chan waits 238 cycles
        per block for a dl_mf bank. The short version in make test still
        fails, because its 48-PRB target leaves less room for the start and
        the last drain.

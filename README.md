@@ -106,11 +106,11 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
 | Top-level cases, reduced size | 20 of 21 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced) |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
-| Capacity, requirements' example descriptor, doorbell to completion | 132,375 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 148,274 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity, requirements' example descriptor, doorbell to completion | 134,127 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,827 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
 | Capacity at a 300-cycle mean write latency | 312,450 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 415.0 cycles (front stage idle 228.6 cycles per block, 122.5 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 466.5 and 466.4 | 432 planned | `make capacity` (capacity) |
+| dl_chan own work per block, capacity job | 341.0 cycles (front stage idle 263.5 cycles per block, 145.2 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 473.5 and 473.4 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
 | Doorbell to first tile, idle cell beside seven backlogged cells | at most 706 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
 | Doorbell to first tile, eight idle cells ringing together | at most 750 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
