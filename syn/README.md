@@ -220,7 +220,7 @@ The factor storage of `dl_chan_ldl` was rebuilt after that run. It held U, L, W 
 | `dl_chan_alane` (A term lanes, in two `dl_chan_aterm`) | 32 | 33,073 | +1,130.7 | +73.8 |
 | `dl_ram_1r1w`, 36 parameter sets | 61 | 154,073 together | +2,683.3 worst | +98.5 worst |
 
-With everything below it the module comes to 1,675,490 cells, of which the A term lanes take 1,058,336 and the U and W lanes 371,632, so its area is now set by its multipliers. The 61 RAMs are all below 4,096 bits (the largest is the U queue, 16 words of 66 bits) and stay as flops in the synthesis view. On the shared machine the first run of the target, which mapped and timed every module below `dl_chan_ldl` from scratch, took 16 minutes 45 seconds. After a change to `dl_chan_ldl` alone the run takes 33 seconds, because the netlists below it are reused. The worst path of `dl_chan_ldl` runs from the W set select through the W word half select and the operand masks into the multipliers of a U/W lane. `make synth-module` for `dl_chan_coef_N_LAYERS16` (24,470 cells, +1,476.1 ps), `dl_chan_post_N_LAYERS16` (31,705 cells, +684.5 ps) and `dl_chan_layer_N_LAYERS16` (13,814 cells, +106.2 ps, from `index_reg` through the log2 table of nu into `s1_log_diff_reg`) is positive as well. `SYN_MODULE=dl_chan_3af44c3e` maps `dl_chan` itself to 147,020 cells at +478.4 ps, the worst path running from `final_row_reg` through the rounding of a G row into the write data of the G store, which takes 17 `fakeregfile_32x46` macros. That run also maps `dl_chan_gram`, whose own run is negative here too (-6,961.8 ps, the beat peak chain above), a module outside this change.
+With everything below it the module comes to 1,675,490 cells, of which the A term lanes take 1,058,336 and the U and W lanes 371,632, so its area is now set by its multipliers. The 61 RAMs are all below 4,096 bits (the largest is the U queue, 16 words of 66 bits) and stay as flops in the synthesis view. On the shared machine the first run of the target, on the RTL before `dl_chan_dotsum` was split off, mapped and timed every module below `dl_chan_ldl` from scratch in 16 minutes 45 seconds and gave 42,258 cells of its own at +770.4 ps. The run for the table above remapped only `dl_chan_ldl`, because the netlists below it were reused, and took 33 seconds. The worst path of `dl_chan_ldl` runs from the W set select through the W word half select and the operand masks into the multipliers of a U/W lane. `make synth-module` for `dl_chan_coef_N_LAYERS16` (24,470 cells, +1,476.1 ps), `dl_chan_post_N_LAYERS16` (31,705 cells, +684.5 ps) and `dl_chan_layer_N_LAYERS16` (13,814 cells, +106.2 ps, from `index_reg` through the log2 table of nu into `s1_log_diff_reg`) is positive as well. `SYN_MODULE=dl_chan_3af44c3e` maps `dl_chan` itself to 147,020 cells at +478.4 ps, the worst path running from `final_row_reg` through the rounding of a G row into the write data of the G store, which takes 17 `fakeregfile_32x46` macros. That run also maps `dl_chan_gram`, whose own run is negative here too (-6,961.8 ps, the beat peak chain above), a module outside this change.
 
 ## Unit runs
 
