@@ -19,7 +19,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 A flat run of `dl_top` would map over three million cells in one ABC call, most of them copies: 4 engines of 32 search lanes, 16 soft-bit units and 256 complex MACs in `dl_mf_array`. The whole netlist does not fit OpenSTA on a shared machine either, because timing `dl_mf_array` alone (2.8 million cells) grew past 5.8 GB. We therefore map every module once per parameter set, time it once on its own netlist, and hand its parent an extracted timing model in its place.
 
 1. `syn/hier/elab.tcl` elaborates `dl_top` with the Yosys Verilog frontend, which derives one module per unique parameter set. Each derived module is renamed to its base name plus the parameter values (`dl_dma_cut_TAG_W4`) or the first eight digits of the frontend's parameter hash (`dl_las_lane_6fa9e51b`). `modules.txt` lists the modules with the largest first, counting a multiplier as 100 cells, and `hierarchy.txt` gives the modules that each one instances.
-2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`gmat[(row*N+k)*2*GZ_W+:GZ_W]` in `dl_chan_coef`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel.
+2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W]` in `dl_chan_dotsum`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel.
 3. `syn/hier/model.tcl` times every module below the top on its own netlist, with its submodules replaced by their models, and writes the module's own model (OpenSTA `write_timing_model`).
 4. `syn/hier/sta.tcl` times `dl_top` with its units as models under `constraints.sdc`, and gathers the figures of each unit.
 5. The module netlists are joined into `netlist.v`, and `syn/hier/stat.tcl` counts the cells of every unit including its submodules and the RAM macros by shape.
@@ -74,7 +74,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. In the module runs of that build only `dl_chan_gram` was negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak), which has since been rebuilt and gives +855.6 ps on its own (see dl_chan below). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
+The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. That run predates the rebuild of the dl_chan factor storage described under dl_chan below. In the module runs of that build only `dl_chan_gram` was negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak), which has since been rebuilt and gives +855.6 ps on its own (see dl_chan below). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
 
 The `dl_tile` and `dl_dma` rows were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16` and `dl_dma` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below, and the `dl_las` row the same way with `SYN_MODULE=dl_las_e3fb1084`, which maps and times `dl_las` and every module below it. `dl_jobq_cell`, `dl_jobq_admit`, `dl_jobq_sched_b6521219` and `dl_jobq_check_858bdba1` were measured the same way after the job cell took its index as a port and the widths of `dl_jobq` were named. The other figures were measured before the last change to `dl_chan_layer` (the row peak one stage later), which has not been timed in its current form.
 
@@ -196,11 +196,11 @@ The column operands therefore no longer load 16 rows of multipliers from one reg
 
 ### dl_chan
 
-Before the split described here, `dl_chan_mac`, `dl_chan_aterm` and `dl_chan_ldl` each spent over 55 minutes in ABC without finishing (three Yosys runs in parallel on the shared machine), and `dl_chan_gram` mapped to 104,386 cells. Most of that was copies of one lane flattened into its parent. Every operation that repeats per stream, layer or product is now a module of its own, so the flow maps it once: `dl_chan_cmul` (one complex product with its lane sum, in `dl_chan_mac` and `dl_chan_ldl`), `dl_chan_alane` (one scaled and rounded term of an A entry), `dl_chan_hscale` (one stream of the H scaling), `dl_chan_gentry` (one G entry rounded to the block exponent), `dl_chan_lambda` (one layer's regularizer), `dl_chan_wsel` (one row of W for the A terms) and `dl_chan_anorm` (one entry of an A row for dl_mf). `dl_chan_ldl` writes its 256 entries from one-hot row and column decodes with one shared negation of each A term, where it had a comparator pair and a negator per entry, and `dl_chan` keeps the block level as a running maximum while the Gram diagonals arrive, in place of 16 leading-one detectors and a compare chain. The unit stays bit-exact with the model and takes 416 cycles per 32x16 block back to back, as before.
+Before the split described here, `dl_chan_mac`, `dl_chan_aterm` and `dl_chan_ldl` each spent over 55 minutes in ABC without finishing (three Yosys runs in parallel on the shared machine), and `dl_chan_gram` mapped to 104,386 cells. Most of that was copies of one lane flattened into its parent. Every operation that repeats per stream, layer or product is now a module of its own, so the flow maps it once: `dl_chan_cmul` (one complex product with its lane sum, in `dl_chan_mac` and `dl_chan_ldl`), `dl_chan_alane` (one scaled and rounded term of an A entry), `dl_chan_hscale` (one stream of the H scaling), `dl_chan_gentry` (one G entry rounded to the block exponent), `dl_chan_lambda` (one layer's regularizer) and `dl_chan_anorm` (one entry of an A row for dl_mf). `dl_chan` keeps the block level as a running maximum while the Gram diagonals arrive, in place of 16 leading-one detectors and a compare chain. The unit stayed bit-exact with the model and took 416 cycles per 32x16 block back to back, as before.
 
 After the split the module runs of `make synth` mapped every dl_chan module (`dl_chan_ldl` in 39 minutes, to 448,726 cells, the others within a few minutes each). `dl_chan_gram` was negative there at -6,666.7 ps, from `ret_tag_reg` into `peak_reg`, because the beat peak was a serial compare chain over the 32 parts of a beat. `dl_chan_layer` has +344.3 ps and `dl_chan_cmul` had +1,072.6 ps. The per-module reports are in `$(BUILD)/synth/dl_top/timing/`.
 
-The beat peak is now a compare tree, registered after two of its five levels. The peak pass therefore ends one cycle later (743 cycles from start to last coefficient on an idle unit, against 742), and the unit bench still gives a mean of 416 and a maximum of 417 cycles per 32x16 block back to back. With the chain gone, the next path was -611.5 ps from the returning column through the QAM scale lookup into the 16 stream multipliers of `dl_chan_hscale`, whose inputs need 1,861 ps before the clock. The column's scale and shift are therefore looked up one stage earlier in the return pipeline and registered. The complex product of `dl_chan_mac` and `dl_chan_ldl` is now `dl_mf_mac`, the module of the dl_mf array. `dl_chan_mac` instances it directly and `dl_chan_ldl` through `dl_chan_cmul`, which holds no logic of its own. The ldl lane (`dl_mf_mac_6c07d662`) gives the +1,072.6 ps that `dl_chan_cmul` gave before.
+The beat peak is now a compare tree, registered after two of its five levels. The peak pass therefore ends one cycle later (743 cycles from start to last coefficient on an idle unit, against 742), and the unit bench still gives a mean of 416 and a maximum of 417 cycles per 32x16 block back to back. With the chain gone, the next path was -611.5 ps from the returning column through the QAM scale lookup into the 16 stream multipliers of `dl_chan_hscale`, whose inputs need 1,861 ps before the clock. The column's scale and shift are therefore looked up one stage earlier in the return pipeline and registered. The complex product of `dl_chan_mac` and `dl_chan_ldl` is now `dl_mf_mac`, the module of the dl_mf array. `dl_chan_mac` and `dl_chan_ldl` instance it directly, and `dl_chan_cmul` is gone. The ldl lane (`dl_mf_mac_6c07d662`) gives the +1,072.6 ps that `dl_chan_cmul` gave before.
 
 These modules were mapped and timed with `make synth-module BUILD=build SYN_JOBS=1 SYN_MEM_KB=5000000` and `SYN_MODULE` set to `dl_chan_gram_03b43014`, `dl_chan_mac_a1b0fdbf` and `dl_chan_cmul_7b62abcd`, each call with everything below the module, one after another on the shared machine. The `dl_chan_gram` call took 2 min 55 s and 416 MB (`/usr/bin/time -v`), the other two 1 min 40 s and 3 min 40 s at about 220 MB.
 
@@ -219,6 +219,20 @@ These modules were mapped and timed with `make synth-module BUILD=build SYN_JOBS
 The worst path of `dl_chan_gram` now runs from `ret_scale_reg` into the `dl_chan_hscale` models. `dl_chan_hscale` and `dl_chan_cmul` have no path between their own flops, so theirs are timed in `dl_chan_gram` and `dl_chan_ldl`. `dl_chan` itself, with the raw Gram RAMs described next, has not been timed, because its call maps `dl_chan_ldl` below it (39 minutes).
 
 The raw Gram entries of `dl_chan` (`raw_re_reg` and `raw_im_reg`, 16 x 640 bits each) were read a row or a column at a time without a clock, and passed the memory rule only under a clause for such reads. They now sit in 16 `dl_ram_1r1w` of 16 x 80 bits, one per layer, which hold every entry of the upper triangle twice, so that each row of G reads one word per RAM (*Delos-MIMO microarchitecture*, section Pipeline and rates). The clause is gone from `unit.tcl`. Each RAM is 1,280 bits, below the limit, so the RAM view builds it from flops, and the storage is still 20,480 flops, plus 1,280 for the registered read words. `g_row_reg` and its copy `l_g_reg` (16 x 768 bits each) are read in parallel and stay in flops.
+
+The factor storage of `dl_chan_ldl` was rebuilt after that run. It held U, L, W and A as whole-matrix flop arrays with a prioritized write per entry and 16:1 selects, took G in and gave A out as whole-matrix ports (12,288 and 24,576 bits), and that made most of its 448,726 cells. U and L now sit in one `dl_ram_1r1w` per column and W in one per row, in two sets, A is formed row by row in the result stage and streamed to `dl_chan_post`, and the G rows that were the flop array `g_row_reg` of `dl_chan` sit in one `dl_ram_1r1w` of 32 x 768 bits (*Delos-MIMO microarchitecture*, section Factor storage). No port between dl_chan modules carries a whole matrix. The sum and rounding stage of the dot products moved into `dl_chan_dotsum`. `make synth-module BUILD=build SYN_JOBS=1 SYN_MEM_KB=6000000 SYN_MODULE=dl_chan_ldl_N_LAYERS16` gives:
+
+| Module | Instances | Cells each, own | Setup WNS (ps) | Hold WNS (ps) |
+|---|---|---|---|---|
+| `dl_chan_ldl_N_LAYERS16` | 1 | 29,009 | +869.2 | +71.5 |
+| `dl_chan_dotsum` | 1 | 14,752 | +894.5 | +73.8 |
+| `dl_chan_lscale` | 1 | 11,570 | +2,854.3 | +73.8 |
+| `dl_chan_cmul` (U and W lanes) | 16 | 23,227 | +1,072.6 | +104.3 |
+| `dl_chan_ainv` | 1 | 16,204 | +2,493.6 | +72.6 |
+| `dl_chan_alane` (A term lanes, in two `dl_chan_aterm`) | 32 | 33,073 | +1,130.7 | +73.8 |
+| `dl_ram_1r1w`, 36 parameter sets | 61 | 154,073 together | +2,683.3 worst | +98.5 worst |
+
+With everything below it the module comes to 1,675,490 cells, of which the A term lanes take 1,058,336 and the U and W lanes 371,632, so its area is now set by its multipliers. The 61 RAMs are all below 4,096 bits (the largest is the U queue, 16 words of 66 bits) and stay as flops in the synthesis view. On the shared machine the first run of the target, on the RTL before `dl_chan_dotsum` was split off, mapped and timed every module below `dl_chan_ldl` from scratch in 16 minutes 45 seconds and gave 42,258 cells of its own at +770.4 ps. The run for the table above remapped only `dl_chan_ldl`, because the netlists below it were reused, and took 33 seconds. The worst path of `dl_chan_ldl` runs from the W set select through the W word half select and the operand masks into the multipliers of a U/W lane. `make synth-module` for `dl_chan_coef_N_LAYERS16` (24,470 cells, +1,476.1 ps), `dl_chan_post_N_LAYERS16` (31,705 cells, +684.5 ps) and `dl_chan_layer_N_LAYERS16` (13,814 cells, +106.2 ps, from `index_reg` through the log2 table of nu into `s1_log_diff_reg`) is positive as well. `SYN_MODULE=dl_chan_3af44c3e` maps `dl_chan` itself to 147,020 cells at +478.4 ps, the worst path running from `final_row_reg` through the rounding of a G row into the write data of the G store, which takes 17 `fakeregfile_32x46` macros. That run also maps `dl_chan_gram`, whose own run is negative here too (-6,961.8 ps, the beat peak chain above), a module outside this change.
 
 ## Unit runs
 
