@@ -312,7 +312,9 @@ module dl_las_pool_checker #(
     q = query_job;
     query_decided = decided(query_job, longint'(query_cap), parked[q], query_expect);
     for (int j = 0; j < N_JOBS; j++) begin
-      head_ready[j] = loaded[j] && parked[j] > 0 && decided(`DL_JOB_W'(j), longint'(cap[j]), 0, head_expect[j]) &&
+      logic head_decided;
+      head_decided = decided(`DL_JOB_W'(j), longint'(cap[j]), 0, head_expect[j]);
+      head_ready[j] = loaded[j] && parked[j] > 0 && head_decided &&
           !(kill_valid && kill_job == `DL_JOB_W'(j)) && !(budget_valid && budget_job == `DL_JOB_W'(j));
     end
   end
