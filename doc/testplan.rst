@@ -96,7 +96,12 @@ Function
      - dl_chan's G, A, 1/(2G_pp), SINR and scale outputs match the model on
        random blocks at 32x16, 16x4 and small shapes. Run as unit_chan_full
        (32x16) and unit_chan_reduced (16x4), which include five small shapes
-       and a run that holds every block slot.
+       and a run that holds every block slot. The bound checker of
+       dl_chan_ldl runs in both and in every top case. It asserts that the M
+       rows and the U results never meet at a U RAM write port, that the U
+       queue neither overflows nor underflows, that A reads only the W set
+       the factorization is not writing, and that the A rows leave in order
+       and only while dl_chan_post takes them.
      - unit
      - passing
    * - unit_las_bitexact
@@ -334,15 +339,15 @@ valid) unless the test says otherwise.
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
        dl_mf and dl_las (at most 549, the pace the target needs). Case
-       capacity. The last full run (``make capacity``) took 132,375 cycles at
-       466.5 cycles per tile, bit-exact, with dl_chan working 415 cycles per
+       capacity. The last full run (``make capacity``) took 134,127 cycles at
+       473.5 cycles per tile, bit-exact, with dl_chan working 341 cycles per
        block.
      - top
      - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 148,274 cycles, bit-exact. The short run misses its scaled target
+       took 147,827 cycles, bit-exact. The short run misses its scaled target
        (known failure).
      - top
      - full run passing
@@ -464,8 +469,8 @@ finding's number.
        print the cycles per block on an idle unit and back to back, and the run
        script fails unit_chan_full when the largest commit-to-commit interval
        of full-size blocks sent back to back is above 480 cycles or is not
-       printed. The last run of unit_chan_full printed a mean of 416 and a
-       largest interval of 417 cycles.
+       printed. The last run of unit_chan_full printed a mean of 342 and a
+       largest interval of 343 cycles.
      - unit
      - passing
    * - top_sharing_unequal_stats

@@ -7,8 +7,8 @@ rtl/dl_chan_ainv.v
 rtl/dl_chan_alane.v
 rtl/dl_chan_anorm.v
 rtl/dl_chan_aterm.v
-rtl/dl_chan_cmul.v
 rtl/dl_chan_coef.v
+rtl/dl_chan_dotsum.v
 rtl/dl_chan_gentry.v
 rtl/dl_chan_gram.v
 rtl/dl_chan_hscale.v
@@ -20,7 +20,6 @@ rtl/dl_chan_lscale.v
 rtl/dl_chan_mac.v
 rtl/dl_chan_post.v
 rtl/dl_chan_tree.v
-rtl/dl_chan_wsel.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v
 rtl/dl_dma_cut.v

@@ -107,11 +107,11 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
 | Top-level cases, reduced size | 20 of 21 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced) |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
-| Capacity, requirements' example descriptor, doorbell to completion | 132,375 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 148,274 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity, requirements' example descriptor, doorbell to completion | 134,127 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,827 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
 | Capacity at a 300-cycle mean write latency | 312,450 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 415.0 cycles (front stage idle 228.6 cycles per block, 122.5 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 466.5 and 466.4 | 432 planned | `make capacity` (capacity) |
+| dl_chan own work per block, capacity job | 341.0 cycles (front stage idle 263.5 cycles per block, 145.2 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 473.5 and 473.4 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
 | Doorbell to first tile, idle cell beside seven backlogged cells | at most 706 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
 | Doorbell to first tile, eight idle cells ringing together | at most 750 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
@@ -120,7 +120,7 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,843 of 4,342 cycles with equal shapes, 2,738 of 6,593 on noise, worst cell 3,435 of 4,221 with mixed shapes) | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | not measured on the current RTL | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
-| dl_chan cycles per 32x16 block, back to back | 416 (largest interval 417) | at most 480, goal 432 | `make test` (unit_chan_full) |
+| dl_chan cycles per 32x16 block, back to back | 342 (largest interval 343) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.966 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
@@ -149,7 +149,7 @@ units, has not been reached (`syn/README.md`).
 
 | Item | Reason |
 |---|---|
-| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,682 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
+| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,849 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Sharing at 333,000-cycle windows | `make sharing` has not been run on the current RTL, because each variant simulates about a million full-size cycles. The fairness bound stated in the interface specification gives at most 1.5 points for a weight-1 cell and 1.7 for the weight-2 cell at that window, but 2.0 points for the weight-4 cell, with no margin, and about 3.4 points for it on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
 | Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
@@ -157,9 +157,8 @@ units, has not been reached (`syn/README.md`).
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| Full-size synthesis not finished | in the last `make synth` run, started on the current RTL beside other jobs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
-| dl_chan_ldl size | `dl_chan_ldl` maps to 448,726 cells, most of them the A storage (about 24,000 flops with a prioritized write per entry) and its 16:1 row selects. |
-| Arrays above 4,096 bits as flops | two arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` and its factor-stage copy `l_g_reg` (16 x 768 bits each), found in the elaborated full-size design. The raw Gram entries now sit in 16 `dl_ram_1r1w` of 16 x 80 bits, one per layer, and the arrays of `dl_mf` above that size sit behind `dl_ram_1r1w` or were replaced by one accumulator. Each raw Gram RAM is below the limit, so the RAM view still builds it from flops (20,480 bits in all, as before, plus 1,280 bits of registered read words). |
+| Full-size synthesis not finished | in the last `make synth` run, started beside other jobs on the RTL before the dl_chan factor storage moved into RAMs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
+| dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` hardens its eight job cells as one block (`dl_jobq_cell` with its `dl_jobq_admit`), which has been synthesized but not laid out. |
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
