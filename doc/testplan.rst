@@ -1336,8 +1336,8 @@ reachable state and needs no argument for its depth.
   cleared only while the cell is idle, which the register rules of the
   interface specification guarantee. The proof needs helpers on the slot
   states and the older-slot pointer.
-* dl_chan_slots runs dl_chan with 4 streams, 2 layers and 2 MACs, with all
-  eight slots, so three blocks in flight meet the frees of committed slots.
+* dl_chan_slots runs dl_chan with 4 streams, 4 layers and 4 MACs, the
+  smallest size that elaborates, with all eight slots, so three blocks in flight meet the frees of committed slots.
   dl_soft frees only a committed slot that has not been released. A kill
   before the commit is taken from ``mfb_done_killed``.
 * dl_soft_slot runs dl_soft with 2 layers and its queue of eight as built,

@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . dl_defs.vh dl_ram_1r1w.v dl_ram_sp.v dl_chan.v dl_chan_ainv.v dl_chan_alane.v dl_chan_anorm.v dl_chan_aterm.v dl_chan_cmul.v dl_chan_coef.v dl_chan_gentry.v dl_chan_gram.v dl_chan_hscale.v dl_chan_lambda.v dl_chan_layer.v dl_chan_ldl.v dl_chan_log2.v dl_chan_lscale.v dl_chan_mac.v dl_chan_post.v dl_chan_tree.v dl_chan_wsel.v dl_sum_tree.v dl_mf_mac.v dl_recip.v dl_chan_slots_formal.sv
+read_slang -D FORMAL -I . dl_defs.vh dl_ram_1r1w.v dl_ram_sp.v dl_chan.v dl_chan_ainv.v dl_chan_alane.v dl_chan_anorm.v dl_chan_aterm.v dl_chan_coef.v dl_chan_dotsum.v dl_chan_gentry.v dl_chan_gram.v dl_chan_hscale.v dl_chan_lambda.v dl_chan_layer.v dl_chan_ldl.v dl_chan_log2.v dl_chan_lscale.v dl_chan_mac.v dl_chan_post.v dl_chan_tree.v dl_mf_mac.v dl_sum_tree.v dl_recip.v dl_chan_slots_formal.sv
 prep -flatten -top dl_chan_slots_formal
 memory_map
 opt -fast
@@ -20,8 +20,8 @@ opt -fast
 ../../../rtl/dl_chan_alane.v
 ../../../rtl/dl_chan_anorm.v
 ../../../rtl/dl_chan_aterm.v
-../../../rtl/dl_chan_cmul.v
 ../../../rtl/dl_chan_coef.v
+../../../rtl/dl_chan_dotsum.v
 ../../../rtl/dl_chan_gentry.v
 ../../../rtl/dl_chan_gram.v
 ../../../rtl/dl_chan_hscale.v
@@ -33,8 +33,7 @@ opt -fast
 ../../../rtl/dl_chan_mac.v
 ../../../rtl/dl_chan_post.v
 ../../../rtl/dl_chan_tree.v
-../../../rtl/dl_chan_wsel.v
-../../../rtl/dl_sum_tree.v
 ../../../rtl/dl_mf_mac.v
+../../../rtl/dl_sum_tree.v
 ../../../rtl/dl_recip.v
 dl_chan_slots_formal.sv

@@ -3,8 +3,8 @@
 
 module dl_chan_slots_formal #(
     parameter int N_STREAMS = 4,
-    parameter int N_LAYERS = 2,
-    parameter int CHAN_MACS = 2
+    parameter int N_LAYERS = 4,
+    parameter int CHAN_MACS = 4
 ) (
     input logic clk,
     input logic blk_valid,

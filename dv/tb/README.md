@@ -193,7 +193,7 @@ of the previous cycle.
 | `dl_tile_turns` | N_LAYERS 1 (the table is 8 turns and 336 groups as built), stage RAMs without storage | bitwuzla | k-induction, 3 |
 | `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
 | `dl_jobq_cell` | one cell with `dl_jobq_admit`, its index free and fixed for the run | bitwuzla | k-induction, 4 |
-| `dl_chan_slots` | N_STREAMS 4, N_LAYERS 2, CHAN_MACS 2, eight slots as built | bitwuzla | k-induction, 4 |
+| `dl_chan_slots` | N_STREAMS 4, N_LAYERS 4, CHAN_MACS 4, eight slots as built | bitwuzla | k-induction, 4 |
 | `dl_soft_slot` | N_LAYERS 2, queue of 8 as built, one tracked slot and last RE | bitwuzla | k-induction, 4 |
 | `dl_jobq_sched` | as built (8 cells), N_ENGINES 1, one tracked cell | bitwuzla | k-induction, 8 |
 | `dl_las_ctx` | one engine, N_LAYERS 2, SIDE_W 2, 16 contexts, tree candidate and cost cut | bitwuzla | k-induction, 4 |
