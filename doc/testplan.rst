@@ -1337,9 +1337,10 @@ reachable state and needs no argument for its depth.
   interface specification guarantee. The proof needs helpers on the slot
   states and the older-slot pointer.
 * dl_chan_slots runs dl_chan with 4 streams, 4 layers and 4 MACs, the
-  smallest size that elaborates, with all eight slots, so three blocks in flight meet the frees of committed slots.
-  dl_soft frees only a committed slot that has not been released. A kill
-  before the commit is taken from ``mfb_done_killed``.
+  smallest size that elaborates, with all eight slots, so three blocks in
+  flight meet the frees of committed slots. dl_soft frees only a committed
+  slot that has not been released. A kill before the commit is taken from
+  ``mfb_done_killed``.
 * dl_soft_slot runs dl_soft with 2 layers and its queue of eight as built,
   and tracks the last RE of a block in one slot, known by a tag and RE
   index no other RE carries. No RE of the slot enters while the last RE of
@@ -1365,24 +1366,25 @@ reachable state and needs no argument for its depth.
   search state play no part. The tracked RE is the one carrying a tag no
   other RE carries. Allowance broadcasts come freely, and no parked RE
   enters with the job and number of one still parked in the engine, as the
-  pool numbers them. No RE arrives in the first 16 cycles after reset. The loop's context
-  numbers (``pipe_ctx_reg``) are not reset, so in the first cycles an RE can
-  be written into a context that still has a pass in the loop. A bounded run
-  by hand without this restriction fails in 16 cycles, as the known-issues
-  list of the README describes. In the design the first RE comes hundreds of
-  cycles after reset.
+  pool numbers them. No RE arrives in the first 16 cycles after reset. The
+  loop's context numbers (``pipe_ctx_reg``) are not reset, so in the first
+  cycles an RE can be written into a context that still has a pass in the
+  loop. A bounded run by hand without this restriction fails in 16 cycles,
+  as the known-issues list of the README describes. In the design the first
+  RE comes hundreds of cycles after reset.
 
 Four of the wrappers were also run by hand in cover mode, to see that the
 states their proofs rely on are reached: a slot freed after its last RE with
 an earlier RE of the slot ahead of it, and a last RE killed while the queue
-holds entries (dl_soft_slot), a second completion with both slots
-owed and an unread completion (dl_jobq_cell), a bank commit at step 81
-(dl_chan_slots, where the reuse of a freed slot was not reached within 15
-minutes), and an RE that leaves after several passes, one killed in its
-context, a context taken by a new RE in the cycle its RE leaves, a parked RE
-that gets its allowance and leaves after searching, and one killed while
-parked (dl_las_ctx). In dl_jobq_sched a bound of three idle cycles per pick fails
-with a trace from reset, so the bound of four is tight.
+holds entries (dl_soft_slot), a second completion with both slots owed and
+an unread completion (dl_jobq_cell), a bank commit at step 81 (dl_chan_slots
+at 2 layers, on dl_chan before its rebuild, where the reuse of a freed slot
+was not reached within 15 minutes), and an RE that leaves after several
+passes, one killed in its context, a context taken by a new RE in the cycle
+its RE leaves, a parked RE that gets its allowance and leaves after
+searching, and one killed while parked (dl_las_ctx). In dl_jobq_sched a bound
+of three idle cycles per pick fails with a trace from reset, so the bound of
+four is tight.
 
 Each proof was timed alone on one processor (``taskset``), with the shared
 machine at a load average of about 20, so the base case and the induction
@@ -1423,14 +1425,15 @@ that processor.
 
 The last ``make formal BUILD=build`` passed all 13 proofs in 477 s with two
 side by side, of which dl_las_pool took 444 s. The dl_las_pool proof of the
-parking pool is over the five minutes we aim for, nearly all of it in one solver call of the induction step. yices,
-boolector, ``abc pdr`` and depths 2 and 3 were tried by hand and did not
-finish sooner (they were stopped after four to six minutes). The proof
-time-out of ``make formal`` is 600 s.
+parking pool is over the five minutes we aim for, nearly all of it in one
+solver call of the induction step. yices, boolector, ``abc pdr`` and depths 2
+and 3 were tried by hand and did not finish sooner (they were stopped after
+four to six minutes). The proof time-out of ``make formal`` is 600 s.
 
 Some progress properties are checked only in simulation or not at all. The
-budget wait bound of the interface specification is ``a_wait_bounded`` in the
-dl_las checker, without a proof. The urgent first turn has no bound on the
+bounds of the interface specification on the wait of the oldest parked RE and
+of an RE held at the dl_las input are ``a_wait_bounded`` and
+``a_hold_bounded`` in the dl_las checker, without a proof. The urgent first turn has no bound on the
 time from the doorbell, because that includes the descriptor fetch and the H
 read. The release of every turn has no bound checked, and only the
 testbench's cycle watchdog stops a test that hangs.
