@@ -1423,8 +1423,8 @@ that processor.
    * - dl_las_ctx
      - 3 s
 
-The last ``make formal BUILD=build`` passed all 13 proofs in 477 s with two
-side by side, of which dl_las_pool took 444 s. The dl_las_pool proof of the
+The last ``make formal BUILD=build`` passed all 13 proofs in 426 s with two
+side by side, of which dl_las_pool took 393 s. The dl_las_pool proof of the
 parking pool is over the five minutes we aim for, nearly all of it in one
 solver call of the induction step. yices, boolector, ``abc pdr`` and depths 2
 and 3 were tried by hand and did not finish sooner (they were stopped after

@@ -124,7 +124,7 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.966 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | 13 of 13 pass, in 477 s with two side by side (dl_las_pool 444 s of it, every other proof within 26 s) | all | `make formal` |
+| Formal proofs | 13 of 13 pass, in 426 s with two side by side (dl_las_pool 393 s of it, every other proof within 23 s) | all | `make formal` |
 | Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
 | Cover points | 137 of 139, the other 2 listed with reasons | all | `make coverage` |
 
