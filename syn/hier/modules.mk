@@ -49,10 +49,12 @@ $(WORK)/sta/summary.txt: $(WORK)/modules/$(SYN_TOP).v $$(call model_libs,$(SYN_T
 	STA_LIBS="$(SYN_LIBS) $(call model_libs,$(SYN_TOP))" STA_NETLIST=$(@D)/netlist.v STA_TOP=$(SYN_TOP) \
 	  STA_SDC=$(SYN_SDC) STA_WORK=$(WORK) STA_CELLS=$(WORK)/cells.txt STA_REPORT_DIR=$(@D) $(STA_RUN) $(SYN_DIR)/hier/sta.tcl > $(@D)/sta.log
 
-# Cell counts
+# Joined netlist
 $(WORK)/netlist.v: $(NETLISTS)
 	cat $^ | $(unsigned) > $@
 
-$(WORK)/cells.txt: $(WORK)/netlist.v $(SYN_DIR)/hier/stat.tcl
-	SYN_LIBS="$(SYN_LIBS)" SYN_NETLIST=$< SYN_TOP=$(SYN_TOP) SYN_OUT=$(WORK) \
-	  yosys -q -l $(WORK)/stat.log -c $(SYN_DIR)/hier/stat.tcl > /dev/null
+# Cell counts from the statistics of each module, which every netlist run
+# writes beside it. Reading the joined full-size netlist back would take
+# about 10 GB.
+$(WORK)/cells.txt: $(NETLISTS) $(SYN_DIR)/hier/cells.py
+	python3 $(SYN_DIR)/hier/cells.py $(WORK) $(SYN_TOP)

@@ -168,14 +168,16 @@ foreach unit $units {
     if { [llength $sources] > 0 } {
       set paths [find_timing_paths -from $sources -to $inputs -path_delay max]
       if { [llength $paths] > 0 } {
+        # Read the path before report_checks runs a new search, which frees it
         set path [lindex $paths 0]
         set slack [slack_text [get_property $path slack]]
+        set path_text "from [get_full_name [get_property $path startpoint]]\
+          to [get_full_name [get_property $path endpoint]]"
         report_checks -from $sources -to $inputs -path_delay max -fields {fanout} -digits 1 \
           >> $report_dir/between_units.rpt
         if { [lesser $slack $between_slack] == $slack } {
           set between_slack $slack
-          set between_path "from [get_full_name [get_property $path startpoint]]\
-            to [get_full_name [get_property $path endpoint]]"
+          set between_path $path_text
         }
       }
     }

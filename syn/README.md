@@ -22,7 +22,7 @@ A flat run of `dl_top` would map over three million cells in one ABC call, most 
 2. `syn/hier/unit.tcl` maps each module with the modules below it as black boxes, with the same steps and ABC script as the OpenROAD flow's synthesis (`-noabc` coarse synthesis, Kogge-Stone adders, `dfflibmap`, `abc_speed` at 3,000 ps). Two steps are added. A few rounds of `opt -full`, `wreduce` and `peepopt` run first, because a part-select at a computed index (`lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W]` in `dl_chan_dotsum`) otherwise reaches techmap as a shifter over the whole vector with a 32-bit shift. A memory above 4,096 bits outside the RAM wrappers stops the run, as it does in the OpenROAD flow, unless it can only be built from flops. That is the case for an array with at least one read port per word, which is read in parallel.
 3. `syn/hier/model.tcl` times every module below the top on its own netlist, with its submodules replaced by their models, and writes the module's own model (OpenSTA `write_timing_model`).
 4. `syn/hier/sta.tcl` times `dl_top` with its units as models under `constraints.sdc`, and gathers the figures of each unit.
-5. The module netlists are joined into `netlist.v`, and `syn/hier/stat.tcl` counts the cells of every unit including its submodules and the RAM macros by shape.
+5. The module netlists are joined into `netlist.v`, and `syn/hier/cells.py` counts the cells of every unit including its submodules and the RAM macros by shape, from the statistics that each module run writes.
 
 Optimization stops at module boundaries, so constant or unused ports of a repeated module are not trimmed per instance.
 
