@@ -127,22 +127,25 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
 | Cover points | 137 of 139, the other 2 listed with reasons | all | `make coverage` |
 
-Timing before placement at the slow corner (WC), 3.0 ns clock, ideal clocks
-and no wire load, from module runs of the full-size build (`make
-synth-module`, one module and everything below it, or the module runs of
-`make synth`). The top run of `make synth`, which times the paths between
-units, has not been reached (`syn/README.md`).
+Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
+parameter set and timed on its own netlist, then the top with its units as
+timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
+placement. The design meets timing, with a worst setup slack of +106.2 ps and
+a worst hold slack of +47.3 ps, and maps to 10,569,933 cells and 1,062 RAM
+macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
+`fakeregfile_64x64`).
 
-| Unit | Worst setup inside | Where | Measured by |
-|---|---|---|---|
-| dl_tile | +1,207.7 ps | dl_tile, from the dl_tile_turns model into the dl_tile_drain model | `make synth-module` |
-| dl_mf | +640.3 ps | dl_mf, G d0 context pointer through the d0 read | `make synth-module` |
-| dl_las | +876.5 ps | dl_las_engine, from `rr_reg` | `make synth-module` |
-| dl_dma | +1,801.5 ps | dl_dma_wr | `make synth-module` |
-| dl_jobq_cell, dl_jobq_admit, dl_jobq_sched, dl_jobq_check | +1,102.5 ps | dl_jobq_check, into `tile_llr_bytes_reg` | `make synth-module` |
-| dl_mf_mac, one of 256 complex MACs | +1,456.3 ps | | `make synth-module` |
-| dl_soft, dl_cmpl, dl_regs | +1,040.0, +2,044.9 and +2,051.5 ps, measured before their widths were named | | `make synth` |
-| dl_chan | +344.3 ps | dl_chan_layer. dl_chan_gram gives +855.6 ps since its beat peak became a compare tree, and dl_chan itself has not been timed with its raw Gram RAMs | `make synth`, and `make synth-module` for dl_chan_gram |
+| Unit | Cells | Worst setup | Where | Worst hold |
+|---|---|---|---|---|
+| dl_regs | 20,345 | +1,929.6 ps | top run, into the unit's inputs | +63.2 ps |
+| dl_jobq | 148,824 | +1,102.5 ps | dl_jobq_check, into `tile_llr_bytes` | +99.2 ps |
+| dl_dma | 50,737 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
+| dl_tile | 182,740 | +1,207.7 ps | dl_tile, dl_tile_turns into dl_tile_drain | +47.8 ps |
+| dl_chan | 2,681,618 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
+| dl_mf | 5,575,379 | +643.0 ps | dl_mf, `gd_ctx_reg` into the G d0 rows | +71.5 ps |
+| dl_las | 1,278,889 | +544.6 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
+| dl_soft | 614,034 | +1,040.0 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
+| dl_cmpl | 17,359 | +1,849.3 ps | top run, into the unit's inputs | +98.2 ps |
 
 ## Known issues
 
@@ -156,7 +159,7 @@ units, has not been reached (`syn/README.md`).
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| Full-size synthesis not finished | in the last `make synth` run, started beside other jobs on the RTL before the dl_chan factor storage moved into RAMs, all 91 unique modules were mapped (`dl_chan_ldl` in 39 minutes, to 448,726 cells, every other module within 21 minutes) and 80 of them were timed when this was written. The top run, the paths between units, hold across units and the cell count of the whole design were not reached, so the three-hour target is not shown to be met. No earlier run finished either. |
+| Full-size synthesis time not shown from scratch | `make synth` finished with its top run, but in stages on a machine shared with layout and simulation runs: modules whose elaborated text had not changed kept their netlists from an earlier stage of the same session's runs. The 117 module runs took 6,064 s of wall time in all (at most 608 s each, three side by side), so a run from scratch is expected well inside three hours, but one has not been timed. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` hardens its eight job cells as one block (`dl_jobq_cell` with its `dl_jobq_admit`), which has been synthesized but not laid out. |
 | Netlist checks not run | `make netlist-sim` and `make netlist-reset` need `make netlist-synth`, which takes several hours for `dl_top_reduced`, and have not run. The reset check from X passed by hand on the `dl_regs` netlists only (every control output known for 16 cycles after reset). |

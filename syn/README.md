@@ -74,9 +74,21 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-The full-size build has not finished. Its last run was started on the current RTL with `SYN_JOBS=2` and `SYN_MEM_KB=7000000`, resuming from the module netlists of two earlier runs whose elaborated text had not changed, on a machine shared with simulation and layout runs (load average 6 to 35 on 8 cores). All 91 unique modules were mapped. `dl_chan_ldl` took 39 minutes and maps to 448,726 cells, and every other module took at most 21 minutes. When this was written 80 modules had been timed, and the top run, the paths between units, hold across units and the cell count of the whole design had not been reached, so whether a run from scratch finishes within three hours is not shown. That run predates the rebuild of the dl_chan factor storage described under dl_chan below. In the module runs of that build only `dl_chan_gram` was negative (-6,666.7 ps, from `ret_tag_reg` into `peak_reg`, the serial compare chain of the beat peak), which has since been rebuilt and gives +855.6 ps on its own (see dl_chan below). The next worst setup slack is +344.3 ps in `dl_chan_layer`, and the worst hold slack +47.8 ps.
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC: worst setup +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), worst hold +47.3 ps (inside `dl_soft`), worst path between units +544.6 ps (from `u_jobq/blk_valid` to `u_las/budget_valid`), and +580.4 ps on the reset net before it is cut. The design maps to 10,569,933 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`). The run was made in stages with `SYN_JOBS=3` and `SYN_MEM_KB=7000000` on a machine shared with layout and simulation runs, and modules whose elaborated text had not changed kept their netlists from the earlier stages. The 117 module runs took 6,064 s of wall time in all, the longest 608 s (`dl_regs`), and the top run a few seconds. A run from scratch in one piece has not been timed.
 
-The `dl_tile` and `dl_dma` rows were measured on the current RTL with `make synth-module` and `SYN_MODULE` set to `dl_tile_N_LAYERS16` and `dl_dma` (`SYN_JOBS=1`, `SYN_MEM_KB=5000000`), after the address copies described below, and the `dl_las` row the same way with `SYN_MODULE=dl_las_e3fb1084`, which maps and times `dl_las` and every module below it. `dl_jobq_cell`, `dl_jobq_admit`, `dl_jobq_sched_b6521219` and `dl_jobq_check_858bdba1` were measured the same way after the job cell took its index as a port and the widths of `dl_jobq` were named. The other figures were measured before the last change to `dl_chan_layer` (the row peak one stage later), which has not been timed in its current form.
+| Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
+|---|---|---|---|---|
+| `dl_regs` | 20,345 | +1,929.6 | top run, into the unit's inputs | +63.2 |
+| `dl_jobq` | 148,824 | +1,102.5 | `dl_jobq_check` | +99.2 |
+| `dl_dma` | 50,737 | +1,425.9 | top run, into the unit's inputs | +63.3 |
+| `dl_tile` | 182,740 | +1,207.7 | `dl_tile` | +47.8 |
+| `dl_chan` | 2,681,618 | +106.2 | `dl_chan_layer` | +71.5 |
+| `dl_mf` | 5,575,379 | +643.0 | `dl_mf`, `gd_ctx_reg` into the G d0 rows | +71.5 |
+| `dl_las` | 1,278,889 | +544.6 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
+| `dl_soft` | 614,034 | +1,040.0 | `dl_soft` | +47.3 |
+| `dl_cmpl` | 17,359 | +1,849.3 | top run, into the unit's inputs | +98.2 |
+
+The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
 
 | Unit | Worst setup inside (ps) | Where | Worst hold inside (ps) |
 |---|---|---|---|
