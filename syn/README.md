@@ -6,7 +6,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 | Target | Design | Typical run time |
 |---|---|---|
-| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | over 2.5 hours, no run has finished yet |
+| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | 6,064 s of module runs in all, three side by side, plus the timing runs (not yet timed from scratch in one piece) |
 | `make synth-module SYN_MODULE=dl_soft_coord` | one module of the full-size build and everything below it, mapped and timed as in `make synth` | minutes to hours |
 | `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
