@@ -1366,12 +1366,12 @@ reachable state and needs no argument for its depth.
   search state play no part. The tracked RE is the one carrying a tag no
   other RE carries. Allowance broadcasts come freely, and no parked RE
   enters with the job and number of one still parked in the engine, as the
-  pool numbers them. No RE arrives in the first 16 cycles after reset. The
-  loop's context numbers (``pipe_ctx_reg``) are not reset, so in the first
-  cycles an RE can be written into a context that still has a pass in the
-  loop. A bounded run by hand without this restriction fails in 16 cycles,
-  as the known-issues list of the README describes. In the design the first
-  RE comes hundreds of cycles after reset.
+  pool numbers them. REs may arrive from the first cycle after
+  reset. An earlier form of the wrapper assumed none did in the first 16
+  cycles, because the loop's context numbers were not reset and a bounded run
+  without that assumption found an RE written into a context that still had
+  a pass in the loop. The loop control is now reset, and the proof holds
+  without the assumption.
 
 Four of the wrappers were also run by hand in cover mode, to see that the
 states their proofs rely on are reached: a slot freed after its last RE with

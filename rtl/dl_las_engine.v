@@ -139,12 +139,25 @@ module dl_las_engine #(
     end
   end
 
+  // An RE enters at the context number of the write-back stage even when no
+  // pass is there, so the context numbers start from reset as if the round
+  // robin had always been running.
+  integer stage;
+
   always @(posedge clk) begin
-    pipe_done_reg <= {
-      pipe_done_reg[LOOP_DEPTH-2:1], ctx_done_reg[rr_reg] || ctx_parked_reg[rr_reg]
-    };
-    pipe_parked_reg <= {pipe_parked_reg[LOOP_DEPTH-2:1], ctx_parked_reg[rr_reg]};
-    pipe_ctx_reg <= {pipe_ctx_reg[CTX_W*(LOOP_DEPTH-1)-1:CTX_W], rr_reg};
+    if (!rst_n) begin
+      pipe_done_reg   <= {(LOOP_DEPTH - 1) {1'b0}};
+      pipe_parked_reg <= {(LOOP_DEPTH - 1) {1'b0}};
+      for (stage = 1; stage < LOOP_DEPTH; stage = stage + 1) begin
+        pipe_ctx_reg[stage*CTX_W+:CTX_W] <= {CTX_W{1'b0}} - stage[CTX_W-1:0];
+      end
+    end else begin
+      pipe_done_reg <= {
+        pipe_done_reg[LOOP_DEPTH-2:1], ctx_done_reg[rr_reg] || ctx_parked_reg[rr_reg]
+      };
+      pipe_parked_reg <= {pipe_parked_reg[LOOP_DEPTH-2:1], ctx_parked_reg[rr_reg]};
+      pipe_ctx_reg <= {pipe_ctx_reg[CTX_W*(LOOP_DEPTH-1)-1:CTX_W], rr_reg};
+    end
   end
 
   wire [CTX_W-1:0] lane_in_ctx = pipe_ctx_reg[CTX_W+:CTX_W];

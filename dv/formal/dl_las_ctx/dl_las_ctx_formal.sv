@@ -100,9 +100,7 @@ module dl_las_ctx_formal #(
 
   assign rst_n = !first_reg;
 
-  // The helpers describe the loop once the round robin has gone round after
-  // reset, because its context numbers are not reset, so no RE arrives in
-  // the first N_CTX cycles
+  // Cycles since reset, for the helpers on registered RAM reads
   logic [4:0] age;
 
   always_ff @(posedge clk) begin
@@ -207,7 +205,6 @@ module dl_las_ctx_formal #(
       assume (tag == tag_reg);
       assume (!accept || (s_side == tag) == take_tracked);
       assume (!accept || !s_park || !seq_taken);
-      assume (!s_valid || age == 5'(N_CTX));
     end
   end
 
@@ -311,7 +308,7 @@ module dl_las_ctx_formal #(
 
   for (genvar stage = 1; stage < LOOP_DEPTH; stage++) begin : g_stage
     h_loop :
-    assert property (@(posedge clk) first_reg || age <= 5'(stage) || pipe_in_step[stage]);
+    assert property (@(posedge clk) first_reg || pipe_in_step[stage]);
   end
 
   h_side :
@@ -320,11 +317,6 @@ module dl_las_ctx_formal #(
 
   h_out_parked :
   assert property (@(posedge clk) first_reg || where != T_OUT || !track_parked);
-
-  h_young :
-  assert property (@(posedge clk) first_reg || age == 5'(N_CTX) ||
-      (!u_engine.buf_valid_reg && u_engine.ctx_valid_reg == '0 && u_engine.u_out.count_reg == 2'd0 &&
-       where == T_NONE));
 
   h_out_held :
   assert property (@(posedge clk) first_reg || where != T_OUT ||
