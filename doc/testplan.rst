@@ -1428,7 +1428,7 @@ side by side, of which dl_las_pool took 393 s. The dl_las_pool proof of the
 parking pool is over the five minutes we aim for, nearly all of it in one
 solver call of the induction step. yices, boolector, ``abc pdr`` and depths 2
 and 3 were tried by hand and did not finish sooner (they were stopped after
-four to six minutes). The proof time-out of ``make formal`` is 600 s.
+four to six minutes). The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and

@@ -5,7 +5,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 build=${BUILD_DIR:-build/formal}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
-limit=${PROOF_TIMEOUT:-600}
+limit=${PROOF_TIMEOUT:-1800}
 export TMPDIR=${TMPDIR:-/tmp}
 
 mkdir -p "$build"
