@@ -105,20 +105,20 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.001 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.002 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
-| Top-level cases, reduced size | 20 of 21 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced) |
+| Top-level cases, reduced size | 22 of 23 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced) |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
-| Capacity, requirements' example descriptor, doorbell to completion | 134,127 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 147,827 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
-| Capacity at a 300-cycle mean write latency | 312,450 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 341.0 cycles (front stage idle 263.5 cycles per block, 145.2 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 473.5 and 473.4 | 432 planned | `make capacity` (capacity) |
+| Capacity, requirements' example descriptor, doorbell to completion | 132,760 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,587 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity at a 300-cycle mean write latency | 309,833 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| dl_chan own work per block, capacity job | 341.0 cycles (front stage idle 255.7 cycles per block, 142.5 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 468.3 and 468.2 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 706 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 620 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
 | Doorbell to first tile, eight idle cells ringing together | at most 750 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
-| Isolation, pure-noise cell beside seven 12-PRB jobs with deadlines | no deadline miss, bit-exact | no miss | `make test` (perf_short/isolation) |
+| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 998,015 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,843 of 4,342 cycles with equal shapes, 2,738 of 6,593 on noise, worst cell 3,435 of 4,221 with mixed shapes) | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
-| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | not measured on the current RTL | w/sum(w) within 2 points | `make sharing` |
+| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cell's combined share within 2 points of its weight in all three variants, worst 1.41 points (weight-4 cell on noise), bit-exact; every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 342 (largest interval 343) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.966 | 1 | `make test` (unit_las_full) |
@@ -127,6 +127,23 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | Formal proofs | 13 of 13 pass, in 426 s with two side by side (dl_las_pool 393 s of it, every other proof within 23 s) | all | `make formal` |
 | Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
 | Cover points | 137 of 139, the other 2 listed with reasons | all | `make coverage` |
+
+Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
+cell (weights 4:2:1:1:1:1:1:1, targets 0.333, 0.167 and 0.083 within 0.02).
+The target applies to the combined share, and with unequal statistics
+(mixed and noise) only to it, as the interface specification states.
+
+| Variant, share | Cell 0 | Cell 1 | Cell 2 | Cell 3 | Cell 4 | Cell 5 | Cell 6 | Cell 7 |
+|---|---|---|---|---|---|---|---|---|
+| equal, cycles | 0.3437 | 0.1575 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 |
+| equal, iterations | 0.3191 | 0.1598 | 0.0927 | 0.0893 | 0.0914 | 0.0908 | 0.0908 | 0.0965 |
+| equal, combined | 0.3243 | 0.1580 | 0.0913 | 0.0905 | 0.0910 | 0.0909 | 0.0909 | 0.0919 |
+| mixed, cycles | 0.3612 | 0.1894 | 0.0691 | 0.0427 | 0.0999 | 0.0892 | 0.0917 | 0.0895 |
+| mixed, iterations | 0.2425 | 0.1027 | 0.1148 | 0.2872 | 0.0451 | 0.0572 | 0.0627 | 0.0939 |
+| mixed, combined | 0.3426 | 0.1759 | 0.0745 | 0.0880 | 0.0921 | 0.0797 | 0.0871 | 0.0903 |
+| noise, cycles | 0.2127 | 0.2069 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 |
+| noise, iterations | 0.5676 | 0.1062 | 0.0526 | 0.0508 | 0.0519 | 0.0515 | 0.0515 | 0.0552 |
+| noise, combined | 0.3474 | 0.1765 | 0.0898 | 0.0891 | 0.0899 | 0.0898 | 0.0893 | 0.0904 |
 
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
@@ -153,8 +170,8 @@ macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
 | Item | Reason |
 |---|---|
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,849 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
-| Sharing at 333,000-cycle windows | `make sharing` has not been run on the current RTL, because each variant simulates about a million full-size cycles. The fairness bound stated in the interface specification gives at most 1.5 points for a weight-1 cell and 1.7 for the weight-2 cell at that window, but 2.0 points for the weight-4 cell, with no margin, and about 3.4 points for it on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
-| Capacity at a 300-cycle write latency | 312,450 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
+| Sharing bound has no margin for the weight-4 cell | `make sharing` meets the 2-point target in every variant (worst 1.41 points), but the fairness bound stated in the interface specification, which is what guarantees it, gives 2.0 points for the weight-4 cell at a 333,000-cycle window with no margin, and about 3.4 points on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
+| Capacity at a 300-cycle write latency | 309,833 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
 | Fairness bound over long windows | the scheduler unit bench entry unit_jobq_sched_odd (weights 3, 5, 7, 3, 5, 7, 6 and 1 with mixed shapes) fails: the weight-7 cell exceeds the fairness bound of the interface specification by up to 10% in windows longer than about 2.1 million cycles. The factors round(4096/w) of odd weights are inexact, so their error grows with the window while the stated bound is constant. Windows of two slots (333,000 cycles) stay within the bound. Either a wider reciprocal or a window term in the bound is needed. Listed in `dv/known_failures.txt`. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
