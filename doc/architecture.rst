@@ -337,7 +337,7 @@ The longer path to the bank commit has a cost. A dl_mf bank is held from the
 start of its block until dl_mf has taken the block's REs, so each bank is
 now held about 60 cycles longer. In the full capacity job (``make
 capacity``) dl_chan's own work fell from 415 to 341 cycles per block, but the
-job took 134,127 cycles against 132,375 before, because the front stage
+job took 132,760 cycles against 132,375 before, because the front stage
 waited longer for a free bank.
 
 The peak pass finds each column's peak with a compare tree over the 32 parts
