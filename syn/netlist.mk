@@ -1,7 +1,8 @@
 # Gate-level checks of the reduced build (included from the top Makefile, after synth.mk)
 
 NETLIST_WORK = $(SYN_WORK)/dl_top_reduced
-NETLIST_CASE ?= dv/tests/cases/las_mixed_qm_reduced
+NETLIST_CASES = $(abspath $(BUILD))/netlist/cases
+NETLIST_CASE ?= $(NETLIST_CASES)/las_budget_reduced
 NETLIST_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_MODELS = $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v syn/netlist/fakeram_models.v
 NETLIST_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat rtl/dl_reduced.f)) \
@@ -14,7 +15,8 @@ netlist-synth: $(NETLIST_WORK)/elab.il
 	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
 	  $(MAKE) --no-print-directory -f $(SYN_DIR)/hier/modules.mk SYN_DIR=$(SYN_DIR) WORK=$(NETLIST_WORK) \
 	  SYN_TOP=dl_top_reduced SYN_PERIOD=$(SYN_PERIOD) SYN_SDC=$(SYN_DIR)/asap7/constraints.sdc \
-	  SYN_MEM_KB=$(SYN_MEM_KB) -j$(SYN_JOBS) $(NETLIST_WORK)/netlist.v
+	  SYN_MEM_KB=$(SYN_MEM_KB) -j$(SYN_JOBS) $(NETLIST_WORK)/netlist.v $(NETLIST_WORK)/cells.txt
+	cat $(NETLIST_WORK)/cells.txt
 
 $(NETLIST_WORK)/elab.il: $(NETLIST_RTL) rtl/dl_defs.vh $(SYN_DIR)/hier/elab.tcl
 	mkdir -p $(NETLIST_WORK)/modules
@@ -22,11 +24,16 @@ $(NETLIST_WORK)/elab.il: $(NETLIST_RTL) rtl/dl_defs.vh $(SYN_DIR)/hier/elab.tcl
 	  SYN_TOP=dl_top_reduced SYN_OUT=$(NETLIST_WORK) yosys -q -l $(NETLIST_WORK)/elab.log -c $(SYN_DIR)/hier/elab.tcl > /dev/null
 
 # One case of the top-level suite on the netlist, Verilator
-netlist-sim:
+# The default case is written from the model, because no committed reduced
+# case runs out of its iteration budget.
+$(NETLIST_CASES)/las_budget_reduced/case.txt: syn/netlist/budget_case.py dv/model/mkcases.py $(wildcard dv/model/dlmodel/*.py)
+	$(PYTHON) syn/netlist/budget_case.py --out $(NETLIST_CASES)
+
+netlist-sim: $(NETLIST_CASE)/case.txt
 	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-sim: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
 	BUILD_DIR=$(abspath $(BUILD))/netlist/sim bash syn/netlist/run_sim.sh $(NETLIST_CASE) $(NETLIST_WORK)/netlist.v
 
-# Control outputs known from the first cycle after reset, Icarus from X
+# Control outputs from X through a one-cycle reset, Icarus
 netlist-reset:
 	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-reset: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
 	$(PYTHON) syn/netlist/reset_check.py --top dl_top_reduced --work $(abspath $(BUILD))/netlist/reset \
