@@ -34,10 +34,19 @@ netlist-sim: $(NETLIST_CASE)/case.txt
 	BUILD_DIR=$(abspath $(BUILD))/netlist/sim bash syn/netlist/run_sim.sh $(NETLIST_CASE) $(NETLIST_WORK)/netlist.v
 
 # Control outputs from X through a one-cycle reset, Icarus
+# NETLIST_TOP checks one module of the netlist with the modules below it
+# instead, for example NETLIST_TOP=dl_dma.
+NETLIST_TOP ?= dl_top_reduced
+-include $(NETLIST_WORK)/hierarchy.mk
+netlist_below = $(1) $(foreach child,$(children_$(1)),$(call netlist_below,$(child)))
+
 netlist-reset:
 	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-reset: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
-	$(PYTHON) syn/netlist/reset_check.py --top dl_top_reduced --work $(abspath $(BUILD))/netlist/reset \
-	  --models $(NETLIST_MODELS) -- $(NETLIST_WORK)/netlist.v
+	@grep -qx '$(NETLIST_TOP)' $(NETLIST_WORK)/modules.txt || \
+	  { echo "FAIL netlist-reset: $(NETLIST_TOP) is not a module of $(NETLIST_WORK)/modules.txt"; exit 1; }
+	$(PYTHON) syn/netlist/reset_check.py --top $(NETLIST_TOP) --work $(abspath $(BUILD))/netlist/reset_$(NETLIST_TOP) \
+	  --models $(NETLIST_MODELS) -- $(if $(filter dl_top_reduced,$(NETLIST_TOP)),$(NETLIST_WORK)/netlist.v, \
+	  $(patsubst %,$(NETLIST_WORK)/modules/%.v,$(sort $(call netlist_below,$(NETLIST_TOP)))))
 
 # The same check on the layout netlist of every unit that make pnr finished,
 # with its hardened blocks

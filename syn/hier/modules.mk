@@ -54,5 +54,5 @@ $(WORK)/netlist.v: $(NETLISTS)
 	cat $^ | $(unsigned) > $@
 
 $(WORK)/cells.txt: $(WORK)/netlist.v $(SYN_DIR)/hier/stat.tcl
-	SYN_LIBS="$(SYN_LIBS)" SYN_NETLIST=$< SYN_TOP=$(SYN_TOP) SYN_OUT=$(WORK) \
+	SYN_LIBS="$(SYN_LIBS)" SYN_NETLIST="$(NETLISTS)" SYN_TOP=$(SYN_TOP) SYN_OUT=$(WORK) \
 	  yosys -q -l $(WORK)/stat.log -c $(SYN_DIR)/hier/stat.tcl > /dev/null

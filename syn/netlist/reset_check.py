@@ -19,7 +19,7 @@ def ports(netlist_files, top):
         if not found:
             continue
         body = text[found.start():text.index("endmodule", found.start())]
-        header = re.match(r"module\s+\S+\s*\(([^)]*)\)\s*;", body)
+        header = re.search(rf"module\s+{re.escape(top)}\s*\(([^)]*)\)\s*;", body)
         result = []
         for match in re.finditer(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", body, re.M):
             direction, msb, lsb, names = match.groups()

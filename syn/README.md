@@ -326,16 +326,20 @@ Three targets check the synthesized reduced build at gate level. None of them is
 
 | Target | Check | Simulator |
 |---|---|---|
-| `make netlist-synth` | maps `dl_top_reduced` module by module with the steps of `make synth` and joins the modules into `$(BUILD)/synth/dl_top_reduced/netlist.v` | Yosys |
-| `make netlist-sim` | one case of the top-level suite (`NETLIST_CASE`, by default `las_mixed_qm_reduced`, a 16 x 4 las job of one cell) on that netlist, with the testbench's own checks | Verilator |
-| `make netlist-reset` | the netlist, started from X, leaves an 8-cycle reset with every valid, ready, last, response and interrupt output at 0 or 1, checked on each of the first 16 cycles after reset | Icarus |
+| `make netlist-synth` | maps `dl_top_reduced` module by module with the steps of `make synth`, joins the modules into `$(BUILD)/synth/dl_top_reduced/netlist.v` and counts the cells of every unit | Yosys |
+| `make netlist-sim` | one top-level case (`NETLIST_CASE`) on that netlist, with the testbench's own checks against the model | Verilator |
+| `make netlist-reset` | the netlist, started from X, is held in reset for one cycle. Every valid, ready, last, response and interrupt output must be 0 or 1 at the end of reset and on each of the first 16 cycles after it, and the outputs that the interface specification holds at 0 in reset must be 0 | Icarus |
 | `make netlist-reset-units` | the same check on the layout netlist (`6_final.v`) of every unit that `make pnr` finished, with its hardened blocks | Icarus |
 
-Both simulators take the ASAP7 cell models (`*RVT*.v` and `empty.v` of the platform's `verilog/stdcell`). The platform has no usable models of the RAM macros, so `syn/netlist/fakeram_models.v` gives every macro of the RAM views a behavioural model with the pins of its LEF and Liberty views. The models read as X wherever the views leave the result open: the output after a cycle without a read, a read of the word written in the same cycle, and any access with an unknown enable or address (which also spoils the whole array). A netlist that relies on any of these shows it in simulation.
+`make netlist-synth` uses the files and rules of the full-size flow in its own folder, `$(BUILD)/synth/dl_top_reduced/`, so a rerun after an RTL change maps only the modules whose elaborated text changed. `SYN_JOBS` and `SYN_MEM_KB` work as in `make synth`, and the module timing runs are not part of it.
+
+Both simulators take the ASAP7 cell models (`*RVT*.v` and `empty.v` of the platform's `verilog/stdcell`). The platform has no usable models of the RAM macros, so `syn/netlist/fakeram_models.v` gives every macro of the RAM views a behavioural model with the pins of its LEF and Liberty views. The models read as X wherever the views leave the result open: the output after a cycle without a read, a read of the word written in the same cycle, and any access with an unknown enable or address (which also spoils the whole array). A netlist that relies on any of these shows it in Icarus. Verilator has no X, so there the same cases read as random values, which the model comparison of `netlist-sim` catches when they matter.
+
+The default case of `netlist-sim` is `las_budget_reduced`, which `syn/netlist/budget_case.py` writes from the model into `$(BUILD)/netlist/cases/`, because none of the committed reduced cases runs out of its iteration budget. It is a las job of 16 streams and 4 layers (16QAM and 64QAM), 1 PRB of 2 symbols, cap 8, whose budget of 23 iterations runs out at RE 12 of 24. RE 12 gets an allowance of 1, does not converge and is degraded, and the 11 REs after it get none, so the completion reports 23 iterations and 12 degraded REs. From the third RE on, the budget left no longer covers a full cap while earlier REs are searching, so REs wait for the budget pool as well. Any committed case can be run instead, for example `NETLIST_CASE=dv/tests/cases/las_mixed_qm_reduced`.
 
 `netlist-sim` runs `dv/tb/tb_top.sv` from a copy in the build folder. Two lines differ, because `dl_top` is no longer a module of its own in the netlist. The AXI checker is bound to `dl_top_reduced`, and the performance monitors, which probe signals inside the units, are left out. A case passes as in `make test`, when the run ends with its `PASS` line.
 
-The reset check writes its own testbench from the ports of the netlist's top. Every input other than `clk` and `rst_n` is held at 0. A run without reset (`--reset-cycles 0`) of the `dl_regs` netlist shows 96 unknown values over 16 cycles, which confirms that the check sees X.
+The reset check writes its own testbench from the ports of the netlist's top, and stops if the port declarations it reads do not match the module's port list. Every input other than `clk` and `rst_n` is held at 0. The interface specification asks for a reset of at least one cycle, so `rst_n` is low for exactly one rising edge. A run without reset (`--reset-cycles 0`) of the `dl_regs` netlist shows 102 unknown values over the 17 cycles, which confirms that the check sees X.
 
 ## Layout results
 
@@ -357,8 +361,64 @@ Pin access is the largest single cost of these units, and it grows with the port
 
 ## Netlist check results
 
-The reduced netlist of `dl_top_reduced` does not exist yet, so `make netlist-sim` and `make netlist-reset` have not run on it and fail with a missing netlist. Its elaboration for `make netlist-synth` took 1 minute 22 seconds and 371 MB and gives 80 unique modules. The mapping of the first and largest of them (`dl_dma_rd`) had not finished after 95 minutes at the lowest priority on the shared machine, when it was stopped. At full size the module runs of `make synth` take 30 to over 60 minutes each for the largest modules, so a whole reduced netlist needs several hours of mapping with a few parallel runs.
+The figures below were measured on the netlist of commit d560b67, on the machine shared with a full-size `make synth` and several layout runs (load average 23 to 38 on 8 cores). Every run was at nice 19.
 
-The reset check ran on two `dl_regs` netlists from the layout flow. On the synthesized netlist (`1_2_yosys.v`) and on the netlist after CTS, hold repair and global routing (written from `5_1_grt.odb` with `write_verilog`), the 8 control outputs (`irq` and the AXI-Lite ready, valid and response outputs) are known on each of the first 16 cycles after reset. All 28 outputs of the synthesized netlist are known as well.
+### Synthesis
 
-`make netlist-sim` has been checked only up to the Verilator build of the RTL in place of the netlist, which was still compiling when it was stopped, so the testbench copy and the file list have not yet run a case.
+`make netlist-synth SYN_JOBS=3 SYN_MEM_KB=5000000` built the netlist in 26 minutes 30 seconds:
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Elaboration, 94 unique modules | 15 s | 357 MB |
+| Mapping of the 94 modules, three Yosys runs at a time | 26 min 15 s | 318 MB per Yosys run (`dl_soft_coord`), 326 MB for any one process including ABC |
+| Cell count, `stat.tcl` (rerun on its own after the fix below) | 5 min | 2.7 GB |
+
+The longest module runs were `dl_chan_alane_40143bd2` (6 min), `dl_soft_coord` (4 min 41 s) and `dl_chan_cmul_7b62abcd` (4 min 28 s). The netlist holds 2,542,621 cells once flattened, the RAM macros included:
+
+| Unit | Module | Cells |
+|---|---|---|
+| `dl_mf` | `dl_mf_5c7591bf` | 1,077,365 |
+| `dl_chan` | `dl_chan_7d9e4358` | 801,564 |
+| `dl_soft` | `dl_soft_8b670856` | 179,737 |
+| `dl_jobq` | `dl_jobq_e7660375` | 150,721 |
+| `dl_tile` | `dl_tile_N_LAYERS4` | 122,948 |
+| `dl_las` | `dl_las_7fd7ea20` | 121,820 |
+| `dl_dma` | `dl_dma` | 50,737 |
+| `dl_regs` | `dl_regs_16b6f8b6` | 20,362 |
+| `dl_cmpl` | `dl_cmpl` | 17,359 |
+| RAM macros | | 224 `fakeregfile_128x64`, 19 `fakeregfile_32x46`, 4 `fakeregfile_64x64` |
+
+`dl_dma_rd`, whose mapping had not finished after 95 minutes in an earlier attempt, mapped in 2 minutes 28 seconds (59 s of it in ABC) to 27,040 cells and 219 MB. Its elaborated text is byte for byte that of the full-size build, because `dl_dma` has no parameters, and the full-size `make synth` mapped it to the same 27,040 cells in 63 s. The stall was therefore neither in the flow nor in the RTL, and it did not recur. The likely cause is the scheduler. A process at nice 19 has a weight of 15 against 1,024 for every thread at nice 0, and each layout run keeps three threads at nice 0, so a machine full of them leaves a nice-19 run about a hundredth of a processor. The module runs here kept 30 to 50% of a processor each.
+
+The cell count of `stat.tcl`, which `make synth` shares, failed twice on this netlist. Reading the joined 106 MB netlist with the Verilog frontend passed 5.6 GB and was killed by the kernel, and the parser of the hierarchy summary found no unit at all with the summary format of this Yosys version. It now reads the module netlists one at a time through RTLIL and counts each unit as a top of its own.
+
+### Simulation
+
+Neither simulator can build the whole reduced netlist within the 6 GB that a run may take on this machine, so `make netlist-sim` and `make netlist-reset` fail with an out-of-memory error from the tool.
+
+| Run | Stopped at | For scale |
+|---|---|---|
+| `make netlist-sim`, Verilator | 6 GB, within 75 s of the build | `dl_dma` alone (50,737 cells) took 1.2 GB and 75 s to translate, about 24 KB per cell |
+| `make netlist-reset`, Icarus | 6.5 GB, after 27 s of compilation | `dl_dma` alone took 506 MB, about 10 KB per cell |
+
+Replacing every cell by its Liberty function did not help. Icarus then took 300 instead of 505 MB for `dl_dma`, and still ran out at 6 GB on the whole netlist. By these figures the whole netlist needs about 25 GB in Icarus and over 50 GB in Verilator.
+
+The default case, `las_budget_reduced`, passes on the RTL (`dv/tb/run_tests.sh reduced` with the case folder) in 1,562 cycles, with 23 iterations and 12 degraded REs as the model gives. With a probe bound to `dl_las`, the budget pool held the dl_las input for 332 cycles.
+
+Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
+
+| Module | Control outputs | Unknown after reset | Result | Time, memory |
+|---|---|---|---|---|
+| `dl_regs_16b6f8b6` | 8 | none | pass | 3 s, 215 MB |
+| `dl_dma` | 13 | `m_axi_wlast`, on each of the 17 cycles | fail | 10 s, 506 MB |
+| `dl_cmpl` | 6 | none | pass | 5 s, 193 MB |
+| `dl_jobq_e7660375` | 9 | none | pass | 29 s, 1.5 GB |
+| `dl_soft_8b670856` | 4 | none | pass | 26 s, 1.7 GB |
+| `dl_las_7fd7ea20` | 4 | `lre_last_of_block`, `lre_last_of_tile` | fail | 21 s, 1.2 GB |
+| `dl_tile_N_LAYERS4` | 11 | `iq_last`, `iq_tile_last_re` | fail | 33 s, 1.2 GB |
+| `dl_mf_5c7591bf`, `dl_chan_7d9e4358` | | | not run, too large | |
+
+The 14 control outputs of `dl_top_reduced` come from `dl_regs` (the AXI4-Lite ready, valid and response outputs and `irq`, 8 in all) and from `dl_dma` (`m_axi_awvalid`, `m_axi_wvalid`, `m_axi_wlast`, `m_axi_arvalid`, `m_axi_bready` and `m_axi_rready`). `m_axi_wlast` is `w_last_reg`, which `rtl/dl_dma_wr.v` loads (line 467) only with a write beat, in a block without reset. It therefore stays X after reset whatever the other units do, and the top-level check would fail on it too. AXI samples WLAST only with WVALID, which is 0, so the port protocol is kept, but the check asks for every last output to be known. The flags of `dl_las` (`out_last_of_block_reg`, line 465 of `rtl/dl_las.v`, and the last-of-tile bit of `out_side`) and of `dl_tile_iq` (`out_last_reg` and `out_tile_last_reg`, lines 497 and 498) are of the same kind. The RTL is left to its designers. Because the inputs of a unit run are held at 0, these runs do not show whether an unknown output of one unit reaches a control output of another at the top.
+
+On the synthesized `dl_regs` netlist of the layout flow (`1_2_yosys.v`), `syn/netlist/reset_check.py` run by hand with the one-cycle reset passes as well.
+
