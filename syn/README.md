@@ -341,6 +341,8 @@ The default case of `netlist-sim` is `las_budget_reduced`, which `syn/netlist/bu
 
 The reset check writes its own testbench from the ports of the netlist's top, and stops if the port declarations it reads do not match the module's port list. Every input other than `clk` and `rst_n` is held at 0. The interface specification asks for a reset of at least one cycle, so `rst_n` is low for exactly one rising edge. A run without reset (`--reset-cycles 0`) of the `dl_regs` netlist shows 102 unknown values over the 17 cycles, which confirms that the check sees X.
 
+`NETLIST_TOP` runs the reset check on one module of the netlist and the modules below it (`make netlist-reset NETLIST_TOP=dl_dma`), with the module names of `$(BUILD)/synth/dl_top_reduced/modules.txt`. Its inputs are then held at 0 as well, so an unknown value that another unit would send it is not seen.
+
 ## Layout results
 
 The figures below were measured by `make pnr` on a machine shared with several synthesis and simulation runs (load average 30 on 8 cores), so the run times are long and only indicative.
