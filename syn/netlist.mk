@@ -54,7 +54,8 @@ netlist-reset-units:
 	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  results=$(PNR_WORK)/$$unit/results/asap7; \
 	  if [ ! -f $$results/delos/base/6_final.v ]; then echo "FAIL $$unit: no layout netlist"; status=1; continue; fi; \
-	  $(PYTHON) syn/netlist/reset_check.py --top $$unit --work $(abspath $(BUILD))/netlist/reset_$$unit \
+	  output=$$($(PYTHON) syn/netlist/reset_check.py --top $$unit --work $(abspath $(BUILD))/netlist/reset_$$unit \
 	    --models $(NETLIST_MODELS) -- $$results/delos/base/6_final.v \
-	    $$(ls $$results/delos_*/base/6_final.v 2>/dev/null) | tail -n 3 || status=1; \
+	    $$(ls $$results/delos_*/base/6_final.v 2>/dev/null) 2>&1) || status=1; \
+	  echo "$$output" | tail -n 3; \
 	done; exit $$status
