@@ -407,6 +407,15 @@ Replacing every cell by its Liberty function did not help. Icarus then took 300 
 
 The default case, `las_budget_reduced`, passes on the RTL (`dv/tb/run_tests.sh reduced` with the case folder) in 1,562 cycles, with 23 iterations and 12 degraded REs as the model gives. With a probe bound to `dl_las`, the budget pool held the dl_las input for 332 cycles.
 
+Two units were also run by hand in place of their RTL, with `syn/netlist/run_sim.sh` given the RTL of every other unit and the unit's module netlists (for `dl_las`, the top module renamed to `dl_las` with its three parameters as stubs):
+
+| Netlist in the RTL | Cells | Verilator build | Result |
+|---|---|---|---|
+| `dl_cmpl` | 17,359 | 85 s | pass in 1,562 cycles, as on the RTL |
+| `dl_las_7fd7ea20` | 121,820 | 6 min 14 s, 2.4 GB, 195 MB of C++ | fail: no completion, stopped by the testbench watchdog after 400,000 cycles (18 minutes) |
+
+The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search or its hand-over to dl_soft stopped. `dl_las` is the only one of the two with RAM macros, so the fault can lie in its netlist, in the RAM views or in `fakeram_models.v`. It was not traced further.
+
 Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
 
 | Module | Control outputs | Unknown after reset | Result | Time, memory |
