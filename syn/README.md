@@ -414,7 +414,7 @@ Two units were also run by hand in place of their RTL, with `syn/netlist/run_sim
 | `dl_cmpl` | 17,359 | 85 s | pass in 1,562 cycles, as on the RTL |
 | `dl_las_7fd7ea20` | 121,820 | 6 min 14 s, 2.4 GB, 195 MB of C++ | fail: no completion, stopped by the testbench watchdog after 400,000 cycles (18 minutes) |
 
-The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search or its hand-over to dl_soft stopped. `dl_las` is the only one of the two with RAM macros, so the fault can lie in its netlist, in the RAM views or in `fakeram_models.v`. It was not traced further.
+The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search or its hand-over to dl_soft stopped. The RTL with the synthesis RAM views (`syn/asap7/dl_ram_*.v`) and `fakeram_models.v` in place of `rtl/ram/` passes the case in the same way, so the views and the macro models work, and the fault lies in the `dl_las` netlist or in how its gates meet the random initial state of Verilator. It was not traced further.
 
 Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
 
