@@ -414,7 +414,17 @@ Two units were also run by hand in place of their RTL, with `syn/netlist/run_sim
 | `dl_cmpl` | 17,359 | 85 s | pass in 1,562 cycles, as on the RTL |
 | `dl_las_7fd7ea20` | 121,820 | 6 min 14 s, 2.4 GB, 195 MB of C++ | fail: no completion, stopped by the testbench watchdog after 400,000 cycles (18 minutes) |
 
-The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search or its hand-over to dl_soft stopped. The RTL with the synthesis RAM views (`syn/asap7/dl_ram_*.v`) and `fakeram_models.v` in place of `rtl/ram/` passes the case in the same way, so the views and the macro models work, and the fault lies in the `dl_las` netlist or in how its gates meet the random initial state of Verilator. It was not traced further.
+The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search or its hand-over to dl_soft stopped. The RTL with the synthesis RAM views (`syn/asap7/dl_ram_*.v`) and `fakeram_models.v` in place of `rtl/ram/` passes the case in the same way, so the views and the macro models work. The `dl_las` netlist also hangs with every initial state (all zeros, all ones) and on `las_mixed_qm_reduced`, and passes `mmse_reduced`, so the search path is at fault. The module netlists below `dl_las` were then put in place of their RTL one at a time, on `las_mixed_qm_reduced`:
+
+| Netlist in the RTL | Result |
+|---|---|
+| `dl_las_pool_N_ENGINES1` | pass in 1,454 cycles, as on the RTL, and `las_budget_reduced` passes too |
+| `dl_las_tree_56912e1d` | pass in 1,454 cycles |
+| `dl_las_engine_800fb045` with its lanes, tree and RAMs | fail: no completion within 30,000 cycles |
+| `dl_las_lane_6fa9e51b` alone | fail: the job completes in 1,454 cycles, but reports 0x47 iterations where the model gives 0x48, and 4 LLR bytes differ |
+
+The netlist of `dl_las_lane` therefore does not compute what its RTL does. Whether the RTL of the lane holds a construct that synthesis reads differently, or the index-width passes that `unit.tcl` adds before coarse synthesis change the logic, is not known. An equivalence check of the lane between its elaborated RTL and its netlist is the next step. The full-size build has the same lane, with byte for byte the same elaborated text (`rtlil/dl_las_lane_6fa9e51b.il`), so its netlist from `make synth` is affected as well.
+
 
 Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
 
