@@ -423,7 +423,7 @@ The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search 
 | `dl_las_engine_800fb045` with its lanes, tree and RAMs | fail: no completion within 30,000 cycles |
 | `dl_las_lane_6fa9e51b` alone | fail: the job completes in 1,454 cycles, but reports 0x47 iterations where the model gives 0x48, and 4 LLR bytes differ |
 
-The netlist of `dl_las_lane` therefore does not compute what its RTL does. Whether the RTL of the lane holds a construct that synthesis reads differently, or the index-width passes that `unit.tcl` adds before coarse synthesis change the logic, is not known. An equivalence check of the lane between its elaborated RTL and its netlist is the next step. The full-size build has the same lane, with byte for byte the same elaborated text (`rtlil/dl_las_lane_6fa9e51b.il`), so its netlist from `make synth` is affected as well.
+The netlist of `dl_las_lane` therefore does not compute what its RTL does. The index-width passes that `unit.tcl` adds before coarse synthesis are not the cause, because the lane mapped without them gives a byte-identical netlist. What is left is a construct of the lane's RTL that Yosys reads differently from Verilator, or a fault of Yosys or ABC, which was not found out. An equivalence check of the lane between its elaborated RTL and its netlist is the next step. The full-size build has the same lane, with byte for byte the same elaborated text (`rtlil/dl_las_lane_6fa9e51b.il`), so its netlist from `make synth` is affected as well.
 
 
 Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
