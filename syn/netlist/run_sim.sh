@@ -23,6 +23,17 @@ if grep -q 'perf_monitor' "$build_dir/tb_top.sv" || ! grep -q '^bind dl_top_redu
   exit 1
 fi
 
+# Cell models
+# The platform's flops are UDPs, which Verilator evaluates without
+# non-blocking assignment, so a value passes through a chain of flops in one
+# clock edge. The flops come from dff_models.v instead, and the file of
+# sequential cells is left out.
+cell_models=()
+for file in "$cells"/asap7sc7p5t_*RVT*.v; do
+  case $file in *_SEQ_*) ;; *) cell_models+=("$file") ;; esac
+done
+cell_models+=("$root/syn/netlist/dff_models.v")
+
 netlists=()
 for file in "$@"; do netlists+=("$(cd "$(dirname "$file")" && pwd)/$(basename "$file")"); done
 
@@ -31,7 +42,7 @@ if ! (cd "$root" && verilator --binary --timing --assert -j "${BUILD_JOBS:-2}" -
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-SPECIFYIGN \
   --top-module tb_top +define+DL_REDUCED -Irtl -I"$root" \
-  "$cells"/asap7sc7p5t_*RVT*.v "$cells/empty.v" "$root/syn/netlist/fakeram_models.v" "${netlists[@]}" \
+  "${cell_models[@]}" "$cells/empty.v" "$root/syn/netlist/fakeram_models.v" "${netlists[@]}" \
   "$root/dv/tb/tb_pkg.sv" "$root/dv/tb/axi_checker.sv" "$root/dv/tb/axi_mem.sv" "$root/dv/tb/axil_host.sv" \
   "$build_dir/tb_top.sv" --Mdir "$build_dir/obj" -o Vtb_top) >"$build_dir/build.log" 2>&1; then
   tail -n 30 "$build_dir/build.log"

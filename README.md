@@ -161,8 +161,7 @@ units, has not been reached (`syn/README.md`).
 | Arrays above 4,096 bits as flops | three arrays of `dl_chan` are still built from flops under a written relaxation of the flow's memory rule: `g_row_reg` (16 x 768 bits) and `raw_re_reg` and `raw_im_reg` (16 x 640 bits each), found in the elaborated full-size design. The arrays of `dl_mf` above that size now sit behind `dl_ram_1r1w` or were replaced by one accumulator. |
 | dl_las_engine round-robin counter | Yosys merges `rr_reg` into its registered address copy, so one flop still drives the context muxes and the state A read address (+555.3 ps before placement). A `keep` on `rr_reg` would separate them and has not been tried. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` does not fit one partition and cannot harden its job cells as one block, because each cell is a module of its own parameter. |
-| Gate-level simulation does not fit | `make netlist-sim` and `make netlist-reset` fail on this machine: the reduced netlist holds 2.54 million cells once flattened (1.08 million in `dl_mf`, 0.80 million in `dl_chan`), and Verilator and Icarus ran out of memory at 6 and 6.5 GB while building it. `make netlist-synth` itself builds the netlist in 26.5 minutes and counts its cells in 5 more. The default case of `netlist-sim` (las_budget_reduced, a budget that runs out) passes on the RTL, and with the `dl_cmpl` netlist in place of its RTL, but hangs with the `dl_las` netlist in place of its RTL (no completion after 400,000 cycles). The reset check passes on `dl_regs`, `dl_cmpl`, `dl_jobq` and `dl_soft` one unit at a time with their inputs at 0 (`make netlist-reset NETLIST_TOP=<module>`), and `dl_mf` and `dl_chan` are too large for it. |
-| dl_las_lane netlist differs from its RTL | with the netlist of `dl_las_lane_6fa9e51b` in place of its RTL, las_mixed_qm_reduced completes with 0x47 iterations where the model gives 0x48 and 4 LLR bytes differ, and with the whole `dl_las_engine` netlist the job never completes. The pool and tree netlists pass, and mmse jobs pass. The full size has the same lane. The extra passes of `syn/hier/unit.tcl` are not the cause (the lane maps to the same netlist without them), and whether an RTL construct of the lane or Yosys is at fault is not found, see `syn/README.md`, Netlist check results. |
+| Gate-level simulation does not fit | `make netlist-sim` and `make netlist-reset` fail on this machine: the reduced netlist holds 2.54 million cells once flattened (1.08 million in `dl_mf`, 0.80 million in `dl_chan`), and Verilator and Icarus ran out of memory at 6 and 6.5 GB while building it. `make netlist-synth` itself builds the netlist in 26.5 minutes and counts its cells in 5 more. The default case of `netlist-sim` (las_budget_reduced, a budget that runs out) passes on the RTL, and with the `dl_cmpl` netlist in place of its RTL, and with the `dl_las` netlist in place of its RTL once the flops are modelled for Verilator (`syn/netlist/dff_models.v`, see `syn/README.md`). The reset check passes on `dl_regs`, `dl_cmpl`, `dl_jobq` and `dl_soft` one unit at a time with their inputs at 0 (`make netlist-reset NETLIST_TOP=<module>`), and `dl_mf` and `dl_chan` are too large for it. |
 | m_axi_wlast unknown after reset | `w_last_reg` (`rtl/dl_dma_wr.v`, line 467) has no reset and loads only with a write beat, so the netlist drives `m_axi_wlast` as X from reset to the first write (`make netlist-reset NETLIST_TOP=dl_dma`). WVALID is 0 meanwhile, so AXI is kept, but the reset check fails on it. The last flags `lre_last_of_block` and `lre_last_of_tile` of dl_las and `iq_last` and `iq_tile_last_re` of dl_tile are unknown after reset in the same way. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. Block slots, dl_las contexts and one completion per descriptor are checked only by assertions in simulation, because their proofs did not close. Progress has no proof: the budget wait is a simulation check only, and the urgent first turn has no bound. The pool proof assumes a budget and a kill of one job never arrive in the same cycle. |

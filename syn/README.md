@@ -407,24 +407,14 @@ Replacing every cell by its Liberty function did not help. Icarus then took 300 
 
 The default case, `las_budget_reduced`, passes on the RTL (`dv/tb/run_tests.sh reduced` with the case folder) in 1,562 cycles, with 23 iterations and 12 degraded REs as the model gives. With a probe bound to `dl_las`, the budget pool held the dl_las input for 332 cycles.
 
-Two units were also run by hand in place of their RTL, with `syn/netlist/run_sim.sh` given the RTL of every other unit and the unit's module netlists (for `dl_las`, the top module renamed to `dl_las` with its three parameters as stubs):
+Two units were also run by hand in place of their RTL, with `syn/netlist/run_sim.sh` given the RTL of every other unit and the unit's module netlists (for `dl_las`, the top module renamed to `dl_las` with its three parameters as stubs). These first runs used the platform's flop models:
 
 | Netlist in the RTL | Cells | Verilator build | Result |
 |---|---|---|---|
 | `dl_cmpl` | 17,359 | 85 s | pass in 1,562 cycles, as on the RTL |
 | `dl_las_7fd7ea20` | 121,820 | 6 min 14 s, 2.4 GB, 195 MB of C++ | fail: no completion, stopped by the testbench watchdog after 400,000 cycles (18 minutes) |
 
-The `dl_las` run read the descriptor, H and IQ but wrote nothing, so the search or its hand-over to dl_soft stopped. The RTL with the synthesis RAM views (`syn/asap7/dl_ram_*.v`) and `fakeram_models.v` in place of `rtl/ram/` passes the case in the same way, so the views and the macro models work. The `dl_las` netlist also hangs with every initial state (all zeros, all ones) and on `las_mixed_qm_reduced`, and passes `mmse_reduced`, so the search path is at fault. The module netlists below `dl_las` were then put in place of their RTL one at a time, on `las_mixed_qm_reduced`:
-
-| Netlist in the RTL | Result |
-|---|---|
-| `dl_las_pool_N_ENGINES1` | pass in 1,454 cycles, as on the RTL, and `las_budget_reduced` passes too |
-| `dl_las_tree_56912e1d` | pass in 1,454 cycles |
-| `dl_las_engine_800fb045` with its lanes, tree and RAMs | fail: no completion within 30,000 cycles |
-| `dl_las_lane_6fa9e51b` alone | fail: the job completes in 1,454 cycles, but reports 0x47 iterations where the model gives 0x48, and 4 LLR bytes differ |
-
-The netlist of `dl_las_lane` therefore does not compute what its RTL does. The index-width passes that `unit.tcl` adds before coarse synthesis are not the cause, because the lane mapped without them gives a byte-identical netlist. What is left is a construct of the lane's RTL that Yosys reads differently from Verilator, or a fault of Yosys or ABC, which was not found out. An equivalence check of the lane between its elaborated RTL and its netlist is the next step. The full-size build has the same lane, with byte for byte the same elaborated text (`rtlil/dl_las_lane_6fa9e51b.il`), so its netlist from `make synth` is affected as well.
-
+The RTL with the synthesis RAM views and `fakeram_models.v` in place of `rtl/ram/` passes the case, so the views and the macro models were not at fault. With the module netlists below `dl_las` put in place of their RTL one at a time, the pool and the tree passed, and the lane alone completed the job with 0x47 iterations where the model gives 0x48. A comparison of the lane netlist with its RTL on 200,000 random inputs then showed the cause. With the platform's flop models the netlist differs on almost every cycle and runs one stage ahead of the RTL, and with the flops written as `always` blocks with non-blocking assignments it never differs. The platform models the flops as UDPs, which Verilator evaluates without non-blocking semantics, so a value passes through a chain of flops in one clock edge. Icarus gives no difference with the platform's models (20,000 inputs), so the reset results below stand. `run_sim.sh` therefore takes its flops from `syn/netlist/dff_models.v`.
 
 Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
 
