@@ -333,7 +333,7 @@ Three targets check the synthesized reduced build at gate level. None of them is
 
 `make netlist-synth` uses the files and rules of the full-size flow in its own folder, `$(BUILD)/synth/dl_top_reduced/`, so a rerun after an RTL change maps only the modules whose elaborated text changed. `SYN_JOBS` and `SYN_MEM_KB` work as in `make synth`, and the module timing runs are not part of it.
 
-Both simulators take the ASAP7 cell models (`*RVT*.v` and `empty.v` of the platform's `verilog/stdcell`). The platform has no usable models of the RAM macros, so `syn/netlist/fakeram_models.v` gives every macro of the RAM views a behavioural model with the pins of its LEF and Liberty views. The models read as X wherever the views leave the result open: the output after a cycle without a read, a read of the word written in the same cycle, and any access with an unknown enable or address (which also spoils the whole array). A netlist that relies on any of these shows it in Icarus. Verilator has no X, so there the same cases read as random values, which the model comparison of `netlist-sim` catches when they matter.
+Both simulators take the ASAP7 cell models (`*RVT*.v` and `empty.v` of the platform's `verilog/stdcell`), except that Verilator takes the flops from `syn/netlist/dff_models.v`, for the reason given under Netlist check results. The platform has no usable models of the RAM macros, so `syn/netlist/fakeram_models.v` gives every macro of the RAM views a behavioural model with the pins of its LEF and Liberty views. The models read as X wherever the views leave the result open: the output after a cycle without a read, a read of the word written in the same cycle, and any access with an unknown enable or address (which also spoils the whole array). A netlist that relies on any of these shows it in Icarus. Verilator has no X, so there the same cases read as random values, which the model comparison of `netlist-sim` catches when they matter.
 
 The default case of `netlist-sim` is `las_budget_reduced`, which `syn/netlist/budget_case.py` writes from the model into `$(BUILD)/netlist/cases/`, because none of the committed reduced cases runs out of its iteration budget. It is a las job of 16 streams and 4 layers (64QAM and 256QAM), 1 PRB of 2 symbols, cap 8, whose budget of 23 iterations runs out at RE 12 of 24. RE 12 gets an allowance of 1, does not converge and is degraded, and the 11 REs after it get none, so the completion reports 23 iterations and 12 degraded REs. Before that, the budget left no longer covers a full cap for the third RE while the first two are searching, so REs wait for the budget pool as well. Any committed case can be run instead, for example `NETLIST_CASE=dv/tests/cases/las_mixed_qm_reduced`.
 
