@@ -416,6 +416,8 @@ Two units were also run by hand in place of their RTL, with `syn/netlist/run_sim
 
 The RTL with the synthesis RAM views and `fakeram_models.v` in place of `rtl/ram/` passes the case, so the views and the macro models were not at fault. With the module netlists below `dl_las` put in place of their RTL one at a time, the pool and the tree passed, and the lane alone completed the job with 0x47 iterations where the model gives 0x48. A comparison of the lane netlist with its RTL on 200,000 random inputs then showed the cause. With the platform's flop models the netlist differs on almost every cycle and runs one stage ahead of the RTL, and with the flops written as `always` blocks with non-blocking assignments it never differs. The platform models the flops as UDPs, which Verilator evaluates without non-blocking semantics, so a value passes through a chain of flops in one clock edge. Icarus gives no difference with the platform's models (20,000 inputs), so the reset results below stand. `run_sim.sh` therefore takes its flops from `syn/netlist/dff_models.v`.
 
+With those flops, the run by hand of the `dl_las` netlist (the budget pool, the degraded fallback, the engine with its 8 lanes and RAM macros) in place of its RTL passes `las_budget_reduced` in 1,562 cycles, as on the RTL, and `las_mixed_qm_reduced` in 1,454 cycles. Its Verilator build took 3 min 39 s and 1.9 GB. This is the closest the case came to the netlist, and it checks only the `dl_las` netlist.
+
 Each unit that fits was checked on its own with `make netlist-reset NETLIST_TOP=<module>`, with its inputs held at 0:
 
 | Module | Control outputs | Unknown after reset | Result | Time, memory |
