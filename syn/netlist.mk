@@ -1,7 +1,8 @@
 # Gate-level checks of the reduced build (included from the top Makefile, after synth.mk)
 
 NETLIST_WORK = $(SYN_WORK)/dl_top_reduced
-NETLIST_CASE ?= dv/tests/cases/las_mixed_qm_reduced
+NETLIST_CASES = $(abspath $(BUILD))/netlist/cases
+NETLIST_CASE ?= $(NETLIST_CASES)/las_budget_reduced
 NETLIST_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NETLIST_MODELS = $(wildcard $(NETLIST_CELLS)/*RVT*.v) $(NETLIST_CELLS)/empty.v syn/netlist/fakeram_models.v
 NETLIST_RTL = $(filter-out +% %.vh %/ram/dl_ram_sp.v %/ram/dl_ram_1r1w.v,$(shell cat rtl/dl_reduced.f)) \
@@ -14,7 +15,8 @@ netlist-synth: $(NETLIST_WORK)/elab.il
 	SYN_LIBS="$(call syn_flow_var,WC_LIB_FILES)" SYN_DONT_USE="$(call syn_flow_var,DONT_USE_CELLS)" \
 	  $(MAKE) --no-print-directory -f $(SYN_DIR)/hier/modules.mk SYN_DIR=$(SYN_DIR) WORK=$(NETLIST_WORK) \
 	  SYN_TOP=dl_top_reduced SYN_PERIOD=$(SYN_PERIOD) SYN_SDC=$(SYN_DIR)/asap7/constraints.sdc \
-	  SYN_MEM_KB=$(SYN_MEM_KB) -j$(SYN_JOBS) $(NETLIST_WORK)/netlist.v
+	  SYN_MEM_KB=$(SYN_MEM_KB) -j$(SYN_JOBS) $(NETLIST_WORK)/netlist.v $(NETLIST_WORK)/cells.txt
+	cat $(NETLIST_WORK)/cells.txt
 
 $(NETLIST_WORK)/elab.il: $(NETLIST_RTL) rtl/dl_defs.vh $(SYN_DIR)/hier/elab.tcl
 	mkdir -p $(NETLIST_WORK)/modules
@@ -22,15 +24,29 @@ $(NETLIST_WORK)/elab.il: $(NETLIST_RTL) rtl/dl_defs.vh $(SYN_DIR)/hier/elab.tcl
 	  SYN_TOP=dl_top_reduced SYN_OUT=$(NETLIST_WORK) yosys -q -l $(NETLIST_WORK)/elab.log -c $(SYN_DIR)/hier/elab.tcl > /dev/null
 
 # One case of the top-level suite on the netlist, Verilator
-netlist-sim:
+# The default case is written from the model, because no committed reduced
+# case runs out of its iteration budget.
+$(NETLIST_CASES)/las_budget_reduced/case.txt: syn/netlist/budget_case.py dv/model/mkcases.py $(wildcard dv/model/dlmodel/*.py)
+	$(PYTHON) syn/netlist/budget_case.py --out $(NETLIST_CASES)
+
+netlist-sim: $(NETLIST_CASE)/case.txt
 	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-sim: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
 	BUILD_DIR=$(abspath $(BUILD))/netlist/sim bash syn/netlist/run_sim.sh $(NETLIST_CASE) $(NETLIST_WORK)/netlist.v
 
-# Control outputs known from the first cycle after reset, Icarus from X
+# Control outputs from X through a one-cycle reset, Icarus
+# NETLIST_TOP checks one module of the netlist with the modules below it
+# instead, for example NETLIST_TOP=dl_dma.
+NETLIST_TOP ?= dl_top_reduced
+-include $(NETLIST_WORK)/hierarchy.mk
+netlist_below = $(1) $(foreach child,$(children_$(1)),$(call netlist_below,$(child)))
+
 netlist-reset:
 	@test -f $(NETLIST_WORK)/netlist.v || { echo "FAIL netlist-reset: $(NETLIST_WORK)/netlist.v missing, run make netlist-synth"; exit 1; }
-	$(PYTHON) syn/netlist/reset_check.py --top dl_top_reduced --work $(abspath $(BUILD))/netlist/reset \
-	  --models $(NETLIST_MODELS) -- $(NETLIST_WORK)/netlist.v
+	@grep -qx '$(NETLIST_TOP)' $(NETLIST_WORK)/modules.txt || \
+	  { echo "FAIL netlist-reset: $(NETLIST_TOP) is not a module of $(NETLIST_WORK)/modules.txt"; exit 1; }
+	$(PYTHON) syn/netlist/reset_check.py --top $(NETLIST_TOP) --work $(abspath $(BUILD))/netlist/reset_$(NETLIST_TOP) \
+	  --models $(NETLIST_MODELS) -- $(if $(filter dl_top_reduced,$(NETLIST_TOP)),$(NETLIST_WORK)/netlist.v, \
+	  $(patsubst %,$(NETLIST_WORK)/modules/%.v,$(sort $(call netlist_below,$(NETLIST_TOP)))))
 
 # The same check on the layout netlist of every unit that make pnr finished,
 # with its hardened blocks
@@ -38,7 +54,8 @@ netlist-reset-units:
 	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  results=$(PNR_WORK)/$$unit/results/asap7; \
 	  if [ ! -f $$results/delos/base/6_final.v ]; then echo "FAIL $$unit: no layout netlist"; status=1; continue; fi; \
-	  $(PYTHON) syn/netlist/reset_check.py --top $$unit --work $(abspath $(BUILD))/netlist/reset_$$unit \
+	  output=$$($(PYTHON) syn/netlist/reset_check.py --top $$unit --work $(abspath $(BUILD))/netlist/reset_$$unit \
 	    --models $(NETLIST_MODELS) -- $$results/delos/base/6_final.v \
-	    $$(ls $$results/delos_*/base/6_final.v 2>/dev/null) | tail -n 3 || status=1; \
+	    $$(ls $$results/delos_*/base/6_final.v 2>/dev/null) 2>&1) || status=1; \
+	  echo "$$output" | tail -n 3; \
 	done; exit $$status
