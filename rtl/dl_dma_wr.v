@@ -464,6 +464,14 @@ module dl_dma_wr (
     if (w_take && !w_drop) begin
       w_data_reg <= w_src ? wrd_data[`DL_DATA_W+:`DL_DATA_W] : wrd_data[0+:`DL_DATA_W];
       w_strb_reg <= w_src ? wrd_strb[`DL_STRB_W+:`DL_STRB_W] : wrd_strb[0+:`DL_STRB_W];
+    end
+  end
+
+  // WLAST is a control output, so it is reset even though WVALID qualifies it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_last_reg <= 1'b0;
+    end else if (w_take && !w_drop) begin
       w_last_reg <= (w_beat_reg == w_len);
     end
   end
