@@ -336,7 +336,8 @@ module dl_las_cover (
     input logic las,
     input logic [`DL_ITERS_W-1:0] allowance,
     input logic [`DL_CAP_W-1:0] cap,
-    input logic wait_pool
+    input logic wait_pool,
+    input logic resolved_partial
 );
 
   covergroup cg_budget with function sample (logic partial, logic exhausted, logic waiting);
@@ -348,9 +349,10 @@ module dl_las_cover (
   cg_budget budget_cover = new;
 
   always_ff @(posedge clk) begin
-    if (rst_n && las && (take || wait_pool)) begin
-      budget_cover.sample(take && allowance != '0 && allowance < `DL_ITERS_W'(cap), take && allowance == '0,
-                          wait_pool);
+    // A partial allowance comes at dispatch, or for a parked RE when the pool decides it
+    if (rst_n && ((las && (take || wait_pool)) || resolved_partial)) begin
+      budget_cover.sample((las && take && allowance != '0 && allowance < `DL_ITERS_W'(cap)) || resolved_partial,
+                          las && take && allowance == '0, las && wait_pool);
     end
   end
 
@@ -494,7 +496,9 @@ bind dl_las dl_las_cover u_cover_las (
     .las(in_las),
     .allowance(in_allowance),
     .cap(in_cap_reg),
-    .wait_pool(park_valid)
+    .wait_pool(park_valid),
+    .resolved_partial(pool_resolve_valid && pool_resolve_allowance != '0 &&
+                      pool_resolve_allowance < `DL_ITERS_W'(u_pool.cap_reg[pool_resolve_job]))
 );
 
 // A context is killed when it holds a job of the kill broadcast
