@@ -148,22 +148,23 @@ The target applies to the combined share, and with unequal statistics
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
 timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
-placement. The design meets timing, with a worst setup slack of +106.2 ps and
-a worst hold slack of +47.3 ps, and maps to 10,569,933 cells and 1,062 RAM
-macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
-`fakeregfile_64x64`).
+placement. A run from scratch took 31.5 minutes with two module runs side by
+side (`SYN_JOBS=2`). The design meets timing, with a worst setup slack of
++106.2 ps and a worst hold slack of +47.3 ps, and maps to 10,569,383 cells
+and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and
+4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
 | dl_regs | 20,345 | +1,929.6 ps | top run, into the unit's inputs | +63.2 ps |
 | dl_jobq | 148,824 | +1,102.5 ps | dl_jobq_check, into `tile_llr_bytes` | +99.2 ps |
 | dl_dma | 50,737 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
-| dl_tile | 182,740 | +1,207.7 ps | dl_tile, dl_tile_turns into dl_tile_drain | +47.8 ps |
+| dl_tile | 182,767 | +1,239.0 ps | dl_tile, dl_tile_turns into dl_tile_drain | +47.8 ps |
 | dl_chan | 2,681,618 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
-| dl_mf | 5,575,379 | +643.0 ps | dl_mf, `gd_ctx_reg` into the G d0 rows | +71.5 ps |
-| dl_las | 1,278,889 | +544.6 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
-| dl_soft | 614,034 | +1,040.0 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
-| dl_cmpl | 17,359 | +1,849.3 ps | top run, into the unit's inputs | +98.2 ps |
+| dl_mf | 5,562,099 | +566.8 ps | dl_mf, `gd_ctx_reg` into the G d0 rows | +71.5 ps |
+| dl_las | 1,280,097 | +544.6 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
+| dl_soft | 625,602 | +1,153.0 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
+| dl_cmpl | 17,286 | +1,881.5 ps | top run, into the unit's inputs | +101.5 ps |
 
 ## Known issues
 
@@ -177,7 +178,6 @@ macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| Full-size synthesis time not shown from scratch | `make synth` finished with its top run, but in stages on a machine shared with layout and simulation runs: modules whose elaborated text had not changed kept their netlists from an earlier stage of the same session's runs. The 117 module runs took 6,064 s of wall time in all (at most 608 s each, three side by side), so a run from scratch is expected well inside three hours, but one has not been timed. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
 | No unit laid out | `make pnr` exists (one config and one SDC for every unit, hardened lanes, soft-bit coordinates and MACs, a sign-off script), but no unit has been signed off. `dl_regs` (21,289 cells) was globally routed with every net routed and then stopped in detailed routing for time, with WC setup +782.7 ps and BC hold +0.1 ps estimated after global routing. The other eight units were not run. `dl_jobq` hardens its eight job cells as one block (`dl_jobq_cell` with its `dl_jobq_admit`), which has been synthesized but not laid out. |
 | Gate-level simulation does not fit | `make netlist-sim` and `make netlist-reset` fail on this machine: the reduced netlist holds 2.54 million cells once flattened (1.08 million in `dl_mf`, 0.80 million in `dl_chan`), and Verilator and Icarus ran out of memory at 6 and 6.5 GB while building it. `make netlist-synth` itself builds the netlist in 26.5 minutes and counts its cells in 5 more. The default case of `netlist-sim` (las_budget_reduced, a budget that runs out) passes on the RTL, and with the `dl_cmpl` netlist in place of its RTL, and with the `dl_las` netlist in place of its RTL once the flops are modelled for Verilator (`syn/netlist/dff_models.v`, see `syn/README.md`). The reset check passes on `dl_regs`, `dl_cmpl`, `dl_jobq` and `dl_soft` one unit at a time with their inputs at 0 (`make netlist-reset NETLIST_TOP=<module>`), and `dl_mf` and `dl_chan` are too large for it. |

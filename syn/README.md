@@ -6,7 +6,7 @@ The design is synthesized with the stock OpenROAD flow scripts in `$FLOW_HOME` o
 
 | Target | Design | Typical run time |
 |---|---|---|
-| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | 6,064 s of module runs in all, three side by side, plus the timing runs (not yet timed from scratch in one piece) |
+| `make synth` | full-size `dl_top`, one Yosys run per unique module, one OpenSTA run per module, then the top with its units as timing models | 31.5 minutes from scratch with `SYN_JOBS=2` |
 | `make synth-module SYN_MODULE=dl_soft_coord` | one module of the full-size build and everything below it, mapped and timed as in `make synth` | minutes to hours |
 | `make synth-unit UNIT=dl_las_engine PARAMS="N_LAYERS 4 N_LANES 8"` | one module through the OpenROAD flow, with top-level parameter overrides | 1 minute to over an hour |
 
@@ -74,19 +74,21 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC: worst setup +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), worst hold +47.3 ps (inside `dl_soft`), worst path between units +544.6 ps (from `u_jobq/blk_valid` to `u_las/budget_valid`), and +580.4 ps on the reset net before it is cut. The design maps to 10,569,933 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`). The run was made in stages with `SYN_JOBS=3` and `SYN_MEM_KB=7000000` on a machine shared with layout and simulation runs, and modules whose elaborated text had not changed kept their netlists from the earlier stages. The 117 module runs took 6,064 s of wall time in all, the longest 608 s (`dl_regs`), and the top run a few seconds. A run from scratch in one piece has not been timed.
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. A run from scratch on a clean clone took 1,892 s (31.5 minutes) with `SYN_JOBS=2` and `SYN_MEM_KB=5000000`, beside a layout run and a CI run on the same 8-core machine, and no Yosys run took more than 440 MB. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +544.6 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`) and +575.3 ps on the reset net before it is cut. The design maps to 10,569,383 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
 | `dl_regs` | 20,345 | +1,929.6 | top run, into the unit's inputs | +63.2 |
 | `dl_jobq` | 148,824 | +1,102.5 | `dl_jobq_check` | +99.2 |
 | `dl_dma` | 50,737 | +1,425.9 | top run, into the unit's inputs | +63.3 |
-| `dl_tile` | 182,740 | +1,207.7 | `dl_tile` | +47.8 |
+| `dl_tile` | 182,767 | +1,239.0 | `dl_tile` | +47.8 |
 | `dl_chan` | 2,681,618 | +106.2 | `dl_chan_layer` | +71.5 |
-| `dl_mf` | 5,575,379 | +643.0 | `dl_mf`, `gd_ctx_reg` into the G d0 rows | +71.5 |
-| `dl_las` | 1,278,889 | +544.6 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
-| `dl_soft` | 614,034 | +1,040.0 | `dl_soft` | +47.3 |
-| `dl_cmpl` | 17,359 | +1,849.3 | top run, into the unit's inputs | +98.2 |
+| `dl_mf` | 5,562,099 | +566.8 | `dl_mf`, `gd_ctx_reg` into the G d0 rows | +71.5 |
+| `dl_las` | 1,280,097 | +544.6 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
+| `dl_soft` | 625,602 | +1,153.0 | `dl_soft` | +47.3 |
+| `dl_cmpl` | 17,286 | +1,881.5 | top run, into the unit's inputs | +101.5 |
+
+An earlier run of the same RTL, made in stages, gave the same worst slacks with cell counts within 2% per unit, because ABC does not map every module to the same netlist when run again.
 
 The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
 
