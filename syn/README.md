@@ -88,7 +88,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 | `dl_soft` | 625,602 | +1,153.0 | `dl_soft` | +47.3 |
 | `dl_cmpl` | 17,286 | +1,881.5 | top run, into the unit's inputs | +101.5 |
 
-An earlier run of the same RTL, made in stages, gave the same worst slacks with cell counts within 2% per unit, because ABC does not map every module to the same netlist when run again.
+An earlier run, made in stages with some module netlists kept from before the last RTL changes, gave the same worst slacks and unit cell counts within 2%.
 
 The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
 
