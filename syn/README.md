@@ -386,21 +386,30 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-The figures below were measured by `make pnr` on a machine shared with several synthesis and simulation runs (load average 30 on 8 cores), so the run times are long and only indicative.
+The runs below were made by `make pnr UNIT=<unit>` with `PNR_CORES=3` on a machine shared with synthesis, simulation and CI runs. Detailed routing is the step that needs the most memory (6 to 10 GB for these units), and three runs that shared the 24 GB machine with other jobs were killed by the kernel for memory in detailed routing, so the runs were then made one at a time.
 
-| Unit | Cells after synthesis | Port bits | Layout |
-|---|---|---|---|
-| `dl_regs` | 21,289 (2,680 um2) | 3,692 | stopped in detailed routing, see below |
-| `dl_cmpl` | 18,864 (2,530 um2) | 3,205 | not started |
-| `dl_dma` | 52,986 (7,100 um2) | 3,660 | not started |
-| `dl_jobq` | 40,276 (4,412 um2) without its eight job cells, and 13,244 (1,733 um2) in each `dl_jobq_cell` block | | not started |
-| `dl_soft`, `dl_las`, `dl_chan`, `dl_tile`, `dl_mf` | not measured | | not started |
+| Unit | Cells | Core area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed, DRC | Run time | Verdict |
+|---|---|---|---|---|---|---|---|
+| `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894 nets, 0 violations | 29 minutes (20 of them detailed routing) | signed off |
+| `dl_regs` | 21,289 after synthesis | | +566.1 after global routing | +26.0 after global routing | every net globally routed | | not signed off, see below |
+| `dl_soft` | | | | | | | not signed off, see below |
+| `dl_jobq` | 13,244 in the `dl_jobq_cell` block, 40,276 in the parent | | | | | | not signed off, see below |
+| `dl_tile` | 119,330 after synthesis, 228 macros | | | | | | not signed off, see below |
+| `dl_dma`, `dl_las`, `dl_chan`, `dl_mf` | | | | | | | not run |
 
-The `dl_regs` run took 2 minutes for synthesis, 19 minutes for floorplan and placement, 4 minutes for CTS and 34 minutes for global routing, 30 of them in pin access. After CTS the worst setup slack was +802 ps and the worst hold slack +0.01 ps, with 1,526 hold buffers on the paths from the input ports, whose minimum delay (50 ps) is shorter than the clock insertion delay. Global routing routed all 26,001 nets. Detailed routing then spent 25 minutes in pin access again and had completed 60% of its first iteration (2,413 open violations, which the later iterations repair) after another 23 minutes, when the run was stopped. No unit has therefore been signed off yet. The run resumes from `5_1_grt.odb`, so `make pnr UNIT=dl_regs` starts at detailed routing.
+BC setup of `dl_cmpl` is +1,025.0 ps, with no negative slack at either corner (`make pnr UNIT=dl_cmpl`, its sign-off line in `signoff_delos.txt`).
 
-Pin access is the largest single cost of these units, and it grows with the port count. Every pin of the 3,692 ports and every cell pin is analysed twice, once before global routing and once before detailed routing.
+`dl_regs` reached detailed routing three times. The first two runs were killed for memory, the second after 81 minutes of detailed routing with a single violation left (peak 10.3 GB, while a 10 GB cell count of the full-size netlist ran beside it, which `syn/hier/cells.py` has since replaced). After global routing the WC setup slack was +566.1 ps and the hold slack +26.0 ps. The third run is described in the known issues of the README.
 
-`dl_jobq` hardens its job cell as one block, because the cell takes its index as a port tied to a constant, so all eight instances are one module. The block holds the cell's `dl_jobq_admit`, which only the cell instances. Unflattened, the eight cells would come to about 106,000 cells, beyond what routes on this machine in one partition. The two figures in the table are the flow's synthesis step alone, run as `DL_UNIT=dl_jobq_cell make -C build/pnr/dl_jobq -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/dl_jobq_cell/config.mk synth` for the block (25 s) and, because the parent's synthesis needs the block's Liberty model from its layout, with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_jobq_cell` for the parent (85 s), which stops once the netlist is written, where the block's LEF is missing. The parent of 40,276 cells is still above the 30,000 that route in an hour here.
+The `dl_soft_coord` block of `dl_soft` was killed for memory in detailed routing at 8.5 GB, beside two other layout runs.
+
+The `dl_jobq_cell` block stops in CTS. Hold repair on the paths from its input ports, whose minimum delay of 50 ps is shorter than the clock insertion delay, inserted 3,263 buffers (12% of the block's area) and reached the repair limit (RSZ-0060) with -64.3 ps left at `u_admit.noise_word_reg`. The port budgets of the SDC are not relaxed for it. A block that is placed inside its parent sees its clock at about the parent's insertion delay, so the fix is a block-level input constraint derived from the parent's clock tree, or a retimed input stage in `dl_jobq_admit`, and neither is made yet.
+
+`dl_tile` at reduced size maps to 119,330 cells and 228 RAM macros on a 449 x 449 um die, far beyond the roughly 30,000 cells that route in an hour on this machine. Macro placement ran for 40 minutes without finishing and the run was stopped. The unit needs its large submodules (`dl_tile_pack`, `dl_tile_turns`, `dl_tile_iq`) hardened as blocks, as `dl_las` and `dl_soft` do with their lanes.
+
+Pin access is the largest single cost of the small units, and it grows with the port count. Every pin of the 3,692 ports of `dl_regs` and every cell pin is analysed twice, once before global routing and once before detailed routing.
+
+`dl_jobq` hardens its job cell as one block, because the cell takes its index as a port tied to a constant, so all eight instances are one module. The block holds the cell's `dl_jobq_admit`, which only the cell instances. Unflattened, the eight cells would come to about 106,000 cells, beyond what routes on this machine in one partition. The parent of 40,276 cells is still above the 30,000 that route in an hour here.
 
 ## Netlist check results
 
