@@ -85,6 +85,8 @@ module dl_cmpl (
   localparam ENTRY_SHIFT = `DL_REC_ENTRY_SHIFT;
   localparam REC_W = `DL_REC_W;
   localparam REC_BYTES = REC_W / 8;
+  localparam C0_PAD_W = WORD_W - `DL_FLAGS_W - `DL_CELL_W - `DL_CODE_W - `DL_STATUS_W;
+  localparam C7_PAD_W = 2 * WORD_W - `DL_REC_SLOT_W - `DL_ADDR_W;
 
   localparam [`DL_CODE_W-1:0] ERR_CRING_WRITE = `DL_RERR_CMPL_WRITE;
   localparam [`DL_CODE_W-1:0] ERR_CRING_WINDOW = `DL_RERR_CMPL_WINDOW;
@@ -164,16 +166,15 @@ module dl_cmpl (
   // Record words C0 to C7
   wire [REC_W-1:0] record = {
     rec_slot_reg,
-    8'd0,
-    rec_err_addr_reg[39:32],
-    rec_err_addr_reg[31:0],
+    {C7_PAD_W{1'b0}},
+    rec_err_addr_reg,
     rec_degraded_reg,
     rec_iters_reg,
     rec_age_reg,
     rec_res_reg,
     rec_tag_reg,
     rec_flags_reg,
-    5'd0,
+    {C0_PAD_W{1'b0}},
     rec_cell_reg,
     rec_code_reg,
     rec_status_reg
