@@ -93,11 +93,13 @@ module dl_regs #(
   localparam BLOCK_W = `DL_AXIL_ADDR_W - CELL_LSB;
   localparam [BLOCK_W-1:0] CELL_FIRST_BLOCK = 5'd2;
   localparam [BLOCK_W-1:0] CELL_LAST_BLOCK = CELL_FIRST_BLOCK + NCELLS - 1;
-  localparam WORD_W = CELL_LSB - 2;
-  localparam GWORD_W = `DL_AXIL_ADDR_W - 2;
+  localparam BYTE_LSB = 2;
+  localparam WORD_W = CELL_LSB - BYTE_LSB;
+  localparam GWORD_W = `DL_AXIL_ADDR_W - BYTE_LSB;
 
   // Addresses above 32 bits, window and ring base granules
-  localparam ADDR_HI_W = `DL_ADDR_W - 32;
+  localparam ADDR_HI_W = `DL_ADDR_W - DW;
+  localparam ADDR_HI_PAD_W = DW - ADDR_HI_W;
   localparam WIN_LSB = `DL_BEAT_SHIFT;
   localparam CRING_LSB = `DL_REC_ENTRY_SHIFT;
 
@@ -149,18 +151,33 @@ module dl_regs #(
 
   localparam [`DL_CODE_W-1:0] ERR_DOORBELL = `DL_RERR_PROD_OVERRUN;
 
-  localparam [5:0] PARAM_STREAMS = N_STREAMS[5:0];
-  localparam [4:0] PARAM_LAYERS = N_LAYERS[4:0];
-  localparam [2:0] PARAM_ENGINES = N_ENGINES[2:0];
+  // PARAMS fields
+  localparam PARAM_STREAMS_W = `DL_STREAMS_W;
+  localparam PARAM_LAYERS_LSB = 8;
+  localparam PARAM_LAYERS_W = `DL_LAYERS_W;
+  localparam PARAM_ENGINES_LSB = 16;
+  localparam PARAM_ENGINES_W = 3;
+  localparam [PARAM_STREAMS_W-1:0] PARAM_STREAMS = N_STREAMS[PARAM_STREAMS_W-1:0];
+  localparam [PARAM_LAYERS_W-1:0] PARAM_LAYERS = N_LAYERS[PARAM_LAYERS_W-1:0];
+  localparam [PARAM_ENGINES_W-1:0] PARAM_ENGINES = N_ENGINES[PARAM_ENGINES_W-1:0];
   localparam [DW-1:0] PARAMS_VALUE = {
-    13'd0, PARAM_ENGINES, 3'd0, PARAM_LAYERS, 2'd0, PARAM_STREAMS
+    {(DW - PARAM_ENGINES_LSB - PARAM_ENGINES_W) {1'b0}},
+    PARAM_ENGINES,
+    {(PARAM_ENGINES_LSB - PARAM_LAYERS_LSB - PARAM_LAYERS_W) {1'b0}},
+    PARAM_LAYERS,
+    {(PARAM_LAYERS_LSB - PARAM_STREAMS_W) {1'b0}},
+    PARAM_STREAMS
   };
+
+  // CTRL and STATUS fields
+  localparam CTRL_W = 3;
+  localparam STATUS_W = 4;
 
   integer n;
 
   // AXI4-Lite write capture
   reg aw_full_reg;
-  reg [`DL_AXIL_ADDR_W-1:2] aw_addr_reg;
+  reg [`DL_AXIL_ADDR_W-1:BYTE_LSB] aw_addr_reg;
   reg w_full_reg;
   reg [`DL_AXIL_DATA_W-1:0] w_data_reg;
   reg w_strb_full_reg;
@@ -168,7 +185,7 @@ module dl_regs #(
 
   // AXI4-Lite read capture
   reg ar_full_reg;
-  reg [`DL_AXIL_ADDR_W-1:2] ar_addr_reg;
+  reg [`DL_AXIL_ADDR_W-1:BYTE_LSB] ar_addr_reg;
   reg rvalid_reg;
   reg [`DL_AXIL_DATA_W-1:0] rdata_reg;
 
@@ -224,7 +241,7 @@ module dl_regs #(
   wire write_global = aw_addr_reg[`DL_AXIL_ADDR_W-1:PAGE_LSB] == {(`DL_AXIL_ADDR_W - PAGE_LSB) {1'b0}};
   wire write_in_cells = (write_block >= CELL_FIRST_BLOCK) && (write_block <= CELL_LAST_BLOCK);
   wire [`DL_CELL_W-1:0] write_cell = write_block[`DL_CELL_W-1:0] - CELL_FIRST_BLOCK[`DL_CELL_W-1:0];
-  wire [WORD_W-1:0] write_word = aw_addr_reg[CELL_LSB-1:2];
+  wire [WORD_W-1:0] write_word = aw_addr_reg[CELL_LSB-1:BYTE_LSB];
   wire [DW-1:0] wdata = w_data_reg;
   wire write_ok = write_apply && w_strb_full_reg;
 
@@ -270,7 +287,7 @@ module dl_regs #(
     end else begin
       if (aw_fire) begin
         aw_full_reg <= 1'b1;
-        aw_addr_reg <= s_axil_awaddr[`DL_AXIL_ADDR_W-1:2];
+        aw_addr_reg <= s_axil_awaddr[`DL_AXIL_ADDR_W-1:BYTE_LSB];
       end else if (write_apply) begin
         aw_full_reg <= 1'b0;
       end
@@ -278,7 +295,7 @@ module dl_regs #(
       if (w_fire) begin
         w_full_reg <= 1'b1;
         w_data_reg <= s_axil_wdata;
-        w_strb_full_reg <= (s_axil_wstrb == 4'b1111);
+        w_strb_full_reg <= (s_axil_wstrb == {(DW / 8) {1'b1}});
       end else if (write_apply) begin
         w_full_reg <= 1'b0;
       end
@@ -291,7 +308,7 @@ module dl_regs #(
 
       if (ar_fire) begin
         ar_full_reg <= 1'b1;
-        ar_addr_reg <= s_axil_araddr[`DL_AXIL_ADDR_W-1:2];
+        ar_addr_reg <= s_axil_araddr[`DL_AXIL_ADDR_W-1:BYTE_LSB];
       end else if (ar_full_reg) begin
         ar_full_reg <= 1'b0;
       end
@@ -308,7 +325,7 @@ module dl_regs #(
   always @(posedge clk) begin
     if (!rst_n) begin
       global_enable_reg <= 1'b0;
-    end else if (write_ok && write_global && aw_addr_reg[PAGE_LSB-1:2] == GREG_CTRL[PAGE_LSB-3:0]) begin
+    end else if (write_ok && write_global && aw_addr_reg[PAGE_LSB-1:BYTE_LSB] == GREG_CTRL[PAGE_LSB-BYTE_LSB-1:0]) begin
       global_enable_reg <= wdata[0];
     end
   end
@@ -365,15 +382,15 @@ module dl_regs #(
             end
             REG_WIN_BASE_LO: if (!sel_locked) win_base_reg[n][31:WIN_LSB] <= wdata[31:WIN_LSB];
             REG_WIN_BASE_HI:
-            if (!sel_locked) win_base_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+            if (!sel_locked) win_base_reg[n][`DL_ADDR_W-1:DW] <= wdata[ADDR_HI_W-1:0];
             REG_WIN_LIMIT_LO: if (!sel_locked) win_limit_reg[n][31:WIN_LSB] <= wdata[31:WIN_LSB];
             REG_WIN_LIMIT_HI:
-            if (!sel_locked) win_limit_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+            if (!sel_locked) win_limit_reg[n][`DL_ADDR_W-1:DW] <= wdata[ADDR_HI_W-1:0];
             REG_WEIGHT: if (weight_legal) weight_reg[n] <= wdata[`DL_WEIGHT_W-1:0];
             REG_DEADLINE: deadline_reg[n] <= wdata;
             REG_DRING_BASE_LO: if (!sel_locked) dring_base_reg[n][31:WIN_LSB] <= wdata[31:WIN_LSB];
             REG_DRING_BASE_HI:
-            if (!sel_locked) dring_base_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+            if (!sel_locked) dring_base_reg[n][`DL_ADDR_W-1:DW] <= wdata[ADDR_HI_W-1:0];
             REG_DRING_SIZE: begin
               if (!sel_locked && size_legal) begin
                 dring_size_reg[n]  <= wdata[IW-1:0];
@@ -390,7 +407,7 @@ module dl_regs #(
             REG_CRING_BASE_LO:
             if (!sel_locked) cring_base_reg[n][31:CRING_LSB] <= wdata[31:CRING_LSB];
             REG_CRING_BASE_HI:
-            if (!sel_locked) cring_base_reg[n][`DL_ADDR_W-1:32] <= wdata[ADDR_HI_W-1:0];
+            if (!sel_locked) cring_base_reg[n][`DL_ADDR_W-1:DW] <= wdata[ADDR_HI_W-1:0];
             REG_CRING_SIZE: begin
               if (!sel_locked && size_legal) begin
                 cring_size_reg[n]  <= wdata[IW-1:0];
@@ -457,7 +474,7 @@ module dl_regs #(
   wire read_global = ar_addr_reg[`DL_AXIL_ADDR_W-1:PAGE_LSB] == {(`DL_AXIL_ADDR_W - PAGE_LSB) {1'b0}};
   wire read_in_cells = (read_block >= CELL_FIRST_BLOCK) && (read_block <= CELL_LAST_BLOCK);
   wire [`DL_CELL_W-1:0] read_cell = read_block[`DL_CELL_W-1:0] - CELL_FIRST_BLOCK[`DL_CELL_W-1:0];
-  wire [WORD_W-1:0] read_word = ar_addr_reg[CELL_LSB-1:2];
+  wire [WORD_W-1:0] read_word = ar_addr_reg[CELL_LSB-1:BYTE_LSB];
   wire [IW-1:0] read_dring_size = dring_size_reg[read_cell];
   wire [IW-1:0] read_dring_mask = read_dring_size | (read_dring_size - {{(IW - 1) {1'b0}}, 1'b1});
   wire [IW-1:0] read_cring_size = cring_size_reg[read_cell];
@@ -479,7 +496,7 @@ module dl_regs #(
     case (read_word)
       REG_CTRL: begin
         read_cell_data = {
-          29'd0,
+          {(DW - CTRL_W) {1'b0}},
           cell_aborting[read_cell],
           ctrl_abort_on_deadline_reg[read_cell],
           ctrl_enable_reg[read_cell]
@@ -487,35 +504,35 @@ module dl_regs #(
       end
       REG_STATUS: begin
         read_cell_data = {
-          28'd0,
+          {(DW - STATUS_W) {1'b0}},
           irq_status_reg[read_cell][IRQ_DLMISS],
           halted_reg[read_cell],
           cell_aborting[read_cell],
           cell_busy[read_cell]
         };
       end
-      REG_WIN_BASE_LO: read_cell_data = {read_win_base[31:6], 6'd0};
-      REG_WIN_BASE_HI: read_cell_data = {24'd0, read_win_base[39:32]};
-      REG_WIN_LIMIT_LO: read_cell_data = {read_win_limit[31:6], 6'h3F};
-      REG_WIN_LIMIT_HI: read_cell_data = {24'd0, read_win_limit[39:32]};
-      REG_WEIGHT: read_cell_data = {28'd0, weight_reg[read_cell]};
+      REG_WIN_BASE_LO: read_cell_data = {read_win_base[DW-1:WIN_LSB], {WIN_LSB{1'b0}}};
+      REG_WIN_BASE_HI: read_cell_data = {{ADDR_HI_PAD_W{1'b0}}, read_win_base[`DL_ADDR_W-1:DW]};
+      REG_WIN_LIMIT_LO: read_cell_data = {read_win_limit[DW-1:WIN_LSB], {WIN_LSB{1'b1}}};
+      REG_WIN_LIMIT_HI: read_cell_data = {{ADDR_HI_PAD_W{1'b0}}, read_win_limit[`DL_ADDR_W-1:DW]};
+      REG_WEIGHT: read_cell_data = {{(DW - `DL_WEIGHT_W) {1'b0}}, weight_reg[read_cell]};
       REG_DEADLINE: read_cell_data = deadline_reg[read_cell];
-      REG_DRING_BASE_LO: read_cell_data = {read_dring_base[31:6], 6'd0};
-      REG_DRING_BASE_HI: read_cell_data = {24'd0, read_dring_base[39:32]};
+      REG_DRING_BASE_LO: read_cell_data = {read_dring_base[DW-1:WIN_LSB], {WIN_LSB{1'b0}}};
+      REG_DRING_BASE_HI: read_cell_data = {{ADDR_HI_PAD_W{1'b0}}, read_dring_base[`DL_ADDR_W-1:DW]};
       REG_DRING_SIZE: read_cell_data = {{(32 - IW) {1'b0}}, read_dring_size};
       REG_DRING_PROD: read_cell_data = {{(32 - IW) {1'b0}}, dring_prod_reg[read_cell]};
       REG_DRING_CONS: read_cell_data = {{(32 - IW) {1'b0}}, read_dring_cons};
-      REG_CRING_BASE_LO: read_cell_data = {read_cring_base[31:5], 5'd0};
-      REG_CRING_BASE_HI: read_cell_data = {24'd0, read_cring_base[39:32]};
+      REG_CRING_BASE_LO: read_cell_data = {read_cring_base[DW-1:CRING_LSB], {CRING_LSB{1'b0}}};
+      REG_CRING_BASE_HI: read_cell_data = {{ADDR_HI_PAD_W{1'b0}}, read_cring_base[`DL_ADDR_W-1:DW]};
       REG_CRING_SIZE: read_cell_data = {{(32 - IW) {1'b0}}, read_cring_size};
       REG_CRING_PROD: read_cell_data = {{(32 - IW) {1'b0}}, read_cring_prod};
       REG_CRING_CONS: read_cell_data = {{(32 - IW) {1'b0}}, cring_cons_reg[read_cell]};
-      REG_IRQ_STATUS: read_cell_data = {29'd0, irq_status_reg[read_cell]};
-      REG_IRQ_ENABLE: read_cell_data = {29'd0, irq_enable_reg[read_cell]};
+      REG_IRQ_STATUS: read_cell_data = {{(DW - IRQ_W) {1'b0}}, irq_status_reg[read_cell]};
+      REG_IRQ_ENABLE: read_cell_data = {{(DW - IRQ_W) {1'b0}}, irq_enable_reg[read_cell]};
       REG_COALESCE: read_cell_data = coalesce_reg[read_cell];
-      REG_ERR_CODE: read_cell_data = {24'd0, err_code_reg[read_cell]};
-      REG_ERR_ADDR_LO: read_cell_data = read_err_addr[31:0];
-      REG_ERR_ADDR_HI: read_cell_data = {24'd0, read_err_addr[39:32]};
+      REG_ERR_CODE: read_cell_data = {{(DW - `DL_CODE_W) {1'b0}}, err_code_reg[read_cell]};
+      REG_ERR_ADDR_LO: read_cell_data = read_err_addr[DW-1:0];
+      REG_ERR_ADDR_HI: read_cell_data = {{ADDR_HI_PAD_W{1'b0}}, read_err_addr[`DL_ADDR_W-1:DW]};
       REG_CNT_CYCLES: read_cell_data = cell_cnt_cycles[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
       REG_CNT_ITERS: read_cell_data = cell_cnt_iters[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
       REG_CNT_DEGRADED: read_cell_data = cell_cnt_degraded[read_cell*`DL_COUNTER_W+:`DL_COUNTER_W];
@@ -526,11 +543,11 @@ module dl_regs #(
   end
 
   always @(*) begin
-    case (ar_addr_reg[`DL_AXIL_ADDR_W-1:2])
+    case (ar_addr_reg[`DL_AXIL_ADDR_W-1:BYTE_LSB])
       GREG_ID: read_global_data = ID_VALUE;
       GREG_PARAMS: read_global_data = PARAMS_VALUE;
-      GREG_CTRL: read_global_data = {31'd0, global_enable_reg};
-      GREG_STATUS: read_global_data = {31'd0, block_idle};
+      GREG_CTRL: read_global_data = {{(DW - 1) {1'b0}}, global_enable_reg};
+      GREG_STATUS: read_global_data = {{(DW - 1) {1'b0}}, block_idle};
       GREG_IRQ_SUMMARY: read_global_data = {{(32 - NCELLS) {1'b0}}, irq_reg};
       default: read_global_data = {DW{1'b0}};
     endcase
@@ -583,6 +600,6 @@ module dl_regs #(
   assign irq = irq_reg;
 
   // Protection and byte-lane address bits carry nothing here
-  wire unused_port_bits = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  wire unused_port_bits = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[BYTE_LSB-1:0], s_axil_araddr[BYTE_LSB-1:0]};
 
 endmodule
