@@ -25,6 +25,9 @@ module dl_soft_fifo #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam JOB_W = `DL_JOB_W;
+  localparam HEADS = 2;
+  localparam HEAD_COUNT_W = 2;
+  localparam [HEAD_COUNT_W:0] HEAD_LIMIT = HEADS;
 
   reg [ADDR_W-1:0] wr_ptr_reg;
   reg [ADDR_W-1:0] rd_ptr_reg;
@@ -34,9 +37,9 @@ module dl_soft_fifo #(
   reg pending_reg;
   reg pending_live_reg;
 
-  reg [WIDTH-1:0] head_reg[0:1];
-  reg [1:0] head_live_reg;
-  reg [1:0] head_count_reg;
+  reg [WIDTH-1:0] head_reg[0:HEADS-1];
+  reg [HEADS-1:0] head_live_reg;
+  reg [HEAD_COUNT_W-1:0] head_count_reg;
   reg head_rd_reg;
   reg head_wr_reg;
 
@@ -44,10 +47,10 @@ module dl_soft_fifo #(
 
   wire [WIDTH-1:0] head = head_reg[head_rd_reg];
   wire head_killed = kill_valid && (head[JOB_LSB+:JOB_W] == kill_job);
-  wire head_live = (head_count_reg != 2'd0) && head_live_reg[head_rd_reg] && !head_killed;
-  wire head_pop = (head_count_reg != 2'd0) && (!head_live || m_ready);
+  wire head_live = (head_count_reg != {HEAD_COUNT_W{1'b0}}) && head_live_reg[head_rd_reg] && !head_killed;
+  wire head_pop = (head_count_reg != {HEAD_COUNT_W{1'b0}}) && (!head_live || m_ready);
 
-  wire fetch = (stored_reg != 0) && (({1'b0, head_count_reg} + {2'b00, pending_reg}) < 3'd2);
+  wire fetch = (stored_reg != 0) && (({1'b0, head_count_reg} + {{HEAD_COUNT_W{1'b0}}, pending_reg}) < HEAD_LIMIT);
   wire ram_killed = kill_valid && (job_reg[rd_ptr_reg] == kill_job);
   wire arrive_killed = kill_valid && (ram_data[JOB_LSB+:JOB_W] == kill_job);
 
@@ -74,8 +77,8 @@ module dl_soft_fifo #(
       live_reg <= {DEPTH{1'b0}};
       pending_reg <= 1'b0;
       pending_live_reg <= 1'b0;
-      head_live_reg <= 2'b00;
-      head_count_reg <= 2'd0;
+      head_live_reg <= {HEADS{1'b0}};
+      head_count_reg <= {HEAD_COUNT_W{1'b0}};
       head_rd_reg <= 1'b0;
       head_wr_reg <= 1'b0;
     end else begin
@@ -95,7 +98,7 @@ module dl_soft_fifo #(
             live_reg[k] <= 1'b0;
           end
         end
-        for (k = 0; k < 2; k = k + 1) begin
+        for (k = 0; k < HEADS; k = k + 1) begin
           if (head_reg[k][JOB_LSB+:JOB_W] == kill_job) begin
             head_live_reg[k] <= 1'b0;
           end
@@ -105,7 +108,8 @@ module dl_soft_fifo #(
         live_reg[wr_ptr_reg] <= 1'b1;
       end
 
-      head_count_reg <= head_count_reg + {1'b0, pending_reg} - {1'b0, head_pop};
+      head_count_reg <= head_count_reg + {{(HEAD_COUNT_W - 1) {1'b0}}, pending_reg} -
+          {{(HEAD_COUNT_W - 1) {1'b0}}, head_pop};
       if (head_pop) begin
         head_rd_reg <= !head_rd_reg;
       end
