@@ -23,14 +23,16 @@ module dl_chan_alane #(
   localparam PROD_W = 2 * L_W;
   localparam TERM_W = PROD_W + 1;
   localparam SCALED_W = TERM_W + M_W + 1;
+  localparam SCALE_STAGES = 3;
+  localparam SHIFT_STAGES = 4;
 
   // Operands, with the scale and shift delayed to their stages
   reg signed [L_W-1:0] a_re_reg;
   reg signed [L_W-1:0] a_im_reg;
   reg signed [L_W-1:0] b_re_reg;
   reg signed [L_W-1:0] b_im_reg;
-  reg [M_W-1:0] scale_reg[0:2];
-  reg [SHIFT_W-1:0] shift_reg[0:3];
+  reg [M_W-1:0] scale_reg[0:SCALE_STAGES-1];
+  reg [SHIFT_W-1:0] shift_reg[0:SHIFT_STAGES-1];
 
   always @(posedge clk) begin
     a_re_reg <= in_a_re;
@@ -80,7 +82,7 @@ module dl_chan_alane #(
   wire signed [TERM_W-1:0] ii = {ii_reg[PROD_W-1], ii_reg};
   wire signed [TERM_W-1:0] ri = {ri_reg[PROD_W-1], ri_reg};
   wire signed [TERM_W-1:0] ir = {ir_reg[PROD_W-1], ir_reg};
-  wire signed [M_W:0] scale = {1'b0, scale_reg[2]};
+  wire signed [M_W:0] scale = {1'b0, scale_reg[SCALE_STAGES-1]};
 
   always @(posedge clk) begin
     rr_reg <= a_re_reg * b_re_reg;
@@ -91,8 +93,8 @@ module dl_chan_alane #(
     term_im_reg <= ir - ri;
     scaled_re_reg <= term_re_reg * scale;
     scaled_im_reg <= term_im_reg * scale;
-    rounded_re_reg <= round_term(scaled_re_reg, shift_reg[3]);
-    rounded_im_reg <= round_term(scaled_im_reg, shift_reg[3]);
+    rounded_re_reg <= round_term(scaled_re_reg, shift_reg[SHIFT_STAGES-1]);
+    rounded_im_reg <= round_term(scaled_im_reg, shift_reg[SHIFT_STAGES-1]);
   end
 
   assign out_re = rounded_re_reg;

@@ -39,13 +39,14 @@ module dl_chan_dotsum #(
   localparam SUM_W = LANE_W + IDX_W + 1;
   // M_jj is below 2^31, so the pivot test looks at 32 bits of it
   localparam M_DIAG_W = 32;
+  localparam QUARTERS = 4;
   localparam [U_W-1:0] U_MAX = {1'b0, {(U_W - 1) {1'b1}}};
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
 
   integer t;
 
-  reg [SUM_W-1:0] part_re_reg[0:3];
-  reg [SUM_W-1:0] part_im_reg[0:3];
+  reg [SUM_W-1:0] part_re_reg[0:QUARTERS-1];
+  reg [SUM_W-1:0] part_im_reg[0:QUARTERS-1];
   reg [SUM_W-1:0] sum_re_reg;
   reg [SUM_W-1:0] sum_im_reg;
   reg part_valid_reg;
@@ -59,15 +60,15 @@ module dl_chan_dotsum #(
   reg [2*GZ_W-1:0] part_m_reg;
   reg [2*GZ_W-1:0] sum_m_reg;
 
-  reg [SUM_W-1:0] quarter_re[0:3];
-  reg [SUM_W-1:0] quarter_im[0:3];
+  reg [SUM_W-1:0] quarter_re[0:QUARTERS-1];
+  reg [SUM_W-1:0] quarter_im[0:QUARTERS-1];
   integer q;
   always @(*) begin
-    for (q = 0; q < 4; q = q + 1) begin
+    for (q = 0; q < QUARTERS; q = q + 1) begin
       quarter_re[q] = {SUM_W{1'b0}};
       quarter_im[q] = {SUM_W{1'b0}};
       for (t = 0; t < N; t = t + 1) begin
-        if (t % 4 == q) begin
+        if (t % QUARTERS == q) begin
           quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {in_re[t*LANE_W+LANE_W-1]}}, in_re[t*LANE_W+:LANE_W]};
           quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {in_im[t*LANE_W+LANE_W-1]}}, in_im[t*LANE_W+:LANE_W]};
         end
@@ -83,7 +84,7 @@ module dl_chan_dotsum #(
       part_valid_reg <= in_valid;
       sum_valid_reg  <= part_valid_reg;
     end
-    for (q = 0; q < 4; q = q + 1) begin
+    for (q = 0; q < QUARTERS; q = q + 1) begin
       part_re_reg[q] <= quarter_re[q];
       part_im_reg[q] <= quarter_im[q];
     end

@@ -29,16 +29,17 @@ module dl_chan_lscale #(
   localparam E_W = `DL_RCP_E_W;
   localparam L_FRAC = `DL_CHAN_L_FRAC;
   localparam SHIFT_W = E_W + 1;
+  localparam STAGES = 2;
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
 
   // The caller registers the U entry, pivot and exponent, so the product
   // is taken straight from the inputs
-  reg lq_valid_reg[0:1];
-  reg [IDX_W-1:0] lq_row_reg[0:1];
-  reg [IDX_W-1:0] lq_col_reg[0:1];
-  reg [E_W-1:0] lq_e_reg[0:1];
-  reg [U_W+M_W:0] lq_p_re_reg[0:1];
-  reg [U_W+M_W:0] lq_p_im_reg[0:1];
+  reg lq_valid_reg[0:STAGES-1];
+  reg [IDX_W-1:0] lq_row_reg[0:STAGES-1];
+  reg [IDX_W-1:0] lq_col_reg[0:STAGES-1];
+  reg [E_W-1:0] lq_e_reg[0:STAGES-1];
+  reg [U_W+M_W:0] lq_p_re_reg[0:STAGES-1];
+  reg [U_W+M_W:0] lq_p_im_reg[0:STAGES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -87,10 +88,10 @@ module dl_chan_lscale #(
     end
   endfunction
 
-  assign out_valid = lq_valid_reg[1];
-  assign out_row = lq_row_reg[1];
-  assign out_col = lq_col_reg[1];
-  assign out_re = scale_l(lq_p_re_reg[1], lq_e_reg[1]);
-  assign out_im = scale_l(lq_p_im_reg[1], lq_e_reg[1]);
+  assign out_valid = lq_valid_reg[STAGES-1];
+  assign out_row = lq_row_reg[STAGES-1];
+  assign out_col = lq_col_reg[STAGES-1];
+  assign out_re = scale_l(lq_p_re_reg[STAGES-1], lq_e_reg[STAGES-1]);
+  assign out_im = scale_l(lq_p_im_reg[STAGES-1], lq_e_reg[STAGES-1]);
 
 endmodule
