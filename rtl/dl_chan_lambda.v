@@ -7,7 +7,7 @@ module dl_chan_lambda #(
 ) (
     input wire used,
     input wire [`DL_NOISE_W-1:0] noise,
-    input wire [1:0] qm,
+    input wire [`DL_QM_W-1:0] qm,
     input wire [SHIFT_W-1:0] shift,
 
     output wire [LAMBDA_W-1:0] lambda
@@ -19,13 +19,13 @@ module dl_chan_lambda #(
   localparam [WORD_W-1:0] LAMBDA_MAX = {{(WORD_W - LAMBDA_W) {1'b0}}, {LAMBDA_W{1'b1}}};
 
   function automatic [POWER_W-1:0] column_power;
-    input [1:0] qm_code;
+    input [`DL_QM_W-1:0] qm_code;
     begin
       case (qm_code)
-        `DL_QM_QPSK: column_power = 20'd524288;
-        `DL_QM_16QAM: column_power = 20'd104858;
-        `DL_QM_64QAM: column_power = 20'd24966;
-        default: column_power = 20'd6168;
+        `DL_QM_QPSK: column_power = 524288;
+        `DL_QM_16QAM: column_power = 104858;
+        `DL_QM_64QAM: column_power = 24966;
+        default: column_power = 6168;
       endcase
     end
   endfunction
