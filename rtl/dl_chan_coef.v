@@ -70,6 +70,7 @@ module dl_chan_coef #(
   localparam RINV_W = M_W + E_W;
   // G_pp is never negative, so 2 G_pp drops the sign bit
   localparam PIVOT_W = GZ_W - 1;
+  localparam PIVOT_PAD_W = `DL_CHAN_RCP_IN_W - PIVOT_W - 1;
   localparam MAG_W = GZ_W + 1;
   localparam QUARTERS = (N + 3) / 4;
   localparam QUARTER_W = MAG_W + 6;
@@ -77,6 +78,7 @@ module dl_chan_coef #(
   localparam WORD_W = 64;
   localparam LENGTH_W = 7;
   localparam PAM_W = 4;
+  localparam COLUMN_WIDE_W = 8;
   localparam QM_W = 2;
   localparam C_EXP_W = `DL_CHAN_C_EXP_W;
   localparam SHIFT_W = `DL_CHAN_BLOCK_SHIFT_W;
@@ -104,10 +106,10 @@ module dl_chan_coef #(
     input [QM_W-1:0] qm_code;
     begin
       case (qm_code)
-        `DL_QM_QPSK: pam_max = 4'd1;
-        `DL_QM_16QAM: pam_max = 4'd3;
-        `DL_QM_64QAM: pam_max = 4'd7;
-        default: pam_max = 4'd15;
+        `DL_QM_QPSK: pam_max = 1;
+        `DL_QM_16QAM: pam_max = 3;
+        `DL_QM_64QAM: pam_max = 7;
+        default: pam_max = 15;
       endcase
     end
   endfunction
@@ -136,10 +138,11 @@ module dl_chan_coef #(
   assign g_rd_row = row_go ? row_layer_wide[IDX_W-1:0] : column_layer;
 
   reg rd_valid_reg;
-  reg [1:0] rd_pass_reg;
-  reg [IDX_W-1:0] rd_row_reg;
-  reg [IDX_W+1:0] rd_column_reg;
-  localparam [1:0] PASS_EXP = 2'd0, PASS_MF = 2'd1, PASS_LAS = 2'd2;
+  localparam PASS_W = 2;
+  localparam [PASS_W-1:0] PASS_EXP = 2'd0, PASS_MF = 2'd1, PASS_LAS = 2'd2;
+  reg [PASS_W-1:0] rd_pass_reg;
+  reg [ IDX_W-1:0] rd_row_reg;
+  reg [ IDX_W+1:0] rd_column_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -291,7 +294,7 @@ module dl_chan_coef #(
 
   assign rcp_req_valid = request_pending;
   assign rcp_req_index = request_index;
-  assign rcp_req_x = (request_reg == N_WIDE) ? {1'b0, sigma2} : {25'd0, request_pivot, 1'b0};
+  assign rcp_req_x = (request_reg == N_WIDE) ? {1'b0, sigma2} : {{PIVOT_PAD_W{1'b0}}, request_pivot, 1'b0};
 
   reg [N*RINV_W-1:0] rinv_reg;
   reg [  RINV_W-1:0] inv_sigma2_reg;
@@ -318,7 +321,7 @@ module dl_chan_coef #(
   // Column l of the complex G is the conjugate of row l
   wire rd_imag = rd_column_reg >= N_WIDE;
   wire [IDX_W-1:0] rd_layer = rd_row_reg;
-  wire [7:0] column_wide = {{(6 - IDX_W) {1'b0}}, rd_column_reg};
+  wire [COLUMN_WIDE_W-1:0] column_wide = {{(COLUMN_WIDE_W - IDX_W - 2) {1'b0}}, rd_column_reg};
   reg lcf_valid_reg;
   reg [`DL_COORD_W-1:0] lcf_col_reg;
   reg [2*N*GZ_W-1:0] lcf_gcol_reg;
@@ -330,7 +333,7 @@ module dl_chan_coef #(
     end else begin
       lcf_valid_reg <= las_valid;
     end
-    lcf_col_reg  <= column_wide[4:0];
+    lcf_col_reg  <= column_wide[`DL_COORD_W-1:0];
     lcf_rinv_reg <= rinv_reg[rd_layer*RINV_W+:RINV_W];
     for (k = 0; k < N; k = k + 1) begin
       if (!rd_imag) begin

@@ -81,10 +81,10 @@ module dl_chan_layer #(
     input [QM_W-1:0] qm_code;
     begin
       case (qm_code)
-        `DL_QM_QPSK: column_power = 20'd524288;
-        `DL_QM_16QAM: column_power = 20'd104858;
-        `DL_QM_64QAM: column_power = 20'd24966;
-        default: column_power = 20'd6168;
+        `DL_QM_QPSK: column_power = 524288;
+        `DL_QM_16QAM: column_power = 104858;
+        `DL_QM_64QAM: column_power = 24966;
+        default: column_power = 6168;
       endcase
     end
   endfunction
