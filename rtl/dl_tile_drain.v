@@ -104,12 +104,21 @@ module dl_tile_drain (
   localparam PRB_RES_W = 12;
   localparam SYMBOL_RES_W = 16;
   localparam ROW_BYTES_W = 10;
-  localparam QM_BYTES_W = SYMBOL_RES_W + 3;
+  localparam QM_SHIFT = 3;
+  localparam QM_BYTES_W = SYMBOL_RES_W + QM_SHIFT;
   localparam SPAN_W = ROW_BYTES_W + 1;
   localparam OUTSTANDING_W = 8;
   localparam SINR_SHIFT = 5;
   localparam RES_W = `DL_TURN_RES_COUNT_W;
   localparam SYMBOL_TILES_W = 8;
+  localparam [PRB_RES_W-1:0] PRB_RES = RES_PER_SYMBOL;
+  localparam [SYMBOL_RES_W-1:0] TILE_RES = RES_PER_SYMBOL;
+  localparam [RES_W-1:0] GOOD_TILE_RES = RES_PER_SYMBOL;
+  localparam NEED_W = 2;
+  localparam [NEED_W-1:0] ONE_BEAT = 1;
+  localparam [NEED_W-1:0] TWO_BEATS = 2;
+  localparam [`DL_PACK_COUNT_W-1:0] GROUP_COUNT = `DL_STAGE_BANKS;
+  localparam [`DL_PACK_COUNT_W-1:0] HALF_GROUP_COUNT = `DL_STAGE_BANKS / 2;
 
   // Write tag: an LLR row, its layer's qm code and its first byte in the beat
   localparam TAG_ROW = 8;
@@ -171,19 +180,19 @@ module dl_tile_drain (
     input [QM_W-1:0] code;
     begin
       case (code)
-        `DL_QM_QPSK: times_qm = {2'b0, value, 1'b0};
-        `DL_QM_16QAM: times_qm = {1'b0, value, 2'b0};
-        `DL_QM_64QAM: times_qm = {1'b0, value, 2'b0} + {2'b0, value, 1'b0};
-        default: times_qm = {value, 3'b0};
+        `DL_QM_QPSK: times_qm = {{(QM_SHIFT - 1) {1'b0}}, value, 1'b0};
+        `DL_QM_16QAM: times_qm = {1'b0, value, {(QM_SHIFT - 1) {1'b0}}};
+        `DL_QM_64QAM:
+        times_qm = {1'b0, value, {(QM_SHIFT - 1) {1'b0}}} + {{(QM_SHIFT - 1) {1'b0}}, value, 1'b0};
+        default: times_qm = {value, {QM_SHIFT{1'b0}}};
       endcase
     end
   endfunction
 
   // Turn shape
-  wire [PRB_RES_W-1:0] prb0_res = {tail_prb0, 3'b0} + {1'b0, tail_prb0, 2'b0};
-  wire [PRB_RES_W-1:0] prb_count_res = {tail_prb_count, 3'b0} + {1'b0, tail_prb_count, 2'b0};
-  wire [SYMBOL_RES_W-1:0] row_res = {{(SYMBOL_RES_W - `DL_TURN_TILES_W - 3) {1'b0}}, tail_ntiles, 3'b0} +
-      {{(SYMBOL_RES_W - `DL_TURN_TILES_W - 2) {1'b0}}, tail_ntiles, 2'b0};
+  wire [PRB_RES_W-1:0] prb0_res = {{(PRB_RES_W - `DL_PRB_W) {1'b0}}, tail_prb0} * PRB_RES;
+  wire [PRB_RES_W-1:0] prb_count_res = {{(PRB_RES_W - `DL_PRB_W) {1'b0}}, tail_prb_count} * PRB_RES;
+  wire [SYMBOL_RES_W-1:0] row_res = {{(SYMBOL_RES_W - `DL_TURN_TILES_W) {1'b0}}, tail_ntiles} * TILE_RES;
   wire [QM_W-1:0] layer_qm = tail_qm[{layer_reg, 1'b0}+:QM_W];
   wire [QM_BYTES_W-1:0] layer_row_bytes = times_qm(row_res, layer_qm);
   wire [LAYER_W-1:0] next_layer = layer_reg + 1'b1;
@@ -214,8 +223,8 @@ module dl_tile_drain (
     row_span[BEAT_OFFSET_W-1:0]
   };
 
-  wire [1:0] need = last_group ? 2'd2 : 2'd1;
-  wire room_ok = (room >= {{(`DL_PACK_ROOM_W - 2) {1'b0}}, need});
+  wire [NEED_W-1:0] need = last_group ? TWO_BEATS : ONE_BEAT;
+  wire room_ok = (room >= {{(`DL_PACK_ROOM_W - NEED_W) {1'b0}}, need});
   wire llr_issue = (state_reg == S_DATA) && room_ok;
   wire sinr_issue = (state_reg == S_SINR_DATA) && room_ok;
   wire wrc_free = !wrc_valid_reg;
@@ -271,7 +280,7 @@ module dl_tile_drain (
   end
 
   wire [SYMBOL_TILES_W-1:0] good_symbol_tiles = good_tiles * tail_symbols;
-  wire [RES_W-1:0] good_res = {good_symbol_tiles, 3'b0} + {1'b0, good_symbol_tiles, 2'b0};
+  wire [RES_W-1:0] good_res = {{(RES_W - SYMBOL_TILES_W) {1'b0}}, good_symbol_tiles} * GOOD_TILE_RES;
 
   always @(*) begin
     state_next = state_reg;
@@ -489,7 +498,7 @@ module dl_tile_drain (
   assign req_layer = layer_reg;
   assign req_qm = qm_code_reg;
   // A row of an odd number of tiles ends in a half group.
-  assign req_count = (last_group && tail_ntiles[0]) ? 4'd4 : 4'd8;
+  assign req_count = (last_group && tail_ntiles[0]) ? HALF_GROUP_COUNT : GROUP_COUNT;
   assign req_first = (group_reg == {ROW_GROUPS_W{1'b0}});
   assign req_last = (state_reg == S_SINR_DATA) ? last_record : last_group;
   assign req_offset = row_addr_reg[BEAT_OFFSET_W-1:0];
