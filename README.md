@@ -176,6 +176,7 @@ and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
 | Fairness bound over long windows | the scheduler unit bench entry unit_jobq_sched_odd (weights 3, 5, 7, 3, 5, 7, 6 and 1 with mixed shapes) fails: the weight-7 cell exceeds the fairness bound of the interface specification by up to 10% in windows longer than about 2.1 million cycles. The factors round(4096/w) of odd weights are inexact, so their error grows with the window while the stated bound is constant. Windows of two slots (333,000 cycles) stay within the bound. Either a wider reciprocal or a window term in the bound is needed. Listed in `dv/known_failures.txt`. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
+| Bare widths left in eight files | dl_jobq, dl_las, dl_mf, dl_regs, dl_cmpl, dl_soft_fifo, dl_tile_drain and most of dl_chan use named widths only, each renaming proved equivalent by Yosys. Sized literals and bare ranges remain in dl_chan_gram, dl_dma_rd, dl_tile_turns, dl_tile_pack, dl_tile_iq, dl_soft and dl_soft_coord, whose equivalence proofs did not close within the time and memory given, in the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver), and in the AXI tie-offs of dl_dma. AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
