@@ -125,8 +125,8 @@ figures come from one run of `.ci/run` on a clean clone on an 8-core machine.
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 13 of 13 pass, in 426 s with two side by side (dl_las_pool 393 s of it, every other proof within 23 s) | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 98.9% of lines (2,208 of 2,233) and 98.4% of branches (1,534 of 1,559) | 90% | `make test` then `make coverage` |
-| Cover points | 137 of 139, the other 2 listed with reasons | all | `make coverage` |
+| Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,297 of 2,311) and 98.4% of branches (1,641 of 1,668) | 90% | `make test` then `make coverage` |
+| Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
 cell (weights 4:2:1:1:1:1:1:1, targets 0.333, 0.167 and 0.083 within 0.02).
@@ -185,7 +185,7 @@ and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and
 | Last flags unknown after reset at unit level | `make netlist-reset NETLIST_TOP=<unit>` found `m_axi_wlast` of dl_dma unknown from reset to the first write, which is now reset. The last flags `lre_last_of_block` and `lre_last_of_tile` of dl_las and `iq_last` and `iq_tile_last_re` of dl_tile are FIFO payload qualified by their valid, are not outputs of the block, and stay unknown after reset, so the unit-level check still fails for those two units. The dl_dma check has not been run again after the fix. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof of the parking pool takes 407 s on one processor, over the aim of five minutes, so the proof time-out was raised from 600 s to 1,800 s. |
-| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). A W1C write of IRQ_STATUS[1] in the cycle of a ring error was the second, and case w1c_ring_error now hits it. Two files were below 90% in the last suite run: no case used the weights 3, 5, 6, 7, 10 or 12 to 15, so `dl_jobq_sched` read only part of its weight table (84.9% of its lines), and `dl_chan_lambda` never takes its arm for a shift of zero or less (83.3% of its branches). unit_jobq_sched now runs every weight from 1 to 8, the only values WEIGHT takes, and the weight table of `dl_jobq_sched` holds no others. |
+| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file is below 90%: `dl_chan_lambda` never takes its arm for a shift of zero or less. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job). A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. |
