@@ -1560,9 +1560,10 @@ On two processors the waived mutants are located but not run
 (``--skip-waived``), because a waived row's survival says nothing about the
 tests.
 
-At two processors (``taskset -c 0,1``), on a clean clone with an empty
-``HOME``, ``.ci/run`` passed in 27.3 minutes, of which ``make test`` took
-898 s and ``make formal`` beside ``make mutants`` 670 s. That run was made on
-the design before the rebuild of the dl_chan factor storage and the dl_las
-budget wait. We keep a two-processor run under 60 minutes as the suite grows,
-well inside the limit.
+On a clean clone with an empty ``HOME`` on the eight-processor machine,
+``.ci/run`` passed in 20.4 minutes (``make test`` 515 s, ``make formal``
+beside ``make mutants`` 644 s). At two processors (``taskset -c 0,1``) the
+same steps took about 42 minutes, measured in two parts (``make test`` 734 s,
+``make formal`` beside ``make mutants`` 1,717 s, of which the dl_las_pool
+proof alone took 1,161 s). We keep a two-processor run under 60 minutes as
+the suite grows, well inside the limit.
