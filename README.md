@@ -181,7 +181,7 @@ and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
-| Layout sign-off of one unit of nine | `make pnr` signed off `dl_cmpl` (every net routed, no DRC violation, no negative slack at WC or BC, `syn/README.md`). `dl_regs` reached detailed routing three times and was killed for memory twice (once with a single violation left), `dl_soft`'s lane block was killed for memory in detailed routing, the `dl_jobq_cell` block stops in CTS because hold repair on its input ports reaches the buffer limit (-64.3 ps left), and `dl_tile` (119,330 cells and 228 macros at reduced size) does not fit one partition and needs its submodules hardened. `dl_dma`, `dl_las`, `dl_chan` and `dl_mf` were not run. Detailed routing takes 6 to 10 GB per unit here, so the runs go one at a time. |
+| Layout sign-off of two units of nine | `make pnr` signed off `dl_cmpl` and `dl_regs` (every net routed, no DRC violation, no negative slack at WC or BC, `syn/README.md`). `dl_soft`'s lane block was killed for memory in detailed routing beside other runs, the `dl_jobq_cell` block stops in CTS because hold repair on its input ports reaches the buffer limit (-64.3 ps left), and `dl_tile` (119,330 cells and 228 macros at reduced size) does not fit one partition and needs its submodules hardened. `dl_dma`, `dl_las`, `dl_chan` and `dl_mf` were not run. Detailed routing takes 6 to 10 GB per unit here, so the runs go one at a time. |
 | Gate-level simulation does not fit | `make netlist-sim` and `make netlist-reset` fail on this machine: the reduced netlist holds 2.54 million cells once flattened (1.08 million in `dl_mf`, 0.80 million in `dl_chan`), and Verilator and Icarus ran out of memory at 6 and 6.5 GB while building it. `make netlist-synth` itself builds the netlist in 26.5 minutes and counts its cells in 5 more. The default case of `netlist-sim` (las_budget_reduced, a budget that runs out) passes on the RTL, and with the `dl_cmpl` netlist in place of its RTL, and with the `dl_las` netlist in place of its RTL once the flops are modelled for Verilator (`syn/netlist/dff_models.v`, see `syn/README.md`). The reset check passes on `dl_regs`, `dl_cmpl`, `dl_jobq` and `dl_soft` one unit at a time with their inputs at 0 (`make netlist-reset NETLIST_TOP=<module>`), and `dl_mf` and `dl_chan` are too large for it. |
 | Last flags unknown after reset at unit level | `make netlist-reset NETLIST_TOP=<unit>` found `m_axi_wlast` of dl_dma unknown from reset to the first write, which is now reset. The last flags `lre_last_of_block` and `lre_last_of_tile` of dl_las and `iq_last` and `iq_tile_last_re` of dl_tile are FIFO payload qualified by their valid, are not outputs of the block, and stay unknown after reset, so the unit-level check still fails for those two units. The dl_dma check has not been run again after the fix. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |

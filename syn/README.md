@@ -391,15 +391,15 @@ The runs below were made by `make pnr UNIT=<unit>` with `PNR_CORES=3` on a machi
 | Unit | Cells | Core area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed, DRC | Run time | Verdict |
 |---|---|---|---|---|---|---|---|
 | `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894 nets, 0 violations | 29 minutes (20 of them detailed routing) | signed off |
-| `dl_regs` | 21,289 after synthesis | | +566.1 after global routing | +26.0 after global routing | every net globally routed | | not signed off, see below |
+| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | 28,003 of 28,003 nets, 0 violations | 63 minutes of detailed routing at 10.0 GB, after the earlier stages of an earlier run | signed off |
 | `dl_soft` | | | | | | | not signed off, see below |
 | `dl_jobq` | 13,244 in the `dl_jobq_cell` block, 40,276 in the parent | | | | | | not signed off, see below |
 | `dl_tile` | 119,330 after synthesis, 228 macros | | | | | | not signed off, see below |
 | `dl_dma`, `dl_las`, `dl_chan`, `dl_mf` | | | | | | | not run |
 
-BC setup of `dl_cmpl` is +1,025.0 ps, with no negative slack at either corner (`make pnr UNIT=dl_cmpl`, its sign-off line in `signoff_delos.txt`).
+BC setup is +1,025.0 ps for `dl_cmpl` and +925.5 ps for `dl_regs`, with no negative slack at either corner (`make pnr UNIT=dl_cmpl` and `make pnr UNIT=dl_regs`, each unit's sign-off line in its `signoff_delos.txt`).
 
-`dl_regs` reached detailed routing three times. The first two runs were killed for memory, the second after 81 minutes of detailed routing with a single violation left (peak 10.3 GB, while a 10 GB cell count of the full-size netlist ran beside it, which `syn/hier/cells.py` has since replaced). After global routing the WC setup slack was +566.1 ps and the hold slack +26.0 ps. The third run is described in the known issues of the README.
+`dl_regs` reached detailed routing three times. The first two runs were killed for memory, the second after 81 minutes of detailed routing with a single violation left (peak 10.3 GB, while a 10 GB cell count of the full-size netlist ran beside it, which `syn/hier/cells.py` has since replaced). After global routing the WC setup slack was +566.1 ps and the hold slack +26.0 ps. The third run, alone with the flow on the machine, finished detailed routing in 63 minutes at a peak of 10.0 GB and signed off.
 
 The `dl_soft_coord` block of `dl_soft` was killed for memory in detailed routing at 8.5 GB, beside two other layout runs.
 
