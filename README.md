@@ -167,6 +167,16 @@ and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and
 | dl_soft | 625,602 | +1,153.0 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
 | dl_cmpl | 17,286 | +1,881.5 ps | top run, into the unit's inputs | +101.5 ps |
 
+Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC
+and BC with a 3.0 ns clock and the port delays of the SDC:
+
+| Unit | Cells | Core area, utilization | WC setup WNS / TNS | BC hold WNS | Routed, DRC | Detailed routing | Verdict |
+|---|---|---|---|---|---|---|---|
+| dl_regs | 27,965 | 3,194.0 um2, 35.7% | +563.2 ps / 0 | +32.0 ps | 28,003 of 28,003 nets, 0 | 63 min, 10.0 GB | signed off |
+| dl_cmpl | 24,592 | 2,961.5 um2, 41.1% | +563.1 ps / 0 | +26.2 ps | 24,894 of 24,894 nets, 0 | 20 min | signed off |
+| dl_soft, dl_jobq, dl_tile | | | | | | | not signed off (known issues) |
+| dl_dma, dl_las, dl_chan, dl_mf | | | | | | | not run |
+
 ## Known issues
 
 | Item | Reason |
