@@ -181,7 +181,7 @@ and BC with a 3.0 ns clock and the port delays of the SDC:
 
 | Item | Reason |
 |---|---|
-| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,849 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
+| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,623 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Sharing bound has no margin for the weight-4 cell | `make sharing` meets the 2-point target in every variant (worst 1.41 points), but the fairness bound stated in the interface specification, which is what guarantees it, gives 2.0 points for the weight-4 cell at a 333,000-cycle window with no margin, and about 3.4 points on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
 | Capacity at a 300-cycle write latency | 309,833 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
