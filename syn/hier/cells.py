@@ -4,7 +4,7 @@ import re
 import sys
 from pathlib import Path
 
-CELL_LINE = re.compile(r"^\s*(\d+)\s+\S+\s+(\S+)$")
+CELL_LINE = re.compile(r"^\s*(\d+)\s+(?:\S+\s+)?(\S+)$")
 
 
 def fail(message):
@@ -12,7 +12,7 @@ def fail(message):
 
 
 def read_stat(path):
-    """Cell types and counts of one module, from its Yosys stat section."""
+    """Cell types and counts of one module, from its Yosys stat section, whose area column is absent where no cell has a known area."""
     lines = path.read_text().splitlines()
     try:
         start = lines.index(f"=== {path.stem} ===")
@@ -60,8 +60,16 @@ def main():
             totals[module] = (cells, macros)
         return totals[module]
 
+    # Units are the modules the top instances. dl_top_reduced only wraps
+    # dl_top, so a top with a single submodule is looked through.
+    unit_parent = top
+    while True:
+        children = [name for name in stats[unit_parent] if name in stats]
+        if len(children) != 1 or stats[unit_parent][children[0]] != 1:
+            break
+        unit_parent = children[0]
     lines = []
-    for name, count in stats[top].items():
+    for name, count in stats[unit_parent].items():
         if name in stats:
             cells, _ = total(name)
             lines.append(f"cells {name} {count * cells}")
