@@ -54,6 +54,7 @@ module axi_mem #(
     longint unsigned due;
     logic [1:0]      resp[16];
     bit              held;
+    bit              released;
     longint unsigned hold_key;
   } read_burst_t;
 
@@ -277,6 +278,13 @@ module axi_mem #(
     return n;
   endfunction
 
+  // Released reads of the range whose last beat has not been sent
+  function automatic int unsigned released_open(longint unsigned base);
+    int unsigned n = 0;
+    foreach (read_q[i]) if (read_q[i].released && read_q[i].hold_key == base) n++;
+    return n;
+  endfunction
+
   // Released write responses go out first, in release order, on the next free cycle of B
   function automatic void release_hold(longint unsigned base);
     foreach (holds[i])
@@ -288,6 +296,7 @@ module axi_mem #(
     foreach (read_q[i])
       if (read_q[i].held && read_q[i].hold_key == base) begin
         read_q[i].held = 0;
+        read_q[i].released = 1;
         read_q[i].due  = cycle;
       end
     foreach (bresp_q[i])
@@ -410,6 +419,7 @@ module axi_mem #(
         rb.due = cycle + draw_latency(read_latency_mean);
         read_bursts_seen++;
         rb.held = hold_key_of(araddr, araddr + 64 * (longint'(arlen) + 1) - 1, rb.hold_key);
+        rb.released = 0;
         for (int k = 0; k < 16; k++) begin
           automatic longint unsigned beat_addr = araddr + 64 * k;
           rb.resp[k] = RESP_OKAY;
@@ -438,7 +448,10 @@ module axi_mem #(
         read_beats_total++;
         if (rresp != RESP_OKAY) error_responses++;
         read_q[i].next_beat++;
-        if (read_q[i].next_beat > read_q[i].len) read_q.delete(i);
+        if (read_q[i].next_beat > read_q[i].len) begin
+          if (read_q[i].released) hold_delivered[read_q[i].hold_key] = cycle;
+          read_q.delete(i);
+        end
         read_presented = 0;
       end
       if (!read_presented) begin

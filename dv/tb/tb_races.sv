@@ -486,15 +486,28 @@
 
   // Budget parking in dl_las, seen through the probes the interface specification names in u_las.
   // An RE of a job with no parked RE that enters an engine while another job's RE has been parked
-  // for PARK_SETTLE cycles is the park_beside event. park_progress fails when such an RE waits at
+  // for PARK_SETTLE cycles is the park_beside event. The hold_beside event is the same entry while
+  // the other job still has REs parked from a park in which one of its REs was held at the input
+  // with PARK_LIMIT REs of the job parked. park_progress fails when such an RE waits at
   // the dl_las input for more than its limit while a job is parked, not counting cycles in which
   // an RE is held at the input or dl_soft holds off a search result, because the specification
   // lets both stop the input. A kill drops parked REs without a resolve, so these actions suit
   // cases without kills.
   localparam int PARK_SETTLE = 32;
   localparam int JOB_SLOTS = 16;
+`ifdef DL_REDUCED
+  localparam int PARK_LIMIT = 8;
+`else
+  localparam int PARK_LIMIT = 32;
+`endif
   int unsigned park_count[JOB_SLOTS];
   longint unsigned park_start[JOB_SLOTS];
+  bit park_held[JOB_SLOTS];
+  int unsigned park_most = 0;
+  int unsigned holds_at_limit = 0;
+  int unsigned holds_below_limit = 0;
+  int unsigned hold_beside_takes = 0;
+  longint unsigned hold_beside_at = 0;
   int unsigned parks_seen = 0;
   int unsigned resolves_seen = 0;
   int unsigned beside_takes = 0;
@@ -525,10 +538,12 @@
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (park_count[j]) park_count[j] <= 0;
+      foreach (park_held[j]) park_held[j] <= 0;
       park_stall <= 0;
     end else begin
       automatic bit parked = 0;
       automatic bit parked_long = 0;
+      automatic bit parked_held = 0;
       automatic bit other_take = las_take_valid && park_count[las_take_job] == 0 &&
                                  !(las_park_valid && las_park_job == las_take_job);
       automatic bit other_waiting = las_in_valid && park_count[las_in_job] == 0;
@@ -537,11 +552,25 @@
         if (park_count[j] != 0) begin
           parked = 1;
           if (cycle - park_start[j] >= PARK_SETTLE) parked_long = 1;
+          if (park_held[j]) parked_held = 1;
         end
 
       if (other_take && parked_long) begin
         beside_takes++;
         if (beside_at == 0) beside_at = cycle;
+      end
+
+      if (other_take && parked_held) begin
+        hold_beside_takes++;
+        if (hold_beside_at == 0) hold_beside_at = cycle;
+      end
+
+      // A hold below the limit is left to the dl_las checker, and counted here only
+      if (las_hold_valid) begin
+        if (park_count[las_park_job] >= PARK_LIMIT) begin
+          holds_at_limit++;
+          park_held[las_park_job] <= 1;
+        end else holds_below_limit++;
       end
 
       if (!parked || !other_waiting || other_take || excused) park_stall <= 0;
@@ -560,6 +589,8 @@
         automatic bit remove = las_resolve_valid && las_resolve_job == j;
         if (add && park_count[j] == 0) park_start[j] <= cycle;
         park_count[j] <= park_count[j] + add - remove;
+        if (park_count[j] + add - remove > park_most) park_most <= park_count[j] + add - remove;
+        if (park_count[j] + add - remove == 0) park_held[j] <= 0;
         if (remove && park_count[j] == 0) error($sformatf("job slot %0d resolved with no RE parked", j));
       end
       if (las_park_valid) parks_seen++;
@@ -572,6 +603,8 @@
     if (!park_progress_on) return;
     $display("NOTE %s: %0d REs parked, %0d resolved, %0d REs of other jobs entered beside a parked RE, longest wait %0d cycles",
              case_name, parks_seen, resolves_seen, beside_takes, park_stall_worst);
+    $display("NOTE %s: at most %0d REs of a job parked, %0d hold cycles at the limit of %0d and %0d below it, %0d REs of other jobs entered beside a job held at the limit",
+             case_name, park_most, holds_at_limit, PARK_LIMIT, holds_below_limit, hold_beside_takes);
   endfunction
 
   // Reach checks. At the first cycle an event of a job is seen at the ports, every condition
@@ -590,6 +623,7 @@
       "written": return race_writes.exists(addr);
       "done": return job_state(cell_index, addr) == 4;
       "park_beside": return beside_at != 0;
+      "hold_beside": return hold_beside_at != 0;
       default: return 0;
     endcase
   endfunction
@@ -633,7 +667,7 @@
         part = "";
       end else part = {part, string'(tokens[2][i])};
     value = '{0, 0, 0};
-    if (parts.size() == 1 && parts[0] == "park_beside") begin
+    if (parts.size() == 1 && (parts[0] == "park_beside" || parts[0] == "hold_beside")) begin
 `ifndef DL_LAS_PARK_PROBES
       error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
 `endif
@@ -682,6 +716,20 @@
     end
     $display("NOTE %s: %0d transactions held at %010h after %0d cycles", case_name, u_mem.held_count(base), base,
              cycle - start);
+  endtask
+
+  // The released reads of a held range must have sent their last beats within limit cycles
+  task automatic await_delivered(longint unsigned base, longint unsigned limit);
+    longint unsigned start = cycle;
+    while (u_mem.released_open(base) != 0 || !u_mem.hold_delivered.exists(base)) begin
+      if (cycle - start > limit) begin
+        error($sformatf("host.txt line %0d: released reads at %010h not delivered after %0d cycles", host_line, base,
+                        limit));
+        return;
+      end
+      @(negedge clk);
+    end
+    $display("NOTE %s: released reads at %010h delivered at cycle %0d", case_name, base, u_mem.hold_delivered[base]);
   endtask
 
   // Two held write responses delivered gap cycles apart
@@ -827,6 +875,9 @@
       c = 1;
       if (tokens.size() == 4 && !(parse_number(tokens[3], 0, c) && c >= 1)) understood = 0;
       else await_held(a, b, int'(c));
+    end else if (tokens[0] == "await_delivered" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
+                 parse_number(tokens[2], 0, b)) begin
+      await_delivered(a, b);
     end else if (tokens[0] == "release_spaced" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a >= 1 &&
                  parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c)) begin
       release_spaced(int'(a), b, c);
@@ -841,6 +892,12 @@
     end else if (tokens[0] == "tiles_written" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
                  parse_number(tokens[2], 0, b)) begin
       tiles_written(int'(a), int'(b));
+    end else if (tokens[0] == "identical" && tokens.size() == 4 && parse_number(tokens[1], 1, a) &&
+                 parse_number(tokens[2], 1, b) && parse_number(tokens[3], 0, c) && c > 0) begin
+      d = differing_bytes(a, b, c);
+      $display("NOTE %s: %0d of %0d bytes differ between %010h and %010h", case_name, d, c, a, b);
+      if (d != 0)
+        error($sformatf("host.txt line %0d: %0d of %0d bytes differ between %010h and %010h", host_line, d, c, a, b));
     end else if (tokens[0] == "unwritten" && tokens.size() == 3 && parse_number(tokens[1], 1, a) &&
                  parse_number(tokens[2], 1, b) && b >= a) begin
       unwritten(a, b);
