@@ -26,6 +26,9 @@ LATENCY_CYCLES = 2_500
 SLOT_PAIR_CYCLES = 333_000
 WEIGHTS = [4, 2, 1, 1, 1, 1, 1, 1]
 
+# Odd weights, whose factors round(4096/w) are inexact
+ODD_WEIGHTS = [3, 5, 7, 1]
+
 # dl_mf sets the pace of a 32x16 tile of 12 symbols
 TILE_PACE = 3 * 144
 
@@ -189,20 +192,22 @@ def capacity_case(name, scale, kind, description, write_latency=None):
 
 # Sharing
 
-def sharing_case(name, scale, variant):
+def sharing_case(name, scale, variant, weights=WEIGHTS, windows=None, bound_only=False):
     p = SCALES[scale]
     window = p['window']
     period = window // SAMPLES_PER_WINDOW
-    run = window * p['windows'] + 4 * period
+    run = window * (windows or p['windows']) + 4 * period
     what = {'equal': 'equal job shapes and statistics',
             'mixed': 'short beside long jobs of different stream and layer counts',
             'noise': 'the weight-4 cell fed pure noise at cap 16'}[variant]
-    c = PerfCase(name, 'eight backlogged cells weighted 4:2:1:1:1:1:1:1, %s, %d-cycle windows' % (what, window), 0)
+    count = {1: 'one', 2: 'two', 3: 'three', 4: 'four', 5: 'five', 6: 'six', 7: 'seven', 8: 'eight'}[len(weights)]
+    c = PerfCase(name, '%s backlogged cells weighted %s, %s, %d-cycle windows'
+                 % (count, ':'.join(map(str, weights)), what, window), 0)
 
     long_symbols = 12 // p['symbol_divider']
     short_symbols = 6 // p['symbol_divider']
     shapes = []
-    for cell in range(8):
+    for cell in range(len(weights)):
         streams, layers, symbols, chblk, kind = 32, 16, long_symbols, 0 if scale == 'full' else 2, 'rayleigh'
         if variant == 'mixed':
             streams, layers, long_job, chblk = [(32, 16, 0, 0), (24, 8, 1, 1), (32, 16, 1, 0), (16, 16, 0, 2),
@@ -219,7 +224,7 @@ def sharing_case(name, scale, variant):
     for cell, (streams, layers, symbols, chblk, kind) in enumerate(shapes):
         jd = gen.make_job(9100 + cell, streams=streams, layers=layers, qm=(CAPACITY_QM * 2)[:layers],
                           prb_count=prbs, symbols=symbols, chblk=chblk, snr_db=ACCURACY_SNR_DB, kind=kind)
-        share = max(WEIGHTS[cell] / sum(WEIGHTS), 1 / 8)
+        share = max(weights[cell] / sum(weights), 1 / len(weights))
         jobs.append((jd, int(share * run / (tile_cycles(jd) * prbs)) + 2))
 
     # The watchdog allows three times the posted work at the dl_mf pace
@@ -232,9 +237,9 @@ def sharing_case(name, scale, variant):
         for k in range(count):
             c.repeat_job(cell, jd, tag=0x5A000000 + cell * 0x10000 + k, **fields)
     c.start()
-    for cell in range(8):
-        c.write(cell_reg(cell, tlm.C_WEIGHT), WEIGHTS[cell])
-    for cell in range(8):
+    for cell in range(len(weights)):
+        c.write(cell_reg(cell, tlm.C_WEIGHT), weights[cell])
+    for cell in range(len(weights)):
         c.doorbell(cell)
     c.raw('sample %d %d' % (period, run // period + 1))
     for cell, (jd, count) in enumerate(jobs):
@@ -242,9 +247,10 @@ def sharing_case(name, scale, variant):
     c.raw('counters')
     c.check_counters()
     kinds = 'cycles,iters,combined' if variant == 'equal' else 'combined'
-    # Short windows check the scheduler's fairness bound, full windows the 2-point target
-    check = ' bound' if scale == 'short' else ''
-    c.perf.append('share %d %d %s %s%s' % (period, SAMPLES_PER_WINDOW, ','.join(map(str, WEIGHTS)), kinds, check))
+    # Short windows check the scheduler's fairness bound, full windows the 2-point target, which
+    # the requirements set for the weights 4:2:1:1:1:1:1:1 only
+    check = ' bound' if scale == 'short' or bound_only else ''
+    c.perf.append('share %d %d %s %s%s' % (period, SAMPLES_PER_WINDOW, ','.join(map(str, weights)), kinds, check))
     for cell, (jd, count) in enumerate(jobs):
         c.perf.append('backlog %d %d' % (cell, count))
     return c
@@ -443,6 +449,7 @@ BUILDERS = {
     'sharing_equal': lambda s: sharing_case('sharing_equal', s, 'equal'),
     'sharing_mixed': lambda s: sharing_case('sharing_mixed', s, 'mixed'),
     'sharing_noise': lambda s: sharing_case('sharing_noise', s, 'noise'),
+    'sharing_odd': lambda s: sharing_case('sharing_odd', s, 'equal', ODD_WEIGHTS, windows=1, bound_only=True),
     'isolation': lambda s: isolation_case('isolation', s),
     'latency_backlog': lambda s: latency_backlog_case('latency_backlog', s),
     'latency_eight': lambda s: latency_eight_case('latency_eight', s),

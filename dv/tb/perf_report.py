@@ -2,9 +2,13 @@
 """Reduce the PERF lines of performance case logs to figures, one line per figure."""
 
 import argparse
+import ast
 import os
 import re
 import sys
+
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..')
+INTERFACE_SPEC = os.path.join(ROOT, 'doc', 'interface.rst')
 
 CAPACITY_PRBS = 273
 CAPACITY_CYCLES = 150_000
@@ -13,9 +17,12 @@ CHAN_BLOCK_LIMIT = 480
 N_ENGINES = 4
 SHARE_TOLERANCE = 0.02
 
-# Credit cap and quantum of the scheduler, in cycles per unit of weight
-CREDIT_CAP = 512
-QUANTUM = 64
+# Names the fairness bound may use besides the constants its section defines: the weight, the
+# largest combined charge of a turn, its iteration part and the window total of all cells
+BOUND_INPUTS = ('w', 'L', 'P', 'T', 'W')
+BOUND_NODES = (ast.Expression, ast.BinOp, ast.UnaryOp, ast.Add, ast.Sub, ast.Mult, ast.Div, ast.USub, ast.Name,
+               ast.Load, ast.Constant, ast.Call)
+BOUND_CALLS = {'round': round, 'abs': abs, 'max': max, 'min': min}
 
 # Cycles per tile that every unit must hold for the capacity job to meet its target
 CAPACITY_PACE = CAPACITY_CYCLES // CAPACITY_PRBS
@@ -267,21 +274,56 @@ def latency(report, spec, log):
         report.note('latency samples: %s' % ' '.join(str(s) for s in samples))
 
 
+def fairness_bound(path=INTERFACE_SPEC):
+    """The right-hand side of the fairness bound in the interface specification (Scheduling and
+    sharing), as a function of the bound's inputs. The constants are the ``X = number`` definitions
+    of the section, and sum(w) is the sum of the weights (W). Raises ValueError when the section,
+    the bound or a name in it is not found."""
+    with open(path) as f:
+        text = f.read()
+    start = text.find('\nScheduling and sharing\n')
+    if start < 0:
+        raise ValueError('no section Scheduling and sharing in %s' % path)
+    end = re.search(r'\n\S[^\n]*\n[-=~^]{4,}\n', text[start + 30:])
+    section = text[start:start + 30 + end.start()] if end else text[start:]
+    found = re.search(r'``\|C\s*-[^`|]*\|\s*<=\s*([^`]+)``', section)
+    if not found:
+        raise ValueError('no fairness bound |C - ...| <= ... in Scheduling and sharing')
+    formula = found.group(1).strip()
+    constants = {name: int(value) for name, value in re.findall(r'``([A-Za-z]\w*) = (\d+)``', section)
+                 if name not in BOUND_INPUTS}
+    tree = ast.parse(formula.replace('sum(w)', 'W'), mode='eval')
+    for node in ast.walk(tree):
+        if not isinstance(node, BOUND_NODES):
+            raise ValueError('fairness bound %s: %s not understood' % (formula, type(node).__name__))
+        if isinstance(node, ast.Call) and not (isinstance(node.func, ast.Name) and node.func.id in BOUND_CALLS):
+            raise ValueError('fairness bound %s: call not understood' % formula)
+        if isinstance(node, ast.Name) and node.id not in BOUND_INPUTS and node.id not in constants \
+                and node.id not in BOUND_CALLS:
+            raise ValueError('fairness bound %s: %s is not defined in its section' % (formula, node.id))
+    code = compile(tree, 'fairness bound', 'eval')
+
+    def bound(**inputs):
+        return eval(code, {'__builtins__': {}}, dict(BOUND_CALLS, **constants, **inputs))
+    return formula, bound
+
+
 def windows_of(spec, log):
     """Sample rounds inside the backlogged interval, and the window length in rounds."""
     period, per_window, weights, kinds = spec['share']
+    cells = len(weights)
     rounds = {}
     order = []
     for t, cell, cycles, iters in log['sample']:
         if cell == 0:
             order.append(t)
             rounds[t] = {}
-        if order:
+        if order and cell < cells:
             rounds[order[-1]][cell] = (cycles, iters)
     first_doorbells = {}
     for cell, t, _ in log['doorbell']:
         first_doorbells.setdefault(cell, t)
-    start = max(first_doorbells.values()) + 2 * period if len(first_doorbells) == 8 else None
+    start = max(first_doorbells.values()) + 2 * period if len(first_doorbells) == cells else None
     ends = []
     for cell, count in spec['backlog'].items():
         done = [t for c, k, _, t, _ in log['complete'] if c == cell and k == count - 2]
@@ -289,7 +331,7 @@ def windows_of(spec, log):
     if start is None or None in ends:
         return [], per_window, start, None
     end = min(ends)
-    valid = [t for t in order if start <= t <= end and len(rounds[t]) == 8]
+    valid = [t for t in order if start <= t <= end and len(rounds[t]) == cells]
     return [(rounds[valid[i]], rounds[valid[i + per_window]])
             for i in range(len(valid) - per_window)], per_window, start, end
 
@@ -312,17 +354,22 @@ def sharing(report, spec, log):
     pairs, _, start, end = windows_of(spec, log)
     report.note('backlogged from cycle %s to %s, %d sliding windows of %d cycles'
                 % (start, end, len(pairs), period * per_window))
+    cells = range(len(weights))
     total = sum(weights)
     worst = {}
     worst_excess = {}
     charges = turn_charges(log)
+
+    # The fairness bound of the scheduler as the interface specification states it, in cycles of
+    # combined charge, so that a correction of the text is checked without a change here
+    formula, bound_of = fairness_bound() if spec['share_bound'] else (None, None)
     for a, b in pairs:
-        cyc = [(b[c][0] - a[c][0]) % 2 ** 32 for c in range(8)]
-        its = [(b[c][1] - a[c][1]) % 2 ** 32 for c in range(8)]
-        comb = [cyc[c] + its[c] / N_ENGINES for c in range(8)]
+        cyc = [(b[c][0] - a[c][0]) % 2 ** 32 for c in cells]
+        its = [(b[c][1] - a[c][1]) % 2 ** 32 for c in cells]
+        comb = [cyc[c] + its[c] / N_ENGINES for c in cells]
         for kind, values in (('cycles', cyc), ('iters', its), ('combined', comb)):
             s = sum(values)
-            for c in range(8):
+            for c in cells:
                 share = values[c] / s if s else None
                 goal = weights[c] / total
                 dev = abs(share - goal) if share is not None else float('inf')
@@ -330,12 +377,13 @@ def sharing(report, spec, log):
                 if key not in worst or dev > worst[key][0]:
                     worst[key] = (dev, share)
         s = sum(comb)
-        for c in range(8):
+        for c in cells if spec['share_bound'] else ():
             excess = abs(comb[c] - s * weights[c] / total)
-            if c not in worst_excess or excess > worst_excess[c][0]:
-                worst_excess[c] = (excess, s)
+            bound = bound_of(w=weights[c], L=charges[c][0], P=charges[c][1], T=s, W=total) if c in charges else 0
+            if c not in worst_excess or excess - bound > worst_excess[c][0] - worst_excess[c][2]:
+                worst_excess[c] = (excess, s, bound)
     for kind in ('cycles', 'iters', 'combined'):
-        for c in range(8):
+        for c in cells:
             goal = weights[c] / total
             target = '%.4f+-%.2f' % (goal, SHARE_TOLERANCE)
             label = 'cell%d.%s_share' % (c, {'cycles': 'cycle', 'iters': 'iteration', 'combined': 'combined'}[kind])
@@ -353,15 +401,14 @@ def sharing(report, spec, log):
     if not spec['share_bound']:
         return
 
-    # The fairness bound of the scheduler: w*(A + 2*Q) + L + P cycles of combined charge
-    for c in range(8):
+    report.note('fairness bound %s' % formula)
+    for c in cells:
         label = 'cell%d.combined_deviation' % c
         if c not in worst_excess or c not in charges:
             report.figure(label, 'none', 'bound', False)
             continue
         turn, iters = charges[c]
-        bound = weights[c] * (CREDIT_CAP + 2 * QUANTUM) + turn + iters
-        excess, window_total = worst_excess[c]
+        excess, window_total, bound = worst_excess[c]
         report.figure(label, '%.0f' % excess, '<=%.0f' % bound, excess <= bound)
         report.note('cell%d: turn charge %.0f with %.0f of iterations, bound %.0f cycles, %.2f points of the worst '
                     'window total %.0f' % (c, turn, iters, bound, 100 * bound / window_total, window_total))
