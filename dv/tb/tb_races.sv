@@ -197,9 +197,11 @@
 
   // Job conditions as ring index and wanted state: 1 fetched, 2 admitting, 3 every IQ byte
   // requested, 4 completed, 5 fetch open, 6 fetched at least, 7 fetched and not completed,
-  // 8 no write burst issued, 9 some write burst issued, 10 admitting or draining
-  localparam string STATE_NAMES[11] = '{"", "fetched", "admitting", "draining", "done", "fetch_open", "seen",
-                                         "open", "unwritten", "written", "started"};
+  // 8 no write burst issued, 9 some write burst issued, 10 admitting or draining, 11 admitting or
+  // draining while dl_las holds an RE at its input (of any job, so a case holds REs of one job only)
+  localparam string STATE_NAMES[12] = '{"", "fetched", "admitting", "draining", "done", "fetch_open", "seen",
+                                         "open", "unwritten", "written", "started", "holding"};
+  bit las_holding = 0;
   int unsigned cond_index[$];
   int unsigned cond_state[$];
 
@@ -214,6 +216,7 @@
       8: return writes == 0;
       9: return writes != 0;
       10: return now == 2 || now == 3;
+      11: return (now == 2 || now == 3) && las_holding;
       default: return now == state;
     endcase
   endfunction
@@ -240,7 +243,7 @@
     end
     if (!parse_number(parts[with_cell ? 1 : 0], 0, value)) return 0;
     index = int'(value);
-    for (int s = 1; s < 11; s++)
+    for (int s = 1; s < 12; s++)
       if (parts[parts.size()-1] == STATE_NAMES[s]) begin
         state = s;
         return 1;
@@ -305,10 +308,11 @@
              doorbell_seen_at - abort_seen);
 
     // The conditions must still hold one cycle after the abort took effect. A fetch that
-    // returned in that cycle was still open at the abort.
+    // returned in that cycle was still open at the abort, and a hold may already have been
+    // dropped by the kill.
     foreach (cond_index[k])
-      if (!cond_holds(cell_index, k) && !(cond_state[k] == 5 &&
-                                          job_state(cell_index, ring_entry(cell_index, cond_index[k])) == 1))
+      if (!cond_holds(cell_index, k) && cond_state[k] != 11 &&
+          !(cond_state[k] == 5 && job_state(cell_index, ring_entry(cell_index, cond_index[k])) == 1))
         error($sformatf("host.txt line %0d: state left during the abort write: %s", host_line,
                         abort_state(cell_index)));
     if (doorbell_seen_at - abort_seen > gap)
@@ -534,6 +538,7 @@
   wire las_in_valid = `TB_LAS.mre_valid;
   wire [$clog2(JOB_SLOTS)-1:0] las_in_job = `TB_LAS.mre_job;
   wire las_out_stalled = `TB_LAS.lre_valid && !`TB_LAS.lre_ready;
+  always @(negedge clk) las_holding = rst_n && las_hold_valid;
 
   always @(posedge clk) begin
     if (!rst_n) begin
