@@ -43,6 +43,10 @@ def format_timed(a):
     if kind in TIMED_ACTIONS:
         return ' '.join([kind] + [str(v) for v in a[1:]])
 
+    if kind == 'await_delivered':
+        return 'await_delivered %010X %d' % a[1:]
+    if kind == 'identical':
+        return 'identical %010X %010X %d' % a[1:]
     if kind == 'write_ignored':
         return 'write_ignored %03X %08X' % a[1:]
     return format_extra(a)
@@ -285,6 +289,231 @@ def budget_park_beside():
     c.doorbell(0)
     c.service(0, 1)
     c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+# Budget wait with more undecided REs than a job may park
+
+# A search at cap 16 holds a context for at most 16 passes of 16 cycles, and we allow three times that.
+HOLD_STALL_LIMIT = 768
+
+
+def hold_job():
+    """16x4 256QAM at -14 dB and 12 symbols over 2 PRBs, where most searches take 8 to 13 passes."""
+    return gen.make_job(932, streams=16, layers=4, qm=[3] * 4, prb_count=2, symbols=12, snr_db=-14)
+
+
+def hold_budget(size, tail):
+    """The iter_budget of hold_job, the RE it runs out at and the REs of the job."""
+    probe = TimedCase('probe', size, '')
+    probe.add_cell(0, 0x21_a000_0000, 4 * MIB)
+    probe.add_job(0, hold_job(), mode=1, cap=16, budget=10 ** 6)
+    probe.start()
+    probe.doorbell(0)
+    probe.service(0, 1)
+    iters = [r[4] for r in probe.block.records[0][3].re_results]
+
+    # The budget leaves 8 iterations to RE r, which needs 8 passes or more, and none to the REs after
+    # it. Until the searches ahead of r are over, r and the REs behind it are undecided, so the
+    # job parks 8 x N_ENGINES of them and holds the next at the dl_las input. Once r gets its 8,
+    # every later RE finds no more budget than REs parked and gets 0 at once, while the parked
+    # ones wait for the search of r. The job then ends and the REs of cell 1's next turn enter
+    # beside them.
+    res = len(iters)
+    r = next(i for i in range(res - tail, res - tail + 12) if iters[i] >= 8)
+    return sum(iters[:r]) + 8, r, res
+
+
+def budget_hold_case(name, size, tail):
+    budget, r, res = hold_budget(size, tail)
+    c = TimedCase(name, size, 'cell 0 runs a 2-PRB 256QAM job at cap 16 alone and then beside a 24-PRB 16QAM job of '
+                  'cell 1; its iter_budget %d runs out at RE %d, %d REs before its end, so more of its REs are '
+                  'undecided than it may park while REs of cell 1 pass through the engines; both runs must match '
+                  'the model and each other' % (budget, r, res - r))
+    cs = c.add_cell(0, 0x21_a000_0000, 4 * MIB)
+    c.add_cell(1, 0x21_b000_0000, 8 * MIB)
+    alone = c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=302, tag=0xB0D70000)
+    shared = c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=302, tag=0xB0D70001)
+    c.add_job(1, gen.make_job(933, streams=16, layers=4, qm=[1] * 4, prb_count=24, symbols=12, snr_db=20), mode=1,
+              cap=4, budget=10 ** 6, slot=303, tag=0xB0D70002)
+    c.start()
+
+    c.act('park_progress', HOLD_STALL_LIMIT)
+    c.doorbell(0, 1)
+    c.service(0, 1)
+    c.act('reach', 'cell1_beside_held_cell0', 'hold_beside', '0:1:started', '1:0:started')
+    c.doorbell(1)
+    c.doorbell(0, 2)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+
+    # The shared run against the run alone, on top of both against the model
+    for (a, length), (b, _) in zip(tlm.output_spans(alone), tlm.output_spans(shared)):
+        c.act('identical', a, b, length)
+    c.act('identical', cs.cring_base + 8, cs.cring_base + 32 + 8, 4)
+    c.act('identical', cs.cring_base + 16, cs.cring_base + 32 + 16, 8)
+    return c
+
+
+@builder
+def budget_hold_beside():
+    return budget_hold_case('budget_hold_beside', 'reduced', 8 + 22)
+
+
+@builder
+def budget_hold_beside_full():
+    return budget_hold_case('budget_hold_beside_full', 'full', 32 + 22)
+
+
+@builder
+def budget_hold_abort():
+    budget, r, res = hold_budget('reduced', 8 + 22)
+    c = TimedCase('budget_hold_abort', 'reduced', 'cell 0 is aborted while its 2-PRB 256QAM job, whose iter_budget '
+                  '%d runs out at RE %d, has REs parked and one held at the dl_las input, beside a 24-PRB 16QAM job '
+                  'of cell 1; cell 1 must complete bit-exact, and the same job of cell 0 run again after re-enable '
+                  'must match the model' % (budget, r))
+    cs = c.add_cell(0, 0x22_a000_0000, 4 * MIB)
+    c.add_cell(1, 0x22_b000_0000, 8 * MIB)
+    for i in range(2):
+        c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=304, tag=0xB0D80000 + i)
+    c.add_job(1, gen.make_job(934, streams=16, layers=4, qm=[1] * 4, prb_count=24, symbols=12, snr_db=20), mode=1,
+              cap=4, budget=10 ** 6, slot=305, tag=0xB0D80002)
+    c.start()
+
+    c.doorbell(1)
+    c.doorbell(0, 1)
+    c.act('abort_at', 0, '-', PORT_GAP, 200000, '0:holding')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.service(0, 1)
+    pos, (_, _, _, _, comp) = c.record_at(0, 0)
+    c.replace(pos, aborted(comp, cs.dring_base))
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 2)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+# dl_chan corners in the reduced build
+
+@builder
+def chan_blocks_mixed():
+    c = TimedCase('chan_blocks_mixed', 'reduced', 'cells 0, 1 and 2 each run two las jobs of 2 symbols in 1-, 2- and '
+                  '4-PRB blocks with short last blocks and different stream and layer counts, rung together with '
+                  'reads answered at once, so that their blocks follow each other through dl_chan')
+    shapes = [(16, 4, 0, 5), (12, 3, 1, 5), (8, 2, 2, 6)]
+    for cell in range(3):
+        c.add_cell(cell, 0x21_c000_0000 + cell * 0x100_0000, 4 * MIB)
+    for cell, (streams, layers, chblk, prb_count) in enumerate(shapes):
+        for i in range(2):
+            jd = gen.make_job(980 + 4 * cell + i, streams=streams, layers=layers, qm=[2, 1, 3, 0][:layers],
+                              prb_count=prb_count + i, symbols=2, chblk=chblk, snr_db=10)
+            c.add_job(cell, jd, mode=1, cap=8, budget=10 ** 6, prb_start=7 * cell + 3 * i, slot=310 + cell,
+                      tag=0xC4A00000 + 16 * cell + i)
+    c.start()
+
+    # Reads answer at once, so the descriptors arrive in doorbell order and dl_chan sets the pace.
+    # Each cell's first job must still be in flight when the next cell starts its first tile.
+    c.act('memlat', 0, 0)
+    c.act('reach', 'cell1_after_cell0', 'iq:1:0:0', '0:0:started')
+    c.act('reach', 'cell2_after_cell1', 'iq:2:0:0', '1:0:started')
+    c.act('doorbells', PORT_GAP, *[v for cell in range(3) for v in (cell, 2)])
+    for cell in range(3):
+        c.model_doorbell(cell, 2)
+    for cell in range(3):
+        c.service(cell, 2)
+    c.check_counters()
+    return c
+
+
+@builder
+def chan_singular_reduced():
+    c = TimedCase('chan_singular_reduced', 'reduced', 'cell 0 runs an 8x4 las job whose block 1 has two equal '
+                  'columns and zero noise, cell 1 an 8x4 mmse job whose block 0 has a zero column and zero noise, '
+                  'and cell 2 a regular 8x4 las job, rung together so that their blocks follow each other; C0[25] '
+                  'is set in the first two completions only')
+    for cell in range(3):
+        c.add_cell(cell, 0x21_d000_0000 + cell * 0x100_0000, 4 * MIB)
+    equal = gen.make_job(990, streams=8, layers=4, qm=[1, 1, 2, 0], prb_count=3, symbols=2, snr_db=12,
+                         singular_blocks=(1,))
+    c.add_job(0, equal, mode=1, cap=16, budget=10 ** 6, slot=320, tag=0x5C4E0010)
+    zero = gen.make_job(991, streams=8, layers=4, qm=[3, 2, 1, 0], prb_count=2, symbols=2, snr_db=12,
+                        singular_blocks=(0,))
+    zero.h[0][2] = 0
+    c.add_job(1, zero, mode=0, cap=1, budget=0, slot=321, tag=0x5C4E0011)
+    regular = gen.make_job(992, streams=8, layers=4, qm=[2, 2, 1, 1], prb_count=2, symbols=2, snr_db=12)
+    c.add_job(2, regular, mode=1, cap=16, budget=10 ** 6, slot=322, tag=0x5C4E0012)
+    c.start()
+    c.act('doorbells', PORT_GAP, 0, 1, 1, 1, 2, 1)
+    for cell in range(3):
+        c.model_doorbell(cell, 1)
+    for cell in range(3):
+        c.service(cell, 1)
+    flags = [c.record_at(cell, 0)[1][4].flags for cell in range(3)]
+    if flags != [2, 2, 0]:
+        raise RuntimeError('chan_singular_reduced: the model flags the jobs %s, not 2, 2 and 0' % flags)
+    c.check_counters()
+    return c
+
+
+# Abort offsets from the landing of a block's H and noise, across the 96-cycle back-to-back time of a
+# reduced-size block in dl_chan (interface specification, Scheduling and sharing) and beyond, so that
+# the kill meets each stage of the block
+CHAN_KILL_OFFSETS = (8, 48, 88, 136, 184)
+
+
+@builder
+def kill_mid_chan():
+    c = TimedCase('kill_mid_chan', 'reduced', 'in %d rounds, cell 0 is aborted %s cycles after the H and noise of '
+                  'its one 4-PRB block, singular with zero noise, have landed, so the block is in dl_chan, while '
+                  'the 2-PRB block of cell 1 follows it; every job of cell 1 must complete bit-exact without the '
+                  'singular flag, and a last job of cell 0 bit-exact'
+                  % (len(CHAN_KILL_OFFSETS), ', '.join(map(str, CHAN_KILL_OFFSETS))))
+    rounds = len(CHAN_KILL_OFFSETS)
+    cs = c.add_cell(0, 0x21_e000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x21_f000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    pairs = []
+    for k in range(rounds):
+        singular = gen.make_job(960 + k, streams=16, layers=4, qm=[2, 1, 3, 0], prb_count=4, symbols=2, chblk=2,
+                                snr_db=10, singular_blocks=(0,))
+        killed = c.add_job(0, singular, mode=1, cap=16, budget=10 ** 6, slot=330, tag=0x6C4A0000 + k)
+        follow = c.add_job(1, gen.make_job(970 + k, streams=16, layers=4, qm=[3, 2, 1, 0], prb_count=2, symbols=2,
+                                           chblk=1, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=331,
+                           tag=0x6C4B0000 + k)
+        pairs.append((killed, follow))
+    c.add_job(0, gen.make_job(969, streams=16, layers=4, qm=[1, 3, 0, 2], prb_count=3, symbols=2, chblk=1,
+                              snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=330, tag=0x6C4A00FF)
+    c.start()
+
+    # H and noise buffers are placed one after the other, so one range holds the reads of both
+    # until the two blocks are queued, and a release lets them land together.
+    for k, offset in enumerate(CHAN_KILL_OFFSETS):
+        ranges = [(d.h, d.noise + BEAT - 1) for d in pairs[k]]
+        for base, limit in ranges:
+            c.act('hold', base, limit)
+        c.doorbell(0, k + 1)
+        c.doorbell(1, k + 1)
+        for base, _ in ranges:
+            c.act('await_held', base, 20000, 2)
+        for base, _ in ranges:
+            c.act('release', base)
+        c.act('await_delivered', ranges[0][0], 2000)
+        c.wait(offset)
+        c.act('abort_at', 0, '-', PORT_GAP, 100, '%d:started' % k, '%d:unwritten' % k)
+        c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+        c.service(0, 1)
+        c.service(1, 1)
+        pos, (_, _, _, _, comp) = c.record_at(0, k)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * k))
+        if comp.flags != 2 or c.record_at(1, k)[1][4].flags != 0:
+            raise RuntimeError('kill_mid_chan: the model does not flag the killed job alone as singular')
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+
+    c.doorbell(0, rounds + 1)
+    c.service(0, 1)
     c.check_counters()
     return c
 
