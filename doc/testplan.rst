@@ -225,6 +225,49 @@ Corner cases of the requirements
        noise, expect C0[25] set and bit-exact LLRs.
      - top
      - passing
+   * - top_singular_reduced
+     - The same in the reduced build, with the singular blocks between blocks
+       of other cells. Top case chan_singular_reduced rings three cells
+       together: an 8x4 las job whose block 1 has two equal columns, an 8x4
+       mmse job whose block 0 has a zero column, both with zero noise, and a
+       regular 8x4 las job. The first two completions carry C0[25], the third
+       does not, and every output is bit-exact. The generator fails when the
+       model does not flag exactly the first two jobs.
+     - top
+     - passing
+   * - top_chan_blocks_mixed
+     - Blocks of 1, 2 and 4 PRBs of different cells follow each other through
+       dl_chan in the reduced build, bit-exact. Top case chan_blocks_mixed
+       rings two las jobs of 2 symbols in each of three cells at once: 16x4 in
+       1-PRB blocks, 12x3 in 2-PRB blocks and 8x2 in 4-PRB blocks, of 5 to 7
+       PRBs so that most last blocks are short. The memory answers reads at
+       once, so the descriptors arrive in doorbell order, and with 2 symbols
+       per tile dl_chan sets the pace. Two reach checks fail the case unless
+       the first job of cell 0 is still in flight when cell 1 starts its first
+       tile, and that of cell 1 when cell 2 starts its first tile. Single
+       jobs of each block size run in the full build as chblk1, chblk2 and
+       chblk4, and in the reduced build as example_16x4 (4-PRB blocks) and
+       turns_reduced (2-PRB blocks). block_slot_interleave interleaves four
+       cells in 1-PRB blocks in the reduced build.
+     - top
+     - passing
+   * - top_kill_mid_chan
+     - A host abort of a job whose block is in dl_chan, with the block of
+       another cell right behind it. Top case kill_mid_chan (reduced build)
+       runs five rounds. In each, cell 0 rings a 16x4 las job of one 4-PRB
+       block, singular with zero noise, and cell 1 a 2-PRB job in one block.
+       The memory holds the H and noise reads of both jobs until both blocks
+       are queued, then lets them land together. Cell 0 is aborted 8, 48, 88,
+       136 or 184 cycles after its reads have landed, which spans the 96-cycle
+       back-to-back time of a reduced block in dl_chan and the stages behind
+       it, and ``abort_at`` requires the job to be in flight with nothing
+       written. Every killed job completes as aborted, every job of cell 1
+       completes bit-exact without C0[25] (the killed block is not reported),
+       and a last job of cell 0 after re-enable is bit-exact. Blocks that
+       wait for dl_chan when their job is killed are covered at full size by
+       kill_block_waiting.
+     - top
+     - passing
    * - unit_las_budget_mid_tile
      - The budget runs out in the middle of a tile. Allowances and degraded REs
        match the model. Three directed 256QAM blocks of unit_las_full and
@@ -258,6 +301,45 @@ Corner cases of the requirements
        dl_soft holds off a result. Both jobs are bit-exact with C4 and C5
        matching the model. It passed at seeds 1 to 4, with 8 REs of cell 0
        parked and 40 to 43 REs of cell 1 entering beside them.
+     - top
+     - passing
+   * - top_budget_hold_beside
+     - A job that runs out of budget with more undecided REs than it may park,
+       while REs of another cell pass through the same engines, gives the
+       same LLRs, SINR and iteration and degraded counts as when it runs
+       alone. Top case budget_hold_beside (reduced build) runs a cell 0 job of
+       2 PRBs, 12 symbols and four 256QAM layers at -14 dB with cap 16 alone,
+       and then again beside a cell 1 job of 24 PRBs of 16QAM at 20 dB with
+       cap 4. The generator takes the iterations per RE from the model and
+       sets the budget so that 8 iterations are left for an RE 30 REs before
+       the end of the job that needs 8 passes or more, and none for the REs
+       after it. Those REs are undecided until the searches ahead of them are
+       over, so the job parks ``8 x N_ENGINES`` of them and holds the next at
+       the dl_las input. Once that RE has its 8 iterations, every later RE
+       gets 0 at once, while the REs parked behind it wait for its search and
+       cell 1's next turn arrives. The reach check (``hold_beside``) needs an
+       RE of cell 1 to enter an engine while cell 0 still has REs parked from
+       a park that reached the limit and held an RE, with both jobs in flight.
+       ``park_progress`` allows an RE of another job 768 cycles at the dl_las
+       input during a park (three searches at cap 16). Both runs are
+       bit-exact with C2, C4 and C5 matching the model, and the testbench
+       also compares the LLR buffers, the SINR records and C2, C4 and C5 of the
+       two runs byte for byte. At seeds 1 to 5 the case parked 8 REs at most,
+       held the input for 988 to 1,007 cycles over the two runs, and 29 to 35
+       REs of cell 1 entered beside the parked REs. Top case
+       budget_hold_beside_full runs the same at full size, with the RE 54 REs
+       before the end of the job.
+     - top
+     - passing
+   * - top_budget_hold_abort
+     - A host abort of a job that has REs parked for its budget and one held
+       at the dl_las input. Top case budget_hold_abort (reduced build) runs
+       the job and the cell 1 job of budget_hold_beside and aborts cell 0 as
+       soon as dl_las holds an RE at its input (``abort_at`` state
+       ``holding``). Cell 1 completes bit-exact, and the same job of cell 0,
+       run again after re-enable, matches the model in its LLRs, SINR and C2,
+       C4 and C5, so the kill left nothing of the job in the engines or the
+       budget pool.
      - top
      - passing
    * - top_abort_search_contexts
@@ -308,10 +390,11 @@ windows are 66,600 cycles long with 4-symbol tiles in place of 12-symbol ones,
 so that a window still holds several scheduler rounds. A 66,600-cycle window
 is too short for the 2-point target, so the short sharing cases check instead
 that no cell's combined charge strays from ``T*w/sum(w)`` by more than the
-fairness bound of the interface specification (Scheduling and sharing),
-``w*(A + 2*Q) + L + P``, with ``L`` and ``P`` taken from the cell's charges per
-job. The 2-point target is checked over 333,000-cycle windows by
-``make sharing``.
+fairness bound of the interface specification (Scheduling and sharing), with
+``L`` and ``P`` taken from the cell's charges per job. ``perf_report.py``
+reads the bound and its constants from that section, so the check follows the
+text, and a bound it cannot find or evaluate is a miss. The 2-point target is
+checked over 333,000-cycle windows by ``make sharing``.
 
 The channel is i.i.d. Rayleigh at 6 dB per layer and stream, where the model's
 64QAM BER at 32x16 is 1.3e-2, inside the accuracy range. Pure-noise inputs
@@ -373,6 +456,21 @@ valid) unless the test says otherwise.
        2 points (R7). Case sharing_mixed.
      - top
      - short run passing, full run not made on the current RTL
+   * - top_sharing_odd_weights
+     - Four backlogged cells of one job shape weighted 3, 5, 7 and 1, whose
+       factors ``round(4096/w)`` are inexact except for weight 1. Over every
+       sliding 66,600-cycle window of the run, each cell's combined charge
+       lies within the fairness bound of the interface specification of
+       ``T*w/sum(w)``, and every output is bit-exact. Case sharing_odd, which
+       checks the bound at both scales, because the 2-point target is set for
+       the weights 4:2:1:1:1:1:1:1 only. The short run holds one window and
+       four samples more, so it gives three sliding windows. In its last run
+       (``dv/tb/run_perf.sh short sharing_odd``, the command of perf_short)
+       the worst deviations were 207, 1,017, 874 and 1,005
+       cycles against bounds of 3,702, 5,002, 6,193 and 2,454, with the
+       weight-1 cell at a combined share of 4.7 % against 6.25 %.
+     - top
+     - short run passing, full run not made
    * - top_isolation_noise_cell
      - Cell 0 runs pure-noise jobs at cap 16 with a budget of 10^8 beside seven
        cells, each with one capacity-shaped job whose deadline is eight times
