@@ -53,6 +53,8 @@ cases:
 	$(PYTHON) dv/model/mkcases.py
 	$(PYTHON) dv/model/mkerrors.py
 	$(PYTHON) dv/model/mktiming.py
+	$(PYTHON) dv/tb/jobq_cases.py
+	$(PYTHON) dv/tb/tb_cases.py
 
 # Random traffic on ten seeds beyond those of make test, full size (outside CI)
 random:
