@@ -6,8 +6,8 @@ interrupt, ring and reset cases are written the same way by dv/model/mkerrors.py
 whose host actions are timed against the block by dv/model/mktiming.py, and sched_counters
 and singular_flag by dv/tb/jobq_cases.py. The `tb_*` folders are written by
 dv/tb/tb_cases.py (`python3 dv/tb/tb_cases.py`), with expected register values taken from the
-interface specification. Each case.txt names its generator. The files follow the test case
-format of the verification environment:
+interface specification. Each case.txt names its generator, and `make cases` runs all five. The
+files follow the test case format of the verification environment:
 
 | File | Content |
 |---|---|
