@@ -492,7 +492,8 @@
   // An RE of a job with no parked RE that enters an engine while another job's RE has been parked
   // for PARK_SETTLE cycles is the park_beside event. The hold_beside event is the same entry while
   // the other job still has REs parked from a park in which one of its REs was held at the input
-  // with PARK_LIMIT REs of the job parked. park_progress fails when such an RE waits at
+  // with PARK_LIMIT REs of the job parked. The park_pair event is the first cycle in which two jobs
+  // or more have REs parked, more than PARK_LIMIT together. park_progress fails when such an RE waits at
   // the dl_las input for more than its limit while a job is parked, not counting cycles in which
   // an RE is held at the input or dl_soft holds off a search result, because the specification
   // lets both stop the input. A kill drops parked REs without a resolve, so these actions suit
@@ -512,6 +513,8 @@
   int unsigned holds_below_limit = 0;
   int unsigned hold_beside_takes = 0;
   longint unsigned hold_beside_at = 0;
+  int unsigned pair_most = 0;
+  longint unsigned pair_at = 0;
   int unsigned parks_seen = 0;
   int unsigned resolves_seen = 0;
   int unsigned beside_takes = 0;
@@ -549,6 +552,8 @@
       automatic bit parked = 0;
       automatic bit parked_long = 0;
       automatic bit parked_held = 0;
+      automatic int unsigned parked_jobs = 0;
+      automatic int unsigned parked_total = 0;
       automatic bit other_take = las_take_valid && park_count[las_take_job] == 0 &&
                                  !(las_park_valid && las_park_job == las_take_job);
       automatic bit other_waiting = las_in_valid && park_count[las_in_job] == 0;
@@ -558,7 +563,14 @@
           parked = 1;
           if (cycle - park_start[j] >= PARK_SETTLE) parked_long = 1;
           if (park_held[j]) parked_held = 1;
+          parked_jobs++;
+          parked_total += park_count[j];
         end
+
+      if (parked_jobs >= 2) begin
+        if (parked_total > pair_most) pair_most = parked_total;
+        if (parked_total > PARK_LIMIT && pair_at == 0) pair_at = cycle;
+      end
 
       if (other_take && parked_long) begin
         beside_takes++;
@@ -610,6 +622,7 @@
              case_name, parks_seen, resolves_seen, beside_takes, park_stall_worst);
     $display("NOTE %s: at most %0d REs of a job parked, %0d hold cycles at the limit of %0d and %0d below it, %0d REs of other jobs entered beside a job held at the limit",
              case_name, park_most, holds_at_limit, PARK_LIMIT, holds_below_limit, hold_beside_takes);
+    $display("NOTE %s: at most %0d REs parked while two jobs or more had REs parked", case_name, pair_most);
   endfunction
 
   // Reach checks. At the first cycle an event of a job is seen at the ports, every condition
@@ -629,6 +642,7 @@
       "done": return job_state(cell_index, addr) == 4;
       "park_beside": return beside_at != 0;
       "hold_beside": return hold_beside_at != 0;
+      "park_pair": return pair_at != 0;
       default: return 0;
     endcase
   endfunction
@@ -672,7 +686,8 @@
         part = "";
       end else part = {part, string'(tokens[2][i])};
     value = '{0, 0, 0};
-    if (parts.size() == 1 && (parts[0] == "park_beside" || parts[0] == "hold_beside")) begin
+    if (parts.size() == 1 && (parts[0] == "park_beside" || parts[0] == "hold_beside" || parts[0] == "park_pair"))
+    begin
 `ifndef DL_LAS_PARK_PROBES
       error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
 `endif
