@@ -331,6 +331,20 @@ Corner cases of the requirements
        before the end of the job.
      - top
      - passing
+   * - top_budget_hold_pair
+     - Two jobs that wait for their budgets at the same time share the
+       contexts of dl_las and both give the model's results. Top case
+       budget_hold_pair (reduced build) runs the cell 0 job of
+       budget_hold_beside and, right behind its turn, a 1-PRB job of the
+       same shape in cell 1 whose budget leaves 8 iterations to RE 1 once RE 0
+       has left with its cap. Reads answer at once, so the two turns follow
+       each other in doorbell order. The reach check (``park_pair``) needs
+       both jobs to have REs parked at once, more than ``8 x N_ENGINES``
+       together. At seeds 1 to 6 the two jobs held 15 of the 16 contexts
+       parked at once, and both jobs are bit-exact with C2, C4 and C5
+       matching the model.
+     - top
+     - passing
    * - top_budget_hold_abort
      - A host abort of a job that has REs parked for its budget and one held
        at the dl_las input. Top case budget_hold_abort (reduced build) runs

@@ -304,11 +304,11 @@ def hold_job():
     return gen.make_job(932, streams=16, layers=4, qm=[3] * 4, prb_count=2, symbols=12, snr_db=-14)
 
 
-def hold_budget(size, tail):
-    """The iter_budget of hold_job, the RE it runs out at and the REs of the job."""
+def hold_budget(size, tail, job=hold_job):
+    """The iter_budget of the job, the RE it runs out at and the REs of the job."""
     probe = TimedCase('probe', size, '')
     probe.add_cell(0, 0x21_a000_0000, 4 * MIB)
-    probe.add_job(0, hold_job(), mode=1, cap=16, budget=10 ** 6)
+    probe.add_job(0, job(), mode=1, cap=16, budget=10 ** 6)
     probe.start()
     probe.doorbell(0)
     probe.service(0, 1)
@@ -365,6 +365,38 @@ def budget_hold_beside():
 @builder
 def budget_hold_beside_full():
     return budget_hold_case('budget_hold_beside_full', 'full', 32 + 22)
+
+
+def early_hold_job():
+    """1 PRB of hold_job's shape, whose budget runs out at its first REs."""
+    return gen.make_job(935, streams=16, layers=4, qm=[3] * 4, prb_count=1, symbols=12, snr_db=-14)
+
+
+@builder
+def budget_hold_pair():
+    budget, r, res = hold_budget('reduced', 8 + 22)
+    early_budget, early_r, _ = hold_budget('reduced', 143, early_hold_job)
+    c = TimedCase('budget_hold_pair', 'reduced', 'cell 0 runs a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs '
+                  'out at RE %d, %d REs before its end, and cell 1 right behind it a 1-PRB job of the same shape whose '
+                  'iter_budget %d runs out at RE %d, so that both jobs wait with REs parked; both must match the model'
+                  % (budget, r, res - r, early_budget, early_r))
+    c.add_cell(0, 0x22_c000_0000, 4 * MIB)
+    c.add_cell(1, 0x22_d000_0000, 4 * MIB)
+    c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=306, tag=0xB0D90000)
+    c.add_job(1, early_hold_job(), mode=1, cap=16, budget=early_budget, slot=307, tag=0xB0D90001)
+    c.start()
+
+    # Reads answer at once, so cell 0's descriptor arrives first and cell 1's turn follows its turn
+    c.act('memlat', 0, 0)
+    c.act('park_progress', HOLD_STALL_LIMIT)
+    c.act('reach', 'both_cells_parked', 'park_pair', '0:0:started', '1:0:started')
+    c.act('doorbells', PORT_GAP, 0, 1, 1, 1)
+    c.model_doorbell(0, 1)
+    c.model_doorbell(1, 1)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+    return c
 
 
 @builder
