@@ -328,7 +328,9 @@ Corner cases of the requirements
        held the input for 988 to 1,007 cycles over the two runs, and 29 to 35
        REs of cell 1 entered beside the parked REs. Top case
        budget_hold_beside_full runs the same at full size, with the RE 54 REs
-       before the end of the job.
+       before the end of the job. At seeds 1 to 3 it parked 32 REs at most,
+       held the input for 956 cycles, and 114 REs of cell 1 entered beside the
+       parked REs.
      - top
      - passing
    * - top_budget_hold_pair
@@ -407,7 +409,7 @@ that no cell's combined charge strays from ``T*w/sum(w)`` by more than the
 fairness bound of the interface specification (Scheduling and sharing), with
 ``L`` and ``P`` taken from the cell's charges per job. ``perf_report.py``
 reads the bound and its constants from that section, so the check follows the
-text, and a bound it cannot find or evaluate is a miss. The 2-point target is
+text, and a bound it cannot find or evaluate fails the case. The 2-point target is
 checked over 333,000-cycle windows by ``make sharing``.
 
 The channel is i.i.d. Rayleigh at 6 dB per layer and stream, where the model's
@@ -480,9 +482,9 @@ valid) unless the test says otherwise.
        the weights 4:2:1:1:1:1:1:1 only. The short run holds one window and
        four samples more, so it gives three sliding windows. In its last run
        (``dv/tb/run_perf.sh short sharing_odd``, the command of perf_short)
-       the worst deviations were 207, 1,017, 874 and 1,005
-       cycles against bounds of 3,702, 5,002, 6,193 and 2,454, with the
-       weight-1 cell at a combined share of 4.7 % against 6.25 %.
+       the worst deviations were 207, 1,017, 874 and 1,005 cycles against
+       bounds of 3,702, 5,002, 6,193 and 2,454, with the weight-1 cell at a
+       combined share of 4.7 % against 6.25 %.
      - top
      - short run passing, full run not made
    * - top_isolation_noise_cell
