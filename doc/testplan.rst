@@ -344,7 +344,9 @@ Corner cases of the requirements
        both jobs to have REs parked at once, more than ``8 x N_ENGINES``
        together. At seeds 1 to 6 the two jobs held 15 of the 16 contexts
        parked at once, and both jobs are bit-exact with C2, C4 and C5
-       matching the model.
+       matching the model. Top case budget_hold_pair_full runs the same at
+       full size, where at seeds 1 to 3 the two jobs held 47 of the 64
+       contexts parked at once.
      - top
      - passing
    * - top_budget_hold_abort

@@ -372,11 +372,10 @@ def early_hold_job():
     return gen.make_job(935, streams=16, layers=4, qm=[3] * 4, prb_count=1, symbols=12, snr_db=-14)
 
 
-@builder
-def budget_hold_pair():
-    budget, r, res = hold_budget('reduced', 8 + 22)
-    early_budget, early_r, _ = hold_budget('reduced', 143, early_hold_job)
-    c = TimedCase('budget_hold_pair', 'reduced', 'cell 0 runs a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs '
+def budget_hold_pair_case(name, size, tail):
+    budget, r, res = hold_budget(size, tail)
+    early_budget, early_r, _ = hold_budget(size, 143, early_hold_job)
+    c = TimedCase(name, size, 'cell 0 runs a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs '
                   'out at RE %d, %d REs before its end, and cell 1 right behind it a 1-PRB job of the same shape whose '
                   'iter_budget %d runs out at RE %d, so that both jobs wait with REs parked; both must match the model'
                   % (budget, r, res - r, early_budget, early_r))
@@ -397,6 +396,16 @@ def budget_hold_pair():
     c.service(1, 1)
     c.check_counters()
     return c
+
+
+@builder
+def budget_hold_pair():
+    return budget_hold_pair_case('budget_hold_pair', 'reduced', 8 + 22)
+
+
+@builder
+def budget_hold_pair_full():
+    return budget_hold_pair_case('budget_hold_pair_full', 'full', 32 + 22)
 
 
 @builder
