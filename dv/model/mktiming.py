@@ -321,7 +321,9 @@ def hold_budget(size, tail, job=hold_job):
     # ones wait for the search of r. The job then ends and the REs of cell 1's next turn enter
     # beside them.
     res = len(iters)
-    r = next(i for i in range(res - tail, res - tail + 12) if iters[i] >= 8)
+    r = next((i for i in range(res - tail, res - tail + 12) if iters[i] >= 8), None)
+    if r is None:
+        raise RuntimeError('no RE of 8 passes or more from RE %d of the job in the model' % (res - tail))
     return sum(iters[:r]) + 8, r, res
 
 
