@@ -313,7 +313,6 @@ module dl_jobq_cell (
       rdd_dest_reg <= {`DL_DEST_W{1'b0}};
       rdd_dest_index_reg <= {`DL_DEST_INDEX_W{1'b0}};
       rdd_beat_reg <= {`DL_BEATS_W{1'b0}};
-      rdd_data_reg <= {`DL_DATA_W{1'b0}};
       rds_valid_reg <= 1'b0;
       rds_job_reg <= {`DL_JOB_W{1'b0}};
       rds_dest_reg <= {`DL_DEST_W{1'b0}};
@@ -327,9 +326,6 @@ module dl_jobq_cell (
       rdd_dest_reg <= rdd_dest;
       rdd_dest_index_reg <= rdd_dest_index;
       rdd_beat_reg <= rdd_beat;
-      if (rdd_own) begin
-        rdd_data_reg <= rdd_data;
-      end
       rds_valid_reg <= rds_valid;
       rds_job_reg <= rds_job;
       rds_dest_reg <= rds_dest;
@@ -338,6 +334,13 @@ module dl_jobq_cell (
       rds_err_addr_reg <= rds_err_addr;
       rds_err_window_reg <= rds_err_window;
       now_reg <= now;
+    end
+  end
+
+  // Read beat payload, used only under its valid
+  always @(posedge clk) begin
+    if (rdd_own) begin
+      rdd_data_reg <= rdd_data;
     end
   end
 

@@ -2,10 +2,10 @@
 //
 // Each cell with a job in flight holds a credit per unit of weight. A tile's
 // cycles are charged when it is admitted and an RE's iterations when it leaves
-// the search, both scaled by the reciprocal of the cell's weight. Each time the
-// cells together have been charged one round, every cell gets the same refill.
-// The next turn goes to the requesting cell with the most credit, after any
-// urgent first turn of a cell that was idle.
+// the search, both multiplied by 840/w, which is exact for every weight from 1
+// to 8. Each time the cells together have been charged one round, every cell
+// gets the same refill. The next turn goes to the requesting cell with the
+// most credit, after any urgent first turn of a cell that was idle.
 
 `include "dl_defs.vh"
 
@@ -14,7 +14,7 @@ module dl_jobq_sched #(
     parameter CHAN_BLOCK_CYCLES = 416,
     parameter QUANTUM_CYCLES    = 64,
     parameter CAP_ROUNDS        = 8,
-    parameter DEFICIT_W         = 24
+    parameter DEFICIT_W         = 30
 ) (
     input wire clk,
     input wire rst_n,
@@ -57,10 +57,10 @@ module dl_jobq_sched #(
   localparam ACC_W = 20;
   localparam ROUND_W = 7;
 
-  // Credit is kept in 1/16 of a charge unit per unit of weight
-  localparam RECIP_W = 13;
-  localparam RECIP_SHIFT = 8;
-  localparam CREDIT_W = CHARGE_W + RECIP_W - RECIP_SHIFT;
+  // Credit is kept in 1/840 of a charge unit per unit of weight
+  localparam WEIGHT_LCM = 840;
+  localparam RECIP_W = 10;
+  localparam CREDIT_W = CHARGE_W + RECIP_W;
 
   // Tile's share of its block's dl_chan cycles, rounded up
   localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_1 = CHAN_BLOCK_CYCLES;
@@ -69,7 +69,7 @@ module dl_jobq_sched #(
   localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_4 = (CHAN_BLOCK_CYCLES + 3) / 4;
 
   localparam [ACC_W:0] QUANTUM = QUANTUM_CYCLES * N_ENGINES;
-  localparam signed [DEFICIT_W+1:0] REFILL = QUANTUM_CYCLES * N_ENGINES * 16;
+  localparam signed [DEFICIT_W+1:0] REFILL = QUANTUM_CYCLES * N_ENGINES * WEIGHT_LCM;
   localparam signed [DEFICIT_W+1:0] DEFICIT_CAP = REFILL * CAP_ROUNDS;
   localparam signed [DEFICIT_W+1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 1));
 
@@ -169,31 +169,29 @@ module dl_jobq_sched #(
 
   reg [WW-1:0] weight_reg[0:NCELLS-1];
 
-  // 4096/w rounded, exact for the powers of two. WEIGHT is 1 to 8, and any
-  // other value is never written into the cell contexts.
+  // 840/w. WEIGHT is 1 to 8, and any other value is never written into the
+  // cell contexts.
   function [RECIP_W-1:0] reciprocal;
     input [WW-1:0] weight;
     begin
       case (weight)
-        2: reciprocal = 2048;
-        3: reciprocal = 1365;
-        4: reciprocal = 1024;
-        5: reciprocal = 819;
-        6: reciprocal = 683;
-        7: reciprocal = 585;
-        8: reciprocal = 512;
-        default: reciprocal = 4096;
+        2: reciprocal = 420;
+        3: reciprocal = 280;
+        4: reciprocal = 210;
+        5: reciprocal = 168;
+        6: reciprocal = 140;
+        7: reciprocal = 120;
+        8: reciprocal = 105;
+        default: reciprocal = WEIGHT_LCM;
       endcase
     end
   endfunction
 
   // Charges in credit, one register stage after the charge units
-  wire [CHARGE_W+RECIP_W-1:0] tile_product = t2_cycles_reg * N_ENGINES * reciprocal(
+  wire [CREDIT_W-1:0] tile_product = t2_cycles_reg * N_ENGINES * reciprocal(
       weight_reg[t2_cell_reg]
-  ) + (1 << (RECIP_SHIFT - 1));
-  wire [CHARGE_W+RECIP_W-1:0] iter_product = r_iters_reg * reciprocal(
-      weight_reg[r_cell_reg]
-  ) + (1 << (RECIP_SHIFT - 1));
+  );
+  wire [CREDIT_W-1:0] iter_product = r_iters_reg * reciprocal(weight_reg[r_cell_reg]);
 
   reg t3_valid_reg;
   reg [CW-1:0] t3_cell_reg;
@@ -214,12 +212,12 @@ module dl_jobq_sched #(
       t3_valid_reg <= t2_valid_reg;
       if (t2_valid_reg) begin
         t3_cell_reg   <= t2_cell_reg;
-        t3_credit_reg <= tile_product[CHARGE_W+RECIP_W-1:RECIP_SHIFT];
+        t3_credit_reg <= tile_product;
       end
       r2_valid_reg <= r_valid_reg;
       if (r_valid_reg) begin
         r2_cell_reg   <= r_cell_reg;
-        r2_credit_reg <= iter_product[CHARGE_W+RECIP_W-1:RECIP_SHIFT];
+        r2_credit_reg <= iter_product;
       end
     end
   end

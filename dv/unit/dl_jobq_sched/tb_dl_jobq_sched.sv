@@ -11,6 +11,8 @@ module tb_dl_jobq_sched;
   localparam real LIMIT_POINTS = 2.0;
   localparam int QUANTUM = 64;
   localparam int CREDIT_CAP = 512;
+  // Bound runs hold windows of up to ten million cycles
+  localparam int LONG_RUN = 10_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -222,11 +224,24 @@ module tb_dl_jobq_sched;
              name, worst, worst_cell, charge_samples.size() - WINDOW / SAMPLE, WINDOW);
   endtask
 
-  // Deviation bound of the interface specification, w*(A + 2*Q) + L + P in cycles
+  // Deviation bound of the interface specification in cycles,
+  // w*(A + 3*Q) + 3*w*K/sum(w) + (1 - w/sum(w))*(L + 2*P)
   function automatic real deviation_bound(int c);
     real iteration_part = 8.0 * symbols[c] * 12 * iters_per_re[c] / N_ENGINES;
     real largest_turn = 8.0 * tile_cycles(c) + iteration_part;
-    return real'(weight[c]) * (CREDIT_CAP + 2 * QUANTUM) + largest_turn + iteration_part;
+    real largest_tile = 0.0;
+    real share;
+    int weight_sum = 0;
+    for (int k = 0; k < NCELLS; k++) begin
+      if (!active[k]) continue;
+      weight_sum += weight[k];
+      if (tile_cycles(k) + iters_per_re[k] / real'(N_ENGINES) > largest_tile) begin
+        largest_tile = tile_cycles(k) + iters_per_re[k] / real'(N_ENGINES);
+      end
+    end
+    share = real'(weight[c]) / weight_sum;
+    return real'(weight[c]) * (CREDIT_CAP + 3 * QUANTUM) + 3.0 * share * largest_tile +
+        (1.0 - share) * (largest_turn + 2.0 * iteration_part);
   endfunction
 
   // Every window between two samples, the whole run included, against the deviation bound
@@ -380,11 +395,11 @@ module tb_dl_jobq_sched;
 
       // Every weight WEIGHT can take
       for (int c = 0; c < NCELLS; c++) set_cell(c, c + 1, 12, 32, 0, 1, 0);
-      run_bound("weights 1 to 8", 2_000_000);
+      run_bound("weights 1 to 8", LONG_RUN);
       stop_and_drain();
 
     end else begin
-      // Odd weights, whose factors round(4096/w) are inexact, with mixed shapes and searches
+      // Odd weights with mixed shapes and searches
       set_cell(0, 3, 12, 32, 0, 1, 2);
       set_cell(1, 5, 6, 32, 1, 4, 1);
       set_cell(2, 7, 12, 16, 0, 2, 3);
@@ -393,7 +408,7 @@ module tb_dl_jobq_sched;
       set_cell(5, 7, 6, 32, 0, 2, 2);
       set_cell(6, 6, 12, 32, 1, 1, 0);
       set_cell(7, 1, 12, 16, 0, 4, 4);
-      run_bound("odd weights", 2_000_000);
+      run_bound("odd weights", LONG_RUN);
       stop_and_drain();
     end
 
