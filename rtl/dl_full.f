@@ -28,8 +28,10 @@ rtl/dl_dma_rd.v
 rtl/dl_dma_wr.v
 rtl/dl_jobq.v
 rtl/dl_jobq_admit.v
+rtl/dl_jobq_arb.v
 rtl/dl_jobq_cell.v
 rtl/dl_jobq_check.v
+rtl/dl_jobq_ring.v
 rtl/dl_jobq_sched.v
 rtl/dl_las.v
 rtl/dl_las_engine.v

@@ -1,10 +1,10 @@
 // Job queue: descriptor rings, validation, turn and tile admission, kills
 //
-// Each cell runs its own ring and job slots in dl_jobq_cell. Here we share
-// what the cells compete for: the read command port, the validator, the
-// turn and tile ports to dl_tile, the kill broadcast and the completion port.
-// Blocks go to dl_chan strictly in the order their first tiles were admitted,
-// because dl_mf pairs tiles with blocks in that order.
+// Each cell runs its own ring and job slots in dl_jobq_cell, and dl_jobq_arb
+// takes the cells' read commands, completions, ring errors and kills in turn.
+// Here we share the validator, the turn scheduler and the turn and tile ports
+// to dl_tile. Blocks go to dl_chan strictly in the order their first tiles
+// were admitted, because dl_mf pairs tiles with blocks in that order.
 
 `include "dl_defs.vh"
 
@@ -190,10 +190,10 @@ module dl_jobq #(
   wire [NCELLS-1:0] h_fill_entry;
   wire [NCELLS-1:0] rq_valid;
   wire [NCELLS-1:0] rq_urgent;
-  wire [`DL_DEST_W-1:0] rq_dest[0:NCELLS-1];
-  wire [AW-1:0] rq_addr[0:NCELLS-1];
-  wire [`DL_BEATS_W-1:0] rq_beats[0:NCELLS-1];
-  wire [`DL_JOB_W-1:0] rq_job[0:NCELLS-1];
+  wire [NCELLS*`DL_DEST_W-1:0] cell_rq_dest;
+  wire [NCELLS*AW-1:0] cell_rq_addr;
+  wire [NCELLS*`DL_BEATS_W-1:0] cell_rq_beats;
+  wire [NCELLS*`DL_JOB_W-1:0] cell_rq_job;
   wire [NCELLS-1:0] chk_req;
   wire [`DL_DATA_W-1:0] cell_desc[0:NCELLS-1];
   wire [NCELLS-1:0] turn_req;
@@ -226,26 +226,26 @@ module dl_jobq #(
   wire [NJOBS-1:0] job_killed;
   wire [NJOBS-1:0] kill_req;
   wire [NCELLS-1:0] cmp_req;
-  wire [`DL_JOB_W-1:0] c_cmp_job[0:NCELLS-1];
-  wire [NCELLS-1:0] c_cmp_has_job;
-  wire [`DL_STATUS_W-1:0] c_cmp_status[0:NCELLS-1];
-  wire [`DL_CODE_W-1:0] c_cmp_code[0:NCELLS-1];
-  wire [`DL_FLAGS_W-1:0] c_cmp_flags[0:NCELLS-1];
-  wire [`DL_REC_TAG_W-1:0] c_cmp_tag[0:NCELLS-1];
-  wire [`DL_REC_SLOT_W-1:0] c_cmp_slot[0:NCELLS-1];
-  wire [`DL_REC_WORD_W-1:0] c_cmp_res[0:NCELLS-1];
-  wire [`DL_COUNTER_W-1:0] c_cmp_age[0:NCELLS-1];
-  wire [AW-1:0] c_cmp_err_addr[0:NCELLS-1];
+  wire [NCELLS*`DL_JOB_W-1:0] cell_cmp_job;
+  wire [NCELLS-1:0] cell_cmp_has_job;
+  wire [NCELLS*`DL_STATUS_W-1:0] cell_cmp_status;
+  wire [NCELLS*`DL_CODE_W-1:0] cell_cmp_code;
+  wire [NCELLS*`DL_FLAGS_W-1:0] cell_cmp_flags;
+  wire [NCELLS*`DL_REC_TAG_W-1:0] cell_cmp_tag;
+  wire [NCELLS*`DL_REC_SLOT_W-1:0] cell_cmp_slot;
+  wire [NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_res;
+  wire [NCELLS*`DL_COUNTER_W-1:0] cell_cmp_age;
+  wire [NCELLS*AW-1:0] cell_cmp_err_addr;
   wire [NCELLS-1:0] err_req;
   wire [NCELLS-1:0] in_flight;
-  wire [`DL_CODE_W-1:0] c_err_code[0:NCELLS-1];
-  wire [AW-1:0] c_err_addr[0:NCELLS-1];
+  wire [NCELLS*`DL_CODE_W-1:0] cell_err_code;
+  wire [NCELLS*AW-1:0] cell_err_addr;
 
   // Grants back to the cells
-  reg [NCELLS-1:0] rq_grant;
-  reg [NCELLS-1:0] cmp_ack;
-  reg [NCELLS-1:0] err_ack;
-  reg [NJOBS-1:0] kill_ack;
+  wire [NCELLS-1:0] rq_grant;
+  wire [NCELLS-1:0] cmp_ack;
+  wire [NCELLS-1:0] err_ack;
+  wire [NJOBS-1:0] kill_ack;
   wire [NCELLS-1:0] turn_taken;
   wire [NCELLS-1:0] tile_taken;
   wire tile_taken_slot;
@@ -304,10 +304,10 @@ module dl_jobq #(
           .dlmiss(irq_dlmiss_set[c]),
           .rq_valid(rq_valid[c]),
           .rq_urgent(rq_urgent[c]),
-          .rq_dest(rq_dest[c]),
-          .rq_addr(rq_addr[c]),
-          .rq_beats(rq_beats[c]),
-          .rq_job(rq_job[c]),
+          .rq_dest(cell_rq_dest[c*`DL_DEST_W+:`DL_DEST_W]),
+          .rq_addr(cell_rq_addr[c*AW+:AW]),
+          .rq_beats(cell_rq_beats[c*`DL_BEATS_W+:`DL_BEATS_W]),
+          .rq_job(cell_rq_job[c*`DL_JOB_W+:`DL_JOB_W]),
           .rq_grant(rq_grant[c]),
           .rdd_valid(rdd_valid),
           .rdd_dest(rdd_dest),
@@ -380,22 +380,22 @@ module dl_jobq #(
           .kill_req(kill_req[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .kill_ack(kill_ack[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .cmp_req(cmp_req[c]),
-          .cmp_job(c_cmp_job[c]),
-          .cmp_has_job(c_cmp_has_job[c]),
-          .cmp_status(c_cmp_status[c]),
-          .cmp_code(c_cmp_code[c]),
-          .cmp_flags(c_cmp_flags[c]),
-          .cmp_tag(c_cmp_tag[c]),
-          .cmp_slot(c_cmp_slot[c]),
-          .cmp_res(c_cmp_res[c]),
-          .cmp_age(c_cmp_age[c]),
-          .cmp_err_addr(c_cmp_err_addr[c]),
+          .cmp_job(cell_cmp_job[c*`DL_JOB_W+:`DL_JOB_W]),
+          .cmp_has_job(cell_cmp_has_job[c]),
+          .cmp_status(cell_cmp_status[c*`DL_STATUS_W+:`DL_STATUS_W]),
+          .cmp_code(cell_cmp_code[c*`DL_CODE_W+:`DL_CODE_W]),
+          .cmp_flags(cell_cmp_flags[c*`DL_FLAGS_W+:`DL_FLAGS_W]),
+          .cmp_tag(cell_cmp_tag[c*`DL_REC_TAG_W+:`DL_REC_TAG_W]),
+          .cmp_slot(cell_cmp_slot[c*`DL_REC_SLOT_W+:`DL_REC_SLOT_W]),
+          .cmp_res(cell_cmp_res[c*`DL_REC_WORD_W+:`DL_REC_WORD_W]),
+          .cmp_age(cell_cmp_age[c*`DL_COUNTER_W+:`DL_COUNTER_W]),
+          .cmp_err_addr(cell_cmp_err_addr[c*AW+:AW]),
           .cmp_ack(cmp_ack[c]),
           .retire_valid(retire_hit[c]),
           .retire_failed(retire_failed),
           .err_req(err_req[c]),
-          .err_code(c_err_code[c]),
-          .err_addr(c_err_addr[c]),
+          .err_code(cell_err_code[c*`DL_CODE_W+:`DL_CODE_W]),
+          .err_addr(cell_err_addr[c*AW+:AW]),
           .err_ack(err_ack[c]),
           .in_flight(in_flight[c]),
           .chan_singular_valid(chan_singular_valid),
@@ -472,65 +472,69 @@ module dl_jobq #(
       .mode(check_mode)
   );
 
-  // Read commands, urgent requests first, then round robin
-  reg rdc_valid_reg;
-  reg [AW-1:0] rdc_addr_reg;
-  reg [`DL_BEATS_W-1:0] rdc_beats_reg;
-  reg [`DL_DEST_W-1:0] rdc_dest_reg;
-  reg [`DL_JOB_W-1:0] rdc_job_reg;
-  reg [`DL_CELL_W-1:0] rdc_cell_reg;
-  reg rdc_entry_reg;
-  reg rdc_urgent_reg;
-  reg [`DL_CELL_W-1:0] read_pointer_reg;
-
-  wire [`DL_CELL_W:0] read_pick_urgent = pick(rq_valid & rq_urgent, read_pointer_reg);
-  wire [`DL_CELL_W:0] read_pick_any = pick(rq_valid, read_pointer_reg);
-  wire [`DL_CELL_W:0] read_pick = read_pick_urgent[`DL_CELL_W] ? read_pick_urgent : read_pick_any;
-  wire [`DL_CELL_W-1:0] read_cell = read_pick[`DL_CELL_W-1:0];
-  wire read_load = read_pick[`DL_CELL_W] && (!rdc_valid_reg || rdc_ready);
-
-  always @(*) begin
-    rq_grant = {{(NCELLS - 1) {1'b0}}, read_load} << read_cell;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdc_valid_reg <= 1'b0;
-      rdc_addr_reg <= {AW{1'b0}};
-      rdc_beats_reg <= {`DL_BEATS_W{1'b0}};
-      rdc_dest_reg <= {`DL_DEST_W{1'b0}};
-      rdc_job_reg <= {`DL_JOB_W{1'b0}};
-      rdc_cell_reg <= {`DL_CELL_W{1'b0}};
-      rdc_entry_reg <= 1'b0;
-      rdc_urgent_reg <= 1'b0;
-      read_pointer_reg <= {`DL_CELL_W{1'b0}};
-    end else begin
-      if (read_load) begin
-        rdc_valid_reg <= 1'b1;
-        rdc_addr_reg <= rq_addr[read_cell];
-        rdc_beats_reg <= rq_beats[read_cell];
-        rdc_dest_reg <= rq_dest[read_cell];
-        rdc_job_reg <= rq_job[read_cell];
-        rdc_cell_reg <= read_cell;
-        rdc_entry_reg <= (rq_dest[read_cell] == `DL_RD_HSTORE) && h_fill_entry[read_cell];
-        rdc_urgent_reg <= rq_urgent[read_cell];
-        read_pointer_reg <= read_cell + 1'b1;
-      end else if (rdc_ready) begin
-        rdc_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  assign rdc_valid = rdc_valid_reg;
-  assign rdc_addr = rdc_addr_reg;
-  assign rdc_beats = rdc_beats_reg;
-  assign rdc_dest = rdc_dest_reg;
-  assign rdc_dest_index = {rdc_entry_reg, rdc_cell_reg};
-  assign rdc_job = rdc_job_reg;
-  assign rdc_cell = rdc_cell_reg;
-  assign rdc_urgent = rdc_urgent_reg;
-  assign rdc_win_base = cell_win_base[rdc_cell_reg*AW+:AW];
-  assign rdc_win_limit = cell_win_limit[rdc_cell_reg*AW+:AW];
+  // Cell arbiters and the kill broadcast
+  dl_jobq_arb u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cell_win_base(cell_win_base),
+      .cell_win_limit(cell_win_limit),
+      .rq_valid(rq_valid),
+      .rq_urgent(rq_urgent),
+      .cell_rq_dest(cell_rq_dest),
+      .cell_rq_addr(cell_rq_addr),
+      .cell_rq_beats(cell_rq_beats),
+      .cell_rq_job(cell_rq_job),
+      .h_fill_entry(h_fill_entry),
+      .rq_grant(rq_grant),
+      .rdc_valid(rdc_valid),
+      .rdc_ready(rdc_ready),
+      .rdc_addr(rdc_addr),
+      .rdc_beats(rdc_beats),
+      .rdc_dest(rdc_dest),
+      .rdc_dest_index(rdc_dest_index),
+      .rdc_job(rdc_job),
+      .rdc_cell(rdc_cell),
+      .rdc_urgent(rdc_urgent),
+      .rdc_win_base(rdc_win_base),
+      .rdc_win_limit(rdc_win_limit),
+      .kill_req(kill_req),
+      .kill_ack(kill_ack),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
+      .cmp_req(cmp_req),
+      .cell_cmp_job(cell_cmp_job),
+      .cell_cmp_has_job(cell_cmp_has_job),
+      .cell_cmp_status(cell_cmp_status),
+      .cell_cmp_code(cell_cmp_code),
+      .cell_cmp_flags(cell_cmp_flags),
+      .cell_cmp_tag(cell_cmp_tag),
+      .cell_cmp_slot(cell_cmp_slot),
+      .cell_cmp_res(cell_cmp_res),
+      .cell_cmp_age(cell_cmp_age),
+      .cell_cmp_err_addr(cell_cmp_err_addr),
+      .cmp_ack(cmp_ack),
+      .cmp_valid(cmp_valid),
+      .cmp_ready(cmp_ready),
+      .cmp_job(cmp_job),
+      .cmp_has_job(cmp_has_job),
+      .cmp_cell(cmp_cell),
+      .cmp_status(cmp_status),
+      .cmp_code(cmp_code),
+      .cmp_flags(cmp_flags),
+      .cmp_tag(cmp_tag),
+      .cmp_slot(cmp_slot),
+      .cmp_res(cmp_res),
+      .cmp_age(cmp_age),
+      .cmp_err_addr(cmp_err_addr),
+      .err_req(err_req),
+      .cell_err_code(cell_err_code),
+      .cell_err_addr(cell_err_addr),
+      .err_ack(err_ack),
+      .jobq_err_valid(jobq_err_valid),
+      .jobq_err_cell(jobq_err_cell),
+      .jobq_err_code(jobq_err_code),
+      .jobq_err_addr(jobq_err_addr)
+  );
 
   // Turn and tile sequencer
   reg [SEQ_W-1:0] seq_state_reg;
@@ -807,144 +811,6 @@ module dl_jobq #(
     end
   end
   assign job_held = held;
-
-  // Kill broadcast, one job per cycle
-  reg kill_valid_reg;
-  reg [`DL_JOB_W-1:0] kill_job_reg;
-  reg kill_any;
-  reg [`DL_JOB_W-1:0] kill_pick;
-
-  always @(*) begin
-    kill_any  = 1'b0;
-    kill_pick = {`DL_JOB_W{1'b0}};
-    for (n = NJOBS - 1; n >= 0; n = n - 1) begin
-      if (kill_req[n]) begin
-        kill_any  = 1'b1;
-        kill_pick = n[`DL_JOB_W-1:0];
-      end
-    end
-    kill_ack = {{(NJOBS - 1) {1'b0}}, kill_any} << kill_pick;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      kill_valid_reg <= 1'b0;
-      kill_job_reg   <= {`DL_JOB_W{1'b0}};
-    end else begin
-      kill_valid_reg <= kill_any;
-      if (kill_any) begin
-        kill_job_reg <= kill_pick;
-      end
-    end
-  end
-
-  assign kill_valid = kill_valid_reg;
-  assign kill_job   = kill_job_reg;
-
-  // Completions, held in a register until dl_cmpl takes them
-  reg cmp_valid_reg;
-  reg [`DL_JOB_W-1:0] cmp_job_reg;
-  reg cmp_has_job_reg;
-  reg [`DL_CELL_W-1:0] cmp_cell_reg;
-  reg [`DL_STATUS_W-1:0] cmp_status_reg;
-  reg [`DL_CODE_W-1:0] cmp_code_reg;
-  reg [`DL_FLAGS_W-1:0] cmp_flags_reg;
-  reg [`DL_REC_TAG_W-1:0] cmp_tag_reg;
-  reg [`DL_REC_SLOT_W-1:0] cmp_slot_reg;
-  reg [`DL_REC_WORD_W-1:0] cmp_res_reg;
-  reg [`DL_COUNTER_W-1:0] cmp_age_reg;
-  reg [AW-1:0] cmp_err_addr_reg;
-  reg [`DL_CELL_W-1:0] cmp_pointer_reg;
-
-  wire [`DL_CELL_W:0] cmp_pick = pick(cmp_req, cmp_pointer_reg);
-  wire [`DL_CELL_W-1:0] cmp_pick_cell = cmp_pick[`DL_CELL_W-1:0];
-  wire cmp_load = cmp_pick[`DL_CELL_W] && (!cmp_valid_reg || cmp_ready);
-
-  always @(*) begin
-    cmp_ack = {{(NCELLS - 1) {1'b0}}, cmp_load} << cmp_pick_cell;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cmp_valid_reg <= 1'b0;
-      cmp_job_reg <= {`DL_JOB_W{1'b0}};
-      cmp_has_job_reg <= 1'b0;
-      cmp_cell_reg <= {`DL_CELL_W{1'b0}};
-      cmp_status_reg <= {`DL_STATUS_W{1'b0}};
-      cmp_code_reg <= {`DL_CODE_W{1'b0}};
-      cmp_flags_reg <= {`DL_FLAGS_W{1'b0}};
-      cmp_tag_reg <= {`DL_REC_TAG_W{1'b0}};
-      cmp_slot_reg <= {`DL_REC_SLOT_W{1'b0}};
-      cmp_res_reg <= {`DL_REC_WORD_W{1'b0}};
-      cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
-      cmp_err_addr_reg <= {AW{1'b0}};
-      cmp_pointer_reg <= {`DL_CELL_W{1'b0}};
-    end else begin
-      if (cmp_load) begin
-        cmp_valid_reg <= 1'b1;
-        cmp_job_reg <= c_cmp_job[cmp_pick_cell];
-        cmp_has_job_reg <= c_cmp_has_job[cmp_pick_cell];
-        cmp_cell_reg <= cmp_pick_cell;
-        cmp_status_reg <= c_cmp_status[cmp_pick_cell];
-        cmp_code_reg <= c_cmp_code[cmp_pick_cell];
-        cmp_flags_reg <= c_cmp_flags[cmp_pick_cell];
-        cmp_tag_reg <= c_cmp_tag[cmp_pick_cell];
-        cmp_slot_reg <= c_cmp_slot[cmp_pick_cell];
-        cmp_res_reg <= c_cmp_res[cmp_pick_cell];
-        cmp_age_reg <= c_cmp_age[cmp_pick_cell];
-        cmp_err_addr_reg <= c_cmp_err_addr[cmp_pick_cell];
-        cmp_pointer_reg <= cmp_pick_cell + 1'b1;
-      end else if (cmp_ready) begin
-        cmp_valid_reg <= 1'b0;
-      end else if (cmp_valid_reg && cmp_age_reg != {`DL_COUNTER_W{1'b1}}) begin
-        cmp_age_reg <= cmp_age_reg + 1'b1;
-      end
-    end
-  end
-
-  assign cmp_valid = cmp_valid_reg;
-  assign cmp_job = cmp_job_reg;
-  assign cmp_has_job = cmp_has_job_reg;
-  assign cmp_cell = cmp_cell_reg;
-  assign cmp_status = cmp_status_reg;
-  assign cmp_code = cmp_code_reg;
-  assign cmp_flags = cmp_flags_reg;
-  assign cmp_tag = cmp_tag_reg;
-  assign cmp_slot = cmp_slot_reg;
-  assign cmp_res = cmp_res_reg;
-  assign cmp_age = cmp_age_reg;
-  assign cmp_err_addr = cmp_err_addr_reg;
-
-  // Ring errors to dl_regs, one per cycle
-  reg err_valid_reg;
-  reg [`DL_CELL_W-1:0] err_cell_reg;
-  reg [`DL_CODE_W-1:0] err_code_reg;
-  reg [AW-1:0] err_addr_reg;
-  wire [`DL_CELL_W:0] err_pick = pick(err_req, {`DL_CELL_W{1'b0}});
-  wire [`DL_CELL_W-1:0] err_pick_cell = err_pick[`DL_CELL_W-1:0];
-
-  always @(*) begin
-    err_ack = {{(NCELLS - 1) {1'b0}}, err_pick[`DL_CELL_W]} << err_pick_cell;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_cell_reg  <= {`DL_CELL_W{1'b0}};
-      err_code_reg  <= {`DL_CODE_W{1'b0}};
-      err_addr_reg  <= {AW{1'b0}};
-    end else begin
-      err_valid_reg <= err_pick[`DL_CELL_W];
-      err_cell_reg  <= err_pick_cell;
-      err_code_reg  <= c_err_code[err_pick_cell];
-      err_addr_reg  <= c_err_addr[err_pick_cell];
-    end
-  end
-
-  assign jobq_err_valid = err_valid_reg;
-  assign jobq_err_cell  = err_cell_reg;
-  assign jobq_err_code  = err_code_reg;
-  assign jobq_err_addr  = err_addr_reg;
 
   // Read data is routed by destination, so its job field is not needed
   wire unused_rdd_job = ^rdd_job;

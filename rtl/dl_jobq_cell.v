@@ -157,10 +157,6 @@ module dl_jobq_cell (
 );
 
   localparam IW = `DL_RING_IDX_W;
-  localparam NRECORDS = 4;
-  localparam RECORD_COUNT_W = 3;
-  localparam RECORD_INDEX_W = 2;
-  localparam [RECORD_COUNT_W-1:0] RECORDS_FULL = NRECORDS;
 
   // Job slot states
   localparam JOB_STATE_W = 3;
@@ -187,34 +183,23 @@ module dl_jobq_cell (
   localparam [`DL_CODE_W-1:0] CODE_ABORT_READ = `DL_ERR_ABORT_READ;
   localparam [`DL_CODE_W-1:0] CODE_ABORT_UNREAD = `DL_ERR_ABORT_UNREAD;
   localparam [`DL_CODE_W-1:0] CODE_DEADLINE = `DL_ERR_DEADLINE;
-  localparam [`DL_CODE_W-1:0] ERR_DESC_READ = `DL_RERR_DESC_READ;
-  localparam [`DL_CODE_W-1:0] ERR_DESC_WINDOW = `DL_RERR_DESC_WINDOW;
 
   integer i;
 
   wire [IW-1:0] one_idx = {{(IW - 1) {1'b0}}, 1'b1};
-  wire [IW-1:0] dring_mask = dring_size | (dring_size - one_idx);
   wire [IW-1:0] cring_mask = cring_size | (cring_size - one_idx);
 
   // Ring state
-  reg [IW-1:0] cons_reg;
-  reg [IW-1:0] reserved_reg;
-  reg aborting_reg;
-  reg [IW-1:0] abort_index_reg;
-  reg abort_err_reg;
-  reg [`DL_CODE_W-1:0] abort_err_code_reg;
-  reg [`DL_ADDR_W-1:0] abort_err_addr_reg;
-  reg err_req_reg;
-  reg [`DL_CODE_W-1:0] err_code_reg;
-  reg [`DL_ADDR_W-1:0] err_addr_reg;
+  wire [IW-1:0] cons_index;
+  wire [IW-1:0] reserved_count;
+  wire [IW-1:0] posted;
+  wire abort_active;
+  wire [IW-1:0] abort_index;
+  wire abort_now;
+  wire fetch_stop;
+  wire [`DL_COUNTER_W-1:0] doorbell_time;
   reg dlmiss_reg;
-  reg fetch_stop_reg;
   reg older_reg;
-
-  // Doorbell records
-  reg [IW-1:0] record_index_reg[0:NRECORDS-1];
-  reg [`DL_COUNTER_W-1:0] record_time_reg[0:NRECORDS-1];
-  reg [RECORD_COUNT_W-1:0] record_count_reg;
 
   // Descriptor buffer
   reg [`DL_DATA_W-1:0] desc_reg;
@@ -273,12 +258,11 @@ module dl_jobq_cell (
   wire [`DL_DEADLINE_W-1:0] desc_deadline = desc_reg[`DL_DESC_DEADLINE];
 
   // Ring occupancy
-  wire [IW-1:0] posted = (dring_prod - cons_reg) & dring_mask;
   // CRING_PROD and the retire pulse move together, so the pulse counts at once
-  wire [IW-1:0] reserved_now = reserved_reg - {{(IW - 1) {1'b0}}, retire_valid};
+  wire [IW-1:0] reserved_now = reserved_count - {{(IW - 1) {1'b0}}, retire_valid};
   wire [IW-1:0] cring_used = (cring_prod + reserved_now - cring_cons) & cring_mask;
   wire can_reserve = cring_used < cring_size;
-  wire [IW-1:0] cons_entry = cons_reg & (dring_size - one_idx);
+  wire [IW-1:0] cons_entry = cons_index & (dring_size - one_idx);
   wire [`DL_ADDR_W-1:0] cons_addr = dring_base + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
       {`DL_BEAT_SHIFT{1'b0}}};
 
@@ -293,11 +277,7 @@ module dl_jobq_cell (
   wire admit_live = state_reg[admit_slot_reg] == JOB_ADMIT && !killed_reg[admit_slot_reg];
   wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
 
-  // Oldest head record gives the doorbell time
-  wire [`DL_COUNTER_W-1:0] doorbell_time = (record_count_reg != {RECORD_COUNT_W{1'b0}}) ? record_time_reg[0] :
-      now_reg;
-
-  wire want_fetch = global_enable && enable && !halted && !fetch_stop_reg && !aborting_reg && posted != {IW{1'b0}} &&
+  wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted != {IW{1'b0}} &&
       can_reserve && !buffer_busy && (slot0_free || slot1_free);
 
   // Input stage
@@ -366,7 +346,7 @@ module dl_jobq_cell (
   wire other_done = state_reg[!oldest] == JOB_DONE && state_reg[oldest] == JOB_FREE;
   wire cmp_slot_sel = oldest_done ? oldest : !oldest;
   wire slot_ready = (oldest_done || other_done) && !no_completion_reg[cmp_slot_sel];
-  wire unread_ready = aborting_reg && cell_idle && cons_reg != abort_index_reg && can_reserve;
+  wire unread_ready = abort_active && cell_idle && cons_index != abort_index && can_reserve;
   wire cmp_unread = !slot_ready;
   assign cmp_req = slot_ready || unread_ready;
 
@@ -482,114 +462,43 @@ module dl_jobq_cell (
     end
   end
 
-  // Ring, abort and doorbell records
-  wire [IW-1:0] record_ahead = (record_index_reg[0] - cons_reg) & dring_mask;
-  wire pop_record = record_count_reg != {RECORD_COUNT_W{1'b0}} &&
-      (record_ahead == {IW{1'b0}} || record_ahead > posted);
-  wire abort_now = aborting_reg || abort_start;
-  wire cons_step_fetch = rds_desc && (!rds_error_reg || abort_now);
-  wire cons_step_unread = cmp_ack && !slot_ready;
+  // Descriptor ring, aborts and doorbell records
   wire retire_drop = drop0 || drop1;
-  wire fetch_error_now = rds_desc && rds_error_reg && !abort_now;
-  wire abort_fail = retire_valid && retire_failed && aborting_reg;
-  wire abort_end = aborting_reg && cell_idle && cons_reg == abort_index_reg &&
-      reserved_reg == {IW{1'b0}};
-  wire [RECORD_COUNT_W-1:0] record_count_popped = record_count_reg -
-      {{(RECORD_COUNT_W - 1) {1'b0}}, pop_record};
+  wire cons_step_unread = cmp_ack && !slot_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cons_reg <= {IW{1'b0}};
-      reserved_reg <= {IW{1'b0}};
-      aborting_reg <= 1'b0;
-      abort_index_reg <= {IW{1'b0}};
-      abort_err_reg <= 1'b0;
-      abort_err_code_reg <= {`DL_CODE_W{1'b0}};
-      abort_err_addr_reg <= {`DL_ADDR_W{1'b0}};
-      err_req_reg <= 1'b0;
-      fetch_stop_reg <= 1'b0;
-      err_code_reg <= {`DL_CODE_W{1'b0}};
-      err_addr_reg <= {`DL_ADDR_W{1'b0}};
-      record_count_reg <= {RECORD_COUNT_W{1'b0}};
-      for (i = 0; i < NRECORDS; i = i + 1) begin
-        record_index_reg[i] <= {IW{1'b0}};
-        record_time_reg[i]  <= {`DL_COUNTER_W{1'b0}};
-      end
-    end else begin
-      // Consumer index
-      if (dring_clear) begin
-        cons_reg <= {IW{1'b0}};
-      end else if (abort_fail) begin
-        cons_reg <= abort_index_reg;
-      end else if (cons_step_fetch || cons_step_unread) begin
-        cons_reg <= (cons_reg + one_idx) & dring_mask;
-      end
-
-      // Reserved completion entries
-      reserved_reg <= reserved_reg + {{(IW - 1) {1'b0}}, grant_fetch || cons_step_unread} -
-          {{(IW - 1) {1'b0}}, retire_valid} - {{(IW - 1) {1'b0}}, fetch_error_now} -
-          {{(IW - 1) {1'b0}}, retire_drop};
-
-      // Abort
-      if (abort_start) begin
-        aborting_reg <= 1'b1;
-        abort_index_reg <= dring_prod;
-      end else if (abort_fail || abort_end) begin
-        aborting_reg <= 1'b0;
-      end
-
-      if (rds_desc && rds_error_reg && abort_now) begin
-        abort_err_reg <= 1'b1;
-        abort_err_code_reg <= rds_err_window_reg ? ERR_DESC_WINDOW : ERR_DESC_READ;
-        abort_err_addr_reg <= desc_addr_reg[rds_job_reg[0]];
-      end else if (abort_end || abort_fail) begin
-        abort_err_reg <= 1'b0;
-      end
-
-      // Hold fetches from a ring error until dl_regs shows the halt
-      if (fetch_error_now || ((abort_end || abort_fail) && abort_err_reg)) begin
-        fetch_stop_reg <= 1'b1;
-      end else if (halted) begin
-        fetch_stop_reg <= 1'b0;
-      end
-
-      // Ring error report
-      if (err_ack) begin
-        err_req_reg <= 1'b0;
-      end
-      if (fetch_error_now) begin
-        err_req_reg  <= 1'b1;
-        err_code_reg <= rds_err_window_reg ? ERR_DESC_WINDOW : ERR_DESC_READ;
-        err_addr_reg <= desc_addr_reg[rds_job_reg[0]];
-      end else if ((abort_end || abort_fail) && abort_err_reg) begin
-        err_req_reg  <= 1'b1;
-        err_code_reg <= abort_err_code_reg;
-        err_addr_reg <= abort_err_addr_reg;
-      end
-
-      // Doorbell records, where a fifth doorbell raises the newest index
-      if (dring_clear) begin
-        record_count_reg <= {RECORD_COUNT_W{1'b0}};
-      end else begin
-        if (pop_record) begin
-          for (i = 0; i < NRECORDS - 1; i = i + 1) begin
-            record_index_reg[i] <= record_index_reg[i+1];
-            record_time_reg[i]  <= record_time_reg[i+1];
-          end
-        end
-        if (doorbell) begin
-          if (record_count_popped == RECORDS_FULL) begin
-            record_index_reg[NRECORDS-1] <= dring_prod;
-          end else begin
-            record_index_reg[record_count_popped[RECORD_INDEX_W-1:0]] <= dring_prod;
-            record_time_reg[record_count_popped[RECORD_INDEX_W-1:0]]  <= now_reg;
-          end
-        end
-        record_count_reg <= record_count_popped +
-            {{(RECORD_COUNT_W - 1) {1'b0}}, doorbell && record_count_popped != RECORDS_FULL};
-      end
-    end
-  end
+  dl_jobq_ring u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .now(now_reg),
+      .abort_start(abort_start),
+      .doorbell(doorbell),
+      .dring_clear(dring_clear),
+      .halted(halted),
+      .dring_size(dring_size),
+      .dring_prod(dring_prod),
+      .cell_idle(cell_idle),
+      .grant_fetch(grant_fetch),
+      .desc_status(rds_desc),
+      .desc_error(rds_error_reg),
+      .desc_err_window(rds_err_window_reg),
+      .desc_err_addr(desc_addr_reg[rds_job_reg[0]]),
+      .unread_taken(cons_step_unread),
+      .retire_valid(retire_valid),
+      .retire_failed(retire_failed),
+      .retire_drop(retire_drop),
+      .cons_index(cons_index),
+      .reserved_count(reserved_count),
+      .posted(posted),
+      .abort_active(abort_active),
+      .abort_index(abort_index),
+      .abort_now(abort_now),
+      .fetch_stop(fetch_stop),
+      .doorbell_time(doorbell_time),
+      .err_req(err_req),
+      .err_code(err_code),
+      .err_addr(err_addr),
+      .err_ack(err_ack)
+  );
 
   // Job slots
   always @(posedge clk) begin
@@ -871,9 +780,9 @@ module dl_jobq_cell (
   );
 
   // Outputs
-  assign dring_cons = cons_reg;
-  assign busy = !cell_idle || reserved_reg != {IW{1'b0}} || aborting_reg;
-  assign aborting = aborting_reg;
+  assign dring_cons = cons_index;
+  assign busy = !cell_idle || reserved_count != {IW{1'b0}} || abort_active;
+  assign aborting = abort_active;
   assign dlmiss = dlmiss_reg;
 
   assign chk_req = state_reg[admit_slot_reg] == JOB_CHECK && !killed_reg[admit_slot_reg];
@@ -899,9 +808,6 @@ module dl_jobq_cell (
   assign cmp_age = cmp_unread ? now_reg - doorbell_time : age_reg[cmp_slot_sel];
   assign cmp_err_addr = cmp_unread ? cons_addr : job_err_addr_reg[cmp_slot_sel];
 
-  assign err_req = err_req_reg;
-  assign err_code = err_code_reg;
-  assign err_addr = err_addr_reg;
 
   assign in_flight = !cell_idle;
 

@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . dl_defs.vh dl_jobq_admit.v dl_jobq_cell.v dl_jobq_cell_formal.sv
+read_slang -D FORMAL -I . dl_defs.vh dl_jobq_admit.v dl_jobq_ring.v dl_jobq_cell.v dl_jobq_cell_formal.sv
 prep -flatten -top dl_jobq_cell_formal
 memory_map
 opt -fast
@@ -14,5 +14,6 @@ opt -fast
 [files]
 ../../../rtl/dl_defs.vh
 ../../../rtl/dl_jobq_admit.v
+../../../rtl/dl_jobq_ring.v
 ../../../rtl/dl_jobq_cell.v
 dl_jobq_cell_formal.sv

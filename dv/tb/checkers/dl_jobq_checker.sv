@@ -458,7 +458,7 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .dring_clear(dring_clear),
     .dring_size(dring_size),
     .cring_size(cring_size),
-    .cons_reg(cons_reg),
+    .cons_reg(cons_index),
     .posted(posted),
     .cring_used(cring_used),
     .can_reserve(can_reserve),
@@ -469,9 +469,9 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .cmp_slot_sel(cmp_slot_sel),
     .drop0(drop0),
     .drop1(drop1),
-    .aborting_reg(aborting_reg),
-    .abort_index_reg(abort_index_reg),
-    .abort_fail(abort_fail)
+    .aborting_reg(abort_active),
+    .abort_index_reg(abort_index),
+    .abort_fail(retire_valid && retire_failed && abort_active)
 );
 
 bind dl_jobq_sched dl_jobq_sched_checker #(

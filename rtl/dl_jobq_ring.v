@@ -1,0 +1,206 @@
+// Descriptor ring of one cell: consumer index, completion reservations,
+// aborts, ring errors and doorbell records
+//
+// The consumer index steps on every descriptor read that returns, and on
+// every unread descriptor an abort completes. Each fetch reserves a
+// completion entry until its record retires. The oldest of four doorbell
+// records gives the doorbell time of the next fetch.
+
+`include "dl_defs.vh"
+
+module dl_jobq_ring (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`DL_COUNTER_W-1:0] now,
+
+    // Cell context
+    input wire                      abort_start,
+    input wire                      doorbell,
+    input wire                      dring_clear,
+    input wire                      halted,
+    input wire [`DL_RING_IDX_W-1:0] dring_size,
+    input wire [`DL_RING_IDX_W-1:0] dring_prod,
+
+    // Job slot events
+    input wire                  cell_idle,
+    input wire                  grant_fetch,
+    input wire                  desc_status,
+    input wire                  desc_error,
+    input wire                  desc_err_window,
+    input wire [`DL_ADDR_W-1:0] desc_err_addr,
+    input wire                  unread_taken,
+    input wire                  retire_valid,
+    input wire                  retire_failed,
+    input wire                  retire_drop,
+
+    output wire [ `DL_RING_IDX_W-1:0] cons_index,
+    output wire [ `DL_RING_IDX_W-1:0] reserved_count,
+    output wire [ `DL_RING_IDX_W-1:0] posted,
+    output wire                       abort_active,
+    output wire [ `DL_RING_IDX_W-1:0] abort_index,
+    output wire                       abort_now,
+    output wire                       fetch_stop,
+    output wire [`DL_COUNTER_W-1:0] doorbell_time,
+
+    // Ring error report
+    output wire                  err_req,
+    output wire [`DL_CODE_W-1:0] err_code,
+    output wire [`DL_ADDR_W-1:0] err_addr,
+    input  wire                  err_ack
+);
+
+  localparam IW = `DL_RING_IDX_W;
+  localparam NRECORDS = 4;
+  localparam RECORD_COUNT_W = 3;
+  localparam RECORD_INDEX_W = 2;
+  localparam [RECORD_COUNT_W-1:0] RECORDS_FULL = NRECORDS;
+
+  localparam [`DL_CODE_W-1:0] ERR_DESC_READ = `DL_RERR_DESC_READ;
+  localparam [`DL_CODE_W-1:0] ERR_DESC_WINDOW = `DL_RERR_DESC_WINDOW;
+
+  integer i;
+
+  wire [IW-1:0] one_idx = {{(IW - 1) {1'b0}}, 1'b1};
+  wire [IW-1:0] dring_mask = dring_size | (dring_size - one_idx);
+
+  // Ring state
+  reg [IW-1:0] cons_reg;
+  reg [IW-1:0] reserved_reg;
+  reg aborting_reg;
+  reg [IW-1:0] abort_index_reg;
+  reg abort_err_reg;
+  reg [`DL_CODE_W-1:0] abort_err_code_reg;
+  reg [`DL_ADDR_W-1:0] abort_err_addr_reg;
+  reg err_req_reg;
+  reg [`DL_CODE_W-1:0] err_code_reg;
+  reg [`DL_ADDR_W-1:0] err_addr_reg;
+  reg fetch_stop_reg;
+
+  // Doorbell records
+  reg [IW-1:0] record_index_reg[0:NRECORDS-1];
+  reg [`DL_COUNTER_W-1:0] record_time_reg[0:NRECORDS-1];
+  reg [RECORD_COUNT_W-1:0] record_count_reg;
+
+  assign posted = (dring_prod - cons_reg) & dring_mask;
+
+  // Record pop and abort end
+  wire [IW-1:0] record_ahead = (record_index_reg[0] - cons_reg) & dring_mask;
+  wire pop_record = record_count_reg != {RECORD_COUNT_W{1'b0}} &&
+      (record_ahead == {IW{1'b0}} || record_ahead > posted);
+  assign abort_now = aborting_reg || abort_start;
+  wire cons_step_fetch = desc_status && (!desc_error || abort_now);
+  wire fetch_error_now = desc_status && desc_error && !abort_now;
+  wire abort_fail = retire_valid && retire_failed && aborting_reg;
+  wire abort_end = aborting_reg && cell_idle && cons_reg == abort_index_reg &&
+      reserved_reg == {IW{1'b0}};
+  wire [RECORD_COUNT_W-1:0] record_count_popped = record_count_reg -
+      {{(RECORD_COUNT_W - 1) {1'b0}}, pop_record};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cons_reg <= {IW{1'b0}};
+      reserved_reg <= {IW{1'b0}};
+      aborting_reg <= 1'b0;
+      abort_index_reg <= {IW{1'b0}};
+      abort_err_reg <= 1'b0;
+      abort_err_code_reg <= {`DL_CODE_W{1'b0}};
+      abort_err_addr_reg <= {`DL_ADDR_W{1'b0}};
+      err_req_reg <= 1'b0;
+      fetch_stop_reg <= 1'b0;
+      err_code_reg <= {`DL_CODE_W{1'b0}};
+      err_addr_reg <= {`DL_ADDR_W{1'b0}};
+      record_count_reg <= {RECORD_COUNT_W{1'b0}};
+      for (i = 0; i < NRECORDS; i = i + 1) begin
+        record_index_reg[i] <= {IW{1'b0}};
+        record_time_reg[i]  <= {`DL_COUNTER_W{1'b0}};
+      end
+    end else begin
+      // Consumer index
+      if (dring_clear) begin
+        cons_reg <= {IW{1'b0}};
+      end else if (abort_fail) begin
+        cons_reg <= abort_index_reg;
+      end else if (cons_step_fetch || unread_taken) begin
+        cons_reg <= (cons_reg + one_idx) & dring_mask;
+      end
+
+      // Reserved completion entries
+      reserved_reg <= reserved_reg + {{(IW - 1) {1'b0}}, grant_fetch || unread_taken} -
+          {{(IW - 1) {1'b0}}, retire_valid} - {{(IW - 1) {1'b0}}, fetch_error_now} -
+          {{(IW - 1) {1'b0}}, retire_drop};
+
+      // Abort
+      if (abort_start) begin
+        aborting_reg <= 1'b1;
+        abort_index_reg <= dring_prod;
+      end else if (abort_fail || abort_end) begin
+        aborting_reg <= 1'b0;
+      end
+
+      if (desc_status && desc_error && abort_now) begin
+        abort_err_reg <= 1'b1;
+        abort_err_code_reg <= desc_err_window ? ERR_DESC_WINDOW : ERR_DESC_READ;
+        abort_err_addr_reg <= desc_err_addr;
+      end else if (abort_end || abort_fail) begin
+        abort_err_reg <= 1'b0;
+      end
+
+      // Hold fetches from a ring error until dl_regs shows the halt
+      if (fetch_error_now || ((abort_end || abort_fail) && abort_err_reg)) begin
+        fetch_stop_reg <= 1'b1;
+      end else if (halted) begin
+        fetch_stop_reg <= 1'b0;
+      end
+
+      // Ring error report
+      if (err_ack) begin
+        err_req_reg <= 1'b0;
+      end
+      if (fetch_error_now) begin
+        err_req_reg  <= 1'b1;
+        err_code_reg <= desc_err_window ? ERR_DESC_WINDOW : ERR_DESC_READ;
+        err_addr_reg <= desc_err_addr;
+      end else if ((abort_end || abort_fail) && abort_err_reg) begin
+        err_req_reg  <= 1'b1;
+        err_code_reg <= abort_err_code_reg;
+        err_addr_reg <= abort_err_addr_reg;
+      end
+
+      // Doorbell records, where a fifth doorbell raises the newest index
+      if (dring_clear) begin
+        record_count_reg <= {RECORD_COUNT_W{1'b0}};
+      end else begin
+        if (pop_record) begin
+          for (i = 0; i < NRECORDS - 1; i = i + 1) begin
+            record_index_reg[i] <= record_index_reg[i+1];
+            record_time_reg[i]  <= record_time_reg[i+1];
+          end
+        end
+        if (doorbell) begin
+          if (record_count_popped == RECORDS_FULL) begin
+            record_index_reg[NRECORDS-1] <= dring_prod;
+          end else begin
+            record_index_reg[record_count_popped[RECORD_INDEX_W-1:0]] <= dring_prod;
+            record_time_reg[record_count_popped[RECORD_INDEX_W-1:0]]  <= now;
+          end
+        end
+        record_count_reg <= record_count_popped +
+            {{(RECORD_COUNT_W - 1) {1'b0}}, doorbell && record_count_popped != RECORDS_FULL};
+      end
+    end
+  end
+
+  // Oldest head record gives the doorbell time
+  assign doorbell_time = (record_count_reg != {RECORD_COUNT_W{1'b0}}) ? record_time_reg[0] : now;
+
+  assign cons_index = cons_reg;
+  assign reserved_count = reserved_reg;
+  assign abort_active = aborting_reg;
+  assign abort_index = abort_index_reg;
+  assign fetch_stop = fetch_stop_reg;
+  assign err_req = err_req_reg;
+  assign err_code = err_code_reg;
+  assign err_addr = err_addr_reg;
+
+endmodule
