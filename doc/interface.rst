@@ -1126,13 +1126,15 @@ cycles, and a 6-symbol tile of the same shape in a 4-PRB block
 ``max(104, 72*3) = 216``.
 
 Every cell with a job in flight holds a credit, counted per unit of weight in
-units of ``1/(16*N_ENGINES)`` cycle. A charge is divided by the cell's weight
-as it is counted: it is multiplied by ``round(4096/w)`` and divided by 256 with
-rounding, which is exact for weights that are powers of two. The credit is 24
-bits wide with sign and saturates at ``-2^23`` units. The scheduler runs in
-rounds of quantum ``Q = 64`` cycles. A round ends each time the cells with a
-job in flight have together been charged ``Q*sum(w)`` cycles since the last
-round ended, and then every such cell gets ``Q`` cycles of credit. A credit is
+units of ``1/(840*N_ENGINES)`` cycle. A charge is divided by the cell's weight
+as it is counted: it is multiplied by ``840/w``, which is an integer for every
+weight from 1 to 8 (840 is their least common multiple), so no rounding error
+builds up however long a cell runs. The credit is 30 bits wide with sign and
+saturates at ``-2^29`` units. The scheduler runs in rounds of quantum
+``Q = 64`` cycles. A round ends each time the cells with a job in flight have
+together been charged ``Q*sum(w)`` cycles since the last round ended, and then
+every such cell gets ``Q`` cycles of credit. At most one round ends per cycle,
+and charges beyond it wait in the round accumulator for the next. A credit is
 held at or below eight refills (``A = 512`` cycles), so a cell that has a job
 in flight but cannot take turns banks little. A new WEIGHT is used from the
 next refill. WEIGHT is never 0, because a write of 0 is ignored.
@@ -1152,35 +1154,59 @@ whatever the credits hold, and is charged like any other. A cell that becomes
 idle has its credit set to 0, so it neither banks credit nor carries debt into
 its next job.
 
+Fairness bound
+~~~~~~~~~~~~~~
+
 The share of a cell ``c`` is its combined charge ``C`` over a window divided
-by the window's total ``T`` over all cells. While every cell in flight asks for
-turns and none is held at the cap, the refills and the charges balance, so
-``C - T*w/sum(w)`` equals ``w`` times the fall of the cell's credit over the
-window, plus at most ``w*Q`` from the round in progress. A cell's credit
-stays below ``A``, and it takes a turn only when no other cell that asks has
-more, which is at least ``-Q`` because the credits of all cells weighted by
-``w`` add up to between ``-Q*sum(w)`` and 0. The turn then costs the cell its
-combined charge ``L``, and iterations of earlier turns that were still being
-searched at the pick add at most ``P``. The deviation of a backlogged cell over
-a window of any length is therefore bounded by
+by the window's total ``T`` over all cells. The bound below holds while every
+cell in flight asks for turns, no credit is held at the cap, no WEIGHT changes
+and one round (``Q*sum(w)`` cycles) is at least the largest tile charge ``K``.
 
-``|C - T*w/sum(w)| <= w*(A + 2*Q) + L + P``
+Because every charge lowers the credit by exactly ``840/w`` units per unit of
+charge, the credits weighted by ``w`` always add up to minus the round
+accumulator, which holds less than one round plus ``K``. Over a window, ``C - T*w/sum(w)`` is therefore ``w`` times the fall
+of the cell's credit, plus less than ``w*Q + K*w/sum(w)`` from the rounds in
+progress at the two ends.
 
-where ``L`` is the combined charge of the cell's largest turn and ``P`` the
-iteration part of one turn (``iterations/N_ENGINES``). The bound holds at any
-window length, and in points it shrinks as ``1/T``.
+The credit never exceeds ``A``. The balance puts the largest credit of all
+cells above ``-Q - K/sum(w)``, so a cell that takes a turn holds at least
+that much. From the pick on, the cell is charged the turn, at most ``L``, and
+the iterations of its REs that were admitted before the pick and had not yet
+left the search. Those REs wait in the tile queue and input slots of dl_tile
+(eight tiles), in dl_mf, in the engines or in dl_soft, so they belong to at
+most two turns and bring at most ``2*P``. Every cycle the cell is charged
+also counts towards the rounds, so of a charge ``X`` the cell gets back at
+least ``X/sum(w) - Q - K/sum(w)`` in refills. Together, the deviation of a
+backlogged cell over a window of any length is bounded by
+
+``|C - T*w/sum(w)| <= w*(A + 3*Q) + 3*K*w/sum(w) + (1 - w/sum(w))*(L + 2*P)``
+
+where ``L`` is the combined charge of the cell's largest turn, ``P`` the
+iteration part of one of its turns (``iterations/N_ENGINES``) and ``K`` the
+largest tile charge of any cell in flight. The bound holds at any window
+length, and in points it shrinks as ``1/T``.
 
 For example, take eight backlogged 32x16 cells weighted 4:2:1:1:1:1:1:1 with
 12-symbol tiles in 1-PRB blocks at the accuracy SNR, where a search takes about
 3.3 iterations per RE. A turn is charged ``L = 3,456 + 945`` cycles with
-``P = 945``, so the bound is 7,906 cycles for the weight-4 cell, 6,626 for the
-weight-2 cell and 5,986 for a weight-1 cell. At a pace of 470 cycles per tile,
-a 333,000-cycle window holds about 390,000 cycles of combined charge. The
-weight-1 and weight-2 cells are then bound to within 1.5 and 1.7 points, a
-margin of 0.5 and 0.3 points on the 2-point target. The bound of the weight-4
-cell is 2.0 points, so it leaves no margin, and the target rests on the
-measured share. On pure noise at cap 16, ``P`` grows to about 4,300 cycles and
-the bound of a weight-4 cell to about 3.4 points.
+``P = 945`` and ``K = 432``, so the bound is 7,442 cycles for the weight-4
+cell, 6,867 for the weight-2 cell and 6,579 for a weight-1 cell. At a pace of
+470 cycles per tile, a 333,000-cycle window holds about 390,000 cycles of
+combined charge, and the bounds come to 1.9, 1.8 and 1.7 points.
+
+On pure noise at cap 16 a turn carries about ``P = 4,300`` cycles of
+iterations, and the bound of a weight-4 noisy cell beside Rayleigh cells comes
+to about 14,000 cycles, 3.3 points at 333,000 cycles. The charge in flight is
+then most of the bound. Charging iterations as the engines spend them would
+take only the part already searched out of it, because the REs waiting in
+dl_tile and dl_mf are still uncharged at the pick. Holding a cell back until
+its earlier turns have left the search would take all of it, but a turn
+leaves the search about two turns after its pick, so a cell could then take
+no more than one turn in three while others ask, where a weight-2 cell beside
+a weight-1 cell needs two in three. Shorter turns would cut ``L`` and ``P``
+but double the LLR write bursts per tile. We keep full turns and charge
+iterations as REs leave the search, so for a noisy weight-4 cell the 2-point
+target rests on the measured share.
 
 A channel block is admitted as a whole. It starts in dl_chan only when its
 first tile has been admitted to dl_tile and LLR and SINR staging is reserved

@@ -309,9 +309,10 @@ so that a window still holds several scheduler rounds. A 66,600-cycle window
 is too short for the 2-point target, so the short sharing cases check instead
 that no cell's combined charge strays from ``T*w/sum(w)`` by more than the
 fairness bound of the interface specification (Scheduling and sharing),
-``w*(A + 2*Q) + L + P``, with ``L`` and ``P`` taken from the cell's charges per
-job. The 2-point target is checked over 333,000-cycle windows by
-``make sharing``.
+``w*(A + 3*Q) + 3*K*w/sum(w) + (1 - w/sum(w))*(L + 2*P)``, with ``L``, ``P``
+and ``K`` taken from the cells' charges per job. The 2-point target is checked
+over 333,000-cycle windows by ``make sharing``, which also reports the bound
+of every cell in points of its smallest window.
 
 The channel is i.i.d. Rayleigh at 6 dB per layer and stream, where the model's
 64QAM BER at 32x16 is 1.3e-2, inside the accuracy range. Pure-noise inputs
@@ -1032,16 +1033,16 @@ pass on their own while the planned row they belong to is still open.
        With weights 4:2:1:1:1:1:1:1, every combined-charge share stays within 2
        points of its weight over every 333,000-cycle window for one shape, a
        noisy weight-4 cell, a noisy weight-1 cell and mixed shapes. A cell
-       coming out of idle takes the next turn. Two further runs of 2,000,000
+       coming out of idle takes the next turn. Two further runs of 10,000,000
        cycles use every weight WEIGHT can take (weights 1 to 8, and, as entry
-       unit_jobq_sched_odd, the odd and inexact weights 3, 5 and 7 beside
-       others with mixed shapes and searches, which fails, see the README
-       known issues). In them every cell's combined charge over every
-       window between two 5,000-cycle samples, the whole run included, stays
-       within the fairness bound ``w*(A + 2*Q) + L + P`` of the interface
-       specification (Scheduling and sharing). A weight charged more than 3 to
-       12 % off its share over the run breaks the bound, the heavier weights
-       at the lower figure. Weights 9
+       unit_jobq_sched_odd, the odd weights 3, 5 and 7 beside others with
+       mixed shapes and searches). In them every cell's combined charge over
+       every window between two 5,000-cycle samples, the whole run included,
+       stays within the fairness bound of the interface specification
+       (Scheduling and sharing), and the bound checker asserts that the
+       credits and the round accumulator balance exactly (``a_balance``). A
+       weight charged more than about 0.4 to 1.5 % off its share over the
+       run breaks the bound, the heavier weights at the lower figure. Weights 9
        to 15 are never written to WEIGHT, which ignores them, so they reach
        the scheduler only at the unit's port, and we hold them to the same
        rule. The charges come from the testbench model, not from dl_tile,

@@ -13,9 +13,10 @@ CHAN_BLOCK_LIMIT = 480
 N_ENGINES = 4
 SHARE_TOLERANCE = 0.02
 
-# Credit cap and quantum of the scheduler, in cycles per unit of weight
+# Credit cap and quantum of the scheduler, in cycles per unit of weight, and tiles per turn
 CREDIT_CAP = 512
 QUANTUM = 64
+TURN_TILES = 8
 
 # Cycles per tile that every unit must hold for the capacity job to meet its target
 CAPACITY_PACE = CAPACITY_CYCLES // CAPACITY_PRBS
@@ -350,21 +351,29 @@ def sharing(report, spec, log):
                 report.figure(label, value, target, dev <= SHARE_TOLERANCE)
             else:
                 report.note('%s %s (worst window, not a target here)' % (label, value))
-    if not spec['share_bound']:
-        return
-
-    # The fairness bound of the scheduler: w*(A + 2*Q) + L + P cycles of combined charge
+    # The fairness bound of the scheduler in cycles of combined charge,
+    # w*(A + 3*Q) + 3*K*w/sum(w) + (1 - w/sum(w))*(L + 2*P), checked in the short windows and
+    # reported in points of the smallest window total in the long ones
+    largest_tile = max(((turn - iters) / TURN_TILES for turn, iters in charges.values()), default=0.0)
+    smallest_total = min((sum(b[c][0] - a[c][0] + (b[c][1] - a[c][1]) / N_ENGINES for c in range(8))
+                          for a, b in pairs), default=None)
     for c in range(8):
         label = 'cell%d.combined_deviation' % c
         if c not in worst_excess or c not in charges:
-            report.figure(label, 'none', 'bound', False)
+            if spec['share_bound']:
+                report.figure(label, 'none', 'bound', False)
             continue
         turn, iters = charges[c]
-        bound = weights[c] * (CREDIT_CAP + 2 * QUANTUM) + turn + iters
+        share = weights[c] / total
+        bound = (weights[c] * (CREDIT_CAP + 3 * QUANTUM) + 3 * largest_tile * share +
+                 (1 - share) * (turn + 2 * iters))
         excess, window_total = worst_excess[c]
-        report.figure(label, '%.0f' % excess, '<=%.0f' % bound, excess <= bound)
-        report.note('cell%d: turn charge %.0f with %.0f of iterations, bound %.0f cycles, %.2f points of the worst '
-                    'window total %.0f' % (c, turn, iters, bound, 100 * bound / window_total, window_total))
+        if spec['share_bound']:
+            report.figure(label, '%.0f' % excess, '<=%.0f' % bound, excess <= bound)
+        points = 'undefined' if not smallest_total else '%.2f' % (100 * bound / smallest_total)
+        report.note('cell%d: turn charge %.0f with %.0f of iterations, largest tile %.0f, bound %.0f cycles, '
+                    '%s points of the smallest window total %s, worst deviation %.0f'
+                    % (c, turn, iters, largest_tile, bound, points, smallest_total, excess))
 
 
 def isolation(report, spec, log):

@@ -308,12 +308,28 @@ module dl_jobq_cell_checker #(
 endmodule
 
 module dl_jobq_sched_checker #(
-    parameter int DEFICIT_W = 24,
-    parameter longint DEFICIT_CAP = 0
+    parameter int DEFICIT_W = 30,
+    parameter longint DEFICIT_CAP = 0,
+    parameter longint DEFICIT_FLOOR = 0,
+    parameter int ACC_W = 20,
+    parameter int ROUND_W = 7,
+    parameter int CREDIT_W = 23
 ) (
     input logic clk,
     input logic rst_n,
     input logic [`DL_NCELLS-1:0] cell_in_flight,
+    input logic [`DL_NCELLS*`DL_WEIGHT_W-1:0] cell_weight,
+    input logic [`DL_WEIGHT_W-1:0] weight_reg[`DL_NCELLS],
+    input logic [ACC_W-1:0] acc_reg,
+    input logic [ROUND_W-1:0] round_weight_reg,
+    input logic refill,
+    input logic signed [DEFICIT_W+1:0] deficit_sum[`DL_NCELLS],
+    input logic t3_valid_reg,
+    input logic [`DL_CELL_W-1:0] t3_cell_reg,
+    input logic [CREDIT_W-1:0] t3_credit_reg,
+    input logic r2_valid_reg,
+    input logic [`DL_CELL_W-1:0] r2_cell_reg,
+    input logic [CREDIT_W-1:0] r2_credit_reg,
     input logic [`DL_NCELLS-1:0] eligible,
     input logic [`DL_NCELLS-1:0] urgent,
     input logic signed [DEFICIT_W-1:0] deficit_reg[`DL_NCELLS],
@@ -362,6 +378,46 @@ module dl_jobq_sched_checker #(
 
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
+
+  // Credit balance, as the dl_jobq_sched proof states it: the credits
+  // weighted by w plus 840 times the round accumulator, less the charges the
+  // accumulator has counted and the credits not yet, stay constant while all
+  // cells are in flight, no weight changes and no credit is clamped
+  localparam longint LCM = 840;
+
+  longint balance;
+  longint balance_seen;
+  logic steady;
+  logic steady_seen;
+  logic [`DL_WEIGHT_W-1:0] weight_seen[`DL_NCELLS];
+
+  always_comb begin
+    int weight_total;
+    balance = LCM * longint'(acc_reg);
+    weight_total = 0;
+    steady = cell_in_flight == '1 && round_weight_reg != '0 && acc_reg < (1 << (ACC_W - 1));
+    for (int n = 0; n < `DL_NCELLS; n++) begin
+      balance += longint'(weight_reg[n]) * longint'(deficit_reg[n]);
+      weight_total += int'(weight_reg[n]);
+      if (weight_seen[n] != weight_reg[n]) steady = 1'b0;
+      if (weight_reg[n] == '0 || weight_reg[n] > `DL_WEIGHT_W'(8)) steady = 1'b0;
+      if (refill && cell_weight[n*`DL_WEIGHT_W+:`DL_WEIGHT_W] != weight_reg[n]) steady = 1'b0;
+      if (deficit_sum[n] > DEFICIT_CAP || deficit_sum[n] < DEFICIT_FLOOR) steady = 1'b0;
+    end
+    if (int'(round_weight_reg) != weight_total) steady = 1'b0;
+    if (t3_valid_reg) balance -= longint'(weight_reg[t3_cell_reg]) * longint'(t3_credit_reg);
+    if (r2_valid_reg) balance -= longint'(weight_reg[r2_cell_reg]) * longint'(r2_credit_reg);
+  end
+
+  always_ff @(posedge clk) begin
+    weight_seen  <= weight_reg;
+    balance_seen <= balance;
+    steady_seen  <= rst_n && steady;
+  end
+
+  a_balance :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    steady_seen |-> balance == balance_seen);
 
   for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_cell
     // An idle cell carries neither credit nor debt, and no cell banks past its cap
@@ -476,11 +532,27 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
 
 bind dl_jobq_sched dl_jobq_sched_checker #(
     .DEFICIT_W(DEFICIT_W),
-    .DEFICIT_CAP(DEFICIT_CAP)
+    .DEFICIT_CAP(DEFICIT_CAP),
+    .DEFICIT_FLOOR(DEFICIT_FLOOR),
+    .ACC_W(ACC_W),
+    .ROUND_W(ROUND_W),
+    .CREDIT_W(CREDIT_W)
 ) u_dl_jobq_sched_checker (
     .clk(clk),
     .rst_n(rst_n),
     .cell_in_flight(cell_in_flight),
+    .cell_weight(cell_weight),
+    .weight_reg(weight_reg),
+    .acc_reg(acc_reg),
+    .round_weight_reg(round_weight_reg),
+    .refill(refill),
+    .deficit_sum(deficit_sum),
+    .t3_valid_reg(t3_valid_reg),
+    .t3_cell_reg(t3_cell_reg),
+    .t3_credit_reg(t3_credit_reg),
+    .r2_valid_reg(r2_valid_reg),
+    .r2_cell_reg(r2_cell_reg),
+    .r2_credit_reg(r2_credit_reg),
     .eligible(eligible),
     .urgent(urgent),
     .deficit_reg(deficit_reg),
