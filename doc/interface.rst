@@ -1194,9 +1194,10 @@ cell, 6,867 for the weight-2 cell and 6,579 for a weight-1 cell. At a pace of
 470 cycles per tile, a 333,000-cycle window holds about 390,000 cycles of
 combined charge, and the bounds come to 1.9, 1.8 and 1.7 points.
 
-On pure noise at cap 16 a turn carries about ``P = 4,300`` cycles of
+On pure noise at cap 16 a turn carries about ``P = 4,400`` cycles of
 iterations, and the bound of a weight-4 noisy cell beside Rayleigh cells comes
-to about 14,000 cycles, 3.3 points at 333,000 cycles. The charge in flight is
+to about 14,300 cycles. A 333,000-cycle window then holds about 450,000 cycles
+of combined charge, so the bound is 3.2 points. The charge in flight is
 then most of the bound. Charging iterations as the engines spend them would
 take only the part already searched out of it, because the REs waiting in
 dl_tile and dl_mf are still uncharged at the pick. Holding a cell back until
