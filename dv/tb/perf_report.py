@@ -18,8 +18,10 @@ N_ENGINES = 4
 SHARE_TOLERANCE = 0.02
 
 # Names the fairness bound may use besides the constants its section defines: the weight, the
-# largest combined charge of a turn, its iteration part and the window total of all cells
-BOUND_INPUTS = ('w', 'L', 'P', 'T', 'W')
+# largest combined charge of a turn, its iteration part, the largest tile charge, the window total
+# of all cells and the sum of the weights
+BOUND_INPUTS = ('w', 'L', 'P', 'K', 'T', 'W')
+TURN_TILES = 8
 BOUND_NODES = (ast.Expression, ast.BinOp, ast.UnaryOp, ast.Add, ast.Sub, ast.Mult, ast.Div, ast.USub, ast.Name,
                ast.Load, ast.Constant, ast.Call)
 BOUND_CALLS = {'round': round, 'abs': abs, 'max': max, 'min': min}
@@ -284,7 +286,8 @@ def fairness_bound(path=INTERFACE_SPEC):
     start = text.find('\nScheduling and sharing\n')
     if start < 0:
         raise ValueError('no section Scheduling and sharing in %s' % path)
-    end = re.search(r'\n\S[^\n]*\n[-=~^]{4,}\n', text[start + 30:])
+    # The section ends at the next heading of its own level or above, not at its subsections
+    end = re.search(r'\n\S[^\n]*\n[-=]{4,}\n', text[start + 30:])
     section = text[start:start + 30 + end.start()] if end else text[start:]
     found = re.search(r'``\|C\s*-[^`|]*\|\s*<=\s*([^`]+)``', section)
     if not found:
@@ -362,7 +365,8 @@ def sharing(report, spec, log):
 
     # The fairness bound of the scheduler as the interface specification states it, in cycles of
     # combined charge, so that a correction of the text is checked without a change here
-    formula, bound_of = fairness_bound() if spec['share_bound'] else (None, None)
+    formula, bound_of = fairness_bound()
+    largest_tile = max(((turn - iters) / TURN_TILES for turn, iters in charges.values()), default=0.0)
     for a, b in pairs:
         cyc = [(b[c][0] - a[c][0]) % 2 ** 32 for c in cells]
         its = [(b[c][1] - a[c][1]) % 2 ** 32 for c in cells]
@@ -377,9 +381,10 @@ def sharing(report, spec, log):
                 if key not in worst or dev > worst[key][0]:
                     worst[key] = (dev, share)
         s = sum(comb)
-        for c in cells if spec['share_bound'] else ():
+        for c in cells:
             excess = abs(comb[c] - s * weights[c] / total)
-            bound = bound_of(w=weights[c], L=charges[c][0], P=charges[c][1], T=s, W=total) if c in charges else 0
+            bound = (bound_of(w=weights[c], L=charges[c][0], P=charges[c][1], K=largest_tile, T=s, W=total)
+                     if c in charges else 0)
             if c not in worst_excess or excess - bound > worst_excess[c][0] - worst_excess[c][2]:
                 worst_excess[c] = (excess, s, bound)
     for kind in ('cycles', 'iters', 'combined'):
@@ -398,20 +403,21 @@ def sharing(report, spec, log):
                 report.figure(label, value, target, dev <= SHARE_TOLERANCE)
             else:
                 report.note('%s %s (worst window, not a target here)' % (label, value))
-    if not spec['share_bound']:
-        return
-
+    # Checked in the short windows, reported in points in the long ones
     report.note('fairness bound %s' % formula)
     for c in cells:
         label = 'cell%d.combined_deviation' % c
         if c not in worst_excess or c not in charges:
-            report.figure(label, 'none', 'bound', False)
+            if spec['share_bound']:
+                report.figure(label, 'none', 'bound', False)
             continue
         turn, iters = charges[c]
         excess, window_total, bound = worst_excess[c]
-        report.figure(label, '%.0f' % excess, '<=%.0f' % bound, excess <= bound)
-        report.note('cell%d: turn charge %.0f with %.0f of iterations, bound %.0f cycles, %.2f points of the worst '
-                    'window total %.0f' % (c, turn, iters, bound, 100 * bound / window_total, window_total))
+        if spec['share_bound']:
+            report.figure(label, '%.0f' % excess, '<=%.0f' % bound, excess <= bound)
+        report.note('cell%d: turn charge %.0f with %.0f of iterations, largest tile %.0f, bound %.0f cycles, %.2f '
+                    'points of the worst window total %.0f' % (c, turn, iters, largest_tile, bound,
+                                                               100 * bound / window_total, window_total))
 
 
 def isolation(report, spec, log):
