@@ -3,7 +3,8 @@
 // REs from dl_mf are handed out in arrival order to any engine that can take
 // them, preferring one with a free context, with the allowance from their
 // job's budget pool, or parked in a context when the allowance is not yet
-// certain. mmse REs and REs without an allowance skip the engines.
+// certain. A parked RE searches up to the part of its allowance that is
+// already certain. mmse REs and REs without an allowance skip the engines.
 // Results leave in any order, and we count the REs of each block slot inside
 // the unit so the last RE of a block to leave carries last_of_block, which
 // dl_soft turns into the slot release.
@@ -74,6 +75,7 @@ module dl_las #(
 );
 
   localparam JOB_W = `DL_JOB_W;
+  localparam N_JOBS = `DL_NJOBS;
   localparam SLOT_W = `DL_SLOT_W;
   localparam N_SLOTS = `DL_NBLOCK_SLOTS;
   localparam LAYER_W = $clog2(N_LAYERS);
@@ -260,6 +262,12 @@ module dl_las #(
   wire [JOB_W-1:0] pool_resolve_job;
   wire [SEQ_W-1:0] pool_resolve_seq;
   wire [ITER_W-1:0] pool_resolve_allowance;
+  wire pool_resolve_final;
+  wire [N_ENGINES-1:0] leave_valid;
+  wire [N_ENGINES*JOB_W-1:0] leave_job;
+  wire [N_ENGINES*SEQ_W-1:0] leave_seq;
+  wire [N_ENGINES*ITER_W-1:0] leave_iters;
+  wire [N_JOBS-1:0] early_leave;
   wire credit_valid;
   wire [JOB_W-1:0] credit_job;
   wire [ITER_W-1:0] credit_allowance;
@@ -289,23 +297,31 @@ module dl_las #(
       .park_valid(park_valid),
       .park_job(park_job),
       .park_cap(in_cap_reg),
+      .park_limit(in_allowance),
       .resolve_valid(pool_resolve_valid),
+      .resolve_final(pool_resolve_final),
       .resolve_job(pool_resolve_job),
       .resolve_seq(pool_resolve_seq),
       .resolve_allowance(pool_resolve_allowance),
       .credit_valid(credit_valid),
       .credit_job(credit_job),
       .credit_allowance(credit_allowance),
-      .credit_iters(credit_iters)
+      .credit_iters(credit_iters),
+      .leave_valid(leave_valid),
+      .leave_job(leave_job),
+      .leave_seq(leave_seq),
+      .leave_iters(leave_iters),
+      .early_leave(early_leave)
   );
 
   // Allowance broadcast to the engines, registered
   reg resolve_valid_reg;
+  reg resolve_final_reg;
   reg [JOB_W-1:0] resolve_job_reg;
   reg [SEQ_W-1:0] resolve_seq_reg;
   reg [ITER_W-1:0] resolve_allowance_reg;
 
-  wire resolve_valid = resolve_valid_reg;
+  wire resolve_valid = resolve_valid_reg && resolve_final_reg;
   wire [JOB_W-1:0] resolve_job = resolve_job_reg;
   wire [ITER_W-1:0] resolve_allowance = resolve_allowance_reg;
 
@@ -318,6 +334,7 @@ module dl_las #(
   end
 
   always @(posedge clk) begin
+    resolve_final_reg <= pool_resolve_final;
     resolve_job_reg <= pool_resolve_job;
     resolve_seq_reg <= pool_resolve_seq;
     resolve_allowance_reg <= pool_resolve_allowance;
@@ -402,10 +419,15 @@ module dl_las #(
           .s_park(in_park),
           .s_seq(in_seq),
           .s_side(in_side),
-          .rs_valid(resolve_valid),
-          .rs_job(resolve_job),
+          .rs_valid(resolve_valid_reg),
+          .rs_final(resolve_final_reg),
+          .rs_job(resolve_job_reg),
           .rs_seq(resolve_seq_reg),
-          .rs_allowance(resolve_allowance),
+          .rs_allowance(resolve_allowance_reg),
+          .leave_valid(leave_valid[e]),
+          .leave_job(leave_job[e*JOB_W+:JOB_W]),
+          .leave_seq(leave_seq[e*SEQ_W+:SEQ_W]),
+          .leave_iters(leave_iters[e*ITER_W+:ITER_W]),
           .m_valid(source_valid[e]),
           .m_ready(source_ready[e]),
           .m_z(source_data[e*RESULT_W+RESULT_Z_LSB+:Z_BUS]),
@@ -492,7 +514,8 @@ module dl_las #(
   wire [SLOT_W-1:0] pick_slot = pick[RESULT_SLOT_LSB+:SLOT_W];
 
   // Iterations go back to the pool as an engine result is taken. A parked RE
-  // that was given 0 was never counted in the pool.
+  // that was given 0, or that left before its allowance was decided, carries
+  // allowance 0 and is settled in the pool otherwise.
   assign credit_job = pick[RESULT_JOB_LSB+:JOB_W];
   assign credit_allowance = pick[RESULT_ALLOWANCE_LSB+:ITER_W];
   assign credit_iters = pick[RESULT_ITERS_LSB+:ITER_W];

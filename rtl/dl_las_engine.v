@@ -5,9 +5,10 @@
 // so every context makes one iteration every 16 cycles. An RE enters in the
 // write-back slot of a free context, or of a context whose RE leaves in that
 // same cycle, and leaves from write-back into a two-entry output queue. An RE
-// that still waits for its allowance enters parked, and its passes make no
-// move until the budget pool broadcasts its allowance. G, G_pp and the
-// reciprocals of every block slot are kept in the engine.
+// whose allowance is not yet decided enters parked with a search limit, which
+// the budget pool may raise, and searches up to it. It leaves early only when
+// it converges, and otherwise makes no move until its allowance is broadcast.
+// G, G_pp and the reciprocals of every block slot are kept in the engine.
 `include "dl_defs.vh"
 
 module dl_las_engine #(
@@ -44,11 +45,18 @@ module dl_las_engine #(
     input wire [SEQ_W-1:0] s_seq,
     input wire [SIDE_W-1:0] s_side,
 
-    // allowance of a parked RE
+    // allowance or raised limit of a parked RE
     input wire rs_valid,
+    input wire rs_final,
     input wire [`DL_JOB_W-1:0] rs_job,
     input wire [SEQ_W-1:0] rs_seq,
     input wire [ITER_W-1:0] rs_allowance,
+
+    // parked RE leaving before its allowance is decided
+    output wire leave_valid,
+    output wire [`DL_JOB_W-1:0] leave_job,
+    output wire [SEQ_W-1:0] leave_seq,
+    output wire [ITER_W-1:0] leave_iters,
 
     // RE out
     output wire m_valid,
@@ -115,6 +123,7 @@ module dl_las_engine #(
   reg [N_CTX-1:0] ctx_done_reg;
   reg [N_CTX-1:0] ctx_converged_reg;
   reg [N_CTX-1:0] ctx_parked_reg;
+  reg [N_CTX-1:0] ctx_stall_reg;
   reg [SEQ_W-1:0] ctx_seq_reg[0:N_CTX-1];
   reg [ITER_W-1:0] ctx_iters_reg[0:N_CTX-1];
   reg [ITER_W-1:0] ctx_allowance_reg[0:N_CTX-1];
@@ -126,7 +135,7 @@ module dl_las_engine #(
   // Pass control along the loop
   reg [LOOP_DEPTH-1:1] pipe_valid_reg;
   reg [LOOP_DEPTH-1:1] pipe_done_reg;
-  reg [LOOP_DEPTH-1:1] pipe_parked_reg;
+  reg [LOOP_DEPTH-1:1] pipe_stall_reg;
   reg [CTX_W*LOOP_DEPTH-1:CTX_W] pipe_ctx_reg;
 
   wire read_valid = ctx_valid_reg[rr_reg];
@@ -146,16 +155,16 @@ module dl_las_engine #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pipe_done_reg   <= {(LOOP_DEPTH - 1) {1'b0}};
-      pipe_parked_reg <= {(LOOP_DEPTH - 1) {1'b0}};
+      pipe_done_reg  <= {(LOOP_DEPTH - 1) {1'b0}};
+      pipe_stall_reg <= {(LOOP_DEPTH - 1) {1'b0}};
       for (stage = 1; stage < LOOP_DEPTH; stage = stage + 1) begin
         pipe_ctx_reg[stage*CTX_W+:CTX_W] <= {CTX_W{1'b0}} - stage[CTX_W-1:0];
       end
     end else begin
       pipe_done_reg <= {
-        pipe_done_reg[LOOP_DEPTH-2:1], ctx_done_reg[rr_reg] || ctx_parked_reg[rr_reg]
+        pipe_done_reg[LOOP_DEPTH-2:1], ctx_done_reg[rr_reg] || ctx_stall_reg[rr_reg]
       };
-      pipe_parked_reg <= {pipe_parked_reg[LOOP_DEPTH-2:1], ctx_parked_reg[rr_reg]};
+      pipe_stall_reg <= {pipe_stall_reg[LOOP_DEPTH-2:1], ctx_stall_reg[rr_reg]};
       pipe_ctx_reg <= {pipe_ctx_reg[CTX_W*(LOOP_DEPTH-1)-1:CTX_W], rr_reg};
     end
   end
@@ -442,12 +451,12 @@ module dl_las_engine #(
 
   assign s_ready = !buf_valid_reg && !all_parked;
 
-  // Allowance broadcast
+  // Allowance broadcast. A raise only lifts the search limit of a parked RE,
+  // and a final broadcast also ends its parking.
   wire buf_resolved = rs_valid && buf_valid_reg && buf_park_reg && (buf_job_reg == rs_job) &&
       (buf_seq_reg == rs_seq);
-  wire buf_park = buf_park_reg && !buf_resolved;
+  wire buf_park = buf_park_reg && !(buf_resolved && rs_final);
   wire [ITER_W-1:0] buf_allowance = buf_resolved ? rs_allowance : buf_allowance_reg;
-  wire rs_zero = (rs_allowance == {ITER_W{1'b0}});
 
   reg [N_CTX-1:0] ctx_resolved;
   integer ctx;
@@ -459,19 +468,33 @@ module dl_las_engine #(
     end
   end
 
-  // Write back. A parked pass changes nothing.
+  // Write back. A stalled pass changes nothing. A parked RE leaves only when
+  // it converges, and reaching its limit stalls it instead.
   wire out_space;
 
-  wire wb_valid = pipe_valid_reg[ST_WB] && !pipe_parked_reg[ST_WB];
+  wire wb_valid = pipe_valid_reg[ST_WB] && !pipe_stall_reg[ST_WB];
   wire wb_done = pipe_done_reg[ST_WB];
   wire wb_killed = kill_valid && (kill_job == ctx_job_reg[wb_ctx]);
   wire wb_live = wb_valid && ctx_valid_reg[wb_ctx] && !wb_killed;
+  wire wb_parked = ctx_parked_reg[wb_ctx];
+  wire wb_decided = wb_parked && ctx_resolved[wb_ctx] && rs_final;
   wire [ITER_W-1:0] iters_next = ctx_iters_reg[wb_ctx] + 1'b1;
-  wire wb_exit = wb_done || !wb_move_reg || (iters_next >= ctx_allowance_reg[wb_ctx]);
+  wire wb_exit = wb_done || !wb_move_reg ||
+      (!wb_parked && (iters_next >= ctx_allowance_reg[wb_ctx]));
   wire [ITER_W-1:0] wb_iters = wb_done ? ctx_iters_reg[wb_ctx] : iters_next;
   wire wb_converged = wb_done ? ctx_converged_reg[wb_ctx] : !wb_move_reg;
   wire emit = wb_live && wb_exit && out_space;
   wire hold = wb_live && !emit;
+
+  // An RE that leaves parked carries allowance 0, so no credit is returned
+  // for it, unless its allowance arrives in the same cycle.
+  wire [ITER_W-1:0] emit_allowance = !wb_parked ? ctx_allowance_reg[wb_ctx]
+      : wb_decided ? rs_allowance : {ITER_W{1'b0}};
+
+  assign leave_valid = emit && wb_parked && !wb_decided;
+  assign leave_job = ctx_job_reg[wb_ctx];
+  assign leave_seq = ctx_seq_reg[wb_ctx];
+  assign leave_iters = wb_iters;
 
   assign insert = buf_valid_reg && !buf_killed && (!ctx_valid_reg[wb_ctx] || emit);
   assign state_wr_data = insert ? buf_state_reg : {wb_d_reg, wb_z_reg};
@@ -486,7 +509,7 @@ module dl_las_engine #(
     end else if (insert || buf_killed) begin
       buf_valid_reg <= 1'b0;
       buf_park_reg  <= 1'b0;
-    end else if (buf_resolved) begin
+    end else if (buf_resolved && rs_final) begin
       buf_park_reg <= 1'b0;
     end
   end
@@ -506,44 +529,64 @@ module dl_las_engine #(
     end
   end
 
-  // Context status. A parked RE given 0 is marked done and leaves at its next
-  // pass with no iteration.
+  // Context status. A context that reaches its allowance without leaving is
+  // marked done, and a parked one that reaches its limit is stalled. An RE
+  // given 0 leaves at its next pass with no iteration.
+  reg [N_CTX-1:0] ctx_hold;
+  reg [N_CTX-1:0] status_done;
+  reg [ITER_W-1:0] status_iters[0:N_CTX-1];
+  reg [ITER_W-1:0] status_allowance[0:N_CTX-1];
+
+  always @(*) begin
+    for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
+      ctx_hold[ctx] = hold && (wb_ctx == ctx[CTX_W-1:0]);
+      status_iters[ctx] = ctx_hold[ctx] ? wb_iters : ctx_iters_reg[ctx];
+      status_allowance[ctx] = ctx_resolved[ctx] ? rs_allowance : ctx_allowance_reg[ctx];
+      status_done[ctx] = (ctx_hold[ctx] ? wb_exit : ctx_done_reg[ctx]) ||
+          (ctx_resolved[ctx] && rs_final && (status_iters[ctx] >= status_allowance[ctx]));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_valid_reg  <= {N_CTX{1'b0}};
       ctx_done_reg   <= {N_CTX{1'b0}};
       ctx_parked_reg <= {N_CTX{1'b0}};
+      ctx_stall_reg  <= {N_CTX{1'b0}};
     end else begin
-      if (insert) begin
-        ctx_valid_reg[wb_ctx]  <= 1'b1;
-        ctx_done_reg[wb_ctx]   <= !buf_park && (buf_allowance == {ITER_W{1'b0}});
-        ctx_parked_reg[wb_ctx] <= buf_park;
-      end else if (emit) begin
-        ctx_valid_reg[wb_ctx] <= 1'b0;
-      end else if (hold) begin
-        ctx_done_reg[wb_ctx] <= wb_exit;
-      end
-
       for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
-        if (ctx_resolved[ctx]) begin
-          ctx_parked_reg[ctx] <= 1'b0;
-          ctx_done_reg[ctx]   <= rs_zero;
+        if (insert && (wb_ctx == ctx[CTX_W-1:0])) begin
+          ctx_valid_reg[ctx]  <= 1'b1;
+          ctx_done_reg[ctx]   <= !buf_park && (buf_allowance == {ITER_W{1'b0}});
+          ctx_parked_reg[ctx] <= buf_park;
+          ctx_stall_reg[ctx]  <= buf_park && (buf_allowance == {ITER_W{1'b0}});
+        end else if (emit && (wb_ctx == ctx[CTX_W-1:0])) begin
+          ctx_valid_reg[ctx] <= 1'b0;
+        end else if (ctx_hold[ctx] || ctx_resolved[ctx]) begin
+          ctx_done_reg[ctx] <= status_done[ctx];
+          ctx_parked_reg[ctx] <= ctx_parked_reg[ctx] && !(ctx_resolved[ctx] && rs_final);
+          ctx_stall_reg[ctx] <= ctx_parked_reg[ctx] && !(ctx_resolved[ctx] && rs_final) &&
+              !status_done[ctx] && (status_iters[ctx] >= status_allowance[ctx]);
         end
-      end
 
-      // A kill frees the job's contexts at once. The context taking a new RE
-      // in this cycle still holds the job of its last RE, so it is skipped.
-      if (kill_valid) begin
-        for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
-          if ((ctx_job_reg[ctx] == kill_job) && !(insert && (wb_ctx == ctx[CTX_W-1:0]))) begin
-            ctx_valid_reg[ctx] <= 1'b0;
-          end
+        // A kill frees the job's contexts at once. The context taking a new
+        // RE in this cycle still holds the job of its last RE, so it is
+        // skipped.
+        if (kill_valid && (ctx_job_reg[ctx] == kill_job) &&
+            !(insert && (wb_ctx == ctx[CTX_W-1:0]))) begin
+          ctx_valid_reg[ctx] <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
+    for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
+      if (ctx_resolved[ctx]) begin
+        ctx_allowance_reg[ctx] <= rs_allowance;
+      end
+    end
+
     if (insert) begin
       ctx_iters_reg[wb_ctx] <= {ITER_W{1'b0}};
       ctx_converged_reg[wb_ctx] <= 1'b0;
@@ -556,12 +599,6 @@ module dl_las_engine #(
     end else if (hold) begin
       ctx_iters_reg[wb_ctx] <= wb_iters;
       ctx_converged_reg[wb_ctx] <= wb_converged;
-    end
-
-    for (ctx = 0; ctx < N_CTX; ctx = ctx + 1) begin
-      if (ctx_resolved[ctx]) begin
-        ctx_allowance_reg[ctx] <= rs_allowance;
-      end
     end
   end
 
@@ -584,7 +621,7 @@ module dl_las_engine #(
         side_data,
         ctx_job_reg[wb_ctx],
         ctx_slot_reg[wb_ctx],
-        ctx_allowance_reg[wb_ctx],
+        emit_allowance,
         wb_iters,
         wb_converged
       }),

@@ -63,3 +63,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result_layer.v" -match "*'gtx_wide'*"
 // dl_jobq_sched: the rounding bits below a credit's LSB are dropped
 lint_off -rule UNUSEDSIGNAL -file "*/dl_jobq_sched.v" -match "*'tile_product'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_jobq_sched.v" -match "*'iter_product'*"
+
+// dl_las: the decision and early-leave probes of the interface specification are read only by testbenches
+lint_off -rule UNUSEDSIGNAL -file "*/dl_las.v" -match "*'resolve_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_las.v" -match "*'resolve_job'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_las.v" -match "*'resolve_allowance'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_las.v" -match "*'early_leave'*"

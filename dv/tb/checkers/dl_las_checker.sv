@@ -19,6 +19,8 @@ module dl_las_checker #(
     input logic [`DL_JOB_W-1:0] park_job,
     input logic resolve_valid,
     input logic [`DL_JOB_W-1:0] resolve_job,
+    input logic [`DL_ITERS_W-1:0] resolve_allowance,
+    input logic [`DL_NJOBS-1:0] early_leave,
     input logic hold_valid,
 
     input logic lcf_valid,
@@ -145,10 +147,11 @@ module dl_las_checker #(
     budget_valid |-> !(kill_valid && kill_job == budget_job) &&
         !(kill_valid_reg && kill_job_reg == budget_job));
 
-  // The oldest parked RE of a job gets its allowance within 32 x cap + 320
-  // cycles of becoming the oldest, and an RE held at the input is taken within
-  // the same bound, not counting cycles in which dl_soft holds off a result.
-  // The allowance broadcast is seen one cycle after the pool's decision.
+  // The oldest parked RE of a job gets its allowance or leaves converged
+  // within 32 x cap + 320 cycles of becoming the oldest, and an RE held at the
+  // input is taken within the same bound, not counting cycles in which dl_soft
+  // holds off a result. The allowance broadcast is seen one cycle after the
+  // pool's decision, and an early leave when the pool takes it.
   localparam int N_JOBS = `DL_NJOBS;
 
   int parked[N_JOBS];
@@ -164,8 +167,9 @@ module dl_las_checker #(
         oldest_cycles[j] <= 0;
       end else begin
         parked[j] <= parked[j] + int'(park_valid && park_job == `DL_JOB_W'(j))
-            - int'(resolve_valid && resolve_job == `DL_JOB_W'(j));
-        if (parked[j] == 0 || (resolve_valid && resolve_job == `DL_JOB_W'(j))) oldest_cycles[j] <= 0;
+            - int'(resolve_valid && resolve_job == `DL_JOB_W'(j)) - int'(early_leave[j]);
+        if (parked[j] == 0 || (resolve_valid && resolve_job == `DL_JOB_W'(j)) || early_leave[j])
+          oldest_cycles[j] <= 0;
         else if (!soft_stall) oldest_cycles[j] <= oldest_cycles[j] + 1;
       end
       if (park_valid && park_job == `DL_JOB_W'(j)) park_cap[j] <= int'(in_cap_reg);
@@ -183,10 +187,38 @@ module dl_las_checker #(
     end
   end
 
+  a_resolve_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_valid |->
+      parked[resolve_job] > 0 && int'(resolve_allowance) <= park_cap[resolve_job]);
   a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) oldest_ok);
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) hold_cycles <= 32 * int'(in_cap_reg) + 320);
+
+  // Holds at the input since the last reset, reported at the end of a run
+  // that had any
+  int hold_count;
+  int hold_longest;
+  logic hold_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count <= 0;
+      hold_longest <= 0;
+      hold_seen <= 1'b0;
+    end else begin
+      hold_seen <= hold_valid;
+      if (hold_valid && !hold_seen) hold_count <= hold_count + 1;
+      if (hold_cycles > hold_longest) hold_longest <= hold_cycles;
+    end
+  end
+
+  final begin
+    if (hold_count != 0) begin
+      $display("NOTE dl_las: %0d REs held at the input for their job's parking limit, longest %0d cycles",
+               hold_count, hold_longest);
+    end
+  end
 
 endmodule
 
@@ -195,6 +227,8 @@ endmodule
 // beside the unit checker it belongs to.
 /* verilator lint_off DECLFILENAME */
 module dl_las_pool_checker #(
+    parameter int N_ENGINES = 4,
+    parameter int N_JOBS = `DL_NJOBS,
     parameter int PARK_MAX = 32,
     parameter int SEQ_W = 5
 ) (
@@ -217,18 +251,26 @@ module dl_las_pool_checker #(
     input logic park_valid,
     input logic [`DL_JOB_W-1:0] park_job,
     input logic [`DL_CAP_W-1:0] park_cap,
+    input logic [`DL_ITERS_W-1:0] park_limit,
     input logic resolve_valid,
+    input logic resolve_final,
     input logic [`DL_JOB_W-1:0] resolve_job,
     input logic [SEQ_W-1:0] resolve_seq,
     input logic [`DL_ITERS_W-1:0] resolve_allowance,
     input logic credit_valid,
     input logic [`DL_JOB_W-1:0] credit_job,
     input logic [`DL_ITERS_W-1:0] credit_allowance,
-    input logic [`DL_ITERS_W-1:0] credit_iters
+    input logic [`DL_ITERS_W-1:0] credit_iters,
+    input logic [N_ENGINES-1:0] leave_valid,
+    input logic [N_ENGINES*`DL_JOB_W-1:0] leave_job,
+    input logic [N_ENGINES*SEQ_W-1:0] leave_seq,
+    input logic [N_ENGINES*`DL_ITERS_W-1:0] leave_iters,
+    input logic [N_JOBS-1:0] early_leave
 );
 
-  localparam int N_JOBS = `DL_NJOBS;
-
+  // Shadow of every job, with a credit or a leave counted when it is offered:
+  // budget, iterations used, final allowances out, REs searching with one,
+  // parked REs, the oldest one's number and its search limit
   longint budget[N_JOBS];
   longint used[N_JOBS];
   longint outstanding[N_JOBS];
@@ -236,14 +278,48 @@ module dl_las_pool_checker #(
   int parked[N_JOBS];
   int head[N_JOBS];
   int cap[N_JOBS];
+  int limit[N_JOBS];
 
-  wire resolve_take = resolve_valid && resolve_allowance != 0;
+  wire decide = resolve_valid && resolve_final;
+  wire raise = resolve_valid && !resolve_final;
+  wire resolve_take = decide && resolve_allowance != 0;
+
+  // Leaves offered this cycle, one per job at most. One that meets the
+  // decision of its RE in the same cycle settles a final allowance.
+  logic [N_JOBS-1:0] leave_now;
+  logic [N_JOBS-1:0] leave_met;
+  int leave_count[N_JOBS];
+  longint leave_k[N_JOBS];
+  int leave_s[N_JOBS];
+
+  always_comb begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      leave_now[j] = 1'b0;
+      leave_count[j] = 0;
+      leave_k[j] = 0;
+      leave_s[j] = 0;
+      for (int e = 0; e < N_ENGINES; e++) begin
+        if (leave_valid[e] && leave_job[e*`DL_JOB_W+:`DL_JOB_W] == `DL_JOB_W'(j)) begin
+          leave_now[j] = 1'b1;
+          leave_count[j]++;
+          leave_k[j] = longint'(leave_iters[e*`DL_ITERS_W+:`DL_ITERS_W]);
+          leave_s[j] = int'(leave_seq[e*SEQ_W+:SEQ_W]);
+        end
+      end
+      leave_met[j] = leave_now[j] && decide && resolve_job == `DL_JOB_W'(j) &&
+          leave_s[j] == int'(resolve_seq);
+    end
+  end
+
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JOBS; j++) begin
       automatic bit took = take_valid && take_job == `DL_JOB_W'(j);
-      automatic bit resolved = resolve_valid && resolve_job == `DL_JOB_W'(j);
+      automatic bit decided = decide && resolve_job == `DL_JOB_W'(j);
+      automatic bit raised = raise && resolve_job == `DL_JOB_W'(j);
       automatic bit credited = credit_valid && credit_job == `DL_JOB_W'(j);
+      automatic bit parked_in = park_valid && park_job == `DL_JOB_W'(j);
+      automatic bit early = leave_now[j] && !leave_met[j];
       if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j)) ||
           (budget_valid && budget_job == `DL_JOB_W'(j))) begin
         budget[j] <= (rst_n && budget_valid && budget_job == `DL_JOB_W'(j)) ? longint'(budget_iters) : 0;
@@ -252,54 +328,87 @@ module dl_las_pool_checker #(
         in_engines[j] <= 0;
         parked[j] <= 0;
         head[j] <= 0;
+        limit[j] <= 0;
       end else begin
-        used[j] <= used[j] + (credited ? longint'(credit_iters) : 0);
+        used[j] <= used[j] + (credited ? longint'(credit_iters) : 0) + (leave_now[j] ? leave_k[j] : 0);
         outstanding[j] <= outstanding[j] + (took ? longint'(take_allowance) : 0)
-            + ((resolved && resolve_take) ? longint'(resolve_allowance) : 0)
+            + ((decided && resolve_take && !leave_met[j]) ? longint'(resolve_allowance) : 0)
             - (credited ? longint'(credit_allowance) : 0);
-        in_engines[j] <= in_engines[j] + int'(took) + int'(resolved && resolve_take) - int'(credited);
-        parked[j] <= parked[j] + int'(park_valid && park_job == `DL_JOB_W'(j)) - int'(resolved);
-        head[j] <= head[j] + int'(resolved);
-        if (park_valid && park_job == `DL_JOB_W'(j)) cap[j] <= int'(park_cap);
+        in_engines[j] <= in_engines[j] + int'(took) + int'(decided && resolve_take && !leave_met[j])
+            - int'(credited);
+        parked[j] <= parked[j] + int'(parked_in) - int'(decided) - int'(early);
+        head[j] <= head[j] + int'(decided) + int'(early);
+        if (decided || early) limit[j] <= 0;
+        else if (raised) limit[j] <= int'(resolve_allowance);
+        else if (parked_in && parked[j] == 0) limit[j] <= int'(park_limit);
+        if (parked_in) cap[j] <= int'(park_cap);
       end
     end
   end
 
-  // The pool takes a credit one cycle after it is offered. A job counts as
-  // loaded from its budget until its kill, unless a credit met the load.
+  // The pool takes a credit and a leave one cycle after they are offered. A
+  // job counts as loaded from its budget until its kill, unless a credit met
+  // the load.
   logic [N_JOBS-1:0] loaded;
   logic credit_last;
   logic [`DL_JOB_W-1:0] credit_last_job;
   longint refund_last;
   longint iters_last;
+  logic [N_JOBS-1:0] early_last;
+  logic [N_JOBS-1:0] met_last;
+  longint leave_k_last[N_JOBS];
+  longint met_allowance_last;
+  int limit_last[N_JOBS];
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < N_JOBS; j++) begin
+      automatic bit gone = (kill_valid && kill_job == `DL_JOB_W'(j)) ||
+          (budget_valid && budget_job == `DL_JOB_W'(j));
       if (!rst_n || (kill_valid && kill_job == `DL_JOB_W'(j))) loaded[j] <= 1'b0;
       else if (budget_valid && budget_job == `DL_JOB_W'(j))
-        loaded[j] <= !(credit_valid && credit_job == `DL_JOB_W'(j));
+        loaded[j] <= !(credit_valid && credit_job == `DL_JOB_W'(j)) && !leave_now[j];
+      early_last[j] <= rst_n && !gone && leave_now[j] && !leave_met[j];
+      met_last[j] <= rst_n && !gone && leave_met[j];
+      leave_k_last[j] <= leave_k[j];
+      limit_last[j] <= (raise && resolve_job == `DL_JOB_W'(j)) ? int'(resolve_allowance) : limit[j];
     end
     credit_last <= rst_n && credit_valid && !(kill_valid && kill_job == credit_job) &&
         !(budget_valid && budget_job == credit_job);
     credit_last_job <= credit_job;
     refund_last <= longint'(credit_allowance) - longint'(credit_iters);
     iters_last <= longint'(credit_iters);
+    met_allowance_last <= longint'(resolve_allowance);
   end
 
-  // What the pool sees of a job: slack, REs searching and the bound on what
-  // is left (budget less the iterations used and one per RE searching)
+  // What the pool sees of a job: slack, REs searching with a final
+  // allowance, the bound on what is left (budget less the iterations used and
+  // one per such RE), parked REs and the search limit of the oldest
+  function automatic bit pending(logic [`DL_JOB_W-1:0] j);
+    return early_last[j] || met_last[j];
+  endfunction
+
   function automatic longint seen_slack(logic [`DL_JOB_W-1:0] j);
     return budget[j] - used[j] - outstanding[j] -
-        ((credit_last && credit_last_job == j) ? refund_last : 0);
+        ((credit_last && credit_last_job == j) ? refund_last : 0) +
+        (pending(j) ? leave_k_last[j] : 0) - (met_last[j] ? met_allowance_last : 0);
   endfunction
 
   function automatic int seen_engines(logic [`DL_JOB_W-1:0] j);
-    return in_engines[j] + int'(credit_last && credit_last_job == j);
+    return in_engines[j] + int'(credit_last && credit_last_job == j) + int'(met_last[j]);
   endfunction
 
   function automatic longint seen_bound(logic [`DL_JOB_W-1:0] j);
     return budget[j] - used[j] - longint'(in_engines[j]) +
-        ((credit_last && credit_last_job == j) ? iters_last - 1 : 0);
+        ((credit_last && credit_last_job == j) ? iters_last - 1 : 0) +
+        (pending(j) ? leave_k_last[j] - longint'(met_last[j]) : 0);
+  endfunction
+
+  function automatic int seen_parked(logic [`DL_JOB_W-1:0] j);
+    return parked[j] + int'(early_last[j]);
+  endfunction
+
+  function automatic int seen_limit(logic [`DL_JOB_W-1:0] j);
+    return early_last[j] ? limit_last[j] : limit[j];
   endfunction
 
   // Allowance by the rules: the cap, the exact slack or 0, or none yet
@@ -318,16 +427,20 @@ module dl_las_pool_checker #(
   logic query_decided;
   longint query_expect;
   logic [N_JOBS-1:0] head_ready;
+  logic [N_JOBS-1:0] head_raise;
   longint head_expect[N_JOBS];
 
   always_comb begin
     q = query_job;
-    query_decided = decided(query_job, longint'(query_cap), parked[q], query_expect);
+    query_decided = decided(query_job, longint'(query_cap), seen_parked(q), query_expect);
     for (int j = 0; j < N_JOBS; j++) begin
       logic head_decided;
+      logic open;
       head_decided = decided(`DL_JOB_W'(j), longint'(cap[j]), 0, head_expect[j]);
-      head_ready[j] = loaded[j] && parked[j] > 0 && head_decided &&
+      open = loaded[j] && seen_parked(`DL_JOB_W'(j)) > 0 && !pending(`DL_JOB_W'(j)) &&
           !(kill_valid && kill_job == `DL_JOB_W'(j)) && !(budget_valid && budget_job == `DL_JOB_W'(j));
+      head_ready[j] = open && head_decided;
+      head_raise[j] = open && !head_decided && seen_slack(`DL_JOB_W'(j)) > longint'(seen_limit(`DL_JOB_W'(j)));
     end
   end
 
@@ -339,48 +452,70 @@ module dl_las_pool_checker #(
       used[take_job] + outstanding[take_job] + longint'(take_allowance) <= budget[take_job]);
   a_short_take_exact :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid && take_allowance < query_cap |->
-      in_engines[take_job] == 0 && longint'(take_allowance) == budget[take_job] - used[take_job]);
+      in_engines[take_job] == 0 && parked[take_job] == 0 &&
+      longint'(take_allowance) == budget[take_job] - used[take_job]);
 
   // An RE is decided exactly when a rule holds, is parked otherwise while its
-  // job has room, and held beyond that
+  // job has room, and held beyond that. A parked RE with none of its job
+  // parked ahead searches up to the slack, and any other parked RE waits.
   a_wait_exact :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] |->
-      query_park == (!query_decided && parked[q] < PARK_MAX) &&
-      query_hold == (!query_decided && parked[q] >= PARK_MAX));
+      query_park == (!query_decided && seen_parked(q) < PARK_MAX) &&
+      query_hold == (!query_decided && seen_parked(q) >= PARK_MAX));
   a_allowance_exact :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_decided |->
       longint'(query_allowance) == query_expect);
+  a_limit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_park |->
+      longint'(query_allowance) == ((seen_parked(q) == 0) ? seen_slack(q) : 0));
   a_seq :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] |->
       query_seq == SEQ_W'(head[q] + parked[q]));
   a_park_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) park_valid |->
-      query_park && park_job == query_job && parked[park_job] < PARK_MAX);
+      query_park && park_job == query_job && park_limit == query_allowance &&
+      seen_parked(park_job) < PARK_MAX);
+
+  // The search limit never reaches into what earlier REs may still use
+  a_limit_within_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (park_valid && parked[park_job] == 0 |->
+       used[park_job] + outstanding[park_job] + longint'(park_limit) <= budget[park_job]) and
+      (raise |-> used[resolve_job] + outstanding[resolve_job] + longint'(resolve_allowance) <=
+       budget[resolve_job]));
 
   // A zero allowance leaves nothing that the REs ahead could fail to use
   a_zero_sound :
   assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_decided &&
       query_allowance == 0 |-> budget[q] - used[q] - longint'(in_engines[q]) <= longint'(parked[q]));
 
-  // The oldest parked RE of the lowest job that can be decided is decided
+  // The oldest parked RE of the lowest job that can be decided is decided,
+  // and only when none can be, that of the lowest job with more slack than
+  // its limit has the limit raised to the slack
   logic resolve_first;
 
   always_comb begin
     resolve_first = 1'b1;
     for (int j = 0; j < N_JOBS; j++) begin
-      if (head_ready[j] && (!resolve_valid || j < int'(resolve_job))) resolve_first = 1'b0;
+      if (head_ready[j] && (!decide || j < int'(resolve_job))) resolve_first = 1'b0;
+      if (head_raise[j] && (!resolve_valid || (raise && j < int'(resolve_job)))) resolve_first = 1'b0;
     end
   end
 
   a_resolve_first :
   assert property (@(posedge clk) disable iff (!rst_n) resolve_first);
   a_resolve_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) resolve_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) decide |->
       head_ready[resolve_job] && resolve_seq == SEQ_W'(head[resolve_job]) &&
       longint'(resolve_allowance) == head_expect[resolve_job]);
+  a_raise_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) raise |->
+      head_raise[resolve_job] && resolve_seq == SEQ_W'(head[resolve_job]) &&
+      longint'(resolve_allowance) == seen_slack(resolve_job));
   a_resolve_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n) resolve_take |->
       used[resolve_job] + outstanding[resolve_job] + longint'(resolve_allowance) <= budget[resolve_job] &&
+      int'(resolve_allowance) >= limit[resolve_job] &&
       (int'(resolve_allowance) == cap[resolve_job] || (in_engines[resolve_job] == 0 &&
        longint'(resolve_allowance) == budget[resolve_job] - used[resolve_job])));
 
@@ -388,6 +523,26 @@ module dl_las_pool_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) credit_valid |->
       credit_allowance != 0 && credit_iters != 0 && credit_iters <= credit_allowance &&
       in_engines[credit_job] > 0);
+
+  // A parked RE leaves early only as the oldest of its job, within its limit,
+  // and the pool counts it off as the oldest one cycle later
+  logic leave_ok;
+
+  always_comb begin
+    leave_ok = 1'b1;
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (leave_count[j] > 1) leave_ok = 1'b0;
+      if (leave_now[j] && loaded[j] && !leave_met[j] &&
+          (parked[j] == 0 || leave_s[j] != (head[j] & ((1 << SEQ_W) - 1)) || leave_k[j] == 0 ||
+           leave_k[j] > longint'(limit[j])))
+        leave_ok = 1'b0;
+    end
+  end
+
+  a_leave_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_ok);
+  a_early_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) early_leave == early_last);
 
 endmodule
 
@@ -419,7 +574,14 @@ module dl_las_engine_checker #(
     input logic [$clog2(N_LANES)-1:0] update_index_reg,
     input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] update_state_reg,
     input logic [ST_UPDATE+1:1] pipe_valid_reg,
-    input logic [ST_UPDATE+1:1] pipe_parked_reg,
+    input logic [ST_UPDATE+1:1] pipe_stall_reg,
+    input logic [15:0] ctx_parked_reg,
+    input logic [`DL_ITERS_W-1:0] ctx_iters_reg[16],
+    input logic [`DL_ITERS_W-1:0] ctx_allowance_reg[16],
+    input logic leave_valid,
+    input logic [`DL_ITERS_W-1:0] leave_iters,
+    input logic wb_converged,
+    input logic [3:0] wb_ctx_now,
     input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] state_wr_data,
     input logic state_wr_en,
     input logic [N_LANES*(`DL_Z_W+`DL_D_W)-1:0] state_a_data,
@@ -546,10 +708,18 @@ module dl_las_engine_checker #(
   a_move_lowers_cost :
   assert property (@(posedge clk) disable iff (!rst_n) moved_reg |-> move_ok);
 
-  // A pass of a parked RE makes no move
-  a_parked_no_move :
+  // A stalled pass makes no move, a parked RE moves only below its search
+  // limit, and it leaves before its allowance only when it has converged
+  a_stalled_no_move :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_valid_reg[ST_UPDATE] &&
-      pipe_parked_reg[ST_UPDATE] |-> !update_move_reg);
+      pipe_stall_reg[ST_UPDATE] |-> !update_move_reg);
+  a_parked_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_valid_reg[ST_UPDATE] &&
+      update_move_reg && ctx_parked_reg[update_ctx] |->
+      ctx_iters_reg[update_ctx] < ctx_allowance_reg[update_ctx]);
+  a_leave_converged :
+  assert property (@(posedge clk) disable iff (!rst_n) leave_valid |->
+      wb_converged && leave_iters != 0 && leave_iters <= ctx_allowance_reg[wb_ctx_now]);
 
   // The context store returns what was written
   a_state_kept :
@@ -576,6 +746,8 @@ bind dl_las dl_las_checker #(
     .park_job(park_job),
     .resolve_valid(resolve_valid),
     .resolve_job(resolve_job),
+    .resolve_allowance(resolve_allowance),
+    .early_leave(early_leave),
     .hold_valid(hold_valid),
     .lcf_valid(lcf_valid),
     .lcf_slot(lcf_slot),
@@ -630,7 +802,14 @@ bind dl_las_engine dl_las_engine_checker #(
     .update_index_reg(update_index_reg),
     .update_state_reg(update_state_reg),
     .pipe_valid_reg(pipe_valid_reg),
-    .pipe_parked_reg(pipe_parked_reg),
+    .pipe_stall_reg(pipe_stall_reg),
+    .ctx_parked_reg(ctx_parked_reg),
+    .ctx_iters_reg(ctx_iters_reg),
+    .ctx_allowance_reg(ctx_allowance_reg),
+    .leave_valid(leave_valid),
+    .leave_iters(leave_iters),
+    .wb_converged(wb_converged),
+    .wb_ctx_now(wb_ctx),
     .state_wr_data(state_wr_data),
     .state_wr_en(state_a_wr_en_reg),
     .state_a_data(state_a_data),
@@ -638,6 +817,8 @@ bind dl_las_engine dl_las_engine_checker #(
 );
 
 bind dl_las_pool dl_las_pool_checker #(
+    .N_ENGINES(N_ENGINES),
+    .N_JOBS(N_JOBS),
     .PARK_MAX(PARK_MAX),
     .SEQ_W(SEQ_W)
 ) u_dl_las_pool_checker (
@@ -660,12 +841,19 @@ bind dl_las_pool dl_las_pool_checker #(
     .park_valid(park_valid),
     .park_job(park_job),
     .park_cap(park_cap),
+    .park_limit(park_limit),
     .resolve_valid(resolve_valid),
+    .resolve_final(resolve_final),
     .resolve_job(resolve_job),
     .resolve_seq(resolve_seq),
     .resolve_allowance(resolve_allowance),
     .credit_valid(credit_valid),
     .credit_job(credit_job),
     .credit_allowance(credit_allowance),
-    .credit_iters(credit_iters)
+    .credit_iters(credit_iters),
+    .leave_valid(leave_valid),
+    .leave_job(leave_job),
+    .leave_seq(leave_seq),
+    .leave_iters(leave_iters),
+    .early_leave(early_leave)
 );
