@@ -247,34 +247,71 @@ def budget_block(w, rng, job, streams, count, cap, pick_budget, snr_db):
     return budget
 
 
+def certain_slack_block(w, rng, job, streams, cap):
+    """Three REs of one job as in the budget example of the interface specification. RE 0
+    searches long at the cap. RE 1 is parked with the slack left, which is two iterations
+    more than it needs, and converges within it. RE 2 is parked behind it, gets the two
+    iterations left once RE 1 is gone, does not converge in them and waits for RE 0."""
+    n = w.n
+    qm = [3] * n
+    count = 64
+    h = channel(rng, streams, n)
+    points = qam_points(rng, qm, count)
+    y, noise = observe(rng, h, qm, points, 6)
+    coef = fixed.chan_block(h, noise, qm, 0, n, streams, n_layers=n)
+    res = [fixed.mf_re(coef, y[r], 1, 0) for r in range(count)]
+    full = [fixed.las_re(coef, z0, d0, cap, qm, 0, n) for z0, d0, _ in res]
+    first = max(range(count), key=lambda r: full[r]['iters'])
+    second = min((r for r in range(count) if r != first and full[r]['converged']),
+                 key=lambda r: full[r]['iters'])
+    need = full[second]['iters']
+    third = next(r for r in range(count) if r not in (first, second) and full[r]['iters'] > 2)
+    # RE 0 must still search while RE 1 converges and RE 2 uses its two iterations
+    assert full[first]['iters'] >= need + 5, 'certain-slack case has no long first RE'
+    w.job_budget(job, cap + need + 2)
+    slot = w.block(coef, job)
+    for i, r in enumerate((first, second, third)):
+        z0, d0, x = res[r]
+        w.re(coef, slot, job, 1, z0, d0, x, cap, i == 2, n, 0, qm)
+
+
 def park_all_blocks(w, rng, streams, engines):
     """Every context of every engine parked: two jobs each park half of the contexts
     while their first REs, at the cap, wait in the engine output queues behind a
-    stalled dl_soft. The oldest parked RE of each job must still get its allowance."""
+    stalled dl_soft. The oldest parked RE of each job searches the slack of 3 left
+    by them without converging, and the others wait with nothing certain. The oldest
+    parked RE of each job must still get its allowance."""
     n = w.n
     held = 2 if engines > 1 else 1
     park = 8 * engines
     cap = 16
-    budget = 40 if held == 2 else 20
-    # both jobs start with slack below the cap and park every RE up to the limit
-    assert held * cap <= budget < (held + 1) * cap and budget - held > park
+    slack = 3
+    budget = held * cap + slack
+    # the rule that gives 0 must not decide any of the parked REs
+    assert budget - held > park
     w.stim.write('Q 0\n')
     w.killable = True
     random_block(w, rng, 0, streams, 64, 0, 16)
     w.killable = False
     w.stim.write('G 0\n')
-    qm = [0] * n
+    qm = [3] * n
     jobs = (12, 13)
     count = held + park
     per_job = []
     for job in jobs:
         w.job_budget(job, budget)
         h = channel(rng, streams, n)
-        points = qam_points(rng, qm, count)
-        y, noise = observe(rng, h, qm, points, 30)
+        points = qam_points(rng, qm, count + 16)
+        y, noise = observe(rng, h, qm, points, 8)
         coef = fixed.chan_block(h, noise, qm, 0, n, streams, n_layers=n)
         slot = w.block(coef, job)
-        per_job.append((job, coef, slot, [fixed.mf_re(coef, y[r], 1, 0) for r in range(count)]))
+        res = [fixed.mf_re(coef, y[r], 1, 0) for r in range(count + 16)]
+        # the first parked RE must not converge within the slack
+        stays = [r for r in range(held, count + 16)
+                 if not fixed.las_re(coef, res[r][0], res[r][1], slack, qm, 0, n)['converged']]
+        assert stays, 'no RE searches past the slack'
+        res[held], res[stays[0]] = res[stays[0]], res[held]
+        per_job.append((job, coef, slot, res[:count]))
     order = [(j, r) for j in range(2) for r in range(held)]
     order += [(j, r) for r in range(held, count) for j in range(2)]
     for j, r in order:
@@ -338,11 +375,13 @@ def main():
     random_block(w, rng, 10, streams, 8, 1, 16)
 
     w.drain()
+    certain_slack_block(w, rng, 8, streams, 16)
+    w.drain()
     park_all_blocks(w, np.random.default_rng(args.seed + 1), streams, 1 if n == 4 else 4)
 
-    # jobs 12 to 14 start again with a budget that never runs out
+    # jobs 8 and 12 to 14 start again with a budget that never runs out
     w.drain()
-    for j in range(12, 15):
+    for j in (8, 12, 13, 14):
         w.job_budget(j, UNLIMITED)
 
     # random blocks of several jobs back to back

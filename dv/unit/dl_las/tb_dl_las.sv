@@ -301,6 +301,19 @@ module tb_dl_las;
                                     u_las.g_engine[e].u_engine.ctx_parked_reg);
   end
 
+  // A parked RE that reached a search limit above 0 without converging
+  logic [N_ENGINES-1:0] engine_limit_stall;
+
+  for (genvar e = 0; e < N_ENGINES; e++) begin : g_stall
+    logic [15:0] stalled;
+    for (genvar c = 0; c < 16; c++) begin : g_ctx
+      assign stalled[c] = u_las.g_engine[e].u_engine.ctx_valid_reg[c] &&
+          u_las.g_engine[e].u_engine.ctx_stall_reg[c] &&
+          u_las.g_engine[e].u_engine.ctx_allowance_reg[c] != 0;
+    end
+    assign engine_limit_stall[e] = |stalled;
+  end
+
   function automatic bit every_context_parked();
     return &engine_all_parked;
   endfunction
@@ -698,6 +711,9 @@ module tb_dl_las;
 
   // Budget pool: parked REs, longest hold at the input, engines used by the
   // budget jobs, and a kill landing on a job with parked REs
+  int early_count = 0;
+  int stall_count = 0;
+  logic [N_ENGINES-1:0] stall_seen = '0;
   int wait_run = 0;
   int wait_longest = 0;
   int wait_count = 0;
@@ -709,6 +725,11 @@ module tb_dl_las;
 
   always @(posedge clk) begin
     if (rst_n && u_las.park_valid) park_count++;
+    if (rst_n) early_count += $countones(u_las.early_leave);
+    for (int e = 0; e < N_ENGINES; e++) begin
+      if (rst_n && engine_limit_stall[e] && !stall_seen[e]) stall_count++;
+      stall_seen[e] = rst_n && engine_limit_stall[e];
+    end
     if (rst_n && u_las.engine_take_valid && u_las.u_pool.parked_reg[u_las.engine_take_job] == 0) begin
       bit any_parked;
       any_parked = 1'b0;
@@ -741,7 +762,8 @@ module tb_dl_las;
     pool_check_job_reg <= u_las.kill_job_reg;
     if (pool_check_reg && (u_las.u_pool.slack_reg[pool_check_job_reg] != 0 ||
                            u_las.u_pool.inside_reg[pool_check_job_reg] != 0 ||
-                           u_las.u_pool.parked_reg[pool_check_job_reg] != 0)) begin
+                           u_las.u_pool.parked_reg[pool_check_job_reg] != 0 ||
+                           u_las.u_pool.limit_reg[pool_check_job_reg] != 0)) begin
       fail($sformatf("pool of killed job %0d not released", pool_check_job_reg));
     end
   end
@@ -806,10 +828,14 @@ module tb_dl_las;
     end
     if (!budget_out_of_order) fail("budget job 12 left dl_las in RE order");
     if (park_count == 0) fail("no RE was parked");
+    if (early_count == 0) fail("no parked RE converged within its search limit");
+    if (stall_count == 0) fail("no parked RE reached a search limit above 0 undecided");
     if (other_taken == 0) fail("no RE of another job entered an engine while a job had parked REs");
     $display("budget pool: %0d REs parked, %0d REs of other jobs taken during a wait, %0d holds at the input, longest %0d cycles",
              park_count, other_taken, wait_count, wait_longest);
     $display("every context parked: reached %0d times", all_parked_seen);
+    $display("parked REs: %0d left converged within their search limit, %0d stalls at a limit above 0",
+             early_count, stall_count);
     $display("REs %0d, iterations %0d, cycles %0d", las_count, iter_total, cycle);
     $display("dl_soft took %0d REs in %0d cycles of REs offered back to back (%0.2f cycles per RE)",
              soft_taken, soft_offered, real'(soft_offered) / real'(soft_taken));
