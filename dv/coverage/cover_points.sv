@@ -497,7 +497,7 @@ bind dl_las dl_las_cover u_cover_las (
     .allowance(in_allowance),
     .cap(in_cap_reg),
     .wait_pool(park_valid),
-    .resolved_partial(pool_resolve_valid && pool_resolve_allowance != '0 &&
+    .resolved_partial(pool_resolve_valid && pool_resolve_final && pool_resolve_allowance != '0 &&
                       pool_resolve_allowance < `DL_ITERS_W'(u_pool.cap_reg[pool_resolve_job]))
 );
 
