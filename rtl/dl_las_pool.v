@@ -14,6 +14,7 @@
 module dl_las_pool #(
     parameter N_ENGINES = 4,
     parameter N_JOBS    = `DL_NJOBS,
+    parameter BUDGET_W  = `DL_BUDGET_W,
     parameter PARK_MAX  = 8 * N_ENGINES,
     parameter SEQ_W     = $clog2(PARK_MAX)
 ) (
@@ -23,7 +24,7 @@ module dl_las_pool #(
     // budget of a job, once before its first RE
     input wire budget_valid,
     input wire [`DL_JOB_W-1:0] budget_job,
-    input wire [`DL_BUDGET_W-1:0] budget_iters,
+    input wire [BUDGET_W-1:0] budget_iters,
 
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
@@ -71,7 +72,6 @@ module dl_las_pool #(
 );
 
   localparam JOB_W = `DL_JOB_W;
-  localparam BUDGET_W = `DL_BUDGET_W;
   localparam ITERS_W = `DL_ITERS_W;
   localparam CAP_W = `DL_CAP_W;
   localparam PARK_W = $clog2(PARK_MAX + 1);
