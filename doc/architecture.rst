@@ -462,7 +462,7 @@ of g\ :sub:`s`, the product, the update and the write-back. 16 RE contexts are
 served round robin, so with 16 REs present an engine does one iteration per
 cycle. An RE leaves when a pass finds no move, when it reaches its allowance,
 or when its job is killed. REs of mmse jobs and REs with no allowance bypass
-the engines, and a context parked for its allowance skips its passes.
+the engines, and a parked context stalls once it reaches its search limit.
 
 Allowances
 ----------
@@ -473,33 +473,54 @@ only on the job's own REs, a job's LLRs are the same whether it runs alone or
 beside seven other cells. dl_las keeps a pool for every job slot, loaded with
 the job's budget when its first channel block goes to dl_chan. The pool holds
 the slack (the budget less the iterations used and the allowances
-outstanding), the number of the job's REs searching, an upper bound on what
-the job can still hand out (the budget less the iterations used and one
-iteration for every RE searching), and the count and order of its parked REs.
-An RE is dispatched at once with the full cap while the slack covers the cap
-and nothing of its job is parked, with the exact slack when none of its job's
-REs is searching, and with 0 when the upper bound does not exceed the REs
-parked ahead of it. An RE's iterations go back to the pool when its result is
-taken from the engine, and a kill empties the job's pool.
+outstanding), the number of the job's REs searching with an allowance, an
+upper bound on what the job can still hand out (the budget less the
+iterations used and one iteration for every such RE), the count and order of
+its parked REs and the search limit of the oldest one. An RE is dispatched at
+once with the full cap while the slack covers the cap and nothing of its job
+is parked, with the exact slack when none of its job's REs is searching, and
+with 0 when the upper bound does not exceed the REs parked ahead of it. An
+RE's iterations go back to the pool when its result is taken from the engine,
+and a kill empties the job's pool.
 
 Any other RE is parked. It goes to an engine like any other RE and takes a
-context, marked parked, with a sequence number from its job's pool. A parked
-context is read every 16 cycles like the others but makes no move and counts
-no iteration. Each cycle the pool picks one job whose oldest parked RE can
-now be decided by the same rules, in job order, and broadcasts the job,
-sequence number and allowance to every engine one cycle later. The engine
-whose context or input buffer holds that RE sets its allowance and clears the
-mark, and an RE given 0 leaves at its next pass with no iteration and is
-degraded. We park in the contexts because the REs behind a waiting RE are
-mostly of the same job and tile, so a side buffer would have to hold a whole
-turn. The bound of the pool keeps this small. After the first allowance below
-the cap, the job has fewer than cap iterations left, so at most that many of
-its later REs can be parked, and the rest get 0 and take the bypass.
+context, marked parked, with a sequence number from its job's pool and a
+search limit, which is the slack for the oldest parked RE of a job and 0 for
+the others. Nothing that the REs ahead of it do can bring its allowance below
+that limit, and a search with a larger allowance repeats the moves of a
+smaller one, so the parked RE searches like any other until it reaches its
+limit. It then stalls, and its passes make no move and count no iteration. If
+a pass finds no move first, the RE has its final result and leaves. It
+carries allowance 0, so no credit is returned for it, and its engine reports
+its job, sequence number and iterations to the pool, which takes the
+iterations from the slack and the bound and counts the RE off as the oldest
+parked one of its job.
+
+Each cycle the pool picks one job whose oldest parked RE can now be decided
+by the same rules, lowest job first. When there is none, it picks the lowest
+job whose slack has grown past the limit of its oldest parked RE and raises
+the limit to the slack. It broadcasts the job, sequence number, allowance or
+limit and whether the decision is final to every engine one cycle later. The
+engine whose context or input buffer holds that RE sets its allowance or
+limit, and a final broadcast clears the mark. An RE that has already used its
+whole allowance, or that got 0, leaves at its next pass and is degraded. A
+parked RE can converge in the cycle its allowance is decided, before the
+broadcast reaches it. The pool keeps its last decision for one cycle, and a
+report that names that RE is settled like a credit of that allowance. When
+the broadcast reaches the engine in the cycle the RE leaves, the engine sends
+the allowance with the result and reports nothing. A job with a report in
+flight is skipped for one cycle, so its oldest RE is never decided twice.
+
+We park in the contexts because the REs behind a waiting RE are mostly of the
+same job and tile, so a side buffer would have to hold a whole turn. The
+bound of the pool keeps this small. After the first allowance below the cap,
+the job has fewer than cap iterations left, so at most that many of its later
+REs can be parked, and the rest get 0 and take the bypass.
 
 A job parks at most half of all contexts (``8 x N_ENGINES``, counted in the
 pool), and an RE beyond that is held in the dl_las input register. To keep
 the engines free of deadlock, dl_las hands an RE to an engine only when the
-engine has a free context or a searching one (not parked), so an RE with an
+engine has a free context or one whose RE has its allowance, so an RE with an
 allowance never sits in an engine buffer behind 16 parked contexts. A parked
 RE waits only for its own job's REs with an allowance, and those always
 finish, so the oldest parked RE is decided even when every context holds a

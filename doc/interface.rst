@@ -1021,13 +1021,14 @@ degraded. Every later RE gets 0 and is degraded. The completion reports 10
 iterations and the degraded REs from RE 2 on.
 
 The results never depend on timing, because hardware gives an RE its
-allowance only once ``a_i`` is certain, and gives the REs of one job their
-allowances in RE order. For each job it keeps the iterations used by its REs
-that have left the search (``used``), the number of its REs still searching
-(``searching``), the sum of their allowances (``outstanding``) and the slack
-``iter_budget - used - outstanding``. An RE that reaches the search engines
-with ``parked`` earlier REs of its job waiting gets, by the first rule that
-holds:
+allowance only once ``a_i`` is certain, gives the REs of one job their
+allowances in RE order, and lets an RE search ahead of its allowance only as
+far as it is certain to reach. For each job it keeps the iterations used by
+its REs that have left the search (``used``), the number of its REs searching
+with an allowance (``searching``), the sum of their allowances
+(``outstanding``) and the slack ``iter_budget - used - outstanding``. An RE
+that reaches the search engines with ``parked`` earlier REs of its job waiting
+gets, by the first rule that holds:
 
 * the cap, when ``parked = 0`` and the slack is at least the cap,
 * the slack, when ``parked = 0`` and ``searching = 0``,
@@ -1035,40 +1036,81 @@ holds:
   still searching and every waiting RE that gets an allowance uses at least
   one iteration.
 
-Otherwise the RE is parked. It takes a context of an engine without
-searching, and the REs behind it, of its own job and of every other job, keep
-entering the engines. The oldest parked RE of a job gets its allowance by the
-same rules, with ``parked = 0``, once one of them holds. It then searches in
-its context, or leaves it at once with allowance 0. The other parked REs of
-the job follow in RE order. At most one parked RE gets its allowance per
-cycle, the one of the lowest job slot among those that can.
+Otherwise the RE is parked. It takes a context of an engine, and the REs
+behind it, of its own job and of every other job, keep entering the engines.
+A parked RE searches up to its certain slack, the part of its allowance that
+no earlier RE of its job can take away. For the oldest parked RE of a job
+this is the slack, because the REs ahead of it use at most their allowances.
+For every other parked RE it is 0, because the oldest one may still get the
+cap, which is more than the slack while it waits. The certain
+slack of the oldest parked RE grows as REs ahead of it return iterations, and
+its search limit is raised with it.
+
+A parked RE that converges within its certain slack leaves with its search
+result and the iterations it used, and never gets an allowance. This is the
+result that its final allowance would give, because a search with a larger
+allowance makes the same moves. A parked RE that reaches its certain slack
+without converging waits in its context. The oldest parked RE of a job gets
+its allowance by the same rules, with ``parked = 0``, once one of them holds.
+It then searches on from where it stopped, or leaves when it has already used
+the whole allowance (with allowance 0 it leaves with no iteration). The other
+parked REs of the job follow in RE order. At most one parked RE gets its
+allowance or a raised limit per cycle. An allowance goes to the lowest job
+slot among those that can get one, and a limit is raised only in a cycle in
+which no job can get an allowance, again for the lowest job slot.
 
 A job parks at most ``8 x N_ENGINES`` REs, half of all contexts, so one job
 that waits leaves at least half of the contexts to the others. An RE that
 would be parked beyond that limit is held at the input of the engines, and
 the REs behind it wait as well until the oldest parked RE of its job has its
-allowance. An RE enters an engine only when the engine has a free context or
-a context whose RE is searching, so an RE with an allowance always reaches a
-context and leaves.
+allowance or has left. An RE enters an engine only when the engine has a free
+context or a context whose RE has its allowance, so an RE with an allowance
+always reaches a context and leaves.
 
-A parked RE waits only for REs of its own job that already have an allowance,
-never for another parked RE or for a free context. The oldest parked RE of a
-job therefore gets its allowance within ``32 x cap + 320`` cycles of becoming
-the oldest (832 cycles with cap 16), also when every context of every engine
-holds a parked RE. A held RE is taken within the same bound from the start of
-its hold. Cycles in which the soft-output stage holds off a search result are
-not counted. A job whose iter_budget covers all its REs at the full cap never
-parks.
+A parked RE waits only for REs of its own job that already have an
+allowance, never for another parked RE or for a free context. The oldest
+parked RE of a job therefore gets its allowance or leaves within
+``32 x cap + 320`` cycles of becoming the oldest (832 cycles with cap 16),
+also when every context of every engine holds a parked RE. A held RE is taken
+within the same bound from the start of its hold. Cycles in which the
+soft-output stage holds off a search result are not counted. A job whose
+iter_budget covers all its REs at the full cap never parks.
 
 For example, take cap 16 and iter_budget 20, with REs 0 to 2 of one job
 arriving back to back. RE 0 gets 16, which leaves a slack of 4. RE 1 finds RE
-0 searching and ``20 - 0 - 1 = 19`` above its 0 parked REs, so it is parked,
-and RE 2 is parked behind it (19 is above 1). REs of other jobs enter the
-engines meanwhile. RE 0 converges after 3 iterations, the slack becomes 17,
-and RE 1 gets 16. RE 2 waits for RE 1, which uses all 16 iterations without
-converging and keeps its result. RE 2 then gets the last iteration, and an RE
-of the job that arrives while RE 2 searches finds ``20 - 19 - 1 = 0`` and gets
-0 at once.
+0 searching and ``20 - 0 - 1 = 19`` above its 0 parked REs, so it is parked
+and may search 4 iterations. RE 2 is parked behind it (19 is above 1) with a
+certain slack of 0. REs of other jobs enter the engines meanwhile.
+
+* Say RE 1 converges after 2 iterations. It leaves with its result, and RE 2
+  becomes the oldest parked RE with a certain slack of ``20 - 2 - 16 = 2``.
+  RE 2 does not converge in those 2 iterations and waits. RE 0 converges
+  after 3 iterations, which leaves a slack of ``20 - 5 = 15`` with nothing
+  searching, so RE 2 gets 15 and searches on from its third iteration.
+* Say instead that RE 1 uses its 4 iterations without converging and waits.
+  RE 0 converges after 3 iterations, the slack becomes 17, and RE 1 gets 16
+  and searches on from its fifth iteration. RE 2 is now the oldest parked RE,
+  with a certain slack of ``20 - 3 - 16 = 1``, and searches 1 iteration. RE 1
+  uses all 16 iterations without converging and keeps its result. If RE 2
+  converged in its iteration, it has left with its result. Otherwise it gets
+  the last iteration, has used it already and leaves degraded. An RE of the
+  job that arrives after that finds ``20 - 19 - 1 = 0`` and gets 0 at once.
+
+In both cases the allowances, results and counts are those of the rule
+``a_i = min(cap, iter_budget - U_i)``, whatever the timing.
+
+A job that runs out of budget mid-tile goes the same way on a larger scale.
+Once the budget nears its end, the slack falls below the cap while up to 64
+REs of the job search at the cap. The next RE is parked with the slack as its
+limit, and the REs behind it with a limit of 0. Each time the oldest one
+converges within its limit, the next one becomes the oldest with what is
+left. As the REs ahead leave and return what they did not use, the oldest
+parked RE gets the cap while the slack covers it, and the exact remainder
+once nothing of the job is searching. When ``iter_budget - used - searching``
+is no more than the REs parked, every later RE gets 0 at once and takes the
+bypass. An RE that arrives while the job has ``8 x N_ENGINES`` REs parked is
+held at the input, which happens when the oldest parked RE stays at its limit
+while that many more REs of the job arrive.
 
 Parking can be seen inside dl_las (``u_las`` in ``dl_top``), where a testbench
 may probe it:
@@ -1083,6 +1125,9 @@ may probe it:
    * - ``resolve_valid``, ``resolve_job``, ``resolve_allowance``
      - for one cycle as the oldest parked RE of ``resolve_job`` gets its
        allowance
+   * - ``early_leave``
+     - one bit per job slot, for one cycle as the oldest parked RE of that job
+       is counted off after it left converged without an allowance
    * - ``hold_valid``
      - in every cycle an RE is held at the input, with its job slot on
        ``park_job``
@@ -1090,9 +1135,13 @@ may probe it:
      - for one cycle as an RE of ``engine_take_job`` enters an engine, parked
        or with an allowance
 
-The bound checker of dl_las asserts the rules (``a_wait_exact``) and the
-bounds (``a_wait_bounded`` for the oldest parked RE, ``a_hold_bounded`` for a
-held RE).
+The count of parked REs of a job rises with ``park_valid`` and falls with
+``resolve_valid`` and ``early_leave``. Several jobs can have a bit of
+``early_leave`` set in one cycle, and one of them can also be
+``resolve_job``. The bound checker of dl_las asserts the rules
+(``a_wait_exact``, ``a_allowance_exact``, ``a_limit_exact``,
+``a_raise_exact``) and the bounds (``a_wait_bounded`` for the oldest parked
+RE, ``a_hold_bounded`` for a held RE).
 
 Scheduling and sharing
 ----------------------
