@@ -21,6 +21,7 @@ module dl_las_ctx_formal #(
     input logic [SEQ_W-1:0] s_seq,
     input logic [SIDE_W-1:0] s_side,
     input logic rs_valid,
+    input logic rs_final,
     input logic [`DL_JOB_W-1:0] rs_job,
     input logic [SEQ_W-1:0] rs_seq,
     input logic [ITER_W-1:0] rs_allowance,
@@ -43,6 +44,10 @@ module dl_las_ctx_formal #(
   logic [ITER_W-1:0] m_iters;
   logic m_converged;
   logic [SIDE_W-1:0] m_side;
+  logic leave_valid;
+  logic [`DL_JOB_W-1:0] leave_job;
+  logic [SEQ_W-1:0] leave_seq;
+  logic [ITER_W-1:0] leave_iters;
 
   // The coefficients and the search state play no part here, and the
   // comparator tree is cut in the script, so every pass may or may not move
@@ -76,9 +81,14 @@ module dl_las_ctx_formal #(
       .s_seq(s_seq),
       .s_side(s_side),
       .rs_valid(rs_valid),
+      .rs_final(rs_final),
       .rs_job(rs_job),
       .rs_seq(rs_seq),
       .rs_allowance(rs_allowance),
+      .leave_valid(leave_valid),
+      .leave_job(leave_job),
+      .leave_seq(leave_seq),
+      .leave_iters(leave_iters),
       .m_valid(m_valid),
       .m_ready(m_ready),
       .m_z(m_z),
@@ -141,12 +151,15 @@ module dl_las_ctx_formal #(
   wire resolved = rs_valid && rs_job == track_job && rs_seq == track_seq && track_parked &&
       (where == T_BUF || where == T_CTX);
 
-  // A parked RE takes its allowance from the pool's broadcast
+  // A parked RE takes a raised limit or its allowance from the pool's
+  // broadcast, and stays parked if it leaves before its allowance
+  wire decided = resolved && rs_final;
+
   always_ff @(posedge clk) begin
     if (take_tracked) begin
       track_parked <= s_park;
       track_seq <= s_seq;
-    end else if (resolved) begin
+    end else if (decided) begin
       track_parked <= 1'b0;
     end
   end
@@ -200,11 +213,23 @@ module dl_las_ctx_formal #(
     end
   end
 
+  // A broadcast never lowers the limit of the parked RE it names, because
+  // the pool raises a limit only to more slack and decides at least the limit
+  logic lowered;
+
+  always_comb begin
+    lowered = u_engine.buf_resolved && rs_allowance < u_engine.buf_allowance_reg;
+    for (int c = 0; c < N_CTX; c++) begin
+      if (u_engine.ctx_resolved[c] && rs_allowance < u_engine.ctx_allowance_reg[c]) lowered = 1'b1;
+    end
+  end
+
   always_comb begin
     if (!first_reg) begin
       assume (tag == tag_reg);
       assume (!accept || (s_side == tag) == take_tracked);
       assume (!accept || !s_park || !seq_taken);
+      assume (!lowered);
     end
   end
 
@@ -233,17 +258,28 @@ module dl_las_ctx_formal #(
   a_ctx_held :
   assert property (@(posedge clk) first_reg || where != T_CTX ||
       (track_valid && ctx_job == track_job && ctx_slot == track_slot &&
-       (track_parked || ctx_allowance == track_allowance)));
+       ctx_allowance == track_allowance));
   a_ctx_not_taken :
   assert property (@(posedge clk) first_reg || where != T_CTX || !insert || wb_ctx != track_ctx ||
       emit);
 
   // The RE leaves once, with its own job, slot and tag, never after its
-  // kill, and within its allowance
+  // kill, and within its allowance. One that leaves parked has converged
+  // within its limit, carries allowance 0 and is reported to the pool as it
+  // leaves its context.
+  wire [ITER_W-1:0] out_allowance = track_parked ? '0 : track_allowance;
+  wire track_emit = where == T_CTX && emit && wb_ctx == track_ctx;
+
   a_leave :
   assert property (@(posedge clk) first_reg || !(m_valid && m_side == tag) ||
-      (where == T_OUT && !track_parked && m_job == track_job && m_slot == track_slot &&
-       m_allowance == track_allowance && m_iters <= track_allowance));
+      (where == T_OUT && m_job == track_job && m_slot == track_slot &&
+       m_allowance == out_allowance && m_iters <= track_allowance &&
+       (!track_parked || (m_converged && m_iters != 0))));
+  a_leave_event :
+  assert property (@(posedge clk) first_reg || !track_emit ||
+      (leave_valid == (track_parked && !decided) &&
+       (!leave_valid || (leave_job == track_job && leave_seq == track_seq && leave_iters != 0 &&
+                         leave_iters <= track_allowance))));
 
   // Once out, the RE is at most one place behind the head of the queue, so
   // at most one other RE leaves ahead of it, and it never leaves with
@@ -276,8 +312,10 @@ module dl_las_ctx_formal #(
       entry_tag[k] = u_engine.u_out.entry_reg[k][ENTRY_SIDE+:SIDE_W] == tag;
       entry_owner[k] = u_engine.u_out.entry_reg[k][2*ITER_W+1+:`DL_SLOT_W] == track_slot &&
           u_engine.u_out.entry_reg[k][`DL_SLOT_W+2*ITER_W+1+:`DL_JOB_W] == track_job &&
-          u_engine.u_out.entry_reg[k][ITER_W+1+:ITER_W] == track_allowance &&
-          u_engine.u_out.entry_reg[k][1+:ITER_W] <= track_allowance;
+          u_engine.u_out.entry_reg[k][ITER_W+1+:ITER_W] == out_allowance &&
+          u_engine.u_out.entry_reg[k][1+:ITER_W] <= track_allowance &&
+          (!track_parked || (u_engine.u_out.entry_reg[k][0] &&
+                             u_engine.u_out.entry_reg[k][1+:ITER_W] != 0));
       entry_present[k] = u_engine.u_out.count_reg == 2'd2 ||
           (u_engine.u_out.count_reg == 2'd1 && u_engine.u_out.rd_reg == 1'(k));
     end
@@ -299,9 +337,9 @@ module dl_las_ctx_formal #(
   always_comb begin
     for (int stage = 1; stage < LOOP_DEPTH; stage++) begin
       pipe_in_step[stage] = u_engine.pipe_ctx_reg[stage*4+:4] == u_engine.rr_reg - 4'(stage) &&
-          (u_engine.pipe_parked_reg[stage] ||
+          (u_engine.pipe_stall_reg[stage] ||
            (u_engine.pipe_done_reg[stage] == u_engine.ctx_done_reg[u_engine.pipe_ctx_reg[stage*4+:4]] &&
-            !u_engine.ctx_parked_reg[u_engine.pipe_ctx_reg[stage*4+:4]]));
+            !u_engine.ctx_stall_reg[u_engine.pipe_ctx_reg[stage*4+:4]]));
     end
     side_read_right = u_engine.u_side.rd_data == u_engine.u_side.mem[wb_ctx];
   end
@@ -314,9 +352,6 @@ module dl_las_ctx_formal #(
   h_side :
   assert property (@(posedge clk) first_reg || age <= 5'(LOOP_DEPTH) ||
       (u_engine.side_wr_ctx_reg == wb_ctx && side_read_right));
-
-  h_out_parked :
-  assert property (@(posedge clk) first_reg || where != T_OUT || !track_parked);
 
   h_out_held :
   assert property (@(posedge clk) first_reg || where != T_OUT ||
@@ -332,24 +367,43 @@ module dl_las_ctx_formal #(
   assert property (@(posedge clk) first_reg ||
       (entry_present & u_engine.u_out.live_reg & entry_tag) != 2'b11);
 
+  wire ctx_done = u_engine.ctx_done_reg[track_ctx];
+  wire ctx_stall = u_engine.ctx_stall_reg[track_ctx];
+
   h_ctx_side :
   assert property (@(posedge clk) first_reg || where != T_CTX ||
       (side_is_tag[track_ctx] && u_engine.ctx_parked_reg[track_ctx] == track_parked &&
-       (track_parked ? (ctx_seq == track_seq && ctx_iters == 0 &&
-                        !u_engine.ctx_done_reg[track_ctx]) :
-        (ctx_iters <= track_allowance &&
-         (ctx_iters < track_allowance || u_engine.ctx_done_reg[track_ctx])))));
+       ctx_iters <= track_allowance &&
+       (track_parked ? (ctx_seq == track_seq &&
+                        ctx_stall == (ctx_iters == track_allowance && !ctx_done) &&
+                        (!ctx_done || (u_engine.ctx_converged_reg[track_ctx] && ctx_iters != 0))) :
+        ((ctx_iters < track_allowance || ctx_done) && !ctx_stall))));
   h_buf_side :
   assert property (@(posedge clk) first_reg || !u_engine.buf_valid_reg || where == T_BUF ||
       u_engine.buf_side_reg != tag);
   h_buf_owner :
   assert property (@(posedge clk) first_reg || where != T_BUF ||
       (u_engine.buf_side_reg == tag && u_engine.buf_slot_reg == track_slot &&
-       u_engine.buf_park_reg == track_parked &&
-       (track_parked ? u_engine.buf_seq_reg == track_seq :
-        u_engine.buf_allowance_reg == track_allowance)));
+       u_engine.buf_park_reg == track_parked && u_engine.buf_allowance_reg == track_allowance &&
+       (!track_parked || u_engine.buf_seq_reg == track_seq)));
 
   for (genvar c = 0; c < N_CTX; c++) begin : g_ctx
+    logic [ITER_W-1:0] iters;
+    logic [ITER_W-1:0] allowance;
+
+    always_comb begin
+      iters = u_engine.ctx_iters_reg[c];
+      allowance = u_engine.ctx_allowance_reg[c];
+    end
+
+    h_parked_limit :
+    assert property (@(posedge clk) first_reg || !u_engine.ctx_valid_reg[c] ||
+        !u_engine.ctx_parked_reg[c] || (iters <= allowance &&
+         u_engine.ctx_stall_reg[c] == (iters == allowance && !u_engine.ctx_done_reg[c])));
+    h_decided_flags :
+    assert property (@(posedge clk) first_reg || !u_engine.ctx_valid_reg[c] ||
+        u_engine.ctx_parked_reg[c] || !u_engine.ctx_stall_reg[c]);
+
     h_other_side :
     assert property (@(posedge clk) first_reg || !u_engine.ctx_valid_reg[c] ||
         (where == T_CTX && track_ctx == 4'(c)) || !side_is_tag[c]);
