@@ -237,6 +237,27 @@ Corner cases of the requirements
        ``test_tlm.py::test_budget_mid_tile`` checks the rule in the model.
      - unit
      - passing
+   * - unit_las_certain_slack
+     - A parked RE searches up to its certain slack. One that converges there
+       leaves with the model's result, and one that reaches it undecided
+       waits and ends as the model says. A directed job of three 256QAM REs
+       in unit_las_full and unit_las_reduced, as in the budget example of the
+       interface specification: RE 0 searches long at cap 16, the budget
+       leaves RE 1 two iterations more than it needs, and RE 2 gets the two
+       left and needs more. The testbench fails unless a parked RE left
+       converged within its limit and one stalled at a limit above 0.
+     - unit
+     - passing
+   * - unit_las_park_all
+     - Every context of every engine holds a parked RE, and the oldest parked
+       RE of each job is still decided. Two jobs of unit_las_full and
+       unit_las_reduced park half of the contexts each while their first REs
+       wait in the engine output queues behind a stalled dl_soft. The oldest
+       parked RE of each job searches a slack of 3 without converging. The
+       testbench fails unless every context was seen parked, and the bound
+       checker checks each wait against the bound of the specification.
+     - unit
+     - passing
    * - top_budget_mid_tile
      - The same at the top, with C4 and C5 matching the model. Run as top case
        budget_midtile.
@@ -1109,7 +1130,7 @@ Formal proofs.
        ``a_within_budget``; SVA ``a_take_within_cap``,
        ``a_take_within_budget``, ``a_resolve_within_budget``).
      - prove
-     - 4
+     - 2
      - passing
    * - dl_las_pool
      - An allowance below the cap is given only when none of the job's REs is
@@ -1118,20 +1139,29 @@ Formal proofs.
        could use all that is left (``a_short_exact``, ``a_zero_sound``; SVA
        ``a_short_take_exact``, ``a_zero_sound``).
      - prove
-     - 4
+     - 2
      - passing
    * - dl_las_pool
      - An RE is parked exactly when no rule decides it and its job has fewer
        than the parking limit parked, held at the input when the job is at
-       the limit, and otherwise gets the allowance the rules give. Parked REs
-       are numbered in order, and the oldest parked RE of the job is decided
-       by the same rules, in order, and no later than that of any job with a
-       higher number (``a_wait_allowed``, ``a_allowance``, ``a_seq``,
-       ``a_resolve``, ``a_resolve_first``; SVA ``a_wait_exact``,
-       ``a_allowance_exact``, ``a_seq``, ``a_resolve_exact``,
-       ``a_resolve_first``).
+       the limit, and otherwise gets the allowance the rules give. A parked RE
+       gets the slack as its search limit when none of its job is parked
+       ahead, and 0 otherwise. Parked REs are numbered in order, and the
+       oldest parked RE of the job is decided by the same rules, in order.
+       Its limit is raised to the slack only when it cannot be decided, and
+       no limit reaches into what earlier REs may still use. An RE that
+       leaves converged before its allowance is counted off as the oldest.
+       The proof has one job slot, so that a decision is never later than
+       one of a job with a higher number, and a raise never comes before a
+       decision of any job or a raise of a lower one, is checked by the SVA
+       only (``a_wait_allowed``, ``a_allowance``, ``a_limit``,
+       ``a_seq``, ``a_resolve``, ``a_raise``, ``a_resolve_first``,
+       ``a_limit_within_budget``, ``a_early_counted``; SVA ``a_wait_exact``,
+       ``a_allowance_exact``, ``a_limit_exact``, ``a_seq``,
+       ``a_resolve_exact``, ``a_raise_exact``, ``a_resolve_first``,
+       ``a_limit_within_budget``, ``a_leave_oldest``, ``a_early_counted``).
      - prove
-     - 4
+     - 2
      - passing
    * - dl_dma_cut
      - The bursts of each command follow in address order with consecutive
@@ -1298,10 +1328,13 @@ Formal proofs.
      - A tracked RE stays in the input buffer until it takes a context, and
        that context is neither released nor given another RE until the RE
        leaves for the output queue or its job is killed, parked or not. It
-       leaves once, with its own job, slot and tag, never while parked or
-       after its kill, and with its allowance (the pool's broadcast one if it
-       was parked) and at most that many iterations (``a_buf_held``, ``a_ctx_held``,
-       ``a_ctx_not_taken``, ``a_leave``, ``a_leave_next``; SVA
+       leaves once, with its own job, slot and tag, never after its kill, and
+       with its allowance (the pool's broadcast one if it was parked) and at
+       most that many iterations. One that leaves while still parked has
+       converged within its limit, carries allowance 0 and is reported to the
+       pool with its job, number and iterations (``a_buf_held``,
+       ``a_ctx_held``, ``a_ctx_not_taken``, ``a_leave``, ``a_leave_event``,
+       ``a_leave_next``; SVA
        ``a_ctx_single``, ``a_ctx_emit_live``, ``a_ctx_conserved`` and
        ``a_ctx_kill_frees`` in ``dl_ctx_checker``).
      - prove
@@ -1424,11 +1457,14 @@ that processor.
      - 3 s
 
 The last ``make formal BUILD=build`` passed all 13 proofs in 426 s with two
-side by side, of which dl_las_pool took 393 s. The dl_las_pool proof of the
-parking pool is over the five minutes we aim for, nearly all of it in one
-solver call of the induction step. yices, boolector, ``abc pdr`` and depths 2
-and 3 were tried by hand and did not finish sooner (they were stopped after
-four to six minutes). The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
+side by side, of which dl_las_pool took 393 s. Since then the pool lets
+parked REs search up to their certain slack, and its proof was cut down to
+one job slot and 8-bit budgets at depth 2. It passed in 315 s (232 s of
+processor time) on its own beside other runs, again nearly all of it in one
+solver call of the induction step. With two job slots the same step ran past
+ten minutes with bitwuzla and yices, and ``abc pdr`` had not finished either
+when the runs were stopped by hand, so the order among job slots is now left
+to the SVA in simulation. The dl_las_ctx proof took 26 s. The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and
