@@ -1432,7 +1432,7 @@ that processor.
    * - dl_soft_fifo
      - 3 s
    * - dl_las_pool
-     - 407 s
+     - 388 s
    * - dl_dma_cut
      - 23 s
    * - dl_dma_rd
@@ -1454,17 +1454,18 @@ that processor.
    * - dl_jobq_sched
      - 2 s
    * - dl_las_ctx
-     - 3 s
+     - 18 s
 
 The last ``make formal BUILD=build`` passed all 13 proofs in 426 s with two
 side by side, of which dl_las_pool took 393 s. Since then the pool lets
 parked REs search up to their certain slack, and its proof was cut down to
-one job slot and 8-bit budgets at depth 2. It passed in 315 s (232 s of
-processor time) on its own beside other runs, again nearly all of it in one
-solver call of the induction step. With two job slots the same step ran past
-ten minutes with bitwuzla and yices, and ``abc pdr`` had not finished either
-when the runs were stopped by hand, so the order among job slots is now left
-to the SVA in simulation. The dl_las_ctx proof took 26 s. The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
+one job slot and 8-bit budgets at depth 2. The table gives its time and that
+of dl_las_ctx after that change, on one processor as above (the pool proof
+took 407 s there before). Without ``taskset`` it passed in 315 s, again nearly
+all of it in one solver call of the induction step. With two job slots the
+same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
+not finished either when the runs were stopped by hand, so the order among
+job slots is now left to the SVA in simulation. The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and
