@@ -1047,10 +1047,10 @@ slack of the oldest parked RE grows as REs ahead of it return iterations, and
 its search limit is raised with it.
 
 A parked RE that converges within its certain slack leaves with its search
-result and the iterations it used, and never gets an allowance. This is the
-result that its final allowance would give, because a search with a larger
-allowance makes the same moves. A parked RE that reaches its certain slack
-without converging waits in its context. The oldest parked RE of a job gets
+result and the iterations it used, without waiting for its allowance. This is
+the result that its final allowance would give, because a search with a
+larger allowance makes the same moves. A parked RE that reaches its certain
+slack without converging waits in its context. The oldest parked RE of a job gets
 its allowance by the same rules, with ``parked = 0``, once one of them holds.
 It then searches on from where it stopped, or leaves when it has already used
 the whole allowance (with allowance 0 it leaves with no iteration). The other
