@@ -541,6 +541,28 @@ module dl_las_pool_checker #(
 
   a_leave_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) leave_ok);
+
+  // Early leaves since the last reset, and those that met their RE's
+  // decision, reported at the end of a run that had any
+  int leave_total;
+  int leave_met_total;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leave_total <= 0;
+      leave_met_total <= 0;
+    end else begin
+      leave_total <= leave_total + $countones(leave_now);
+      leave_met_total <= leave_met_total + $countones(leave_met);
+    end
+  end
+
+  final begin
+    if (leave_total != 0) begin
+      $display("NOTE dl_las_pool: %0d parked REs left converged while parked, %0d of them in the cycle their allowance was decided",
+               leave_total, leave_met_total);
+    end
+  end
   a_early_counted :
   assert property (@(posedge clk) disable iff (!rst_n) early_leave == early_last);
 
