@@ -1137,8 +1137,8 @@ may probe it:
 
 The count of parked REs of a job rises with ``park_valid`` and falls with
 ``resolve_valid`` and ``early_leave``. Several jobs can have a bit of
-``early_leave`` set in one cycle, and one of them can also be
-``resolve_job``. The bound checker of dl_las asserts the rules
+``early_leave`` set in one cycle, beside a decision for another job. The
+bound checker of dl_las asserts the rules
 (``a_wait_exact``, ``a_allowance_exact``, ``a_limit_exact``,
 ``a_raise_exact``) and the bounds (``a_wait_bounded`` for the oldest parked
 RE, ``a_hold_bounded`` for a held RE).
