@@ -187,6 +187,8 @@ module dl_las_checker #(
     end
   end
 
+  a_early_not_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_valid |-> !early_leave[resolve_job]);
   a_resolve_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) resolve_valid |->
       parked[resolve_job] > 0 && int'(resolve_allowance) <= park_cap[resolve_job]);
