@@ -535,6 +535,7 @@
   wire [$clog2(JOB_SLOTS)-1:0] las_park_job = `TB_LAS.park_job;
   wire las_resolve_valid = `TB_LAS.resolve_valid;
   wire [$clog2(JOB_SLOTS)-1:0] las_resolve_job = `TB_LAS.resolve_job;
+  wire [JOB_SLOTS-1:0] las_early_leave = `TB_LAS.early_leave;
   wire las_hold_valid = `TB_LAS.hold_valid;
   wire las_take_valid = `TB_LAS.engine_take_valid;
   wire [$clog2(JOB_SLOTS)-1:0] las_take_job = `TB_LAS.engine_take_job;
@@ -603,12 +604,13 @@
 
       for (int j = 0; j < JOB_SLOTS; j++) begin
         automatic bit add = las_park_valid && las_park_job == j;
-        automatic bit remove = las_resolve_valid && las_resolve_job == j;
+        automatic bit resolve = las_resolve_valid && las_resolve_job == j;
+        automatic int remove = resolve + las_early_leave[j];
         if (add && park_count[j] == 0) park_start[j] <= cycle;
         park_count[j] <= park_count[j] + add - remove;
         if (park_count[j] + add - remove > park_most) park_most <= park_count[j] + add - remove;
         if (park_count[j] + add - remove == 0) park_held[j] <= 0;
-        if (remove && park_count[j] == 0) error($sformatf("job slot %0d resolved with no RE parked", j));
+        if (remove > park_count[j]) error($sformatf("job slot %0d counted off with no RE parked", j));
       end
       if (las_park_valid) parks_seen++;
       if (las_resolve_valid) resolves_seen++;
