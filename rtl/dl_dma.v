@@ -120,9 +120,18 @@ module dl_dma (
     output wire m_axi_rready
 );
 
-  localparam [2:0] AXI_SIZE_64B = 3'd6;
-  localparam [1:0] AXI_BURST_INCR = 2'd1;
-  localparam [3:0] AXI_CACHE_NORMAL_BUFFERABLE = 4'b0011;
+  // AXI attribute fields
+  localparam AXI_SIZE_W = 3;
+  localparam AXI_BURST_W = 2;
+  localparam AXI_CACHE_W = 4;
+  localparam AXI_PROT_W = 3;
+  localparam AXI_QOS_W = 4;
+  localparam BEAT_SIZE = $clog2(`DL_STRB_W);
+  localparam [AXI_SIZE_W-1:0] AXI_SIZE_BEAT = BEAT_SIZE[AXI_SIZE_W-1:0];
+  localparam [AXI_BURST_W-1:0] AXI_BURST_INCR = 1;
+  localparam [AXI_CACHE_W-1:0] AXI_CACHE_NORMAL_BUFFERABLE = 'b0011;
+  localparam [AXI_PROT_W-1:0] AXI_PROT_DATA_SECURE = 0;
+  localparam [AXI_QOS_W-1:0] AXI_QOS_NONE = 0;
 
   wire read_idle;
   wire write_idle;
@@ -254,17 +263,17 @@ module dl_dma (
 
   assign dma_idle = idle_reg;
 
-  assign m_axi_awsize = AXI_SIZE_64B;
+  assign m_axi_awsize = AXI_SIZE_BEAT;
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awlock = 1'b0;
   assign m_axi_awcache = AXI_CACHE_NORMAL_BUFFERABLE;
-  assign m_axi_awprot = 3'b000;
-  assign m_axi_awqos = 4'b0000;
-  assign m_axi_arsize = AXI_SIZE_64B;
+  assign m_axi_awprot = AXI_PROT_DATA_SECURE;
+  assign m_axi_awqos = AXI_QOS_NONE;
+  assign m_axi_arsize = AXI_SIZE_BEAT;
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arlock = 1'b0;
   assign m_axi_arcache = AXI_CACHE_NORMAL_BUFFERABLE;
-  assign m_axi_arprot = 3'b000;
-  assign m_axi_arqos = 4'b0000;
+  assign m_axi_arprot = AXI_PROT_DATA_SECURE;
+  assign m_axi_arqos = AXI_QOS_NONE;
 
 endmodule

@@ -73,10 +73,14 @@ module dl_dma_rd (
 );
 
   localparam CMD_N = 32;
-  localparam CMD_W = 5;
-  localparam ID_N = 16;
-  localparam ID_W = 4;
-
+  localparam CMD_W = $clog2(CMD_N);
+  localparam ID_W = `DL_AXI_ID_W - 1;
+  localparam ID_N = 1 << ID_W;
+  localparam COUNT_W = ID_W + 1;
+  localparam BEAT_PAD_W = `DL_BEATS_W - `DL_BURST_LEN_W;
+  localparam ID_PAD_W = `DL_AXI_ID_W - ID_W;
+  // SLVERR and DECERR both have the upper response bit set
+  localparam RESP_ERROR_BIT = 1;
 
   // Command table
   reg [CMD_N-1:0] cmd_valid_reg;
@@ -88,7 +92,7 @@ module dl_dma_rd (
   reg [`DL_DEST_W-1:0] cmd_dest_reg[0:CMD_N-1];
   reg [`DL_DEST_INDEX_W-1:0] cmd_index_reg[0:CMD_N-1];
   reg [`DL_ADDR_W-1:0] cmd_err_addr_reg[0:CMD_N-1];
-  reg [ID_W:0] cmd_count_reg[0:CMD_N-1];
+  reg [COUNT_W-1:0] cmd_count_reg[0:CMD_N-1];
 
   // Per-ID burst state
   reg [ID_N-1:0] id_busy_reg;
@@ -324,7 +328,7 @@ module dl_dma_rd (
   // R routing
   wire [ID_W-1:0] r_id = r_id_reg[ID_W-1:0];
   wire r_known = r_valid_reg && id_busy_reg[r_id];
-  wire r_bad = r_resp_reg[1];
+  wire r_bad = r_resp_reg[RESP_ERROR_BIT];
   wire r_killed = id_killed_reg[r_id] || (kill_valid && (kill_job == id_job_reg[r_id]));
   wire r_deliver = r_known && !r_bad && !r_killed && !id_error_reg[r_id];
   wire r_first_error = r_known && r_bad && !r_killed && !id_error_reg[r_id];
@@ -364,7 +368,7 @@ module dl_dma_rd (
       cmd_error_reg <= {CMD_N{1'b0}};
       cmd_err_window_reg <= {CMD_N{1'b0}};
       for (i = 0; i < CMD_N; i = i + 1) begin
-        cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
+        cmd_count_reg[i] <= {COUNT_W{1'b0}};
       end
     end else begin
       for (i = 0; i < CMD_N; i = i + 1) begin
@@ -374,7 +378,7 @@ module dl_dma_rd (
           cmd_killed_reg[i] <= load_job_killed || (kill_valid && (kill_job == load_job));
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
-          cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
+          cmd_count_reg[i] <= {COUNT_W{1'b0}};
         end else if (cmd_valid_reg[i]) begin
           if (kill_valid && (kill_job == cmd_job_reg[i])) begin
             cmd_killed_reg[i] <= 1'b1;
@@ -535,7 +539,7 @@ module dl_dma_rd (
     if (r_deliver) begin
       rdd_dest_reg  <= id_dest_reg[r_id];
       rdd_index_reg <= id_index_reg[r_id];
-      rdd_beat_reg  <= id_offset_reg[r_id] + {5'b0, id_count_reg[r_id]};
+      rdd_beat_reg  <= id_offset_reg[r_id] + {{BEAT_PAD_W{1'b0}}, id_count_reg[r_id]};
       rdd_data_reg  <= r_data_reg;
       rdd_job_reg   <= id_job_reg[r_id];
     end
@@ -580,7 +584,7 @@ module dl_dma_rd (
     end
   end
 
-  wire unused_r_bits = &{1'b0, r_id_reg[`DL_AXI_ID_W-1], r_resp_reg[0]};
+  wire unused_r_bits = &{1'b0, r_id_reg[`DL_AXI_ID_W-1:ID_W], r_resp_reg[RESP_ERROR_BIT-1:0]};
 
   // Hide a beat of a job whose kill lands in this very cycle, so that no
   // reader sees one after the kill has landed here. A beat in the cycle of
@@ -603,7 +607,7 @@ module dl_dma_rd (
   assign rds_err_addr = rds_err_addr_reg;
   assign rds_err_window = rds_err_window_reg;
 
-  assign m_axi_arid = {1'b0, ar_id_reg};
+  assign m_axi_arid = {{ID_PAD_W{1'b0}}, ar_id_reg};
   assign m_axi_araddr = ar_addr_reg;
   assign m_axi_arlen = {{(`DL_AXI_LEN_W - `DL_BURST_LEN_W) {1'b0}}, ar_len_reg};
   assign m_axi_arvalid = ar_valid_reg;

@@ -17,7 +17,7 @@ module dl_soft #(
     // coefficient broadcast from dl_chan
     input wire scf_valid,
     input wire [`DL_SLOT_W-1:0] scf_slot,
-    input wire [3:0] scf_layer,
+    input wire [`DL_CHAN_LAYER_W-1:0] scf_layer,
     input wire [`DL_GZ_W-2:0] scf_gpp,
     input wire [`DL_RCP_W-1:0] scf_inv_mu_m,
     input wire [`DL_RCP_E_W-1:0] scf_inv_mu_e,
@@ -71,6 +71,7 @@ module dl_soft #(
   localparam SLOT_W = `DL_SLOT_W;
   localparam N_SLOTS = `DL_NBLOCK_SLOTS;
   localparam LAYER_W = $clog2(N_LAYERS);
+  localparam BROADCAST_LAYER_W = `DL_CHAN_LAYER_W;
   localparam Z_W = `DL_Z_W;
   localparam D_W = `DL_D_W;
   localparam X_W = `DL_X_W;
@@ -90,6 +91,8 @@ module dl_soft #(
   localparam [SCALE_E_W-1:0] SIGMA_SHIFT_BIAS = 2;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_SPACE = QUEUE_DEPTH + 2;
+  localparam QUEUE_USED_W = $clog2(QUEUE_DEPTH) + 2;
+  localparam QM_W = `DL_QM_W;
   localparam integer LAST_LAYER_INDEX = N_LAYERS - 1;
   localparam [LAYER_W-1:0] LAST_LAYER = LAST_LAYER_INDEX[LAYER_W-1:0];
   localparam [`DL_LAYERS_W-1:0] LAYER_COUNT = N_LAYERS[`DL_LAYERS_W-1:0];
@@ -124,7 +127,7 @@ module dl_soft #(
       scf_valid_reg <= 1'b0;
       row_valid_reg <= 1'b0;
     end else begin
-      scf_valid_reg <= scf_valid && ({1'b0, scf_layer} < LAYER_COUNT);
+      scf_valid_reg <= scf_valid && ({{(`DL_LAYERS_W - BROADCAST_LAYER_W) {1'b0}}, scf_layer} < LAYER_COUNT);
       row_valid_reg <= scf_valid_reg && (scf_layer_reg == LAST_LAYER);
     end
   end
@@ -191,7 +194,7 @@ module dl_soft #(
   // Space check: REs in flight plus queued results must fit the queue
   reg [LATENCY:1] pipe_valid_reg;
   reg [LATENCY:1] pipe_pass_reg;
-  wire [$clog2(QUEUE_DEPTH)+1:0] queue_used;
+  wire [QUEUE_USED_W-1:0] queue_used;
   reg [IN_FLIGHT_W-1:0] in_flight;
   integer stage;
 
@@ -272,14 +275,14 @@ module dl_soft #(
 
       wire search = hold_searched_reg && !hold_tp_reg[l];
       wire [SCALE_E_W-1:0] llr_shift = llr_e + LLR_SHIFT_BIAS;
-      wire [SCALE_E_W-1:0] sigma_shift = {1'b0, sigma_e} - SIGMA_SHIFT_BIAS;
+      wire [SCALE_E_W-1:0] sigma_shift = {{(SCALE_E_W - RCP_E_W) {1'b0}}, sigma_e} - SIGMA_SHIFT_BIAS;
 
       dl_soft_coord u_coord (
           .clk(clk),
           .x(hold_pass_reg ? hold_x_reg[IMAG*X_W+:X_W] : hold_x_reg[REAL*X_W+:X_W]),
           .d(hold_pass_reg ? hold_d_reg[IMAG*D_W+:D_W] : hold_d_reg[REAL*D_W+:D_W]),
           .z(hold_pass_reg ? hold_z_reg[IMAG*Z_W+:Z_W] : hold_z_reg[REAL*Z_W+:Z_W]),
-          .qm(hold_qm_reg[2*l+:2]),
+          .qm(hold_qm_reg[QM_W*l+:QM_W]),
           .search(search),
           .gpp(gpp),
           .mu_m(mu_m),

@@ -36,17 +36,23 @@ module dl_soft_coord (
   localparam XM_W = X_W + RCP_W;
   localparam GD_W = GPP_W + D_W + 1;
   localparam W_W = Z_W + 1;
-  localparam P_W = GPP_W + 8;
-  localparam Q_W = W_W + 5;
-  localparam C_W = Q_W + 1;
-  localparam T_W = W_W + 1;
-  localparam DELTA_W = C_W + 1;
-  localparam SCALED_W = DELTA_W + RCP_W;
-  localparam U_MAX = 32767;
   localparam QM_W = `DL_QM_W;
   localparam BITS = `DL_COORD_BITS;
   localparam LEVELS = `DL_PAM_LEVELS;
   localparam HALF = LEVELS / 2;
+  // a^2 and 2a for the largest grid magnitude a = LEVELS - 1
+  localparam SQUARE_W = $clog2((LEVELS - 1) * (LEVELS - 1) + 1);
+  localparam TWICE_W = $clog2(2 * (LEVELS - 1) + 1);
+  localparam P_W = GPP_W + SQUARE_W;
+  localparam Q_W = W_W + TWICE_W;
+  localparam C_W = Q_W + 1;
+  localparam T_W = W_W + 1;
+  localparam DELTA_W = C_W + 1;
+  localparam SCALED_W = DELTA_W + RCP_W;
+  localparam U_MAX = (1 << (X_W - 1)) - 1;
+  // Headroom of the left-shifted estimate
+  localparam U_HEADROOM = 8;
+  localparam U_W = XM_W + U_HEADROOM;
   localparam MMSE_G_SHIFT = 20;
   localparam MMSE_W_SHIFT = 10;
   localparam U_EXP_BIAS = 24;
@@ -85,10 +91,10 @@ module dl_soft_coord (
   wire u_shift_left = (u_shift <= 0);
   wire [RCP_E_W:0] left_amount = -u_shift;
   wire [RCP_E_W:0] right_amount = u_shift - 1;
-  wire [XM_W+7:0] u_left = {9'd0, xm_magnitude_reg} << left_amount;
+  wire [U_W-1:0] u_left = {{(U_HEADROOM + 1) {1'b0}}, xm_magnitude_reg} << left_amount;
   wire [XM_W-1:0] u_truncated = {1'b0, xm_magnitude_reg} >> right_amount;
   wire [XM_W-1:0] u_right = (u_truncated + 1'b1) >> 1;
-  wire [XM_W+7:0] u_rounded = u_shift_left ? u_left : {8'd0, u_right};
+  wire [U_W-1:0] u_rounded = u_shift_left ? u_left : {{U_HEADROOM{1'b0}}, u_right};
   wire [X_W-2:0] u_magnitude = (u_rounded > U_MAX) ? U_MAX[X_W-2:0] : u_rounded[X_W-2:0];
   wire signed [W_W-1:0] u_wide = {{(W_W - X_W + 1) {1'b0}}, u_magnitude};
 
@@ -123,8 +129,8 @@ module dl_soft_coord (
   genvar j;
   generate
     for (a = 0; a < HALF; a = a + 1) begin : g_level
-      localparam [8:0] SQUARE = (2 * a + 1) * (2 * a + 1);
-      localparam [5:0] TWICE = 2 * (2 * a + 1);
+      localparam [SQUARE_W-1:0] SQUARE = (2 * a + 1) * (2 * a + 1);
+      localparam [TWICE_W-1:0] TWICE = 2 * (2 * a + 1);
       always @(posedge clk) begin
         square_reg[a*P_W+:P_W] <= g_reg * SQUARE;
         linear_reg[a*Q_W+:Q_W] <= w_reg * $signed({1'b0, TWICE});
@@ -132,7 +138,7 @@ module dl_soft_coord (
     end
 
     for (j = 0; j < LEVELS - 1; j = j + 1) begin : g_mid
-      localparam signed [5:0] MID = 2 * j - (LEVELS - 2);
+      localparam signed [TWICE_W:0] MID = 2 * j - (LEVELS - 2);
       wire signed [T_W-1:0] slope = $signed({1'b0, g_reg}) * MID - w_reg;
       always @(posedge clk) begin
         falling_reg[j] <= slope[T_W-1];
@@ -153,39 +159,61 @@ module dl_soft_coord (
   reg [BITS*LEVELS-1:0] label_mask;
   reg [BITS-1:0] bit_used;
 
-  // Bit labels of TS 38.211 section 5.1 by grid position, bit i at [16i+15:16i]
+  function automatic [BITS*LEVELS-1:0] labels;
+    input [LEVELS-1:0] bit3;
+    input [LEVELS-1:0] bit2;
+    input [LEVELS-1:0] bit1;
+    input [LEVELS-1:0] bit0;
+    begin
+      labels = {bit3, bit2, bit1, bit0};
+    end
+  endfunction
+
+  // Bit labels of TS 38.211 section 5.1 by grid position, one word per bit
   always @(*) begin
     case (qm3_reg)
       `DL_QM_QPSK: begin
-        valid_mask = 16'h0180;
-        low_mask   = 16'h007f;
-        high_mask  = 16'h00ff;
-        label_mask = 64'h0000_0000_0000_0080;
-        bit_used   = 4'b0001;
+        valid_mask = 'h0180;
+        low_mask   = 'h007f;
+        high_mask  = 'h00ff;
+        label_mask = labels('h0000, 'h0000, 'h0000, 'h0080);
+        bit_used   = 'b0001;
       end
       `DL_QM_16QAM: begin
-        valid_mask = 16'h03c0;
-        low_mask   = 16'h003f;
-        high_mask  = 16'h01ff;
-        label_mask = 64'h0000_0000_0240_00c0;
-        bit_used   = 4'b0011;
+        valid_mask = 'h03c0;
+        low_mask   = 'h003f;
+        high_mask  = 'h01ff;
+        label_mask = labels('h0000, 'h0000, 'h0240, 'h00c0);
+        bit_used   = 'b0011;
       end
       `DL_QM_64QAM: begin
-        valid_mask = 16'h0ff0;
-        low_mask   = 16'h000f;
-        high_mask  = 16'h07ff;
-        label_mask = 64'h0000_0990_0c30_00f0;
-        bit_used   = 4'b0111;
+        valid_mask = 'h0ff0;
+        low_mask   = 'h000f;
+        high_mask  = 'h07ff;
+        label_mask = labels('h0000, 'h0990, 'h0c30, 'h00f0);
+        bit_used   = 'b0111;
       end
       default: begin
-        valid_mask = 16'hffff;
-        low_mask   = 16'h0000;
-        high_mask  = 16'h7fff;
-        label_mask = 64'h9999_c3c3_f00f_00ff;
-        bit_used   = 4'b1111;
+        valid_mask = 'hffff;
+        low_mask   = 'h0000;
+        high_mask  = 'h7fff;
+        label_mask = labels('h9999, 'hc3c3, 'hf00f, 'h00ff);
+        bit_used   = 'b1111;
       end
     endcase
   end
+
+  // Every position at or below a set bit
+  function automatic [LEVELS-1:0] smear_down;
+    input [LEVELS-1:0] value;
+    integer shift;
+    begin
+      smear_down = value;
+      for (shift = 1; shift < LEVELS; shift = shift + 1) begin
+        smear_down = smear_down | (value >> shift);
+      end
+    end
+  endfunction
 
   wire [LEVELS-1:0] below = ({1'b0, falling_reg} | low_mask) & high_mask;
   wire [LEVELS-1:0] at_min = {below[LEVELS-2:0], 1'b1} & ~below;
@@ -210,17 +238,15 @@ module dl_soft_coord (
     end
 
     for (j = 0; j < BITS; j = j + 1) begin : g_bit
-      wire [LEVELS-1:0] ones = label_mask[16*j+:16];
+      wire [LEVELS-1:0] ones = label_mask[LEVELS*j+:LEVELS];
       wire min_bit = |(at_min & ones);
       wire [LEVELS-1:0] other = (min_bit ? ~ones : ones) & valid_mask;
       wire [LEVELS-1:0] lower = other & below;
       wire [LEVELS-1:0] upper = other & ~below & ~at_min;
-      wire [LEVELS-1:0] lower_smear = lower | (lower >> 1) | (lower >> 2) | (lower >> 3) | (lower >> 4) |
-          (lower >> 5) | (lower >> 6) | (lower >> 7) | (lower >> 8) | (lower >> 9) | (lower >> 10) |
-          (lower >> 11) | (lower >> 12) | (lower >> 13) | (lower >> 14) | (lower >> 15);
+      wire [LEVELS-1:0] lower_smear = smear_down(lower);
       always @(posedge clk) begin
-        prev_select_reg[16*j+:16] <= lower & ~(lower_smear >> 1);
-        next_select_reg[16*j+:16] <= upper & (~upper + 1'b1);
+        prev_select_reg[LEVELS*j+:LEVELS] <= lower & ~(lower_smear >> 1);
+        next_select_reg[LEVELS*j+:LEVELS] <= upper & (~upper + 1'b1);
         min_bit_reg[j] <= min_bit;
       end
     end
@@ -260,10 +286,10 @@ module dl_soft_coord (
     for (j = 0; j < BITS; j = j + 1) begin : g_pick
       always @(posedge clk) begin
         cost_min_reg[j*C_W+:C_W] <= pick_cost(min_select_reg, cost_reg);
-        cost_prev_reg[j*C_W+:C_W] <= pick_cost(prev_select_reg[16*j+:16], cost_reg);
-        cost_next_reg[j*C_W+:C_W] <= pick_cost(next_select_reg[16*j+:16], cost_reg);
-        has_prev_reg[j] <= |prev_select_reg[16*j+:16];
-        has_next_reg[j] <= |next_select_reg[16*j+:16];
+        cost_prev_reg[j*C_W+:C_W] <= pick_cost(prev_select_reg[LEVELS*j+:LEVELS], cost_reg);
+        cost_next_reg[j*C_W+:C_W] <= pick_cost(next_select_reg[LEVELS*j+:LEVELS], cost_reg);
+        has_prev_reg[j] <= |prev_select_reg[LEVELS*j+:LEVELS];
+        has_next_reg[j] <= |next_select_reg[LEVELS*j+:LEVELS];
       end
     end
   endgenerate

@@ -105,7 +105,7 @@ module dl_tile #(
     input wire [`DL_JOB_W-1:0] llr_job,
     input wire [`DL_TAG_W-1:0] llr_tag,
     input wire [`DL_RE_W-1:0] llr_re,
-    input wire [N_LAYERS*64-1:0] llr_data,
+    input wire [N_LAYERS*`DL_RE_LLR_W-1:0] llr_data,
 
     // Writes
     output wire wrc_valid,
@@ -234,7 +234,7 @@ module dl_tile #(
 
   wire stage_rd_en;
   wire [`DL_STAGE_GROUP_W-1:0] stage_rd_group;
-  wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data;
+  wire [`DL_STAGE_BANKS*N_LAYERS*`DL_RE_LLR_W-1:0] stage_rd_data;
   wire sinr_rd_en;
   wire [`DL_SINR_ADDR_W-1:0] sinr_rd_addr;
   wire [`DL_SINR_REC_W-1:0] sinr_rd_data;

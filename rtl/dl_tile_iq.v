@@ -67,20 +67,23 @@ module dl_tile_iq (
 );
 
   localparam SLOTS = 4;
-  localparam SLOT_W = 2;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam SLOT_BEATS = 384;
-  localparam SLOT_ADDR_W = 9;
-  localparam H_BEAT_W = 5;
-  localparam [`DL_STREAMS_W-1:0] NARROW_STREAMS = 6'd16;
+  localparam SLOT_ADDR_W = $clog2(SLOT_BEATS);
+  localparam RE_PAD_W = SLOT_ADDR_W - `DL_RE_W;
+  localparam BEAT_STREAMS = `DL_DATA_W / (2 * `DL_MF_IQ_W);
+  localparam [`DL_STREAMS_W-1:0] NARROW_STREAMS = BEAT_STREAMS[`DL_STREAMS_W-1:0];
+  localparam [`DL_RE_W-1:0] SYMBOL_RES = 12;
   localparam H_BEATS = 32;
+  localparam H_BEAT_W = $clog2(H_BEATS);
   localparam H_ENTRIES = 2;
+  localparam H_ENTRY_W = $clog2(H_ENTRIES);
   localparam H_DEPTH = `DL_NCELLS * H_ENTRIES * H_BEATS;
-  localparam H_ADDR_W = 9;
+  localparam H_ADDR_W = $clog2(H_DEPTH);
   localparam OUT_N = 4;
-  localparam OUT_W = 2;
+  localparam OUT_W = $clog2(OUT_N);
   localparam WAIT_N = 4;
-  localparam WAIT_W = 2;
-
+  localparam WAIT_W = $clog2(WAIT_N);
 
   // Slot table
   reg [SLOTS-1:0] slot_busy_reg;
@@ -293,7 +296,7 @@ module dl_tile_iq (
   wire order_pop = tile_end || head_drop;
 
   wire [SLOT_ADDR_W-1:0] rd_offset = slot_wide_reg[head] ? {stream_re_reg, stream_half_reg} :
-      {1'b0, stream_re_reg};
+      {{RE_PAD_W{1'b0}}, stream_re_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -359,8 +362,8 @@ module dl_tile_iq (
       slot_job_reg[slot_free_index] <= alloc_job;
       slot_tag_reg[slot_free_index] <= wait_tag_reg[wait_head_reg];
       slot_beats_reg[slot_free_index] <= wait_beats_reg[wait_head_reg];
-      slot_last_re_reg[slot_free_index] <= {1'b0, wait_symbols_reg[wait_head_reg], 3'b0} +
-          {2'b0, wait_symbols_reg[wait_head_reg], 2'b0} - 1'b1;
+      slot_last_re_reg[slot_free_index] <=
+          {{(`DL_RE_W - `DL_SYMBOLS_W) {1'b0}}, wait_symbols_reg[wait_head_reg]} * SYMBOL_RES - 1'b1;
     end
   end
 
@@ -517,7 +520,7 @@ module dl_tile_iq (
   // H store
   wire h_write = rdd_valid && (rdd_dest == `DL_RD_HSTORE) && (rdd_beat < H_BEATS);
   wire [H_ADDR_W-1:0] h_wr_addr = {
-    rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W], rdd_beat[H_BEAT_W-1:0]
+    rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W+:H_ENTRY_W], rdd_beat[H_BEAT_W-1:0]
   };
   wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[H_BEAT_W-1:0]};
   wire [`DL_DATA_W-1:0] h_rd_data;
@@ -541,7 +544,7 @@ module dl_tile_iq (
   end
 
   // Beat 32 and above lie outside a 2 KiB block.
-  wire unused_h_beat = chan_h_beat[`DL_H_BEAT_W-1];
+  wire unused_h_beat = &{1'b0, chan_h_beat[`DL_H_BEAT_W-1:H_BEAT_W]};
 
   assign chan_h_data = h_data_reg;
 

@@ -26,7 +26,7 @@ module dl_tile_pack #(
     output wire [`DL_PACK_ROOM_W-1:0] room,
     output wire busy,
 
-    input wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data,
+    input wire [`DL_STAGE_BANKS*N_LAYERS*`DL_RE_LLR_W-1:0] stage_rd_data,
     input wire [`DL_SINR_REC_W-1:0] sinr_rd_data,
 
     output wire wrd_valid,
@@ -35,19 +35,36 @@ module dl_tile_pack #(
     output wire [`DL_STRB_W-1:0] wrd_strb
 );
 
-  localparam LLR_W = N_LAYERS * 64;
+  localparam RE_LLR_W = `DL_RE_LLR_W;
+  localparam LLR_W = N_LAYERS * RE_LLR_W;
   localparam LAYER_W = (N_LAYERS > 1) ? $clog2(N_LAYERS) : 1;
+  localparam GROUP_RES = `DL_STAGE_BANKS;
   localparam OUT_N = 8;
-  localparam OUT_W = 3;
+  localparam OUT_W = $clog2(OUT_N);
   localparam DATA_W = `DL_DATA_W;
+  localparam BYTE_W = 8;
+  localparam BYTE_SHIFT = $clog2(BYTE_W);
   localparam BEAT_BYTES = `DL_STRB_W;
   localparam WINDOW_W = 2 * DATA_W;
   localparam WINDOW_BYTES = 2 * BEAT_BYTES;
-  localparam BYTES_W = 7;
+  localparam BYTES_W = $clog2(BEAT_BYTES + 1);
   localparam FILL_W = `DL_ROW_OFFSET_W;
-  localparam RESERVED_W = 4;
-  localparam [BYTES_W-1:0] SINR_BYTES = 7'd32;
+  localparam RESERVED_W = OUT_W + 1;
+  localparam ROOM_W = `DL_PACK_ROOM_W;
+  localparam SINR_REC_BYTES = `DL_SINR_REC_W / BYTE_W;
+  localparam [BYTES_W-1:0] SINR_BYTES = SINR_REC_BYTES[BYTES_W-1:0];
 
+  // Bytes per RE of one layer, by modulation
+  localparam [BYTES_W-1:0] QPSK_BYTES = 2;
+  localparam [BYTES_W-1:0] QAM16_BYTES = 4;
+  localparam [BYTES_W-1:0] QAM64_BYTES = 6;
+  localparam [BYTES_W-1:0] QAM256_BYTES = 8;
+  localparam COUNT_PAD_W = BYTES_W - `DL_PACK_COUNT_W;
+
+  // Output beats of one request
+  localparam NEED_W = 2;
+  localparam [NEED_W-1:0] ONE_BEAT = 1;
+  localparam [NEED_W-1:0] TWO_BEATS = 2;
 
   // Request in flight to the RAMs, which see it a cycle later through their
   // registered address copies
@@ -117,8 +134,8 @@ module dl_tile_pack #(
   genvar g;
   genvar j;
   generate
-    for (g = 0; g < 8; g = g + 1) begin : g_chunk
-      assign chunks[g*64+:64] = stage_rd_data[g*LLR_W+pick_layer_reg*64+:64];
+    for (g = 0; g < GROUP_RES; g = g + 1) begin : g_chunk
+      assign chunks[g*RE_LLR_W+:RE_LLR_W] = stage_rd_data[g*LLR_W+pick_layer_reg*RE_LLR_W+:RE_LLR_W];
     end
   endgenerate
 
@@ -129,25 +146,29 @@ module dl_tile_pack #(
   wire [DATA_W-1:0] packed_256qam;
   generate
     for (j = 0; j < BEAT_BYTES; j = j + 1) begin : g_map
-      if (j < 16) begin : g_qpsk
-        assign packed_qpsk[j*8+:8] = chunks[(j/2)*64+(j%2)*8+:8];
+      if (j < GROUP_RES * QPSK_BYTES) begin : g_qpsk
+        assign packed_qpsk[j*BYTE_W+:BYTE_W] =
+            chunks[(j/QPSK_BYTES)*RE_LLR_W+(j%QPSK_BYTES)*BYTE_W+:BYTE_W];
       end else begin : g_qpsk_zero
-        assign packed_qpsk[j*8+:8] = 8'd0;
+        assign packed_qpsk[j*BYTE_W+:BYTE_W] = {BYTE_W{1'b0}};
       end
 
-      if (j < 32) begin : g_16qam
-        assign packed_16qam[j*8+:8] = chunks[(j/4)*64+(j%4)*8+:8];
+      if (j < GROUP_RES * QAM16_BYTES) begin : g_16qam
+        assign packed_16qam[j*BYTE_W+:BYTE_W] =
+            chunks[(j/QAM16_BYTES)*RE_LLR_W+(j%QAM16_BYTES)*BYTE_W+:BYTE_W];
       end else begin : g_16qam_zero
-        assign packed_16qam[j*8+:8] = 8'd0;
+        assign packed_16qam[j*BYTE_W+:BYTE_W] = {BYTE_W{1'b0}};
       end
 
-      if (j < 48) begin : g_64qam
-        assign packed_64qam[j*8+:8] = chunks[(j/6)*64+(j%6)*8+:8];
+      if (j < GROUP_RES * QAM64_BYTES) begin : g_64qam
+        assign packed_64qam[j*BYTE_W+:BYTE_W] =
+            chunks[(j/QAM64_BYTES)*RE_LLR_W+(j%QAM64_BYTES)*BYTE_W+:BYTE_W];
       end else begin : g_64qam_zero
-        assign packed_64qam[j*8+:8] = 8'd0;
+        assign packed_64qam[j*BYTE_W+:BYTE_W] = {BYTE_W{1'b0}};
       end
 
-      assign packed_256qam[j*8+:8] = chunks[(j/8)*64+(j%8)*8+:8];
+      assign packed_256qam[j*BYTE_W+:BYTE_W] =
+          chunks[(j/QAM256_BYTES)*RE_LLR_W+(j%QAM256_BYTES)*BYTE_W+:BYTE_W];
     end
   endgenerate
 
@@ -157,19 +178,19 @@ module dl_tile_pack #(
     case (pick_qm_reg)
       `DL_QM_QPSK: begin
         packed_llr = packed_qpsk;
-        llr_bytes  = {2'b0, pick_count_reg, 1'b0};
+        llr_bytes  = {{COUNT_PAD_W{1'b0}}, pick_count_reg} * QPSK_BYTES;
       end
       `DL_QM_16QAM: begin
         packed_llr = packed_16qam;
-        llr_bytes  = {1'b0, pick_count_reg, 2'b0};
+        llr_bytes  = {{COUNT_PAD_W{1'b0}}, pick_count_reg} * QAM16_BYTES;
       end
       `DL_QM_64QAM: begin
         packed_llr = packed_64qam;
-        llr_bytes  = {1'b0, pick_count_reg, 2'b0} + {2'b0, pick_count_reg, 1'b0};
+        llr_bytes  = {{COUNT_PAD_W{1'b0}}, pick_count_reg} * QAM64_BYTES;
       end
       default: begin
         packed_llr = packed_256qam;
-        llr_bytes  = {pick_count_reg, 3'b0};
+        llr_bytes  = {{COUNT_PAD_W{1'b0}}, pick_count_reg} * QAM256_BYTES;
       end
     endcase
   end
@@ -190,7 +211,7 @@ module dl_tile_pack #(
   always @(*) begin : byte_select
     integer i;
     for (i = 0; i < BEAT_BYTES; i = i + 1) begin
-      pick_data[i*8+:8] = pick_mask[i] ? pick_source[i*8+:8] : 8'd0;
+      pick_data[i*BYTE_W+:BYTE_W] = pick_mask[i] ? pick_source[i*BYTE_W+:BYTE_W] : {BYTE_W{1'b0}};
     end
   end
 
@@ -230,9 +251,9 @@ module dl_tile_pack #(
   wire [FILL_W-1:0] fill = mrg_first_reg ? mrg_offset_reg : fill_reg;
   wire [WINDOW_W-1:0] window_base = mrg_first_reg ? {WINDOW_W{1'b0}} : window_reg;
   wire [WINDOW_BYTES-1:0] window_mask_base = mrg_first_reg ? {WINDOW_BYTES{1'b0}} : window_mask_reg;
-  wire [WINDOW_W-1:0] window_next = window_base | ({{DATA_W{1'b0}}, mrg_data_reg} << {fill, 3'b0});
+  wire [WINDOW_W-1:0] window_next = window_base | ({{DATA_W{1'b0}}, mrg_data_reg} << {fill, {BYTE_SHIFT{1'b0}}});
   wire [WINDOW_BYTES-1:0] window_mask_next = window_mask_base | ({{BEAT_BYTES{1'b0}}, mrg_mask_reg} << fill);
-  wire [BYTES_W:0] fill_total = {2'b0, fill} + {1'b0, mrg_bytes_reg};
+  wire [BYTES_W:0] fill_total = {{(BYTES_W + 1 - FILL_W) {1'b0}}, fill} + {1'b0, mrg_bytes_reg};
   wire beat_full = fill_total[FILL_W];
   wire push_low = mrg_valid_reg && (beat_full || (mrg_last_reg && (fill_total != {(BYTES_W + 1) {1'b0}})));
   wire push_high = mrg_valid_reg && mrg_last_reg && beat_full && (fill_total[FILL_W-1:0] != {FILL_W{1'b0}});
@@ -266,9 +287,9 @@ module dl_tile_pack #(
   reg [RESERVED_W-1:0] reserved_reg;
 
   wire out_pop = wrd_ready && (out_count_reg != 0);
-  wire [1:0] push_count = {1'b0, push_low} + {1'b0, push_high};
-  wire [1:0] req_need = req_last ? 2'd2 : 2'd1;
-  wire [1:0] mrg_need = mrg_last_reg ? 2'd2 : 2'd1;
+  wire [NEED_W-1:0] push_count = {{(NEED_W - 1) {1'b0}}, push_low} + {{(NEED_W - 1) {1'b0}}, push_high};
+  wire [NEED_W-1:0] req_need = req_last ? TWO_BEATS : ONE_BEAT;
+  wire [NEED_W-1:0] mrg_need = mrg_last_reg ? TWO_BEATS : ONE_BEAT;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -277,10 +298,10 @@ module dl_tile_pack #(
       out_count_reg <= {(OUT_W + 1) {1'b0}};
       reserved_reg  <= {RESERVED_W{1'b0}};
     end else begin
-      out_tail_reg <= out_tail_reg + {1'b0, push_count};
-      out_count_reg <= out_count_reg + {2'b0, push_count} - {3'b0, out_pop};
-      reserved_reg <= reserved_reg + (req_valid ? {2'b0, req_need} : {RESERVED_W{1'b0}}) -
-          (mrg_valid_reg ? {2'b0, mrg_need} : {RESERVED_W{1'b0}});
+      out_tail_reg <= out_tail_reg + {{(OUT_W - NEED_W) {1'b0}}, push_count};
+      out_count_reg <= out_count_reg + {{(OUT_W + 1 - NEED_W) {1'b0}}, push_count} - {{OUT_W{1'b0}}, out_pop};
+      reserved_reg <= reserved_reg + (req_valid ? {{(RESERVED_W - NEED_W) {1'b0}}, req_need} : {RESERVED_W{1'b0}}) -
+          (mrg_valid_reg ? {{(RESERVED_W - NEED_W) {1'b0}}, mrg_need} : {RESERVED_W{1'b0}});
 
       if (out_pop) begin
         out_head_reg <= out_head_reg + 1'b1;
@@ -300,7 +321,8 @@ module dl_tile_pack #(
     end
   end
 
-  assign room = OUT_N[`DL_PACK_ROOM_W-1:0] - {1'b0, out_count_reg} - {1'b0, reserved_reg};
+  assign room = OUT_N[ROOM_W-1:0] - {{(ROOM_W - OUT_W - 1) {1'b0}}, out_count_reg} -
+      {{(ROOM_W - RESERVED_W) {1'b0}}, reserved_reg};
   assign busy = sel_valid_reg || pick_valid_reg || mrg_valid_reg || (out_count_reg != 0);
 
   assign wrd_valid = (out_count_reg != 0);

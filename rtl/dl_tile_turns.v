@@ -47,7 +47,7 @@ module dl_tile_turns #(
     input wire [`DL_JOB_W-1:0] llr_job,
     input wire [`DL_TAG_W-1:0] llr_tag,
     input wire [`DL_RE_W-1:0] llr_re,
-    input wire [N_LAYERS*64-1:0] llr_data,
+    input wire [N_LAYERS*`DL_RE_LLR_W-1:0] llr_data,
 
     // SINR records from dl_chan
     input wire sinr_valid,
@@ -87,33 +87,42 @@ module dl_tile_turns #(
     // Staging read port
     input wire stage_rd_en,
     input wire [`DL_STAGE_GROUP_W-1:0] stage_rd_group,
-    output wire [`DL_STAGE_BANKS*N_LAYERS*64-1:0] stage_rd_data,
+    output wire [`DL_STAGE_BANKS*N_LAYERS*`DL_RE_LLR_W-1:0] stage_rd_data,
     input wire sinr_rd_en,
     input wire [`DL_SINR_ADDR_W-1:0] sinr_rd_addr,
     output wire [`DL_SINR_REC_W-1:0] sinr_rd_data
 );
 
-  localparam TURNS = 8;
   localparam TURN_W = `DL_TURN_INDEX_W;
-  localparam TILE_W = 3;
+  localparam TURNS = 1 << TURN_W;
+  localparam TILE_W = $clog2(`DL_TURN_TILES);
   localparam BANKS = `DL_STAGE_BANKS;
-  localparam BANK_W = 3;
-  localparam LLR_W = N_LAYERS * 64;
+  localparam BANK_W = $clog2(BANKS);
+  localparam LLR_W = N_LAYERS * `DL_RE_LLR_W;
   localparam STAGE_GROUPS = `DL_STAGE_GROUPS;
   localparam GROUP_W = `DL_STAGE_GROUP_W;
   localparam ROW_GROUPS_W = `DL_ROW_GROUPS_W;
   localparam GROUPS_W = `DL_TURN_GROUPS_W;
   localparam RES_W = `DL_TURN_RES_COUNT_W;
-  localparam ROW_RES_W = 7;
-  localparam POSITION_W = 7;
+  localparam RES_PER_SYMBOL = 12;
+  localparam SUBCARRIER_W = $clog2(RES_PER_SYMBOL);
+  localparam ROW_RES_W = $clog2(`DL_TURN_TILES * RES_PER_SYMBOL + 1);
+  localparam POSITION_W = $clog2(`DL_TURN_TILES * RES_PER_SYMBOL);
   localparam SYMBOL_W = `DL_SYMBOLS_W;
-  localparam SUBCARRIER_W = 4;
-  localparam BLOCK_OFFSET_W = 3;
+  localparam BLOCK_OFFSET_W = $clog2(`DL_TURN_TILES);
   localparam SINR_W = `DL_SINR_REC_W;
-  localparam SINR_DEPTH = TURNS * 8;
+  localparam SINR_DEPTH = TURNS * `DL_TURN_TILES;
+  localparam [ROW_RES_W-1:0] TILE_RES = RES_PER_SYMBOL;
+  localparam [SUBCARRIER_W-1:0] SYMBOL_RES = RES_PER_SYMBOL;
+  // Staging group sums: base, row offset and position in the row
+  localparam GROUP_PAD_W = GROUP_W - GROUPS_W;
+  localparam ROW_PAD_W = GROUP_W + 1 - GROUPS_W;
+  localparam POSITION_PAD_W = GROUP_W + 1 - (POSITION_W - BANK_W);
+  localparam ROW_GROUPS_PAD_W = GROUP_W - ROW_GROUPS_W;
   // r * 171 >> 11 equals r / 12 for every RE index r below 168
-  localparam DIV12_W = 16;
-  localparam [DIV12_W-1:0] DIV12_FACTOR = 16'd171;
+  localparam DIV12_FACTOR_W = 8;
+  localparam DIV12_W = `DL_RE_W + DIV12_FACTOR_W;
+  localparam [DIV12_W-1:0] DIV12_FACTOR = 171;
   localparam DIV12_SHIFT = 11;
 
   // Turn table
@@ -150,17 +159,17 @@ module dl_tile_turns #(
   reg [GROUPS_W-1:0] tail_released_reg;
 
   // Reservation size
-  wire [ROW_RES_W-1:0] turn_row_res = {turn_ntiles, 3'b0} + {1'b0, turn_ntiles, 2'b0};
+  wire [ROW_RES_W-1:0] turn_row_res = {{(ROW_RES_W - `DL_TURN_TILES_W) {1'b0}}, turn_ntiles} * TILE_RES;
   wire [ROW_GROUPS_W-1:0] turn_row_groups = turn_row_res[ROW_RES_W-1:BANK_W] +
       {{(ROW_GROUPS_W - 1) {1'b0}}, (turn_row_res[BANK_W-1:0] != {BANK_W{1'b0}})};
   wire [GROUPS_W-1:0] turn_groups = turn_symbols * turn_row_groups;
   wire [GROUP_W-1:0] free_groups = STAGE_GROUPS[GROUP_W-1:0] - used_groups_reg;
   wire [RES_W-1:0] turn_res = turn_row_res * turn_symbols;
 
-  assign turn_ready = (count_reg != TURNS) && ({1'b0, turn_groups} <= free_groups);
+  assign turn_ready = (count_reg != TURNS) && ({{GROUP_PAD_W{1'b0}}, turn_groups} <= free_groups);
   wire turn_accept = turn_valid && turn_ready;
 
-  wire [GROUP_W:0] head_group_sum = {1'b0, head_group_reg} + {2'b0, turn_groups};
+  wire [GROUP_W:0] head_group_sum = {1'b0, head_group_reg} + {{ROW_PAD_W{1'b0}}, turn_groups};
   wire [GROUP_W-1:0] head_group_next = (head_group_sum >= STAGE_GROUPS) ?
       head_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : head_group_sum[GROUP_W-1:0];
 
@@ -218,16 +227,15 @@ module dl_tile_turns #(
   // Symbol, subcarrier and staging group of the RE
   wire [DIV12_W-1:0] re_times_171 = {{(DIV12_W - `DL_RE_W) {1'b0}}, fill1_re_reg} * DIV12_FACTOR;
   wire [SYMBOL_W-1:0] fill1_symbol = re_times_171[DIV12_SHIFT+:SYMBOL_W];
-  wire [SUBCARRIER_W-1:0] fill1_symbol_res_low = {fill1_symbol[0], 3'b0} +
-      {fill1_symbol[1:0], 2'b0};
+  wire [SUBCARRIER_W-1:0] fill1_symbol_res_low = fill1_symbol[SUBCARRIER_W-1:0] * SYMBOL_RES;
   wire [SUBCARRIER_W-1:0] fill1_subcarrier = fill1_re_reg[SUBCARRIER_W-1:0] - fill1_symbol_res_low;
   wire unused_product = &{1'b0, re_times_171[DIV12_W-1], re_times_171[DIV12_SHIFT-1:0]};
-  wire [POSITION_W-1:0] fill1_position = {fill1_tile_reg, 3'b0} + {1'b0, fill1_tile_reg, 2'b0} +
-      {3'b0, fill1_subcarrier};
+  wire [POSITION_W-1:0] fill1_position = {{(POSITION_W - TILE_W) {1'b0}}, fill1_tile_reg} * TILE_RES +
+      {{(POSITION_W - SUBCARRIER_W) {1'b0}}, fill1_subcarrier};
 
   wire [GROUPS_W-1:0] fill1_row_offset = fill1_symbol * row_groups_reg[fill1_turn_reg];
   wire [GROUP_W:0] fill1_group_sum = {1'b0, base_group_reg[fill1_turn_reg]} +
-      {2'b0, fill1_row_offset} + {6'b0, fill1_position[POSITION_W-1:BANK_W]};
+      {{ROW_PAD_W{1'b0}}, fill1_row_offset} + {{POSITION_PAD_W{1'b0}}, fill1_position[POSITION_W-1:BANK_W]};
   wire [GROUP_W-1:0] fill1_group = (fill1_group_sum >= STAGE_GROUPS) ?
       fill1_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : fill1_group_sum[GROUP_W-1:0];
   wire fill1_write = fill1_valid_reg && valid_reg[fill1_turn_reg] && !killed_reg[fill1_turn_reg] &&
@@ -451,10 +459,9 @@ module dl_tile_turns #(
         tail_released_reg <= tail_released_reg +
             {{(GROUPS_W - ROW_GROUPS_W) {1'b0}}, row_groups_reg[tail_reg]};
       end
-      used_groups_reg <= used_groups_reg + (turn_accept ? {1'b0, turn_groups} : {GROUP_W{1'b0}}) -
-          (release_symbol ? {{(GROUP_W - ROW_GROUPS_W) {1'b0}}, row_groups_reg[tail_reg]} :
-          {GROUP_W{1'b0}}) -
-          (release_tail ? {1'b0, groups_reg[tail_reg] - tail_released_reg} : {GROUP_W{1'b0}});
+      used_groups_reg <= used_groups_reg + (turn_accept ? {{GROUP_PAD_W{1'b0}}, turn_groups} : {GROUP_W{1'b0}}) -
+          (release_symbol ? {{ROW_GROUPS_PAD_W{1'b0}}, row_groups_reg[tail_reg]} : {GROUP_W{1'b0}}) -
+          (release_tail ? {{GROUP_PAD_W{1'b0}}, groups_reg[tail_reg] - tail_released_reg} : {GROUP_W{1'b0}});
     end
   end
 
