@@ -94,16 +94,12 @@ module dl_mf #(
   localparam COLS = `DL_DATA_W / (2 * IQ_W);
   localparam NB = `DL_CHAN_BANKS;
   localparam BANK_W = `DL_CHAN_BANK_W;
-  localparam H_BEATS = 2;
-  localparam H_ADDR_W = BANK_W + $clog2(H_BEATS);
   localparam H_ROW_W = COLS * 2 * HS_W;
   localparam OP_A_W = GZ_W;
   localparam OP_B_W = IQ_W;
   localparam SUM_W = `DL_MF_SUM_W;
   localparam CTX = 8;
   localparam CTX_W = $clog2(CTX);
-  localparam GD_W = `DL_MF_GD_W;
-  localparam C_CTX_W = 2 * N * C_W;
   localparam Z_CTX_W = 2 * N * Z_W;
 
   // Array operations and their tag: kind, first beat, last beat, context, bank
@@ -175,76 +171,6 @@ module dl_mf #(
     end
   end
 
-  // Coefficient RAMs, one per array row: H beats, A rows, and two copies of G rows
-  wire [MF_ROWS*H_ROW_W-1:0] h_rd_data;
-  wire [MF_ROWS*N*2*A16_W-1:0] a_rd_data;
-  wire [MF_ROWS*N*2*GZ_W-1:0] g_rd_data;
-  wire [MF_ROWS*N*2*GZ_W-1:0] gd_rd_data;
-  reg h_rd_en;
-  reg [H_ADDR_W-1:0] h_rd_addr;
-  reg a_rd_en;
-  reg [BANK_W-1:0] a_rd_addr;
-  reg g_rd_en;
-  reg [BANK_W-1:0] g_rd_addr;
-  reg gd_rd_en;
-  reg [BANK_W-1:0] gd_rd_addr;
-
-  generate
-    for (gl = 0; gl < MF_ROWS; gl = gl + 1) begin : g_ram
-      dl_ram_1r1w #(
-          .WIDTH(H_ROW_W),
-          .DEPTH(H_BEATS * NB)
-      ) u_h (
-          .clk(clk),
-          .wr_en(mfh_wr_valid && (mfh_wr_row == gl)),
-          .wr_addr({mfh_wr_bank, mfh_wr_beat}),
-          .wr_data(mfh_wr_data),
-          .rd_en(h_rd_en),
-          .rd_addr(h_rd_addr),
-          .rd_data(h_rd_data[gl*H_ROW_W+:H_ROW_W])
-      );
-
-      dl_ram_1r1w #(
-          .WIDTH(N * 2 * A16_W),
-          .DEPTH(NB)
-      ) u_a (
-          .clk(clk),
-          .wr_en(mfa_wr_valid && (mfa_wr_row == gl)),
-          .wr_addr(mfa_wr_bank),
-          .wr_data(mfa_wr_data[N*2*A16_W-1:0]),
-          .rd_en(a_rd_en),
-          .rd_addr(a_rd_addr),
-          .rd_data(a_rd_data[gl*N*2*A16_W+:N*2*A16_W])
-      );
-
-      dl_ram_1r1w #(
-          .WIDTH(N * 2 * GZ_W),
-          .DEPTH(NB)
-      ) u_g (
-          .clk(clk),
-          .wr_en(mfg_wr_valid && (mfg_wr_row == gl)),
-          .wr_addr(mfg_wr_bank),
-          .wr_data(mfg_wr_data[N*2*GZ_W-1:0]),
-          .rd_en(g_rd_en),
-          .rd_addr(g_rd_addr),
-          .rd_data(g_rd_data[gl*N*2*GZ_W+:N*2*GZ_W])
-      );
-
-      dl_ram_1r1w #(
-          .WIDTH(N * 2 * GZ_W),
-          .DEPTH(NB)
-      ) u_gd_ram (
-          .clk(clk),
-          .wr_en(mfg_wr_valid && (mfg_wr_row == gl)),
-          .wr_addr(mfg_wr_bank),
-          .wr_data(mfg_wr_data[N*2*GZ_W-1:0]),
-          .rd_en(gd_rd_en),
-          .rd_addr(gd_rd_addr),
-          .rd_data(gd_rd_data[gl*N*2*GZ_W+:N*2*GZ_W])
-      );
-    end
-  endgenerate
-
   // RE contexts
   reg [CTX-1:0] ctx_valid_reg;
   reg [STATE_W-1:0] ctx_state_reg[0:CTX-1];
@@ -303,6 +229,41 @@ module dl_mf #(
   endgenerate
   wire bank_killed = bank_ready && bank_dead && !in_re_reg && (ctx_in_read_bank == {CTX{1'b0}});
 
+  // Coefficient RAMs
+  wire [MF_ROWS*H_ROW_W-1:0] h_rd_data;
+  wire [MF_ROWS*N*2*A16_W-1:0] a_rd_data;
+  wire [MF_ROWS*N*2*GZ_W-1:0] g_rd_data;
+
+  dl_mf_coef #(
+      .N_LAYERS(N_LAYERS),
+      .MF_ROWS (MF_ROWS)
+  ) u_coef (
+      .clk(clk),
+      .mfh_wr_valid(mfh_wr_valid),
+      .mfh_wr_bank(mfh_wr_bank),
+      .mfh_wr_row(mfh_wr_row),
+      .mfh_wr_beat(mfh_wr_beat),
+      .mfh_wr_data(mfh_wr_data),
+      .mfa_wr_valid(mfa_wr_valid),
+      .mfa_wr_bank(mfa_wr_bank),
+      .mfa_wr_row(mfa_wr_row),
+      .mfa_wr_a(mfa_wr_data[N*2*A16_W-1:0]),
+      .mfg_wr_valid(mfg_wr_valid),
+      .mfg_wr_bank(mfg_wr_bank),
+      .mfg_wr_row(mfg_wr_row),
+      .mfg_wr_g(mfg_wr_data[N*2*GZ_W-1:0]),
+      .h_rd_en(beat_go),
+      .h_rd_bank(read_bank_reg),
+      .h_rd_beat(!iq_first),
+      .h_rd_data(h_rd_data),
+      .a_rd_en(x_go),
+      .a_rd_bank(ctx_bank_reg[x_ptr_reg]),
+      .a_rd_data(a_rd_data),
+      .g_rd_en(t_go),
+      .g_rd_bank(ctx_bank_reg[t_ptr_reg]),
+      .g_rd_data(g_rd_data)
+  );
+
   // Operand stage: RAM read now, array input next cycle
   reg op_valid_reg;
   reg [KIND_W-1:0] op_kind_reg;
@@ -312,15 +273,6 @@ module dl_mf #(
   reg [COLS*OP_B_W-1:0] op_b_re_reg;
   reg [COLS*OP_B_W-1:0] op_b_im_reg;
   reg [BANK_W-1:0] op_bank_reg;
-
-  always @(*) begin
-    h_rd_en   = beat_go;
-    h_rd_addr = {read_bank_reg, !iq_first};
-    a_rd_en   = x_go;
-    a_rd_addr = ctx_bank_reg[x_ptr_reg];
-    g_rd_en   = t_go;
-    g_rd_addr = ctx_bank_reg[t_ptr_reg];
-  end
 
   // x of transform-precoded layers only, as the G_T x_T operand
   wire [`DL_LAYER_MASK_W-1:0] t_tp = bank_tp_reg[ctx_bank_reg[t_ptr_reg]] & below_layers(
@@ -479,50 +431,13 @@ module dl_mf #(
     end
   end
 
-  // c and G_T x_T, read once when z0 is formed
+  // G d0 and z0
   // An RE without G_T x_T gets zeros written at its A product, because the
   // RAM has no reset and the word may hold an earlier RE's product.
-  wire gd_ahead_valid;
-  wire [CTX_W-1:0] gd_ahead_ctx;
-  wire [C_CTX_W-1:0] c_rd_data;
-  wire [Z_CTX_W-1:0] gtx_rd_data;
-
-  dl_ram_1r1w #(
-      .WIDTH(C_CTX_W),
-      .DEPTH(CTX)
-  ) u_ctx_c (
-      .clk(clk),
-      .wr_en(array_valid && (res_kind == OP_BEAT) && res_last),
-      .wr_addr(res_ctx),
-      .wr_data(c_next),
-      .rd_en(gd_ahead_valid),
-      .rd_addr(gd_ahead_ctx),
-      .rd_data(c_rd_data)
-  );
-
-  dl_ram_1r1w #(
-      .WIDTH(Z_CTX_W),
-      .DEPTH(CTX)
-  ) u_ctx_gtx (
-      .clk(clk),
-      .wr_en(array_valid && ((res_kind == OP_T) || ((res_kind == OP_X) && !needs_t))),
-      .wr_addr(res_ctx),
-      .wr_data((res_kind == OP_T) ? gtx_next : {Z_CTX_W{1'b0}}),
-      .rd_en(gd_ahead_valid),
-      .rd_addr(gd_ahead_ctx),
-      .rd_data(gtx_rd_data)
-  );
-
-  // G d0 on the constellation multipliers
   wire gd_go = ctx_valid_reg[gd_ptr_reg] && (ctx_state_reg[gd_ptr_reg] == CS_GD);
   wire gd_skip = ctx_valid_reg[gd_ptr_reg] && (ctx_state_reg[gd_ptr_reg] == CS_DONE);
   reg gd_valid_reg;
   reg [CTX_W-1:0] gd_ctx_reg;
-
-  always @(*) begin
-    gd_rd_en   = gd_go;
-    gd_rd_addr = ctx_bank_reg[gd_ptr_reg];
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -535,50 +450,35 @@ module dl_mf #(
 
   wire gd_out_valid;
   wire [CTX_W-1:0] gd_out_ctx;
-  wire [2*N*GD_W-1:0] gd_out;
-
-  dl_mf_gd #(
-      .N_LAYERS(N_LAYERS),
-      .SUM_W(GD_W),
-      .TAG_W(CTX_W)
-  ) u_gd (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(gd_valid_reg),
-      .in_tag(gd_ctx_reg),
-      .in_g(gd_rd_data[N*N*2*GZ_W-1:0]),
-      .in_d(ctx_d_reg[gd_ctx_reg]),
-      .ahead_valid(gd_ahead_valid),
-      .ahead_tag(gd_ahead_ctx),
-      .out_valid(gd_out_valid),
-      .out_tag(gd_out_ctx),
-      .out_gd(gd_out)
-  );
-
-  // z0 = c - G d0 - rnd(G_T x_T, 10), held until the RE leaves
-  wire [Z_CTX_W-1:0] z_next;
   wire [Z_CTX_W-1:0] z_rd_data;
   wire retire;
 
-  generate
-    for (gl = 0; gl < 2 * N; gl = gl + 1) begin : g_z
-      assign z_next[gl*Z_W+:Z_W] = {{(Z_W - C_W) {c_rd_data[gl*C_W+C_W-1]}}, c_rd_data[gl*C_W+:C_W]} -
-          gd_out[gl*GD_W+:GD_W] - gtx_rd_data[gl*Z_W+:Z_W];
-    end
-  endgenerate
-
-  // The read word is the output register of mre_z
-  dl_ram_1r1w #(
-      .WIDTH(Z_CTX_W),
-      .DEPTH(CTX)
-  ) u_ctx_z (
+  dl_mf_z0 #(
+      .N_LAYERS(N_LAYERS),
+      .MF_ROWS(MF_ROWS),
+      .CTX(CTX)
+  ) u_z0 (
       .clk(clk),
-      .wr_en(gd_out_valid),
-      .wr_addr(gd_out_ctx),
-      .wr_data(z_next),
-      .rd_en(retire),
-      .rd_addr(retire_ptr_reg),
-      .rd_data(z_rd_data)
+      .rst_n(rst_n),
+      .mfg_wr_valid(mfg_wr_valid),
+      .mfg_wr_bank(mfg_wr_bank),
+      .mfg_wr_row(mfg_wr_row),
+      .mfg_wr_g(mfg_wr_data[N*2*GZ_W-1:0]),
+      .c_wr_en(array_valid && (res_kind == OP_BEAT) && res_last),
+      .gtx_wr_en(array_valid && ((res_kind == OP_T) || ((res_kind == OP_X) && !needs_t))),
+      .wr_ctx(res_ctx),
+      .c_wr_data(c_next),
+      .gtx_wr_data((res_kind == OP_T) ? gtx_next : {Z_CTX_W{1'b0}}),
+      .g_rd_en(gd_go),
+      .g_rd_bank(ctx_bank_reg[gd_ptr_reg]),
+      .gd_valid(gd_valid_reg),
+      .gd_ctx(gd_ctx_reg),
+      .gd_d(ctx_d_reg[gd_ctx_reg]),
+      .z_done_valid(gd_out_valid),
+      .z_done_ctx(gd_out_ctx),
+      .z_rd_en(retire),
+      .z_rd_ctx(retire_ptr_reg),
+      .z_rd_data(z_rd_data)
   );
 
   // Context bookkeeping

@@ -39,11 +39,13 @@ rtl/dl_las_queue.v
 rtl/dl_las_tree.v
 rtl/dl_mf.v
 rtl/dl_mf_array.v
+rtl/dl_mf_coef.v
 rtl/dl_mf_gd.v
 rtl/dl_mf_gd_row.v
 rtl/dl_mf_mac.v
 rtl/dl_mf_result_layer.v
 rtl/dl_mf_row.v
+rtl/dl_mf_z0.v
 rtl/dl_sum_tree.v
 rtl/dl_recip.v
 rtl/dl_regs.v
