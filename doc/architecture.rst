@@ -237,7 +237,9 @@ its operand words from its own coefficient RAMs (conj(Hs), A16 or G) and
 registers them together with its own copy of the 16 column operands, so no
 register drives more than one row. G d0 is formed by one ``dl_mf_gd_row`` per
 layer, and the rescaling, slicing and rounding of G\ :sub:`T` x\ :sub:`T` by
-one ``dl_mf_result_layer`` per layer.
+one ``dl_mf_result_layer`` per layer. The H, A and G RAMs of the rows sit in
+``dl_mf_coef``. ``dl_mf_z0`` forms z0: it holds G d0 with its own copy of the G
+rows and the context RAMs of c, G\ :sub:`T` x\ :sub:`T` and z0 listed below.
 
 An RE holds one of eight contexts from its first beat until it leaves. At
 full size an RE of an mmse job holds it for 23 cycles when nothing waits: two

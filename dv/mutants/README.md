@@ -12,7 +12,8 @@ sits nearby. Without git history it takes the nearest line with the same text. A
 was edited away is reported as `line gone` and must leave the table. Its place is drawn again with
 `draw.py --units UNIT=1`, which appends a new row. Row 31 (`dl_mf_array`) left this way when the MAC
 array was rebuilt from row modules, and row 34 replaced it. Row 6 (`dl_jobq_admit`) left when the
-widths of `dl_jobq` were named, and row 35 replaced it.
+widths of `dl_jobq` were named, and row 35 replaced it. Rows 9 (`dl_dma_rd`) and 28 (`dl_soft_coord`)
+left the same way when the widths of those files were named, and rows 37 and 38 replaced them.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
 ## Tests
