@@ -14,6 +14,7 @@ was edited away is reported as `line gone` and must leave the table. Its place i
 array was rebuilt from row modules, and row 34 replaced it. Row 6 (`dl_jobq_admit`) left when the
 widths of `dl_jobq` were named, and row 35 replaced it. Rows 9 (`dl_dma_rd`) and 28 (`dl_soft_coord`)
 left the same way when the widths of those files were named, and rows 37 and 38 replaced them.
+Row 38 (`dl_soft`, a generate loop bound) left because it does not build, and row 39 replaced it.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
 ## Tests
