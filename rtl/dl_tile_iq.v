@@ -544,7 +544,7 @@ module dl_tile_iq (
   end
 
   // Beat 32 and above lie outside a 2 KiB block.
-  wire unused_h_beat = &{1'b0, chan_h_beat[`DL_H_BEAT_W-1:H_BEAT_W]};
+  wire unused_h_beat = |chan_h_beat[`DL_H_BEAT_W-1:H_BEAT_W];
 
   assign chan_h_data = h_data_reg;
 
