@@ -300,55 +300,187 @@ tile with zero read latency and at about 466 with 300.
 
 dl_chan itself is three stages deep, so up to three blocks are in flight in
 it. The front stage reads H twice (once for each column's peak, once for the
-scaling), forms the Gram matrix on the complex MACs and writes the rounded G
-rows into the G store. The factor stage runs LDL\ :sup:`H` and the inverse on
-a separate array of wide multipliers, because the numerics need 33x26-bit
-products there, and broadcasts G to the engines. The result stage takes A row
-by row as it is formed, normalizes each row for the dl_mf bank, then forms μ,
-the SINR and the LLR scales, broadcasts them to dl_soft, writes the SINR
-record and commits the bank. Every reciprocal goes through one restoring
-divider that takes one input per cycle.
+scaling), forms the Gram matrix and writes the rounded G rows into the G
+store. The factor stage runs LDL\ :sup:`H` and the inverse W = L\ :sup:`-1`
+and broadcasts G to the engines. The result stage takes A row by row as it is
+formed, normalizes each row for the dl_mf bank, then forms μ, the SINR and
+the LLR scales, broadcasts them to dl_soft, writes the SINR record and
+commits the bank. Every reciprocal goes through one restoring divider that
+takes one input per cycle.
 
-The factor stage is bound by the pivots. Column j + 1 of U cannot start
-before L\ :sub:`j+1,j` is known, which takes the pivot's result stage, the
-reciprocal and the L scaling, about 22 cycles per column. The 16 dot
-products of column j of U and row j of W fit into that time. A is therefore
-not formed in the factor stage. Once a block's pivots and W are complete,
-the block moves to the result stage, and the 32 term lanes of dl_chan_ldl
-form its A, one row at a time and two entries per cycle, while the U and W
-lanes already factor the next block. Each row of A is computed in full, lower triangle included,
-so no part of A is ever stored. This takes 128 cycles for 16 layers and
-hides behind the factor stage. Computing only the upper triangle would halve
-those cycles but would need the upper triangle stored until its rows are
-sent (120 entries of 96 bits at 16 layers).
+Complex MAC array
+~~~~~~~~~~~~~~~~~
+
+Every complex product of dl_chan is taken on one array of CHAN_MACS complex
+MACs (``dl_chan_array``, 32 at full size and 8 at reduced size): the Gram
+entries of the front stage, the U and W dot products of the factor stage and
+the A entries of the result stage. Each MAC (``dl_chan_cmac``) multiplies a
+26-bit by a 33-bit complex operand, a·b or conj(a)·b, which covers the widest
+use (L times U in the factorization), and can round its product by a shift of
+its own before the sum (used by the A terms only, see below). The array is
+split into two lane groups of N_LAYERS MACs, each with its own pipelined sum
+tree, so each group finishes one dot product of up to N_LAYERS terms per
+cycle. A Gram entry has more terms than a group (32 streams at full size, 16
+on 4 lanes at reduced size) and is cut into passes of one group each, which
+the front stage adds up in issue order.
+
+An issue stage gives the groups out every cycle in a fixed priority:
+
+1. the factorization of block k takes group 0 whenever it has a U or W dot
+   product ready (at most one per cycle, because each operand vector is one
+   read of the factor RAMs);
+2. the A entries of block k − 1 take what is left, two entries of a W word
+   per cycle if both groups are free, otherwise one;
+3. the Gram passes of block k + 1 take what is left after that, two passes
+   of the same entry per cycle if both groups are free, otherwise one.
+
+The requester reads its operand RAMs in the issue cycle and hands the words
+to the group one cycle later, and the result comes back with a tag that names
+the requester, so the three never see each other's results. Every group has
+the same latency, so the results of one requester come back in issue order.
+The factorization keeps its operand hazards as before. A dot product issues
+only once the valid bits of every U, L and W word it reads are set, and its
+priority means the pivot chain never waits for a group. A reads only the W
+and V set of the block before, which the factor stage no longer writes, and
+the Gram reads only the front stage's own buffers and column store. The
+per-lane A shifts are a table that is loaded at the start of the A rows and
+used only by A operations.
+
+No other complex product is taken in dl_chan. The real scalers that stay
+beside the array are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scaler
+     - Real products at full size
+   * - QAM column scaling (dl_chan_hscale), H part times C\ :sub:`l`, 16 by 17 bits
+     - 32 (16 streams of a beat, I and Q)
+   * - column shift, peak times C\ :sub:`l` in the peak pass, 17 by 17 bits
+     - 1
+   * - regularizer (dl_chan_lambda), noise word times P\ :sub:`l`, 32 by 20 bits
+     - 16
+   * - pivot reciprocal applied by the L scaler (dl_chan_lscale), 33 by 17 bits,
+       for the columns of L and the rows of V
+     - 2
+   * - bias ν = Λ\ :sub:`l` A\ :sub:`ll` in dl_chan_post, 39 by 48 bits
+     - 1
+   * - LLR scale and SINR record (dl_chan_layer), μ times m, the product
+       times P\ :sub:`l`, and the dB constant
+     - 3
+
+The reciprocal itself is a restoring divider without a multiplier, and the A
+normalization for dl_mf (dl_chan_anorm) takes only shifts.
+
+The work per 32x16 block is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Products
+     - Group operations
+   * - Gram, 136 entries of 32 streams
+     - 4,352
+     - 272 (two passes each)
+   * - U, column j has 16 − j entries of j terms
+     - 680
+     - 136
+   * - W, row j has j entries of up to j terms
+     - 680
+     - 120
+   * - A, 256 entries of whole rows, 16 − max(l, m) terms each
+     - 1,496
+     - 256
+   * - total
+     - 7,208
+     - 784
+
+At full lane occupancy the products take 225 cycles, but the groups are the
+limit. 784 group operations on two groups need at least 392 cycles per block
+back to back. Only the upper triangle of A (816 products, 136 operations)
+would bring this down to 332 cycles, but then the upper triangle must be
+stored until the rows that need its conjugates are sent, 120 entries of 96
+bits at 16 layers. We form the lower entries again instead.
+
+The pivot chain sets the other bound. Column j + 1 of U cannot start before
+L\ :sub:`j+1,j` is known. That takes the dot product of U\ :sub:`jj` (one
+cycle of operand read, three lane stages, two tree stages, one stage of
+rounding and the pivot test), the reciprocal (18 cycles) and the L scaling
+(3 cycles), about 24 cycles per pivot, or about 385 cycles for 16 pivots.
+The 16 dot products of column j of U and row j of W fit into that time on
+group 0, so the factorization leaves group 0 idle for about 130 of those
+cycles and group 1 for all of them. A and the Gram of the neighbouring blocks
+need 528 group cycles, against about 515 that the factorization leaves free
+in 385 cycles, so we expect about 400 cycles per block back to back, below
+the 432 cycles of dl_mf and the limit of 480.
+
+A block's size in PRBs does not change its dl_chan work. Back-to-back blocks
+of 1-PRB jobs give dl_mf one tile per block (432 cycles), so dl_chan must
+keep up at 432 cycles per block. Blocks of 2- and 4-PRB jobs give dl_mf two
+and four tiles, and dl_chan then waits for banks instead.
+
+Where D\ :sup:`-1` is applied
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A = W\ :sup:`H` D\ :sup:`-1` W needs the pivot reciprocal m\ :sub:`k` once
+per term. We apply it once per element instead, to a scaled copy
+V = D\ :sup:`-1` W kept beside W. Row k of V is row k of W times
+m\ :sub:`k`, rounded by a fixed 9 bits so that it fits 33 bits, and its
+diagonal is m\ :sub:`k` · 2\ :sup:`9`. The L scaler forms it. After the
+pivot reciprocal of column k is back, the scaler takes the U entries of
+column k (which give column k of L, as before) and then the W entries of row
+k (which give row k of V). Both wait in one queue in the order they were
+formed, 120 products each per block at 16 layers, so the scaler is busy 240
+cycles per block and the L entry of the next pivot is always first. The exact
+rules are in the numerics specification (Inverse).
+
+An A term is then conj(W\ :sub:`kl`) V\ :sub:`km` on one MAC, rounded by the
+lane's own shift 27 + e\ :sub:`k` − f, which is at least 5. Entries above
+the diagonal (m >= l) take column l of W from a register and the word of V.
+Entries below it are formed as the conjugate of their mirror entry, with
+column l of V from a register and the word of W, so A is Hermitian bit for
+bit. The imaginary part of a diagonal entry is zero. A dropped pivot has
+m\ :sub:`k` = 0, so its row of V is zero and its terms add nothing.
+
+V is stored like W, one RAM per row with two columns per word and two sets,
+written by the L scaler and read only by the A rows of the set's block. A
+block is factored once every pivot is back, every row of W is written and
+the queue of the L scaler is empty with its last V entry written.
+
+Special cases
+~~~~~~~~~~~~~
+
+A singular block runs exactly like any other. The pivot test sits in the
+rounding stage behind group 0, a dropped pivot gets (0, 0), its L column and
+its V row are zero, and the block's flag goes to the completion as before.
+
+A kill does not stop a block inside dl_chan. The block finishes its array
+work and its bank, and its slot is released by the kill rule above, so no
+operation of a killed block is ever left in a group for a later block to take
+as its own.
+
+Blocks of 1-, 2- and 4-PRB jobs follow each other in the three stages
+without a gap of their own. The factor stage starts block k + 1 in the cycle
+after block k moved to the result stage. A of block k then reads W and V set
+k mod 2, while block k + 1 writes the other set. Block k + 2 can only start
+once the result stage has taken block k and is free, and by then A of block
+k is complete, so a set is never written while A reads it.
 
 .. list-table:: dl_chan block timing, 32 streams and 16 layers
    :header-rows: 1
 
    * - Figure
      - Cycles
-   * - front stage
-     - 222
-   * - factor stage
-     - 341
-   * - result stage, A rows included
-     - 239
-   * - back to back, per block
-     - 342
-   * - idle unit, block start to last coefficient
-     - 805
+   * - back to back, per block, counted from the groups
+     - at least 392
+   * - back to back, per block, expected
+     - about 400
 
-The figures were taken from the dl_chan unit testbench
-(``SIZE=full bash dv/unit/dl_chan/run.sh``, the last two as it prints them,
-the stage times from its ``+debug`` trace). Before A moved to the result
-stage, a block took 416 cycles back to back and 742 on an idle unit.
-
-The longer path to the bank commit has a cost. A dl_mf bank is held from the
-start of its block until dl_mf has taken the block's REs, so each bank is
-now held about 60 cycles longer. In the full capacity job (``make
-capacity``) dl_chan's own work fell from 415 to 341 cycles per block, but the
-job took 132,760 cycles against 132,375 before, because the front stage
-waited longer for a free bank.
+The figures measured on the RTL are taken from the dl_chan unit testbench
+(``SIZE=full bash dv/unit/dl_chan/run.sh``). Before the array was shared, the
+unit held three sets of complex multipliers (the Gram MACs, 16 U and W lanes
+and 32 A term lanes) and took 342 cycles per block back to back.
 
 The peak pass finds each column's peak with a compare tree over the 32 parts
 of a beat, registered after its first two levels. The raw Gram entries then
@@ -372,19 +504,16 @@ the synthesis flow maps it once:
    * - dl_chan_hscale
      - scales one stream of an H beat by its column's QAM factor and shift
      - 16
-   * - dl_mf_mac
-     - one complex product with its lane sum, the same module as in the dl_mf
-       array, in the Gram MACs and the LDL\ :sup:`H` array
-     - 32 and 16
+   * - dl_chan_cmac
+     - one complex MAC of the shared array, 26 by 33 bits, with the A term's
+       rounding shift
+     - 32
    * - dl_chan_gentry
      - rounds one entry of a G row to the block exponent
      - 16
    * - dl_chan_lambda
      - forms one layer's regularizer from the noise word
      - 16
-   * - dl_chan_alane
-     - scales and rounds one term of an A entry
-     - 32, 16 for each of the two entries
    * - dl_chan_anorm
      - scales one entry of an A row for dl_mf and normalizes it to the row's peak
      - 16
@@ -416,10 +545,14 @@ small RAMs, so no select wider than one word is needed:
      - one RAM per row j (15 RAMs, columns 2w and 2w + 1 in word w, 104
        bits), two sets
      - word w of every RAM, that is two columns of W
-   * - U queue
-     - one RAM of 16 words, the entries of U below the diagonal in the order
-       they are formed
-     - the head, for the L scaling once its pivot is back
+   * - V
+     - laid out as W, two sets, written by the L scaler
+     - word w of every RAM, with the word of W at the same address
+   * - scaler queue
+     - one RAM of 32 words, the entries of U below the diagonal and of W
+       left of it, in the order they are formed, each with its row, column
+       and kind
+     - the head, for the L scaler once its pivot is back
 
 The G store is read three times per block. The first pass gives the c
 exponents and the diagonal to dl_chan_coef and the rows of M to dl_chan_ldl,
@@ -431,13 +564,13 @@ the dl_mf bank and the third broadcasts the columns to dl_las. The
 diagonals of U, L and W are never stored, because U\ :sub:`jj` goes straight
 to the reciprocal unit and the others are one.
 
-W has two sets because A of one block is read from W while the next block
-writes its own. The factorization writes the set it took at its start, and
-the A array reads the other. A row of A begins at the word that holds
-column l, which is kept in a register for the rest of the row, and then
-reads every word that holds a used column once, so at 16 layers the 8 words
-of a row give its 16 entries. A row of an unused layer is zero and takes one
-cycle. The pivot reciprocals and exponents that A needs are copied when A
+W and V have two sets because A of one block is read from them while the
+next block writes its own. The factorization writes the set it took at its
+start, and the A rows read the other. A row of A begins at the word that
+holds column l, whose entries of W and V are kept in registers for the rest
+of the row, and then reads every word that holds a used column once, so at
+16 layers the 8 words of a row give its 16 entries, one or two per cycle. A
+row of an unused layer is zero and takes one group operation. The pivot reciprocals and exponents that A needs are copied when A
 starts, because the next block overwrites them.
 
 The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ldl
