@@ -268,16 +268,25 @@ layer is poor. Software that must detect exact dependence at zero noise has to t
 
 ``W_ij = sat(-rnd(Σ_{k=j}^{i-1} L_ik W_kj, 18), 2^25 - 1)``   for i > j
 
-and A = W^H D^-1 W is accumulated in units of 2^-f from terms that are rounded one by one:
+The pivot reciprocals are applied once per element of W, to the scaled copy V = D^-1 W (complex
+integers of 33 bits, real and imaginary part rounded separately):
 
-``A_lm = sat(Σ_{k >= max(l,m), k kept} rnd(conj(W_kl) W_km · m_k, 36 + e_k - f), 2^47 - 1)``
+``V_kj = rnd(W_kj · m_k, 9)``   for j < k,   ``V_kk = m_k · 2^9``
+
+V_kj stays below 2^32 in magnitude, because \|W_kj\| < 2^25 and m_k < 2^16. A dropped pivot has
+m_k = 0, so its row of V is zero. A = W^H D^-1 W is then accumulated in units of 2^-f from terms
+that are rounded one by one, for l <= m:
+
+``A_lm = sat(Σ_{k >= m, k kept} rnd(conj(W_kl) V_km, 27 + e_k - f), 2^47 - 1)``
 
 ``f = 2 + min(max e_k, min e_k + 20)``   over the kept pivots
 
-The largest pivot's own term then carries 17 or 18 bits unless the pivots span more than 20 bits,
-in which case the smallest pivot's term is capped at about 38 bits. The shift of each term is at
-least 14. A is Hermitian exactly. dl_chan forms both triangles of A, each entry from its own
-terms, and because rnd is odd-symmetric the two agree bit for bit (A_ml = conj(A_lm)). f is 0
+and the rest of A follows from A_ml = conj(A_lm) and Im A_ll = 0. The largest pivot's own term then
+carries 17 or 18 bits unless the pivots span more than 20 bits, in which case the smallest pivot's
+term is capped at about 38 bits. The shift of each term is at least 5. The rounding of V moves a
+term by at most \|W_kl\| units of its product before the term itself is rounded, and the accuracy
+figures below include it. dl_chan forms every row of A in full. It takes an entry below the
+diagonal as the conjugate of the sum for its mirror entry, so A is Hermitian bit for bit. f is 0
 when every pivot is dropped, and A is then zero.
 
 **Bias and SINR.** With ν_l = clip(rnd(Λ_l · A_ll, f + 8 − 24), 1, 2^24 − 1) (UQ0.24, equal to

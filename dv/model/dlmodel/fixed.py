@@ -28,6 +28,7 @@ A_MAX = (1 << 47) - 1
 U_MAX = (1 << 32) - 1
 L_FRAC = 18
 L_MAX = (1 << 25) - 1
+V_SHIFT = 9           # V = D^-1 Linv keeps 33 bits
 PIVOT_DROP = 12
 MU_FRAC = 24
 MU_MAX = (1 << 24) - 1
@@ -198,21 +199,33 @@ def chan_block(h, noise_word, qm, tp_mask, layers, streams, n_layers=16):
                 acc_im += t[1]
             linv[i][j] = (sat(-rnd(acc_re, L_FRAC), L_MAX), sat(-rnd(acc_im, L_FRAC), L_MAX))
 
-    # A = Linv^H D^-1 Linv in units of 2^-a_frac
+    # V = D^-1 Linv, rows scaled by their pivot reciprocal and rounded by V_SHIFT
+    vs = [[(0, 0)] * layers for _ in range(layers)]
+    for k in range(layers):
+        mk = pivot[k][0]
+        vs[k][k] = (mk << (L_FRAC - V_SHIFT), 0)
+        for j in range(k):
+            vs[k][j] = (rnd(linv[k][j][0] * mk, V_SHIFT), rnd(linv[k][j][1] * mk, V_SHIFT))
+
+    # A = Linv^H V in units of 2^-a_frac, upper triangle from its terms, the
+    # lower one mirrored
     kept = [pivot[k][1] for k in range(layers) if not dropped[k]]
     a_frac = min(max(kept), min(kept) + A_SPAN) + 2 if kept else 0
     a = [[(0, 0)] * layers for _ in range(layers)]
     for l in range(layers):
-        for m_ in range(layers):
+        for m_ in range(l, layers):
             acc_re = acc_im = 0
-            for k in range(max(l, m_), layers):
+            for k in range(m_, layers):
                 if dropped[k]:
                     continue
-                t = cmulc(linv[k][l], linv[k][m_])
-                mk, ek = pivot[k]
-                acc_re += rnd(t[0] * mk, 2 * L_FRAC + ek - a_frac)
-                acc_im += rnd(t[1] * mk, 2 * L_FRAC + ek - a_frac)
+                t = cmulc(linv[k][l], vs[k][m_])
+                term_shift = 2 * L_FRAC - V_SHIFT + pivot[k][1] - a_frac
+                acc_re += rnd(t[0], term_shift)
+                acc_im += rnd(t[1], term_shift)
+            if m_ == l:
+                acc_im = 0
             a[l][m_] = (sat(acc_re, A_MAX), sat(acc_im, A_MAX))
+            a[m_][l] = (a[l][m_][0], -a[l][m_][1])
 
     # Bias, SINR and LLR scales per layer
     mu = [0] * n
