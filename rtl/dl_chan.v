@@ -5,7 +5,8 @@
 // broadcasts G to dl_las, and the result stage derives the per-layer values,
 // sends the dl_soft broadcast and the SINR record and commits the dl_mf bank.
 // Each stage hands its block to the next when that one is free, so up to
-// three blocks are in flight and the slowest stage sets the pace.
+// three blocks are in flight and the slowest stage sets the pace. The three
+// stages share one array of complex MACs.
 `include "dl_defs.vh"
 
 module dl_chan #(
@@ -132,6 +133,15 @@ module dl_chan #(
   localparam RCP_TAG_W = IDX_W + 3;
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] F_IDLE = 2'd0, F_GRAM = 2'd1, F_FINAL = 2'd2, F_WAIT = 2'd3;
+  localparam U_W = `DL_CHAN_U_W;
+  localparam L_W = `DL_CHAN_L_W;
+  localparam TERM_SHIFT_W = `DL_CHAN_SHIFT_W;
+  localparam SOURCE_W = `DL_CHAN_SOURCE_W;
+  localparam SLOTS_W = `DL_CHAN_SLOTS;
+  localparam SPAN_W = `DL_CHAN_SPAN_W;
+  localparam ARRAY_SUM_W = `DL_CHAN_LANE_W + IDX_W;
+  // The factorization's tag is the widest: M_ij, the kind, row and column
+  localparam TAG_W = 2 * GZ_W + 2 * IDX_W + 1;
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] RK_PIVOT = 2'd0, RK_COEF = 2'd1, RK_POST = 2'd2;
 
@@ -277,23 +287,31 @@ module dl_chan #(
   wire [IDX_W-1:0] g_col;
   wire [RAW_W-1:0] g_re;
   wire [RAW_W-1:0] g_im;
-  wire mac_req_valid;
-  wire [CHAN_MACS*HS_W-1:0] mac_req_a_re;
-  wire [CHAN_MACS*HS_W-1:0] mac_req_a_im;
-  wire [CHAN_MACS*HS_W-1:0] mac_req_b_re;
-  wire [CHAN_MACS*HS_W-1:0] mac_req_b_im;
-  wire [2*IDX_W:0] mac_req_tag;
-  wire mac_valid;
-  wire [2*IDX_W:0] mac_tag;
-  wire [RAW_W-1:0] mac_re;
-  wire [RAW_W-1:0] mac_im;
+  wire gram_req;
+  wire gram_two;
+  wire gram_grant;
+  wire gram_grant_two;
+  wire [2*N*HS_W-1:0] gram_a_re;
+  wire [2*N*HS_W-1:0] gram_a_im;
+  wire [2*N*HS_W-1:0] gram_b_re;
+  wire [2*N*HS_W-1:0] gram_b_im;
+  wire [2*TAG_W-1:0] gram_tag;
+  wire [SLOTS_W-1:0] array_valid;
+  wire [SLOTS_W*SOURCE_W-1:0] array_source;
+  wire [SLOTS_W*TAG_W-1:0] array_tag;
+  wire [SLOTS_W*ARRAY_SUM_W-1:0] array_re;
+  wire [SLOTS_W*ARRAY_SUM_W-1:0] array_im;
+  wire [SLOTS_W-1:0] gram_back;
+  wire [SLOTS_W-1:0] a_back;
+  wire [SLOTS_W-1:0] ldl_back;
 
   dl_chan_gram #(
       .N_STREAMS(N_STREAMS),
       .N_LAYERS(N_LAYERS),
-      .CHAN_MACS(CHAN_MACS),
       .HS_W(HS_W),
-      .SUM_W(RAW_W)
+      .SUM_W(RAW_W),
+      .TAG_W(TAG_W),
+      .ARRAY_SUM_W(ARRAY_SUM_W)
   ) u_gram (
       .clk(clk),
       .rst_n(rst_n),
@@ -312,44 +330,25 @@ module dl_chan #(
       .hs_layer(hs_layer),
       .hs_beat(hs_beat),
       .hs_data(hs_data),
-      .mac_req_valid(mac_req_valid),
-      .mac_req_a_re(mac_req_a_re),
-      .mac_req_a_im(mac_req_a_im),
-      .mac_req_b_re(mac_req_b_re),
-      .mac_req_b_im(mac_req_b_im),
-      .mac_req_tag(mac_req_tag),
-      .mac_valid(mac_valid),
-      .mac_tag(mac_tag),
-      .mac_re(mac_re),
-      .mac_im(mac_im),
+      .mac_req(gram_req),
+      .mac_two(gram_two),
+      .mac_grant(gram_grant),
+      .mac_grant_two(gram_grant_two),
+      .mac_a_re(gram_a_re),
+      .mac_a_im(gram_a_im),
+      .mac_b_re(gram_b_re),
+      .mac_b_im(gram_b_im),
+      .mac_tag(gram_tag),
+      .mac_res_valid(gram_back),
+      .mac_res_tag(array_tag),
+      .mac_res_re(array_re),
+      .mac_res_im(array_im),
       .g_valid(g_valid),
       .g_row(g_row),
       .g_col(g_col),
       .g_re(g_re),
       .g_im(g_im),
       .done(gram_done)
-  );
-
-  dl_chan_mac #(
-      .LANES(CHAN_MACS),
-      .A_W  (HS_W),
-      .B_W  (HS_W),
-      .SUM_W(RAW_W),
-      .TAG_W(2 * IDX_W + 1)
-  ) u_mac (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(mac_req_valid),
-      .in_conj(1'b1),
-      .in_a_re(mac_req_a_re),
-      .in_a_im(mac_req_a_im),
-      .in_b_re(mac_req_b_re),
-      .in_b_im(mac_req_b_im),
-      .in_tag(mac_req_tag),
-      .out_valid(mac_valid),
-      .out_tag(mac_tag),
-      .out_re(mac_re),
-      .out_im(mac_im)
   );
 
   assign hdone_valid  = h_read_done;
@@ -721,9 +720,30 @@ module dl_chan #(
   wire a_valid;
   wire [IDX_W-1:0] a_row;
   wire [N*2*A_W-1:0] a_data;
+  wire ldl_req;
+  wire [SPAN_W-1:0] ldl_span;
+  wire ldl_conj;
+  wire [N*L_W-1:0] ldl_a_re;
+  wire [N*L_W-1:0] ldl_a_im;
+  wire [N*U_W-1:0] ldl_b_re;
+  wire [N*U_W-1:0] ldl_b_im;
+  wire [TAG_W-1:0] ldl_tag;
+  wire a_req;
+  wire a_two;
+  wire a_grant;
+  wire a_grant_two;
+  wire [2*SPAN_W-1:0] a_span;
+  wire [2*N*L_W-1:0] a_a_re;
+  wire [2*N*L_W-1:0] a_a_im;
+  wire [2*N*U_W-1:0] a_b_re;
+  wire [2*N*U_W-1:0] a_b_im;
+  wire [2*TAG_W-1:0] a_tag;
+  wire [N*TERM_SHIFT_W-1:0] a_shift;
 
   dl_chan_ldl #(
-      .N_LAYERS(N_LAYERS)
+      .N_LAYERS(N_LAYERS),
+      .TAG_W(TAG_W),
+      .SUM_W(ARRAY_SUM_W)
   ) u_ldl (
       .clk(clk),
       .rst_n(rst_n),
@@ -743,12 +763,94 @@ module dl_chan #(
       .factored(ldl_factored),
       .dropped(dropped),
       .a_frac(a_frac),
+      .op_req(ldl_req),
+      .op_span(ldl_span),
+      .op_conj(ldl_conj),
+      .op_a_re(ldl_a_re),
+      .op_a_im(ldl_a_im),
+      .op_b_re(ldl_b_re),
+      .op_b_im(ldl_b_im),
+      .op_tag(ldl_tag),
+      .op_res_valid(|ldl_back),
+      .op_res_tag(ldl_back[0] ? array_tag[TAG_W-1:0] : array_tag[2*TAG_W-1:TAG_W]),
+      .op_res_re(ldl_back[0] ? array_re[ARRAY_SUM_W-1:0] : array_re[2*ARRAY_SUM_W-1:ARRAY_SUM_W]),
+      .op_res_im(ldl_back[0] ? array_im[ARRAY_SUM_W-1:0] : array_im[2*ARRAY_SUM_W-1:ARRAY_SUM_W]),
       .a_start(p_start_reg),
       .a_hold(a_hold),
+      .a_req(a_req),
+      .a_two(a_two),
+      .a_grant(a_grant),
+      .a_grant_two(a_grant_two),
+      .a_span(a_span),
+      .a_op_a_re(a_a_re),
+      .a_op_a_im(a_a_im),
+      .a_op_b_re(a_b_re),
+      .a_op_b_im(a_b_im),
+      .a_op_tag(a_tag),
+      .a_shift(a_shift),
+      .a_res_valid(a_back),
+      .a_res_tag(array_tag),
+      .a_res_re(array_re),
+      .a_res_im(array_im),
       .a_valid(a_valid),
       .a_row(a_row),
       .a_data(a_data)
   );
+
+  // Complex MAC array, shared by the three stages
+  dl_chan_array #(
+      .N_LAYERS(N_LAYERS),
+      .CHAN_MACS(CHAN_MACS),
+      .HS_W(HS_W),
+      .TAG_W(TAG_W)
+  ) u_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ldl_req(ldl_req),
+      .ldl_span(ldl_span),
+      .a_req(a_req),
+      .a_two(a_two),
+      .a_span(a_span),
+      .gram_req(gram_req),
+      .gram_two(gram_two),
+      .a_grant(a_grant),
+      .a_grant_two(a_grant_two),
+      .gram_grant(gram_grant),
+      .gram_grant_two(gram_grant_two),
+      .ldl_conj(ldl_conj),
+      .ldl_a_re(ldl_a_re),
+      .ldl_a_im(ldl_a_im),
+      .ldl_b_re(ldl_b_re),
+      .ldl_b_im(ldl_b_im),
+      .ldl_tag(ldl_tag),
+      .a_a_re(a_a_re),
+      .a_a_im(a_a_im),
+      .a_b_re(a_b_re),
+      .a_b_im(a_b_im),
+      .a_tag(a_tag),
+      .a_shift(a_shift),
+      .gram_a_re(gram_a_re),
+      .gram_a_im(gram_a_im),
+      .gram_b_re(gram_b_re),
+      .gram_b_im(gram_b_im),
+      .gram_tag(gram_tag),
+      .res_valid(array_valid),
+      .res_source(array_source),
+      .res_tag(array_tag),
+      .res_re(array_re),
+      .res_im(array_im)
+  );
+
+  // The factorization's results come back in the slots of group 0
+  generate
+    for (gi = 0; gi < SLOTS_W; gi = gi + 1) begin : g_back
+      wire [SOURCE_W-1:0] source = array_source[gi*SOURCE_W+:SOURCE_W];
+
+      assign ldl_back[gi] = array_valid[gi] && (source == `DL_CHAN_SRC_LDL);
+      assign a_back[gi] = array_valid[gi] && (source == `DL_CHAN_SRC_A);
+      assign gram_back[gi] = array_valid[gi] && (source == `DL_CHAN_SRC_GRAM);
+    end
+  endgenerate
 
   wire [N*C_EXP_W-1:0] c_exp;
   wire [N*(GZ_W-1)-1:0] gpp;

@@ -1,9 +1,9 @@
-// Sum, rounding and saturation of the U and W dot products of dl_chan_ldl
+// Rounding, saturation and pivot test of the U and W dot products of dl_chan_ldl
 `include "dl_defs.vh"
 
 module dl_chan_dotsum #(
     parameter N_LAYERS = 16,
-    parameter LANE_W   = 60
+    parameter SUM_W = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,8 +13,8 @@ module dl_chan_dotsum #(
     input wire [$clog2(N_LAYERS)-1:0] in_row,
     input wire [$clog2(N_LAYERS)-1:0] in_col,
     input wire [2*`DL_GZ_W-1:0] in_m,
-    input wire [N_LAYERS*LANE_W-1:0] in_re,
-    input wire [N_LAYERS*LANE_W-1:0] in_im,
+    input wire [SUM_W-1:0] in_re,
+    input wire [SUM_W-1:0] in_im,
     input wire [N_LAYERS*`DL_GZ_W-1:0] m_diag,
     input wire [N_LAYERS*`DL_CHAN_LAMBDA_W-1:0] lambda,
 
@@ -27,7 +27,6 @@ module dl_chan_dotsum #(
     output wire res_drop
 );
 
-  localparam N = N_LAYERS;
   localparam IDX_W = $clog2(N_LAYERS);
   localparam GZ_W = `DL_GZ_W;
   localparam U_W = `DL_CHAN_U_W;
@@ -36,69 +35,10 @@ module dl_chan_dotsum #(
   localparam LAMBDA_W = `DL_CHAN_LAMBDA_W;
   localparam LAMBDA_FRAC = `DL_CHAN_LAMBDA_FRAC;
   localparam PIVOT_DROP = `DL_CHAN_PIVOT_DROP;
-  localparam SUM_W = LANE_W + IDX_W + 1;
   // M_jj is below 2^31, so the pivot test looks at 32 bits of it
   localparam M_DIAG_W = 32;
-  localparam QUARTERS = 4;
   localparam [U_W-1:0] U_MAX = {1'b0, {(U_W - 1) {1'b1}}};
   localparam [L_W-1:0] L_MAX = {1'b0, {(L_W - 1) {1'b1}}};
-
-  integer t;
-
-  reg [SUM_W-1:0] part_re_reg[0:QUARTERS-1];
-  reg [SUM_W-1:0] part_im_reg[0:QUARTERS-1];
-  reg [SUM_W-1:0] sum_re_reg;
-  reg [SUM_W-1:0] sum_im_reg;
-  reg part_valid_reg;
-  reg sum_valid_reg;
-  reg part_is_u_reg;
-  reg sum_is_u_reg;
-  reg [IDX_W-1:0] part_row_reg;
-  reg [IDX_W-1:0] part_col_reg;
-  reg [IDX_W-1:0] sum_row_reg;
-  reg [IDX_W-1:0] sum_col_reg;
-  reg [2*GZ_W-1:0] part_m_reg;
-  reg [2*GZ_W-1:0] sum_m_reg;
-
-  reg [SUM_W-1:0] quarter_re[0:QUARTERS-1];
-  reg [SUM_W-1:0] quarter_im[0:QUARTERS-1];
-  integer q;
-  always @(*) begin
-    for (q = 0; q < QUARTERS; q = q + 1) begin
-      quarter_re[q] = {SUM_W{1'b0}};
-      quarter_im[q] = {SUM_W{1'b0}};
-      for (t = 0; t < N; t = t + 1) begin
-        if (t % QUARTERS == q) begin
-          quarter_re[q] = quarter_re[q] + {{(SUM_W - LANE_W) {in_re[t*LANE_W+LANE_W-1]}}, in_re[t*LANE_W+:LANE_W]};
-          quarter_im[q] = quarter_im[q] + {{(SUM_W - LANE_W) {in_im[t*LANE_W+LANE_W-1]}}, in_im[t*LANE_W+:LANE_W]};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      part_valid_reg <= 1'b0;
-      sum_valid_reg  <= 1'b0;
-    end else begin
-      part_valid_reg <= in_valid;
-      sum_valid_reg  <= part_valid_reg;
-    end
-    for (q = 0; q < QUARTERS; q = q + 1) begin
-      part_re_reg[q] <= quarter_re[q];
-      part_im_reg[q] <= quarter_im[q];
-    end
-    part_is_u_reg <= in_is_u;
-    part_row_reg <= in_row;
-    part_col_reg <= in_col;
-    part_m_reg <= in_m;
-    sum_re_reg <= part_re_reg[0] + part_re_reg[1] + part_re_reg[2] + part_re_reg[3];
-    sum_im_reg <= part_im_reg[0] + part_im_reg[1] + part_im_reg[2] + part_im_reg[3];
-    sum_is_u_reg <= part_is_u_reg;
-    sum_row_reg <= part_row_reg;
-    sum_col_reg <= part_col_reg;
-    sum_m_reg <= part_m_reg;
-  end
 
   function automatic [SUM_W-1:0] round_l;
     input [SUM_W-1:0] value;
@@ -135,11 +75,11 @@ module dl_chan_dotsum #(
     end
   endfunction
 
-  // M entry of the element in the sum stage, the diagonal with its regularizer
-  wire sum_diagonal = sum_row_reg == sum_col_reg;
-  wire [GZ_W-1:0] m_re = sum_diagonal ? m_diag[sum_col_reg*GZ_W+:GZ_W] : sum_m_reg[GZ_W-1:0];
-  wire [GZ_W-1:0] m_im = sum_diagonal ? {GZ_W{1'b0}} : sum_m_reg[2*GZ_W-1:GZ_W];
-  wire [LAMBDA_W-1:0] lambda_entry = lambda[sum_col_reg*LAMBDA_W+:LAMBDA_W];
+  // M entry, the diagonal with its regularizer
+  wire sum_diagonal = in_row == in_col;
+  wire [GZ_W-1:0] m_re = sum_diagonal ? m_diag[in_col*GZ_W+:GZ_W] : in_m[GZ_W-1:0];
+  wire [GZ_W-1:0] m_im = sum_diagonal ? {GZ_W{1'b0}} : in_m[2*GZ_W-1:GZ_W];
+  wire [LAMBDA_W-1:0] lambda_entry = lambda[in_col*LAMBDA_W+:LAMBDA_W];
   wire [SUM_W-1:0] lambda_rounded = ({{(SUM_W - LAMBDA_W) {1'b0}}, lambda_entry} +
                                      {{(SUM_W - LAMBDA_FRAC) {1'b0}}, 1'b1, {(LAMBDA_FRAC - 1) {1'b0}}}) >>
       LAMBDA_FRAC;
@@ -160,21 +100,21 @@ module dl_chan_dotsum #(
     if (!rst_n) begin
       res_valid_reg <= 1'b0;
     end else begin
-      res_valid_reg <= sum_valid_reg;
+      res_valid_reg <= in_valid;
     end
-    res_is_u_reg <= sum_is_u_reg;
-    res_row_reg  <= sum_row_reg;
-    res_col_reg  <= sum_col_reg;
-    if (sum_is_u_reg) begin
-      res_re_reg <= sat_u(m_full_re - round_l(sum_re_reg));
-      res_im_reg <= sat_u(m_full_im - round_l(sum_im_reg));
+    res_is_u_reg <= in_is_u;
+    res_row_reg  <= in_row;
+    res_col_reg  <= in_col;
+    if (in_is_u) begin
+      res_re_reg <= sat_u(m_full_re - round_l(in_re));
+      res_im_reg <= sat_u(m_full_im - round_l(in_im));
     end else begin
-      res_re_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_re_reg))};
-      res_im_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(sum_im_reg))};
+      res_re_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(in_re))};
+      res_im_reg <= {{(U_W - L_W) {1'b0}}, sat_l(-round_l(in_im))};
     end
     // Pivot dropped when D_j <= M_jj >> 12
     res_drop_reg <= $signed(
-        sat_u(m_full_re - round_l(sum_re_reg))
+        sat_u(m_full_re - round_l(in_re))
     ) <= $signed(
         {{(U_W - M_DIAG_W + PIVOT_DROP) {1'b0}}, m_full_re[M_DIAG_W-1:PIVOT_DROP]}
     );

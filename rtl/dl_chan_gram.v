@@ -3,17 +3,20 @@
 // A first pass over the H store finds the peak of every column, which sets its
 // shift. The second pass reads H one layer column at a time, scales the column
 // by its layer's QAM factor and shift, and forms column j of the upper triangle
-// of G = Hs^H Hs, one entry (i, j), i <= j, per MAC pass. Two column buffers
-// let the next column arrive while the current one is in the MAC array. Every
-// scaled beat is also handed out for the dl_mf bank.
+// of G = Hs^H Hs, one entry (i, j), i <= j, in passes of N_LAYERS streams on
+// the groups of the MAC array that the factorization and A leave free. Two
+// passes of an entry go out together when two groups are free. Two column
+// buffers let the next column arrive while the current one is in the array.
+// Every scaled beat is also handed out for the dl_mf bank.
 `include "dl_defs.vh"
 
 module dl_chan_gram #(
     parameter N_STREAMS = 32,
     parameter N_LAYERS = 16,
-    parameter CHAN_MACS = 32,
     parameter HS_W = 16,
-    parameter SUM_W = 40
+    parameter SUM_W = 40,
+    parameter TAG_W = 9,
+    parameter ARRAY_SUM_W = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,16 +40,19 @@ module dl_chan_gram #(
     output wire hs_beat,
     output wire [`DL_DATA_W/`DL_CHAN_H_WORD_W*2*HS_W-1:0] hs_data,
 
-    output wire mac_req_valid,
-    output wire [CHAN_MACS*HS_W-1:0] mac_req_a_re,
-    output wire [CHAN_MACS*HS_W-1:0] mac_req_a_im,
-    output wire [CHAN_MACS*HS_W-1:0] mac_req_b_re,
-    output wire [CHAN_MACS*HS_W-1:0] mac_req_b_im,
-    output wire [2*$clog2(N_LAYERS):0] mac_req_tag,
-    input wire mac_valid,
-    input wire [2*$clog2(N_LAYERS):0] mac_tag,
-    input wire [SUM_W-1:0] mac_re,
-    input wire [SUM_W-1:0] mac_im,
+    output wire mac_req,
+    output wire mac_two,
+    input wire mac_grant,
+    input wire mac_grant_two,
+    output wire [2*N_LAYERS*HS_W-1:0] mac_a_re,
+    output wire [2*N_LAYERS*HS_W-1:0] mac_a_im,
+    output wire [2*N_LAYERS*HS_W-1:0] mac_b_re,
+    output wire [2*N_LAYERS*HS_W-1:0] mac_b_im,
+    output wire [2*TAG_W-1:0] mac_tag,
+    input wire [`DL_CHAN_SLOTS-1:0] mac_res_valid,
+    input wire [`DL_CHAN_SLOTS*TAG_W-1:0] mac_res_tag,
+    input wire [`DL_CHAN_SLOTS*ARRAY_SUM_W-1:0] mac_res_re,
+    input wire [`DL_CHAN_SLOTS*ARRAY_SUM_W-1:0] mac_res_im,
 
     output wire g_valid,
     output wire [$clog2(N_LAYERS)-1:0] g_row,
@@ -60,10 +66,11 @@ module dl_chan_gram #(
   localparam WORD_W = `DL_CHAN_H_WORD_W;
   localparam BEAT_STREAMS = `DL_DATA_W / WORD_W;
   localparam BEATS_PER_LAYER = (N_STREAMS + BEAT_STREAMS - 1) / BEAT_STREAMS;
-  localparam PASSES = N_STREAMS / CHAN_MACS;
+  localparam PASS_LANES = N_LAYERS;
+  localparam PASSES = N_STREAMS / PASS_LANES;
   localparam PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
   localparam COL_W = N_STREAMS * HS_W;
-  localparam TAG_W = 2 * LAYER_W + 1;
+  localparam ENTRY_TAG_W = 2 * LAYER_W + 1;
   localparam IQ_W = WORD_W / 2;
   localparam STREAM_W = `DL_STREAMS_W;
   localparam BEAT_W = `DL_CHAN_H_BEAT_W;
@@ -438,15 +445,20 @@ module dl_chan_gram #(
       .rd_data(store_rd_data)
   );
 
-  // Gram issue, entry (i, j) for i = 0..j
+  // Gram issue, entry (i, j) for i = 0..j, one pass or an even and odd pass
   reg [LAYER_W:0] gram_col_reg;
   reg [LAYER_W-1:0] gram_row_reg;
   reg [PASS_W-1:0] gram_pass_reg;
 
   wire gram_col_ready = buf_full_reg[gram_col_reg[0]] && !store_write_reg;
-  wire gram_go = busy_reg && !peak_pass_reg && (gram_col_reg < layers_reg[LAYER_W:0]) && gram_col_ready;
-  wire gram_last_pass = (PASSES == 1) || ({{(32 - PASS_W) {1'b0}}, gram_pass_reg} == PASSES - 1);
+  wire gram_ready = busy_reg && !peak_pass_reg && (gram_col_reg < layers_reg[LAYER_W:0]) && gram_col_ready;
+  wire gram_go = gram_ready && mac_grant;
+  wire [PASS_W-1:0] gram_pass_end = mac_grant_two ? gram_pass_reg + 1'b1 : gram_pass_reg;
+  wire gram_last_pass = (PASSES == 1) || ({{(32 - PASS_W) {1'b0}}, gram_pass_end} == PASSES - 1);
   wire gram_last_row = gram_row_reg == gram_col_reg[LAYER_W-1:0];
+
+  assign mac_req = gram_ready;
+  assign mac_two = (PASSES > 1) && !gram_pass_reg[0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -458,7 +470,7 @@ module dl_chan_gram #(
       gram_row_reg  <= {LAYER_W{1'b0}};
       gram_pass_reg <= {PASS_W{1'b0}};
     end else if (gram_go) begin
-      gram_pass_reg <= gram_last_pass ? {PASS_W{1'b0}} : gram_pass_reg + 1'b1;
+      gram_pass_reg <= gram_last_pass ? {PASS_W{1'b0}} : gram_pass_end + 1'b1;
       if (gram_last_pass) begin
         gram_row_reg <= gram_last_row ? {LAYER_W{1'b0}} : gram_row_reg + 1'b1;
         if (gram_last_row) begin
@@ -487,18 +499,17 @@ module dl_chan_gram #(
   end
 
   // Operand stage, one cycle after issue to match the store read
-  reg operand_valid_reg;
+  reg operand_two_reg;
+  reg operand_last_reg;
   reg [PASS_W-1:0] operand_pass_reg;
   reg [LAYER_W-1:0] operand_row_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      operand_valid_reg <= 1'b0;
       operand_col_finish_reg <= 1'b0;
       buf_busy_reg <= {BUFFERS{1'b0}};
       buf_full_reg <= {BUFFERS{1'b0}};
     end else begin
-      operand_valid_reg <= gram_go;
       operand_col_finish_reg <= gram_col_finish;
       buf_busy_reg <= start ? {BUFFERS{1'b0}} : buf_busy_next;
       if (start) begin
@@ -512,10 +523,14 @@ module dl_chan_gram #(
         end
       end
     end
+    operand_two_reg  <= mac_grant_two;
+    operand_last_reg <= gram_last_pass;
     operand_pass_reg <= gram_pass_reg;
     operand_row_reg  <= gram_row_reg;
     operand_col_reg  <= gram_col_reg[LAYER_W-1:0];
   end
+
+  localparam PASS_BITS = PASS_LANES * HS_W;
 
   wire diagonal = operand_row_reg == operand_col_reg;
   wire [COL_W-1:0] left_re = diagonal ? buf_re_reg[operand_col_reg[0]*COL_W+:COL_W] : store_rd_data[COL_W-1:0];
@@ -523,23 +538,87 @@ module dl_chan_gram #(
   wire [COL_W-1:0] right_re = buf_re_reg[operand_col_reg[0]*COL_W+:COL_W];
   wire [COL_W-1:0] right_im = buf_im_reg[operand_col_reg[0]*COL_W+:COL_W];
 
-  wire [CHAN_MACS*HS_W-1:0] mac_a_re = left_re[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
-  wire [CHAN_MACS*HS_W-1:0] mac_a_im = left_im[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
-  wire [CHAN_MACS*HS_W-1:0] mac_b_re = right_re[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
-  wire [CHAN_MACS*HS_W-1:0] mac_b_im = right_im[operand_pass_reg*CHAN_MACS*HS_W+:CHAN_MACS*HS_W];
+  assign mac_a_re[PASS_BITS-1:0] = left_re[operand_pass_reg*PASS_BITS+:PASS_BITS];
+  assign mac_a_im[PASS_BITS-1:0] = left_im[operand_pass_reg*PASS_BITS+:PASS_BITS];
+  assign mac_b_re[PASS_BITS-1:0] = right_re[operand_pass_reg*PASS_BITS+:PASS_BITS];
+  assign mac_b_im[PASS_BITS-1:0] = right_im[operand_pass_reg*PASS_BITS+:PASS_BITS];
 
-  assign mac_req_valid = operand_valid_reg;
-  assign mac_req_a_re = mac_a_re;
-  assign mac_req_a_im = mac_a_im;
-  assign mac_req_b_re = mac_b_re;
-  assign mac_req_b_im = mac_b_im;
-  assign mac_req_tag = {
+  // The second pass is always the odd one of a pair
+  generate
+    if (PASSES > 1) begin : g_second
+      localparam [PASS_W-1:0] ODD = 1;
+      wire [PASS_W-1:0] odd_pass = operand_pass_reg | ODD;
+
+      assign mac_a_re[2*PASS_BITS-1:PASS_BITS] = left_re[odd_pass*PASS_BITS+:PASS_BITS];
+      assign mac_a_im[2*PASS_BITS-1:PASS_BITS] = left_im[odd_pass*PASS_BITS+:PASS_BITS];
+      assign mac_b_re[2*PASS_BITS-1:PASS_BITS] = right_re[odd_pass*PASS_BITS+:PASS_BITS];
+      assign mac_b_im[2*PASS_BITS-1:PASS_BITS] = right_im[odd_pass*PASS_BITS+:PASS_BITS];
+    end else begin : g_single
+      assign mac_a_re[2*PASS_BITS-1:PASS_BITS] = {PASS_BITS{1'b0}};
+      assign mac_a_im[2*PASS_BITS-1:PASS_BITS] = {PASS_BITS{1'b0}};
+      assign mac_b_re[2*PASS_BITS-1:PASS_BITS] = {PASS_BITS{1'b0}};
+      assign mac_b_im[2*PASS_BITS-1:PASS_BITS] = {PASS_BITS{1'b0}};
+    end
+  endgenerate
+
+  assign mac_tag = {
+    {(TAG_W - ENTRY_TAG_W) {1'b0}},
     operand_row_reg,
     operand_col_reg,
-    (PASSES == 1) || ({{(32 - PASS_W) {1'b0}}, operand_pass_reg} == PASSES - 1)
+    operand_last_reg,
+    {(TAG_W - ENTRY_TAG_W) {1'b0}},
+    operand_row_reg,
+    operand_col_reg,
+    operand_last_reg && !operand_two_reg
   };
 
-  // Pass accumulation
+  // Pass accumulation. The halves of up to two passes of one entry come back
+  // together and are summed first, and the last pass marks both its halves.
+  localparam SLOTS = `DL_CHAN_SLOTS;
+  wire [SLOTS*SUM_W-1:0] back_re;
+  wire [SLOTS*SUM_W-1:0] back_im;
+  wire [SLOTS-1:0] back_last;
+  reg [ENTRY_TAG_W-1:0] back_tag;
+  integer slot;
+  genvar gs;
+
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_back
+      assign back_re[gs*SUM_W+:SUM_W] = mac_res_valid[gs] ? mac_res_re[gs*ARRAY_SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      assign back_im[gs*SUM_W+:SUM_W] = mac_res_valid[gs] ? mac_res_im[gs*ARRAY_SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      assign back_last[gs] = mac_res_valid[gs] && mac_res_tag[gs*TAG_W];
+    end
+  endgenerate
+
+  always @(*) begin
+    back_tag = mac_res_tag[ENTRY_TAG_W-1:0];
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (mac_res_valid[slot]) begin
+        back_tag = mac_res_tag[slot*TAG_W+:ENTRY_TAG_W];
+      end
+    end
+  end
+
+  reg sum_valid_reg;
+  reg sum_last_reg;
+  reg [ENTRY_TAG_W-1:1] sum_tag_reg;
+  reg [SUM_W-1:0] sum_re_reg;
+  reg [SUM_W-1:0] sum_im_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid_reg <= 1'b0;
+    end else begin
+      sum_valid_reg <= |mac_res_valid;
+    end
+    sum_last_reg <= |back_last;
+    sum_tag_reg <= back_tag[ENTRY_TAG_W-1:1];
+    sum_re_reg <= (back_re[0*SUM_W+:SUM_W] + back_re[1*SUM_W+:SUM_W]) +
+        (back_re[2*SUM_W+:SUM_W] + back_re[3*SUM_W+:SUM_W]);
+    sum_im_reg <= (back_im[0*SUM_W+:SUM_W] + back_im[1*SUM_W+:SUM_W]) +
+        (back_im[2*SUM_W+:SUM_W] + back_im[3*SUM_W+:SUM_W]);
+  end
+
   reg [SUM_W-1:0] acc_re_reg;
   reg [SUM_W-1:0] acc_im_reg;
   reg acc_first_reg;
@@ -547,8 +626,8 @@ module dl_chan_gram #(
   reg [LAYER_W-1:0] out_row_reg;
   reg [LAYER_W-1:0] out_col_reg;
 
-  wire [SUM_W-1:0] acc_re_next = acc_first_reg ? mac_re : acc_re_reg + mac_re;
-  wire [SUM_W-1:0] acc_im_next = acc_first_reg ? mac_im : acc_im_reg + mac_im;
+  wire [SUM_W-1:0] acc_re_base = acc_first_reg ? {SUM_W{1'b0}} : acc_re_reg;
+  wire [SUM_W-1:0] acc_im_base = acc_first_reg ? {SUM_W{1'b0}} : acc_im_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -557,17 +636,17 @@ module dl_chan_gram #(
     end else begin
       if (start) begin
         acc_first_reg <= 1'b1;
-      end else if (mac_valid) begin
-        acc_first_reg <= mac_tag[0];
+      end else if (sum_valid_reg) begin
+        acc_first_reg <= sum_last_reg;
       end
-      out_valid_reg <= mac_valid && mac_tag[0];
+      out_valid_reg <= sum_valid_reg && sum_last_reg;
     end
-    if (mac_valid) begin
-      acc_re_reg <= acc_re_next;
-      acc_im_reg <= acc_im_next;
+    if (sum_valid_reg) begin
+      acc_re_reg <= acc_re_base + sum_re_reg;
+      acc_im_reg <= acc_im_base + sum_im_reg;
     end
-    out_row_reg <= mac_tag[TAG_W-1:LAYER_W+1];
-    out_col_reg <= mac_tag[LAYER_W:1];
+    out_row_reg <= sum_tag_reg[ENTRY_TAG_W-1:LAYER_W+1];
+    out_col_reg <= sum_tag_reg[LAYER_W:1];
   end
 
   assign g_valid = out_valid_reg;

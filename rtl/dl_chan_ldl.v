@@ -1,17 +1,20 @@
 // LDL^H factorization and inverse of dl_chan
 //
 // We factor M = G + diag(Lambda) column by column into the unnormalized
-// columns U and the unit triangle L, and invert the triangle into W. Every
-// element of U and W is one dot product on a shared multiplier array, issued
-// in a fixed order and held back by valid bits until its operands are
-// written. U and L sit in one small RAM per column and W in one RAM per row,
-// so each operand vector of a dot product is one word from every RAM. A is
-// formed afterwards on its own multipliers, row by row, and the W RAMs come
-// in two sets, so the next block is factored while A of this one streams out.
+// columns U and the unit triangle L, invert the triangle into W and scale W
+// by the pivot reciprocals into V = D^-1 W. Every element of U and W is one
+// dot product on group 0 of the dl_chan MAC array, issued in a fixed order
+// and held back by valid bits until its operands are written. U and L sit in
+// one small RAM per column and W and V in one RAM per row, so each operand
+// vector is one word from every RAM. A is formed afterwards from W and V on
+// the same array, and W and V come in two sets, so the next block is factored
+// while A of this one streams out.
 `include "dl_defs.vh"
 
 module dl_chan_ldl #(
-    parameter N_LAYERS = 16
+    parameter N_LAYERS = 16,
+    parameter TAG_W = 57,
+    parameter SUM_W = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -35,47 +38,72 @@ module dl_chan_ldl #(
     output wire [N_LAYERS-1:0] dropped,
     output wire [`DL_CHAN_FRAC_W-1:0] a_frac,
 
+    // Dot products on group 0 of the MAC array
+    output wire op_req,
+    output wire [`DL_CHAN_SPAN_W-1:0] op_span,
+    output wire op_conj,
+    output wire [N_LAYERS*`DL_CHAN_L_W-1:0] op_a_re,
+    output wire [N_LAYERS*`DL_CHAN_L_W-1:0] op_a_im,
+    output wire [N_LAYERS*`DL_CHAN_U_W-1:0] op_b_re,
+    output wire [N_LAYERS*`DL_CHAN_U_W-1:0] op_b_im,
+    output wire [TAG_W-1:0] op_tag,
+    input wire op_res_valid,
+    input wire [TAG_W-1:0] op_res_tag,
+    input wire [SUM_W-1:0] op_res_re,
+    input wire [SUM_W-1:0] op_res_im,
+
+    // A entries on the MAC array
     input wire a_start,
     input wire a_hold,
+    output wire a_req,
+    output wire a_two,
+    input wire a_grant,
+    input wire a_grant_two,
+    output wire [2*N_LAYERS*`DL_CHAN_L_W-1:0] a_op_a_re,
+    output wire [2*N_LAYERS*`DL_CHAN_L_W-1:0] a_op_a_im,
+    output wire [2*N_LAYERS*`DL_CHAN_U_W-1:0] a_op_b_re,
+    output wire [2*N_LAYERS*`DL_CHAN_U_W-1:0] a_op_b_im,
+    output wire [2*`DL_CHAN_SPAN_W-1:0] a_span,
+    output wire [2*TAG_W-1:0] a_op_tag,
+    output wire [N_LAYERS*`DL_CHAN_SHIFT_W-1:0] a_shift,
+    input wire [`DL_CHAN_SLOTS-1:0] a_res_valid,
+    input wire [`DL_CHAN_SLOTS*TAG_W-1:0] a_res_tag,
+    input wire [`DL_CHAN_SLOTS*SUM_W-1:0] a_res_re,
+    input wire [`DL_CHAN_SLOTS*SUM_W-1:0] a_res_im,
     output wire a_valid,
     output wire [$clog2(N_LAYERS)-1:0] a_row,
     output wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data
 );
 
-  localparam A_W = `DL_CHAN_A_W;
   localparam A_SPAN = `DL_CHAN_A_SPAN;
   localparam L_FRAC = `DL_CHAN_L_FRAC;
   localparam FRAC_W = `DL_CHAN_FRAC_W;
   localparam RCP_IN_W = `DL_CHAN_RCP_IN_W;
-  localparam SHIFT_W = `DL_CHAN_SHIFT_W;
   // f = 2 + min(max e, min e + 20)
   localparam [FRAC_W-1:0] FRAC_HEAD = 2;
-  localparam [SHIFT_W-1:0] TERM_SHIFT = 2 * `DL_CHAN_L_FRAC;
   localparam N = N_LAYERS;
   localparam IDX_W = $clog2(N_LAYERS);
   localparam GZ_W = `DL_GZ_W;
   localparam U_W = `DL_CHAN_U_W;
   localparam L_W = `DL_CHAN_L_W;
-  localparam OP_A_W = U_W;
-  localparam OP_B_W = L_W;
-  localparam PROD_W = OP_A_W + OP_B_W;
-  localparam LANE_W = PROD_W + 1;
   localparam M_W = `DL_RCP_W;
   localparam E_W = `DL_RCP_E_W;
-  // W rows are kept as words of two entries, columns 2w and 2w + 1
+  // W and V rows are kept as words of two entries, columns 2w and 2w + 1
   localparam W_WORDS = N / 2;
   localparam WORD_W = (W_WORDS > 1) ? $clog2(W_WORDS) : 1;
-  localparam [31:0] LAST_ROW_WORD = N_LAYERS - 1;
-  localparam [IDX_W-1:0] LAST_ROW = LAST_ROW_WORD[IDX_W-1:0];
   localparam U_WORD_W = 2 * U_W;
   localparam L_WORD_W = 2 * L_W;
   localparam W_WORD_W = 4 * L_W;
+  localparam V_WORD_W = 4 * U_W;
+  localparam OP_TAG_W = 1 + 2 * IDX_W + 2 * GZ_W;
+  // The scaler queue holds the entries of at most two pivots
+  localparam QUEUE_DEPTH = 2 * N;
+  localparam QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_IDLE = 2'd2;
-  localparam [IDX_W:0] TWO = 2;
   localparam [L_W-1:0] W_ONE = 1 << L_FRAC;
+  localparam [IDX_W-1:0] TWO = 2;
 
-  integer t;
   genvar gi;
 
   // Layer counts never exceed N_LAYERS
@@ -97,6 +125,7 @@ module dl_chan_ldl #(
   reg [E_W-1:0] max_e_reg;
   reg kept_any_reg;
   reg [IDX_W:0] w_rows_reg;
+  reg [IDX_W:0] v_rows_reg;
   reg factored_reg;
 
   // Masks
@@ -128,10 +157,10 @@ module dl_chan_ldl #(
     end
   endfunction
 
-  function automatic [OP_A_W-1:0] wide_l;
+  function automatic [U_W-1:0] wide_l;
     input [L_W-1:0] value;
     begin
-      wide_l = {{(OP_A_W - L_W) {value[L_W-1]}}, value};
+      wide_l = {{(U_W - L_W) {value[L_W-1]}}, value};
     end
   endfunction
 
@@ -172,7 +201,19 @@ module dl_chan_ldl #(
     endcase
   end
 
+  // The factorization always has group 0 of the array, so an issue is never refused
   wire issue = busy_reg && issue_ok;
+
+  assign op_req = issue;
+
+  // Halves of the array a product occupies. U(i, j) has terms k < j and
+  // W(j, h) terms h to j - 1, each at the lane of its k.
+  localparam [IDX_W:0] HALF = N_LAYERS / 2;
+  wire early = major <= HALF;
+  wire late = minor >= HALF;
+
+  assign op_span = early ? `DL_CHAN_SPAN_LOW : ((phase_reg == PH_W) && late) ? `DL_CHAN_SPAN_HIGH :
+      `DL_CHAN_SPAN_FULL;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -184,32 +225,29 @@ module dl_chan_ldl #(
       major_reg <= {IDX_W{1'b0}};
       minor_reg <= {IDX_W{1'b0}};
     end else if (issue) begin
-      case (phase_reg)
-        PH_U: begin
-          if (!last_index_minor) begin
-            minor_reg <= minor_reg + 1'b1;
-          end else if (major_reg != {IDX_W{1'b0}}) begin
-            phase_reg <= PH_W;
-            minor_reg <= {IDX_W{1'b0}};
-          end else if (last_index_major) begin
-            phase_reg <= PH_IDLE;
-          end else begin
-            major_reg <= major_reg + 1'b1;
-            minor_reg <= major_reg + 1'b1;
-          end
+      if (phase_reg == PH_U) begin
+        if (!last_index_minor) begin
+          minor_reg <= minor_reg + 1'b1;
+        end else if (major_reg != {IDX_W{1'b0}}) begin
+          phase_reg <= PH_W;
+          minor_reg <= {IDX_W{1'b0}};
+        end else if (last_index_major) begin
+          phase_reg <= PH_IDLE;
+        end else begin
+          major_reg <= major_reg + 1'b1;
+          minor_reg <= major_reg + 1'b1;
         end
-        default: begin
-          if (minor_reg != major_reg - 1'b1) begin
-            minor_reg <= minor_reg + 1'b1;
-          end else if (last_index_major) begin
-            phase_reg <= PH_IDLE;
-          end else begin
-            phase_reg <= PH_U;
-            major_reg <= major_reg + 1'b1;
-            minor_reg <= major_reg + 1'b1;
-          end
+      end else begin
+        if (minor_reg != major_reg - 1'b1) begin
+          minor_reg <= minor_reg + 1'b1;
+        end else if (last_index_major) begin
+          phase_reg <= PH_IDLE;
+        end else begin
+          phase_reg <= PH_U;
+          major_reg <= major_reg + 1'b1;
+          minor_reg <= major_reg + 1'b1;
         end
-      endcase
+      end
     end
   end
 
@@ -217,12 +255,11 @@ module dl_chan_ldl #(
   //
   // U RAM k holds column k of U below the diagonal, row i at word i - k - 1,
   // and starts out with the same entries of M. L RAM k holds column k of L
-  // the same way. W RAM j of each set holds row j of W, columns 2w and 2w + 1
-  // in word w. The diagonals of U are never read back, and those of L and W
-  // are one.
+  // the same way. The diagonals of U are never read back, and those of L and
+  // W are one.
   wire [N*U_WORD_W-1:0] u_rd_data;
   wire [N*L_WORD_W-1:0] l_rd_data;
-  wire [2*N*W_WORD_W-1:0] w_rd_data;
+  wire [N*W_WORD_W-1:0] w_rd_data;
 
   wire res_valid;
   wire res_is_u;
@@ -230,11 +267,13 @@ module dl_chan_ldl #(
   wire [IDX_W-1:0] res_col;
   wire [U_W-1:0] res_re;
   wire [U_W-1:0] res_im;
-  wire lq_valid;
-  wire [IDX_W-1:0] lq_row;
-  wire [IDX_W-1:0] lq_col;
-  wire [L_W-1:0] lq_re;
-  wire [L_W-1:0] lq_im;
+  wire scaled_valid;
+  wire scaled_v;
+  wire [IDX_W-1:0] scaled_row;
+  wire [IDX_W-1:0] scaled_col;
+  wire [U_W-1:0] scaled_re;
+  wire [U_W-1:0] scaled_im;
+  wire l_write = scaled_valid && !scaled_v;
 
   // Column 0 of U equals M, which is already in place
   wire u_write = res_valid && res_is_u && (res_row != res_col) && (res_col != {IDX_W{1'b0}});
@@ -246,7 +285,7 @@ module dl_chan_ldl #(
       wire [IDX_W-1:0] m_word = m_row - gi - 1;
       wire [IDX_W-1:0] u_word = res_row - gi - 1;
       wire [IDX_W-1:0] u_rd_word = minor_reg - gi - 1;
-      wire [IDX_W-1:0] l_word = lq_row - gi - 1;
+      wire [IDX_W-1:0] l_word = scaled_row - gi - 1;
       wire [IDX_W-1:0] l_rd_word = major_reg - gi - 1;
       wire m_here = m_valid && (m_row > gi);
       wire [GZ_W-1:0] g_re = m_data[gi*2*GZ_W+:GZ_W];
@@ -270,9 +309,9 @@ module dl_chan_ldl #(
           .DEPTH(DEPTH)
       ) u_l_ram (
           .clk(clk),
-          .wr_en(lq_valid && (lq_col == gi)),
+          .wr_en(l_write && (scaled_col == gi)),
           .wr_addr(l_word[AW-1:0]),
-          .wr_data({lq_im, lq_re}),
+          .wr_data({scaled_im[L_W-1:0], scaled_re[L_W-1:0]}),
           .rd_en(issue),
           .rd_addr(l_rd_word[AW-1:0]),
           .rd_data(l_rd_data[gi*L_WORD_W+:L_WORD_W])
@@ -283,82 +322,70 @@ module dl_chan_ldl #(
   assign u_rd_data[(N-1)*U_WORD_W+:U_WORD_W] = {U_WORD_W{1'b0}};
   assign l_rd_data[(N-1)*L_WORD_W+:L_WORD_W] = {L_WORD_W{1'b0}};
 
-  // W rows arrive in column order, so the even entry waits for its partner
+  // W and V rows arrive in column order, so an even entry waits for its partner
   reg [L_WORD_W-1:0] w_even_reg;
+  reg [U_WORD_W-1:0] v_even_reg;
   wire w_result = res_valid && !res_is_u;
   wire w_row_end = {1'b0, res_col} == {1'b0, res_row} - 1'b1;
   wire w_word_write = w_result && (res_col[0] || w_row_end);
   wire [L_WORD_W-1:0] w_entry = {res_im[L_W-1:0], res_re[L_W-1:0]};
   wire [W_WORD_W-1:0] w_word_data = res_col[0] ? {w_entry, w_even_reg} : {{L_WORD_W{1'b0}}, w_entry};
   wire [WORD_W-1:0] res_word = res_col[IDX_W-1:1];
+  wire v_write = scaled_valid && scaled_v;
+  wire v_row_end = {1'b0, scaled_col} == {1'b0, scaled_row} - 1'b1;
+  wire v_word_write = v_write && (scaled_col[0] || v_row_end);
+  wire [U_WORD_W-1:0] v_entry = {scaled_im, scaled_re};
+  wire [V_WORD_W-1:0] v_word_data = scaled_col[0] ? {v_entry, v_even_reg} : {{U_WORD_W{1'b0}}, v_entry};
 
   always @(posedge clk) begin
     if (w_result && !res_col[0]) begin
       w_even_reg <= w_entry;
     end
+    if (v_write && !scaled_col[0]) begin
+      v_even_reg <= v_entry;
+    end
   end
 
-  // A reads the set of the block before, the factorization its own
-  reg a_busy_reg;
-  reg a_set_reg;
-  reg [IDX_W-1:0] a_row_reg;
-  reg [WORD_W-1:0] a_step_reg;
-  reg [IDX_W:0] a_count_reg;
-  reg [WORD_W-1:0] a_last_word_reg;
-  wire a_issue = a_busy_reg && !a_hold;
-  // Words wrap within those that hold used columns
-  wire [WORD_W:0] a_word_sum = {1'b0, a_row_reg[IDX_W-1:1]} + {1'b0, a_step_reg};
-  wire [WORD_W-1:0] a_word_wrap = a_word_sum[WORD_W-1:0] - a_last_word_reg - 1'b1;
-  wire [WORD_W-1:0] a_word = (a_word_sum > {1'b0, a_last_word_reg}) ? a_word_wrap : a_word_sum[WORD_W-1:0];
+  wire a_set;
+  wire a_rd_en;
+  wire [WORD_W-1:0] a_rd_word;
+  wire [N*W_WORD_W-1:0] a_w_data;
+  wire [N*V_WORD_W-1:0] a_v_data;
 
-  generate
-    for (gi = 0; gi < 2; gi = gi + 1) begin : g_w_set
-      wire a_here = a_busy_reg && (a_set_reg == gi);
-      wire w_here = w_set_reg == gi;
-      genvar gj;
-
-      assign w_rd_data[gi*N*W_WORD_W+:W_WORD_W] = {W_WORD_W{1'b0}};
-
-      for (gj = 1; gj < N; gj = gj + 1) begin : g_row
-        localparam DEPTH = ((gj + 1) / 2 < 2) ? 2 : (gj + 1) / 2;
-        localparam AW = $clog2(DEPTH);
-        wire [WORD_W-1:0] rd_word = a_here ? a_word : minor_word;
-
-        dl_ram_1r1w #(
-            .WIDTH(W_WORD_W),
-            .DEPTH(DEPTH)
-        ) u_w_ram (
-            .clk(clk),
-            .wr_en(w_here && w_word_write && (res_row == gj)),
-            .wr_addr(res_word[AW-1:0]),
-            .wr_data(w_word_data),
-            .rd_en(a_here ? a_issue : w_here && issue),
-            .rd_addr(rd_word[AW-1:0]),
-            .rd_data(w_rd_data[(gi*N+gj)*W_WORD_W+:W_WORD_W])
-        );
-      end
-    end
-  endgenerate
+  dl_chan_wstore #(
+      .N_LAYERS(N_LAYERS)
+  ) u_wstore (
+      .clk(clk),
+      .w_set(w_set_reg),
+      .w_wr_en(w_word_write),
+      .w_wr_row(res_row),
+      .w_wr_word(res_word),
+      .w_wr_data(w_word_data),
+      .v_wr_en(v_word_write),
+      .v_wr_row(scaled_row),
+      .v_wr_word(scaled_col[IDX_W-1:1]),
+      .v_wr_data(v_word_data),
+      .f_rd_en(issue),
+      .f_rd_word(minor_word),
+      .f_w_data(w_rd_data),
+      .a_set(a_set),
+      .a_rd_en(a_rd_en),
+      .a_rd_word(a_rd_word),
+      .a_w_data(a_w_data),
+      .a_v_data(a_v_data)
+  );
 
   // Operand stage, on the RAM words read at issue
-  reg op_valid_reg;
-  reg [PHASE_W-1:0] op_phase_reg;
+  reg op_u_reg;
   reg [IDX_W-1:0] op_row_reg;
   reg [IDX_W-1:0] op_col_reg;
-  reg op_conj_reg;
   reg [N-1:0] op_mask_reg;
   reg [N-1:0] op_one_reg;
   reg op_half_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      op_valid_reg <= 1'b0;
-    end else begin
-      op_valid_reg <= issue;
-    end
-    op_phase_reg <= phase_reg;
-    op_conj_reg  <= phase_reg == PH_U;
-    op_half_reg  <= minor_reg[0];
+    op_u_reg <= phase_reg == PH_U;
+    op_half_reg <= minor_reg[0];
     // U(i, j): row i of U with row j of L. W(j, k): row j of L with column k of W.
     if (phase_reg == PH_U) begin
       op_row_reg  <= minor_reg;
@@ -373,90 +400,39 @@ module dl_chan_ldl #(
     end
   end
 
-  wire op_u = op_phase_reg == PH_U;
-  wire [N*W_WORD_W-1:0] w_own = w_rd_data[w_set_reg*N*W_WORD_W+:N*W_WORD_W];
-  wire [N*OP_A_W-1:0] op_a_re;
-  wire [N*OP_A_W-1:0] op_a_im;
-  wire [N*OP_B_W-1:0] op_b_re;
-  wire [N*OP_B_W-1:0] op_b_im;
-
+  // The lane takes L as its left operand a, and U or W as b. Its conj(a) * b
+  // is the U_ik conj(L_jk) of a U entry, and a * b the L_jk W_kh of a W entry.
+  // The W lane at column k multiplies L_jk by W_kk = 1.
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_operand
       wire [U_W-1:0] u_re = u_rd_data[gi*U_WORD_W+:U_W];
       wire [U_W-1:0] u_im = u_rd_data[gi*U_WORD_W+U_W+:U_W];
       wire [L_W-1:0] l_re = l_rd_data[gi*L_WORD_W+:L_W];
       wire [L_W-1:0] l_im = l_rd_data[gi*L_WORD_W+L_W+:L_W];
-      wire [L_WORD_W-1:0] w_pick = op_half_reg ? w_own[gi*W_WORD_W+L_WORD_W+:L_WORD_W] : w_own[gi*W_WORD_W+:L_WORD_W];
+      wire [L_WORD_W-1:0] w_pick = op_half_reg ? w_rd_data[gi*W_WORD_W+L_WORD_W+:L_WORD_W] :
+          w_rd_data[gi*W_WORD_W+:L_WORD_W];
       wire mask = op_mask_reg[gi];
+      wire one = op_one_reg[gi];
 
-      // The W lane at column k multiplies L_jk by W_kk = 1
-      assign op_a_re[gi*OP_A_W+:OP_A_W] = !(mask || op_one_reg[gi]) ? {OP_A_W{1'b0}} : op_u ? u_re : wide_l(l_re);
-      assign op_a_im[gi*OP_A_W+:OP_A_W] = !(mask || op_one_reg[gi]) ? {OP_A_W{1'b0}} : op_u ? u_im : wide_l(l_im);
-      assign op_b_re[gi*OP_B_W+:OP_B_W] = op_one_reg[gi] ? W_ONE : !mask ? {OP_B_W{1'b0}} : op_u ? l_re :
-          w_pick[L_W-1:0];
-      assign op_b_im[gi*OP_B_W+:OP_B_W] = (op_one_reg[gi] || !mask) ? {OP_B_W{1'b0}} : op_u ? l_im :
-          w_pick[L_WORD_W-1:L_W];
+      assign op_a_re[gi*L_W+:L_W] = (mask || one) ? l_re : {L_W{1'b0}};
+      assign op_a_im[gi*L_W+:L_W] = (mask || one) ? l_im : {L_W{1'b0}};
+      assign op_b_re[gi*U_W+:U_W] = one ? wide_l(W_ONE) : !mask ? {U_W{1'b0}} : op_u_reg ? u_re : wide_l(
+          w_pick[L_W-1:0]
+      );
+      assign op_b_im[gi*U_W+:U_W] = (one || !mask) ? {U_W{1'b0}} : op_u_reg ? u_im : wide_l(
+          w_pick[L_WORD_W-1:L_W]
+      );
     end
   endgenerate
 
   // M_ij below the diagonal comes from U RAM j in the same read
   wire [U_WORD_W-1:0] op_m_word = u_rd_data[op_col_reg*U_WORD_W+:U_WORD_W];
-  wire [  2*GZ_W-1:0] op_m = {op_m_word[U_W+:GZ_W], op_m_word[GZ_W-1:0]};
+  wire [2*GZ_W-1:0] op_m = {op_m_word[U_W+:GZ_W], op_m_word[GZ_W-1:0]};
 
-  // Products and lane sums (a*conj(b) for U, a*b for W). The lane takes L or
-  // W as its left operand, so its conj(a)*b is the a*conj(b) wanted here.
-  wire [N*LANE_W-1:0] lane_re;
-  wire [N*LANE_W-1:0] lane_im;
+  assign op_conj = op_u_reg;
+  assign op_tag  = {{(TAG_W - OP_TAG_W) {1'b0}}, op_m, op_u_reg, op_row_reg, op_col_reg};
 
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_lane
-      dl_mf_mac #(
-          .A_W  (OP_B_W),
-          .B_W  (OP_A_W),
-          .SUM_W(LANE_W)
-      ) u_lane (
-          .clk(clk),
-          .conj(op_conj_reg),
-          .a_re(op_b_re[gi*OP_B_W+:OP_B_W]),
-          .a_im(op_b_im[gi*OP_B_W+:OP_B_W]),
-          .b_re(op_a_re[gi*OP_A_W+:OP_A_W]),
-          .b_im(op_a_im[gi*OP_A_W+:OP_A_W]),
-          .out_re(lane_re[gi*LANE_W+:LANE_W]),
-          .out_im(lane_im[gi*LANE_W+:LANE_W])
-      );
-    end
-  endgenerate
-
-  reg prod_valid_reg;
-  reg [PHASE_W-1:0] prod_phase_reg;
-  reg [IDX_W-1:0] prod_row_reg;
-  reg [IDX_W-1:0] prod_col_reg;
-  reg [2*GZ_W-1:0] prod_m_reg;
-  reg lane_valid_reg;
-  reg [PHASE_W-1:0] lane_phase_reg;
-  reg [IDX_W-1:0] lane_row_reg;
-  reg [IDX_W-1:0] lane_col_reg;
-  reg [2*GZ_W-1:0] lane_m_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prod_valid_reg <= 1'b0;
-      lane_valid_reg <= 1'b0;
-    end else begin
-      prod_valid_reg <= op_valid_reg;
-      lane_valid_reg <= prod_valid_reg;
-    end
-    prod_phase_reg <= op_phase_reg;
-    prod_row_reg   <= op_row_reg;
-    prod_col_reg   <= op_col_reg;
-    prod_m_reg     <= op_m;
-    lane_phase_reg <= prod_phase_reg;
-    lane_row_reg   <= prod_row_reg;
-    lane_col_reg   <= prod_col_reg;
-    lane_m_reg     <= prod_m_reg;
-  end
-
-  // U and W: sum, round and saturate
+  // U and W: round and saturate
   wire res_drop;
   wire [N*GZ_W-1:0] m_diag;
 
@@ -468,17 +444,17 @@ module dl_chan_ldl #(
 
   dl_chan_dotsum #(
       .N_LAYERS(N_LAYERS),
-      .LANE_W  (LANE_W)
+      .SUM_W(SUM_W)
   ) u_dotsum (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(lane_valid_reg),
-      .in_is_u(lane_phase_reg == PH_U),
-      .in_row(lane_row_reg),
-      .in_col(lane_col_reg),
-      .in_m(lane_m_reg),
-      .in_re(lane_re),
-      .in_im(lane_im),
+      .in_valid(op_res_valid),
+      .in_is_u(op_res_tag[2*IDX_W]),
+      .in_row(op_res_tag[2*IDX_W-1:IDX_W]),
+      .in_col(op_res_tag[IDX_W-1:0]),
+      .in_m(op_res_tag[OP_TAG_W-1:2*IDX_W+1]),
+      .in_re(op_res_re),
+      .in_im(op_res_im),
       .m_diag(m_diag),
       .lambda(lambda),
       .res_valid(res_valid),
@@ -496,78 +472,97 @@ module dl_chan_ldl #(
   assign rcp_req_x = {{(RCP_IN_W - U_W) {res_re[U_W-1]}}, res_re};
   assign rcp_req_index = res_col;
 
-  // U entries below the diagonal wait here for their pivot
-  reg [IDX_W-1:0] queue_wr_reg;
-  reg [IDX_W-1:0] queue_rd_reg;
-  reg [IDX_W:0] queue_count_reg;
+  // Entries of U below the diagonal and of W left of it wait here for their
+  // pivot, in the order they are formed: column j of U, then row j of W
+  reg [QUEUE_W-1:0] queue_wr_reg;
+  reg [QUEUE_W-1:0] queue_rd_reg;
+  reg [QUEUE_W:0] queue_count_reg;
   wire [U_WORD_W-1:0] queue_data;
-  wire queue_push = res_valid && res_is_u && (res_row != res_col);
+  wire queue_push = res_valid && !(res_is_u && (res_row == res_col));
+  wire [U_WORD_W-1:0] queue_in = res_is_u ? {res_im, res_re} : {wide_l(res_im[L_W-1:0]), wide_l(res_re[L_W-1:0])};
 
-  // L columns, one row per cycle once the pivot is known
-  reg [IDX_W-1:0] lcol_reg;
-  reg [IDX_W-1:0] lrow_reg;
-  reg lcol_active_reg;
+  // The scaler walks the same order. Pivot p gives L rows p + 1 and up of
+  // column p, then V columns 0 to p - 1 of row p.
+  reg [IDX_W-1:0] pivot_reg;
+  reg [IDX_W-1:0] index_reg;
+  reg scale_v_reg;
+  reg scale_active_reg;
 
-  wire [IDX_W:0] lrow = {1'b0, lrow_reg};
-  wire l_go = busy_reg && lcol_active_reg && pivot_valid_reg[lcol_reg] && (queue_count_reg != {(IDX_W + 1) {1'b0}});
-  wire l_last_row = lrow == count - 1'b1;
-  wire l_last_col = {1'b0, lcol_reg} + TWO >= count;
+  wire [IDX_W:0] pivot = {1'b0, pivot_reg};
+  wire [IDX_W:0] index = {1'b0, index_reg};
+  wire scale_go = busy_reg && scale_active_reg && pivot_valid_reg[pivot_reg] &&
+      (queue_count_reg != {(QUEUE_W + 1) {1'b0}});
+  wire l_last = index == count - 1'b1;
+  wire v_last = index == pivot - 1'b1;
+  wire pivot_last = pivot == count - 1'b1;
+  wire next_last = pivot + 1'b1 == count - 1'b1;
 
   dl_ram_1r1w #(
       .WIDTH(U_WORD_W),
-      .DEPTH(N)
+      .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk(clk),
       .wr_en(queue_push),
       .wr_addr(queue_wr_reg),
-      .wr_data({res_im, res_re}),
-      .rd_en(l_go),
+      .wr_data(queue_in),
+      .rd_en(scale_go),
       .rd_addr(queue_rd_reg),
       .rd_data(queue_data)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_wr_reg <= {IDX_W{1'b0}};
-      queue_rd_reg <= {IDX_W{1'b0}};
-      queue_count_reg <= {(IDX_W + 1) {1'b0}};
+      queue_wr_reg <= {QUEUE_W{1'b0}};
+      queue_rd_reg <= {QUEUE_W{1'b0}};
+      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else if (start) begin
-      queue_wr_reg <= {IDX_W{1'b0}};
-      queue_rd_reg <= {IDX_W{1'b0}};
-      queue_count_reg <= {(IDX_W + 1) {1'b0}};
+      queue_wr_reg <= {QUEUE_W{1'b0}};
+      queue_rd_reg <= {QUEUE_W{1'b0}};
+      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
     end else begin
       if (queue_push) begin
         queue_wr_reg <= queue_wr_reg + 1'b1;
       end
-      if (l_go) begin
+      if (scale_go) begin
         queue_rd_reg <= queue_rd_reg + 1'b1;
       end
-      queue_count_reg <= queue_count_reg + queue_push - l_go;
+      queue_count_reg <= queue_count_reg + queue_push - scale_go;
     end
   end
 
+  // After the L rows of pivot p its V columns follow, except for pivot 0,
+  // which has none. The last pivot has no L rows.
   always @(posedge clk) begin
     if (!rst_n) begin
-      lcol_reg <= {IDX_W{1'b0}};
-      lrow_reg <= {IDX_W{1'b0}};
-      lcol_active_reg <= 1'b0;
+      pivot_reg <= {IDX_W{1'b0}};
+      index_reg <= {IDX_W{1'b0}};
+      scale_v_reg <= 1'b0;
+      scale_active_reg <= 1'b0;
     end else if (start) begin
-      lcol_reg <= {IDX_W{1'b0}};
-      lrow_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1};
-      lcol_active_reg <= layers > 1;
-    end else if (l_go) begin
-      if (!l_last_row) begin
-        lrow_reg <= lrow_reg + 1'b1;
-      end else if (l_last_col) begin
-        lcol_active_reg <= 1'b0;
+      pivot_reg <= {IDX_W{1'b0}};
+      index_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+      scale_v_reg <= 1'b0;
+      scale_active_reg <= layers > 1;
+    end else if (scale_go) begin
+      if (!scale_v_reg && !l_last) begin
+        index_reg <= index_reg + 1'b1;
+      end else if (!scale_v_reg && (pivot_reg != {IDX_W{1'b0}})) begin
+        scale_v_reg <= 1'b1;
+        index_reg   <= {IDX_W{1'b0}};
+      end else if (scale_v_reg && !v_last) begin
+        index_reg <= index_reg + 1'b1;
+      end else if (pivot_last) begin
+        scale_active_reg <= 1'b0;
       end else begin
-        lcol_reg <= lcol_reg + 1'b1;
-        lrow_reg <= lcol_reg + TWO[IDX_W-1:0];
+        pivot_reg   <= pivot_reg + 1'b1;
+        scale_v_reg <= next_last;
+        index_reg   <= next_last ? {IDX_W{1'b0}} : pivot_reg + TWO;
       end
     end
   end
 
   reg scale_valid_reg;
+  reg scale_mode_reg;
   reg [IDX_W-1:0] scale_row_reg;
   reg [IDX_W-1:0] scale_col_reg;
   reg [M_W-1:0] scale_m_reg;
@@ -577,12 +572,13 @@ module dl_chan_ldl #(
     if (!rst_n) begin
       scale_valid_reg <= 1'b0;
     end else begin
-      scale_valid_reg <= l_go;
+      scale_valid_reg <= scale_go;
     end
-    scale_row_reg <= lrow_reg;
-    scale_col_reg <= lcol_reg;
-    scale_m_reg   <= pivot_m_reg[lcol_reg];
-    scale_e_reg   <= pivot_e_reg[lcol_reg];
+    scale_mode_reg <= scale_v_reg;
+    scale_row_reg  <= scale_v_reg ? pivot_reg : index_reg;
+    scale_col_reg  <= scale_v_reg ? index_reg : pivot_reg;
+    scale_m_reg    <= pivot_m_reg[pivot_reg];
+    scale_e_reg    <= pivot_e_reg[pivot_reg];
   end
 
   dl_chan_lscale #(
@@ -593,22 +589,25 @@ module dl_chan_ldl #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(scale_valid_reg),
+      .in_v(scale_mode_reg),
       .in_row(scale_row_reg),
       .in_col(scale_col_reg),
       .in_u_re(queue_data[U_W-1:0]),
       .in_u_im(queue_data[U_WORD_W-1:U_W]),
       .in_m(scale_m_reg),
       .in_e(scale_e_reg),
-      .out_valid(lq_valid),
-      .out_row(lq_row),
-      .out_col(lq_col),
-      .out_re(lq_re),
-      .out_im(lq_im)
+      .out_valid(scaled_valid),
+      .out_v(scaled_v),
+      .out_row(scaled_row),
+      .out_col(scaled_col),
+      .out_re(scaled_re),
+      .out_im(scaled_im)
   );
 
   // Bookkeeping
   integer r;
-  wire factor_end = (pivot_valid_reg == below(count)) && (w_rows_reg == count - 1'b1);
+  wire factor_end = (pivot_valid_reg == below(count)) && (w_rows_reg == count - 1'b1) &&
+      (v_rows_reg == count - 1'b1);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -624,6 +623,7 @@ module dl_chan_ldl #(
       max_e_reg <= {E_W{1'b0}};
       kept_any_reg <= 1'b0;
       w_rows_reg <= {(IDX_W + 1) {1'b0}};
+      v_rows_reg <= {(IDX_W + 1) {1'b0}};
       w_set_reg <= 1'b0;
       busy_reg <= 1'b0;
       factored_reg <= 1'b0;
@@ -641,6 +641,7 @@ module dl_chan_ldl #(
       max_e_reg <= {E_W{1'b0}};
       kept_any_reg <= 1'b0;
       w_rows_reg <= {(IDX_W + 1) {1'b0}};
+      v_rows_reg <= {(IDX_W + 1) {1'b0}};
       w_set_reg <= !w_set_reg;
       busy_reg <= 1'b1;
       factored_reg <= 1'b0;
@@ -662,8 +663,11 @@ module dl_chan_ldl #(
       if (w_result && w_row_end) begin
         w_rows_reg <= w_rows_reg + 1'b1;
       end
-      if (lq_valid) begin
-        l_valid_reg[lq_row][lq_col] <= 1'b1;
+      if (v_write && v_row_end) begin
+        v_rows_reg <= v_rows_reg + 1'b1;
+      end
+      if (l_write) begin
+        l_valid_reg[scaled_row][scaled_col] <= 1'b1;
       end
       if (rcp_valid) begin
         pivot_valid_reg[rcp_index] <= 1'b1;
@@ -702,68 +706,52 @@ module dl_chan_ldl #(
   assign dropped  = dropped_reg;
   assign a_frac   = frac;
 
-  // A, row l from columns l and m = 2w, 2w + 1 of W, starting at the word
-  // that holds column l. A row of an unused layer is zero and takes one
-  // cycle. The pivots are copied, because the next block writes its own
-  // once it starts.
-  reg [N*M_W-1:0] a_scale_reg;
-  reg [N*SHIFT_W-1:0] a_shift_reg;
-  reg [N-1:0] a_keep_reg;
-  wire [N-1:0] kept = below(count) & ~dropped_reg;
-  wire [IDX_W-1:0] last_column = count[IDX_W-1:0] - 1'b1;
-  wire a_row_used = {1'b0, a_row_reg} < a_count_reg;
-  wire a_row_end = !a_row_used || (a_step_reg == a_last_word_reg);
+  // A rows, from the W and V set of the block before
+  wire [N*M_W-1:0] pivot_m_flat;
+  wire [N*E_W-1:0] pivot_e_flat;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_busy_reg <= 1'b0;
-      a_set_reg  <= 1'b0;
-      a_row_reg  <= {IDX_W{1'b0}};
-      a_step_reg <= {WORD_W{1'b0}};
-    end else if (a_start) begin
-      a_busy_reg <= 1'b1;
-      a_set_reg  <= w_set_reg;
-      a_row_reg  <= {IDX_W{1'b0}};
-      a_step_reg <= {WORD_W{1'b0}};
-    end else if (a_issue) begin
-      a_step_reg <= a_row_end ? {WORD_W{1'b0}} : a_step_reg + 1'b1;
-      if (a_row_end) begin
-        a_row_reg <= a_row_reg + 1'b1;
-        if (a_row_reg == LAST_ROW) begin
-          a_busy_reg <= 1'b0;
-        end
-      end
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_pivot
+      assign pivot_m_flat[gi*M_W+:M_W] = pivot_m_reg[gi];
+      assign pivot_e_flat[gi*E_W+:E_W] = pivot_e_reg[gi];
     end
-  end
-
-  always @(posedge clk) begin
-    if (a_start) begin
-      a_count_reg <= count;
-      a_last_word_reg <= last_column[IDX_W-1:1];
-      a_keep_reg <= kept;
-      for (t = 0; t < N; t = t + 1) begin
-        a_scale_reg[t*M_W+:M_W] <= pivot_m_reg[t];
-        a_shift_reg[t*SHIFT_W+:SHIFT_W] <= TERM_SHIFT + {1'b0, pivot_e_reg[t]} - frac;
-      end
-    end
-  end
+  endgenerate
 
   dl_chan_ainv #(
       .N_LAYERS(N_LAYERS),
-      .L_W(L_W),
-      .A_W(A_W)
+      .TAG_W(TAG_W),
+      .SUM_W(SUM_W)
   ) u_ainv (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(a_issue),
-      .in_row(a_row_reg),
-      .in_word(a_word),
-      .in_first(a_step_reg == {WORD_W{1'b0}}),
-      .in_last(a_row_end),
-      .w_data(w_rd_data[a_set_reg*N*W_WORD_W+:N*W_WORD_W]),
-      .keep(a_keep_reg),
-      .scale(a_scale_reg),
-      .shift(a_shift_reg),
+      .start(a_start),
+      .w_set(w_set_reg),
+      .count(count),
+      .keep(below(count) & ~dropped_reg),
+      .pivot_m(pivot_m_flat),
+      .pivot_e(pivot_e_flat),
+      .frac(frac),
+      .hold(a_hold),
+      .a_set(a_set),
+      .rd_en(a_rd_en),
+      .rd_word(a_rd_word),
+      .w_data(a_w_data),
+      .v_data(a_v_data),
+      .req(a_req),
+      .two(a_two),
+      .span(a_span),
+      .grant(a_grant),
+      .grant_two(a_grant_two),
+      .op_a_re(a_op_a_re),
+      .op_a_im(a_op_a_im),
+      .op_b_re(a_op_b_re),
+      .op_b_im(a_op_b_im),
+      .op_tag(a_op_tag),
+      .shift(a_shift),
+      .res_valid(a_res_valid),
+      .res_tag(a_res_tag),
+      .res_re(a_res_re),
+      .res_im(a_res_im),
       .out_valid(a_valid),
       .out_row(a_row),
       .out_data(a_data)

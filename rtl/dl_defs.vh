@@ -236,6 +236,17 @@
 `define DL_CHAN_A_SPAN 20
 `define DL_CHAN_FRAC_W 7
 `define DL_CHAN_SHIFT_W 7
+`define DL_CHAN_LANE_W 60
+`define DL_CHAN_V_SHIFT 9
+`define DL_CHAN_SOURCE_W 2
+`define DL_CHAN_SRC_LDL 2'd0
+`define DL_CHAN_SRC_A 2'd1
+`define DL_CHAN_SRC_GRAM 2'd2
+`define DL_CHAN_SLOTS 4
+`define DL_CHAN_SPAN_W 2
+`define DL_CHAN_SPAN_LOW 2'd0
+`define DL_CHAN_SPAN_HIGH 2'd1
+`define DL_CHAN_SPAN_FULL 2'd2
 `define DL_CHAN_RCP_IN_W 49
 `define DL_CHAN_H_BEAT_W 6
 `define DL_CHAN_H_WORD_W 32

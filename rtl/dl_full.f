@@ -4,9 +4,9 @@ rtl/ram/dl_ram_1r1w.v
 rtl/ram/dl_ram_sp.v
 rtl/dl_chan.v
 rtl/dl_chan_ainv.v
-rtl/dl_chan_alane.v
 rtl/dl_chan_anorm.v
-rtl/dl_chan_aterm.v
+rtl/dl_chan_array.v
+rtl/dl_chan_cmac.v
 rtl/dl_chan_coef.v
 rtl/dl_chan_dotsum.v
 rtl/dl_chan_gentry.v
@@ -17,9 +17,9 @@ rtl/dl_chan_layer.v
 rtl/dl_chan_ldl.v
 rtl/dl_chan_log2.v
 rtl/dl_chan_lscale.v
-rtl/dl_chan_mac.v
 rtl/dl_chan_post.v
 rtl/dl_chan_tree.v
+rtl/dl_chan_wstore.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v
 rtl/dl_dma_cut.v

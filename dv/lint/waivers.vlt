@@ -7,9 +7,9 @@ lint_off -rule UNUSEDPARAM -file "*/dl_top.v" -match "*'MF_COLS'*"
 
 // dl_chan: the cell travels with the block command, nothing in dl_chan depends on it
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan.v" -match "*'blk_cell'*"
-// dl_chan_gentry, dl_chan_alane, dl_mf_result_layer: the top bit of a shifted rounding word is a sign copy
+// dl_chan_gentry, dl_chan_lscale, dl_mf_result_layer: the top bits of a shifted rounding word are sign copies
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'shifted'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_alane.v" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_lscale.v" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_mf_result_layer.v" -match "*'shifted'*"
 // dl_chan_gentry: G fits 24 bits once the block shift is applied
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'rounded_re'*"
@@ -30,20 +30,25 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'column_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'row_layer_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_post.v" -match "*'request_layer_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_post.v" -match "*'out_index_wide'*"
-// dl_chan_ldl: a factor RAM is as deep as its column or row, so its address is the low bits of the offset
+// dl_chan_ldl, dl_chan_wstore: a factor RAM is as deep as its column or row, so its address is the low bits of the offset
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'m_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'u_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'u_rd_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'l_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'l_rd_word'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'rd_word'*"
-// dl_chan_ldl: a W word holds two columns, so the last used word is the last column over two
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'last_column'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_wstore.v" -match "*'w_rd_word'*"
+// dl_chan_ainv: a W word holds two columns, so the last used word is the last column over two
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ainv.v" -match "*'last_column'*"
 // dl_chan_ldl: the U RAMs hold M as G words sign-extended to the width of U
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'op_m_word'*"
-// dl_chan_ainv: the odd term unit runs in step with the even one
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ainv.v" -match "*'odd_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ainv.v" -match "*'odd_tag'*"
+// dl_chan_ainv, dl_chan_gram: the array's tags are as wide as the factorization's, the A entries
+// and Gram passes use the low bits, and a Gram sum fits the low bits of a group sum
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ainv.v" -match "*'res_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'mac_res_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'mac_res_re'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'mac_res_im'*"
+// dl_chan_gram: the row and column of an entry are taken from the tag of its last pass
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'back_tag'*"
 // dl_chan_gram: the bit length of a 34-bit value never reaches 64
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'peak_length'*"
 // dl_chan_layer: the log table index is the eight bits below the leading one

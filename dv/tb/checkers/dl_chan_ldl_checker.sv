@@ -1,4 +1,4 @@
-// Bound assertions of dl_chan_ldl: RAM ports, the U queue and the A stream
+// Bound assertions of dl_chan_ldl: RAM ports, the scaler queue and the A stream
 
 module dl_chan_ldl_checker #(
     parameter int N_LAYERS = 16
@@ -10,8 +10,8 @@ module dl_chan_ldl_checker #(
     input logic m_valid,
     input logic u_write,
     input logic queue_push,
-    input logic l_go,
-    input logic [$clog2(N_LAYERS):0] queue_count_reg,
+    input logic scale_go,
+    input logic [$clog2(2*N_LAYERS):0] queue_count_reg,
     input logic w_set_reg,
     input logic a_start,
     input logic a_busy_reg,
@@ -26,15 +26,15 @@ module dl_chan_ldl_checker #(
   a_u_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(m_valid && u_write));
 
-  // The U queue holds at most one column below the diagonal
+  // The scaler queue holds the U and W entries of at most two pivots
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= N_LAYERS);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_reg <= 2 * N_LAYERS);
   a_queue_full :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push && !l_go |-> queue_count_reg < N_LAYERS);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push && !scale_go |-> queue_count_reg < 2 * N_LAYERS);
   a_queue_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) l_go |-> queue_count_reg != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) scale_go |-> queue_count_reg != 0);
 
-  // A reads the W set of the block before, never the one being written
+  // A reads the W and V set of the block before, never the one being written
   a_w_sets :
   assert property (@(posedge clk) disable iff (!rst_n) a_busy_reg && busy_reg |-> a_set_reg != w_set_reg);
   a_a_start :
@@ -70,12 +70,12 @@ bind dl_chan_ldl dl_chan_ldl_checker #(
     .m_valid(m_valid),
     .u_write(u_write),
     .queue_push(queue_push),
-    .l_go(l_go),
+    .scale_go(scale_go),
     .queue_count_reg(queue_count_reg),
     .w_set_reg(w_set_reg),
     .a_start(a_start),
-    .a_busy_reg(a_busy_reg),
-    .a_set_reg(a_set_reg),
+    .a_busy_reg(u_ainv.busy_reg),
+    .a_set_reg(u_ainv.set_reg),
     .a_hold(a_hold),
     .a_valid(a_valid),
     .a_row(a_row)

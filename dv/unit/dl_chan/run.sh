@@ -25,7 +25,7 @@ verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -Werror-IMP
   -I"$ROOT/rtl" -I"$ROOT/rtl/ram" --top-module tb_dl_chan $PARAMS \
   --Mdir "$OUT/obj" -o tb_dl_chan \
   "$HERE/tb_dl_chan.sv" "$ROOT/dv/tb/checkers/dl_chan_checker.sv" "$ROOT/dv/tb/checkers/dl_chan_ldl_checker.sv" \
-  "$ROOT"/rtl/dl_chan*.v "$ROOT/rtl/dl_mf_mac.v" "$ROOT/rtl/dl_sum_tree.v" "$ROOT/rtl/dl_recip.v" "$ROOT/rtl/ram/dl_ram_1r1w.v" \
+  "$ROOT"/rtl/dl_chan*.v "$ROOT/rtl/dl_sum_tree.v" "$ROOT/rtl/dl_recip.v" "$ROOT/rtl/ram/dl_ram_1r1w.v" \
   > "$OUT/build.log" 2>&1 || { tail -30 "$OUT/build.log"; echo "BUILD FAILED"; echo "0 passed, 1 failed"; exit 2; }
 
 status=0
