@@ -1120,10 +1120,10 @@ parts. Cycles are counted when a tile is admitted and iterations when an RE
 leaves the search.
 
 The block's dl_chan cycles are a constant of the build, the back-to-back time
-of a full block: 416 cycles at full size and 96 at reduced size. For example, a
-32x16 tile of 12 symbols in a 1-PRB block is charged ``max(416, 144*3) = 432``
+of a full block: 391 cycles at full size and 101 at reduced size. For example, a
+32x16 tile of 12 symbols in a 1-PRB block is charged ``max(391, 144*3) = 432``
 cycles, and a 6-symbol tile of the same shape in a 4-PRB block
-``max(104, 72*3) = 216``.
+``max(98, 72*3) = 216``.
 
 Every cell with a job in flight holds a credit, counted per unit of weight in
 units of ``1/(16*N_ENGINES)`` cycle. A charge is divided by the cell's weight

@@ -90,9 +90,18 @@ module dl_chan_ainv #(
   reg [N*SHIFT_W-1:0] shift_reg;
   wire [IDX_W-1:0] last_column = count[IDX_W-1:0] - 1'b1;
 
+  // The set is reset apart from the factorization's first one, so that no
+  // stale set select takes the factorization's reads before the first A
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      set_reg <= 1'b0;
+    end else if (start) begin
+      set_reg <= w_set;
+    end
+  end
+
   always @(posedge clk) begin
     if (start) begin
-      set_reg <= w_set;
       count_reg <= count;
       last_word_reg <= last_column[IDX_W-1:1];
       keep_reg <= keep;

@@ -96,13 +96,9 @@ module dl_chan_ldl #(
   localparam W_WORD_W = 4 * L_W;
   localparam V_WORD_W = 4 * U_W;
   localparam OP_TAG_W = 1 + 2 * IDX_W + 2 * GZ_W;
-  // The scaler queue holds the entries of at most two pivots
-  localparam QUEUE_DEPTH = 2 * N;
-  localparam QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_IDLE = 2'd2;
   localparam [L_W-1:0] W_ONE = 1 << L_FRAC;
-  localparam [IDX_W-1:0] TWO = 2;
 
   genvar gi;
 
@@ -472,130 +468,35 @@ module dl_chan_ldl #(
   assign rcp_req_x = {{(RCP_IN_W - U_W) {res_re[U_W-1]}}, res_re};
   assign rcp_req_index = res_col;
 
-  // Entries of U below the diagonal and of W left of it wait here for their
-  // pivot, in the order they are formed: column j of U, then row j of W
-  reg [QUEUE_W-1:0] queue_wr_reg;
-  reg [QUEUE_W-1:0] queue_rd_reg;
-  reg [QUEUE_W:0] queue_count_reg;
-  wire [U_WORD_W-1:0] queue_data;
-  wire queue_push = res_valid && !(res_is_u && (res_row == res_col));
-  wire [U_WORD_W-1:0] queue_in = res_is_u ? {res_im, res_re} : {wide_l(res_im[L_W-1:0]), wide_l(res_re[L_W-1:0])};
+  // Pivot scaling of the U and W entries into L and V
+  wire [N*M_W-1:0] pivot_m_flat;
+  wire [N*E_W-1:0] pivot_e_flat;
 
-  // The scaler walks the same order. Pivot p gives L rows p + 1 and up of
-  // column p, then V columns 0 to p - 1 of row p.
-  reg [IDX_W-1:0] pivot_reg;
-  reg [IDX_W-1:0] index_reg;
-  reg scale_v_reg;
-  reg scale_active_reg;
-
-  wire [IDX_W:0] pivot = {1'b0, pivot_reg};
-  wire [IDX_W:0] index = {1'b0, index_reg};
-  wire scale_go = busy_reg && scale_active_reg && pivot_valid_reg[pivot_reg] &&
-      (queue_count_reg != {(QUEUE_W + 1) {1'b0}});
-  wire l_last = index == count - 1'b1;
-  wire v_last = index == pivot - 1'b1;
-  wire pivot_last = pivot == count - 1'b1;
-  wire next_last = pivot + 1'b1 == count - 1'b1;
-
-  dl_ram_1r1w #(
-      .WIDTH(U_WORD_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk(clk),
-      .wr_en(queue_push),
-      .wr_addr(queue_wr_reg),
-      .wr_data(queue_in),
-      .rd_en(scale_go),
-      .rd_addr(queue_rd_reg),
-      .rd_data(queue_data)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_wr_reg <= {QUEUE_W{1'b0}};
-      queue_rd_reg <= {QUEUE_W{1'b0}};
-      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
-    end else if (start) begin
-      queue_wr_reg <= {QUEUE_W{1'b0}};
-      queue_rd_reg <= {QUEUE_W{1'b0}};
-      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
-    end else begin
-      if (queue_push) begin
-        queue_wr_reg <= queue_wr_reg + 1'b1;
-      end
-      if (scale_go) begin
-        queue_rd_reg <= queue_rd_reg + 1'b1;
-      end
-      queue_count_reg <= queue_count_reg + queue_push - scale_go;
+  generate
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_pivot
+      assign pivot_m_flat[gi*M_W+:M_W] = pivot_m_reg[gi];
+      assign pivot_e_flat[gi*E_W+:E_W] = pivot_e_reg[gi];
     end
-  end
+  endgenerate
 
-  // After the L rows of pivot p its V columns follow, except for pivot 0,
-  // which has none. The last pivot has no L rows.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pivot_reg <= {IDX_W{1'b0}};
-      index_reg <= {IDX_W{1'b0}};
-      scale_v_reg <= 1'b0;
-      scale_active_reg <= 1'b0;
-    end else if (start) begin
-      pivot_reg <= {IDX_W{1'b0}};
-      index_reg <= {{(IDX_W - 1) {1'b0}}, 1'b1};
-      scale_v_reg <= 1'b0;
-      scale_active_reg <= layers > 1;
-    end else if (scale_go) begin
-      if (!scale_v_reg && !l_last) begin
-        index_reg <= index_reg + 1'b1;
-      end else if (!scale_v_reg && (pivot_reg != {IDX_W{1'b0}})) begin
-        scale_v_reg <= 1'b1;
-        index_reg   <= {IDX_W{1'b0}};
-      end else if (scale_v_reg && !v_last) begin
-        index_reg <= index_reg + 1'b1;
-      end else if (pivot_last) begin
-        scale_active_reg <= 1'b0;
-      end else begin
-        pivot_reg   <= pivot_reg + 1'b1;
-        scale_v_reg <= next_last;
-        index_reg   <= next_last ? {IDX_W{1'b0}} : pivot_reg + TWO;
-      end
-    end
-  end
-
-  reg scale_valid_reg;
-  reg scale_mode_reg;
-  reg [IDX_W-1:0] scale_row_reg;
-  reg [IDX_W-1:0] scale_col_reg;
-  reg [M_W-1:0] scale_m_reg;
-  reg [E_W-1:0] scale_e_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scale_valid_reg <= 1'b0;
-    end else begin
-      scale_valid_reg <= scale_go;
-    end
-    scale_mode_reg <= scale_v_reg;
-    scale_row_reg  <= scale_v_reg ? pivot_reg : index_reg;
-    scale_col_reg  <= scale_v_reg ? index_reg : pivot_reg;
-    scale_m_reg    <= pivot_m_reg[pivot_reg];
-    scale_e_reg    <= pivot_e_reg[pivot_reg];
-  end
-
-  dl_chan_lscale #(
-      .N_LAYERS(N_LAYERS),
-      .U_W(U_W),
-      .L_W(L_W)
-  ) u_lscale (
+  dl_chan_scaler #(
+      .N_LAYERS(N_LAYERS)
+  ) u_scaler (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(scale_valid_reg),
-      .in_v(scale_mode_reg),
-      .in_row(scale_row_reg),
-      .in_col(scale_col_reg),
-      .in_u_re(queue_data[U_W-1:0]),
-      .in_u_im(queue_data[U_WORD_W-1:U_W]),
-      .in_m(scale_m_reg),
-      .in_e(scale_e_reg),
+      .start(start),
+      .layers(layers),
+      .count(count),
+      .busy(busy_reg),
+      .in_valid(res_valid),
+      .in_is_u(res_is_u),
+      .in_row(res_row),
+      .in_col(res_col),
+      .in_re(res_re),
+      .in_im(res_im),
+      .pivot_valid(pivot_valid_reg),
+      .pivot_m(pivot_m_flat),
+      .pivot_e(pivot_e_flat),
       .out_valid(scaled_valid),
       .out_v(scaled_v),
       .out_row(scaled_row),
@@ -707,15 +608,6 @@ module dl_chan_ldl #(
   assign a_frac   = frac;
 
   // A rows, from the W and V set of the block before
-  wire [N*M_W-1:0] pivot_m_flat;
-  wire [N*E_W-1:0] pivot_e_flat;
-
-  generate
-    for (gi = 0; gi < N; gi = gi + 1) begin : g_pivot
-      assign pivot_m_flat[gi*M_W+:M_W] = pivot_m_reg[gi];
-      assign pivot_e_flat[gi*E_W+:E_W] = pivot_e_reg[gi];
-    end
-  endgenerate
 
   dl_chan_ainv #(
       .N_LAYERS(N_LAYERS),

@@ -43,7 +43,7 @@ module dl_chan_wstore #(
   genvar gj;
   generate
     for (gi = 0; gi < 2; gi = gi + 1) begin : g_set
-      wire a_here = a_set == gi;
+      wire a_here = a_rd_en && (a_set == gi);
       wire f_here = w_set == gi;
 
       assign w_rd_data[gi*N*W_WORD_W+:W_WORD_W] = {W_WORD_W{1'b0}};
@@ -62,7 +62,7 @@ module dl_chan_wstore #(
             .wr_en(f_here && w_wr_en && (w_wr_row == gj)),
             .wr_addr(w_wr_word[AW-1:0]),
             .wr_data(w_wr_data),
-            .rd_en(a_here ? a_rd_en : f_here && f_rd_en),
+            .rd_en(a_here || (f_here && f_rd_en)),
             .rd_addr(w_rd_word[AW-1:0]),
             .rd_data(w_rd_data[(gi*N+gj)*W_WORD_W+:W_WORD_W])
         );
@@ -75,7 +75,7 @@ module dl_chan_wstore #(
             .wr_en(f_here && v_wr_en && (v_wr_row == gj)),
             .wr_addr(v_wr_word[AW-1:0]),
             .wr_data(v_wr_data),
-            .rd_en(a_here && a_rd_en),
+            .rd_en(a_here),
             .rd_addr(a_rd_word[AW-1:0]),
             .rd_data(v_rd_data[(gi*N+gj)*V_WORD_W+:V_WORD_W])
         );

@@ -9,6 +9,8 @@ rtl/dl_chan_array.v
 rtl/dl_chan_cmac.v
 rtl/dl_chan_coef.v
 rtl/dl_chan_dotsum.v
+rtl/dl_chan_factor.v
+rtl/dl_chan_front.v
 rtl/dl_chan_gentry.v
 rtl/dl_chan_gram.v
 rtl/dl_chan_hscale.v
@@ -18,6 +20,9 @@ rtl/dl_chan_ldl.v
 rtl/dl_chan_log2.v
 rtl/dl_chan_lscale.v
 rtl/dl_chan_post.v
+rtl/dl_chan_result.v
+rtl/dl_chan_scaler.v
+rtl/dl_chan_slots.v
 rtl/dl_chan_tree.v
 rtl/dl_chan_wstore.v
 rtl/dl_cmpl.v

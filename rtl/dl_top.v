@@ -464,7 +464,7 @@ module dl_top #(
 
 
   // dl_chan's back-to-back block time at the two built sizes, charged per block
-  localparam CHAN_BLOCK_CYCLES = (N_LAYERS > 4) ? 416 : 96;
+  localparam CHAN_BLOCK_CYCLES = (N_LAYERS > 4) ? 391 : 101;
 
   dl_jobq #(
       .N_STREAMS(N_STREAMS),

@@ -17,10 +17,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gentry.v" -match "*'rounded_im'*"
 // dl_chan_lambda: the regularizer is limited to 2^38 - 1 by its rounding
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_lambda.v" -match "*'limited'*"
 
-// dl_chan_coef, dl_chan_gram, dl_chan_ldl, dl_chan_layer: layer counts never exceed N_LAYERS
+// dl_chan_coef, dl_chan_front, dl_chan_gram, dl_chan_ldl, dl_chan_layer: layer counts never exceed N_LAYERS
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'layers_all'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_gram.v" -match "*'layers_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_ldl.v" -match "*'layers_reg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_front.v" -match "*'layers'*"
+// dl_chan_front: the regularizer takes the QAM orders of the N_LAYERS layers only
+lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_front.v" -match "*'qm'*"
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_layer.v" -match "*'layers_reg'*"
 // dl_chan_coef: row shifts lie in -128..127
 lint_off -rule UNUSEDSIGNAL -file "*/dl_chan_coef.v" -match "*'row_c_shift'*"

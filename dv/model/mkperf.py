@@ -146,7 +146,7 @@ def capacity_job(seed, prbs, kind='rayleigh'):
 def tile_cycles(jd):
     """Rough cycle charge of one tile: its dl_mf cycles or its share of a 32x16 block's dl_chan cycles."""
     mf = ((jd.streams + 15) // 16 + 1) * 12 * jd.symbols
-    return max(mf, 416 // tlm.chblk_prbs(jd.chblk))
+    return max(mf, 391 // tlm.chblk_prbs(jd.chblk))
 
 
 # Capacity

@@ -17,7 +17,7 @@ from dlmodel import gen, tlm  # noqa: E402
 GENERATOR = 'dv/tb/jobq_cases.py'
 OUT = os.path.join(ROOT, 'dv', 'tests', 'cases')
 MIB = 1 << 20
-CHAN_BLOCK_CYCLES = {'full': 416, 'reduced': 96}
+CHAN_BLOCK_CYCLES = {'full': 391, 'reduced': 101}
 MF_COLS = 16
 
 

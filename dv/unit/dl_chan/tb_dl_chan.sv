@@ -458,7 +458,7 @@ module tb_dl_chan;
 
       // dl_chan releases the slot of a killed block itself
       for (int s = 0; s < 8; s++) begin
-        if (dut.kill_release[s]) begin
+        if (dut.u_slots.kill_release[s]) begin
           int owner;
           owner = -1;
           for (int b = 0; b < accepted; b++)
@@ -521,13 +521,13 @@ module tb_dl_chan;
   initial debug = $test$plusargs("debug");
   logic [3:0] last_state;
   always @(posedge clk) begin
-    last_state <= {dut.l_busy_reg, dut.u_post.busy, dut.f_state_reg};
-    if (debug && {dut.l_busy_reg, dut.u_post.busy, dut.f_state_reg} != last_state)
+    last_state <= {dut.l_busy_reg, dut.u_result.u_post.busy, dut.f_state_reg};
+    if (debug && {dut.l_busy_reg, dut.u_result.u_post.busy, dut.f_state_reg} != last_state)
       $display(
           "%0d: factor %b result %b front %0d",
           cycle,
           dut.l_busy_reg,
-          dut.u_post.busy,
+          dut.u_result.u_post.busy,
           dut.f_state_reg
       );
   end
