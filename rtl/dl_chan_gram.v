@@ -82,6 +82,11 @@ module dl_chan_gram #(
   localparam PEAK_W = IQ_W + SCALE_W + 1;
   localparam LENGTH_W = 7;
   localparam [SHIFT_W-1:0] HS_BITS = 15;
+  // C_l = round(c_l * 2^16) per QAM order
+  localparam [SCALE_W-1:0] SCALE_QPSK = 46341;
+  localparam [SCALE_W-1:0] SCALE_16QAM = 20724;
+  localparam [SCALE_W-1:0] SCALE_64QAM = 10112;
+  localparam [SCALE_W-1:0] SCALE_256QAM = 5026;
   localparam [31:0] BEAT_WORD = BEAT_STREAMS;
   localparam [STREAM_W-1:0] BEAT_LIMIT = BEAT_WORD[STREAM_W-1:0];
 
@@ -89,10 +94,10 @@ module dl_chan_gram #(
     input [QM_W-1:0] qm_code;
     begin
       case (qm_code)
-        `DL_QM_QPSK: column_scale = 17'd46341;
-        `DL_QM_16QAM: column_scale = 17'd20724;
-        `DL_QM_64QAM: column_scale = 17'd10112;
-        default: column_scale = 17'd5026;
+        `DL_QM_QPSK: column_scale = SCALE_QPSK;
+        `DL_QM_16QAM: column_scale = SCALE_16QAM;
+        `DL_QM_64QAM: column_scale = SCALE_64QAM;
+        default: column_scale = SCALE_256QAM;
       endcase
     end
   endfunction
@@ -162,30 +167,35 @@ module dl_chan_gram #(
   assign chan_h_entry = hentry_reg;
   assign chan_h_beat = two_beats ? {read_col_wide[BEAT_W-2:0], read_beat_reg} : read_col_wide;
 
-  // Return path, two cycles behind the read
-  reg [1:0] ret_valid_reg;
-  reg [1:0] ret_peak_reg;
-  reg [2*LAYER_W+1:0] ret_tag_reg;
-  reg [1:0] ret_last_reg;
-  reg [1:0] ret_block_last_reg;
+  // Return path, RET_STAGES cycles behind the read
+  localparam RET_STAGES = 2;
+  localparam RET_LAST = RET_STAGES - 1;
+  reg [RET_STAGES-1:0] ret_valid_reg;
+  reg [RET_STAGES-1:0] ret_peak_reg;
+  reg [RET_STAGES-1:0] ret_beat_reg;
+  reg [RET_STAGES-1:0] ret_last_reg;
+  reg [RET_STAGES-1:0] ret_block_last_reg;
+  reg [LAYER_W-1:0] ret_col_reg[0:RET_STAGES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ret_valid_reg <= 2'b00;
+      ret_valid_reg <= {RET_STAGES{1'b0}};
     end else begin
-      ret_valid_reg <= {ret_valid_reg[0], read_go};
+      ret_valid_reg <= {ret_valid_reg[RET_LAST-1:0], read_go};
     end
-    ret_peak_reg <= {ret_peak_reg[0], peak_pass_reg};
-    ret_tag_reg <= {ret_tag_reg[LAYER_W:0], read_col_reg[LAYER_W-1:0], read_beat_reg};
-    ret_last_reg <= {ret_last_reg[0], read_go && read_last_beat};
-    ret_block_last_reg <= {ret_block_last_reg[0], read_go && read_last_beat && read_last_col};
+    ret_peak_reg <= {ret_peak_reg[RET_LAST-1:0], peak_pass_reg};
+    ret_beat_reg <= {ret_beat_reg[RET_LAST-1:0], read_beat_reg};
+    ret_last_reg <= {ret_last_reg[RET_LAST-1:0], read_go && read_last_beat};
+    ret_block_last_reg <= {ret_block_last_reg[RET_LAST-1:0], read_go && read_last_beat && read_last_col};
+    ret_col_reg[0] <= read_col_reg[LAYER_W-1:0];
+    ret_col_reg[RET_LAST] <= ret_col_reg[RET_LAST-1];
   end
 
-  wire [LAYER_W-1:0] ret_col = ret_tag_reg[2*LAYER_W+1:LAYER_W+2];
-  wire ret_beat = ret_tag_reg[LAYER_W+1];
-  wire ret_gram = ret_valid_reg[1] && !ret_peak_reg[1];
+  wire [LAYER_W-1:0] ret_col = ret_col_reg[RET_LAST];
+  wire ret_beat = ret_beat_reg[RET_LAST];
+  wire ret_gram = ret_valid_reg[RET_LAST] && !ret_peak_reg[RET_LAST];
 
-  assign h_read_done = ret_gram && ret_block_last_reg[1];
+  assign h_read_done = ret_gram && ret_block_last_reg[RET_LAST];
 
   // Peak magnitude per column, then the column shift bitlen(peak * C) - 15
   //
@@ -204,7 +214,7 @@ module dl_chan_gram #(
     end
   endfunction
 
-  wire ret_peak = ret_valid_reg[1] && ret_peak_reg[1];
+  wire ret_peak = ret_valid_reg[RET_LAST] && ret_peak_reg[RET_LAST];
   wire [BEAT_STREAMS-1:0] ret_stream_used;
   wire [PARTS*MAG_W-1:0] peak_level[0:PEAK_LEVELS];
 
@@ -262,8 +272,8 @@ module dl_chan_gram #(
     end
     peak_col_reg <= ret_col;
     peak_beat_reg <= ret_beat;
-    peak_col_last_reg <= ret_last_reg[1];
-    peak_block_last_reg <= ret_block_last_reg[1];
+    peak_col_last_reg <= ret_last_reg[RET_LAST];
+    peak_block_last_reg <= ret_block_last_reg[RET_LAST];
   end
 
   wire [MAG_W-1:0] beat_peak = peak_level[PEAK_LEVELS][MAG_W-1:0];
@@ -282,7 +292,7 @@ module dl_chan_gram #(
     peak_length = {LENGTH_W{1'b0}};
     for (p = 0; p < PEAK_W; p = p + 1) begin
       if (peak_scaled[p]) begin
-        peak_length = p[6:0] + 1'b1;
+        peak_length = p[LENGTH_W-1:0] + 1'b1;
       end
     end
   end
@@ -331,7 +341,7 @@ module dl_chan_gram #(
 
   // The column's scale and shift are looked up a cycle before its beat
   // returns, because they fan out to every stream's multiplier
-  wire [LAYER_W-1:0] early_col = ret_tag_reg[LAYER_W:1];
+  wire [LAYER_W-1:0] early_col = ret_col_reg[RET_LAST-1];
   reg [SCALE_W-1:0] ret_scale_reg;
   reg [SHIFT_W-1:0] ret_shift_reg;
 
@@ -374,7 +384,7 @@ module dl_chan_gram #(
     end
     scaled_col_reg  <= ret_col;
     scaled_beat_reg <= ret_beat;
-    scaled_last_reg <= ret_last_reg[1];
+    scaled_last_reg <= ret_last_reg[RET_LAST];
   end
 
   assign hs_valid = scaled_valid_reg;

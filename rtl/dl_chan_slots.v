@@ -101,7 +101,7 @@ module dl_chan_slots (
     end else begin
       slot_busy_reg <= (slot_busy_reg & ~soft_free & ~kill_release) | alloc;
       slot_killed_reg <= (slot_killed_reg & ~alloc) | (slot_busy_reg & kill_hit & ~soft_free & ~kill_release) |
-          (alloc & {8{kill_seen_reg && (kill_seen_job_reg == blk_job)}});
+          (alloc & {SLOTS{kill_seen_reg && (kill_seen_job_reg == blk_job)}});
       slot_committed_reg <= (slot_committed_reg & ~alloc) | commit;
       slot_banked_reg <= (slot_banked_reg & ~bank_gone) | commit;
       if (accept) begin

@@ -23,7 +23,6 @@ rtl/dl_chan_post.v
 rtl/dl_chan_result.v
 rtl/dl_chan_scaler.v
 rtl/dl_chan_slots.v
-rtl/dl_chan_tree.v
 rtl/dl_chan_wstore.v
 rtl/dl_cmpl.v
 rtl/dl_dma.v

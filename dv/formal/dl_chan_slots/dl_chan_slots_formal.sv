@@ -4,7 +4,7 @@
 module dl_chan_slots_formal #(
     parameter int N_STREAMS = 4,
     parameter int N_LAYERS = 4,
-    parameter int CHAN_MACS = 4
+    parameter int CHAN_MACS = 8
 ) (
     input logic clk,
     input logic blk_valid,
@@ -242,25 +242,25 @@ module dl_chan_slots_formal #(
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      same_job[s] = held_job[s] == u_chan.slot_job_reg[s];
-      same_bank[s] = held_bank[s] == u_chan.slot_bank_reg[s];
+      same_job[s] = held_job[s] == u_chan.u_slots.slot_job_reg[s];
+      same_bank[s] = held_bank[s] == u_chan.u_slots.slot_bank_reg[s];
     end
-    f_owner = u_chan.f_job_reg == u_chan.slot_job_reg[f_slot] &&
-        u_chan.f_bank_reg == u_chan.slot_bank_reg[f_slot];
-    l_owner = u_chan.l_job_reg == u_chan.slot_job_reg[l_slot] &&
-        u_chan.l_bank_reg == u_chan.slot_bank_reg[l_slot];
-    p_owner = u_chan.p_job_reg == u_chan.slot_job_reg[p_slot] &&
-        u_chan.p_bank_reg == u_chan.slot_bank_reg[p_slot];
-    busy = u_chan.slot_busy_reg;
-    committed = u_chan.slot_committed_reg;
-    killed_rtl = u_chan.slot_killed_reg;
-    banked = u_chan.slot_banked_reg;
+    f_owner = u_chan.f_job_reg == u_chan.u_slots.slot_job_reg[f_slot] &&
+        u_chan.f_bank_reg == u_chan.u_slots.slot_bank_reg[f_slot];
+    l_owner = u_chan.l_job_reg == u_chan.u_slots.slot_job_reg[l_slot] &&
+        u_chan.l_bank_reg == u_chan.u_slots.slot_bank_reg[l_slot];
+    p_owner = u_chan.u_result.p_job_reg == u_chan.u_slots.slot_job_reg[p_slot] &&
+        u_chan.u_result.p_bank_reg == u_chan.u_slots.slot_bank_reg[p_slot];
+    busy = u_chan.u_slots.slot_busy_reg;
+    committed = u_chan.u_slots.slot_committed_reg;
+    killed_rtl = u_chan.u_slots.slot_killed_reg;
+    banked = u_chan.u_slots.slot_banked_reg;
     f_live = u_chan.f_state_reg != 2'd0;
     l_live = u_chan.l_busy_reg;
-    p_live = u_chan.p_start_reg || u_chan.u_post.state_reg != 3'd0;
+    p_live = u_chan.p_start_reg || u_chan.u_result.u_post.state_reg != 3'd0;
     f_slot = u_chan.f_slot_reg;
     l_slot = u_chan.l_slot_reg;
-    p_slot = u_chan.p_slot_reg;
+    p_slot = u_chan.u_result.p_slot_reg;
   end
 
   h_stage_f :

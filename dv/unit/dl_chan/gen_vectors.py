@@ -157,6 +157,8 @@ def make_blocks(rng, n_streams, n_layers):
     for seed, singular in seeds:
         plan.append(dict(shape=full, qm=[1] * n_layers, noise=0, level=1000, gap=0, hold=5,
                          combine=seed, singular=singular))
+    # H of a few LSBs: the block shift falls below -16, so the regularizer is a left shift of the noise
+    plan.append(dict(shape=full, qm=[0] * n_layers, noise=40, level=1, gap=0, hold=5))
     return plan
 
 

@@ -12,7 +12,9 @@ sits nearby. Without git history it takes the nearest line with the same text. A
 was edited away is reported as `line gone` and must leave the table. Its place is drawn again with
 `draw.py --units UNIT=1`, which appends a new row. Row 31 (`dl_mf_array`) left this way when the MAC
 array was rebuilt from row modules, and row 34 replaced it. Row 6 (`dl_jobq_admit`) left when the
-widths of `dl_jobq` were named, and row 35 replaced it.
+widths of `dl_jobq` were named, and row 35 replaced it. Rows 19 (`dl_chan_gram`) and 36
+(`dl_chan_tree`) left when dl_chan moved to one shared MAC array, and the two rows drawn in their
+place took the numbers 36 and 37.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
 ## Tests
