@@ -301,12 +301,14 @@ tile with zero read latency and at about 466 with 300.
 dl_chan itself is three stages deep, so up to three blocks are in flight in
 it. The front stage reads H twice (once for each column's peak, once for the
 scaling), forms the Gram matrix and writes the rounded G rows into the G
-store. The factor stage runs LDL\ :sup:`H` and the inverse W = L\ :sup:`-1`
-and broadcasts G to the engines. The result stage takes A row by row as it is
-formed, normalizes each row for the dl_mf bank, then forms μ, the SINR and
-the LLR scales, broadcasts them to dl_soft, writes the SINR record and
-commits the bank. Every reciprocal goes through one restoring divider that
-takes one input per cycle.
+store. The factor stage runs LDL\ :sup:`H`, the inverse W = L\ :sup:`-1` and
+its scaled copy V = D\ :sup:`-1` W, and broadcasts G to the engines. The
+result stage forms A = W\ :sup:`H` V row by row, normalizes each row for the
+dl_mf bank, then forms μ, the SINR and the LLR scales, broadcasts them to
+dl_soft, writes the SINR record and commits the bank. Every reciprocal goes
+through one restoring divider that takes one input per cycle. A pivot always
+takes the divider first, and the G diagonals of dl_chan_coef and the layer
+values of the result stage use the cycles the pivots leave free.
 
 Complex MAC array
 ~~~~~~~~~~~~~~~~~
@@ -317,34 +319,37 @@ entries of the front stage, the U and W dot products of the factor stage and
 the A entries of the result stage. Each MAC (``dl_chan_cmac``) multiplies a
 26-bit by a 33-bit complex operand, a·b or conj(a)·b, which covers the widest
 use (L times U in the factorization), and can round its product by a shift of
-its own before the sum (used by the A terms only, see below). The array is
-split into two lane groups of N_LAYERS MACs, each with its own pipelined sum
-tree, so each group finishes one dot product of up to N_LAYERS terms per
-cycle. A Gram entry has more terms than a group (32 streams at full size, 16
-on 4 lanes at reduced size) and is cut into passes of one group each, which
-the front stage adds up in issue order.
+its own before the sum, which only the A terms use.
 
-An issue stage gives the groups out every cycle in a fixed priority:
+The array has two lane groups of N_LAYERS MACs. Each group is split into a
+low and a high half of N_LAYERS/2 lanes with their own partial sums, and
+the group adds the two halves when one operation holds both. An operand
+always sits at the lane of its index k, so an operation's span follows from
+its terms alone:
 
-1. the factorization of block k takes group 0 whenever it has a U or W dot
-   product ready (at most one per cycle, because each operand vector is one
-   read of the factor RAMs);
-2. the A entries of block k − 1 take what is left, two entries of a W word
-   per cycle if both groups are free, otherwise one;
-3. the Gram passes of block k + 1 take what is left after that, two passes
-   of the same entry per cycle if both groups are free, otherwise one.
+.. list-table::
+   :header-rows: 1
 
-The requester reads its operand RAMs in the issue cycle and hands the words
-to the group one cycle later, and the result comes back with a tag that names
-the requester, so the three never see each other's results. Every group has
-the same latency, so the results of one requester come back in issue order.
-The factorization keeps its operand hazards as before. A dot product issues
-only once the valid bits of every U, L and W word it reads are set, and its
-priority means the pivot chain never waits for a group. A reads only the W
-and V set of the block before, which the factor stage no longer writes, and
-the Gram reads only the front stage's own buffers and column store. The
-per-lane A shifts are a table that is loaded at the start of the A rows and
-used only by A operations.
+   * - Operation
+     - Terms
+     - Span
+   * - U(i, j)
+     - k < j
+     - low half if j <= N/2, otherwise the whole group
+   * - W(j, h)
+     - h <= k < j
+     - low half if j <= N/2, high half if h >= N/2, otherwise the whole group
+   * - A(l, m), m >= l
+     - k >= m
+     - high half if m >= N/2, otherwise the whole group
+   * - Gram pass
+     - N_LAYERS streams
+     - one free low half and one free high half, in either group
+
+So up to four short dot products finish in one cycle, for example a U
+product of an early pivot in the low half of group 0, an A entry of a late
+column in its high half and a Gram pass in group 1. The results come back
+in four slots, one per half, each with the requester's tag and source.
 
 No other complex product is taken in dl_chan. The real scalers that stay
 beside the array are:
@@ -372,48 +377,68 @@ beside the array are:
 The reciprocal itself is a restoring divider without a multiplier, and the A
 normalization for dl_mf (dl_chan_anorm) takes only shifts.
 
-The work per 32x16 block is:
+The issue stage gives the halves out every cycle in a fixed priority:
+
+1. the factorization of block k, at most one product per cycle (each operand
+   vector is one read of the factor RAMs), always in group 0;
+2. the Gram of block k + 1, one or two passes of the same entry;
+3. the A entries of block k − 1, one or two entries of a W word.
+
+A requester reads its operand RAMs in the issue cycle and hands the words to
+the array one cycle later. Every half has the same latency, so the results
+of one requester come back in issue order. The factorization keeps its
+operand hazards as before: a dot product issues only once the valid bits of
+every U, L and W word it reads are set, and its priority means the pivot
+chain never waits for the array. The Gram reads only the front stage's own
+buffers and column store, and A reads only the W and V set of the block
+before, which the factor stage no longer writes.
+
+The Gram comes before A because the next factorization waits for the next
+Gram, while A only has to finish before the factor stage hands over its
+following block, which leaves it most of a block time. With A first, a block
+that entered an idle front stage beside a busy factor stage (after the
+block slots ran out, for example) saw its Gram stretched by 100 cycles, and
+the interval to the block before reached 516 cycles in the unit testbench.
+
+The work per 32x16 block, counted in half operations:
 
 .. list-table::
    :header-rows: 1
 
    * - Work
      - Products
-     - Group operations
+     - Operations
+     - Halves
    * - Gram, 136 entries of 32 streams
      - 4,352
-     - 272 (two passes each)
+     - 272 passes
+     - 544
    * - U, column j has 16 − j entries of j terms
      - 680
-     - 136
+     - 136 (16 of column 0 without terms)
+     - 164
    * - W, row j has j entries of up to j terms
      - 680
      - 120
-   * - A, 256 entries of whole rows, 16 − max(l, m) terms each
-     - 1,496
-     - 256
+     - 176
+   * - A, 136 entries of the upper triangle, 16 − m terms each
+     - 816
+     - 136
+     - 172
    * - total
-     - 7,208
-     - 784
+     - 6,528
+     - 664
+     - 1,056
 
-At full lane occupancy the products take 225 cycles, but the groups are the
-limit. 784 group operations on two groups need at least 392 cycles per block
-back to back. Only the upper triangle of A (816 products, 136 operations)
-would bring this down to 332 cycles, but then the upper triangle must be
-stored until the rows that need its conjugates are sent, 120 entries of 96
-bits at 16 layers. We form the lower entries again instead.
-
-The pivot chain sets the other bound. Column j + 1 of U cannot start before
-L\ :sub:`j+1,j` is known. That takes the dot product of U\ :sub:`jj` (one
-cycle of operand read, three lane stages, two tree stages, one stage of
-rounding and the pivot test), the reciprocal (18 cycles) and the L scaling
-(3 cycles), about 24 cycles per pivot, or about 385 cycles for 16 pivots.
-The 16 dot products of column j of U and row j of W fit into that time on
-group 0, so the factorization leaves group 0 idle for about 130 of those
-cycles and group 1 for all of them. A and the Gram of the neighbouring blocks
-need 528 group cycles, against about 515 that the factorization leaves free
-in 385 cycles, so we expect about 400 cycles per block back to back, below
-the 432 cycles of dl_mf and the limit of 480.
+At full lane occupancy the products take 204 cycles, and the halves 264
+cycles. The pivot chain sets the pace instead. Column j + 1 of U cannot start
+before L\ :sub:`j+1,j` is known, which takes one cycle of operand read, four
+MAC stages, two stages of partial sums, the rounding and pivot test, the
+reciprocal, the queue read and two stages of the L scaler, about 24 cycles
+per pivot and 388 cycles per block as measured. The factorization leaves
+group 0 free for about 130 of those cycles and group 1 for all of them, and
+the Gram and A of the neighbouring blocks need about 180 cycles of the
+array, so they fit.
 
 A block's size in PRBs does not change its dl_chan work. Back-to-back blocks
 of 1-PRB jobs give dl_mf one tile per block (432 cycles), so dl_chan must
@@ -432,33 +457,41 @@ pivot reciprocal of column k is back, the scaler takes the U entries of
 column k (which give column k of L, as before) and then the W entries of row
 k (which give row k of V). Both wait in one queue in the order they were
 formed, 120 products each per block at 16 layers, so the scaler is busy 240
-cycles per block and the L entry of the next pivot is always first. The exact
-rules are in the numerics specification (Inverse).
+cycles per block and the L entry of the next pivot is always at the head
+when its reciprocal returns. The exact rules are in the numerics
+specification (Inverse).
 
-An A term is then conj(W\ :sub:`kl`) V\ :sub:`km` on one MAC, rounded by the
-lane's own shift 27 + e\ :sub:`k` − f, which is at least 5. Entries above
-the diagonal (m >= l) take column l of W from a register and the word of V.
-Entries below it are formed as the conjugate of their mirror entry, with
-column l of V from a register and the word of W, so A is Hermitian bit for
-bit. The imaginary part of a diagonal entry is zero. A dropped pivot has
-m\ :sub:`k` = 0, so its row of V is zero and its terms add nothing.
+An A term is then conj(W\ :sub:`kl`) V\ :sub:`km` on one MAC, rounded by
+the lane's own shift 27 + e\ :sub:`k` − f, which is at least 5. The shifts
+are loaded when the A rows of a block start, together with a lane enable:
+lane k takes part only while k is below the block's layer count and pivot k
+was kept, so the rows of W and V that an earlier block with more layers left
+in the set never reach A. Row l forms only its entries m >= l, taking column
+l of W from a register and the word of V. Every entry above the diagonal is
+also kept, conjugated, in a store of 120 entries at 16 layers, and the rows
+below take their entries left of the diagonal from there, so A is Hermitian
+bit for bit and each entry is formed once. The imaginary part of a diagonal
+entry is zero. A row leaves two cycles after its last entry is back, with
+the entries of unused layers zero. A dropped pivot has m\ :sub:`k` = 0, so
+its row of V is zero and its lane is disabled.
 
 V is stored like W, one RAM per row with two columns per word and two sets,
 written by the L scaler and read only by the A rows of the set's block. A
 block is factored once every pivot is back, every row of W is written and
-the queue of the L scaler is empty with its last V entry written.
+the last row of V is written.
 
 Special cases
 ~~~~~~~~~~~~~
 
 A singular block runs exactly like any other. The pivot test sits in the
-rounding stage behind group 0, a dropped pivot gets (0, 0), its L column and
-its V row are zero, and the block's flag goes to the completion as before.
+rounding stage behind the array, a dropped pivot gets (0, 0), its L column
+and its V row are zero, and the block's flag goes to the completion as
+before.
 
 A kill does not stop a block inside dl_chan. The block finishes its array
 work and its bank, and its slot is released by the kill rule above, so no
-operation of a killed block is ever left in a group for a later block to take
-as its own.
+operation of a killed block is ever left in the array for a later block to
+take as its own.
 
 Blocks of 1-, 2- and 4-PRB jobs follow each other in the three stages
 without a gap of their own. The factor stage starts block k + 1 in the cycle
@@ -472,15 +505,30 @@ k is complete, so a set is never written while A reads it.
 
    * - Figure
      - Cycles
-   * - back to back, per block, counted from the groups
-     - at least 392
-   * - back to back, per block, expected
-     - about 400
+   * - front stage, alone / beside a factorization
+     - 225 / 300
+   * - factor stage
+     - 388
+   * - result stage, A rows included
+     - 260
+   * - back to back, per block, mean
+     - 391
+   * - back to back, largest interval
+     - 464
+   * - idle unit, block start to last coefficient
+     - 874
 
-The figures measured on the RTL are taken from the dl_chan unit testbench
-(``SIZE=full bash dv/unit/dl_chan/run.sh``). Before the array was shared, the
-unit held three sets of complex multipliers (the Gram MACs, 16 U and W lanes
-and 32 A term lanes) and took 342 cycles per block back to back.
+The figures were taken from the dl_chan unit testbench
+(``SIZE=full bash dv/unit/dl_chan/run.sh``, the last three as it prints them,
+the stage times from its ``+debug`` trace). The largest interval is the first
+full block after the slot-exhaustion blocks of the testbench: it entered the
+front stage while the block before it was being factored, so its Gram ran
+beside that factorization, while the block before it had the array to itself.
+Every other back-to-back interval is 388 cycles. At reduced size the testbench
+gives a mean of 101 and a largest interval of 117 cycles. Before the array
+was shared, the unit held three sets of complex multipliers (the Gram MACs,
+16 U and W lanes and 32 A term lanes) and took 342 cycles per block back to
+back.
 
 The peak pass finds each column's peak with a compare tree over the 32 parts
 of a beat, registered after its first two levels. The raw Gram entries then
@@ -549,10 +597,13 @@ small RAMs, so no select wider than one word is needed:
      - laid out as W, two sets, written by the L scaler
      - word w of every RAM, with the word of W at the same address
    * - scaler queue
-     - one RAM of 32 words, the entries of U below the diagonal and of W
-       left of it, in the order they are formed, each with its row, column
-       and kind
+     - one RAM of 32 words of 66 bits, the entries of U below the diagonal
+       and of W left of it, in the order they are formed
      - the head, for the L scaler once its pivot is back
+   * - upper triangle of A
+     - 120 entries of 96 bits in flops (dl_chan_ainv), each entry conjugated
+       and kept for the row of its column
+     - the entries left of the diagonal of one row, as it leaves
 
 The G store is read three times per block. The first pass gives the c
 exponents and the diagonal to dl_chan_coef and the rows of M to dl_chan_ldl,
@@ -566,14 +617,17 @@ to the reciprocal unit and the others are one.
 
 W and V have two sets because A of one block is read from them while the
 next block writes its own. The factorization writes the set it took at its
-start, and the A rows read the other. A row of A begins at the word that
-holds column l, whose entries of W and V are kept in registers for the rest
-of the row, and then reads every word that holds a used column once, so at
-16 layers the 8 words of a row give its 16 entries, one or two per cycle. A
-row of an unused layer is zero and takes one group operation. The pivot reciprocals and exponents that A needs are copied when A
-starts, because the next block overwrites them.
+start, and the A rows read the other. Row l of A begins at the word that
+holds column l, whose entries of W are kept in a register for the rest of the
+row, and then reads every later word that holds a used column once, so at 16
+layers row l takes 8 - l/2 words, one or two entries per cycle. A row of an
+unused layer is one empty operation. The pivot reciprocals, exponents and
+lane enables that A needs are copied when A starts, because the next block
+overwrites them. The scaler walks the queue in the order it was filled: for
+pivot p, the rows p + 1 and up of column p of U, then the columns 0 to p - 1
+of row p of W, so it needs no tag per entry.
 
-The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ldl
+The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ainv
 issues no A word while dl_chan_post holds, and dl_chan_post takes every row
 of a block once it has started it. dl_chan_post keeps only the diagonal of
 A, for ν and μ. The rows themselves are normalized on the way and written to

@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before any RTL was written. The reviewers had
 only the requirements and the plan, and each finding below came with a
 concrete failing case. A second reading of the plan added the findings S1 to
-S4. Every finding was fixed in the plan or in the specification, and the table
+S4. The move of dl_chan onto one shared array of complex MACs was reviewed the
+same way before its RTL, which gave A1 to A4, and A5 was found when the RTL was
+first measured. Every finding was fixed in the plan or in the specification, and the table
 names the test or run that must show it. A test marked *planned* does not
 exist yet.
 
@@ -84,10 +86,12 @@ exist yet.
        pace. A job's short turn is taken first, so the job ends on a full
        turn and only one drain follows its last search, where a job ending
        on a one-tile turn waited for two.
-     - dl_chan unit test reports 342 cycles per 32x16 block back to back
-       (416 before A moved to the result stage).
+     - dl_chan unit test reports a mean of 391 and at most 464 cycles per
+       32x16 block back to back on the shared MAC array (342 before, with
+       three sets of multipliers, and 416 before A moved to the result stage).
        Top case capacity_noise (``make capacity``) reports dl_chan's own work
-       per block apart from its waits for dl_mf banks. Status: passing. The
+       per block apart from its waits for dl_mf banks. Status, measured before
+       the shared array and not run since: passing. The
        job takes 147,587 cycles, bit-exact, with dl_chan working 341 cycles
        per block. While the budget lasts the engines run every search to the
        cap and set a pace of 523 cycles per tile, so dl_chan waits 238 cycles
@@ -214,6 +218,60 @@ exist yet.
        and iteration shares (``make sharing``, short version in make test
        against the fairness bound). Status: the short run passes, and the
        full run has not been made on the current RTL.
+   * - A1
+     - The pivot chain of the shared array, counted from the plan's stages
+       with an 18-cycle divider and a 3-cycle L scaler, comes to 28 cycles per
+       pivot and about 460 cycles per 32x16 block, which misses the 432-cycle
+       goal and leaves the scheduler's charge of 416 cycles below the real
+       time.
+     - missed target
+     - None to the chain. The chain measures 24 cycles per pivot and 388
+       cycles per block, because the divider, the MAC stages and the L scaler
+       overlap less than the count assumed. The charge constant of the
+       scheduler follows the measured back-to-back times, 391 cycles at full
+       size and 101 at reduced size.
+     - dl_chan unit testbench at both sizes, which prints the back-to-back
+       intervals and fails above 480 cycles. Status: passing, mean 391 and at
+       most 464 at full size, mean 103 and at most 117 at reduced size.
+   * - A2
+     - A 4-layer block two blocks after a 16-layer block factors on the same W
+       and V set, whose rows 4 to 15 still hold the earlier block. The A
+       entries enabled lanes up to 15 and added its terms to the later job.
+     - data corruption
+     - The per-lane A shifts come with a lane enable, loaded when the A rows
+       start: lane k takes part only when k is below the layer count and
+       pivot k was kept. A dropped lane's shift is never formed, so no
+       negative shift reaches a lane.
+     - dl_chan unit testbench, bit-exact against the model: a 1-layer block
+       and a 3-layer block factor on the sets of the 16-layer blocks two
+       ahead of them. Status: passing.
+   * - A3
+     - The divider is shared with the G diagonals and the result stage. If
+       their 16 or 32 inputs went first, a pivot could wait up to 32 cycles,
+       and one such wait per block would pass 480 cycles.
+     - missed target
+     - A pivot always takes the divider in the cycle it asks, and the other
+       requesters take only the cycles the pivots leave free.
+     - Bound assertion in dl_chan: a pivot request is always the divider's
+       input. Status: passing in the unit testbench and the top cases.
+   * - A4
+     - The block timing table of the plan held a count and an estimate under
+       a sentence that called its figures measured.
+     - documentation
+     - The table gives the figures of the unit testbench and says which run
+       gave them.
+     - Review of the dl_chan timing table in the microarchitecture.
+   * - A5
+     - With A ahead of the Gram, the first full block after the unit had run
+       out of block slots entered the front stage beside a busy factor stage
+       and its A rows. Its Gram took 100 cycles longer than alone, and the
+       interval to the block before reached 516 cycles.
+     - missed target
+     - The Gram of the next block comes before the A entries of the block
+       before, because the next factorization waits for it, while A has most
+       of a block time left.
+     - dl_chan unit testbench, largest back-to-back interval. Status: 464
+       cycles.
 
 Checked and found to hold: allowances never go negative and do not depend on
 timing, a singular block with zero noise, the edge clamp with QPSK and 256QAM

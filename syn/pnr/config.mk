@@ -27,7 +27,7 @@ DL_BLOCKS_dl_soft = dl_soft_coord
 DL_BLOCKS_dl_mf = dl_mf_mac
 DL_BLOCKS_dl_jobq = dl_jobq_cell
 DL_BLOCKS_dl_dma = dl_dma_rd
-DL_BLOCKS_dl_chan = dl_chan_alane dl_chan_hscale dl_chan_anorm
+DL_BLOCKS_dl_chan = dl_chan_cmac dl_chan_hscale dl_chan_anorm
 DL_BLOCKS_dl_tile = dl_tile_iq dl_tile_turns dl_tile_pack
 
 export DESIGN_NAME = $(DL_UNIT)

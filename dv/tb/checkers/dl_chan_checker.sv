@@ -38,8 +38,14 @@ module dl_chan_checker #(
     input logic chan_singular_valid,
     input logic [3:0] chan_singular_job,
     input logic kill_valid,
-    input logic [3:0] kill_job
+    input logic [3:0] kill_job,
+    input logic pivot_request,
+    input logic pivot_taken
 );
+
+  // A pivot never waits at the divider, the chain of the factorization runs through it
+  a_pivot_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pivot_request |-> pivot_taken);
 
   // Cycles from a withdrawn block to its job's kill broadcast. dl_jobq drops
   // the block in the cycle after it marks the job killed, and the broadcast
@@ -283,5 +289,7 @@ bind dl_chan dl_chan_checker #(
     .chan_singular_valid(chan_singular_valid),
     .chan_singular_job(chan_singular_job),
     .kill_valid(kill_valid),
-    .kill_job(kill_job)
+    .kill_job(kill_job),
+    .pivot_request(ldl_rcp_valid),
+    .pivot_taken(rcp_in_tag[RCP_TAG_W-1:IDX_W+1] == RK_PIVOT)
 );

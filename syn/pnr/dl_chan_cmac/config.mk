@@ -1,4 +1,4 @@
-# Hardened block dl_chan_alane
-DL_UNIT = dl_chan_alane
+# Hardened block dl_chan_cmac
+DL_UNIT = dl_chan_cmac
 DL_BLOCK = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

@@ -350,9 +350,9 @@ A partition of about 60,000 cells takes 18 GB to route on ASAP7, and about 30,00
 | `dl_jobq` | `dl_jobq_cell`, with its `dl_jobq_admit` | 8 |
 | `dl_dma` | `dl_dma_rd` | 1 |
 | `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` | 1 each |
-| `dl_chan` | `dl_chan_alane`, `dl_chan_hscale`, `dl_chan_anorm` | 8, 16, 4 |
+| `dl_chan` | `dl_chan_cmac`, `dl_chan_hscale`, `dl_chan_anorm` | 8, 16, 4 |
 
-The flow supports one level of blocks. `dl_chan` at reduced size keeps about 336,000 cells in its parent with these three blocks, and its `dl_mf_mac` instances cannot be a block, because slang imports the two parameter sets of the module (A_W 26, B_W 33, SUM_W 60 in `dl_chan_ldl`, and A_W 16, B_W 16, SUM_W 40 in `dl_chan_mac`) as one black box of one name. `dl_tile_turns` and `dl_tile_pack` take `N_LAYERS` 4 from their own `DL_PARAMS`, as `dl_tile` gives them, and the two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes.
+The flow supports one level of blocks. Every complex product of `dl_chan` is taken on the 8 MACs of its shared array, each one `dl_chan_cmac` with one parameter set, so the block can stand for all of them. The figure of about 336,000 cells kept in the parent was measured before the array was shared, when the parent also held `dl_mf_mac` instances of two parameter sets that could not be a block, and it has not been measured since. `dl_tile_turns` and `dl_tile_pack` take `N_LAYERS` 4 from their own `DL_PARAMS`, as `dl_tile` gives them, and the two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes.
 
 A hardened block takes the platform's block power grid (`BLOCK_grid_strategy.tcl`), whose M5 pins the parent's grid reaches from M6, and a parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
 
