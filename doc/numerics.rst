@@ -285,9 +285,9 @@ and the rest of A follows from A_ml = conj(A_lm) and Im A_ll = 0. The largest pi
 carries 17 or 18 bits unless the pivots span more than 20 bits, in which case the smallest pivot's
 term is capped at about 38 bits. The shift of each term is at least 5. The rounding of V moves a
 term by at most \|W_kl\| units of its product before the term itself is rounded, and the accuracy
-figures below include it. dl_chan forms every row of A in full. It takes an entry below the
-diagonal as the conjugate of the sum for its mirror entry, so A is Hermitian bit for bit. f is 0
-when every pivot is dropped, and A is then zero.
+figures below include it. dl_chan forms each entry of the upper triangle once and takes an entry
+below the diagonal as the conjugate of its mirror, so A is Hermitian bit for bit. f is 0 when
+every pivot is dropped, and A is then zero.
 
 **Bias and SINR.** With ν_l = clip(rnd(Λ_l · A_ll, f + 8 − 24), 1, 2^24 − 1) (UQ0.24, equal to
 1 − μ_l), the bias is μ_l = 2^24 − ν_l. A layer with a dropped pivot gets ν_l = 2^24 − 1, so its
