@@ -310,6 +310,28 @@ through one restoring divider that takes one input per cycle. A pivot always
 takes the divider first, and the G diagonals of dl_chan_coef and the layer
 values of the result stage use the cycles the pivots leave free.
 
+dl_chan itself keeps the block command, the stage hand-over, the copies each
+stage takes of its block and the divider. The rest sits in one module per
+function:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - dl_chan_slots
+     - the block slots, the bank order and the kill marks
+   * - dl_chan_front
+     - dl_chan_gram, the raw Gram RAMs, the block shift, the regularizer and
+       noise, and the G store
+   * - dl_chan_factor
+     - dl_chan_ldl (with dl_chan_scaler, dl_chan_wstore and dl_chan_ainv)
+       and the MAC array
+   * - dl_chan_coef
+     - the G passes for the c exponents, the dl_mf bank and dl_las
+   * - dl_chan_result
+     - the result stage's copies and dl_chan_post
+
 Complex MAC array
 ~~~~~~~~~~~~~~~~~
 
