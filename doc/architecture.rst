@@ -457,10 +457,9 @@ cycles. The pivot chain sets the pace instead. Column j + 1 of U cannot start
 before L\ :sub:`j+1,j` is known, which takes one cycle of operand read, four
 MAC stages, two stages of partial sums, the rounding and pivot test, the
 reciprocal, the queue read and two stages of the L scaler, about 24 cycles
-per pivot and 388 cycles per block as measured. The factorization leaves
-group 0 free for about 130 of those cycles and group 1 for all of them, and
-the Gram and A of the neighbouring blocks need about 180 cycles of the
-array, so they fit.
+per pivot and 388 cycles per block as measured. In those cycles the array
+offers 1,552 halves, the factorization takes 340 of them, and the Gram and A
+of the neighbouring blocks need 716, so they fit.
 
 A block's size in PRBs does not change its dl_chan work. Back-to-back blocks
 of 1-PRB jobs give dl_mf one tile per block (432 cycles), so dl_chan must
