@@ -106,7 +106,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
-| Top-level cases, reduced size | 22 of 23 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced) |
+| Top-level cases, reduced size | 21 of 23 pass, wrerr_pair and deadline_same_cycle listed as known failures | all | `make test` (top_reduced) |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
 | Capacity, requirements' example descriptor, doorbell to completion | 132,760 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
 | Capacity on pure noise, every search to the cap | 147,587 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
