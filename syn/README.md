@@ -250,6 +250,8 @@ With everything below it the module comes to 1,675,490 cells, of which the A ter
 
 ## Unit runs
 
+dl_chan later moved every complex product onto one shared array of 32 MACs (*Delos-MIMO microarchitecture*, section Complex MAC array). `make synth-module SYN_JOBS=1 SYN_MEM_KB=6000000 SYN_MODULE=dl_chan_3af44c3e` maps the unit to 2,084,981 cells with everything below it (54 minutes, 0.7 GB). The 32 `dl_chan_cmac` instances take 854,912 cells (26,716 each, +1,064.9 ps from `ii_reg` into `term_re_reg`), the array's own issue stage, operand selects and partial sums 31,042 (+1,182.1 ps), and `dl_chan_ainv` with its store of the upper triangle of A 135,357 (+2,381.7 ps). The unit itself has +529.5 ps of setup slack, from `final_row_reg` into `dl_chan_front`, and the worst path of any module below it is the unchanged `dl_chan_layer` at +106.2 ps. The smallest hold slack is +71.5 ps, in `dl_chan_scaler`. Before the array was shared, the unit mapped to 2,681,618 cells.
+
 `make synth-unit` runs the OpenROAD flow's own synthesis on one module as the top, with its parameters set from `PARAMS`. Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_chan_mac-LANES-8`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/` (`summary.txt`, `setup.rpt`, `hold.rpt`, `setup_endpoints.rpt`, `reset.rpt`, as above). Here the module's own ports get the port budgets below, so in2reg and reg2out paths are judged against a neighbour that is assumed, not the real one.
 
 The flow can also be run directly, for example to go on to placement:
