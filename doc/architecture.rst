@@ -302,55 +302,256 @@ tile with zero read latency and at about 466 with 300.
 
 dl_chan itself is three stages deep, so up to three blocks are in flight in
 it. The front stage reads H twice (once for each column's peak, once for the
-scaling), forms the Gram matrix on the complex MACs and writes the rounded G
-rows into the G store. The factor stage runs LDL\ :sup:`H` and the inverse on
-a separate array of wide multipliers, because the numerics need 33x26-bit
-products there, and broadcasts G to the engines. The result stage takes A row
-by row as it is formed, normalizes each row for the dl_mf bank, then forms μ,
-the SINR and the LLR scales, broadcasts them to dl_soft, writes the SINR
-record and commits the bank. Every reciprocal goes through one restoring
-divider that takes one input per cycle.
+scaling), forms the Gram matrix and writes the rounded G rows into the G
+store. The factor stage runs LDL\ :sup:`H`, the inverse W = L\ :sup:`-1` and
+its scaled copy V = D\ :sup:`-1` W, and broadcasts G to the engines. The
+result stage forms A = W\ :sup:`H` V row by row, normalizes each row for the
+dl_mf bank, then forms μ, the SINR and the LLR scales, broadcasts them to
+dl_soft, writes the SINR record and commits the bank. Every reciprocal goes
+through one restoring divider that takes one input per cycle. A pivot always
+takes the divider first, and the G diagonals of dl_chan_coef and the layer
+values of the result stage use the cycles the pivots leave free.
 
-The factor stage is bound by the pivots. Column j + 1 of U cannot start
-before L\ :sub:`j+1,j` is known, which takes the pivot's result stage, the
-reciprocal and the L scaling, about 22 cycles per column. The 16 dot
-products of column j of U and row j of W fit into that time. A is therefore
-not formed in the factor stage. Once a block's pivots and W are complete,
-the block moves to the result stage, and the 32 term lanes of dl_chan_ldl
-form its A, one row at a time and two entries per cycle, while the U and W
-lanes already factor the next block. Each row of A is computed in full, lower triangle included,
-so no part of A is ever stored. This takes 128 cycles for 16 layers and
-hides behind the factor stage. Computing only the upper triangle would halve
-those cycles but would need the upper triangle stored until its rows are
-sent (120 entries of 96 bits at 16 layers).
+dl_chan itself keeps the block command, the stage hand-over, the copies each
+stage takes of its block and the divider. The rest sits in one module per
+function:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - dl_chan_slots
+     - the block slots, the bank order and the kill marks
+   * - dl_chan_front
+     - dl_chan_gram, the raw Gram RAMs, the block shift, the regularizer and
+       noise, and the G store
+   * - dl_chan_factor
+     - dl_chan_ldl (with dl_chan_scaler, dl_chan_wstore and dl_chan_ainv)
+       and the MAC array
+   * - dl_chan_coef
+     - the G passes for the c exponents, the dl_mf bank and dl_las
+   * - dl_chan_result
+     - the result stage's copies and dl_chan_post
+
+Complex MAC array
+~~~~~~~~~~~~~~~~~
+
+Every complex product of dl_chan is taken on one array of CHAN_MACS complex
+MACs (``dl_chan_array``, 32 at full size and 8 at reduced size): the Gram
+entries of the front stage, the U and W dot products of the factor stage and
+the A entries of the result stage. Each MAC (``dl_chan_cmac``) multiplies a
+26-bit by a 33-bit complex operand, a·b or conj(a)·b, which covers the widest
+use (L times U in the factorization), and can round its product by a shift of
+its own before the sum, which only the A terms use.
+
+The array has two lane groups of N_LAYERS MACs. Each group is split into a
+low and a high half of N_LAYERS/2 lanes with their own partial sums, and
+the group adds the two halves when one operation holds both. An operand
+always sits at the lane of its index k, so an operation's span follows from
+its terms alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Terms
+     - Span
+   * - U(i, j)
+     - k < j
+     - low half if j <= N/2, otherwise the whole group
+   * - W(j, h)
+     - h <= k < j
+     - low half if j <= N/2, high half if h >= N/2, otherwise the whole group
+   * - A(l, m), m >= l
+     - k >= m
+     - high half if m >= N/2, otherwise the whole group
+   * - Gram pass
+     - N_LAYERS streams
+     - one free low half and one free high half, in either group
+
+So up to four short dot products finish in one cycle, for example a U
+product of an early pivot in the low half of group 0, an A entry of a late
+column in its high half and a Gram pass in group 1. The results come back
+in four slots, one per half, each with the requester's tag and source.
+
+No other complex product is taken in dl_chan. The real scalers that stay
+beside the array are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scaler
+     - Real products at full size
+   * - QAM column scaling (dl_chan_hscale), H part times C\ :sub:`l`, 16 by 17 bits
+     - 32 (16 streams of a beat, I and Q)
+   * - column shift, peak times C\ :sub:`l` in the peak pass, 17 by 17 bits
+     - 1
+   * - regularizer (dl_chan_lambda), noise word times P\ :sub:`l`, 32 by 20 bits
+     - 16
+   * - pivot reciprocal applied by the L scaler (dl_chan_lscale), 33 by 17 bits,
+       for the columns of L and the rows of V
+     - 2
+   * - bias ν = Λ\ :sub:`l` A\ :sub:`ll` in dl_chan_post, 39 by 48 bits
+     - 1
+   * - LLR scale and SINR record (dl_chan_layer), μ times m, the product
+       times P\ :sub:`l`, and the dB constant
+     - 3
+
+The reciprocal itself is a restoring divider without a multiplier, and the A
+normalization for dl_mf (dl_chan_anorm) takes only shifts.
+
+The issue stage gives the halves out every cycle in a fixed priority:
+
+1. the factorization of block k, at most one product per cycle (each operand
+   vector is one read of the factor RAMs), always in group 0;
+2. the Gram of block k + 1, one or two passes of the same entry;
+3. the A entries of block k − 1, one or two entries of a W word.
+
+A requester reads its operand RAMs in the issue cycle and hands the words to
+the array one cycle later. Every half has the same latency, so the results
+of one requester come back in issue order. The factorization keeps its
+operand hazards as before: a dot product issues only once the valid bits of
+every U, L and W word it reads are set, and its priority means the pivot
+chain never waits for the array. The Gram reads only the front stage's own
+buffers and column store, and A reads only the W and V set of the block
+before, which the factor stage no longer writes.
+
+The Gram comes before A because the next factorization waits for the next
+Gram, while A only has to finish before the factor stage hands over its
+following block, which leaves it most of a block time. With A first, a block
+that entered an idle front stage beside a busy factor stage (after the
+block slots ran out, for example) saw its Gram stretched by 100 cycles, and
+the interval to the block before reached 516 cycles in the unit testbench.
+
+The work per 32x16 block, counted in half operations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - Products
+     - Operations
+     - Halves
+   * - Gram, 136 entries of 32 streams
+     - 4,352
+     - 272 passes
+     - 544
+   * - U, column j has 16 − j entries of j terms
+     - 680
+     - 136 (16 of column 0 without terms)
+     - 164
+   * - W, row j has j entries of up to j terms
+     - 680
+     - 120
+     - 176
+   * - A, 136 entries of the upper triangle, 16 − m terms each
+     - 816
+     - 136
+     - 172
+   * - total
+     - 6,528
+     - 664
+     - 1,056
+
+At full lane occupancy the products take 204 cycles, and the halves 264
+cycles. The pivot chain sets the pace instead. Column j + 1 of U cannot start
+before L\ :sub:`j+1,j` is known, which takes one cycle of operand read, four
+MAC stages, two stages of partial sums, the rounding and pivot test, the
+reciprocal, the queue read and two stages of the L scaler, about 24 cycles
+per pivot and 388 cycles per block as measured. In those cycles the array
+offers 1,552 halves, the factorization takes 340 of them, and the Gram and A
+of the neighbouring blocks need 716, so they fit.
+
+A block's size in PRBs does not change its dl_chan work. Back-to-back blocks
+of 1-PRB jobs give dl_mf one tile per block (432 cycles), so dl_chan must
+keep up at 432 cycles per block. Blocks of 2- and 4-PRB jobs give dl_mf two
+and four tiles, and dl_chan then waits for banks instead.
+
+Where D\ :sup:`-1` is applied
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A = W\ :sup:`H` D\ :sup:`-1` W needs the pivot reciprocal m\ :sub:`k` once
+per term. We apply it once per element instead, to a scaled copy
+V = D\ :sup:`-1` W kept beside W. Row k of V is row k of W times
+m\ :sub:`k`, rounded by a fixed 9 bits so that it fits 33 bits, and its
+diagonal is m\ :sub:`k` · 2\ :sup:`9`. The L scaler forms it. After the
+pivot reciprocal of column k is back, the scaler takes the U entries of
+column k (which give column k of L, as before) and then the W entries of row
+k (which give row k of V). Both wait in one queue in the order they were
+formed, 120 products each per block at 16 layers, so the scaler is busy 240
+cycles per block and the L entry of the next pivot is always at the head
+when its reciprocal returns. The exact rules are in the numerics
+specification (Inverse).
+
+An A term is then conj(W\ :sub:`kl`) V\ :sub:`km` on one MAC, rounded by
+the lane's own shift 27 + e\ :sub:`k` − f, which is at least 5. The shifts
+are loaded when the A rows of a block start, together with a lane enable:
+lane k takes part only while k is below the block's layer count and pivot k
+was kept, so the rows of W and V that an earlier block with more layers left
+in the set never reach A. Row l forms only its entries m >= l, taking column
+l of W from a register and the word of V. Every entry above the diagonal is
+also kept, conjugated, in a store of 120 entries at 16 layers, and the rows
+below take their entries left of the diagonal from there, so A is Hermitian
+bit for bit and each entry is formed once. The imaginary part of a diagonal
+entry is zero. A row leaves two cycles after its last entry is back, with
+the entries of unused layers zero. A dropped pivot has m\ :sub:`k` = 0, so
+its row of V is zero and its lane is disabled.
+
+V is stored like W, one RAM per row with two columns per word and two sets,
+written by the L scaler and read only by the A rows of the set's block. A
+block is factored once every pivot is back, every row of W is written and
+the last row of V is written.
+
+Special cases
+~~~~~~~~~~~~~
+
+A singular block runs exactly like any other. The pivot test sits in the
+rounding stage behind the array, a dropped pivot gets (0, 0), its L column
+and its V row are zero, and the block's flag goes to the completion as
+before.
+
+A kill does not stop a block inside dl_chan. The block finishes its array
+work and its bank, and its slot is released by the kill rule above, so no
+operation of a killed block is ever left in the array for a later block to
+take as its own.
+
+Blocks of 1-, 2- and 4-PRB jobs follow each other in the three stages
+without a gap of their own. The factor stage starts block k + 1 in the cycle
+after block k moved to the result stage. A of block k then reads W and V set
+k mod 2, while block k + 1 writes the other set. Block k + 2 can only start
+once the result stage has taken block k and is free, and by then A of block
+k is complete, so a set is never written while A reads it.
 
 .. list-table:: dl_chan block timing, 32 streams and 16 layers
    :header-rows: 1
 
    * - Figure
      - Cycles
-   * - front stage
-     - 222
+   * - front stage, alone / beside a factorization
+     - 225 / 300
    * - factor stage
-     - 341
+     - 388
    * - result stage, A rows included
-     - 239
-   * - back to back, per block
-     - 342
+     - 260
+   * - back to back, per block, mean
+     - 391
+   * - back to back, largest interval
+     - 464
    * - idle unit, block start to last coefficient
-     - 805
+     - 874
 
 The figures were taken from the dl_chan unit testbench
-(``SIZE=full bash dv/unit/dl_chan/run.sh``, the last two as it prints them,
-the stage times from its ``+debug`` trace). Before A moved to the result
-stage, a block took 416 cycles back to back and 742 on an idle unit.
-
-The longer path to the bank commit has a cost. A dl_mf bank is held from the
-start of its block until dl_mf has taken the block's REs, so each bank is
-now held about 60 cycles longer. In the full capacity job (``make
-capacity``) dl_chan's own work fell from 415 to 341 cycles per block, but the
-job took 132,760 cycles against 132,375 before, because the front stage
-waited longer for a free bank.
+(``SIZE=full bash dv/unit/dl_chan/run.sh``, the last three as it prints them,
+the stage times from its ``+debug`` trace). The largest interval is the first
+full block after the slot-exhaustion blocks of the testbench: it entered the
+front stage while the block before it was being factored, so its Gram ran
+beside that factorization, while the block before it had the array to itself.
+Every other back-to-back interval is 388 cycles. At reduced size the testbench
+gives a mean of 101 and a largest interval of 117 cycles. Before the array
+was shared, the unit held three sets of complex multipliers (the Gram MACs,
+16 U and W lanes and 32 A term lanes) and took 342 cycles per block back to
+back.
 
 The peak pass finds each column's peak with a compare tree over the 32 parts
 of a beat, registered after its first two levels. The raw Gram entries then
@@ -374,19 +575,16 @@ the synthesis flow maps it once:
    * - dl_chan_hscale
      - scales one stream of an H beat by its column's QAM factor and shift
      - 16
-   * - dl_mf_mac
-     - one complex product with its lane sum, the same module as in the dl_mf
-       array, in the Gram MACs and the LDL\ :sup:`H` array
-     - 32 and 16
+   * - dl_chan_cmac
+     - one complex MAC of the shared array, 26 by 33 bits, with the A term's
+       rounding shift
+     - 32
    * - dl_chan_gentry
      - rounds one entry of a G row to the block exponent
      - 16
    * - dl_chan_lambda
      - forms one layer's regularizer from the noise word
      - 16
-   * - dl_chan_alane
-     - scales and rounds one term of an A entry
-     - 32, 16 for each of the two entries
    * - dl_chan_anorm
      - scales one entry of an A row for dl_mf and normalizes it to the row's peak
      - 16
@@ -418,10 +616,17 @@ small RAMs, so no select wider than one word is needed:
      - one RAM per row j (15 RAMs, columns 2w and 2w + 1 in word w, 104
        bits), two sets
      - word w of every RAM, that is two columns of W
-   * - U queue
-     - one RAM of 16 words, the entries of U below the diagonal in the order
-       they are formed
-     - the head, for the L scaling once its pivot is back
+   * - V
+     - laid out as W, two sets, written by the L scaler
+     - word w of every RAM, with the word of W at the same address
+   * - scaler queue
+     - one RAM of 32 words of 66 bits, the entries of U below the diagonal
+       and of W left of it, in the order they are formed
+     - the head, for the L scaler once its pivot is back
+   * - upper triangle of A
+     - 120 entries of 96 bits in flops (dl_chan_ainv), each entry conjugated
+       and kept for the row of its column
+     - the entries left of the diagonal of one row, as it leaves
 
 The G store is read three times per block. The first pass gives the c
 exponents and the diagonal to dl_chan_coef and the rows of M to dl_chan_ldl,
@@ -433,16 +638,19 @@ the dl_mf bank and the third broadcasts the columns to dl_las. The
 diagonals of U, L and W are never stored, because U\ :sub:`jj` goes straight
 to the reciprocal unit and the others are one.
 
-W has two sets because A of one block is read from W while the next block
-writes its own. The factorization writes the set it took at its start, and
-the A array reads the other. A row of A begins at the word that holds
-column l, which is kept in a register for the rest of the row, and then
-reads every word that holds a used column once, so at 16 layers the 8 words
-of a row give its 16 entries. A row of an unused layer is zero and takes one
-cycle. The pivot reciprocals and exponents that A needs are copied when A
-starts, because the next block overwrites them.
+W and V have two sets because A of one block is read from them while the
+next block writes its own. The factorization writes the set it took at its
+start, and the A rows read the other. Row l of A begins at the word that
+holds column l, whose entries of W are kept in a register for the rest of the
+row, and then reads every later word that holds a used column once, so at 16
+layers row l takes 8 - l/2 words, one or two entries per cycle. A row of an
+unused layer is one empty operation. The pivot reciprocals, exponents and
+lane enables that A needs are copied when A starts, because the next block
+overwrites them. The scaler walks the queue in the order it was filled: for
+pivot p, the rows p + 1 and up of column p of U, then the columns 0 to p - 1
+of row p of W, so it needs no tag per entry.
 
-The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ldl
+The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ainv
 issues no A word while dl_chan_post holds, and dl_chan_post takes every row
 of a block once it has started it. dl_chan_post keeps only the diagonal of
 A, for ν and μ. The rows themselves are normalized on the way and written to

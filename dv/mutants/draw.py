@@ -72,9 +72,15 @@ def main():
     shares = SHARE if not args.units else {unit: int(count) for unit, count in
                                            (item.split("=") for item in args.units)}
 
-    # Rows already in the table, so a later draw only adds new lines
+    # Rows already in the table, so a later draw only adds new lines, and ids that rows which left
+    # once held, so no id is given twice
     taken = set()
     last = 0
+    history = subprocess.run(["git", "-C", ROOT, "log", "-p", "--format=", "--", TABLE],
+                             capture_output=True, text=True).stdout
+    for line in history.splitlines():
+        if line[:1] in "+-" and line[1:2].isdigit():
+            last = max(last, int(line[1:].split("\t")[0]))
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             for line in handle:

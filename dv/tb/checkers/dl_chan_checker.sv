@@ -38,8 +38,14 @@ module dl_chan_checker #(
     input logic chan_singular_valid,
     input logic [3:0] chan_singular_job,
     input logic kill_valid,
-    input logic [3:0] kill_job
+    input logic [3:0] kill_job,
+    input logic pivot_request,
+    input logic pivot_taken
 );
+
+  // A pivot never waits at the divider, the chain of the factorization runs through it
+  a_pivot_first :
+  assert property (@(posedge clk) disable iff (!rst_n) pivot_request |-> pivot_taken);
 
   // Cycles from a withdrawn block to its job's kill broadcast. dl_jobq drops
   // the block in the cycle after it marks the job killed, and the broadcast
@@ -265,8 +271,8 @@ bind dl_chan dl_chan_checker #(
     .sinr_job(sinr_job),
     .slot_free_valid(slot_free_valid),
     .slot_free_slot(slot_free_slot),
-    .slot_busy_reg(slot_busy_reg),
-    .free_slot(free_slot),
+    .slot_busy_reg(u_slots.slot_busy_reg),
+    .free_slot(u_slots.free_slot_next),
     .lcf_valid(lcf_valid),
     .lcf_slot(lcf_slot),
     .scf_valid(scf_valid),
@@ -275,13 +281,15 @@ bind dl_chan dl_chan_checker #(
     .mfb_done_slot(mfb_done_slot),
     .mfb_done_bank(mfb_done_bank),
     .mfb_free(mfb_free),
-    .bank_next_reg(bank_next_reg),
-    .slot_killed_reg(slot_killed_reg),
-    .kill_release(kill_release),
+    .bank_next_reg(u_slots.bank_next_reg),
+    .slot_killed_reg(u_slots.slot_killed_reg),
+    .kill_release(u_slots.kill_release),
     .mfb_done_job(mfb_done_job),
     .mfb_done_killed(mfb_done_killed),
     .chan_singular_valid(chan_singular_valid),
     .chan_singular_job(chan_singular_job),
     .kill_valid(kill_valid),
-    .kill_job(kill_job)
+    .kill_job(kill_job),
+    .pivot_request(ldl_rcp_valid),
+    .pivot_taken(rcp_in_tag[RCP_TAG_W-1:IDX_W+1] == RK_PIVOT)
 );

@@ -250,6 +250,8 @@ With everything below it the module comes to 1,675,490 cells, of which the A ter
 
 ## Unit runs
 
+dl_chan later moved every complex product onto one shared array of 32 MACs (*Delos-MIMO microarchitecture*, section Complex MAC array). `make synth-module SYN_JOBS=1 SYN_MEM_KB=6000000 SYN_MODULE=dl_chan_3af44c3e` maps the unit to 2,084,981 cells with everything below it (54 minutes, 0.7 GB). The 32 `dl_chan_cmac` instances take 854,912 cells (26,716 each, +1,064.9 ps from `ii_reg` into `term_re_reg`), the array's own issue stage, operand selects and partial sums 31,042 (+1,182.1 ps), and `dl_chan_ainv` with its store of the upper triangle of A 135,357 (+2,381.7 ps). The unit itself has +529.5 ps of setup slack, from `final_row_reg` into `dl_chan_front`, and the worst path of any module below it is the unchanged `dl_chan_layer` at +106.2 ps. The smallest hold slack is +71.5 ps, in `dl_chan_scaler`. Before the array was shared, the unit mapped to 2,681,618 cells.
+
 `make synth-unit` runs the OpenROAD flow's own synthesis on one module as the top, with its parameters set from `PARAMS`. Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_chan_mac-LANES-8`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/` (`summary.txt`, `setup.rpt`, `hold.rpt`, `setup_endpoints.rpt`, `reset.rpt`, as above). Here the module's own ports get the port budgets below, so in2reg and reg2out paths are judged against a neighbour that is assumed, not the real one.
 
 The flow can also be run directly, for example to go on to placement:
@@ -350,9 +352,9 @@ A partition of about 60,000 cells takes 18 GB to route on ASAP7, and about 30,00
 | `dl_jobq` | `dl_jobq_cell`, with its `dl_jobq_admit` | 8 |
 | `dl_dma` | `dl_dma_rd` | 1 |
 | `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` | 1 each |
-| `dl_chan` | `dl_chan_alane`, `dl_chan_hscale`, `dl_chan_anorm` | 8, 16, 4 |
+| `dl_chan` | `dl_chan_cmac`, `dl_chan_hscale`, `dl_chan_anorm` | 8, 16, 4 |
 
-The flow supports one level of blocks. `dl_chan` at reduced size keeps about 336,000 cells in its parent with these three blocks, and its `dl_mf_mac` instances cannot be a block, because slang imports the two parameter sets of the module (A_W 26, B_W 33, SUM_W 60 in `dl_chan_ldl`, and A_W 16, B_W 16, SUM_W 40 in `dl_chan_mac`) as one black box of one name. `dl_tile_turns` and `dl_tile_pack` take `N_LAYERS` 4 from their own `DL_PARAMS`, as `dl_tile` gives them, and the two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes.
+The flow supports one level of blocks. Every complex product of `dl_chan` is taken on the 8 MACs of its shared array, each one `dl_chan_cmac` with one parameter set, so the block can stand for all of them. The figure of about 336,000 cells kept in the parent was measured before the array was shared, when the parent also held `dl_mf_mac` instances of two parameter sets that could not be a block, and it has not been measured since. `dl_tile_turns` and `dl_tile_pack` take `N_LAYERS` 4 from their own `DL_PARAMS`, as `dl_tile` gives them, and the two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes.
 
 A hardened block takes the platform's block power grid (`BLOCK_grid_strategy.tcl`), whose M5 pins the parent's grid reaches from M6, and a parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
 

@@ -15,6 +15,9 @@ array was rebuilt from row modules, and row 34 replaced it. Row 6 (`dl_jobq_admi
 widths of `dl_jobq` were named, and row 35 replaced it. Rows 9 (`dl_dma_rd`) and 28 (`dl_soft_coord`)
 left the same way when the widths of those files were named, and rows 37 and 38 replaced them.
 Row 38 (`dl_soft`, a generate loop bound) left because it does not build, and row 39 replaced it.
+Rows 19 (`dl_chan_gram`) and 36 (`dl_chan_tree`) left when dl_chan moved to one shared MAC array,
+and rows 40 and 41 replaced them. An id is never given twice, so a new row takes the next number
+after every id the table has ever held.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
 ## Tests
