@@ -16,13 +16,27 @@ pnr_signoff = $(call pnr_flow,$(1),$(2),$(3)) run RUN_SCRIPT=$(PNR_DIR)/signoff.
   RUN_LOG_NAME_STEM=signoff > /dev/null && \
   $(PYTHON) $(PNR_DIR)/signoff.py $(PNR_WORK)/$(1) $(4) $(2)
 
-# Blocks first, then the unit. The block rules of the flow write one timing
-# model per corner but expect <block>_typ.lib, so the WC model is copied there.
+# Blocks of one design, from its config
+# $(1) unit, $(2) design, $(3) config
+pnr_blocks = $(call pnr_flow,$(1),$(2),$(3)) -s print-BLOCKS | sed -n 's/^BLOCKS: //p'
+
+# Blocks first, then the unit. A block's own blocks come before it, and the
+# flow looks for them under <block nickname>_<inner block>, which is linked to
+# the one layout of the inner block in the unit's folder. The block rules of
+# the flow write one timing model per corner but expect <block>_typ.lib, so
+# the WC model is copied there.
 define pnr_unit
-	mkdir -p $(PNR_WORK)/$(1)
+	mkdir -p $(PNR_WORK)/$(1)/results/asap7
 	rm -f $(PNR_WORK)/$(1)/signoff_*.txt
-	blocks="$$($(call pnr_flow,$(1),$(1),$(PNR_DIR)/config.mk) -s print-BLOCKS | sed -n 's/^BLOCKS: //p')"; \
-	for block in $$blocks; do \
+	order=""; \
+	for block in $$($(call pnr_blocks,$(1),$(1),$(PNR_DIR)/config.mk)); do \
+	  for inner in $$($(call pnr_blocks,$(1),$$block,$(PNR_DIR)/$$block/config.mk)); do \
+	    order="$$order $$inner"; \
+	    ln -sfn delos_$$inner $(PNR_WORK)/$(1)/results/asap7/delos_$${block}_$$inner; \
+	  done; \
+	  order="$$order $$block"; \
+	done; \
+	for block in $$(echo $$order | tr ' ' '\n' | awk '!seen[$$0]++'); do \
 	  results=$(PNR_WORK)/$(1)/results/asap7/delos_$$block/base; \
 	  $(call pnr_flow,$(1),$$block,$(PNR_DIR)/$$block/config.mk) generate_abstract && \
 	  cp $$results/$${block}_WC.lib $$results/$${block}_typ.lib && \

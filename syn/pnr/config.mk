@@ -20,11 +20,16 @@ DL_PARAMS_dl_mf = N_LAYERS 4 MF_ROWS 4
 DL_PARAMS_dl_las = N_LAYERS 4 N_ENGINES 1 N_LANES 8
 DL_PARAMS_dl_soft = N_LAYERS 4 N_LANES 8
 DL_PARAMS_dl_cmpl =
+DL_PARAMS_dl_mf_row = N_LAYERS 4 COLS 16
+DL_PARAMS_dl_mf_gd_row = N_LAYERS 4
 
 # Hardened submodules, each laid out first from <name>/config.mk
+# A block can have blocks of its own (dl_mf_row), which syn/pnr.mk lays out
+# before it.
 DL_BLOCKS_dl_las = dl_las_lane
 DL_BLOCKS_dl_soft = dl_soft_coord
-DL_BLOCKS_dl_mf = dl_mf_mac
+DL_BLOCKS_dl_mf = dl_mf_row dl_mf_gd_row dl_mf_result_layer
+DL_BLOCKS_dl_mf_row = dl_mf_mac
 DL_BLOCKS_dl_jobq = dl_jobq_cell
 DL_BLOCKS_dl_dma = dl_dma_rd
 DL_BLOCKS_dl_chan = dl_chan_alane dl_chan_hscale dl_chan_anorm
@@ -65,13 +70,24 @@ export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
 
 # Power grid
-# A hardened block takes the platform's block grid, which ends in M5 pins that
-# the parent's grid reaches from M6, so the block routes no higher than M5. The
-# parent's grid has M5 and M6 rings between core and die, which need about
-# 2.2 um of the margin.
+# Three levels of grid. A block without blocks of its own takes the platform's
+# block grid, which ends in M5 pins, and routes no higher than M5. A block that
+# holds such blocks (dl_mf_row) takes the platform's grid for a parent of
+# blocks, which reaches them from M6 and ends in M6 pins, and routes no higher
+# than M6. A unit whose blocks end in M6 reaches them from M7
+# (syn/pnr/pdn_nested.tcl). A grid with rings between core and die needs
+# about 2.2 um of the margin.
+DL_NESTED = $(strip $(foreach block,$(BLOCKS),$(DL_BLOCKS_$(block))))
 ifneq ($(DL_BLOCK),)
+ifeq ($(BLOCKS),)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
+else
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M6
+endif
+else ifneq ($(DL_NESTED),)
+export PDN_TCL = $(DL_PNR_DIR)/pdn_nested.tcl
 endif
 ifneq ($(BLOCKS),)
 export CORE_MARGIN = 3
