@@ -22,11 +22,12 @@ DL_PARAMS_dl_soft = N_LAYERS 4 N_LANES 8
 DL_PARAMS_dl_cmpl =
 DL_PARAMS_dl_mf_row = N_LAYERS 4 COLS 16
 DL_PARAMS_dl_mf_gd_row = N_LAYERS 4
+DL_PARAMS_dl_las_pool = N_ENGINES 1
 
 # Hardened submodules, each laid out first from <name>/config.mk
 # A block can have blocks of its own (dl_mf_row), which syn/pnr.mk lays out
 # before it.
-DL_BLOCKS_dl_las = dl_las_lane
+DL_BLOCKS_dl_las = dl_las_lane dl_las_pool
 DL_BLOCKS_dl_soft = dl_soft_coord
 DL_BLOCKS_dl_mf = dl_mf_row dl_mf_gd_row dl_mf_result_layer
 DL_BLOCKS_dl_mf_row = dl_mf_mac
