@@ -1,10 +1,11 @@
 // ASAP7 synthesis view of dl_ram_1r1w
 //
-// Arrays up to 4,096 bits stay as flops. Larger ones are tiled onto the
-// fakeregfile macros (32x46, 64x64 or 128x64), whole macros across the word
-// and banks down the depth, with the bank chosen by the upper read address.
-// The macros' read-during-write result is not specified, so a same-address
-// read and write in one cycle is left to the RTL model to define.
+// Arrays up to DL_RAM_FLOP_BITS (4,096 unless defined) stay as flops. Larger
+// ones are tiled onto the fakeregfile macros (32x46, 64x64 or 128x64), whole
+// macros across the word and banks down the depth, with the bank chosen by
+// the upper read address. The macros' read-during-write result is not
+// specified, so a same-address read and write in one cycle is left to the RTL
+// model to define.
 module dl_ram_1r1w #(
     parameter WIDTH = 64,
     parameter DEPTH = 64
@@ -20,6 +21,11 @@ module dl_ram_1r1w #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam BITS = WIDTH * DEPTH;
+`ifdef DL_RAM_FLOP_BITS
+  localparam FLOP_BITS = `DL_RAM_FLOP_BITS;
+`else
+  localparam FLOP_BITS = 4096;
+`endif
   localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
   localparam MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -28,7 +34,7 @@ module dl_ram_1r1w #(
   localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   generate
-    if (BITS <= 4096) begin : g_flops
+    if (BITS <= FLOP_BITS) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rd_q;
 

@@ -61,6 +61,14 @@ DL_MACRO_LIBS = $(foreach macro,$(DL_MACROS),$(DL_PLATFORM_DIR)/lib/NLDM/$(macro
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(DL_MACRO_LIBS) $(addsuffix _WC.lib,$(DL_BLOCK_RESULTS))
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(DL_MACRO_LIBS) $(addsuffix _BC.lib,$(DL_BLOCK_RESULTS))
 
+# RAMs
+# Arrays of more than 256 bits go to register files here, where make synth
+# keeps up to 4,096 bits as flops. At reduced size the bank and context RAMs of
+# dl_mf, dl_las and dl_soft are 512 to 4,096 bits, and as flops they took
+# 161,500 of the 190,000 cells of the dl_mf parent (a 512 x 8 context RAM is
+# 21,548 cells of flops and muxes, or 12 register files of 102 um2).
+export VERILOG_DEFINES += -D DL_RAM_FLOP_BITS=256
+
 # Floorplan and placement
 # A unit with many ports needs a longer die edge than its cells give at 40%,
 # because the pins sit on the edge at the M4 and M5 track pitch (dl_regs has
