@@ -340,23 +340,44 @@ Each unit has its own folder, `$(BUILD)/pnr/<unit>/`, with the flow's `results/`
 
 ### Partition
 
-A partition of about 60,000 cells takes 18 GB to route on ASAP7, and about 30,000 cells route in an hour on this machine. The repeated submodules are therefore hardened first with the flow's `BLOCKS` mechanism. Each block is laid out from `syn/pnr/<block>/config.mk`, which includes the shared configuration with its own `DL_UNIT`, and its LEF and one timing model per corner are placed in the parent as a macro.
+About 30,000 cells route in an hour on this machine, and detailed routing took 3 to 12 GB per partition here (11.8 GB for the 40,480 cells of `dl_soft_coord`). A unit is therefore cut so that no partition holds more than about 60,000 cells after synthesis, and the repeated submodules, with a few large single ones, are hardened first with the flow's `BLOCKS` mechanism. Each block is laid out from `syn/pnr/<block>/config.mk`, which includes the shared configuration with its own `DL_UNIT`, and its LEF and one timing model per corner are placed in the parent as a macro.
 
-| Unit | Hardened blocks | Instances |
-|---|---|---|
-| `dl_las` | `dl_las_lane` | 8 |
-| `dl_soft` | `dl_soft_coord` | 4 |
-| `dl_mf` | `dl_mf_mac` | 64 |
-| `dl_jobq` | `dl_jobq_cell`, with its `dl_jobq_admit` | 8 |
-| `dl_dma` | `dl_dma_rd` | 1 |
-| `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` | 1 each |
-| `dl_chan` | `dl_chan_alane`, `dl_chan_hscale`, `dl_chan_anorm` | 8, 16, 4 |
+| Unit | Blocks (instances) | Cells of each block | Cells of the parent |
+|---|---|---|---|
+| `dl_regs` | none | | 20,362 |
+| `dl_cmpl` | none | | 17,274 |
+| `dl_las` | `dl_las_lane` (8), `dl_las_pool` (1) | 6,486, 13,500 | about 38,500 and 28 register files |
+| `dl_soft` | `dl_soft_coord` (4) | 36,054 | about 10,500 and 14 register files |
+| `dl_mf` | `dl_mf_row` (4) with its `dl_mf_mac` (16 each), `dl_mf_gd_row` (4), `dl_mf_result_layer` (4) | 9,699 and 16 MACs of 10,844, 20,118, 17,953 | about 48,000 and 118 register files |
+| `dl_jobq` | `dl_jobq_cell` (8), with its `dl_jobq_admit` | 16,263 | 39,081 |
+| `dl_dma` | `dl_dma_rd` (1) | 32,554 | 18,913 |
+| `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` (1 each) | 39,203 and 128 register files, 35,055 and 100 register files, 44,848 | 3,778 |
+| `dl_chan` | `dl_chan_alane` (8), `dl_chan_hscale` (16), `dl_chan_anorm` (4) | | about 336,000 |
 
-The flow supports one level of blocks. `dl_chan` at reduced size keeps about 336,000 cells in its parent with these three blocks, and its `dl_mf_mac` instances cannot be a block, because slang imports the two parameter sets of the module (A_W 26, B_W 33, SUM_W 60 in `dl_chan_ldl`, and A_W 16, B_W 16, SUM_W 40 in `dl_chan_mac`) as one black box of one name. `dl_tile_turns` and `dl_tile_pack` take `N_LAYERS` 4 from their own `DL_PARAMS`, as `dl_tile` gives them, and the two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes.
+The cell counts are those of the module netlists that `make netlist-synth` maps for `dl_top_reduced`, summed over the submodules of each partition, without the RAM macros. The flow's own synthesis of a partition differs from them by a few percent. The parents of `dl_las`, `dl_soft` and `dl_mf` are estimates, because the module netlists keep their small RAMs as flops (62,544, 33,269 and 190,044 cells), and the layout maps them to register files (see below). Their RAM wrappers were mapped on their own for the estimate. `dl_chan` is not cut yet, because its MACs are being rebuilt as one shared array.
 
-A hardened block takes the platform's block power grid (`BLOCK_grid_strategy.tcl`), whose M5 pins the parent's grid reaches from M6, and a parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
+The layout maps every array of more than 256 bits to register files (`DL_RAM_FLOP_BITS`), where `make synth` keeps arrays of up to 4,096 bits as flops. At reduced size the bank and context RAMs of `dl_mf`, `dl_las` and `dl_soft` hold 512 to 4,096 bits. A context RAM of 512 x 8 bits in `dl_mf` maps to 21,548 cells of flops and read multiplexers, or to 12 register files of 102 um2 with 2,061 cells around them, so the flops would take 161,500 of the 190,044 cells of the `dl_mf` parent. The layout netlists of these units therefore differ from the netlist that the gate-level checks simulate.
 
-The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so an instance must give the block its default parameters (the dl_las engine names the lane widths again with their default values).
+`dl_las` hardens its budget pool as well as its lanes. With the lanes alone its parent would keep about 52,000 cells and, with its macros, a larger die than any partition that has routed here. `dl_tile_pack` stays one block at 44,848 cells. `dl_mf` uses its MAC at the module's default widths (A_W 24, B_W 16, SUM_W 48), so the block needs no wrapper of its own. The `dl_chan` MACs use other widths and cannot share the block.
+
+A block can hold blocks of its own. `dl_mf_row` holds its 16 MACs, and `syn/pnr.mk` lays out the inner blocks of a block before the block itself, all in the unit's folder. The flow looks for an inner block under the block's nickname (`delos_dl_mf_row_dl_mf_mac`), which is linked to the one layout of the inner block (`delos_dl_mf_mac`). Only two levels are supported.
+
+The power grid has one level per level of blocks:
+
+| Design | Grid | Pins | Routing up to |
+|---|---|---|---|
+| block without blocks | platform block grid (`BLOCK_grid_strategy.tcl`), M1 and M2 rails, M5 straps and an M4/M5 ring | M5 | M5 |
+| block with blocks (`dl_mf_row`) | platform grid for a parent of blocks (`BLOCKS_grid_strategy.tcl`), M6 straps over the inner blocks' M5 | M6 | M6 |
+| unit with blocks | `BLOCKS_grid_strategy.tcl` | | M7 |
+| unit whose blocks hold blocks (`dl_mf`) | `syn/pnr/pdn_nested.tcl`, the same with M7 straps over the M6 pins of the middle blocks | | M7 |
+
+A parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
+
+The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so every block is laid out with the parameters that its instances give it (`DL_PARAMS_<block>`, for example `N_LAYERS 4` for `dl_tile_turns` and `dl_mf_gd_row`).
+
+A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition. `dl_mf_result_layer` has no flop and no clock port, and the SDC then defines `clk` as a virtual clock, which leaves 1,200 ps from its inputs to its outputs. Its module netlist takes 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, so it misses that by 361.5 ps before any wire (OpenSTA with `constraints.sdc`). The block therefore cannot be signed off until `dl_mf` registers the layer's inputs or outputs inside it, and it is not queued. In the flat `dl_mf` the same path has the whole period.
+
+The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. The columns start at the left core edge, so `syn/pnr/macro_pins.tcl` keeps the pins off the left edge and off the top and bottom edges above the columns, where the hold buffers in front of the inputs found no room (DPL-0036 in `dl_tile_iq`), and puts the clock pin at the middle of the bottom edge. Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps.
 
 ### Floorplan and placement
 
