@@ -21,7 +21,9 @@ foreach inst [find_macros] {
   set box [$inst getBBox]
   set macro_ux [expr {max($macro_ux, double([$box xMax]) / $dbu)}]
 }
-set macro_ux [expr {min($macro_ux + 2.0 * $::env(MACRO_ROWS_HALO_X), $die_ux)}]
+# The halo of MACRO_PLACE_HALO, which the flow no longer passes to this stage
+set halo 2.0
+set macro_ux [expr {min($macro_ux + 2.0 * $halo, $die_ux)}]
 
 # Clock window
 set middle [expr {($die_lx + $die_ux) / 2.0}]
