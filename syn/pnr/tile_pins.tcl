@@ -1,4 +1,4 @@
-# Pins of dl_tile_iq and dl_tile_turns: off the edges beside their RAM columns,
+# Pins of dl_tile_iq: off the edges beside its RAM columns,
 # with the clock pin at the middle of the bottom edge
 set clock_bottom 1
 source [file join [file dirname [info script]] macro_pins.tcl]

@@ -377,7 +377,9 @@ The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `
 
 A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition. `dl_mf_result_layer` has no flop and no clock port, and the SDC then defines `clk` as a virtual clock, which leaves 1,200 ps from its inputs to its outputs. Its module netlist takes 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, so it misses that by 361.5 ps before any wire (OpenSTA with `constraints.sdc`). The block therefore cannot be signed off until `dl_mf` registers the layer's inputs or outputs inside it, and it is not queued. In the flat `dl_mf` the same path has the whole period.
 
-The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. The columns start at the left core edge, so `syn/pnr/macro_pins.tcl` keeps the pins off the left edge and off the top and bottom edges above the columns, where the hold buffers in front of the inputs found no room (DPL-0036 in `dl_tile_iq`), and puts the clock pin at the middle of the bottom edge. Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps.
+The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036).
+
+Every design runs `syn/pnr/macro_pins.tcl` before its pins are placed. It leaves out of pin placement each part of the die edge that lies within 10 um of a macro and its halo, where the buffers in front of a pin find no rows. This is how `dl_tile_iq` failed at CTS, with hold buffers in front of its inputs beside the RAM columns that could not be legalized (DPL-0036). The two blocks of `dl_tile` also put their clock pin at the middle of the bottom edge (`syn/pnr/tile_pins.tcl`, `syn/pnr/clock_pin.tcl`). Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps. With its other pins kept off the edges beside the RAM columns as well, the global placement of `dl_tile_turns` diverged (GPL-0305), so that block places only its clock pin.
 
 ### Floorplan and placement
 
@@ -424,27 +426,34 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-The runs below were made with `PNR_CORES=3` on a machine shared with other layout runs, synthesis and simulation. Detailed routing needs the most memory, 3 to 12 GB per partition here, and five runs were killed by the kernel for memory in detailed routing when several shared the machine. The cell area is that of the placed cells and the utilization is of the core. Each signed-off line is the `signoff_<design>.txt` that `syn/pnr/signoff.py` wrote.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The partitions of the current configuration were run one at a time from a queue, with 4 flow threads, and the stages up to global routing of the next partition ran beside the detailed routing of the current one. The machine was shared with six other users (load average 15 to 27 on 8 cores), so the times are long. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core.
 
-| Unit | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed, DRC | Detailed routing | Verdict |
+| Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|
-| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | 28,003 of 28,003 nets, 0 violations | 63 min, 10.0 GB | signed off |
-| `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894 nets, 0 violations | 20 min | signed off |
-| `dl_jobq`, block `dl_jobq_cell` | 22,285 | 2,629.5 um2, 50.1% | +48.5 / 0 | +24.3 (WC +36.1) | 22,286 of 22,286 nets, 0 violations | 44 min, 6.4 GB | block signed off, parent stopped in its power grid |
-| `dl_las`, block `dl_las_lane` | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119 nets, 0 violations | 6 min, 3.3 GB | block signed off with the block grid, parent past its power grid and placing when stopped |
-| `dl_mf`, block `dl_mf_mac` | 11,554 | 1,353.3 um2, 41.5% | +392.5 / 0 | +28.2 (WC +30.3) | 10,987 of 10,987 nets, 0 violations | 52 min, 4.0 GB | block signed off, parent synthesis stopped |
-| `dl_chan`, block `dl_chan_hscale` | 8,633 | 925.3 um2, 40.0% | +63.3 / 0 | +51.1 (WC +60.5) | 8,241 of 8,241 nets, 0 violations | 18 min, 3.2 GB | block signed off, two other blocks and the parent not |
-| `dl_soft`, block `dl_soft_coord` | 40,480 | 5,077.3 um2, 42.2% | +415.7 / 0 | +29.1 (WC +60.4) | 38,858 of 38,858 nets, 0 violations | 2 h 13 min, 11.8 GB, paused for memory part of the time | block signed off, parent not run |
-| `dl_dma`, block `dl_dma_rd` | 47,962 | 49.1% | +463.6 / 0 after global routing | +40.1 (WC) after global routing | | stopped in the first pass | not signed off |
-| `dl_tile`, block `dl_tile_pack` | 61,448 | 46.6% | +739.6 / 0 after global routing | +32.5 (WC) after global routing | | stopped in pin access | not signed off |
+| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off in an earlier round |
+| `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894, 0 | 20 min | signed off in an earlier round |
+| `dl_las_lane` (block of `dl_las`) | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119, 0 | 16 min, 3.3 GB | signed off |
+| `dl_mf_mac` (block of `dl_mf_row`) | 11,554 | 1,353.3 um2, 41.5% | +380.2 / 0 | +29.4 (WC +31.9) | 10,987 of 10,987, 0 | 29 min, 4.3 GB | signed off |
+JOBQ_CELL_ROW
+MF_ROW_ROW
+TURNS_ROW
+| `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
+| `dl_jobq` | | | | | | | not laid out, queued |
+| `dl_dma_rd`, `dl_dma` | | | | | | | not laid out, queued |
+IQ_ROW
+| `dl_tile_pack`, `dl_tile` | | | | | | | not laid out, queued |
+| `dl_mf_gd_row` | | | | | | | not laid out, queued |
+| `dl_mf_result_layer`, `dl_mf` | | | | | | | not laid out: the result layer misses its port budgets by 361.5 ps after synthesis |
+| `dl_soft_coord`, `dl_soft` | | | | | | | not laid out, queued |
+| `dl_chan` and its blocks | | | | | | | not laid out, waits for the rebuild of its MACs |
 
-`dl_regs` and `dl_cmpl` were laid out from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
+`dl_regs` and `dl_cmpl` were laid out in an earlier round from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
 
-Every block above except `dl_las_lane` was laid out with the platform's flat power grid and routing up to M7, before the configuration gave blocks the platform's block grid and a routing limit of M5. As stand-alone layouts they meet every sign-off check, but a parent cannot connect its grid to them. The parents of `dl_las` and `dl_jobq` stopped in their power grid for that reason: first on the core ring, which needs the core margin that the configuration now sets (PDN-0351), then on the blocks (PDN-0233 for the lanes of `dl_las`, which had no shapes the parent's grid reaches, and PDN-0006 for `dl_jobq_cell`, whose M7 wiring blocks the parent's M6 straps). `dl_las_lane` was then laid out again with the block grid and signed off (the row above), and the `dl_las` parent built its power grid on it and went on through global placement into detailed placement, where it was stopped for the end of the runs. The other blocks must be laid out again the same way before their parents.
+NOT_RUN
 
-The parents are also too large for this machine. After floorplan the `dl_las` parent holds 72,682 cells and 27 macros (8 lanes and 19 register files), and `dl_jobq` 40,686 cells after synthesis with its 8 cells as macros. The synthesis of the `dl_mf` parent, without its 64 MACs, was still in ABC after 25 minutes and was stopped. At reduced size `dl_chan` maps to 791,135 cells and keeps about 336,000 in its parent with its three blocks, and the flow supports one level of blocks. `dl_tile`'s three blocks are themselves 33,000 to 49,000 cells after synthesis.
+In the earlier rounds the blocks other than `dl_las_lane` were laid out with the platform's flat power grid and routing up to M7, and the parents of `dl_las` and `dl_jobq` stopped in their power grid on them: first on the core ring, which needs the core margin that the configuration now sets (PDN-0351), then on the blocks (PDN-0233 for the lanes of `dl_las`, which had no shapes the parent's grid reaches, and PDN-0006 for `dl_jobq_cell`, whose M7 wiring blocks the parent's M6 straps). Their figures on the flat grid were `dl_jobq_cell` +48.5 ps setup and +24.3 ps hold (44 min and 6.4 GB of detailed routing), `dl_soft_coord` +415.7 ps and +29.1 ps (2 h 13 min, 11.8 GB), `dl_chan_hscale` +63.3 ps and +51.1 ps (18 min, 3.2 GB), and `dl_mf_mac` +392.5 ps and +28.2 ps (52 min, 4.0 GB).
 
-The other attempts, in the order they ran:
+The attempts of the earlier rounds, in the order they ran:
 
 | Partition | Attempt | Outcome | Best figures |
 |---|---|---|---|
