@@ -78,10 +78,6 @@ DL_UTIL_dl_cmpl = 35
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
 
-# Pins stay off the die edge beside a macro, where the buffers in front of
-# them find no rows (macro_pins.tcl)
-export PRE_IO_PLACEMENT_TCL ?= $(DL_PNR_DIR)/macro_pins.tcl
-
 # Power grid
 # Three levels of grid. A block without blocks of its own takes the platform's
 # block grid, which ends in M5 pins, and routes no higher than M5. A block that

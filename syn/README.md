@@ -379,7 +379,7 @@ A block sees the port budgets of `constraints.sdc` on its own ports, so a path t
 
 The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036).
 
-Every design runs `syn/pnr/macro_pins.tcl` before its pins are placed. It leaves out of pin placement each part of the die edge that lies within 10 um of a macro and its halo, where the buffers in front of a pin find no rows. This is how `dl_tile_iq` failed at CTS, with hold buffers in front of its inputs beside the RAM columns that could not be legalized (DPL-0036). The two blocks of `dl_tile` also put their clock pin at the middle of the bottom edge (`syn/pnr/tile_pins.tcl`, `syn/pnr/clock_pin.tcl`). Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps. With its other pins kept off the edges beside the RAM columns as well, the global placement of `dl_tile_turns` diverged (GPL-0305), so that block places only its clock pin.
+`dl_tile_iq` runs `syn/pnr/macro_pins.tcl` before its pins are placed. It leaves out of pin placement each part of the die edge that lies within 10 um of a macro and its halo, where the buffers in front of a pin find no rows, because the hold buffers in front of its inputs beside the RAM columns could not be legalized at CTS (DPL-0036). The script is not used by the other designs yet, because the only other design that ran with it, `dl_tile_turns`, then diverged in global placement (GPL-0305), and the cause is not known. The two blocks of `dl_tile` also put their clock pin at the middle of the bottom edge (`syn/pnr/tile_pins.tcl`, `syn/pnr/clock_pin.tcl`). Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps. `dl_tile_turns` now places only its clock pin.
 
 ### Floorplan and placement
 
