@@ -434,13 +434,13 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894, 0 | 20 min | signed off in an earlier round |
 | `dl_las_lane` (block of `dl_las`) | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119, 0 | 16 min, 3.3 GB | signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,554 | 1,353.3 um2, 41.5% | +380.2 / 0 | +29.4 (WC +31.9) | 10,987 of 10,987, 0 | 29 min, 4.3 GB | signed off |
-JOBQ_CELL_ROW
-MF_ROW_ROW
-TURNS_ROW
-| `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
+| `dl_jobq_cell` (block of `dl_jobq`) | 22,304 | 2,630.9 um2, 50.2% | +45.1 / 0 | +28.5 (WC +39.4) | 22,305 of 22,305, 0 | 25 min, 6.6 GB | signed off |
+| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | | | | first attempt stopped in detailed placement (DPL-0036), second attempt queued |
+| `dl_tile_turns` | 32,754 after synthesis, and 100 register files | | | | | | first attempt of this round stopped in global placement (GPL-0305), second attempt queued |
 | `dl_jobq` | | | | | | | not laid out, queued |
+| `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
 | `dl_dma_rd`, `dl_dma` | | | | | | | not laid out, queued |
-IQ_ROW
+| `dl_tile_iq` | | | | | | | not laid out, queued with the pins off the edges beside its RAMs |
 | `dl_tile_pack`, `dl_tile` | | | | | | | not laid out, queued |
 | `dl_mf_gd_row` | | | | | | | not laid out, queued |
 | `dl_mf_result_layer`, `dl_mf` | | | | | | | not laid out: the result layer misses its port budgets by 361.5 ps after synthesis |
@@ -449,7 +449,11 @@ IQ_ROW
 
 `dl_regs` and `dl_cmpl` were laid out in an earlier round from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
 
-NOT_RUN
+No unit other than `dl_regs` and `dl_cmpl` is signed off yet, because each still needs its parent laid out after its blocks. The queue goes on with the partitions in the order of the table, so that `dl_jobq` is the next unit to be complete, then the two blocks of `dl_tile` that failed before, then `dl_las`, `dl_dma`, `dl_tile`, `dl_mf_gd_row` and `dl_soft`. A parent waits until its blocks are laid out. `dl_mf` cannot be laid out until its result layer is registered on one side, and its parent is the first with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
+
+The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and a higher utilization for blocks of blocks would shrink both it and the `dl_mf` parent.
+
+A change to any source file (`rtl/*.v` or the RAM views in `syn/asap7/`) makes the flow synthesize every partition again, because its synthesis depends on all of them. The new RAM mapping cost `dl_las_lane` and `dl_jobq_cell` their finished global routing in this round.
 
 In the earlier rounds the blocks other than `dl_las_lane` were laid out with the platform's flat power grid and routing up to M7, and the parents of `dl_las` and `dl_jobq` stopped in their power grid on them: first on the core ring, which needs the core margin that the configuration now sets (PDN-0351), then on the blocks (PDN-0233 for the lanes of `dl_las`, which had no shapes the parent's grid reaches, and PDN-0006 for `dl_jobq_cell`, whose M7 wiring blocks the parent's M6 straps). Their figures on the flat grid were `dl_jobq_cell` +48.5 ps setup and +24.3 ps hold (44 min and 6.4 GB of detailed routing), `dl_soft_coord` +415.7 ps and +29.1 ps (2 h 13 min, 11.8 GB), `dl_chan_hscale` +63.3 ps and +51.1 ps (18 min, 3.2 GB), and `dl_mf_mac` +392.5 ps and +28.2 ps (52 min, 4.0 GB).
 
