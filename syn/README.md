@@ -435,8 +435,8 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_las_lane` (block of `dl_las`) | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119, 0 | 16 min, 3.3 GB | signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,554 | 1,353.3 um2, 41.5% | +380.2 / 0 | +29.4 (WC +31.9) | 10,987 of 10,987, 0 | 29 min, 4.3 GB | signed off |
 | `dl_jobq_cell` (block of `dl_jobq`) | 22,304 | 2,630.9 um2, 50.2% | +45.1 / 0 | +28.5 (WC +39.4) | 22,305 of 22,305, 0 | 25 min, 6.6 GB | signed off |
-| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | | | | first attempt stopped in detailed placement (DPL-0036), second attempt queued |
-| `dl_tile_turns` | 32,754 after synthesis, and 100 register files | | | | | | first attempt of this round stopped in global placement (GPL-0305), second attempt queued |
+| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | | | | first attempt stopped in detailed placement (DPL-0036), second attempt in global placement when this was written |
+| `dl_tile_turns` | 32,754 after synthesis, and 100 register files | | | | | | first attempt of this round stopped in global placement (GPL-0305), second attempt queued with only the clock pin placed |
 | `dl_jobq` | | | | | | | not laid out, queued |
 | `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
 | `dl_dma_rd`, `dl_dma` | | | | | | | not laid out, queued |
