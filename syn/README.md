@@ -435,7 +435,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_las_lane` (block of `dl_las`) | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119, 0 | 16 min, 3.3 GB | signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,554 | 1,353.3 um2, 41.5% | +380.2 / 0 | +29.4 (WC +31.9) | 10,987 of 10,987, 0 | 29 min, 4.3 GB | signed off |
 | `dl_jobq_cell` (block of `dl_jobq`) | 22,304 | 2,630.9 um2, 50.2% | +45.1 / 0 | +28.5 (WC +39.4) | 22,305 of 22,305, 0 | 25 min, 6.6 GB | signed off |
-| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | | | | first attempt stopped in detailed placement (DPL-0036), second attempt in global placement when this was written |
+| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | hold -651.2 (WC) at CTS, TNS -474,365 | | | not signed off after two attempts: detailed placement (DPL-0036), then hold repair stopped at the buffer cap (RSZ-0060) |
 | `dl_tile_turns` | 32,754 after synthesis, and 100 register files | | | | | | first attempt of this round stopped in global placement (GPL-0305), second attempt queued with only the clock pin placed |
 | `dl_jobq` | | | | | | | not laid out, queued |
 | `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
@@ -451,7 +451,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 
 No unit other than `dl_regs` and `dl_cmpl` is signed off yet, because each still needs its parent laid out after its blocks. The queue goes on with the partitions in the order of the table, so that `dl_jobq` is the next unit to be complete, then the two blocks of `dl_tile` that failed before, then `dl_las`, `dl_dma`, `dl_tile`, `dl_mf_gd_row` and `dl_soft`. A parent waits until its blocks are laid out. `dl_mf` cannot be laid out until its result layer is registered on one side, and its parent is the first with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
 
-The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and a higher utilization for blocks of blocks would shrink both it and the `dl_mf` parent.
+The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The second attempt, with the MACs on a grid, placed, and then missed hold at CTS by 651.2 ps at the operand registers (`a_re_reg`), whose inputs come straight from the ports. Hold repair reached its cap of 13,408 buffers over 1,091 endpoints. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and its clock tree has 8 buffers from the pin to every flop, so the flops see the clock far later than the 50 ps minimum input delay allows for. This is the same miss as in `dl_tile_turns`. A third attempt should give blocks of blocks a much higher utilization (the MACs are 97% of the cell area), which shrinks the die and the tree, and would shrink the `dl_mf` parent as well.
 
 A change to any source file (`rtl/*.v` or the RAM views in `syn/asap7/`) makes the flow synthesize every partition again, because its synthesis depends on all of them. The new RAM mapping cost `dl_las_lane` and `dl_jobq_cell` their finished global routing in this round.
 
