@@ -342,23 +342,46 @@ Each unit has its own folder, `$(BUILD)/pnr/<unit>/`, with the flow's `results/`
 
 ### Partition
 
-A partition of about 60,000 cells takes 18 GB to route on ASAP7, and about 30,000 cells route in an hour on this machine. The repeated submodules are therefore hardened first with the flow's `BLOCKS` mechanism. Each block is laid out from `syn/pnr/<block>/config.mk`, which includes the shared configuration with its own `DL_UNIT`, and its LEF and one timing model per corner are placed in the parent as a macro.
+About 30,000 cells route in an hour on this machine, and detailed routing took 3 to 12 GB per partition here (11.8 GB for the 40,480 cells of `dl_soft_coord`). A unit is therefore cut so that no partition holds more than about 60,000 cells after synthesis, and the repeated submodules, with a few large single ones, are hardened first with the flow's `BLOCKS` mechanism. Each block is laid out from `syn/pnr/<block>/config.mk`, which includes the shared configuration with its own `DL_UNIT`, and its LEF and one timing model per corner are placed in the parent as a macro.
 
-| Unit | Hardened blocks | Instances |
-|---|---|---|
-| `dl_las` | `dl_las_lane` | 8 |
-| `dl_soft` | `dl_soft_coord` | 4 |
-| `dl_mf` | `dl_mf_mac` | 64 |
-| `dl_jobq` | `dl_jobq_cell`, with its `dl_jobq_admit` | 8 |
-| `dl_dma` | `dl_dma_rd` | 1 |
-| `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` | 1 each |
-| `dl_chan` | `dl_chan_cmac`, `dl_chan_hscale`, `dl_chan_anorm` | 8, 16, 4 |
+| Unit | Blocks (instances) | Cells of each block | Cells of the parent |
+|---|---|---|---|
+| `dl_regs` | none | | 20,362 |
+| `dl_cmpl` | none | | 17,274 |
+| `dl_las` | `dl_las_lane` (8), `dl_las_pool` (1) | 6,486, 13,500 | about 38,500 and 28 register files |
+| `dl_soft` | `dl_soft_coord` (4) | 36,054 | about 10,500 and 14 register files |
+| `dl_mf` | `dl_mf_row` (4) with its `dl_mf_mac` (16 each), `dl_mf_gd_row` (4), `dl_mf_result_layer` (4) | 9,699 and 16 MACs of 10,844, 20,118, 17,953 | about 48,000 and 118 register files |
+| `dl_jobq` | `dl_jobq_cell` (8), with its `dl_jobq_admit` | 16,263 | 39,081 |
+| `dl_dma` | `dl_dma_rd` (1) | 32,554 | 18,913 |
+| `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` (1 each) | 39,203 and 128 register files, 35,055 and 100 register files, 44,848 | 3,778 |
+| `dl_chan` | `dl_chan_cmac` (8), `dl_chan_hscale` (16), `dl_chan_anorm` (4) | | not measured |
 
-The flow supports one level of blocks. Every complex product of `dl_chan` is taken on the 8 MACs of its shared array, each one `dl_chan_cmac` with one parameter set, so the block can stand for all of them. The figure of about 336,000 cells kept in the parent was measured before the array was shared, when the parent also held `dl_mf_mac` instances of two parameter sets that could not be a block, and it has not been measured since. `dl_tile_turns` and `dl_tile_pack` take `N_LAYERS` 4 from their own `DL_PARAMS`, as `dl_tile` gives them, and the two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes.
+The cell counts are those of the module netlists that `make netlist-synth` maps for `dl_top_reduced`, summed over the submodules of each partition, without the RAM macros. The flow's own synthesis of a partition differs from them by a few percent. The parents of `dl_las`, `dl_soft` and `dl_mf` are estimates, because the module netlists keep their small RAMs as flops (62,544, 33,269 and 190,044 cells), and the layout maps them to register files (see below). Their RAM wrappers were mapped on their own for the estimate. Every complex product of `dl_chan` is now taken on the 8 MACs of its shared array, each one `dl_chan_cmac` with one parameter set, so one block stands for all of them. Its parent has not been synthesized on its own since, so its cell count is not known, and its blocks other than `dl_chan_cmac` were chosen before the array was shared.
 
-A hardened block takes the platform's block power grid (`BLOCK_grid_strategy.tcl`), whose M5 pins the parent's grid reaches from M6, and a parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
+The layout maps every array of more than 256 bits to register files (`DL_RAM_FLOP_BITS`), where `make synth` keeps arrays of up to 4,096 bits as flops. At reduced size the bank and context RAMs of `dl_mf`, `dl_las` and `dl_soft` hold 512 to 4,096 bits. A context RAM of 512 x 8 bits in `dl_mf` maps to 21,548 cells of flops and read multiplexers, or to 12 register files of 102 um2 with 2,061 cells around them, so the flops would take 161,500 of the 190,044 cells of the `dl_mf` parent. The layout netlists of these units therefore differ from the netlist that the gate-level checks simulate.
 
-The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so an instance must give the block its default parameters (the dl_las engine names the lane widths again with their default values).
+`dl_las` hardens its budget pool as well as its lanes. With the lanes alone its parent would keep about 52,000 cells and, with its macros, a larger die than any partition that has routed here. `dl_tile_pack` stays one block at 44,848 cells. `dl_mf` uses its MAC at the module's default widths (A_W 24, B_W 16, SUM_W 48), so the block needs no wrapper of its own. The `dl_chan` MACs use other widths and cannot share the block.
+
+A block can hold blocks of its own. `dl_mf_row` holds its 16 MACs, and `syn/pnr.mk` lays out the inner blocks of a block before the block itself, all in the unit's folder. The flow looks for an inner block under the block's nickname (`delos_dl_mf_row_dl_mf_mac`), which is linked to the one layout of the inner block (`delos_dl_mf_mac`). Only two levels are supported.
+
+The power grid has one level per level of blocks:
+
+| Design | Grid | Pins | Routing up to |
+|---|---|---|---|
+| block without blocks | platform block grid (`BLOCK_grid_strategy.tcl`), M1 and M2 rails, M5 straps and an M4/M5 ring | M5 | M5 |
+| block with blocks (`dl_mf_row`) | platform grid for a parent of blocks (`BLOCKS_grid_strategy.tcl`), M6 straps over the inner blocks' M5 | M6 | M6 |
+| unit with blocks | `BLOCKS_grid_strategy.tcl` | | M7 |
+| unit whose blocks hold blocks (`dl_mf`) | `syn/pnr/pdn_nested.tcl`, the same with M7 straps over the M6 pins of the middle blocks | | M7 |
+
+A parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
+
+The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so every block is laid out with the parameters that its instances give it (`DL_PARAMS_<block>`, for example `N_LAYERS 4` for `dl_tile_turns` and `dl_mf_gd_row`).
+
+A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition. `dl_mf_result_layer` has no flop and no clock port, and the SDC then defines `clk` as a virtual clock, which leaves 1,200 ps from its inputs to its outputs. Its module netlist takes 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, so it misses that by 361.5 ps before any wire (OpenSTA with `constraints.sdc`). The block therefore cannot be signed off until `dl_mf` registers the layer's inputs or outputs inside it, and it is not queued. In the flat `dl_mf` the same path has the whole period.
+
+The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036).
+
+`dl_tile_iq` runs `syn/pnr/macro_pins.tcl` before its pins are placed. It leaves out of pin placement each part of the die edge that lies within 10 um of a macro and its halo, where the buffers in front of a pin find no rows, because the hold buffers in front of its inputs beside the RAM columns could not be legalized at CTS (DPL-0036). The script is not used by the other designs yet, because the only other design that ran with it, `dl_tile_turns`, then diverged in global placement (GPL-0305), and the cause is not known. The two blocks of `dl_tile` also put their clock pin at the middle of the bottom edge (`syn/pnr/tile_pins.tcl`, `syn/pnr/clock_pin.tcl`). Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps. `dl_tile_turns` now places only its clock pin.
 
 ### Floorplan and placement
 
@@ -405,27 +428,38 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-The runs below were made with `PNR_CORES=3` on a machine shared with other layout runs, synthesis and simulation. Detailed routing needs the most memory, 3 to 12 GB per partition here, and five runs were killed by the kernel for memory in detailed routing when several shared the machine. The cell area is that of the placed cells and the utilization is of the core. Each signed-off line is the `signoff_<design>.txt` that `syn/pnr/signoff.py` wrote.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The partitions of the current configuration were run one at a time from a queue, with 4 flow threads, and the stages up to global routing of the next partition ran beside the detailed routing of the current one. The machine was shared with six other users (load average 15 to 27 on 8 cores), so the times are long. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core.
 
-| Unit | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed, DRC | Detailed routing | Verdict |
+| Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|
-| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | 28,003 of 28,003 nets, 0 violations | 63 min, 10.0 GB | signed off |
-| `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894 nets, 0 violations | 20 min | signed off |
-| `dl_jobq`, block `dl_jobq_cell` | 22,285 | 2,629.5 um2, 50.1% | +48.5 / 0 | +24.3 (WC +36.1) | 22,286 of 22,286 nets, 0 violations | 44 min, 6.4 GB | block signed off, parent stopped in its power grid |
-| `dl_las`, block `dl_las_lane` | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119 nets, 0 violations | 6 min, 3.3 GB | block signed off with the block grid, parent past its power grid and placing when stopped |
-| `dl_mf`, block `dl_mf_mac` | 11,554 | 1,353.3 um2, 41.5% | +392.5 / 0 | +28.2 (WC +30.3) | 10,987 of 10,987 nets, 0 violations | 52 min, 4.0 GB | block signed off, parent synthesis stopped |
-| `dl_chan`, block `dl_chan_hscale` | 8,633 | 925.3 um2, 40.0% | +63.3 / 0 | +51.1 (WC +60.5) | 8,241 of 8,241 nets, 0 violations | 18 min, 3.2 GB | block signed off, two other blocks and the parent not |
-| `dl_soft`, block `dl_soft_coord` | 40,480 | 5,077.3 um2, 42.2% | +415.7 / 0 | +29.1 (WC +60.4) | 38,858 of 38,858 nets, 0 violations | 2 h 13 min, 11.8 GB, paused for memory part of the time | block signed off, parent not run |
-| `dl_dma`, block `dl_dma_rd` | 47,962 | 49.1% | +463.6 / 0 after global routing | +40.1 (WC) after global routing | | stopped in the first pass | not signed off |
-| `dl_tile`, block `dl_tile_pack` | 61,448 | 46.6% | +739.6 / 0 after global routing | +32.5 (WC) after global routing | | stopped in pin access | not signed off |
+| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off in an earlier round |
+| `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894, 0 | 20 min | signed off in an earlier round |
+| `dl_las_lane` (block of `dl_las`) | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119, 0 | 16 min, 3.3 GB | signed off |
+| `dl_mf_mac` (block of `dl_mf_row`) | 11,554 | 1,353.3 um2, 41.5% | +380.2 / 0 | +29.4 (WC +31.9) | 10,987 of 10,987, 0 | 29 min, 4.3 GB | signed off |
+| `dl_jobq_cell` (block of `dl_jobq`) | 22,304 | 2,630.9 um2, 50.2% | +45.1 / 0 | +28.5 (WC +39.4) | 22,305 of 22,305, 0 | 25 min, 6.6 GB | signed off |
+| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | hold -651.2 (WC) at CTS, TNS -474,365 | | | not signed off after two attempts: detailed placement (DPL-0036), then hold repair stopped at the buffer cap (RSZ-0060) |
+| `dl_tile_turns` | 32,754 after synthesis, and 100 register files | | | | | | first attempt of this round stopped in global placement (GPL-0305), second attempt queued with only the clock pin placed |
+| `dl_jobq` | | | | | | | not laid out, queued |
+| `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
+| `dl_dma_rd`, `dl_dma` | | | | | | | not laid out, queued |
+| `dl_tile_iq` | | | | | | | not laid out, queued with the pins off the edges beside its RAMs |
+| `dl_tile_pack`, `dl_tile` | | | | | | | not laid out, queued |
+| `dl_mf_gd_row` | | | | | | | not laid out, queued |
+| `dl_mf_result_layer`, `dl_mf` | | | | | | | not laid out: the result layer misses its port budgets by 361.5 ps after synthesis |
+| `dl_soft_coord`, `dl_soft` | | | | | | | not laid out, queued |
+| `dl_chan` and its blocks | | | | | | | not laid out, waits for the rebuild of its MACs |
 
-`dl_regs` and `dl_cmpl` were laid out from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
+`dl_regs` and `dl_cmpl` were laid out in an earlier round from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
 
-Every block above except `dl_las_lane` was laid out with the platform's flat power grid and routing up to M7, before the configuration gave blocks the platform's block grid and a routing limit of M5. As stand-alone layouts they meet every sign-off check, but a parent cannot connect its grid to them. The parents of `dl_las` and `dl_jobq` stopped in their power grid for that reason: first on the core ring, which needs the core margin that the configuration now sets (PDN-0351), then on the blocks (PDN-0233 for the lanes of `dl_las`, which had no shapes the parent's grid reaches, and PDN-0006 for `dl_jobq_cell`, whose M7 wiring blocks the parent's M6 straps). `dl_las_lane` was then laid out again with the block grid and signed off (the row above), and the `dl_las` parent built its power grid on it and went on through global placement into detailed placement, where it was stopped for the end of the runs. The other blocks must be laid out again the same way before their parents.
+No unit other than `dl_regs` and `dl_cmpl` is signed off yet, because each still needs its parent laid out after its blocks. The queue goes on with the partitions in the order of the table, so that `dl_jobq` is the next unit to be complete, then the two blocks of `dl_tile` that failed before, then `dl_las`, `dl_dma`, `dl_tile`, `dl_mf_gd_row` and `dl_soft`. A parent waits until its blocks are laid out. `dl_mf` cannot be laid out until its result layer is registered on one side, and its parent is the first with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
 
-The parents are also too large for this machine. After floorplan the `dl_las` parent holds 72,682 cells and 27 macros (8 lanes and 19 register files), and `dl_jobq` 40,686 cells after synthesis with its 8 cells as macros. The synthesis of the `dl_mf` parent, without its 64 MACs, was still in ABC after 25 minutes and was stopped. At reduced size `dl_chan` maps to 791,135 cells and keeps about 336,000 in its parent with its three blocks, and the flow supports one level of blocks. `dl_tile`'s three blocks are themselves 33,000 to 49,000 cells after synthesis.
+The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The second attempt, with the MACs on a grid, placed, and then missed hold at CTS by 651.2 ps at the operand registers (`a_re_reg`), whose inputs come straight from the ports. Hold repair reached its cap of 13,408 buffers over 1,091 endpoints. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and its clock tree has 8 buffers from the pin to every flop, so the flops see the clock far later than the 50 ps minimum input delay allows for. This is the same miss as in `dl_tile_turns`. A third attempt should give blocks of blocks a much higher utilization (the MACs are 97% of the cell area), which shrinks the die and the tree, and would shrink the `dl_mf` parent as well.
 
-The other attempts, in the order they ran:
+A change to any source file (`rtl/*.v` or the RAM views in `syn/asap7/`) makes the flow synthesize every partition again, because its synthesis depends on all of them. The new RAM mapping cost `dl_las_lane` and `dl_jobq_cell` their finished global routing in this round.
+
+In the earlier rounds the blocks other than `dl_las_lane` were laid out with the platform's flat power grid and routing up to M7, and the parents of `dl_las` and `dl_jobq` stopped in their power grid on them: first on the core ring, which needs the core margin that the configuration now sets (PDN-0351), then on the blocks (PDN-0233 for the lanes of `dl_las`, which had no shapes the parent's grid reaches, and PDN-0006 for `dl_jobq_cell`, whose M7 wiring blocks the parent's M6 straps). Their figures on the flat grid were `dl_jobq_cell` +48.5 ps setup and +24.3 ps hold (44 min and 6.4 GB of detailed routing), `dl_soft_coord` +415.7 ps and +29.1 ps (2 h 13 min, 11.8 GB), `dl_chan_hscale` +63.3 ps and +51.1 ps (18 min, 3.2 GB), and `dl_mf_mac` +392.5 ps and +28.2 ps (52 min, 4.0 GB).
+
+The attempts of the earlier rounds, in the order they ran:
 
 | Partition | Attempt | Outcome | Best figures |
 |---|---|---|---|
