@@ -735,8 +735,8 @@ RERUNS = 24
 @builder
 def deadline_same_cycle():
     c = TimedCase('deadline_same_cycle', 'reduced', 'a job rerun %d times with the memory at fixed timing and the '
-                  'DEADLINE register set to the smallest age the earlier reruns reported; a run issued in the cycle '
-                  'its deadline is reached is no miss, one issued a cycle later is' % RERUNS, timeout=600000)
+                  'DEADLINE register set to the commonest age the earlier reruns reported, or one cycle less; a run '
+                  'issued in the cycle its deadline is reached is no miss, one issued a cycle later is' % RERUNS, timeout=600000)
     c.add_cell(0, 0x27_0000_0000, 4 * MIB, dring_size=32, cring_size=32)
     jd = mid_job(940, prb_count=2, symbols=2, snr_db=12)
     for i in range(RERUNS + 1):
@@ -746,10 +746,11 @@ def deadline_same_cycle():
     c.doorbell(0, 1)
     c.service(0, 1)
 
-    # The age still varies by a few cycles with the phase of the doorbell, so the smallest age
-    # seen, the commonest, is both met and missed by one cycle over the reruns.
+    # The age varies by some tens of cycles with the phase of the doorbell. The deadline is the
+    # commonest age seen so far, and one cycle less on every other rerun, so a rerun at that age is
+    # met in the cycle of its deadline on one and missed by one cycle on the other.
     for index in range(1, RERUNS + 1):
-        c.act('c3_deadline', 0, min(1, index - 1), max(0, index - 1), 0)
+        c.act('c3_deadline', 0, min(1, index - 1), max(0, index - 1), -(index % 2))
         c.doorbell(0, index + 1)
         c.service(0, 1)
         c.act('deadline_check', 0, index)

@@ -443,13 +443,18 @@
     return beat[8*(addr%64)+:256];
   endfunction
 
+  // The commonest age of the records, the smallest of equally common ones
   task automatic c3_deadline(int cell_index, int unsigned first, int unsigned last, longint delta);
-    longint unsigned youngest = 0;
+    int unsigned seen[longint unsigned];
+    longint unsigned commonest = 0;
     for (int unsigned index = first; index <= last; index++) begin
       logic [255:0] record = record_at(cell_index, index);
-      if (index == first || record[96+:32] < youngest) youngest = record[96+:32];
+      longint unsigned age = record[96+:32];
+      seen[age] = seen.exists(age) ? seen[age] + 1 : 1;
     end
-    deadline_written[cell_index] = longint'(youngest) + delta;
+    foreach (seen[age])
+      if (!seen.exists(commonest) || seen[age] > seen[commonest]) commonest = age;
+    deadline_written[cell_index] = longint'(commonest) + delta;
     host_write(cell_reg(cell_index, 'h1C), 32'(deadline_written[cell_index]));
   endtask
 

@@ -119,7 +119,7 @@ must hold no open transaction when the reset starts.
 | `unwritten BASE LIMIT` | no byte of the range may have been written since reset |
 | `identical A B LENGTH` | the two memory ranges must hold the same bytes |
 | `write_read_summary` | the `write_read` pairs so far must include a read whose RVALID rose before BVALID, one at the same edge and one after |
-| `c3_deadline CELL FIRST LAST DELTA` | writes DEADLINE with the smallest age (C3) of the cell's completion records FIRST to LAST plus DELTA |
+| `c3_deadline CELL FIRST LAST DELTA` | writes DEADLINE with the commonest age (C3) of the cell's completion records FIRST to LAST, the smallest of equally common ones, plus DELTA |
 | `deadline_check CELL INDEX` | completion record INDEX must carry the miss flag C0[24] exactly when its age (C3) is above the DEADLINE last written by `c3_deadline` |
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
