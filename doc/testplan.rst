@@ -463,15 +463,15 @@ valid) unless the test says otherwise.
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
        dl_mf and dl_las (at most 549, the pace the target needs). Case
-       capacity. The last full run (``make capacity``) took 132,760 cycles at
-       468.3 cycles per tile, bit-exact, with dl_chan working 341 cycles per
+       capacity. The last full run (``make capacity``) took 134,058 cycles at
+       472.2 cycles per tile, bit-exact, with dl_chan working 386 cycles per
        block.
      - top
      - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 147,587 cycles, bit-exact. The short run misses its scaled target
+       took 147,939 cycles, bit-exact. The short run misses its scaled target
        (known failure).
      - top
      - full run passing
@@ -499,7 +499,7 @@ valid) unless the test says otherwise.
      - short run passing, full run not made on the current RTL
    * - top_sharing_odd_weights
      - Four backlogged cells of one job shape weighted 3, 5, 7 and 1, whose
-       factors ``round(4096/w)`` are inexact except for weight 1. Over every
+       charge factors ``840/w`` are not powers of two. Over every
        sliding 66,600-cycle window of the run, each cell's combined charge
        lies within the fairness bound of the interface specification of
        ``T*w/sum(w)``, and every output is bit-exact. Case sharing_odd, which

@@ -39,17 +39,21 @@ and the block moves all data over one AXI4 manager port.
   maps each kind once.
 - QPSK to 256QAM per layer, transform-precoded layers with MMSE soft bits,
   `mode=mmse` and `mode=las`, channel blocks of 1, 2 and 4 PRBs.
-- Per-block exponent in dl_chan, LDL^H with one pipelined reciprocal unit, and
-  an exact integer search: z equals H^H y - G d after every move. Singular
+- Per-block exponent in dl_chan, every complex product of the unit (the Gram
+  matrix, LDL^H, the triangular inverse and A) on one shared array of 32
+  complex MACs (8 at reduced size), one pipelined reciprocal unit, and an
+  exact integer search: z equals H^H y - G d after every move. Singular
   blocks get defined outputs and set the singular flag of the completion by
   the pivot rule of the numerics specification.
 - Search engines with 16 RE contexts served round robin, a per-job iteration
-  budget pool whose allowances do not depend on timing, and max-log LLRs from
+  budget pool whose allowances do not depend on timing, in which a parked RE
+  searches up to the slack that is already certain, and max-log LLRs from
   the MMSE estimate or from every single-coordinate move of the final search
   point.
 - A weighted-credit scheduler that gives each cell turns of up to eight
   tiles, charges it after the fact for engine cycles and LAS iterations per
-  unit of weight, and holds a stated fairness bound, with a doorbell fast path
+  unit of weight, exactly for every weight from 1 to 8, and holds a stated
+  fairness bound, with a doorbell fast path
   for idle cells. A job's short turn comes first, so its last drain follows a
   full turn.
 - Descriptor validation against the cell window and the size limits, aborts,
@@ -108,21 +112,21 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
 | Top-level cases, reduced size | 21 of 23 pass, wrerr_pair and deadline_same_cycle listed as known failures | all | `make test` (top_reduced) |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
-| Capacity, requirements' example descriptor, doorbell to completion | 132,760 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 147,587 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
-| Capacity at a 300-cycle mean write latency | 309,833 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 341.0 cycles (front stage idle 255.7 cycles per block, 142.5 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 468.3 and 468.2 | 432 planned | `make capacity` (capacity) |
+| Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,939 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity at a 300-cycle mean write latency | 311,175 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 218.2 cycles per block, 123.6 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 472.2 and 472.0 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 620 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
-| Doorbell to first tile, eight idle cells ringing together | at most 750 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 650 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, eight idle cells ringing together | at most 813 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
 | Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 998,015 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,843 of 4,342 cycles with equal shapes, 2,738 of 6,593 on noise, worst cell 3,435 of 4,221 with mixed shapes) | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cell's combined share within 2 points of its weight in all three variants, worst 1.41 points (weight-4 cell on noise), bit-exact; every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 391 (largest interval 464, the first block after the slot-exhaustion blocks) | at most 480, goal 432 | `make test` (unit_chan_full) |
-| dl_las iterations per cycle, one engine with 16 REs searching | 0.966 | 1 | `make test` (unit_las_full) |
+| dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 13 of 13 pass (dl_las_pool in 807 s, every other proof within 44 s, two side by side beside the mutant runs and two layout runs) | all | `make formal` |
@@ -169,19 +173,20 @@ to 10,592,068 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakereg
 | dl_cmpl | 17,286 | +1,881.5 ps | top run, into the unit's inputs | +101.5 ps |
 
 Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC
-and BC with a 3.0 ns clock and the port delays of the SDC. Two units and five
-hardened blocks are signed off. The other partitions and every parent with
-blocks are not (known issues, and `syn/README.md` for every attempt).
+and BC with a 3.0 ns clock and the port delays of the SDC. Two units and
+three hardened blocks on the block power grid are signed off. Every unit now
+has a partition in `syn/pnr/config.mk` (`syn/README.md`, Partition), but no
+parent with blocks has been laid out yet (known issues).
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS | BC hold WNS | Routed, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|
 | dl_regs | 27,965 | 3,194.0 um2, 35.7% | +563.2 ps / 0 | +32.0 ps | 28,003 of 28,003 nets, 0 | 63 min, 10.0 GB | signed off |
 | dl_cmpl | 24,592 | 2,961.5 um2, 41.1% | +563.1 ps / 0 | +26.2 ps | 24,894 of 24,894 nets, 0 | 20 min | signed off |
-| dl_jobq_cell (block of dl_jobq) | 22,285 | 2,629.5 um2, 50.1% | +48.5 ps / 0 | +24.3 ps | 22,286 of 22,286 nets, 0 | 44 min, 6.4 GB | block signed off |
-| dl_las_lane (block of dl_las) | 7,481 | 925.3 um2, 43.3% | +988.9 ps / 0 | +25.1 ps | 7,119 of 7,119 nets, 0 | 6 min, 3.3 GB | block signed off |
-| dl_soft_coord (block of dl_soft) | 40,480 | 5,077.3 um2, 42.2% | +415.7 ps / 0 | +29.1 ps | 38,858 of 38,858 nets, 0 | 2 h 13 min, 11.8 GB | block signed off |
-| dl_mf_mac (block of dl_mf) | 11,554 | 1,353.3 um2, 41.5% | +392.5 ps / 0 | +28.2 ps | 10,987 of 10,987 nets, 0 | 52 min, 4.0 GB | block signed off |
-| dl_chan_hscale (block of dl_chan) | 8,633 | 925.3 um2, 40.0% | +63.3 ps / 0 | +51.1 ps | 8,241 of 8,241 nets, 0 | 18 min, 3.2 GB | block signed off |
+| dl_jobq_cell (block of dl_jobq) | 22,304 | 2,630.9 um2, 50.2% | +45.1 ps / 0 | +28.5 ps | 22,305 of 22,305 nets, 0 | 24.8 min, 6.6 GB | block signed off, on the RTL before `dl_jobq_ring` was split out and the reset of its read data register dropped |
+| dl_las_lane (block of dl_las) | 7,481 | 925.3 um2, 43.3% | +988.9 ps / 0 | +25.1 ps | 7,119 of 7,119 nets, 0 | 16 min, 3.3 GB | block signed off |
+| dl_mf_mac (block of dl_mf_row) | 11,554 | 1,353.3 um2, 41.5% | +380.2 ps / 0 | +29.4 ps | 10,987 of 10,987 nets, 0 | 28.5 min, 4.3 GB | block signed off |
+| dl_mf_row (block of dl_mf, 16 dl_mf_mac blocks) | | | | hold -651.2 ps at CTS | | | two attempts failed (DPL-0036, then hold repair at its buffer cap) |
+| dl_soft_coord, dl_chan_hscale | | | | | | | laid out earlier on the flat grid, to be laid out again |
 | dl_jobq, dl_las, dl_mf, dl_soft, dl_dma, dl_tile, dl_chan | | | | | | | not signed off |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
@@ -196,20 +201,19 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Item | Reason |
 |---|---|
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,623 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
-| Sharing bound has no margin for the weight-4 cell | `make sharing` meets the 2-point target in every variant (worst 1.41 points), but the fairness bound stated in the interface specification, which is what guarantees it, gives 2.0 points for the weight-4 cell at a 333,000-cycle window with no margin, and about 3.4 points on pure noise. The bound assumes every cell keeps asking for turns, and takes one turn's iterations as the charge still in flight, where REs of two earlier turns can still be searching. |
-| Capacity at a 300-cycle write latency | 309,833 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
-| Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context and REs of other jobs keep entering the engines, but a job parks at most 8 x N_ENGINES REs (half of the contexts). Its next RE that cannot be decided is then held in the dl_las input register, and every RE behind it waits until the oldest parked RE of the job is decided, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 at once counts just one iteration for each of them, so a job that runs out of budget reaches the limit and holds the input in short spells. The short determinism case (perf_short/determinism) still does. Parked contexts take their turn in the loop without a move, so an engine loses iterations while it holds parked REs. Letting a parked RE search up to the slack it is sure of, and wait only if it gets there, would keep most REs from parking and is not done. |
-| Fairness bound over long windows | the scheduler unit bench entry unit_jobq_sched_odd (weights 3, 5, 7, 3, 5, 7, 6 and 1 with mixed shapes) fails: the weight-7 cell exceeds the fairness bound of the interface specification by up to 10% in windows longer than about 2.1 million cycles. The factors round(4096/w) of odd weights are inexact, so their error grows with the window while the stated bound is constant. Windows of two slots (333,000 cycles) stay within the bound. Either a wider reciprocal or a window term in the bound is needed. Listed in `dv/known_failures.txt`. |
+| Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.7 to 1.9 points for every cell with equal shapes and 0.7 to 1.6 points with mixed shapes, but to 3.2 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 448,774), where the target asks for 2. The measured share of that cell stays within 1.33 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
+| Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
+| Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
-| Bare widths left in eight files | dl_jobq, dl_las, dl_mf, dl_regs, dl_cmpl, dl_soft_fifo, dl_tile_drain and most of dl_chan use named widths only, each renaming proved equivalent by Yosys. Sized literals and bare ranges remain in dl_chan_gram, dl_dma_rd, dl_tile_turns, dl_tile_pack, dl_tile_iq, dl_soft and dl_soft_coord, whose equivalence proofs did not close within the time and memory given, in the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver), and in the AXI tie-offs of dl_dma. AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. |
+| Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| dl_chan_ldl size | `dl_chan_ldl` maps to 29,009 cells of its own and 1,675,490 with everything below it (`make synth-module SYN_MODULE=dl_chan_ldl_N_LAYERS16`), 1,429,968 of them in the 32 A term lanes and the 16 U/W lanes. Its 61 factor RAMs are each below 4,096 bits and stay as flops in the synthesis view, 154,073 cells together. Before the factor storage moved into RAMs it mapped to 448,726 cells of its own. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_mf_mac`, `dl_soft_coord` and `dl_chan_hscale` on their own, each after at most three attempts. All but `dl_las_lane` were laid out with the flat power grid and routing up to M7, and the parents of `dl_las` and `dl_jobq` stopped in their power grid on such blocks (PDN-0233, PDN-0006). With `dl_las_lane` laid out again on the block grid that the configuration now sets, the `dl_las` parent built its grid and reached placement, so the other blocks must be laid out again the same way before their parents. The parents are also beyond this machine: `dl_las` holds 72,682 cells after floorplan, `dl_jobq` 40,686 after synthesis, the `dl_mf` parent's synthesis did not finish in 25 minutes, and `dl_chan` keeps about 336,000 of its 791,135 cells in its parent, with one level of blocks in the flow. Best figures of the partitions not signed off: `dl_dma_rd` WC setup +463.6 ps and hold +40.1 ps after global routing, detailed routing unfinished; `dl_tile_pack` +739.6 ps and +32.5 ps after global routing; `dl_tile_turns` hold -381.9 ps (TNS -177,056 ps) with 730 to 987 ps of clock insertion; `dl_tile_iq` unplaceable hold buffers at CTS (DPL-0036); `dl_chan_anorm` 6 router violations when killed for memory; `dl_chan_alane` +617.2 ps after global routing. Detailed routing takes 3 to 12 GB per partition here. |
+| dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,084,981 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth-module SYN_MODULE=dl_chan_3af44c3e`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The 120 entries of the upper triangle of A that the lower triangle is formed from are 11.5 kbit of flops in `dl_chan_ainv` (135,357 cells with its logic), read one entry per group and cycle, where a RAM behind the wrapper would be smaller. The cell count at reduced size has not been measured. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane` and `dl_mf_mac` on the block power grid. Every other unit is now cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition): blocks may hold blocks of their own (`dl_mf_row` with its 16 MACs), `dl_las` hardens its budget pool beside its lanes, and the layout maps arrays above 256 bits to register files, which took the estimated parents of `dl_las`, `dl_soft` and `dl_mf` to about 38,500, 10,500 and 48,000 cells. No parent with blocks has been laid out yet. Misses after two attempts: `dl_mf_row` (DPL-0036 with MACs at the core edge, then hold -651.2 ps at CTS with 13,408 hold buffers, from a clock tree 8 buffers deep on a 386 um die). `dl_mf_result_layer` has no flop and misses its port budget by 361.5 ps as a block of its own, so `dl_mf` needs a register at the layer's edge before it can be signed off. `dl_tile_turns` diverged in global placement (GPL-0305) with pins kept off the edges beside its RAM columns and is queued again with only its clock pin placed. `dl_tile_iq`, `dl_dma_rd`, `dl_tile_pack`, `dl_mf_gd_row`, `dl_soft_coord` and every parent are queued but not run. `dl_chan` is not yet partitioned on its shared MAC array. Detailed routing took 3 to 12 GB per partition here, 11.8 GB for the 40,480 cells of `dl_soft_coord`, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Hold repair at unit ports | the SDC's minimum input delay of 50 ps counts from the ideal clock edge, so every input that reaches a flop needs hold buffers after CTS. `dl_dma_rd` needed 9,550 (13.9% of its area), past the flow's default cap of 20% of the instance count, which `syn/pnr/repair_hold.tcl` raises to 50%. The port budgets are kept as they are. On the chip the neighbouring unit launches from a clock tree of its own, so most of these buffers would likely not be needed there. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof of the parking pool takes 407 s on one processor, over the aim of five minutes, so the proof time-out was raised from 600 s to 1,800 s. |
-| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file is below 90%: `dl_chan_lambda` never takes its arm for a shift of zero or less. |
+| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file is below 90%: `dl_jobq_ring`, split out of `dl_jobq_cell`, at 83.3% of its lines and 89.3% of its branches (the holes are listed by `make coverage`). |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job). A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. |
