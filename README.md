@@ -109,8 +109,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
-| Top-level cases, full size | 72 of 72 pass | all | `make test` (top_full) |
-| Top-level cases, reduced size | 21 of 23 pass, wrerr_pair and deadline_same_cycle listed as known failures | all | `make test` (top_reduced) |
+| Top-level cases, full size | 74 of 74 pass | all | `make test` (top_full) |
+| Top-level cases, reduced size | 28 of 29 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced) |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
 | Capacity on pure noise, every search to the cap | 147,939 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
@@ -122,7 +122,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Doorbell to first tile, eight idle cells ringing together | at most 813 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
 | Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 998,015 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
-| Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,843 of 4,342 cycles with equal shapes, 2,738 of 6,593 on noise, worst cell 3,435 of 4,221 with mixed shapes) | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
+| Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,966 of 4,358 cycles with equal shapes, 2,773 of 6,609 on noise, worst cell 3,198 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cell's combined share within 2 points of its weight in all three variants, worst 1.41 points (weight-4 cell on noise), bit-exact; every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 391 (largest interval 464, the first block after the slot-exhaustion blocks) | at most 480, goal 432 | `make test` (unit_chan_full) |
@@ -200,7 +200,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 
 | Item | Reason |
 |---|---|
-| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,623 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
+| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,645 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.7 to 1.9 points for every cell with equal shapes and 0.7 to 1.6 points with mixed shapes, but to 3.2 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 448,774), where the target asks for 2. The measured share of that cell stays within 1.33 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
