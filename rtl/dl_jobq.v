@@ -2,9 +2,10 @@
 //
 // Each cell runs its own ring and job slots in dl_jobq_cell, and dl_jobq_arb
 // takes the cells' read commands, completions, ring errors and kills in turn.
-// Here we share the validator, the turn scheduler and the turn and tile ports
-// to dl_tile. Blocks go to dl_chan strictly in the order their first tiles
-// were admitted, because dl_mf pairs tiles with blocks in that order.
+// Here we share the validator and the turn scheduler, and dl_jobq_seq drives
+// the turn and tile ports to dl_tile. Blocks go to dl_chan strictly in the
+// order their first tiles were admitted, because dl_mf pairs tiles with
+// blocks in that order.
 
 `include "dl_defs.vh"
 
@@ -169,19 +170,6 @@ module dl_jobq #(
   localparam NJOBS = `DL_NJOBS;
   localparam IW = `DL_RING_IDX_W;
   localparam AW = `DL_ADDR_W;
-  localparam FIFO_DEPTH = 8;
-  localparam FIFO_INDEX_W = 3;
-
-  localparam SEQ_W = 2;
-  localparam [SEQ_W-1:0] SEQ_IDLE = 0;
-  localparam [SEQ_W-1:0] SEQ_TURN = 1;
-  localparam [SEQ_W-1:0] SEQ_TILES = 2;
-
-  localparam [`DL_PRB_W-1:0] PRB_ONE = 1;
-  localparam [`DL_LAYERS_W-1:0] ALL_LAYERS = `DL_LAYER_MASK_W;
-  localparam [`DL_LAYER_MASK_W-1:0] LAYER_ONE = 1;
-
-  integer n;
   genvar c;
 
   reg [`DL_COUNTER_W-1:0] now_reg;
@@ -536,188 +524,93 @@ module dl_jobq #(
       .jobq_err_addr(jobq_err_addr)
   );
 
-  // Turn and tile sequencer
-  reg [SEQ_W-1:0] seq_state_reg;
-  reg [`DL_CELL_W-1:0] seq_cell_reg;
-  reg [`DL_JOB_W-1:0] seq_job_reg;
-  reg [`DL_TURN_TILES_W-1:0] seq_ntiles_reg;
-  reg [`DL_PRB_W-1:0] seq_prb0_reg;
-  reg [`DL_PRB_W-1:0] seq_block0_reg;
-  reg [`DL_TURN_TILES_W-1:0] seq_nblocks_reg;
-  reg [`DL_LLR_BYTES_W-1:0] seq_llr_bytes_reg;
-  reg [`DL_LAYERS_W-1:0] seq_layers_reg;
-  reg [`DL_QM_VEC_W-1:0] seq_qm_reg;
-  reg [`DL_SYMBOLS_W-1:0] seq_symbols_reg;
-  reg [`DL_STREAMS_W-1:0] seq_streams_reg;
-  reg [`DL_PRB_W-1:0] seq_prb_count_reg;
-  reg [AW-1:0] seq_llr_addr_reg;
-  reg [`DL_STRIDE_W-1:0] seq_llr_stride_reg;
-  reg [AW-1:0] seq_sinr_addr_reg;
-  reg [`DL_TILE_STRIDE_W-1:0] seq_tile_stride_reg;
-  reg [`DL_BEATS_W-1:0] seq_tile_beats_reg;
-  reg [`DL_CHBLK_W-1:0] seq_chblk_reg;
-  reg [`DL_PRB_W-1:0] seq_prb_reg;
-  reg [`DL_TURN_TILES_W-1:0] seq_tile_reg;
-  reg [AW-1:0] seq_iq_addr_reg;
-  reg seq_fourth_cycle_reg;
-
+  // Turn and tile sequencer, block order
   wire sched_pick_valid;
   wire [`DL_CELL_W-1:0] turn_pick_cell;
-  wire turn_pick = seq_state_reg == SEQ_IDLE && sched_pick_valid && turn_req[turn_pick_cell];
-  wire seq_killed = job_killed[seq_job_reg];
-
-  // Tile position inside its channel block
-  wire [`DL_PRB_W-1:0] chblk_mask = (PRB_ONE << seq_chblk_reg) - PRB_ONE;
-  wire [`DL_PRB_W-1:0] seq_prb_next = seq_prb_reg + PRB_ONE;
-  wire first_of_block = (seq_prb_reg & chblk_mask) == {`DL_PRB_W{1'b0}};
-  wire last_of_block = (seq_prb_next & chblk_mask) == {`DL_PRB_W{1'b0}} ||
-      seq_prb_next == seq_prb_count_reg;
-  wire [`DL_PRB_W-1:0] prb_remaining = seq_prb_count_reg - seq_prb_reg;
-  wire [`DL_PRB_W-1:0] chblk_prbs = PRB_ONE << seq_chblk_reg;
-  wire [`DL_BLOCK_TILES_W-1:0] block_tiles = (prb_remaining < chblk_prbs) ?
-      prb_remaining[`DL_BLOCK_TILES_W-1:0] : chblk_prbs[`DL_BLOCK_TILES_W-1:0];
-  wire [`DL_PRB_W-1:0] seq_block_remaining = seq_prb_count_reg - (seq_prb_reg & ~chblk_mask);
-  wire [`DL_BLOCK_TILES_W-1:0] seq_block_tiles = (seq_block_remaining < chblk_prbs) ?
-      seq_block_remaining[`DL_BLOCK_TILES_W-1:0] : chblk_prbs[`DL_BLOCK_TILES_W-1:0];
-
-  // Block order queue
-  reg [`DL_CELL_W-1:0] fifo_cell_reg[0:FIFO_DEPTH-1];
-  reg [`DL_JOB_W-1:0] fifo_job_reg[0:FIFO_DEPTH-1];
-  reg [`DL_PRB_W-1:0] fifo_block_reg[0:FIFO_DEPTH-1];
-  reg [`DL_BLOCK_TILES_W-1:0] fifo_ntiles_reg[0:FIFO_DEPTH-1];
-  reg [FIFO_DEPTH-1:0] fifo_valid_reg;
-  reg [FIFO_INDEX_W-1:0] fifo_read_reg;
-  reg [FIFO_INDEX_W-1:0] fifo_write_reg;
-  wire fifo_full = &fifo_valid_reg;
-
-  wire seq_turn_fire = turn_valid && turn_ready;
+  wire turn_pick;
   wire seq_tile_fire = tile_valid && tile_ready;
-  wire fifo_push = seq_tile_fire && first_of_block;
+  wire seq_fourth_cycle;
+  wire [`DL_BLOCK_TILES_W-1:0] seq_block_tiles;
+  wire head_valid;
+  wire head_killed;
+  wire [`DL_CELL_W-1:0] head_cell;
+  wire [`DL_JOB_W-1:0] head_job;
+  wire [`DL_PRB_W-1:0] head_block;
+  wire blk_fire = blk_valid && blk_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      seq_state_reg <= SEQ_IDLE;
-      seq_cell_reg <= {`DL_CELL_W{1'b0}};
-      seq_job_reg <= {`DL_JOB_W{1'b0}};
-      seq_ntiles_reg <= {`DL_TURN_TILES_W{1'b0}};
-      seq_prb0_reg <= {`DL_PRB_W{1'b0}};
-      seq_block0_reg <= {`DL_PRB_W{1'b0}};
-      seq_nblocks_reg <= {`DL_TURN_TILES_W{1'b0}};
-      seq_llr_bytes_reg <= {`DL_LLR_BYTES_W{1'b0}};
-      seq_layers_reg <= {`DL_LAYERS_W{1'b0}};
-      seq_qm_reg <= {`DL_QM_VEC_W{1'b0}};
-      seq_symbols_reg <= {`DL_SYMBOLS_W{1'b0}};
-      seq_streams_reg <= {`DL_STREAMS_W{1'b0}};
-      seq_prb_count_reg <= {`DL_PRB_W{1'b0}};
-      seq_llr_addr_reg <= {AW{1'b0}};
-      seq_llr_stride_reg <= {`DL_STRIDE_W{1'b0}};
-      seq_sinr_addr_reg <= {AW{1'b0}};
-      seq_tile_stride_reg <= {`DL_TILE_STRIDE_W{1'b0}};
-      seq_tile_beats_reg <= {`DL_BEATS_W{1'b0}};
-      seq_chblk_reg <= {`DL_CHBLK_W{1'b0}};
-      seq_prb_reg <= {`DL_PRB_W{1'b0}};
-      seq_tile_reg <= {`DL_TURN_TILES_W{1'b0}};
-      seq_iq_addr_reg <= {AW{1'b0}};
-      seq_fourth_cycle_reg <= 1'b0;
-    end else begin
-      case (seq_state_reg)
-        SEQ_IDLE: begin
-          if (turn_pick) begin
-            seq_state_reg <= SEQ_TURN;
-            seq_cell_reg <= turn_pick_cell;
-            seq_job_reg <= c_turn_job[turn_pick_cell];
-            seq_ntiles_reg <= c_turn_ntiles[turn_pick_cell];
-            seq_prb0_reg <= c_turn_prb0[turn_pick_cell];
-            seq_block0_reg <= c_turn_block0[turn_pick_cell];
-            seq_nblocks_reg <= c_turn_nblocks[turn_pick_cell];
-            seq_llr_bytes_reg <= c_turn_llr_bytes[turn_pick_cell];
-            seq_layers_reg <= c_layers[turn_pick_cell];
-            seq_qm_reg <= c_qm[turn_pick_cell];
-            seq_symbols_reg <= c_symbols[turn_pick_cell];
-            seq_streams_reg <= c_streams[turn_pick_cell];
-            seq_prb_count_reg <= c_prb_count[turn_pick_cell];
-            seq_llr_addr_reg <= c_llr_addr[turn_pick_cell];
-            seq_llr_stride_reg <= c_llr_stride[turn_pick_cell];
-            seq_sinr_addr_reg <= c_sinr_addr[turn_pick_cell];
-            seq_tile_stride_reg <= c_turn_tile_stride[turn_pick_cell];
-            seq_tile_beats_reg <= c_turn_tile_beats[turn_pick_cell];
-            seq_chblk_reg <= c_turn_chblk[turn_pick_cell];
-            seq_prb_reg <= c_turn_prb0[turn_pick_cell];
-            seq_iq_addr_reg <= c_turn_iq_addr[turn_pick_cell];
-            seq_tile_reg <= {`DL_TURN_TILES_W{1'b0}};
-            seq_fourth_cycle_reg <= c_mode[turn_pick_cell] && (c_tp[turn_pick_cell] & layer_mask(
-                c_layers[turn_pick_cell]
-            )) != {`DL_LAYER_MASK_W{1'b0}};
-          end
-        end
+  dl_jobq_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pick_valid(sched_pick_valid && turn_req[turn_pick_cell]),
+      .pick_take(turn_pick),
+      .pick_cell(turn_pick_cell),
+      .pick_job(c_turn_job[turn_pick_cell]),
+      .pick_ntiles(c_turn_ntiles[turn_pick_cell]),
+      .pick_prb0(c_turn_prb0[turn_pick_cell]),
+      .pick_block0(c_turn_block0[turn_pick_cell]),
+      .pick_nblocks(c_turn_nblocks[turn_pick_cell]),
+      .pick_llr_bytes(c_turn_llr_bytes[turn_pick_cell]),
+      .pick_layers(c_layers[turn_pick_cell]),
+      .pick_qm(c_qm[turn_pick_cell]),
+      .pick_symbols(c_symbols[turn_pick_cell]),
+      .pick_streams(c_streams[turn_pick_cell]),
+      .pick_prb_count(c_prb_count[turn_pick_cell]),
+      .pick_llr_addr(c_llr_addr[turn_pick_cell]),
+      .pick_llr_stride(c_llr_stride[turn_pick_cell]),
+      .pick_sinr_addr(c_sinr_addr[turn_pick_cell]),
+      .pick_tile_stride(c_turn_tile_stride[turn_pick_cell]),
+      .pick_tile_beats(c_turn_tile_beats[turn_pick_cell]),
+      .pick_chblk(c_turn_chblk[turn_pick_cell]),
+      .pick_iq_addr(c_turn_iq_addr[turn_pick_cell]),
+      .pick_mode(c_mode[turn_pick_cell]),
+      .pick_tp(c_tp[turn_pick_cell]),
+      .job_killed(job_killed),
+      .turn_valid(turn_valid),
+      .turn_ready(turn_ready),
+      .turn_job(turn_job),
+      .turn_cell(turn_cell),
+      .turn_ntiles(turn_ntiles),
+      .turn_prb0(turn_prb0),
+      .turn_block0(turn_block0),
+      .turn_nblocks(turn_nblocks),
+      .turn_llr_bytes(turn_llr_bytes),
+      .turn_layers(turn_layers),
+      .turn_qm(turn_qm),
+      .turn_symbols(turn_symbols),
+      .turn_prb_count(turn_prb_count),
+      .turn_llr_addr(turn_llr_addr),
+      .turn_llr_stride(turn_llr_stride),
+      .turn_sinr_addr(turn_sinr_addr),
+      .tile_valid(tile_valid),
+      .tile_ready(tile_ready),
+      .tile_job(tile_job),
+      .tile_cell(tile_cell),
+      .tile_iq_addr(tile_iq_addr),
+      .tile_beats(tile_beats),
+      .tile_streams(tile_streams),
+      .tile_symbols(tile_symbols),
+      .tile_first_of_block(tile_first_of_block),
+      .tile_last_of_block(tile_last_of_block),
+      .tile_fourth_cycle(seq_fourth_cycle),
+      .tile_block_tiles(seq_block_tiles),
+      .head_valid(head_valid),
+      .head_killed(head_killed),
+      .head_cell(head_cell),
+      .head_job(head_job),
+      .head_block(head_block),
+      .head_ntiles(blk_ntiles),
+      .head_taken(blk_fire),
+      .job_held(job_held)
+  );
 
-        SEQ_TURN: begin
-          if (seq_killed) begin
-            seq_state_reg <= SEQ_IDLE;
-          end else if (seq_turn_fire) begin
-            seq_state_reg <= SEQ_TILES;
-          end
-        end
+  assign turn_win_base = cell_win_base[turn_cell*AW+:AW];
+  assign turn_win_limit = cell_win_limit[turn_cell*AW+:AW];
 
-        SEQ_TILES: begin
-          if (seq_killed) begin
-            seq_state_reg <= SEQ_IDLE;
-          end else if (seq_tile_fire) begin
-            seq_prb_reg <= seq_prb_next;
-            seq_tile_reg <= seq_tile_reg + 1'b1;
-            seq_iq_addr_reg <= seq_iq_addr_reg + {{(AW - `DL_TILE_STRIDE_W) {1'b0}}, seq_tile_stride_reg};
-            if (seq_tile_reg + 1'b1 == seq_ntiles_reg) begin
-              seq_state_reg <= SEQ_IDLE;
-            end
-          end
-        end
-
-        default: seq_state_reg <= SEQ_IDLE;
-      endcase
-    end
-  end
-
-  // A killed job's valid is withdrawn, every unit drops its work anyway
-  assign turn_valid = seq_state_reg == SEQ_TURN && !seq_killed;
-  assign turn_job = seq_job_reg;
-  assign turn_cell = seq_cell_reg;
-  assign turn_ntiles = seq_ntiles_reg;
-  assign turn_prb0 = seq_prb0_reg;
-  assign turn_block0 = seq_block0_reg;
-  assign turn_nblocks = seq_nblocks_reg;
-  assign turn_llr_bytes = seq_llr_bytes_reg;
-  assign turn_layers = seq_layers_reg;
-  assign turn_qm = seq_qm_reg;
-  assign turn_symbols = seq_symbols_reg;
-  assign turn_prb_count = seq_prb_count_reg;
-  assign turn_llr_addr = seq_llr_addr_reg;
-  assign turn_llr_stride = seq_llr_stride_reg;
-  assign turn_sinr_addr = seq_sinr_addr_reg;
-  assign turn_win_base = cell_win_base[seq_cell_reg*AW+:AW];
-  assign turn_win_limit = cell_win_limit[seq_cell_reg*AW+:AW];
-
-  assign tile_valid = seq_state_reg == SEQ_TILES && !seq_killed && !(first_of_block && fifo_full);
-  assign tile_job = seq_job_reg;
-  assign tile_cell = seq_cell_reg;
-  assign tile_iq_addr = seq_iq_addr_reg;
-  assign tile_beats = seq_tile_beats_reg;
-  assign tile_streams = seq_streams_reg;
-  assign tile_symbols = seq_symbols_reg;
-  assign tile_first_of_block = first_of_block;
-  assign tile_last_of_block = last_of_block;
-
-  assign turn_taken = {{(NCELLS - 1) {1'b0}}, seq_turn_fire} << seq_cell_reg;
-  assign tile_taken = {{(NCELLS - 1) {1'b0}}, seq_tile_fire} << seq_cell_reg;
-  assign tile_taken_slot = seq_job_reg[0];
+  assign turn_taken = {{(NCELLS - 1) {1'b0}}, turn_valid && turn_ready} << turn_cell;
+  assign tile_taken = {{(NCELLS - 1) {1'b0}}, seq_tile_fire} << tile_cell;
+  assign tile_taken_slot = tile_job[0];
 
   // Turn scheduler and cycle charges
-  function [`DL_LAYER_MASK_W-1:0] layer_mask;
-    input [`DL_LAYERS_W-1:0] layers;
-    begin
-      layer_mask = (layers >= ALL_LAYERS) ? {`DL_LAYER_MASK_W{1'b1}} : ((LAYER_ONE << layers) - LAYER_ONE);
-    end
-  endfunction
-
   dl_jobq_sched #(
       .N_ENGINES(N_ENGINES),
       .CHAN_BLOCK_CYCLES(CHAN_BLOCK_CYCLES)
@@ -732,10 +625,10 @@ module dl_jobq #(
       .pick_cell(turn_pick_cell),
       .pick_take(turn_pick),
       .tile_fire(seq_tile_fire),
-      .tile_cell(seq_cell_reg),
-      .tile_symbols(seq_symbols_reg),
-      .tile_streams(seq_streams_reg),
-      .tile_fourth_cycle(seq_fourth_cycle_reg),
+      .tile_cell(tile_cell),
+      .tile_symbols(tile_symbols),
+      .tile_streams(tile_streams),
+      .tile_fourth_cycle(seq_fourth_cycle),
       .tile_block_tiles(seq_block_tiles),
       .racc_valid(racc_valid),
       .racc_cell(racc_cell),
@@ -744,42 +637,6 @@ module dl_jobq #(
   );
 
   // Block start in admission order
-  wire [`DL_CELL_W-1:0] head_cell = fifo_cell_reg[fifo_read_reg];
-  wire [`DL_JOB_W-1:0] head_job = fifo_job_reg[fifo_read_reg];
-  wire [`DL_PRB_W-1:0] head_block = fifo_block_reg[fifo_read_reg];
-  wire head_valid = fifo_valid_reg[fifo_read_reg];
-  wire head_killed = job_killed[head_job];
-  wire head_drop = head_valid && head_killed;
-  wire blk_fire = blk_valid && blk_ready;
-  wire fifo_pop = blk_fire || head_drop;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fifo_valid_reg <= {FIFO_DEPTH{1'b0}};
-      fifo_read_reg  <= {FIFO_INDEX_W{1'b0}};
-      fifo_write_reg <= {FIFO_INDEX_W{1'b0}};
-      for (n = 0; n < FIFO_DEPTH; n = n + 1) begin
-        fifo_cell_reg[n] <= {`DL_CELL_W{1'b0}};
-        fifo_job_reg[n] <= {`DL_JOB_W{1'b0}};
-        fifo_block_reg[n] <= {`DL_PRB_W{1'b0}};
-        fifo_ntiles_reg[n] <= {`DL_BLOCK_TILES_W{1'b0}};
-      end
-    end else begin
-      if (fifo_pop) begin
-        fifo_valid_reg[fifo_read_reg] <= 1'b0;
-        fifo_read_reg <= fifo_read_reg + 1'b1;
-      end
-      if (fifo_push) begin
-        fifo_valid_reg[fifo_write_reg] <= 1'b1;
-        fifo_cell_reg[fifo_write_reg] <= seq_cell_reg;
-        fifo_job_reg[fifo_write_reg] <= seq_job_reg;
-        fifo_block_reg[fifo_write_reg] <= seq_prb_reg >> seq_chblk_reg;
-        fifo_ntiles_reg[fifo_write_reg] <= block_tiles;
-        fifo_write_reg <= fifo_write_reg + 1'b1;
-      end
-    end
-  end
-
   assign blk_valid = head_valid && !head_killed && c_blk_ready[head_cell] &&
       c_blk_block[head_cell] == head_block;
   assign blk_job = head_job;
@@ -793,24 +650,8 @@ module dl_jobq #(
   assign blk_budget = c_budget[head_cell];
   assign blk_noise = c_blk_noise[head_cell];
   assign blk_hentry = head_cell;
-  assign blk_ntiles = fifo_ntiles_reg[fifo_read_reg];
   assign blk_block = head_block;
   assign blk_taken = {{(NCELLS - 1) {1'b0}}, blk_fire} << head_cell;
-
-  // Jobs still named by the sequencer or the block queue cannot retire
-  reg [NJOBS-1:0] held;
-  always @(*) begin
-    held = {NJOBS{1'b0}};
-    if (seq_state_reg != SEQ_IDLE) begin
-      held[seq_job_reg] = 1'b1;
-    end
-    for (n = 0; n < FIFO_DEPTH; n = n + 1) begin
-      if (fifo_valid_reg[n]) begin
-        held[fifo_job_reg[n]] = 1'b1;
-      end
-    end
-  end
-  assign job_held = held;
 
   // Read data is routed by destination, so its job field is not needed
   wire unused_rdd_job = ^rdd_job;

@@ -486,7 +486,7 @@ bind dl_jobq dl_jobq_cover u_cover_jobq (
     .rst_n(rst_n),
     .turn_pick(turn_pick),
     .turn_chblk(c_turn_chblk[turn_pick_cell]),
-    .fifo_full(fifo_full)
+    .fifo_full(u_seq.fifo_full)
 );
 
 bind dl_las dl_las_cover u_cover_las (

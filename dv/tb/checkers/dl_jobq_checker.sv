@@ -483,7 +483,7 @@ bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .cmp_res(cmp_res),
     .cell_turn_req(turn_req),
     .cell_turn_urgent(turn_urgent),
-    .seq_idle(seq_state_reg == SEQ_IDLE),
+    .seq_idle(u_seq.seq_state_reg == u_seq.SEQ_IDLE),
     .turn_pick(turn_pick),
     .turn_pick_cell(turn_pick_cell),
     .kill_valid(kill_valid),
