@@ -3,8 +3,9 @@
 // The cell takes descriptors from its ring one at a time into a single
 // descriptor buffer, which stays with the job until the job's last channel
 // block has gone to dl_chan. The two job slots let one job drain while the
-// next is fetched and admitted. Completions leave strictly in ring order, and
-// the admission state of the job (H-store entry, noise words, turns) sits in
+// next is fetched and admitted. Completions leave strictly in ring order.
+// Each slot's job state and completion record sit in dl_jobq_slot, and the
+// admission state of the job (H-store entry, noise words, turns) in
 // dl_jobq_admit.
 
 `include "dl_defs.vh"
@@ -164,27 +165,15 @@ module dl_jobq_cell (
   localparam [JOB_STATE_W-1:0] JOB_FETCH = 1;
   localparam [JOB_STATE_W-1:0] JOB_CHECK = 2;
   localparam [JOB_STATE_W-1:0] JOB_ADMIT = 3;
-  localparam [JOB_STATE_W-1:0] JOB_DRAIN = 4;
   localparam [JOB_STATE_W-1:0] JOB_DONE = 5;
-
-  // Outstanding turns and IQ reads of a slot
-  localparam TURNS_OUT_W = 5;
-  localparam IQ_OUT_W = 6;
 
   localparam [`DL_BEATS_W-1:0] ONE_BEAT = 1;
   localparam FLAG_BITS = 2;
 
-  // Completion codes
-  localparam [`DL_CODE_W-1:0] CODE_IQ = `DL_ERR_READ_IQ;
-  localparam [`DL_CODE_W-1:0] CODE_H = `DL_ERR_READ_H;
-  localparam [`DL_CODE_W-1:0] CODE_NOISE = `DL_ERR_READ_NOISE;
-  localparam [`DL_CODE_W-1:0] CODE_WRITE = `DL_ERR_WRITE;
-  localparam [`DL_CODE_W-1:0] CODE_WINDOW = `DL_ERR_WIN_BURST;
-  localparam [`DL_CODE_W-1:0] CODE_ABORT_READ = `DL_ERR_ABORT_READ;
+  // Completion code of an unread entry
   localparam [`DL_CODE_W-1:0] CODE_ABORT_UNREAD = `DL_ERR_ABORT_UNREAD;
-  localparam [`DL_CODE_W-1:0] CODE_DEADLINE = `DL_ERR_DEADLINE;
 
-  integer i;
+  genvar slot;
 
   wire [IW-1:0] one_idx = {{(IW - 1) {1'b0}}, 1'b1};
   wire [IW-1:0] cring_mask = cring_size | (cring_size - one_idx);
@@ -205,26 +194,25 @@ module dl_jobq_cell (
   reg [`DL_DATA_W-1:0] desc_reg;
 
   // Job slots
-  reg [JOB_STATE_W-1:0] state_reg[0:`DL_CELL_SLOTS-1];
-  reg killed_reg[0:`DL_CELL_SLOTS-1];
-  reg kill_pending_reg[0:`DL_CELL_SLOTS-1];
-  reg no_completion_reg[0:`DL_CELL_SLOTS-1];
-  reg has_desc_reg[0:`DL_CELL_SLOTS-1];
-  reg urgent_reg[0:`DL_CELL_SLOTS-1];
-  reg missed_reg[0:`DL_CELL_SLOTS-1];
-  reg singular_reg[0:`DL_CELL_SLOTS-1];
-  reg validated_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_STATUS_W-1:0] status_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_CODE_W-1:0] code_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_ADDR_W-1:0] job_err_addr_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_ADDR_W-1:0] desc_addr_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_REC_TAG_W-1:0] tag_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_REC_SLOT_W-1:0] slot_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_REC_WORD_W-1:0] res_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_COUNTER_W-1:0] age_reg[0:`DL_CELL_SLOTS-1];
-  reg [`DL_DEADLINE_W-1:0] deadline_reg[0:`DL_CELL_SLOTS-1];
-  reg [TURNS_OUT_W-1:0] turns_out_reg[0:`DL_CELL_SLOTS-1];
-  reg [IQ_OUT_W-1:0] iq_out_reg[0:`DL_CELL_SLOTS-1];
+  wire [JOB_STATE_W-1:0] slot_state[0:`DL_CELL_SLOTS-1];
+  wire slot_killed[0:`DL_CELL_SLOTS-1];
+  wire slot_kill_now[0:`DL_CELL_SLOTS-1];
+  wire slot_kill_pending[0:`DL_CELL_SLOTS-1];
+  wire slot_no_completion[0:`DL_CELL_SLOTS-1];
+  wire slot_urgent[0:`DL_CELL_SLOTS-1];
+  wire slot_miss_now[0:`DL_CELL_SLOTS-1];
+  wire slot_drop[0:`DL_CELL_SLOTS-1];
+  wire [`DL_ADDR_W-1:0] slot_desc_addr[0:`DL_CELL_SLOTS-1];
+  wire rec_has_desc[0:`DL_CELL_SLOTS-1];
+  wire rec_missed[0:`DL_CELL_SLOTS-1];
+  wire rec_singular[0:`DL_CELL_SLOTS-1];
+  wire [`DL_STATUS_W-1:0] rec_status[0:`DL_CELL_SLOTS-1];
+  wire [`DL_CODE_W-1:0] rec_code[0:`DL_CELL_SLOTS-1];
+  wire [`DL_ADDR_W-1:0] rec_err_addr[0:`DL_CELL_SLOTS-1];
+  wire [`DL_REC_TAG_W-1:0] rec_tag[0:`DL_CELL_SLOTS-1];
+  wire [`DL_REC_SLOT_W-1:0] rec_slot[0:`DL_CELL_SLOTS-1];
+  wire [`DL_REC_WORD_W-1:0] rec_res[0:`DL_CELL_SLOTS-1];
+  wire [`DL_COUNTER_W-1:0] rec_age[0:`DL_CELL_SLOTS-1];
 
   // Read returns and time, registered at the cell's edge
   reg rdd_valid_reg;
@@ -255,8 +243,6 @@ module dl_jobq_cell (
   wire admit_turn_req;
   wire blk_last;
 
-  wire [`DL_DEADLINE_W-1:0] desc_deadline = desc_reg[`DL_DESC_DEADLINE];
-
   // Ring occupancy
   // CRING_PROD and the retire pulse move together, so the pulse counts at once
   wire [IW-1:0] reserved_now = reserved_count - {{(IW - 1) {1'b0}}, retire_valid};
@@ -267,14 +253,14 @@ module dl_jobq_cell (
       {`DL_BEAT_SHIFT{1'b0}}};
 
   // Slot bookkeeping
-  wire slot0_free = state_reg[0] == JOB_FREE;
-  wire slot1_free = state_reg[1] == JOB_FREE;
+  wire slot0_free = slot_state[0] == JOB_FREE;
+  wire slot1_free = slot_state[1] == JOB_FREE;
   wire cell_idle = slot0_free && slot1_free;
   wire free_slot = slot0_free ? 1'b0 : 1'b1;
-  wire buffer_busy = (state_reg[0] == JOB_FETCH) || (state_reg[0] == JOB_CHECK) ||
-      (state_reg[0] == JOB_ADMIT) || (state_reg[1] == JOB_FETCH) ||
-      (state_reg[1] == JOB_CHECK) || (state_reg[1] == JOB_ADMIT);
-  wire admit_live = state_reg[admit_slot_reg] == JOB_ADMIT && !killed_reg[admit_slot_reg];
+  wire buffer_busy = (slot_state[0] == JOB_FETCH) || (slot_state[0] == JOB_CHECK) ||
+      (slot_state[0] == JOB_ADMIT) || (slot_state[1] == JOB_FETCH) ||
+      (slot_state[1] == JOB_CHECK) || (slot_state[1] == JOB_ADMIT);
+  wire admit_live = slot_state[admit_slot_reg] == JOB_ADMIT && !slot_killed[admit_slot_reg];
   wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
 
   wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted != {IW{1'b0}} &&
@@ -329,30 +315,22 @@ module dl_jobq_cell (
       rdd_dest_index_reg == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index};
   wire rds_mine = rds_valid_reg && rds_job_reg[`DL_JOB_W-1:1] == cell_index;
   wire rds_desc = rds_mine && rds_dest_reg == `DL_RD_DESC;
-  wire rds_iq = rds_mine && rds_dest_reg == `DL_RD_IQ;
-  wire done_mine = turn_done_valid && turn_done_job[`DL_JOB_W-1:1] == cell_index;
-  wire chk_mine = chk_done && state_reg[admit_slot_reg] == JOB_CHECK;
-  wire check_pass = chk_mine && chk_status == `DL_ST_OK && !killed_reg[admit_slot_reg];
-
-  // Deadlines only run for jobs that passed validation, from the cycle they pass
-  wire [`DL_CELL_SLOTS-1:0] deadline_live = {
-    validated_reg[1] || (check_pass && admit_slot_reg),
-    validated_reg[0] || (check_pass && !admit_slot_reg)
-  };
+  wire chk_mine = chk_done && slot_state[admit_slot_reg] == JOB_CHECK;
+  wire check_pass = chk_mine && chk_status == `DL_ST_OK && !slot_killed[admit_slot_reg];
 
   // Completion candidate in ring order
   wire oldest = older_reg;
-  wire oldest_done = state_reg[oldest] == JOB_DONE;
-  wire other_done = state_reg[!oldest] == JOB_DONE && state_reg[oldest] == JOB_FREE;
+  wire oldest_done = slot_state[oldest] == JOB_DONE;
+  wire other_done = slot_state[!oldest] == JOB_DONE && slot_state[oldest] == JOB_FREE;
   wire cmp_slot_sel = oldest_done ? oldest : !oldest;
-  wire slot_ready = (oldest_done || other_done) && !no_completion_reg[cmp_slot_sel];
+  wire slot_ready = (oldest_done || other_done) && !slot_no_completion[cmp_slot_sel];
   wire unread_ready = abort_active && cell_idle && cons_index != abort_index && can_reserve;
   wire cmp_unread = !slot_ready;
   assign cmp_req = slot_ready || unread_ready;
 
   // A slot without a completion retires as soon as it is done
-  wire drop0 = state_reg[0] == JOB_DONE && no_completion_reg[0];
-  wire drop1 = state_reg[1] == JOB_DONE && no_completion_reg[1];
+  wire drop0 = slot_drop[0];
+  wire drop1 = slot_drop[1];
 
   // Read request, one kind at a time
   always @(*) begin
@@ -367,7 +345,7 @@ module dl_jobq_cell (
       rq_urgent = cell_idle;
     end else if (want_h) begin
       rq_valid = 1'b1;
-      rq_urgent = urgent_reg[admit_slot_reg] && h_first;
+      rq_urgent = slot_urgent[admit_slot_reg] && h_first;
       rq_dest = `DL_RD_HSTORE;
       rq_addr = h_addr;
       rq_beats = h_beats;
@@ -384,83 +362,6 @@ module dl_jobq_cell (
   wire grant_fetch = rq_grant && want_fetch;
   wire grant_h = rq_grant && !want_fetch && want_h;
   wire grant_noise = rq_grant && !want_fetch && !want_h && want_noise;
-
-  // Per-slot events
-  reg [`DL_CELL_SLOTS-1:0] kill_now;
-  reg [`DL_STATUS_W-1:0] kill_status[0:`DL_CELL_SLOTS-1];
-  reg [`DL_CODE_W-1:0] kill_code[0:`DL_CELL_SLOTS-1];
-  reg [`DL_ADDR_W-1:0] kill_addr[0:`DL_CELL_SLOTS-1];
-  reg [`DL_CELL_SLOTS-1:0] miss_now;
-  reg [`DL_CELL_SLOTS-1:0] drain_done;
-
-  always @(*) begin
-    for (i = 0; i < `DL_CELL_SLOTS; i = i + 1) begin
-      kill_now[i] = 1'b0;
-      kill_status[i] = `DL_ST_ABORTED;
-      kill_code[i] = CODE_ABORT_READ;
-      kill_addr[i] = desc_addr_reg[i];
-
-      // Lower status wins within a cycle, so test from the highest down. A
-      // failed completion write kills too, but those records are never written.
-      if (retire_valid && retire_failed) begin
-        kill_now[i] = 1'b1;
-      end
-      if (deadline_live[i] && deadline_reg[i] != {`DL_DEADLINE_W{1'b0}} && !missed_reg[i] && abort_on_deadline &&
-          age_reg[i] >= deadline_reg[i]) begin
-        kill_now[i] = 1'b1;
-        kill_status[i] = `DL_ST_DEADLINE_KILL;
-        kill_code[i] = CODE_DEADLINE;
-        kill_addr[i] = desc_addr_reg[i];
-      end
-      if (abort_start) begin
-        kill_now[i] = 1'b1;
-        kill_status[i] = `DL_ST_ABORTED;
-        kill_code[i] = CODE_ABORT_READ;
-        kill_addr[i] = desc_addr_reg[i];
-      end
-      if (rds_valid_reg && rds_error_reg && rds_job_reg == {cell_index, i[0]} &&
-          (rds_dest_reg == `DL_RD_IQ || rds_dest_reg == `DL_RD_HSTORE || rds_dest_reg == `DL_RD_NOISE) &&
-          rds_err_window_reg) begin
-        kill_now[i] = 1'b1;
-        kill_status[i] = `DL_ST_WINDOW_ERR;
-        kill_code[i] = CODE_WINDOW;
-        kill_addr[i] = rds_err_addr_reg;
-      end
-      if (done_mine && turn_done_error && turn_done_job[0] == i[0]) begin
-        kill_now[i] = 1'b1;
-        kill_status[i] = turn_done_err_window ? `DL_ST_WINDOW_ERR : `DL_ST_WRITE_ERR;
-        kill_code[i] = turn_done_err_window ? CODE_WINDOW : CODE_WRITE;
-        kill_addr[i] = turn_done_err_addr;
-      end
-      if (rds_valid_reg && rds_error_reg && rds_job_reg == {cell_index, i[0]} &&
-          (rds_dest_reg == `DL_RD_IQ || rds_dest_reg == `DL_RD_HSTORE || rds_dest_reg == `DL_RD_NOISE) &&
-          !rds_err_window_reg) begin
-        kill_now[i] = 1'b1;
-        kill_status[i] = `DL_ST_READ_ERR;
-        kill_code[i] = (rds_dest_reg == `DL_RD_IQ) ? CODE_IQ :
-            (rds_dest_reg == `DL_RD_HSTORE) ? CODE_H : CODE_NOISE;
-        kill_addr[i] = rds_err_addr_reg;
-      end
-
-      // Only running jobs are killed
-      if (!(state_reg[i] == JOB_CHECK || state_reg[i] == JOB_ADMIT ||
-            state_reg[i] == JOB_DRAIN) || killed_reg[i]) begin
-        kill_now[i] = 1'b0;
-      end
-
-      // Deadline miss, counted once per job. Slot 1 waits a cycle behind slot 0.
-      miss_now[i] = deadline_live[i] && deadline_reg[i] != {`DL_DEADLINE_W{1'b0}} && !missed_reg[i] &&
-          age_reg[i] >= deadline_reg[i] && state_reg[i] != JOB_FREE &&
-          !(cmp_ack && slot_ready && cmp_slot_sel == i[0]);
-      if (i == 1 && miss_now[0]) begin
-        miss_now[i] = 1'b0;
-      end
-
-      drain_done[i] = state_reg[i] == JOB_DRAIN && turns_out_reg[i] == {TURNS_OUT_W{1'b0}} &&
-          iq_out_reg[i] == {IQ_OUT_W{1'b0}} && !kill_pending_reg[i] && !job_held[i] &&
-          !h_reading[i] && !noise_reading[i];
-    end
-  end
 
   // Descriptor ring, aborts and doorbell records
   wire retire_drop = drop0 || drop1;
@@ -481,7 +382,7 @@ module dl_jobq_cell (
       .desc_status(rds_desc),
       .desc_error(rds_error_reg),
       .desc_err_window(rds_err_window_reg),
-      .desc_err_addr(desc_addr_reg[rds_job_reg[0]]),
+      .desc_err_addr(slot_desc_addr[rds_job_reg[0]]),
       .unread_taken(cons_step_unread),
       .retire_valid(retire_valid),
       .retire_failed(retire_failed),
@@ -500,35 +401,13 @@ module dl_jobq_cell (
       .err_ack(err_ack)
   );
 
-  // Job slots
+  // Completion order and deadline miss report
   always @(posedge clk) begin
     if (!rst_n) begin
       older_reg  <= 1'b0;
       dlmiss_reg <= 1'b0;
-      for (i = 0; i < `DL_CELL_SLOTS; i = i + 1) begin
-        state_reg[i] <= JOB_FREE;
-        killed_reg[i] <= 1'b0;
-        kill_pending_reg[i] <= 1'b0;
-        no_completion_reg[i] <= 1'b0;
-        has_desc_reg[i] <= 1'b0;
-        urgent_reg[i] <= 1'b0;
-        missed_reg[i] <= 1'b0;
-        singular_reg[i] <= 1'b0;
-        validated_reg[i] <= 1'b0;
-        status_reg[i] <= {`DL_STATUS_W{1'b0}};
-        code_reg[i] <= {`DL_CODE_W{1'b0}};
-        job_err_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
-        desc_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
-        tag_reg[i] <= {`DL_REC_TAG_W{1'b0}};
-        slot_reg[i] <= {`DL_REC_SLOT_W{1'b0}};
-        res_reg[i] <= {`DL_REC_WORD_W{1'b0}};
-        age_reg[i] <= {`DL_COUNTER_W{1'b0}};
-        deadline_reg[i] <= {`DL_DEADLINE_W{1'b0}};
-        turns_out_reg[i] <= {TURNS_OUT_W{1'b0}};
-        iq_out_reg[i] <= {IQ_OUT_W{1'b0}};
-      end
     end else begin
-      dlmiss_reg <= miss_now[0] || miss_now[1];
+      dlmiss_reg <= slot_miss_now[0] || slot_miss_now[1];
 
       if (grant_fetch && cell_idle) begin
         older_reg <= free_slot;
@@ -539,147 +418,87 @@ module dl_jobq_cell (
       end else if (drop1 && older_reg == 1'b1) begin
         older_reg <= 1'b0;
       end
-
-      for (i = 0; i < `DL_CELL_SLOTS; i = i + 1) begin
-        // Age runs from the doorbell and saturates
-        if (age_reg[i] != {`DL_COUNTER_W{1'b1}}) begin
-          age_reg[i] <= age_reg[i] + 1'b1;
-        end
-
-        if (miss_now[i]) begin
-          missed_reg[i] <= 1'b1;
-        end
-
-        if (chan_singular_valid && chan_singular_job == {cell_index, i[0]} &&
-            (state_reg[i] == JOB_ADMIT || state_reg[i] == JOB_DRAIN)) begin
-          singular_reg[i] <= 1'b1;
-        end
-
-        // Kill requests
-        if (kill_now[i]) begin
-          killed_reg[i] <= 1'b1;
-          status_reg[i] <= kill_status[i];
-          code_reg[i] <= kill_code[i];
-          job_err_addr_reg[i] <= kill_addr[i];
-          if (state_reg[i] != JOB_CHECK) begin
-            kill_pending_reg[i] <= 1'b1;
-          end
-        end
-        if (kill_ack[i]) begin
-          kill_pending_reg[i] <= 1'b0;
-        end
-
-        // Turn and tile accounting
-        turns_out_reg[i] <= turns_out_reg[i] +
-            {{(TURNS_OUT_W - 1) {1'b0}}, turn_taken && admit_slot_reg == i[0]} -
-            {{(TURNS_OUT_W - 1) {1'b0}}, done_mine && turn_done_job[0] == i[0]};
-        iq_out_reg[i] <= iq_out_reg[i] + {{(IQ_OUT_W - 1) {1'b0}}, tile_taken && tile_slot == i[0]} -
-            {{(IQ_OUT_W - 1) {1'b0}}, rds_iq && rds_job_reg[0] == i[0]};
-        if (done_mine && turn_done_job[0] == i[0]) begin
-          res_reg[i] <= res_reg[i] + {{(`DL_REC_WORD_W - `DL_TURN_RES_W) {1'b0}}, turn_done_res};
-        end
-
-        case (state_reg[i])
-          JOB_FREE: begin
-            if (grant_fetch && free_slot == i[0]) begin
-              state_reg[i] <= JOB_FETCH;
-              killed_reg[i] <= 1'b0;
-              kill_pending_reg[i] <= 1'b0;
-              no_completion_reg[i] <= 1'b0;
-              has_desc_reg[i] <= 1'b0;
-              urgent_reg[i] <= cell_idle;
-              missed_reg[i] <= 1'b0;
-              singular_reg[i] <= 1'b0;
-              validated_reg[i] <= 1'b0;
-              status_reg[i] <= `DL_ST_OK;
-              code_reg[i] <= {`DL_CODE_W{1'b0}};
-              job_err_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
-              desc_addr_reg[i] <= cons_addr;
-              tag_reg[i] <= {`DL_REC_TAG_W{1'b0}};
-              slot_reg[i] <= {`DL_REC_SLOT_W{1'b0}};
-              res_reg[i] <= {`DL_REC_WORD_W{1'b0}};
-              age_reg[i] <= now_reg - doorbell_time;
-              deadline_reg[i] <= deadline_default;
-              turns_out_reg[i] <= {TURNS_OUT_W{1'b0}};
-              iq_out_reg[i] <= {IQ_OUT_W{1'b0}};
-            end
-          end
-
-          JOB_FETCH: begin
-            if (rds_desc && rds_job_reg[0] == i[0]) begin
-              if (rds_error_reg && !abort_now) begin
-                state_reg[i] <= JOB_FREE;
-              end else if (rds_error_reg || abort_now || no_completion_reg[i]) begin
-                state_reg[i] <= JOB_DONE;
-                status_reg[i] <= `DL_ST_ABORTED;
-                code_reg[i] <= rds_error_reg ? CODE_ABORT_UNREAD : CODE_ABORT_READ;
-                job_err_addr_reg[i] <= desc_addr_reg[i];
-                has_desc_reg[i] <= !rds_error_reg;
-                if (!rds_error_reg) begin
-                  tag_reg[i]  <= desc_reg[`DL_DESC_TAG];
-                  slot_reg[i] <= desc_reg[`DL_DESC_SLOT];
-                end
-              end else begin
-                state_reg[i] <= JOB_CHECK;
-                has_desc_reg[i] <= 1'b1;
-                tag_reg[i] <= desc_reg[`DL_DESC_TAG];
-                slot_reg[i] <= desc_reg[`DL_DESC_SLOT];
-                if (desc_deadline != {`DL_DEADLINE_W{1'b0}}) begin
-                  deadline_reg[i] <= desc_deadline;
-                end
-              end
-            end
-          end
-
-          JOB_CHECK: begin
-            if (kill_now[i] || killed_reg[i]) begin
-              state_reg[i] <= JOB_DONE;
-            end else if (chk_mine && admit_slot_reg == i[0]) begin
-              if (chk_status != `DL_ST_OK) begin
-                state_reg[i] <= JOB_DONE;
-                status_reg[i] <= chk_status;
-                code_reg[i] <= chk_code;
-                job_err_addr_reg[i] <= (chk_status == `DL_ST_DESC_ERR) ? desc_addr_reg[i] :
-                    chk_err_addr;
-              end else begin
-                state_reg[i] <= JOB_ADMIT;
-                validated_reg[i] <= 1'b1;
-              end
-            end
-          end
-
-          JOB_ADMIT: begin
-            if (kill_now[i] || killed_reg[i]) begin
-              state_reg[i] <= JOB_DRAIN;
-            end else if (blk_taken && blk_last) begin
-              state_reg[i] <= JOB_DRAIN;
-            end
-          end
-
-          JOB_DRAIN: begin
-            if (drain_done[i]) begin
-              state_reg[i] <= JOB_DONE;
-            end
-          end
-
-          JOB_DONE: begin
-            if ((cmp_ack && slot_ready && cmp_slot_sel == i[0]) ||
-                (no_completion_reg[i] && (i == 0 ? drop0 : drop1))) begin
-              state_reg[i] <= JOB_FREE;
-            end
-          end
-
-          default: state_reg[i] <= JOB_FREE;
-        endcase
-
-        // A failed completion write drops every record still owed by the cell
-        if (retire_valid && retire_failed && state_reg[i] != JOB_FREE) begin
-          no_completion_reg[i] <= 1'b1;
-        end
-      end
     end
   end
 
+  // Job slots
+  generate
+    for (slot = 0; slot < `DL_CELL_SLOTS; slot = slot + 1) begin : g_slot
+      localparam [0:0] SLOT_INDEX = slot;
+
+      // Slot 1 counts its deadline miss a cycle behind slot 0
+      wire miss_block = SLOT_INDEX == 1'b1 && slot_miss_now[0];
+
+      dl_jobq_slot #(
+          .STATE_W(JOB_STATE_W)
+      ) u_slot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cell_index(cell_index),
+          .slot_index(SLOT_INDEX),
+          .now(now_reg),
+          .doorbell_time(doorbell_time),
+          .abort_on_deadline(abort_on_deadline),
+          .abort_start(abort_start),
+          .deadline_default(deadline_default),
+          .start(grant_fetch && free_slot == SLOT_INDEX),
+          .start_urgent(cell_idle),
+          .start_addr(cons_addr),
+          .desc_tag(desc_reg[`DL_DESC_TAG]),
+          .desc_slot(desc_reg[`DL_DESC_SLOT]),
+          .desc_deadline(desc_reg[`DL_DESC_DEADLINE]),
+          .abort_now(abort_now),
+          .rds_valid(rds_valid_reg),
+          .rds_job(rds_job_reg),
+          .rds_dest(rds_dest_reg),
+          .rds_error(rds_error_reg),
+          .rds_err_addr(rds_err_addr_reg),
+          .rds_err_window(rds_err_window_reg),
+          .chk_done(chk_done && admit_slot_reg == SLOT_INDEX),
+          .chk_status(chk_status),
+          .chk_code(chk_code),
+          .chk_err_addr(chk_err_addr),
+          .admit_end(blk_taken && blk_last),
+          .turn_taken(turn_taken && admit_slot_reg == SLOT_INDEX),
+          .tile_taken(tile_taken && tile_slot == SLOT_INDEX),
+          .job_held(job_held[slot]),
+          .h_reading(h_reading[slot]),
+          .noise_reading(noise_reading[slot]),
+          .turn_done_valid(turn_done_valid),
+          .turn_done_job(turn_done_job),
+          .turn_done_error(turn_done_error),
+          .turn_done_err_addr(turn_done_err_addr),
+          .turn_done_err_window(turn_done_err_window),
+          .turn_done_res(turn_done_res),
+          .chan_singular_valid(chan_singular_valid),
+          .chan_singular_job(chan_singular_job),
+          .kill_ack(kill_ack[slot]),
+          .completion_taken(cmp_ack && slot_ready && cmp_slot_sel == SLOT_INDEX),
+          .miss_block(miss_block),
+          .retire_valid(retire_valid),
+          .retire_failed(retire_failed),
+          .state(slot_state[slot]),
+          .killed(slot_killed[slot]),
+          .kill_now(slot_kill_now[slot]),
+          .kill_pending(slot_kill_pending[slot]),
+          .no_completion(slot_no_completion[slot]),
+          .urgent(slot_urgent[slot]),
+          .miss_now(slot_miss_now[slot]),
+          .drop(slot_drop[slot]),
+          .desc_addr(slot_desc_addr[slot]),
+          .rec_has_desc(rec_has_desc[slot]),
+          .rec_missed(rec_missed[slot]),
+          .rec_singular(rec_singular[slot]),
+          .rec_status(rec_status[slot]),
+          .rec_code(rec_code[slot]),
+          .rec_err_addr(rec_err_addr[slot]),
+          .rec_tag(rec_tag[slot]),
+          .rec_slot(rec_slot[slot]),
+          .rec_res(rec_res[slot]),
+          .rec_age(rec_age[slot])
+      );
+    end
+  endgenerate
   // Descriptor buffer
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -697,10 +516,10 @@ module dl_jobq_cell (
 
   // Admission of the job holding the buffer
   wire [`DL_CELL_SLOTS-1:0] slot_dead = {
-    killed_reg[1] || kill_now[1], killed_reg[0] || kill_now[0]
+    slot_killed[1] || slot_kill_now[1], slot_killed[0] || slot_kill_now[0]
   };
-  wire admit_setup = check_pass && !kill_now[admit_slot_reg];
-  wire admit_kill = kill_now[admit_slot_reg] && state_reg[admit_slot_reg] == JOB_ADMIT;
+  wire admit_setup = check_pass && !slot_kill_now[admit_slot_reg];
+  wire admit_kill = slot_kill_now[admit_slot_reg] && slot_state[admit_slot_reg] == JOB_ADMIT;
 
   // A job leaves admission when its last block goes to dl_chan, which can be
   // before its last tiles are admitted. Those tiles must not count for the
@@ -785,28 +604,28 @@ module dl_jobq_cell (
   assign aborting = abort_active;
   assign dlmiss = dlmiss_reg;
 
-  assign chk_req = state_reg[admit_slot_reg] == JOB_CHECK && !killed_reg[admit_slot_reg];
+  assign chk_req = slot_state[admit_slot_reg] == JOB_CHECK && !slot_killed[admit_slot_reg];
   assign desc = desc_reg;
 
   assign turn_req = admit_turn_req;
-  assign turn_urgent = urgent_reg[admit_slot_reg] && turn_prb0 == {`DL_PRB_W{1'b0}};
+  assign turn_urgent = slot_urgent[admit_slot_reg] && turn_prb0 == {`DL_PRB_W{1'b0}};
   assign turn_job = admit_job;
 
-  assign job_killed = {killed_reg[1], killed_reg[0]};
+  assign job_killed = {slot_killed[1], slot_killed[0]};
 
-  assign kill_req = {kill_pending_reg[1], kill_pending_reg[0]};
+  assign kill_req = {slot_kill_pending[1], slot_kill_pending[0]};
 
   assign cmp_job = {cell_index, cmp_slot_sel};
-  assign cmp_has_job = !cmp_unread && has_desc_reg[cmp_slot_sel];
-  assign cmp_status = cmp_unread ? `DL_ST_ABORTED : status_reg[cmp_slot_sel];
-  assign cmp_code = cmp_unread ? CODE_ABORT_UNREAD : code_reg[cmp_slot_sel];
+  assign cmp_has_job = !cmp_unread && rec_has_desc[cmp_slot_sel];
+  assign cmp_status = cmp_unread ? `DL_ST_ABORTED : rec_status[cmp_slot_sel];
+  assign cmp_code = cmp_unread ? CODE_ABORT_UNREAD : rec_code[cmp_slot_sel];
   assign cmp_flags = cmp_unread ? {`DL_FLAGS_W{1'b0}} :
-      {{(`DL_FLAGS_W - FLAG_BITS) {1'b0}}, singular_reg[cmp_slot_sel], missed_reg[cmp_slot_sel]};
-  assign cmp_tag = cmp_unread ? {`DL_REC_TAG_W{1'b0}} : tag_reg[cmp_slot_sel];
-  assign cmp_slot = cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : slot_reg[cmp_slot_sel];
-  assign cmp_res = cmp_unread ? {`DL_REC_WORD_W{1'b0}} : res_reg[cmp_slot_sel];
-  assign cmp_age = cmp_unread ? now_reg - doorbell_time : age_reg[cmp_slot_sel];
-  assign cmp_err_addr = cmp_unread ? cons_addr : job_err_addr_reg[cmp_slot_sel];
+      {{(`DL_FLAGS_W - FLAG_BITS) {1'b0}}, rec_singular[cmp_slot_sel], rec_missed[cmp_slot_sel]};
+  assign cmp_tag = cmp_unread ? {`DL_REC_TAG_W{1'b0}} : rec_tag[cmp_slot_sel];
+  assign cmp_slot = cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : rec_slot[cmp_slot_sel];
+  assign cmp_res = cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_res[cmp_slot_sel];
+  assign cmp_age = cmp_unread ? now_reg - doorbell_time : rec_age[cmp_slot_sel];
+  assign cmp_err_addr = cmp_unread ? cons_addr : rec_err_addr[cmp_slot_sel];
 
 
   assign in_flight = !cell_idle;

@@ -37,6 +37,7 @@ rtl/dl_jobq_cell.v
 rtl/dl_jobq_check.v
 rtl/dl_jobq_ring.v
 rtl/dl_jobq_sched.v
+rtl/dl_jobq_slot.v
 rtl/dl_jobq_seq.v
 rtl/dl_las.v
 rtl/dl_las_engine.v

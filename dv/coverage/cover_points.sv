@@ -464,8 +464,8 @@ bind dl_jobq_cell dl_jobq_cell_cover u_cover_cell (
     .clk(clk),
     .rst_n(rst_n),
     .abort_start(abort_start),
-    .slot0_state(state_reg[0]),
-    .slot1_state(state_reg[1]),
+    .slot0_state(slot_state[0]),
+    .slot1_state(slot_state[1]),
     .posted(posted),
     .can_reserve(can_reserve),
     .dring_size(dring_size),
@@ -473,10 +473,7 @@ bind dl_jobq_cell dl_jobq_cell_cover u_cover_cell (
     .cons_step(cons_step_fetch || cons_step_unread),
     .cring_size(cring_size),
     .cring_prod(cring_prod),
-    .deadline_due({
-      deadline_live[1] && deadline_reg[1] != 32'd0 && !missed_reg[1] && age_reg[1] >= deadline_reg[1],
-      deadline_live[0] && deadline_reg[0] != 32'd0 && !missed_reg[0] && age_reg[0] >= deadline_reg[0]
-    }),
+    .deadline_due({g_slot[1].u_slot.deadline_due, g_slot[0].u_slot.deadline_due}),
     .completion_issue(cmp_ack && slot_ready),
     .completion_slot(cmp_slot_sel)
 );

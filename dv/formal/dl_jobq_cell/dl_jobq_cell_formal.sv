@@ -355,8 +355,8 @@ module dl_jobq_cell_formal (
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      state[s] = u_cell.state_reg[s];
-      no_completion[s] = u_cell.no_completion_reg[s];
+      state[s] = u_cell.slot_state[s];
+      no_completion[s] = u_cell.slot_no_completion[s];
     end
   end
 
