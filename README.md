@@ -182,7 +182,7 @@ parent with blocks has been laid out yet (known issues).
 |---|---|---|---|---|---|---|---|
 | dl_regs | 27,965 | 3,194.0 um2, 35.7% | +563.2 ps / 0 | +32.0 ps | 28,003 of 28,003 nets, 0 | 63 min, 10.0 GB | signed off |
 | dl_cmpl | 24,592 | 2,961.5 um2, 41.1% | +563.1 ps / 0 | +26.2 ps | 24,894 of 24,894 nets, 0 | 20 min | signed off |
-| dl_jobq_cell (block of dl_jobq) | 22,304 | 2,630.9 um2, 50.2% | +45.1 ps / 0 | +28.5 ps | 22,305 of 22,305 nets, 0 | 24.8 min, 6.6 GB | block signed off, on the RTL before `dl_jobq_ring` was split out and the reset of its read data register dropped |
+| dl_jobq_cell (block of dl_jobq) | 22,304 | 2,630.9 um2, 50.2% | +45.1 ps / 0 | +28.5 ps | 22,305 of 22,305 nets, 0 | 24.8 min, 6.6 GB | block signed off, on the RTL before `dl_jobq_ring` and `dl_jobq_slot` were split out and the reset of its read data register dropped |
 | dl_las_lane (block of dl_las) | 7,481 | 925.3 um2, 43.3% | +988.9 ps / 0 | +25.1 ps | 7,119 of 7,119 nets, 0 | 16 min, 3.3 GB | block signed off |
 | dl_mf_mac (block of dl_mf_row) | 11,554 | 1,353.3 um2, 41.5% | +380.2 ps / 0 | +29.4 ps | 10,987 of 10,987 nets, 0 | 28.5 min, 4.3 GB | block signed off |
 | dl_mf_row (block of dl_mf, 16 dl_mf_mac blocks) | | | | hold -651.2 ps at CTS | | | two attempts failed (DPL-0036, then hold repair at its buffer cap) |
