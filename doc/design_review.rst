@@ -110,8 +110,8 @@ exist yet.
      - Top case sharing_mixed (``make sharing``, short version in make test
        against the fairness bound of the interface specification). Status:
        the short run passes, with every cell within its bound (the largest
-       deviation 3,483 cycles against 4,221), and the full run has not been
-       made on the current RTL. The hang of a cell holding two jobs of multi-PRB blocks that
+       deviation 3,198 cycles against 4,017), and the full run keeps every
+       combined share within 1.0 point of its weight. The hang of a cell holding two jobs of multi-PRB blocks that
        this run first met is fixed, and top case two_jobs_chblk4 passes.
    * - R8
      - One deficit per cell cannot hold the cycle share and the iteration share
@@ -120,11 +120,10 @@ exist yet.
      - Settled by S4 below: the share is defined on the combined charge.
      - Top cases sharing_noise and isolation (``make sharing``,
        ``make isolation``, short versions in make test). Status: isolation
-       passes in the short run, and its full run has not been made on the
-       current RTL. The short sharing_noise run stays within the fairness
-       bound (the weight-4 cell at most 2,634 cycles from its weighted part
-       against a bound of 6,593). Its full run has not been made on the
-       current RTL.
+       passes in the short run. The short sharing_noise run stays within the
+       fairness bound (the weight-4 cell at most 2,773 cycles from its
+       weighted part against a bound of 6,609), and its full run keeps every
+       combined share within 1.4 points of its weight.
    * - R9
      - Reset in mid-traffic without resetting the memory: a stale R burst was
        taken as the next descriptor and stale B responses corrupted the write
@@ -216,7 +215,7 @@ exist yet.
      - Top case sharing_noise checks the combined share and prints the cycle
        and iteration shares (``make sharing``, short version in make test
        against the fairness bound). Status: the short run passes, and the
-       full run has not been made on the current RTL.
+       full run keeps the weight-4 noise cell's combined share at 0.3473.
    * - A1
      - The pivot chain of the shared array, counted from the plan's stages
        with an 18-cycle divider and a 3-cycle L scaler, comes to 28 cycles per

@@ -490,13 +490,13 @@ valid) unless the test says otherwise.
        share and combined share (``cycles + iterations/4``) lie within 2 points
        of ``w/sum(w)``, and every output is bit-exact. Case sharing_equal.
      - top
-     - short run passing, full run not made on the current RTL
+     - short run passing; full run failing on the weight-4 iteration share (0.3128, known issue)
    * - top_sharing_mixed_shapes
      - The same with 6-symbol jobs beside 12-symbol jobs, 8 to 32 streams, 8
        to 16 layers and every chblk. The combined share of each cell is within
        2 points (R7). Case sharing_mixed.
      - top
-     - short run passing, full run not made on the current RTL
+     - passing
    * - top_sharing_odd_weights
      - Four backlogged cells of one job shape weighted 3, 5, 7 and 1, whose
        charge factors ``840/w`` are not powers of two. Over every
@@ -608,8 +608,9 @@ finding's number.
        print the cycles per block on an idle unit and back to back, and the run
        script fails unit_chan_full when the largest commit-to-commit interval
        of full-size blocks sent back to back is above 480 cycles or is not
-       printed. The last run of unit_chan_full printed a mean of 342 and a
-       largest interval of 343 cycles.
+       printed. The last run of unit_chan_full printed a mean of 391 and a
+       largest interval of 464 cycles, the first block after the
+       slot-exhaustion blocks, with every other interval at 388.
      - unit
      - passing
    * - top_sharing_unequal_stats
@@ -620,7 +621,7 @@ finding's number.
        shares are printed but not checked. Case sharing_noise, run by
        ``make sharing`` and in make test.
      - top
-     - short run passing, full run not made on the current RTL
+     - passing
    * - top_reset_mid_traffic
      - R9. Reset with all cells busy and the memory reset too. Afterwards every
        register reads its reset value and a new job is bit-exact. Top case
