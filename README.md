@@ -153,23 +153,25 @@ The target applies to the combined share, and with unequal statistics
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
 timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
-placement. A run from scratch took 31.5 minutes with two module runs side by
-side (`SYN_JOBS=2`), and the reruns after the last RTL changes, which map only
-the changed modules, took 810 and 246 s. The design meets timing, with a
-worst setup slack of +106.2 ps and a worst hold slack of +47.3 ps, and maps
-to 10,592,068 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and
-4 `fakeregfile_64x64`).
+placement. A run from scratch on the RTL after dl_chan moved to its shared MAC
+array took 61 minutes with three module runs side by side (`SYN_JOBS=3`),
+beside a CI run and a layout run, in at most 765 MB per run. The design meets
+timing, with a worst setup slack of +106.2 ps and a worst hold slack of +47.3
+ps, and maps to 10,001,161 cells and 1,062 RAM macros (560
+`fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4 `fakeregfile_64x64`). The
+run was made before `dl_jobq_seq` and `dl_jobq_slot` were split out of
+`dl_jobq` and `dl_jobq_cell`, a change proved equivalent by Yosys.
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
 | dl_regs | 20,345 | +1,929.6 ps | top run, into the unit's inputs | +63.2 ps |
-| dl_jobq | 170,248 | +1,102.5 ps | dl_jobq_check, into `tile_llr_bytes` | +95.6 ps |
+| dl_jobq | 168,435 | +904.3 ps | top run, into the unit's inputs | +99.5 ps |
 | dl_dma | 51,467 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
-| dl_tile | 182,678 | +1,123.0 ps | dl_tile, dl_tile_turns into dl_tile_drain | +47.8 ps |
-| dl_chan | 2,681,618 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
-| dl_mf | 5,562,692 | +566.8 ps | dl_mf, `gd_ctx_reg` into the G d0 rows | +71.5 ps |
-| dl_las | 1,280,124 | +544.6 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
-| dl_soft | 625,602 | +1,153.0 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
+| dl_tile | 188,047 | +1,094.3 ps | dl_tile, dl_tile_turns into dl_tile_drain | +47.8 ps |
+| dl_chan | 2,084,855 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
+| dl_mf | 5,549,970 | +494.7 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +71.5 ps |
+| dl_las | 1,293,498 | +270.9 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
+| dl_soft | 627,250 | +1,115.5 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
 | dl_cmpl | 17,286 | +1,881.5 ps | top run, into the unit's inputs | +101.5 ps |
 
 Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC
@@ -209,7 +211,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,084,981 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth-module SYN_MODULE=dl_chan_3af44c3e`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The 120 entries of the upper triangle of A that the lower triangle is formed from are 11.5 kbit of flops in `dl_chan_ainv` (135,357 cells with its logic), read one entry per group and cycle, where a RAM behind the wrapper would be smaller. The cell count at reduced size has not been measured. |
+| dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,084,855 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The 120 entries of the upper triangle of A that the lower triangle is formed from are 11.5 kbit of flops in `dl_chan_ainv` (135,357 cells with its logic), read one entry per group and cycle, where a RAM behind the wrapper would be smaller. The cell count at reduced size has not been measured. |
 | Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane` and `dl_mf_mac` on the block power grid. Every other unit is now cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition): blocks may hold blocks of their own (`dl_mf_row` with its 16 MACs), `dl_las` hardens its budget pool beside its lanes, and the layout maps arrays above 256 bits to register files, which took the estimated parents of `dl_las`, `dl_soft` and `dl_mf` to about 38,500, 10,500 and 48,000 cells. No parent with blocks has been laid out yet. Misses after two attempts: `dl_mf_row` (DPL-0036 with MACs at the core edge, then hold -651.2 ps at CTS with 13,408 hold buffers, from a clock tree 8 buffers deep on a 386 um die). `dl_mf_result_layer` has no flop and misses its port budget by 361.5 ps as a block of its own, so `dl_mf` needs a register at the layer's edge before it can be signed off. `dl_tile_turns` diverged in global placement (GPL-0305) with pins kept off the edges beside its RAM columns and is queued again with only its clock pin placed. `dl_tile_iq`, `dl_dma_rd`, `dl_tile_pack`, `dl_mf_gd_row`, `dl_soft_coord` and every parent are queued but not run. `dl_chan` is not yet partitioned on its shared MAC array. Detailed routing took 3 to 12 GB per partition here, 11.8 GB for the 40,480 cells of `dl_soft_coord`, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Hold repair at unit ports | the SDC's minimum input delay of 50 ps counts from the ideal clock edge, so every input that reaches a flop needs hold buffers after CTS. `dl_dma_rd` needed 9,550 (13.9% of its area), past the flow's default cap of 20% of the instance count, which `syn/pnr/repair_hold.tcl` raises to 50%. The port budgets are kept as they are. On the chip the neighbouring unit launches from a clock tree of its own, so most of these buffers would likely not be needed there. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |

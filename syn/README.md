@@ -74,21 +74,19 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. A run from scratch on a clean clone took 1,892 s (31.5 minutes) with `SYN_JOBS=2` and `SYN_MEM_KB=5000000`, beside a layout run and a CI run on the same 8-core machine, and no Yosys run took more than 440 MB. After the last RTL changes (the last flags of `dl_las`, `dl_tile_iq` and `dl_mf` reset, and the input stage of `dl_jobq_cell`), two reruns on that build mapped only the changed modules, in 810 and 246 s. The figures below are from the second. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +544.6 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`) and +599.1 ps on the reset net before it is cut. The design maps to 10,592,068 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run from scratch, on the RTL after dl_chan moved to its shared MAC array, the scheduler's exact weight factors, the certain-slack rule of the dl_las pool and the split of `dl_mf`, took 3,674 s (61 minutes) with `SYN_JOBS=3` and `SYN_MEM_KB=6000000`, beside a layout run and a CI run on the same 8-core machine, and no run took more than 765 MB. It was made before `dl_jobq_seq` and `dl_jobq_slot` were split out, which Yosys proved equivalent at reduced size. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +270.9 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the query of the budget pool) and +593.4 ps on the reset net before it is cut. The design maps to 10,001,161 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
 | `dl_regs` | 20,345 | +1,929.6 | top run, into the unit's inputs | +63.2 |
-| `dl_jobq` | 170,248 | +1,102.5 | `dl_jobq_check` | +95.6 |
+| `dl_jobq` | 168,435 | +904.3 | top run, into the unit's inputs | +99.5 |
 | `dl_dma` | 51,467 | +1,425.9 | top run, into the unit's inputs | +63.3 |
-| `dl_tile` | 182,678 | +1,123.0 | `dl_tile` | +47.8 |
-| `dl_chan` | 2,681,618 | +106.2 | `dl_chan_layer` | +71.5 |
-| `dl_mf` | 5,562,692 | +566.8 | `dl_mf`, `gd_ctx_reg` into the G d0 rows | +71.5 |
-| `dl_las` | 1,280,124 | +544.6 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
-| `dl_soft` | 625,602 | +1,153.0 | `dl_soft` | +47.3 |
+| `dl_tile` | 188,047 | +1,094.3 | `dl_tile` | +47.8 |
+| `dl_chan` | 2,084,855 | +106.2 | `dl_chan_layer` | +71.5 |
+| `dl_mf` | 5,549,970 | +494.7 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +71.5 |
+| `dl_las` | 1,293,498 | +270.9 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
+| `dl_soft` | 627,250 | +1,115.5 | `dl_soft` | +47.3 |
 | `dl_cmpl` | 17,286 | +1,881.5 | top run, into the unit's inputs | +101.5 |
-
-An earlier run, made in stages with some module netlists kept from before the last RTL changes, gave the same worst slacks and unit cell counts within 2%.
 
 The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
 
