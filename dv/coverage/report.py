@@ -290,6 +290,9 @@ def main():
             failures.append("branch coverage below %.0f%%" % args.target)
         if unlisted:
             failures.append("%d cover points neither hit nor listed" % len(unlisted))
+        stale = [row for row in rows if not row["used"]]
+        if stale:
+            failures.append("%d exclusions match nothing" % len(stale))
         print("coverage %s" % ("FAIL: " + ", ".join(failures) if failures else "PASS"))
         if failures:
             return 1

@@ -42,7 +42,8 @@ branch. A file below 90% is marked `MISS`. Every unhit line and branch is writte
 
 The target fails when the total line or branch figure is below 90%, when a cover point is neither
 hit nor listed, on a line of the coverage file that does not parse, on a bad exclusion or
-`points.txt` row, and when a cover point of `points.txt` is missing from the data.
+`points.txt` row, on an exclusion that matches no point, and when a cover point of `points.txt`
+is missing from the data.
 
 ## Exclusions
 
