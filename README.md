@@ -120,7 +120,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
 | Doorbell to first tile, idle cell beside seven backlogged cells | at most 650 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
 | Doorbell to first tile, eight idle cells ringing together | at most 813 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
-| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 998,015 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
+| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 997,158 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,966 of 4,358 cycles with equal shapes, 2,773 of 6,609 on noise, worst cell 3,198 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cell's combined share within 2 points of its weight in all three variants, worst 1.40 points (weight-4 cell on noise), bit-exact; with equal shapes the weight-4 cell's iteration share misses by 0.05 points (0.3128), every other cycle and iteration share holds; every share in the table below | w/sum(w) within 2 points | `make sharing` |
@@ -129,8 +129,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | 13 of 13 pass (dl_las_pool in 807 s, every other proof within 44 s, two side by side beside the mutant runs and two layout runs) | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,306 of 2,322) and 98.4% of branches (1,649 of 1,676) | 90% | `make test` then `make coverage` |
+| Formal proofs | 13 of 13 pass (dl_las_pool in 186 s, every other proof within 30 s, two side by side beside the mutant runs and a layout run) | all | `make formal` |
+| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,431 of 2,447) and 98.8% of branches (1,720 of 1,741) | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
@@ -220,4 +220,4 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job). A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
-| CI time | `.ci/run` passed in 24.9 minutes on a clean clone with an empty HOME on this 8-core machine, beside two layout runs (lint and elab 49 s, `make test` 549 s, `make coverage` 6 s, `make formal` beside `make mutants` 869 s, of which the dl_las_pool proof took 807 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`) the same steps took about 42 minutes on an earlier commit, measured in two parts (lint and elab 48 s, `make test` 734 s, `make formal` beside `make mutants` 1,717 s, of which the dl_las_pool proof took 1,161 s). |
+| CI time | `.ci/run` passed in 20.8 minutes on a clean clone with an empty HOME on this 8-core machine, beside a layout run (lint and elab 68 s, `make test` 540 s, `make coverage` 5 s, `make formal` beside `make mutants` 615 s, of which the dl_las_pool proof took 186 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`) the same steps took about 42 minutes on an earlier commit, measured in two parts (lint and elab 48 s, `make test` 734 s, `make formal` beside `make mutants` 1,717 s, of which the dl_las_pool proof took 1,161 s). |
