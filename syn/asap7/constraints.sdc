@@ -12,11 +12,33 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # edge (a flop's fastest clock-to-output), and an output must stay stable
 # 20 ps after the edge for the receiving flop's hold time. rst_n is an ordinary
 # synchronous input and takes the same budget.
+#
+# In a layout run with propagated clocks the flops of a partition see the
+# clock one tree after the ideal edge, and so does the neighbour that drives
+# or receives each port. After CTS the ports are therefore timed against the
+# partition's own tree (syn/pnr/port_clock.tcl): every input counts from the
+# arrival at the earliest sink and every output from the latest, per corner,
+# and the maximum delays grow by the largest spread of the tree in one corner
+# (skew), so that setup at an input counts from the latest sink and setup at
+# an output from the earliest. The minimum delays give up a tolerance for a
+# sink that is earlier or later than the reference at another corner.
+# make synth keeps ideal clocks and the plain budgets.
+proc dl_port_delays { {input_reference ""} {output_reference ""} {skew 0} {tolerance 0} } {
+  set inputs [all_inputs -no_clocks]
+  set input_pin {}
+  set output_pin {}
+  if { $input_reference ne "" } {
+    set input_pin [list -reference_pin [sta::find_pin $input_reference]]
+    set output_pin [list -reference_pin [sta::find_pin $output_reference]]
+  }
+  set_input_delay -clock clk -max [expr {900 + $skew}] {*}$input_pin $inputs
+  set_input_delay -clock clk -min [expr {50 - $tolerance}] {*}$input_pin $inputs
+  set_output_delay -clock clk -max [expr {900 + $skew}] {*}$output_pin [all_outputs]
+  set_output_delay -clock clk -min [expr {-20 - $tolerance}] {*}$output_pin [all_outputs]
+}
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max 900 $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
-set_output_delay -clock clk -max 900 [all_outputs]
-set_output_delay -clock clk -min -20 [all_outputs]
+dl_port_delays
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

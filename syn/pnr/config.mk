@@ -107,7 +107,25 @@ endif
 # slack after synthesis. Repair after placement and CTS still runs.
 export GPL_TIMING_DRIVEN ?= 0
 
+# Port timing
+# After CTS the ports are timed against the partition's own tree, with the
+# maximum delays grown by DL_PORT_SKEW, the largest spread of the tree within
+# one corner (syn/asap7/constraints.sdc, syn/pnr/port_clock.tcl). Each value
+# is the one that CTS measured, widened by 5% and rounded up to 5 ps, because
+# the tree changes a little with routed wires and a larger value only makes
+# the port checks harder. A partition without a value stops after CTS with the
+# figure to put here, and signoff.py fails when the routed tree exceeds it.
+# The minimum delays give up DL_PORT_TOLERANCE for a reference sink that is
+# not quite the extreme at the other corner.
+DL_PORT_SKEW_dl_dma_rd = 55
+DL_PORT_SKEW_dl_jobq_cell = 45
+DL_PORT_SKEW_dl_las_lane = 50
+DL_PORT_SKEW_dl_las_pool = 40
+DL_PORT_SKEW_dl_tile_turns = 320
+export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
+export DL_PORT_TOLERANCE = 10
+
 # Hold repair
-export PRE_CTS_TCL = $(DL_PNR_DIR)/repair_hold.tcl
+export PRE_CTS_TCL = $(DL_PNR_DIR)/port_clock.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(DL_PNR_DIR)/repair_hold.tcl
 export TMPDIR = /tmp

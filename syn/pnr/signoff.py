@@ -52,7 +52,8 @@ def main():
     except OSError as error:
         fail(f"{sta_path}: {error}")
     timing = {}
-    nets = routed = None
+    nets = routed = port_skew = hold_buffers = None
+    trees = {}
     for line in lines:
         found = re.fullmatch(r"(\w+) (setup|hold) wns (\S+) tns (\S+)", line)
         if found:
@@ -62,9 +63,29 @@ def main():
         if found:
             nets, routed = int(found[1]), int(found[2])
             continue
+        found = re.fullmatch(r"tree (\w+) early (\S+) late (\S+) skew (\S+) "
+                             r"input_offset (\S+) output_offset (\S+)", line)
+        if found:
+            trees[found[1]] = tuple(float(value) for value in found.groups()[1:])
+            continue
+        found = re.fullmatch(r"port_skew (-?[0-9.]+) tolerance (-?[0-9.]+)", line)
+        if found:
+            port_skew = (float(found[1]), float(found[2]))
+            continue
+        found = re.fullmatch(r"hold_buffers (\d+)", line)
+        if found:
+            hold_buffers = int(found[1])
+            continue
         fail(f"{sta_path}: cannot parse '{line}'")
     if nets is None:
         fail(f"{sta_path}: no routed-net count")
+    for corner in CORNERS:
+        if corner not in trees:
+            fail(f"{sta_path}: no clock tree figures at {corner}")
+    if port_skew is None:
+        fail(f"{sta_path}: no port skew (DL_PORT_SKEW unset)")
+    if hold_buffers is None:
+        fail(f"{sta_path}: no hold buffer count")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in timing:
@@ -78,6 +99,12 @@ def main():
         misses.append(f"{nets - routed} nets unrouted")
     if drc != 0:
         misses.append(f"{drc} DRC violations")
+    for corner in CORNERS:
+        early, late, skew, input_offset, output_offset = trees[corner]
+        if skew > port_skew[0]:
+            misses.append(f"clock skew {skew:.1f} ps at {corner} above the port skew {port_skew[0]:.0f} ps")
+        if max(input_offset, output_offset) > port_skew[1]:
+            misses.append(f"reference sink {max(input_offset, output_offset):.1f} ps off the extreme at {corner}")
 
     figures = " ".join(
         f"{check}_{corner} {timing[(corner, check)][0]:.1f}/{timing[(corner, check)][1]:.1f}"
@@ -85,7 +112,10 @@ def main():
     status = "FAIL " + ", ".join(misses) if misses else "PASS"
     line = (f"{design}: cells {cells} area {area:.1f} macros {macros} "
             f"util {utilization * 100:.1f}% {figures} (WNS/TNS ps) "
-            f"nets {routed}/{nets} drc {drc} {status}")
+            f"nets {routed}/{nets} drc {drc} hold_buffers {hold_buffers} "
+            + " ".join(f"tree_{corner} {trees[corner][0]:.1f}-{trees[corner][1]:.1f}"
+                       for corner in CORNERS)
+            + f" port_skew {port_skew[0]:.0f} {status}")
     (run_dir / f"signoff_{design}.txt").write_text(line + "\n")
     print(line)
     sys.exit(1 if misses else 0)

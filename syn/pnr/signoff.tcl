@@ -1,5 +1,6 @@
 # Corner timing and routed nets of a finished layout, for signoff.py
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] clock_insertion.tcl]
 load_design 6_final.odb 6_final.sdc
 if { ![file exists $::env(RESULTS_DIR)/6_final.spef] } {
   error "6_final.spef not found"
@@ -38,4 +39,33 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $out "nets $nets routed $routed"
+
+# Clock tree against the port timing
+# The reference sinks are those that CTS chose, and the final SDC must still
+# time the ports against them.
+set ref_file [open $::env(REPORTS_DIR)/clock_insertion.txt]
+set ref_line [gets $ref_file]
+close $ref_file
+if { ![regexp {^reference (\S+) (\S+)$} $ref_line -> input_reference output_reference] } {
+  error "no reference sinks in clock_insertion.txt"
+}
+set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]
+set sdc [read $sdc_file]
+close $sdc_file
+if { [regexp -all -- {-reference_pin} $sdc] < 4 } {
+  error "6_final.sdc does not time the ports against reference sinks"
+}
+foreach line [dl_clock_report $input_reference $output_reference] {
+  puts $out $line
+}
+puts $out "port_skew $::env(DL_PORT_SKEW) tolerance $::env(DL_PORT_TOLERANCE)"
+
+# Hold buffers of the resizer
+set hold 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [string match "hold*" [$inst getName]] } {
+    incr hold
+  }
+}
+puts $out "hold_buffers $hold"
 close $out

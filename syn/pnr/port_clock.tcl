@@ -1,0 +1,52 @@
+# Port timing against the partition's own clock tree, set up after CTS
+#
+# Timing repair after CTS first takes the earliest and the latest sink of the
+# new tree at WC as the reference pins of the inputs and the outputs
+# (dl_port_delays in constraints.sdc), and writes the tree of each corner to
+# clock_insertion.txt. It stops when the tree's skew exceeds the partition's
+# DL_PORT_SKEW, or the partition has none yet, or a reference lies further
+# than the tolerance from the extreme of another corner, so that the config is
+# set from this run before any repair is spent on it. The delays written here
+# go on to the later stages in their SDC.
+
+source [file join [file dirname [info script]] repair_hold.tcl]
+source [file join [file dirname [info script]] clock_insertion.tcl]
+
+# The stage reads the SDC that placement wrote, which keeps no procs, so the
+# port delays are taken from the source of the one SDC.
+if { [info commands dl_port_delays] eq "" } {
+  set sdc_file [open $::env(SDC_FILE)]
+  set sdc [read $sdc_file]
+  close $sdc_file
+  if { ![regexp {\nproc dl_port_delays .*?\n\}\n} $sdc port_delays] } {
+    error "no dl_port_delays in $::env(SDC_FILE)"
+  }
+  eval $port_delays
+}
+
+rename repair_timing_helper dl_hold_repair_timing_helper
+proc repair_timing_helper { args } {
+  lassign [dl_clock_extremes WC] early input_reference late output_reference
+  set lines [dl_clock_report $input_reference $output_reference]
+  set out [open $::env(REPORTS_DIR)/clock_insertion.txt w]
+  puts $out "reference $input_reference $output_reference"
+  puts $out [join $lines "\n"]
+  close $out
+
+  set skew 0
+  foreach line $lines {
+    regexp {skew (\S+) input_offset (\S+) output_offset (\S+)} $line -> tree_skew input_offset output_offset
+    set skew [expr {max($skew, $tree_skew)}]
+    if { $input_offset > $::env(DL_PORT_TOLERANCE) || $output_offset > $::env(DL_PORT_TOLERANCE) } {
+      error "reference sink off the extreme of its corner by more than\
+        $::env(DL_PORT_TOLERANCE) ps: $line"
+    }
+  }
+  set suggest [expr {int(ceil($skew * 1.05 / 5.0)) * 5}]
+  if { $::env(DL_PORT_SKEW) eq "unset" || $skew > $::env(DL_PORT_SKEW) } {
+    error "clock skew $skew ps after CTS and a port skew of $::env(DL_PORT_SKEW)\
+      for $::env(DESIGN_NAME); set DL_PORT_SKEW_$::env(DESIGN_NAME) = $suggest"
+  }
+  dl_port_delays $input_reference $output_reference $::env(DL_PORT_SKEW) $::env(DL_PORT_TOLERANCE)
+  dl_hold_repair_timing_helper {*}$args
+}
