@@ -264,6 +264,21 @@ module dl_mf #(
       .g_rd_data(g_rd_data)
   );
 
+  // Words held in the result layers and their tag
+  wire [2*N*C_W-1:0] c_layer;
+  wire [N*2*CT_W-1:0] ct_layer;
+  wire [2*N*X_W-1:0] x_layer;
+  wire [2*N*D_W-1:0] d_layer;
+  wire [2*N*Z_W-1:0] gtx_layer;
+  reg layer_valid_reg;
+  reg [KIND_W-1:0] layer_kind_reg;
+  reg layer_last_reg;
+  reg [CTX_W-1:0] layer_ctx_reg;
+  reg layer_needs_t_reg;
+  wire layer_c = layer_valid_reg && (layer_kind_reg == OP_BEAT) && layer_last_reg;
+  wire layer_x = layer_valid_reg && (layer_kind_reg == OP_X);
+  wire layer_t = layer_valid_reg && (layer_kind_reg == OP_T);
+
   // Operand stage: RAM read now, array input next cycle
   reg op_valid_reg;
   reg [KIND_W-1:0] op_kind_reg;
@@ -275,9 +290,13 @@ module dl_mf #(
   reg [BANK_W-1:0] op_bank_reg;
 
   // x of transform-precoded layers only, as the G_T x_T operand
+  // An A product that left the array in the last cycle still has its x in the
+  // layers, so it is taken from there.
   wire [`DL_LAYER_MASK_W-1:0] t_tp = bank_tp_reg[ctx_bank_reg[t_ptr_reg]] & below_layers(
       bank_layers_reg[ctx_bank_reg[t_ptr_reg]]
   );
+  wire t_x_in_layer = layer_x && (layer_ctx_reg == t_ptr_reg);
+  wire [2*N*X_W-1:0] t_x = t_x_in_layer ? x_layer : ctx_x_reg[t_ptr_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,8 +314,8 @@ module dl_mf #(
         op_b_re_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*2*CT_W+:CT_W] : {OP_B_W{1'b0}};
         op_b_im_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*2*CT_W+CT_W+:CT_W] : {OP_B_W{1'b0}};
       end else if (t_go) begin
-        op_b_re_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][k*X_W+:X_W] : {OP_B_W{1'b0}};
-        op_b_im_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? ctx_x_reg[t_ptr_reg][(N+k)*X_W+:X_W] : {OP_B_W{1'b0}};
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? t_x[k*X_W+:X_W] : {OP_B_W{1'b0}};
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? t_x[(N+k)*X_W+:X_W] : {OP_B_W{1'b0}};
       end else begin
         op_b_re_reg[k*OP_B_W+:OP_B_W] <= iq_data[2*IQ_W*k+:IQ_W];
         op_b_im_reg[k*OP_B_W+:OP_B_W] <= iq_data[2*IQ_W*k+IQ_W+:IQ_W];
@@ -342,29 +361,14 @@ module dl_mf #(
   wire [BANK_W-1:0] res_bank = array_tag[TAG_BANK+:BANK_W];
 
   // Results of the array per row
-  reg ct_stage_valid_reg;
-  reg [CTX_W-1:0] ct_stage_ctx_reg;
-  reg [BANK_W-1:0] ct_stage_bank_reg;
-  reg [2*N*C_W-1:0] ct_stage_c_reg;
   wire [`DL_LAYER_MASK_W-1:0] res_tp = bank_tp_reg[res_bank];
   wire [`DL_LAYERS_W-1:0] res_layers = bank_layers_reg[res_bank];
   wire [QM_W*N-1:0] res_qm = bank_qm_reg[res_bank][QM_W*N-1:0];
-  wire [N*SUM_W-1:0] beat_sum_re;
-  wire [N*SUM_W-1:0] beat_sum_im;
-  wire [2*N*C_W-1:0] c_next;
-  wire [N*2*CT_W-1:0] ct_next;
-  wire [2*N*X_W-1:0] x_next;
-  wire [2*N*D_W-1:0] d_next;
-  wire [2*N*Z_W-1:0] gtx_next;
+  wire res_beat = array_valid && (res_kind == OP_BEAT);
 
-  // Only one RE takes beats at a time and its results leave the array in
-  // order, so a single accumulator serves every context
-  reg [N*SUM_W-1:0] acc_re_reg;
-  reg [N*SUM_W-1:0] acc_im_reg;
-
-  // Results per layer
+  // Results per layer, registered in the layer
   wire [N*C_SHIFT_W-1:0] res_c_shift = bank_c_shift_reg[res_bank];
-  wire [N*C_EXP_W-1:0] res_c_exp = bank_c_exp_reg[ct_stage_bank_reg];
+  wire [N*C_EXP_W-1:0] res_c_exp = bank_c_exp_reg[res_bank];
   wire [N*X_SHIFT_W-1:0] res_x_shift = bank_x_shift_reg[res_bank];
 
   generate
@@ -374,31 +378,27 @@ module dl_mf #(
       dl_mf_result_layer #(
           .SUM_W(SUM_W)
       ) u_result (
+          .clk(clk),
           .array_re(array_re[gl*SUM_W+:SUM_W]),
           .array_im(array_im[gl*SUM_W+:SUM_W]),
+          .beat(res_beat),
           .accumulate(!res_first),
-          .acc_re(acc_re_reg[gl*SUM_W+:SUM_W]),
-          .acc_im(acc_im_reg[gl*SUM_W+:SUM_W]),
           .c_shift(res_c_shift[gl*C_SHIFT_W+:C_SHIFT_W]),
-          .c_in_re(ct_stage_c_reg[gl*C_W+:C_W]),
-          .c_in_im(ct_stage_c_reg[(N+gl)*C_W+:C_W]),
-          .c_exp_in(res_c_exp[gl*C_EXP_W+:C_EXP_W]),
+          .c_exp(res_c_exp[gl*C_EXP_W+:C_EXP_W]),
           .x_shift(res_x_shift[gl*X_SHIFT_W+:X_SHIFT_W]),
           .used(used),
           .searched(used && !res_tp[gl]),
           .qm(res_qm[QM_W*gl+:QM_W]),
-          .beat_sum_re(beat_sum_re[gl*SUM_W+:SUM_W]),
-          .beat_sum_im(beat_sum_im[gl*SUM_W+:SUM_W]),
-          .c_re(c_next[gl*C_W+:C_W]),
-          .c_im(c_next[(N+gl)*C_W+:C_W]),
-          .ct_re(ct_next[gl*2*CT_W+:CT_W]),
-          .ct_im(ct_next[gl*2*CT_W+CT_W+:CT_W]),
-          .x_re(x_next[gl*X_W+:X_W]),
-          .x_im(x_next[(N+gl)*X_W+:X_W]),
-          .d_re(d_next[gl*D_W+:D_W]),
-          .d_im(d_next[(N+gl)*D_W+:D_W]),
-          .gtx_re(gtx_next[gl*Z_W+:Z_W]),
-          .gtx_im(gtx_next[(N+gl)*Z_W+:Z_W])
+          .c_re(c_layer[gl*C_W+:C_W]),
+          .c_im(c_layer[(N+gl)*C_W+:C_W]),
+          .ct_re(ct_layer[gl*2*CT_W+:CT_W]),
+          .ct_im(ct_layer[gl*2*CT_W+CT_W+:CT_W]),
+          .x_re(x_layer[gl*X_W+:X_W]),
+          .x_im(x_layer[(N+gl)*X_W+:X_W]),
+          .d_re(d_layer[gl*D_W+:D_W]),
+          .d_im(d_layer[(N+gl)*D_W+:D_W]),
+          .gtx_re(gtx_layer[gl*Z_W+:Z_W]),
+          .gtx_im(gtx_layer[(N+gl)*Z_W+:Z_W])
       );
     end
   endgenerate
@@ -416,19 +416,20 @@ module dl_mf #(
     end
   endfunction
 
+  // Layer stage
+  // The context state moves on with the array result itself, one cycle
+  // before the layer's words reach the context. G d0 reads d0 only in the
+  // cycle after its start, and G_T x_T takes a fresh x straight from the layers.
   always @(posedge clk) begin
     if (!rst_n) begin
-      ct_stage_valid_reg <= 1'b0;
+      layer_valid_reg <= 1'b0;
     end else begin
-      ct_stage_valid_reg <= array_valid && (res_kind == OP_BEAT) && res_last;
+      layer_valid_reg <= array_valid;
     end
-    ct_stage_ctx_reg  <= res_ctx;
-    ct_stage_bank_reg <= res_bank;
-    ct_stage_c_reg    <= c_next;
-    if (array_valid && (res_kind == OP_BEAT)) begin
-      acc_re_reg <= beat_sum_re;
-      acc_im_reg <= beat_sum_im;
-    end
+    layer_kind_reg <= res_kind;
+    layer_last_reg <= res_last;
+    layer_ctx_reg <= res_ctx;
+    layer_needs_t_reg <= needs_t;
   end
 
   // G d0 and z0
@@ -464,11 +465,11 @@ module dl_mf #(
       .mfg_wr_bank(mfg_wr_bank),
       .mfg_wr_row(mfg_wr_row),
       .mfg_wr_g(mfg_wr_data[N*2*GZ_W-1:0]),
-      .c_wr_en(array_valid && (res_kind == OP_BEAT) && res_last),
-      .gtx_wr_en(array_valid && ((res_kind == OP_T) || ((res_kind == OP_X) && !needs_t))),
-      .wr_ctx(res_ctx),
-      .c_wr_data(c_next),
-      .gtx_wr_data((res_kind == OP_T) ? gtx_next : {Z_CTX_W{1'b0}}),
+      .c_wr_en(layer_c),
+      .gtx_wr_en(layer_t || (layer_x && !layer_needs_t_reg)),
+      .wr_ctx(layer_ctx_reg),
+      .c_wr_data(c_layer),
+      .gtx_wr_data(layer_t ? gtx_layer : {Z_CTX_W{1'b0}}),
       .g_rd_en(gd_go),
       .g_rd_bank(ctx_bank_reg[gd_ptr_reg]),
       .gd_valid(gd_valid_reg),
@@ -547,16 +548,18 @@ module dl_mf #(
       ctx_last_block_reg[beat_ctx] <= block_end;
     end
     if (array_valid && (res_kind == OP_X)) begin
-      ctx_x_reg[res_ctx] <= x_next;
-      ctx_d_reg[res_ctx] <= d_next;
       ctx_state_reg[res_ctx] <= needs_t ? CS_TP : CS_GD;
     end
     if (array_valid && (res_kind == OP_T)) begin
       ctx_state_reg[res_ctx] <= CS_GD;
     end
-    if (ct_stage_valid_reg) begin
-      ctx_ct_reg[ct_stage_ctx_reg] <= ct_next;
-      ctx_state_reg[ct_stage_ctx_reg] <= CS_CT;
+    if (layer_x) begin
+      ctx_x_reg[layer_ctx_reg] <= x_layer;
+      ctx_d_reg[layer_ctx_reg] <= d_layer;
+    end
+    if (layer_c) begin
+      ctx_ct_reg[layer_ctx_reg] <= ct_layer;
+      ctx_state_reg[layer_ctx_reg] <= CS_CT;
     end
     if (x_go) begin
       ctx_state_reg[x_ptr_reg] <= CS_XWAIT;

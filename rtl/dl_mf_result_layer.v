@@ -1,30 +1,29 @@
 // Results of one layer of the dl_mf array: matched filter, c~, x, slice and G_T x_T
 //
-// The beat sum is rescaled to c in G units with the layer's shift, and the A
-// product is rescaled to x and sliced to the starting grid point. c~ for the
-// A product is formed from the registered c. Both coordinates of the layer
-// (real l and imaginary N + l) are handled here.
+// The beat sum accumulates here and is rescaled to c in G units with the
+// layer's shift, and the A product is rescaled to x and sliced to the starting
+// grid point. Every result is registered before it leaves, so the layer can be
+// hardened on its own port budgets. c~ for the A product is formed in the next
+// cycle from the registered c and its registered exponent. Both coordinates of
+// the layer (real l and imaginary N + l) are handled here.
 `include "dl_defs.vh"
 
 module dl_mf_result_layer #(
     parameter SUM_W = `DL_MF_SUM_W
 ) (
+    input wire clk,
+
     input wire [SUM_W-1:0] array_re,
     input wire [SUM_W-1:0] array_im,
+    input wire beat,
     input wire accumulate,
-    input wire [SUM_W-1:0] acc_re,
-    input wire [SUM_W-1:0] acc_im,
     input wire [`DL_CHAN_C_EXP_W-1:0] c_shift,
-    input wire [`DL_C_W-1:0] c_in_re,
-    input wire [`DL_C_W-1:0] c_in_im,
-    input wire [`DL_CHAN_C_EXP_W-1:0] c_exp_in,
+    input wire [`DL_CHAN_C_EXP_W-1:0] c_exp,
     input wire [`DL_CHAN_XSHIFT_W-1:0] x_shift,
     input wire used,
     input wire searched,
     input wire [`DL_QM_W-1:0] qm,
 
-    output wire [SUM_W-1:0] beat_sum_re,
-    output wire [SUM_W-1:0] beat_sum_im,
     output wire [`DL_C_W-1:0] c_re,
     output wire [`DL_C_W-1:0] c_im,
     output wire [`DL_MF_CT_W-1:0] ct_re,
@@ -172,24 +171,60 @@ module dl_mf_result_layer #(
   wire [PAM_W-1:0] pam = (qm == `DL_QM_QPSK) ? EDGE_QPSK : (qm == `DL_QM_16QAM) ? EDGE_16QAM :
       (qm == `DL_QM_64QAM) ? EDGE_64QAM : EDGE_256QAM;
 
-  // Matched filter and c
-  assign beat_sum_re = array_re + (accumulate ? acc_re : {SUM_W{1'b0}});
-  assign beat_sum_im = array_im + (accumulate ? acc_im : {SUM_W{1'b0}});
+  // Matched filter
+  // Only one RE takes beats at a time and its results leave the array in
+  // order, so one accumulator serves every context. A products and G_T x_T
+  // results between two beats of an RE leave it alone.
+  reg [SUM_W-1:0] sum_re_reg;
+  reg [SUM_W-1:0] sum_im_reg;
+  wire [SUM_W-1:0] sum_re_next = array_re + (accumulate ? sum_re_reg : {SUM_W{1'b0}});
+  wire [SUM_W-1:0] sum_im_next = array_im + (accumulate ? sum_im_reg : {SUM_W{1'b0}});
 
+  // c, with the exponent of c~ beside it
   // Rows of unused layers hold another block's H
-  assign c_re = used ? rescale_c(beat_sum_re, c_shift) : {C_W{1'b0}};
-  assign c_im = used ? rescale_c(beat_sum_im, c_shift) : {C_W{1'b0}};
-  assign ct_re = scale_ct(c_in_re, c_exp_in);
-  assign ct_im = scale_ct(c_in_im, c_exp_in);
+  reg [C_W-1:0] c_re_reg;
+  reg [C_W-1:0] c_im_reg;
+  reg [C_EXP_W-1:0] c_exp_reg;
 
-  // MMSE estimate and start point
-  assign x_re = used ? scale_x(array_re, x_shift) : {X_W{1'b0}};
-  assign x_im = used ? scale_x(array_im, x_shift) : {X_W{1'b0}};
-  assign d_re = searched ? slice(x_re[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
-  assign d_im = searched ? slice(x_im[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
+  always @(posedge clk) begin
+    if (beat) begin
+      sum_re_reg <= sum_re_next;
+      sum_im_reg <= sum_im_next;
+      c_re_reg   <= used ? rescale_c(sum_re_next, c_shift) : {C_W{1'b0}};
+      c_im_reg   <= used ? rescale_c(sum_im_next, c_shift) : {C_W{1'b0}};
+      c_exp_reg  <= c_exp;
+    end
+  end
 
-  // G_T x_T
-  assign gtx_re = scale_gtx(array_re);
-  assign gtx_im = scale_gtx(array_im);
+  assign c_re  = c_re_reg;
+  assign c_im  = c_im_reg;
+  assign ct_re = scale_ct(c_re_reg, c_exp_reg);
+  assign ct_im = scale_ct(c_im_reg, c_exp_reg);
+
+  // MMSE estimate, start point and G_T x_T
+  wire [X_W-1:0] x_re_next = used ? scale_x(array_re, x_shift) : {X_W{1'b0}};
+  wire [X_W-1:0] x_im_next = used ? scale_x(array_im, x_shift) : {X_W{1'b0}};
+  reg  [X_W-1:0] x_re_reg;
+  reg  [X_W-1:0] x_im_reg;
+  reg  [D_W-1:0] d_re_reg;
+  reg  [D_W-1:0] d_im_reg;
+  reg  [Z_W-1:0] gtx_re_reg;
+  reg  [Z_W-1:0] gtx_im_reg;
+
+  always @(posedge clk) begin
+    x_re_reg   <= x_re_next;
+    x_im_reg   <= x_im_next;
+    d_re_reg   <= searched ? slice(x_re_next[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
+    d_im_reg   <= searched ? slice(x_im_next[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
+    gtx_re_reg <= scale_gtx(array_re);
+    gtx_im_reg <= scale_gtx(array_im);
+  end
+
+  assign x_re   = x_re_reg;
+  assign x_im   = x_im_reg;
+  assign d_re   = d_re_reg;
+  assign d_im   = d_im_reg;
+  assign gtx_re = gtx_re_reg;
+  assign gtx_im = gtx_im_reg;
 
 endmodule

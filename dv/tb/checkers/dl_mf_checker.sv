@@ -38,10 +38,13 @@ module dl_mf_checker #(
     input logic read_bank_killed,
     input logic kill_valid,
     input logic [3:0] kill_job,
-    input logic array_valid,
-    input logic [1:0] res_kind,
-    input logic res_last,
-    input logic [2:0] res_ctx,
+    input logic c_wr_en,
+    input logic gtx_wr_en,
+    input logic [2:0] wr_ctx,
+    input logic layer_x,
+    input logic [2:0] layer_ctx,
+    input logic gd_valid,
+    input logic [2:0] gd_ctx,
     input logic gd_ahead_valid,
     input logic [2:0] gd_ahead_ctx,
     input logic gd_out_valid,
@@ -112,11 +115,16 @@ module dl_mf_checker #(
 
   a_c_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gd_ahead_valid && array_valid && res_kind == 2'd0 && res_last |-> res_ctx != gd_ahead_ctx);
+    gd_ahead_valid && c_wr_en |-> wr_ctx != gd_ahead_ctx);
 
   a_gtx_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    gd_ahead_valid && array_valid && res_kind != 2'd0 |-> res_ctx != gd_ahead_ctx);
+    gd_ahead_valid && gtx_wr_en |-> wr_ctx != gd_ahead_ctx);
+
+  // x and d0 reach the context one cycle after the A product leaves the
+  // array, which is still before G d0 reads d0
+  a_d_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) gd_valid && layer_x |-> layer_ctx != gd_ctx);
 
   a_z_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,10 +170,13 @@ bind dl_mf dl_mf_checker #(
     .read_bank_killed(bank_killed_reg[read_bank_reg]),
     .kill_valid(kill_valid),
     .kill_job(kill_job),
-    .array_valid(array_valid),
-    .res_kind(res_kind),
-    .res_last(res_last),
-    .res_ctx(res_ctx),
+    .c_wr_en(u_z0.c_wr_en),
+    .gtx_wr_en(u_z0.gtx_wr_en),
+    .wr_ctx(u_z0.wr_ctx),
+    .layer_x(layer_x),
+    .layer_ctx(layer_ctx_reg),
+    .gd_valid(gd_valid_reg),
+    .gd_ctx(gd_ctx_reg),
     .gd_ahead_valid(u_z0.gd_ahead_valid),
     .gd_ahead_ctx(u_z0.gd_ahead_ctx),
     .gd_out_valid(gd_out_valid),
