@@ -2,10 +2,11 @@
 //
 // The beat sum accumulates here and is rescaled to c in G units with the
 // layer's shift, and the A product is rescaled to x and sliced to the starting
-// grid point. Every result is registered before it leaves, so the layer can be
-// hardened on its own port budgets. c~ for the A product is formed in the next
-// cycle from the registered c and its registered exponent. Both coordinates of
-// the layer (real l and imaginary N + l) are handled here.
+// grid point. c, x, d0 and G_T x_T are registered before they leave, and c~ for
+// the A product is formed in the next cycle from the registered c and exponent,
+// so no path runs from an input to an output and the layer can be hardened on
+// its own port budgets. Both coordinates of the layer (real l and imaginary
+// N + l) are handled here.
 `include "dl_defs.vh"
 
 module dl_mf_result_layer #(
