@@ -259,13 +259,14 @@ this path would lower the rate. The words of a context are kept as follows
      - Reason
    * - Beat sum
      - 2 x 6,144
-     - one accumulator
+     - one accumulator, in the result layers
      - Only one RE takes beats at a time and its results leave the array in
-       order, so one register of 2 x 768 bits serves every context.
+       order, so one register of 2 x 48 bits per layer serves every context.
    * - c
      - 7,936
      - ``dl_ram_1r1w``
-     - Written at the last beat and read once, when z0 is formed.
+     - Written one cycle after the last beat leaves the array and read once,
+       when z0 is formed.
    * - c~
      - 4,096
      - flops
@@ -292,6 +293,18 @@ this path would lower the rate. The words of a context are kept as follows
 c and G\ :sub:`T` x\ :sub:`T` are read one cycle before G d0 leaves
 ``dl_mf_gd``, which gives its tag one stage ahead for that purpose, so forming
 z0 takes no extra cycle.
+
+A ``dl_mf_result_layer`` also keeps its layer's beat sum and registers every
+word it forms (c, x, d0 and G\ :sub:`T` x\ :sub:`T`), so that it can be laid
+out as a block of its own on the port budgets of the SDC. c~ is formed in the
+next cycle from the registered c and its registered exponent. The words
+therefore reach the context one cycle after the array result, but the context
+state still moves on with the array result itself, so the extra cycle is not
+added to the time an RE holds its context. Nothing reads the words in that
+cycle, with one exception. G d0 reads d0 only in the cycle after it starts,
+but the G\ :sub:`T` x\ :sub:`T` product can start in the cycle after the A
+product leaves the array, and then takes x straight from the layers instead
+of from the context.
 
 This holds when reads are quick. At 300 cycles mean read latency the reads
 set the pace instead. A tile takes 20 read bursts (18 of IQ, 2 of H), and a

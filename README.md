@@ -160,7 +160,10 @@ timing, with a worst setup slack of +106.2 ps and a worst hold slack of +47.3
 ps, and maps to 10,001,161 cells and 1,062 RAM macros (560
 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4 `fakeregfile_64x64`). The
 run was made before `dl_jobq_seq` and `dl_jobq_slot` were split out of
-`dl_jobq` and `dl_jobq_cell`, a change proved equivalent by Yosys.
+`dl_jobq` and `dl_jobq_cell`, a change proved equivalent by Yosys, and before
+the result layers of dl_mf were registered at their edge. `make synth-module`
+of `dl_mf` after that change gives +478.3 ps on the same path inside the unit
+(`syn/README.md`, dl_mf).
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
@@ -213,7 +216,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,084,855 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The 120 entries of the upper triangle of A that the lower triangle is formed from are 11.5 kbit of flops in `dl_chan_ainv` (135,357 cells with its logic), read one entry per group and cycle, where a RAM behind the wrapper would be smaller. The cell count at reduced size has not been measured. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane` and `dl_mf_mac` on the block power grid. Every other unit is now cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition): blocks may hold blocks of their own (`dl_mf_row` with its 16 MACs), `dl_las` hardens its budget pool beside its lanes, and the layout maps arrays above 256 bits to register files, which took the estimated parents of `dl_las`, `dl_soft` and `dl_mf` to about 38,500, 10,500 and 48,000 cells. No parent with blocks has been laid out yet. Misses after two attempts: `dl_mf_row` (DPL-0036 with MACs at the core edge, then hold -651.2 ps at CTS with 13,408 hold buffers, from a clock tree 8 buffers deep on a 386 um die). `dl_mf_result_layer` has no flop and misses its port budget by 361.5 ps as a block of its own, so `dl_mf` needs a register at the layer's edge before it can be signed off. `dl_tile_turns` diverged in global placement (GPL-0305) with pins kept off the edges beside its RAM columns and is queued again with only its clock pin placed. `dl_tile_iq`, `dl_dma_rd`, `dl_tile_pack`, `dl_mf_gd_row`, `dl_soft_coord` and every parent are queued but not run. `dl_chan` is not yet partitioned on its shared MAC array. Detailed routing took 3 to 12 GB per partition here, 11.8 GB for the 40,480 cells of `dl_soft_coord`, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane` and `dl_mf_mac` on the block power grid. Every other unit is now cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition): blocks may hold blocks of their own (`dl_mf_row` with its 16 MACs), `dl_las` hardens its budget pool beside its lanes, and the layout maps arrays above 256 bits to register files, which took the estimated parents of `dl_las`, `dl_soft` and `dl_mf` to about 38,500, 10,500 and 48,000 cells. No parent with blocks has been laid out yet. Misses after two attempts: `dl_mf_row` (DPL-0036 with MACs at the core edge, then hold -651.2 ps at CTS with 13,408 hold buffers, from a clock tree 8 buffers deep on a 386 um die). `dl_mf_result_layer` now registers its words at its edge and fits its port budgets after synthesis (+496.2 ps at worst, `syn/README.md`, Partition), but has not been laid out. `dl_tile_turns` diverged in global placement (GPL-0305) with pins kept off the edges beside its RAM columns and is queued again with only its clock pin placed. `dl_tile_iq`, `dl_dma_rd`, `dl_tile_pack`, `dl_mf_gd_row`, `dl_soft_coord` and every parent are queued but not run. `dl_chan` is not yet partitioned on its shared MAC array. Detailed routing took 3 to 12 GB per partition here, 11.8 GB for the 40,480 cells of `dl_soft_coord`, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Hold repair at unit ports | the SDC's minimum input delay of 50 ps counts from the ideal clock edge, so every input that reaches a flop needs hold buffers after CTS. `dl_dma_rd` needed 9,550 (13.9% of its area), past the flow's default cap of 20% of the instance count, which `syn/pnr/repair_hold.tcl` raises to 50%. The port budgets are kept as they are. On the chip the neighbouring unit launches from a clock tree of its own, so most of these buffers would likely not be needed there. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. With two job slots its induction ran past ten minutes, so the order among job slots (`a_resolve_first`) is checked only in simulation. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is checked only in simulation, because its k-induction had not finished after ten minutes. A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that both dl_las proofs cover but no simulation has hit. |

@@ -74,7 +74,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run from scratch, on the RTL after dl_chan moved to its shared MAC array, the scheduler's exact weight factors, the certain-slack rule of the dl_las pool and the split of `dl_mf`, took 3,674 s (61 minutes) with `SYN_JOBS=3` and `SYN_MEM_KB=6000000`, beside a layout run and a CI run on the same 8-core machine, and no run took more than 765 MB. It was made before `dl_jobq_seq` and `dl_jobq_slot` were split out, which Yosys proved equivalent at reduced size. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +270.9 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the query of the budget pool) and +593.4 ps on the reset net before it is cut. The design maps to 10,001,161 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run from scratch, on the RTL after dl_chan moved to its shared MAC array, the scheduler's exact weight factors, the certain-slack rule of the dl_las pool and the split of `dl_mf`, took 3,674 s (61 minutes) with `SYN_JOBS=3` and `SYN_MEM_KB=6000000`, beside a layout run and a CI run on the same 8-core machine, and no run took more than 765 MB. It was made before `dl_jobq_seq` and `dl_jobq_slot` were split out, which Yosys proved equivalent at reduced size, and before the result layers of `dl_mf` were registered (see dl_mf below). It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +270.9 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the query of the budget pool) and +593.4 ps on the reset net before it is cut. The design maps to 10,001,161 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
@@ -195,7 +195,7 @@ Cells are those of the module itself, without its submodules. A module without f
 
 The widths of the dl_mf files are now named. Against the RTL before, the elaborated text (`rtlil/`) of every dl_mf module is the same apart from function result names, which carry source line numbers, and the name of `dl_mf_gd`, now `dl_mf_gd_c488b681` for its `SUM_W` parameter. The figures above therefore stand and were not measured again.
 
-The Yosys run of `dl_mf` took 8 min 21 s and 392 MB, and the rest of its wall time and memory went to its timing run. Its worst setup path runs from the context pointer of G d0 through the read of d0 into `dl_mf_gd`, where the last gate (`AO21x1`, 442 ps) drives d0 into the 16 rows unbuffered. `dl_mf_result_layer` has no flops, so its paths are timed in `dl_mf`. A wrapper that held the 16 layers had no flops either, and its timing run was stopped after 12 minutes of extracting a model through them, so `dl_mf` instances the layers itself. Most of the wall time of `dl_mf_array` is spent extracting its timing model through the 16 row models. The worst path of `dl_mf_row` runs from its copy of a column operand into a MAC and leaves 1,456.9 ps. A `report_checks` query on the netlist of `dl_mf` gave the paths through the array's inputs and the per-layer results:
+The Yosys run of `dl_mf` took 8 min 21 s and 392 MB, and the rest of its wall time and memory went to its timing run. Its worst setup path runs from the context pointer of G d0 through the read of d0 into `dl_mf_gd`, where the last gate (`AO21x1`, 442 ps) drives d0 into the 16 rows unbuffered. `dl_mf_result_layer` had no flops then, so its paths were timed in `dl_mf`. A wrapper that held the 16 layers had no flops either, and its timing run was stopped after 12 minutes of extracting a model through them, so `dl_mf` instances the layers itself. Most of the wall time of `dl_mf_array` is spent extracting its timing model through the 16 row models. The worst path of `dl_mf_row` runs from its copy of a column operand into a MAC and leaves 1,456.9 ps. A `report_checks` query on the netlist of `dl_mf` gave the paths through the array's inputs and the per-layer results:
 
 | Path in `dl_mf` | Setup slack (ps) |
 |---|---|
@@ -205,6 +205,15 @@ The Yosys run of `dl_mf` took 8 min 21 s and 392 MB, and the rest of its wall ti
 | G_T x_T read word through z0 into `u_ctx_z` | +1,365.7 |
 
 The column operands therefore no longer load 16 rows of multipliers from one register. The paths between the ports of `dl_mf` and the other units are timed only in the top run, which has not run on this version.
+
+The result layers were then registered at their edge, so that a layer fits the port budgets as a block of its own (Partition). `make synth-module SYN_MODULE=dl_mf_2b037cf6 SYN_JOBS=2` mapped and timed `dl_mf` and every module below it from scratch in 7 min 50 s and at most 655 MB (`/usr/bin/time -v`), on the shared machine. The two modules that changed give:
+
+| Module | Instances | Cells | Setup WNS (ps) | Hold WNS (ps) | Worst setup path |
+|---|---|---|---|---|---|
+| `dl_mf_2b037cf6` | 1 | 76,397 | +478.3 | +48.1 | `gd_ctx_reg` into the G d0 operand of `dl_mf_z0`, as before |
+| `dl_mf_result_layer_SUM_W48` | 16 | 18,990 | +1,383.6 | +106.6 | the beat sum through the rescale of c into the c register |
+
+The modules below them are unchanged, and their runs gave the figures of the table above to within 14 ps and 0.5% of the cells. In `dl_mf` the array tag now reaches a layer through the select of the c shift with +931.3 ps, and c~ leaves a layer for `ctx_ct_reg` with +1,279.4 ps. The smallest hold slack of `dl_mf`, +48.1 ps, runs from the c register of a layer straight into the write data of the c context RAM. The cell count of the whole unit has not been measured again.
 
 ### dl_chan
 
@@ -375,7 +384,19 @@ A parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
 
 The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so every block is laid out with the parameters that its instances give it (`DL_PARAMS_<block>`, for example `N_LAYERS 4` for `dl_tile_turns` and `dl_mf_gd_row`).
 
-A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition. `dl_mf_result_layer` has no flop and no clock port, and the SDC then defines `clk` as a virtual clock, which leaves 1,200 ps from its inputs to its outputs. Its module netlist takes 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, so it misses that by 361.5 ps before any wire (OpenSTA with `constraints.sdc`). The block therefore cannot be signed off until `dl_mf` registers the layer's inputs or outputs inside it, and it is not queued. In the flat `dl_mf` the same path has the whole period.
+A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition, and a path from an input to an output without a flop must fit 1,200 ps. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, 361.5 ps over that budget before any wire, where the flat `dl_mf` gave the same path the whole period.
+
+The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails.
+
+The port paths of the three `dl_mf` blocks were measured with the flow's synthesis of each block at the parameters of `config.mk` (`DL_UNIT=<block> make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/<block>/config.mk synth`, in `$(BUILD)/pnr/dl_mf`), then OpenSTA with `syn/sta.tcl` at WC on `constraints.sdc`, with ideal clocks and before placement:
+
+| Block | Cells | Input to first flop (ps) | Last flop to output (ps) | Input to output |
+|---|---|---|---|---|
+| `dl_mf_result_layer` | 19,334 | +554.1, `x_shift` through the rescale of x and the slice into `d_re` | +496.2, the registered exponent through the rescale of c~ into `ct_re` | none |
+| `dl_mf_gd_row` | 15,100 | +802.9, `in_d` into the grid products (`rr_reg`) | +1,992.4, adder tree into `out_im` | none |
+| `dl_mf_row` | 9,655 and 16 MACs | +1,975.9, `in_a` through the operand select into `a_im_reg` | +1,992.4, adder tree into `out_im` | none |
+
+The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_mac`, which only a layout of the MAC writes, so the row was synthesized with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_mf_mac` and its MACs left as black boxes. OpenSTA cannot read the parameter overrides of a black-box instance, so they were taken out of a copy of the netlist for the timing run. No path between the row's ports passes through a MAC, because the row registers the MAC operands and the tree registers the sums. The MAC block itself is signed off on the same budgets (Layout results).
 
 The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036).
 
@@ -443,13 +464,14 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_tile_iq` | | | | | | | not laid out, queued with the pins off the edges beside its RAMs |
 | `dl_tile_pack`, `dl_tile` | | | | | | | not laid out, queued |
 | `dl_mf_gd_row` | | | | | | | not laid out, queued |
-| `dl_mf_result_layer`, `dl_mf` | | | | | | | not laid out: the result layer misses its port budgets by 361.5 ps after synthesis |
+| `dl_mf_result_layer` | 19,334 after synthesis | | | | | | not laid out, registered at its edge and within its port budgets after synthesis (Partition) |
+| `dl_mf` | | | | | | | not laid out, waits for its blocks |
 | `dl_soft_coord`, `dl_soft` | | | | | | | not laid out, queued |
 | `dl_chan` and its blocks | | | | | | | not laid out, waits for the rebuild of its MACs |
 
 `dl_regs` and `dl_cmpl` were laid out in an earlier round from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
 
-No unit other than `dl_regs` and `dl_cmpl` is signed off yet, because each still needs its parent laid out after its blocks. The queue goes on with the partitions in the order of the table, so that `dl_jobq` is the next unit to be complete, then the two blocks of `dl_tile` that failed before, then `dl_las`, `dl_dma`, `dl_tile`, `dl_mf_gd_row` and `dl_soft`. A parent waits until its blocks are laid out. `dl_mf` cannot be laid out until its result layer is registered on one side, and its parent is the first with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
+No unit other than `dl_regs` and `dl_cmpl` is signed off yet, because each still needs its parent laid out after its blocks. The queue goes on with the partitions in the order of the table, so that `dl_jobq` is the next unit to be complete, then the two blocks of `dl_tile` that failed before, then `dl_las`, `dl_dma`, `dl_tile`, `dl_mf_gd_row` and `dl_soft`. A parent waits until its blocks are laid out. `dl_mf` waits for `dl_mf_row`, `dl_mf_gd_row` and `dl_mf_result_layer`, and its parent is the first with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
 
 The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The second attempt, with the MACs on a grid, placed, and then missed hold at CTS by 651.2 ps at the operand registers (`a_re_reg`), whose inputs come straight from the ports. Hold repair reached its cap of 13,408 buffers over 1,091 endpoints. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and its clock tree has 8 buffers from the pin to every flop, so the flops see the clock far later than the 50 ps minimum input delay allows for. This is the same miss as in `dl_tile_turns`. A third attempt should give blocks of blocks a much higher utilization (the MACs are 97% of the cell area), which shrinks the die and the tree, and would shrink the `dl_mf` parent as well.
 
