@@ -384,7 +384,7 @@ A parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
 
 The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so every block is laid out with the parameters that its instances give it (`DL_PARAMS_<block>`, for example `N_LAYERS 4` for `dl_tile_turns` and `dl_mf_gd_row`).
 
-A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition, and a path from an input to an output without a flop must fit 1,200 ps. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, 361.5 ps over that budget before any wire, where the flat `dl_mf` gave the same path the whole period.
+A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition, and a path from an input to an output without a flop must fit 1,200 ps. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, 361.5 ps over that budget before any wire, where the flat `dl_mf` gave the same path the whole period. The flow's synthesis of the block (18,643 cells) gave -352.2 ps on the same path, into `c_im`.
 
 The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails.
 
@@ -396,7 +396,7 @@ The port paths of the three `dl_mf` blocks were measured with the flow's synthes
 | `dl_mf_gd_row` | 15,100 | +802.9, `in_d` into the grid products (`rr_reg`) | +1,992.4, adder tree into `out_im` | none |
 | `dl_mf_row` | 9,655 and 16 MACs | +1,975.9, `in_a` through the operand select into `a_im_reg` | +1,992.4, adder tree into `out_im` | none |
 
-The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_mac`, which only a layout of the MAC writes, so the row was synthesized with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_mf_mac` and its MACs left as black boxes. OpenSTA cannot read the parameter overrides of a black-box instance, so they were taken out of a copy of the netlist for the timing run. No path between the row's ports passes through a MAC, because the row registers the MAC operands and the tree registers the sums. The MAC block itself is signed off on the same budgets (Layout results).
+The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_mac`, which only a layout of the MAC writes, so the row was synthesized with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_mf_mac` and its MACs left as black boxes. OpenROAD and OpenSTA cannot read the parameter overrides of the black-box instances, so the flow's last synthesis step, which writes `1_synth.odb`, stops on them. The overrides were taken out of a copy of the Yosys netlist (`1_2_yosys.v`) for the timing run. No path between the row's ports passes through a MAC, because the row registers the MAC operands and the tree registers the sums. The MAC block itself is signed off on the same budgets (Layout results).
 
 The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036).
 
