@@ -439,6 +439,34 @@ def turns_reduced():
                         tag=0xCAFE0020)
 
 
+@builder
+def limits_reduced():
+    c = Case('limits_reduced', 'reduced', 'descriptor fields at their limits: a 1x1 256QAM job of 14 symbols at PRB '
+             '272 in a short 4-PRB block with cap 1 and the largest iter_budget, a 16x4 las job of 13 symbols with '
+             'iter_budget 0, a 4x4 las job with every layer transform-precoded against the window top, and an mmse '
+             'job whose llr_stride equals its largest layer buffer')
+    c.add_cell(6, 0x00_A000_0000, MIB, dring_size=4, cring_size=4)
+    c.add_job(6, gen.make_job(190, streams=1, layers=1, qm=[3], prb_count=1, symbols=14, chblk=2, snr_db=20),
+              mode=1, cap=1, budget=0xFFFFFFFF, prb_start=272, slot=0xFFFF, tag=0xFFFFFFFF)
+    c.add_job(6, gen.make_job(191, streams=16, layers=4, qm=[3, 2, 1, 0], prb_count=3, symbols=13, chblk=1,
+                              snr_db=6), mode=1, cap=16, budget=0, prb_start=0, slot=0, tag=0)
+    c.add_job(6, gen.make_job(192, streams=4, layers=4, qm=[0, 1, 2, 3], tp=0xF, prb_count=1, symbols=1,
+                              snr_db=15), top=('llr', 'sinr', 'noise', 'h', 'iq'), mode=1, cap=16,
+              budget=100000, prb_start=100, slot=0x8001, tag=0x80000001)
+    d = c.add_job(6, gen.make_job(193, streams=16, layers=4, qm=[3, 0, 1, 2], prb_count=2, symbols=1,
+                                  snr_db=15), mode=0, cap=16, budget=0, prb_start=271, slot=0x7FFE,
+                  tag=0x7FFFFFFE)
+    assert d.llr_stride == d.max_llr_size() == 192
+    c.start()
+    c.doorbell(6)
+    c.service(6, 4)
+    c.check_counters()
+    records = [r[4] for r in c.block.records]
+    assert records[1].degraded == 3 * 13 * 12 and records[1].iters == 0
+    assert records[2].iters == 0 and records[3].iters == 0
+    return c
+
+
 def generated_folders(root):
     """Case folders written by this script; other folders are left alone."""
     names = []
@@ -481,8 +509,8 @@ README = '''# Test cases
 The folders whose case.txt names `generator=dv/model/mkcases.py` are %s
 (`python3 dv/model/mkcases.py`) and must not be edited by hand. The error, abort, deadline,
 interrupt, ring and reset cases are written the same way by dv/model/mkerrors.py, the cases
-whose host actions are timed against the block by dv/model/mktiming.py, and sched_counters
-and singular_flag by dv/tb/jobq_cases.py. The `tb_*` folders are written by
+whose host actions are timed against the block by dv/model/mktiming.py, and sched_counters,
+singular_flag and weights_odd by dv/tb/jobq_cases.py. The `tb_*` folders are written by
 dv/tb/tb_cases.py (`python3 dv/tb/tb_cases.py`), with expected register values taken from the
 interface specification. Each case.txt names its generator, and `make cases` runs all five. The
 files follow the test case format of the verification environment:

@@ -926,6 +926,263 @@ def ring_wrap_1024():
     return c
 
 
+# Deadlines that must not apply
+
+def halted_at(c, cell, code, irq=True):
+    """Wait for the halt and read the ring error registers and indices the model gives. A service
+    action clears IRQ_STATUS[1] too, so irq is False where one ran after the error."""
+    c.poll(cell_reg(cell, tlm.C_STATUS), 4, 5)
+    assert c.block.cells[cell].err_code == code
+    for off in (tlm.C_CTRL, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI, tlm.C_DRING_CONS,
+                tlm.C_DRING_PROD, tlm.C_CRING_PROD):
+        c.read(cell_reg(cell, off))
+    if irq:
+        c.expect(cell_reg(cell, tlm.C_IRQ_STATUS), 2, 2)
+
+
+def killed_at_fetch(c, cell, index):
+    pos, (_, _, _, job, comp) = c.record_at(cell, index)
+    killed = tlm.Completion(tlm.ST_DEADLINE, cell, comp.tag, comp.slot, tlm.E_DEADLINE,
+                            c.cells[cell].dring_base + BEAT * index)
+    killed.flags = 1
+    c.replace(pos, killed, job=None)
+
+
+@builder
+def deadline_exempt():
+    c = ErrorCase('deadline_exempt', 'reduced', 'cell 0 with abort_on_deadline and DEADLINE 1: descriptors failing '
+                  'validation and aborted unread never miss, W6 overrides the register, a job fetched before '
+                  'DEADLINE is written keeps no deadline; in cell 1 rewrites of an unchanged DRING_PROD add no '
+                  'doorbell record')
+    c.add_cell(0, 0x30_0000_0000, 2 * MIB, dring_size=16, cring_size=16)
+    c.add_cell(1, 0x30_1000_0000, MIB)
+    c.add_job(0, tiny_job(1000), mutate=lambda d: setattr(d, 'cell', 4), images=False, mode=1, cap=4, budget=100,
+              slot=400, tag=0x0E000000)
+    c.add_job(0, tiny_job(1001), mutate=lambda d: setattr(d, 'llr', c.cells[0].win_limit + 1), images=False,
+              mode=1, cap=4, budget=100, slot=401, tag=0x0E000001)
+    c.add_job(0, tiny_job(1002), mode=1, cap=4, budget=100, deadline=10 ** 6, slot=402, tag=0x0E000002)
+    c.add_job(0, tiny_job(1003), mode=0, cap=1, budget=0, slot=403, tag=0x0E000003)
+    for i in range(4, 7):
+        c.add_job(0, tiny_job(1000 + i), images=False, mode=1, cap=4, budget=100, slot=400 + i,
+                  tag=0x0E000000 + i)
+    c.add_job(0, gen.make_job(1007, streams=16, layers=4, qm=[3, 2, 3, 1], prb_count=4, symbols=4, snr_db=6),
+              mode=1, cap=16, budget=10 ** 6, slot=407, tag=0x0E000007)
+    c.add_job(0, tiny_job(1008), mode=0, cap=1, budget=0, slot=408, tag=0x0E000008)
+    c.add_job(1, tiny_job(1010), mode=1, cap=4, budget=100, slot=410, tag=0x0E100000)
+    c.add_job(1, tiny_job(1011), mode=1, cap=4, budget=100, deadline=15000, slot=411, tag=0x0E100001)
+    c.start()
+
+    # validation failures, W6 over the register, and a kill at fetch
+    c.write(cell_reg(0, tlm.C_DEADLINE), 1)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(0, 4)
+    c.service(0, 4)
+    c.expect(cell_reg(0, tlm.C_CNT_DLMISS), 1)
+
+    # an abort of three unread descriptors with the register still at 1
+    c.write(cell_reg(0, tlm.C_CTRL), 2)
+    c.doorbell(0, 7)
+    c.wait(2000)
+    c.expect(cell_reg(0, tlm.C_DRING_CONS), 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 6)
+    c.service(0, 3)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0, 8)
+    c.expect(cell_reg(0, tlm.C_CNT_DLMISS), 1)
+
+    # the register is read at fetch time
+    c.write(cell_reg(0, tlm.C_DEADLINE), 0)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(0, 8)
+    c.poll(cell_reg(0, tlm.C_DRING_CONS), 8)
+    c.write(cell_reg(0, tlm.C_DEADLINE), 1)
+    c.expect(cell_reg(0, tlm.C_CRING_PROD), 7)
+    c.service(0, 1)
+    c.doorbell(0, 9)
+    c.service(0, 1)
+
+    # a second doorbell 20,000 cycles after the first, with unchanged rewrites between them
+    c.write(cell_reg(1, tlm.C_CTRL), 0)
+    c.doorbell(1, 1)
+    for _ in range(5):
+        c.doorbell(1, 1)
+    c.wait(20000)
+    c.doorbell(1, 2)
+    c.write(cell_reg(1, tlm.C_CTRL), 1)
+    c.service(1, 2)
+
+    killed_at_fetch(c, 0, 3)
+    killed_at_fetch(c, 0, 8)
+    for index in range(4, 7):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        assert comp.code == tlm.E_ABORT_UNREAD
+    c.check_counters()
+    c.read_dlmiss({0: 2})
+    return c
+
+
+# Rings against the window edges
+
+@builder
+def ring_window_edges():
+    c = ErrorCase('ring_window_edges', 'reduced', 'a descriptor ring whose entry 4 and a completion ring whose entry 2 '
+                  'lie just past the window top give 0x81 and 0x83 there and not before; a 4-entry descriptor '
+                  'ring posted exactly full over two index wraps, then 0x84 at one descriptor more')
+    cs0 = c.add_cell(0, 0x31_0000_0000, MIB)
+    cs0.dring_base = cs0.win_limit + 1 - 4 * BEAT
+    for i in range(4):
+        c.add_job(0, tiny_job(1020 + i), mode=1, cap=4, budget=100, slot=420 + i, tag=0x0E200000 + i)
+    cs1 = c.add_cell(1, 0x31_1000_0000, MIB, cring_size=4)
+    c.regions.remove((cs1.cring_base, cs1.cring_base + 32 * 4 - 1))
+    cs1.cring_base = cs1.win_limit + 1 - 2 * 32
+    c.regions.append((cs1.cring_base, cs1.win_limit))
+    for i in range(2):
+        c.add_job(1, tiny_job(1024 + i), mode=1, cap=4, budget=100, slot=424 + i, tag=0x0E210000 + i)
+    lost = c.add_job(1, tiny_job(1026), mode=1, cap=4, budget=100, slot=426, tag=0x0E210002)
+    job = tlm.run_job(lost, c.mem)
+    c.extra_partial += job.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.add_cell(2, 0x31_2000_0000, MIB, dring_size=4, cring_size=2)
+    for i in range(4):
+        c.write_descriptor(2, Descriptor(cell=5, slot=430 + i, tag=0x0E220000 + i))
+    c.start()
+
+    # descriptor ring: entry 3 ends on the window limit, entry 4 starts past it
+    c.doorbell(0, 5)
+    c.service(0, 4)
+    halted_at(c, 0, tlm.RING_DESC_WINDOW, irq=False)
+
+    # completion ring: entry 1 ends on the window limit
+    c.doorbell(1, 3)
+    c.service(1, 2)
+    halted_at(c, 1, tlm.RING_CMPL_WINDOW, irq=False)
+
+    # exactly full descriptor ring behind a 2-entry completion ring, twice round the index
+    for prod in (4, 0):
+        c.doorbell(2, prod)
+        c.service(2, 4)
+        c.read(cell_reg(2, tlm.C_DRING_CONS))
+        c.read(cell_reg(2, tlm.C_CRING_PROD))
+        c.expect(cell_reg(2, tlm.C_STATUS), 0, 4)
+    c.doorbell(2, 5)
+    halted_at(c, 2, tlm.RING_OVERFLOW)
+    c.write(cell_reg(2, tlm.C_IRQ_STATUS), 7)
+    c.doorbell(2, 4)
+    c.write(cell_reg(2, tlm.C_CTRL), 1)
+    c.service(2, 4)
+    c.read(cell_reg(2, tlm.C_DRING_CONS))
+    c.read(cell_reg(2, tlm.C_ERR_CODE))
+    c.check_counters()
+    return c
+
+
+# Coalescing at the limits of its fields
+
+@builder
+def coalesce_limits():
+    c = ErrorCase('coalesce_limits', 'reduced', 'completion interrupt at count 255 and not at 254, timer 1, '
+                  'timer 0xFFFFFF against count 3 and count 255, and a shorter timer written while a completion '
+                  'has been pending longer', timeout=600000)
+    c.add_cell(0, 0x32_0000_0000, MIB, dring_size=256, cring_size=256)
+    for i in range(256):
+        c.write_descriptor(0, Descriptor(cell=6, slot=i, tag=0x0E300000 + i))
+    c.start()
+    c.act('memlat', 20, 20)
+    coalesce = cell_reg(0, tlm.C_COALESCE)
+    irq_status = cell_reg(0, tlm.C_IRQ_STATUS)
+    prod = cell_reg(0, tlm.C_CRING_PROD)
+    cons = cell_reg(0, tlm.C_CRING_CONS)
+
+    def consume(index):
+        c.write(cons, index % 512)
+        c.write(irq_status, 1)
+        c.expect(irq_status, 0)
+
+    # count 255
+    c.write(coalesce, 255)
+    c.doorbell(0, 254)
+    c.poll(prod, 254)
+    c.wait(2000)
+    c.expect(irq_status, 0)
+    c.expect(tlm.R_IRQ_SUMMARY, 0)
+    c.doorbell(0, 255)
+    c.poll(irq_status, 1, 1, 5000)
+    c.expect(prod, 255)
+    c.expect(tlm.R_IRQ_SUMMARY, 1)
+    consume(255)
+
+    # timer 1 beside count 255
+    c.write(coalesce, 1 << 8 | 255)
+    c.doorbell(0, 256)
+    c.act('irq_timer', 0, 1, 8)
+    c.expect(prod, 256)
+    consume(256)
+
+    # the longest timer, then a short one written while two completions wait
+    c.write(coalesce, 0xFFFFFF << 8 | 3)
+    c.doorbell(0, 258)
+    c.poll(prod, 258)
+    c.wait(3000)
+    c.expect(irq_status, 0)
+    c.write(coalesce, 100 << 8 | 3)
+    c.wait(8)
+    c.expect(irq_status, 1)
+    consume(258)
+
+    # count 255 beside the longest timer
+    c.write(coalesce, 0xFFFFFF << 8 | 255)
+    c.doorbell(0, 1)
+    c.poll(irq_status, 1, 1, 50000)
+    c.expect(prod, 1)
+    consume(1)
+    c.write(coalesce, 1)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Extents that run past the top of the address space
+
+TOP = 1 << 40
+
+
+@builder
+def window_top_40bit():
+    c = ErrorCase('window_top_40bit', 'reduced', 'a window over the whole 40-bit space: a job whose buffers end on '
+                  'its last byte is exact, and extents of IQ, H, noise, LLR and SINR that run past 2^40 fail '
+                  'their window checks instead of wrapping')
+    c.add_cell(3, 0, TOP, dring_size=8, cring_size=8)
+    jd = gen.make_job(1030, streams=16, layers=4, qm=[3, 1, 2, 0], prb_count=2, symbols=3, chblk=1, snr_db=12)
+    c.add_job(3, jd, top=('sinr', 'llr', 'noise', 'h', 'iq'), mode=1, cap=16, budget=10 ** 6, slot=440,
+              tag=0x0E400000)
+
+    def bad(seed, tag, jd=None, **fields):
+        jd = jd or gen.make_job(seed, streams=16, layers=2, qm=[1, 1], prb_count=2, symbols=2, snr_db=12)
+        return c.add_job(3, jd, images=False, mode=1, cap=16, budget=10 ** 6, slot=440 + tag,
+                         tag=0x0E400000 + tag, **fields)
+
+    bad(1031, 1, iq=TOP - 1024)
+    bad(1032, 2, h=TOP - 1024)
+    bad(1033, 3, gen.make_job(1033, streams=4, layers=1, qm=[0], prb_count=17, symbols=1, snr_db=12),
+        noise=TOP - 64)
+    bad(1034, 4, llr=0xFF_0000_0000, llr_stride=0xFFFF_FFC0)
+    wrapped = bad(1035, 5, gen.make_job(1035, streams=4, layers=3, qm=[0, 0, 0], prb_count=1, symbols=1, snr_db=12),
+                  llr=0xFF_0000_0000, llr_stride=0x8000_0000)
+    bad(1036, 6, gen.make_job(1036, streams=4, layers=1, qm=[0], prb_count=3, symbols=1, snr_db=12),
+        sinr=TOP - 64)
+    c.start()
+    c.doorbell(3)
+    c.service(3, 7)
+    c.check_counters()
+
+    codes = [c.record_at(3, i)[1][4].code for i in range(7)]
+    assert codes == [0, tlm.E_WIN_IQ, tlm.E_WIN_H, tlm.E_WIN_NOISE, tlm.E_WIN_LLR, tlm.E_WIN_LLR, tlm.E_WIN_SINR]
+    assert wrapped.llr + 2 * wrapped.llr_stride == TOP
+    # The failing extent of record 5 starts at 2^40, which C6 and C7 cannot hold.
+    c.record_at(3, 5)[1][4].loose.add('err_addr')
+    return c
+
+
 def write_cases(builders, description):
     """Command line shared by the case generators: --out and the case names."""
     parser = argparse.ArgumentParser(description=description)

@@ -816,5 +816,282 @@ def example_16x4_at(size):
     return c
 
 
+# Aborts beside read errors of another cell, while two more cells run out of budget
+
+ABORT_ROUNDS = (('admitting', 0), ('draining', 2), ('fetch_open', 5))
+
+
+@builder
+def abort_rderr_budget():
+    c = TimedCase('abort_rderr_budget', 'reduced', 'cell 0 aborted with its job %s while the SLVERR on tile 1 of a '
+                  'job of cell 1 is released %s cycles later, in three rounds, while cells 2 and 3 run las jobs '
+                  'whose iter_budget runs out' % (', '.join(s for s, _ in ABORT_ROUNDS),
+                                                  ', '.join(str(n) for _, n in ABORT_ROUNDS)), timeout=600000)
+    cs = c.add_cell(0, 0x40_0000_0000, 4 * MIB)
+    for cell in (1, 2, 3):
+        c.add_cell(cell, 0x40_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+    aborted_jobs = [c.add_job(0, long_job(1100 + r, prb_count=24 if r == 0 else 4), mode=1, cap=16, budget=10 ** 6,
+                              slot=500 + r, tag=0xAB500000 + r) for r in range(len(ABORT_ROUNDS))]
+    failing = [c.add_job(1, mid_job(1110 + r, prb_count=3), mode=1, cap=16, budget=10 ** 6, slot=510 + r,
+                         tag=0xAB510000 + r) for r in range(len(ABORT_ROUNDS))]
+    for cell in (2, 3):
+        for i in range(2):
+            c.add_job(cell, mid_job(1120 + 2 * cell + i, prb_count=6, symbols=4, snr_db=2), mode=1, cap=16,
+                      budget=500 + 100 * i, slot=520 + cell, tag=0xAB520000 + 16 * cell + i)
+    c.start()
+    c.act('memlat', 60, 40)
+    c.doorbell(2)
+    c.doorbell(3)
+
+    # A held IQ burst of cell 1 can keep a job of cell 0 from being admitted at all, so cell 0
+    # rings first and has its first LLR row held before cell 1 rings, unless the abort is aimed
+    # at its open fetch. The 24-PRB job is then still admitting a later turn.
+    for r, (state, gap) in enumerate(ABORT_ROUNDS):
+        d = failing[r]
+        beat = d.iq + tlm.tile_stride(d.symbols, d.streams)
+        c.rderr(beat, tlm.SLVERR)
+        held = []
+        if state in ('admitting', 'draining'):
+            held.append(aborted_jobs[r].llr)
+        else:
+            held.append(cs.dring_base + BEAT * r)
+        for base in held:
+            c.act('hold', base, base + BEAT - 1)
+        if state != 'fetch_open':
+            c.doorbell(0, r + 1)
+        if state != 'fetch_open':
+            c.act('await_held', held[0], 200000)
+        c.act('hold', beat, beat + BEAT - 1)
+        c.doorbell(1, r + 1)
+        c.act('await_held', beat, 200000)
+        if state == 'fetch_open':
+            c.doorbell(0, r + 1)
+        c.act('abort_at', 0, '-', PORT_GAP, 200000, '%d:%s' % (r, state))
+        if gap:
+            c.wait(gap)
+        c.act('release', beat)
+        for base in held:
+            c.act('release', base)
+        c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+        c.service(0, 1)
+        c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+        c.expect(cell_reg(0, tlm.C_DRING_CONS), r + 1)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+        c.service(1, 1)
+    c.service(2, 2)
+    c.service(3, 2)
+
+    for r, (state, _) in enumerate(ABORT_ROUNDS):
+        pos, (_, _, _, job, comp) = c.record_at(0, r)
+        daddr = cs.dring_base + BEAT * r
+        if state == 'fetch_open':
+            c.replace(pos, tlm.Completion(tlm.ST_ABORTED, 0, comp.tag, comp.slot, tlm.E_ABORT_READ, daddr), job=None)
+        else:
+            c.replace(pos, aborted(comp, daddr))
+        assert c.record_at(1, r)[1][4].status == tlm.ST_READ
+    for cell in (2, 3):
+        assert any(c.record_at(cell, i)[1][4].degraded for i in range(2))
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# A read error that returns after the job's later IQ bursts, then the cell's next job
+
+LATE_ROUNDS = ((2, 100), (1, 100), (2, 30), (0, 60))
+
+
+@builder
+def kill_rderr_late_next():
+    c = TimedCase('kill_rderr_late_next', 'reduced', 'in %d rounds, a 3-PRB job of cell 1 with an SLVERR on the first '
+                  'IQ beat of tile %s, whose burst the memory holds %s cycles after it is issued while the later '
+                  'bursts return, then a valid job of cell 1; cell 2 runs beside' % (
+                      len(LATE_ROUNDS), ', '.join(str(t) for t, _ in LATE_ROUNDS),
+                      ', '.join(str(w) for _, w in LATE_ROUNDS)), timeout=150000)
+    c.add_cell(1, 0x43_1000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    c.add_cell(2, 0x43_2000_0000, MIB)
+    rounds = []
+    for r in range(len(LATE_ROUNDS)):
+        bad = c.add_job(1, mid_job(1160 + r, prb_count=3), mode=1, cap=16, budget=10 ** 6, slot=570 + r,
+                        tag=0x1A700000 + 2 * r)
+        c.add_job(1, mid_job(1170 + r, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                  slot=580 + r, tag=0x1A700001 + 2 * r)
+        rounds.append(bad)
+    c.add_job(2, mid_job(1180, prb_count=8, symbols=4, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=590,
+              tag=0x1A710000)
+    c.start()
+    c.act('memlat', 60, 40)
+    c.doorbell(2)
+    for r, (tile, wait) in enumerate(LATE_ROUNDS):
+        d = rounds[r]
+        beat = d.iq + tile * tlm.tile_stride(d.symbols, d.streams)
+        c.rderr(beat, tlm.SLVERR)
+        c.act('hold', beat, beat + BEAT - 1)
+        c.doorbell(1, 2 * r + 1)
+        c.act('await_held', beat, 20000)
+        c.wait(wait)
+        c.act('release', beat)
+        c.service(1, 1)
+        c.doorbell(1, 2 * r + 2)
+        c.service(1, 1)
+        assert c.record_at(1, 2 * r)[1][4].status == tlm.ST_READ
+        assert c.record_at(1, 2 * r + 1)[1][4].status == tlm.ST_OK
+    c.service(2, 1)
+    c.check_counters()
+    return c
+
+
+# Doorbells in the first cycle after reset and right after every kind of re-enable
+
+@builder
+def doorbell_first_cycle():
+    c = TimedCase('doorbell_first_cycle', 'reduced', 'reset of the block and the memory while cells 0 to 2 run and '
+                  'cell 3 aborts into a full completion ring, a doorbell of cell 0 in the first cycle after reset '
+                  'served once the cell is programmed, then doorbells in the write right after re-enabling the '
+                  'cell after an abort and after re-enabling the block', timeout=600000)
+    for cell in range(4):
+        c.add_cell(cell, 0x41_0000_0000 + cell * 0x1000_0000, 2 * MIB, cring_size=2 if cell == 3 else 8)
+    lost = [c.add_job(cell, mid_job(1130 + cell, prb_count=6, symbols=8, snr_db=6), mode=cell & 1, cap=16,
+                      budget=10 ** 6, slot=530 + cell, tag=0xDB500000 + cell) for cell in range(3)]
+    after = [c.add_job(0, mid_job(1140 + i, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                       slot=540 + i, tag=0xDB510000 + i) for i in range(3)]
+    for i in range(4):
+        c.write_descriptor(3, Descriptor(cell=3, slot=550 + i, tag=0xDB530000 + i, symbols=0))
+    c.start()
+    for desc in lost:
+        job = tlm.run_job(desc, c.mem, 4)
+        c.extra_partial += job.outputs
+        c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(desc)]
+
+    # cell 3's abort fills its completion ring and waits
+    c.write(cell_reg(3, tlm.C_CTRL), 0)
+    c.doorbell(3, 4)
+    c.write(cell_reg(3, tlm.C_CTRL), 4)
+    for cell in range(3):
+        c.act('doorbell', cell, 1)
+    c.wait(1500)
+    for cell in range(3):
+        c.expect(cell_reg(cell, tlm.C_STATUS), 1, 1)
+    c.poll(cell_reg(3, tlm.C_CRING_PROD), 2)
+    c.expect(cell_reg(3, tlm.C_STATUS), 3)
+    c.act('reset', 3)
+    c.old_records += c.block.records
+    c.block = Block(c.mem, **c.params)
+
+    # DRING_SIZE is left at its reset value of 2, because writing it would clear the index
+    c.doorbell(0, 1)
+    c.read(cell_reg(0, tlm.C_DRING_PROD))
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.read(cell_reg(0, tlm.C_STATUS))
+    c.read(tlm.R_STATUS)
+    cs = c.cells[0]
+    cs.dring_base += BEAT
+    cs.dring_size = 2
+    for off, value in ((tlm.C_WIN_BASE_LO, cs.win_base & 0xFFFFFFFF), (tlm.C_WIN_BASE_HI, cs.win_base >> 32),
+                       (tlm.C_WIN_LIMIT_LO, cs.win_limit & 0xFFFFFFFF), (tlm.C_WIN_LIMIT_HI, cs.win_limit >> 32),
+                       (tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF), (tlm.C_DRING_BASE_HI, cs.dring_base >> 32),
+                       (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF), (tlm.C_CRING_BASE_HI, cs.cring_base >> 32),
+                       (tlm.C_CRING_SIZE, cs.cring_size), (tlm.C_IRQ_ENABLE, 3), (tlm.C_COALESCE, 1),
+                       (tlm.C_CTRL, 1)):
+        c.write(cell_reg(0, off), value)
+    c.wait(1000)
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.write(tlm.R_CTRL, 1)
+    c.service(0, 1)
+    assert c.block.records[-1][4].tag == after[0].tag
+
+    # a 4-entry ring from the next descriptor on
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    cs.dring_base += BEAT
+    cs.dring_size = 4
+    c.write(cell_reg(0, tlm.C_DRING_SIZE), 4)
+    c.write(cell_reg(0, tlm.C_DRING_BASE_LO), cs.dring_base & 0xFFFFFFFF)
+
+    # an abort of the idle cell, then enable and a doorbell in the next two writes
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 1)
+    c.service(0, 1)
+
+    # the block disabled, the cell enabled again, and the doorbell right after the block enable
+    c.write(tlm.R_CTRL, 0)
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.write(tlm.R_CTRL, 1)
+    c.doorbell(0, 2)
+    c.service(0, 1)
+    assert c.block.records[-1][4].tag == after[2].tag
+    c.check_counters()
+    return c
+
+
+# Enables cleared around an open fetch and during an abort
+
+@builder
+def disable_fetch_open():
+    c = TimedCase('disable_fetch_open', 'reduced', 'cell 0 disabled while its descriptor fetch is held open runs '
+                  'that job normally and fetches nothing more; with the block disabled an abort into a full '
+                  'completion ring ignores enable and abort writes until it ends')
+    cs = c.add_cell(0, 0x42_0000_0000, 2 * MIB, dring_size=8, cring_size=2)
+    c.add_cell(1, 0x42_1000_0000, MIB)
+    c.add_job(0, mid_job(1150, prb_count=2, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=560,
+              tag=0xD1500000)
+    c.add_job(0, mid_job(1151, prb_count=1, symbols=2, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=561,
+              tag=0xD1500001)
+    for i in range(2, 6):
+        c.add_job(0, tiny_job(1150 + i), images=False, mode=1, cap=4, budget=100, slot=560 + i, tag=0xD1500000 + i)
+    c.add_job(0, mid_job(1156, prb_count=1, symbols=2, snr_db=8), mode=0, cap=1, budget=0, slot=566,
+              tag=0xD1500006)
+    c.add_job(1, mid_job(1157, prb_count=3, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=567,
+              tag=0xD1510000)
+    c.start()
+    c.doorbell(1)
+
+    # enable cleared while the fetch of descriptor 0 is open
+    c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
+    c.doorbell(0, 1)
+    c.act('await_held', cs.dring_base, 20000)
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.act('release', cs.dring_base)
+    c.service(0, 1)
+    c.doorbell(0, 2)
+    c.wait(3000)
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.read(cell_reg(0, tlm.C_CRING_PROD))
+    c.expect(cell_reg(0, tlm.C_STATUS), 0)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.service(0, 1)
+
+    # the block disabled: nothing is fetched, and an abort still runs
+    c.service(1, 1)
+    c.write(tlm.R_CTRL, 0)
+    c.doorbell(0, 6)
+    c.wait(3000)
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.read(tlm.R_STATUS)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.poll(cell_reg(0, tlm.C_CRING_PROD), c.block.read(cell_reg(0, tlm.C_CRING_PROD)))
+    c.wait(500)
+    c.read(cell_reg(0, tlm.C_CTRL))
+    c.read(cell_reg(0, tlm.C_STATUS))
+    c.read(cell_reg(0, tlm.C_CRING_PROD))
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.read(cell_reg(0, tlm.C_CTRL))
+    c.write(cell_reg(0, tlm.C_CTRL), 5)
+    c.read(cell_reg(0, tlm.C_CTRL))
+    c.read(cell_reg(0, tlm.C_STATUS))
+    c.service(0, 4)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.read(cell_reg(0, tlm.C_CTRL))
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.write(tlm.R_CTRL, 1)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 7)
+    c.service(0, 1)
+    c.check_counters()
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)

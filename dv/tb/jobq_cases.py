@@ -85,8 +85,57 @@ def singular_flag():
     return c
 
 
+ODD_WEIGHTS = (3, 5, 6, 7)
+IGNORED_WEIGHTS = (10, 12, 13, 14, 15)
+
+
+def weights_odd():
+    """Cells weighted 3, 5, 6 and 7 share the reduced pipe, and CNT_CYCLES sums the tile charges."""
+    c = case_module.Case('weights_odd', 'reduced', 'WEIGHT writes of 10 and 12 to 15 ignored, cells weighted 3, 5, '
+                         '6 and 7 with las and mmse jobs of 1-, 2- and 4-PRB blocks, the weights rewritten while '
+                         'the jobs run, CNT_CYCLES read back')
+    for cell in range(4):
+        c.add_cell(cell, 0x03_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+    shapes = {
+        0: [dict(streams=16, layers=4, qm=[3, 1, 2, 0], prb_count=6, symbols=4, chblk=2, snr_db=8),
+            dict(streams=13, layers=3, qm=[1, 1, 2], prb_count=3, symbols=3, chblk=0, snr_db=12)],
+        1: [dict(streams=12, layers=4, qm=[1, 0, 2, 1], tp=0b0100, prb_count=5, symbols=4, chblk=1, snr_db=10),
+            dict(streams=16, layers=2, qm=[3, 3], prb_count=2, symbols=6, chblk=2, snr_db=14)],
+        2: [dict(streams=8, layers=2, qm=[2, 0], prb_count=7, symbols=2, chblk=0, snr_db=12),
+            dict(streams=16, layers=4, qm=[0, 1, 2, 3], prb_count=4, symbols=5, chblk=1, snr_db=6)],
+        3: [dict(streams=16, layers=3, qm=[2, 2, 1], prb_count=5, symbols=4, chblk=2, snr_db=9),
+            dict(streams=5, layers=1, qm=[3], prb_count=9, symbols=1, chblk=0, snr_db=15)],
+    }
+    jobs = {}
+    for cell, specs in shapes.items():
+        for i, spec in enumerate(specs):
+            jd = gen.make_job(320 + 2 * cell + i, **spec)
+            mode = 0 if (cell + i) % 3 == 2 else 1
+            fields = dict(mode=mode, cap=4 + 4 * i, budget=100000, slot=20 + cell, tag=0x5C4F0000 + 16 * cell + i)
+            c.add_job(cell, jd, **fields)
+            jobs.setdefault(cell, []).append((jd, fields))
+    c.start()
+    for cell in range(4):
+        for weight in IGNORED_WEIGHTS:
+            c.write(tlm.cell_reg(cell, tlm.C_WEIGHT), weight)
+            c.read(tlm.cell_reg(cell, tlm.C_WEIGHT))
+        c.write(tlm.cell_reg(cell, tlm.C_WEIGHT), ODD_WEIGHTS[cell])
+    for cell in range(4):
+        c.doorbell(cell)
+    for cell in range(4):
+        c.write(tlm.cell_reg(cell, tlm.C_WEIGHT), ODD_WEIGHTS[3 - cell])
+    for cell in range(4):
+        c.read(tlm.cell_reg(cell, tlm.C_WEIGHT))
+        c.service(cell, 2)
+    c.check_counters()
+    for cell, entries in jobs.items():
+        cycles = sum(sum(tile_charges(c.size, jd, fields['mode'])) for jd, fields in entries)
+        c.act('read', tlm.cell_reg(cell, tlm.C_CNT_CYCLES), cycles, 0xFFFFFFFF)
+    return c
+
+
 def main():
-    for build in (sched_counters, singular_flag):
+    for build in (sched_counters, singular_flag, weights_odd):
         case = build()
         case.generator = GENERATOR
         folder = case.write_folder(OUT)

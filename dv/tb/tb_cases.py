@@ -552,6 +552,50 @@ def reg_strobes(size):
     return case
 
 
+def empty_window(size):
+    """A window whose limit is below its base fails every access, the descriptor read first."""
+    case = Folder('tb_empty_window', size, 'a window with WIN_LIMIT below WIN_BASE halts the cell with 0x81 on its '
+                  'first descriptor, and the cell runs once the window is repaired')
+    cell = 4
+    win_base, win_limit = 0x50000000, 0x5003FFFF
+    dring, cring = 0x50000000, 0x50001000
+    case.windows.append((cell, win_base, win_limit))
+    case.regions.append((cring, cring + 2 * 32 - 1))
+    case.put(dring, descriptor(cell=1, slot=0x51, tag=0xE5000001, iq=0x50010000, h=0x50020000, noise=0x50021000,
+                               llr=0x50022000, sinr=0x50021040))
+    record, mask = completion(1, 0x01, cell, 0xE5000001, 0x51, dring)
+    case.want(cring, record, mask)
+
+    case.host('timeout 200000')
+    program_cell(case, cell, win_base, win_base - 0x40, dring, 2, cring, 2)
+    case.read(reg(cell, WIN_LIMIT_LO), win_base - 1)
+    case.write(reg(cell, IRQ_ENABLE), 3)
+    case.write(0x008, 1)
+    case.host('doorbell %d 1' % cell)
+    case.host('poll %03X 00000004 00000005 20000' % reg(cell, STATUS))
+    case.read(reg(cell, CTRL), 0)
+    case.read(reg(cell, ERR_CODE), 0x81)
+    case.read(reg(cell, ERR_ADDR_LO), dring)
+    case.read(reg(cell, ERR_ADDR_HI), 0)
+    case.read(reg(cell, DRING_CONS), 0)
+    case.read(reg(cell, CRING_PROD), 0)
+    case.read(reg(cell, IRQ_STATUS), 2)
+    case.read(0x010, 1 << cell)
+
+    # the halted cell is disabled and idle, so its window can be written again
+    case.write(reg(cell, WIN_LIMIT_LO), win_limit)
+    case.read(reg(cell, WIN_LIMIT_LO), win_limit)
+    case.write(reg(cell, IRQ_STATUS), 2)
+    case.write(reg(cell, CTRL), 1)
+    case.read(reg(cell, STATUS), 0, 4)
+    case.host('service %d 1' % cell)
+    case.read(reg(cell, DRING_CONS), 1)
+    case.read(reg(cell, CRING_PROD), 1)
+    case.read(reg(cell, CNT_JOBS), 1)
+    case.read(reg(cell, ERR_CODE), 0x81)
+    return case
+
+
 def main():
     root = sys.argv[1] if len(sys.argv) > 1 else os.path.join(os.path.dirname(__file__), '..', 'tests', 'cases')
     cases = [
@@ -563,6 +607,7 @@ def main():
         reset_midtraffic('any'),
         cring_fail_abort('any'),
         reg_strobes('any'),
+        empty_window('reduced'),
     ]
     for case in cases:
         case.save(root)
