@@ -1076,6 +1076,56 @@ def ring_window_edges():
     return c
 
 
+# A completion write error with a second job of the cell in flight
+
+@builder
+def cring_error_kills():
+    c = ErrorCase('cring_error_kills', 'reduced', 'SLVERR on the completion record of a short job of cell 0 while a '
+                  'long job of the cell runs: the cell halts with 0x82, the long job is killed without a record '
+                  'and writes nothing 500 cycles on, and a new job runs once CRING_SIZE is written again; cell 1 '
+                  'running', timeout=400000)
+    cs = c.add_cell(0, 0x33_0000_0000, 4 * MIB)
+    c.add_cell(1, 0x33_1000_0000, MIB)
+    short = c.add_job(0, tiny_job(1040), mode=1, cap=4, budget=100, slot=450, tag=0x0E500000)
+    long = c.add_job(0, gen.make_job(1041, streams=16, layers=4, qm=[3] * 4, prb_count=8, symbols=12, snr_db=2),
+                     mode=1, cap=16, budget=10 ** 6, slot=451, tag=0x0E500001)
+    c.add_job(0, tiny_job(1042), mode=0, cap=1, budget=0, slot=452, tag=0x0E500002)
+    c.add_job(1, side_job(1043, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=453, tag=0x0E510000)
+    for desc in (short, long):
+        job = tlm.run_job(desc, c.mem, 4)
+        c.extra_partial += job.outputs
+        c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(desc)]
+    c.start()
+    c.wrerr(cs.cring_base, tlm.SLVERR)
+    c.doorbell(1)
+    c.doorbell(0, 2)
+
+    # The model stops at the failed record and never takes the long job, which the block did.
+    c.block.cells[0].regs[tlm.C_DRING_CONS] = 2
+    halted_at(c, 0, tlm.RING_WRITE)
+    c.wait(KILL_SETTLE)
+    c.act('freeze', 0, 1)
+    c.poll(cell_reg(0, tlm.C_STATUS), 4, 5)
+    c.expect(cell_reg(0, tlm.C_DRING_CONS), 2)
+    c.expect(cell_reg(0, tlm.C_CRING_PROD), 0)
+    c.expect(cell_reg(0, tlm.C_CNT_JOBS), 0)
+
+    c.act('wrerr', cs.cring_base, 0)
+    del c.mem.write_errors[cs.cring_base]
+    c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+    c.write(cell_reg(0, tlm.C_CRING_SIZE), cs.cring_size)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 3)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.expect(cell_reg(0, tlm.C_DRING_CONS), 3)
+    c.expect(cell_reg(0, tlm.C_CRING_PROD), 1)
+    c.expect(cell_reg(0, tlm.C_CNT_JOBS), 1)
+    c.expect(cell_reg(0, tlm.C_ERR_CODE), tlm.RING_WRITE)
+    assert c.record_at(0, 0)[1][4].tag == 0x0E500002
+    return c
+
+
 # Coalescing at the limits of its fields
 
 @builder

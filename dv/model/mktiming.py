@@ -823,8 +823,8 @@ ABORT_ROUNDS = (('admitting', 0), ('draining', 2), ('fetch_open', 5))
 
 @builder
 def abort_rderr_budget():
-    c = TimedCase('abort_rderr_budget', 'reduced', 'cell 0 aborted with its job %s while the SLVERR on tile 1 of a '
-                  'job of cell 1 is released %s cycles later, in three rounds, while cells 2 and 3 run las jobs '
+    c = TimedCase('abort_rderr_budget', 'reduced', 'cell 0 aborted with its job %s while the SLVERR, DECERR and SLVERR '
+                  'on tile 1 of a job of cell 1 are released %s cycles later, in three rounds, while cells 2 and 3 run las jobs '
                   'whose iter_budget runs out' % (', '.join(s for s, _ in ABORT_ROUNDS),
                                                   ', '.join(str(n) for _, n in ABORT_ROUNDS)), timeout=600000)
     cs = c.add_cell(0, 0x40_0000_0000, 4 * MIB)
@@ -849,7 +849,7 @@ def abort_rderr_budget():
     for r, (state, gap) in enumerate(ABORT_ROUNDS):
         d = failing[r]
         beat = d.iq + tlm.tile_stride(d.symbols, d.streams)
-        c.rderr(beat, tlm.SLVERR)
+        c.rderr(beat, tlm.DECERR if r == 1 else tlm.SLVERR)
         held = []
         if state in ('admitting', 'draining'):
             held.append(aborted_jobs[r].llr)
@@ -937,6 +937,62 @@ def kill_rderr_late_next():
         assert c.record_at(1, 2 * r)[1][4].status == tlm.ST_READ
         assert c.record_at(1, 2 * r + 1)[1][4].status == tlm.ST_OK
     c.service(2, 1)
+    c.check_counters()
+    return c
+
+
+# A descriptor fetch that fails while the abort waits for it
+
+@builder
+def abort_fetch_error():
+    c = TimedCase('abort_fetch_error', 'reduced', 'cell 0 aborted while the fetch of descriptor 0 is held, which then '
+                  'answers SLVERR: the descriptor completes with 0x51, the abort completes descriptors 1 and 2, and '
+                  'the cell then halts with 0x80; re-enabled, it runs the next descriptor')
+    cs = c.add_cell(0, 0x44_0000_0000, 2 * MIB)
+    c.add_cell(1, 0x44_1000_0000, MIB)
+    for i in range(3):
+        c.add_job(0, tiny_job(1190 + i), images=False, mode=1, cap=4, budget=100, slot=600 + i, tag=0xAF000000 + i)
+    c.add_job(0, mid_job(1193, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=603,
+              tag=0xAF000003)
+    c.add_job(1, mid_job(1194, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=604,
+              tag=0xAF010000)
+    c.start()
+    c.doorbell(1)
+
+    # The model never reads the descriptor, so the error is armed in the script only.
+    c.act('rderr', cs.dring_base, tlm.SLVERR)
+    c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.doorbell(0, 3)
+    c.act('write', cell_reg(0, tlm.C_CTRL), 1)
+    c.act('abort_at', 0, '-', PORT_GAP, 20000, '0:fetch_open')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.act('release', cs.dring_base)
+    c.service(0, 3)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.poll(cell_reg(0, tlm.C_STATUS), 4, 7, 2000)
+    c.expect(cell_reg(0, tlm.C_CTRL), 0)
+    c.expect(cell_reg(0, tlm.C_ERR_CODE), tlm.RING_READ)
+    c.expect(cell_reg(0, tlm.C_ERR_ADDR_LO), cs.dring_base & 0xFFFFFFFF)
+    c.expect(cell_reg(0, tlm.C_ERR_ADDR_HI), cs.dring_base >> 32)
+    c.read(cell_reg(0, tlm.C_DRING_CONS))
+    c.read(cell_reg(0, tlm.C_CRING_PROD))
+    c.act('rderr', cs.dring_base, 0)
+    c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0, 4)
+    c.doorbell(0, 4)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    # Descriptor 1 may have been fetched before the abort, which gives 0x50 with its tag.
+    for index in range(3):
+        pos, (_, _, _, job, comp) = c.record_at(0, index)
+        assert comp.code == tlm.E_ABORT_UNREAD
+        if index == 1:
+            c.either_read.add(pos)
+            comp.tag = 0xAF000001
+            comp.slot = 601
     c.check_counters()
     return c
 
