@@ -907,7 +907,7 @@ def kill_rderr_late_next():
                   'IQ beat of tile %s, whose burst the memory holds %s cycles after it is issued while the later '
                   'bursts return, then a valid job of cell 1; cell 2 runs beside' % (
                       len(LATE_ROUNDS), ', '.join(str(t) for t, _ in LATE_ROUNDS),
-                      ', '.join(str(w) for _, w in LATE_ROUNDS)), timeout=150000)
+                      ', '.join(str(w) for _, w in LATE_ROUNDS)), timeout=40000)
     c.add_cell(1, 0x43_1000_0000, 4 * MIB, dring_size=16, cring_size=16)
     c.add_cell(2, 0x43_2000_0000, MIB)
     rounds = []
@@ -994,6 +994,28 @@ def abort_fetch_error():
             comp.tag = 0xAF000001
             comp.slot = 601
     c.check_counters()
+    return c
+
+
+@builder
+def kill_rderr_next_job():
+    c = TimedCase('kill_rderr_next_job', 'reduced', 'at a mean memory latency of 20 cycles, an mmse job and a las job of '
+                  'cell 1 each killed by an SLVERR on tile 1, each followed by a valid job of the cell', timeout=30000)
+    c.add_cell(1, 0x43_8000_0000, 4 * MIB)
+    for r, mode in enumerate((0, 1)):
+        bad = c.add_job(1, mid_job(1185 + r, prb_count=3), mode=mode, cap=16, budget=10 ** 6, slot=595 + 2 * r,
+                        tag=0x1A720000 + 2 * r)
+        c.rderr(bad.iq + tlm.tile_stride(bad.symbols, bad.streams), tlm.SLVERR)
+        c.add_job(1, mid_job(1187 + r, prb_count=2), mode=mode, cap=16, budget=10 ** 6, slot=596 + 2 * r,
+                  tag=0x1A720001 + 2 * r)
+    c.start()
+    c.act('memlat', 20, 20)
+    for prod in range(1, 5):
+        c.doorbell(1, prod)
+        c.service(1, 1)
+    assert [c.record_at(1, i)[1][4].status for i in range(4)] == [tlm.ST_READ, tlm.ST_OK] * 2
+    c.check_counters()
+    c.size = 'any'
     return c
 
 
