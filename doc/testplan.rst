@@ -601,6 +601,28 @@ finding's number.
        every top case.
      - top
      - passing
+   * - top_field_limits
+     - Descriptor fields at their limits. Top case limits_reduced (reduced
+       build) runs a 1x1 256QAM job of 14 symbols at PRB 272 in a short 4-PRB
+       block with cap 1, iter_budget 0xFFFFFFFF, slot 0xFFFF and tag
+       0xFFFFFFFF, a 16x4 las job of 13 symbols in 2-PRB blocks with
+       iter_budget 0, whose 468 REs are all degraded with no iteration, a 4x4
+       las job with every layer transform-precoded placed against the window
+       top, and an mmse job ending at PRB 272 whose llr_stride of 192 equals its
+       largest layer buffer. All four are bit-exact.
+     - top
+     - passing
+   * - top_window_top_40bit
+     - Extents are compared with enough bits that one running past 2^40 fails.
+       Top case window_top_40bit (reduced build) gives cell 3 the window 0 to
+       0xFF_FFFF_FFFF. A job whose SINR, LLR, noise, H and IQ buffers are
+       stacked against the last byte is bit-exact. Descriptors whose IQ, H,
+       noise, layer-1 LLR or SINR extent starts inside the window and ends
+       past 2^40 fail with 0x10 to 0x14 at the extent's start, and one whose
+       layer-2 LLR buffer starts at exactly 2^40 fails with 0x13 (its error
+       address, which C6 and C7 cannot hold, is not compared).
+     - top
+     - passing
    * - unit_chan_cycles
      - R6. dl_chan takes at most 480 cycles per 32x16 block and reports its
        cycles per block against the 432-cycle design goal. Both unit_chan runs
@@ -854,6 +876,75 @@ Registers, rings and interrupts
        the one before, and all 13 jobs are bit-exact.
      - top
      - passing
+   * - top_ring_window_edges
+     - Ring entries are checked against the window one at a time. Top case
+       ring_window_edges (reduced build) places a descriptor ring of 8 entries
+       so that entry 3 ends on WIN_LIMIT. Descriptors 0 to 3 complete
+       bit-exact and descriptor 4 halts the cell with 0x81 at the address just
+       past the limit, with DRING_CONS at 4. A completion ring of 4 entries
+       whose entry 1 ends on the limit takes two records, and the third job
+       halts the cell with 0x83 while its data is written. A 4-entry
+       descriptor ring behind a 2-entry completion ring is then posted exactly
+       full twice, so both indices wrap, and one descriptor more gives 0x84
+       with the written index kept. Writing a legal producer index and
+       CTRL.enable resumes the cell.
+     - top
+     - passing
+   * - top_empty_window
+     - A window with WIN_LIMIT below WIN_BASE fails every access. Top case
+       tb_empty_window (reduced build) rings a cell whose limit is one line
+       below its base. The cell halts with 0x81 on descriptor 0 without
+       reading it, and irq follows IRQ_STATUS[1]. Once the halted cell's
+       limit is written again, it completes the descriptor (status 1, code
+       0x01).
+     - top
+     - passing
+   * - top_irq_coalesce_limits
+     - Coalescing at the limits of COALESCE. Top case coalesce_limits (reduced
+       build) runs 513 descriptors that fail the cell check through 256-entry
+       rings. With count 255, 254 pending completions leave IRQ_STATUS[0]
+       clear for 2,000 cycles and the 255th sets it. With timer 1 the
+       interrupt must rise 1 to 9 cycles after the record's write response.
+       With timer 0xFFFFFF and count 3, two completions leave the bit clear
+       for 3,000 cycles, and a write of timer 100 then sets it within 8
+       cycles, because the oldest completion has been pending longer. Count
+       255 beside the longest timer sets the bit at the 255th completion.
+     - top
+     - passing
+   * - top_weights_odd
+     - WEIGHT writes of 10 and 12 to 15 are ignored, and the weights 3, 5, 6
+       and 7 leave results and counters exact. Top case weights_odd (reduced
+       build) writes the ignored values to four cells, then weights them 3,
+       5, 6 and 7, rings two las or mmse jobs of 1-, 2- and 4-PRB blocks in
+       each and writes the weights in reverse order while the jobs run. Every
+       job is bit-exact and CNT_CYCLES of each cell equals the tile charges
+       that ``dv/tb/jobq_cases.py`` sums from the interface specification.
+     - top
+     - passing
+   * - top_doorbell_first_cycle
+     - Doorbells in the first cycle after reset and in the write right after
+       a re-enable. Top case doorbell_first_cycle (reduced build) resets the
+       block and the memory while cells 0 to 2 run and cell 3 aborts into a
+       full completion ring, then writes DRING_PROD of the disabled cell 0 in
+       the first cycle after reset. With DRING_SIZE left at its reset value,
+       the cell is programmed and enabled, and the job runs bit-exact. The
+       cell then runs a job rung in the write after CTRL.enable that follows
+       an abort, and one rung right after the global enable is set again.
+     - top
+     - passing
+   * - top_disable_fetch_open
+     - Clearing CTRL.enable while a fetch is outstanding runs the fetched
+       descriptor normally (*Delos-MIMO interface*, Ordering). Top case
+       disable_fetch_open (reduced build) holds the read data of descriptor
+       0, clears the enable, releases the data and expects a bit-exact job,
+       then no fetch for 3,000 cycles of a descriptor posted while disabled.
+       With the global enable clear, nothing is fetched and STATUS.idle reads
+       1, and an abort of four posted descriptors into a full 2-entry
+       completion ring still runs. Writes of CTRL 1 and 5 during the abort
+       leave CTRL at 4, and after the abort CTRL reads 0. A job rung after both
+       enables are set again is bit-exact.
+     - top
+     - passing
 
 Errors and deadlines
 ====================
@@ -1022,6 +1113,78 @@ Errors and deadlines
        exact.
      - top
      - passing
+   * - top_deadline_exempt
+     - Deadlines apply only to descriptors that pass validation, W6 overrides
+       DEADLINE, and DEADLINE is taken at fetch time. Top case deadline_exempt
+       (reduced build) sets DEADLINE to 1 with abort_on_deadline in cell 0. A
+       descriptor failing the cell check, one failing the LLR window check
+       and three aborted unread must carry no miss, a job with W6 of
+       1,000,000 completes normally, and a job with W6 of 0 completes with
+       status 6 and C0[24] without reading data. A job fetched while DEADLINE
+       is 0 keeps no deadline when DEADLINE is set to 1 during its run, and
+       the next descriptor is killed at fetch. CNT_DLMISS reads 2. In cell 1,
+       five writes of an unchanged DRING_PROD follow the first doorbell, and a
+       descriptor rung 20,000 cycles later with a deadline of 15,000 must not
+       miss, which it would if the rewrites had filled the four doorbell
+       records.
+     - top
+     - passing
+   * - top_abort_beside_rderr
+     - An abort of one cell and read-error kills of another in the same few
+       cycles, while two more cells run out of budget. Top case
+       abort_rderr_budget (reduced build) aborts cell 0 in three rounds, with
+       its job admitting, draining or with its fetch open, and releases a
+       held IQ burst of a job of cell 1 that answers SLVERR, DECERR and SLVERR
+       on its first beat 0, 2 and 5 cycles after the abort write. Cells 2 and
+       3 run 16x4 las jobs whose iter_budget runs out meanwhile. Each aborted
+       record carries 0x50, each cell 1 record status 2, and cells 2 and 3
+       are bit-exact with degraded REs. The case also passed with seeds 2 to
+       5.
+     - top
+     - passing
+   * - top_abort_fetch_error
+     - A descriptor fetch that answers an error during an abort completes with
+       0x51, and the cell halts when the abort ends. Top case
+       abort_fetch_error (reduced build) holds the read of descriptor 0 with
+       SLVERR armed, aborts three posted descriptors and then releases the
+       read. All three records carry status 5 (the second may carry 0x50 if
+       it was fetched), DRING_CONS reaches the abort index, and the cell then
+       reads halted with ERR_CODE 0x80 at the descriptor's address. Enabled
+       again, it runs the next descriptor bit-exact.
+     - top
+     - passing
+   * - top_cring_error_kills
+     - A completion write error kills the cell's other job in flight without
+       a record. Top case cring_error_kills (reduced build) fails the record
+       of a short job of cell 0 with SLVERR while a long las job of the cell
+       runs. The cell halts with 0x82, CRING_PROD and CNT_JOBS stay at 0,
+       DRING_CONS reads 2, and from 500 cycles after the halt any write burst
+       of the long job fails the case. After CRING_SIZE is written and the
+       cell enabled, the next job completes bit-exact into entry 0, and cell
+       1 stays bit-exact.
+     - top
+     - passing
+   * - top_kill_rderr_next_job
+     - A read-error kill leaves the next job of the cell unharmed. Top case
+       kill_rderr_next_job (both builds) runs an mmse job of cell 1 killed by
+       SLVERR on IQ tile 1 at a mean memory latency of 20 cycles and rings a
+       valid job of the cell right after the completion, then the same with
+       las jobs. The valid job must complete bit-exact. In the last run it
+       read all its inputs and never wrote, at both sizes, and the
+       30,000-cycle watchdog ended the case. Listed in
+       ``dv/known_failures.txt``.
+     - top
+     - failing
+   * - top_kill_rderr_late_next
+     - The same with the failing burst returned late. Top case
+       kill_rderr_late_next (reduced build) runs four rounds in which a 3-PRB
+       job of cell 1 gets SLVERR on the first IQ beat of tile 2, 1, 2 or 0,
+       held 100, 100, 30 or 60 cycles while the job's later bursts return,
+       and a valid job of the cell follows each. In the last run the valid
+       job of one round never completed. Listed in
+       ``dv/known_failures.txt``.
+     - top
+     - failing
 
 Tests outside the plan
 ======================
