@@ -1164,6 +1164,32 @@ Errors and deadlines
        1 stays bit-exact.
      - top
      - passing
+   * - top_kill_next_job_fast
+     - A write error, a deadline kill, an abort and a noise read error each
+       leave the next job of the cell unharmed at a mean memory latency of 20
+       cycles. Top case kill_next_job_fast (reduced build) kills four long las
+       jobs of cell 0 with abort_on_deadline set, by SLVERR on the first LLR
+       row, by a 1,500-cycle deadline, by an abort and by SLVERR on the noise
+       read, and rings a valid job of the cell right after each completion.
+       Every valid job is bit-exact, the killed records carry status 3, 6, 5
+       and 2, and CNT_DLMISS reads 1.
+     - top
+     - passing
+   * - top_kill_first_cause
+     - Of two kill causes of one job, the first decides the status. Top case
+       kill_first_cause (reduced build) aborts a job while one of its IQ bursts,
+       armed with SLVERR, is held, and releases the burst 500 cycles later
+       (status 5). It then kills a 12-PRB job by SLVERR on the first IQ beat of
+       its second turn while the write response of its first LLR row is held,
+       waits 1,500 cycles and aborts the cell before releasing the row (status
+       2, code 0x20). Last, a 3,000-cycle deadline with abort_on_deadline kills
+       a job while its SLVERR burst is held (status 6). The case passed with
+       seeds 1 to 4. A first version aborted the second job while another IQ
+       burst of it was still held, and then the job completed with status 5 on
+       two seeds of three, although its error response had come 500 cycles
+       before the abort (README, known issues).
+     - top
+     - passing
    * - top_kill_rderr_next_job
      - A read-error kill leaves the next job of the cell unharmed. Top case
        kill_rderr_next_job (both builds) runs an mmse job of cell 1 killed by

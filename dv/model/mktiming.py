@@ -10,7 +10,7 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.case import Block  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
-from mkerrors import ErrorCase, aborted, format_extra, tiny_job, write_cases  # noqa: E402
+from mkerrors import KILL_SETTLE, ErrorCase, aborted, format_extra, tiny_job, write_cases  # noqa: E402
 
 MIB = 1 << 20
 THIS = 'dv/model/mktiming.py'
@@ -1016,6 +1016,154 @@ def kill_rderr_next_job():
     assert [c.record_at(1, i)[1][4].status for i in range(4)] == [tlm.ST_READ, tlm.ST_OK] * 2
     c.check_counters()
     c.size = 'any'
+    return c
+
+
+KILL_KINDS = ('write error', 'deadline', 'abort', 'noise read error')
+FAST_DEADLINE = 1500
+
+
+@builder
+def kill_next_job_fast():
+    c = TimedCase('kill_next_job_fast', 'reduced', 'at a mean memory latency of 20 cycles, jobs of cell 0 killed by '
+                  'a %s, each followed by a valid job of the cell rung right after the completion' %
+                  ', '.join(KILL_KINDS[:-1]) + ' and a ' + KILL_KINDS[-1], timeout=60000)
+    cs = c.add_cell(0, 0x45_0000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    c.add_cell(1, 0x45_1000_0000, MIB)
+    killed = []
+    for r, kind in enumerate(KILL_KINDS):
+        killed.append(c.add_job(0, long_job(1200 + r, prb_count=2), mode=1, cap=16, budget=10 ** 6,
+                                deadline=FAST_DEADLINE if kind == 'deadline' else 0, slot=610 + 2 * r,
+                                tag=0x4F000000 + 2 * r))
+        c.add_job(0, mid_job(1210 + r, prb_count=2, symbols=2, snr_db=10), mode=r & 1, cap=16, budget=10 ** 6,
+                  slot=611 + 2 * r, tag=0x4F000001 + 2 * r)
+    c.add_job(1, mid_job(1220, prb_count=4, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=620,
+              tag=0x4F010000)
+    c.start()
+    c.act('memlat', 20, 20)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(1)
+    for r, kind in enumerate(KILL_KINDS):
+        d = killed[r]
+        if kind == 'write error':
+            c.wrerr(d.llr, tlm.SLVERR)
+        elif kind == 'noise read error':
+            c.rderr(d.noise, tlm.SLVERR)
+        if kind == 'abort':
+            c.doorbell(0, 2 * r + 1)
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:started' % (2 * r))
+            c.block.write(cell_reg(0, tlm.C_CTRL), 6)
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+            c.write(cell_reg(0, tlm.C_CTRL), 3)
+            c.service(0, 1)
+        else:
+            c.doorbell(0, 2 * r + 1)
+            c.service(0, 1)
+        c.doorbell(0, 2 * r + 2)
+        c.service(0, 1)
+    c.service(1, 1)
+
+    for r, kind in enumerate(KILL_KINDS):
+        pos, (_, _, _, job, comp) = c.record_at(0, 2 * r)
+        daddr = cs.dring_base + BEAT * 2 * r
+        if kind == 'abort':
+            c.replace(pos, aborted(comp, daddr))
+        elif kind == 'deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, daddr)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+        else:
+            assert comp.status in (tlm.ST_WRITE, tlm.ST_READ)
+        assert c.record_at(0, 2 * r + 1)[1][4].status == tlm.ST_OK
+    c.check_counters()
+    c.read_dlmiss({0: 1})
+    return c
+
+
+CAUSE_DEADLINE = 3000
+
+
+@builder
+def kill_first_cause():
+    c = TimedCase('kill_first_cause', 'reduced', 'three jobs of cell 0 meet two kill causes in a set order: an abort '
+                  'and then an SLVERR on a held IQ burst, an SLVERR on the second turn and then an abort while the '
+                  'write response of the first turn is held, and a deadline kill and then an SLVERR; each keeps the status of the first cause',
+                  timeout=400000)
+    cs = c.add_cell(0, 0x46_0000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x46_1000_0000, MIB)
+    jobs = [c.add_job(0, long_job(1230 + r, prb_count=12 if r == 1 else 4), mode=1, cap=16, budget=10 ** 6,
+                      deadline=CAUSE_DEADLINE if r == 2 else 0, slot=630 + r, tag=0x4F100000 + r) for r in range(3)]
+    c.add_job(0, mid_job(1233, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=633,
+              tag=0x4F100003)
+    c.add_job(1, mid_job(1234, prb_count=4, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=634,
+              tag=0x4F110000)
+    c.start()
+    c.doorbell(1)
+
+    def tile_beat(d, tile):
+        return d.iq + tile * tlm.tile_stride(d.symbols, d.streams)
+
+    # abort first, read error second
+    d = jobs[0]
+    beat = tile_beat(d, 1)
+    c.rderr(beat, tlm.SLVERR)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0, 1)
+    c.act('await_held', beat, 200000)
+    c.act('abort_at', 0, '-', PORT_GAP, 200000, '0:started')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.wait(KILL_SETTLE)
+    c.act('release', beat)
+    c.service(0, 1)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+
+    # read error first, abort second, while the write response of the job's first LLR row is held
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    d = jobs[1]
+    beat, row = tile_beat(d, 4), d.llr
+    c.rderr(beat, tlm.SLVERR)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.act('hold', row, row + BEAT - 1)
+    c.doorbell(0, 2)
+    c.act('await_held', row, 200000)
+    c.act('await_held', beat, 200000)
+    c.act('release', beat)
+    c.wait(3 * KILL_SETTLE)
+    c.expect(cell_reg(0, tlm.C_CRING_PROD), 1)
+    c.act('abort_at', 0, '-', PORT_GAP, 200000, '1:written')
+    c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.act('release', row)
+    c.service(0, 1)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+
+    # deadline kill first, read error second
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    d = jobs[2]
+    beat = tile_beat(d, 1)
+    c.rderr(beat, tlm.SLVERR)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0, 3)
+    c.act('await_held', beat, 200000)
+    c.poll(cell_reg(0, tlm.C_IRQ_STATUS), 4, 4, 20000)
+    c.wait(KILL_SETTLE)
+    c.act('release', beat)
+    c.service(0, 1)
+    c.wait(200)
+    c.doorbell(0, 4)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    pos, (_, _, _, job, comp) = c.record_at(0, 0)
+    c.replace(pos, aborted(comp, cs.dring_base))
+    assert c.record_at(0, 1)[1][4].status == tlm.ST_READ
+    pos, (_, _, _, job, comp) = c.record_at(0, 2)
+    record = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, cs.dring_base + 2 * BEAT)
+    record.flags = 1
+    record.loose |= {'res_done', 'iters', 'degraded'}
+    c.replace(pos, record)
+    c.check_counters()
+    c.read_dlmiss({0: 1})
     return c
 
 
