@@ -612,6 +612,17 @@ finding's number.
        largest layer buffer. All four are bit-exact.
      - top
      - passing
+   * - top_budget_edges
+     - The budget rule at its edges and at odd caps, with two budgeted jobs of
+       one cell in flight. Top case budget_edges (reduced build) runs the same
+       16x4 job twice in each of cells 0 to 2 at caps 5, 7 and 13, once with
+       iter_budget equal to the iterations the model says it needs, which
+       leaves no RE degraded, and once with one iteration less, which
+       degrades at least one. Cell 3 runs it at cap 16 with half its need and
+       with an iter_budget of 1. All eight jobs are rung together and are
+       bit-exact, with C4, C5, CNT_ITERS and CNT_DEGRADED as the model gives.
+     - top
+     - passing
    * - top_window_top_40bit
      - Extents are compared with enough bits that one running past 2^40 fails.
        Top case window_top_40bit (reduced build) gives cell 3 the window 0 to
@@ -1127,6 +1138,16 @@ Errors and deadlines
        descriptor rung 20,000 cycles later with a deadline of 15,000 must not
        miss, which it would if the rewrites had filled the four doorbell
        records.
+     - top
+     - passing
+   * - top_deadline_at_fetch
+     - Without abort_on_deadline, a job fetched after its deadline misses it at
+       once, runs to the end and is counted once. Top case deadline_at_fetch
+       (reduced build) sets DEADLINE of cell 0 to 1 and runs a las job of 3
+       PRBs, an mmse job with W6 of 1 and a small las job. STATUS[3],
+       IRQ_STATUS[2] and irq follow the first miss, every job is bit-exact
+       with C0[24] set, and CNT_DLMISS reads 3. A job of cell 1 without a
+       deadline carries no flag.
      - top
      - passing
    * - top_abort_beside_rderr

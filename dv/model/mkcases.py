@@ -467,6 +467,46 @@ def limits_reduced():
     return c
 
 
+def budget_need(jd, cap):
+    """Iterations a reduced-size las job uses with a budget that never runs out."""
+    c = Case('probe', 'reduced', '')
+    c.add_cell(0, 0x00_B000_0000, MIB)
+    c.add_job(0, jd, mode=1, cap=cap, budget=10 ** 6)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 1)
+    return c.block.records[0][4].iters
+
+
+@builder
+def budget_edges():
+    caps = {0: 5, 1: 7, 2: 13, 3: 16}
+    jds = {cell: gen.make_job(200 + cell, streams=16, layers=4, qm=[3, 2, 3, 1], prb_count=2, symbols=4, snr_db=3)
+           for cell in caps}
+    needs = {cell: budget_need(jds[cell], caps[cell]) for cell in caps}
+    c = Case('budget_edges', 'reduced', 'two las jobs in each of cells 0 to 2 at caps 5, 7 and 13, one with '
+             'iter_budget equal to the iterations it needs and one with one iteration less, and in cell 3 at cap 16 '
+             'with half its need and with 1, all rung together')
+    for cell in caps:
+        c.add_cell(cell, 0x00_B000_0000 + cell * 0x1000_0000, MIB)
+    for cell, cap in caps.items():
+        budgets = (needs[cell] // 2, 1) if cell == 3 else (needs[cell], needs[cell] - 1)
+        for i, budget in enumerate(budgets):
+            c.add_job(cell, jds[cell], mode=1, cap=cap, budget=budget, slot=50 + cell, tag=0xB0E00000 + 16 * cell + i)
+    c.start()
+    for cell in caps:
+        c.doorbell(cell)
+    for cell in caps:
+        c.service(cell, 2)
+    c.check_counters()
+    records = {(r[0], r[1]): r[4] for r in c.block.records}
+    for cell in (0, 1, 2):
+        assert records[cell, 0].degraded == 0 and records[cell, 0].iters == needs[cell]
+        assert records[cell, 1].degraded > 0 and records[cell, 1].iters == needs[cell] - 1
+    assert records[3, 1].iters == 1
+    return c
+
+
 def generated_folders(root):
     """Case folders written by this script; other folders are left alone."""
     names = []

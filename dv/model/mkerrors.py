@@ -1021,6 +1021,39 @@ def deadline_exempt():
     return c
 
 
+@builder
+def deadline_at_fetch():
+    c = ErrorCase('deadline_at_fetch', 'reduced', 'without abort_on_deadline, jobs fetched after their deadline of 1 '
+                  'cycle (from DEADLINE and from W6) run to the end bit-exact with C0[24] set and are counted once '
+                  'each, beside a job of cell 1 without a deadline')
+    c.add_cell(0, 0x30_8000_0000, 2 * MIB)
+    c.add_cell(1, 0x30_9000_0000, MIB)
+    c.add_job(0, gen.make_job(1012, streams=16, layers=4, qm=[3, 2, 1, 0], prb_count=3, symbols=4, snr_db=8),
+              mode=1, cap=16, budget=10 ** 6, slot=412, tag=0x0E010000)
+    c.add_job(0, gen.make_job(1013, streams=12, layers=3, qm=[1, 1, 2], prb_count=2, symbols=2, snr_db=10),
+              mode=0, cap=1, budget=0, deadline=1, slot=413, tag=0x0E010001)
+    c.add_job(0, tiny_job(1014), mode=1, cap=4, budget=100, slot=414, tag=0x0E010002)
+    c.add_job(1, tiny_job(1015), mode=1, cap=4, budget=100, slot=415, tag=0x0E010003)
+    c.start()
+    c.write(cell_reg(0, tlm.C_DEADLINE), 1)
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 7)
+    c.doorbell(1)
+    c.doorbell(0, 1)
+    c.poll(cell_reg(0, tlm.C_STATUS), 8, 8)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 4, 4)
+    c.expect(tlm.R_IRQ_SUMMARY, 1, 1)
+    c.service(0, 1)
+    c.doorbell(0, 3)
+    c.service(0, 2)
+    c.service(1, 1)
+    c.expect(cell_reg(0, tlm.C_STATUS), 0, 8)
+    for index in range(3):
+        c.record_at(0, index)[1][4].flags |= 1
+    c.check_counters()
+    c.read_dlmiss({0: 3})
+    return c
+
+
 # Rings against the window edges
 
 @builder
