@@ -623,6 +623,16 @@ finding's number.
        bit-exact, with C4, C5, CNT_ITERS and CNT_DEGRADED as the model gives.
      - top
      - passing
+   * - top_field_limits_full
+     - Shapes at the full-size limits. Top case limits_full (full build) runs a
+       17x16 las job at PRB 271 in a 2-PRB block with layers 0 and 15
+       transform-precoded, where an RE spans two 64-byte halves and two dl_mf
+       column passes, a 16x16 mmse job with as many layers as streams, a 32x1
+       256QAM las job of 14 symbols in a 4-PRB block at cap 1 with IQ and LLR
+       against the window top, and a 31x13 las job with iter_budget 0, whose
+       24 REs are all degraded. All four are bit-exact.
+     - top
+     - passing
    * - top_window_top_40bit
      - Extents are compared with enough bits that one running past 2^40 fails.
        Top case window_top_40bit (reduced build) gives cell 3 the window 0 to
@@ -1161,6 +1171,18 @@ Errors and deadlines
        record carries 0x50, each cell 1 record status 2, and cells 2 and 3
        are bit-exact with degraded REs. The case also passed with seeds 2 to
        5.
+     - top
+     - passing
+   * - top_abort_kill_latency
+     - The kill latency of an abort with no other kill pending, edge 3 for
+       slot 0 and edge 4 for slot 1 (*Delos-MIMO interface*, Abort). Top case
+       abort_kill_latency (reduced build) aborts cell 0 eight times at a mean
+       memory latency of 20 cycles, with its 16-PRB las job admitting or with
+       LLR rows already written, and re-enables the cell after each abort.
+       With ``kill_latency 4`` the testbench fails any burst of the job
+       presented more than 4 cycles after the edge that applies the abort.
+       The case passed with seeds 1 to 6. The latest bursts came 3 cycles
+       after the abort, and a bound of 2 fails the case.
      - top
      - passing
    * - top_abort_fetch_error

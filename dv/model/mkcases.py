@@ -467,6 +467,29 @@ def limits_reduced():
     return c
 
 
+@builder
+def limits_full():
+    c = Case('limits_full', 'full', 'shapes at the full-size limits: 17x16 las, so an RE takes two 64-byte halves '
+             'and two dl_mf column passes, 16x16 mmse with as many layers as streams, a 32x1 256QAM las job of 14 '
+             'symbols at cap 1, and a 31x13 las job with iter_budget 0')
+    c.add_cell(7, 0x00_C000_0000, 4 * MIB, dring_size=4, cring_size=4)
+    c.add_job(7, gen.make_job(195, streams=17, layers=16, qm=[0, 1, 2, 3] * 4, tp=0x8001, prb_count=2, symbols=2,
+                              chblk=1, snr_db=14), mode=1, cap=16, budget=10 ** 6, prb_start=271, slot=1,
+              tag=0xF0110001)
+    c.add_job(7, gen.make_job(196, streams=16, layers=16, qm=[1] * 16, prb_count=1, symbols=3, snr_db=20),
+              mode=0, cap=1, budget=0, slot=2, tag=0xF0110002)
+    c.add_job(7, gen.make_job(197, streams=32, layers=1, qm=[3], prb_count=1, symbols=14, chblk=2, snr_db=18),
+              top=('iq', 'llr'), mode=1, cap=1, budget=10 ** 6, prb_start=3, slot=3, tag=0xF0110003)
+    c.add_job(7, gen.make_job(198, streams=31, layers=13, qm=[2, 0, 3, 1, 2, 0, 3, 1, 2, 0, 3, 1, 2], prb_count=1,
+                              symbols=2, snr_db=6), mode=1, cap=16, budget=0, slot=4, tag=0xF0110004)
+    c.start()
+    c.doorbell(7)
+    c.service(7, 4)
+    c.check_counters()
+    assert c.block.records[3][4].degraded == 24
+    return c
+
+
 def budget_need(jd, cap):
     """Iterations a reduced-size las job uses with a budget that never runs out."""
     c = Case('probe', 'reduced', '')

@@ -35,7 +35,7 @@ def builder(fn):
 
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
-                 'deadline_summary', 'park_progress')
+                 'deadline_summary', 'park_progress', 'kill_latency')
 
 
 def format_timed(a):
@@ -1164,6 +1164,45 @@ def kill_first_cause():
     c.replace(pos, record)
     c.check_counters()
     c.read_dlmiss({0: 1})
+    return c
+
+
+# The kill latency of a lone abort: one cycle behind the edge-3 bound of slot 0 for slot 1
+
+LONE_ABORT_LATENCY = 4
+LONE_ABORT_STATES = ('admitting', 'written') * 4
+
+
+@builder
+def abort_kill_latency():
+    c = TimedCase('abort_kill_latency', 'reduced', 'cell 0 alone aborted %d times at a mean memory latency of 20 '
+                  'cycles, its 16-PRB job admitting or with LLR rows written; no burst of the job may be presented '
+                  'more than %d cycles after the edge that applies the abort' % (len(LONE_ABORT_STATES),
+                                                                                 LONE_ABORT_LATENCY),
+                  timeout=400000)
+    cs = c.add_cell(0, 0x47_0000_0000, 8 * MIB, dring_size=16, cring_size=16)
+    for r in range(len(LONE_ABORT_STATES)):
+        c.add_job(0, mid_job(1240 + r, prb_count=16, symbols=4, snr_db=2), mode=1, cap=16, budget=10 ** 6,
+                  slot=640 + r, tag=0x4F200000 + r)
+    c.add_job(0, mid_job(1250, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=650,
+              tag=0x4F200010)
+    c.start()
+    c.act('memlat', 20, 20)
+    c.act('kill_latency', LONE_ABORT_LATENCY)
+    for r, state in enumerate(LONE_ABORT_STATES):
+        c.doorbell(0, r + 1)
+        c.act('abort_at', 0, '-', PORT_GAP, 200000, '%d:%s' % (r, state))
+        c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+        c.service(0, 1)
+        c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.wait(200)
+    c.doorbell(0)
+    c.service(0, 1)
+    for r in range(len(LONE_ABORT_STATES)):
+        pos, (_, _, _, job, comp) = c.record_at(0, r)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * r))
+    c.check_counters()
     return c
 
 

@@ -35,7 +35,9 @@
   // still be presented. Every CTRL write with the abort bit sets the limit of each open job of
   // its cell, by ring address, unless an earlier abort set one.
   localparam longint unsigned KILL_LATENCY = 18;
+  longint unsigned race_kill_latency = KILL_LATENCY;
   longint unsigned race_kill_limit[longint unsigned];
+  longint unsigned race_kill_set[longint unsigned];
   logic [31:0] race_w_data;
   logic [3:0] race_w_strb;
 
@@ -68,7 +70,8 @@
           foreach (jobs[i])
             if (jobs[i].cell_index == (race_aw_addr - 12'h100) >> 7 && !jobs[i].closed &&
                 !race_kill_limit.exists(jobs[i].ring_addr)) begin
-              race_kill_limit[jobs[i].ring_addr] = cycle + KILL_LATENCY;
+              race_kill_limit[jobs[i].ring_addr] = cycle + race_kill_latency;
+              race_kill_set[jobs[i].ring_addr] = cycle;
               limited++;
             end
           $display("NOTE %s: abort of cell %0d seen at cycle %0d, kill latency checked on %0d open jobs", case_name,
@@ -112,6 +115,7 @@
           race_writes.delete(addr);
           race_frozen.delete(addr);
           race_kill_limit.delete(addr);
+          race_kill_set.delete(addr);
           for (longint unsigned t = 0; t < 256; t++) race_tile_at.delete(addr << 8 | t);
         end
         if (m_axi_rresp != 2'b00 && read_owner[m_axi_rid].job >= 0 && read_owner[m_axi_rid].job < jobs.size() &&
@@ -141,7 +145,7 @@
     if (race_kill_limit.exists(addr) && presented > race_kill_limit[addr])
       error($sformatf("%s burst %010h..%010h of cell %0d tag %08h presented %0d cycles after its abort, above %0d",
                       kind, o.first, o.last, jobs[o.job].cell_index, jobs[o.job].tag,
-                      presented - (race_kill_limit[addr] - KILL_LATENCY), KILL_LATENCY));
+                      presented - race_kill_set[addr], race_kill_limit[addr] - race_kill_set[addr]));
   endfunction
 
   // Write bursts and failed write responses of each job, called from the job tracking
@@ -937,7 +941,9 @@
 `endif
       park_progress_on = 1;
       park_stall_limit = a;
-    end else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+    end else if (tokens[0] == "kill_latency" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1)
+      race_kill_latency = a;
+    else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
              parse_number(tokens[2], 0, b))
       first_reads(int'(a), b);
     else understood = 0;

@@ -123,6 +123,7 @@ must hold no open transaction when the reset starts.
 | `deadline_check CELL INDEX` | completion record INDEX must carry the miss flag C0[24] exactly when its age (C3) is above the DEADLINE last written by `c3_deadline` |
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
+| `kill_latency N` | for the aborts that follow, a burst of a killed job presented more than N cycles after the abort write took effect fails the case, in place of 18 |
 
 `park_beside`, `hold_beside`, `park_pair` and `park_progress` read the park probes of dl_las that the interface
 specification names (Job execution, Search and budget). `run_tests.sh` compiles them in, with
@@ -133,7 +134,8 @@ Every CTRL write with the abort bit, whether from `abort_at` or a plain `write`,
 kill latency of *Delos-MIMO interface*, section Abort: a read or write burst of any job of the cell that was
 open at the write and is presented on the manager port more than 18 cycles (`KILL_LATENCY` in
 `tb_races.sv`) after the write took effect fails the case. A burst counts from the cycle its
-ARVALID or AWVALID was first seen, not from its handshake.
+ARVALID or AWVALID was first seen, not from its handshake. A `kill_latency` line sets a tighter bound for the
+aborts after it.
 
 ## Plusargs
 
