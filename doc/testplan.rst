@@ -897,6 +897,17 @@ Registers, rings and interrupts
        the one before, and all 13 jobs are bit-exact.
      - top
      - passing
+   * - top_cring_no_overwrite
+     - A completion record never overwrites an entry that software has not
+       consumed (*Delos-MIMO interface*, Completion ring). The testbench counts
+       the records of each cell answered OKAY and keeps the last CRING_CONS
+       the host wrote, both reset by a CRING_SIZE write and by reset, and
+       fails any record written to an entry between them, in every top case.
+       A case written to break the rule behind the block's back (CRING_CONS
+       written without the testbench knowing) fails on both records that
+       followed.
+     - top
+     - passing
    * - top_ring_window_edges
      - Ring entries are checked against the window one at a time. Top case
        ring_window_edges (reduced build) places a descriptor ring of 8 entries

@@ -484,6 +484,19 @@ module tb_top;
 
   // A record closes the oldest open job of its cell with the same tag. Code 0x51 records
   // belong to descriptors that were never read.
+  // The entries from CRING_CONS up to the records answered so far hold records software has not
+  // consumed. CRING_CONS only moves forward, so taking its value at the W beat rather than at the
+  // reservation can only let a record pass.
+  function automatic void check_cring_entry(int cell_index, longint unsigned addr);
+    int unsigned size = cring_size[cell_index];
+    int unsigned entry = ((addr - cring_base[cell_index]) / 32) % size;
+    int unsigned unread = (cring_acked[cell_index] + 2 * size - cring_cons[cell_index]) % (2 * size);
+    if ((entry + size - cring_cons[cell_index] % size) % size < unread)
+      error($sformatf("cell %0d: completion record written at %010h, entry %0d, with entries %0d to %0d unconsumed",
+                      cell_index, addr, entry, cring_cons[cell_index] % size,
+                      (cring_cons[cell_index] + unread - 1) % size));
+  endfunction
+
   function automatic void close_job(int cell_index, logic [255:0] record);
     logic [7:0] status = record[7:0];
     logic [7:0] code = record[15:8];
@@ -554,8 +567,14 @@ module tb_top;
       end
       if (m_axi_wvalid && m_axi_wready && w_order.size() != 0) begin
         if (w_order[0].kind == OWNER_COMPLETION) begin
-          if (&m_axi_wstrb[31:0]) close_job(w_order[0].cell_index, m_axi_wdata[255:0]);
-          if (&m_axi_wstrb[63:32]) close_job(w_order[0].cell_index, m_axi_wdata[511:256]);
+          if (&m_axi_wstrb[31:0]) begin
+            check_cring_entry(w_order[0].cell_index, w_order[0].first);
+            close_job(w_order[0].cell_index, m_axi_wdata[255:0]);
+          end
+          if (&m_axi_wstrb[63:32]) begin
+            check_cring_entry(w_order[0].cell_index, w_order[0].first + 32);
+            close_job(w_order[0].cell_index, m_axi_wdata[511:256]);
+          end
         end
         if (m_axi_wlast) void'(w_order.pop_front());
       end
@@ -563,7 +582,10 @@ module tb_top;
         automatic owner_t o = write_owner[m_axi_bid];
         if (o.job >= 0 && o.job < jobs.size()) jobs[o.job].writes_open--;
         if (m_axi_bresp != 2'b00) race_note_write_error(o);
-        if (o.kind == OWNER_COMPLETION && m_axi_bresp == 2'b00) completion_cycles[o.cell_index].push_back(cycle);
+        if (o.kind == OWNER_COMPLETION && m_axi_bresp == 2'b00) begin
+          completion_cycles[o.cell_index].push_back(cycle);
+          cring_acked[o.cell_index] = (cring_acked[o.cell_index] + 1) % (2 * cring_size[o.cell_index]);
+        end
       end
     end
   end
@@ -757,6 +779,10 @@ module tb_top;
   // to tell ring accesses from data
   logic [39:0] cring_base[8];
   int unsigned cring_size[8];
+  // Completion records answered OKAY and the last CRING_CONS written, both modulo 2*CRING_SIZE,
+  // so that a record written over an entry software has not consumed fails the case
+  int unsigned cring_acked[8];
+  int unsigned cring_cons[8];
   logic [39:0] dring_base[8];
   int unsigned dring_size[8];
   bit ring_set[8];
@@ -776,7 +802,14 @@ module tb_top;
         7'h28: dring_size[cell_index] = (data >= 2 && data <= 1024) ? data : dring_size[cell_index];
         7'h34: cring_base[cell_index][31:0] = data;
         7'h38: cring_base[cell_index][39:32] = data[7:0];
-        7'h3C: cring_size[cell_index] = (data >= 2 && data <= 1024) ? data : cring_size[cell_index];
+        7'h3C: begin
+          if (data >= 2 && data <= 1024 && (data & (data - 1)) == 0) begin
+            cring_size[cell_index] = data;
+            cring_acked[cell_index] = 0;
+            cring_cons[cell_index] = 0;
+          end
+        end
+        7'h44: cring_cons[cell_index] = data & (2 * cring_size[cell_index] - 1);
         default: return;
       endcase
       u_mem.allow_rewrite(cring_base[cell_index], cring_base[cell_index] + 32 * cring_size[cell_index] - 1);
@@ -828,6 +861,8 @@ module tb_top;
     foreach (cring_base[i]) begin
       cring_base[i] = '0;
       cring_size[i] = 2;
+      cring_acked[i] = 0;
+      cring_cons[i] = 0;
       dring_base[i] = '0;
       dring_size[i] = 2;
       ring_set[i] = 0;

@@ -69,6 +69,8 @@ The harness also watches the manager port as a whole:
 * every byte written with its strobe set must lie in a `regions.txt` range
 * every burst must lie inside the window of the cell that issued it (see below)
 * no byte may be written twice between resets, except inside a completion ring (rings wrap)
+* a completion record must not be written to an entry software has not consumed, that is an entry from the last
+  CRING_CONS written by the host up to the records answered OKAY so far
 * after a reset the block must stay off the port until a DRING_PROD register is written
 
 The issuing cell of a burst is found from its address. Reads inside a cell's descriptor ring
