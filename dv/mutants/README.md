@@ -24,7 +24,7 @@ after every id the table has ever held.
 
 | Test | Build | Cycle cap |
 |---|---|---|
-| `top_reduced` | `dl_top_reduced` with every reduced-size case, one at a time, stopping at the first failure | 20,000 per case |
+| `top_reduced` | `dl_top_reduced` with the reduced-size cases that `tests.txt` does not leave out, one at a time, stopping at the first failure | 20,000 per case |
 | `unit_chan_reduced` | dl_chan unit testbench at reduced size | 40,000 |
 | `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 12,000 |
 
