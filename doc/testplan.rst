@@ -968,12 +968,13 @@ Registers, rings and interrupts
      - Clearing CTRL.enable while a fetch is outstanding runs the fetched
        descriptor normally (*Delos-MIMO interface*, Ordering). Top case
        disable_fetch_open (reduced build) holds the read data of descriptor
-       0, clears the enable, releases the data and expects a bit-exact job,
-       then no fetch for 3,000 cycles of a descriptor posted while disabled.
-       With the global enable clear, nothing is fetched and STATUS.idle reads
-       1, and an abort of four posted descriptors into a full 2-entry
-       completion ring still runs. Writes of CTRL 1 and 5 during the abort
-       leave CTRL at 4, and after the abort CTRL reads 0. A job rung after both
+       0, so that STATUS.busy reads 1 and STATUS.idle 0, clears the enable,
+       releases the data and expects a bit-exact job, then no fetch for 3,000
+       cycles of a descriptor posted while disabled. With the global enable
+       clear, nothing is fetched and STATUS.idle reads 1, and an abort of four
+       posted descriptors into a full 2-entry completion ring, started by a
+       write of CTRL 5, still runs with enable at 0. Writes of CTRL 1 and 5
+       during the abort leave CTRL at 4, and after the abort CTRL reads 0. A job rung after both
        enables are set again is bit-exact.
      - top
      - passing

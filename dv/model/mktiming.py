@@ -1296,8 +1296,8 @@ def doorbell_first_cycle():
 @builder
 def disable_fetch_open():
     c = TimedCase('disable_fetch_open', 'reduced', 'cell 0 disabled while its descriptor fetch is held open runs '
-                  'that job normally and fetches nothing more; with the block disabled an abort into a full '
-                  'completion ring ignores enable and abort writes until it ends')
+                  'that job normally and fetches nothing more; with the block disabled an abort started by a write '
+                  'of abort and enable into a full completion ring ignores enable and abort writes until it ends')
     cs = c.add_cell(0, 0x42_0000_0000, 2 * MIB, dring_size=8, cring_size=2)
     c.add_cell(1, 0x42_1000_0000, MIB)
     c.add_job(0, mid_job(1150, prb_count=2, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=560,
@@ -1317,7 +1317,10 @@ def disable_fetch_open():
     c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
     c.doorbell(0, 1)
     c.act('await_held', cs.dring_base, 20000)
+    c.expect(cell_reg(0, tlm.C_STATUS), 1, 1)
+    c.expect(tlm.R_STATUS, 0, 1)
     c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.expect(cell_reg(0, tlm.C_STATUS), 1, 1)
     c.act('release', cs.dring_base)
     c.service(0, 1)
     c.doorbell(0, 2)
@@ -1335,7 +1338,7 @@ def disable_fetch_open():
     c.wait(3000)
     c.read(cell_reg(0, tlm.C_DRING_CONS))
     c.read(tlm.R_STATUS)
-    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 5)
     c.poll(cell_reg(0, tlm.C_CRING_PROD), c.block.read(cell_reg(0, tlm.C_CRING_PROD)))
     c.wait(500)
     c.read(cell_reg(0, tlm.C_CTRL))
