@@ -828,6 +828,21 @@ Registers, rings and interrupts
        descriptor's buffers alone, in every top case.
      - top
      - passing
+   * - top_desc_codes_reduced
+     - Validation at the reduced-size limits, and the lowest code when several
+       checks fail. Top case bad_desc_reduced_limits (reduced build) posts
+       descriptors one past the limits (17 streams, 5 layers, 14 symbols plus
+       one, cap 17, prb_count 274, prb_start 273) and descriptors that fail
+       two checks: symbols 0 with the LLR buffer outside the window (0x06), a
+       misaligned H address with IQ outside the window (0x0D), a reserved bit
+       of W4 with cap 0 (0x02), llr_stride too small with H below the window
+       (0x0F), H and SINR both outside the window (0x11), a qm code of an
+       unused layer with an unaligned llr_stride (0x0C), layers above streams
+       with chblk 3 (0x09), and a reserved bit of W14 (0x02). Each gets one
+       record with the code the model gives, and a valid 16x4 job of 14
+       symbols at PRB 272 follows bit-exact.
+     - top
+     - passing
    * - top_cring_full
      - A full completion ring stalls its own cell only, and the cell resumes
        when CRING_CONS is written. Run as top case cring_full (five jobs into a

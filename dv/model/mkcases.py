@@ -219,6 +219,49 @@ for _index, _kind in enumerate(BAD_KINDS):
     BUILDERS['bad_desc_' + _kind] = (lambda k, s: lambda: bad_desc(k, s))(_kind, 200 + _index)
 
 
+# Descriptor checks at the reduced-size limits, and descriptors that fail several checks
+
+REDUCED_BREAKS = [
+    (tlm.E_STREAMS, lambda d, w: setattr(d, 'streams', 17)),
+    (tlm.E_LAYERS, lambda d, w: setattr(d, 'layers', 5)),
+    (tlm.E_SYMBOLS, lambda d, w: setattr(d, 'symbols', 15)),
+    (tlm.E_CAP, lambda d, w: setattr(d, 'cap', 17)),
+    (tlm.E_PRB_COUNT, lambda d, w: setattr(d, 'prb_count', 274)),
+    (tlm.E_PRB_START, lambda d, w: setattr(d, 'prb_start', 273)),
+    (tlm.E_SYMBOLS, lambda d, w: (setattr(d, 'symbols', 0), setattr(d, 'llr', w[1] + 1))),
+    (tlm.E_ALIGN, lambda d, w: (setattr(d, 'h', d.h + 32), setattr(d, 'iq', w[1] + 1))),
+    (tlm.E_RESERVED, lambda d, w: (d.extra.__setitem__(4, 1 << 24), setattr(d, 'cap', 0))),
+    (tlm.E_STRIDE_SIZE, lambda d, w: (setattr(d, 'llr_stride', d.max_llr_size() - 64), setattr(d, 'h', w[0] - 1024))),
+    (tlm.E_WIN_H, lambda d, w: (setattr(d, 'h', w[1] + 1), setattr(d, 'sinr', w[1] + 1))),
+    (tlm.E_UNUSED_LAYER, lambda d, w: (d.qm.__setitem__(3, 1), setattr(d, 'layers', 3),
+                                       setattr(d, 'llr_stride', d.llr_stride + 32))),
+    (tlm.E_LAYERS_STREAMS, lambda d, w: (setattr(d, 'streams', 2), setattr(d, 'chblk', 3))),
+    (tlm.E_RESERVED, lambda d, w: d.extra.__setitem__(14, 1 << 8)),
+]
+
+
+@builder
+def bad_desc_reduced_limits():
+    c = Case('bad_desc_reduced_limits', 'reduced', 'descriptors one past the reduced-size limits of streams, layers, '
+             'symbols, cap, prb_count and prb_start, and descriptors that fail two checks at once, which must report '
+             'the lower code, then a valid job at the limits')
+    cs = c.add_cell(2, 0x00_D000_0000, MIB, dring_size=16, cring_size=16)
+    window = (cs.win_base, cs.win_limit)
+    for i, (code, brk) in enumerate(REDUCED_BREAKS):
+        jd = gen.make_job(210 + i, streams=16, layers=4, qm=[1, 0, 2, 3], prb_count=2, symbols=2, snr_db=20)
+        d = c.add_job(2, jd, mutate=lambda d, brk=brk: brk(d, window), images=False, mode=1, cap=16, budget=1000,
+                      slot=60 + i, tag=0xBAD10000 + i)
+        status, got, _ = tlm.validate(d, 2, cs.win_base, cs.win_limit, 16, 4)
+        assert got == code, (i, hex(got), hex(code))
+    c.add_job(2, gen.make_job(230, streams=16, layers=4, qm=[3, 3, 3, 3], prb_count=1, symbols=14, chblk=2,
+                              snr_db=15), mode=1, cap=16, budget=1000, prb_start=272, slot=75, tag=0x600D1000)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(REDUCED_BREAKS) + 1)
+    c.check_counters()
+    return c
+
+
 # Errors, rings and aborts
 
 @builder
