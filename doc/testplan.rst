@@ -831,8 +831,8 @@ Registers, rings and interrupts
    * - top_desc_codes_reduced
      - Validation at the reduced-size limits, and the lowest code when several
        checks fail. Top case bad_desc_reduced_limits (reduced build) posts
-       descriptors one past the limits (17 streams, 5 layers, 14 symbols plus
-       one, cap 17, prb_count 274, prb_start 273) and descriptors that fail
+       descriptors one past the limits (17 streams, 5 layers, 15 symbols,
+       cap 17, prb_count 274, prb_start 273) and descriptors that fail
        two checks: symbols 0 with the LLR buffer outside the window (0x06), a
        misaligned H address with IQ outside the window (0x0D), a reserved bit
        of W4 with cap 0 (0x02), llr_stride too small with H below the window
@@ -1168,7 +1168,8 @@ Errors and deadlines
        descriptor failing the cell check, one failing the LLR window check
        and three aborted unread must carry no miss, a job with W6 of
        1,000,000 completes normally, and a job with W6 of 0 completes with
-       status 6 and C0[24] without reading data. A job fetched while DEADLINE
+       status 6 and C0[24] and writes nothing (that it reads no data is not
+       checked). A job fetched while DEADLINE
        is 0 keeps no deadline when DEADLINE is set to 1 during its run, and
        the next descriptor is killed at fetch. CNT_DLMISS reads 2. In cell 1,
        five writes of an unchanged DRING_PROD follow the first doorbell, and a
