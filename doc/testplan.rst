@@ -1178,6 +1178,17 @@ Errors and deadlines
        records.
      - top
      - passing
+   * - top_deadline_records_drop
+     - A doorbell record is dropped once DRING_CONS reaches its index.
+       Top case deadline_records_drop (reduced build) writes four doorbells,
+       100 cycles apart, to a disabled cell, enables it and takes the four
+       completions, then after 8,000 cycles rings a descriptor with a
+       4,000-cycle deadline, which must not miss. Had the four records stayed
+       held, the doorbell would have merged into the newest of them and the
+       job would count from that earlier time. The same follows with three
+       records, and CNT_DLMISS reads 0.
+     - top
+     - passing
    * - top_deadline_at_fetch
      - Without abort_on_deadline, a job fetched after its deadline misses it at
        once, runs to the end and is counted once. Top case deadline_at_fetch

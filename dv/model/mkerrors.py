@@ -1054,6 +1054,31 @@ def deadline_at_fetch():
     return c
 
 
+@builder
+def deadline_records_drop():
+    c = ErrorCase('deadline_records_drop', 'reduced', 'four doorbells to a disabled cell fill its doorbell records, which '
+                  'must all be dropped once their descriptors are taken, so that a doorbell 8,000 cycles later counts '
+                  'its 4,000-cycle deadline from its own time; then the same after three records')
+    c.add_cell(0, 0x30_A000_0000, 2 * MIB, dring_size=16, cring_size=16)
+    for i in range(9):
+        c.add_job(0, tiny_job(1016 + i), mode=i & 1, cap=4, budget=100, deadline=4000 if i in (4, 8) else 0,
+                  slot=416 + i, tag=0x0E020000 + i)
+    c.start()
+    for first, count in ((0, 4), (5, 3)):
+        c.write(cell_reg(0, tlm.C_CTRL), 0)
+        for prod in range(first + 1, first + count + 1):
+            c.doorbell(0, prod)
+            c.wait(100)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+        c.service(0, count)
+        c.wait(8000)
+        c.doorbell(0, first + count + 1)
+        c.service(0, 1)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
 # Rings against the window edges
 
 @builder
