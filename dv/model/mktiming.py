@@ -1167,7 +1167,7 @@ def kill_first_cause():
     return c
 
 
-# The kill latency of a lone abort: one cycle behind the edge-3 bound of slot 0 for slot 1
+# Kill latency of a lone abort, whose slot-1 kill follows the slot-0 kill by one cycle
 
 LONE_ABORT_LATENCY = 4
 LONE_ABORT_STATES = ('admitting', 'written') * 4
