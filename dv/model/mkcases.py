@@ -219,6 +219,49 @@ for _index, _kind in enumerate(BAD_KINDS):
     BUILDERS['bad_desc_' + _kind] = (lambda k, s: lambda: bad_desc(k, s))(_kind, 200 + _index)
 
 
+# Descriptor checks at the reduced-size limits, and descriptors that fail several checks
+
+REDUCED_BREAKS = [
+    (tlm.E_STREAMS, lambda d, w: setattr(d, 'streams', 17)),
+    (tlm.E_LAYERS, lambda d, w: setattr(d, 'layers', 5)),
+    (tlm.E_SYMBOLS, lambda d, w: setattr(d, 'symbols', 15)),
+    (tlm.E_CAP, lambda d, w: setattr(d, 'cap', 17)),
+    (tlm.E_PRB_COUNT, lambda d, w: setattr(d, 'prb_count', 274)),
+    (tlm.E_PRB_START, lambda d, w: setattr(d, 'prb_start', 273)),
+    (tlm.E_SYMBOLS, lambda d, w: (setattr(d, 'symbols', 0), setattr(d, 'llr', w[1] + 1))),
+    (tlm.E_ALIGN, lambda d, w: (setattr(d, 'h', d.h + 32), setattr(d, 'iq', w[1] + 1))),
+    (tlm.E_RESERVED, lambda d, w: (d.extra.__setitem__(4, 1 << 24), setattr(d, 'cap', 0))),
+    (tlm.E_STRIDE_SIZE, lambda d, w: (setattr(d, 'llr_stride', d.max_llr_size() - 64), setattr(d, 'h', w[0] - 1024))),
+    (tlm.E_WIN_H, lambda d, w: (setattr(d, 'h', w[1] + 1), setattr(d, 'sinr', w[1] + 1))),
+    (tlm.E_UNUSED_LAYER, lambda d, w: (d.qm.__setitem__(3, 1), setattr(d, 'layers', 3),
+                                       setattr(d, 'llr_stride', d.llr_stride + 32))),
+    (tlm.E_LAYERS_STREAMS, lambda d, w: (setattr(d, 'streams', 2), setattr(d, 'chblk', 3))),
+    (tlm.E_RESERVED, lambda d, w: d.extra.__setitem__(14, 1 << 8)),
+]
+
+
+@builder
+def bad_desc_reduced_limits():
+    c = Case('bad_desc_reduced_limits', 'reduced', 'descriptors one past the reduced-size limits of streams, layers, '
+             'symbols, cap, prb_count and prb_start, and descriptors that fail two checks at once, which must report '
+             'the lower code, then a valid job at the limits')
+    cs = c.add_cell(2, 0x00_D000_0000, MIB, dring_size=16, cring_size=16)
+    window = (cs.win_base, cs.win_limit)
+    for i, (code, brk) in enumerate(REDUCED_BREAKS):
+        jd = gen.make_job(210 + i, streams=16, layers=4, qm=[1, 0, 2, 3], prb_count=2, symbols=2, snr_db=20)
+        d = c.add_job(2, jd, mutate=lambda d, brk=brk: brk(d, window), images=False, mode=1, cap=16, budget=1000,
+                      slot=60 + i, tag=0xBAD10000 + i)
+        status, got, _ = tlm.validate(d, 2, cs.win_base, cs.win_limit, 16, 4)
+        assert got == code, (i, hex(got), hex(code))
+    c.add_job(2, gen.make_job(230, streams=16, layers=4, qm=[3, 3, 3, 3], prb_count=1, symbols=14, chblk=2,
+                              snr_db=15), mode=1, cap=16, budget=1000, prb_start=272, slot=75, tag=0x600D1000)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(REDUCED_BREAKS) + 1)
+    c.check_counters()
+    return c
+
+
 # Errors, rings and aborts
 
 @builder
@@ -439,6 +482,97 @@ def turns_reduced():
                         tag=0xCAFE0020)
 
 
+@builder
+def limits_reduced():
+    c = Case('limits_reduced', 'reduced', 'descriptor fields at their limits: a 1x1 256QAM job of 14 symbols at PRB '
+             '272 in a short 4-PRB block with cap 1 and the largest iter_budget, a 16x4 las job of 13 symbols with '
+             'iter_budget 0, a 4x4 las job with every layer transform-precoded against the window top, and an mmse '
+             'job whose llr_stride equals its largest layer buffer')
+    c.add_cell(6, 0x00_A000_0000, MIB, dring_size=4, cring_size=4)
+    c.add_job(6, gen.make_job(190, streams=1, layers=1, qm=[3], prb_count=1, symbols=14, chblk=2, snr_db=20),
+              mode=1, cap=1, budget=0xFFFFFFFF, prb_start=272, slot=0xFFFF, tag=0xFFFFFFFF)
+    c.add_job(6, gen.make_job(191, streams=16, layers=4, qm=[3, 2, 1, 0], prb_count=3, symbols=13, chblk=1,
+                              snr_db=6), mode=1, cap=16, budget=0, prb_start=0, slot=0, tag=0)
+    c.add_job(6, gen.make_job(192, streams=4, layers=4, qm=[0, 1, 2, 3], tp=0xF, prb_count=1, symbols=1,
+                              snr_db=15), top=('llr', 'sinr', 'noise', 'h', 'iq'), mode=1, cap=16,
+              budget=100000, prb_start=100, slot=0x8001, tag=0x80000001)
+    d = c.add_job(6, gen.make_job(193, streams=16, layers=4, qm=[3, 0, 1, 2], prb_count=2, symbols=1,
+                                  snr_db=15), mode=0, cap=16, budget=0, prb_start=271, slot=0x7FFE,
+                  tag=0x7FFFFFFE)
+    assert d.llr_stride == d.max_llr_size() == 192
+    c.start()
+    c.doorbell(6)
+    c.service(6, 4)
+    c.check_counters()
+    records = [r[4] for r in c.block.records]
+    assert records[1].degraded == 3 * 13 * 12 and records[1].iters == 0
+    assert records[2].iters == 0 and records[3].iters == 0
+    return c
+
+
+@builder
+def limits_full():
+    c = Case('limits_full', 'full', 'shapes at the full-size limits: 17x16 las, so an RE takes two 64-byte halves '
+             'and two dl_mf column passes, 16x16 mmse with as many layers as streams, a 32x1 256QAM las job of 14 '
+             'symbols at cap 1, and a 31x13 las job with iter_budget 0')
+    c.add_cell(7, 0x00_C000_0000, 4 * MIB, dring_size=4, cring_size=4)
+    c.add_job(7, gen.make_job(195, streams=17, layers=16, qm=[0, 1, 2, 3] * 4, tp=0x8001, prb_count=2, symbols=2,
+                              chblk=1, snr_db=14), mode=1, cap=16, budget=10 ** 6, prb_start=271, slot=1,
+              tag=0xF0110001)
+    c.add_job(7, gen.make_job(196, streams=16, layers=16, qm=[1] * 16, prb_count=1, symbols=3, snr_db=20),
+              mode=0, cap=1, budget=0, slot=2, tag=0xF0110002)
+    c.add_job(7, gen.make_job(197, streams=32, layers=1, qm=[3], prb_count=1, symbols=14, chblk=2, snr_db=18),
+              top=('iq', 'llr'), mode=1, cap=1, budget=10 ** 6, prb_start=3, slot=3, tag=0xF0110003)
+    c.add_job(7, gen.make_job(198, streams=31, layers=13, qm=[2, 0, 3, 1, 2, 0, 3, 1, 2, 0, 3, 1, 2], prb_count=1,
+                              symbols=2, snr_db=6), mode=1, cap=16, budget=0, slot=4, tag=0xF0110004)
+    c.start()
+    c.doorbell(7)
+    c.service(7, 4)
+    c.check_counters()
+    assert c.block.records[3][4].degraded == 24
+    return c
+
+
+def budget_need(jd, cap):
+    """Iterations a reduced-size las job uses with a budget that never runs out."""
+    c = Case('probe', 'reduced', '')
+    c.add_cell(0, 0x00_B000_0000, MIB)
+    c.add_job(0, jd, mode=1, cap=cap, budget=10 ** 6)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 1)
+    return c.block.records[0][4].iters
+
+
+@builder
+def budget_edges():
+    caps = {0: 5, 1: 7, 2: 13, 3: 16}
+    jds = {cell: gen.make_job(200 + cell, streams=16, layers=4, qm=[3, 2, 3, 1], prb_count=2, symbols=4, snr_db=3)
+           for cell in caps}
+    needs = {cell: budget_need(jds[cell], caps[cell]) for cell in caps}
+    c = Case('budget_edges', 'reduced', 'two las jobs in each of cells 0 to 2 at caps 5, 7 and 13, one with '
+             'iter_budget equal to the iterations it needs and one with one iteration less, and in cell 3 at cap 16 '
+             'with half its need and with 1, all rung together')
+    for cell in caps:
+        c.add_cell(cell, 0x00_B000_0000 + cell * 0x1000_0000, MIB)
+    for cell, cap in caps.items():
+        budgets = (needs[cell] // 2, 1) if cell == 3 else (needs[cell], needs[cell] - 1)
+        for i, budget in enumerate(budgets):
+            c.add_job(cell, jds[cell], mode=1, cap=cap, budget=budget, slot=50 + cell, tag=0xB0E00000 + 16 * cell + i)
+    c.start()
+    for cell in caps:
+        c.doorbell(cell)
+    for cell in caps:
+        c.service(cell, 2)
+    c.check_counters()
+    records = {(r[0], r[1]): r[4] for r in c.block.records}
+    for cell in (0, 1, 2):
+        assert records[cell, 0].degraded == 0 and records[cell, 0].iters == needs[cell]
+        assert records[cell, 1].degraded > 0 and records[cell, 1].iters == needs[cell] - 1
+    assert records[3, 1].iters == 1
+    return c
+
+
 def generated_folders(root):
     """Case folders written by this script; other folders are left alone."""
     names = []
@@ -481,8 +615,8 @@ README = '''# Test cases
 The folders whose case.txt names `generator=dv/model/mkcases.py` are %s
 (`python3 dv/model/mkcases.py`) and must not be edited by hand. The error, abort, deadline,
 interrupt, ring and reset cases are written the same way by dv/model/mkerrors.py, the cases
-whose host actions are timed against the block by dv/model/mktiming.py, and sched_counters
-and singular_flag by dv/tb/jobq_cases.py. The `tb_*` folders are written by
+whose host actions are timed against the block by dv/model/mktiming.py, and sched_counters,
+singular_flag and weights_odd by dv/tb/jobq_cases.py. The `tb_*` folders are written by
 dv/tb/tb_cases.py (`python3 dv/tb/tb_cases.py`), with expected register values taken from the
 interface specification. Each case.txt names its generator, and `make cases` runs all five. The
 files follow the test case format of the verification environment:
