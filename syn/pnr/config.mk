@@ -75,6 +75,10 @@ export VERILOG_DEFINES += -D DL_RAM_FLOP_BITS=256
 # 3,692 ports and 3,432 pin positions at 40%).
 DL_UTIL_dl_regs = 30
 DL_UTIL_dl_cmpl = 35
+# dl_mf_row is 97% MAC blocks, so at 40% its die was 386 um wide and its clock
+# tree 8 buffers deep. The MACs and the row are packed closer.
+DL_UTIL_dl_mf_mac = 55
+DL_UTIL_dl_mf_row = 65
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
 
@@ -120,7 +124,9 @@ export GPL_TIMING_DRIVEN ?= 0
 DL_PORT_SKEW_dl_dma_rd = 55
 DL_PORT_SKEW_dl_jobq_cell = 45
 DL_PORT_SKEW_dl_las_lane = 50
+DL_PORT_SKEW_dl_mf_mac = 20
 DL_PORT_SKEW_dl_las_pool = 40
+DL_PORT_SKEW_dl_tile_iq = 250
 DL_PORT_SKEW_dl_tile_turns = 320
 export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
 export DL_PORT_TOLERANCE = 10

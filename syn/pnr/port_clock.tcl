@@ -15,11 +15,12 @@ source [file join [file dirname [info script]] clock_insertion.tcl]
 # The stage reads the SDC that placement wrote, which keeps no procs, so the
 # port delays are taken from the source of the one SDC.
 if { [info commands dl_port_delays] eq "" } {
-  set sdc_file [open $::env(SDC_FILE)]
+  set sdc_path [file join [file dirname [info script]] .. asap7 constraints.sdc]
+  set sdc_file [open $sdc_path]
   set sdc [read $sdc_file]
   close $sdc_file
   if { ![regexp {\nproc dl_port_delays .*?\n\}\n} $sdc port_delays] } {
-    error "no dl_port_delays in $::env(SDC_FILE)"
+    error "no dl_port_delays in $sdc_path"
   }
   eval $port_delays
 }
