@@ -121,10 +121,14 @@ export GPL_TIMING_DRIVEN ?= 0
 # figure to put here, and signoff.py fails when the routed tree exceeds it.
 # The minimum delays give up DL_PORT_TOLERANCE for a reference sink that is
 # not quite the extreme at the other corner.
+DL_PORT_SKEW_dl_cmpl = 40
 DL_PORT_SKEW_dl_dma_rd = 55
 DL_PORT_SKEW_dl_jobq_cell = 45
 DL_PORT_SKEW_dl_las_lane = 50
+DL_PORT_SKEW_dl_mf_gd_row = 30
 DL_PORT_SKEW_dl_mf_mac = 20
+DL_PORT_SKEW_dl_mf_result_layer = 55
+DL_PORT_SKEW_dl_regs = 45
 DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 250
 DL_PORT_SKEW_dl_tile_turns = 320
