@@ -167,7 +167,8 @@ module dl_chan_ainv #(
   wire second_high = {1'b0, word_reg, 1'b1} >= HALF;
 
   assign span = {
-    second_high ? `DL_CHAN_SPAN_HIGH : `DL_CHAN_SPAN_FULL, first_high ? `DL_CHAN_SPAN_HIGH : `DL_CHAN_SPAN_FULL
+    second_high ? `DL_CHAN_SPAN_HIGH : `DL_CHAN_SPAN_FULL,
+    first_high ? `DL_CHAN_SPAN_HIGH : `DL_CHAN_SPAN_FULL
   };
   assign rd_en = issue;
   assign rd_word = word_reg;
@@ -187,10 +188,10 @@ module dl_chan_ainv #(
     end else begin
       op_valid_reg <= issue;
     end
-    op_two_reg <= grant_two;
-    op_load_reg <= {word_reg, half_reg} == row_reg;
-    op_last_reg <= word_end && row_end;
-    op_row_reg <= row_reg;
+    op_two_reg   <= grant_two;
+    op_load_reg  <= {word_reg, half_reg} == row_reg;
+    op_last_reg  <= word_end && row_end;
+    op_row_reg   <= row_reg;
     op_first_reg <= {word_reg, half_reg};
   end
 
@@ -218,7 +219,7 @@ module dl_chan_ainv #(
     end
   endgenerate
 
-  assign row_from = from(op_row_reg);
+  assign row_from = from (op_row_reg);
 
   always @(posedge clk) begin
     if (op_valid_reg && op_load_reg) begin
@@ -232,15 +233,19 @@ module dl_chan_ainv #(
   generate
     for (ge = 0; ge < 2; ge = ge + 1) begin : g_entry
       wire [IDX_W-1:0] col = (ge == 0) ? op_first_reg : op_second;
-      wire [N-1:0] col_from = from(col);
+      wire [N-1:0] col_from = from (col);
       wire entry_last = (ge == 1) || !op_two_reg ? op_last_reg : 1'b0;
 
-      assign op_tag[ge*TAG_W+:TAG_W] = {{(TAG_W - ENTRY_TAG_W) {1'b0}}, entry_last, op_row_reg, col};
+      assign op_tag[ge*TAG_W+:TAG_W] = {
+        {(TAG_W - ENTRY_TAG_W) {1'b0}}, entry_last, op_row_reg, col
+      };
 
       for (gi = 0; gi < N; gi = gi + 1) begin : g_lane
         wire [V_ENTRY_W-1:0] v_word = col[0] ? v_data[gi*2*V_ENTRY_W+V_ENTRY_W+:V_ENTRY_W] :
             v_data[gi*2*V_ENTRY_W+:V_ENTRY_W];
-        wire [V_ENTRY_W-1:0] v_one = {{U_W{1'b0}}, {(U_W - M_W - V_SHIFT) {1'b0}}, pivot_m_reg[gi*M_W+:M_W], {V_SHIFT{1'b0}}};
+        wire [V_ENTRY_W-1:0] v_one = {
+          {U_W{1'b0}}, {(U_W - M_W - V_SHIFT) {1'b0}}, pivot_m_reg[gi*M_W+:M_W], {V_SHIFT{1'b0}}
+        };
         wire [V_ENTRY_W-1:0] v_entry = (gi == col) ? v_one : v_word;
         wire [W_ENTRY_W-1:0] w_held = (gi == op_row_reg) ? {{L_W{1'b0}}, W_ONE} : w_column[gi*W_ENTRY_W+:W_ENTRY_W];
         // Terms k >= max(l, m) of kept pivots only
@@ -312,41 +317,88 @@ module dl_chan_ainv #(
     end
   endgenerate
 
-  // Entries above the diagonal, conjugated for the row of their column.
-  // Entry l of row m sits at lower_flat word m * N + l.
-  wire [N*N*2*A_W-1:0] lower_flat;
-  genvar gm;
+  // Store of the entries above the diagonal
+  // Entry (l, m) is kept conjugated for row m, in RAM (l, m mod 2) at word
+  // m / 2 less the first word of that RAM. The entries of one issue are two
+  // adjacent columns of one row, so each RAM takes at most one write per
+  // cycle, and row m reads one word from one RAM of every column l < m.
+  reg [1:0] entry_valid;
+  reg [2*IDX_W-1:0] entry_row;
+  reg [2*IDX_W-1:0] entry_col;
+  reg [2*2*A_W-1:0] entry_data;
+  integer result;
+
+  always @(*) begin
+    entry_valid = 2'b00;
+    entry_row   = {(2 * IDX_W) {1'b0}};
+    entry_col   = {(2 * IDX_W) {1'b0}};
+    entry_data  = {(2 * 2 * A_W) {1'b0}};
+    for (result = 0; result < SLOTS; result = result + 1) begin
+      if (res_valid[result]) begin
+        if (back_col[result*IDX_W]) begin
+          entry_valid[1] = 1'b1;
+          entry_row[IDX_W+:IDX_W] = back_row[result*IDX_W+:IDX_W];
+          entry_col[IDX_W+:IDX_W] = back_col[result*IDX_W+:IDX_W];
+          entry_data[2*A_W+:2*A_W] = back_conj[result*2*A_W+:2*A_W];
+        end else begin
+          entry_valid[0] = 1'b1;
+          entry_row[0+:IDX_W] = back_row[result*IDX_W+:IDX_W];
+          entry_col[0+:IDX_W] = back_col[result*IDX_W+:IDX_W];
+          entry_data[0+:2*A_W] = back_conj[result*2*A_W+:2*A_W];
+        end
+      end
+    end
+  end
+
+  // The row whose last entry is back reads its entries left of the diagonal
+  reg read_valid;
+  reg [IDX_W-1:0] read_row;
+
+  always @(*) begin
+    read_valid = 1'b0;
+    read_row   = {IDX_W{1'b0}};
+    for (result = 0; result < SLOTS; result = result + 1) begin
+      if (back_last[result]) begin
+        read_valid = 1'b1;
+        read_row   = back_row[result*IDX_W+:IDX_W];
+      end
+    end
+  end
+
+  // Read word of RAM (l, p) at lower_data word 2 * l + p
+  wire [2*N*2*A_W-1:0] lower_data;
+  genvar gp;
 
   generate
-    for (gm = 0; gm < N; gm = gm + 1) begin : g_lower_row
-      for (gi = 0; gi < N; gi = gi + 1) begin : g_lower_entry
-        if (gi < gm) begin : g_kept
-          reg [2*A_W-1:0] entry_reg;
-          reg [2*A_W-1:0] entry_next;
-          reg entry_write;
-          integer slot;
+    for (gi = 0; gi < N; gi = gi + 1) begin : g_lower_column
+      for (gp = 0; gp < 2; gp = gp + 1) begin : g_parity
+        localparam FIRST = ((gi + 1) % 2 == gp) ? gi + 1 : gi + 2;
 
-          always @(*) begin
-            entry_write = 1'b0;
-            entry_next  = entry_reg;
-            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-              if (res_valid[slot] && (res_tag[slot*TAG_W+:IDX_W] == gm) &&
-                  (res_tag[slot*TAG_W+IDX_W+:IDX_W] == gi)) begin
-                entry_write = 1'b1;
-                entry_next  = back_conj[slot*2*A_W+:2*A_W];
-              end
-            end
-          end
+        if (FIRST < N) begin : g_ram
+          localparam USED = (N - 1 - FIRST) / 2 + 1;
+          localparam DEPTH = (USED < 2) ? 2 : USED;
+          localparam ADDR_W = $clog2(DEPTH);
+          localparam [31:0] BASE = FIRST / 2;
+          wire [IDX_W-1:0] col = entry_col[gp*IDX_W+:IDX_W];
+          wire [ADDR_W-1:0] write_word = col[ADDR_W:1] - BASE[ADDR_W-1:0];
+          wire [ADDR_W-1:0] read_word = read_row[ADDR_W:1] - BASE[ADDR_W-1:0];
+          wire write_enable = entry_valid[gp] && (entry_row[gp*IDX_W+:IDX_W] == gi) && (col > gi);
+          wire read_enable = read_valid && (read_row > gi) && (read_row[0] == gp);
 
-          always @(posedge clk) begin
-            if (entry_write) begin
-              entry_reg <= entry_next;
-            end
-          end
-
-          assign lower_flat[(gm*N+gi)*2*A_W+:2*A_W] = entry_reg;
+          dl_ram_1r1w #(
+              .WIDTH(2 * A_W),
+              .DEPTH(DEPTH)
+          ) u_lower (
+              .clk(clk),
+              .wr_en(write_enable),
+              .wr_addr(write_word),
+              .wr_data(entry_data[gp*2*A_W+:2*A_W]),
+              .rd_en(read_enable),
+              .rd_addr(read_word),
+              .rd_data(lower_data[(gi*2+gp)*2*A_W+:2*A_W])
+          );
         end else begin : g_none
-          assign lower_flat[(gm*N+gi)*2*A_W+:2*A_W] = {(2 * A_W) {1'b0}};
+          assign lower_data[(gi*2+gp)*2*A_W+:2*A_W] = {(2 * A_W) {1'b0}};
         end
       end
     end
@@ -362,7 +414,7 @@ module dl_chan_ainv #(
       if (({1'b0, row_ready_index_reg} >= count_reg) || (p >= count_reg)) begin
         row_out[p*2*A_W+:2*A_W] = {(2 * A_W) {1'b0}};
       end else if (p < row_ready_index_reg) begin
-        row_out[p*2*A_W+:2*A_W] = lower_flat[(row_ready_index_reg*N+p)*2*A_W+:2*A_W];
+        row_out[p*2*A_W+:2*A_W] = lower_data[(p*2+row_ready_index_reg[0])*2*A_W+:2*A_W];
       end else begin
         row_out[p*2*A_W+:2*A_W] = row_data_reg[p*2*A_W+:2*A_W];
       end
@@ -377,13 +429,11 @@ module dl_chan_ainv #(
       row_ready_reg <= |back_last;
       row_valid_reg <= row_ready_reg;
     end
-    for (p = 0; p < SLOTS; p = p + 1) begin
-      if (back_last[p]) begin
-        row_ready_index_reg <= back_row[p*IDX_W+:IDX_W];
-      end
+    if (read_valid) begin
+      row_ready_index_reg <= read_row;
     end
     row_index_reg <= row_ready_index_reg;
-    out_data_reg <= row_out;
+    out_data_reg  <= row_out;
   end
 
   assign out_valid = row_valid_reg;

@@ -1,4 +1,5 @@
 // Bound assertions of dl_chan_ldl: RAM ports, the scaler queue and the A stream
+`include "dl_defs.vh"
 
 module dl_chan_ldl_checker #(
     parameter int N_LAYERS = 16
@@ -18,7 +19,10 @@ module dl_chan_ldl_checker #(
     input logic a_set_reg,
     input logic a_hold,
     input logic a_valid,
-    input logic [$clog2(N_LAYERS)-1:0] a_row
+    input logic [$clog2(N_LAYERS)-1:0] a_row,
+    input logic [`DL_CHAN_SLOTS-1:0] a_res_valid,
+    input logic [`DL_CHAN_SLOTS*$clog2(N_LAYERS)-1:0] a_res_row,
+    input logic [`DL_CHAN_SLOTS*$clog2(N_LAYERS)-1:0] a_res_col
 );
 
   // M rows and U results share the write ports of the U RAMs, so the M rows
@@ -58,6 +62,28 @@ module dl_chan_ldl_checker #(
   a_row_taken :
   assert property (@(posedge clk) disable iff (!rst_n) a_valid |-> !a_hold);
 
+  // The store of the upper triangle of A has one write port per column
+  // parity, so the entries back in one cycle must be of one row and of
+  // different parity
+  localparam int IDX_W = $clog2(N_LAYERS);
+
+  function automatic logic a_results_apart(input logic [`DL_CHAN_SLOTS-1:0] valid,
+                                           input logic [`DL_CHAN_SLOTS*IDX_W-1:0] row,
+                                           input logic [`DL_CHAN_SLOTS*IDX_W-1:0] col);
+    a_results_apart = 1'b1;
+    for (int i = 0; i < `DL_CHAN_SLOTS; i++) begin
+      for (int j = i + 1; j < `DL_CHAN_SLOTS; j++) begin
+        if (valid[i] && valid[j] && ((row[i*IDX_W+:IDX_W] != row[j*IDX_W+:IDX_W]) ||
+                                     (col[i*IDX_W] == col[j*IDX_W]))) begin
+          a_results_apart = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  a_store_ports :
+  assert property (@(posedge clk) disable iff (!rst_n) a_results_apart(a_res_valid, a_res_row, a_res_col));
+
 endmodule
 
 bind dl_chan_ldl dl_chan_ldl_checker #(
@@ -78,5 +104,8 @@ bind dl_chan_ldl dl_chan_ldl_checker #(
     .a_set_reg(u_ainv.set_reg),
     .a_hold(a_hold),
     .a_valid(a_valid),
-    .a_row(a_row)
+    .a_row(a_row),
+    .a_res_valid(a_res_valid),
+    .a_res_row(u_ainv.back_row),
+    .a_res_col(u_ainv.back_col)
 );
