@@ -142,6 +142,7 @@ module dl_chan #(
   reg [STATE_W-1:0] f_state_reg;
   reg final_started_reg;
   reg [IDX_W:0] final_row_reg;
+  reg [IDX_W:0] final_row_next;
   wire [`DL_SLOT_W-1:0] free_slot;
   wire slots_full;
   wire [BANK_W-1:0] bank_next;
@@ -184,7 +185,6 @@ module dl_chan #(
   reg [`DL_LAYER_MASK_W-1:0] f_tp_reg;
   reg f_mode_reg;
   reg [`DL_CAP_W-1:0] f_cap_reg;
-  reg [`DL_NOISE_W-1:0] f_noise_reg;
   reg [`DL_HENTRY_W-1:0] f_hentry_reg;
   reg [`DL_BLOCK_TILES_W-1:0] f_ntiles_reg;
   reg [`DL_PRB_W-1:0] f_block_reg;
@@ -199,7 +199,6 @@ module dl_chan #(
       f_tp_reg <= blk_tp;
       f_mode_reg <= blk_mode;
       f_cap_reg <= blk_cap;
-      f_noise_reg <= blk_noise;
       f_hentry_reg <= blk_hentry;
       f_ntiles_reg <= blk_ntiles;
       f_block_reg <= blk_block;
@@ -248,11 +247,9 @@ module dl_chan #(
       .blk_streams(blk_streams),
       .blk_qm(blk_qm),
       .blk_hentry(blk_hentry),
-      .layers(f_layers_reg),
-      .qm(f_qm_reg),
-      .noise(f_noise_reg),
+      .blk_noise(blk_noise),
       .final_phase(f_state_reg == F_FINAL),
-      .final_row_reg(final_row_reg),
+      .final_row_next(final_row_next),
       .final_started_reg(final_started_reg),
       .g_half_reg(g_half_reg),
       .l_half_reg(l_half_reg),
@@ -312,6 +309,17 @@ module dl_chan #(
   wire l_finished = l_busy_reg && !l_start_reg && ldl_factored && coef_done;
   wire to_post = l_finished && !post_busy && !p_start_reg;
 
+  // dl_chan_front keeps a copy of the row counter, loaded from the same next
+  // value
+  always @(*) begin
+    final_row_next = final_row_reg;
+    if (f_state_reg == F_GRAM) begin
+      final_row_next = {(IDX_W + 1) {1'b0}};
+    end else if ((f_state_reg == F_FINAL) && (final_row_reg != N_COUNT) && final_started_reg) begin
+      final_row_next = final_row_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       f_state_reg <= F_IDLE;
@@ -323,8 +331,9 @@ module dl_chan #(
       g_half_reg <= 1'b0;
       l_half_reg <= 1'b0;
     end else begin
-      l_start_reg <= to_factor;
-      p_start_reg <= to_post;
+      final_row_reg <= final_row_next;
+      l_start_reg   <= to_factor;
+      p_start_reg   <= to_post;
       case (f_state_reg)
         F_IDLE: begin
           if (accept) begin
@@ -332,7 +341,6 @@ module dl_chan #(
           end
         end
         F_GRAM: begin
-          final_row_reg <= {(IDX_W + 1) {1'b0}};
           final_started_reg <= 1'b0;
           if (gram_done) begin
             f_state_reg <= F_FINAL;
@@ -342,8 +350,6 @@ module dl_chan #(
           final_started_reg <= 1'b1;
           if (final_row_reg == N_COUNT) begin
             f_state_reg <= F_WAIT;
-          end else if (final_started_reg) begin
-            final_row_reg <= final_row_reg + 1'b1;
           end
         end
         default: begin

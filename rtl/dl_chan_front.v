@@ -15,19 +15,17 @@ module dl_chan_front #(
     input wire clk,
     input wire rst_n,
 
-    // Block command, and the copies the front stage keeps of it
+    // Block command
     input wire start,
     input wire [`DL_LAYERS_W-1:0] blk_layers,
     input wire [`DL_STREAMS_W-1:0] blk_streams,
     input wire [`DL_QM_VEC_W-1:0] blk_qm,
     input wire [`DL_HENTRY_W-1:0] blk_hentry,
-    input wire [`DL_LAYERS_W-1:0] layers,
-    input wire [`DL_QM_VEC_W-1:0] qm,
-    input wire [`DL_NOISE_W-1:0] noise,
+    input wire [`DL_NOISE_W-1:0] blk_noise,
 
     // Row finalization, driven by the front-stage state of dl_chan
     input wire final_phase,
-    input wire [$clog2(N_LAYERS):0] final_row_reg,
+    input wire [$clog2(N_LAYERS):0] final_row_next,
     input wire final_started_reg,
     input wire g_half_reg,
     input wire l_half_reg,
@@ -85,7 +83,32 @@ module dl_chan_front #(
 
   genvar gi;
 
-  wire [IDX_W:0] f_count = layers[IDX_W:0];
+  // Block copies and the row counter
+  // They repeat registers of dl_chan, loaded in the same cycles, because the
+  // regularizer and the row rounding behind them take most of a cycle and
+  // would not fit behind the port budgets of the front-stage block.
+  reg [IDX_W:0] layers_reg;
+  reg [2*N-1:0] qm_reg;
+  reg [`DL_NOISE_W-1:0] noise_reg;
+  reg [IDX_W:0] final_row_reg;
+
+  always @(posedge clk) begin
+    if (start) begin
+      layers_reg <= blk_layers[IDX_W:0];
+      qm_reg <= blk_qm[2*N-1:0];
+      noise_reg <= blk_noise;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      final_row_reg <= {(IDX_W + 1) {1'b0}};
+    end else begin
+      final_row_reg <= final_row_next;
+    end
+  end
+
+  wire [IDX_W:0] f_count = layers_reg;
 
   // Channel load and Gram
   wire g_valid;
@@ -246,7 +269,9 @@ module dl_chan_front #(
   reg [SIGMA2_W-1:0] sigma2_reg;
   wire signed [SHIFT_W-1:0] sigma_shift = NOISE_FRAC + gshift_reg;
   wire signed [SHIFT_W-1:0] lambda_shift = POWER_FRAC + NOISE_FRAC - LAMBDA_FRAC + gshift_reg;
-  wire [WORD_W-1:0] sigma2_full = round_limit({{(WORD_W - `DL_NOISE_W) {1'b0}}, noise}, sigma_shift, SIGMA2_MAX);
+  wire [WORD_W-1:0] sigma2_full = round_limit(
+      {{(WORD_W - `DL_NOISE_W) {1'b0}}, noise_reg}, sigma_shift, SIGMA2_MAX
+  );
 
   // Shifted G, finalized one row per cycle with the entry shift 32 - k_i - k_j + s
   wire [N*2*GZ_W-1:0] final_data;
@@ -269,16 +294,16 @@ module dl_chan_front #(
       wire [GZ_W-1:0] entry_im;
 
       dl_chan_gentry #(
-          .RAW_W(RAW_W),
+          .RAW_W  (RAW_W),
           .SHIFT_W(SHIFT_W)
       ) u_entry (
-          .used(used),
-          .upper(upper),
+          .used  (used),
+          .upper (upper),
           .raw_re(raw_re),
           .raw_im(raw_im),
-          .shift(entry_shift),
-          .g_re(entry_re),
-          .g_im(entry_im)
+          .shift (entry_shift),
+          .g_re  (entry_re),
+          .g_im  (entry_im)
       );
 
       assign final_data[gi*2*GZ_W+:2*GZ_W] = {entry_im, entry_re};
@@ -315,11 +340,11 @@ module dl_chan_front #(
 
       dl_chan_lambda #(
           .LAMBDA_W(LAMBDA_W),
-          .SHIFT_W(SHIFT_W)
+          .SHIFT_W (SHIFT_W)
       ) u_lambda (
           .used(gi < f_count),
-          .noise(noise),
-          .qm(qm[2*gi+:2]),
+          .noise(noise_reg),
+          .qm(qm_reg[2*gi+:2]),
           .shift(lambda_shift),
           .lambda(scaled)
       );
