@@ -46,7 +46,25 @@ define pnr_unit
 	$(call pnr_signoff,$(1),$(1),$(PNR_DIR)/config.mk,delos)
 endef
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-synth $(addprefix pnr-,$(PNR_UNITS))
+
+# Synthesis of every partition of one unit, inner blocks first, each with its
+# cells, its port slacks against constraints.sdc and a pins model for its
+# parent (syn/pnr/synth_partition.sh), without layout
+pnr-synth:
+	@test -n "$(UNIT)" || { echo "pnr-synth: set UNIT=<unit>"; exit 1; }
+	mkdir -p $(PNR_WORK)/$(UNIT)/results/asap7
+	@status=0; order=""; \
+	for block in $$($(call pnr_blocks,$(UNIT),$(UNIT),$(PNR_DIR)/config.mk)); do \
+	  for inner in $$($(call pnr_blocks,$(UNIT),$$block,$(PNR_DIR)/$$block/config.mk)); do \
+	    order="$$order $$inner:$(PNR_DIR)/$$inner/config.mk"; \
+	    ln -sfn delos_$$inner $(PNR_WORK)/$(UNIT)/results/asap7/delos_$${block}_$$inner; \
+	  done; \
+	  order="$$order $$block:$(PNR_DIR)/$$block/config.mk"; \
+	done; \
+	for entry in $$(echo $$order | tr ' ' '\n' | awk '!seen[$$0]++') $(UNIT):$(PNR_DIR)/config.mk; do \
+	  bash $(PNR_DIR)/synth_partition.sh $(PNR_WORK)/$(UNIT) $${entry%%:*} $${entry#*:} $(PNR_CORES) || status=1; \
+	done; exit $$status
 
 pnr:
 	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \

@@ -23,6 +23,9 @@ DL_PARAMS_dl_cmpl =
 DL_PARAMS_dl_mf_row = N_LAYERS 4 COLS 16
 DL_PARAMS_dl_mf_gd_row = N_LAYERS 4
 DL_PARAMS_dl_las_pool = N_ENGINES 1
+DL_PARAMS_dl_chan_front = N_STREAMS 16 N_LAYERS 4 TAG_W 53
+DL_PARAMS_dl_chan_ldl = N_LAYERS 4 TAG_W 53 SUM_W 62
+DL_PARAMS_dl_chan_result = N_LAYERS 4
 
 # Hardened submodules, each laid out first from <name>/config.mk
 # A block can have blocks of its own (dl_mf_row), which syn/pnr.mk lays out
@@ -33,7 +36,9 @@ DL_BLOCKS_dl_mf = dl_mf_row dl_mf_gd_row dl_mf_result_layer
 DL_BLOCKS_dl_mf_row = dl_mf_mac
 DL_BLOCKS_dl_jobq = dl_jobq_cell
 DL_BLOCKS_dl_dma = dl_dma_rd
-DL_BLOCKS_dl_chan = dl_chan_cmac dl_chan_hscale dl_chan_anorm
+DL_BLOCKS_dl_chan = dl_chan_front dl_chan_ldl dl_chan_result dl_chan_cmac
+DL_BLOCKS_dl_chan_front = dl_chan_hscale
+DL_BLOCKS_dl_chan_result = dl_chan_anorm
 DL_BLOCKS_dl_tile = dl_tile_iq dl_tile_turns dl_tile_pack
 
 export DESIGN_NAME = $(DL_UNIT)

@@ -1,0 +1,8 @@
+# Hardened block dl_chan_front, the front stage of dl_chan, with its 16
+# dl_chan_hscale blocks
+DL_UNIT = dl_chan_front
+DL_BLOCK = 1
+# The H beat reaches the dl_chan_hscale blocks with 221 ps to spare after
+# synthesis, the path that needed timing drive in dl_chan_hscale itself.
+export GPL_TIMING_DRIVEN = 1
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

@@ -1,0 +1,8 @@
+# Hardened block dl_chan_ldl, the factorization and A rows of dl_chan
+DL_UNIT = dl_chan_ldl
+DL_BLOCK = 1
+# The results of the MAC array reach the dot-product rounding with 239 ps to
+# spare after synthesis, about what dl_chan_hscale had before it needed timing
+# drive.
+export GPL_TIMING_DRIVEN = 1
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
