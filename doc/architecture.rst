@@ -334,6 +334,12 @@ function:
    * - dl_chan_result
      - the result stage's copies and dl_chan_post
 
+dl_chan_front keeps its own copies of the layer count, the qm and the noise
+word, and of the finalization row, loaded in the same cycles as those of
+dl_chan. The regularizer and the rounding of a G row take most of a cycle,
+and with these registers in dl_chan they did not fit the port budget of
+dl_chan_front as a block of the layout.
+
 Complex MAC array
 ~~~~~~~~~~~~~~~~~
 
@@ -548,7 +554,7 @@ full block after the slot-exhaustion blocks of the testbench: it entered the
 front stage while the block before it was being factored, so its Gram ran
 beside that factorization, while the block before it had the array to itself.
 Every other back-to-back interval is 388 cycles. At reduced size the testbench
-gives a mean of 101 and a largest interval of 117 cycles. Before the array
+gives a mean of 103 and a largest interval of 117 cycles. Before the array
 was shared, the unit held three sets of complex multipliers (the Gram MACs,
 16 U and W lanes and 32 A term lanes) and took 342 cycles per block back to
 back.
@@ -624,9 +630,10 @@ small RAMs, so no select wider than one word is needed:
        and of W left of it, in the order they are formed
      - the head, for the L scaler once its pivot is back
    * - upper triangle of A
-     - 120 entries of 96 bits in flops (dl_chan_ainv), each entry conjugated
-       and kept for the row of its column
-     - the entries left of the diagonal of one row, as it leaves
+     - one RAM per column l and column parity (29 RAMs, 124 words of 96
+       bits), entry (l, m) conjugated in RAM (l, m mod 2)
+     - one word of each RAM of the row's parity, the entries left of the
+       diagonal of one row, as it leaves
 
 The G store is read three times per block. The first pass gives the c
 exponents and the diagonal to dl_chan_coef and the rows of M to dl_chan_ldl,
@@ -649,6 +656,25 @@ lane enables that A needs are copied when A starts, because the next block
 overwrites them. The scaler walks the queue in the order it was filled: for
 pivot p, the rows p + 1 and up of column p of U, then the columns 0 to p - 1
 of row p of W, so it needs no tag per entry.
+
+The store of the upper triangle takes the two entries of one A issue, which
+are the adjacent columns 2w and 2w + 1 of one row, in two RAMs, and gives a
+row the entries of its own column from every row above it in one cycle. We
+therefore keep entry (l, m) at word m/2 of RAM (l, m mod 2), less the first
+word that RAM holds, so each RAM takes at most one write and one read per
+cycle. For example, entries (3, 8) and (3, 9) come back together and go to
+word 2 of RAM (3, even) and word 2 of RAM (3, odd), whose first words hold
+columns 4 and 5. Row 9 then reads one word of each RAM (l, odd) with l < 9,
+from word 4 of RAM (0, odd) to word 0 of RAM (8, odd). The read is issued
+in the cycle the row's last entry is back, and every entry it reads came back
+at least one cycle earlier, because rows are issued in order and every half
+of the array has the same latency. The bound checker of dl_chan_ldl asserts
+that the entries back in one cycle are of one row and of different parity.
+A RAM that needs a single
+word is given two, the smallest depth of the wrapper, which makes 124 words
+for 120 entries. At full size every RAM holds at most 768 bits and is built
+from flops, but the row select moves into the RAMs' own 8-word read and the
+write select of each entry goes away.
 
 The A rows go to dl_chan_post with a valid/hold handshake. dl_chan_ainv
 issues no A word while dl_chan_post holds, and dl_chan_post takes every row

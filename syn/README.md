@@ -250,6 +250,8 @@ With everything below it the module comes to 1,675,490 cells, of which the A ter
 
 dl_chan later moved every complex product onto one shared array of 32 MACs (*Delos-MIMO microarchitecture*, section Complex MAC array). `make synth-module SYN_JOBS=1 SYN_MEM_KB=6000000 SYN_MODULE=dl_chan_3af44c3e` maps the unit to 2,084,981 cells with everything below it (54 minutes, 0.7 GB). The 32 `dl_chan_cmac` instances take 854,912 cells (26,716 each, +1,064.9 ps from `ii_reg` into `term_re_reg`), the array's own issue stage, operand selects and partial sums 31,042 (+1,182.1 ps), and `dl_chan_ainv` with its store of the upper triangle of A 135,357 (+2,381.7 ps). The unit itself has +529.5 ps of setup slack, from `final_row_reg` into `dl_chan_front`, and the worst path of any module below it is the unchanged `dl_chan_layer` at +106.2 ps. The smallest hold slack is +71.5 ps, in `dl_chan_scaler`. Before the array was shared, the unit mapped to 2,681,618 cells.
 
+The upper triangle of A then moved from flops with a write select per entry and a row select over the whole store into 29 `dl_ram_1r1w` of 96-bit words, one per column and column parity (*Delos-MIMO microarchitecture*, section Factor storage). Each holds at most 8 words and is built from flops here as well. `make synth-module SYN_JOBS=2 SYN_MODULE=dl_chan_ainv_60651da0` maps `dl_chan_ainv` to 105,158 cells with its RAMs (41,229 of its own and 63,929 in the RAMs), against 135,357 before, in 2 min 34 s and 332 MB. Its worst setup path, from `row_ready_index_reg` into `out_data`, has +2,391.9 ps and its worst hold path +75.0 ps. `SYN_MODULE=dl_chan_ldl_60651da0` with everything below it gives +552.7 ps, from the L scaler output into the V write data of `dl_chan_wstore`, and +95.5 ps of hold (6 min 43 s). `SYN_MODULE=dl_chan_front_797eeecf`, with its own copies of the block registers and of the finalization row, gives +479.1 ps from that row counter through the rounding of a G row into the write data of the G store, the path that had +529.5 ps from the counter of `dl_chan`, and +99.3 ps of hold (2 min 16 s, 356 MB). `dl_chan` itself, where the counter's next value now leaves for `dl_chan_front`, was not mapped again, because that run maps every module below it (54 minutes).
+
 `make synth-unit` runs the OpenROAD flow's own synthesis on one module as the top, with its parameters set from `PARAMS`. Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_chan_mac-LANES-8`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/` (`summary.txt`, `setup.rpt`, `hold.rpt`, `setup_endpoints.rpt`, `reset.rpt`, as above). Here the module's own ports get the port budgets below, so in2reg and reg2out paths are judged against a neighbour that is assumed, not the real one.
 
 The flow can also be run directly, for example to go on to placement:
@@ -352,9 +354,25 @@ About 30,000 cells route in an hour on this machine, and detailed routing took 3
 | `dl_jobq` | `dl_jobq_cell` (8), with its `dl_jobq_admit` | 16,263 | 39,081 |
 | `dl_dma` | `dl_dma_rd` (1) | 32,554 | 18,913 |
 | `dl_tile` | `dl_tile_iq`, `dl_tile_turns`, `dl_tile_pack` (1 each) | 39,203 and 128 register files, 35,055 and 100 register files, 44,848 | 3,778 |
-| `dl_chan` | `dl_chan_cmac` (8), `dl_chan_hscale` (16), `dl_chan_anorm` (4) | | not measured |
+| `dl_chan` | `dl_chan_front` (1) with its `dl_chan_hscale` (16), `dl_chan_ldl` (1), `dl_chan_result` (1) with its `dl_chan_anorm` (4), `dl_chan_cmac` (8) | 56,124 and 16 of 8,361 and 25 register files, 49,518 and 18 register files, 29,613 and 4 of 13,771, 26,632 | 31,945 |
 
-The cell counts are those of the module netlists that `make netlist-synth` maps for `dl_top_reduced`, summed over the submodules of each partition, without the RAM macros. The flow's own synthesis of a partition differs from them by a few percent. The parents of `dl_las`, `dl_soft` and `dl_mf` are estimates, because the module netlists keep their small RAMs as flops (62,544, 33,269 and 190,044 cells), and the layout maps them to register files (see below). Their RAM wrappers were mapped on their own for the estimate. Every complex product of `dl_chan` is now taken on the 8 MACs of its shared array, each one `dl_chan_cmac` with one parameter set, so one block stands for all of them. Its parent has not been synthesized on its own since, so its cell count is not known, and its blocks other than `dl_chan_cmac` were chosen before the array was shared.
+The cell counts are those of the module netlists that `make netlist-synth` maps for `dl_top_reduced`, summed over the submodules of each partition, without the RAM macros, apart from `dl_chan`, whose partitions were synthesized by the flow itself (below). The flow's own synthesis of a partition differs from them by a few percent. The parents of `dl_las`, `dl_soft` and `dl_mf` are estimates, because the module netlists keep their small RAMs as flops (62,544, 33,269 and 190,044 cells), and the layout maps them to register files (see below). Their RAM wrappers were mapped on their own for the estimate.
+
+`make pnr-synth UNIT=dl_chan` synthesizes every partition of `dl_chan` in the unit's layout folder, inner blocks first, and stops before floorplan. A design without blocks goes through the flow's `synth` target. For a design with blocks the flow would first lay out every block (its `generate_abstract`), so `syn/pnr/synth_partition.sh` runs the flow's two Yosys scripts (`synth_canonicalize.tcl` and `synth.tcl`) itself, with the variables that the flow exports for that design (`make vars`). Each block is read there as the timing model that OpenSTA writes from the block's synthesized netlist (`syn/hier/model.tcl`), at the place of the `<block>_typ.lib` that the layout writes later, and slang takes it as a black box as it does the layout's abstract. The script then times each netlist at WC with `syn/sta.tcl` and `constraints.sdc`, with its blocks as their models.
+
+Every complex product of `dl_chan` is taken on the 8 MACs of its shared array, each one `dl_chan_cmac` with one parameter set, so one block stands for all of them. With only the MACs, `dl_chan_hscale` and `dl_chan_anorm` hardened, the same synthesis left about 152,000 cells in the parent, so the front stage, the factorization with its A rows and the result stage are blocks as well. `dl_chan_front` holds the 16 `dl_chan_hscale` blocks (133,776 cells as flops and multipliers) and `dl_chan_result` the 4 `dl_chan_anorm` blocks (55,084 cells), without which either block would be far above the limit. The parent keeps the MAC array's issue stage and partial sums, `dl_chan_coef`, the reciprocal unit and the block slots. Every module is used with one parameter set, so no block needs a wrapper. The MAC array and its MACs together would make a block of about 230,000 cells, so the MACs are hardened one by one.
+
+| Block | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
+|---|---|---|---|---|---|---|
+| `dl_chan_cmac` | 26,632 | +2,079.6 | +1,992.4 | none | +1,028.3 | +35.9 |
+| `dl_chan_hscale` | 8,361 | +215.3 | +1,992.4 | none | none | +75.6 |
+| `dl_chan_anorm` | 13,771 | +668.2 | +434.9 | none | +1,632.5 | +66.9 |
+| `dl_chan_ldl` | 49,518 | +239.2 | +1,265.7 | +1,142.3 | +844.1 | +38.1 |
+| `dl_chan_front` | 56,124 | +221.3 | +1,574.3 | none | +563.1 | +45.0 |
+| `dl_chan_result` | 29,613 | +1,664.1 | +1,705.2 | none | +745.5 | +46.2 |
+| `dl_chan` parent | 31,945 | +221.2 | +1,716.0 | +902.9 | +823.1 | +35.9 |
+
+The slacks are those of the path groups of `syn/sta.tcl` on the netlist of the flow's Yosys step, against the 900 ps port budgets, with ideal clocks and no wires. Every block meets them. `dl_chan_front` missed its input budget by 193.1 ps at first, on the path from the finalization row counter of `dl_chan` through the rounding of a G row into the G store, and by 1.9 ps from the noise word through the regularizer. It now keeps its own copies of those registers (*Delos-MIMO microarchitecture*, section Pipeline and rates). Its worst input path is now the H beat into the `dl_chan_hscale` blocks, and the worst of `dl_chan_ldl` runs from the tags of the array's results into the dot-product rounding. Both blocks therefore set `GPL_TIMING_DRIVEN`, like `dl_chan_hscale`. The only path through a block without a flop is `a_hold` to `a_req` of `dl_chan_ldl`, the hold of `dl_chan_post` on the A requests, 58 ps inside the block. In the parent the paths run between its own flops, its ports and the pins of the block models. Its worst input path is the H beat into `dl_chan_front`, its worst path from port to port the free dl_mf banks into `blk_ready`, as in the unit before, and its worst internal path runs from the partial sums of the MAC array into `dl_chan_ldl`. The whole run took 13 minutes (`PNR_CORES=2`, at most 0.45 GB), of which `dl_chan_front` took about 4.
 
 The layout maps every array of more than 256 bits to register files (`DL_RAM_FLOP_BITS`), where `make synth` keeps arrays of up to 4,096 bits as flops. At reduced size the bank and context RAMs of `dl_mf`, `dl_las` and `dl_soft` hold 512 to 4,096 bits. A context RAM of 512 x 8 bits in `dl_mf` maps to 21,548 cells of flops and read multiplexers, or to 12 register files of 102 um2 with 2,061 cells around them, so the flops would take 161,500 of the 190,044 cells of the `dl_mf` parent. The layout netlists of these units therefore differ from the netlist that the gate-level checks simulate.
 
@@ -445,7 +463,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_mf_gd_row` | | | | | | | not laid out, queued |
 | `dl_mf_result_layer`, `dl_mf` | | | | | | | not laid out: the result layer misses its port budgets by 361.5 ps after synthesis |
 | `dl_soft_coord`, `dl_soft` | | | | | | | not laid out, queued |
-| `dl_chan` and its blocks | | | | | | | not laid out, waits for the rebuild of its MACs |
+| `dl_chan` and its blocks | | | | | | | not laid out, every partition synthesized (Partition) |
 
 `dl_regs` and `dl_cmpl` were laid out in an earlier round from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
 
