@@ -250,7 +250,7 @@ With everything below it the module comes to 1,675,490 cells, of which the A ter
 
 dl_chan later moved every complex product onto one shared array of 32 MACs (*Delos-MIMO microarchitecture*, section Complex MAC array). `make synth-module SYN_JOBS=1 SYN_MEM_KB=6000000 SYN_MODULE=dl_chan_3af44c3e` maps the unit to 2,084,981 cells with everything below it (54 minutes, 0.7 GB). The 32 `dl_chan_cmac` instances take 854,912 cells (26,716 each, +1,064.9 ps from `ii_reg` into `term_re_reg`), the array's own issue stage, operand selects and partial sums 31,042 (+1,182.1 ps), and `dl_chan_ainv` with its store of the upper triangle of A 135,357 (+2,381.7 ps). The unit itself has +529.5 ps of setup slack, from `final_row_reg` into `dl_chan_front`, and the worst path of any module below it is the unchanged `dl_chan_layer` at +106.2 ps. The smallest hold slack is +71.5 ps, in `dl_chan_scaler`. Before the array was shared, the unit mapped to 2,681,618 cells.
 
-The upper triangle of A then moved from flops with a write select per entry and a row select over the whole store into 29 `dl_ram_1r1w` of 96-bit words, one per column and column parity (*Delos-MIMO microarchitecture*, section Factor storage). Each holds at most 8 words and is built from flops here as well. `make synth-module SYN_JOBS=2 SYN_MODULE=dl_chan_ainv_60651da0` maps `dl_chan_ainv` to 105,158 cells with its RAMs (41,229 of its own and 63,929 in the RAMs), against 135,357 before, in 2 min 34 s and 332 MB. Its worst setup path, from `row_ready_index_reg` into `out_data`, has +2,391.9 ps and its worst hold path +75.0 ps. `SYN_MODULE=dl_chan_ldl_60651da0` with everything below it gives +552.7 ps, from the L scaler output into the V write data of `dl_chan_wstore`, and +95.5 ps of hold (6 min 43 s). `SYN_MODULE=dl_chan_front_797eeecf`, with its own copies of the block registers and of the finalization row, gives +479.1 ps from that row counter through the rounding of a G row into the write data of the G store, the path that had +529.5 ps from the counter of `dl_chan`, and +99.3 ps of hold (2 min 16 s, 356 MB). `dl_chan` itself, where the counter's next value now leaves for `dl_chan_front`, was not mapped again, because that run maps every module below it (54 minutes).
+The upper triangle of A then moved from flops with a write select per entry and a row select over the whole store into 29 `dl_ram_1r1w` of 96-bit words, one per column and column parity (*Delos-MIMO microarchitecture*, section Factor storage). Each holds at most 8 words and is built from flops here as well. `make synth-module SYN_JOBS=2 SYN_MODULE=dl_chan_ainv_60651da0` maps `dl_chan_ainv` to 105,158 cells with its RAMs (41,229 of its own and 63,929 in the RAMs), against 135,357 before, in 2 min 34 s and 332 MB. Its worst setup path, from `row_ready_index_reg` into `out_data`, has +2,391.9 ps and its worst hold path +75.0 ps. `SYN_MODULE=dl_chan_ldl_60651da0` with everything below it gives +552.7 ps, from the L scaler output into the V write data of `dl_chan_wstore`, and +95.5 ps of hold (6 min 43 s). `SYN_MODULE=dl_chan_front_797eeecf`, with its own copies of the block registers and of the finalization row, gives +479.1 ps from that row counter through the rounding of a G row into the write data of the G store, the path that had +529.5 ps from the counter of `dl_chan`, and +99.3 ps of hold (2 min 16 s, 356 MB). `SYN_MODULE=dl_chan_3af44c3e` then maps the unit to 2,055,395 cells with everything below it, against 2,084,981 before (10 min 54 s with `SYN_JOBS=1`, 355 MB, the modules of `dl_chan_ainv`, `dl_chan_ldl` and `dl_chan_front` already mapped). The unit's own worst path now runs from `l_lambda_reg` into `dl_chan_factor` with +1,227.3 ps, in place of the +529.5 ps into `dl_chan_front`, and its smallest hold slack is +73.7 ps. The worst path below it is still `dl_chan_layer` at +106.2 ps.
 
 `make synth-unit` runs the OpenROAD flow's own synthesis on one module as the top, with its parameters set from `PARAMS`. Each run has its own folder, `$(BUILD)/synth/<run>/`, named after the unit and its parameters (for example `dl_chan_mac-LANES-8`). It holds the flow's `results/`, `logs/` and `reports/` and the timing reports in `sta/` (`summary.txt`, `setup.rpt`, `hold.rpt`, `setup_endpoints.rpt`, `reset.rpt`, as above). Here the module's own ports get the port budgets below, so in2reg and reg2out paths are judged against a neighbour that is assumed, not the real one.
 
