@@ -555,9 +555,8 @@ front stage while the block before it was being factored, so its Gram ran
 beside that factorization, while the block before it had the array to itself.
 Of the other ten intervals the testbench measures, six are 388 cycles, the
 steady state, and four lie between 319 and 433 cycles. At reduced size the
-testbench
-gives a mean of 103 and a largest interval of 117 cycles. Before the array
-was shared, the unit held three sets of complex multipliers (the Gram MACs,
+testbench gives a mean of 103 and a largest interval of 117 cycles. Before
+the array was shared, the unit held three sets of complex multipliers (the Gram MACs,
 16 U and W lanes and 32 A term lanes) and took 342 cycles per block back to
 back.
 
