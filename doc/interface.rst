@@ -1188,15 +1188,37 @@ held at or below eight refills (``A = 512`` cycles), so a cell that has a job
 in flight but cannot take turns banks little. A new WEIGHT is used from the
 next refill. WEIGHT is never 0, because a write of 0 is ignored.
 
-A turn goes to the cell with the most credit among the cells that ask for a
-turn, and ties go to the cell that follows the last one served in round-robin
-order. A cell with a negative credit can take a turn when no other cell that
-asks has more. Because the credit is counted per unit of weight, a weight-1
-cell and a weight-4 cell that are both owed one eighth of a turn hold the same
-credit and compete equally. For example, with eight backlogged cells weighted
-4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes about every third
-turn and the weight-1 cells about one turn in twelve each, spread among the
-others rather than back to back.
+A cell is owed a turn while its credit is at least 0, because the refills
+have then covered everything it was charged. A turn goes to a cell that asks
+for one and is owed one, and among several such cells to the one with the
+highest rank, which is its credit less a lead of ``A/(2*w)``. Only when no
+cell that asks is owed a turn does the turn go to the cell with the most
+credit. Ties go to the cell that follows the last one served in round-robin
+order.
+
+The lead lets an owed heavy cell go ahead of an owed light cell that holds up
+to ``A/2`` more credit, because a heavy cell falls behind its share w times as
+fast while it waits. Because the lead is at most half the cap, a cell at the
+cap still ranks above every owed cell with less than half the cap, so it does
+not wait there long. For example, with eight backlogged cells weighted
+4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes a turn soon after it
+is owed one, about every third turn, the weight-2 cell about every sixth, and
+the weight-1 cells take the turns between them, about one in twelve each.
+
+The pick used to go to the cell with the most credit, owed or not. With equal
+shapes each weight-1 cell falls by a whole turn of credit when it is served,
+so at many picks none of them was near the top, and the weight-4 cell, which
+gains back a turn four times as fast, won them with credits as low as -353
+cycles. It took three turns at every second turn and then waited five before
+its fourth, and in the worst 333,000-cycle window its combined share was
+0.3201 against 0.3333. The other causes we traced were small. A cell asks
+again about 3,300 cycles after its turn is taken, once its next job has been
+fetched and validated, so neither the job boundary nor the limit of two jobs
+per cell kept the weight-4 cell from a turn it was owed. It lost 936 cycles
+of charge at the cap over 467,000 cycles, each time in the few cycles between
+a pick near the cap and the charge of its first tile. The weight-1 cells
+reach 0.0909 in some windows because a window holds eight of their turns of
+eight tiles out of 88, which is within their 2 points.
 
 The first turn of a job of an idle cell goes ahead of every other turn,
 whatever the credits hold, and is charged like any other. A cell that becomes
@@ -1208,8 +1230,12 @@ Fairness bound
 
 The share of a cell ``c`` is its combined charge ``C`` over a window divided
 by the window's total ``T`` over all cells. The bound below holds while every
-cell in flight asks for turns, no credit is held at the cap, no WEIGHT changes
-and one round (``Q*sum(w)`` cycles) is at least the largest tile charge ``K``.
+cell in flight asks for turns, no WEIGHT changes, one round (``Q*sum(w)``
+cycles) is at least the largest tile charge ``K``, and no credit has been lost
+at the cap since the cells came into flight. Credit lost at the cap lowers the
+share of the cell that lost it by the loss times w, and it lowers the balance
+below by the same amount, so a cell picked when none is owed a turn can then
+hold less than the bound assumes.
 
 Because every charge lowers the credit by exactly ``840/w`` units per unit of
 charge, the credits weighted by ``w`` always add up to minus the round
@@ -1217,9 +1243,11 @@ accumulator, which holds less than one round plus ``K``. Over a window, ``C - T*
 of the cell's credit, plus less than ``w*Q + K*w/sum(w)`` from the rounds in
 progress at the two ends.
 
-The credit never exceeds ``A``. The balance puts the largest credit of all
-cells above ``-Q - K/sum(w)``, so a cell that takes a turn holds at least
-that much. From the pick on, the cell is charged the turn, at most ``L``, and
+The credit never exceeds ``A``. A cell takes a turn either owed, with a
+credit of at least 0, or when no cell that asks is owed one, as the cell with
+the most credit, and the balance puts the largest credit of all cells above
+``-Q - K/sum(w)``. Either way the cell holds at least that much at the pick.
+From the pick on, the cell is charged the turn, at most ``L``, and
 the iterations of its REs that were admitted before the pick and had not yet
 left the search. Those REs wait in the tile queue and input slots of dl_tile
 (eight tiles), in dl_mf, in the engines or in dl_soft, so they belong to at

@@ -4,8 +4,10 @@
 // cycles are charged when it is admitted and an RE's iterations when it leaves
 // the search, both multiplied by 840/w, which is exact for every weight from 1
 // to 8. Each time the cells together have been charged one round, every cell
-// gets the same refill. The next turn goes to the requesting cell with the
-// most credit, after any urgent first turn of a cell that was idle.
+// gets the same refill. After any urgent first turn of a cell that was idle,
+// the next turn goes to a requesting cell that is owed one, which means its
+// credit is not negative, and heavier cells among those get a lead. Only
+// when no such cell asks does the turn go to the one with the most credit.
 
 `include "dl_defs.vh"
 
@@ -69,6 +71,9 @@ module dl_jobq_sched #(
   localparam [TILE_CYCLES_W-1:0] CHAN_SHARE_4 = (CHAN_BLOCK_CYCLES + 3) / 4;
 
   localparam [ACC_W:0] QUANTUM = QUANTUM_CYCLES * N_ENGINES;
+  // Lead of an owed cell per unit of weight: half the cap, so that a cell
+  // at the cap still ranks above every cell that has only just become owed
+  localparam [CHARGE_W-1:0] LEAD_UNITS = QUANTUM_CYCLES * CAP_ROUNDS / 2 * N_ENGINES;
   localparam signed [DEFICIT_W+1:0] REFILL = QUANTUM_CYCLES * N_ENGINES * WEIGHT_LCM;
   localparam signed [DEFICIT_W+1:0] DEFICIT_CAP = REFILL * CAP_ROUNDS;
   localparam signed [DEFICIT_W+1:0] DEFICIT_FLOOR = -(2 ** (DEFICIT_W - 1));
@@ -168,6 +173,7 @@ module dl_jobq_sched #(
       {CHARGE_W{1'b0}};
 
   reg [WW-1:0] weight_reg[0:NCELLS-1];
+  reg [CREDIT_W-1:0] lead_reg[0:NCELLS-1];
 
   // 840/w. WEIGHT is 1 to 8, and any other value is never written into the
   // cell contexts.
@@ -279,6 +285,7 @@ module dl_jobq_sched #(
       for (n = 0; n < NCELLS; n = n + 1) begin
         deficit_reg[n] <= {DEFICIT_W{1'b0}};
         weight_reg[n] <= {{(WW - 1) {1'b0}}, 1'b1};
+        lead_reg[n] <= LEAD_UNITS * WEIGHT_LCM;
         cnt_cycles_reg[n] <= {`DL_COUNTER_W{1'b0}};
       end
     end else begin
@@ -294,6 +301,7 @@ module dl_jobq_sched #(
       for (n = 0; n < NCELLS; n = n + 1) begin
         if (refill) begin
           weight_reg[n] <= cell_weight[n*WW+:WW];
+          lead_reg[n]   <= LEAD_UNITS * reciprocal(cell_weight[n*WW+:WW]);
         end
 
         // An idle cell keeps neither credit nor debt
@@ -315,9 +323,11 @@ module dl_jobq_sched #(
     end
   end
 
-  // Pick: urgent first turns round robin, then the most credit with the cell
-  // after the last pick winning ties. The sign bit is flipped so that the
-  // keys compare unsigned.
+  // Pick: urgent first turns round robin, then the owed cells by credit less
+  // their lead, then the most credit, with the cell after the last pick
+  // winning ties. A cell with a negative credit has been served ahead of its
+  // weight. Letting it win on credit alone bunched the turns of the heavy
+  // cells, so it waits while an owed cell asks.
   reg [CW-1:0] pointer_reg;
 
   function [CW:0] round_robin;
@@ -336,7 +346,7 @@ module dl_jobq_sched #(
     end
   endfunction
 
-  localparam KEY_W = DEFICIT_W + CW;
+  localparam KEY_W = 1 + DEFICIT_W + CW;
   localparam LEVEL1_N = NCELLS / 2;
   localparam LEVEL2_N = NCELLS / 4;
 
@@ -350,11 +360,15 @@ module dl_jobq_sched #(
   reg best_valid;
   reg [CW-1:0] best_cell;
   reg [CW-1:0] distance;
+  reg owed;
+  reg [DEFICIT_W-1:0] rank;
 
   always @(*) begin
     for (n = 0; n < NCELLS; n = n + 1) begin
       distance = n[CW-1:0] - pointer_reg;
-      key[n]   = {~deficit_reg[n][DEFICIT_W-1], deficit_reg[n][DEFICIT_W-2:0], ~distance};
+      owed = !deficit_reg[n][DEFICIT_W-1];
+      rank = owed ? deficit_reg[n] - {{(DEFICIT_W - CREDIT_W) {1'b0}}, lead_reg[n]} : deficit_reg[n];
+      key[n] = {owed, ~rank[DEFICIT_W-1], rank[DEFICIT_W-2:0], ~distance};
     end
     for (n = 0; n < LEVEL1_N; n = n + 1) begin
       level1_valid[n] = eligible[2*n] || eligible[2*n+1];

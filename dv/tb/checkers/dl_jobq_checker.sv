@@ -313,7 +313,8 @@ module dl_jobq_sched_checker #(
     parameter longint DEFICIT_FLOOR = 0,
     parameter int ACC_W = 20,
     parameter int ROUND_W = 7,
-    parameter int CREDIT_W = 23
+    parameter int CREDIT_W = 23,
+    parameter longint LEAD_UNITS = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -357,12 +358,29 @@ module dl_jobq_sched_checker #(
     eligible_seen <= eligible;
     urgent_seen   <= urgent;
     in_flight_seen <= cell_in_flight;
+    weight_picked <= weight_reg;
   end
 
+  // A cell is owed a turn while its credit is not negative. Owed cells go
+  // first, ranked by their credit less the lead divided by the weight, and
+  // the others by credit.
+  logic [`DL_WEIGHT_W-1:0] weight_picked[`DL_NCELLS];
+  longint rank[`DL_NCELLS];
+  logic any_owed;
+
   always_comb begin
-    pick_is_largest = eligible_seen[pick_cell];
+    any_owed = 1'b0;
     for (int c = 0; c < `DL_NCELLS; c++) begin
-      if (eligible_seen[c] && deficit_seen[c] > deficit_seen[pick_cell]) pick_is_largest = 1'b0;
+      rank[c] = longint'(deficit_seen[c]);
+      if (deficit_seen[c] >= 0) rank[c] -= LEAD_UNITS * 840 / longint'(weight_picked[c]);
+      if (eligible_seen[c] && deficit_seen[c] >= 0) any_owed = 1'b1;
+    end
+    pick_is_largest = eligible_seen[pick_cell];
+    if (any_owed && deficit_seen[pick_cell] < 0) pick_is_largest = 1'b0;
+    for (int c = 0; c < `DL_NCELLS; c++) begin
+      if (eligible_seen[c] && (deficit_seen[c] >= 0) == (deficit_seen[pick_cell] >= 0) &&
+          rank[c] > rank[pick_cell])
+        pick_is_largest = 1'b0;
     end
   end
 
@@ -371,7 +389,7 @@ module dl_jobq_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && |urgent_seen |-> urgent_seen[pick_cell]);
 
-  // Otherwise no turn past a requesting cell with more credit
+  // Otherwise no turn past a requesting cell that ranks higher
   a_pick_largest :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_valid && !(|urgent_seen) |-> pick_is_largest);
@@ -536,7 +554,8 @@ bind dl_jobq_sched dl_jobq_sched_checker #(
     .DEFICIT_FLOOR(DEFICIT_FLOOR),
     .ACC_W(ACC_W),
     .ROUND_W(ROUND_W),
-    .CREDIT_W(CREDIT_W)
+    .CREDIT_W(CREDIT_W),
+    .LEAD_UNITS(LEAD_UNITS)
 ) u_dl_jobq_sched_checker (
     .clk(clk),
     .rst_n(rst_n),
