@@ -1286,6 +1286,53 @@ but double the LLR write bursts per tile. We keep full turns and charge
 iterations as REs leave the search, so for a noisy weight-4 cell the 2-point
 target rests on the measured share.
 
+The table gives the bound of every cell of the three sharing cases of the
+test plan, in cycles and in points of that cell's worst 333,000-cycle window,
+as ``make sharing`` computes it from each cell's charge per turn. The
+measured combined shares of the same run lie within 0.89 points of their
+weights with equal and mixed shapes and within 1.40 points on noise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 11 11 11 11 11 11 11 11
+
+   * - Case
+     - Cell 0
+     - Cell 1
+     - Cell 2
+     - Cell 3
+     - Cell 4
+     - Cell 5
+     - Cell 6
+     - Cell 7
+   * - equal
+     - 7,502 (1.90)
+     - 7,029 (1.79)
+     - 6,784 (1.73)
+     - 6,687 (1.71)
+     - 6,747 (1.72)
+     - 6,722 (1.72)
+     - 6,723 (1.72)
+     - 6,905 (1.76)
+   * - mixed
+     - 6,300 (1.57)
+     - 5,545 (1.38)
+     - 6,784 (1.69)
+     - 5,968 (1.48)
+     - 5,038 (1.24)
+     - 3,071 (0.77)
+     - 5,078 (1.27)
+     - 6,032 (1.51)
+   * - noise
+     - 14,346 (3.17)
+     - 7,029 (1.55)
+     - 6,784 (1.51)
+     - 6,687 (1.49)
+     - 6,747 (1.51)
+     - 6,722 (1.50)
+     - 6,723 (1.50)
+     - 6,905 (1.53)
+
 A channel block is admitted as a whole. It starts in dl_chan only when its
 first tile has been admitted to dl_tile and LLR and SINR staging is reserved
 for every tile of the block. Turns and the doorbell fast path both admit whole blocks, so

@@ -52,9 +52,9 @@ and the block moves all data over one AXI4 manager port.
   point.
 - A weighted-credit scheduler that gives each cell turns of up to eight
   tiles, charges it after the fact for engine cycles and LAS iterations per
-  unit of weight, exactly for every weight from 1 to 8, and holds a stated
-  fairness bound, with a doorbell fast path
-  for idle cells. A job's short turn comes first, so its last drain follows a
+  unit of weight, exactly for every weight from 1 to 8, serves the cells that
+  are owed a turn first, heavier cells ahead, and holds a stated fairness
+  bound, with a doorbell fast path for idle cells. A job's short turn comes first, so its last drain follows a
   full turn.
 - Descriptor validation against the cell window and the size limits, aborts,
   deadlines, ring errors, completion rings with a consumer index, count and
@@ -123,7 +123,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 997,158 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 1,966 of 4,358 cycles with equal shapes, 2,773 of 6,609 on noise, worst cell 3,198 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*) |
-| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cell's combined share within 2 points of its weight in all three variants, worst 1.40 points (weight-4 cell on noise), bit-exact; with equal shapes the weight-4 cell's iteration share misses by 0.05 points (0.3128), every other cycle and iteration share holds; every share in the table below | w/sum(w) within 2 points | `make sharing` |
+| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3409 of the cycles, 0.3210 of the iterations and 0.3258 combined, and the worst combined share of any cell is 1.40 points off (weight-4 cell on noise); every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 391 (largest interval 464, the first block after the slot-exhaustion blocks) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
@@ -140,15 +140,15 @@ The target applies to the combined share, and with unequal statistics
 
 | Variant, share | Cell 0 | Cell 1 | Cell 2 | Cell 3 | Cell 4 | Cell 5 | Cell 6 | Cell 7 |
 |---|---|---|---|---|---|---|---|---|
-| equal, cycles | 0.3201 | 0.1573 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 |
-| equal, iterations | 0.3128 | 0.1598 | 0.0927 | 0.0896 | 0.0917 | 0.0909 | 0.0907 | 0.0968 |
-| equal, combined | 0.3201 | 0.1582 | 0.0913 | 0.0906 | 0.0911 | 0.0909 | 0.0909 | 0.0922 |
-| mixed, cycles | 0.3557 | 0.1879 | 0.0726 | 0.0413 | 0.0946 | 0.0933 | 0.0948 | 0.0731 |
-| mixed, iterations | 0.2500 | 0.0993 | 0.1182 | 0.2779 | 0.0436 | 0.0556 | 0.0610 | 0.0953 |
-| mixed, combined | 0.3233 | 0.1738 | 0.0895 | 0.0790 | 0.0761 | 0.0782 | 0.0907 | 0.0733 |
-| noise, cycles | 0.2116 | 0.2069 | 0.1047 | 0.1047 | 0.1043 | 0.1045 | 0.1045 | 0.1045 |
-| noise, iterations | 0.5674 | 0.1064 | 0.0525 | 0.0508 | 0.0518 | 0.0513 | 0.0514 | 0.0553 |
-| noise, combined | 0.3473 | 0.1762 | 0.0897 | 0.0890 | 0.0898 | 0.0896 | 0.0892 | 0.0900 |
+| equal, cycles | 0.3409 | 0.1589 | 0.0909 | 0.0909 | 0.0910 | 0.0910 | 0.0909 | 0.0909 |
+| equal, iterations | 0.3210 | 0.1606 | 0.0929 | 0.0897 | 0.0917 | 0.0908 | 0.0909 | 0.0968 |
+| equal, combined | 0.3258 | 0.1594 | 0.0913 | 0.0906 | 0.0912 | 0.0909 | 0.0909 | 0.0922 |
+| mixed, cycles | 0.3562 | 0.1872 | 0.0721 | 0.0414 | 0.0943 | 0.0944 | 0.0945 | 0.0731 |
+| mixed, iterations | 0.2476 | 0.0999 | 0.1184 | 0.2776 | 0.0434 | 0.0556 | 0.0602 | 0.0932 |
+| mixed, combined | 0.3248 | 0.1733 | 0.0894 | 0.0787 | 0.0756 | 0.0886 | 0.0904 | 0.0745 |
+| noise, cycles | 0.2104 | 0.2069 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1043 |
+| noise, iterations | 0.5673 | 0.1065 | 0.0526 | 0.0509 | 0.0519 | 0.0514 | 0.0514 | 0.0556 |
+| noise, combined | 0.3473 | 0.1765 | 0.0897 | 0.0890 | 0.0899 | 0.0897 | 0.0893 | 0.0902 |
 
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
@@ -203,8 +203,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Item | Reason |
 |---|---|
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,645 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
-| Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.7 to 1.9 points for every cell with equal shapes and 0.8 to 1.7 points with mixed shapes, but to 3.2 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,216), where the target asks for 2. The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
-| Iteration share with equal shapes | in `make sharing` (sharing_equal) the weight-4 cell's iteration share falls to 0.3128 in its worst 333,000-cycle window, 2.05 points below its weight, while its cycle and combined shares stay at 0.3201 and every other cell's shares hold. The scheduler balances the combined charge, so the iteration share with equal statistics holds only as closely as the iterations per tile of the cells agree over a window. The same run on the RTL before dl_chan moved to its shared MAC array gave 0.3199. `make sharing`, which runs outside CI, therefore fails on this one figure. |
+| Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
