@@ -490,7 +490,7 @@ valid) unless the test says otherwise.
        share and combined share (``cycles + iterations/4``) lie within 2 points
        of ``w/sum(w)``, and every output is bit-exact. Case sharing_equal.
      - top
-     - short run passing; full run failing on the weight-4 iteration share (0.3128, known issue)
+     - passing
    * - top_sharing_mixed_shapes
      - The same with 6-symbol jobs beside 12-symbol jobs, 8 to 32 streams, 8
        to 16 layers and every chblk. The combined share of each cell is within
