@@ -1201,9 +1201,12 @@ to ``A/2`` more credit, because a heavy cell falls behind its share w times as
 fast while it waits. Because the lead is at most half the cap, a cell at the
 cap still ranks above every owed cell with less than half the cap, so it does
 not wait there long. For example, with eight backlogged cells weighted
-4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes a turn soon after it
-is owed one, about every third turn, the weight-2 cell about every sixth, and
-the weight-1 cells take the turns between them, about one in twelve each.
+4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes four turns in every
+twelve and the weight-2 cell two, and the weight-1 cells take the turns
+between them. In a trace of the sharing case with equal shapes the weight-4
+cell waits at most four turns between two of its turns, against six under the
+earlier rule below, and its worst combined share over a 333,000-cycle window
+is 0.3258 (``make sharing``).
 
 The pick used to go to the cell with the most credit, owed or not. With equal
 shapes each weight-1 cell falls by a whole turn of credit when it is served,
