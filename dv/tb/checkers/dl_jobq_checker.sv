@@ -348,6 +348,7 @@ module dl_jobq_sched_checker #(
   logic [`DL_NCELLS-1:0] eligible_seen;
   logic [`DL_NCELLS-1:0] urgent_seen;
   logic [`DL_NCELLS-1:0] in_flight_seen;
+  logic [`DL_WEIGHT_W-1:0] weight_picked[`DL_NCELLS];
   logic pick_is_largest;
 
   logic reset_seen;
@@ -364,7 +365,6 @@ module dl_jobq_sched_checker #(
   // A cell is owed a turn while its credit is not negative. Owed cells go
   // first, ranked by their credit less the lead divided by the weight, and
   // the others by credit.
-  logic [`DL_WEIGHT_W-1:0] weight_picked[`DL_NCELLS];
   longint rank[`DL_NCELLS];
   logic any_owed;
 
