@@ -1207,9 +1207,10 @@ between them. In a trace of the sharing case with equal shapes the weight-4
 cell waits at most four turns between two of its turns, against six under the
 earlier rule below, and its worst combined share over a 333,000-cycle window
 is 0.3258 (``make sharing``). In that trace 172 of the 377 picks after the
-start still found no owed cell asking and went to the most credit, because
-the credit all cells lose at the cap in their first turns keeps the credits
-low (see the Fairness bound below).
+start still found no owed cell asking and went to the most credit, partly
+because the cells lost 11,219 cycles of charge at the cap in their first
+turns, which lowers every credit by 935 cycles on average (see the Fairness
+bound below).
 
 The pick used to go to the cell with the most credit, owed or not. With equal
 shapes each weight-1 cell falls by a whole turn of credit when it is served,
