@@ -1209,8 +1209,8 @@ earlier rule below, and its worst combined share over a 333,000-cycle window
 is 0.3258 (``make sharing``). In that trace 172 of the 377 picks after the
 start still found no owed cell asking and went to the most credit, partly
 because the cells lost 11,219 cycles of charge at the cap in their first
-turns, which lowers every credit by 935 cycles on average (see the Fairness
-bound below).
+turns, which lowers the mean credit per unit of weight by 935 cycles (see the
+Fairness bound below).
 
 The pick used to go to the cell with the most credit, owed or not. With equal
 shapes each weight-1 cell falls by a whole turn of credit when it is served,
