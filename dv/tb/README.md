@@ -52,6 +52,8 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `perf_monitor.sv` | doorbell, first H read and completion times, channel beats and unit tile rates, and a pace probe with the busy, blocked and starved cycles of each handshake on the tile path and the times of every block's steps, bound into `dl_top` |
 | `run_perf.sh` | writes the performance cases with `dv/model/mkperf.py`, runs them and calls `perf_report.py` |
 | `perf_report.py` | reduces the `PERF` lines of the logs to one `figure` line per figure, with notes on where the cycles of a tile go |
+| `sched_trace.sv` | scheduler trace, bound into `dl_jobq_sched` and `dl_jobq_cell` when added to `CHECKERS`, printing every pick with the credits and the credit lost at the cap, and each cell's job boundaries, under `+SCHED_TRACE` |
+| `sched_trace.py` | sums up such a trace: pick order, picks made with a negative credit, the turn gaps of chosen cells and the credit lost at the cap |
 
 A case passes when every host read matches, every expected byte matches, the memory falls quiet
 after the last host action, every `reach` line has met its states, and no assertion, region or
@@ -150,6 +152,7 @@ ARVALID or AWVALID was first seen, not from its handshake.
 | `+MEM_RDERR_KIND=<2 or 3>` | 2 | SLVERR or DECERR for `MEM_RDERR_NTH` |
 | `+HOST_READY_PCT=<n>` | 80 | percentage of cycles with BREADY and RREADY |
 | `+TRACE_AXI` | off | print every handshake on both ports |
+| `+SCHED_TRACE` | off | print the scheduler trace of `sched_trace.sv`, when that file is compiled in |
 
 ## Performance cases
 
@@ -164,6 +167,12 @@ The monitor stays silent in a case without `perf.txt`. Three host actions serve 
 | `sample PERIOD COUNT` | read CNT_CYCLES and CNT_ITERS of every cell every PERIOD cycles, COUNT times |
 | `counters` | read the five counters of every cell once |
 | `same A B LENGTH` | count the bytes that differ between two memory ranges |
+
+The scheduler trace of a sharing case is taken on a build of its own, for example:
+
+    CHECKERS="$(ls $PWD/dv/tb/checkers/*.sv) $PWD/dv/tb/sched_trace.sv" PLUSARGS=+SCHED_TRACE \
+      BUILD_DIR=build/trace bash dv/tb/run_perf.sh full sharing_equal
+    python3 dv/tb/sched_trace.py build/trace/tb/full/run_sharing_equal.log
 
 ## Formal proofs
 
