@@ -54,8 +54,8 @@ and the block moves all data over one AXI4 manager port.
   tiles, charges it after the fact for engine cycles and LAS iterations per
   unit of weight, exactly for every weight from 1 to 8, serves the cells that
   are owed a turn first, heavier cells ahead, and holds a stated fairness
-  bound, with a doorbell fast path for idle cells. A job's short turn comes first, so its last drain follows a
-  full turn.
+  bound, with a doorbell fast path for idle cells. A job's short turn comes
+  first, so its last drain follows a full turn.
 - Descriptor validation against the cell window and the size limits, aborts,
   deadlines, ring errors, completion rings with a consumer index, count and
   timer coalescing, per-cell counters for cycles, iterations, degraded REs,
