@@ -1206,8 +1206,8 @@ twelve and the weight-2 cell two, and the weight-1 cells take the turns
 between them. In a trace of the sharing case with equal shapes the weight-4
 cell waits at most four turns between two of its turns, against six under the
 earlier rule below, and its worst combined share over a 333,000-cycle window
-is 0.3258 (``make sharing``). In that trace 172 of the 377 picks after the
-start still found no owed cell asking and went to the most credit, partly
+is 0.3258 (``make sharing``). In that trace 172 of the 378 picks after the
+first 20 still found no owed cell asking and went to the most credit, partly
 because the cells lost 11,219 cycles of charge at the cap in their first
 turns, which lowers the mean credit per unit of weight by 935 cycles (see the
 Fairness bound below).
@@ -1215,21 +1215,21 @@ Fairness bound below).
 The pick used to go to the cell with the most credit, owed or not. With equal
 shapes each weight-1 cell falls by a whole turn of credit when it is served,
 so at many picks none of them was near the top. In a trace of the scheduler
-over the sharing case with equal shapes, 139 of the 303 picks after the start
-went to a cell with a negative credit, 28 of them to the weight-4 cell, which
-gains back a turn four times as fast as a weight-1 cell. It took three turns
-at every second turn and then waited five or six before its fourth (52 of its
-turns came two turns after the one before, 21 three and 25 five or six), and
-in the worst 333,000-cycle window its combined share was 0.3201 against
-0.3333. The other causes we traced were small. A cell asks again about 3,300
-cycles after its turn is taken, once its next job has been fetched and
-validated, so neither the job boundary nor the limit of two jobs per cell kept
-the weight-4 cell from a turn it was owed. After the start it lost 2,773
-cycles of charge at the cap over 1,140,000 cycles, about 0.2 points per
-window, most of it in the few cycles between a pick near the cap and the
-charge of its first tile. The weight-1 cells reach 0.0909 in some windows
-because a window holds eight of their turns of eight tiles out of 88, which is
-within their 2 points.
+over the sharing case with equal shapes, 207 of the 378 picks after the first
+20 went to a cell with a negative credit, 28 of them to the weight-4 cell,
+which gains back a turn four times as fast as a weight-1 cell. It took three
+turns at every second turn and then waited five or six before its fourth (53
+of its turns came two turns after the one before, 21 three and 25 five or
+six), and in the worst 333,000-cycle window its combined share was 0.3201
+against 0.3333. The other causes we traced were small. The weight-4 cell asked
+again 3,267 to 4,273 cycles after its turn was taken, once its next job had
+been fetched and validated, while a turn lasts about 3,800 cycles, so neither
+the job boundary nor the limit of two jobs per cell kept the weight-4 cell
+from a turn it was owed. After the start it lost 2,773 cycles of charge at the
+cap over 1,420,000 cycles, about 0.2 points per window, most of it in the few
+cycles between a pick near the cap and the charge of its first tile. The
+weight-1 cells reach 0.0909 in some windows because a window holds eight of
+their turns of eight tiles out of 88, which is within their 2 points.
 
 The first turn of a job of an idle cell goes ahead of every other turn,
 whatever the credits hold, and is charged like any other. A cell that becomes

@@ -204,7 +204,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 |---|---|
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,645 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
-| Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more and cells 5 to 7 136 to 815 over 1,420,000 cycles, the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
+| Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
 | Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
