@@ -1188,15 +1188,48 @@ held at or below eight refills (``A = 512`` cycles), so a cell that has a job
 in flight but cannot take turns banks little. A new WEIGHT is used from the
 next refill. WEIGHT is never 0, because a write of 0 is ignored.
 
-A turn goes to the cell with the most credit among the cells that ask for a
-turn, and ties go to the cell that follows the last one served in round-robin
-order. A cell with a negative credit can take a turn when no other cell that
-asks has more. Because the credit is counted per unit of weight, a weight-1
-cell and a weight-4 cell that are both owed one eighth of a turn hold the same
-credit and compete equally. For example, with eight backlogged cells weighted
-4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes about every third
-turn and the weight-1 cells about one turn in twelve each, spread among the
-others rather than back to back.
+A cell is owed a turn while its credit is at least 0, because the refills
+have then covered everything it was charged. A turn goes to a cell that asks
+for one and is owed one, and among several such cells to the one with the
+highest rank, which is its credit less a lead of ``A/(2*w)``. Only when no
+cell that asks is owed a turn does the turn go to the cell with the most
+credit. Ties go to the cell that follows the last one served in round-robin
+order.
+
+The lead lets an owed heavy cell go ahead of an owed light cell that holds up
+to ``A/2`` more credit, because a heavy cell falls behind its share w times as
+fast while it waits. Because the lead is at most half the cap, a cell at the
+cap still ranks above every owed cell with less than half the cap, so it does
+not wait there long. For example, with eight backlogged cells weighted
+4:2:1:1:1:1:1:1 and equal turns, the weight-4 cell takes four turns in every
+twelve and the weight-2 cell two, and the weight-1 cells take the turns
+between them. In a trace of the sharing case with equal shapes the weight-4
+cell waits at most four turns between two of its turns, against six under the
+earlier rule below, and its worst combined share over a 333,000-cycle window
+is 0.3258 (``make sharing``). In that trace 172 of the 378 picks after the
+first 20 still found no owed cell asking and went to the most credit, partly
+because the cells lost 11,219 cycles of charge at the cap in their first
+turns, which lowers the mean credit per unit of weight by 935 cycles (see the
+Fairness bound below).
+
+The pick used to go to the cell with the most credit, owed or not. With equal
+shapes each weight-1 cell falls by a whole turn of credit when it is served,
+so at many picks none of them was near the top. In a trace of the scheduler
+over the sharing case with equal shapes, 207 of the 378 picks after the first
+20 went to a cell with a negative credit, 28 of them to the weight-4 cell,
+which gains back a turn four times as fast as a weight-1 cell. It took three
+turns at every second turn and then waited five or six before its fourth (53
+of its turns came two turns after the one before, 21 three and 25 five or
+six), and in the worst 333,000-cycle window its combined share was 0.3201
+against 0.3333. The other causes we traced were small. The weight-4 cell asked
+again 3,267 to 4,273 cycles after its turn was taken, once its next job had
+been fetched and validated, while a turn lasts about 3,800 cycles, so neither
+the job boundary nor the limit of two jobs per cell kept the weight-4 cell
+from a turn it was owed. After the start it lost 2,773 cycles of charge at the
+cap over 1,420,000 cycles, about 0.2 points per window, most of it in the few
+cycles between a pick near the cap and the charge of its first tile. The
+weight-1 cells reach 0.0909 in some windows because a window holds eight of
+their turns of eight tiles out of 88, which is within their 2 points.
 
 The first turn of a job of an idle cell goes ahead of every other turn,
 whatever the credits hold, and is charged like any other. A cell that becomes
@@ -1208,8 +1241,12 @@ Fairness bound
 
 The share of a cell ``c`` is its combined charge ``C`` over a window divided
 by the window's total ``T`` over all cells. The bound below holds while every
-cell in flight asks for turns, no credit is held at the cap, no WEIGHT changes
-and one round (``Q*sum(w)`` cycles) is at least the largest tile charge ``K``.
+cell in flight asks for turns, no WEIGHT changes, one round (``Q*sum(w)``
+cycles) is at least the largest tile charge ``K``, and no credit has been lost
+at the cap since the cells came into flight. Credit lost at the cap lowers the
+share of the cell that lost it by the loss times w, and it lowers the balance
+below by the same amount, so a cell picked when none is owed a turn can then
+hold less than the bound assumes.
 
 Because every charge lowers the credit by exactly ``840/w`` units per unit of
 charge, the credits weighted by ``w`` always add up to minus the round
@@ -1217,9 +1254,11 @@ accumulator, which holds less than one round plus ``K``. Over a window, ``C - T*
 of the cell's credit, plus less than ``w*Q + K*w/sum(w)`` from the rounds in
 progress at the two ends.
 
-The credit never exceeds ``A``. The balance puts the largest credit of all
-cells above ``-Q - K/sum(w)``, so a cell that takes a turn holds at least
-that much. From the pick on, the cell is charged the turn, at most ``L``, and
+The credit never exceeds ``A``. A cell takes a turn either owed, with a
+credit of at least 0, or when no cell that asks is owed one, as the cell with
+the most credit, and the balance puts the largest credit of all cells above
+``-Q - K/sum(w)``. Either way the cell holds at least that much at the pick.
+From the pick on, the cell is charged the turn, at most ``L``, and
 the iterations of its REs that were admitted before the pick and had not yet
 left the search. Those REs wait in the tile queue and input slots of dl_tile
 (eight tiles), in dl_mf, in the engines or in dl_soft, so they belong to at
@@ -1257,6 +1296,53 @@ a weight-1 cell needs two in three. Shorter turns would cut ``L`` and ``P``
 but double the LLR write bursts per tile. We keep full turns and charge
 iterations as REs leave the search, so for a noisy weight-4 cell the 2-point
 target rests on the measured share.
+
+The table gives the bound of every cell of the three sharing cases of the
+test plan, in cycles and in points of that cell's worst 333,000-cycle window,
+as ``make sharing`` computes it from each cell's charge per turn. The
+measured combined shares of the same run lie within 0.89 points of their
+weights with equal and mixed shapes and within 1.40 points on noise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 11 11 11 11 11 11 11 11
+
+   * - Case
+     - Cell 0
+     - Cell 1
+     - Cell 2
+     - Cell 3
+     - Cell 4
+     - Cell 5
+     - Cell 6
+     - Cell 7
+   * - equal
+     - 7,502 (1.90)
+     - 7,029 (1.79)
+     - 6,784 (1.73)
+     - 6,687 (1.71)
+     - 6,747 (1.72)
+     - 6,722 (1.72)
+     - 6,723 (1.72)
+     - 6,905 (1.76)
+   * - mixed
+     - 6,300 (1.57)
+     - 5,545 (1.38)
+     - 6,784 (1.69)
+     - 5,968 (1.48)
+     - 5,038 (1.24)
+     - 3,071 (0.77)
+     - 5,078 (1.27)
+     - 6,032 (1.51)
+   * - noise
+     - 14,346 (3.17)
+     - 7,029 (1.55)
+     - 6,784 (1.51)
+     - 6,687 (1.49)
+     - 6,747 (1.51)
+     - 6,722 (1.50)
+     - 6,723 (1.50)
+     - 6,905 (1.53)
 
 A channel block is admitted as a whole. It starts in dl_chan only when its
 first tile has been admitted to dl_tile and LLR and SINR staging is reserved
