@@ -134,6 +134,10 @@ module dl_jobq #(
     input  wire [  `DL_HENTRY_W-1:0] hdone_hentry,
     output wire [    `DL_NCELLS-1:0] h_use_entry,
 
+    // Bank commits of dl_chan, one per block it started
+    input wire                 blk_done_valid,
+    input wire [`DL_JOB_W-1:0] blk_done_job,
+
     // Kill broadcast
     output wire                 kill_valid,
     output wire [`DL_JOB_W-1:0] kill_job,
@@ -239,6 +243,20 @@ module dl_jobq #(
   wire tile_taken_slot;
   wire [NCELLS-1:0] blk_taken;
   wire [NJOBS-1:0] job_held;
+
+  // Block commits, registered as they enter
+  reg blk_done_valid_reg;
+  reg [`DL_JOB_W-1:0] blk_done_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blk_done_valid_reg <= 1'b0;
+      blk_done_job_reg   <= {`DL_JOB_W{1'b0}};
+    end else begin
+      blk_done_valid_reg <= blk_done_valid;
+      blk_done_job_reg   <= blk_done_job;
+    end
+  end
 
   // Validator
   wire check_ready;
@@ -353,6 +371,9 @@ module dl_jobq #(
           .blk_block(c_blk_block[c]),
           .blk_noise(c_blk_noise[c]),
           .blk_taken(blk_taken[c]),
+          .blk_slot(blk_job[0]),
+          .blk_done(blk_done_valid_reg && blk_done_job_reg[`DL_JOB_W-1:1] == CELL_INDEX),
+          .blk_done_slot(blk_done_job_reg[0]),
           .job_killed(job_killed[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .job_held(job_held[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .turn_done_valid(turn_done_valid),

@@ -110,6 +110,9 @@ module dl_jobq_cell (
     output wire [  `DL_PRB_W-1:0] blk_block,
     output wire [`DL_NOISE_W-1:0] blk_noise,
     input  wire                   blk_taken,
+    input  wire                   blk_slot,
+    input  wire                   blk_done,
+    input  wire                   blk_done_slot,
 
     output wire [`DL_CELL_SLOTS-1:0] job_killed,
     input  wire [`DL_CELL_SLOTS-1:0] job_held,
@@ -169,6 +172,9 @@ module dl_jobq_cell (
 
   localparam [`DL_BEATS_W-1:0] ONE_BEAT = 1;
   localparam FLAG_BITS = 2;
+
+  // Blocks of one job slot between their start and their bank commit in dl_chan
+  localparam CHAN_BLOCKS_W = 4;
 
   // Completion code of an unread entry
   localparam [`DL_CODE_W-1:0] CODE_ABORT_UNREAD = `DL_ERR_ABORT_UNREAD;
@@ -252,11 +258,36 @@ module dl_jobq_cell (
   wire [`DL_ADDR_W-1:0] cons_addr = dring_base + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
       {`DL_BEAT_SHIFT{1'b0}}};
 
+  // Blocks in dl_chan per job slot
+  // dl_chan finishes every block it has started, also for a killed job, and
+  // sends its SINR record under the job number, which dl_tile matches by job
+  // number and block. A slot therefore takes a new descriptor only once
+  // dl_chan has committed every block of the slot's last job, and until then
+  // the cell fetches into its other slot.
+  reg [CHAN_BLOCKS_W-1:0] chan_blocks_reg[0:`DL_CELL_SLOTS-1];
+
+  always @(posedge clk) begin : chan_block_count
+    integer s;
+    if (!rst_n) begin
+      for (s = 0; s < `DL_CELL_SLOTS; s = s + 1) begin
+        chan_blocks_reg[s] <= {CHAN_BLOCKS_W{1'b0}};
+      end
+    end else begin
+      for (s = 0; s < `DL_CELL_SLOTS; s = s + 1) begin
+        chan_blocks_reg[s] <= chan_blocks_reg[s] +
+            {{(CHAN_BLOCKS_W - 1) {1'b0}}, blk_taken && blk_slot == s[0]} -
+            {{(CHAN_BLOCKS_W - 1) {1'b0}}, blk_done && blk_done_slot == s[0]};
+      end
+    end
+  end
+
   // Slot bookkeeping
   wire slot0_free = slot_state[0] == JOB_FREE;
   wire slot1_free = slot_state[1] == JOB_FREE;
+  wire slot0_open = slot0_free && chan_blocks_reg[0] == {CHAN_BLOCKS_W{1'b0}};
+  wire slot1_open = slot1_free && chan_blocks_reg[1] == {CHAN_BLOCKS_W{1'b0}};
   wire cell_idle = slot0_free && slot1_free;
-  wire free_slot = slot0_free ? 1'b0 : 1'b1;
+  wire free_slot = slot0_open ? 1'b0 : 1'b1;
   wire buffer_busy = (slot_state[0] == JOB_FETCH) || (slot_state[0] == JOB_CHECK) ||
       (slot_state[0] == JOB_ADMIT) || (slot_state[1] == JOB_FETCH) ||
       (slot_state[1] == JOB_CHECK) || (slot_state[1] == JOB_ADMIT);
@@ -264,7 +295,7 @@ module dl_jobq_cell (
   wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
 
   wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted != {IW{1'b0}} &&
-      can_reserve && !buffer_busy && (slot0_free || slot1_free);
+      can_reserve && !buffer_busy && (slot0_open || slot1_open);
 
   // Input stage
   // Every input bit that lands in a register meets exactly one flop here, so

@@ -575,6 +575,8 @@ module dl_top #(
       .hdone_valid(hdone_valid),
       .hdone_hentry(hdone_hentry),
       .h_use_entry(h_use_entry),
+      .blk_done_valid(mfb_done_valid),
+      .blk_done_job(mfb_done_job),
       .kill_valid(kill_valid),
       .kill_job(kill_job),
       .cmp_valid(cmp_valid),

@@ -42,6 +42,8 @@ module dl_jobq_checker (
     input logic [`DL_PRB_W-1:0] blk_block,
     input logic [`DL_BLOCK_TILES_W-1:0] blk_ntiles,
     input logic [`DL_NOISE_W-1:0] blk_noise,
+    input logic blk_done_valid,
+    input logic [`DL_JOB_W-1:0] blk_done_job,
 
     input logic cmp_valid,
     input logic cmp_ready,
@@ -116,6 +118,34 @@ module dl_jobq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     kill_valid |-> !(turn_valid && turn_job == kill_job) && !(tile_valid && tile_job == kill_job)
         && !(blk_valid && blk_job == kill_job));
+
+  // Blocks that dl_chan has started and not yet committed, per job number
+  int chan_blocks[`DL_NJOBS];
+
+  wire blk_fire = blk_valid && blk_ready;
+  wire desc_fire = rdc_valid && rdc_ready && rdc_dest == `DL_RD_DESC;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < `DL_NJOBS; j++) chan_blocks[j] <= 0;
+    end else begin
+      for (int j = 0; j < `DL_NJOBS; j++)
+        chan_blocks[j] <= chan_blocks[j] + int'(blk_fire && blk_job == j) -
+            int'(blk_done_valid && blk_done_job == j);
+    end
+  end
+
+  // Every commit belongs to a block that dl_chan started
+  a_blk_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    blk_done_valid |-> chan_blocks[blk_done_job] > 0);
+
+  // A job number takes a new descriptor only once dl_chan has committed every
+  // block of its last job, so that a record of a killed job's block can never
+  // be taken for the next job
+  a_fetch_after_chan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_fire |-> chan_blocks[rdc_job] == 0);
 
   // Completions hold until dl_cmpl takes them
   a_cmp_stable :
@@ -473,6 +503,8 @@ bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .blk_block(blk_block),
     .blk_ntiles(blk_ntiles),
     .blk_noise(blk_noise),
+    .blk_done_valid(blk_done_valid),
+    .blk_done_job(blk_done_job),
     .cmp_valid(cmp_valid),
     .cmp_ready(cmp_ready),
     .cmp_job(cmp_job),

@@ -20,7 +20,10 @@ module dl_turns_checker (
     input logic release_tail,
     input logic [`DL_STAGE_BANKS-1:0] stage_write,
     input logic [8:0] stage_group[`DL_STAGE_BANKS],
-    input logic [2:0] stage_turn
+    input logic [2:0] stage_turn,
+    input logic sinr_take,
+    input logic [2:0] sinr_turn,
+    input logic [2:0] sinr_offset
 );
 
   localparam int TURNS = 8;
@@ -35,6 +38,9 @@ module dl_turns_checker (
   logic [2:0] tail;
   int open;
   int head_group;
+
+  // Blocks of each turn whose SINR record has been taken
+  logic [`DL_TURN_TILES-1:0] sinr_seen[TURNS];
 
   // Staging groups, each with the ring position of the turn holding it
   logic [GROUPS-1:0] held;
@@ -71,7 +77,9 @@ module dl_turns_checker (
         freed <= 0;
         tail  <= tail + 3'd1;
       end
+      if (sinr_take) sinr_seen[sinr_turn][sinr_offset] <= 1'b1;
       if (accept) begin
+        sinr_seen[head] <= '0;
         job[head] <= turn_job;
         ntiles[head] <= turn_ntiles;
         symbols[head] <= turn_symbols;
@@ -98,6 +106,11 @@ module dl_turns_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(release_symbol && release_tail));
   a_turn_ring_full :
   assert property (@(posedge clk) disable iff (!rst_n) turn_ready |-> open < TURNS);
+
+  // A turn takes one SINR record per block. A second one is a record of an
+  // earlier job under the same job number.
+  a_sinr_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sinr_take |-> !sinr_seen[sinr_turn][sinr_offset]);
 
   // Staging is never reserved twice, and a write lands only in a group that
   // its own turn still holds
@@ -129,7 +142,10 @@ bind dl_tile_turns dl_turns_checker u_dl_turns_checker (
     .release_tail(release_tail),
     .stage_write(bank_wr_en_reg),
     .stage_group(bank_wr_group_reg),
-    .stage_turn(fill2_turn_reg)
+    .stage_turn(fill2_turn_reg),
+    .sinr_take(sinr_take),
+    .sinr_turn(sinr_index),
+    .sinr_offset(sinr_offset)
 );
 
 `default_nettype wire
