@@ -158,8 +158,8 @@ last RE has left dl_soft. dl_chan stalls while no slot is free.
 
 A kill marks work, not job numbers. dl_chan marks every busy slot of the
 killed job, dl_mf marks the job's banks and RE contexts, and dl_tile its input
-slots and turns, so a job slot can be reused at once without old work being
-taken for the new job. The REs of a killed block never reach dl_soft, so
+slots and turns, so a job slot can be reused without old work being taken
+for the new job. The REs of a killed block never reach dl_soft, so
 dl_chan releases that block's slot itself, once the block's bank has been
 committed and dl_mf has let it go. The release follows in the next cycle, so
 it takes no time of its own beyond dl_chan finishing the block and dl_mf
@@ -178,6 +178,19 @@ issuing them. Completion records are never dropped this way. The bit clears
 when the job number's next descriptor fetch is loaded, because by then every
 read and every dl_tile write of the old job has reported. The bound checker of
 dl_dma asserts that rule.
+
+The SINR record of a block is not marked either. dl_chan finishes every block
+it has started, also one of a killed job, and sends the block's SINR record
+under its job number, and dl_tile finds the turn of a record by job number and
+block. So a job slot takes a new descriptor only once dl_chan has committed the
+bank of every block of the slot's last job. Each cell of dl_jobq counts its
+slots' blocks from the block handshake to the commit, and meanwhile it fetches
+into its other slot. Without the count, a job rung right after a job of its
+cell that was killed with two blocks in dl_chan took the same slot, its turn
+took the two old records as its own, and its record count never matched its
+block count, so the turn was never written. The bound checker of dl_jobq
+asserts the rule, and the one of dl_tile_turns that a turn takes one record per
+block.
 
 Every unit that takes the kill broadcast registers it where it enters and
 acts on it one cycle later. Work of the job that moves on in the cycle of the

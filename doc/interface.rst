@@ -1465,6 +1465,12 @@ access of the job follows its completion. A job that meets a second error after 
 keeps the status of the first. Errors of one job never change the data or the
 status of any other job.
 
+A cell runs its jobs in two job slots. The slot of a killed job takes a new
+descriptor only once dl_chan has finished every channel block of the job that
+it had started, which can be after the job's completion. The cell meanwhile
+fetches into its other slot, so a descriptor waits only when both slots are
+held this way.
+
 A write error stops the job's writes at the turn that failed. Rows of that turn
 already being written may still complete, but no further row of it starts, and
 no LLR or SINR byte of a later turn of the job is written. Every job is held on

@@ -1277,22 +1277,21 @@ Errors and deadlines
        kill_rderr_next_job (both builds) runs an mmse job of cell 1 killed by
        SLVERR on IQ tile 1 at a mean memory latency of 20 cycles and rings a
        valid job of the cell right after the completion, then the same with
-       las jobs. The valid job must complete bit-exact. In the last run it
-       read all its inputs and never wrote, at both sizes, and the
-       30,000-cycle watchdog ended the case. Listed in
-       ``dv/known_failures.txt``.
+       las jobs. The valid job must complete bit-exact. It hung until a job
+       slot waited for dl_chan to commit the blocks of its killed job before
+       taking a new descriptor, and passes on seeds 1 to 5 at both sizes.
      - top
-     - failing
+     - passing
    * - top_kill_rderr_late_next
      - The same with the failing burst returned late. Top case
        kill_rderr_late_next (reduced build) runs four rounds in which a 3-PRB
        job of cell 1 gets SLVERR on the first IQ beat of tile 2, 1, 2 or 0,
        held 100, 100, 30 or 60 cycles while the job's later bursts return,
-       and a valid job of the cell follows each. In the last run the valid
-       job of one round never completed. Listed in
-       ``dv/known_failures.txt``.
+       and a valid job of the cell follows each. The valid job of one round
+       hung, for the same cause, until that change, and the case passes on
+       seeds 1 to 5.
      - top
-     - failing
+     - passing
 
 Tests outside the plan
 ======================

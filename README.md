@@ -211,7 +211,6 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
-| Next job after a read-error kill hangs | a job of a cell that is fetched within about 100 cycles of the completion of a job of the same cell killed by a read error reads all its inputs and then never writes or completes, and the cell stays busy. Top case kill_rderr_next_job shows it at both sizes at a mean memory latency of 20 cycles, with mmse and las jobs, and kill_rderr_late_next with the failing IQ burst returned after the job's later bursts. Probes showed no hang at 300 cycles mean latency, with 100 cycles or more between the completion and the next doorbell, or with the next job in another cell, which is why the earlier read-error cases pass. Both cases are listed in `dv/known_failures.txt`. |
 | A held read stalls other cells | while the memory held one IQ burst of a job of cell 1, a job of cell 0 fetched shortly before or after it had no IQ read issued for 200,000 cycles (found while writing abort_rderr_budget, which now lets cell 0 start first). The interface specification allows a response to be held for any time and sets no bound for this case, so it is listed as a limit, not as a failure. |
 | Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification counts a read-error kill from the cycle the cell learns of the read status and gives no bound from the response at the port to that cycle, so this is listed as a limit. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). |
 | Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
