@@ -109,8 +109,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
-| Top-level cases, full size | 75 of 76 pass, kill_rderr_next_job listed as a known failure | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
-| Top-level cases, reduced size | 47 of 50 pass, wrerr_pair, kill_rderr_next_job and kill_rderr_late_next listed as known failures | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
+| Top-level cases, full size | 76 of 76 pass | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
+| Top-level cases, reduced size | 49 of 50 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
 | Capacity on pure noise, every search to the cap | 147,939 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
