@@ -1129,6 +1129,10 @@ def kill_first_cause():
     c.act('await_held', row, 200000)
     c.act('await_held', beat, 200000)
     c.act('release', beat)
+
+    # The cell may learn of the read status only once the whole failing burst is in, which
+    # takes over a thousand cycles when the memory offers R beats in few cycles.
+    c.act('await_delivered', beat, 200000)
     c.wait(3 * KILL_SETTLE)
     c.expect(cell_reg(0, tlm.C_CRING_PROD), 1)
     c.act('abort_at', 0, '-', PORT_GAP, 200000, '1:written')
