@@ -38,6 +38,8 @@ def format_extra(a):
         return 'irq_timer %d %d %d' % a[1:]
     if kind == 'reset_block':
         return 'reset_block %d' % a[1]
+    if kind == 'await_delivered':
+        return 'await_delivered %010X %d' % a[1:]
     return format_action(a)
 
 
@@ -806,6 +808,10 @@ def kill_staged_rows():
     c.act('await_held', first, 200000, WRITE_IDS)
     c.act('await_held', tile8, 200000)
     c.act('release', tile8)
+
+    # The settling time counts from the last beat of the failing burst, because the cell may
+    # learn of the read status only then.
+    c.act('await_delivered', tile8, 200000)
     c.wait(KILL_SETTLE)
     c.act('freeze', 0, 0)
     c.act('release', first)
