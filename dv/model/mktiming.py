@@ -10,7 +10,8 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.case import Block  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
-from mkerrors import KILL_SETTLE, ErrorCase, aborted, format_extra, tiny_job, write_cases  # noqa: E402
+from mkerrors import (KILL_SETTLE, ErrorCase, aborted, format_extra, killed_at_fetch, tiny_job,  # noqa: E402
+                      write_cases)
 
 MIB = 1 << 20
 THIS = 'dv/model/mktiming.py'
@@ -1363,6 +1364,99 @@ def disable_fetch_open():
     c.service(0, 1)
     c.check_counters()
     return c
+
+
+# Every kind of kill at short memory timing, with a job of the cell beside the killed one and the
+# next job rung right after the completions
+
+SHORT_KILLS = ('h read error', 'noise read error', 'write error', 'sinr write error', 'deadline', 'fetch deadline',
+               'abort')
+SHORT_TIMING = {'kill_next_lat4': (4, 4, 70, 80), 'kill_next_press': (20, 20, 25, 25)}
+
+
+def kill_next_short(name):
+    timing = SHORT_TIMING[name]
+    c = TimedCase(name, 'reduced', 'at read and write latency means of %d and %d cycles with AR, AW and W ready %d%% '
+                  'and R and B valid %d%% of cycles, jobs of cell 0 killed by %s, each beside a valid job of the cell '
+                  'posted with it, except for the abort, and each followed by a valid job rung right after the '
+                  'completions; cell 1 runs beside' % (timing + (', '.join(SHORT_KILLS),)), timeout=200000)
+    cs = c.add_cell(0, 0x48_0000_0000, 8 * MIB, dring_size=32, cring_size=32)
+    c.add_cell(1, 0x48_1000_0000, MIB)
+    rounds = []
+    for r, kind in enumerate(SHORT_KILLS):
+        deadline = {'deadline': FAST_DEADLINE, 'fetch deadline': 1}.get(kind, 0)
+        killed = c.add_job(0, long_job(1300 + r, prb_count=2), mode=1, cap=16, budget=10 ** 6, deadline=deadline,
+                           slot=700 + r, tag=0x5F000000 + 16 * r)
+        beside = None
+        if kind != 'abort':
+            beside = c.add_job(0, mid_job(1310 + r, prb_count=1, symbols=4, snr_db=8), mode=r & 1, cap=16,
+                               budget=10 ** 6, slot=700 + r, tag=0x5F000001 + 16 * r)
+        after = c.add_job(0, mid_job(1320 + r, prb_count=2, symbols=2, snr_db=10), mode=(r + 1) & 1, cap=16,
+                          budget=10 ** 6, slot=700 + r, tag=0x5F000002 + 16 * r)
+        rounds.append((kind, killed, beside, after))
+    c.add_job(1, mid_job(1330, prb_count=6, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=710,
+              tag=0x5F100000)
+    c.start()
+    c.act('memlat', *timing)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(1)
+
+    prod = 0
+    for kind, killed, beside, after in rounds:
+        if kind == 'h read error':
+            c.rderr(killed.h + BEAT, tlm.SLVERR)
+        elif kind == 'noise read error':
+            c.rderr(killed.noise, tlm.DECERR)
+        elif kind == 'write error':
+            c.wrerr(killed.llr, tlm.SLVERR)
+        elif kind == 'sinr write error':
+            c.wrerr(killed.sinr + 32, tlm.DECERR)
+        first = prod
+        if kind == 'abort':
+            prod += 1
+            c.doorbell(0, prod)
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:started' % first)
+            c.block.write(cell_reg(0, tlm.C_CTRL), 6)
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+            c.write(cell_reg(0, tlm.C_CTRL), 3)
+            c.service(0, 1)
+        else:
+            prod += 2
+            c.doorbell(0, prod)
+            c.service(0, 2)
+        prod += 1
+        c.doorbell(0, prod)
+        c.service(0, 1)
+
+        pos, (_, _, _, job, comp) = c.record_at(0, first)
+        daddr = cs.dring_base + BEAT * first
+        if kind == 'abort':
+            c.replace(pos, aborted(comp, daddr))
+        elif kind == 'deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, daddr)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+        elif kind == 'fetch deadline':
+            killed_at_fetch(c, 0, first)
+        else:
+            assert comp.status in (tlm.ST_READ, tlm.ST_WRITE), (kind, comp.status)
+        for index in range(first + 1, prod):
+            assert c.record_at(0, index)[1][4].status == tlm.ST_OK
+    c.service(1, 1)
+    c.check_counters()
+    c.read_dlmiss({0: 2})
+    return c
+
+
+@builder
+def kill_next_lat4():
+    return kill_next_short('kill_next_lat4')
+
+
+@builder
+def kill_next_press():
+    return kill_next_short('kill_next_press')
 
 
 if __name__ == '__main__':
