@@ -36,7 +36,7 @@ def builder(fn):
 
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
-                 'deadline_summary', 'park_progress', 'kill_latency')
+                 'deadline_summary', 'park_progress', 'kill_latency', 'await_parked')
 
 
 def format_timed(a):
@@ -1457,6 +1457,71 @@ def kill_next_lat4():
 @builder
 def kill_next_press():
     return kill_next_short('kill_next_press')
+
+
+# A job running out of budget while a job of the same shape in another cell is killed
+
+BESIDE_KILLS = ('abort', 'write error', 'read error')
+
+
+@builder
+def budget_out_beside_kill():
+    budget, r, res = hold_budget('reduced', 8 + 22)
+    c = TimedCase('budget_out_beside_kill', 'reduced', 'at a mean memory latency of 4 cycles, cell 0 runs in three '
+                  'rounds a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs out at RE %d, while a job of the same '
+                  'shape in cell 1 is killed by %s; every job of cell 0 must match the model'
+                  % (budget, r, ', '.join(BESIDE_KILLS)), timeout=400000)
+    c.add_cell(0, 0x49_0000_0000, 4 * MIB)
+    other = c.add_cell(1, 0x49_1000_0000, 4 * MIB)
+    killed = []
+    for k in range(len(BESIDE_KILLS)):
+        c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=720 + k, tag=0x5F200000 + k)
+        killed.append(c.add_job(1, hold_job(), mode=1, cap=16, budget=10 ** 6, slot=730 + k, tag=0x5F210000 + k))
+    c.start()
+    c.act('memlat', 4, 4)
+    c.act('park_progress', HOLD_STALL_LIMIT)
+
+    # The abort waits for an RE held at the dl_las input, which only the job of cell 0 can cause.
+    # For the write error cell 1 rings first, so that its rows are written while cell 0 searches,
+    # and the failing write response of its last LLR row is held until cell 0 has an RE parked.
+    # A held IQ read of cell 1 would stall cell 0 as well (README, known issues), so for the read
+    # error cell 1 rings only once cell 0 has an RE parked, and fails its second tile.
+    for k, kind in enumerate(BESIDE_KILLS):
+        d = killed[k]
+        if kind == 'abort':
+            c.doorbell(0, k + 1)
+            c.doorbell(1, k + 1)
+            c.act('abort_at', 1, '-', PORT_GAP, 200000, '%d:holding' % k)
+            c.block.write(cell_reg(1, tlm.C_CTRL), 0)
+        elif kind == 'write error':
+            row = d.llr_addr(d.layers - 1, d.symbols - 1, 2 * 12 - 1)
+            row -= row % BEAT
+            c.wrerr(row, tlm.SLVERR)
+            c.act('reach', 'wrerr_beside_budget', 'wrerr:1:%d' % k, '0:%d:started' % k)
+            c.act('hold', row, row + BEAT - 1)
+            c.doorbell(1, k + 1)
+            c.doorbell(0, k + 1)
+            c.act('await_held', row, 200000)
+            c.act('await_parked', 200000)
+            c.act('release', row)
+        else:
+            c.rderr(d.iq + tlm.tile_stride(d.symbols, d.streams), tlm.SLVERR)
+            c.act('reach', 'rderr_beside_budget', 'rderr:1:%d' % k, '0:%d:started' % k)
+            c.doorbell(0, k + 1)
+            c.act('await_parked', 200000)
+            c.doorbell(1, k + 1)
+        c.service(0, 1)
+        c.service(1, 1)
+        if kind == 'abort':
+            c.poll(cell_reg(1, tlm.C_CTRL), 0, 4)
+            c.write(cell_reg(1, tlm.C_CTRL), 1)
+            pos, (_, _, _, _, comp) = c.record_at(1, k)
+            c.replace(pos, aborted(comp, other.dring_base + BEAT * k))
+        else:
+            assert c.record_at(1, k)[1][4].status in (tlm.ST_READ, tlm.ST_WRITE)
+        assert c.record_at(0, k)[1][4].degraded
+    c.check_counters()
+    return c
 
 
 if __name__ == '__main__':

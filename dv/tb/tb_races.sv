@@ -763,6 +763,24 @@
     $display("NOTE %s: released reads at %010h delivered at cycle %0d", case_name, base, u_mem.hold_delivered[base]);
   endtask
 
+  // Some job must have an RE parked for its budget within limit cycles
+  task automatic await_parked(longint unsigned limit);
+    longint unsigned start = cycle;
+    forever begin
+      foreach (park_count[j])
+        if (park_count[j] != 0) begin
+          $display("NOTE %s: job slot %0d has %0d REs parked after %0d cycles", case_name, j, park_count[j],
+                   cycle - start);
+          return;
+        end
+      if (cycle - start > limit) begin
+        error($sformatf("host.txt line %0d: no RE parked after %0d cycles", host_line, limit));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
   // Two held write responses delivered gap cycles apart
   task automatic release_spaced(int gap, longint unsigned first, longint unsigned second);
     longint unsigned start = cycle;
@@ -941,6 +959,11 @@
 `endif
       park_progress_on = 1;
       park_stall_limit = a;
+    end else if (tokens[0] == "await_parked" && tokens.size() == 2 && parse_number(tokens[1], 0, a)) begin
+`ifndef DL_LAS_PARK_PROBES
+      error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
+`endif
+      await_parked(a);
     end else if (tokens[0] == "kill_latency" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1)
       race_kill_latency = a;
     else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
