@@ -1524,5 +1524,68 @@ def budget_out_beside_kill():
     return c
 
 
+# Resets in the first cycles after a kill and after a completion
+
+RESET_PHASES = ('abort', 'write error', 'noise read error', 'completion')
+
+
+@builder
+def reset_after_kill():
+    c = TimedCase('reset_after_kill', 'reduced', 'at a mean memory latency of 4 cycles, the block and the memory are '
+                  'reset in the cycles right after an abort write, after the completion of a job killed by a write '
+                  'error, after one killed by a noise read error and after a normal completion; each time every cell '
+                  '0 register reads its reset value, and the reprogrammed cell runs the next job bit-exact',
+                  timeout=400000)
+    cs = c.add_cell(0, 0x4A_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    jobs = [c.add_job(0, long_job(1340 + k, prb_count=2), mode=1, cap=16, budget=10 ** 6, slot=740 + k,
+                      tag=0x5F300000 + k) for k in range(len(RESET_PHASES))]
+    last = c.add_job(0, mid_job(1350, prb_count=2, symbols=2, snr_db=10), mode=0, cap=1, budget=0, slot=750,
+                     tag=0x5F300010)
+    base = cs.dring_base
+    rings = [cs.alloc(32 * cs.cring_size) for _ in range(len(RESET_PHASES))]
+    for ring in rings:
+        c.regions.append((ring, ring + 32 * cs.cring_size - 1))
+    c.start()
+    c.act('memlat', 4, 4)
+
+    for k, kind in enumerate(RESET_PHASES):
+        d = jobs[k]
+        if kind == 'write error':
+            c.wrerr(d.llr, tlm.SLVERR)
+        elif kind == 'noise read error':
+            c.rderr(d.noise, tlm.SLVERR)
+        c.doorbell(0, 1)
+        if kind == 'abort':
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '0:started')
+            c.act('reset', 1)
+
+            # The abort's record is never written, and the job's bytes are partly written or not.
+            pos, (_, _, _, job, _) = c.record_at(0, 0)
+            del c.block.records[pos]
+            c.extra_partial += job.outputs
+            c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(d)]
+        else:
+            c.service(0, 1)
+            c.act('reset', 1)
+            if kind != 'completion':
+                assert c.record_at(0, 0)[1][4].status in (tlm.ST_READ, tlm.ST_WRITE)
+        c.old_records += c.block.records
+        c.block = Block(c.mem, **c.params)
+        for off, value in sorted(CELL_RESET.items()):
+            c.expect(cell_reg(0, off), value)
+        c.expect(tlm.R_STATUS, 1)
+
+        # the next descriptor becomes entry 0, with a completion ring of its own
+        cs.dring_base = base + BEAT * (k + 1)
+        cs.cring_base = rings[k]
+        c.program(cs)
+        c.write(tlm.R_CTRL, 1)
+    c.doorbell(0, 1)
+    c.service(0, 1)
+    c.check_counters()
+    assert c.block.records[-1][4].tag == last.tag
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)

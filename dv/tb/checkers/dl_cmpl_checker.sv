@@ -73,10 +73,11 @@ module dl_cmpl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     wrs_valid && wrs_src |-> state_reg == ST_WAIT);
 
-  // CRING_PROD moves by one, only after a good response or a ring size write
+  // CRING_PROD moves by one, only after a good response or a ring size write. The first cycle
+  // after a one-cycle reset is left out, because $past then holds the value from before the reset.
   for (genvar c = 0; c < `DL_NCELLS; c++) begin : g_cell
     a_prod_step :
-    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !$stable(
         cell_cring_prod[c*IW+:IW]
     ) |-> $past(
         cell_cring_clear[c]
