@@ -47,18 +47,19 @@ def random_shape(r, n_streams, n_layers, small):
     )
 
 
-def random_case(seed, small=False, size='full'):
+def random_case(seed, small=False, size='full', short=False):
     r = np.random.default_rng(seed)
     name = 'random_%d' % seed
-    c = ErrorCase(name, size, 'random traffic, seed %d' % seed, timeout=100000 if small else 300000,
-                  generator='dv/model/mkrandom.py')
+    c = ErrorCase(name, size, 'random traffic%s, seed %d' % (' at short memory latency' if short else '', seed),
+                  timeout=100000 if small else 300000, generator='dv/model/mkrandom.py')
     params = c.params
     per_cell = 3 if small else 5
     armed = []
     cells_aborted = []
     for cell in range(8):
         cs = c.add_cell(cell, 0x20_0000_0000 + cell * 0x1000_0000, 8 * MIB, dring_size=8, cring_size=8)
-        for i in range(int(r.integers(1, per_cell + 1))):
+        count = int(r.integers(1, per_cell + 1))
+        for i in range(count):
             shape = random_shape(r, params['n_streams'], params['n_layers'], small)
             jd = gen.make_job(seed * 1000 + cell * 10 + i, **shape)
             mode = int(r.integers(0, 2))
@@ -76,6 +77,10 @@ def random_case(seed, small=False, size='full'):
             else:
                 d = c.add_job(cell, jd, **fields)
                 fault = r.random()
+                # With short timing an IQ read error goes only to the last job of a cell, because
+                # the job after an IQ read-error kill can hang (dv/known_failures.txt).
+                if short and fault < 0.08 and i != count - 1:
+                    fault = 0.08 + fault / 2
                 if fault < 0.08:
                     armed.append(('rderr', d.iq + BEAT * int(r.integers(0, d.prb_count * tlm.tile_bytes(
                         d.symbols, d.streams) // BEAT)), int(r.choice([tlm.SLVERR, tlm.DECERR]))))
@@ -95,8 +100,12 @@ def random_case(seed, small=False, size='full'):
             cells_aborted.append(cell)
 
     c.start()
-    c.act('memlat', int(r.integers(0, 400)), int(r.integers(0, 200)), int(r.integers(20, 101)),
-          int(r.integers(20, 101)))
+    if short:
+        c.act('memlat', int(r.integers(0, 61)), int(r.integers(0, 41)), int(r.integers(15, 101)),
+              int(r.integers(15, 101)))
+    else:
+        c.act('memlat', int(r.integers(0, 400)), int(r.integers(0, 200)), int(r.integers(20, 101)),
+              int(r.integers(20, 101)))
     for kind, addr, resp in armed:
         if kind == 'rderr':
             c.rderr(addr, resp)
@@ -127,11 +136,13 @@ def main():
     parser.add_argument('--out', required=True, help='folder to write the cases into')
     parser.add_argument('--small', action='store_true', help='fewer and shorter jobs, for make test')
     parser.add_argument('--size', default='full', choices=('full', 'reduced'))
+    parser.add_argument('--short', action='store_true', help='read latency below 61 cycles, write latency below '
+                        '41 and ready and valid down to 15%%')
     parser.add_argument('seeds', nargs='+', type=int)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for seed in args.seeds:
-        case = random_case(seed, args.small, args.size)
+        case = random_case(seed, args.small, args.size, args.short)
         print(case.write_folder(os.path.abspath(args.out)))
 
 
