@@ -1587,5 +1587,79 @@ def reset_after_kill():
     return c
 
 
+# Deadlines and aborts that arrive while a completion record waits for its write response
+
+HELD_DEADLINE = 5000
+HELD_WAIT = 8000
+
+
+@builder
+def record_held_races():
+    c = TimedCase('record_held_races', 'reduced', 'at a mean memory latency of 4 cycles, the write response of a '
+                  'completion record is held while the job\'s %d-cycle deadline passes with abort_on_deadline, which '
+                  'is no miss; while the record of a valid job is held, and again that of a job killed by a write '
+                  'error, the cell is aborted with its next job in flight, and both records keep their status'
+                  % HELD_DEADLINE, timeout=400000)
+    cs = c.add_cell(0, 0x4B_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x4B_1000_0000, MIB)
+    c.add_job(0, mid_job(1360, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+              deadline=HELD_DEADLINE, slot=760, tag=0x5F400000)
+    c.add_job(0, mid_job(1361, prb_count=1, symbols=2, snr_db=10), mode=0, cap=1, budget=0, slot=761,
+              tag=0x5F400001)
+    c.add_job(0, long_job(1362, prb_count=4), mode=1, cap=16, budget=10 ** 6, slot=762, tag=0x5F400002)
+    failing = c.add_job(0, mid_job(1363, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                        slot=763, tag=0x5F400003)
+    c.add_job(0, long_job(1364, prb_count=4), mode=1, cap=16, budget=10 ** 6, slot=764, tag=0x5F400004)
+    c.add_job(0, mid_job(1365, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=765,
+              tag=0x5F400005)
+    c.add_job(1, mid_job(1366, prb_count=4, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=766,
+              tag=0x5F410000)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 7)
+    c.doorbell(1)
+
+    def record_beat(index):
+        return cs.cring_base + 64 * (index // 2)
+
+    # deadline while the record is held
+    beat = record_beat(0)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0, 1)
+    c.act('await_held', beat, 20000)
+    c.wait(HELD_WAIT)
+    c.expect(cell_reg(0, tlm.C_STATUS), 1, 0xF)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0, 4)
+    c.expect(cell_reg(0, tlm.C_CNT_DLMISS), 0)
+    c.act('release', beat)
+    c.service(0, 1)
+
+    # abort while the record of a valid job, and then of a job killed by a write error, is held
+    c.wrerr(failing.llr, tlm.SLVERR)
+    for first in (1, 3):
+        beat = record_beat(first)
+        c.act('hold', beat, beat + BEAT - 1)
+        c.doorbell(0, first + 2)
+        c.act('await_held', beat, 20000)
+        c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:seen' % (first + 1))
+        c.block.write(cell_reg(0, tlm.C_CTRL), 2)
+        c.act('release', beat)
+        c.service(0, 2)
+        c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+        c.expect(cell_reg(0, tlm.C_DRING_CONS), first + 2)
+        c.write(cell_reg(0, tlm.C_CTRL), 3)
+        pos, (_, _, _, _, comp) = c.record_at(0, first + 1)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * (first + 1)))
+    assert c.record_at(0, 1)[1][4].status == tlm.ST_OK
+    assert c.record_at(0, 3)[1][4].status == tlm.ST_WRITE
+    c.doorbell(0, 6)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
