@@ -56,9 +56,13 @@ cases:
 	$(PYTHON) dv/tb/jobq_cases.py
 	$(PYTHON) dv/tb/tb_cases.py
 
-# Random traffic on ten seeds beyond those of make test, full size (outside CI)
+# Random traffic on ten seeds beyond those of make test at full size, forty more at short memory
+# latency in the reduced build, and the reduced error and abort cases at five memory timings on
+# four seeds (outside CI)
 random:
 	BUILD_DIR=$(abspath $(BUILD))/random bash dv/tb/run_random.sh 101 102 103 104 105 106 107 108 109 110
+	BUILD_DIR=$(abspath $(BUILD))/random_short bash dv/tb/run_random.sh --short --size reduced $$(seq 301 340)
+	BUILD_DIR=$(abspath $(BUILD))/random_short REUSE_BUILD=1 bash dv/tb/run_timing.sh lat4,lat20,lat60,press,press0 1 2 3 4
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) $(MUTANT_OPTIONS)
