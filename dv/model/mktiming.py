@@ -1661,5 +1661,87 @@ def record_held_races():
     return c
 
 
+# Doorbells in the first cycles after a completion record is answered
+
+AFTER_RECORD_KINDS = ('completion', 'write error', 'deadline', 'abort')
+AFTER_RECORD_GAPS = (0, 2, 4, 8)
+AFTER_RECORD_DEADLINE = 1000
+
+
+@builder
+def doorbell_after_record():
+    rounds = [(kind, gap) for kind in AFTER_RECORD_KINDS for gap in AFTER_RECORD_GAPS]
+    c = TimedCase('doorbell_after_record', 'reduced', 'at a mean memory latency of 4 cycles, the write response of '
+                  'the record of each job of cell 0 is held and released, and the next job is rung %s cycles later, '
+                  'so that it lands as the cell falls idle; the held record is of a job that completes, one killed '
+                  'by a write error, one killed by a %d-cycle deadline and one aborted, after which the cell is '
+                  'enabled and rung at once; cell 1 runs long jobs beside'
+                  % (', '.join(map(str, AFTER_RECORD_GAPS)), AFTER_RECORD_DEADLINE), timeout=600000)
+    cs = c.add_cell(0, 0x4C_0000_0000, 16 * MIB, dring_size=32, cring_size=32)
+    c.add_cell(1, 0x4C_1000_0000, 8 * MIB)
+    descs = []
+    for r, (kind, gap) in enumerate(rounds):
+        jd = long_job(1400 + r, prb_count=2) if kind in ('deadline', 'abort') else \
+            mid_job(1400 + r, prb_count=1, symbols=4, snr_db=8)
+        descs.append(c.add_job(0, jd, mode=r & 1 if kind == 'completion' else 1, cap=16, budget=10 ** 6,
+                               deadline=AFTER_RECORD_DEADLINE if kind == 'deadline' else 0, slot=770 + r,
+                               tag=0x5F500000 + r))
+    last = c.add_job(0, mid_job(1420, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                     slot=790, tag=0x5F5000FF)
+    for i in range(2):
+        c.add_job(1, long_job(1430 + i, prb_count=8), mode=1, cap=16, budget=10 ** 6, slot=791, tag=0x5F510000 + i)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(1)
+
+    def record_beat(index):
+        return cs.cring_base + 64 * (index // 2)
+
+    for r, (kind, gap) in enumerate(rounds):
+        if kind == 'write error':
+            c.wrerr(descs[r].llr, tlm.SLVERR)
+    beat = record_beat(0)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0, 1)
+    for r, (kind, gap) in enumerate(rounds):
+        if kind == 'abort':
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:started' % r)
+            c.block.write(cell_reg(0, tlm.C_CTRL), 2)
+        c.act('await_held', beat, 20000)
+        c.act('release', beat)
+        beat = record_beat(r + 1)
+        c.act('hold', beat, beat + BEAT - 1)
+        if kind == 'abort':
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4, 20000)
+            c.write(cell_reg(0, tlm.C_CTRL), 3)
+        elif gap:
+            c.wait(gap)
+        c.doorbell(0, r + 2)
+
+        # The model has run the next job at its doorbell, while the block still holds its record.
+        c.act('service', 0, 1)
+
+        pos, (_, _, _, _, comp) = c.record_at(0, r)
+        daddr = cs.dring_base + BEAT * r
+        if kind == 'abort':
+            c.replace(pos, aborted(comp, daddr))
+        elif kind == 'deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, daddr)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+        elif kind == 'write error':
+            assert comp.status == tlm.ST_WRITE
+    c.act('await_held', beat, 20000)
+    c.act('release', beat)
+    c.act('service', 0, 1)
+    c.service(1, 2)
+    assert c.record_at(0, len(rounds))[1][4].tag == last.tag
+    c.check_counters()
+    c.read_dlmiss({0: len(AFTER_RECORD_GAPS)})
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
