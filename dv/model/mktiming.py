@@ -1743,5 +1743,49 @@ def doorbell_after_record():
     return c
 
 
+# Every cell aborted in successive register writes while two jobs of each run
+
+@builder
+def abort_every_cell():
+    c = TimedCase('abort_every_cell', 'reduced', 'at a mean memory latency of 4 cycles, all eight cells run two las '
+                  'jobs each and are aborted in successive register writes once the first job of cell 7 has '
+                  'been fetched, each abort checked against the kill latency; re-enabled, every cell runs one more '
+                  'job bit-exact', timeout=400000)
+    for cell in range(8):
+        c.add_cell(cell, 0x4D_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+    for cell in range(8):
+        for i in range(2):
+            c.add_job(cell, long_job(1440 + 2 * cell + i, prb_count=2), mode=1, cap=16, budget=10 ** 6,
+                      slot=800 + cell, tag=0x5F600000 + 16 * cell + i)
+        c.add_job(cell, mid_job(1460 + cell, prb_count=1, symbols=2, snr_db=10), mode=cell & 1, cap=16,
+                  budget=10 ** 6, slot=810 + cell, tag=0x5F610000 + cell)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.act('doorbells', PORT_GAP, *[v for cell in range(8) for v in (cell, 2)])
+    for cell in range(8):
+        c.model_doorbell(cell, 2)
+    c.act('abort_at', 7, '-', PORT_GAP, 20000, '0:seen')
+    c.block.write(cell_reg(7, tlm.C_CTRL), 4)
+    for cell in range(7):
+        c.write(cell_reg(cell, tlm.C_CTRL), 4)
+    for cell in range(8):
+        c.service(cell, 2)
+        c.poll(cell_reg(cell, tlm.C_CTRL), 0, 4)
+        c.expect(cell_reg(cell, tlm.C_DRING_CONS), 2)
+    for cell in range(8):
+        c.write(cell_reg(cell, tlm.C_CTRL), 1)
+        c.doorbell(cell, 3)
+    for cell in range(8):
+        c.service(cell, 1)
+        cs = c.cells[cell]
+        for index in range(2):
+            pos, (_, _, _, _, comp) = c.record_at(cell, index)
+            c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
+            if index:
+                c.either_read.add(pos)
+    c.check_counters()
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
