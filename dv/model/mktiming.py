@@ -1787,5 +1787,75 @@ def abort_every_cell():
     return c
 
 
+# Errors answered late, after the job's other bursts, then the cell's next job
+
+LATE_KINDS = (('h read error', 100), ('noise read error', 60), ('write error', 200), ('held deadline', 0))
+LATE_DEADLINE = 2500
+
+
+@builder
+def late_errors_next():
+    c = TimedCase('late_errors_next', 'reduced', 'at a mean memory latency of 20 cycles, jobs of cell 1 with an '
+                  'SLVERR on the H read of block 1 or on the noise read, whose burst the memory holds %d and %d '
+                  'cycles after it is issued, with an SLVERR on the first LLR row held %d cycles, and with a '
+                  '%d-cycle deadline and abort_on_deadline that passes while that row is held; each is followed by a '
+                  'valid job of the cell rung right after the completion; cell 2 runs beside'
+                  % (LATE_KINDS[0][1], LATE_KINDS[1][1], LATE_KINDS[2][1], LATE_DEADLINE), timeout=200000)
+    cs = c.add_cell(1, 0x4E_1000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    c.add_cell(2, 0x4E_2000_0000, MIB)
+    rounds = []
+    for r, (kind, wait) in enumerate(LATE_KINDS):
+        jd = mid_job(1470 + r, prb_count=3) if kind != 'held deadline' else long_job(1470 + r, prb_count=1)
+        bad = c.add_job(1, jd, mode=1, cap=16, budget=10 ** 6,
+                        deadline=LATE_DEADLINE if kind == 'held deadline' else 0, slot=820 + r, tag=0x5F700000 + 2 * r)
+        c.add_job(1, mid_job(1480 + r, prb_count=2, symbols=2, snr_db=10), mode=r & 1, cap=16, budget=10 ** 6,
+                  slot=830 + r, tag=0x5F700001 + 2 * r)
+        rounds.append(bad)
+    c.add_job(2, mid_job(1490, prb_count=8, symbols=4, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=840,
+              tag=0x5F710000)
+    c.start()
+    c.act('memlat', 20, 20)
+    c.write(cell_reg(1, tlm.C_CTRL), 3)
+    c.doorbell(2)
+    for r, (kind, wait) in enumerate(LATE_KINDS):
+        d = rounds[r]
+        if kind == 'h read error':
+            beat = d.h + tlm.block_stride(d.layers, d.streams)
+            c.rderr(beat, tlm.SLVERR)
+        elif kind == 'noise read error':
+            beat = d.noise
+            c.rderr(beat, tlm.SLVERR)
+        elif kind == 'write error':
+            beat = d.llr
+            c.wrerr(beat, tlm.SLVERR)
+        else:
+            beat = d.llr
+        c.act('hold', beat, beat + BEAT - 1)
+        c.doorbell(1, 2 * r + 1)
+        c.act('await_held', beat, 20000)
+        if kind == 'held deadline':
+            c.poll(cell_reg(1, tlm.C_IRQ_STATUS), 4, 4, 20000)
+        else:
+            c.wait(wait)
+        c.act('release', beat)
+        c.service(1, 1)
+        c.doorbell(1, 2 * r + 2)
+        c.service(1, 1)
+        pos, (_, _, _, _, comp) = c.record_at(1, 2 * r)
+        if kind == 'held deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 1, comp.tag, comp.slot, tlm.E_DEADLINE, cs.dring_base + BEAT * 2 * r)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+            c.write(cell_reg(1, tlm.C_IRQ_STATUS), 4)
+        else:
+            assert comp.status in (tlm.ST_READ, tlm.ST_WRITE)
+        assert c.record_at(1, 2 * r + 1)[1][4].status == tlm.ST_OK
+    c.service(2, 1)
+    c.check_counters()
+    c.read_dlmiss({1: 1})
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
