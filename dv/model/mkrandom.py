@@ -11,7 +11,7 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.tlm import BEAT, cell_reg  # noqa: E402
-from mkerrors import ErrorCase, aborted  # noqa: E402
+from mkerrors import ErrorCase, aborted, killed_at_fetch  # noqa: E402
 
 MIB = 1 << 20
 
@@ -56,9 +56,17 @@ def random_case(seed, small=False, size='full', short=False):
     per_cell = 3 if small else 5
     armed = []
     cells_aborted = []
+    late = {}
+    kill_late = []
     for cell in range(8):
         cs = c.add_cell(cell, 0x20_0000_0000 + cell * 0x1000_0000, 8 * MIB, dring_size=8, cring_size=8)
         count = int(r.integers(1, per_cell + 1))
+
+        # With short timing some cells get valid descriptors fetched after their deadline of one
+        # cycle, which are killed at fetch where abort_on_deadline is set and run flagged otherwise.
+        deadlines = short and r.random() < 0.4
+        if deadlines and r.random() < 0.5:
+            kill_late.append(cell)
         for i in range(count):
             shape = random_shape(r, params['n_streams'], params['n_layers'], small)
             jd = gen.make_job(seed * 1000 + cell * 10 + i, **shape)
@@ -75,6 +83,9 @@ def random_case(seed, small=False, size='full', short=False):
                 d = c.add_job(cell, jd, images=False, mutate=lambda d, k=kind, w=window: BREAKS[k](d, w, r),
                               **fields)
             else:
+                if deadlines and r.random() < 0.4:
+                    fields['deadline'] = 1
+                    late.setdefault(cell, []).append(i)
                 d = c.add_job(cell, jd, **fields)
                 fault = r.random()
                 # With short timing an IQ read error goes only to the last job of a cell, because
@@ -96,7 +107,7 @@ def random_case(seed, small=False, size='full', short=False):
         # any of its completions, so every posted descriptor completes as aborted.
         first_valid = tlm.validate(tlm.Descriptor.unpack(c.mem.read(cs.dring_base, BEAT)), cell, cs.win_base,
                                    cs.win_limit, params['n_streams'], params['n_layers'])[0] == tlm.ST_OK
-        if first_valid and r.random() < 0.2:
+        if first_valid and r.random() < 0.2 and cell not in late:
             cells_aborted.append(cell)
 
     c.start()
@@ -106,6 +117,8 @@ def random_case(seed, small=False, size='full', short=False):
     else:
         c.act('memlat', int(r.integers(0, 400)), int(r.integers(0, 200)), int(r.integers(20, 101)),
               int(r.integers(20, 101)))
+    for cell in kill_late:
+        c.write(cell_reg(cell, tlm.C_CTRL), 3)
     for kind, addr, resp in armed:
         if kind == 'rderr':
             c.rderr(addr, resp)
@@ -126,8 +139,19 @@ def random_case(seed, small=False, size='full', short=False):
             c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
             c.either_read.add(pos)
         c.poll(cell_reg(cell, tlm.C_CTRL), 0, 4)
+    # The model has no deadlines, so the records and counters of late descriptors are set here.
+    for cell, indices in late.items():
+        for index in indices:
+            pos, (_, _, _, job, comp) = c.record_at(cell, index)
+            if cell in kill_late:
+                counters = c.block.cells[cell].counters
+                counters['iters'] -= comp.iters
+                counters['degraded'] -= comp.degraded
+                killed_at_fetch(c, cell, index)
+            else:
+                comp.flags |= 1
     c.check_counters()
-    c.read_dlmiss({})
+    c.read_dlmiss({cell: len(indices) for cell, indices in late.items()})
     return c
 
 
