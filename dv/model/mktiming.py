@@ -1857,5 +1857,85 @@ def late_errors_next():
     return c
 
 
+# A two-entry completion ring at short memory timing, so every fetch waits for a CRING_CONS write
+
+CRING_SHORT_TIMING = {'cring_full_lat4': (4, 4, 70, 80), 'cring_full_press': (20, 20, 25, 25)}
+
+
+def cring_full_short(name):
+    timing = CRING_SHORT_TIMING[name]
+    c = TimedCase(name, 'reduced', 'at read and write latency means of %d and %d cycles with ready %d%% and valid %d%%, '
+                  'cell 0 posts 14 descriptors behind a 2-entry completion ring, valid jobs, two failing validation, '
+                  'one with a write error and one with a noise read error, so that each fetch follows a CRING_CONS '
+                  'write by a few cycles; then an abort of six more with the ring full; cell 1 runs beside' % timing,
+                  timeout=400000)
+    cs = c.add_cell(0, 0x4F_0000_0000, 8 * MIB, dring_size=32, cring_size=2)
+    c.add_cell(1, 0x4F_1000_0000, MIB)
+    faults = {}
+    for i in range(14):
+        if i in (3, 9):
+            c.add_job(0, tiny_job(1500 + i), mutate=lambda d: setattr(d, 'cell', 4), images=False, mode=1, cap=4,
+                      budget=100, slot=850 + i, tag=0x5F800000 + i)
+            continue
+        jd = tiny_job(1500 + i) if i % 3 == 0 else mid_job(1500 + i, prb_count=1, symbols=2, snr_db=10)
+        d = c.add_job(0, jd, mode=i & 1, cap=8, budget=10 ** 6, slot=850 + i, tag=0x5F800000 + i)
+        if i == 5:
+            faults[i] = ('wrerr', d.llr)
+        elif i == 11:
+            faults[i] = ('rderr', d.noise)
+    # The aborted jobs are mmse jobs, whose counts the model's run of them leaves at 0.
+    for i in range(6):
+        c.add_job(0, mid_job(1520 + i, prb_count=2, symbols=4, snr_db=8), mode=0, cap=1, budget=0,
+                  slot=870 + i, tag=0x5F800100 + i)
+    c.add_job(0, mid_job(1530, prb_count=1, symbols=2, snr_db=10), mode=0, cap=1, budget=0, slot=880,
+              tag=0x5F800200)
+    c.add_job(1, mid_job(1531, prb_count=6, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=881,
+              tag=0x5F810000)
+    c.start()
+    c.act('memlat', *timing)
+    for kind, addr in faults.values():
+        (c.wrerr if kind == 'wrerr' else c.rderr)(addr, tlm.SLVERR)
+    c.doorbell(1)
+    c.doorbell(0, 14)
+    c.service(0, 14)
+
+    # Record indices wrap with the 2-entry ring, so records are found by their order.
+    def position(index):
+        return [pos for pos, record in enumerate(c.block.records) if record[0] == 0][index]
+
+    for i in faults:
+        assert c.block.records[position(i)][4].status in (tlm.ST_READ, tlm.ST_WRITE)
+
+    # The abort must wait for each record's entry, while the host takes them slowly.
+    c.doorbell(0, 20)
+    c.act('abort_at', 0, '-', PORT_GAP, 20000, '14:started')
+    c.wait(3000)
+    c.expect(cell_reg(0, tlm.C_CTRL), 4, 4)
+    c.service(0, 6)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.expect(cell_reg(0, tlm.C_DRING_CONS), 20)
+    for index in range(14, 20):
+        pos = position(index)
+        c.replace(pos, aborted(c.block.records[pos][4], cs.dring_base + BEAT * index))
+        if index > 14:
+            c.either_read.add(pos)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 21)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+@builder
+def cring_full_lat4():
+    return cring_full_short('cring_full_lat4')
+
+
+@builder
+def cring_full_press():
+    return cring_full_short('cring_full_press')
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
