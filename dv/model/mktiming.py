@@ -1937,5 +1937,97 @@ def cring_full_press():
     return cring_full_short('cring_full_press')
 
 
+# Locked registers written as soon as the cell falls idle after a completion, an abort, a write
+# error and a completion write error
+
+RELOCK_KINDS = ('completion', 'abort', 'write error', 'ring error')
+
+
+@builder
+def relock_after_kill():
+    c = TimedCase('relock_after_kill', 'reduced', 'at a mean memory latency of 4 cycles, cell 0 is disabled right after '
+                  'a completion, after an abort ends, after the completion of a job killed by a write error, and '
+                  'once idle after a completion write error; the descriptor and completion ring registers written '
+                  'then must take effect, and the next job runs bit-exact from the new rings', timeout=400000)
+    cs = c.add_cell(0, 0x50_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x50_1000_0000, MIB)
+    jobs = []
+    for k, kind in enumerate(RELOCK_KINDS):
+        jd = long_job(1540 + k, prb_count=2) if kind == 'abort' else mid_job(1540 + k, prb_count=2, symbols=2,
+                                                                                   snr_db=10)
+        jobs.append(c.add_job(0, jd, mode=0 if kind == 'abort' else 1, cap=16, budget=10 ** 6, slot=890 + k,
+                              tag=0x5F900000 + k))
+    last = c.add_job(0, mid_job(1550, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=899,
+                     tag=0x5F9000FF)
+    base = cs.dring_base
+    rings = [cs.alloc(32 * cs.cring_size) for _ in RELOCK_KINDS]
+    for ring in rings:
+        c.regions.append((ring, ring + 32 * cs.cring_size - 1))
+    c.add_job(1, mid_job(1551, prb_count=6, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=898,
+              tag=0x5F910000)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.doorbell(1)
+
+    for k, kind in enumerate(RELOCK_KINDS):
+        d = jobs[k]
+        if kind == 'write error':
+            c.wrerr(d.llr, tlm.SLVERR)
+        elif kind == 'ring error':
+            c.wrerr(cs.cring_base, tlm.SLVERR)
+        c.doorbell(0, 1)
+        if kind == 'abort':
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '0:started')
+            c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+            c.service(0, 1)
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+            pos, (_, _, _, _, comp) = c.record_at(0, 0)
+            c.replace(pos, aborted(comp, cs.dring_base))
+        elif kind == 'ring error':
+            # The job's bytes are written, and its record fails.
+            c.poll(cell_reg(0, tlm.C_STATUS), 4, 5)
+            c.act('wrerr', cs.cring_base, 0)
+            del c.mem.write_errors[cs.cring_base]
+            job = tlm.run_job(d, c.mem, 4)
+            c.extra_partial += job.outputs
+            c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(d)]
+            c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+        else:
+            c.service(0, 1)
+            c.write(cell_reg(0, tlm.C_CTRL), 0)
+            if kind == 'write error':
+                assert c.record_at(0, 0)[1][4].status == tlm.ST_WRITE
+
+        # the next descriptor becomes entry 0 of the ring, and the records go to a new ring
+        cs.dring_base = base + BEAT * (k + 1)
+        cs.cring_base = rings[k]
+        for off, value in ((tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF), (tlm.C_DRING_SIZE, cs.dring_size),
+                           (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF), (tlm.C_CRING_SIZE, cs.cring_size)):
+            c.act('write', cell_reg(0, off), value)
+        for off, value in ((tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF), (tlm.C_DRING_PROD, 0),
+                           (tlm.C_DRING_CONS, 0), (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF),
+                           (tlm.C_CRING_PROD, 0), (tlm.C_CRING_CONS, 0)):
+            c.expect(cell_reg(0, off), value)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+
+        # The model takes the new rings as if the block had started over, and has taken cell 1's
+        # record before that.
+        if k == 0:
+            assert c.block.take_completions(1) == 1
+        c.old_records += c.block.records
+        c.block = Block(c.mem, **c.params)
+        script = list(c.actions)
+        c.program(cs)
+        c.write(tlm.R_CTRL, 1)
+        c.actions = script
+    c.doorbell(0, 1)
+    c.service(0, 1)
+    c.act('service', 1, 1)
+    for off in (tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_STATUS):
+        c.read(cell_reg(0, off))
+    assert c.block.records[-1][4].tag == last.tag
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
