@@ -1749,7 +1749,8 @@ def doorbell_after_record():
 def abort_every_cell():
     c = TimedCase('abort_every_cell', 'reduced', 'at a mean memory latency of 4 cycles, all eight cells run two las '
                   'jobs each and are aborted in successive register writes once the first job of cell 7 has '
-                  'been fetched, each abort checked against the kill latency; re-enabled, every cell runs one more '
+                  'been fetched, each abort checked against the kill latency of a lone abort (4 cycles); re-enabled, '
+                  'every cell runs one more '
                   'job bit-exact', timeout=400000)
     for cell in range(8):
         c.add_cell(cell, 0x4D_0000_0000 + cell * 0x1000_0000, 4 * MIB)
@@ -1761,6 +1762,9 @@ def abort_every_cell():
                   budget=10 ** 6, slot=810 + cell, tag=0x5F610000 + cell)
     c.start()
     c.act('memlat', 4, 4)
+
+    # The aborts are at least a register write apart, so each finds no other kill pending.
+    c.act('kill_latency', LONE_ABORT_LATENCY)
     c.act('doorbells', PORT_GAP, *[v for cell in range(8) for v in (cell, 2)])
     for cell in range(8):
         c.model_doorbell(cell, 2)
