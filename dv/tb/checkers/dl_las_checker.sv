@@ -486,9 +486,11 @@ module dl_las_pool_checker #(
       (raise |-> used[resolve_job] + outstanding[resolve_job] + longint'(resolve_allowance) <=
        budget[resolve_job]));
 
-  // A zero allowance leaves nothing that the REs ahead could fail to use
+  // A zero allowance leaves nothing that the REs ahead could fail to use. With no RE at the
+  // input, the query fields keep whatever they last held, from reset on a cap of 0, which no RE
+  // carries and which the cap rule would answer with 0, so a cap of 0 is left out.
   a_zero_sound :
-  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_decided &&
+  assert property (@(posedge clk) disable iff (!rst_n) loaded[query_job] && query_decided && query_cap != 0 &&
       query_allowance == 0 |-> budget[q] - used[q] - longint'(in_engines[q]) <= longint'(parked[q]));
 
   // The oldest parked RE of the lowest job that can be decided is decided,
