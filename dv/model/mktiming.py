@@ -36,7 +36,7 @@ def builder(fn):
 
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
-                 'deadline_summary', 'park_progress', 'kill_latency', 'await_parked')
+                 'deadline_summary', 'park_progress', 'kill_latency', 'await_state')
 
 
 def format_timed(a):
@@ -1468,47 +1468,55 @@ BESIDE_KILLS = ('abort', 'write error', 'read error')
 def budget_out_beside_kill():
     budget, r, res = hold_budget('reduced', 8 + 22)
     c = TimedCase('budget_out_beside_kill', 'reduced', 'at a mean memory latency of 4 cycles, cell 0 runs in three '
-                  'rounds a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs out at RE %d, while a job of the same '
-                  'shape in cell 1 is killed by %s; every job of cell 0 must match the model'
+                  'rounds a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs out at RE %d, in its last tile, and '
+                  'a job of the same shape in cell 1 (of 1 PRB for the write error) is killed by %s while that tile '
+                  'searches; every job of cell 0 '
+                  'must match the model'
                   % (budget, r, ', '.join(BESIDE_KILLS)), timeout=400000)
     c.add_cell(0, 0x49_0000_0000, 4 * MIB)
     other = c.add_cell(1, 0x49_1000_0000, 4 * MIB)
     killed = []
-    for k in range(len(BESIDE_KILLS)):
+    for k, kind in enumerate(BESIDE_KILLS):
         c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=720 + k, tag=0x5F200000 + k)
-        killed.append(c.add_job(1, hold_job(), mode=1, cap=16, budget=10 ** 6, slot=730 + k, tag=0x5F210000 + k))
+        jd = early_hold_job() if kind == 'write error' else hold_job()
+        killed.append(c.add_job(1, jd, mode=1, cap=16, budget=10 ** 6, slot=730 + k, tag=0x5F210000 + k))
     c.start()
     c.act('memlat', 4, 4)
     c.act('park_progress', HOLD_STALL_LIMIT)
 
-    # The abort waits for an RE held at the dl_las input, which only the job of cell 0 can cause.
-    # For the write error cell 1 rings first, so that its rows are written while cell 0 searches,
-    # and the failing write response of its last LLR row is held until cell 0 has an RE parked.
-    # A held IQ read of cell 1 would stall cell 0 as well (README, known issues), so for the read
-    # error cell 1 rings only once cell 0 has an RE parked, and fails its second tile.
+    # Whether and when REs of cell 0 park depends on timing, so each kill of cell 1 waits instead for
+    # cell 0 to have requested all its IQ, which leaves its last tile, where the budget runs out, to
+    # search. For the write error cell 1 rings first with one PRB of that shape, and cell 0 only
+    # once cell 1 has started, so that cell 1's turn is drained first and its rows are written
+    # while cell 0 searches. The failing write response of its first LLR row is held until then.
+    # A held IQ
+    # read of cell 1 would stall cell 0 as well (README, known issues), so for the read error cell
+    # 1 rings only then, and fails its second tile.
     for k, kind in enumerate(BESIDE_KILLS):
         d = killed[k]
+        tail = '0:%d:draining' % k
         if kind == 'abort':
             c.doorbell(0, k + 1)
             c.doorbell(1, k + 1)
-            c.act('abort_at', 1, '-', PORT_GAP, 200000, '%d:holding' % k)
+            c.act('await_state', tail, 200000)
+            c.act('abort_at', 1, '-', PORT_GAP, 200000, '%d:open' % k)
             c.block.write(cell_reg(1, tlm.C_CTRL), 0)
         elif kind == 'write error':
-            row = d.llr_addr(d.layers - 1, d.symbols - 1, 2 * 12 - 1)
-            row -= row % BEAT
+            row = d.llr
             c.wrerr(row, tlm.SLVERR)
             c.act('reach', 'wrerr_beside_budget', 'wrerr:1:%d' % k, '0:%d:started' % k)
             c.act('hold', row, row + BEAT - 1)
             c.doorbell(1, k + 1)
+            c.act('await_state', '1:%d:started' % k, 200000)
             c.doorbell(0, k + 1)
             c.act('await_held', row, 200000)
-            c.act('await_parked', 200000)
+            c.act('await_state', tail, 200000)
             c.act('release', row)
         else:
             c.rderr(d.iq + tlm.tile_stride(d.symbols, d.streams), tlm.SLVERR)
             c.act('reach', 'rderr_beside_budget', 'rderr:1:%d' % k, '0:%d:started' % k)
             c.doorbell(0, k + 1)
-            c.act('await_parked', 200000)
+            c.act('await_state', tail, 200000)
             c.doorbell(1, k + 1)
         c.service(0, 1)
         c.service(1, 1)

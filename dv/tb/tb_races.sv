@@ -763,22 +763,19 @@
     $display("NOTE %s: released reads at %010h delivered at cycle %0d", case_name, base, u_mem.hold_delivered[base]);
   endtask
 
-  // Some job must have an RE parked for its budget within limit cycles
-  task automatic await_parked(longint unsigned limit);
+  // A job must reach its state within limit cycles
+  task automatic await_state(int cell_index, int unsigned index, int unsigned state, longint unsigned limit);
     longint unsigned start = cycle;
-    forever begin
-      foreach (park_count[j])
-        if (park_count[j] != 0) begin
-          $display("NOTE %s: job slot %0d has %0d REs parked after %0d cycles", case_name, j, park_count[j],
-                   cycle - start);
-          return;
-        end
+    while (!cond_is(cell_index, index, state)) begin
       if (cycle - start > limit) begin
-        error($sformatf("host.txt line %0d: no RE parked after %0d cycles", host_line, limit));
+        error($sformatf("host.txt line %0d: cell %0d descriptor %0d not in state %s after %0d cycles", host_line,
+                        cell_index, index, STATE_NAMES[state], limit));
         return;
       end
       @(negedge clk);
     end
+    $display("NOTE %s: cell %0d descriptor %0d in state %s after %0d cycles", case_name, cell_index, index,
+             STATE_NAMES[state], cycle - start);
   endtask
 
   // Two held write responses delivered gap cycles apart
@@ -959,11 +956,11 @@
 `endif
       park_progress_on = 1;
       park_stall_limit = a;
-    end else if (tokens[0] == "await_parked" && tokens.size() == 2 && parse_number(tokens[1], 0, a)) begin
-`ifndef DL_LAS_PARK_PROBES
-      error($sformatf("host.txt line %0d: this build has no dl_las park probes", host_line));
-`endif
-      await_parked(a);
+    end else if (tokens[0] == "await_state" && tokens.size() == 3 && parse_number(tokens[2], 0, b)) begin
+      int cell_index;
+      int unsigned index, state;
+      if (parse_cond(tokens[1], 1, cell_index, index, state)) await_state(cell_index, index, state, b);
+      else understood = 0;
     end else if (tokens[0] == "kill_latency" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1)
       race_kill_latency = a;
     else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&

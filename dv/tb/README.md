@@ -111,10 +111,10 @@ must hold no open transaction when the reset starts.
 | `w1c_race CELL BIT PROD OFFSET` | rings the doorbell and writes 1 to IRQ_STATUS[BIT] OFFSET cycles after the edge of the event that sets it (a ring error for bit 1 and a deadline miss for bit 2, both timed from the doorbell, the coalescing timer after the next completion for bit 0), then checks that the bit stays set unless the write came later; `calibrate` in place of OFFSET measures the event's delay from `irq` first |
 | `abort_at CELL PROD GAP LIMIT INDEX:STATE ...` | waits until the descriptor at each ring INDEX is in its STATE, then writes CTRL.abort and at once a doorbell PROD that must take effect at most GAP cycles after the abort (PROD `-` writes no doorbell); STATE is `fetch_open` (its read issued, no data yet), `fetched`, `admitting` (some of its IQ requested), `draining` (every IQ byte requested, no completion), `started` (admitting or draining), `seen` (fetched at least), `open` (fetched, no completion), `written` (a write burst of the job issued), `unwritten` or `holding` (started, while dl_las holds an RE of any job at its input) |
 | `reach NAME EVENT CELL:INDEX:STATE ...` | in the cycle EVENT is first seen, every job state must hold (STATE as for `abort_at`); EVENT is `rderr:CELL:INDEX` (first error read beat of the job), `wrerr:CELL:INDEX` (first failed write response), `iq:CELL:INDEX:TILE` (first IQ read of the tile), `fetched:CELL:INDEX`, `written:CELL:INDEX` (first write burst), `done:CELL:INDEX`, `park_beside` (the first RE of a job with no parked RE that enters a dl_las engine while another job has had an RE parked for 32 cycles), `hold_beside` (the same entry while the other job still has REs parked from a park in which one of its REs was held at the dl_las input with `8 x N_ENGINES` REs of the job parked) or `park_pair` (the first cycle in which two jobs or more have REs parked, more than `8 x N_ENGINES` together); the case fails when a state does not hold then or the event never comes |
-| `await_parked LIMIT` | waits until a job has an RE parked for its budget (the park probes below), and fails after LIMIT cycles |
 | `park_progress LIMIT` | from now on, while a job has an RE parked for its budget, an RE of another job must not wait at the dl_las input for more than LIMIT cycles, not counting cycles in which dl_las holds an RE at its input or dl_soft holds off a search result |
 | `hold BASE LIMIT` | the memory holds the read data and the write response of every burst that touches BASE..LIMIT until `release BASE` |
 | `await_held BASE LIMIT [COUNT]` | waits until COUNT (default 1) transactions are held by the range at BASE, and fails after LIMIT cycles |
+| `await_state CELL:INDEX:STATE LIMIT` | waits until the job at ring INDEX of CELL is in STATE (as for `abort_at`), and fails after LIMIT cycles |
 | `await_delivered BASE LIMIT` | waits until every released read of the range at BASE has sent its last beat, and fails after LIMIT cycles |
 | `release_spaced GAP FIRST SECOND` | releases two held write responses so that the block receives them GAP cycles apart, and fails when they arrive more than one cycle off |
 | `freeze CELL INDEX` | from now on any write burst of the job at ring INDEX fails the case |
@@ -128,7 +128,7 @@ must hold no open transaction when the reset starts.
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
 | `kill_latency N` | for the aborts that follow, a burst of a killed job presented more than N cycles after the abort write took effect fails the case, in place of 18 |
 
-`park_beside`, `hold_beside`, `park_pair`, `await_parked` and `park_progress` read the park probes of dl_las that the interface
+`park_beside`, `hold_beside`, `park_pair` and `park_progress` read the park probes of dl_las that the interface
 specification names (Job execution, Search and budget). `run_tests.sh` compiles them in, with
 `DL_LAS_PARK_PROBES`, only when the RTL's `dl_las.v` declares `park_valid`. In a build without them
 these actions fail the case.
