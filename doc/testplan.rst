@@ -1075,7 +1075,9 @@ Errors and deadlines
        job's LLR buffers, so the drain stops with rows staged. The first job
        is killed by an SLVERR on the first IQ beat of its second turn, whose
        read data is held until the first turn's writes are held (a reach check
-       requires a write burst of the job before the error). The second is
+       requires a write burst of the job before the error). Its 500 cycles
+       count from the last beat of the failing burst, because the cell may
+       learn of the read status only then. The second is
        aborted once it has issued a write burst, and the third has a
        30,000-cycle deadline with abort_on_deadline, which must still lie
        ahead when its writes are held. From 500 cycles after the read error
@@ -1263,8 +1265,8 @@ Errors and deadlines
        armed with SLVERR, is held, and releases the burst 500 cycles later
        (status 5). It then kills a 12-PRB job by SLVERR on the first IQ beat of
        its second turn while the write response of its first LLR row is held,
-       waits 1,500 cycles and aborts the cell before releasing the row (status
-       2, code 0x20). Last, a 3,000-cycle deadline with abort_on_deadline kills
+       waits for the last beat of the failing burst and 1,500 cycles more, and
+       aborts the cell before releasing the row (status 2, code 0x20). Last, a 3,000-cycle deadline with abort_on_deadline kills
        a job while its SLVERR burst is held (status 6). The case passed with
        seeds 1 to 4. A first version aborted the second job while another IQ
        burst of it was still held, and then the job completed with status 5 on
@@ -1293,6 +1295,158 @@ Errors and deadlines
        ``dv/known_failures.txt``.
      - top
      - failing
+   * - top_kill_next_short
+     - Every kind of kill but the IQ read error leaves the job beside it and
+       the next job of the cell unharmed at short memory timing. Top cases
+       kill_next_lat4 (read and write latency means of 4 cycles) and
+       kill_next_press (20 cycles, AR, AW and W ready and R and B valid in 25%
+       of cycles), reduced build, kill seven 2-PRB las jobs of cell 0 with
+       abort_on_deadline set: by SLVERR on an H read, DECERR on the noise
+       read, SLVERR on the first LLR row, DECERR on the SINR record of block
+       1, a 1,500-cycle deadline, a deadline of 1 cycle (killed at fetch) and
+       an abort. A valid job of the cell is posted with each killed job but
+       the aborted one, and the next valid job is rung right after the
+       completions. Every valid job is bit-exact, the killed records carry
+       status 2, 2, 3, 3, 6, 6 and 5, and CNT_DLMISS reads 2. Both passed with
+       seeds 1 to 3 and 11 to 16.
+     - top
+     - passing
+   * - top_budget_out_beside_kill
+     - A job that runs out of budget stays exact while a job of its shape in
+       another cell is killed. Top case budget_out_beside_kill (reduced build,
+       read and write latency means of 4 cycles) runs three rounds of a 2-PRB
+       256QAM las job of cell 0 at cap 16 whose iter_budget runs out 30 REs
+       before its end, in its last tile. Once cell 0 has requested all its IQ
+       (the ``await_state`` host action), so that the last tile searches,
+       cell 1 is aborted with its 2-PRB job of the same shape in flight, a
+       1-PRB job of cell 1 rung ahead of cell 0 is killed by SLVERR on its
+       first LLR row, whose write response is held until then, and a 2-PRB
+       job of cell 1 rung then is killed by SLVERR on its second IQ tile. A
+       reach check requires cell 0's job in flight at each error. Every job of
+       cell 0 matches the model with degraded REs, and ``park_progress``
+       holds throughout. The case passed with seeds 1 to 30. Whether REs park
+       depends on timing, so the first versions, which waited for a parked RE
+       or for an RE held at the dl_las input, missed on some seeds. The case
+       is tied to its own timing and left out of the sweep below.
+     - top
+     - passing
+   * - top_reset_after_kill
+     - A reset in the first cycles after a kill or a completion leaves no
+       trace. Top case reset_after_kill (reduced build, latency means of 4
+       cycles) resets the block and the memory for one cycle right after an
+       abort write, right after the completion of a job killed by SLVERR on
+       its first LLR row, of one killed by SLVERR on its noise read, and of a
+       job that completed. Each time every register of cell 0 and STATUS read
+       their reset values, the block stays off the manager port until the
+       next doorbell, and the reprogrammed cell runs the next job bit-exact
+       into a completion ring of its own. The case found that the dl_cmpl
+       checker's ``a_prod_step`` compared CRING_PROD with its value from
+       before a one-cycle reset, which the checker now leaves out.
+     - top
+     - passing
+   * - top_record_held_races
+     - A deadline or an abort that arrives while a completion record waits
+       for its write response does not change the record. Top case
+       record_held_races (reduced build, latency means of 4 cycles) holds the
+       write response of a record while the job's 5,000-cycle deadline passes
+       with abort_on_deadline set, which must count no miss, and then aborts
+       the cell twice while the held record belongs to a valid job and to a
+       job killed by a write error, each time with the cell's next job in
+       flight. The held records keep status 0 and 3, the next jobs complete
+       with 0x50, DRING_CONS reaches the abort index, and a last job is
+       bit-exact.
+     - top
+     - passing
+   * - top_doorbell_after_record
+     - A doorbell that lands as the cell falls idle starts its job. Top case
+       doorbell_after_record (reduced build, latency means of 4 cycles) holds
+       the write response of the record of each of 16 jobs of cell 0 and
+       rings the next job 0, 2, 4 or 8 cycles after its release (about 4 to
+       12 cycles after the response reaches the block). The held record is of
+       a job that completed, one killed by SLVERR on its first LLR row, one
+       killed by a 1,000-cycle deadline and one aborted, after which the cell
+       is enabled and rung at once. Cell 1 runs two 8-PRB jobs beside. Every
+       record matches, and CNT_DLMISS reads 4.
+     - top
+     - passing
+   * - top_abort_every_cell
+     - Aborts of all eight cells in successive register writes each keep the
+       kill latency of a lone abort. Top case abort_every_cell (reduced build,
+       latency means of 4 cycles) rings two las jobs in every cell and aborts
+       the cells one after the other once the first job of cell 7 has been
+       fetched. With ``kill_latency 4`` the testbench fails any burst of a
+       killed job presented more than 4 cycles after its abort took effect.
+       Every job completes with status 5 (the second of each cell with 0x50 or
+       0x51), and each cell then runs one job bit-exact.
+     - top
+     - passing
+   * - top_late_errors_next
+     - Errors answered after the job's other bursts leave the next job of the
+       cell unharmed. Top case late_errors_next (reduced build, latency means
+       of 20 cycles) runs jobs of cell 1 with SLVERR on the H read of block 1
+       or on the noise read, each burst held 100 and 60 cycles while the
+       job's other reads return, with SLVERR on the first LLR row held 200
+       cycles, and with a 2,500-cycle deadline and abort_on_deadline that
+       passes while that row is held (status 6). The next job of the cell is
+       rung right after each completion and is bit-exact.
+     - top
+     - passing
+   * - top_cring_full_short
+     - Fetches that follow CRING_CONS writes by a few cycles take their
+       reservations correctly. Top cases cring_full_lat4 and cring_full_press
+       (reduced build, the timings of top_kill_next_short) post 14
+       descriptors of cell 0 behind a 2-entry completion ring, among them two
+       failing validation, one with a write error and one with a noise read
+       error, and take the records as they come. Six more are then aborted
+       into the full ring, which must still read CTRL.abort 3,000 cycles
+       later, and complete as the host consumes them. The testbench fails any
+       record written over an entry that software has not consumed.
+     - top
+     - passing
+   * - top_relock_after_kill
+     - The locked registers of a cell can be written as soon as it falls
+       idle. Top case relock_after_kill (reduced build, latency means of 4
+       cycles) disables cell 0 right after a completion, after an abort has
+       ended, after the completion of a job killed by a write error, and,
+       after a completion write error (0x82), once STATUS reads halted and not
+       busy. DRING_BASE, DRING_SIZE, CRING_BASE and CRING_SIZE written then
+       must read back with both index pairs cleared, and the next job runs
+       bit-exact from the new rings.
+     - top
+     - passing
+   * - top_timing_sweep
+     - The reduced error, abort, deadline, ring and reset cases hold at other
+       memory timings. ``dv/tb/timing_variants.py`` copies 21 of them into
+       the build folder with every ``memlat`` line replaced by the sweep
+       point: lat4 (latency means 4 and 4 cycles), lat20 (20 and 20), lat60
+       (60 and 40), press (20 and 20 with AR, AW and W ready and R and B valid
+       in 25% of cycles) and press0 (0 and 0 at 15%). The suite entry
+       top_timing_reduced runs lat4, lat60 and press on seed 1, and ``make
+       random`` all five points on seeds 1 to 4. All points passed on seeds 1
+       to 8 and 11 to 16 after two fixes of the cases: kill_first_cause and
+       kill_staged_rows had counted their settling time from the release of
+       the failing IQ burst, and at press0 its other beats took over 1,000
+       cycles to arrive. The read-error kill decides the status only once the
+       cell learns of the read status, so both now wait for the burst's last
+       beat. kill_rderr_next_job, kill_rderr_late_next and wrerr_pair are left
+       out because they fail on the design at any timing, and the cases whose
+       reach checks need their own timing (chan_blocks_mixed,
+       deadline_same_cycle, budget_hold_pair, budget_out_beside_kill) are
+       left out too, because their reach checks fail at the other points.
+     - top
+     - passing
+   * - top_random_short
+     - Random multi-cell traffic at short memory timing. ``dv/model/mkrandom.py
+       --short`` draws read latency means of 0 to 60 cycles, write latency
+       means of 0 to 40 and ready and valid percentages down to 15, gives some
+       cells descriptors with a deadline of 1 cycle (killed at fetch with
+       abort_on_deadline, run to the end with C0[24] otherwise), and puts an
+       IQ read error only on the last job of a cell, because the next job
+       after an IQ read-error kill can hang (top_kill_rderr_next_job). The
+       suite entry top_random_short runs reduced seeds 201 to 208, and ``make
+       random`` seeds 301 to 340. All passed.
+     - top
+     - passing
 
 Tests outside the plan
 ======================

@@ -82,13 +82,13 @@ Every parallel step is sized from `nproc`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers in `dv/lint/waivers.vlt` |
-| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, random-traffic seeds, the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
+| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, the reduced error and abort cases again at three other memory timings, random-traffic seeds (some at short memory latency), the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges and reports the coverage of the last `make test` against 90% and the cover points (`dv/coverage/README.md`) |
 | `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_dma_cut, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
 | `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
-| `make random` | ten more random-traffic seeds at full size (outside CI) |
+| `make random` | ten more random-traffic seeds at full size, forty at short memory latency in the reduced build, and the reduced error and abort cases at five memory timings on four seeds (outside CI) |
 | `make capacity`, `make sharing`, `make isolation`, `make latency`, `make determinism`, `make perf` | the full-size performance cases (outside CI, long) |
 | `make synth`, `make synth-module`, `make synth-unit` | ASAP7 synthesis and timing of the full size (`syn/README.md`) |
 | `make pnr`, `make pnr UNIT=dl_regs` | layout of each unit at reduced size on the OpenROAD flow, with sign-off (`syn/README.md`) |
@@ -110,8 +110,9 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 75 of 76 pass, kill_rderr_next_job listed as a known failure | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
-| Top-level cases, reduced size | 47 of 50 pass, wrerr_pair, kill_rderr_next_job and kill_rderr_late_next listed as known failures | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
-| Random multi-cell traffic | 3 of 3 full-size seeds and reduced seed 36 pass | all | `make test` (top_random, top_random_reduced) |
+| Top-level cases, reduced size | 58 of 61 pass, wrerr_pair, kill_rderr_next_job and kill_rderr_late_next listed as known failures | all | `make test` (top_reduced), last run as `dv/run_suite.py --only` without coverage |
+| Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
+| Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36 and reduced short-latency seeds 201 to 208 pass | all | `make test` (top_random, top_random_reduced, top_random_short) |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
 | Capacity on pure noise, every search to the cap | 147,939 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
 | Capacity at a 300-cycle mean write latency | 311,175 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
@@ -213,7 +214,8 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | Next job after a read-error kill hangs | a job of a cell that is fetched within about 100 cycles of the completion of a job of the same cell killed by a read error reads all its inputs and then never writes or completes, and the cell stays busy. Top case kill_rderr_next_job shows it at both sizes at a mean memory latency of 20 cycles, with mmse and las jobs, and kill_rderr_late_next with the failing IQ burst returned after the job's later bursts. Probes showed no hang at 300 cycles mean latency, with 100 cycles or more between the completion and the next doorbell, or with the next job in another cell, which is why the earlier read-error cases pass. Both cases are listed in `dv/known_failures.txt`. |
 | A held read stalls other cells | while the memory held one IQ burst of a job of cell 1, a job of cell 0 fetched shortly before or after it had no IQ read issued for 200,000 cycles (found while writing abort_rderr_budget, which now lets cell 0 start first). The interface specification allows a response to be held for any time and sets no bound for this case, so it is listed as a limit, not as a failure. |
-| Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification counts a read-error kill from the cycle the cell learns of the read status and gives no bound from the response at the port to that cycle, so this is listed as a limit. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). |
+| Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification counts a read-error kill from the cycle the cell learns of the read status and gives no bound from the response at the port to that cycle, so this is listed as a limit. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). With the memory offering R beats in 15% of cycles and 16 reads open, the other beats of a failing IQ burst arrived over 1,000 cycles after its error beat, and a job aborted in between completed with status 5, and a job whose settling time was counted from the error went on writing, so kill_first_cause and kill_staged_rows now count from the burst's last beat. |
+| Cases tied to their own timing | the reach checks of chan_blocks_mixed, deadline_same_cycle, budget_hold_pair and budget_out_beside_kill hold only at the memory timing each case sets, and fail at the other points of the timing sweep, so the sweep (`dv/tb/timing_variants.py`) leaves them out. deadline_same_cycle also fails its closing summary on SEED=13 (no rerun issued in the cycle of its deadline), while every record's own deadline check passes. |
 | Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
@@ -227,4 +229,4 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
-| CI time | `.ci/run` passed in 20.8 minutes on a clean clone with an empty HOME on this 8-core machine, beside a layout run (lint and elab 68 s, `make test` 540 s, `make coverage` 5 s, `make formal` beside `make mutants` 615 s, of which the dl_las_pool proof took 186 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`, beside the same layout run) `.ci/run` passed in 38.5 minutes (lint and elab 60 s, `make test` 1,145 s, `make coverage` 5 s, `make formal` beside `make mutants` 1,084 s, of which the dl_las_pool proof took 321 s). The 22 top cases added after these runs take about 16 s of simulation at reduced size and 5 s at full size on one processor without coverage (`dv/tb/run_tests.sh`), and the mutant runs take three of them, under 2 s at -O0; `.ci/run` has not been timed with them. |
+| CI time | `.ci/run` passed in 20.8 minutes on a clean clone with an empty HOME on this 8-core machine, beside a layout run (lint and elab 68 s, `make test` 540 s, `make coverage` 5 s, `make formal` beside `make mutants` 615 s, of which the dl_las_pool proof took 186 s), against an aim of 30 minutes. At two processors (`taskset -c 0,1`, beside the same layout run) `.ci/run` passed in 38.5 minutes (lint and elab 60 s, `make test` 1,145 s, `make coverage` 5 s, `make formal` beside `make mutants` 1,084 s, of which the dl_las_pool proof took 321 s). The 22 top cases added after these runs take about 16 s of simulation at reduced size and 5 s at full size on one processor without coverage (`dv/tb/run_tests.sh`), and the mutant runs take three of them, under 2 s at -O0; `.ci/run` has not been timed with them. The 11 reduced cases, the 63 timing variants and the 8 short-latency random seeds added after them take about 6 s, 22 s and 4 s of simulation on one processor without coverage, and the three suite entries took 67 s (with the build), 16 s and 3 s side by side on two processors (`dv/run_suite.py --jobs 2 --only`). |

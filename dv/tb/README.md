@@ -11,10 +11,29 @@ dv/tb/run_tests.sh reduced
 dv/tb/run_tests.sh full dv/tests/cases/mmse dv/tests/cases/tb_first_cycle
 ```
 
-Random-traffic cases are not committed. `dv/tb/run_random.sh [--small] SEED ...` writes one folder
-per seed with `dv/model/mkrandom.py` into `$BUILD_DIR/random_cases` and runs them at full size. The
-top_random entry of `make test` runs seeds 1 to 3 with `--small`, and `make random` runs seeds 101
-to 110.
+Random-traffic cases are not committed. `dv/tb/run_random.sh [--small] [--short] [--size full|reduced]
+SEED ...` writes one folder per seed with `dv/model/mkrandom.py` into `$BUILD_DIR/random_cases` and
+runs them, at full size unless `--size reduced` is given. `--short` draws read latency means of 0 to
+60 cycles, write latency means of 0 to 40 and ready and valid percentages down to 15, and gives some
+cells descriptors with a deadline of one cycle. The top_random entry of `make test` runs seeds 1 to 3
+with `--small`, top_random_short reduced seeds 201 to 208 with `--short`, and `make random` runs
+seeds 101 to 110 and reduced seeds 301 to 340 with `--short`.
+
+The timing sweep is not committed either. `dv/tb/run_timing.sh POINTS SEED ...` copies the reduced
+error, abort, deadline, ring and reset cases listed in `dv/tb/timing_variants.py` into
+`$BUILD_DIR/timing_cases` with every `memlat` line set to each sweep point, and runs them once per
+seed at reduced size.
+
+| Point | Read and write latency means | AR, AW and W ready, R and B valid |
+|---|---|---|
+| `lat4` | 4 and 4 cycles | 70% and 80% |
+| `lat20` | 20 and 20 cycles | 70% and 80% |
+| `lat60` | 60 and 40 cycles | 70% and 80% |
+| `press` | 20 and 20 cycles | 25% and 25% |
+| `press0` | 0 and 0 cycles | 15% and 15% |
+
+The top_timing_reduced entry of `make test` runs `lat4`, `lat60` and `press` on seed 1, and `make
+random` all five points on seeds 1 to 4.
 
 The script builds into `$BUILD_DIR/<size>` (default `build/tb`), runs the cases in parallel, prints
 one PASS or FAIL line per case with the first errors of a failing case, and ends with
@@ -49,6 +68,7 @@ case is found. The log of each run is `$BUILD_DIR/<size>/run_<case>.log`.
 | `checkers/` | assertions on internal streams, bound into the units |
 | `tb_cases.py` | writes the directed `tb_*` case folders |
 | `run_random.sh` | writes random-traffic cases for given seeds with `dv/model/mkrandom.py` into the build folder and runs them |
+| `timing_variants.py`, `run_timing.sh` | copy the reduced error and abort cases into the build folder at other memory timings, and run them on given seeds |
 | `perf_monitor.sv` | doorbell, first H read and completion times, channel beats and unit tile rates, and a pace probe with the busy, blocked and starved cycles of each handshake on the tile path and the times of every block's steps, bound into `dl_top` |
 | `run_perf.sh` | writes the performance cases with `dv/model/mkperf.py`, runs them and calls `perf_report.py` |
 | `perf_report.py` | reduces the `PERF` lines of the logs to one `figure` line per figure, with notes on where the cycles of a tile go |
