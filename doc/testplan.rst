@@ -1308,7 +1308,7 @@ Errors and deadlines
        the aborted one, and the next valid job is rung right after the
        completions. Every valid job is bit-exact, the killed records carry
        status 2, 2, 3, 3, 6, 6 and 5, and CNT_DLMISS reads 2. Both passed with
-       seeds 1 to 3 and 11 to 16.
+       seeds 1 to 16.
      - top
      - passing
    * - top_budget_out_beside_kill
@@ -1341,7 +1341,7 @@ Errors and deadlines
        next doorbell, and the reprogrammed cell runs the next job bit-exact
        into a completion ring of its own. The case found that the dl_cmpl
        checker's ``a_prod_step`` compared CRING_PROD with its value from
-       before a one-cycle reset, which the checker now leaves out.
+       before a one-cycle reset, which the checker now leaves out. It passed with seeds 1 to 16.
      - top
      - passing
    * - top_record_held_races
@@ -1354,7 +1354,7 @@ Errors and deadlines
        job killed by a write error, each time with the cell's next job in
        flight. The held records keep status 0 and 3, the next jobs complete
        with 0x50, DRING_CONS reaches the abort index, and a last job is
-       bit-exact.
+       bit-exact. It passed with seeds 1 to 16.
      - top
      - passing
    * - top_doorbell_after_record
@@ -1366,7 +1366,7 @@ Errors and deadlines
        a job that completed, one killed by SLVERR on its first LLR row, one
        killed by a 1,000-cycle deadline and one aborted, after which the cell
        is enabled and rung at once. Cell 1 runs two 8-PRB jobs beside. Every
-       record matches, and CNT_DLMISS reads 4.
+       record matches, and CNT_DLMISS reads 4. It passed with seeds 1 to 16.
      - top
      - passing
    * - top_abort_every_cell
@@ -1377,7 +1377,7 @@ Errors and deadlines
        fetched. With ``kill_latency 4`` the testbench fails any burst of a
        killed job presented more than 4 cycles after its abort took effect.
        Every job completes with status 5 (the second of each cell with 0x50 or
-       0x51), and each cell then runs one job bit-exact.
+       0x51), and each cell then runs one job bit-exact. It passed with seeds 1 to 16.
      - top
      - passing
    * - top_late_errors_next
@@ -1388,7 +1388,7 @@ Errors and deadlines
        job's other reads return, with SLVERR on the first LLR row held 200
        cycles, and with a 2,500-cycle deadline and abort_on_deadline that
        passes while that row is held (status 6). The next job of the cell is
-       rung right after each completion and is bit-exact.
+       rung right after each completion and is bit-exact. It passed with seeds 1 to 16.
      - top
      - passing
    * - top_cring_full_short
@@ -1400,7 +1400,7 @@ Errors and deadlines
        error, and take the records as they come. Six more are then aborted
        into the full ring, which must still read CTRL.abort 3,000 cycles
        later, and complete as the host consumes them. The testbench fails any
-       record written over an entry that software has not consumed.
+       record written over an entry that software has not consumed. Both passed with seeds 1 to 16.
      - top
      - passing
    * - top_relock_after_kill
@@ -1411,7 +1411,7 @@ Errors and deadlines
        after a completion write error (0x82), once STATUS reads halted and not
        busy. DRING_BASE, DRING_SIZE, CRING_BASE and CRING_SIZE written then
        must read back with both index pairs cleared, and the next job runs
-       bit-exact from the new rings.
+       bit-exact from the new rings. It passed with seeds 1 to 16.
      - top
      - passing
    * - top_timing_sweep
@@ -1423,7 +1423,7 @@ Errors and deadlines
        in 25% of cycles) and press0 (0 and 0 at 15%). The suite entry
        top_timing_reduced runs lat4, lat60 and press on seed 1, and ``make
        random`` all five points on seeds 1 to 4. All points passed on seeds 1
-       to 8 and 11 to 16 after two fixes of the cases: kill_first_cause and
+       to 16 after two fixes of the cases: kill_first_cause and
        kill_staged_rows had counted their settling time from the release of
        the failing IQ burst, and at press0 its other beats took over 1,000
        cycles to arrive. The read-error kill decides the status only once the
