@@ -10,7 +10,8 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.case import Block  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
-from mkerrors import KILL_SETTLE, ErrorCase, aborted, format_extra, tiny_job, write_cases  # noqa: E402
+from mkerrors import (KILL_SETTLE, ErrorCase, aborted, format_extra, killed_at_fetch, tiny_job,  # noqa: E402
+                      write_cases)
 
 MIB = 1 << 20
 THIS = 'dv/model/mktiming.py'
@@ -35,7 +36,7 @@ def builder(fn):
 
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
-                 'deadline_summary', 'park_progress', 'kill_latency')
+                 'deadline_summary', 'park_progress', 'kill_latency', 'await_state')
 
 
 def format_timed(a):
@@ -1129,6 +1130,10 @@ def kill_first_cause():
     c.act('await_held', row, 200000)
     c.act('await_held', beat, 200000)
     c.act('release', beat)
+
+    # The cell may learn of the read status only once the whole failing burst is in, which
+    # takes over a thousand cycles when the memory offers R beats in few cycles.
+    c.act('await_delivered', beat, 200000)
     c.wait(3 * KILL_SETTLE)
     c.expect(cell_reg(0, tlm.C_CRING_PROD), 1)
     c.act('abort_at', 0, '-', PORT_GAP, 200000, '1:written')
@@ -1358,6 +1363,681 @@ def disable_fetch_open():
     c.doorbell(0, 7)
     c.service(0, 1)
     c.check_counters()
+    return c
+
+
+# Every kind of kill at short memory timing, with a job of the cell beside the killed one and the
+# next job rung right after the completions
+
+SHORT_KILLS = ('h read error', 'noise read error', 'write error', 'sinr write error', 'deadline', 'fetch deadline',
+               'abort')
+SHORT_TIMING = {'kill_next_lat4': (4, 4, 70, 80), 'kill_next_press': (20, 20, 25, 25)}
+
+
+def kill_next_short(name):
+    timing = SHORT_TIMING[name]
+    c = TimedCase(name, 'reduced', 'at read and write latency means of %d and %d cycles with AR, AW and W ready %d%% '
+                  'and R and B valid %d%% of cycles, jobs of cell 0 killed by %s, each beside a valid job of the cell '
+                  'posted with it, except for the abort, and each followed by a valid job rung right after the '
+                  'completions; cell 1 runs beside' % (timing + (', '.join(SHORT_KILLS),)), timeout=200000)
+    cs = c.add_cell(0, 0x48_0000_0000, 8 * MIB, dring_size=32, cring_size=32)
+    c.add_cell(1, 0x48_1000_0000, MIB)
+    rounds = []
+    for r, kind in enumerate(SHORT_KILLS):
+        deadline = {'deadline': FAST_DEADLINE, 'fetch deadline': 1}.get(kind, 0)
+        killed = c.add_job(0, long_job(1300 + r, prb_count=2), mode=1, cap=16, budget=10 ** 6, deadline=deadline,
+                           slot=700 + r, tag=0x5F000000 + 16 * r)
+        beside = None
+        if kind != 'abort':
+            beside = c.add_job(0, mid_job(1310 + r, prb_count=1, symbols=4, snr_db=8), mode=r & 1, cap=16,
+                               budget=10 ** 6, slot=700 + r, tag=0x5F000001 + 16 * r)
+        after = c.add_job(0, mid_job(1320 + r, prb_count=2, symbols=2, snr_db=10), mode=(r + 1) & 1, cap=16,
+                          budget=10 ** 6, slot=700 + r, tag=0x5F000002 + 16 * r)
+        rounds.append((kind, killed, beside, after))
+    c.add_job(1, mid_job(1330, prb_count=6, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=710,
+              tag=0x5F100000)
+    c.start()
+    c.act('memlat', *timing)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(1)
+
+    prod = 0
+    for kind, killed, beside, after in rounds:
+        if kind == 'h read error':
+            c.rderr(killed.h + BEAT, tlm.SLVERR)
+        elif kind == 'noise read error':
+            c.rderr(killed.noise, tlm.DECERR)
+        elif kind == 'write error':
+            c.wrerr(killed.llr, tlm.SLVERR)
+        elif kind == 'sinr write error':
+            c.wrerr(killed.sinr + 32, tlm.DECERR)
+        first = prod
+        if kind == 'abort':
+            prod += 1
+            c.doorbell(0, prod)
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:started' % first)
+            c.block.write(cell_reg(0, tlm.C_CTRL), 6)
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+            c.write(cell_reg(0, tlm.C_CTRL), 3)
+            c.service(0, 1)
+        else:
+            prod += 2
+            c.doorbell(0, prod)
+            c.service(0, 2)
+        prod += 1
+        c.doorbell(0, prod)
+        c.service(0, 1)
+
+        pos, (_, _, _, job, comp) = c.record_at(0, first)
+        daddr = cs.dring_base + BEAT * first
+        if kind == 'abort':
+            c.replace(pos, aborted(comp, daddr))
+        elif kind == 'deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, daddr)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+        elif kind == 'fetch deadline':
+            killed_at_fetch(c, 0, first)
+        else:
+            assert comp.status in (tlm.ST_READ, tlm.ST_WRITE), (kind, comp.status)
+        for index in range(first + 1, prod):
+            assert c.record_at(0, index)[1][4].status == tlm.ST_OK
+    c.service(1, 1)
+    c.check_counters()
+    c.read_dlmiss({0: 2})
+    return c
+
+
+@builder
+def kill_next_lat4():
+    return kill_next_short('kill_next_lat4')
+
+
+@builder
+def kill_next_press():
+    return kill_next_short('kill_next_press')
+
+
+# A job running out of budget while a job of the same shape in another cell is killed
+
+BESIDE_KILLS = ('abort', 'write error', 'read error')
+
+
+@builder
+def budget_out_beside_kill():
+    budget, r, res = hold_budget('reduced', 8 + 22)
+    c = TimedCase('budget_out_beside_kill', 'reduced', 'at a mean memory latency of 4 cycles, cell 0 runs in three '
+                  'rounds a 2-PRB 256QAM job at cap 16 whose iter_budget %d runs out at RE %d, in its last tile, and '
+                  'a job of the same shape in cell 1 (of 1 PRB for the write error) is killed by %s while that tile '
+                  'searches; every job of cell 0 '
+                  'must match the model'
+                  % (budget, r, ', '.join(BESIDE_KILLS)), timeout=400000)
+    c.add_cell(0, 0x49_0000_0000, 4 * MIB)
+    other = c.add_cell(1, 0x49_1000_0000, 4 * MIB)
+    killed = []
+    for k, kind in enumerate(BESIDE_KILLS):
+        c.add_job(0, hold_job(), mode=1, cap=16, budget=budget, slot=720 + k, tag=0x5F200000 + k)
+        jd = early_hold_job() if kind == 'write error' else hold_job()
+        killed.append(c.add_job(1, jd, mode=1, cap=16, budget=10 ** 6, slot=730 + k, tag=0x5F210000 + k))
+    c.start()
+    c.act('memlat', 4, 4)
+    c.act('park_progress', HOLD_STALL_LIMIT)
+
+    # Whether and when REs of cell 0 park depends on timing, so each kill of cell 1 waits instead for
+    # cell 0 to have requested all its IQ, which leaves its last tile, where the budget runs out, to
+    # search. For the write error cell 1 rings first with one PRB of that shape, and cell 0 only
+    # once cell 1 has started, so that cell 1's turn is drained first and its rows are written
+    # while cell 0 searches. The failing write response of its first LLR row is held until then.
+    # A held IQ
+    # read of cell 1 would stall cell 0 as well (README, known issues), so for the read error cell
+    # 1 rings only then, and fails its second tile.
+    for k, kind in enumerate(BESIDE_KILLS):
+        d = killed[k]
+        tail = '0:%d:draining' % k
+        if kind == 'abort':
+            c.doorbell(0, k + 1)
+            c.doorbell(1, k + 1)
+            c.act('await_state', tail, 200000)
+            c.act('abort_at', 1, '-', PORT_GAP, 200000, '%d:open' % k)
+            c.block.write(cell_reg(1, tlm.C_CTRL), 0)
+        elif kind == 'write error':
+            row = d.llr
+            c.wrerr(row, tlm.SLVERR)
+            c.act('reach', 'wrerr_beside_budget', 'wrerr:1:%d' % k, '0:%d:started' % k)
+            c.act('hold', row, row + BEAT - 1)
+            c.doorbell(1, k + 1)
+            c.act('await_state', '1:%d:started' % k, 200000)
+            c.doorbell(0, k + 1)
+            c.act('await_held', row, 200000)
+            c.act('await_state', tail, 200000)
+            c.act('release', row)
+        else:
+            c.rderr(d.iq + tlm.tile_stride(d.symbols, d.streams), tlm.SLVERR)
+            c.act('reach', 'rderr_beside_budget', 'rderr:1:%d' % k, '0:%d:started' % k)
+            c.doorbell(0, k + 1)
+            c.act('await_state', tail, 200000)
+            c.doorbell(1, k + 1)
+        c.service(0, 1)
+        c.service(1, 1)
+        if kind == 'abort':
+            c.poll(cell_reg(1, tlm.C_CTRL), 0, 4)
+            c.write(cell_reg(1, tlm.C_CTRL), 1)
+            pos, (_, _, _, _, comp) = c.record_at(1, k)
+            c.replace(pos, aborted(comp, other.dring_base + BEAT * k))
+        else:
+            assert c.record_at(1, k)[1][4].status in (tlm.ST_READ, tlm.ST_WRITE)
+        assert c.record_at(0, k)[1][4].degraded
+    c.check_counters()
+    return c
+
+
+# Resets in the first cycles after a kill and after a completion
+
+RESET_PHASES = ('abort', 'write error', 'noise read error', 'completion')
+
+
+@builder
+def reset_after_kill():
+    c = TimedCase('reset_after_kill', 'reduced', 'at a mean memory latency of 4 cycles, the block and the memory are '
+                  'reset in the cycles right after an abort write, after the completion of a job killed by a write '
+                  'error, after one killed by a noise read error and after a normal completion; each time every cell '
+                  '0 register reads its reset value, and the reprogrammed cell runs the next job bit-exact',
+                  timeout=400000)
+    cs = c.add_cell(0, 0x4A_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    jobs = [c.add_job(0, long_job(1340 + k, prb_count=2), mode=1, cap=16, budget=10 ** 6, slot=740 + k,
+                      tag=0x5F300000 + k) for k in range(len(RESET_PHASES))]
+    last = c.add_job(0, mid_job(1350, prb_count=2, symbols=2, snr_db=10), mode=0, cap=1, budget=0, slot=750,
+                     tag=0x5F300010)
+    base = cs.dring_base
+    rings = [cs.alloc(32 * cs.cring_size) for _ in range(len(RESET_PHASES))]
+    for ring in rings:
+        c.regions.append((ring, ring + 32 * cs.cring_size - 1))
+    c.start()
+    c.act('memlat', 4, 4)
+
+    for k, kind in enumerate(RESET_PHASES):
+        d = jobs[k]
+        if kind == 'write error':
+            c.wrerr(d.llr, tlm.SLVERR)
+        elif kind == 'noise read error':
+            c.rderr(d.noise, tlm.SLVERR)
+        c.doorbell(0, 1)
+        if kind == 'abort':
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '0:started')
+            c.act('reset', 1)
+
+            # The abort's record is never written, and the job's bytes are partly written or not.
+            pos, (_, _, _, job, _) = c.record_at(0, 0)
+            del c.block.records[pos]
+            c.extra_partial += job.outputs
+            c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(d)]
+        else:
+            c.service(0, 1)
+            c.act('reset', 1)
+            if kind != 'completion':
+                assert c.record_at(0, 0)[1][4].status in (tlm.ST_READ, tlm.ST_WRITE)
+        c.old_records += c.block.records
+        c.block = Block(c.mem, **c.params)
+        for off, value in sorted(CELL_RESET.items()):
+            c.expect(cell_reg(0, off), value)
+        c.expect(tlm.R_STATUS, 1)
+
+        # the next descriptor becomes entry 0, with a completion ring of its own
+        cs.dring_base = base + BEAT * (k + 1)
+        cs.cring_base = rings[k]
+        c.program(cs)
+        c.write(tlm.R_CTRL, 1)
+    c.doorbell(0, 1)
+    c.service(0, 1)
+    c.check_counters()
+    assert c.block.records[-1][4].tag == last.tag
+    return c
+
+
+# Deadlines and aborts that arrive while a completion record waits for its write response
+
+HELD_DEADLINE = 5000
+HELD_WAIT = 8000
+
+
+@builder
+def record_held_races():
+    c = TimedCase('record_held_races', 'reduced', 'at a mean memory latency of 4 cycles, the write response of a '
+                  'completion record is held while the job\'s %d-cycle deadline passes with abort_on_deadline, which '
+                  'is no miss; while the record of a valid job is held, and again that of a job killed by a write '
+                  'error, the cell is aborted with its next job in flight, and both records keep their status'
+                  % HELD_DEADLINE, timeout=400000)
+    cs = c.add_cell(0, 0x4B_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x4B_1000_0000, MIB)
+    c.add_job(0, mid_job(1360, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+              deadline=HELD_DEADLINE, slot=760, tag=0x5F400000)
+    c.add_job(0, mid_job(1361, prb_count=1, symbols=2, snr_db=10), mode=0, cap=1, budget=0, slot=761,
+              tag=0x5F400001)
+    c.add_job(0, long_job(1362, prb_count=4), mode=1, cap=16, budget=10 ** 6, slot=762, tag=0x5F400002)
+    failing = c.add_job(0, mid_job(1363, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                        slot=763, tag=0x5F400003)
+    c.add_job(0, long_job(1364, prb_count=4), mode=1, cap=16, budget=10 ** 6, slot=764, tag=0x5F400004)
+    c.add_job(0, mid_job(1365, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=765,
+              tag=0x5F400005)
+    c.add_job(1, mid_job(1366, prb_count=4, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=766,
+              tag=0x5F410000)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.write(cell_reg(0, tlm.C_IRQ_ENABLE), 7)
+    c.doorbell(1)
+
+    def record_beat(index):
+        return cs.cring_base + 64 * (index // 2)
+
+    # deadline while the record is held
+    beat = record_beat(0)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0, 1)
+    c.act('await_held', beat, 20000)
+    c.wait(HELD_WAIT)
+    c.expect(cell_reg(0, tlm.C_STATUS), 1, 0xF)
+    c.expect(cell_reg(0, tlm.C_IRQ_STATUS), 0, 4)
+    c.expect(cell_reg(0, tlm.C_CNT_DLMISS), 0)
+    c.act('release', beat)
+    c.service(0, 1)
+
+    # abort while the record of a valid job, and then of a job killed by a write error, is held
+    c.wrerr(failing.llr, tlm.SLVERR)
+    for first in (1, 3):
+        beat = record_beat(first)
+        c.act('hold', beat, beat + BEAT - 1)
+        c.doorbell(0, first + 2)
+        c.act('await_held', beat, 20000)
+        c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:seen' % (first + 1))
+        c.block.write(cell_reg(0, tlm.C_CTRL), 2)
+        c.act('release', beat)
+        c.service(0, 2)
+        c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+        c.expect(cell_reg(0, tlm.C_DRING_CONS), first + 2)
+        c.write(cell_reg(0, tlm.C_CTRL), 3)
+        pos, (_, _, _, _, comp) = c.record_at(0, first + 1)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * (first + 1)))
+    assert c.record_at(0, 1)[1][4].status == tlm.ST_OK
+    assert c.record_at(0, 3)[1][4].status == tlm.ST_WRITE
+    c.doorbell(0, 6)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Doorbells in the first cycles after a completion record is answered
+
+AFTER_RECORD_KINDS = ('completion', 'write error', 'deadline', 'abort')
+AFTER_RECORD_GAPS = (0, 2, 4, 8)
+AFTER_RECORD_DEADLINE = 1000
+
+
+@builder
+def doorbell_after_record():
+    rounds = [(kind, gap) for kind in AFTER_RECORD_KINDS for gap in AFTER_RECORD_GAPS]
+    c = TimedCase('doorbell_after_record', 'reduced', 'at a mean memory latency of 4 cycles, the write response of '
+                  'the record of each job of cell 0 is held and released, and the next job is rung %s cycles later, '
+                  'so that it lands as the cell falls idle; the held record is of a job that completes, one killed '
+                  'by a write error, one killed by a %d-cycle deadline and one aborted, after which the cell is '
+                  'enabled and rung at once; cell 1 runs long jobs beside'
+                  % (', '.join(map(str, AFTER_RECORD_GAPS)), AFTER_RECORD_DEADLINE), timeout=600000)
+    cs = c.add_cell(0, 0x4C_0000_0000, 16 * MIB, dring_size=32, cring_size=32)
+    c.add_cell(1, 0x4C_1000_0000, 8 * MIB)
+    descs = []
+    for r, (kind, gap) in enumerate(rounds):
+        jd = long_job(1400 + r, prb_count=2) if kind in ('deadline', 'abort') else \
+            mid_job(1400 + r, prb_count=1, symbols=4, snr_db=8)
+        descs.append(c.add_job(0, jd, mode=r & 1 if kind == 'completion' else 1, cap=16, budget=10 ** 6,
+                               deadline=AFTER_RECORD_DEADLINE if kind == 'deadline' else 0, slot=770 + r,
+                               tag=0x5F500000 + r))
+    last = c.add_job(0, mid_job(1420, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6,
+                     slot=790, tag=0x5F5000FF)
+    for i in range(2):
+        c.add_job(1, long_job(1430 + i, prb_count=8), mode=1, cap=16, budget=10 ** 6, slot=791, tag=0x5F510000 + i)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 3)
+    c.doorbell(1)
+
+    def record_beat(index):
+        return cs.cring_base + 64 * (index // 2)
+
+    for r, (kind, gap) in enumerate(rounds):
+        if kind == 'write error':
+            c.wrerr(descs[r].llr, tlm.SLVERR)
+    beat = record_beat(0)
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0, 1)
+    for r, (kind, gap) in enumerate(rounds):
+        if kind == 'abort':
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '%d:started' % r)
+            c.block.write(cell_reg(0, tlm.C_CTRL), 2)
+        c.act('await_held', beat, 20000)
+        c.act('release', beat)
+        beat = record_beat(r + 1)
+        c.act('hold', beat, beat + BEAT - 1)
+        if kind == 'abort':
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4, 20000)
+            c.write(cell_reg(0, tlm.C_CTRL), 3)
+        elif gap:
+            c.wait(gap)
+        c.doorbell(0, r + 2)
+
+        # The model has run the next job at its doorbell, while the block still holds its record.
+        c.act('service', 0, 1)
+
+        pos, (_, _, _, _, comp) = c.record_at(0, r)
+        daddr = cs.dring_base + BEAT * r
+        if kind == 'abort':
+            c.replace(pos, aborted(comp, daddr))
+        elif kind == 'deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 0, comp.tag, comp.slot, tlm.E_DEADLINE, daddr)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+        elif kind == 'write error':
+            assert comp.status == tlm.ST_WRITE
+    c.act('await_held', beat, 20000)
+    c.act('release', beat)
+    c.act('service', 0, 1)
+    c.service(1, 2)
+    assert c.record_at(0, len(rounds))[1][4].tag == last.tag
+    c.check_counters()
+    c.read_dlmiss({0: len(AFTER_RECORD_GAPS)})
+    return c
+
+
+# Every cell aborted in successive register writes while two jobs of each run
+
+@builder
+def abort_every_cell():
+    c = TimedCase('abort_every_cell', 'reduced', 'at a mean memory latency of 4 cycles, all eight cells run two las '
+                  'jobs each and are aborted in successive register writes once the first job of cell 7 has '
+                  'been fetched, each abort checked against the kill latency of a lone abort (4 cycles); re-enabled, '
+                  'every cell runs one more '
+                  'job bit-exact', timeout=400000)
+    for cell in range(8):
+        c.add_cell(cell, 0x4D_0000_0000 + cell * 0x1000_0000, 4 * MIB)
+    for cell in range(8):
+        for i in range(2):
+            c.add_job(cell, long_job(1440 + 2 * cell + i, prb_count=2), mode=1, cap=16, budget=10 ** 6,
+                      slot=800 + cell, tag=0x5F600000 + 16 * cell + i)
+        c.add_job(cell, mid_job(1460 + cell, prb_count=1, symbols=2, snr_db=10), mode=cell & 1, cap=16,
+                  budget=10 ** 6, slot=810 + cell, tag=0x5F610000 + cell)
+    c.start()
+    c.act('memlat', 4, 4)
+
+    # The aborts are at least a register write apart, so each finds no other kill pending.
+    c.act('kill_latency', LONE_ABORT_LATENCY)
+    c.act('doorbells', PORT_GAP, *[v for cell in range(8) for v in (cell, 2)])
+    for cell in range(8):
+        c.model_doorbell(cell, 2)
+    c.act('abort_at', 7, '-', PORT_GAP, 20000, '0:seen')
+    c.block.write(cell_reg(7, tlm.C_CTRL), 4)
+    for cell in range(7):
+        c.write(cell_reg(cell, tlm.C_CTRL), 4)
+    for cell in range(8):
+        c.service(cell, 2)
+        c.poll(cell_reg(cell, tlm.C_CTRL), 0, 4)
+        c.expect(cell_reg(cell, tlm.C_DRING_CONS), 2)
+    for cell in range(8):
+        c.write(cell_reg(cell, tlm.C_CTRL), 1)
+        c.doorbell(cell, 3)
+    for cell in range(8):
+        c.service(cell, 1)
+        cs = c.cells[cell]
+        for index in range(2):
+            pos, (_, _, _, _, comp) = c.record_at(cell, index)
+            c.replace(pos, aborted(comp, cs.dring_base + BEAT * index))
+            if index:
+                c.either_read.add(pos)
+    c.check_counters()
+    return c
+
+
+# Errors answered late, after the job's other bursts, then the cell's next job
+
+LATE_KINDS = (('h read error', 100), ('noise read error', 60), ('write error', 200), ('held deadline', 0))
+LATE_DEADLINE = 2500
+
+
+@builder
+def late_errors_next():
+    c = TimedCase('late_errors_next', 'reduced', 'at a mean memory latency of 20 cycles, jobs of cell 1 with an '
+                  'SLVERR on the H read of block 1 or on the noise read, whose burst the memory holds %d and %d '
+                  'cycles after it is issued, with an SLVERR on the first LLR row held %d cycles, and with a '
+                  '%d-cycle deadline and abort_on_deadline that passes while that row is held; each is followed by a '
+                  'valid job of the cell rung right after the completion; cell 2 runs beside'
+                  % (LATE_KINDS[0][1], LATE_KINDS[1][1], LATE_KINDS[2][1], LATE_DEADLINE), timeout=200000)
+    cs = c.add_cell(1, 0x4E_1000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    c.add_cell(2, 0x4E_2000_0000, MIB)
+    rounds = []
+    for r, (kind, wait) in enumerate(LATE_KINDS):
+        jd = mid_job(1470 + r, prb_count=3) if kind != 'held deadline' else long_job(1470 + r, prb_count=1)
+        bad = c.add_job(1, jd, mode=1, cap=16, budget=10 ** 6,
+                        deadline=LATE_DEADLINE if kind == 'held deadline' else 0, slot=820 + r, tag=0x5F700000 + 2 * r)
+        c.add_job(1, mid_job(1480 + r, prb_count=2, symbols=2, snr_db=10), mode=r & 1, cap=16, budget=10 ** 6,
+                  slot=830 + r, tag=0x5F700001 + 2 * r)
+        rounds.append(bad)
+    c.add_job(2, mid_job(1490, prb_count=8, symbols=4, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=840,
+              tag=0x5F710000)
+    c.start()
+    c.act('memlat', 20, 20)
+    c.write(cell_reg(1, tlm.C_CTRL), 3)
+    c.doorbell(2)
+    for r, (kind, wait) in enumerate(LATE_KINDS):
+        d = rounds[r]
+        if kind == 'h read error':
+            beat = d.h + tlm.block_stride(d.layers, d.streams)
+            c.rderr(beat, tlm.SLVERR)
+        elif kind == 'noise read error':
+            beat = d.noise
+            c.rderr(beat, tlm.SLVERR)
+        elif kind == 'write error':
+            beat = d.llr
+            c.wrerr(beat, tlm.SLVERR)
+        else:
+            beat = d.llr
+        c.act('hold', beat, beat + BEAT - 1)
+        c.doorbell(1, 2 * r + 1)
+        c.act('await_held', beat, 20000)
+        if kind == 'held deadline':
+            c.poll(cell_reg(1, tlm.C_IRQ_STATUS), 4, 4, 20000)
+        else:
+            c.wait(wait)
+        c.act('release', beat)
+        c.service(1, 1)
+        c.doorbell(1, 2 * r + 2)
+        c.service(1, 1)
+        pos, (_, _, _, _, comp) = c.record_at(1, 2 * r)
+        if kind == 'held deadline':
+            record = tlm.Completion(tlm.ST_DEADLINE, 1, comp.tag, comp.slot, tlm.E_DEADLINE, cs.dring_base + BEAT * 2 * r)
+            record.flags = 1
+            record.loose |= {'res_done', 'iters', 'degraded'}
+            c.replace(pos, record)
+            c.write(cell_reg(1, tlm.C_IRQ_STATUS), 4)
+        else:
+            assert comp.status in (tlm.ST_READ, tlm.ST_WRITE)
+        assert c.record_at(1, 2 * r + 1)[1][4].status == tlm.ST_OK
+    c.service(2, 1)
+    c.check_counters()
+    c.read_dlmiss({1: 1})
+    return c
+
+
+# A two-entry completion ring at short memory timing, so every fetch waits for a CRING_CONS write
+
+CRING_SHORT_TIMING = {'cring_full_lat4': (4, 4, 70, 80), 'cring_full_press': (20, 20, 25, 25)}
+
+
+def cring_full_short(name):
+    timing = CRING_SHORT_TIMING[name]
+    c = TimedCase(name, 'reduced', 'at read and write latency means of %d and %d cycles with ready %d%% and valid %d%%, '
+                  'cell 0 posts 14 descriptors behind a 2-entry completion ring, valid jobs, two failing validation, '
+                  'one with a write error and one with a noise read error, so that each fetch follows a CRING_CONS '
+                  'write by a few cycles; then an abort of six more with the ring full; cell 1 runs beside' % timing,
+                  timeout=400000)
+    cs = c.add_cell(0, 0x4F_0000_0000, 8 * MIB, dring_size=32, cring_size=2)
+    c.add_cell(1, 0x4F_1000_0000, MIB)
+    faults = {}
+    for i in range(14):
+        if i in (3, 9):
+            c.add_job(0, tiny_job(1500 + i), mutate=lambda d: setattr(d, 'cell', 4), images=False, mode=1, cap=4,
+                      budget=100, slot=850 + i, tag=0x5F800000 + i)
+            continue
+        jd = tiny_job(1500 + i) if i % 3 == 0 else mid_job(1500 + i, prb_count=1, symbols=2, snr_db=10)
+        d = c.add_job(0, jd, mode=i & 1, cap=8, budget=10 ** 6, slot=850 + i, tag=0x5F800000 + i)
+        if i == 5:
+            faults[i] = ('wrerr', d.llr)
+        elif i == 11:
+            faults[i] = ('rderr', d.noise)
+    # The aborted jobs are mmse jobs, whose counts the model's run of them leaves at 0.
+    for i in range(6):
+        c.add_job(0, mid_job(1520 + i, prb_count=2, symbols=4, snr_db=8), mode=0, cap=1, budget=0,
+                  slot=870 + i, tag=0x5F800100 + i)
+    c.add_job(0, mid_job(1530, prb_count=1, symbols=2, snr_db=10), mode=0, cap=1, budget=0, slot=880,
+              tag=0x5F800200)
+    c.add_job(1, mid_job(1531, prb_count=6, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=881,
+              tag=0x5F810000)
+    c.start()
+    c.act('memlat', *timing)
+    for kind, addr in faults.values():
+        (c.wrerr if kind == 'wrerr' else c.rderr)(addr, tlm.SLVERR)
+    c.doorbell(1)
+    c.doorbell(0, 14)
+    c.service(0, 14)
+
+    # Record indices wrap with the 2-entry ring, so records are found by their order.
+    def position(index):
+        return [pos for pos, record in enumerate(c.block.records) if record[0] == 0][index]
+
+    for i in faults:
+        assert c.block.records[position(i)][4].status in (tlm.ST_READ, tlm.ST_WRITE)
+
+    # The abort must wait for each record's entry, while the host takes them slowly.
+    c.doorbell(0, 20)
+    c.act('abort_at', 0, '-', PORT_GAP, 20000, '14:started')
+    c.wait(3000)
+    c.expect(cell_reg(0, tlm.C_CTRL), 4, 4)
+    c.service(0, 6)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.expect(cell_reg(0, tlm.C_DRING_CONS), 20)
+    for index in range(14, 20):
+        pos = position(index)
+        c.replace(pos, aborted(c.block.records[pos][4], cs.dring_base + BEAT * index))
+        if index > 14:
+            c.either_read.add(pos)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+    c.doorbell(0, 21)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+@builder
+def cring_full_lat4():
+    return cring_full_short('cring_full_lat4')
+
+
+@builder
+def cring_full_press():
+    return cring_full_short('cring_full_press')
+
+
+# Locked registers written as soon as the cell falls idle after a completion, an abort, a write
+# error and a completion write error
+
+RELOCK_KINDS = ('completion', 'abort', 'write error', 'ring error')
+
+
+@builder
+def relock_after_kill():
+    c = TimedCase('relock_after_kill', 'reduced', 'at a mean memory latency of 4 cycles, cell 0 is disabled right after '
+                  'a completion, after an abort ends, after the completion of a job killed by a write error, and '
+                  'once idle after a completion write error; the descriptor and completion ring registers written '
+                  'then must take effect, and the next job runs bit-exact from the new rings', timeout=400000)
+    cs = c.add_cell(0, 0x50_0000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x50_1000_0000, MIB)
+    jobs = []
+    for k, kind in enumerate(RELOCK_KINDS):
+        jd = long_job(1540 + k, prb_count=2) if kind == 'abort' else mid_job(1540 + k, prb_count=2, symbols=2,
+                                                                                   snr_db=10)
+        jobs.append(c.add_job(0, jd, mode=0 if kind == 'abort' else 1, cap=16, budget=10 ** 6, slot=890 + k,
+                              tag=0x5F900000 + k))
+    last = c.add_job(0, mid_job(1550, prb_count=1, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=899,
+                     tag=0x5F9000FF)
+    base = cs.dring_base
+    rings = [cs.alloc(32 * cs.cring_size) for _ in RELOCK_KINDS]
+    for ring in rings:
+        c.regions.append((ring, ring + 32 * cs.cring_size - 1))
+    c.add_job(1, mid_job(1551, prb_count=6, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=898,
+              tag=0x5F910000)
+    c.start()
+    c.act('memlat', 4, 4)
+    c.doorbell(1)
+
+    for k, kind in enumerate(RELOCK_KINDS):
+        d = jobs[k]
+        if kind == 'write error':
+            c.wrerr(d.llr, tlm.SLVERR)
+        elif kind == 'ring error':
+            c.wrerr(cs.cring_base, tlm.SLVERR)
+        c.doorbell(0, 1)
+        if kind == 'abort':
+            c.act('abort_at', 0, '-', PORT_GAP, 20000, '0:started')
+            c.block.write(cell_reg(0, tlm.C_CTRL), 0)
+            c.service(0, 1)
+            c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+            pos, (_, _, _, _, comp) = c.record_at(0, 0)
+            c.replace(pos, aborted(comp, cs.dring_base))
+        elif kind == 'ring error':
+            # The job's bytes are written, and its record fails.
+            c.poll(cell_reg(0, tlm.C_STATUS), 4, 5)
+            c.act('wrerr', cs.cring_base, 0)
+            del c.mem.write_errors[cs.cring_base]
+            job = tlm.run_job(d, c.mem, 4)
+            c.extra_partial += job.outputs
+            c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(d)]
+            c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+        else:
+            c.service(0, 1)
+            c.write(cell_reg(0, tlm.C_CTRL), 0)
+            if kind == 'write error':
+                assert c.record_at(0, 0)[1][4].status == tlm.ST_WRITE
+
+        # the next descriptor becomes entry 0 of the ring, and the records go to a new ring
+        cs.dring_base = base + BEAT * (k + 1)
+        cs.cring_base = rings[k]
+        for off, value in ((tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF), (tlm.C_DRING_SIZE, cs.dring_size),
+                           (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF), (tlm.C_CRING_SIZE, cs.cring_size)):
+            c.act('write', cell_reg(0, off), value)
+        for off, value in ((tlm.C_DRING_BASE_LO, cs.dring_base & 0xFFFFFFFF), (tlm.C_DRING_PROD, 0),
+                           (tlm.C_DRING_CONS, 0), (tlm.C_CRING_BASE_LO, cs.cring_base & 0xFFFFFFFF),
+                           (tlm.C_CRING_PROD, 0), (tlm.C_CRING_CONS, 0)):
+            c.expect(cell_reg(0, off), value)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+
+        # The model takes the new rings as if the block had started over, and has taken cell 1's
+        # record before that.
+        if k == 0:
+            assert c.block.take_completions(1) == 1
+        c.old_records += c.block.records
+        c.block = Block(c.mem, **c.params)
+        script = list(c.actions)
+        c.program(cs)
+        c.write(tlm.R_CTRL, 1)
+        c.actions = script
+    c.doorbell(0, 1)
+    c.service(0, 1)
+    c.act('service', 1, 1)
+    for off in (tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_STATUS):
+        c.read(cell_reg(0, off))
+    assert c.block.records[-1][4].tag == last.tag
     return c
 
 

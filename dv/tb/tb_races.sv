@@ -763,6 +763,21 @@
     $display("NOTE %s: released reads at %010h delivered at cycle %0d", case_name, base, u_mem.hold_delivered[base]);
   endtask
 
+  // A job must reach its state within limit cycles
+  task automatic await_state(int cell_index, int unsigned index, int unsigned state, longint unsigned limit);
+    longint unsigned start = cycle;
+    while (!cond_is(cell_index, index, state)) begin
+      if (cycle - start > limit) begin
+        error($sformatf("host.txt line %0d: cell %0d descriptor %0d not in state %s after %0d cycles", host_line,
+                        cell_index, index, STATE_NAMES[state], limit));
+        return;
+      end
+      @(negedge clk);
+    end
+    $display("NOTE %s: cell %0d descriptor %0d in state %s after %0d cycles", case_name, cell_index, index,
+             STATE_NAMES[state], cycle - start);
+  endtask
+
   // Two held write responses delivered gap cycles apart
   task automatic release_spaced(int gap, longint unsigned first, longint unsigned second);
     longint unsigned start = cycle;
@@ -941,6 +956,11 @@
 `endif
       park_progress_on = 1;
       park_stall_limit = a;
+    end else if (tokens[0] == "await_state" && tokens.size() == 3 && parse_number(tokens[2], 0, b)) begin
+      int cell_index;
+      int unsigned index, state;
+      if (parse_cond(tokens[1], 1, cell_index, index, state)) await_state(cell_index, index, state, b);
+      else understood = 0;
     end else if (tokens[0] == "kill_latency" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1)
       race_kill_latency = a;
     else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
