@@ -154,6 +154,8 @@ Every module run that finished:
 | `dl_dma_pick_0d85ebcb` | 1 | 17 | none | none |
 | `dl_tile_N_LAYERS16` | 1 | 17 | +1,207.7 | +124.7 |
 
+The scheduler was changed after that run, so that cells still owed a turn go first, ranked by credit less a lead per weight (*Delos-MIMO interface*, section Scheduling and sharing). `make synth-module SYN_MODULE=dl_jobq_sched_04442ec1 SYN_JOBS=1` maps it to 11,871 cells with +1,134.5 ps of setup slack (from `t2_valid_reg` into a credit register) and +99.5 ps of hold slack.
+
 Cells are those of the module itself, without its submodules. A module without flops (`dl_dma_pick`) has no path of its own and reports none. The rest is held up as follows:
 
 | Module | Reason |
