@@ -197,7 +197,7 @@ parent with blocks has been laid out yet (known issues).
 | dl_jobq, dl_las, dl_mf, dl_soft, dl_dma, dl_tile, dl_chan | | | | | | | not signed off |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
-`make netlist-sim` and `make netlist-reset`): the netlist of 2,552,646 cells
+`make netlist-sim` and `make netlist-reset`): the netlist of 2,408,643 cells
 once flattened passes the budget case `las_budget_reduced` bit-exact in
 Verilator, and started from X in Icarus every one of the 14 control outputs
 of `dl_top_reduced` is known through reset and the 16 cycles after it

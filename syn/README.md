@@ -531,7 +531,7 @@ Pin access is the largest single cost of the small units, and it grows with the 
 
 ## Netlist check results
 
-The last rebuild followed the last RTL changes (the `dl_mf` last flags and the input stage of `dl_jobq_cell`). `make netlist-synth` then mapped only `dl_mf` and the `dl_jobq` modules, and the netlist holds 2,552,646 cells once flattened (169,548 in `dl_jobq`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown, 198 s), and `make netlist-sim` passes `las_budget_reduced` in 1,645 cycles, as the RTL does (218 s, with only the `dl_jobq` library built again, 0.5 GB at most). The `dl_mf` module alone (`make netlist-reset NETLIST_TOP=dl_mf_5c7591bf`) passes as well, with its last flags reset.
+The last rebuild followed the last RTL changes (the registered result layers of `dl_mf`, the A store of `dl_chan_ainv`, the owed-first rule of `dl_jobq_sched` and the slot reuse rule of `dl_jobq_cell`). `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,408,643 cells once flattened (619,813 in `dl_chan`, 177,845 in `dl_jobq`, 1,078,694 in `dl_mf`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,535 cycles, as the RTL does, with every library built again (the `dl_chan` library in 374 s and 1.5 GB at most, the testbench in 25 s). These runs shared the machine with three detailed routes.
 
 The other figures below were measured on the netlist of commit 548eaa8, on the machine shared with several layout runs (up to three detailed routes of 4 to 7 GB each, load average 7 to 21 on 8 cores). Every run was at nice 5.
 
