@@ -155,28 +155,24 @@ The target applies to the combined share, and with unequal statistics
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
 timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
-placement. A run from scratch on the RTL after dl_chan moved to its shared MAC
-array took 61 minutes with three module runs side by side (`SYN_JOBS=3`),
-beside a CI run and a layout run, in at most 765 MB per run. The design meets
-timing, with a worst setup slack of +106.2 ps and a worst hold slack of +47.3
-ps, and maps to 10,001,161 cells and 1,062 RAM macros (560
-`fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4 `fakeregfile_64x64`). The
-run was made before `dl_jobq_seq` and `dl_jobq_slot` were split out of
-`dl_jobq` and `dl_jobq_cell`, a change proved equivalent by Yosys, and before
-the result layers of dl_mf were registered at their edge. `make synth-module`
-of `dl_mf` after that change gives +478.3 ps on the same path inside the unit
-(`syn/README.md`, dl_mf).
+placement. The run on the RTL of this version took about 40 minutes with two
+module runs side by side (`SYN_JOBS=2`), beside layout and netlist runs,
+starting from an elaborated design. The design meets timing, with a worst
+setup slack of +106.2 ps, a worst hold slack of +47.3 ps and +238.9 ps for
+the worst path between units, and maps to 9,941,810 cells and 1,062 RAM
+macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
+`fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
 | dl_regs | 20,345 | +1,929.6 ps | top run, into the unit's inputs | +63.2 ps |
-| dl_jobq | 168,435 | +904.3 ps | top run, into the unit's inputs | +99.5 ps |
-| dl_dma | 51,467 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
-| dl_tile | 188,047 | +1,094.3 ps | dl_tile, dl_tile_turns into dl_tile_drain | +47.8 ps |
-| dl_chan | 2,084,855 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
-| dl_mf | 5,549,970 | +494.7 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +71.5 ps |
-| dl_las | 1,293,498 | +270.9 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
-| dl_soft | 627,250 | +1,115.5 ps | dl_soft, into a dl_soft_coord input | +47.3 ps |
+| dl_jobq | 176,009 | +934.3 ps | top run, into the unit's inputs | +99.5 ps |
+| dl_dma | 51,122 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
+| dl_tile | 188,162 | +1,274.5 ps | dl_tile | +47.8 ps |
+| dl_chan | 2,055,395 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
+| dl_mf | 5,510,591 | +492.6 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +48.1 ps |
+| dl_las | 1,293,498 | +238.9 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
+| dl_soft | 629,394 | +1,178.9 ps | dl_soft | +47.3 ps |
 | dl_cmpl | 17,286 | +1,881.5 ps | top run, into the unit's inputs | +101.5 ps |
 
 Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC

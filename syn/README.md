@@ -74,18 +74,18 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run from scratch, on the RTL after dl_chan moved to its shared MAC array, the scheduler's exact weight factors, the certain-slack rule of the dl_las pool and the split of `dl_mf`, took 3,674 s (61 minutes) with `SYN_JOBS=3` and `SYN_MEM_KB=6000000`, beside a layout run and a CI run on the same 8-core machine, and no run took more than 765 MB. It was made before `dl_jobq_seq` and `dl_jobq_slot` were split out, which Yosys proved equivalent at reduced size, and before the result layers of `dl_mf` were registered (see dl_mf below). It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +270.9 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the query of the budget pool) and +593.4 ps on the reset net before it is cut. The design maps to 10,001,161 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, on the RTL of this version (the registered result layers of `dl_mf`, the A store of `dl_chan_ainv` in RAMs, the owed-first rule of `dl_jobq_sched` and the slot reuse rule of `dl_jobq_cell`), took about 40 minutes with `SYN_JOBS=2` and `SYN_MEM_KB=6000000`, starting from an elaborated design and one mapped module, beside three layout runs and the netlist checks on the same 8-core machine. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +238.9 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the query of the budget pool) and +393.0 ps on the reset net before it is cut. The design maps to 9,941,810 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
 | `dl_regs` | 20,345 | +1,929.6 | top run, into the unit's inputs | +63.2 |
-| `dl_jobq` | 168,435 | +904.3 | top run, into the unit's inputs | +99.5 |
-| `dl_dma` | 51,467 | +1,425.9 | top run, into the unit's inputs | +63.3 |
-| `dl_tile` | 188,047 | +1,094.3 | `dl_tile` | +47.8 |
-| `dl_chan` | 2,084,855 | +106.2 | `dl_chan_layer` | +71.5 |
-| `dl_mf` | 5,549,970 | +494.7 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +71.5 |
-| `dl_las` | 1,293,498 | +270.9 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
-| `dl_soft` | 627,250 | +1,115.5 | `dl_soft` | +47.3 |
+| `dl_jobq` | 176,009 | +934.3 | top run, into the unit's inputs | +99.5 |
+| `dl_dma` | 51,122 | +1,425.9 | top run, into the unit's inputs | +63.3 |
+| `dl_tile` | 188,162 | +1,274.5 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.8 |
+| `dl_chan` | 2,055,395 | +106.2 | `dl_chan_layer` | +71.5 |
+| `dl_mf` | 5,510,591 | +492.6 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +48.1 |
+| `dl_las` | 1,293,498 | +238.9 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
+| `dl_soft` | 629,394 | +1,178.9 | `dl_soft`, from `hold_pass_reg` into a `dl_soft_coord` model input | +47.3 |
 | `dl_cmpl` | 17,286 | +1,881.5 | top run, into the unit's inputs | +101.5 |
 
 The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
