@@ -215,7 +215,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
-| dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,084,855 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth-module`), runs that no whole `make synth` has repeated yet. At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
+| dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
 | Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane` and `dl_mf_mac` on the block power grid. Every other unit is now cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition): blocks may hold blocks of their own (`dl_mf_row` with its 16 MACs), `dl_las` hardens its budget pool beside its lanes, and the layout maps arrays above 256 bits to register files, which took the estimated parents of `dl_las`, `dl_soft` and `dl_mf` to about 38,500, 10,500 and 48,000 cells. No parent with blocks has been laid out yet. Misses after two attempts: `dl_mf_row` (DPL-0036 with MACs at the core edge, then hold -651.2 ps at CTS with 13,408 hold buffers, from a clock tree 8 buffers deep on a 386 um die). `dl_mf_result_layer` now registers its words at its edge and fits its port budgets after synthesis (+496.2 ps at worst, `syn/README.md`, Partition), but has not been laid out. `dl_tile_turns` diverged in global placement (GPL-0305) with pins kept off the edges beside its RAM columns and is queued again with only its clock pin placed. `dl_tile_iq`, `dl_dma_rd`, `dl_tile_pack`, `dl_mf_gd_row`, `dl_soft_coord` and every parent are queued but not run. `dl_chan` is cut into `dl_chan_front` (with 16 `dl_chan_hscale` blocks), `dl_chan_ldl`, `dl_chan_result` (with 4 `dl_chan_anorm` blocks) and 8 `dl_chan_cmac` blocks, and every partition is synthesized (`make pnr-synth UNIT=dl_chan`) but none is laid out. Detailed routing took 3 to 12 GB per partition here, 11.8 GB for the 40,480 cells of `dl_soft_coord`, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Hold repair at unit ports | the SDC's minimum input delay of 50 ps counts from the ideal clock edge, so every input that reaches a flop needs hold buffers after CTS. `dl_dma_rd` needed 9,550 (13.9% of its area), past the flow's default cap of 20% of the instance count, which `syn/pnr/repair_hold.tcl` raises to 50%. The port budgets are kept as they are. On the chip the neighbouring unit launches from a clock tree of its own, so most of these buffers would likely not be needed there. |
