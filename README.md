@@ -175,22 +175,30 @@ macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
 | dl_soft | 629,394 | +1,178.9 ps | dl_soft | +47.3 ps |
 | dl_cmpl | 17,286 | +1,881.5 ps | top run, into the unit's inputs | +101.5 ps |
 
-Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC
-and BC with a 3.0 ns clock and the port delays of the SDC. Two units and
-three hardened blocks on the block power grid are signed off. Every unit now
-has a partition in `syn/pnr/config.mk` (`syn/README.md`, Partition), but no
-parent with blocks has been laid out yet (known issues).
+Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC and
+BC with a 3.0 ns clock and the port delays of the SDC. After CTS every port is
+timed against the partition's own clock tree, so that hold at an input counts
+from its earliest sink and setup from its latest, per corner (`syn/README.md`,
+Constraints). Two units (dl_regs and dl_cmpl) and the blocks dl_jobq_cell,
+dl_las_lane, dl_mf_mac and dl_mf_gd_row are signed off, the blocks on the
+block power grid. No parent with blocks has been laid out yet (known issues).
+The hold buffers are those the resizer added, and the clock tree gives the
+earliest and latest sink at WC and at BC.
 
-| Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS | BC hold WNS | Routed, DRC | Detailed routing | Verdict |
-|---|---|---|---|---|---|---|---|
-| dl_regs | 27,965 | 3,194.0 um2, 35.7% | +563.2 ps / 0 | +32.0 ps | 28,003 of 28,003 nets, 0 | 63 min, 10.0 GB | signed off |
-| dl_cmpl | 24,592 | 2,961.5 um2, 41.1% | +563.1 ps / 0 | +26.2 ps | 24,894 of 24,894 nets, 0 | 20 min | signed off |
-| dl_jobq_cell (block of dl_jobq) | 22,304 | 2,630.9 um2, 50.2% | +45.1 ps / 0 | +28.5 ps | 22,305 of 22,305 nets, 0 | 24.8 min, 6.6 GB | block signed off, on the RTL before `dl_jobq_ring` and `dl_jobq_slot` were split out and the reset of its read data register dropped |
-| dl_las_lane (block of dl_las) | 7,481 | 925.3 um2, 43.3% | +988.9 ps / 0 | +25.1 ps | 7,119 of 7,119 nets, 0 | 16 min, 3.3 GB | block signed off |
-| dl_mf_mac (block of dl_mf_row) | 11,554 | 1,353.3 um2, 41.5% | +380.2 ps / 0 | +29.4 ps | 10,987 of 10,987 nets, 0 | 28.5 min, 4.3 GB | block signed off |
-| dl_mf_row (block of dl_mf, 16 dl_mf_mac blocks) | | | | hold -651.2 ps at CTS | | | two attempts failed (DPL-0036, then hold repair at its buffer cap) |
-| dl_soft_coord, dl_chan_hscale | | | | | | | laid out earlier on the flat grid, to be laid out again |
-| dl_jobq, dl_las, dl_mf, dl_soft, dl_dma, dl_tile, dl_chan | | | | | | | not signed off |
+| Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS | BC hold WNS | Hold buffers | Clock tree WC, BC | Routed, DRC | Verdict |
+|---|---|---|---|---|---|---|---|---|
+| dl_cmpl | 23,411 | 2,875.4 um2, 40.0% | +724.7 ps / 0 | +29.6 ps | 0 | 158.9-186.3 ps, 90.5-109.6 ps | 23,713 of 23,713 nets, 0 | signed off |
+| dl_jobq_cell (block of dl_jobq) | 18,674 | 2,360.0 um2, 45.3% | +30.3 ps / 0 | +30.4 ps | 0 | 153.2-182.1 ps, 85.9-106.3 ps | 18,692 of 18,692 nets, 0 | block signed off |
+| dl_las_lane (block of dl_las) | 7,099 | 897.4 um2, 42.0% | +958.5 ps / 0 | +24.9 ps | 3 | 113.2-136.8 ps, 61.0-79.0 ps | 6,737 of 6,737 nets, 0 | block signed off |
+| dl_mf_mac (block of dl_mf_row) | 11,360 | 1,345.6 um2, 56.7% | +262.1 ps / 0 | +32.6 ps | 0 | 92.0-106.0 ps, 50.4-60.9 ps | 10,981 of 10,981 nets, 0 | block signed off |
+| dl_mf_gd_row (block of dl_mf) | 16,151 | 1,904.4 um2, 41.4% | +581.6 ps / 0 | +32.1 ps | 0 | 111.3-128.4 ps, 61.9-74.1 ps | 15,594 of 15,594 nets, 0 | block signed off |
+| dl_regs | 27,965 | 3,194.0 um2, 35.7% | +563.2 ps / 0 | +32.0 ps | about 1,150 | not measured | 28,003 of 28,003 nets, 0 | signed off with its ports timed against the ideal clock edge |
+| dl_las_pool (block of dl_las) | 19,440 after synthesis | | +1.5 ps after CTS | | 0 | 197-231 ps, 124-151 ps at CTS | | detailed routing killed for memory (first attempt) |
+| dl_dma_rd (block of dl_dma) | 34,707 after synthesis | | | | 0 | 275-325 ps, 183-223 ps at CTS | | detailed routing killed for memory (third attempt) |
+| dl_tile_turns (block of dl_tile) | 32,808 after synthesis | | -13.7 ps after CTS | -91.4 ps after CTS | 70 | 420-725 ps, 290-538 ps at CTS | | not signed off after three attempts |
+| dl_tile_iq (block of dl_tile) | 37,591 after synthesis | | | +0.012 ps after CTS | 7,081 | 519-754 ps, 348-538 ps at CTS | | global routing stopped (third attempt) |
+| dl_mf_row (block of dl_mf) | 9,655 after synthesis | | | -651.2 ps at CTS | 13,408 | | | two attempts failed, with the ports timed against the ideal edge |
+| dl_jobq, dl_las, dl_dma, dl_tile, dl_mf, dl_soft, dl_chan | | | | | | | | not signed off |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
 `make netlist-sim` and `make netlist-reset`): the netlist of 2,408,643 cells
@@ -217,8 +225,8 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane` and `dl_mf_mac` on the block power grid. Every other unit is now cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition): blocks may hold blocks of their own (`dl_mf_row` with its 16 MACs), `dl_las` hardens its budget pool beside its lanes, and the layout maps arrays above 256 bits to register files, which took the estimated parents of `dl_las`, `dl_soft` and `dl_mf` to about 38,500, 10,500 and 48,000 cells. No parent with blocks has been laid out yet. Misses after two attempts: `dl_mf_row` (DPL-0036 with MACs at the core edge, then hold -651.2 ps at CTS with 13,408 hold buffers, from a clock tree 8 buffers deep on a 386 um die). `dl_mf_result_layer` now registers its words at its edge and fits its port budgets after synthesis (+496.2 ps at worst, `syn/README.md`, Partition), but has not been laid out. `dl_tile_turns` diverged in global placement (GPL-0305) with pins kept off the edges beside its RAM columns and is queued again with only its clock pin placed. `dl_tile_iq`, `dl_dma_rd`, `dl_tile_pack`, `dl_mf_gd_row`, `dl_soft_coord` and every parent are queued but not run. `dl_chan` is cut into `dl_chan_front` (with 16 `dl_chan_hscale` blocks), `dl_chan_ldl`, `dl_chan_result` (with 4 `dl_chan_anorm` blocks) and 8 `dl_chan_cmac` blocks, and every partition is synthesized (`make pnr-synth UNIT=dl_chan`) but none is laid out. Detailed routing took 3 to 12 GB per partition here, 11.8 GB for the 40,480 cells of `dl_soft_coord`, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
-| Hold repair at unit ports | the SDC's minimum input delay of 50 ps counts from the ideal clock edge, so every input that reaches a flop needs hold buffers after CTS. `dl_dma_rd` needed 9,550 (13.9% of its area), past the flow's default cap of 20% of the instance count, which `syn/pnr/repair_hold.tcl` raises to 50%. The port budgets are kept as they are. On the chip the neighbouring unit launches from a clock tree of its own, so most of these buffers would likely not be needed there. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_mf_mac` and `dl_mf_gd_row`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition), and `dl_chan` into `dl_chan_front` (with 16 `dl_chan_hscale` blocks), `dl_chan_ldl`, `dl_chan_result` (with 4 `dl_chan_anorm` blocks) and 8 `dl_chan_cmac` blocks, all synthesized (`make pnr-synth UNIT=dl_chan`) but none laid out. No parent with blocks has been laid out yet. Misses, each with its best figure: `dl_mf_row` after two attempts (hold -651.2 ps at CTS with 13,408 hold buffers, its ports then timed against the ideal edge; a third attempt with its MACs and the row packed at 55% and 65% has not run), `dl_tile_turns` after three (setup -13.7 ps at `turn_ready` and hold -91.4 ps at a SINR RAM input after CTS, across 305 ps of skew between its RAM macros and its flops), `dl_tile_iq` after three (hold met at CTS with 7,081 buffers, but global routing still removing overflow when it was stopped), `dl_dma_rd` after three (no hold violation at CTS, detailed routing killed for memory at 12.1 GB with 13,539 violations in its first optimization pass) and `dl_las_pool` after one (+1.5 ps setup after CTS, detailed routing killed for memory after 43 minutes with two other routes beside it). Not laid out: `dl_tile_pack`, `dl_soft_coord`, every parent, and `dl_regs` beyond CTS under the port timing of this version. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Skew inside the dl_tile blocks | with the ports timed against their own clock tree, most partitions need few or no hold buffers (none in `dl_dma_rd`, which took 9,550 against the ideal edge), but the two blocks of `dl_tile` keep 235 to 305 ps of skew at WC between the clock pins of their RAM macros, which CTS reaches through a tree of its own, and their flops. Hold repair spends 7,081 buffers across it in `dl_tile_iq` and cannot close it in `dl_tile_turns`. Buffer spacing, cluster size and level balancing in CTS did not reduce it (`syn/README.md`, Clock trees). The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, which had made hold at the inputs at WC and at the outputs at BC pessimistic by the difference of the two trees. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. With two job slots its induction ran past ten minutes, so the order among job slots (`a_resolve_first`) is checked only in simulation. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is checked only in simulation, because its k-induction had not finished after ten minutes. A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that both dl_las proofs cover but no simulation has hit. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file is below 90%: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case drives a matched-filter sum far enough to saturate c (the holes are listed by `make coverage`). |

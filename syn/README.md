@@ -478,31 +478,30 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The partitions of the current configuration were run one at a time from a queue, with 4 flow threads, and the stages up to global routing of the next partition ran beside the detailed routing of the current one. The machine was shared with six other users (load average 15 to 27 on 8 cores), so the times are long. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table but `dl_regs` and `dl_mf_row` times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
-| Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Routed nets, DRC | Detailed routing | Verdict |
-|---|---|---|---|---|---|---|---|
-| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off in an earlier round |
-| `dl_cmpl` | 24,592 | 2,961.5 um2, 41.1% | +563.1 / 0 | +26.2 (WC +39.4) | 24,894 of 24,894, 0 | 20 min | signed off in an earlier round |
-| `dl_las_lane` (block of `dl_las`) | 7,481 | 925.3 um2, 43.3% | +988.9 / 0 | +25.1 (WC +23.1) | 7,119 of 7,119, 0 | 16 min, 3.3 GB | signed off |
-| `dl_mf_mac` (block of `dl_mf_row`) | 11,554 | 1,353.3 um2, 41.5% | +380.2 / 0 | +29.4 (WC +31.9) | 10,987 of 10,987, 0 | 29 min, 4.3 GB | signed off |
-| `dl_jobq_cell` (block of `dl_jobq`) | 22,304 | 2,630.9 um2, 50.2% | +45.1 / 0 | +28.5 (WC +39.4) | 22,305 of 22,305, 0 | 25 min, 6.6 GB | signed off |
-| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | hold -651.2 (WC) at CTS, TNS -474,365 | | | not signed off after two attempts: detailed placement (DPL-0036), then hold repair stopped at the buffer cap (RSZ-0060) |
-| `dl_tile_turns` | 32,754 after synthesis, and 100 register files | | | | | | first attempt of this round stopped in global placement (GPL-0305), second attempt queued with only the clock pin placed |
-| `dl_jobq` | | | | | | | not laid out, queued |
-| `dl_las_pool`, `dl_las` | | | | | | | not laid out, queued |
-| `dl_dma_rd`, `dl_dma` | | | | | | | not laid out, queued |
-| `dl_tile_iq` | | | | | | | not laid out, queued with the pins off the edges beside its RAMs |
-| `dl_tile_pack`, `dl_tile` | | | | | | | not laid out, queued |
-| `dl_mf_gd_row` | | | | | | | not laid out, queued |
-| `dl_mf_result_layer` | 19,334 after synthesis | | | | | | not laid out, registered at its edge and within its port budgets after synthesis (Partition) |
-| `dl_mf` | | | | | | | not laid out, waits for its blocks |
-| `dl_soft_coord`, `dl_soft` | | | | | | | not laid out, queued |
-| `dl_chan` and its blocks | | | | | | | not laid out, every partition synthesized (Partition) |
+| Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
+|---|---|---|---|---|---|---|---|---|---|
+| `dl_cmpl` | 23,411 | 2,875.4 um2, 40.0% | +724.7 / 0 | +29.6 (WC +65.6) | 0 | 158.9 to 186.3, 90.5 to 109.6 | 23,713 of 23,713, 0 | 26 min, 7.1 GB | signed off |
+| `dl_jobq_cell` (block of `dl_jobq`) | 18,674 | 2,360.0 um2, 45.3% | +30.3 / 0 | +30.4 (WC +53.7) | 0 | 153.2 to 182.1, 85.9 to 106.3 | 18,692 of 18,692, 0 | 23 min, 5.8 GB | block signed off |
+| `dl_las_lane` (block of `dl_las`) | 7,099 | 897.4 um2, 42.0% | +958.5 / 0 | +24.9 (WC +22.6) | 3 | 113.2 to 136.8, 61.0 to 79.0 | 6,737 of 6,737, 0 | 21 min, 2.7 GB | block signed off |
+| `dl_mf_mac` (block of `dl_mf_row`) | 11,360 | 1,345.6 um2, 56.7% | +262.1 / 0 | +32.6 (WC +34.0) | 0 | 92.0 to 106.0, 50.4 to 60.9 | 10,981 of 10,981, 0 | 13 min, 3.9 GB | block signed off |
+| `dl_mf_gd_row` (block of `dl_mf`) | 16,151 | 1,904.4 um2, 41.4% | +581.6 / 0 | +32.1 (WC +100.6) | 0 | 111.3 to 128.4, 61.9 to 74.1 | 15,594 of 15,594, 0 | 31 min, 5.0 GB | block signed off |
+| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | about 1,150 | not measured | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off with its ports timed against the ideal clock edge, and taken through CTS only under the port timing of this version |
+| `dl_las_pool` (block of `dl_las`) | 19,440 after synthesis | | +1.5 after CTS | | 0 at CTS | 197.2 to 231.4, 124.2 to 150.9 at CTS | | killed for memory after 43 min at 6.5 GB | not signed off, first attempt |
+| `dl_dma_rd` (block of `dl_dma`) | 34,707 after synthesis | | | | 0 at CTS | 274.5 to 325.4, 182.6 to 222.9 at CTS | | killed for memory after 45 min at 12.1 GB | not signed off, third attempt |
+| `dl_tile_turns` (block of `dl_tile`) | 32,808 after synthesis, and 100 register files | | -13.7 / -55.9 after CTS | -91.4 after CTS | 70 at CTS | 420.2 to 724.9, 289.6 to 537.5 at CTS | | | not signed off after three attempts |
+| `dl_tile_iq` (block of `dl_tile`) | 37,591 after synthesis, and 128 register files | | | +0.012 after CTS | 7,081 at CTS | 519.3 to 753.8, 347.7 to 537.9 at CTS | | | not signed off after three attempts, global routing stopped |
+| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | -651.2 (WC) at CTS | 13,408 | | | | not signed off after two attempts with its ports timed against the ideal edge, not run since |
+| `dl_jobq`, `dl_las`, `dl_dma`, `dl_tile`, `dl_mf` | | | | | | | | | not laid out, each waits for its blocks |
+| `dl_tile_pack`, `dl_soft_coord`, `dl_soft` | | | | | | | | | not laid out |
+| `dl_chan` and its blocks | | | | | | | | | not laid out, every partition synthesized (Partition) |
 
-`dl_regs` and `dl_cmpl` were laid out in an earlier round from the RTL of commit d560b67. Their files have since changed only in the names of widths and fields, and eqy proves each file equivalent to that version (a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys).
+No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. `dl_regs` was signed off with its ports timed against the ideal clock edge, from the RTL of commit d560b67, whose files have since changed only in the names of widths and fields (eqy proves each file equivalent to that version, a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys). Under the port timing of this version it has been taken through CTS only (skew 42.5 ps), because its detailed routing took 63 minutes and 10 GB before. A parent waits until its blocks are laid out, and `dl_mf` is the first parent with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
 
-No unit other than `dl_regs` and `dl_cmpl` is signed off yet, because each still needs its parent laid out after its blocks. The queue goes on with the partitions in the order of the table, so that `dl_jobq` is the next unit to be complete, then the two blocks of `dl_tile` that failed before, then `dl_las`, `dl_dma`, `dl_tile`, `dl_mf_gd_row` and `dl_soft`. A parent waits until its blocks are laid out. `dl_mf` waits for `dl_mf_row`, `dl_mf_gd_row` and `dl_mf_result_layer`, and its parent is the first with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
+### Clock trees
+
+With the ports timed against the partition's own tree, the depth of a tree matters only through its skew within a corner and through the paths between its sinks. Most partitions have trees of 3 to 5 buffers and a skew of 17 to 51 ps (`syn/pnr/config.mk`). The two blocks of `dl_tile` are the exception. In `dl_tile_turns` CTS builds one tree for the 200 clock pins of the RAM macros (4 buffers, average sink wire 342 um) and one for the 5,926 flops (8 buffers, an H-tree of 5 levels with 2 repeaters over clusters of 20 flops on the 212 um die), and the wire from the clock pin to the root takes about 150 ps at WC. The macro pins see the clock at 420 ps and the latest flops at 725 ps (WC), and CTS's latency balancing between the two trees does not close that gap. Longer buffer spacing (`-distance_between_buffers 100`) cut the flop tree to 4 or 5 buffers and larger clusters (50 sinks within 100 um) to 6 or 7, but the skew stayed between 285 and 370 ps in every variant tried, with or without `-balance_levels`, so the settings were not changed. The RAM macros' Liberty views carry no clock tree latency of their own. `dl_tile_iq` has the same structure and a skew of 234.5 ps. That skew now sits between the macro pins and the flops around them, where hold repair has to cover it (Failures below). The third attempt of `dl_mf_row` packs its MAC blocks (55% utilization) and the row (65%) closer, to shrink its die and tree, but has not run yet.
 
 The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The second attempt, with the MACs on a grid, placed, and then missed hold at CTS by 651.2 ps at the operand registers (`a_re_reg`), whose inputs come straight from the ports. Hold repair reached its cap of 13,408 buffers over 1,091 endpoints. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and its clock tree has 8 buffers from the pin to every flop, so the flops see the clock far later than the 50 ps minimum input delay allows for. This is the same miss as in `dl_tile_turns`. A third attempt should give blocks of blocks a much higher utilization (the MACs are 97% of the cell area), which shrinks the die and the tree, and would shrink the `dl_mf` parent as well.
 
@@ -510,7 +509,7 @@ A change to any source file (`rtl/*.v` or the RAM views in `syn/asap7/`) makes t
 
 In the earlier rounds the blocks other than `dl_las_lane` were laid out with the platform's flat power grid and routing up to M7, and the parents of `dl_las` and `dl_jobq` stopped in their power grid on them: first on the core ring, which needs the core margin that the configuration now sets (PDN-0351), then on the blocks (PDN-0233 for the lanes of `dl_las`, which had no shapes the parent's grid reaches, and PDN-0006 for `dl_jobq_cell`, whose M7 wiring blocks the parent's M6 straps). Their figures on the flat grid were `dl_jobq_cell` +48.5 ps setup and +24.3 ps hold (44 min and 6.4 GB of detailed routing), `dl_soft_coord` +415.7 ps and +29.1 ps (2 h 13 min, 11.8 GB), `dl_chan_hscale` +63.3 ps and +51.1 ps (18 min, 3.2 GB), and `dl_mf_mac` +392.5 ps and +28.2 ps (52 min, 4.0 GB).
 
-The attempts of the earlier rounds, in the order they ran:
+The attempts, in the order they ran (the third ones under the port timing of this version):
 
 | Partition | Attempt | Outcome | Best figures |
 |---|---|---|---|
@@ -526,6 +525,10 @@ The attempts of the earlier rounds, in the order they ran:
 | `dl_chan_hscale` | 1 | global routing ended at -0.06 ps setup without timing drive | a second run with timing-driven placement signed off |
 | `dl_tile_iq` | 1, 2 | CTS legalization failed (DPL-0036), 39 and then 2,144 cells unplaced, mostly hold buffers at the input pins in front of the macro columns | hold +0.052 ps before legalization, 82,164 cells |
 | `dl_tile_turns` | 1, 2 | stopped in CTS, then hold unrepaired (RSZ-0066) | hold -381.9 ps, TNS -177,056 ps over 4,079 endpoints, with 730 to 987 ps of clock insertion at WC, of which the wire from the clock pin takes about 320 ps |
+| `dl_tile_turns` | 3 | stopped after CTS: repair left setup -13.7 ps at the output `turn_ready` and hold -91.4 ps at a data input of a SINR RAM macro (RSZ-0066, TNS -13,720 ps), across the 305 ps skew between the macro clock pins and the flops | CTS skew 304.7 ps at WC, 247.9 ps at BC |
+| `dl_tile_iq` | 3 | hold met at CTS with 7,081 buffers and legalized, the pins kept off the edges beside its RAMs; global routing was still removing overflow at its 18th of 30 extra iterations when it was stopped to free memory | CTS hold +0.012 ps, skew 234.5 ps |
+| `dl_las_pool` | 1 | setup +1.48 ps after CTS (the output `resolve_allowance` through the budget query), global routing finished; detailed routing was killed by the kernel for memory after 43 minutes (6.5 GB, with two other routes beside it), with 1,045 violations in its second optimization pass | |
+| `dl_dma_rd` | 3 | no hold violation at CTS (9,550 hold buffers before); detailed routing was killed for memory after 45 minutes at 12.1 GB, with 13,539 violations in its first optimization pass | |
 
 Pin access is the largest single cost of the small units, and it grows with the port count. Every pin of the 3,692 ports of `dl_regs` and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
