@@ -443,7 +443,7 @@ Global placement runs without timing drive (`GPL_TIMING_DRIVEN = 0`), because it
 
 ### Sign-off
 
-After `finish`, `syn/pnr/signoff.tcl` loads the final database with its extracted parasitics (`6_final.spef`), times it at both corners with propagated clocks and counts the signal nets with at least two pins that carry no routed wire. `syn/pnr/signoff.py` then reads those figures, the flow's final metrics (`6_report.json`) and the router's violation count (`5_2_route.json`), prints one line per run and writes it to `signoff_<design>.txt` in the unit's folder. A run passes when every net is routed, the router leaves no DRC violation and no setup or hold slack is negative at WC or BC. A report, metric or line that the script cannot find or parse fails the run. Every hardened block is signed off the same way before its parent is laid out.
+After `finish`, `syn/pnr/signoff.tcl` loads the final database with its extracted parasitics (`6_final.spef`), times it at both corners with propagated clocks and counts the signal nets with at least two pins that carry no routed wire. `syn/pnr/signoff.py` then reads those figures, the flow's final metrics (`6_report.json`) and the router's violation count (`5_2_route.json`), prints one line per run and writes it to `signoff_<design>.txt` in the unit's folder. It also measures the clock tree of each corner, its skew and how far the reference sinks of the port timing lie from its extremes, and counts the resizer's hold buffers. A run passes when every net is routed, the router leaves no DRC violation, no setup or hold slack is negative at WC or BC, and the routed tree keeps within the partition's skew and within the tolerance of its reference sinks. A report, metric or line that the script cannot find or parse fails the run. Every hardened block is signed off the same way before its parent is laid out.
 
 ## Netlist checks
 
