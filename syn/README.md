@@ -487,8 +487,9 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_las_lane` (block of `dl_las`) | 7,099 | 897.4 um2, 42.0% | +958.5 / 0 | +24.9 (WC +22.6) | 3 | 113.2 to 136.8, 61.0 to 79.0 | 6,737 of 6,737, 0 | 21 min, 2.7 GB | block signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,360 | 1,345.6 um2, 56.7% | +262.1 / 0 | +32.6 (WC +34.0) | 0 | 92.0 to 106.0, 50.4 to 60.9 | 10,981 of 10,981, 0 | 13 min, 3.9 GB | block signed off |
 | `dl_mf_gd_row` (block of `dl_mf`) | 16,151 | 1,904.4 um2, 41.4% | +581.6 / 0 | +32.1 (WC +100.6) | 0 | 111.3 to 128.4, 61.9 to 74.1 | 15,594 of 15,594, 0 | 31 min, 5.0 GB | block signed off |
+| `dl_las_pool` (block of `dl_las`) | 20,792 | 2,464.8 um2, 41.9% | -7.1 / -14.1 | +26.4 (WC +21.0) | 0 | 161.4 to 188.0, 90.9 to 109.1 | 19,818 of 19,818, 0 | 33 min, 6.6 GB | not signed off after two attempts, setup at WC |
+| `dl_mf_result_layer` (block of `dl_mf`) | 19,336 | 2,073.3 um2, 39.8% | +47.8 / 0 | +23.6 (WC +51.7) | 0 | 118.2 to 147.2, 66.3 to 86.6 | 18,639 of 18,639, 0 | 28 min, 7.8 GB | block signed off |
 | `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | about 1,150 | not measured | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off with its ports timed against the ideal clock edge, and taken through CTS only under the port timing of this version |
-| `dl_las_pool` (block of `dl_las`) | 19,440 after synthesis | | +1.5 after CTS | | 0 at CTS | 197.2 to 231.4, 124.2 to 150.9 at CTS | | killed for memory after 43 min at 6.5 GB | not signed off, first attempt |
 | `dl_dma_rd` (block of `dl_dma`) | 34,707 after synthesis | | | | 0 at CTS | 274.5 to 325.4, 182.6 to 222.9 at CTS | | killed for memory after 45 min at 12.1 GB | not signed off, third attempt |
 | `dl_tile_turns` (block of `dl_tile`) | 32,808 after synthesis, and 100 register files | | -13.7 / -55.9 after CTS | -91.4 after CTS | 70 at CTS | 420.2 to 724.9, 289.6 to 537.5 at CTS | | | not signed off after three attempts |
 | `dl_tile_iq` (block of `dl_tile`) | 37,591 after synthesis, and 128 register files | | | +0.012 after CTS | 7,081 at CTS | 519.3 to 753.8, 347.7 to 537.9 at CTS | | | not signed off after three attempts, global routing stopped |
@@ -527,8 +528,11 @@ The attempts, in the order they ran (the third ones under the port timing of thi
 | `dl_tile_turns` | 1, 2 | stopped in CTS, then hold unrepaired (RSZ-0066) | hold -381.9 ps, TNS -177,056 ps over 4,079 endpoints, with 730 to 987 ps of clock insertion at WC, of which the wire from the clock pin takes about 320 ps |
 | `dl_tile_turns` | 3 | stopped after CTS: repair left setup -13.7 ps at the output `turn_ready` and hold -91.4 ps at a data input of a SINR RAM macro (RSZ-0066, TNS -13,720 ps), across the 305 ps skew between the macro clock pins and the flops | CTS skew 304.7 ps at WC, 247.9 ps at BC |
 | `dl_tile_iq` | 3 | hold met at CTS with 7,081 buffers and legalized, the pins kept off the edges beside its RAMs; global routing was still removing overflow at its 18th of 30 extra iterations when it was stopped to free memory | CTS hold +0.012 ps, skew 234.5 ps |
-| `dl_las_pool` | 1 | setup +1.48 ps after CTS (the output `resolve_allowance` through the budget query), global routing finished; detailed routing was killed by the kernel for memory after 43 minutes (6.5 GB, with two other routes beside it), with 1,045 violations in its second optimization pass | |
 | `dl_dma_rd` | 3 | no hold violation at CTS (9,550 hold buffers before); detailed routing was killed for memory after 45 minutes at 12.1 GB, with 13,539 violations in its first optimization pass | |
+| `dl_las_pool` | 1 | setup +1.48 ps after CTS (the output `resolve_allowance` through the budget query), global routing finished; detailed routing was killed by the kernel for memory after 43 minutes (6.5 GB, with two other routes beside it), with 1,045 violations in its second optimization pass | |
+| `dl_las_pool` | 2 | routed with no DRC violation, 0 hold buffers, but setup -7.1 ps (TNS -14.1 ps) at WC after routing | table above |
+| `dl_mf_result_layer` | 1 | routed with no DRC violation and no hold buffer, but setup -5.8 ps (TNS -6.5 ps) at WC | |
+| `dl_mf_result_layer` | 2 | signed off (table above) with timing-driven global placement | |
 
 Pin access is the largest single cost of the small units, and it grows with the port count. Every pin of the 3,692 ports of `dl_regs` and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
