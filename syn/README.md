@@ -439,7 +439,7 @@ The die is sized from `CORE_UTILIZATION`, 40% by default. A unit with many ports
 
 Timing repair may add buffers up to half the instance count (`syn/pnr/repair_hold.tcl`, run before CTS and global routing), against the tool's default of 20%. While the ports were timed against the ideal clock edge, every input that reached a flop directly needed hold buffers after CTS, and `dl_dma_rd`, which registers the 512-bit read data at its port, met hold only with 9,550 buffers (13.9% of its area) under the raised cap. Timed against the partition's own tree (see Constraints), `dl_dma_rd` has no hold violation at CTS, and `dl_las_lane` needs 3 buffers. The raised cap is kept for the partitions with RAM macros, where the skew between the macro clock pins and the flops is 200 to 300 ps and `dl_tile_iq` took 7,081 hold buffers at CTS.
 
-Global placement runs without timing drive (`GPL_TIMING_DRIVEN = 0`), because it takes most of the placement time on a shared machine and the small units leave hundreds of picoseconds of setup slack after synthesis. Timing repair after placement, CTS and global routing still runs. A unit with a tight path should be run with `GPL_TIMING_DRIVEN=1` in the environment. The `dl_chan_hscale` block sets it in its own config, because without it global routing ended at -0.06 ps on the path from its input port through a 16 x 17 multiply, round and saturate.
+Global placement runs without timing drive (`GPL_TIMING_DRIVEN = 0`), because it takes most of the placement time on a shared machine and the small units leave hundreds of picoseconds of setup slack after synthesis. Timing repair after placement, CTS and global routing still runs. A unit with a tight path should be run with `GPL_TIMING_DRIVEN=1` in the environment. The `dl_chan_hscale` block sets it in its own config, because without it global routing ended at -0.06 ps on the path from its input port through a 16 x 17 multiply, round and saturate. `dl_mf_result_layer` sets it too, because its first routed run missed setup at WC by 5.8 ps.
 
 ### Sign-off
 
