@@ -993,6 +993,138 @@ Registers, rings and interrupts
        enables are set again is bit-exact.
      - top
      - passing
+   * - top_regs_apart
+     - AW and W of one write may arrive apart in either order, and read data
+       held by the host keeps the value of its RVALID edge. Top case
+       tb_reg_apart (reduced build) writes DEADLINE of cell 1 with W trailing
+       or leading AW by 0 to 40 cycles, a doorbell and the global CTRL 12
+       cycles apart. From 8 cycles apart a read made before the second half
+       must return the old value, and BVALID must not rise before both
+       handshakes. It then holds RREADY low for 12 to 300 cycles while the
+       register is written, and the held data must be the old value, the next
+       read must not be taken before the held data, and it must return the new
+       value.
+     - top
+     - passing
+   * - top_regs_write_held
+     - The next write is taken only after the previous write response
+       (*Delos-MIMO interface*, Register access). Top case tb_reg_write_held
+       (reduced build) holds BREADY low for 40 and 200 cycles, reads the
+       register during the hold (it must return the new value, because a
+       write takes effect at its BVALID edge) and presents the next write,
+       whose AW and W must not be taken before the held response. A read made
+       once they are taken must return the first value until the second
+       BVALID. Listed in ``dv/known_failures.txt``: the design takes the next
+       AW and W one cycle after they are presented.
+     - top
+     - failing
+   * - top_regs_reset_requests
+     - An AXI4-Lite request made while ``rst_n`` is low is taken only after the
+       reset ends, and a reset drops open transactions (*Delos-MIMO
+       interface*, Reset). Top case tb_reg_reset_requests (reduced build)
+       presents a write and a read from the first edge of a reset of 1 to 6
+       cycles, of the block and memory and of the block alone, and holds them.
+       No handshake may happen while ``rst_n`` is low, the write must take
+       effect after the reset and the read must return the reset value. A
+       write response and read data left waiting at a reset must not come
+       back afterwards, and half a write (its address or its data alone) cut
+       by a reset must leave no trace in the next write. The testbench now
+       fails any register port handshake at an edge with ``rst_n`` low, in
+       every top case.
+     - top
+     - passing
+   * - top_regs_alias
+     - Writes to unlisted addresses change nothing and reads of them give 0.
+       Top case tb_reg_alias (reduced build) gives every read-write register of
+       the eight cells its own value, writes all ones and then 0xB to each of
+       the 787 unlisted words (0x014 to 0x0FC, offsets 0x74 to 0x7C of every
+       cell, 0x500 to 0xFFC), reads each of them as 0 and then reads every
+       register of every cell back.
+     - top
+     - passing
+   * - top_regs_write_read_other
+     - A write and a read of a register the write changes, in flight
+       together, for the registers with side effects. Top case
+       tb_reg_write_read_other (reduced build) pairs, with the read 0 to 6
+       cycles after the write, a W1C of IRQ_STATUS[1] after ring error 0x84
+       with a read of IRQ_STATUS, a write of CTRL.enable with a read of
+       STATUS.halted, a DRING_SIZE write with a read of DRING_PROD, and writes
+       of WIN_LIMIT_LO and DRING_PROD with reads of their masked values. The
+       read must return the old value when its RVALID rose no later than
+       BVALID. It also writes the strobe patterns 0x5, 0x6, 0x9, 0xA, 0xB and
+       0xD, which tb_reg_strobe leaves out, to DEADLINE, CTRL, IRQ_STATUS,
+       DRING_SIZE, WEIGHT and the global CTRL, and nothing changes.
+     - top
+     - passing
+   * - top_counters_sticky
+     - The counters and the error registers are cleared only by reset, and
+       writing a ring base leaves the indices alone. Top case counters_sticky
+       (reduced build) runs a las job whose budget runs out, an mmse job that
+       misses a 1-cycle deadline at fetch and a descriptor failing validation
+       in cell 1, moves both ring bases while the cell is disabled (the
+       indices stay at 3, and descriptor 3 is fetched from the moved ring and
+       its record written to the moved ring's entry 3), then halts the cell
+       with 0x81 on a descriptor ring placed above the window (ERR_ADDR_HI
+       0x61). Writes of 0 and all ones to every read-only register, CRING_SIZE
+       and DRING_SIZE writes, an abort, re-enable and the global enable
+       cleared and set leave CNT_CYCLES (the tile charges), CNT_ITERS,
+       CNT_DEGRADED, CNT_DLMISS, CNT_JOBS and the error registers unchanged,
+       and a reset returns every register of the cell to its reset value.
+     - top
+     - passing
+   * - top_doorbell_repeat
+     - A write that leaves DRING_PROD unchanged posts nothing, and index bits
+       above ``2*DRING_SIZE - 1`` are dropped. Top case doorbell_repeat
+       (reduced build) writes DRING_PROD 1 of a disabled cell, writes it again
+       three times 50 cycles apart and writes 2 30,000 cycles later.
+       Descriptor 1 has a deadline of 15,000 cycles, which it meets only when
+       it counts from the last doorbell. Had the repeats taken doorbell
+       records, the last doorbell would merge into the newest of four and the
+       job would miss. Producer indices 0xFFFFFFF3 and 0x7F6 then post one
+       and three more descriptors of an 8-entry ring without a ring error.
+     - top
+     - passing
+   * - top_irq_coalesce_pending
+     - Completions counted while IRQ_STATUS[0] is set stay pending through
+       its W1C, and irq follows IRQ_ENABLE and IRQ_STATUS one cycle later. Top
+       case coalesce_pending (reduced build) sets the bit by count 4, takes
+       two more completions, clears the bit, and two further completions set
+       it again. With count 4 and timer 3,000 a completion counted while the
+       bit is set must set it again 3,000 cycles later although the bit was
+       cleared 1,500 cycles after it. Writes of IRQ_ENABLE (4, 1, 6, 7) and
+       W1C must change ``irq`` exactly at the edge after the write took
+       effect, and a completion with IRQ_ENABLE 0 sets the bit without
+       raising ``irq`` or IRQ_SUMMARY.
+     - top
+     - passing
+   * - top_overflow_in_flight
+     - A doorbell that posts more than DRING_SIZE descriptors while jobs run
+       halts the cell, and the jobs in flight finish. Top case
+       overflow_in_flight (reduced build) writes DRING_PROD 7 to a 4-entry
+       ring of cell 3 while its two 3-PRB las jobs run. The cell halts with
+       0x84 and the written index kept, both jobs complete bit-exact with
+       their records, and a correct index and re-enable serve descriptor 2.
+     - top
+     - passing
+   * - top_abort_write_ignored
+     - Writing CTRL.abort during an abort, or writing 0, changes nothing.
+       Top case abort_write_ignored (reduced build) aborts three posted
+       descriptors of cell 4 into a 2-entry completion ring, posts two more
+       while the abort waits for the ring, writes CTRL 4 and 0, and then
+       consumes the records. The abort ends at index 3 with three 0x51
+       records, and after re-enable the two later descriptors run.
+     - top
+     - passing
+   * - top_global_disable_fetch_open
+     - Clearing the global enable while a descriptor fetch is outstanding
+       runs the fetched job normally and fetches nothing more. Top case
+       global_disable_fetch_open (reduced build) holds the fetch of a job of
+       cell 6, clears the global enable (STATUS.idle reads 0), releases the
+       fetch and expects the job bit-exact, then posts to cells 6 and 7, which
+       fetch nothing for 3,000 cycles while STATUS.idle reads 1, and run once
+       the enable is set.
+     - top
+     - passing
 
 Errors and deadlines
 ====================

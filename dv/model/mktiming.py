@@ -10,7 +10,7 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.case import Block  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
-from mkerrors import (KILL_SETTLE, ErrorCase, aborted, format_extra, killed_at_fetch, tiny_job,  # noqa: E402
+from mkerrors import (KILL_SETTLE, ErrorCase, aborted, format_extra, halted_at, killed_at_fetch, tiny_job,  # noqa: E402
                       write_cases)
 
 MIB = 1 << 20
@@ -35,7 +35,7 @@ def builder(fn):
     return fn
 
 
-TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
+TIMED_ACTIONS = ('first_reads', 'w1c_race', 'irq_follow', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
                  'deadline_summary', 'park_progress', 'kill_latency', 'await_state')
 
 
@@ -2038,6 +2038,340 @@ def relock_after_kill():
     for off in (tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_STATUS):
         c.read(cell_reg(0, off))
     assert c.block.records[-1][4].tag == last.tag
+    return c
+
+
+# Counters, read-only registers and ring bases
+
+def charged_cycles(size, jd, mode):
+    """CNT_CYCLES of a job, the tile charges of the interface specification (Scheduling and sharing)."""
+    per_block = 1 << jd.chblk
+    layer_bits = (1 << jd.layers) - 1
+    searched = mode == 1 and jd.tp & layer_bits != layer_bits
+    re_cycles = -(-jd.streams // 16) + 1 + (1 if searched and jd.tp & layer_bits else 0)
+    total = 0
+    for prb in range(jd.prb_count):
+        first = prb - prb % per_block
+        tiles = min(per_block, jd.prb_count - first)
+        total += max(-(-CHAN_BLOCK_CYCLES[size] // tiles), jd.symbols * 12 * re_cycles)
+    return total
+
+
+CHAN_BLOCK_CYCLES = {'full': 391, 'reduced': 101}
+READ_ONLY = (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI,
+             tlm.C_CNT_CYCLES, tlm.C_CNT_ITERS, tlm.C_CNT_DEGRADED, tlm.C_CNT_DLMISS, tlm.C_CNT_JOBS)
+COUNTER_OFFSETS = (tlm.C_CNT_CYCLES, tlm.C_CNT_ITERS, tlm.C_CNT_DEGRADED, tlm.C_CNT_DLMISS, tlm.C_CNT_JOBS)
+
+
+@builder
+def counters_sticky():
+    c = TimedCase('counters_sticky', 'reduced', 'cell 1 runs three jobs, moves both ring bases with its indices '
+                  'kept, then halts on a descriptor ring placed above its window; writes to every read-only '
+                  'register, ring size writes, an abort and the global enable leave the counters and the error '
+                  'registers alone, and a reset clears them')
+    cell = 1
+    cs = c.add_cell(cell, 0x61_0000_0000, 4 * MIB, dring_size=8, cring_size=4)
+    moved_dring = cs.alloc(64 * 8)
+    moved_cring = cs.alloc(32 * 4)
+    c.regions.append((moved_cring, moved_cring + 32 * 4 - 1))
+    ran = []
+    budget_job = mid_job(1501, prb_count=1, symbols=2, qm=(3, 3, 3, 3), snr_db=2)
+    c.add_job(cell, budget_job, mode=1, cap=4, budget=20, slot=601, tag=0xC5710000)
+    ran.append((budget_job, 1))
+    late_job = mid_job(1502, prb_count=2, symbols=1, qm=(1, 0, 1, 2), snr_db=12)
+    c.add_job(cell, late_job, mode=0, cap=1, budget=0, deadline=1, slot=602, tag=0xC5710001)
+    ran.append((late_job, 0))
+    c.write_descriptor(cell, Descriptor(cell=3, slot=603, tag=0xC5710002))
+
+    # descriptor 3 sits in the moved ring, at the entry the kept index points to
+    moved_job = tiny_job(1504)
+    home, cs.dring_base = cs.dring_base, moved_dring
+    c.add_job(cell, moved_job, mode=1, cap=4, budget=100, slot=604, tag=0xC5710003)
+    cs.dring_base = home
+    ran.append((moved_job, 1))
+    c.start()
+    c.write(cell_reg(cell, tlm.C_IRQ_ENABLE), 7)
+
+    c.doorbell(cell, 3)
+    c.service(cell, 3)
+    c.record_at(cell, 1)[1][4].flags |= 1
+    c.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+
+    # both bases moved while disabled, the indices stay at 3
+    c.write(cell_reg(cell, tlm.C_CTRL), 0)
+    c.write(cell_reg(cell, tlm.C_DRING_BASE_LO), moved_dring & 0xFFFFFFFF)
+    c.write(cell_reg(cell, tlm.C_CRING_BASE_LO), moved_cring & 0xFFFFFFFF)
+    for off in (tlm.C_DRING_PROD, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_CRING_CONS):
+        c.read(cell_reg(cell, off))
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.doorbell(cell, 4)
+    c.service(cell, 1)
+    assert c.block.records[-1][2] == moved_cring + 32 * 3
+
+    # a descriptor ring above the window halts the cell with the whole address recorded
+    outside = cs.win_limit + 1 + 0x1000
+    c.write(cell_reg(cell, tlm.C_CTRL), 0)
+    c.write(cell_reg(cell, tlm.C_DRING_BASE_LO), outside & 0xFFFFFFFF)
+    c.write(cell_reg(cell, tlm.C_DRING_BASE_HI), outside >> 32)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.doorbell(cell, 5)
+    halted_at(c, cell, tlm.RING_DESC_WINDOW)
+    assert c.block.cells[cell].err_addr == outside + BEAT * 4
+
+    cycles = sum(charged_cycles(c.size, jd, mode) for jd, mode in ran)
+    expected = {off: c.block.read(cell_reg(cell, off)) for off in READ_ONLY}
+    expected[tlm.C_CNT_CYCLES] = cycles
+    expected[tlm.C_CNT_DLMISS] = 1
+    assert expected[tlm.C_CNT_JOBS] == 4 and expected[tlm.C_CNT_DEGRADED] != 0
+
+    def read_all():
+        for off in READ_ONLY:
+            c.expect(cell_reg(cell, off), expected[off])
+
+    read_all()
+    for pattern in (0, 0xFFFFFFFF):
+        for off in READ_ONLY:
+            c.write(cell_reg(cell, off), pattern)
+    read_all()
+
+    # ring sizes clear their indices and nothing else
+    c.write(cell_reg(cell, tlm.C_CRING_SIZE), 8)
+    c.write(cell_reg(cell, tlm.C_DRING_SIZE), 16)
+    for off in (tlm.C_DRING_PROD, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_CRING_CONS):
+        c.read(cell_reg(cell, off))
+        expected[off] = 0
+    read_all()
+
+    # an abort with nothing posted, the halt cleared, the global enable cleared and set
+    c.write(cell_reg(cell, tlm.C_CTRL), 4)
+    c.poll(cell_reg(cell, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.write(tlm.R_CTRL, 0)
+    c.write(tlm.R_CTRL, 1)
+    c.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+    expected[tlm.C_STATUS] = 0
+    c.wait(200)
+    read_all()
+    c.expect(cell_reg(cell, tlm.C_CTRL), 1)
+
+    c.act('reset', 2)
+    c.old_records += c.block.records
+    c.block = Block(c.mem, **c.params)
+    for off, value in sorted(CELL_RESET.items()):
+        c.expect(cell_reg(cell, off), value)
+    return c
+
+
+# Doorbells that repeat the producer index or carry bits above it
+
+DOORBELL_GAP = 30000
+
+
+@builder
+def doorbell_repeat():
+    c = TimedCase('doorbell_repeat', 'reduced', 'a doorbell written again three times with the same index posts '
+                  'nothing, so the doorbell %d cycles later keeps its own time and descriptor 1 meets its deadline; '
+                  'then producer indices with bits above 2*DRING_SIZE-1 set' % DOORBELL_GAP, timeout=600000)
+    cell = 2
+    c.add_cell(cell, 0x62_0000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_job(cell, mid_job(1511, prb_count=1, symbols=2, snr_db=12), mode=0, cap=1, budget=0, slot=611,
+              tag=0xD0B10000)
+    c.add_job(cell, mid_job(1512, prb_count=1, symbols=2, snr_db=12), mode=0, cap=1, budget=0,
+              deadline=DOORBELL_GAP // 2, slot=612, tag=0xD0B10001)
+    c.add_job(cell, tiny_job(1513), mode=1, cap=4, budget=100, slot=613, tag=0xD0B10002)
+    for i in range(3):
+        c.write_descriptor(cell, Descriptor(cell=7, slot=614 + i, tag=0xD0B10003 + i))
+    c.start()
+    c.write(cell_reg(cell, tlm.C_CTRL), 0)
+    c.write(cell_reg(cell, tlm.C_IRQ_ENABLE), 7)
+
+    c.doorbell(cell, 1)
+    for _ in range(3):
+        c.wait(50)
+        c.doorbell(cell, 1)
+    c.wait(DOORBELL_GAP)
+    c.doorbell(cell, 2)
+    c.wait(100)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.service(cell, 2)
+    c.expect(cell_reg(cell, tlm.C_STATUS), 0, 8)
+
+    # index bits above 2*DRING_SIZE-1 are dropped, including on a doorbell that wraps
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 0xFFFFFFF3)
+    c.read(cell_reg(cell, tlm.C_DRING_PROD))
+    c.service(cell, 1)
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 0x7F0 | 6)
+    c.read(cell_reg(cell, tlm.C_DRING_PROD))
+    c.service(cell, 3)
+    c.read(cell_reg(cell, tlm.C_STATUS))
+    c.read(cell_reg(cell, tlm.C_ERR_CODE))
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Coalescing around a set bit
+
+COALESCE_TIMER = 3000
+
+
+@builder
+def coalesce_pending():
+    c = TimedCase('coalesce_pending', 'reduced', 'completions that arrive while IRQ_STATUS[0] is set stay pending '
+                  'through its W1C and set it by count and by the %d-cycle timer, and irq follows IRQ_ENABLE and W1C '
+                  'one cycle after the write' % COALESCE_TIMER)
+    cell = 0
+    c.add_cell(cell, 0x63_0000_0000, MIB, dring_size=32, cring_size=32)
+    for i in range(16):
+        c.write_descriptor(cell, Descriptor(cell=6, slot=620 + i, tag=0xC0A20000 + i))
+    c.start()
+    c.act('memlat', 20, 20)
+    coalesce = cell_reg(cell, tlm.C_COALESCE)
+    irq_status = cell_reg(cell, tlm.C_IRQ_STATUS)
+    enable = cell_reg(cell, tlm.C_IRQ_ENABLE)
+    prod = cell_reg(cell, tlm.C_CRING_PROD)
+
+    # by count, with two completions held over a W1C
+    c.write(coalesce, 4)
+    c.doorbell(cell, 4)
+    c.poll(irq_status, 1, 1, 5000)
+    c.doorbell(cell, 6)
+    c.poll(prod, 6)
+    c.wait(500)
+    c.expect(irq_status, 1)
+    c.write(irq_status, 1)
+    c.expect(irq_status, 0)
+    c.doorbell(cell, 8)
+    c.poll(prod, 8)
+    c.poll(irq_status, 1, 1, 100)
+    c.write(irq_status, 1)
+
+    # by timer, from a completion counted while the bit was still set
+    c.write(coalesce, COALESCE_TIMER << 8 | 4)
+    c.doorbell(cell, 12)
+    c.poll(irq_status, 1, 1, 2000)
+    c.doorbell(cell, 13)
+    c.poll(prod, 13)
+    c.wait(COALESCE_TIMER // 2)
+    c.write(irq_status, 1)
+    c.expect(irq_status, 0)
+    c.wait(1000)
+    c.expect(irq_status, 0)
+    c.wait(800)
+    c.expect(irq_status, 1)
+
+    # irq one cycle after the write, for enables and W1C
+    c.act('irq_follow', cell, '%03X' % enable, 4, 1, 0)
+    c.act('irq_follow', cell, '%03X' % enable, 1, 0, 1)
+    c.act('irq_follow', cell, '%03X' % irq_status, 1, 1, 0)
+    c.write(enable, 0)
+    c.write(coalesce, 1)
+    c.doorbell(cell, 14)
+    c.poll(irq_status, 1, 1, 5000)
+    c.expect(tlm.R_IRQ_SUMMARY, 0)
+    c.act('irq_follow', cell, '%03X' % enable, 6, 0, 0)
+    c.act('irq_follow', cell, '%03X' % enable, 7, 0, 1)
+    c.expect(tlm.R_IRQ_SUMMARY, 1 << cell)
+    c.act('irq_follow', cell, '%03X' % irq_status, 1, 1, 0)
+    c.write(cell_reg(cell, tlm.C_CRING_CONS), 14)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+@builder
+def overflow_in_flight():
+    c = TimedCase('overflow_in_flight', 'reduced', 'a doorbell that posts more than DRING_SIZE descriptors while two '
+                  'jobs of cell 3 run halts the cell with 0x84 and keeps the index written; both jobs finish '
+                  'bit-exact with their records, and a correct index and re-enable serve descriptor 2')
+    cell = 3
+    c.add_cell(cell, 0x64_0000_0000, 4 * MIB, dring_size=4, cring_size=4)
+    for i in range(2):
+        c.add_job(cell, mid_job(1521 + i, prb_count=3, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6,
+                  slot=631 + i, tag=0x0F840000 + i)
+    c.add_job(cell, tiny_job(1523), mode=1, cap=4, budget=100, slot=633, tag=0x0F840002)
+    c.start()
+    c.doorbell(cell, 2)
+    c.act('await_state', '%d:1:open' % cell, 200000)
+    c.expect(cell_reg(cell, tlm.C_CRING_PROD), 0)
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 7)
+    c.expect(cell_reg(cell, tlm.C_DRING_PROD), 7)
+    halted_at(c, cell, tlm.RING_OVERFLOW)
+    c.write(cell_reg(cell, tlm.C_CRING_CONS), 2)
+    c.doorbell(cell, 3)
+    c.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.service(cell, 1)
+    c.read(cell_reg(cell, tlm.C_STATUS))
+    c.check_counters()
+    return c
+
+
+@builder
+def abort_write_ignored():
+    c = TimedCase('abort_write_ignored', 'reduced', 'an abort of three posted descriptors waits on a full 2-entry '
+                  'completion ring while two more are posted; writes of CTRL 4 and 0 during it change nothing, so '
+                  'the abort ends at index 3 and the two later descriptors run after re-enable')
+    cell = 4
+    c.add_cell(cell, 0x65_0000_0000, 2 * MIB, dring_size=8, cring_size=2)
+    for i in range(3):
+        c.write_descriptor(cell, Descriptor(cell=cell, slot=641 + i, tag=0xAB0A0000 + i))
+    c.add_job(cell, tiny_job(1544), mode=1, cap=4, budget=100, slot=644, tag=0xAB0A0003)
+    c.write_descriptor(cell, Descriptor(cell=2, slot=645, tag=0xAB0A0004))
+    c.start()
+    ctrl = cell_reg(cell, tlm.C_CTRL)
+    c.write(ctrl, 0)
+    c.doorbell(cell, 3)
+    c.write(ctrl, 4)
+    c.poll(cell_reg(cell, tlm.C_CRING_PROD), 2)
+    c.wait(200)
+    c.read(ctrl)
+    c.read(cell_reg(cell, tlm.C_STATUS))
+    c.doorbell(cell, 5)
+    c.write(ctrl, 4)
+    c.write(ctrl, 0)
+    c.wait(100)
+    c.read(ctrl)
+    c.read(cell_reg(cell, tlm.C_CRING_PROD))
+    c.service(cell, 3)
+    c.poll(ctrl, 0, 4)
+    for off in (tlm.C_CTRL, tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_DRING_PROD):
+        c.read(cell_reg(cell, off))
+    c.write(ctrl, 1)
+    c.service(cell, 2)
+    c.check_counters()
+    return c
+
+
+@builder
+def global_disable_fetch_open():
+    c = TimedCase('global_disable_fetch_open', 'reduced', 'the global enable cleared while the descriptor fetch of '
+                  'cell 6 is held open: the fetched job runs normally, nothing more is fetched in any cell while '
+                  'the enable is clear, and both cells run once it is set')
+    cs = c.add_cell(6, 0x66_0000_0000, 2 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(7, 0x66_1000_0000, MIB)
+    c.add_job(6, mid_job(1551, prb_count=2, symbols=2, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=651,
+              tag=0x6D150000)
+    c.add_job(6, tiny_job(1552), mode=1, cap=4, budget=100, slot=652, tag=0x6D150001)
+    c.add_job(7, tiny_job(1553), mode=0, cap=1, budget=0, slot=653, tag=0x6D150002)
+    c.start()
+    c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
+    c.doorbell(6, 1)
+    c.act('await_held', cs.dring_base, 20000)
+    c.write(tlm.R_CTRL, 0)
+    c.expect(tlm.R_STATUS, 0, 1)
+    c.act('release', cs.dring_base)
+    c.service(6, 1)
+    c.doorbell(6, 2)
+    c.doorbell(7, 1)
+    c.wait(3000)
+    c.read(cell_reg(6, tlm.C_DRING_CONS))
+    c.read(cell_reg(7, tlm.C_DRING_CONS))
+    c.read(tlm.R_STATUS)
+    c.write(tlm.R_CTRL, 1)
+    c.service(6, 1)
+    c.service(7, 1)
+    c.check_counters()
     return c
 
 

@@ -152,7 +152,8 @@ module axi_checker #(
   else fail("irq asserted during reset");
   tb_reset_quiet :
   assert property (@(posedge clk) settled && !rst_n && !$past(rst_n) |->
-      !m_axi_bvalid && !m_axi_rvalid && !s_axil_awvalid && !s_axil_wvalid && !s_axil_arvalid)
+      !m_axi_bvalid && !m_axi_rvalid &&
+      (tb_pkg::host_requests_in_reset || (!s_axil_awvalid && !s_axil_wvalid && !s_axil_arvalid)))
   else fail("testbench valid asserted during reset");
 
   // Burst shape

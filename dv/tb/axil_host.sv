@@ -176,4 +176,133 @@ module axil_host (
     end
   endtask
 
+  // Single channels, for actions that take the port apart. Each presents its request from the
+  // next edge and waits for the handshake, and none of them gives up on reset, so a request can
+  // be held through one. The handshake edge goes to the caller as the cycle count it passes in.
+  task automatic send_aw(input logic [11:0] addr, ref longint unsigned clock, output longint unsigned taken);
+    int unsigned cycles = 0;
+    awaddr  <= addr;
+    awprot  <= 3'b000;
+    awvalid <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (awvalid && awready && rst_n) break;
+      if (++cycles > stall_limit) begin
+        stalled("write address", addr);
+        break;
+      end
+    end
+    taken = clock;
+    awvalid <= 1'b0;
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb, ref longint unsigned clock,
+                        output longint unsigned taken);
+    int unsigned cycles = 0;
+    wdata  <= data;
+    wstrb  <= strb;
+    wvalid <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (wvalid && wready && rst_n) break;
+      if (++cycles > stall_limit) begin
+        stalled("write data", 12'h000);
+        break;
+      end
+    end
+    taken = clock;
+    wvalid <= 1'b0;
+  endtask
+
+  // Presents one half of a write for up to cycles edges and leaves it up if it was not taken,
+  // for a reset to cut
+  task automatic offer_half(input bit address_half, input logic [11:0] addr, input logic [31:0] data,
+                            input int unsigned cycles, output bit taken);
+    taken = 0;
+    if (address_half) begin
+      awaddr  <= addr;
+      awprot  <= 3'b000;
+      awvalid <= 1'b1;
+    end else begin
+      wdata  <= data;
+      wstrb  <= 4'hF;
+      wvalid <= 1'b1;
+    end
+    repeat (cycles) begin
+      @(posedge clk);
+      if ((awvalid && awready) || (wvalid && wready)) begin
+        taken = 1;
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        return;
+      end
+    end
+  endtask
+
+  task automatic drop_requests();
+    drop_bus();
+  endtask
+
+  // Waits for BVALID, keeps BREADY low for hold cycles after it was first seen, then takes it
+  task automatic take_b(input int unsigned hold, ref longint unsigned clock, output logic [1:0] resp,
+                        output longint unsigned taken);
+    int unsigned cycles = 0;
+    resp = 2'b11;
+    bready <= 1'b0;
+    do begin
+      @(posedge clk);
+      if (++cycles > stall_limit) begin
+        stalled("write response", 12'h000);
+        taken = clock;
+        return;
+      end
+    end while (!(bvalid && rst_n));
+    repeat (hold) @(posedge clk);
+    bready <= 1'b1;
+    do @(posedge clk); while (!(bvalid && bready && rst_n));
+    resp = bresp;
+    taken = clock;
+    bready <= 1'b0;
+  endtask
+
+  task automatic send_ar(input logic [11:0] addr, ref longint unsigned clock, output longint unsigned taken);
+    int unsigned cycles = 0;
+    araddr  <= addr;
+    arprot  <= 3'b000;
+    arvalid <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (arvalid && arready && rst_n) break;
+      if (++cycles > stall_limit) begin
+        stalled("read address", addr);
+        break;
+      end
+    end
+    taken = clock;
+    arvalid <= 1'b0;
+  endtask
+
+  task automatic take_r(input int unsigned hold, ref longint unsigned clock, output logic [31:0] data,
+                        output logic [1:0] resp, output longint unsigned taken);
+    int unsigned cycles = 0;
+    data = '0;
+    resp = 2'b11;
+    rready <= 1'b0;
+    do begin
+      @(posedge clk);
+      if (++cycles > stall_limit) begin
+        stalled("read data", 12'h000);
+        taken = clock;
+        return;
+      end
+    end while (!(rvalid && rst_n));
+    repeat (hold) @(posedge clk);
+    rready <= 1'b1;
+    do @(posedge clk); while (!(rvalid && rready && rst_n));
+    data = rdata;
+    resp = rresp;
+    taken = clock;
+    rready <= 1'b0;
+  endtask
+
 endmodule

@@ -596,6 +596,196 @@ def empty_window(size):
     return case
 
 
+def reg_apart(size):
+    """Write address and data far apart, and held read data."""
+    case = Folder('tb_reg_apart', size, 'write address and data apart in either order, and read data held while '
+                  'the register changes and the next read waits')
+    case.host('timeout 100000')
+    addr = reg(1, DEADLINE)
+    old = 0
+    for i, lead in enumerate((0, 1, -1, 2, -2, 3, -3, 8, -8, 17, -17, 40, -40)):
+        value = (0x3C6EF372 * (i + 1)) & 0xFFFFFFFF
+        case.host('write_apart %03X %08X %08X %d' % (addr, value, old, lead))
+        case.read(addr, value)
+        old = value
+
+    # a doorbell of a disabled cell and the global enable, both apart
+    case.write(reg(4, DRING_SIZE), 8)
+    case.host('write_apart %03X %08X %08X %d' % (reg(4, DRING_PROD), 0xFFFFFFF5, 0, 12))
+    case.read(reg(4, DRING_PROD), 5)
+    case.read(reg(4, DRING_CONS), 0)
+    case.host('write_apart %03X %08X %08X %d' % (0x008, 0, 0, -12))
+    case.read(0x008, 0)
+
+    # held read data
+    case.write(reg(6, COALESCE), 0x00ABCD07)
+    case.host('read_held %03X %08X %08X 40' % (addr, old, 0x33333333))
+    case.host('read_held %03X %08X %08X 300' % (reg(6, COALESCE), 0x00ABCD07, 0x00000001))
+    case.host('read_held %03X %08X %08X 12' % (reg(4, DRING_PROD), 5, 6))
+    case.read(reg(4, DRING_CONS), 0)
+    case.read(0x00C, 1)
+    return case
+
+
+def reg_write_held(size):
+    """The next write waits for the response of the one before."""
+    case = Folder('tb_reg_write_held', size, 'write responses held while the next write is presented, which '
+                  'must not be taken before the response, and reads during the hold')
+    case.host('timeout 50000')
+    case.host('write_held %03X %08X %08X 40' % (reg(6, COALESCE), 0x00123405, 0x00ABCD07))
+    case.read(reg(6, COALESCE), 0x00ABCD07)
+    case.host('write_held %03X %08X %08X 200' % (reg(1, DEADLINE), 0x11111111, 0x22222222))
+    case.read(reg(1, DEADLINE), 0x22222222)
+    return case
+
+
+def reg_reset_requests(size):
+    """Register requests presented during reset and held until it ends."""
+    case = Folder('tb_reg_reset_requests', size, 'a register write and read held through a reset of the block and '
+                  'memory and through a reset of the block alone, each taken only after the reset, responses '
+                  'waiting at a reset dropped, and half a write cut by a reset')
+    case.host('timeout 50000')
+    case.write(reg(2, DEADLINE), 0x1111)
+    case.write(reg(2, WEIGHT), 6)
+    case.host('reset_requests reset 1 %03X %08X %03X %08X' % (reg(2, DEADLINE), 0xABCD0123, reg(2, WEIGHT), 1))
+    case.read(reg(2, DEADLINE), 0xABCD0123)
+    case.read(reg(2, WEIGHT), 1)
+
+    case.write(reg(3, COALESCE), 0x55)
+    case.host('reset_requests reset 6 %03X %08X %03X %08X' % (reg(3, DRING_PROD), 1, 0x000, 0x444C4D31))
+    case.read(reg(3, DRING_PROD), 1)
+    case.read(reg(3, COALESCE), 0)
+    case.read(reg(3, DRING_CONS), 0)
+
+    case.write(reg(7, WIN_LIMIT_LO), 0x12345600)
+    case.host('reset_requests block 1 %03X %08X %03X %08X' % (reg(7, WIN_BASE_LO), 0x00ABC0C0, reg(7, WIN_LIMIT_LO),
+                                                               0x3F))
+    case.read(reg(7, WIN_BASE_LO), 0x00ABC0C0)
+    case.read(reg(7, WIN_LIMIT_LO), 0x3F)
+    case.host('reset_requests block 4 %03X %08X %03X %08X' % (0x008, 1, 0x00C, 1))
+    case.read(0x008, 1)
+    case.write(0x008, 0)
+    case.read(0x00C, 1)
+    case.read(reg(3, DRING_PROD), 0)
+
+    # a write response and read data waiting when the reset starts
+    case.host('reset_held reset 2 %03X %08X %08X' % (reg(4, DEADLINE), 0x0BAD0001, 0x600D0001))
+    case.host('reset_held block 1 %03X %08X %08X' % (reg(4, DEADLINE), 0x0BAD0002, 0x600D0002))
+    case.read(reg(4, WEIGHT), 1)
+
+    # half a write cut by a reset, then a whole write of another register
+    for kind, length, half in (('reset', 1, 'aw'), ('reset', 3, 'w'), ('block', 2, 'aw'), ('block', 1, 'w')):
+        case.host('reset_half %s %d %s %03X %08X' % (kind, length, half, reg(5, DEADLINE), 0x0BAD0BAD))
+        case.write(reg(5, COALESCE), 0x00C0FFEE)
+        case.read(reg(5, DEADLINE), 0)
+        case.read(reg(5, COALESCE), 0x00C0FFEE)
+        case.write(reg(5, DEADLINE), 0x00000123)
+        case.read(reg(5, DEADLINE), 0x00000123)
+        case.read(reg(5, COALESCE), 0x00C0FFEE)
+    return case
+
+
+# Register values written before the unmapped sweep, chosen so that each register's value is unique
+def alias_values(cell):
+    return {
+        WIN_BASE_LO: 0x10000040 * (cell + 1) & 0xFFFFFFC0, WIN_BASE_HI: 0x10 + cell,
+        WIN_LIMIT_LO: (0x0F000000 + 0x40000 * cell) | 0x3F, WIN_LIMIT_HI: 0x20 + cell,
+        WEIGHT: cell + 1, DEADLINE: 0xDEAD0000 + cell, DRING_BASE_LO: 0x30000000 + 0x1000 * cell,
+        DRING_BASE_HI: 0x30 + cell, DRING_SIZE: 4 << cell % 4, CRING_BASE_LO: 0x40000020 + 0x1000 * cell,
+        CRING_BASE_HI: 0x40 + cell, CRING_SIZE: 2 << (cell + 1) % 4, IRQ_ENABLE: cell % 8 & 7,
+        COALESCE: 0xC0000000 | cell << 8 | cell,
+    }
+
+
+def reg_alias(size):
+    """Writes to every unlisted address leave every register alone, and reads of them give 0."""
+    case = Folder('tb_reg_alias', size, 'writes of all ones and of a pattern to every unlisted address change no '
+                  'register, and every unlisted address reads 0')
+    case.host('timeout 300000')
+    for cell in range(8):
+        for offset, value in sorted(alias_values(cell).items()):
+            case.write(reg(cell, offset), value)
+
+    unlisted = list(range(0x014, 0x100, 4))
+    for cell in range(8):
+        unlisted += [reg(cell, offset) for offset in (0x74, 0x78, 0x7C)]
+    unlisted += list(range(0x500, 0x1000, 4))
+    for pattern in (0xFFFFFFFF, 0x0000000B):
+        for addr in unlisted:
+            case.write(addr, pattern)
+    for addr in unlisted:
+        case.read(addr, 0)
+
+    case.read(0x000, 0x444C4D31)
+    case.read(0x008, 0)
+    case.read(0x00C, 1)
+    case.read(0x010, 0)
+    for cell in range(8):
+        values = dict(CELL_RESET)
+        values.update(alias_values(cell))
+        for offset, value in sorted(values.items()):
+            case.read(reg(cell, offset), value)
+    return case
+
+
+STROBES_REST = (0x5, 0x6, 0x9, 0xA, 0xB, 0xD)
+
+
+def reg_write_read_other(size):
+    """A write and a read of a register it changes in flight together, for the registers with side effects."""
+    case = Folder('tb_reg_write_read_other', size, 'W1C, a ring size that clears the producer index, cell enable and halt, '
+                  'locked and masked registers, each written with a read of what the write changes in flight, and '
+                  'the strobe patterns not tried elsewhere')
+    case.host('timeout 200000')
+    c = 5
+    delays = (0, 1, 2, 3, 4, 5, 6)
+
+    def pair(waddr, data, raddr, old, new, delay):
+        case.host('write_read_other %03X %08X %03X %08X %08X %d' % (waddr, data, raddr, old, new, delay))
+
+    # W1C of the ring error bit and the halt cleared by enable, with the global enable clear
+    for delay in delays:
+        case.write(reg(c, DRING_SIZE), 2)
+        case.host('doorbell %d 3' % c)
+        case.read(reg(c, STATUS), 4)
+        case.read(reg(c, ERR_CODE), 0x84)
+        pair(reg(c, IRQ_STATUS), 2, reg(c, IRQ_STATUS), 2, 0, delay)
+        case.host('doorbell %d 0' % c)
+        pair(reg(c, CTRL), 1, reg(c, STATUS), 4, 0, delay)
+        pair(reg(c, CTRL), 0, reg(c, CTRL), 1, 0, delay)
+    case.read(reg(c, DRING_PROD), 0)
+
+    # a ring size write clears the index read
+    for delay in delays:
+        case.write(reg(c, DRING_SIZE), 8)
+        case.host('doorbell %d 5' % c)
+        pair(reg(c, DRING_SIZE), 16, reg(c, DRING_PROD), 5, 0, delay)
+
+    # masked and locked read-back
+    for delay in delays:
+        value = 0x01234500 + 0x10000 * delay
+        pair(reg(c, WIN_LIMIT_LO), value, reg(c, WIN_LIMIT_LO), 0x3F if delay == 0 else (value - 0x10000) | 0x3F,
+             value | 0x3F, delay)
+        pair(reg(c, DRING_PROD), 0xFFFFFFE0 | delay, reg(c, DRING_PROD), 0 if delay == 0 else delay - 1, delay,
+             delay)
+    case.host('write_read_summary')
+
+    # the strobe patterns that tb_reg_strobe leaves out
+    case.write(reg(c, DEADLINE), 0x600DF00D)
+    case.write(reg(c, DRING_SIZE), 2)
+    case.host('doorbell %d 3' % c)
+    case.read(reg(c, IRQ_STATUS), 2)
+    for strobe in STROBES_REST:
+        for addr, data in ((reg(c, DEADLINE), 0), (reg(c, CTRL), 5), (reg(c, IRQ_STATUS), 7), (reg(c, DRING_SIZE), 8),
+                           (reg(c, WEIGHT), 2), (0x008, 1)):
+            case.host('write_strobe %03X %08X %X' % (addr, data, strobe))
+    for addr, value in ((reg(c, DEADLINE), 0x600DF00D), (reg(c, CTRL), 0), (reg(c, STATUS), 4),
+                        (reg(c, IRQ_STATUS), 2), (reg(c, DRING_SIZE), 2), (reg(c, DRING_PROD), 3),
+                        (reg(c, WEIGHT), 1), (0x008, 0)):
+        case.read(addr, value)
+    return case
+
+
 def main():
     root = sys.argv[1] if len(sys.argv) > 1 else os.path.join(os.path.dirname(__file__), '..', 'tests', 'cases')
     cases = [
@@ -608,6 +798,11 @@ def main():
         cring_fail_abort('any'),
         reg_strobes('any'),
         empty_window('reduced'),
+        reg_apart('reduced'),
+        reg_write_held('reduced'),
+        reg_reset_requests('reduced'),
+        reg_alias('reduced'),
+        reg_write_read_other('reduced'),
     ]
     for case in cases:
         case.save(root)

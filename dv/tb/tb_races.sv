@@ -865,8 +865,250 @@
     return 1;
   endfunction
 
+
+  // Register port taken apart: every handshake seen while rst_n is low fails, and irq is kept by
+  // seen edge for the last 64 cycles
+  logic [7:0] irq_by_edge[64];
+
+  always @(posedge clk) begin
+    irq_by_edge[cycle%64] <= irq;
+    if (!rst_n && ((s_axil_awvalid && s_axil_awready) || (s_axil_wvalid && s_axil_wready) ||
+                   (s_axil_arvalid && s_axil_arready) || (s_axil_bvalid && s_axil_bready) ||
+                   (s_axil_rvalid && s_axil_rready)))
+      error("AXI4-Lite handshake while rst_n is low");
+  end
+
+  task automatic await_bvalid();
+    do @(posedge clk); while (!s_axil_bvalid);
+  endtask
+
+  task automatic await_rvalid();
+    do @(posedge clk); while (!s_axil_rvalid);
+  endtask
+
+  // One write whose AW leads its W by lead cycles, or trails it when lead is negative. From 8
+  // cycles apart, a read of the register is made before the second half is presented, and it
+  // must return the old value. BVALID must wait for both handshakes.
+  task automatic write_apart(logic [11:0] addr, logic [31:0] data, logic [31:0] old, int lead);
+    longint unsigned aw_at, w_at, b_at, ar_at, r_at;
+    longint unsigned start = cycle;
+    logic [1:0] resp, rresp;
+    logic [31:0] seen = old;
+    int unsigned apart = (lead < 0) ? -lead : lead;
+    bit aw_first = lead >= 0;
+    fork
+      if (aw_first) u_host.send_aw(addr, cycle, aw_at);
+      else u_host.send_w(data, 4'hF, cycle, w_at);
+      begin
+        if (apart >= 8) begin
+          u_host.send_ar(addr, cycle, ar_at);
+          u_host.take_r(0, cycle, seen, rresp, r_at);
+        end
+        while (cycle < start + apart) @(posedge clk);
+        if (aw_first) u_host.send_w(data, 4'hF, cycle, w_at);
+        else u_host.send_aw(addr, cycle, aw_at);
+      end
+      u_host.take_b(0, cycle, resp, b_at);
+    join
+    @(posedge clk);
+    if (resp !== 2'b00) error($sformatf("host.txt line %0d: write of %03h answered %0d", host_line, addr, resp));
+    if (seen !== old)
+      error($sformatf("host.txt line %0d: read of %03h between the halves of its write gave %08h, not %08h", host_line,
+                      addr, seen, old));
+    if (bvalid_rise <= aw_at || bvalid_rise <= w_at)
+      error($sformatf("host.txt line %0d: BVALID seen at %0d, AW taken at %0d and W at %0d", host_line, bvalid_rise,
+                      aw_at, w_at));
+    $display("NOTE %s: write of %03h with AW taken at %0d, W at %0d, BVALID seen at %0d", case_name, addr, aw_at,
+             w_at, bvalid_rise);
+  endtask
+
+  // A write whose response is held for hold cycles. A read during the hold must return the new
+  // value, and a second write presented during the hold must not be taken before the response.
+  // Should it be taken early all the same, a read made once it is in must still return the first
+  // value unless its data was sampled after the second write's BVALID edge.
+  task automatic write_held(logic [11:0] addr, logic [31:0] first, logic [31:0] second, int unsigned hold);
+    longint unsigned aw_at, w_at, b_at, aw2_at, w2_at, b2_at, ar_at, r_at, ar3_at, r3_at, r3_rise, b2_rise;
+    logic [1:0] resp, resp2, rresp, rresp3;
+    logic [31:0] seen, seen3;
+    fork
+      u_host.send_aw(addr, cycle, aw_at);
+      u_host.send_w(first, 4'hF, cycle, w_at);
+      begin
+        u_host.take_b(hold, cycle, resp, b_at);
+        u_host.take_b(0, cycle, resp2, b2_at);
+        b2_rise = bvalid_rise;
+      end
+      begin
+        await_bvalid();
+        u_host.send_ar(addr, cycle, ar_at);
+        u_host.take_r(0, cycle, seen, rresp, r_at);
+        fork
+          u_host.send_aw(addr, cycle, aw2_at);
+          u_host.send_w(second, 4'hF, cycle, w2_at);
+        join
+        u_host.send_ar(addr, cycle, ar3_at);
+        u_host.take_r(0, cycle, seen3, rresp3, r3_at);
+        r3_rise = rvalid_rise;
+      end
+    join
+    if (resp !== 2'b00 || resp2 !== 2'b00 || rresp !== 2'b00 || rresp3 !== 2'b00)
+      error($sformatf("host.txt line %0d: held write of %03h answered %0d, %0d, %0d and %0d", host_line, addr, resp,
+                      resp2, rresp, rresp3));
+    if (seen !== first)
+      error($sformatf("host.txt line %0d: read of %03h while its write response was held gave %08h, not %08h",
+                      host_line, addr, seen, first));
+    if (seen3 !== (r3_rise <= b2_rise ? first : second))
+      error($sformatf("host.txt line %0d: read of %03h with RVALID seen at %0d gave %08h, the second write's BVALID seen at %0d",
+                      host_line, addr, r3_rise, seen3, b2_rise));
+    if (aw2_at < b_at || w2_at < b_at)
+      error($sformatf("host.txt line %0d: next write taken at %0d and %0d, its predecessor's response at %0d",
+                      host_line, aw2_at, w2_at, b_at));
+    $display("NOTE %s: response of %03h held to %0d, read taken at %0d, next AW at %0d and W at %0d", case_name, addr,
+             b_at, r_at, aw2_at, w2_at);
+  endtask
+
+  // A read whose data is held for hold cycles while a write changes the register. The held data
+  // must be the value at its RVALID edge, and a second read must not be taken before it.
+  task automatic read_held(logic [11:0] addr, logic [31:0] old, logic [31:0] new_value, int unsigned hold);
+    longint unsigned ar_at, r_at, ar2_at, r2_at;
+    logic [1:0] rresp, rresp2;
+    logic [31:0] seen, seen2;
+    fork
+      u_host.send_ar(addr, cycle, ar_at);
+      u_host.take_r(hold, cycle, seen, rresp, r_at);
+      begin
+        await_rvalid();
+        host_write(addr, new_value);
+        u_host.send_ar(addr, cycle, ar2_at);
+      end
+    join
+    u_host.take_r(0, cycle, seen2, rresp2, r2_at);
+    if (rresp !== 2'b00 || rresp2 !== 2'b00)
+      error($sformatf("host.txt line %0d: held read of %03h answered %0d and %0d", host_line, addr, rresp, rresp2));
+    if (seen !== old || seen2 !== new_value)
+      error($sformatf("host.txt line %0d: held read of %03h gave %08h and the next %08h, not %08h and %08h", host_line,
+                      addr, seen, seen2, old, new_value));
+    if (ar2_at < r_at)
+      error($sformatf("host.txt line %0d: next read taken at %0d, its predecessor's data at %0d", host_line, ar2_at,
+                      r_at));
+    $display("NOTE %s: data of %03h held to %0d, next read taken at %0d", case_name, addr, r_at, ar2_at);
+  endtask
+
+  // A write and a read presented from the first reset edge and held through the reset. Neither
+  // may be taken before rst_n is high, and both must complete after it.
+  task automatic reset_requests(bit block_only, int unsigned cycles, logic [11:0] write_addr, logic [31:0] data,
+                                logic [11:0] read_addr, logic [31:0] reset_value);
+    longint unsigned aw_at, w_at, b_at, ar_at, r_at;
+    longint unsigned released = 0;
+    logic [1:0] resp, rresp;
+    logic [31:0] seen;
+    if (block_only) begin
+      if (!u_mem.idle()) error($sformatf("host.txt line %0d: block reset with memory transactions open", host_line));
+      mem_hold = 1'b1;
+    end
+    tb_pkg::host_requests_in_reset = 1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    fork
+      u_host.send_aw(write_addr, cycle, aw_at);
+      u_host.send_w(data, 4'hF, cycle, w_at);
+      u_host.take_b(0, cycle, resp, b_at);
+      u_host.send_ar(read_addr, cycle, ar_at);
+      u_host.take_r(0, cycle, seen, rresp, r_at);
+      begin
+        repeat (cycles - 1) @(posedge clk);
+        rst_n <= 1'b1;
+        released = cycle + 1;
+        forget_rings();
+        @(posedge clk);
+        mem_hold = 1'b0;
+      end
+    join
+    tb_pkg::host_requests_in_reset = 0;
+    if (resp !== 2'b00 || rresp !== 2'b00)
+      error($sformatf("host.txt line %0d: requests held through reset answered %0d and %0d", host_line, resp, rresp));
+    if (seen !== reset_value)
+      error($sformatf("host.txt line %0d: read of %03h held through reset gave %08h, not %08h", host_line, read_addr,
+                      seen, reset_value));
+    $display("NOTE %s: rst_n high from edge %0d, AW taken at %0d, W at %0d, AR at %0d", case_name, released, aw_at, w_at,
+             ar_at);
+  endtask
+
+  // A write response and read data left waiting when a reset starts are dropped: neither comes
+  // back within 32 cycles of the reset's end, and the next write and read complete as usual.
+  task automatic reset_held(bit block_only, int unsigned cycles, logic [11:0] addr, logic [31:0] data,
+                            logic [31:0] later);
+    longint unsigned aw_at, w_at, ar_at;
+    logic [31:0] seen;
+    fork
+      u_host.send_aw(addr, cycle, aw_at);
+      u_host.send_w(data, 4'hF, cycle, w_at);
+      u_host.send_ar(addr, cycle, ar_at);
+    join
+    while (!(s_axil_bvalid && s_axil_rvalid)) @(posedge clk);
+    if (block_only) mem_hold = 1'b1;
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    forget_rings();
+    repeat (32) begin
+      @(posedge clk);
+      mem_hold = 1'b0;
+      if (s_axil_bvalid || s_axil_rvalid)
+        error($sformatf("host.txt line %0d: %s left from before the reset", host_line,
+                        s_axil_bvalid ? "write response" : "read data"));
+    end
+    host_write(addr, later);
+    host_read(addr, seen);
+    if (seen !== later)
+      error($sformatf("host.txt line %0d: %03h reads %08h after the reset and a write of %08h", host_line, addr, seen,
+                      later));
+  endtask
+
+  // Half of a write (its address or its data) presented alone, taken or still waiting, when a
+  // reset of N cycles starts. The host drops it in the reset, so no write may follow from it.
+  task automatic reset_half(bit block_only, int unsigned cycles, bit address_half, logic [11:0] addr,
+                            logic [31:0] data);
+    bit taken;
+    tb_pkg::host_requests_in_reset = 1;
+    u_host.offer_half(address_half, addr, data, 12, taken);
+    if (block_only) mem_hold = 1'b1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    u_host.drop_requests();
+    repeat (cycles - 1) @(posedge clk);
+    rst_n <= 1'b1;
+    forget_rings();
+    @(posedge clk);
+    mem_hold = 1'b0;
+    tb_pkg::host_requests_in_reset = 0;
+    repeat (32) begin
+      @(posedge clk);
+      if (s_axil_bvalid) error($sformatf("host.txt line %0d: write response after a reset that cut half a write",
+                                         host_line));
+    end
+    if (address_half) $display("NOTE %s: write address of %03h %0s before the reset", case_name, addr,
+                               taken ? "taken" : "not taken");
+    else $display("NOTE %s: write data of %03h %0s before the reset", case_name, addr, taken ? "taken" : "not taken");
+  endtask
+
+  // irq[cell] must hold its old level at the edge a register write takes effect and its new level
+  // from the next edge
+  task automatic irq_follow(int cell_index, logic [11:0] addr, logic [31:0] data, bit old_level, bit new_level);
+    longint unsigned seen;
+    timed_write(addr, data, seen);
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    if (irq_by_edge[seen%64][cell_index] !== old_level || irq_by_edge[(seen+1)%64][cell_index] !== new_level ||
+        irq_by_edge[(seen+2)%64][cell_index] !== new_level)
+      error($sformatf("host.txt line %0d: irq %0d around the write of %03h went %0d, %0d, %0d, not %0d, %0d, %0d",
+                      host_line, cell_index, addr, irq_by_edge[seen%64][cell_index],
+                      irq_by_edge[(seen+1)%64][cell_index], irq_by_edge[(seen+2)%64][cell_index], old_level, new_level,
+                      new_level));
+  endtask
+
   task automatic race_action(string tokens[$], output bit understood);
-    longint unsigned a, b, c, d, e;
+    longint unsigned a, b, c, d, e, f;
     longint delta;
     understood = 1;
     if (tokens[0] == "write_strobe" && tokens.size() == 4 && parse_number(tokens[1], 1, a) &&
@@ -963,6 +1205,37 @@
       else understood = 0;
     end else if (tokens[0] == "kill_latency" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1)
       race_kill_latency = a;
+    else if (tokens[0] == "write_apart" && tokens.size() == 5 && parse_number(tokens[1], 1, a) &&
+             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_signed(tokens[4], delta))
+      write_apart(12'(a), 32'(b), 32'(c), int'(delta));
+    else if (tokens[0] == "write_held" && tokens.size() == 5 && parse_number(tokens[1], 1, a) &&
+             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 0, d) &&
+             d >= 8)
+      write_held(12'(a), 32'(b), 32'(c), int'(d));
+    else if (tokens[0] == "read_held" && tokens.size() == 5 && parse_number(tokens[1], 1, a) &&
+             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 0, d) &&
+             d >= 8)
+      read_held(12'(a), 32'(b), 32'(c), int'(d));
+    else if (tokens[0] == "reset_requests" && tokens.size() == 7 && (tokens[1] == "reset" || tokens[1] == "block") &&
+             parse_number(tokens[2], 0, a) && a >= 1 && parse_number(tokens[3], 1, b) && parse_number(tokens[4], 1, c) &&
+             parse_number(tokens[5], 1, d) && parse_number(tokens[6], 1, e))
+      reset_requests(tokens[1] == "block", int'(a), 12'(b), 32'(c), 12'(d), 32'(e));
+    else if (tokens[0] == "reset_held" && tokens.size() == 6 && (tokens[1] == "reset" || tokens[1] == "block") &&
+             parse_number(tokens[2], 0, a) && a >= 1 && parse_number(tokens[3], 1, b) && parse_number(tokens[4], 1, c) &&
+             parse_number(tokens[5], 1, d))
+      reset_held(tokens[1] == "block", int'(a), 12'(b), 32'(c), 32'(d));
+    else if (tokens[0] == "reset_half" && tokens.size() == 6 && (tokens[1] == "reset" || tokens[1] == "block") &&
+             parse_number(tokens[2], 0, a) && a >= 1 && (tokens[3] == "aw" || tokens[3] == "w") &&
+             parse_number(tokens[4], 1, b) && parse_number(tokens[5], 1, c))
+      reset_half(tokens[1] == "block", int'(a), tokens[3] == "aw", 12'(b), 32'(c));
+    else if (tokens[0] == "irq_follow" && tokens.size() == 6 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 0, d) &&
+             d < 2 && parse_number(tokens[5], 0, e) && e < 2)
+      irq_follow(int'(a), 12'(b), 32'(c), d[0], e[0]);
+    else if (tokens[0] == "write_read_other" && tokens.size() == 7 && parse_number(tokens[1], 1, a) &&
+             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 1, d) &&
+             parse_number(tokens[5], 1, e) && parse_number(tokens[6], 0, f))
+      write_read(12'(a), 32'(b), 32'(d), int'(f), 12'(c), 32'(e));
     else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
              parse_number(tokens[2], 0, b))
       first_reads(int'(a), b);

@@ -902,7 +902,9 @@ module tb_top;
   int unsigned write_read_read_first = 0;
   int unsigned write_read_write_first = 0;
 
-  task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old, int unsigned read_delay);
+  // The read may name another register than the write, with the value it takes after the write.
+  task automatic write_read(logic [11:0] addr, logic [31:0] data, logic [31:0] old, int unsigned read_delay,
+                            logic [11:0] read_addr, logic [31:0] new_value);
     logic [1:0] wresp;
     logic [1:0] rresp;
     logic [31:0] seen;
@@ -911,7 +913,7 @@ module tb_top;
       u_host.write(addr, data, wresp);
       begin
         repeat (read_delay) @(posedge clk);
-        u_host.read(addr, seen, rresp);
+        u_host.read(read_addr, seen, rresp);
       end
     join
     // the edge monitor updates after the last handshake
@@ -919,16 +921,16 @@ module tb_top;
     if (wresp !== 2'b00 || rresp !== 2'b00)
       error($sformatf("host.txt line %0d: write and read of %03h answered %0d and %0d", host_line, addr, wresp,
                       rresp));
-    expected = (rvalid_rise <= bvalid_rise) ? old : data;
+    expected = (rvalid_rise <= bvalid_rise) ? old : new_value;
     if (rvalid_rise == bvalid_rise) write_read_same_edge++;
     if (rvalid_rise < bvalid_rise) write_read_read_first++;
     if (rvalid_rise > bvalid_rise) write_read_write_first++;
     if (seen !== expected)
       error($sformatf("host.txt line %0d: read of %03h with rvalid at cycle %0d and bvalid at %0d gave %08h, not %08h",
-                      host_line, addr, rvalid_rise, bvalid_rise, seen, expected));
+                      host_line, read_addr, rvalid_rise, bvalid_rise, seen, expected));
     else
-      $display("NOTE %s: write and read of %03h, rvalid at %0d, bvalid at %0d, read %08h", case_name, addr,
-               rvalid_rise, bvalid_rise, seen);
+      $display("NOTE %s: write of %03h and read of %03h, rvalid at %0d, bvalid at %0d, read %08h", case_name, addr,
+               read_addr, rvalid_rise, bvalid_rise, seen);
   endtask
 
   // The completion interrupt rises timer cycles after the oldest completion written since the
@@ -1113,7 +1115,7 @@ module tb_top;
           longint unsigned delay = 0;
           if ((tokens.size() == 4 || (tokens.size() == 5 && parse_number(tokens[4], 0, delay))) &&
               parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c))
-            write_read(12'(a), 32'(b), 32'(c), int'(delay));
+            write_read(12'(a), 32'(b), 32'(c), int'(delay), 12'(a), 32'(b));
           else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         "irq_timer": begin

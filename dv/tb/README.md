@@ -95,6 +95,10 @@ The harness also watches the manager port as a whole:
   CRING_CONS written by the host up to the records answered OKAY so far
 * after a reset the block must stay off the port until a DRING_PROD register is written
 
+On the register port, a handshake of any channel at an edge where `rst_n` is low fails the case.
+The protocol checker expects the host to keep its valids low during reset, except while
+`reset_requests` holds its requests through one, which the interface specification allows.
+
 The issuing cell of a burst is found from its address. Reads inside a cell's descriptor ring
 and writes inside its completion ring belong to that cell, with the ring placement taken from
 the host's register writes. The harness decodes every descriptor from its read data and keeps
@@ -143,6 +147,14 @@ must hold no open transaction when the reset starts.
 | `tiles_written CELL INDEX` | completion record INDEX must report REs done as a multiple of symbols*12 and no more tiles than have every LLR byte stored by write bursts that answered OKAY |
 | `unwritten BASE LIMIT` | no byte of the range may have been written since reset |
 | `identical A B LENGTH` | the two memory ranges must hold the same bytes |
+| `write_read_other WADDR DATA RADDR OLD NEW DELAY` | as `write_read`, with the read of RADDR, which must return OLD when its RVALID rose no later than BVALID and NEW otherwise |
+| `write_apart ADDR DATA OLD LEAD` | one write whose AW leads its W by LEAD cycles (W first when negative); from 8 cycles apart a read of ADDR is made before the second half is presented and must return OLD, and BVALID must not rise before both handshakes |
+| `write_held ADDR FIRST SECOND HOLD` | writes FIRST and holds BREADY low for HOLD cycles after BVALID; a read during the hold must return FIRST, the write of SECOND presented during the hold must not be taken before the response, and a read once it is taken must return FIRST until the second BVALID |
+| `read_held ADDR OLD NEW HOLD` | reads ADDR and holds RREADY low for HOLD cycles after RVALID while ADDR is written with NEW; the held data must be OLD, a second read presented meanwhile must not be taken before it, and that read must return NEW |
+| `reset_requests KIND N WADDR DATA RADDR VALUE` | a reset of N cycles (`reset` with the memory, `block` without) with a write of WADDR and a read of RADDR presented from its first edge and held; neither may be taken before the reset ends, the write must be answered OKAY and the read must return VALUE |
+| `reset_held KIND N ADDR DATA LATER` | a write and a read of ADDR left waiting for BREADY and RREADY when a reset of N cycles starts; neither response may come back in the 32 cycles after it, and a write of LATER then reads back |
+| `reset_half KIND N HALF ADDR DATA` | presents the address (`aw`) or the data (`w`) of a write alone for up to 12 cycles, then a reset of N cycles in which the host drops it; no write response may follow in the 32 cycles after the reset |
+| `irq_follow CELL ADDR DATA OLD NEW` | writes ADDR (IRQ_ENABLE or IRQ_STATUS); `irq[CELL]` must be OLD as sampled at the edge after the write took effect and NEW from the next edge on |
 | `write_read_summary` | the `write_read` pairs so far must include a read whose RVALID rose before BVALID, one at the same edge and one after |
 | `c3_deadline CELL FIRST LAST DELTA` | writes DEADLINE with the commonest age (C3) of the cell's completion records FIRST to LAST, the smallest of equally common ones, plus DELTA |
 | `deadline_check CELL INDEX` | completion record INDEX must carry the miss flag C0[24] exactly when its age (C3) is above the DEADLINE last written by `c3_deadline` |
