@@ -1056,6 +1056,23 @@ Registers, rings and interrupts
        DRING_SIZE, WEIGHT and the global CTRL, and nothing changes.
      - top
      - passing
+   * - top_regs_random
+     - Random register traffic with the block disabled agrees with the
+       register model of ``dv/model/dlmodel/tlm.py``. Top cases reg_random_1
+       and reg_random_2 (reduced build, written by ``dv/model/mktiming.py``
+       on seeds 1 and 2) each make 500 random operations over the eight
+       cells: writes of every writable cell register with random values and
+       address bits 1:0 (ring sizes and weights legal and illegal, producer
+       indices with and without bits above the index, some of which halt the
+       cell with 0x84, enable bits that lock and unlock the context, W1C),
+       writes of read-only registers, unlisted addresses and the global CTRL
+       with its enable clear. Each write is made plain, with AW and W up to 24
+       cycles apart, or in flight with a read of the register (or of
+       DRING_PROD for a DRING_SIZE write), and some reads hold their data. A
+       random read follows about one write in three, and every register of
+       every cell is read at the end.
+     - top
+     - passing
    * - top_counters_sticky
      - The counters and the error registers are cleared only by reset, and
        writing a ring base leaves the indices alone. Top case counters_sticky

@@ -35,7 +35,7 @@ def builder(fn):
     return fn
 
 
-TIMED_ACTIONS = ('first_reads', 'w1c_race', 'irq_follow', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
+TIMED_ACTIONS = ('first_reads', 'w1c_race', 'irq_follow', 'write_apart', 'write_read_other', 'read_held', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
                  'deadline_summary', 'park_progress', 'kill_latency', 'await_state')
 
 
@@ -2373,6 +2373,112 @@ def global_disable_fetch_open():
     c.service(7, 1)
     c.check_counters()
     return c
+
+
+# Random register traffic against the register model, with the block disabled
+
+RANDOM_PLAIN = (tlm.C_WIN_BASE_LO, tlm.C_WIN_BASE_HI, tlm.C_WIN_LIMIT_LO, tlm.C_WIN_LIMIT_HI, tlm.C_DEADLINE,
+                tlm.C_DRING_BASE_LO, tlm.C_DRING_BASE_HI, tlm.C_CRING_BASE_LO, tlm.C_CRING_BASE_HI, tlm.C_IRQ_ENABLE,
+                tlm.C_COALESCE)
+RANDOM_READ_ONLY = (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO,
+                    tlm.C_ERR_ADDR_HI, tlm.C_CNT_CYCLES, tlm.C_CNT_JOBS)
+
+
+def random_value(rng, offset, cell_state):
+    """A write value for a cell register. Ring sizes and weights stay inside their fields, because
+    the interface specification leaves open whether bits above a field make the value illegal."""
+    if offset in (tlm.C_DRING_SIZE, tlm.C_CRING_SIZE):
+        return rng.choice((2, 4, 8, 16, 1024, 0, 3, 6, 2047, 1 << rng.randrange(11)))
+    if offset == tlm.C_WEIGHT:
+        return rng.randrange(16)
+    if offset == tlm.C_DRING_PROD:
+        size = cell_state.reg(tlm.C_DRING_SIZE)
+        return rng.randrange(2 * size) | (rng.getrandbits(32) & ~(2 * size - 1) if rng.random() < 0.5 else 0)
+    if offset == tlm.C_CRING_CONS:
+        # Only values the reservation bound allows with no record written: the index part is 0
+        size = cell_state.reg(tlm.C_CRING_SIZE)
+        return rng.getrandbits(32) & ~(2 * size - 1)
+    if offset == tlm.C_CTRL:
+        return rng.randrange(4) | (rng.getrandbits(28) << 4 if rng.random() < 0.3 else 0)
+    if offset == tlm.C_IRQ_STATUS:
+        return rng.getrandbits(32)
+    return rng.getrandbits(32) if rng.random() < 0.7 else rng.choice((0, 0xFFFFFFFF, 0x3F, 0x40))
+
+
+def reg_random(seed, operations):
+    import random
+    rng = random.Random(seed)
+    c = TimedCase('reg_random_%d' % seed, 'reduced', '%d random register writes and reads on seed %d with the '
+                  'block disabled, plain, with address and data apart, in flight together and with held read '
+                  'data, checked against the register model' % (operations, seed))
+    c.start()
+    c.write(tlm.R_CTRL, 0)
+    block = c.block
+    writable = RANDOM_PLAIN + (tlm.C_WEIGHT, tlm.C_DRING_SIZE, tlm.C_CRING_SIZE, tlm.C_DRING_PROD, tlm.C_CRING_CONS,
+                               tlm.C_CTRL, tlm.C_IRQ_STATUS)
+    for _ in range(operations):
+        cell = rng.randrange(8)
+        roll = rng.random()
+        if roll < 0.08:
+            offset = rng.choice(RANDOM_READ_ONLY)
+            c.write(cell_reg(cell, offset), rng.getrandbits(32))
+            continue
+        if roll < 0.12:
+            addr = rng.choice((rng.randrange(0x014, 0x100, 4), rng.randrange(0x500, 0x1000, 4),
+                               cell_reg(cell, rng.choice((0x74, 0x78, 0x7C)))))
+            c.write(addr, rng.getrandbits(32))
+            c.read(addr)
+            continue
+        if roll < 0.14:
+            c.write(tlm.R_CTRL, rng.getrandbits(32) & ~1)
+            continue
+        offset = rng.choice(writable)
+        addr = cell_reg(cell, offset) | rng.randrange(4)
+        value = random_value(rng, offset, block.cells[cell])
+        style = rng.random()
+        if style < 0.45:
+            c.write(addr, value)
+        elif style < 0.7:
+            old = block.read(addr)
+            block.write(addr, value)
+            c.act('write_apart', '%03X' % addr, '%08X' % value, '%08X' % old, rng.randint(-24, 24))
+        else:
+            read_offset = offset
+            if offset == tlm.C_DRING_SIZE:
+                read_offset = rng.choice((tlm.C_DRING_SIZE, tlm.C_DRING_PROD))
+            raddr = cell_reg(cell, read_offset)
+            old = block.read(raddr)
+            block.write(addr, value)
+            c.act('write_read_other', '%03X' % addr, '%08X' % value, '%03X' % raddr, '%08X' % old,
+                  '%08X' % block.read(raddr), rng.randrange(7))
+        if offset == tlm.C_DRING_PROD:
+            # a ring error of the doorbell reaches STATUS and ERR_CODE a few cycles after the write
+            c.wait(20)
+        if rng.random() < 0.3:
+            c.read(cell_reg(cell, rng.choice(writable + RANDOM_READ_ONLY)))
+        if rng.random() < 0.05:
+            plain = cell_reg(cell, rng.choice((tlm.C_DEADLINE, tlm.C_COALESCE)))
+            old = block.read(plain)
+            value = rng.getrandbits(32)
+            block.write(plain, value)
+            c.act('read_held', '%03X' % plain, '%08X' % old, '%08X' % value, rng.choice((8, 20, 60)))
+    c.wait(20)
+    for addr in (tlm.R_ID, tlm.R_CTRL, tlm.R_STATUS, tlm.R_IRQ_SUMMARY):
+        c.read(addr)
+    for cell in range(8):
+        for offset in sorted(CELL_RESET):
+            c.read(cell_reg(cell, offset))
+    return c
+
+
+@builder
+def reg_random_1():
+    return reg_random(1, 500)
+
+
+@builder
+def reg_random_2():
+    return reg_random(2, 500)
 
 
 if __name__ == '__main__':
