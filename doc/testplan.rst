@@ -1082,7 +1082,8 @@ Registers, rings and interrupts
        indices stay at 3, and descriptor 3 is fetched from the moved ring and
        its record written to the moved ring's entry 3), then halts the cell
        with 0x81 on a descriptor ring placed above the window (ERR_ADDR_HI
-       0x61). Writes of 0 and all ones to every read-only register, CRING_SIZE
+       0x61). A later doorbell past the ring size must replace the record
+       with 0x84 and ERR_ADDR 0. Writes of 0 and all ones to every read-only register, CRING_SIZE
        and DRING_SIZE writes, an abort, re-enable and the global enable
        cleared and set leave CNT_CYCLES (the tile charges), CNT_ITERS,
        CNT_DEGRADED, CNT_DLMISS, CNT_JOBS and the error registers unchanged,

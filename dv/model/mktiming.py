@@ -2066,7 +2066,8 @@ COUNTER_OFFSETS = (tlm.C_CNT_CYCLES, tlm.C_CNT_ITERS, tlm.C_CNT_DEGRADED, tlm.C_
 @builder
 def counters_sticky():
     c = TimedCase('counters_sticky', 'reduced', 'cell 1 runs three jobs, moves both ring bases with its indices '
-                  'kept, then halts on a descriptor ring placed above its window; writes to every read-only '
+                  'kept, then halts on a descriptor ring placed above its window and on a doorbell past the ring size; '
+                  'writes to every read-only '
                   'register, ring size writes, an abort and the global enable leave the counters and the error '
                   'registers alone, and a reset clears them')
     cell = 1
@@ -2133,6 +2134,15 @@ def counters_sticky():
         for off in READ_ONLY:
             c.write(cell_reg(cell, off), pattern)
     read_all()
+
+    # a later 0x84 replaces the whole error record, its address 0
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 13)
+    c.wait(20)
+    assert c.block.cells[cell].err_code == tlm.RING_OVERFLOW
+    for off in (tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI):
+        expected[off] = c.block.read(cell_reg(cell, off))
+    read_all()
+    c.read(cell_reg(cell, tlm.C_DRING_PROD))
 
     # ring sizes clear their indices and nothing else
     c.write(cell_reg(cell, tlm.C_CRING_SIZE), 8)
