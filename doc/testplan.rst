@@ -1120,7 +1120,9 @@ Registers, rings and interrupts
        halts the cell, and the jobs in flight finish. Top case
        overflow_in_flight (reduced build) writes DRING_PROD 7 to a 4-entry
        ring of cell 3 while its two 3-PRB las jobs run. The cell halts with
-       0x84 and the written index kept, both jobs complete bit-exact with
+       0x84 and the written index kept, writes of DRING_SIZE and
+       DRING_BASE_LO while it is halted but busy are ignored, both jobs
+       complete bit-exact with
        their records, and a correct index and re-enable serve descriptor 2.
      - top
      - passing
@@ -1129,7 +1131,9 @@ Registers, rings and interrupts
        Top case abort_write_ignored (reduced build) aborts three posted
        descriptors of cell 4 into a 2-entry completion ring, posts two more
        while the abort waits for the ring, writes CTRL 4 and 0, and then
-       consumes the records. The abort ends at index 3 with three 0x51
+       DRING_SIZE, CRING_SIZE, WIN_LIMIT_LO and CRING_BASE_LO, which must be
+       ignored because the abort keeps the cell busy. It then consumes the
+       records. The abort ends at index 3 with three 0x51
        records, and after re-enable the two later descriptors run.
      - top
      - passing

@@ -2306,6 +2306,13 @@ def overflow_in_flight():
     c.expect(cell_reg(cell, tlm.C_CRING_PROD), 0)
     c.write(cell_reg(cell, tlm.C_DRING_PROD), 7)
     c.expect(cell_reg(cell, tlm.C_DRING_PROD), 7)
+
+    # halted and disabled, but busy with its jobs, so the context stays locked
+    c.act('write_ignored', cell_reg(cell, tlm.C_DRING_SIZE), 8)
+    c.act('write_ignored', cell_reg(cell, tlm.C_DRING_BASE_LO), 0x40)
+    c.expect(cell_reg(cell, tlm.C_STATUS), 5, 5)
+    c.read(cell_reg(cell, tlm.C_DRING_SIZE))
+    c.read(cell_reg(cell, tlm.C_DRING_BASE_LO))
     halted_at(c, cell, tlm.RING_OVERFLOW)
     c.write(cell_reg(cell, tlm.C_CRING_CONS), 2)
     c.doorbell(cell, 3)
@@ -2321,7 +2328,8 @@ def overflow_in_flight():
 def abort_write_ignored():
     c = TimedCase('abort_write_ignored', 'reduced', 'an abort of three posted descriptors waits on a full 2-entry '
                   'completion ring while two more are posted; writes of CTRL 4 and 0 during it change nothing, so '
-                  'the abort ends at index 3 and the two later descriptors run after re-enable')
+                  'the abort ends at index 3 and the two later descriptors run after re-enable; locked writes during the '
+                  'abort are ignored')
     cell = 4
     c.add_cell(cell, 0x65_0000_0000, 2 * MIB, dring_size=8, cring_size=2)
     for i in range(3):
@@ -2340,9 +2348,16 @@ def abort_write_ignored():
     c.doorbell(cell, 5)
     c.write(ctrl, 4)
     c.write(ctrl, 0)
+
+    # the context stays locked while the abort keeps the cell busy
+    for off, value in ((tlm.C_DRING_SIZE, 16), (tlm.C_CRING_SIZE, 4), (tlm.C_WIN_LIMIT_LO, 0x3F),
+                       (tlm.C_CRING_BASE_LO, 0x40)):
+        c.act('write_ignored', cell_reg(cell, off), value)
     c.wait(100)
     c.read(ctrl)
     c.read(cell_reg(cell, tlm.C_CRING_PROD))
+    for off in (tlm.C_DRING_SIZE, tlm.C_CRING_SIZE, tlm.C_WIN_LIMIT_LO, tlm.C_CRING_BASE_LO, tlm.C_DRING_PROD):
+        c.read(cell_reg(cell, off))
     c.service(cell, 3)
     c.poll(ctrl, 0, 4)
     for off in (tlm.C_CTRL, tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_DRING_PROD):
