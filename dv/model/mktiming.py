@@ -2328,8 +2328,8 @@ def overflow_in_flight():
 def abort_write_ignored():
     c = TimedCase('abort_write_ignored', 'reduced', 'an abort of three posted descriptors waits on a full 2-entry '
                   'completion ring while two more are posted; writes of CTRL 4 and 0 during it change nothing, so '
-                  'the abort ends at index 3 and the two later descriptors run after re-enable; locked writes during the '
-                  'abort are ignored')
+                  'the abort ends at index 3 and the two later descriptors run after re-enable; locked writes '
+                  'during the abort are ignored')
     cell = 4
     c.add_cell(cell, 0x65_0000_0000, 2 * MIB, dring_size=8, cring_size=2)
     for i in range(3):

@@ -733,9 +733,9 @@ STROBES_REST = (0x5, 0x6, 0x9, 0xA, 0xB, 0xD)
 
 def reg_write_read_other(size):
     """A write and a read of a register it changes in flight together, for the registers with side effects."""
-    case = Folder('tb_reg_write_read_other', size, 'W1C, a ring size that clears the producer index, cell enable and halt, '
-                  'locked and masked registers, each written with a read of what the write changes in flight, and '
-                  'the strobe patterns not tried elsewhere')
+    case = Folder('tb_reg_write_read_other', size, 'W1C, a ring size that clears the producer index, cell enable '
+                  'and halt, locked and masked registers, each written with a read of what the write changes in '
+                  'flight, and the strobe patterns not tried elsewhere')
     case.host('timeout 200000')
     c = 5
     delays = (0, 1, 2, 3, 4, 5, 6)

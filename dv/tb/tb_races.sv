@@ -958,7 +958,7 @@
       error($sformatf("host.txt line %0d: read of %03h while its write response was held gave %08h, not %08h",
                       host_line, addr, seen, first));
     if (seen3 !== (r3_rise <= b2_rise ? first : second))
-      error($sformatf("host.txt line %0d: read of %03h with RVALID seen at %0d gave %08h, the second write's BVALID seen at %0d",
+      error($sformatf("host.txt line %0d: read of %03h with RVALID seen at %0d gave %08h, second BVALID seen at %0d",
                       host_line, addr, r3_rise, seen3, b2_rise));
     if (aw2_at < b_at || w2_at < b_at)
       error($sformatf("host.txt line %0d: next write taken at %0d and %0d, its predecessor's response at %0d",
@@ -1030,8 +1030,8 @@
     if (seen !== reset_value)
       error($sformatf("host.txt line %0d: read of %03h held through reset gave %08h, not %08h", host_line, read_addr,
                       seen, reset_value));
-    $display("NOTE %s: rst_n high from edge %0d, AW taken at %0d, W at %0d, AR at %0d", case_name, released, aw_at, w_at,
-             ar_at);
+    $display("NOTE %s: rst_n high from edge %0d, AW taken at %0d, W at %0d, AR at %0d", case_name, released, aw_at,
+             w_at, ar_at);
   endtask
 
   // A write response and read data left waiting when a reset starts are dropped: neither comes
@@ -1217,12 +1217,12 @@
              d >= 8)
       read_held(12'(a), 32'(b), 32'(c), int'(d));
     else if (tokens[0] == "reset_requests" && tokens.size() == 7 && (tokens[1] == "reset" || tokens[1] == "block") &&
-             parse_number(tokens[2], 0, a) && a >= 1 && parse_number(tokens[3], 1, b) && parse_number(tokens[4], 1, c) &&
-             parse_number(tokens[5], 1, d) && parse_number(tokens[6], 1, e))
+             parse_number(tokens[2], 0, a) && a >= 1 && parse_number(tokens[3], 1, b) &&
+             parse_number(tokens[4], 1, c) && parse_number(tokens[5], 1, d) && parse_number(tokens[6], 1, e))
       reset_requests(tokens[1] == "block", int'(a), 12'(b), 32'(c), 12'(d), 32'(e));
     else if (tokens[0] == "reset_held" && tokens.size() == 6 && (tokens[1] == "reset" || tokens[1] == "block") &&
-             parse_number(tokens[2], 0, a) && a >= 1 && parse_number(tokens[3], 1, b) && parse_number(tokens[4], 1, c) &&
-             parse_number(tokens[5], 1, d))
+             parse_number(tokens[2], 0, a) && a >= 1 && parse_number(tokens[3], 1, b) &&
+             parse_number(tokens[4], 1, c) && parse_number(tokens[5], 1, d))
       reset_held(tokens[1] == "block", int'(a), 12'(b), 32'(c), 32'(d));
     else if (tokens[0] == "reset_half" && tokens.size() == 6 && (tokens[1] == "reset" || tokens[1] == "block") &&
              parse_number(tokens[2], 0, a) && a >= 1 && (tokens[3] == "aw" || tokens[3] == "w") &&
