@@ -1115,6 +1115,16 @@ Registers, rings and interrupts
        raising ``irq`` or IRQ_SUMMARY.
      - top
      - passing
+   * - top_host_writes_busy
+     - WEIGHT, DEADLINE, COALESCE, IRQ_ENABLE and IRQ_STATUS can be written
+       at any time. Top case host_writes_busy (reduced build) rings two las or
+       mmse jobs in each of cells 0 to 3 and makes 150 random writes of these
+       registers of all eight cells on seed 7, 0 to 40 cycles apart, half of
+       them read back (weights 0 to 15, deadlines 0 or beyond 2^30 cycles,
+       coalescing counts 0 and 1 with random timers, W1C of bits 1 and 2).
+       Every job stays bit-exact and no deadline is missed.
+     - top
+     - passing
    * - top_overflow_in_flight
      - A doorbell that posts more than DRING_SIZE descriptors while jobs run
        halts the cell, and the jobs in flight finish. Top case

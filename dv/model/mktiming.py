@@ -2506,5 +2506,53 @@ def reg_random_2():
     return reg_random(2, 500)
 
 
+@builder
+def host_writes_busy():
+    import random
+    rng = random.Random(7)
+    c = TimedCase('host_writes_busy', 'reduced', 'cells 0 to 3 run two jobs each while the host writes WEIGHT, '
+                  'DEADLINE, COALESCE, IRQ_ENABLE and W1C of every cell at random on seed 7 and reads them back; '
+                  'every job stays bit-exact')
+    for cell in range(4):
+        c.add_cell(cell, 0x67_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+        for k in range(2):
+            c.add_job(cell, mid_job(1600 + 2 * cell + k, prb_count=2, symbols=4, snr_db=8), mode=(cell + k) & 1,
+                      cap=16, budget=10 ** 6, slot=660 + 2 * cell + k, tag=0x4B570000 + 16 * cell + k)
+    c.start()
+    for cell in range(4):
+        c.doorbell(cell)
+    for _ in range(150):
+        cell = rng.randrange(8)
+        offset = rng.choice((tlm.C_WEIGHT, tlm.C_DEADLINE, tlm.C_COALESCE, tlm.C_IRQ_ENABLE, tlm.C_IRQ_STATUS))
+        if offset == tlm.C_WEIGHT:
+            value = rng.randrange(16)
+        elif offset == tlm.C_DEADLINE:
+            # no deadline, or one far beyond any job here
+            value = rng.choice((0, rng.randrange(1 << 30, 1 << 32)))
+        elif offset == tlm.C_COALESCE:
+            # count 0 or 1, so every completion still sets the bit at once
+            value = rng.randrange(1 << 24) << 8 | rng.randrange(2)
+        elif offset == tlm.C_IRQ_STATUS:
+            # bit 0 stays set once a completion has set it, so the services below see their interrupt
+            value = rng.getrandbits(32) & ~1
+        else:
+            value = rng.getrandbits(32)
+        c.write(cell_reg(cell, offset), value)
+        if offset != tlm.C_IRQ_STATUS and rng.random() < 0.5:
+            c.read(cell_reg(cell, offset))
+        c.wait(rng.randrange(40))
+    for cell in range(8):
+        c.write(cell_reg(cell, tlm.C_IRQ_ENABLE), 3)
+        c.write(cell_reg(cell, tlm.C_COALESCE), 1)
+    for cell in range(4):
+        c.service(cell, 2)
+    for cell in range(8):
+        for off in (tlm.C_WEIGHT, tlm.C_DEADLINE, tlm.C_STATUS):
+            c.read(cell_reg(cell, off))
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
