@@ -1062,7 +1062,8 @@ Registers, rings and interrupts
        and reg_random_2 (reduced build, written by ``dv/model/mktiming.py``
        on seeds 1 and 2) each make 500 random operations over the eight
        cells: writes of every writable cell register with random values and
-       address bits 1:0 (ring sizes and weights legal and illegal, producer
+       address bits 1:0 (ring sizes and weights legal and illegal, some with
+       bits set above their field, which makes the value illegal, producer
        indices with and without bits above the index, some of which halt the
        cell with 0x84, enable bits that lock and unlock the context, W1C),
        writes of read-only registers, unlisted addresses and the global CTRL

@@ -2410,12 +2410,13 @@ RANDOM_READ_ONLY = (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_ERR_
 
 
 def random_value(rng, offset, cell_state):
-    """A write value for a cell register. Ring sizes and weights stay inside their fields, because
-    the interface specification leaves open whether bits above a field make the value illegal."""
+    """A write value for a cell register. Ring sizes and weights with bits set above their field
+    are illegal values and must be ignored."""
     if offset in (tlm.C_DRING_SIZE, tlm.C_CRING_SIZE):
-        return rng.choice((2, 4, 8, 16, 1024, 0, 3, 6, 2047, 1 << rng.randrange(11)))
+        value = rng.choice((2, 4, 8, 16, 1024, 0, 3, 6, 2047, 1 << rng.randrange(11)))
+        return value | (rng.getrandbits(21) << 11 if rng.random() < 0.2 else 0)
     if offset == tlm.C_WEIGHT:
-        return rng.randrange(16)
+        return rng.randrange(16) | (rng.getrandbits(28) << 4 if rng.random() < 0.2 else 0)
     if offset == tlm.C_DRING_PROD:
         size = cell_state.reg(tlm.C_DRING_SIZE)
         return rng.randrange(2 * size) | (rng.getrandbits(32) & ~(2 * size - 1) if rng.random() < 0.5 else 0)

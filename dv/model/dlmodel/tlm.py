@@ -658,9 +658,10 @@ class Block:
             if not unlocked:
                 return
             if off in (C_DRING_SIZE, C_CRING_SIZE):
-                if not legal_ring_size(data & 0x7FF):
+                # the whole written value must be legal, not only the field
+                if not legal_ring_size(data):
                     return
-                cs.regs[off] = data & 0x7FF
+                cs.regs[off] = data
                 if off == C_DRING_SIZE:
                     cs.regs[C_DRING_PROD] = cs.regs[C_DRING_CONS] = 0
                 else:
@@ -674,8 +675,8 @@ class Block:
             else:
                 cs.regs[off] = data & 0xFF
         elif off == C_WEIGHT:
-            if 1 <= data & 0xF <= 8:
-                cs.regs[off] = data & 0xF
+            if 1 <= data <= 8:
+                cs.regs[off] = data
         elif off in (C_DEADLINE, C_COALESCE):
             cs.regs[off] = data
         elif off == C_IRQ_ENABLE:
