@@ -865,7 +865,6 @@
     return 1;
   endfunction
 
-
   // Register port taken apart: every handshake seen while rst_n is low fails, and irq is kept by
   // seen edge for the last 64 cycles
   logic [7:0] irq_by_edge[64];

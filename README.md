@@ -235,5 +235,5 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file is below 90%: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case drives a matched-filter sum far enough to saturate c (the holes are listed by `make coverage`). |
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
-| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
+| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so are wrerr_pair and tb_reg_write_held, which fail on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
 | CI time | `.ci/run` passed in 15.1 minutes on a clean clone with an empty HOME on this 8-core machine, beside two layout runs (lint and elab 30 s, `make test` 376 s, `make coverage` 7 s, `make formal` beside `make mutants` 479 s, of which the dl_las_pool proof took 161 s), against an aim of 30 minutes. Pinned to two processors (`taskset -c 0,1`, beside the same layout runs) it passed in 24.5 minutes (lint and elab 35 s, `make test` 785 s, `make coverage` 6 s, `make formal` beside `make mutants` 634 s, of which the dl_las_pool proof took 208 s). |
