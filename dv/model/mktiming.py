@@ -10,7 +10,7 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 from dlmodel import gen, tlm  # noqa: E402
 from dlmodel.case import Block  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
-from mkerrors import (KILL_SETTLE, ErrorCase, aborted, format_extra, killed_at_fetch, tiny_job,  # noqa: E402
+from mkerrors import (KILL_SETTLE, ErrorCase, aborted, format_extra, halted_at, killed_at_fetch, tiny_job,  # noqa: E402
                       write_cases)
 
 MIB = 1 << 20
@@ -35,7 +35,7 @@ def builder(fn):
     return fn
 
 
-TIMED_ACTIONS = ('first_reads', 'w1c_race', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
+TIMED_ACTIONS = ('first_reads', 'w1c_race', 'irq_follow', 'write_apart', 'write_read_other', 'read_held', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
                  'deadline_summary', 'park_progress', 'kill_latency', 'await_state')
 
 
@@ -2038,6 +2038,520 @@ def relock_after_kill():
     for off in (tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_STATUS):
         c.read(cell_reg(0, off))
     assert c.block.records[-1][4].tag == last.tag
+    return c
+
+
+# Counters, read-only registers and ring bases
+
+def charged_cycles(size, jd, mode):
+    """CNT_CYCLES of a job, the tile charges of the interface specification (Scheduling and sharing)."""
+    per_block = 1 << jd.chblk
+    layer_bits = (1 << jd.layers) - 1
+    searched = mode == 1 and jd.tp & layer_bits != layer_bits
+    re_cycles = -(-jd.streams // 16) + 1 + (1 if searched and jd.tp & layer_bits else 0)
+    total = 0
+    for prb in range(jd.prb_count):
+        first = prb - prb % per_block
+        tiles = min(per_block, jd.prb_count - first)
+        total += max(-(-CHAN_BLOCK_CYCLES[size] // tiles), jd.symbols * 12 * re_cycles)
+    return total
+
+
+CHAN_BLOCK_CYCLES = {'full': 391, 'reduced': 101}
+READ_ONLY = (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI,
+             tlm.C_CNT_CYCLES, tlm.C_CNT_ITERS, tlm.C_CNT_DEGRADED, tlm.C_CNT_DLMISS, tlm.C_CNT_JOBS)
+COUNTER_OFFSETS = (tlm.C_CNT_CYCLES, tlm.C_CNT_ITERS, tlm.C_CNT_DEGRADED, tlm.C_CNT_DLMISS, tlm.C_CNT_JOBS)
+
+
+@builder
+def counters_sticky():
+    c = TimedCase('counters_sticky', 'reduced', 'cell 1 runs three jobs, moves both ring bases with its indices '
+                  'kept, then halts on a descriptor ring placed above its window and on a doorbell past the ring size; '
+                  'writes to every read-only '
+                  'register, ring size writes, an abort and the global enable leave the counters and the error '
+                  'registers alone, and a reset clears them')
+    cell = 1
+    cs = c.add_cell(cell, 0x61_0000_0000, 4 * MIB, dring_size=8, cring_size=4)
+    moved_dring = cs.alloc(64 * 8)
+    moved_cring = cs.alloc(32 * 4)
+    c.regions.append((moved_cring, moved_cring + 32 * 4 - 1))
+    ran = []
+    budget_job = mid_job(1501, prb_count=1, symbols=2, qm=(3, 3, 3, 3), snr_db=2)
+    c.add_job(cell, budget_job, mode=1, cap=4, budget=20, slot=601, tag=0xC5710000)
+    ran.append((budget_job, 1))
+    late_job = mid_job(1502, prb_count=2, symbols=1, qm=(1, 0, 1, 2), snr_db=12)
+    c.add_job(cell, late_job, mode=0, cap=1, budget=0, deadline=1, slot=602, tag=0xC5710001)
+    ran.append((late_job, 0))
+    c.write_descriptor(cell, Descriptor(cell=3, slot=603, tag=0xC5710002))
+
+    # descriptor 3 sits in the moved ring, at the entry the kept index points to
+    moved_job = tiny_job(1504)
+    home, cs.dring_base = cs.dring_base, moved_dring
+    c.add_job(cell, moved_job, mode=1, cap=4, budget=100, slot=604, tag=0xC5710003)
+    cs.dring_base = home
+    ran.append((moved_job, 1))
+    c.start()
+    c.write(cell_reg(cell, tlm.C_IRQ_ENABLE), 7)
+
+    c.doorbell(cell, 3)
+    c.service(cell, 3)
+    c.record_at(cell, 1)[1][4].flags |= 1
+    c.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+
+    # both bases moved while disabled, the indices stay at 3
+    c.write(cell_reg(cell, tlm.C_CTRL), 0)
+    c.write(cell_reg(cell, tlm.C_DRING_BASE_LO), moved_dring & 0xFFFFFFFF)
+    c.write(cell_reg(cell, tlm.C_CRING_BASE_LO), moved_cring & 0xFFFFFFFF)
+    for off in (tlm.C_DRING_PROD, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_CRING_CONS):
+        c.read(cell_reg(cell, off))
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.doorbell(cell, 4)
+    c.service(cell, 1)
+    assert c.block.records[-1][2] == moved_cring + 32 * 3
+
+    # a descriptor ring above the window halts the cell with the whole address recorded
+    outside = cs.win_limit + 1 + 0x1000
+    c.write(cell_reg(cell, tlm.C_CTRL), 0)
+    c.write(cell_reg(cell, tlm.C_DRING_BASE_LO), outside & 0xFFFFFFFF)
+    c.write(cell_reg(cell, tlm.C_DRING_BASE_HI), outside >> 32)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.doorbell(cell, 5)
+    halted_at(c, cell, tlm.RING_DESC_WINDOW)
+    assert c.block.cells[cell].err_addr == outside + BEAT * 4
+
+    cycles = sum(charged_cycles(c.size, jd, mode) for jd, mode in ran)
+    expected = {off: c.block.read(cell_reg(cell, off)) for off in READ_ONLY}
+    expected[tlm.C_CNT_CYCLES] = cycles
+    expected[tlm.C_CNT_DLMISS] = 1
+    assert expected[tlm.C_CNT_JOBS] == 4 and expected[tlm.C_CNT_DEGRADED] != 0
+
+    def read_all():
+        for off in READ_ONLY:
+            c.expect(cell_reg(cell, off), expected[off])
+
+    read_all()
+    for pattern in (0, 0xFFFFFFFF):
+        for off in READ_ONLY:
+            c.write(cell_reg(cell, off), pattern)
+    read_all()
+
+    # a later 0x84 replaces the whole error record, its address 0
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 13)
+    c.wait(20)
+    assert c.block.cells[cell].err_code == tlm.RING_OVERFLOW
+    for off in (tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO, tlm.C_ERR_ADDR_HI):
+        expected[off] = c.block.read(cell_reg(cell, off))
+    read_all()
+    c.read(cell_reg(cell, tlm.C_DRING_PROD))
+
+    # ring sizes clear their indices and nothing else
+    c.write(cell_reg(cell, tlm.C_CRING_SIZE), 8)
+    c.write(cell_reg(cell, tlm.C_DRING_SIZE), 16)
+    for off in (tlm.C_DRING_PROD, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_CRING_CONS):
+        c.read(cell_reg(cell, off))
+        expected[off] = 0
+    read_all()
+
+    # an abort with nothing posted, the halt cleared, the global enable cleared and set
+    c.write(cell_reg(cell, tlm.C_CTRL), 4)
+    c.poll(cell_reg(cell, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.write(tlm.R_CTRL, 0)
+    c.write(tlm.R_CTRL, 1)
+    c.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+    expected[tlm.C_STATUS] = 0
+    c.wait(200)
+    read_all()
+    c.expect(cell_reg(cell, tlm.C_CTRL), 1)
+
+    c.act('reset', 2)
+    c.old_records += c.block.records
+    c.block = Block(c.mem, **c.params)
+    for off, value in sorted(CELL_RESET.items()):
+        c.expect(cell_reg(cell, off), value)
+    return c
+
+
+# Doorbells that repeat the producer index or carry bits above it
+
+DOORBELL_GAP = 30000
+
+
+@builder
+def doorbell_repeat():
+    c = TimedCase('doorbell_repeat', 'reduced', 'a doorbell written again three times with the same index posts '
+                  'nothing, so the doorbell %d cycles later keeps its own time and descriptor 1 meets its deadline; '
+                  'then producer indices with bits above 2*DRING_SIZE-1 set' % DOORBELL_GAP, timeout=600000)
+    cell = 2
+    c.add_cell(cell, 0x62_0000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_job(cell, mid_job(1511, prb_count=1, symbols=2, snr_db=12), mode=0, cap=1, budget=0, slot=611,
+              tag=0xD0B10000)
+    c.add_job(cell, mid_job(1512, prb_count=1, symbols=2, snr_db=12), mode=0, cap=1, budget=0,
+              deadline=DOORBELL_GAP // 2, slot=612, tag=0xD0B10001)
+    c.add_job(cell, tiny_job(1513), mode=1, cap=4, budget=100, slot=613, tag=0xD0B10002)
+    for i in range(3):
+        c.write_descriptor(cell, Descriptor(cell=7, slot=614 + i, tag=0xD0B10003 + i))
+    c.start()
+    c.write(cell_reg(cell, tlm.C_CTRL), 0)
+    c.write(cell_reg(cell, tlm.C_IRQ_ENABLE), 7)
+
+    c.doorbell(cell, 1)
+    for _ in range(3):
+        c.wait(50)
+        c.doorbell(cell, 1)
+    c.wait(DOORBELL_GAP)
+    c.doorbell(cell, 2)
+    c.wait(100)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.service(cell, 2)
+    c.expect(cell_reg(cell, tlm.C_STATUS), 0, 8)
+
+    # index bits above 2*DRING_SIZE-1 are dropped, including on a doorbell that wraps
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 0xFFFFFFF3)
+    c.read(cell_reg(cell, tlm.C_DRING_PROD))
+    c.service(cell, 1)
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 0x7F0 | 6)
+    c.read(cell_reg(cell, tlm.C_DRING_PROD))
+    c.service(cell, 3)
+    c.read(cell_reg(cell, tlm.C_STATUS))
+    c.read(cell_reg(cell, tlm.C_ERR_CODE))
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Coalescing around a set bit
+
+COALESCE_TIMER = 3000
+
+
+@builder
+def coalesce_pending():
+    c = TimedCase('coalesce_pending', 'reduced', 'completions that arrive while IRQ_STATUS[0] is set stay pending '
+                  'through its W1C and set it by count and by the %d-cycle timer, and irq follows IRQ_ENABLE and W1C '
+                  'one cycle after the write' % COALESCE_TIMER)
+    cell = 0
+    c.add_cell(cell, 0x63_0000_0000, MIB, dring_size=32, cring_size=32)
+    for i in range(16):
+        c.write_descriptor(cell, Descriptor(cell=6, slot=620 + i, tag=0xC0A20000 + i))
+    c.start()
+    c.act('memlat', 20, 20)
+    coalesce = cell_reg(cell, tlm.C_COALESCE)
+    irq_status = cell_reg(cell, tlm.C_IRQ_STATUS)
+    enable = cell_reg(cell, tlm.C_IRQ_ENABLE)
+    prod = cell_reg(cell, tlm.C_CRING_PROD)
+
+    # by count, with two completions held over a W1C
+    c.write(coalesce, 4)
+    c.doorbell(cell, 4)
+    c.poll(irq_status, 1, 1, 5000)
+    c.doorbell(cell, 6)
+    c.poll(prod, 6)
+    c.wait(500)
+    c.expect(irq_status, 1)
+    c.write(irq_status, 1)
+    c.expect(irq_status, 0)
+    c.doorbell(cell, 8)
+    c.poll(prod, 8)
+    c.poll(irq_status, 1, 1, 100)
+    c.write(irq_status, 1)
+
+    # by timer, from a completion counted while the bit was still set
+    c.write(coalesce, COALESCE_TIMER << 8 | 4)
+    c.doorbell(cell, 12)
+    c.poll(irq_status, 1, 1, 2000)
+    c.doorbell(cell, 13)
+    c.poll(prod, 13)
+    c.wait(COALESCE_TIMER // 2)
+    c.write(irq_status, 1)
+    c.expect(irq_status, 0)
+    c.wait(1000)
+    c.expect(irq_status, 0)
+    c.wait(800)
+    c.expect(irq_status, 1)
+
+    # irq one cycle after the write, for enables and W1C
+    c.act('irq_follow', cell, '%03X' % enable, 4, 1, 0)
+    c.act('irq_follow', cell, '%03X' % enable, 1, 0, 1)
+    c.act('irq_follow', cell, '%03X' % irq_status, 1, 1, 0)
+    c.write(enable, 0)
+    c.write(coalesce, 1)
+    c.doorbell(cell, 14)
+    c.poll(irq_status, 1, 1, 5000)
+    c.expect(tlm.R_IRQ_SUMMARY, 0)
+    c.act('irq_follow', cell, '%03X' % enable, 6, 0, 0)
+    c.act('irq_follow', cell, '%03X' % enable, 7, 0, 1)
+    c.expect(tlm.R_IRQ_SUMMARY, 1 << cell)
+    c.act('irq_follow', cell, '%03X' % irq_status, 1, 1, 0)
+    c.write(cell_reg(cell, tlm.C_CRING_CONS), 14)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+@builder
+def overflow_in_flight():
+    c = TimedCase('overflow_in_flight', 'reduced', 'a doorbell that posts more than DRING_SIZE descriptors while two '
+                  'jobs of cell 3 run halts the cell with 0x84 and keeps the index written; both jobs finish '
+                  'bit-exact with their records, and a correct index and re-enable serve descriptor 2')
+    cell = 3
+    c.add_cell(cell, 0x64_0000_0000, 4 * MIB, dring_size=4, cring_size=4)
+    for i in range(2):
+        c.add_job(cell, mid_job(1521 + i, prb_count=3, symbols=4, snr_db=8), mode=1, cap=16, budget=10 ** 6,
+                  slot=631 + i, tag=0x0F840000 + i)
+    c.add_job(cell, tiny_job(1523), mode=1, cap=4, budget=100, slot=633, tag=0x0F840002)
+    c.start()
+    c.doorbell(cell, 2)
+    c.act('await_state', '%d:1:open' % cell, 200000)
+    c.expect(cell_reg(cell, tlm.C_CRING_PROD), 0)
+    c.write(cell_reg(cell, tlm.C_DRING_PROD), 7)
+    c.expect(cell_reg(cell, tlm.C_DRING_PROD), 7)
+
+    # halted and disabled, but busy with its jobs, so the context stays locked
+    c.act('write_ignored', cell_reg(cell, tlm.C_DRING_SIZE), 8)
+    c.act('write_ignored', cell_reg(cell, tlm.C_DRING_BASE_LO), 0x40)
+    c.expect(cell_reg(cell, tlm.C_STATUS), 5, 5)
+    c.read(cell_reg(cell, tlm.C_DRING_SIZE))
+    c.read(cell_reg(cell, tlm.C_DRING_BASE_LO))
+    halted_at(c, cell, tlm.RING_OVERFLOW)
+    c.write(cell_reg(cell, tlm.C_CRING_CONS), 2)
+    c.doorbell(cell, 3)
+    c.write(cell_reg(cell, tlm.C_IRQ_STATUS), 7)
+    c.write(cell_reg(cell, tlm.C_CTRL), 1)
+    c.service(cell, 1)
+    c.read(cell_reg(cell, tlm.C_STATUS))
+    c.check_counters()
+    return c
+
+
+@builder
+def abort_write_ignored():
+    c = TimedCase('abort_write_ignored', 'reduced', 'an abort of three posted descriptors waits on a full 2-entry '
+                  'completion ring while two more are posted; writes of CTRL 4 and 0 during it change nothing, so '
+                  'the abort ends at index 3 and the two later descriptors run after re-enable; locked writes '
+                  'during the abort are ignored')
+    cell = 4
+    c.add_cell(cell, 0x65_0000_0000, 2 * MIB, dring_size=8, cring_size=2)
+    for i in range(3):
+        c.write_descriptor(cell, Descriptor(cell=cell, slot=641 + i, tag=0xAB0A0000 + i))
+    c.add_job(cell, tiny_job(1544), mode=1, cap=4, budget=100, slot=644, tag=0xAB0A0003)
+    c.write_descriptor(cell, Descriptor(cell=2, slot=645, tag=0xAB0A0004))
+    c.start()
+    ctrl = cell_reg(cell, tlm.C_CTRL)
+    c.write(ctrl, 0)
+    c.doorbell(cell, 3)
+    c.write(ctrl, 4)
+    c.poll(cell_reg(cell, tlm.C_CRING_PROD), 2)
+    c.wait(200)
+    c.read(ctrl)
+    c.read(cell_reg(cell, tlm.C_STATUS))
+    c.doorbell(cell, 5)
+    c.write(ctrl, 4)
+    c.write(ctrl, 0)
+
+    # the context stays locked while the abort keeps the cell busy
+    for off, value in ((tlm.C_DRING_SIZE, 16), (tlm.C_CRING_SIZE, 4), (tlm.C_WIN_LIMIT_LO, 0x3F),
+                       (tlm.C_CRING_BASE_LO, 0x40)):
+        c.act('write_ignored', cell_reg(cell, off), value)
+    c.wait(100)
+    c.read(ctrl)
+    c.read(cell_reg(cell, tlm.C_CRING_PROD))
+    for off in (tlm.C_DRING_SIZE, tlm.C_CRING_SIZE, tlm.C_WIN_LIMIT_LO, tlm.C_CRING_BASE_LO, tlm.C_DRING_PROD):
+        c.read(cell_reg(cell, off))
+    c.service(cell, 3)
+    c.poll(ctrl, 0, 4)
+    for off in (tlm.C_CTRL, tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_DRING_PROD):
+        c.read(cell_reg(cell, off))
+    c.write(ctrl, 1)
+    c.service(cell, 2)
+    c.check_counters()
+    return c
+
+
+@builder
+def global_disable_fetch_open():
+    c = TimedCase('global_disable_fetch_open', 'reduced', 'the global enable cleared while the descriptor fetch of '
+                  'cell 6 is held open: the fetched job runs normally, nothing more is fetched in any cell while '
+                  'the enable is clear, and both cells run once it is set')
+    cs = c.add_cell(6, 0x66_0000_0000, 2 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(7, 0x66_1000_0000, MIB)
+    c.add_job(6, mid_job(1551, prb_count=2, symbols=2, snr_db=8), mode=1, cap=16, budget=10 ** 6, slot=651,
+              tag=0x6D150000)
+    c.add_job(6, tiny_job(1552), mode=1, cap=4, budget=100, slot=652, tag=0x6D150001)
+    c.add_job(7, tiny_job(1553), mode=0, cap=1, budget=0, slot=653, tag=0x6D150002)
+    c.start()
+    c.act('hold', cs.dring_base, cs.dring_base + BEAT - 1)
+    c.doorbell(6, 1)
+    c.act('await_held', cs.dring_base, 20000)
+    c.write(tlm.R_CTRL, 0)
+    c.expect(tlm.R_STATUS, 0, 1)
+    c.act('release', cs.dring_base)
+    c.service(6, 1)
+    c.doorbell(6, 2)
+    c.doorbell(7, 1)
+    c.wait(3000)
+    c.read(cell_reg(6, tlm.C_DRING_CONS))
+    c.read(cell_reg(7, tlm.C_DRING_CONS))
+    c.read(tlm.R_STATUS)
+    c.write(tlm.R_CTRL, 1)
+    c.service(6, 1)
+    c.service(7, 1)
+    c.check_counters()
+    return c
+
+
+# Random register traffic against the register model, with the block disabled
+
+RANDOM_PLAIN = (tlm.C_WIN_BASE_LO, tlm.C_WIN_BASE_HI, tlm.C_WIN_LIMIT_LO, tlm.C_WIN_LIMIT_HI, tlm.C_DEADLINE,
+                tlm.C_DRING_BASE_LO, tlm.C_DRING_BASE_HI, tlm.C_CRING_BASE_LO, tlm.C_CRING_BASE_HI, tlm.C_IRQ_ENABLE,
+                tlm.C_COALESCE)
+RANDOM_READ_ONLY = (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_ERR_CODE, tlm.C_ERR_ADDR_LO,
+                    tlm.C_ERR_ADDR_HI, tlm.C_CNT_CYCLES, tlm.C_CNT_JOBS)
+
+
+def random_value(rng, offset, cell_state):
+    """A write value for a cell register. Ring sizes and weights with bits set above their field
+    are illegal values and must be ignored."""
+    if offset in (tlm.C_DRING_SIZE, tlm.C_CRING_SIZE):
+        value = rng.choice((2, 4, 8, 16, 1024, 0, 3, 6, 2047, 1 << rng.randrange(11)))
+        return value | (rng.getrandbits(21) << 11 if rng.random() < 0.2 else 0)
+    if offset == tlm.C_WEIGHT:
+        return rng.randrange(16) | (rng.getrandbits(28) << 4 if rng.random() < 0.2 else 0)
+    if offset == tlm.C_DRING_PROD:
+        size = cell_state.reg(tlm.C_DRING_SIZE)
+        return rng.randrange(2 * size) | (rng.getrandbits(32) & ~(2 * size - 1) if rng.random() < 0.5 else 0)
+    if offset == tlm.C_CRING_CONS:
+        # Only values the reservation bound allows with no record written: the index part is 0
+        size = cell_state.reg(tlm.C_CRING_SIZE)
+        return rng.getrandbits(32) & ~(2 * size - 1)
+    if offset == tlm.C_CTRL:
+        return rng.randrange(4) | (rng.getrandbits(28) << 4 if rng.random() < 0.3 else 0)
+    if offset == tlm.C_IRQ_STATUS:
+        return rng.getrandbits(32)
+    return rng.getrandbits(32) if rng.random() < 0.7 else rng.choice((0, 0xFFFFFFFF, 0x3F, 0x40))
+
+
+def reg_random(seed, operations):
+    import random
+    rng = random.Random(seed)
+    c = TimedCase('reg_random_%d' % seed, 'reduced', '%d random register writes and reads on seed %d with the '
+                  'block disabled, plain, with address and data apart, in flight together and with held read '
+                  'data, checked against the register model' % (operations, seed))
+    c.start()
+    c.write(tlm.R_CTRL, 0)
+    block = c.block
+    writable = RANDOM_PLAIN + (tlm.C_WEIGHT, tlm.C_DRING_SIZE, tlm.C_CRING_SIZE, tlm.C_DRING_PROD, tlm.C_CRING_CONS,
+                               tlm.C_CTRL, tlm.C_IRQ_STATUS)
+    for _ in range(operations):
+        cell = rng.randrange(8)
+        roll = rng.random()
+        if roll < 0.08:
+            offset = rng.choice(RANDOM_READ_ONLY)
+            c.write(cell_reg(cell, offset), rng.getrandbits(32))
+            continue
+        if roll < 0.12:
+            addr = rng.choice((rng.randrange(0x014, 0x100, 4), rng.randrange(0x500, 0x1000, 4),
+                               cell_reg(cell, rng.choice((0x74, 0x78, 0x7C)))))
+            c.write(addr, rng.getrandbits(32))
+            c.read(addr)
+            continue
+        if roll < 0.14:
+            c.write(tlm.R_CTRL, rng.getrandbits(32) & ~1)
+            continue
+        offset = rng.choice(writable)
+        addr = cell_reg(cell, offset) | rng.randrange(4)
+        value = random_value(rng, offset, block.cells[cell])
+        style = rng.random()
+        if style < 0.45:
+            c.write(addr, value)
+        elif style < 0.7:
+            old = block.read(addr)
+            block.write(addr, value)
+            c.act('write_apart', '%03X' % addr, '%08X' % value, '%08X' % old, rng.randint(-24, 24))
+        else:
+            read_offset = offset
+            if offset == tlm.C_DRING_SIZE:
+                read_offset = rng.choice((tlm.C_DRING_SIZE, tlm.C_DRING_PROD))
+            raddr = cell_reg(cell, read_offset)
+            old = block.read(raddr)
+            block.write(addr, value)
+            c.act('write_read_other', '%03X' % addr, '%08X' % value, '%03X' % raddr, '%08X' % old,
+                  '%08X' % block.read(raddr), rng.randrange(7))
+        if offset == tlm.C_DRING_PROD:
+            # a ring error of the doorbell reaches STATUS and ERR_CODE a few cycles after the write
+            c.wait(20)
+        if rng.random() < 0.3:
+            c.read(cell_reg(cell, rng.choice(writable + RANDOM_READ_ONLY)))
+        if rng.random() < 0.05:
+            plain = cell_reg(cell, rng.choice((tlm.C_DEADLINE, tlm.C_COALESCE)))
+            old = block.read(plain)
+            value = rng.getrandbits(32)
+            block.write(plain, value)
+            c.act('read_held', '%03X' % plain, '%08X' % old, '%08X' % value, rng.choice((8, 20, 60)))
+    c.wait(20)
+    for addr in (tlm.R_ID, tlm.R_CTRL, tlm.R_STATUS, tlm.R_IRQ_SUMMARY):
+        c.read(addr)
+    for cell in range(8):
+        for offset in sorted(CELL_RESET):
+            c.read(cell_reg(cell, offset))
+    return c
+
+
+@builder
+def reg_random_1():
+    return reg_random(1, 500)
+
+
+@builder
+def reg_random_2():
+    return reg_random(2, 500)
+
+
+@builder
+def host_writes_busy():
+    import random
+    rng = random.Random(7)
+    c = TimedCase('host_writes_busy', 'reduced', 'cells 0 to 3 run two jobs each while the host writes WEIGHT, '
+                  'DEADLINE, COALESCE, IRQ_ENABLE and W1C of every cell at random on seed 7 and reads them back; '
+                  'every job stays bit-exact')
+    for cell in range(4):
+        c.add_cell(cell, 0x67_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+        for k in range(2):
+            c.add_job(cell, mid_job(1600 + 2 * cell + k, prb_count=2, symbols=4, snr_db=8), mode=(cell + k) & 1,
+                      cap=16, budget=10 ** 6, slot=660 + 2 * cell + k, tag=0x4B570000 + 16 * cell + k)
+    c.start()
+    for cell in range(4):
+        c.doorbell(cell)
+    for _ in range(150):
+        cell = rng.randrange(8)
+        offset = rng.choice((tlm.C_WEIGHT, tlm.C_DEADLINE, tlm.C_COALESCE, tlm.C_IRQ_ENABLE, tlm.C_IRQ_STATUS))
+        if offset == tlm.C_WEIGHT:
+            value = rng.randrange(16)
+        elif offset == tlm.C_DEADLINE:
+            # no deadline, or one far beyond any job here
+            value = rng.choice((0, rng.randrange(1 << 30, 1 << 32)))
+        elif offset == tlm.C_COALESCE:
+            # count 0 or 1, so every completion still sets the bit at once
+            value = rng.randrange(1 << 24) << 8 | rng.randrange(2)
+        elif offset == tlm.C_IRQ_STATUS:
+            # bit 0 stays set once a completion has set it, so the services below see their interrupt
+            value = rng.getrandbits(32) & ~1
+        else:
+            value = rng.getrandbits(32)
+        c.write(cell_reg(cell, offset), value)
+        if offset != tlm.C_IRQ_STATUS and rng.random() < 0.5:
+            c.read(cell_reg(cell, offset))
+        c.wait(rng.randrange(40))
+    for cell in range(8):
+        c.write(cell_reg(cell, tlm.C_IRQ_ENABLE), 3)
+        c.write(cell_reg(cell, tlm.C_COALESCE), 1)
+    for cell in range(4):
+        c.service(cell, 2)
+    for cell in range(8):
+        for off in (tlm.C_WEIGHT, tlm.C_DEADLINE, tlm.C_STATUS):
+            c.read(cell_reg(cell, off))
+    c.check_counters()
+    c.read_dlmiss({})
     return c
 
 
