@@ -1014,10 +1014,9 @@ Registers, rings and interrupts
        write takes effect at its BVALID edge) and presents the next write,
        whose AW and W must not be taken before the held response. A read made
        once they are taken must return the first value until the second
-       BVALID. Listed in ``dv/known_failures.txt``: the design takes the next
-       AW and W one cycle after they are presented.
+       BVALID.
      - top
-     - failing
+     - passing
    * - top_regs_reset_requests
      - An AXI4-Lite request made while ``rst_n`` is low is taken only after the
        reset ends, and a reset drops open transactions (*Delos-MIMO

@@ -226,9 +226,10 @@ module dl_regs #(
   wire write_apply = aw_full_reg && w_full_reg && !bvalid_reg;
 
   // Ready is gated by rst_n itself so that an access in the first cycle
-  // after reset is taken in that cycle and none is taken during reset.
-  assign s_axil_awready = rst_n && !aw_full_reg;
-  assign s_axil_wready  = rst_n && !w_full_reg;
+  // after reset is taken in that cycle and none is taken during reset. The
+  // next write waits for the response of the one before.
+  assign s_axil_awready = rst_n && !aw_full_reg && !bvalid_reg;
+  assign s_axil_wready  = rst_n && !w_full_reg && !bvalid_reg;
   assign s_axil_arready = rst_n && !ar_full_reg && !rvalid_reg;
   assign s_axil_bvalid  = bvalid_reg;
   assign s_axil_bresp   = `DL_AXI_RESP_OKAY;

@@ -111,7 +111,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 76 of 76 pass | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
-| Top-level cases, reduced size | 73 of 75 pass, wrerr_pair and tb_reg_write_held listed as known failures | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
+| Top-level cases, reduced size | 74 of 75 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36 and reduced short-latency seeds 201 to 208 pass | all | `make test` (top_random, top_random_reduced, top_random_short) |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
@@ -218,7 +218,6 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
-| tb_reg_write_held fails | the register port takes the AW and W of the next write one cycle after they are presented, while the response of the write before is still held by the host, where the interface specification (Register access) accepts them only after that response has been taken. The held write takes effect at its BVALID edge and the next one only at its own, so no value goes wrong. Listed in `dv/known_failures.txt`. |
 | COALESCE count lowered to the pending number | with three completions pending and count 8, a write of count 3 or 2 left IRQ_STATUS[0] clear for 200 cycles, and the next completion set it. The interface specification says that a new COALESCE applies from the next cycle and that the bit is set when the pending number "reaches" count, which does not decide whether a count lowered to or below the pending number sets the bit at once, so no case checks it. |
 | A held read stalls other cells | while the memory held one IQ burst of a job of cell 1, a job of cell 0 fetched shortly before or after it had no IQ read issued for 200,000 cycles (found while writing abort_rderr_budget, which now lets cell 0 start first). The interface specification allows a response to be held for any time and sets no bound for this case, so it is listed as a limit, not as a failure. |
 | Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification counts a read-error kill from the cycle the cell learns of the read status and gives no bound from the response at the port to that cycle, so this is listed as a limit. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). With the memory offering R beats in 15% of cycles and 16 reads open, the other beats of a failing IQ burst arrived over 1,000 cycles after its error beat, and a job aborted in between completed with status 5, and a job whose settling time was counted from the error went on writing, so kill_first_cause and kill_staged_rows now count from the burst's last beat. |
