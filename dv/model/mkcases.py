@@ -8,8 +8,10 @@ import sys
 
 sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
-from dlmodel import gen, tlm  # noqa: E402
-from dlmodel.case import GENERATOR, HEADER, Case  # noqa: E402
+import numpy as np  # noqa: E402
+
+from dlmodel import fixed, gen, tlm  # noqa: E402
+from dlmodel.case import GENERATOR, HEADER, Case, assert_apart  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
 MIB = 1 << 20
@@ -570,6 +572,214 @@ def budget_edges():
         assert records[cell, 0].degraded == 0 and records[cell, 0].iters == needs[cell]
         assert records[cell, 1].degraded > 0 and records[cell, 1].iters == needs[cell] - 1
     assert records[3, 1].iters == 1
+    return c
+
+
+# Numeric corners and buffer placement at reduced size
+
+FULL_SCALE = (32767, -32768)
+
+
+def full_scale(rng, shape):
+    return rng.choice(FULL_SCALE, size=shape) + 1j * rng.choice(FULL_SCALE, size=shape)
+
+
+def hot_job(seed):
+    """16x4 QPSK and 256QAM layers in four 1-PRB blocks of 2 symbols, each block at one corner.
+
+    Block 0 has a channel of a few LSB under full-scale IQ, so the matched filter saturates.
+    Block 1 has full-scale channel and IQ with zero noise, block 2 the largest noise word and
+    block 3 a clean signal with zero noise, so the LLRs clip at both ends.
+    """
+    jd = gen.make_job(seed, streams=16, layers=4, qm=[0, 3, 0, 3], prb_count=4, symbols=2, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    y_shape = jd.y.shape[1:]
+    h = jd.h.copy()
+    y = jd.y.copy()
+
+    h[0] = rng.integers(-2, 3, size=(4, 16)) + 1j * rng.integers(-2, 3, size=(4, 16))
+    h[0, :, 0] = 2 - 1j
+    y[0] = full_scale(rng, y_shape)
+    y[0, 0, 0] = 32767 + 32767j
+    y[0, 0, 1] = -32768 - 32768j
+    y[0, 0, 2] = 32767 - 32768j
+    y[0, 0, 3] = -32768 + 32767j
+
+    h[1] = full_scale(rng, (4, 16))
+    y[1] = full_scale(rng, y_shape)
+    y[1, 1, 0] = 32767 + 32767j
+    y[1, 1, 1] = -32768 - 32768j
+
+    jd.h = h
+    jd.y = y
+    jd.noise = [16, 0, 0xFFFFFFFF, 0]
+    return jd
+
+
+def corner_hits(jd, d, n_layers=4):
+    """Which saturation and clipping limits the job's REs reach, from the model's own formulas."""
+    hits = set()
+    qm = jd.qm[:jd.layers]
+    for b in range(jd.nblocks):
+        coef = fixed.chan_block(jd.h[b], jd.noise[b], qm, d.tp, jd.layers, jd.streams, n_layers=n_layers)
+        y = jd.y[b].reshape(-1, jd.streams)
+        yi, yq = np.real(y).astype(np.int64), np.imag(y).astype(np.int64)
+        hs_re, hs_im = coef['hs']
+        for part, v in (('re', yi @ hs_re.T + yq @ hs_im.T), ('im', yq @ hs_re.T - yi @ hs_im.T)):
+            raw = fixed.rnd_array(v, coef['c_shift'])[:, :jd.layers]
+            if (raw > fixed.C_MAX).any():
+                hits.add('c_%s_high' % part)
+            if (raw < -fixed.C_MAX).any():
+                hits.add('c_%s_low' % part)
+        z0, d0, x = fixed.mf_batch(coef, y, d.mode, d.tp)
+        if (np.abs(x) == fixed.X_MAX).any():
+            hits.add('x')
+        point, residual = d0, z0
+        searched = fixed.search_mask(d.tp, jd.layers, n_layers)
+        if d.mode == 1:
+            point, residual, _, _, _ = fixed.las_batch(coef, z0, d0, d.cap, searched)
+            up, down = clamped_steps(coef, z0, d0, d.cap, searched)
+            if up:
+                hits.add('clamp_high')
+            if down:
+                hits.add('clamp_low')
+        use = d.mode == 1 and d.budget > 0
+        soft = fixed.soft_batch(coef, x, point, residual, use, d.tp, jd.layers)
+        every = np.concatenate([s.ravel() for s in soft])
+        if (every == 127).any():
+            hits.add('llr_high')
+        if (every == -127).any():
+            hits.add('llr_low')
+        if abs(int(residual.max())) >= 1 << 30 or abs(int(residual.min())) >= 1 << 30:
+            hits.add('z_wide')
+    return hits
+
+
+def clamped_steps(coef, z0, d0, cap, searched):
+    """Winning moves whose step the edge rule cut, at the upper and at the lower grid edge."""
+    z = np.array(z0, dtype=np.int64)
+    d = np.array(d0, dtype=np.int64)
+    rows = np.arange(z.shape[0])
+    up = down = 0
+    done = np.zeros(z.shape[0], dtype=bool)
+    for _ in range(cap):
+        raw = 2 * fixed.rnd_array(z * coef['rinv_m'], coef['rinv_e'])
+        lam, f = fixed.lanes_array(z, d, coef['gpp'], coef['rinv_m'], coef['rinv_e'], coef['pam_max'])
+        f = np.where(searched & (lam != 0), f, np.iinfo(np.int64).max)
+        best = np.argmin(f, axis=1)
+        move = ~done & (f[rows, best] < 0)
+        done |= ~move
+        cut = move & (raw[rows, best] != lam[rows, best])
+        up += int((cut & (raw[rows, best] > 0)).sum())
+        down += int((cut & (raw[rows, best] < 0)).sum())
+        step = np.where(move, lam[rows, best], 0)
+        z -= step[:, None] * coef['g'][:, best].T
+        d[rows, best] += step
+    return up, down
+
+
+@builder
+def hot_input_reduced():
+    c = Case('hot_input_reduced', 'reduced', 'one 16x4 input of QPSK and 256QAM layers with full-scale IQ of '
+             '+32767 and -32768 on every stream, a channel of a few LSB so that c saturates at both ends, '
+             'full-scale channel with zero noise, the largest noise word and a clean block with zero noise, run '
+             'as las at cap 16, las at cap 1, las with iter_budget 0, mmse and las with layers 0 and 3 '
+             'transform-precoded')
+    cs = c.add_cell(4, 0x00_E000_0000, MIB)
+    jd = hot_job(242)
+    runs = [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=1, cap=1, budget=10 ** 6),
+            dict(mode=1, cap=16, budget=0), dict(mode=0, cap=16, budget=0),
+            dict(mode=1, cap=16, budget=10 ** 6, tp=0b1001)]
+    first = None
+    descs = []
+    for i, run in enumerate(runs):
+        shared = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(4, jd, images=first is None, slot=0x100 + i, tag=0x40700000 + i, prb_start=135, **shared,
+                      **run)
+        first = first or d
+        descs.append(d)
+    c.start()
+    c.doorbell(4)
+    c.service(4, len(runs))
+    c.check_counters()
+
+    hits = corner_hits(jd, descs[0])
+    for part in ('re', 'im'):
+        assert {'c_%s_high' % part, 'c_%s_low' % part} <= hits, hits
+    assert {'x', 'clamp_high', 'clamp_low', 'llr_high', 'llr_low', 'z_wide'} <= hits, hits
+    assert {'llr_high', 'llr_low'} <= corner_hits(jd, descs[3])
+
+    # A las RE with no allowance falls back to the MMSE soft bits, so iter_budget 0 gives the
+    # LLRs and SINR of mode=mmse on the same input.
+    outputs = [[data for _, data in r[3].outputs] for r in c.block.records]
+    assert outputs[2] == outputs[3]
+    assert outputs[0] != outputs[2] and outputs[4] != outputs[0] and outputs[1] != outputs[0]
+    assert [r[4].degraded for r in c.block.records] == [0, 0, 96, 0, 0]
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+def page_job(seed, prb_count, symbols, qm, chblk=0, layers=4):
+    return gen.make_job(seed, streams=16, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols, chblk=chblk,
+                        snr_db=14)
+
+
+@builder
+def page_cross_reduced():
+    c = Case('page_cross_reduced', 'reduced', 'buffers placed 64 or 128 bytes below 4 KiB boundaries, so IQ tiles, '
+             'H blocks, the noise words, SINR records and LLR rows of every layer run across them: a 20-PRB las job '
+             'of 1-PRB blocks, a 3-PRB mmse job of 13 symbols in 2-PRB blocks with 256QAM layers, and a 5-PRB las '
+             'job of 4-PRB blocks from PRB 267')
+    cs = c.add_cell(1, 0x00_F000_0000, 4 * MIB)
+    page = 4096
+    base = tlm.ceil_to(cs.next_free, page)
+
+    def below(index, back=64):
+        return base + page * (index + 1) - back
+
+    descs = []
+    d = c.add_job(1, page_job(250, 20, 1, [3, 1, 0, 2]), mode=1, cap=16, budget=10 ** 6, prb_start=31, slot=0x200,
+                  tag=0x9A9E0000, iq=below(0), h=below(8), noise=below(16), sinr=below(17),
+                  llr=below(18), llr_stride=1920 + 3 * 64)
+    assert d.nblocks() == 20 and (d.noise + 4 * 16) % page == 0
+    descs.append(d)
+    d = c.add_job(1, page_job(251, 3, 13, [3, 3, 3, 3], chblk=1), mode=0, cap=16, budget=0, prb_start=100,
+                  slot=0x201, tag=0x9A9E0001, iq=below(24, 128), h=below(36, 128), noise=below(37),
+                  sinr=below(38), llr=below(39, 128), llr_stride=3 * 13 * 12 * 8 + 5 * 64)
+    descs.append(d)
+    d = c.add_job(1, page_job(252, 5, 3, [0, 2, 1, 3], chblk=2), mode=1, cap=8, budget=10 ** 6, prb_start=267,
+                  slot=0x202, tag=0x9A9E0002, iq=below(48), h=below(54), noise=below(55), sinr=below(56),
+                  llr=below(57, 128), llr_stride=5 * 3 * 12 * 8 + 64)
+    descs.append(d)
+    assert_apart(descs)
+    cs.next_free = below(60, 0)
+    c.start()
+    c.doorbell(1)
+    c.service(1, 3)
+    c.check_counters()
+    return c
+
+
+@builder
+def addr_carry_reduced():
+    c = Case('addr_carry_reduced', 'reduced', 'buffers that run across 2^32 and its multiples up to 5 x 2^32 in a '
+             '26 GiB window, with llr_stride 0xC0000000 and 0x80000000 so that the layer offsets need more than '
+             '32 bits: a 20-PRB las job of 1-PRB blocks and a 2-PRB mmse job of 14 symbols')
+    cs = c.add_cell(6, 0x00_8000_0000, 0x6_8000_0000)
+    gib4 = 1 << 32
+    first = c.add_job(6, page_job(260, 20, 1, [3, 1, 0, 2]), mode=1, cap=16, budget=10 ** 6, prb_start=7,
+                      slot=0x600, tag=0xCA770000, iq=gib4 - 5 * 64, llr=0x1_3FFF_FC00, llr_stride=0xC000_0000,
+                      h=3 * gib4 - 2 * 64, noise=4 * gib4 - 64, sinr=4 * gib4 + 0x10000 - 5 * 64)
+    assert first.llr + first.llr_stride == 2 * gib4 - 1024
+    second = c.add_job(6, page_job(261, 2, 14, [2, 3, 3, 0], chblk=1), mode=0, cap=16, budget=0, prb_start=250,
+                       slot=0x601, tag=0xCA770001, iq=5 * gib4 - 16384, h=5 * gib4 + 0x10000,
+                       noise=5 * gib4 + 0x20000, sinr=5 * gib4 + 0x20040, llr=5 * gib4 + 0x30000 - 1024,
+                       llr_stride=0x8000_0000)
+    assert_apart([first, second])
+    c.start()
+    c.doorbell(6)
+    c.service(6, 2)
+    c.check_counters()
     return c
 
 

@@ -8,7 +8,7 @@ import sys
 sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
 from dlmodel import gen, tlm  # noqa: E402
-from dlmodel.case import Block, Case, format_action, put_bytes  # noqa: E402
+from dlmodel.case import Block, Case, assert_apart, format_action, put_bytes  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
@@ -1294,6 +1294,113 @@ def window_top_40bit():
     assert wrapped.llr + 2 * wrapped.llr_stride == TOP
     # The failing extent of record 5 starts at 2^40, which C6 and C7 cannot hold.
     c.record_at(3, 5)[1][4].loose.add('err_addr')
+    return c
+
+
+@builder
+def window_carry():
+    c = ErrorCase('window_carry', 'reduced', 'a window from 2^32 to 2^33 - 1: a job whose buffers end on its last '
+                  'byte is exact, extents of IQ, H, noise, LLR and SINR that run past 2^33, where their low 32 '
+                  'bits wrap to the bottom of the window, fail their window checks, and an mmse job with cap 0 '
+                  'fails the cap check')
+    gib4 = 1 << 32
+    c.add_cell(2, gib4, gib4, dring_size=8, cring_size=8)
+    limit = 2 * gib4
+    jd = gen.make_job(1320, streams=16, layers=4, qm=[2, 0, 3, 1], prb_count=3, symbols=2, chblk=1, snr_db=12)
+    c.add_job(2, jd, top=('iq', 'llr', 'sinr', 'h', 'noise'), mode=1, cap=16, budget=10 ** 6, slot=0x320,
+              tag=0x0E500000)
+
+    def bad(seed, tag, jd=None, **fields):
+        jd = jd or gen.make_job(seed, streams=16, layers=2, qm=[1, 3], prb_count=5, symbols=2, snr_db=12)
+        fields = dict(dict(mode=1, cap=16), **fields)
+        return c.add_job(2, jd, images=False, budget=10 ** 6, slot=0x320 + tag, tag=0x0E500000 + tag, **fields)
+
+    bad(1321, 1, iq=limit - 5 * 1024)
+    bad(1322, 2, h=limit - 1024)
+    bad(1323, 3, gen.make_job(1323, streams=4, layers=1, qm=[0], prb_count=20, symbols=1, snr_db=12),
+        noise=limit - 64)
+    bad(1324, 4, gen.make_job(1324, streams=16, layers=4, qm=[0, 1, 2, 3], prb_count=1, symbols=2, snr_db=12),
+        mutate=lambda d: (setattr(d, 'llr', gib4 + 0x10000), setattr(d, 'llr_stride', 0x5555_0000)))
+    bad(1325, 5, sinr=limit - 128)
+    bad(1326, 6, mode=0, cap=0)
+    c.start()
+    c.doorbell(2)
+    c.service(2, 7)
+    c.check_counters()
+
+    codes = [c.record_at(2, i)[1][4].code for i in range(7)]
+    assert codes == [0, tlm.E_WIN_IQ, tlm.E_WIN_H, tlm.E_WIN_NOISE, tlm.E_WIN_LLR, tlm.E_WIN_SINR, tlm.E_CAP]
+    return c
+
+
+# Errors on beats next to a 4 KiB boundary
+
+@builder
+def page_cross_errors():
+    c = ErrorCase('page_cross_errors', 'reduced', 'buffers placed 64 bytes below 4 KiB boundaries in cell 0, with '
+                  'SLVERR or DECERR on the first beat past the boundary of an IQ tile, of the noise words, of an H '
+                  'block, of the SINR records and of an LLR layer, each job followed by the next, then a valid job; '
+                  'DECERR on a descriptor read in cell 3 and on a completion write in cell 5, while cell 2 runs')
+    cs = c.add_cell(0, 0x00_6000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    page = 4096
+    base = tlm.ceil_to(cs.next_free, page)
+
+    def below(index):
+        return base + page * (index + 1) - 64
+
+    def job(seed, index, **fields):
+        jd = gen.make_job(seed, streams=16, layers=4, qm=[3, 1, 0, 2], prb_count=20, symbols=1, snr_db=14)
+        first = 20 * index
+        spots = dict(iq=below(first), h=below(first + 6), noise=below(first + 12), sinr=below(first + 13),
+                     llr=below(first + 14), llr_stride=1920 + 3 * 64)
+        spots.update(fields)
+        return c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, prb_start=60 + index, slot=0x300 + index,
+                         tag=0x9E400000 + index, **spots)
+
+    # IQ tile 0 and H block 4 cross a boundary one beat after their start, and so do the noise
+    # words of blocks 16 to 19 and the SINR records of blocks 2 and 3.
+    jobs = [job(1300 + i, i) for i in range(6)]
+    assert (jobs[2].h + 4 * 1024 + 64) % page == 0
+    assert_apart(jobs)
+    cs.next_free = below(20 * 6)
+    side = c.add_cell(2, 0x00_7000_0000, MIB)
+    c.add_job(2, gen.make_job(1310, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=8, symbols=2, snr_db=15),
+              mode=1, cap=16, budget=10 ** 6, slot=0x310, tag=0x9E410000)
+    c.add_cell(3, 0x00_7100_0000, MIB)
+    c.add_job(3, tiny_job(1311), mode=1, cap=4, budget=100, slot=0x311, tag=0x9E420000)
+    c.add_cell(5, 0x00_7200_0000, MIB)
+    lost = c.add_job(5, tiny_job(1312), mode=1, cap=4, budget=100, slot=0x312, tag=0x9E430000)
+    job_lost = tlm.run_job(lost, c.mem)
+    c.extra_partial += job_lost.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.start()
+
+    c.rderr(jobs[0].iq + 64, tlm.SLVERR)
+    c.rderr(jobs[1].noise + 64, tlm.DECERR)
+    c.rderr(jobs[2].h + 4 * 1024 + 64, tlm.DECERR)
+    c.wrerr(jobs[3].sinr + 64, tlm.SLVERR)
+    c.wrerr(jobs[4].llr + 2 * jobs[4].llr_stride + 64, tlm.DECERR)
+    c.rderr(c.cells[3].dring_base, tlm.DECERR)
+    c.wrerr(c.cells[5].cring_base, tlm.DECERR)
+    c.doorbell(0)
+    c.doorbell(2)
+    c.doorbell(3)
+    c.doorbell(5)
+    halted_at(c, 3, 0x80)
+    halted_at(c, 5, 0x82)
+    c.clear_rderr(c.cells[3].dring_base)
+    c.write(cell_reg(3, tlm.C_IRQ_STATUS), 2)
+    c.write(cell_reg(3, tlm.C_CTRL), 1)
+    c.service(0, 6)
+    c.service(2, 1)
+    c.service(3, 1)
+    c.check_counters()
+
+    statuses = [(r[4].status, r[4].code, r[4].err_addr) for r in c.block.records if r[0] == 0]
+    assert statuses[:3] == [(2, 0x20, jobs[0].iq + 64), (2, 0x22, jobs[1].noise + 64),
+                            (2, 0x21, jobs[2].h + 4 * 1024 + 64)], statuses
+    assert [s[:2] for s in statuses[3:]] == [(3, 0x30), (3, 0x30), (0, 0)]
+    assert all(a % page == 0 for _, _, a in statuses[:3])
     return c
 
 

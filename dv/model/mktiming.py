@@ -46,6 +46,8 @@ def format_timed(a):
 
     if kind == 'await_delivered':
         return 'await_delivered %010X %d' % a[1:]
+    if kind == 'stall':
+        return 'stall %s %d' % a[1:]
     if kind == 'identical':
         return 'identical %010X %010X %d' % a[1:]
     if kind == 'write_ignored':
@@ -2040,6 +2042,71 @@ def relock_after_kill():
     assert c.block.records[-1][4].tag == last.tag
     return c
 
+
+
+# Long stalls and held responses on the manager port
+
+STALL = 4000
+HOLD = 30000
+
+
+@builder
+def mem_stalls():
+    c = TimedCase('mem_stalls', 'reduced', 'cells 0 and 1 run las jobs while the memory stalls AR, AW, W, R and B '
+                  'for %d cycles each; cell 0 is then aborted while AW, W and B stall with its job writing, and '
+                  're-enabled; a read of a cell 1 job is held for %d cycles while a job of cell 0 is rung'
+                  % (STALL, HOLD), timeout=600000)
+    cs = c.add_cell(0, 0x48_0000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x48_1000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_job(0, mid_job(1400, prb_count=8), mode=1, cap=16, budget=10 ** 6, slot=700, tag=0x57A10000)
+    c.add_job(1, mid_job(1401, prb_count=8), mode=1, cap=16, budget=10 ** 6, slot=701, tag=0x57A10001)
+    c.add_job(0, long_job(1402), mode=1, cap=16, budget=10 ** 6, slot=702, tag=0x57A10002)
+    c.add_job(0, mid_job(1403, prb_count=3, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=703,
+              tag=0x57A10003)
+    held = c.add_job(1, mid_job(1404, prb_count=4, symbols=2), mode=0, cap=16, budget=0, slot=704,
+                     tag=0x57A10004)
+    c.start()
+
+    # every channel stalled in turn
+    c.doorbell(0, 1)
+    c.doorbell(1, 1)
+    c.act('await_state', '0:0:admitting', 100000)
+    c.act('stall', 'ar', STALL)
+    c.act('await_state', '0:0:written', 100000)
+    c.act('stall', 'aw', STALL)
+    c.wait(STALL + 100)
+    c.act('stall', 'w', STALL)
+    c.wait(STALL + 100)
+    c.act('stall', 'r,b', STALL)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    # An abort while the job's AW, W and B are stalled: the job cannot complete before the
+    # stall ends, so it must complete aborted once its open bursts have their responses.
+    c.doorbell(0, 2)
+    c.act('await_state', '0:1:written', 200000)
+    c.act('stall', 'aw,w,b', STALL)
+    c.wait(100)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.service(0, 1)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+
+    # a read response held for a long time
+    iq_end = held.iq + held.prb_count * tlm.tile_stride(held.symbols, held.streams) - 1
+    c.act('hold', held.iq, iq_end)
+    c.doorbell(1, 2)
+    c.act('await_held', held.iq, 100000)
+    c.doorbell(0, 3)
+    c.wait(HOLD)
+    c.act('release', held.iq)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    pos, (_, _, _, job, comp) = c.record_at(0, 1)
+    c.replace(pos, aborted(comp, cs.dring_base + BEAT))
+    c.check_counters()
+    return c
 
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)

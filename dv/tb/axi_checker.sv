@@ -284,6 +284,9 @@ module axi_checker #(
   w_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) !wstrb_wrong)
   else fail("partial write strobes on a middle beat of a burst");
+  w_strobe_set :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb != '0)
+  else fail("write beat with every strobe clear");
   w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_ahead > 0)
   else fail("W beat presented before the AW handshake of its burst");

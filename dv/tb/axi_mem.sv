@@ -130,6 +130,13 @@ module axi_mem #(
   int unsigned ready_percent;
   int unsigned valid_percent;
 
+  // Stalls: no AR, AW or W handshake and no R beat or B response before the cycle given
+  longint unsigned ar_stall_until;
+  longint unsigned aw_stall_until;
+  longint unsigned w_stall_until;
+  longint unsigned r_stall_until;
+  longint unsigned b_stall_until;
+
   // open transactions
   read_burst_t read_q[$];
   write_burst_t write_q[$];
@@ -157,6 +164,11 @@ module axi_mem #(
     void'($value$plusargs("MEM_VALID_PCT=%d", valid_percent));
     read_error_nth = 0;
     cycle = 0;
+    ar_stall_until = 0;
+    aw_stall_until = 0;
+    w_stall_until = 0;
+    r_stall_until = 0;
+    b_stall_until = 0;
     read_bursts_seen = 0;
     serial_next = 0;
     read_beats_total = 0;
@@ -216,6 +228,26 @@ module axi_mem #(
   function automatic void set_handshake(int unsigned ready, int unsigned valid);
     ready_percent = ready;
     valid_percent = valid;
+  endfunction
+
+  // Channels named in the string (ar, aw, w, r, b, separated by commas) stall for the given cycles
+  function automatic bit stall(string channels, int unsigned cycles);
+    string name;
+    int start = 0;
+    for (int i = 0; i <= channels.len(); i++) begin
+      if (i < channels.len() && channels[i] != ",") continue;
+      name = channels.substr(start, i - 1);
+      start = i + 1;
+      case (name)
+        "ar": ar_stall_until = cycle + cycles;
+        "aw": aw_stall_until = cycle + cycles;
+        "w": w_stall_until = cycle + cycles;
+        "r": r_stall_until = cycle + cycles;
+        "b": b_stall_until = cycle + cycles;
+        default: return 0;
+      endcase
+    end
+    return 1;
   endfunction
 
   function automatic void arm_read_error_nth(int unsigned nth, logic [1:0] kind);
@@ -458,7 +490,7 @@ module axi_mem #(
         automatic int eligible[$];
         foreach (read_q[i])
           if (!read_q[i].held && read_q[i].due <= cycle && first_of_id(read_q[i].id, i)) eligible.push_back(i);
-        if (eligible.size() != 0 && chance(valid_percent)) begin
+        if (eligible.size() != 0 && chance(valid_percent) && cycle >= r_stall_until) begin
           automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
           automatic int unsigned k = read_q[i].next_beat;
           current_read = read_q[i].serial;
@@ -516,7 +548,7 @@ module axi_mem #(
         if (bresp != RESP_OKAY) error_responses++;
         if (presented_released && !hold_delivered.exists(presented_key)) hold_delivered[presented_key] = cycle;
       end
-      if (!bvalid || bready) begin
+      if ((!bvalid || bready) && cycle >= b_stall_until) begin
         automatic int eligible[$];
         automatic int first_released = -1;
         foreach (bresp_q[i])
@@ -538,9 +570,9 @@ module axi_mem #(
       end
 
       // Ready gaps are drawn fresh every cycle; W is buffered ahead of AW up to 64 beats.
-      awready <= chance(ready_percent);
-      arready <= chance(ready_percent);
-      wready  <= chance(ready_percent) && (wbeat_q.size() < 64);
+      awready <= chance(ready_percent) && cycle + 1 >= aw_stall_until;
+      arready <= chance(ready_percent) && cycle + 1 >= ar_stall_until;
+      wready  <= chance(ready_percent) && (wbeat_q.size() < 64) && cycle + 1 >= w_stall_until;
     end
   end
 

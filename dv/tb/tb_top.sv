@@ -1102,6 +1102,10 @@ module tb_top;
             u_mem.set_handshake(int'(ready), int'(valid));
           end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
+        "stall": begin
+          if (!(tokens.size() == 3 && parse_number(tokens[2], 0, a) && u_mem.stall(tokens[1], int'(a))))
+            error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
         "poll": begin
           longint unsigned limit;
           if (tokens.size() == 5 && parse_number(tokens[1], 1, a) && parse_number(tokens[2], 1, b) &&

@@ -42,6 +42,22 @@ class CellSetup:
         return self.top
 
 
+def buffer_spans(d):
+    """Byte ranges [start, end) of every input and output buffer of a descriptor."""
+    spans = [(a, a + n) for a, n in tlm.output_spans(d)]
+    spans.append((d.iq, d.iq + d.prb_count * tlm.tile_stride(d.symbols, d.streams)))
+    spans.append((d.h, d.h + d.nblocks() * tlm.block_stride(d.layers, d.streams)))
+    spans.append((d.noise, d.noise + 4 * d.nblocks()))
+    return spans
+
+
+def assert_apart(descs):
+    """Fail when two buffers of the descriptors share a byte."""
+    spans = sorted(span for d in descs for span in buffer_spans(d))
+    for a, b in zip(spans, spans[1:]):
+        assert a[1] <= b[0], 'buffers %x..%x and %x..%x overlap' % (a + b)
+
+
 def put_bytes(table, addr, data, mask_bytes=None):
     """Adds bytes to a table of beats, each beat held as its data and a byte mask."""
     for i, byte in enumerate(data):
