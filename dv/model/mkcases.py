@@ -584,20 +584,20 @@ def full_scale(rng, shape):
     return rng.choice(FULL_SCALE, size=shape) + 1j * rng.choice(FULL_SCALE, size=shape)
 
 
-def hot_job(seed):
-    """16x4 QPSK and 256QAM layers in four 1-PRB blocks of 2 symbols, each block at one corner.
+def hot_job(seed, streams=16, layers=4, qm=(0, 3, 0, 3)):
+    """QPSK and 256QAM layers in four 1-PRB blocks of 2 symbols, each block at one corner.
 
     Block 0 has a channel of a few LSB under full-scale IQ, so the matched filter saturates.
     Block 1 has full-scale channel and IQ with zero noise, block 2 the largest noise word and
     block 3 a clean signal with zero noise, so the LLRs clip at both ends.
     """
-    jd = gen.make_job(seed, streams=16, layers=4, qm=[0, 3, 0, 3], prb_count=4, symbols=2, snr_db=30)
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=list(qm), prb_count=4, symbols=2, snr_db=30)
     rng = np.random.default_rng(seed + 1)
     y_shape = jd.y.shape[1:]
     h = jd.h.copy()
     y = jd.y.copy()
 
-    h[0] = rng.integers(-2, 3, size=(4, 16)) + 1j * rng.integers(-2, 3, size=(4, 16))
+    h[0] = rng.integers(-2, 3, size=(layers, streams)) + 1j * rng.integers(-2, 3, size=(layers, streams))
     h[0, :, 0] = 2 - 1j
     y[0] = full_scale(rng, y_shape)
     y[0, 0, 0] = 32767 + 32767j
@@ -605,7 +605,7 @@ def hot_job(seed):
     y[0, 0, 2] = 32767 - 32768j
     y[0, 0, 3] = -32768 + 32767j
 
-    h[1] = full_scale(rng, (4, 16))
+    h[1] = full_scale(rng, (layers, streams))
     y[1] = full_scale(rng, y_shape)
     y[1, 1, 0] = 32767 + 32767j
     y[1, 1, 1] = -32768 - 32768j
@@ -614,6 +614,37 @@ def hot_job(seed):
     jd.y = y
     jd.noise = [16, 0, 0xFFFFFFFF, 0]
     return jd
+
+
+def split_sum_job(seed):
+    """32x4 with a channel of 1 or 2 LSB. In block 0 the I parts of streams 0 to 15 are +32767 and
+    those of streams 16 to 31 -32768, so each 16-stream half of the matched filter is far beyond
+    the range of c while the whole sum is not. Block 1 is full scale on every stream."""
+    jd = gen.make_job(seed, streams=32, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    h = rng.integers(1, 3, size=(2, 4, 32)) + 1j * rng.integers(-1, 2, size=(2, 4, 32))
+    h[:, :, 16:] = h[:, :, :16]
+    y = full_scale(rng, jd.y.shape)
+    y[0, :, :, :16] = 32767 + 1j * np.imag(y[0, :, :, :16])
+    y[0, :, :, 16:] = -32768 + 1j * np.imag(y[0, :, :, :16])
+    jd.h = h
+    jd.y = y
+    jd.noise = [64, 64]
+    return jd
+
+
+def half_sums_saturate(jd, n_layers=16):
+    """Whether some RE of block 0 has both 16-stream halves of c beyond the range of c and the
+    whole sum inside it."""
+    coef = fixed.chan_block(jd.h[0], jd.noise[0], jd.qm, 0, jd.layers, jd.streams, n_layers=n_layers)
+    y = jd.y[0].reshape(-1, jd.streams)
+    yi, yq = np.real(y).astype(np.int64), np.imag(y).astype(np.int64)
+    hs_re, hs_im = coef['hs']
+    parts = [fixed.rnd_array(yi[:, k] @ hs_re[:, k].T + yq[:, k] @ hs_im[:, k].T, coef['c_shift'])[:, :jd.layers]
+             for k in (slice(0, 16), slice(16, 32))]
+    whole = fixed.rnd_array(yi @ hs_re.T + yq @ hs_im.T, coef['c_shift'])[:, :jd.layers]
+    return bool(((np.abs(parts[0]) > fixed.C_MAX) & (np.abs(parts[1]) > fixed.C_MAX)
+                 & (np.abs(whole) <= fixed.C_MAX)).any())
 
 
 def corner_hits(jd, d, n_layers=4):
@@ -716,6 +747,114 @@ def hot_input_reduced():
     assert outputs[0] != outputs[2] and outputs[4] != outputs[0] and outputs[1] != outputs[0]
     assert [r[4].degraded for r in c.block.records] == [0, 0, 96, 0, 0]
     assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def hot_input_full():
+    c = Case('hot_input_full', 'full', 'full-scale IQ of +32767 and -32768 on 32 streams: a 32x4 job with a channel of '
+             '1 or 2 LSB whose two 16-stream halves of the matched filter each pass the range of c while their sum '
+             'does not, then full scale on every stream, as las and mmse, and a 32x16 job of QPSK and 256QAM layers '
+             'at the corners of hot_input_reduced, as las and with layers 0 and 15 transform-precoded')
+    c.add_cell(3, 0x00_E800_0000, 4 * MIB)
+    split = split_sum_job(243)
+    assert half_sums_saturate(split)
+    first = c.add_job(3, split, mode=1, cap=16, budget=10 ** 6, prb_start=0, slot=0x110, tag=0x40710000)
+    c.add_job(3, split, images=False, mode=0, cap=16, budget=0, prb_start=0, slot=0x111, tag=0x40710001,
+              iq=first.iq, h=first.h, noise=first.noise)
+    hot = hot_job(244, streams=32, layers=16, qm=[0, 3] * 8)
+    second = c.add_job(3, hot, mode=1, cap=16, budget=10 ** 6, prb_start=269, slot=0x112, tag=0x40710002)
+    c.add_job(3, hot, images=False, mode=1, cap=16, budget=10 ** 6, tp=0x8001, prb_start=269, slot=0x113,
+              tag=0x40710003, iq=second.iq, h=second.h, noise=second.noise)
+    c.start()
+    c.doorbell(3)
+    c.service(3, 4)
+    c.check_counters()
+
+    hits = corner_hits(split, first, n_layers=16)
+    assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low'} <= hits, hits
+    hits = corner_hits(hot, second, n_layers=16)
+    assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low', 'x', 'llr_high', 'llr_low'} <= hits, hits
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+def fill_padding(c, d, seed):
+    """Write random words into every byte of the job's IQ, H and noise buffers that the block must
+    ignore: the words after the last stream of an RE, the layer rows after the last layer of a
+    block, the rest of each tile and block stride, and the noise words after the last block."""
+    rng = np.random.default_rng(seed)
+
+    def junk(addr, length):
+        if length > 0:
+            c.mem.write(addr, rng.integers(0, 256, size=length, dtype=np.uint8).tobytes())
+
+    rs = tlm.re_stride(d.streams)
+    used = 4 * d.streams
+    ts = tlm.tile_stride(d.symbols, d.streams)
+    for p in range(d.prb_count):
+        tile = d.iq + p * ts
+        for r in range(12 * d.symbols):
+            junk(tile + r * rs + used, rs - used)
+        junk(tile + 12 * d.symbols * rs, ts - 12 * d.symbols * rs)
+    bs = tlm.block_stride(d.layers, d.streams)
+    for b in range(d.nblocks()):
+        block = d.h + b * bs
+        for l in range(d.layers):
+            junk(block + l * rs + used, rs - used)
+        junk(block + d.layers * rs, bs - d.layers * rs)
+    junk(d.noise + 4 * d.nblocks(), tlm.ceil_to(4 * d.nblocks(), tlm.BEAT) - 4 * d.nblocks())
+
+
+@builder
+def padding_garbage_reduced():
+    c = Case('padding_garbage_reduced', 'reduced', 'random bytes in every padding word of the IQ and H buffers, in '
+             'the layer rows after the last layer, the rest of each tile and block stride, and the noise words after '
+             'the last block: 5x3 las in 2-PRB blocks, 1x1 mmse, 12x4 las with a transform-precoded layer in a '
+             '4-PRB block, and 16x2 las')
+    c.add_cell(5, 0x00_E400_0000, MIB)
+    shapes = [
+        (dict(streams=5, layers=3, qm=[3, 0, 1], prb_count=3, symbols=2, chblk=1), dict(mode=1, prb_start=11)),
+        (dict(streams=1, layers=1, qm=[3], prb_count=2, symbols=3), dict(mode=0, prb_start=200)),
+        (dict(streams=12, layers=4, qm=[1, 2, 3, 0], tp=0b0100, prb_count=2, symbols=1, chblk=2),
+         dict(mode=1, prb_start=271)),
+        (dict(streams=16, layers=2, qm=[2, 3], prb_count=1, symbols=4), dict(mode=1, prb_start=0)),
+    ]
+    descs = []
+    for i, (shape, fields) in enumerate(shapes):
+        jd = gen.make_job(270 + i, snr_db=16, **shape)
+        descs.append(c.add_job(5, jd, cap=16, budget=10 ** 6, slot=0x500 + i, tag=0x9AD00000 + i, **fields))
+    for i, d in enumerate(descs):
+        fill_padding(c, d, 280 + i)
+    c.start()
+    c.doorbell(5)
+    c.service(5, len(shapes))
+    c.check_counters()
+    return c
+
+
+@builder
+def padding_garbage_full():
+    c = Case('padding_garbage_full', 'full', 'random bytes in every padding word of the IQ and H buffers, so that '
+             'the second dl_mf column pass of a 17-stream and a 20-stream RE sees one and four streams among '
+             'padding, and in the layer rows after the last layer: 17x16 las, 20x5 mmse, 31x13 las')
+    c.add_cell(2, 0x00_EC00_0000, 4 * MIB)
+    shapes = [
+        (dict(streams=17, layers=16, qm=[0, 1, 2, 3] * 4, prb_count=2, symbols=1), dict(mode=1, prb_start=40)),
+        (dict(streams=20, layers=5, qm=[3, 2, 1, 0, 3], prb_count=3, symbols=2, chblk=1), dict(mode=0, prb_start=3)),
+        (dict(streams=31, layers=13, qm=[2, 0, 3, 1] * 3 + [2], prb_count=1, symbols=2, chblk=2),
+         dict(mode=1, prb_start=272)),
+    ]
+    descs = []
+    for i, (shape, fields) in enumerate(shapes):
+        jd = gen.make_job(290 + i, snr_db=16, **shape)
+        descs.append(c.add_job(2, jd, cap=16, budget=10 ** 6, slot=0x510 + i, tag=0x9AD10000 + i, **fields))
+    for i, d in enumerate(descs):
+        fill_padding(c, d, 295 + i)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(shapes))
+    c.check_counters()
     return c
 
 

@@ -48,6 +48,8 @@ def format_timed(a):
         return 'await_delivered %010X %d' % a[1:]
     if kind == 'stall':
         return 'stall %s %d' % a[1:]
+    if kind == 'exokay':
+        return 'exokay %d' % a[1]
     if kind == 'identical':
         return 'identical %010X %010X %d' % a[1:]
     if kind == 'write_ignored':
@@ -2105,6 +2107,42 @@ def mem_stalls():
 
     pos, (_, _, _, job, comp) = c.record_at(0, 1)
     c.replace(pos, aborted(comp, cs.dring_base + BEAT))
+    c.check_counters()
+    return c
+
+
+@builder
+def exokay_mix():
+    c = TimedCase('exokay_mix', 'reduced', 'the memory answers EXOKAY in place of OKAY to every read beat and write '
+                  'response, and then to half of them, while cells 0 to 2 run las and mmse jobs, one killed by SLVERR '
+                  'on an IQ beat and one by DECERR on an LLR write; EXOKAY is a success everywhere, on descriptor '
+                  'reads and completion writes too')
+    for cell in range(3):
+        c.add_cell(cell, 0x49_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+    c.add_job(0, mid_job(1410, prb_count=4, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=710, tag=0xE0C00000)
+    bad_read = c.add_job(1, mid_job(1411, prb_count=3, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=711,
+                         tag=0xE0C00001)
+    c.add_job(2, mid_job(1412, prb_count=2, symbols=3), mode=0, cap=16, budget=0, slot=712, tag=0xE0C00002)
+    c.add_job(0, mid_job(1413, prb_count=2, symbols=2), mode=0, cap=16, budget=0, slot=713, tag=0xE0C00003)
+    bad_write = c.add_job(2, mid_job(1414, prb_count=2, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=714,
+                          tag=0xE0C00004)
+    c.add_job(1, mid_job(1415, prb_count=1, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=715, tag=0xE0C00005)
+    c.start()
+    c.act('memlat', 40, 40)
+    c.act('exokay', 100)
+    c.rderr(bad_read.iq + tlm.tile_stride(2, 16) + 3 * BEAT, tlm.SLVERR)
+    for cell in range(3):
+        c.doorbell(cell, 1)
+    for cell in range(3):
+        c.service(cell, 1)
+    c.act('exokay', 50)
+    c.wrerr(bad_write.llr + BEAT, tlm.DECERR)
+    for cell in range(3):
+        c.doorbell(cell, 2)
+    for cell in range(3):
+        c.service(cell, 1)
+    assert {(r[0], r[1]): r[4].status for r in c.block.records} == {(0, 0): 0, (1, 0): 2, (2, 0): 0, (0, 1): 0,
+                                                                   (1, 1): 0, (2, 1): 3}
     c.check_counters()
     return c
 

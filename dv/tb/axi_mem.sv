@@ -43,6 +43,7 @@ module axi_mem #(
 );
 
   localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_EXOKAY = 2'd1;
   localparam logic [511:0] ERROR_FILL = {16{32'hDEADBEEF}};
 
   typedef struct {
@@ -129,6 +130,8 @@ module axi_mem #(
   int unsigned write_latency_mean;
   int unsigned ready_percent;
   int unsigned valid_percent;
+  // share of successful read beats and write responses answered EXOKAY in place of OKAY
+  int unsigned exokay_percent;
 
   // Stalls: no AR, AW or W handshake and no R beat or B response before the cycle given
   longint unsigned ar_stall_until;
@@ -158,10 +161,12 @@ module axi_mem #(
     write_latency_mean = 100;
     ready_percent = 70;
     valid_percent = 80;
+    exokay_percent = 0;
     void'($value$plusargs("MEM_RD_LAT=%d", read_latency_mean));
     void'($value$plusargs("MEM_WR_LAT=%d", write_latency_mean));
     void'($value$plusargs("MEM_READY_PCT=%d", ready_percent));
     void'($value$plusargs("MEM_VALID_PCT=%d", valid_percent));
+    void'($value$plusargs("MEM_EXOKAY_PCT=%d", exokay_percent));
     read_error_nth = 0;
     cycle = 0;
     ar_stall_until = 0;
@@ -478,7 +483,7 @@ module axi_mem #(
       if (rvalid && rready) begin
         automatic int i = find_read(current_read);
         read_beats_total++;
-        if (rresp != RESP_OKAY) error_responses++;
+        if (rresp[1]) error_responses++;
         read_q[i].next_beat++;
         if (read_q[i].next_beat > read_q[i].len) begin
           if (read_q[i].released) hold_delivered[read_q[i].hold_key] = cycle;
@@ -496,7 +501,7 @@ module axi_mem #(
           current_read = read_q[i].serial;
           read_presented = 1;
           rid   <= read_q[i].id;
-          rresp <= read_q[i].resp[k];
+          rresp <= (read_q[i].resp[k] == RESP_OKAY && chance(exokay_percent)) ? RESP_EXOKAY : read_q[i].resp[k];
           rlast <= (k == read_q[i].len);
           rdata <= (read_q[i].resp[k] == RESP_OKAY) ? peek_beat(read_q[i].addr + 64 * k) : ERROR_FILL;
         end
@@ -545,7 +550,7 @@ module axi_mem #(
       // write response, out of order among those due
       if (bvalid && bready) begin
         bvalid <= 1'b0;
-        if (bresp != RESP_OKAY) error_responses++;
+        if (bresp[1]) error_responses++;
         if (presented_released && !hold_delivered.exists(presented_key)) hold_delivered[presented_key] = cycle;
       end
       if ((!bvalid || bready) && cycle >= b_stall_until) begin
@@ -561,7 +566,7 @@ module axi_mem #(
         if (first_released >= 0 || (eligible.size() != 0 && chance(valid_percent))) begin
           automatic int i = (first_released >= 0) ? first_released : eligible[$urandom_range(eligible.size() - 1, 0)];
           bid    <= bresp_q[i].id;
-          bresp  <= bresp_q[i].resp;
+          bresp  <= (bresp_q[i].resp == RESP_OKAY && chance(exokay_percent)) ? RESP_EXOKAY : bresp_q[i].resp;
           bvalid <= 1'b1;
           presented_released = bresp_q[i].released != 0;
           presented_key = bresp_q[i].hold_key;

@@ -106,7 +106,7 @@
             desc_read_at[c] <= cycle;
       end
       if (m_axi_rvalid && m_axi_rready) begin
-        if (read_owner[m_axi_rid].kind == OWNER_DESCRIPTOR && m_axi_rresp == 2'b00) begin
+        if (read_owner[m_axi_rid].kind == OWNER_DESCRIPTOR && !m_axi_rresp[1]) begin
           automatic longint unsigned addr = read_owner[m_axi_rid].first;
           race_desc[addr] = m_axi_rdata;
           race_iq_bytes[addr] = 0;
@@ -118,7 +118,7 @@
           race_kill_set.delete(addr);
           for (longint unsigned t = 0; t < 256; t++) race_tile_at.delete(addr << 8 | t);
         end
-        if (m_axi_rresp != 2'b00 && read_owner[m_axi_rid].job >= 0 && read_owner[m_axi_rid].job < jobs.size() &&
+        if (m_axi_rresp[1] && read_owner[m_axi_rid].job >= 0 && read_owner[m_axi_rid].job < jobs.size() &&
             !race_rderr_at.exists(jobs[read_owner[m_axi_rid].job].ring_addr))
           race_rderr_at[jobs[read_owner[m_axi_rid].job].ring_addr] = cycle;
         if (m_axi_rlast) race_read_open[m_axi_rid] <= 0;

@@ -545,6 +545,8 @@ module tb_top;
       if (m_axi_arvalid && m_axi_arready) begin
         automatic owner_t o = find_owner(0, m_axi_araddr, m_axi_arlen);
         check_owner_window(0, o);
+        if (o.kind == OWNER_DESCRIPTOR && m_axi_arlen != 0)
+          error($sformatf("descriptor read %010h of %0d beats", m_axi_araddr, m_axi_arlen + 1));
         if (o.job >= 0) begin
           jobs[o.job].reads_open++;
           jobs[o.job].reads_seen++;
@@ -553,13 +555,15 @@ module tb_top;
       end
       if (m_axi_rvalid && m_axi_rready) begin
         automatic owner_t o = read_owner[m_axi_rid];
-        if (o.kind == OWNER_DESCRIPTOR && m_axi_rresp == 2'b00)
+        if (o.kind == OWNER_DESCRIPTOR && !m_axi_rresp[1])
           jobs.push_back(decode_descriptor(o.cell_index, o.first, m_axi_rdata));
         if (m_axi_rlast && o.job >= 0 && o.job < jobs.size()) jobs[o.job].reads_open--;
       end
       if (m_axi_awvalid && m_axi_awready) begin
         automatic owner_t o = find_owner(1, m_axi_awaddr, m_axi_awlen);
         check_owner_window(1, o);
+        if (o.kind == OWNER_COMPLETION && m_axi_awlen != 0)
+          error($sformatf("completion write %010h of %0d beats", m_axi_awaddr, m_axi_awlen + 1));
         if (o.job >= 0) jobs[o.job].writes_open++;
         race_note_write(o);
         write_owner[m_axi_awid] = o;
@@ -567,6 +571,9 @@ module tb_top;
       end
       if (m_axi_wvalid && m_axi_wready && w_order.size() != 0) begin
         if (w_order[0].kind == OWNER_COMPLETION) begin
+          if (m_axi_wstrb != 64'h00000000_FFFFFFFF && m_axi_wstrb != 64'hFFFFFFFF_00000000)
+            error($sformatf("completion write %010h with strobes %016h, not one half of the beat", w_order[0].first,
+                            m_axi_wstrb));
           if (&m_axi_wstrb[31:0]) begin
             check_cring_entry(w_order[0].cell_index, w_order[0].first);
             close_job(w_order[0].cell_index, m_axi_wdata[255:0]);
@@ -581,8 +588,8 @@ module tb_top;
       if (m_axi_bvalid && m_axi_bready) begin
         automatic owner_t o = write_owner[m_axi_bid];
         if (o.job >= 0 && o.job < jobs.size()) jobs[o.job].writes_open--;
-        if (m_axi_bresp != 2'b00) race_note_write_error(o);
-        if (o.kind == OWNER_COMPLETION && m_axi_bresp == 2'b00) begin
+        if (m_axi_bresp[1]) race_note_write_error(o);
+        if (o.kind == OWNER_COMPLETION && !m_axi_bresp[1]) begin
           completion_cycles[o.cell_index].push_back(cycle);
           cring_acked[o.cell_index] = (cring_acked[o.cell_index] + 1) % (2 * cring_size[o.cell_index]);
         end
@@ -1101,6 +1108,10 @@ module tb_top;
             u_mem.set_latency(int'(a), int'(b));
             u_mem.set_handshake(int'(ready), int'(valid));
           end else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "exokay": begin
+          if (tokens.size() == 2 && parse_number(tokens[1], 0, a) && a <= 100) u_mem.exokay_percent = int'(a);
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         "stall": begin
           if (!(tokens.size() == 3 && parse_number(tokens[2], 0, a) && u_mem.stall(tokens[1], int'(a))))
