@@ -858,6 +858,63 @@ def padding_garbage_full():
     return c
 
 
+def shift_jobs(seed):
+    """A 1x1 256QAM job whose channel of 1 LSB takes the block shift to its lowest value, and a 16x4 job
+    whose QPSK layers are at full scale beside 256QAM layers of 1 LSB and, in block 1, a zero column."""
+    tiny = gen.make_job(seed, streams=1, layers=1, qm=[3], prb_count=2, symbols=3, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    tiny.h = np.array([[[1 + 0j]], [[-1j]]])
+    y = tiny.y.copy()
+    y[0] = full_scale(rng, y[0].shape)
+    y[1] = rng.integers(-3, 4, size=y[1].shape) + 1j * rng.integers(-3, 4, size=y[1].shape)
+    tiny.y = y
+    tiny.noise = [16, 0]
+
+    mixed = gen.make_job(seed + 2, streams=16, layers=4, qm=[0, 0, 3, 3], prb_count=2, symbols=2, snr_db=30)
+    h = np.zeros((2, 4, 16), dtype=complex)
+    for b, level in ((0, 1), (1, 2)):
+        h[b, :2] = full_scale(rng, (2, 16)) / level
+        h[b, 2:] = rng.integers(-1, 2, size=(2, 16)) + 1j * rng.integers(-1, 2, size=(2, 16))
+        h[b, 2:, 0] = 1
+    h[1, 3] = 0
+    h = np.round(h)
+    y = mixed.y.copy()
+    y[0] = full_scale(rng, y[0].shape)
+    y[1] = gen.quantize(mixed.x[:, 12:24, :] @ h[1] + rng.integers(-40, 41, size=y[1].shape))
+    mixed.h = h
+    mixed.y = y
+    mixed.noise = [1000, 0]
+    return tiny, mixed
+
+
+@builder
+def shift_extremes_reduced():
+    c = Case('shift_extremes_reduced', 'reduced', 'matched-filter shifts at their ends: a 1x1 256QAM job whose channel '
+             'of 1 LSB gives the lowest block shift and a left shift of 11 under full-scale IQ, and a 16x4 job whose '
+             'full-scale QPSK layers sit beside 256QAM layers of 1 LSB and a zero column, whose shifts reach 30 and '
+             '42 and whose pivots are dropped; las and mmse')
+    c.add_cell(0, 0x00_E600_0000, MIB)
+    tiny, mixed = shift_jobs(300)
+    c.add_job(0, tiny, mode=1, cap=16, budget=10 ** 6, prb_start=271, slot=0x10, tag=0x5F170000)
+    d = c.add_job(0, mixed, mode=1, cap=16, budget=10 ** 6, prb_start=55, slot=0x11, tag=0x5F170001)
+    c.add_job(0, mixed, images=False, mode=0, cap=16, budget=0, prb_start=55, slot=0x12, tag=0x5F170002,
+              iq=d.iq, h=d.h, noise=d.noise)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 3)
+    c.check_counters()
+
+    shifts = set()
+    for jd in (tiny, mixed):
+        for b in range(jd.nblocks):
+            coef = fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=4)
+            shifts |= {int(v) for v in coef['c_shift'][:jd.layers]}
+    assert {-11, 30, 42} <= shifts, shifts
+    assert 'c_re_high' in corner_hits(tiny, c.block.records[0][3].desc)
+    assert [r[4].flags for r in c.block.records] == [0, 2, 2]
+    return c
+
+
 def page_job(seed, prb_count, symbols, qm, chblk=0, layers=4):
     return gen.make_job(seed, streams=16, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols, chblk=chblk,
                         snr_db=14)

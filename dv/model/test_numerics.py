@@ -66,6 +66,28 @@ def test_rounding_is_odd_symmetric():
     assert [fixed.rnd(int(v), 3) for v in arr] == list(fixed.rnd_array(arr, 3))
 
 
+def test_rounding_long_shifts():
+    values = np.array([-(1 << 62), -(1 << 44) - 3, -5, 0, 7, (1 << 44) + 1, (1 << 62) - 1], dtype=np.int64)
+    for n in (0, 1, 30, 61, 62, 63, 64, 65, 70):
+        assert list(fixed.rnd_array(values, n)) == [fixed.rnd(int(v), n) for v in values], n
+    shifts = np.array([65, 63, 3, 64, 66, 1, 62], dtype=np.int64)
+    assert list(fixed.rnd_array(values, shifts)) == [fixed.rnd(int(v), int(n)) for v, n in zip(values, shifts)]
+
+
+@pytest.mark.parametrize('q', [0, 1, 2, 3])
+def test_dropped_pivot_mmse_llrs_are_zero(q):
+    # A 256QAM layer gets an LLR scale exponent of 47 here, so its rounding shift is 65.
+    h = np.zeros((2, 4), dtype=complex)
+    h[0] = [30000, -20000j, 12000, 5000]
+    coef = fixed.chan_block(h, 0, [1, q], 0, 2, 4, n_layers=4)
+    assert coef['dropped'][1] and coef['mu'][1] == 1
+    rng = np.random.default_rng(q)
+    y = rng.integers(-30000, 30000, size=(24, 4)) + 1j * rng.integers(-30000, 30000, size=(24, 4))
+    z0, d0, x = fixed.mf_batch(coef, y, 0, 0)
+    soft = fixed.soft_batch(coef, x, d0, z0, False, 0, 2)
+    assert not soft[1].any()
+
+
 # Lane
 
 @pytest.mark.parametrize('q', [0, 1, 2, 3])

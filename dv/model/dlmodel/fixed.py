@@ -36,6 +36,7 @@ SIGMA2_MAX = (1 << 47) - 1
 RECIP_BITS = 16
 LLR_FRAC = 2        # one LSB is 1/4 in natural-log units
 LLR_MAX = 127
+WIDE_SHIFT = 62     # longest shift rnd_array takes on int64
 
 
 # Rounding and saturation
@@ -53,10 +54,17 @@ def rnd_array(v, n):
     n = np.asarray(n, dtype=np.int64)
     if n.ndim == 0 and int(n) <= 0:
         return v << -int(n)
-    pos = np.maximum(n, 1)
+    pos = np.clip(n, 1, WIDE_SHIFT)
     half = np.left_shift(np.int64(1), pos - 1)
-    out = (v + half - (v < 0)) >> pos
-    return np.where(n > 0, out, v << np.maximum(-n, 0))
+    out = np.where(n > 0, (v + half - (v < 0)) >> pos, v << np.maximum(-n, 0))
+
+    # int64 cannot hold the rounding constant of a longer shift (an LLR scale exponent can
+    # reach 47, so e_L + 18 = 65), so those few entries are rounded on Python integers.
+    if np.any(n > WIDE_SHIFT):
+        values, shifts = np.broadcast_arrays(v, n)
+        wide = shifts > WIDE_SHIFT
+        out[wide] = [rnd(int(a), int(k)) for a, k in zip(values[wide], shifts[wide])]
+    return out
 
 
 def sat(v, limit):
