@@ -714,13 +714,18 @@ def hot_input_reduced():
     c = Case('hot_input_reduced', 'reduced', 'one 16x4 input of QPSK and 256QAM layers with full-scale IQ of '
              '+32767 and -32768 on every stream, a channel of a few LSB so that c saturates at both ends, '
              'full-scale channel with zero noise, the largest noise word and a clean block with zero noise, run '
-             'as las at cap 16, las at cap 1, las with iter_budget 0, mmse and las with layers 0 and 3 '
-             'transform-precoded')
+             'as las at cap 16, las at cap 1, las with iter_budget 0, mmse, las with layers 0 and 3 '
+             'transform-precoded, and las with an iter_budget that runs out in the middle of tile 1')
     cs = c.add_cell(4, 0x00_E000_0000, MIB)
     jd = hot_job(242)
+
+    # the budget leaves RE 30 of tile 1 one iteration less than it needs
+    iters = iterations_per_re(jd, mode=1, cap=16, budget=10 ** 6)
+    short = sum(iters[:31]) - 1
+    assert iters[30] >= 2
     runs = [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=1, cap=1, budget=10 ** 6),
             dict(mode=1, cap=16, budget=0), dict(mode=0, cap=16, budget=0),
-            dict(mode=1, cap=16, budget=10 ** 6, tp=0b1001)]
+            dict(mode=1, cap=16, budget=10 ** 6, tp=0b1001), dict(mode=1, cap=16, budget=short)]
     first = None
     descs = []
     for i, run in enumerate(runs):
@@ -745,7 +750,8 @@ def hot_input_reduced():
     outputs = [[data for _, data in r[3].outputs] for r in c.block.records]
     assert outputs[2] == outputs[3]
     assert outputs[0] != outputs[2] and outputs[4] != outputs[0] and outputs[1] != outputs[0]
-    assert [r[4].degraded for r in c.block.records] == [0, 0, 96, 0, 0]
+    assert [r[4].degraded for r in c.block.records][:5] == [0, 0, 96, 0, 0]
+    assert c.block.records[5][4].degraded == 96 - 30 and c.block.records[5][4].iters == short
     assert all(r[4].status == 0 for r in c.block.records)
     return c
 

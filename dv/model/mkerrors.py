@@ -1404,6 +1404,36 @@ def page_cross_errors():
     return c
 
 
+@builder
+def noise_mid_burst():
+    c = ErrorCase('noise_mid_burst', 'reduced', 'jobs of 40 one-PRB blocks, whose 160 bytes of noise words take three '
+                  'beats in one 4 KiB page, with SLVERR on the middle beat and DECERR on the last, then a valid job, '
+                  'while cell 6 runs beside')
+    c.add_cell(4, 0x00_6800_0000, MIB)
+    c.add_cell(6, 0x00_6900_0000, MIB)
+
+    def job(seed, index):
+        jd = gen.make_job(seed, streams=4, layers=2, qm=[0, 3], prb_count=40, symbols=1, snr_db=14)
+        return c.add_job(4, jd, mode=1, cap=8, budget=10 ** 6, prb_start=100 + index, slot=0x400 + index,
+                         tag=0x9E500000 + index)
+
+    jobs = [job(1330 + i, i) for i in range(3)]
+    assert all(d.noise % 4096 + 160 <= 4096 for d in jobs)
+    c.add_job(6, gen.make_job(1335, streams=16, layers=4, qm=[2, 2, 1, 1], prb_count=6, symbols=2, snr_db=15),
+              mode=1, cap=16, budget=10 ** 6, slot=0x410, tag=0x9E510000)
+    c.start()
+    c.rderr(jobs[0].noise + BEAT, tlm.SLVERR)
+    c.rderr(jobs[1].noise + 2 * BEAT, tlm.DECERR)
+    c.doorbell(4)
+    c.doorbell(6)
+    c.service(4, 3)
+    c.service(6, 1)
+    c.check_counters()
+    statuses = [(r[4].status, r[4].code, r[4].err_addr) for r in c.block.records if r[0] == 4]
+    assert statuses == [(2, 0x22, jobs[0].noise + BEAT), (2, 0x22, jobs[1].noise + 2 * BEAT), (0, 0, 0)]
+    return c
+
+
 def write_cases(builders, description):
     """Command line shared by the case generators: --out and the case names."""
     parser = argparse.ArgumentParser(description=description)

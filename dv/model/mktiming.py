@@ -2055,8 +2055,9 @@ HOLD = 30000
 @builder
 def mem_stalls():
     c = TimedCase('mem_stalls', 'reduced', 'cells 0 and 1 run las jobs while the memory stalls AR, AW, W, R and B '
-                  'for %d cycles each; cell 0 is then aborted while AW, W and B stall with its job writing, and '
-                  're-enabled; a read of a cell 1 job is held for %d cycles while a job of cell 0 is rung'
+                  'for %d cycles each; cell 0 is aborted while AW, W and B stall with its job writing, a read of a '
+                  'cell 1 job is held for %d cycles while a job of cell 0 is rung, cell 1 is aborted while AR and R '
+                  'stall with its job reading, and a read error meets a job whose W beats stall'
                   % (STALL, HOLD), timeout=600000)
     cs = c.add_cell(0, 0x48_0000_0000, 4 * MIB, dring_size=8, cring_size=8)
     c.add_cell(1, 0x48_1000_0000, 4 * MIB, dring_size=8, cring_size=8)
@@ -2067,6 +2068,11 @@ def mem_stalls():
               tag=0x57A10003)
     held = c.add_job(1, mid_job(1404, prb_count=4, symbols=2), mode=0, cap=16, budget=0, slot=704,
                      tag=0x57A10004)
+    c.add_job(1, long_job(1405), mode=1, cap=16, budget=10 ** 6, slot=705, tag=0x57A10005)
+    c.add_job(1, mid_job(1406, prb_count=2, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=706,
+              tag=0x57A10006)
+    late = c.add_job(0, mid_job(1407, prb_count=12, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=707,
+                     tag=0x57A10007)
     c.start()
 
     # every channel stalled in turn
@@ -2105,8 +2111,31 @@ def mem_stalls():
     c.service(0, 1)
     c.service(1, 1)
 
+    # An abort while AR and R stall with the job's reads open: its open reads are drained and
+    # dropped after the stall, and it completes aborted.
+    c.doorbell(1, 3)
+    c.act('await_state', '1:2:admitting', 100000)
+    c.act('stall', 'ar,r', STALL)
+    c.wait(20)
+    c.write(cell_reg(1, tlm.C_CTRL), 4)
+    c.service(1, 1)
+    c.poll(cell_reg(1, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(1, tlm.C_CTRL), 1)
+    c.doorbell(1, 4)
+    c.service(1, 1)
+
+    # A read error on the last tile of a two-turn job while the W beats of its first turn stall
+    c.rderr(late.iq + 11 * tlm.tile_stride(late.symbols, late.streams), tlm.SLVERR)
+    c.doorbell(0, 4)
+    c.act('await_state', '0:3:written', 100000)
+    c.act('stall', 'w', STALL)
+    c.service(0, 1)
+
     pos, (_, _, _, job, comp) = c.record_at(0, 1)
     c.replace(pos, aborted(comp, cs.dring_base + BEAT))
+    pos, (_, _, _, job, comp) = c.record_at(1, 2)
+    c.replace(pos, aborted(comp, c.cells[1].dring_base + 2 * BEAT))
+    assert c.record_at(0, 3)[1][4].status == tlm.ST_READ
     c.check_counters()
     return c
 
