@@ -408,6 +408,107 @@ Corner cases of the requirements
        to 5, then valid jobs).
      - top
      - passing
+   * - top_hot_input
+     - Full-scale IQ of +32767 and -32768 on every stream drives the numeric
+       limits, and each result follows the numerics exactly. Top case
+       hot_input_reduced runs one 16x4 input of alternating QPSK and 256QAM
+       layers in four 1-PRB blocks. Block 0 has a channel of a few LSB, so c
+       saturates at both ends in its real and imaginary parts, and x with it.
+       Block 1 has full-scale channel and IQ with zero noise, block 2 the
+       noise word 0xFFFFFFFF and block 3 a clean signal with zero noise, so
+       LLRs clip at +127 and -127 and z passes 2^30. The same input runs as las
+       at cap 16 (steps clamped at both grid edges), las at cap 1, las with
+       iter_budget 0, mmse, las with layers 0 and 3 transform-precoded, and las
+       with a budget that runs out at RE 30 in tile 1. The generator checks
+       every one of these limits in the model, and that the las job with
+       iter_budget 0 writes the same LLRs and SINR as the mmse job, because
+       an RE without allowance falls back to the MMSE soft bits. Every job is
+       bit-exact with C4 and C5 matching.
+     - top
+     - passing
+   * - top_hot_input_full
+     - The same at full size, where an RE of more than 16 streams takes two
+       dl_mf column passes. Top case hot_input_full runs a 32x4 job with a
+       channel of 1 or 2 LSB whose block 0 holds +32767 on the I parts of
+       streams 0 to 15 and -32768 on those of streams 16 to 31. Each 16-stream
+       half of the matched filter lies beyond the range of c while their sum
+       does not, so c must saturate the exact sum only. Block 1 is full scale
+       on every stream. The job runs as las and mmse, and a 32x16 job at the
+       corners of hot_input_reduced runs as las and with layers 0 and 15
+       transform-precoded. All bit-exact.
+     - top
+     - passing
+   * - top_shift_extremes
+     - Matched-filter shifts at both ends. Top case shift_extremes_reduced runs
+       a 1x1 256QAM job whose channel of 1 LSB gives the block shift -29 and
+       a left shift of 11 under full-scale IQ (c saturates), and a 16x4 job
+       whose full-scale QPSK layers sit beside 256QAM layers of 1 LSB and, in
+       block 1, a zero column, so their shifts reach 30 and 42 and their
+       pivots are dropped (C0[25]). The 16x4 job runs as las and mmse. All
+       bit-exact. The case found that the model rounded the MMSE LLRs of a
+       dropped 256QAM pivot to -1, because its LLR scale exponent is 47 and
+       the rounding shift of 65 overflowed the model's 64-bit arithmetic. The
+       design wrote 0, as the numerics give, and the model now rounds such
+       shifts exactly (model_rounding_long_shifts).
+     - top
+     - passing
+   * - top_padding_ignored
+     - Padding in the input buffers is never used. Top case
+       padding_garbage_reduced fills every byte the block must ignore with
+       random values: the words after the last stream of each RE and H row,
+       the layer rows after the last layer of a block, the rest of each tile
+       and block stride, and the noise words after the last block. It runs a
+       5x3 las job in 2-PRB blocks, a 1x1 mmse job, a 12x4 las job with a
+       transform-precoded layer in a 4-PRB block and a 16x2 las job. The
+       generator checks that the model's results do not change with the
+       padding, and every job is bit-exact.
+     - top
+     - passing
+   * - top_padding_ignored_full
+     - The same at full size with 17x16 las, 20x5 mmse and 31x13 las jobs,
+       where the second dl_mf column pass of an RE sees one, four and 15
+       streams beside padding. Top case padding_garbage_full.
+     - top
+     - passing
+   * - top_page_cross
+     - Buffers that start 64 or 128 bytes below a 4 KiB boundary. Top case
+       page_cross_reduced places every buffer of three jobs so that IQ tiles,
+       H blocks, the 80 bytes of noise words of a 20-block job, SINR records
+       and the LLR rows of every layer run across boundaries, with
+       llr_strides that put each layer at another offset: a 20-PRB las job of
+       1-PRB blocks, a 3-PRB mmse job of 13 symbols with 256QAM layers, and a
+       5-PRB las job of 4-PRB blocks from PRB 267. The AXI checker fails a
+       burst across 4 KiB, and every job is bit-exact.
+     - top
+     - passing
+   * - top_page_cross_full
+     - The same with more than 16 streams, where a buffer an odd number of
+       beats below a boundary puts the two 64-byte halves of an RE or of an H
+       row into different bursts, which the memory may answer in either order.
+       Top case page_cross_full runs a 32x16 las job, a 20x5 mmse job of 13
+       symbols in 2-PRB blocks and a 17x4 las job of 14 symbols at PRB 272.
+     - top
+     - passing
+   * - top_addr_carry
+     - Buffer addresses carry into bits 32 and up. Top case addr_carry_reduced
+       gives cell 6 a 26 GiB window and places a 20-PRB las job so that its
+       IQ runs across 2^32, its H across 3 x 2^32, its noise words across
+       4 x 2^32 and, with llr_stride 0xC0000000, its layer-1 LLR buffer across
+       2^33, where the layer offsets need more than 32 bits. A 2-PRB mmse job
+       of 14 symbols has a tile across 5 x 2^32 and llr_stride 0x80000000. The
+       generator checks that no two buffers share a byte, and both jobs are
+       bit-exact.
+     - top
+     - passing
+   * - top_window_carry
+     - Window checks use the whole 40-bit sum. Top case window_carry gives
+       cell 2 the window 2^32 to 2^33 - 1. A job whose buffers are stacked
+       against its last byte is bit-exact, and descriptors whose IQ, H, noise,
+       layer-3 LLR or SINR extent runs past 2^33, where the low 32 bits of the
+       end wrap to the bottom of the window, fail with 0x10 to 0x14 at the
+       extent's start. An mmse descriptor with cap 0 fails with 0x0B.
+     - top
+     - passing
 
 Targets
 =======
@@ -1446,6 +1547,52 @@ Errors and deadlines
        random`` seeds 301 to 340. All passed.
      - top
      - passing
+   * - top_page_cross_errors
+     - Errors on beats next to a 4 KiB boundary keep to their job. Top case
+       page_cross_errors places the buffers of six 20-PRB las jobs of cell 0
+       64 bytes below boundaries and answers SLVERR on the first IQ beat past
+       one (0x20), DECERR on the noise words of blocks 16 to 19 (0x22) and on
+       H block 4 (0x21), each at the address of that beat, SLVERR on the SINR
+       records of blocks 2 and 3 and DECERR on the first layer-0 LLR beat
+       past a boundary (status 3). The sixth job is bit-exact. Cell 3 meets DECERR on
+       its first descriptor read and halts with 0x80, then runs it once
+       enabled, cell 5 meets DECERR on its first completion write and halts
+       with 0x82, and cell 2 stays bit-exact beside them.
+     - top
+     - passing
+   * - top_noise_mid_burst
+     - Read errors inside the noise words. Top case noise_mid_burst runs jobs
+       of 40 one-PRB blocks of cell 4, whose 160 bytes of noise words take
+       three beats in one 4 KiB page, with SLVERR on the middle beat and
+       DECERR on the last. Both complete with status 2, code 0x22 and the
+       address of the failing beat, a valid job follows bit-exact, and cell 6
+       stays bit-exact beside them.
+     - top
+     - passing
+   * - top_mem_stalls
+     - Long stalls of every channel of the manager port. Top case mem_stalls
+       (``stall`` action of the memory model) keeps AR, AW, W, R and B
+       stalled for 4,000 cycles each while cells 0 and 1 run las jobs. It then
+       aborts cell 0 while the AW, W and B of its writing job stall, so the
+       job completes aborted (0x50) only after the stall, holds an IQ read of
+       a cell 1 job for 30,000 cycles while cell 0 rings another job, aborts
+       cell 1 while AR and R stall with its job reading, and kills a
+       two-turn job of cell 0 with SLVERR on its last tile while the W beats
+       of its first turn stall. The AXI checker holds every presented burst to
+       its handshake rules and the 16 reads and 8 writes outstanding, each
+       abort is held to the kill latency of *Delos-MIMO interface*, Abort,
+       and every other job is bit-exact.
+     - top
+     - passing
+   * - top_exokay
+     - EXOKAY is a success. Top case exokay_mix has the memory answer EXOKAY
+       in place of OKAY on every read beat and write response, and then on
+       half of them, while cells 0 to 2 run las and mmse jobs. Descriptor
+       reads, data and completion records all count as successful, every job
+       is bit-exact, and SLVERR on an IQ beat and DECERR on an LLR write still
+       kill their jobs with status 2 and 3.
+     - top
+     - passing
 
 Tests outside the plan
 ======================
@@ -1471,6 +1618,13 @@ pass on their own while the planned row they belong to is still open.
    * - model_rounding
      - Rounding is odd-symmetric, and the array form agrees with the scalar
        one. Pytest ``test_numerics.py::test_rounding_is_odd_symmetric``.
+     - model
+     - passing
+   * - model_rounding_long_shifts
+     - The array rounding agrees with the scalar one for shifts past 62 bits,
+       and the MMSE LLRs of a dropped pivot are 0 for every QAM order. Pytest
+       ``test_numerics.py::test_rounding_long_shifts`` and
+       ``test_dropped_pivot_mmse_llrs_are_zero``.
      - model
      - passing
    * - model_lane_step

@@ -963,6 +963,42 @@ def page_cross_reduced():
 
 
 @builder
+def page_cross_full():
+    c = Case('page_cross_full', 'full', 'more than 16 streams with buffers an odd number of beats below 4 KiB '
+             'boundaries, so the two 64-byte halves of an RE and of an H row fall into different bursts: a 32x16 las '
+             'job, a 20x5 mmse job of 13 symbols in 2-PRB blocks and a 17x4 las job of 14 symbols at PRB 272')
+    cs = c.add_cell(5, 0x00_F400_0000, 4 * MIB)
+    page = 4096
+    base = tlm.ceil_to(cs.next_free, page)
+
+    def below(index, back=64):
+        return base + page * (index + 1) - back
+
+    descs = []
+    descs.append(c.add_job(5, gen.make_job(310, streams=32, layers=16, qm=[0, 1, 2, 3] * 4, prb_count=3, symbols=2,
+                                           snr_db=14),
+                           mode=1, cap=16, budget=10 ** 6, prb_start=77, slot=0x210, tag=0x9A9F0000, iq=below(0),
+                           h=below(4), noise=below(18), sinr=below(19), llr=below(20), llr_stride=3 * 2 * 12 * 8 + 64))
+    descs.append(c.add_job(5, gen.make_job(311, streams=20, layers=5, qm=[3, 1, 2, 0, 3], prb_count=2, symbols=13,
+                                           chblk=1, snr_db=14),
+                           mode=0, cap=16, budget=0, prb_start=41, slot=0x211, tag=0x9A9F0001, iq=below(30, 192),
+                           h=below(42, 192), noise=below(43), sinr=below(44), llr=below(45, 192),
+                           llr_stride=2 * 13 * 12 * 8 + 3 * 64))
+    descs.append(c.add_job(5, gen.make_job(312, streams=17, layers=4, qm=[1, 3, 0, 2], prb_count=1, symbols=14,
+                                           chblk=2, snr_db=14),
+                           mode=1, cap=16, budget=10 ** 6, prb_start=272, slot=0x212, tag=0x9A9F0002, iq=below(52),
+                           h=below(59), noise=below(60), sinr=below(61), llr=below(62, 128),
+                           llr_stride=14 * 12 * 8 + 64))
+    assert_apart(descs)
+    cs.next_free = below(66, 0)
+    c.start()
+    c.doorbell(5)
+    c.service(5, 3)
+    c.check_counters()
+    return c
+
+
+@builder
 def addr_carry_reduced():
     c = Case('addr_carry_reduced', 'reduced', 'buffers that run across 2^32 and its multiples up to 5 x 2^32 in a '
              '26 GiB window, with llr_stride 0xC0000000 and 0x80000000 so that the layer offsets need more than '

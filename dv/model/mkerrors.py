@@ -1360,7 +1360,8 @@ def page_cross_errors():
     # IQ tile 0 and H block 4 cross a boundary one beat after their start, and so do the noise
     # words of blocks 16 to 19 and the SINR records of blocks 2 and 3.
     jobs = [job(1300 + i, i) for i in range(6)]
-    assert (jobs[2].h + 4 * 1024 + 64) % page == 0
+    assert all((a + 64) % page == 0 for a in (jobs[0].iq, jobs[1].noise, jobs[2].h + 4 * 1024, jobs[3].sinr,
+                                                jobs[4].llr))
     assert_apart(jobs)
     cs.next_free = below(20 * 6)
     side = c.add_cell(2, 0x00_7000_0000, MIB)
@@ -1379,7 +1380,7 @@ def page_cross_errors():
     c.rderr(jobs[1].noise + 64, tlm.DECERR)
     c.rderr(jobs[2].h + 4 * 1024 + 64, tlm.DECERR)
     c.wrerr(jobs[3].sinr + 64, tlm.SLVERR)
-    c.wrerr(jobs[4].llr + 2 * jobs[4].llr_stride + 64, tlm.DECERR)
+    c.wrerr(jobs[4].llr + 64, tlm.DECERR)
     c.rderr(c.cells[3].dring_base, tlm.DECERR)
     c.wrerr(c.cells[5].cring_base, tlm.DECERR)
     c.doorbell(0)

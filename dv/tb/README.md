@@ -94,6 +94,8 @@ The harness also watches the manager port as a whole:
 * a completion record must not be written to an entry software has not consumed, that is an entry from the last
   CRING_CONS written by the host up to the records answered OKAY so far
 * after a reset the block must stay off the port until a DRING_PROD register is written
+* a descriptor read and a completion write are single beats, and a completion record sets the strobes
+  of exactly one half of its beat
 
 The issuing cell of a burst is found from its address. Reads inside a cell's descriptor ring
 and writes inside its completion ring belong to that cell, with the ring placement taken from
@@ -124,6 +126,8 @@ must hold no open transaction when the reset starts.
 | `rderr ADDR KIND`, `wrerr ADDR KIND` | arms the beat at ADDR with SLVERR (2) or DECERR (3), or disarms it with 0 |
 | `rderr_burst BASE LIMIT NTH BEAT KIND` | the NTH read burst that starts inside BASE..LIMIT answers KIND on beat BEAT, or on its last beat when shorter; an arm that never fires fails the case |
 | `memlat READ WRITE [READY VALID]` | new mean latencies, and optionally the ready and valid percentages of the memory |
+| `stall CHANNELS N` | the memory takes no handshake on the named channels (`ar`, `aw`, `w`, `r`, `b`, separated by commas) for the next N cycles, while the script runs on |
+| `exokay PERCENT` | from now on the memory answers EXOKAY in place of OKAY on that share of its read beats and write responses |
 | `reset N` | block and memory reset for N cycles |
 | `reset_block N` | block-only reset for N cycles with the memory running |
 | `timeout N` | cycle watchdog |
@@ -173,6 +177,7 @@ aborts after it.
 | `+MEM_WR_LAT=<cycles>` | 100 | mean write response latency |
 | `+MEM_READY_PCT=<n>` | 70 | percentage of cycles with AR, AW and W ready |
 | `+MEM_VALID_PCT=<n>` | 80 | percentage of cycles in which a due R beat or B response is offered |
+| `+MEM_EXOKAY_PCT=<n>` | 0 | percentage of successful read beats and write responses answered EXOKAY |
 | `+MEM_RDERR_NTH=<n>` | off | the n-th read burst answers an error on its first beat |
 | `+MEM_RDERR_KIND=<2 or 3>` | 2 | SLVERR or DECERR for `MEM_RDERR_NTH` |
 | `+HOST_READY_PCT=<n>` | 80 | percentage of cycles with BREADY and RREADY |
