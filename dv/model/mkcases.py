@@ -893,6 +893,58 @@ def shift_jobs(seed):
     return tiny, mixed
 
 
+def sweep_job(seed, streams, qm, strong=0):
+    """One 1-PRB block per amplitude 2^k (k = 0 to 15) of the last layer, one symbol each.
+
+    With strong 1 or 2, layer 0 is a QPSK layer at full or half scale beside it. Block k holds IQ at
+    the level of its channel, except every fourth block, which holds full-scale IQ."""
+    layers = len(qm)
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=16, symbols=1, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    phase = np.exp(2j * np.pi * rng.random((16, streams)))
+    h = np.zeros((16, layers, streams), dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for k in range(16):
+        h[k, -1] = gen.quantize(phase[k] * (1 << k))
+        h[k, -1, 0] = min(1 << k, 32767)
+        if strong:
+            h[k, 0] = np.round(full_scale(rng, streams) / strong)
+        level = np.abs(h[k]).sum(axis=0).max()
+        noise = rng.standard_normal((12, streams)) + 1j * rng.standard_normal((12, streams))
+        y[k, 0] = gen.quantize(jd.x[0, 12 * k:12 * k + 12] @ h[k] + noise * max(1.0, level / 100))
+        if k % 4 == 3:
+            y[k, 0] = full_scale(rng, (12, streams))
+    jd.h = h
+    jd.y = y
+    jd.noise = [int(min(0xFFFFFFFF, 16 * max(1.0, (np.abs(h[k]).max() / 100) ** 2))) for k in range(16)]
+    return jd
+
+
+@builder
+def shift_sweep_reduced():
+    c = Case('shift_sweep_reduced', 'reduced', 'matched-filter shifts at every value from -11 to 29 and at 31: jobs '
+             'of 16 one-PRB blocks whose last layer has a channel of 2^k LSB in block k, 1x1 256QAM, 12x1 QPSK, and '
+             '16x2 with a QPSK layer at half and at full scale beside a 256QAM layer, with every fourth block at '
+             'full-scale IQ; las and mmse')
+    c.add_cell(1, 0x00_E700_0000, MIB)
+    jobs = [sweep_job(320, 1, [3]), sweep_job(321, 12, [0]), sweep_job(322, 16, [0, 3], strong=2),
+            sweep_job(323, 16, [0, 3], strong=1)]
+    for i, jd in enumerate(jobs):
+        c.add_job(1, jd, mode=i & 1, cap=16, budget=10 ** 6, prb_start=200 + i, slot=0x20 + i, tag=0x5F180000 + i)
+    c.start()
+    c.doorbell(1)
+    c.service(1, len(jobs))
+    c.check_counters()
+
+    shifts = set()
+    for jd in jobs:
+        for b in range(jd.nblocks):
+            coef = fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=4)
+            shifts |= {int(v) for v in coef['c_shift'][:jd.layers]}
+    assert set(range(-11, 30)) | {31} <= shifts, sorted(set(range(-11, 30)) - shifts)
+    return c
+
+
 @builder
 def shift_extremes_reduced():
     c = Case('shift_extremes_reduced', 'reduced', 'matched-filter shifts at their ends: a 1x1 256QAM job whose channel '
