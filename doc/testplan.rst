@@ -413,7 +413,8 @@ Corner cases of the requirements
        limits, and each result follows the numerics exactly. Top case
        hot_input_reduced runs one 16x4 input of alternating QPSK and 256QAM
        layers in four 1-PRB blocks. Block 0 has a channel of a few LSB, so c
-       saturates at both ends in its real and imaginary parts, and x with it.
+       saturates at both ends in its real and imaginary parts, and c~, x and
+       the unbiased estimate u with it.
        Block 1 has full-scale channel and IQ with zero noise, block 2 the
        noise word 0xFFFFFFFF and block 3 a clean signal with zero noise, so
        LLRs clip at +127 and -127 and z passes 2^30. The same input runs as las
@@ -450,6 +451,17 @@ Corner cases of the requirements
        the rounding shift of 65 overflowed the model's 64-bit arithmetic. The
        design wrote 0, as the numerics give, and the model now rounds such
        shifts exactly (model_rounding_long_shifts).
+     - top
+     - passing
+   * - top_shift_sweep
+     - The matched-filter shift 16 - t_l + s at every value from -11 to 29 and
+       at 31. Top case shift_sweep_reduced runs jobs of 16 one-PRB blocks, one
+       symbol each, whose last layer has a channel of 2^k LSB in block k: a
+       1x1 256QAM job, a 12x1 QPSK job, and two 16x2 jobs with a QPSK layer at
+       half and at full scale beside a 256QAM layer. Block k holds IQ at the
+       level of its channel, and every fourth block full-scale IQ. The
+       generator checks the shifts in the model, and the jobs alternate las
+       and mmse, all bit-exact.
      - top
      - passing
    * - top_padding_ignored

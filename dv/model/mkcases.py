@@ -665,6 +665,18 @@ def corner_hits(jd, d, n_layers=4):
         z0, d0, x = fixed.mf_batch(coef, y, d.mode, d.tp)
         if (np.abs(x) == fixed.X_MAX).any():
             hits.add('x')
+        c = np.concatenate([fixed.rescale_sat(yi @ hs_re.T + yq @ hs_im.T, coef['c_shift'], fixed.C_MAX),
+                            fixed.rescale_sat(yq @ hs_re.T - yi @ hs_im.T, coef['c_shift'], fixed.C_MAX)], axis=1)
+        n = coef['n_layers']
+        for half in (c[:, :n], c[:, n:]):
+            raw = fixed.rnd_array(half[:, :jd.layers] << fixed.CT_FRAC, coef['c_exp'][:jd.layers])
+            if (np.abs(raw) > fixed.CT_MAX).any():
+                hits.add('ct')
+        for l in range(jd.layers):
+            m, e = coef['inv_mu'][l]
+            raw = fixed.rnd_array(x[:, [l, n + l]] * m, e - fixed.MU_FRAC)
+            if (np.abs(raw) > fixed.X_MAX).any():
+                hits.add('u')
         point, residual = d0, z0
         searched = fixed.search_mask(d.tp, jd.layers, n_layers)
         if d.mode == 1:
@@ -742,7 +754,7 @@ def hot_input_reduced():
     hits = corner_hits(jd, descs[0])
     for part in ('re', 'im'):
         assert {'c_%s_high' % part, 'c_%s_low' % part} <= hits, hits
-    assert {'x', 'clamp_high', 'clamp_low', 'llr_high', 'llr_low', 'z_wide'} <= hits, hits
+    assert {'ct', 'x', 'u', 'clamp_high', 'clamp_low', 'llr_high', 'llr_low', 'z_wide'} <= hits, hits
     assert {'llr_high', 'llr_low'} <= corner_hits(jd, descs[3])
 
     # A las RE with no allowance falls back to the MMSE soft bits, so iter_budget 0 gives the
@@ -780,7 +792,7 @@ def hot_input_full():
     hits = corner_hits(split, first, n_layers=16)
     assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low'} <= hits, hits
     hits = corner_hits(hot, second, n_layers=16)
-    assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low', 'x', 'llr_high', 'llr_low'} <= hits, hits
+    assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low', 'ct', 'x', 'u', 'llr_high', 'llr_low'} <= hits, hits
     assert all(r[4].status == 0 for r in c.block.records)
     return c
 
