@@ -419,8 +419,9 @@ Corner cases of the requirements
        noise word 0xFFFFFFFF and block 3 a clean signal with zero noise, so
        LLRs clip at +127 and -127 and z passes 2^30. The same input runs as las
        at cap 16 (steps clamped at both grid edges), las at cap 1, las with
-       iter_budget 0, mmse, las with layers 0 and 3 transform-precoded, and las
-       with a budget that runs out at RE 30 in tile 1. The generator checks
+       iter_budget 0, mmse, las with layers 0 and 3 transform-precoded, las
+       with a budget that runs out at RE 30 in tile 1, and las with
+       iter_budget 1. The generator checks
        every one of these limits in the model, and that the las job with
        iter_budget 0 writes the same LLRs and SINR as the mmse job, because
        an RE without allowance falls back to the MMSE soft bits. Every job is
@@ -451,6 +452,15 @@ Corner cases of the requirements
        the rounding shift of 65 overflowed the model's 64-bit arithmetic. The
        design wrote 0, as the numerics give, and the model now rounds such
        shifts exactly (model_rounding_long_shifts).
+     - top
+     - passing
+   * - top_tp_las_reduced
+     - Transform-precoded layers in a las job of the reduced build. Top case
+       tp_las_reduced runs a 16x4 input at -2 dB whose layers 1 and 2 (16QAM
+       and 256QAM) are transform-precoded beside searched QPSK and 64QAM
+       layers, 3 PRBs of 14 symbols in 2-PRB blocks, with an ample
+       iter_budget, one that runs out in tile 1 and 0. All bit-exact with C4
+       and C5 matching.
      - top
      - passing
    * - top_shift_sweep

@@ -727,7 +727,8 @@ def hot_input_reduced():
              '+32767 and -32768 on every stream, a channel of a few LSB so that c saturates at both ends, '
              'full-scale channel with zero noise, the largest noise word and a clean block with zero noise, run '
              'as las at cap 16, las at cap 1, las with iter_budget 0, mmse, las with layers 0 and 3 '
-             'transform-precoded, and las with an iter_budget that runs out in the middle of tile 1')
+             'transform-precoded, and las with an iter_budget that runs out in the middle of tile 1 and with '
+             'iter_budget 1')
     cs = c.add_cell(4, 0x00_E000_0000, MIB)
     jd = hot_job(242)
 
@@ -737,7 +738,8 @@ def hot_input_reduced():
     assert iters[30] >= 2
     runs = [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=1, cap=1, budget=10 ** 6),
             dict(mode=1, cap=16, budget=0), dict(mode=0, cap=16, budget=0),
-            dict(mode=1, cap=16, budget=10 ** 6, tp=0b1001), dict(mode=1, cap=16, budget=short)]
+            dict(mode=1, cap=16, budget=10 ** 6, tp=0b1001), dict(mode=1, cap=16, budget=short),
+            dict(mode=1, cap=16, budget=1)]
     first = None
     descs = []
     for i, run in enumerate(runs):
@@ -764,6 +766,7 @@ def hot_input_reduced():
     assert outputs[0] != outputs[2] and outputs[4] != outputs[0] and outputs[1] != outputs[0]
     assert [r[4].degraded for r in c.block.records][:5] == [0, 0, 96, 0, 0]
     assert c.block.records[5][4].degraded == 96 - 30 and c.block.records[5][4].iters == short
+    assert c.block.records[6][4].iters == 1 and c.block.records[6][4].degraded >= 95
     assert all(r[4].status == 0 for r in c.block.records)
     return c
 
@@ -982,6 +985,31 @@ def shift_extremes_reduced():
     assert {-11, 30, 42} <= shifts, shifts
     assert 'c_re_high' in corner_hits(tiny, c.block.records[0][3].desc)
     assert [r[4].flags for r in c.block.records] == [0, 2, 2]
+    return c
+
+
+@builder
+def tp_las_reduced():
+    c = Case('tp_las_reduced', 'reduced', 'las, 16x4 with layers 1 and 2 transform-precoded (16QAM and 256QAM) beside '
+             'QPSK and 64QAM layers at -2 dB, 3 PRB of 14 symbols in 2-PRB blocks from PRB 181, with iter_budget ample, '
+             'running out in tile 1, and 0')
+    c.add_cell(7, 0x00_E900_0000, MIB)
+    jd = gen.make_job(330, streams=16, layers=4, qm=[0, 1, 3, 2], tp=0b0110, prb_count=3, symbols=14, chblk=1,
+                      snr_db=-2)
+    iters = iterations_per_re(jd, mode=1, cap=16, budget=10 ** 6)
+    r = next(i for i in range(168 + 20, 2 * 168) if iters[i] >= 2)
+    first = None
+    for i, budget in enumerate((10 ** 6, sum(iters[:r + 1]) - 1, 0)):
+        shared = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(7, jd, images=first is None, mode=1, cap=16, budget=budget, prb_start=181, slot=0x30 + i,
+                      tag=0x7F000000 + i, **shared)
+        first = first or d
+    c.start()
+    c.doorbell(7)
+    c.service(7, 3)
+    c.check_counters()
+    records = [r[4] for r in c.block.records]
+    assert records[0].degraded == 0 and records[1].degraded > 0 and records[2].degraded == 3 * 14 * 12
     return c
 
 
