@@ -1591,6 +1591,18 @@ Errors and deadlines
        stays bit-exact beside them.
      - top
      - passing
+   * - top_cring_half_beat
+     - Completion rings whose base is 32 bytes past a beat. Top case
+       cring_half_beat places the rings of cells 0 to 2 at a base that is a
+       multiple of 32 but not of 64, so record j takes the upper half of a
+       beat when j is even. Cell 0 wraps a 2-entry ring twice with five jobs,
+       cell 1 writes three records into an 8-entry ring beside it, and cell 2
+       writes three records into a 4-entry ring whose last entry lies 32
+       bytes past its window, where it halts with 0x83 and that entry's
+       address. The harness fails a record that sets the strobes of anything
+       but its own half beat.
+     - top
+     - passing
    * - top_mem_stalls
      - Long stalls of every channel of the manager port. Top case mem_stalls
        (``stall`` action of the memory model) keeps AR, AW, W, R and B

@@ -1333,6 +1333,50 @@ def window_carry():
     return c
 
 
+def half_beat_ring(c, cs, base):
+    """Move a cell's completion ring to a base that is a multiple of 32 but not of 64."""
+    assert base % 64 == 32
+    c.regions.remove((cs.cring_base, cs.cring_base + 32 * cs.cring_size - 1))
+    cs.cring_base = base
+    c.regions.append((base, base + 32 * cs.cring_size - 1))
+
+
+@builder
+def cring_half_beat():
+    c = ErrorCase('cring_half_beat', 'reduced', 'completion rings whose base is 32 bytes past a beat, so record j takes '
+                  'the upper half of a beat when j is even: cell 0 wraps a 2-entry ring twice, cell 1 writes into an '
+                  '8-entry ring beside it, and cell 2 writes three records into a 4-entry ring whose last entry lies '
+                  'past its window by 32 bytes and halts with 0x83 at that entry')
+    cs0 = c.add_cell(0, 0x00_6A00_0000, MIB, dring_size=8, cring_size=2)
+    half_beat_ring(c, cs0, cs0.cring_base + 32)
+    cs1 = c.add_cell(1, 0x00_6A10_0000, MIB, dring_size=8, cring_size=8)
+    half_beat_ring(c, cs1, cs1.cring_base + 0x200 + 32)
+    cs2 = c.add_cell(2, 0x00_6A20_0000, 0x10000, dring_size=4, cring_size=4)
+    half_beat_ring(c, cs2, cs2.win_limit + 1 - 3 * 32)
+    for i in range(5):
+        c.add_job(0, tiny_job(1340 + i), mode=i & 1, cap=4, budget=100, slot=0x340 + i, tag=0xC3A00000 + i)
+    for i in range(3):
+        c.add_job(1, side_job(1345 + i), mode=1, cap=16, budget=10 ** 6, slot=0x348 + i, tag=0xC3A10000 + i)
+    lost = None
+    for i in range(4):
+        lost = c.add_job(2, tiny_job(1350 + i), mode=1, cap=4, budget=100, slot=0x350 + i, tag=0xC3A20000 + i)
+    job = tlm.run_job(lost, c.mem)
+    c.extra_partial += job.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.start()
+    c.doorbell(0)
+    c.doorbell(1)
+    c.doorbell(2)
+    c.service(0, 5)
+    c.service(1, 3)
+    c.service(2, 3)
+    halted_at(c, 2, 0x83, irq=False)
+    c.check_counters()
+    assert c.block.cells[2].err_addr == cs2.win_limit + 1
+    assert [r[2] % 64 for r in c.block.records if r[0] == 0] == [32, 0, 32, 0, 32]
+    return c
+
+
 # Errors on beats next to a 4 KiB boundary
 
 @builder
