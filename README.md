@@ -63,7 +63,8 @@ and the block moves all data over one AXI4 manager port.
   and a killed job issues no further read or write burst.
 - A bit-exact Python model (`dv/model/dlmodel`), a double-precision model of
   the same algorithm, a seeded channel generator, and a SystemVerilog testbench
-  with an AXI4 memory model that can hold responses, an AXI protocol checker,
+  with an AXI4 memory model that can hold responses, stall any channel and
+  answer EXOKAY, an AXI protocol checker,
   a per-cell window monitor, random multi-cell traffic, race cases that fail
   when they miss their state, and bound checkers on every unit. SymbiYosys
   proofs of the FIFO, budget pool, DMA rules, completion writer, turn ring,
@@ -230,7 +231,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Skew inside the dl_tile blocks | with the ports timed against their own clock tree, most partitions need few or no hold buffers (none in `dl_dma_rd`, which took 9,550 against the ideal edge), but the two blocks of `dl_tile` keep 235 to 305 ps of skew at WC between the clock pins of their RAM macros, which CTS reaches through a tree of its own, and their flops. Hold repair spends 7,081 buffers across it in `dl_tile_iq` and cannot close it in `dl_tile_turns`. Buffer spacing, cluster size and level balancing in CTS did not reduce it (`syn/README.md`, Clock trees). The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, which had made hold at the inputs at WC and at the outputs at BC pessimistic by the difference of the two trees. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. With two job slots its induction ran past ten minutes, so the order among job slots (`a_resolve_first`) is checked only in simulation. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is checked only in simulation, because its k-induction had not finished after ten minutes. A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that both dl_las proofs cover but no simulation has hit. |
-| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file is below 90%: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case drives a matched-filter sum far enough to saturate c (the holes are listed by `make coverage`). |
+| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file was below 90% in the last `make coverage`: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case then drove a matched-filter sum far enough to saturate c. The cases added since (hot_input_reduced, hot_input_full, shift_extremes_reduced and shift_sweep_reduced) saturate c at both ends and take its shift from -11 to 31 and 42, and their own coverage data, merged with mmse and mmse_reduced, reach 65 of its 70 lines and all 20 branches in both builds. Lines 93 and 95 to 98 stay unhit by every stimulus we tried, so they may not be reachable. A whole `make coverage` has not been run on these cases yet. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The five longest reduced cases are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
