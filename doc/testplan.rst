@@ -474,6 +474,18 @@ Corner cases of the requirements
        and mmse, all bit-exact.
      - top
      - passing
+   * - top_numeric_fuzz
+     - Random jobs whose blocks each take their own numeric extremes.
+       ``fuzz_job`` in ``dv/model/mkcases.py`` draws the shape, qm, tp, mode,
+       cap and budget of each job, and for each block a channel level of 2^0
+       to 2^15 LSB per column (some columns zero), IQ at that level, at a
+       random level or at full scale, and a noise word of 0, 1, the true
+       variance, a random word or 0xFFFFFFFF. Top cases numeric_fuzz_reduced
+       (12 jobs, seed 340) and numeric_fuzz_full (6 jobs up to 32x16, seed
+       341) are bit-exact. Seeds 400 to 439 in the reduced build and 500 to
+       511 in the full build, run once outside the suite, passed too.
+     - top
+     - passing
    * - top_padding_ignored
      - Padding in the input buffers is never used. Top case
        padding_garbage_reduced fills every byte the block must ignore with

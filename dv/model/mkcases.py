@@ -1013,6 +1013,80 @@ def tp_las_reduced():
     return c
 
 
+def fuzz_job(rng, max_streams, max_layers):
+    """A job of random shape whose blocks each take their own extremes: a level of 2^0 to 2^15 LSB per
+    channel column, IQ at the channel's level, at a random level or at full scale, and a noise word
+    of 0, 1, the true variance, a random word or 0xFFFFFFFF."""
+    streams = int(rng.integers(1, max_streams + 1))
+    layers = int(rng.integers(1, min(max_layers, streams) + 1))
+    qm = [int(q) for q in rng.integers(0, 4, size=layers)]
+    tp = int(rng.integers(0, 1 << layers)) if rng.random() < 0.3 else 0
+    chblk = int(rng.integers(0, 3))
+    jd = gen.make_job(int(rng.integers(1 << 30)), streams=streams, layers=layers, qm=qm, tp=tp,
+                      prb_count=int(rng.integers(1, 6)), symbols=int(rng.integers(1, 3)), chblk=chblk, snr_db=20)
+    per_block = tlm.chblk_prbs(chblk)
+    h = np.zeros(jd.h.shape, dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    noise = []
+    for b in range(jd.nblocks):
+        levels = 2.0 ** rng.integers(0, 16, size=layers)
+        if rng.random() < 0.2:
+            levels[rng.integers(layers)] = 0
+        phase = np.exp(2j * np.pi * rng.random((layers, streams))) * rng.rayleigh(0.7, (layers, streams))
+        h[b] = gen.quantize(phase * levels[:, None])
+        sigma = 2.0 ** rng.uniform(0, 14)
+        for p in range(b * per_block, min((b + 1) * per_block, jd.prb_count)):
+            shape = y[p].shape
+            pick = rng.random()
+            if pick < 0.2:
+                y[p] = full_scale(rng, shape)
+            elif pick < 0.3:
+                y[p] = gen.quantize(sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)))
+            else:
+                clean = jd.x[:, 12 * p:12 * p + 12, :] @ h[b]
+                y[p] = gen.quantize(clean + sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)))
+        word = [0, 1, int(min(0xFFFFFFFF, 32 * sigma ** 2)), int(rng.integers(1 << 32)), 0xFFFFFFFF]
+        noise.append(word[int(rng.choice(5, p=[0.15, 0.1, 0.5, 0.15, 0.1]))])
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    fields = dict(mode=int(rng.random() < 0.75), cap=int(rng.integers(1, 17)), tp=tp,
+                  budget=int(rng.choice([10 ** 6, rng.integers(0, 200)])), prb_start=int(rng.integers(0, 268)))
+    return jd, fields
+
+
+def fuzz_case(name, size, seed, count, description):
+    c = Case(name, size, description)
+    c.add_cell(3, 0x00_EA00_0000, 8 * MIB, dring_size=16, cring_size=16)
+    dims = (16, 4) if size == 'reduced' else (32, 16)
+    rng = np.random.default_rng(seed)
+    for i in range(count):
+        jd, fields = fuzz_job(rng, *dims)
+        c.add_job(3, jd, slot=0x40 + i, tag=0xF0220000 + 0x100 * seed + i, **fields)
+    c.start()
+    c.doorbell(3)
+    c.service(3, count)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def numeric_fuzz_reduced():
+    return fuzz_case('numeric_fuzz_reduced', 'reduced', 340, 12, 'twelve jobs of random shape, mode, cap and budget '
+                     'whose blocks each draw a channel level of 2^0 to 2^15 LSB per column (some zero), IQ at that '
+                     'level, at a random level or at full scale, and a noise word of 0, 1, the true variance, a '
+                     'random word or 0xFFFFFFFF')
+
+
+@builder
+def numeric_fuzz_full():
+    return fuzz_case('numeric_fuzz_full', 'full', 341, 6, 'six jobs of random shape up to 32x16, mode, cap and '
+                     'budget whose blocks each draw a channel level of 2^0 to 2^15 LSB per column (some zero), IQ at '
+                     'that level, at a random level or at full scale, and a noise word of 0, 1, the true variance, a '
+                     'random word or 0xFFFFFFFF')
+
+
 def page_job(seed, prb_count, symbols, qm, chblk=0, layers=4):
     return gen.make_job(seed, streams=16, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols, chblk=chblk,
                         snr_db=14)
