@@ -139,6 +139,8 @@ module axi_mem #(
   longint unsigned w_stall_until;
   longint unsigned r_stall_until;
   longint unsigned b_stall_until;
+  // mean cycles between random stalls of one channel, 0 for none
+  int unsigned stall_gap;
 
   // open transactions
   read_burst_t read_q[$];
@@ -167,6 +169,8 @@ module axi_mem #(
     void'($value$plusargs("MEM_READY_PCT=%d", ready_percent));
     void'($value$plusargs("MEM_VALID_PCT=%d", valid_percent));
     void'($value$plusargs("MEM_EXOKAY_PCT=%d", exokay_percent));
+    stall_gap = 0;
+    void'($value$plusargs("MEM_STALL_GAP=%d", stall_gap));
     read_error_nth = 0;
     cycle = 0;
     ar_stall_until = 0;
@@ -572,6 +576,18 @@ module axi_mem #(
           presented_key = bresp_q[i].hold_key;
           bresp_q.delete(i);
         end
+      end
+
+      // Random stalls of up to 1,000 cycles, each on one channel, never shortening a stall in progress
+      if (stall_gap != 0 && $urandom_range(stall_gap - 1, 0) == 0) begin
+        automatic longint unsigned stall_end = cycle + $urandom_range(1000, 1);
+        case ($urandom_range(4, 0))
+          0: if (stall_end > ar_stall_until) ar_stall_until = stall_end;
+          1: if (stall_end > aw_stall_until) aw_stall_until = stall_end;
+          2: if (stall_end > w_stall_until) w_stall_until = stall_end;
+          3: if (stall_end > r_stall_until) r_stall_until = stall_end;
+          default: if (stall_end > b_stall_until) b_stall_until = stall_end;
+        endcase
       end
 
       // Ready gaps are drawn fresh every cycle; W is buffered ahead of AW up to 64 beats.

@@ -1113,6 +1113,10 @@ module tb_top;
           if (tokens.size() == 2 && parse_number(tokens[1], 0, a) && a <= 100) u_mem.exokay_percent = int'(a);
           else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
+        "stalls": begin
+          if (tokens.size() == 2 && parse_number(tokens[1], 0, a)) u_mem.stall_gap = int'(a);
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
         "stall": begin
           if (!(tokens.size() == 3 && parse_number(tokens[2], 0, a) && u_mem.stall(tokens[1], int'(a))))
             error($sformatf("host.txt line %0d not understood: %s", host_line, line));

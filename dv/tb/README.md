@@ -127,6 +127,7 @@ must hold no open transaction when the reset starts.
 | `rderr_burst BASE LIMIT NTH BEAT KIND` | the NTH read burst that starts inside BASE..LIMIT answers KIND on beat BEAT, or on its last beat when shorter; an arm that never fires fails the case |
 | `memlat READ WRITE [READY VALID]` | new mean latencies, and optionally the ready and valid percentages of the memory |
 | `stall CHANNELS N` | the memory takes no handshake on the named channels (`ar`, `aw`, `w`, `r`, `b`, separated by commas) for the next N cycles, while the script runs on |
+| `stalls GAP` | from now on the memory stalls one channel drawn at random for 1 to 1,000 cycles, on average every GAP cycles (0 stops it) |
 | `exokay PERCENT` | from now on the memory answers EXOKAY in place of OKAY on that share of its read beats and write responses |
 | `reset N` | block and memory reset for N cycles |
 | `reset_block N` | block-only reset for N cycles with the memory running |
@@ -177,6 +178,7 @@ aborts after it.
 | `+MEM_WR_LAT=<cycles>` | 100 | mean write response latency |
 | `+MEM_READY_PCT=<n>` | 70 | percentage of cycles with AR, AW and W ready |
 | `+MEM_VALID_PCT=<n>` | 80 | percentage of cycles in which a due R beat or B response is offered |
+| `+MEM_STALL_GAP=<n>` | 0 | mean cycles between random stalls of one channel for 1 to 1,000 cycles, 0 for none |
 | `+MEM_EXOKAY_PCT=<n>` | 0 | percentage of successful read beats and write responses answered EXOKAY |
 | `+MEM_RDERR_NTH=<n>` | off | the n-th read burst answers an error on its first beat |
 | `+MEM_RDERR_KIND=<2 or 3>` | 2 | SLVERR or DECERR for `MEM_RDERR_NTH` |
