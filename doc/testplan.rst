@@ -1581,6 +1581,17 @@ Errors and deadlines
        random`` seeds 301 to 340. All passed.
      - top
      - passing
+   * - top_random_stall
+     - Random multi-cell traffic while the memory stalls its channels. The
+       suite entry top_random_stall runs the ``--short`` random cases of
+       reduced seeds 221 to 228 with ``+MEM_STALL_GAP=300`` (one channel
+       stalled for 1 to 1,000 cycles every 300 cycles on average) and
+       ``+MEM_EXOKAY_PCT=50``. All pass. Reduced seeds 301 to 340 also
+       passed once with the same settings, and every reduced directed case
+       passed with ``+MEM_STALL_GAP=500`` except deadline_same_cycle, whose
+       check needs fixed memory timing, and wrerr_pair, a known failure.
+     - top
+     - passing
    * - top_page_cross_errors
      - Errors on beats next to a 4 KiB boundary keep to their job. Top case
        page_cross_errors places the buffers of six 20-PRB las jobs of cell 0

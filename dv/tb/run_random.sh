@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
 # Generate random-traffic cases for the given seeds into the build folder and run them.
 #   dv/tb/run_random.sh [--small] [--short] [--size full|reduced] SEED ...
-# Environment as for run_tests.sh; the cases go to $BUILD_DIR/random_cases.
+# Environment as for run_tests.sh; the cases go to $RANDOM_CASES (default $BUILD_DIR/random_cases).
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build_dir=${BUILD_DIR:-$root/build/tb}
 build_dir=$(mkdir -p "$build_dir" && cd "$build_dir" && pwd)
 python=${PYTHON:-python3}
-out=$build_dir/random_cases
+out=${RANDOM_CASES:-$build_dir/random_cases}
 
 options=()
 size=full

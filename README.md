@@ -83,7 +83,7 @@ Every parallel step is sized from `nproc`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers in `dv/lint/waivers.vlt` |
-| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, the reduced error and abort cases again at three other memory timings, random-traffic seeds (some at short memory latency), the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
+| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, the reduced error and abort cases again at three other memory timings, random-traffic seeds (some at short memory latency, some with random channel stalls and EXOKAY responses), the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges and reports the coverage of the last `make test` against 90% and the cover points (`dv/coverage/README.md`) |
 | `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_dma_cut, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
@@ -114,7 +114,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Top-level cases, full size | 79 of 79 pass | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
 | Top-level cases, reduced size | 73 of 74 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
-| Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36 and reduced short-latency seeds 201 to 208 pass | all | `make test` (top_random, top_random_reduced, top_random_short) |
+| Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
 | Capacity on pure noise, every search to the cap | 147,939 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
 | Capacity at a 300-cycle mean write latency | 311,175 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |

@@ -16,8 +16,11 @@ SEED ...` writes one folder per seed with `dv/model/mkrandom.py` into `$BUILD_DI
 runs them, at full size unless `--size reduced` is given. `--short` draws read latency means of 0 to
 60 cycles, write latency means of 0 to 40 and ready and valid percentages down to 15, and gives some
 cells descriptors with a deadline of one cycle. The top_random entry of `make test` runs seeds 1 to 3
-with `--small`, top_random_short reduced seeds 201 to 208 with `--short`, and `make random` runs
-seeds 101 to 110 and reduced seeds 301 to 340 with `--short`.
+with `--small`, top_random_short reduced seeds 201 to 208 with `--short`, top_random_stall reduced
+seeds 221 to 228 with `--short` while the memory stalls one channel for up to 1,000 cycles every 300
+cycles on average and answers EXOKAY on half of its successful responses, and `make random` runs
+seeds 101 to 110 and reduced seeds 301 to 340 with `--short`. `RANDOM_CASES` moves the case folder
+out of `$BUILD_DIR`, so that two entries that share a build do not write over each other's cases.
 
 The timing sweep is not committed either. `dv/tb/run_timing.sh POINTS SEED ...` copies the reduced
 error, abort, deadline, ring and reset cases listed in `dv/tb/timing_variants.py` into
