@@ -1623,7 +1623,34 @@ Errors and deadlines
        writes three records into a 4-entry ring whose last entry lies 32
        bytes past its window, where it halts with 0x83 and that entry's
        address. The harness fails a record that sets the strobes of anything
-       but its own half beat.
+       but its own half beat. The case passes at the default memory timing,
+       and fails like top_cring_window_busy at the lat20, press and press0
+       points of ``dv/tb/timing_variants.py``, which are not run on it in
+       the suite.
+     - top
+     - passing
+   * - top_cring_window_busy
+     - A completion entry past the window top halts its own cell only, while
+       other cells write records. Top case cring_window_busy (reduced build,
+       mean memory latency of 40 cycles) rings five jobs of cell 0 into a
+       2-entry ring and three of cell 1, while cell 2 writes two records into
+       a 4-entry ring whose entry 2 lies past its window top. Cell 2 must halt
+       with 0x83 at that entry, and cells 0 and 1 must get every record
+       bit-exact. The case fails at seed 1: the dl_cmpl checker sees a write
+       response for the completion writer while it is not waiting for one
+       (``a_response_expected``), and with that checker left out the run
+       hangs with cell 2 neither halted nor written and no further record of
+       cell 0. In a sweep of the same setup, 6 of 36 runs at latencies of 4
+       to 60 cycles failed the same way.
+     - top
+     - failing
+   * - top_cring_window_wstall
+     - The same halt while W is stalled with another cell's write bursts
+       waiting. Top case cring_window_wstall holds the LLR write response of
+       the third job of cell 2, whose completion entry lies past the window
+       top, while cell 1 writes a 16-PRB job, stalls W for 3,000 cycles and
+       releases the response. Cell 2 halts with 0x83 at the entry, and cell
+       1 completes bit-exact.
      - top
      - passing
    * - top_mem_stalls

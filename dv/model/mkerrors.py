@@ -40,6 +40,10 @@ def format_extra(a):
         return 'reset_block %d' % a[1]
     if kind == 'await_delivered':
         return 'await_delivered %010X %d' % a[1:]
+    if kind == 'await_state':
+        return 'await_state %s %d' % a[1:]
+    if kind == 'stall':
+        return 'stall %s %d' % a[1:]
     return format_action(a)
 
 
@@ -1341,39 +1345,99 @@ def half_beat_ring(c, cs, base):
     c.regions.append((base, base + 32 * cs.cring_size - 1))
 
 
-@builder
-def cring_half_beat():
-    c = ErrorCase('cring_half_beat', 'reduced', 'completion rings whose base is 32 bytes past a beat, so record j takes '
-                  'the upper half of a beat when j is even: cell 0 wraps a 2-entry ring twice, cell 1 writes into an '
-                  '8-entry ring beside it, and cell 2 writes three records into a 4-entry ring whose last entry lies '
-                  'past its window by 32 bytes and halts with 0x83 at that entry')
+def cring_window_case(name, description, half, latency=None):
+    """Cells 0 and 1 write records while cell 2 meets a completion entry past its window top."""
+    c = ErrorCase(name, 'reduced', description)
     cs0 = c.add_cell(0, 0x00_6A00_0000, MIB, dring_size=8, cring_size=2)
-    half_beat_ring(c, cs0, cs0.cring_base + 32)
     cs1 = c.add_cell(1, 0x00_6A10_0000, MIB, dring_size=8, cring_size=8)
-    half_beat_ring(c, cs1, cs1.cring_base + 0x200 + 32)
     cs2 = c.add_cell(2, 0x00_6A20_0000, 0x10000, dring_size=4, cring_size=4)
-    half_beat_ring(c, cs2, cs2.win_limit + 1 - 3 * 32)
+    if half:
+        half_beat_ring(c, cs0, cs0.cring_base + 32)
+        half_beat_ring(c, cs1, cs1.cring_base + 0x200 + 32)
+        half_beat_ring(c, cs2, cs2.win_limit + 1 - 3 * 32)
+        kept = 3
+    else:
+        c.regions.remove((cs2.cring_base, cs2.cring_base + 32 * cs2.cring_size - 1))
+        cs2.cring_base = cs2.win_limit + 1 - 64
+        c.regions.append((cs2.cring_base, cs2.cring_base + 32 * cs2.cring_size - 1))
+        kept = 2
     for i in range(5):
         c.add_job(0, tiny_job(1340 + i), mode=i & 1, cap=4, budget=100, slot=0x340 + i, tag=0xC3A00000 + i)
     for i in range(3):
         c.add_job(1, side_job(1345 + i), mode=1, cap=16, budget=10 ** 6, slot=0x348 + i, tag=0xC3A10000 + i)
     lost = None
-    for i in range(4):
+    for i in range(kept + 1):
         lost = c.add_job(2, tiny_job(1350 + i), mode=1, cap=4, budget=100, slot=0x350 + i, tag=0xC3A20000 + i)
     job = tlm.run_job(lost, c.mem)
     c.extra_partial += job.outputs
     c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
     c.start()
+    if latency:
+        c.act('memlat', latency, latency)
     c.doorbell(0)
     c.doorbell(1)
     c.doorbell(2)
     c.service(0, 5)
     c.service(1, 3)
-    c.service(2, 3)
+    c.service(2, kept)
     halted_at(c, 2, 0x83, irq=False)
     c.check_counters()
     assert c.block.cells[2].err_addr == cs2.win_limit + 1
-    assert [r[2] % 64 for r in c.block.records if r[0] == 0] == [32, 0, 32, 0, 32]
+    if half:
+        assert [r[2] % 64 for r in c.block.records if r[0] == 0] == [32, 0, 32, 0, 32]
+    return c
+
+
+@builder
+def cring_half_beat():
+    return cring_window_case('cring_half_beat', 'completion rings whose base is 32 bytes past a beat, so record j '
+                             'takes the upper half of a beat when j is even: cell 0 wraps a 2-entry ring twice, cell 1 '
+                             'writes into an 8-entry ring beside it, and cell 2 writes three records into a 4-entry '
+                             'ring whose last entry lies past its window by 32 bytes and halts with 0x83 at that '
+                             'entry', half=True)
+
+
+@builder
+def cring_window_busy():
+    return cring_window_case('cring_window_busy', 'at a mean memory latency of 40 cycles, cells 0 and 1 write records '
+                             'while cell 2 writes two records into a 4-entry ring whose entry 2 lies past its window '
+                             'top; cell 2 must halt with 0x83 at that entry, and cells 0 and 1 must get all their '
+                             'records', half=False, latency=40)
+
+
+@builder
+def cring_window_wstall():
+    c = ErrorCase('cring_window_wstall', 'reduced', 'cell 1 writes the LLRs of a long las job while the memory holds '
+                  'the LLR write response of the third job of cell 2, whose completion entry lies past the window '
+                  'top; W is then stalled so that cell 1 has write bursts waiting for their beats, and the held '
+                  'response is released: cell 2 must halt with 0x83 at the entry and cell 1 must complete')
+    c.add_cell(1, 0x00_6C10_0000, 4 * MIB)
+    victim = c.add_cell(2, 0x00_6C20_0000, 0x10000, dring_size=4, cring_size=4)
+    c.regions.remove((victim.cring_base, victim.cring_base + 32 * victim.cring_size - 1))
+    victim.cring_base = victim.win_limit + 1 - 64
+    c.regions.append((victim.cring_base, victim.cring_base + 32 * victim.cring_size - 1))
+    c.add_job(1, gen.make_job(1400, streams=16, layers=4, qm=[3] * 4, prb_count=16, symbols=12, snr_db=20),
+              mode=0, cap=16, budget=0, slot=0x3A0, tag=0xC3C10000)
+    lost = None
+    for i in range(3):
+        lost = c.add_job(2, tiny_job(1401 + i), mode=1, cap=4, budget=100, slot=0x3A1 + i, tag=0xC3C20000 + i)
+    job = tlm.run_job(lost, c.mem)
+    c.extra_partial += job.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.start()
+    c.act('memlat', 20, 20)
+    c.act('hold', lost.llr, lost.llr + BEAT - 1)
+    c.doorbell(1)
+    c.act('await_state', '1:0:written', 200000)
+    c.doorbell(2)
+    c.service(2, 2)
+    c.act('await_held', lost.llr, 100000)
+    c.act('stall', 'w', 3000)
+    c.wait(200)
+    c.act('release', lost.llr)
+    halted_at(c, 2, 0x83, irq=True)
+    c.service(1, 1)
+    c.check_counters()
     return c
 
 
