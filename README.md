@@ -213,7 +213,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 
 | Item | Reason |
 |---|---|
-| Completion window error beside other cells' records | top case cring_window_busy fails at seed 1: cell 2's third record falls past its window top while cells 0 and 1 write records, at a mean memory latency of 40 cycles. The dl_cmpl checker sees a write response for the completion writer while it is not waiting for one (`a_response_expected`), and with that checker left out the run hangs, because cell 2 never halts with 0x83 and the completion writer writes no further record of any cell. In a sweep of the same setup (ring based on a beat or 32 bytes past one, mean latencies of 4 to 60 cycles and the default, seeds 1 to 3) 6 of 36 runs failed the same way, and cring_half_beat, which passes at the default timing, fails the same way at the lat20, press and press0 points of the timing sweep. Listed in `dv/known_failures.txt`. |
+| Completion window error beside other cells' records | top case cring_window_busy fails at seed 1: cell 2's third record falls past its window top while cells 0 and 1 write records, at a mean memory latency of 40 cycles. The dl_cmpl checker sees a write response for the completion writer while it is not waiting for one (`a_response_expected`), and with that checker left out the run hangs, because cell 2 never halts with 0x83 and the completion writer writes no further record of any cell. At the ports of dl_cmpl, dl_dma returns the error status of the refused record burst 15 cycles after taking its command, while the record's data beat is still waiting to be taken, and the status is lost. In a sweep of the same setup (ring based on a beat or 32 bytes past one, mean latencies of 4 to 60 cycles and the default, seeds 1 to 3) 6 of 36 runs failed the same way, and cring_half_beat, which passes at the default timing, fails the same way at the lat20, press and press0 points of the timing sweep. Listed in `dv/known_failures.txt`. |
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,645 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
