@@ -1644,6 +1644,16 @@ Errors and deadlines
        to 60 cycles failed the same way.
      - top
      - failing
+   * - top_dring_window_busy
+     - A descriptor entry past the window top beside other cells' traffic.
+       Top case dring_window_busy (reduced build, mean memory latency of 40
+       cycles) places cell 2's 4-entry descriptor ring so that entry 2 lies
+       past its window top and rings three descriptors while cells 0 and 1
+       write records. Cell 2 runs its first two jobs bit-exact and halts with
+       0x81 at that entry, and cells 0 and 1 get every record. The same setup
+       passed at latencies of 4 to 60 cycles and seeds 1 to 3.
+     - top
+     - passing
    * - top_cring_window_wstall
      - The same halt while W is stalled with another cell's write bursts
        waiting. Top case cring_window_wstall holds the LLR write response of

@@ -1406,6 +1406,36 @@ def cring_window_busy():
 
 
 @builder
+def dring_window_busy():
+    c = ErrorCase('dring_window_busy', 'reduced', 'at a mean memory latency of 40 cycles, cells 0 and 1 write records '
+                  'while cell 2 fetches from a 4-entry descriptor ring whose entry 2 lies past its window top; cell 2 '
+                  'must run its first two jobs and halt with 0x81 at that entry, and cells 0 and 1 must get all '
+                  'their records')
+    c.add_cell(0, 0x00_6D00_0000, MIB, dring_size=8, cring_size=2)
+    c.add_cell(1, 0x00_6D10_0000, MIB, dring_size=8, cring_size=8)
+    victim = c.add_cell(2, 0x00_6D20_0000, 0x10000, dring_size=4, cring_size=4)
+    victim.dring_base = victim.win_limit + 1 - 2 * BEAT
+    for i in range(5):
+        c.add_job(0, tiny_job(1500 + i), mode=i & 1, cap=4, budget=100, slot=0x500 + i, tag=0xD0000000 + i)
+    for i in range(3):
+        c.add_job(1, side_job(1510 + i), mode=1, cap=16, budget=10 ** 6, slot=0x510 + i, tag=0xD1000000 + i)
+    for i in range(2):
+        c.add_job(2, tiny_job(1520 + i), mode=1, cap=4, budget=100, slot=0x520 + i, tag=0xD2000000 + i)
+    c.start()
+    c.act('memlat', 40, 40)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.doorbell(2, 3)
+    c.service(0, 5)
+    c.service(1, 3)
+    c.service(2, 2)
+    halted_at(c, 2, 0x81, irq=False)
+    c.check_counters()
+    assert c.block.cells[2].err_addr == victim.win_limit + 1
+    return c
+
+
+@builder
 def cring_window_wstall():
     c = ErrorCase('cring_window_wstall', 'reduced', 'cell 1 writes the LLRs of a long las job while the memory holds '
                   'the LLR write response of the third job of cell 2, whose completion entry lies past the window '
