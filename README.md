@@ -111,8 +111,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
-| Top-level cases, full size | 79 of 79 pass | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
-| Top-level cases, reduced size | 73 of 74 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
+| Top-level cases, full size | 80 of 80 pass | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
+| Top-level cases, reduced size | 76 of 78 pass, wrerr_pair and cring_window_busy listed as known failures | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
