@@ -8,8 +8,10 @@ import sys
 
 sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
-from dlmodel import gen, tlm  # noqa: E402
-from dlmodel.case import GENERATOR, HEADER, Case  # noqa: E402
+import numpy as np  # noqa: E402
+
+from dlmodel import fixed, gen, tlm  # noqa: E402
+from dlmodel.case import GENERATOR, HEADER, Case, assert_apart  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
 MIB = 1 << 20
@@ -570,6 +572,618 @@ def budget_edges():
         assert records[cell, 0].degraded == 0 and records[cell, 0].iters == needs[cell]
         assert records[cell, 1].degraded > 0 and records[cell, 1].iters == needs[cell] - 1
     assert records[3, 1].iters == 1
+    return c
+
+
+# Numeric corners and buffer placement at reduced size
+
+FULL_SCALE = (32767, -32768)
+
+
+def full_scale(rng, shape):
+    return rng.choice(FULL_SCALE, size=shape) + 1j * rng.choice(FULL_SCALE, size=shape)
+
+
+def hot_job(seed, streams=16, layers=4, qm=(0, 3, 0, 3)):
+    """QPSK and 256QAM layers in four 1-PRB blocks of 2 symbols, each block at one corner.
+
+    Block 0 has a channel of a few LSB under full-scale IQ, so the matched filter saturates.
+    Block 1 has full-scale channel and IQ with zero noise, block 2 the largest noise word and
+    block 3 a clean signal with zero noise, so the LLRs clip at both ends.
+    """
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=list(qm), prb_count=4, symbols=2, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    y_shape = jd.y.shape[1:]
+    h = jd.h.copy()
+    y = jd.y.copy()
+
+    h[0] = rng.integers(-2, 3, size=(layers, streams)) + 1j * rng.integers(-2, 3, size=(layers, streams))
+    h[0, :, 0] = 2 - 1j
+    y[0] = full_scale(rng, y_shape)
+    y[0, 0, 0] = 32767 + 32767j
+    y[0, 0, 1] = -32768 - 32768j
+    y[0, 0, 2] = 32767 - 32768j
+    y[0, 0, 3] = -32768 + 32767j
+
+    h[1] = full_scale(rng, (layers, streams))
+    y[1] = full_scale(rng, y_shape)
+    y[1, 1, 0] = 32767 + 32767j
+    y[1, 1, 1] = -32768 - 32768j
+
+    jd.h = h
+    jd.y = y
+    jd.noise = [16, 0, 0xFFFFFFFF, 0]
+    return jd
+
+
+def split_sum_job(seed):
+    """32x4 with a channel of 1 or 2 LSB. In block 0 the I parts of streams 0 to 15 are +32767 and
+    those of streams 16 to 31 -32768, so each 16-stream half of the matched filter is far beyond
+    the range of c while the whole sum is not. Block 1 is full scale on every stream."""
+    jd = gen.make_job(seed, streams=32, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    h = rng.integers(1, 3, size=(2, 4, 32)) + 1j * rng.integers(-1, 2, size=(2, 4, 32))
+    h[:, :, 16:] = h[:, :, :16]
+    y = full_scale(rng, jd.y.shape)
+    y[0, :, :, :16] = 32767 + 1j * np.imag(y[0, :, :, :16])
+    y[0, :, :, 16:] = -32768 + 1j * np.imag(y[0, :, :, :16])
+    jd.h = h
+    jd.y = y
+    jd.noise = [64, 64]
+    return jd
+
+
+def half_sums_saturate(jd, n_layers=16):
+    """Whether some RE of block 0 has both 16-stream halves of c beyond the range of c and the
+    whole sum inside it."""
+    coef = fixed.chan_block(jd.h[0], jd.noise[0], jd.qm, 0, jd.layers, jd.streams, n_layers=n_layers)
+    y = jd.y[0].reshape(-1, jd.streams)
+    yi, yq = np.real(y).astype(np.int64), np.imag(y).astype(np.int64)
+    hs_re, hs_im = coef['hs']
+    parts = [fixed.rnd_array(yi[:, k] @ hs_re[:, k].T + yq[:, k] @ hs_im[:, k].T, coef['c_shift'])[:, :jd.layers]
+             for k in (slice(0, 16), slice(16, 32))]
+    whole = fixed.rnd_array(yi @ hs_re.T + yq @ hs_im.T, coef['c_shift'])[:, :jd.layers]
+    return bool(((np.abs(parts[0]) > fixed.C_MAX) & (np.abs(parts[1]) > fixed.C_MAX)
+                 & (np.abs(whole) <= fixed.C_MAX)).any())
+
+
+def corner_hits(jd, d, n_layers=4):
+    """Which saturation and clipping limits the job's REs reach, from the model's own formulas."""
+    hits = set()
+    qm = jd.qm[:jd.layers]
+    for b in range(jd.nblocks):
+        coef = fixed.chan_block(jd.h[b], jd.noise[b], qm, d.tp, jd.layers, jd.streams, n_layers=n_layers)
+        y = jd.y[b].reshape(-1, jd.streams)
+        yi, yq = np.real(y).astype(np.int64), np.imag(y).astype(np.int64)
+        hs_re, hs_im = coef['hs']
+        for part, v in (('re', yi @ hs_re.T + yq @ hs_im.T), ('im', yq @ hs_re.T - yi @ hs_im.T)):
+            raw = fixed.rnd_array(v, coef['c_shift'])[:, :jd.layers]
+            if (raw > fixed.C_MAX).any():
+                hits.add('c_%s_high' % part)
+            if (raw < -fixed.C_MAX).any():
+                hits.add('c_%s_low' % part)
+        z0, d0, x = fixed.mf_batch(coef, y, d.mode, d.tp)
+        if (np.abs(x) == fixed.X_MAX).any():
+            hits.add('x')
+        c = np.concatenate([fixed.rescale_sat(yi @ hs_re.T + yq @ hs_im.T, coef['c_shift'], fixed.C_MAX),
+                            fixed.rescale_sat(yq @ hs_re.T - yi @ hs_im.T, coef['c_shift'], fixed.C_MAX)], axis=1)
+        n = coef['n_layers']
+        for half in (c[:, :n], c[:, n:]):
+            raw = fixed.rnd_array(half[:, :jd.layers] << fixed.CT_FRAC, coef['c_exp'][:jd.layers])
+            if (np.abs(raw) > fixed.CT_MAX).any():
+                hits.add('ct')
+        for l in range(jd.layers):
+            m, e = coef['inv_mu'][l]
+            raw = fixed.rnd_array(x[:, [l, n + l]] * m, e - fixed.MU_FRAC)
+            if (np.abs(raw) > fixed.X_MAX).any():
+                hits.add('u')
+        point, residual = d0, z0
+        searched = fixed.search_mask(d.tp, jd.layers, n_layers)
+        if d.mode == 1:
+            point, residual, _, _, _ = fixed.las_batch(coef, z0, d0, d.cap, searched)
+            up, down = clamped_steps(coef, z0, d0, d.cap, searched)
+            if up:
+                hits.add('clamp_high')
+            if down:
+                hits.add('clamp_low')
+        use = d.mode == 1 and d.budget > 0
+        soft = fixed.soft_batch(coef, x, point, residual, use, d.tp, jd.layers)
+        every = np.concatenate([s.ravel() for s in soft])
+        if (every == 127).any():
+            hits.add('llr_high')
+        if (every == -127).any():
+            hits.add('llr_low')
+        if abs(int(residual.max())) >= 1 << 30 or abs(int(residual.min())) >= 1 << 30:
+            hits.add('z_wide')
+    return hits
+
+
+def clamped_steps(coef, z0, d0, cap, searched):
+    """Winning moves whose step the edge rule cut, at the upper and at the lower grid edge."""
+    z = np.array(z0, dtype=np.int64)
+    d = np.array(d0, dtype=np.int64)
+    rows = np.arange(z.shape[0])
+    up = down = 0
+    done = np.zeros(z.shape[0], dtype=bool)
+    for _ in range(cap):
+        raw = 2 * fixed.rnd_array(z * coef['rinv_m'], coef['rinv_e'])
+        lam, f = fixed.lanes_array(z, d, coef['gpp'], coef['rinv_m'], coef['rinv_e'], coef['pam_max'])
+        f = np.where(searched & (lam != 0), f, np.iinfo(np.int64).max)
+        best = np.argmin(f, axis=1)
+        move = ~done & (f[rows, best] < 0)
+        done |= ~move
+        cut = move & (raw[rows, best] != lam[rows, best])
+        up += int((cut & (raw[rows, best] > 0)).sum())
+        down += int((cut & (raw[rows, best] < 0)).sum())
+        step = np.where(move, lam[rows, best], 0)
+        z -= step[:, None] * coef['g'][:, best].T
+        d[rows, best] += step
+    return up, down
+
+
+@builder
+def hot_input_reduced():
+    c = Case('hot_input_reduced', 'reduced', 'one 16x4 input of QPSK and 256QAM layers with full-scale IQ of '
+             '+32767 and -32768 on every stream, a channel of a few LSB so that c saturates at both ends, '
+             'full-scale channel with zero noise, the largest noise word and a clean block with zero noise, run '
+             'as las at cap 16, las at cap 1, las with iter_budget 0, mmse, las with layers 0 and 3 '
+             'transform-precoded, and las with an iter_budget that runs out in the middle of tile 1 and with '
+             'iter_budget 1')
+    cs = c.add_cell(4, 0x00_E000_0000, MIB)
+    jd = hot_job(242)
+
+    # the budget leaves RE 30 of tile 1 one iteration less than it needs
+    iters = iterations_per_re(jd, mode=1, cap=16, budget=10 ** 6)
+    short = sum(iters[:31]) - 1
+    assert iters[30] >= 2
+    runs = [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=1, cap=1, budget=10 ** 6),
+            dict(mode=1, cap=16, budget=0), dict(mode=0, cap=16, budget=0),
+            dict(mode=1, cap=16, budget=10 ** 6, tp=0b1001), dict(mode=1, cap=16, budget=short),
+            dict(mode=1, cap=16, budget=1)]
+    first = None
+    descs = []
+    for i, run in enumerate(runs):
+        shared = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(4, jd, images=first is None, slot=0x100 + i, tag=0x40700000 + i, prb_start=135, **shared,
+                      **run)
+        first = first or d
+        descs.append(d)
+    c.start()
+    c.doorbell(4)
+    c.service(4, len(runs))
+    c.check_counters()
+
+    hits = corner_hits(jd, descs[0])
+    for part in ('re', 'im'):
+        assert {'c_%s_high' % part, 'c_%s_low' % part} <= hits, hits
+    assert {'ct', 'x', 'u', 'clamp_high', 'clamp_low', 'llr_high', 'llr_low', 'z_wide'} <= hits, hits
+    assert {'llr_high', 'llr_low'} <= corner_hits(jd, descs[3])
+
+    # A las RE with no allowance falls back to the MMSE soft bits, so iter_budget 0 gives the
+    # LLRs and SINR of mode=mmse on the same input.
+    outputs = [[data for _, data in r[3].outputs] for r in c.block.records]
+    assert outputs[2] == outputs[3]
+    assert outputs[0] != outputs[2] and outputs[4] != outputs[0] and outputs[1] != outputs[0]
+    assert [r[4].degraded for r in c.block.records][:5] == [0, 0, 96, 0, 0]
+    assert c.block.records[5][4].degraded == 96 - 30 and c.block.records[5][4].iters == short
+    assert c.block.records[6][4].iters == 1 and c.block.records[6][4].degraded >= 95
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def hot_input_full():
+    c = Case('hot_input_full', 'full', 'full-scale IQ of +32767 and -32768 on 32 streams: a 32x4 job with a channel of '
+             '1 or 2 LSB whose two 16-stream halves of the matched filter each pass the range of c while their sum '
+             'does not, then full scale on every stream, as las and mmse, and a 32x16 job of QPSK and 256QAM layers '
+             'at the corners of hot_input_reduced, as las and with layers 0 and 15 transform-precoded')
+    c.add_cell(3, 0x00_E800_0000, 4 * MIB)
+    split = split_sum_job(243)
+    assert half_sums_saturate(split)
+    first = c.add_job(3, split, mode=1, cap=16, budget=10 ** 6, prb_start=0, slot=0x110, tag=0x40710000)
+    c.add_job(3, split, images=False, mode=0, cap=16, budget=0, prb_start=0, slot=0x111, tag=0x40710001,
+              iq=first.iq, h=first.h, noise=first.noise)
+    hot = hot_job(244, streams=32, layers=16, qm=[0, 3] * 8)
+    second = c.add_job(3, hot, mode=1, cap=16, budget=10 ** 6, prb_start=269, slot=0x112, tag=0x40710002)
+    c.add_job(3, hot, images=False, mode=1, cap=16, budget=10 ** 6, tp=0x8001, prb_start=269, slot=0x113,
+              tag=0x40710003, iq=second.iq, h=second.h, noise=second.noise)
+    c.start()
+    c.doorbell(3)
+    c.service(3, 4)
+    c.check_counters()
+
+    hits = corner_hits(split, first, n_layers=16)
+    assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low'} <= hits, hits
+    hits = corner_hits(hot, second, n_layers=16)
+    assert {'c_re_high', 'c_re_low', 'c_im_high', 'c_im_low', 'ct', 'x', 'u', 'llr_high', 'llr_low'} <= hits, hits
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+def fill_padding(c, d, seed):
+    """Write random words into every byte of the job's IQ, H and noise buffers that the block must
+    ignore: the words after the last stream of an RE, the layer rows after the last layer of a
+    block, the rest of each tile and block stride, and the noise words after the last block."""
+    rng = np.random.default_rng(seed)
+
+    def junk(addr, length):
+        if length > 0:
+            c.mem.write(addr, rng.integers(0, 256, size=length, dtype=np.uint8).tobytes())
+
+    rs = tlm.re_stride(d.streams)
+    used = 4 * d.streams
+    ts = tlm.tile_stride(d.symbols, d.streams)
+    for p in range(d.prb_count):
+        tile = d.iq + p * ts
+        for r in range(12 * d.symbols):
+            junk(tile + r * rs + used, rs - used)
+        junk(tile + 12 * d.symbols * rs, ts - 12 * d.symbols * rs)
+    bs = tlm.block_stride(d.layers, d.streams)
+    for b in range(d.nblocks()):
+        block = d.h + b * bs
+        for l in range(d.layers):
+            junk(block + l * rs + used, rs - used)
+        junk(block + d.layers * rs, bs - d.layers * rs)
+    junk(d.noise + 4 * d.nblocks(), tlm.ceil_to(4 * d.nblocks(), tlm.BEAT) - 4 * d.nblocks())
+
+
+@builder
+def padding_garbage_reduced():
+    c = Case('padding_garbage_reduced', 'reduced', 'random bytes in every padding word of the IQ and H buffers, in '
+             'the layer rows after the last layer, the rest of each tile and block stride, and the noise words after '
+             'the last block: 5x3 las in 2-PRB blocks, 1x1 mmse, 12x4 las with a transform-precoded layer in a '
+             '4-PRB block, and 16x2 las')
+    c.add_cell(5, 0x00_E400_0000, MIB)
+    shapes = [
+        (dict(streams=5, layers=3, qm=[3, 0, 1], prb_count=3, symbols=2, chblk=1), dict(mode=1, prb_start=11)),
+        (dict(streams=1, layers=1, qm=[3], prb_count=2, symbols=3), dict(mode=0, prb_start=200)),
+        (dict(streams=12, layers=4, qm=[1, 2, 3, 0], tp=0b0100, prb_count=2, symbols=1, chblk=2),
+         dict(mode=1, prb_start=271)),
+        (dict(streams=16, layers=2, qm=[2, 3], prb_count=1, symbols=4), dict(mode=1, prb_start=0)),
+    ]
+    descs = []
+    for i, (shape, fields) in enumerate(shapes):
+        jd = gen.make_job(270 + i, snr_db=16, **shape)
+        descs.append(c.add_job(5, jd, cap=16, budget=10 ** 6, slot=0x500 + i, tag=0x9AD00000 + i, **fields))
+    for i, d in enumerate(descs):
+        fill_padding(c, d, 280 + i)
+    c.start()
+    c.doorbell(5)
+    c.service(5, len(shapes))
+    c.check_counters()
+    return c
+
+
+@builder
+def padding_garbage_full():
+    c = Case('padding_garbage_full', 'full', 'random bytes in every padding word of the IQ and H buffers, so that '
+             'the second dl_mf column pass of a 17-stream and a 20-stream RE sees one and four streams among '
+             'padding, and in the layer rows after the last layer: 17x16 las, 20x5 mmse, 31x13 las')
+    c.add_cell(2, 0x00_EC00_0000, 4 * MIB)
+    shapes = [
+        (dict(streams=17, layers=16, qm=[0, 1, 2, 3] * 4, prb_count=2, symbols=1), dict(mode=1, prb_start=40)),
+        (dict(streams=20, layers=5, qm=[3, 2, 1, 0, 3], prb_count=3, symbols=2, chblk=1), dict(mode=0, prb_start=3)),
+        (dict(streams=31, layers=13, qm=[2, 0, 3, 1] * 3 + [2], prb_count=1, symbols=2, chblk=2),
+         dict(mode=1, prb_start=272)),
+    ]
+    descs = []
+    for i, (shape, fields) in enumerate(shapes):
+        jd = gen.make_job(290 + i, snr_db=16, **shape)
+        descs.append(c.add_job(2, jd, cap=16, budget=10 ** 6, slot=0x510 + i, tag=0x9AD10000 + i, **fields))
+    for i, d in enumerate(descs):
+        fill_padding(c, d, 295 + i)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(shapes))
+    c.check_counters()
+    return c
+
+
+def shift_jobs(seed):
+    """A 1x1 256QAM job whose channel of 1 LSB takes the block shift to its lowest value, and a 16x4 job
+    whose QPSK layers are at full scale beside 256QAM layers of 1 LSB and, in block 1, a zero column."""
+    tiny = gen.make_job(seed, streams=1, layers=1, qm=[3], prb_count=2, symbols=3, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    tiny.h = np.array([[[1 + 0j]], [[-1j]]])
+    y = tiny.y.copy()
+    y[0] = full_scale(rng, y[0].shape)
+    y[1] = rng.integers(-3, 4, size=y[1].shape) + 1j * rng.integers(-3, 4, size=y[1].shape)
+    tiny.y = y
+    tiny.noise = [16, 0]
+
+    mixed = gen.make_job(seed + 2, streams=16, layers=4, qm=[0, 0, 3, 3], prb_count=2, symbols=2, snr_db=30)
+    h = np.zeros((2, 4, 16), dtype=complex)
+    for b, level in ((0, 1), (1, 2)):
+        h[b, :2] = full_scale(rng, (2, 16)) / level
+        h[b, 2:] = rng.integers(-1, 2, size=(2, 16)) + 1j * rng.integers(-1, 2, size=(2, 16))
+        h[b, 2:, 0] = 1
+    h[1, 3] = 0
+    h = np.round(h)
+    y = mixed.y.copy()
+    y[0] = full_scale(rng, y[0].shape)
+    y[1] = gen.quantize(mixed.x[:, 12:24, :] @ h[1] + rng.integers(-40, 41, size=y[1].shape))
+    mixed.h = h
+    mixed.y = y
+    mixed.noise = [1000, 0]
+    return tiny, mixed
+
+
+def sweep_job(seed, streams, qm, strong=0):
+    """One 1-PRB block per amplitude 2^k (k = 0 to 15) of the last layer, one symbol each.
+
+    With strong 1 or 2, layer 0 is a QPSK layer at full or half scale beside it. Block k holds IQ at
+    the level of its channel, except every fourth block, which holds full-scale IQ."""
+    layers = len(qm)
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=16, symbols=1, snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    phase = np.exp(2j * np.pi * rng.random((16, streams)))
+    h = np.zeros((16, layers, streams), dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for k in range(16):
+        h[k, -1] = gen.quantize(phase[k] * (1 << k))
+        h[k, -1, 0] = min(1 << k, 32767)
+        if strong:
+            h[k, 0] = np.round(full_scale(rng, streams) / strong)
+        level = np.abs(h[k]).sum(axis=0).max()
+        noise = rng.standard_normal((12, streams)) + 1j * rng.standard_normal((12, streams))
+        y[k, 0] = gen.quantize(jd.x[0, 12 * k:12 * k + 12] @ h[k] + noise * max(1.0, level / 100))
+        if k % 4 == 3:
+            y[k, 0] = full_scale(rng, (12, streams))
+    jd.h = h
+    jd.y = y
+    jd.noise = [int(min(0xFFFFFFFF, 16 * max(1.0, (np.abs(h[k]).max() / 100) ** 2))) for k in range(16)]
+    return jd
+
+
+@builder
+def shift_sweep_reduced():
+    c = Case('shift_sweep_reduced', 'reduced', 'matched-filter shifts at every value from -11 to 29 and at 31: jobs '
+             'of 16 one-PRB blocks whose last layer has a channel of 2^k LSB in block k, 1x1 256QAM, 12x1 QPSK, and '
+             '16x2 with a QPSK layer at half and at full scale beside a 256QAM layer, with every fourth block at '
+             'full-scale IQ; las and mmse')
+    c.add_cell(1, 0x00_E700_0000, MIB)
+    jobs = [sweep_job(320, 1, [3]), sweep_job(321, 12, [0]), sweep_job(322, 16, [0, 3], strong=2),
+            sweep_job(323, 16, [0, 3], strong=1)]
+    for i, jd in enumerate(jobs):
+        c.add_job(1, jd, mode=i & 1, cap=16, budget=10 ** 6, prb_start=200 + i, slot=0x20 + i, tag=0x5F180000 + i)
+    c.start()
+    c.doorbell(1)
+    c.service(1, len(jobs))
+    c.check_counters()
+
+    shifts = set()
+    for jd in jobs:
+        for b in range(jd.nblocks):
+            coef = fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=4)
+            shifts |= {int(v) for v in coef['c_shift'][:jd.layers]}
+    assert set(range(-11, 30)) | {31} <= shifts, sorted(set(range(-11, 30)) - shifts)
+    return c
+
+
+@builder
+def shift_extremes_reduced():
+    c = Case('shift_extremes_reduced', 'reduced', 'matched-filter shifts at their ends: a 1x1 256QAM job whose channel '
+             'of 1 LSB gives the lowest block shift and a left shift of 11 under full-scale IQ, and a 16x4 job whose '
+             'full-scale QPSK layers sit beside 256QAM layers of 1 LSB and a zero column, whose shifts reach 30 and '
+             '42 and whose pivots are dropped; las and mmse')
+    c.add_cell(0, 0x00_E600_0000, MIB)
+    tiny, mixed = shift_jobs(300)
+    c.add_job(0, tiny, mode=1, cap=16, budget=10 ** 6, prb_start=271, slot=0x10, tag=0x5F170000)
+    d = c.add_job(0, mixed, mode=1, cap=16, budget=10 ** 6, prb_start=55, slot=0x11, tag=0x5F170001)
+    c.add_job(0, mixed, images=False, mode=0, cap=16, budget=0, prb_start=55, slot=0x12, tag=0x5F170002,
+              iq=d.iq, h=d.h, noise=d.noise)
+    c.start()
+    c.doorbell(0)
+    c.service(0, 3)
+    c.check_counters()
+
+    shifts = set()
+    for jd in (tiny, mixed):
+        for b in range(jd.nblocks):
+            coef = fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=4)
+            shifts |= {int(v) for v in coef['c_shift'][:jd.layers]}
+    assert {-11, 30, 42} <= shifts, shifts
+    assert 'c_re_high' in corner_hits(tiny, c.block.records[0][3].desc)
+    assert [r[4].flags for r in c.block.records] == [0, 2, 2]
+    return c
+
+
+@builder
+def tp_las_reduced():
+    c = Case('tp_las_reduced', 'reduced', 'las, 16x4 with layers 1 and 2 transform-precoded (16QAM and 256QAM) beside '
+             'QPSK and 64QAM layers at -2 dB, 3 PRB of 14 symbols in 2-PRB blocks from PRB 181, with iter_budget ample, '
+             'running out in tile 1, and 0')
+    c.add_cell(7, 0x00_E900_0000, MIB)
+    jd = gen.make_job(330, streams=16, layers=4, qm=[0, 1, 3, 2], tp=0b0110, prb_count=3, symbols=14, chblk=1,
+                      snr_db=-2)
+    iters = iterations_per_re(jd, mode=1, cap=16, budget=10 ** 6)
+    r = next(i for i in range(168 + 20, 2 * 168) if iters[i] >= 2)
+    first = None
+    for i, budget in enumerate((10 ** 6, sum(iters[:r + 1]) - 1, 0)):
+        shared = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(7, jd, images=first is None, mode=1, cap=16, budget=budget, prb_start=181, slot=0x30 + i,
+                      tag=0x7F000000 + i, **shared)
+        first = first or d
+    c.start()
+    c.doorbell(7)
+    c.service(7, 3)
+    c.check_counters()
+    records = [r[4] for r in c.block.records]
+    assert records[0].degraded == 0 and records[1].degraded > 0 and records[2].degraded == 3 * 14 * 12
+    return c
+
+
+def fuzz_job(rng, max_streams, max_layers):
+    """A job of random shape whose blocks each take their own extremes: a level of 2^0 to 2^15 LSB per
+    channel column, IQ at the channel's level, at a random level or at full scale, and a noise word
+    of 0, 1, the true variance, a random word or 0xFFFFFFFF."""
+    streams = int(rng.integers(1, max_streams + 1))
+    layers = int(rng.integers(1, min(max_layers, streams) + 1))
+    qm = [int(q) for q in rng.integers(0, 4, size=layers)]
+    tp = int(rng.integers(0, 1 << layers)) if rng.random() < 0.3 else 0
+    chblk = int(rng.integers(0, 3))
+    jd = gen.make_job(int(rng.integers(1 << 30)), streams=streams, layers=layers, qm=qm, tp=tp,
+                      prb_count=int(rng.integers(1, 6)), symbols=int(rng.integers(1, 3)), chblk=chblk, snr_db=20)
+    per_block = tlm.chblk_prbs(chblk)
+    h = np.zeros(jd.h.shape, dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    noise = []
+    for b in range(jd.nblocks):
+        levels = 2.0 ** rng.integers(0, 16, size=layers)
+        if rng.random() < 0.2:
+            levels[rng.integers(layers)] = 0
+        phase = np.exp(2j * np.pi * rng.random((layers, streams))) * rng.rayleigh(0.7, (layers, streams))
+        h[b] = gen.quantize(phase * levels[:, None])
+        sigma = 2.0 ** rng.uniform(0, 14)
+        for p in range(b * per_block, min((b + 1) * per_block, jd.prb_count)):
+            shape = y[p].shape
+            pick = rng.random()
+            if pick < 0.2:
+                y[p] = full_scale(rng, shape)
+            elif pick < 0.3:
+                y[p] = gen.quantize(sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)))
+            else:
+                clean = jd.x[:, 12 * p:12 * p + 12, :] @ h[b]
+                y[p] = gen.quantize(clean + sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)))
+        word = [0, 1, int(min(0xFFFFFFFF, 32 * sigma ** 2)), int(rng.integers(1 << 32)), 0xFFFFFFFF]
+        noise.append(word[int(rng.choice(5, p=[0.15, 0.1, 0.5, 0.15, 0.1]))])
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    fields = dict(mode=int(rng.random() < 0.75), cap=int(rng.integers(1, 17)), tp=tp,
+                  budget=int(rng.choice([10 ** 6, rng.integers(0, 200)])), prb_start=int(rng.integers(0, 268)))
+    return jd, fields
+
+
+def fuzz_case(name, size, seed, count, description):
+    c = Case(name, size, description)
+    c.add_cell(3, 0x00_EA00_0000, 8 * MIB, dring_size=16, cring_size=16)
+    dims = (16, 4) if size == 'reduced' else (32, 16)
+    rng = np.random.default_rng(seed)
+    for i in range(count):
+        jd, fields = fuzz_job(rng, *dims)
+        c.add_job(3, jd, slot=0x40 + i, tag=0xF0220000 + 0x100 * seed + i, **fields)
+    c.start()
+    c.doorbell(3)
+    c.service(3, count)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def numeric_fuzz_reduced():
+    return fuzz_case('numeric_fuzz_reduced', 'reduced', 340, 12, 'twelve jobs of random shape, mode, cap and budget '
+                     'whose blocks each draw a channel level of 2^0 to 2^15 LSB per column (some zero), IQ at that '
+                     'level, at a random level or at full scale, and a noise word of 0, 1, the true variance, a '
+                     'random word or 0xFFFFFFFF')
+
+
+@builder
+def numeric_fuzz_full():
+    return fuzz_case('numeric_fuzz_full', 'full', 341, 6, 'six jobs of random shape up to 32x16, mode, cap and '
+                     'budget whose blocks each draw a channel level of 2^0 to 2^15 LSB per column (some zero), IQ at '
+                     'that level, at a random level or at full scale, and a noise word of 0, 1, the true variance, a '
+                     'random word or 0xFFFFFFFF')
+
+
+def page_job(seed, prb_count, symbols, qm, chblk=0, layers=4):
+    return gen.make_job(seed, streams=16, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols, chblk=chblk,
+                        snr_db=14)
+
+
+@builder
+def page_cross_reduced():
+    c = Case('page_cross_reduced', 'reduced', 'buffers placed 64 or 128 bytes below 4 KiB boundaries, so IQ tiles, '
+             'H blocks, the noise words, SINR records and LLR rows of every layer run across them: a 20-PRB las job '
+             'of 1-PRB blocks, a 3-PRB mmse job of 13 symbols in 2-PRB blocks with 256QAM layers, and a 5-PRB las '
+             'job of 4-PRB blocks from PRB 267')
+    cs = c.add_cell(1, 0x00_F000_0000, 4 * MIB)
+    page = 4096
+    base = tlm.ceil_to(cs.next_free, page)
+
+    def below(index, back=64):
+        return base + page * (index + 1) - back
+
+    descs = []
+    d = c.add_job(1, page_job(250, 20, 1, [3, 1, 0, 2]), mode=1, cap=16, budget=10 ** 6, prb_start=31, slot=0x200,
+                  tag=0x9A9E0000, iq=below(0), h=below(8), noise=below(16), sinr=below(17),
+                  llr=below(18), llr_stride=1920 + 3 * 64)
+    assert d.nblocks() == 20 and (d.noise + 4 * 16) % page == 0
+    descs.append(d)
+    d = c.add_job(1, page_job(251, 3, 13, [3, 3, 3, 3], chblk=1), mode=0, cap=16, budget=0, prb_start=100,
+                  slot=0x201, tag=0x9A9E0001, iq=below(24, 128), h=below(36, 128), noise=below(37),
+                  sinr=below(38), llr=below(39, 128), llr_stride=3 * 13 * 12 * 8 + 5 * 64)
+    descs.append(d)
+    d = c.add_job(1, page_job(252, 5, 3, [0, 2, 1, 3], chblk=2), mode=1, cap=8, budget=10 ** 6, prb_start=267,
+                  slot=0x202, tag=0x9A9E0002, iq=below(48), h=below(54), noise=below(55), sinr=below(56),
+                  llr=below(57, 128), llr_stride=5 * 3 * 12 * 8 + 64)
+    descs.append(d)
+    assert_apart(descs)
+    cs.next_free = below(60, 0)
+    c.start()
+    c.doorbell(1)
+    c.service(1, 3)
+    c.check_counters()
+    return c
+
+
+@builder
+def page_cross_full():
+    c = Case('page_cross_full', 'full', 'more than 16 streams with buffers an odd number of beats below 4 KiB '
+             'boundaries, so the two 64-byte halves of an RE and of an H row fall into different bursts: a 32x16 las '
+             'job, a 20x5 mmse job of 13 symbols in 2-PRB blocks and a 17x4 las job of 14 symbols at PRB 272')
+    cs = c.add_cell(5, 0x00_F400_0000, 4 * MIB)
+    page = 4096
+    base = tlm.ceil_to(cs.next_free, page)
+
+    def below(index, back=64):
+        return base + page * (index + 1) - back
+
+    descs = []
+    descs.append(c.add_job(5, gen.make_job(310, streams=32, layers=16, qm=[0, 1, 2, 3] * 4, prb_count=3, symbols=2,
+                                           snr_db=14),
+                           mode=1, cap=16, budget=10 ** 6, prb_start=77, slot=0x210, tag=0x9A9F0000, iq=below(0),
+                           h=below(4), noise=below(18), sinr=below(19), llr=below(20), llr_stride=3 * 2 * 12 * 8 + 64))
+    descs.append(c.add_job(5, gen.make_job(311, streams=20, layers=5, qm=[3, 1, 2, 0, 3], prb_count=2, symbols=13,
+                                           chblk=1, snr_db=14),
+                           mode=0, cap=16, budget=0, prb_start=41, slot=0x211, tag=0x9A9F0001, iq=below(30, 192),
+                           h=below(42, 192), noise=below(43), sinr=below(44), llr=below(45, 192),
+                           llr_stride=2 * 13 * 12 * 8 + 3 * 64))
+    descs.append(c.add_job(5, gen.make_job(312, streams=17, layers=4, qm=[1, 3, 0, 2], prb_count=1, symbols=14,
+                                           chblk=2, snr_db=14),
+                           mode=1, cap=16, budget=10 ** 6, prb_start=272, slot=0x212, tag=0x9A9F0002, iq=below(52),
+                           h=below(59), noise=below(60), sinr=below(61), llr=below(62, 128),
+                           llr_stride=14 * 12 * 8 + 64))
+    assert_apart(descs)
+    cs.next_free = below(66, 0)
+    c.start()
+    c.doorbell(5)
+    c.service(5, 3)
+    c.check_counters()
+    return c
+
+
+@builder
+def addr_carry_reduced():
+    c = Case('addr_carry_reduced', 'reduced', 'buffers that run across 2^32 and its multiples up to 5 x 2^32 in a '
+             '26 GiB window, with llr_stride 0xC0000000 and 0x80000000 so that the layer offsets need more than '
+             '32 bits: a 20-PRB las job of 1-PRB blocks and a 2-PRB mmse job of 14 symbols')
+    cs = c.add_cell(6, 0x00_8000_0000, 0x6_8000_0000)
+    gib4 = 1 << 32
+    first = c.add_job(6, page_job(260, 20, 1, [3, 1, 0, 2]), mode=1, cap=16, budget=10 ** 6, prb_start=7,
+                      slot=0x600, tag=0xCA770000, iq=gib4 - 5 * 64, llr=0x1_3FFF_FC00, llr_stride=0xC000_0000,
+                      h=3 * gib4 - 2 * 64, noise=4 * gib4 - 64, sinr=4 * gib4 + 0x10000 - 5 * 64)
+    assert first.llr + first.llr_stride == 2 * gib4 - 1024
+    second = c.add_job(6, page_job(261, 2, 14, [2, 3, 3, 0], chblk=1), mode=0, cap=16, budget=0, prb_start=250,
+                       slot=0x601, tag=0xCA770001, iq=5 * gib4 - 16384, h=5 * gib4 + 0x10000,
+                       noise=5 * gib4 + 0x20000, sinr=5 * gib4 + 0x20040, llr=5 * gib4 + 0x30000 - 1024,
+                       llr_stride=0x8000_0000)
+    assert_apart([first, second])
+    c.start()
+    c.doorbell(6)
+    c.service(6, 2)
+    c.check_counters()
     return c
 
 

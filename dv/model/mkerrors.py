@@ -8,7 +8,7 @@ import sys
 sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
 from dlmodel import gen, tlm  # noqa: E402
-from dlmodel.case import Block, Case, format_action, put_bytes  # noqa: E402
+from dlmodel.case import Block, Case, assert_apart, format_action, put_bytes  # noqa: E402
 from dlmodel.tlm import BEAT, Descriptor, cell_reg  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
@@ -40,6 +40,10 @@ def format_extra(a):
         return 'reset_block %d' % a[1]
     if kind == 'await_delivered':
         return 'await_delivered %010X %d' % a[1:]
+    if kind == 'await_state':
+        return 'await_state %s %d' % a[1:]
+    if kind == 'stall':
+        return 'stall %s %d' % a[1:]
     return format_action(a)
 
 
@@ -1294,6 +1298,278 @@ def window_top_40bit():
     assert wrapped.llr + 2 * wrapped.llr_stride == TOP
     # The failing extent of record 5 starts at 2^40, which C6 and C7 cannot hold.
     c.record_at(3, 5)[1][4].loose.add('err_addr')
+    return c
+
+
+@builder
+def window_carry():
+    c = ErrorCase('window_carry', 'reduced', 'a window from 2^32 to 2^33 - 1: a job whose buffers end on its last '
+                  'byte is exact, extents of IQ, H, noise, LLR and SINR that run past 2^33, where their low 32 '
+                  'bits wrap to the bottom of the window, fail their window checks, and an mmse job with cap 0 '
+                  'fails the cap check')
+    gib4 = 1 << 32
+    c.add_cell(2, gib4, gib4, dring_size=8, cring_size=8)
+    limit = 2 * gib4
+    jd = gen.make_job(1320, streams=16, layers=4, qm=[2, 0, 3, 1], prb_count=3, symbols=2, chblk=1, snr_db=12)
+    c.add_job(2, jd, top=('iq', 'llr', 'sinr', 'h', 'noise'), mode=1, cap=16, budget=10 ** 6, slot=0x320,
+              tag=0x0E500000)
+
+    def bad(seed, tag, jd=None, **fields):
+        jd = jd or gen.make_job(seed, streams=16, layers=2, qm=[1, 3], prb_count=5, symbols=2, snr_db=12)
+        fields = dict(dict(mode=1, cap=16), **fields)
+        return c.add_job(2, jd, images=False, budget=10 ** 6, slot=0x320 + tag, tag=0x0E500000 + tag, **fields)
+
+    bad(1321, 1, iq=limit - 5 * 1024)
+    bad(1322, 2, h=limit - 1024)
+    bad(1323, 3, gen.make_job(1323, streams=4, layers=1, qm=[0], prb_count=20, symbols=1, snr_db=12),
+        noise=limit - 64)
+    bad(1324, 4, gen.make_job(1324, streams=16, layers=4, qm=[0, 1, 2, 3], prb_count=1, symbols=2, snr_db=12),
+        mutate=lambda d: (setattr(d, 'llr', gib4 + 0x10000), setattr(d, 'llr_stride', 0x5555_0000)))
+    bad(1325, 5, sinr=limit - 128)
+    bad(1326, 6, mode=0, cap=0)
+    c.start()
+    c.doorbell(2)
+    c.service(2, 7)
+    c.check_counters()
+
+    codes = [c.record_at(2, i)[1][4].code for i in range(7)]
+    assert codes == [0, tlm.E_WIN_IQ, tlm.E_WIN_H, tlm.E_WIN_NOISE, tlm.E_WIN_LLR, tlm.E_WIN_SINR, tlm.E_CAP]
+    return c
+
+
+def half_beat_ring(c, cs, base):
+    """Move a cell's completion ring to a base that is a multiple of 32 but not of 64."""
+    assert base % 64 == 32
+    c.regions.remove((cs.cring_base, cs.cring_base + 32 * cs.cring_size - 1))
+    cs.cring_base = base
+    c.regions.append((base, base + 32 * cs.cring_size - 1))
+
+
+def cring_window_case(name, description, half, latency=None):
+    """Cells 0 and 1 write records while cell 2 meets a completion entry past its window top."""
+    c = ErrorCase(name, 'reduced', description)
+    cs0 = c.add_cell(0, 0x00_6A00_0000, MIB, dring_size=8, cring_size=2)
+    cs1 = c.add_cell(1, 0x00_6A10_0000, MIB, dring_size=8, cring_size=8)
+    cs2 = c.add_cell(2, 0x00_6A20_0000, 0x10000, dring_size=4, cring_size=4)
+    if half:
+        half_beat_ring(c, cs0, cs0.cring_base + 32)
+        half_beat_ring(c, cs1, cs1.cring_base + 0x200 + 32)
+        half_beat_ring(c, cs2, cs2.win_limit + 1 - 3 * 32)
+        kept = 3
+    else:
+        c.regions.remove((cs2.cring_base, cs2.cring_base + 32 * cs2.cring_size - 1))
+        cs2.cring_base = cs2.win_limit + 1 - 64
+        c.regions.append((cs2.cring_base, cs2.cring_base + 32 * cs2.cring_size - 1))
+        kept = 2
+    for i in range(5):
+        c.add_job(0, tiny_job(1340 + i), mode=i & 1, cap=4, budget=100, slot=0x340 + i, tag=0xC3A00000 + i)
+    for i in range(3):
+        c.add_job(1, side_job(1345 + i), mode=1, cap=16, budget=10 ** 6, slot=0x348 + i, tag=0xC3A10000 + i)
+    lost = None
+    for i in range(kept + 1):
+        lost = c.add_job(2, tiny_job(1350 + i), mode=1, cap=4, budget=100, slot=0x350 + i, tag=0xC3A20000 + i)
+    job = tlm.run_job(lost, c.mem)
+    c.extra_partial += job.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.start()
+    if latency:
+        c.act('memlat', latency, latency)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.doorbell(2)
+    c.service(0, 5)
+    c.service(1, 3)
+    c.service(2, kept)
+    halted_at(c, 2, 0x83, irq=False)
+    c.check_counters()
+    assert c.block.cells[2].err_addr == cs2.win_limit + 1
+    if half:
+        assert [r[2] % 64 for r in c.block.records if r[0] == 0] == [32, 0, 32, 0, 32]
+    return c
+
+
+@builder
+def cring_half_beat():
+    return cring_window_case('cring_half_beat', 'completion rings whose base is 32 bytes past a beat, so record j '
+                             'takes the upper half of a beat when j is even: cell 0 wraps a 2-entry ring twice, cell 1 '
+                             'writes into an 8-entry ring beside it, and cell 2 writes three records into a 4-entry '
+                             'ring whose last entry lies past its window by 32 bytes and halts with 0x83 at that '
+                             'entry', half=True)
+
+
+@builder
+def cring_window_busy():
+    return cring_window_case('cring_window_busy', 'at a mean memory latency of 40 cycles, cells 0 and 1 write records '
+                             'while cell 2 writes two records into a 4-entry ring whose entry 2 lies past its window '
+                             'top; cell 2 must halt with 0x83 at that entry, and cells 0 and 1 must get all their '
+                             'records', half=False, latency=40)
+
+
+@builder
+def dring_window_busy():
+    c = ErrorCase('dring_window_busy', 'reduced', 'at a mean memory latency of 40 cycles, cells 0 and 1 write records '
+                  'while cell 2 fetches from a 4-entry descriptor ring whose entry 2 lies past its window top; cell 2 '
+                  'must run its first two jobs and halt with 0x81 at that entry, and cells 0 and 1 must get all '
+                  'their records')
+    c.add_cell(0, 0x00_6D00_0000, MIB, dring_size=8, cring_size=2)
+    c.add_cell(1, 0x00_6D10_0000, MIB, dring_size=8, cring_size=8)
+    victim = c.add_cell(2, 0x00_6D20_0000, 0x10000, dring_size=4, cring_size=4)
+    victim.dring_base = victim.win_limit + 1 - 2 * BEAT
+    for i in range(5):
+        c.add_job(0, tiny_job(1500 + i), mode=i & 1, cap=4, budget=100, slot=0x500 + i, tag=0xD0000000 + i)
+    for i in range(3):
+        c.add_job(1, side_job(1510 + i), mode=1, cap=16, budget=10 ** 6, slot=0x510 + i, tag=0xD1000000 + i)
+    for i in range(2):
+        c.add_job(2, tiny_job(1520 + i), mode=1, cap=4, budget=100, slot=0x520 + i, tag=0xD2000000 + i)
+    c.start()
+    c.act('memlat', 40, 40)
+    c.doorbell(0)
+    c.doorbell(1)
+    c.doorbell(2, 3)
+    c.service(0, 5)
+    c.service(1, 3)
+    c.service(2, 2)
+    halted_at(c, 2, 0x81, irq=False)
+    c.check_counters()
+    assert c.block.cells[2].err_addr == victim.win_limit + 1
+    return c
+
+
+@builder
+def cring_window_wstall():
+    c = ErrorCase('cring_window_wstall', 'reduced', 'cell 1 writes the LLRs of a long las job while the memory holds '
+                  'the LLR write response of the third job of cell 2, whose completion entry lies past the window '
+                  'top; W is then stalled so that cell 1 has write bursts waiting for their beats, and the held '
+                  'response is released: cell 2 must halt with 0x83 at the entry and cell 1 must complete')
+    c.add_cell(1, 0x00_6C10_0000, 4 * MIB)
+    victim = c.add_cell(2, 0x00_6C20_0000, 0x10000, dring_size=4, cring_size=4)
+    c.regions.remove((victim.cring_base, victim.cring_base + 32 * victim.cring_size - 1))
+    victim.cring_base = victim.win_limit + 1 - 64
+    c.regions.append((victim.cring_base, victim.cring_base + 32 * victim.cring_size - 1))
+    c.add_job(1, gen.make_job(1400, streams=16, layers=4, qm=[3] * 4, prb_count=16, symbols=12, snr_db=20),
+              mode=0, cap=16, budget=0, slot=0x3A0, tag=0xC3C10000)
+    lost = None
+    for i in range(3):
+        lost = c.add_job(2, tiny_job(1401 + i), mode=1, cap=4, budget=100, slot=0x3A1 + i, tag=0xC3C20000 + i)
+    job = tlm.run_job(lost, c.mem)
+    c.extra_partial += job.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.start()
+    c.act('memlat', 20, 20)
+    c.act('hold', lost.llr, lost.llr + BEAT - 1)
+    c.doorbell(1)
+    c.act('await_state', '1:0:written', 200000)
+    c.doorbell(2)
+    c.service(2, 2)
+    c.act('await_held', lost.llr, 100000)
+    c.act('stall', 'w', 3000)
+    c.wait(200)
+    c.act('release', lost.llr)
+    halted_at(c, 2, 0x83, irq=True)
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+# Errors on beats next to a 4 KiB boundary
+
+@builder
+def page_cross_errors():
+    c = ErrorCase('page_cross_errors', 'reduced', 'buffers placed 64 bytes below 4 KiB boundaries in cell 0, with '
+                  'SLVERR or DECERR on the first beat past the boundary of an IQ tile, of the noise words, of an H '
+                  'block, of the SINR records and of an LLR layer, each job followed by the next, then a valid job; '
+                  'DECERR on a descriptor read in cell 3 and on a completion write in cell 5, while cell 2 runs')
+    cs = c.add_cell(0, 0x00_6000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    page = 4096
+    base = tlm.ceil_to(cs.next_free, page)
+
+    def below(index):
+        return base + page * (index + 1) - 64
+
+    def job(seed, index, **fields):
+        jd = gen.make_job(seed, streams=16, layers=4, qm=[3, 1, 0, 2], prb_count=20, symbols=1, snr_db=14)
+        first = 20 * index
+        spots = dict(iq=below(first), h=below(first + 6), noise=below(first + 12), sinr=below(first + 13),
+                     llr=below(first + 14), llr_stride=1920 + 3 * 64)
+        spots.update(fields)
+        return c.add_job(0, jd, mode=1, cap=16, budget=10 ** 6, prb_start=60 + index, slot=0x300 + index,
+                         tag=0x9E400000 + index, **spots)
+
+    # IQ tile 0 and H block 4 cross a boundary one beat after their start, and so do the noise
+    # words of blocks 16 to 19 and the SINR records of blocks 2 and 3.
+    jobs = [job(1300 + i, i) for i in range(6)]
+    assert all((a + 64) % page == 0 for a in (jobs[0].iq, jobs[1].noise, jobs[2].h + 4 * 1024, jobs[3].sinr,
+                                                jobs[4].llr))
+    assert_apart(jobs)
+    cs.next_free = below(20 * 6)
+    side = c.add_cell(2, 0x00_7000_0000, MIB)
+    c.add_job(2, gen.make_job(1310, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=8, symbols=2, snr_db=15),
+              mode=1, cap=16, budget=10 ** 6, slot=0x310, tag=0x9E410000)
+    c.add_cell(3, 0x00_7100_0000, MIB)
+    c.add_job(3, tiny_job(1311), mode=1, cap=4, budget=100, slot=0x311, tag=0x9E420000)
+    c.add_cell(5, 0x00_7200_0000, MIB)
+    lost = c.add_job(5, tiny_job(1312), mode=1, cap=4, budget=100, slot=0x312, tag=0x9E430000)
+    job_lost = tlm.run_job(lost, c.mem)
+    c.extra_partial += job_lost.outputs
+    c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(lost)]
+    c.start()
+
+    c.rderr(jobs[0].iq + 64, tlm.SLVERR)
+    c.rderr(jobs[1].noise + 64, tlm.DECERR)
+    c.rderr(jobs[2].h + 4 * 1024 + 64, tlm.DECERR)
+    c.wrerr(jobs[3].sinr + 64, tlm.SLVERR)
+    c.wrerr(jobs[4].llr + 64, tlm.DECERR)
+    c.rderr(c.cells[3].dring_base, tlm.DECERR)
+    c.wrerr(c.cells[5].cring_base, tlm.DECERR)
+    c.doorbell(0)
+    c.doorbell(2)
+    c.doorbell(3)
+    c.doorbell(5)
+    halted_at(c, 3, 0x80)
+    halted_at(c, 5, 0x82)
+    c.clear_rderr(c.cells[3].dring_base)
+    c.write(cell_reg(3, tlm.C_IRQ_STATUS), 2)
+    c.write(cell_reg(3, tlm.C_CTRL), 1)
+    c.service(0, 6)
+    c.service(2, 1)
+    c.service(3, 1)
+    c.check_counters()
+
+    statuses = [(r[4].status, r[4].code, r[4].err_addr) for r in c.block.records if r[0] == 0]
+    assert statuses[:3] == [(2, 0x20, jobs[0].iq + 64), (2, 0x22, jobs[1].noise + 64),
+                            (2, 0x21, jobs[2].h + 4 * 1024 + 64)], statuses
+    assert [s[:2] for s in statuses[3:]] == [(3, 0x30), (3, 0x30), (0, 0)]
+    assert all(a % page == 0 for _, _, a in statuses[:3])
+    return c
+
+
+@builder
+def noise_mid_burst():
+    c = ErrorCase('noise_mid_burst', 'reduced', 'jobs of 40 one-PRB blocks, whose 160 bytes of noise words take three '
+                  'beats in one 4 KiB page, with SLVERR on the middle beat and DECERR on the last, then a valid job, '
+                  'while cell 6 runs beside')
+    c.add_cell(4, 0x00_6800_0000, MIB)
+    c.add_cell(6, 0x00_6900_0000, MIB)
+
+    def job(seed, index):
+        jd = gen.make_job(seed, streams=4, layers=2, qm=[0, 3], prb_count=40, symbols=1, snr_db=14)
+        return c.add_job(4, jd, mode=1, cap=8, budget=10 ** 6, prb_start=100 + index, slot=0x400 + index,
+                         tag=0x9E500000 + index)
+
+    jobs = [job(1330 + i, i) for i in range(3)]
+    assert all(d.noise % 4096 + 160 <= 4096 for d in jobs)
+    c.add_job(6, gen.make_job(1335, streams=16, layers=4, qm=[2, 2, 1, 1], prb_count=6, symbols=2, snr_db=15),
+              mode=1, cap=16, budget=10 ** 6, slot=0x410, tag=0x9E510000)
+    c.start()
+    c.rderr(jobs[0].noise + BEAT, tlm.SLVERR)
+    c.rderr(jobs[1].noise + 2 * BEAT, tlm.DECERR)
+    c.doorbell(4)
+    c.doorbell(6)
+    c.service(4, 3)
+    c.service(6, 1)
+    c.check_counters()
+    statuses = [(r[4].status, r[4].code, r[4].err_addr) for r in c.block.records if r[0] == 4]
+    assert statuses == [(2, 0x22, jobs[0].noise + BEAT), (2, 0x22, jobs[1].noise + 2 * BEAT), (0, 0, 0)]
     return c
 
 

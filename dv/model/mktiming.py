@@ -46,6 +46,10 @@ def format_timed(a):
 
     if kind == 'await_delivered':
         return 'await_delivered %010X %d' % a[1:]
+    if kind == 'stall':
+        return 'stall %s %d' % a[1:]
+    if kind == 'exokay':
+        return 'exokay %d' % a[1]
     if kind == 'identical':
         return 'identical %010X %010X %d' % a[1:]
     if kind == 'write_ignored':
@@ -2554,6 +2558,136 @@ def host_writes_busy():
     c.read_dlmiss({})
     return c
 
+
+
+# Long stalls and held responses on the manager port
+
+STALL = 4000
+HOLD = 30000
+
+
+@builder
+def mem_stalls():
+    c = TimedCase('mem_stalls', 'reduced', 'cells 0 and 1 run las jobs while the memory stalls AR, AW, W, R and B '
+                  'for %d cycles each; cell 0 is aborted while AW, W and B stall with its job writing, a read of a '
+                  'cell 1 job is held for %d cycles while a job of cell 0 is rung, cell 1 is aborted while AR and R '
+                  'stall with its job reading, and a read error meets a job whose W beats stall'
+                  % (STALL, HOLD), timeout=600000)
+    cs = c.add_cell(0, 0x48_0000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_cell(1, 0x48_1000_0000, 4 * MIB, dring_size=8, cring_size=8)
+    c.add_job(0, mid_job(1400, prb_count=8), mode=1, cap=16, budget=10 ** 6, slot=700, tag=0x57A10000)
+    c.add_job(1, mid_job(1401, prb_count=8), mode=1, cap=16, budget=10 ** 6, slot=701, tag=0x57A10001)
+    c.add_job(0, long_job(1402), mode=1, cap=16, budget=10 ** 6, slot=702, tag=0x57A10002)
+    c.add_job(0, mid_job(1403, prb_count=3, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=703,
+              tag=0x57A10003)
+    held = c.add_job(1, mid_job(1404, prb_count=4, symbols=2), mode=0, cap=16, budget=0, slot=704,
+                     tag=0x57A10004)
+    c.add_job(1, long_job(1405), mode=1, cap=16, budget=10 ** 6, slot=705, tag=0x57A10005)
+    c.add_job(1, mid_job(1406, prb_count=2, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=706,
+              tag=0x57A10006)
+    late = c.add_job(0, mid_job(1407, prb_count=12, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=707,
+                     tag=0x57A10007)
+    c.start()
+
+    # every channel stalled in turn
+    c.doorbell(0, 1)
+    c.doorbell(1, 1)
+    c.act('await_state', '0:0:admitting', 100000)
+    c.act('stall', 'ar', STALL)
+    c.act('await_state', '0:0:written', 100000)
+    c.act('stall', 'aw', STALL)
+    c.wait(STALL + 100)
+    c.act('stall', 'w', STALL)
+    c.wait(STALL + 100)
+    c.act('stall', 'r,b', STALL)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    # An abort while the job's AW, W and B are stalled: the job cannot complete before the
+    # stall ends, so it must complete aborted once its open bursts have their responses.
+    c.doorbell(0, 2)
+    c.act('await_state', '0:1:written', 200000)
+    c.act('stall', 'aw,w,b', STALL)
+    c.wait(100)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.service(0, 1)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 1)
+
+    # a read response held for a long time
+    iq_end = held.iq + held.prb_count * tlm.tile_stride(held.symbols, held.streams) - 1
+    c.act('hold', held.iq, iq_end)
+    c.doorbell(1, 2)
+    c.act('await_held', held.iq, 100000)
+    c.doorbell(0, 3)
+    c.wait(HOLD)
+    c.act('release', held.iq)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    # An abort while AR and R stall with the job's reads open: its open reads are drained and
+    # dropped after the stall, and it completes aborted.
+    c.doorbell(1, 3)
+    c.act('await_state', '1:2:admitting', 100000)
+    c.act('stall', 'ar,r', STALL)
+    c.wait(20)
+    c.write(cell_reg(1, tlm.C_CTRL), 4)
+    c.service(1, 1)
+    c.poll(cell_reg(1, tlm.C_CTRL), 0, 4)
+    c.write(cell_reg(1, tlm.C_CTRL), 1)
+    c.doorbell(1, 4)
+    c.service(1, 1)
+
+    # A read error on the last tile of a two-turn job while the W beats of its first turn stall
+    c.rderr(late.iq + 11 * tlm.tile_stride(late.symbols, late.streams), tlm.SLVERR)
+    c.doorbell(0, 4)
+    c.act('await_state', '0:3:written', 100000)
+    c.act('stall', 'w', STALL)
+    c.service(0, 1)
+
+    pos, (_, _, _, job, comp) = c.record_at(0, 1)
+    c.replace(pos, aborted(comp, cs.dring_base + BEAT))
+    pos, (_, _, _, job, comp) = c.record_at(1, 2)
+    c.replace(pos, aborted(comp, c.cells[1].dring_base + 2 * BEAT))
+    assert c.record_at(0, 3)[1][4].status == tlm.ST_READ
+    c.check_counters()
+    return c
+
+
+@builder
+def exokay_mix():
+    c = TimedCase('exokay_mix', 'reduced', 'the memory answers EXOKAY in place of OKAY to every read beat and write '
+                  'response, and then to half of them, while cells 0 to 2 run las and mmse jobs, one killed by SLVERR '
+                  'on an IQ beat and one by DECERR on an LLR write; EXOKAY is a success everywhere, on descriptor '
+                  'reads and completion writes too')
+    for cell in range(3):
+        c.add_cell(cell, 0x49_0000_0000 + cell * 0x1000_0000, 2 * MIB)
+    c.add_job(0, mid_job(1410, prb_count=4, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=710, tag=0xE0C00000)
+    bad_read = c.add_job(1, mid_job(1411, prb_count=3, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=711,
+                         tag=0xE0C00001)
+    c.add_job(2, mid_job(1412, prb_count=2, symbols=3), mode=0, cap=16, budget=0, slot=712, tag=0xE0C00002)
+    c.add_job(0, mid_job(1413, prb_count=2, symbols=2), mode=0, cap=16, budget=0, slot=713, tag=0xE0C00003)
+    bad_write = c.add_job(2, mid_job(1414, prb_count=2, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=714,
+                          tag=0xE0C00004)
+    c.add_job(1, mid_job(1415, prb_count=1, symbols=2), mode=1, cap=16, budget=10 ** 6, slot=715, tag=0xE0C00005)
+    c.start()
+    c.act('memlat', 40, 40)
+    c.act('exokay', 100)
+    c.rderr(bad_read.iq + tlm.tile_stride(2, 16) + 3 * BEAT, tlm.SLVERR)
+    for cell in range(3):
+        c.doorbell(cell, 1)
+    for cell in range(3):
+        c.service(cell, 1)
+    c.act('exokay', 50)
+    c.wrerr(bad_write.llr + BEAT, tlm.DECERR)
+    for cell in range(3):
+        c.doorbell(cell, 2)
+    for cell in range(3):
+        c.service(cell, 1)
+    assert {(r[0], r[1]): r[4].status for r in c.block.records} == {(0, 0): 0, (1, 0): 2, (2, 0): 0, (0, 1): 0,
+                                                                   (1, 1): 0, (2, 1): 3}
+    c.check_counters()
+    return c
 
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)

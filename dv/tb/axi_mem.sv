@@ -43,6 +43,7 @@ module axi_mem #(
 );
 
   localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_EXOKAY = 2'd1;
   localparam logic [511:0] ERROR_FILL = {16{32'hDEADBEEF}};
 
   typedef struct {
@@ -129,6 +130,17 @@ module axi_mem #(
   int unsigned write_latency_mean;
   int unsigned ready_percent;
   int unsigned valid_percent;
+  // share of successful read beats and write responses answered EXOKAY in place of OKAY
+  int unsigned exokay_percent;
+
+  // Stalls: no AR, AW or W handshake and no R beat or B response before the cycle given
+  longint unsigned ar_stall_until;
+  longint unsigned aw_stall_until;
+  longint unsigned w_stall_until;
+  longint unsigned r_stall_until;
+  longint unsigned b_stall_until;
+  // mean cycles between random stalls of one channel, 0 for none
+  int unsigned stall_gap;
 
   // open transactions
   read_burst_t read_q[$];
@@ -151,12 +163,21 @@ module axi_mem #(
     write_latency_mean = 100;
     ready_percent = 70;
     valid_percent = 80;
+    exokay_percent = 0;
     void'($value$plusargs("MEM_RD_LAT=%d", read_latency_mean));
     void'($value$plusargs("MEM_WR_LAT=%d", write_latency_mean));
     void'($value$plusargs("MEM_READY_PCT=%d", ready_percent));
     void'($value$plusargs("MEM_VALID_PCT=%d", valid_percent));
+    void'($value$plusargs("MEM_EXOKAY_PCT=%d", exokay_percent));
+    stall_gap = 0;
+    void'($value$plusargs("MEM_STALL_GAP=%d", stall_gap));
     read_error_nth = 0;
     cycle = 0;
+    ar_stall_until = 0;
+    aw_stall_until = 0;
+    w_stall_until = 0;
+    r_stall_until = 0;
+    b_stall_until = 0;
     read_bursts_seen = 0;
     serial_next = 0;
     read_beats_total = 0;
@@ -216,6 +237,26 @@ module axi_mem #(
   function automatic void set_handshake(int unsigned ready, int unsigned valid);
     ready_percent = ready;
     valid_percent = valid;
+  endfunction
+
+  // Channels named in the string (ar, aw, w, r, b, separated by commas) stall for the given cycles
+  function automatic bit stall(string channels, int unsigned cycles);
+    string name;
+    int start = 0;
+    for (int i = 0; i <= channels.len(); i++) begin
+      if (i < channels.len() && channels[i] != ",") continue;
+      name = channels.substr(start, i - 1);
+      start = i + 1;
+      case (name)
+        "ar": ar_stall_until = cycle + cycles;
+        "aw": aw_stall_until = cycle + cycles;
+        "w": w_stall_until = cycle + cycles;
+        "r": r_stall_until = cycle + cycles;
+        "b": b_stall_until = cycle + cycles;
+        default: return 0;
+      endcase
+    end
+    return 1;
   endfunction
 
   function automatic void arm_read_error_nth(int unsigned nth, logic [1:0] kind);
@@ -446,7 +487,7 @@ module axi_mem #(
       if (rvalid && rready) begin
         automatic int i = find_read(current_read);
         read_beats_total++;
-        if (rresp != RESP_OKAY) error_responses++;
+        if (rresp[1]) error_responses++;
         read_q[i].next_beat++;
         if (read_q[i].next_beat > read_q[i].len) begin
           if (read_q[i].released) hold_delivered[read_q[i].hold_key] = cycle;
@@ -458,13 +499,13 @@ module axi_mem #(
         automatic int eligible[$];
         foreach (read_q[i])
           if (!read_q[i].held && read_q[i].due <= cycle && first_of_id(read_q[i].id, i)) eligible.push_back(i);
-        if (eligible.size() != 0 && chance(valid_percent)) begin
+        if (eligible.size() != 0 && chance(valid_percent) && cycle >= r_stall_until) begin
           automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
           automatic int unsigned k = read_q[i].next_beat;
           current_read = read_q[i].serial;
           read_presented = 1;
           rid   <= read_q[i].id;
-          rresp <= read_q[i].resp[k];
+          rresp <= (read_q[i].resp[k] == RESP_OKAY && chance(exokay_percent)) ? RESP_EXOKAY : read_q[i].resp[k];
           rlast <= (k == read_q[i].len);
           rdata <= (read_q[i].resp[k] == RESP_OKAY) ? peek_beat(read_q[i].addr + 64 * k) : ERROR_FILL;
         end
@@ -513,10 +554,10 @@ module axi_mem #(
       // write response, out of order among those due
       if (bvalid && bready) begin
         bvalid <= 1'b0;
-        if (bresp != RESP_OKAY) error_responses++;
+        if (bresp[1]) error_responses++;
         if (presented_released && !hold_delivered.exists(presented_key)) hold_delivered[presented_key] = cycle;
       end
-      if (!bvalid || bready) begin
+      if ((!bvalid || bready) && cycle >= b_stall_until) begin
         automatic int eligible[$];
         automatic int first_released = -1;
         foreach (bresp_q[i])
@@ -529,7 +570,7 @@ module axi_mem #(
         if (first_released >= 0 || (eligible.size() != 0 && chance(valid_percent))) begin
           automatic int i = (first_released >= 0) ? first_released : eligible[$urandom_range(eligible.size() - 1, 0)];
           bid    <= bresp_q[i].id;
-          bresp  <= bresp_q[i].resp;
+          bresp  <= (bresp_q[i].resp == RESP_OKAY && chance(exokay_percent)) ? RESP_EXOKAY : bresp_q[i].resp;
           bvalid <= 1'b1;
           presented_released = bresp_q[i].released != 0;
           presented_key = bresp_q[i].hold_key;
@@ -537,10 +578,22 @@ module axi_mem #(
         end
       end
 
+      // Random stalls of up to 1,000 cycles, each on one channel, never shortening a stall in progress
+      if (stall_gap != 0 && $urandom_range(stall_gap - 1, 0) == 0) begin
+        automatic longint unsigned stall_end = cycle + $urandom_range(1000, 1);
+        case ($urandom_range(4, 0))
+          0: if (stall_end > ar_stall_until) ar_stall_until = stall_end;
+          1: if (stall_end > aw_stall_until) aw_stall_until = stall_end;
+          2: if (stall_end > w_stall_until) w_stall_until = stall_end;
+          3: if (stall_end > r_stall_until) r_stall_until = stall_end;
+          default: if (stall_end > b_stall_until) b_stall_until = stall_end;
+        endcase
+      end
+
       // Ready gaps are drawn fresh every cycle; W is buffered ahead of AW up to 64 beats.
-      awready <= chance(ready_percent);
-      arready <= chance(ready_percent);
-      wready  <= chance(ready_percent) && (wbeat_q.size() < 64);
+      awready <= chance(ready_percent) && cycle + 1 >= aw_stall_until;
+      arready <= chance(ready_percent) && cycle + 1 >= ar_stall_until;
+      wready  <= chance(ready_percent) && (wbeat_q.size() < 64) && cycle + 1 >= w_stall_until;
     end
   end
 

@@ -16,8 +16,11 @@ SEED ...` writes one folder per seed with `dv/model/mkrandom.py` into `$BUILD_DI
 runs them, at full size unless `--size reduced` is given. `--short` draws read latency means of 0 to
 60 cycles, write latency means of 0 to 40 and ready and valid percentages down to 15, and gives some
 cells descriptors with a deadline of one cycle. The top_random entry of `make test` runs seeds 1 to 3
-with `--small`, top_random_short reduced seeds 201 to 208 with `--short`, and `make random` runs
-seeds 101 to 110 and reduced seeds 301 to 340 with `--short`.
+with `--small`, top_random_short reduced seeds 201 to 208 with `--short`, top_random_stall reduced
+seeds 221 to 228 with `--short` while the memory stalls one channel for up to 1,000 cycles every 300
+cycles on average and answers EXOKAY on half of its successful responses, and `make random` runs
+seeds 101 to 110 and reduced seeds 301 to 340 with `--short`. `RANDOM_CASES` moves the case folder
+out of `$BUILD_DIR`, so that two entries that share a build do not write over each other's cases.
 
 The timing sweep is not committed either. `dv/tb/run_timing.sh POINTS SEED ...` copies the reduced
 error, abort, deadline, ring and reset cases listed in `dv/tb/timing_variants.py` into
@@ -94,6 +97,8 @@ The harness also watches the manager port as a whole:
 * a completion record must not be written to an entry software has not consumed, that is an entry from the last
   CRING_CONS written by the host up to the records answered OKAY so far
 * after a reset the block must stay off the port until a DRING_PROD register is written
+* a descriptor read and a completion write are single beats, and a completion record sets the strobes
+  of exactly one half of its beat
 
 On the register port, a handshake of any channel at an edge where `rst_n` is low fails the case.
 The protocol checker expects the host to keep its valids low during reset, except while
@@ -128,6 +133,9 @@ must hold no open transaction when the reset starts.
 | `rderr ADDR KIND`, `wrerr ADDR KIND` | arms the beat at ADDR with SLVERR (2) or DECERR (3), or disarms it with 0 |
 | `rderr_burst BASE LIMIT NTH BEAT KIND` | the NTH read burst that starts inside BASE..LIMIT answers KIND on beat BEAT, or on its last beat when shorter; an arm that never fires fails the case |
 | `memlat READ WRITE [READY VALID]` | new mean latencies, and optionally the ready and valid percentages of the memory |
+| `stall CHANNELS N` | the memory takes no handshake on the named channels (`ar`, `aw`, `w`, `r`, `b`, separated by commas) for the next N cycles, while the script runs on |
+| `stalls GAP` | from now on the memory stalls one channel drawn at random for 1 to 1,000 cycles, on average every GAP cycles (0 stops it) |
+| `exokay PERCENT` | from now on the memory answers EXOKAY in place of OKAY on that share of its read beats and write responses |
 | `reset N` | block and memory reset for N cycles |
 | `reset_block N` | block-only reset for N cycles with the memory running |
 | `timeout N` | cycle watchdog |
@@ -185,6 +193,8 @@ aborts after it.
 | `+MEM_WR_LAT=<cycles>` | 100 | mean write response latency |
 | `+MEM_READY_PCT=<n>` | 70 | percentage of cycles with AR, AW and W ready |
 | `+MEM_VALID_PCT=<n>` | 80 | percentage of cycles in which a due R beat or B response is offered |
+| `+MEM_STALL_GAP=<n>` | 0 | mean cycles between random stalls of one channel for 1 to 1,000 cycles, 0 for none |
+| `+MEM_EXOKAY_PCT=<n>` | 0 | percentage of successful read beats and write responses answered EXOKAY |
 | `+MEM_RDERR_NTH=<n>` | off | the n-th read burst answers an error on its first beat |
 | `+MEM_RDERR_KIND=<2 or 3>` | 2 | SLVERR or DECERR for `MEM_RDERR_NTH` |
 | `+HOST_READY_PCT=<n>` | 80 | percentage of cycles with BREADY and RREADY |
