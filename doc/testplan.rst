@@ -1787,10 +1787,9 @@ Errors and deadlines
        writes three records into a 4-entry ring whose last entry lies 32
        bytes past its window, where it halts with 0x83 and that entry's
        address. The harness fails a record that sets the strobes of anything
-       but its own half beat. The case passes at the default memory timing,
-       and fails like top_cring_window_busy at the lat20, press and press0
-       points of ``dv/tb/timing_variants.py``, which are not run on it in
-       the suite.
+       but its own half beat. The suite runs it at its own memory timing
+       only. It also passed at every point of ``dv/tb/timing_variants.py``
+       and at mean latencies of 4 to 60 cycles on seeds 1 to 3, run by hand.
      - top
      - passing
    * - top_cring_window_busy
@@ -1800,14 +1799,13 @@ Errors and deadlines
        2-entry ring and three of cell 1, while cell 2 writes two records into
        a 4-entry ring whose entry 2 lies past its window top. Cell 2 must halt
        with 0x83 at that entry, and cells 0 and 1 must get every record
-       bit-exact. The case fails at seed 1: the dl_cmpl checker sees a write
-       response for the completion writer while it is not waiting for one
-       (``a_response_expected``), and with that checker left out the run
-       hangs with cell 2 neither halted nor written and no further record of
-       cell 0. In a sweep of the same setup, 6 of 36 runs at latencies of 4
-       to 60 cycles failed the same way.
+       bit-exact. The window check of dl_dma answers the refused record
+       before its data beat is taken, and dl_cmpl must keep that response.
+       Beside the suite's run, the case passed at every point of
+       ``dv/tb/timing_variants.py`` and at mean latencies of 4 to 60 cycles
+       on seeds 1 to 3, run by hand (it had hung in 6 of 36 such runs).
      - top
-     - failing
+     - passing
    * - top_dring_window_busy
      - A descriptor entry past the window top beside other cells' traffic.
        Top case dring_window_busy (reduced build, mean memory latency of 40

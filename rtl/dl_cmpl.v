@@ -118,6 +118,9 @@ module dl_cmpl (
   reg rec_drop_reg;
   reg wrc_done_reg;
   reg wrd_done_reg;
+  reg early_done_reg;
+  reg early_error_reg;
+  reg early_window_reg;
   reg retire_reg;
   reg retire_failed_reg;
 
@@ -143,8 +146,16 @@ module dl_cmpl (
   wire wrc_fire = wrc_valid && wrc_ready;
   wire wrd_fire = wrd_valid && wrd_ready;
   wire wrs_mine = wrs_valid && (wrs_src == `DL_WR_CMPL);
-  wire write_good = state_reg == ST_WAIT && wrs_mine && !wrs_error;
-  wire write_bad = state_reg == ST_WAIT && wrs_mine && wrs_error;
+
+  // A command refused by the DMA window check gets its response as soon as it
+  // is refused, which can be before its data beat is taken, so a response in
+  // ST_ISSUE is kept for ST_WAIT.
+  wire wrs_early = state_reg == ST_ISSUE && wrs_mine;
+  wire response_valid = early_done_reg || wrs_mine;
+  wire response_error = early_done_reg ? early_error_reg : wrs_error;
+  wire response_window = early_done_reg ? early_window_reg : wrs_err_window;
+  wire write_good = state_reg == ST_WAIT && response_valid && !response_error;
+  wire write_bad = state_reg == ST_WAIT && response_valid && response_error;
   wire [`DL_CELL_W-1:0] racc_cell = racc_job[`DL_JOB_W-1:1];
 
   // One-hot selects
@@ -201,6 +212,9 @@ module dl_cmpl (
       rec_drop_reg <= 1'b0;
       wrc_done_reg <= 1'b0;
       wrd_done_reg <= 1'b0;
+      early_done_reg <= 1'b0;
+      early_error_reg <= 1'b0;
+      early_window_reg <= 1'b0;
       retire_reg <= 1'b0;
       retire_failed_reg <= 1'b0;
       err_valid_reg <= 1'b0;
@@ -233,6 +247,7 @@ module dl_cmpl (
           rec_entry_addr_reg <= rec_base + rec_offset;
           wrc_done_reg <= 1'b0;
           wrd_done_reg <= 1'b0;
+          early_done_reg <= 1'b0;
           if (rec_drop_reg || fail_reg[rec_cell_reg]) begin
             state_reg <= ST_IDLE;
             retire_reg <= 1'b1;
@@ -249,6 +264,11 @@ module dl_cmpl (
           if (wrd_fire) begin
             wrd_done_reg <= 1'b1;
           end
+          if (wrs_early) begin
+            early_done_reg   <= 1'b1;
+            early_error_reg  <= wrs_error;
+            early_window_reg <= wrs_err_window;
+          end
           if ((wrc_done_reg || wrc_fire) && (wrd_done_reg || wrd_fire)) begin
             state_reg <= ST_WAIT;
           end
@@ -264,7 +284,7 @@ module dl_cmpl (
             retire_reg <= 1'b1;
             retire_failed_reg <= 1'b1;
             err_valid_reg <= 1'b1;
-            err_code_reg <= wrs_err_window ? ERR_CRING_WINDOW : ERR_CRING_WRITE;
+            err_code_reg <= response_window ? ERR_CRING_WINDOW : ERR_CRING_WRITE;
           end
         end
 

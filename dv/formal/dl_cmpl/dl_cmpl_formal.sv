@@ -159,10 +159,11 @@ module dl_cmpl_formal (
   wire [IW-1:0] size_mask = cring_size - IW'(1);
   wire [IW-1:0] index_mask = (cring_size << 1) - IW'(1);
 
-  // Write port: one response per write, and only after its command and data.
-  // A ring is resized or cleared only while its cell has nothing in hand.
+  // Write port: one response per write, after its command and, unless the
+  // command was refused, after its data. A ring is resized or cleared only
+  // while its cell has nothing in hand.
   always_comb begin
-    if (response) assume (held && cmd_sent && data_sent && !response_seen);
+    if (response) assume (held && cmd_sent && (data_sent || wrs_error) && !response_seen);
     if (held) assume (!cell_cring_clear[held_cell]);
   end
 
@@ -238,8 +239,10 @@ module dl_cmpl_formal (
       2'd0: state_ok = !held || retire_valid;
       2'd1: state_ok = held && !cmd_sent && !data_sent && !response_seen;
       2'd2: state_ok = held && cmd_sent == u_cmpl.wrc_done_reg && data_sent == u_cmpl.wrd_done_reg &&
-          !(cmd_sent && data_sent) && !response_seen;
-      2'd3: state_ok = held && cmd_sent && data_sent && !response_seen;
+          !(cmd_sent && data_sent) && response_seen == u_cmpl.early_done_reg &&
+          (!u_cmpl.early_done_reg || (cmd_sent && u_cmpl.early_error_reg && !response_good));
+      2'd3: state_ok = held && cmd_sent && data_sent && response_seen == u_cmpl.early_done_reg &&
+          (!u_cmpl.early_done_reg || (u_cmpl.early_error_reg && !response_good));
       default: state_ok = 1'b0;
     endcase
     state_ok = state_ok && (u_cmpl.state_reg == 3'd0 || u_cmpl.rec_cell_reg == held_cell) &&

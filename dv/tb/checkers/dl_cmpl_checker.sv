@@ -22,6 +22,8 @@ module dl_cmpl_checker #(
     input logic wrs_valid,
     input logic wrs_src,
     input logic [2:0] state_reg,
+    input logic wrc_done_reg,
+    input logic early_done_reg,
     input logic write_good,
     input logic [`DL_CELL_W-1:0] rec_cell_reg,
     input logic [`DL_NCELLS*IW-1:0] cell_cring_prod,
@@ -40,6 +42,7 @@ module dl_cmpl_checker #(
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_ISSUE = 3'd2;
   localparam logic [2:0] ST_WAIT = 3'd3;
 
   // Write command and data hold until taken
@@ -69,9 +72,11 @@ module dl_cmpl_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     cmp_valid && cmp_ready |-> state_reg == ST_IDLE);
 
+  // A refused command may be answered before its data beat is taken
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wrs_valid && wrs_src |-> state_reg == ST_WAIT);
+    wrs_valid && wrs_src |-> (state_reg == ST_WAIT && !early_done_reg) ||
+      (state_reg == ST_ISSUE && wrc_done_reg && !early_done_reg && wrs_error));
 
   // CRING_PROD moves by one, only after a good response or a ring size write. The first cycle
   // after a one-cycle reset is left out, because $past then holds the value from before the reset.
@@ -193,6 +198,8 @@ bind dl_cmpl dl_cmpl_checker #(
     .wrs_valid(wrs_valid),
     .wrs_src(wrs_src),
     .state_reg(state_reg),
+    .wrc_done_reg(wrc_done_reg),
+    .early_done_reg(early_done_reg),
     .write_good(write_good),
     .rec_cell_reg(rec_cell_reg),
     .cell_cring_prod(cell_cring_prod),

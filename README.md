@@ -112,7 +112,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 80 of 80 pass | all | `make test` (top_full), last run as `dv/tb/run_tests.sh full` without coverage |
-| Top-level cases, reduced size | 90 of 92 pass, wrerr_pair and cring_window_busy listed as known failures | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
+| Top-level cases, reduced size | 91 of 92 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
@@ -213,7 +213,6 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 
 | Item | Reason |
 |---|---|
-| Completion window error beside other cells' records | top case cring_window_busy fails at seed 1: cell 2's third record falls past its window top while cells 0 and 1 write records, at a mean memory latency of 40 cycles. The dl_cmpl checker sees a write response for the completion writer while it is not waiting for one (`a_response_expected`), and with that checker left out the run hangs, because cell 2 never halts with 0x83 and the completion writer writes no further record of any cell. At the ports of dl_cmpl, dl_dma returns the error status of the refused record burst 15 cycles after taking its command, while the record's data beat is still waiting to be taken, and the status is lost. In a sweep of the same setup (ring based on a beat or 32 bytes past one, mean latencies of 4 to 60 cycles and the default, seeds 1 to 3) 6 of 36 runs failed the same way, and cring_half_beat, which passes at the default timing, fails the same way at the lat20, press and press0 points of the timing sweep. Listed in `dv/known_failures.txt`. |
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,645 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
@@ -236,5 +235,5 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file was below 90% in the last `make coverage`: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case then drove a matched-filter sum far enough to saturate c. The cases added since (hot_input_reduced, hot_input_full, shift_extremes_reduced and shift_sweep_reduced) saturate c at both ends and take its shift from -11 to 31 and 42, and their own coverage data, merged with mmse and mmse_reduced, reach 65 of its 70 lines and all 20 branches in both builds. Lines 93 and 95 to 98 stay unhit by every stimulus we tried, so they may not be reachable. A whole `make coverage` has not been run on these cases yet. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
-| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so are wrerr_pair and cring_window_busy, which fail on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
+| Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
 | CI time | `.ci/run` passed in 15.1 minutes on a clean clone with an empty HOME on this 8-core machine, beside two layout runs (lint and elab 30 s, `make test` 376 s, `make coverage` 7 s, `make formal` beside `make mutants` 479 s, of which the dl_las_pool proof took 161 s), against an aim of 30 minutes. Pinned to two processors (`taskset -c 0,1`, beside the same layout runs) it passed in 24.5 minutes (lint and elab 35 s, `make test` 785 s, `make coverage` 6 s, `make formal` beside `make mutants` 634 s, of which the dl_las_pool proof took 208 s). |
