@@ -244,7 +244,10 @@ module dl_las #(
     end
   end
 
-  // Budget pool
+  // Budget pool. It answers for the RE that the input register takes, so it
+  // sees the register's next job and cap.
+  wire [JOB_W-1:0] in_job_next = mre_accept ? mre_job : in_job_reg;
+  wire [`DL_CAP_W-1:0] in_cap_next = mre_accept ? mre_cap : in_cap_reg;
   wire [ITER_W-1:0] in_allowance;
   wire in_pool_park;
   wire in_pool_hold;
@@ -285,8 +288,8 @@ module dl_las #(
       .budget_iters(budget_iters),
       .kill_valid(kill_valid_reg),
       .kill_job(kill_job_reg),
-      .query_job(in_job_reg),
-      .query_cap(in_cap_reg),
+      .query_job_next(in_job_next),
+      .query_cap_next(in_cap_next),
       .query_allowance(in_allowance),
       .query_park(in_pool_park),
       .query_hold(in_pool_hold),

@@ -8,7 +8,9 @@
 // certain, and is parked otherwise. The oldest parked RE of a job may search
 // up to the slack, which no earlier RE can take from it, and each cycle one
 // job's oldest parked RE is decided by the same rules or has that limit
-// raised, decisions first and lowest job first.
+// raised, decisions first and lowest job first. The answer for the RE at the
+// dl_las input comes from registers, worked out a cycle ahead from the next
+// job and cap and from the tables as this cycle's updates leave them.
 `include "dl_defs.vh"
 
 module dl_las_pool #(
@@ -29,9 +31,10 @@ module dl_las_pool #(
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
 
-    // allowance of the RE at the dl_las input, or the limit of a parked RE
-    input wire [`DL_JOB_W-1:0] query_job,
-    input wire [`DL_CAP_W-1:0] query_cap,
+    // allowance of the RE at the dl_las input, or the limit of a parked RE,
+    // asked for with the job and cap that the input register takes next
+    input wire [`DL_JOB_W-1:0] query_job_next,
+    input wire [`DL_CAP_W-1:0] query_cap_next,
     output wire [`DL_ITERS_W-1:0] query_allowance,
     output wire query_park,
     output wire query_hold,
@@ -88,24 +91,6 @@ module dl_las_pool #(
   reg [SEQ_W-1:0] head_reg[0:N_JOBS-1];
   reg [CAP_W-1:0] cap_reg[0:N_JOBS-1];
   reg [ITERS_W-1:0] limit_reg[0:N_JOBS-1];
-
-  // Query. A parked RE with none of its job parked ahead searches up to the
-  // slack, which is below the cap here.
-  wire [BUDGET_W-1:0] query_slack = slack_reg[query_job];
-  wire [PARK_W-1:0] query_parked = parked_reg[query_job];
-  wire query_none_parked = (query_parked == {PARK_W{1'b0}});
-  wire query_covered = query_none_parked &&
-      (query_slack >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap});
-  wire query_exact = query_none_parked && (inside_reg[query_job] == {INSIDE_W{1'b0}});
-  wire query_zero = (bound_reg[query_job] <= {{(BUDGET_W - PARK_W) {1'b0}}, query_parked});
-  wire query_decided = query_covered || query_exact || query_zero;
-
-  assign query_allowance = query_covered ? query_cap
-      : (query_exact || (query_none_parked && !query_zero)) ? query_slack[ITERS_W-1:0]
-      : {ITERS_W{1'b0}};
-  assign query_park = !query_decided && (query_parked != PARK_FULL);
-  assign query_hold = !query_decided && (query_parked == PARK_FULL);
-  assign query_seq = head_reg[query_job] + query_parked[SEQ_W-1:0];
 
   // Leave stage. A parked RE that converged is taken one cycle after it left
   // its engine. If the pool decided it in that same cycle, the engine missed
@@ -172,6 +157,7 @@ module dl_las_pool #(
   reg [N_JOBS-1:0] head_final;
   reg [N_JOBS-1:0] head_raise;
   reg [ITERS_W-1:0] head_allowance[0:N_JOBS-1];
+  reg [ITERS_W-1:0] head_final_allowance[0:N_JOBS-1];
   reg head_covered;
   reg head_exact;
   reg head_open;
@@ -189,6 +175,8 @@ module dl_las_pool #(
           (slack_reg[job] > {{(BUDGET_W - ITERS_W) {1'b0}}, limit_reg[job]});
       head_allowance[job] = head_covered ? cap_reg[job]
           : (head_exact || head_raise[job]) ? slack_reg[job][ITERS_W-1:0] : {ITERS_W{1'b0}};
+      head_final_allowance[job] = head_covered ? cap_reg[job]
+          : head_exact ? slack_reg[job][ITERS_W-1:0] : {ITERS_W{1'b0}};
     end
   end
 
@@ -249,7 +237,9 @@ module dl_las_pool #(
 
   // Update. A leave of an undecided RE uses its iterations from the slack and
   // the bound. One decided in the cycle it left gets its allowance back and
-  // counts one iteration less against the bound, as a credit would.
+  // counts one iteration less against the bound, as a credit would. The
+  // early tables hold every change that comes from the pool's own registers,
+  // so the takes, parks and decisions of the cycle are added last.
   reg [N_JOBS-1:0] took;
   reg [N_JOBS-1:0] entered;
   reg [N_JOBS-1:0] left;
@@ -259,6 +249,10 @@ module dl_las_pool #(
   reg [ITERS_W-1:0] charge[0:N_JOBS-1];
   reg [ITERS_W-1:0] refund[0:N_JOBS-1];
   reg [ITERS_W-1:0] spent[0:N_JOBS-1];
+  reg [BUDGET_W-1:0] slack_early[0:N_JOBS-1];
+  reg [BUDGET_W-1:0] bound_early[0:N_JOBS-1];
+  reg [INSIDE_W-1:0] inside_early[0:N_JOBS-1];
+  reg [PARK_W-1:0] parked_early[0:N_JOBS-1];
 
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
@@ -271,6 +265,17 @@ module dl_las_pool #(
       charge[job] = took[job] ? take_allowance : entered[job] ? resolve_allowance : {ITERS_W{1'b0}};
       refund[job] = left[job] ? credit_refund_reg : {ITERS_W{1'b0}};
       spent[job] = leave_hit[job] ? leave_iters_of[job] : {ITERS_W{1'b0}};
+      slack_early[job] = slack_reg[job]
+          + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
+          + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
+          - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
+      bound_early[job] = bound_reg[job]
+          - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
+          - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
+          + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
+      inside_early[job] = inside_reg[job] - {{(INSIDE_W - 1) {1'b0}}, left[job]}
+          - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
+      parked_early[job] = parked_reg[job] - {{(PARK_W - 1) {1'b0}}, early_leave[job]};
     end
   end
 
@@ -302,22 +307,11 @@ module dl_las_pool #(
           head_reg[job]   <= {SEQ_W{1'b0}};
           limit_reg[job]  <= {ITERS_W{1'b0}};
         end else begin
-          slack_reg[job] <= slack_reg[job]
-              + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
-              + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, charge[job]}
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
-          bound_reg[job] <= bound_reg[job]
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
-              - {{(BUDGET_W - 1) {1'b0}}, entered[job]}
-              + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
-          inside_reg[job] <= inside_reg[job] + {{(INSIDE_W - 1) {1'b0}}, entered[job]}
-              - {{(INSIDE_W - 1) {1'b0}}, left[job]}
-              - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
-          parked_reg[job] <= parked_reg[job] + {{(PARK_W - 1) {1'b0}}, parked_in[job]}
-              - {{(PARK_W - 1) {1'b0}}, decided[job]}
-              - {{(PARK_W - 1) {1'b0}}, early_leave[job]};
+          slack_reg[job] <= slack_early[job] - {{(BUDGET_W - ITERS_W) {1'b0}}, charge[job]};
+          bound_reg[job] <= bound_early[job] - {{(BUDGET_W - 1) {1'b0}}, entered[job]};
+          inside_reg[job] <= inside_early[job] + {{(INSIDE_W - 1) {1'b0}}, entered[job]};
+          parked_reg[job] <= parked_early[job] + {{(PARK_W - 1) {1'b0}}, parked_in[job]}
+              - {{(PARK_W - 1) {1'b0}}, decided[job]};
           if (decided[job] || early_leave[job]) begin
             head_reg[job]  <= head_reg[job] + 1'b1;
             limit_reg[job] <= {ITERS_W{1'b0}};
@@ -333,5 +327,149 @@ module dl_las_pool #(
       end
     end
   end
+
+  // Query, worked out for the next job and cap. Each job's flags come from
+  // its early tables, one set for each way the late inputs can still move
+  // them: an RE entering the engines takes one from the bound and adds one
+  // inside, and a park or a decision moves the parked count by one. Only the
+  // low bits of the slack pass the job select, and the charge of the cycle
+  // is taken from them there, with the borrow picking the high-bit flag.
+  reg [ITERS_W-1:0] early_slack_low[0:N_JOBS-1];
+  reg [N_JOBS-1:0] early_high_zero;
+  reg [N_JOBS-1:0] early_high_one;
+  reg [N_JOBS-1:0] early_inside_zero;
+  reg [N_JOBS-1:0] early_inside_ones;
+  reg [N_JOBS-1:0] early_empty_down;
+  reg [N_JOBS-1:0] early_empty;
+  reg [N_JOBS-1:0] early_empty_up;
+  reg [N_JOBS-1:0] early_full_down;
+  reg [N_JOBS-1:0] early_full;
+  reg [N_JOBS-1:0] early_full_up;
+  reg [N_JOBS-1:0] early_zero_down;
+  reg [N_JOBS-1:0] early_zero;
+  reg [N_JOBS-1:0] early_zero_up;
+  reg [N_JOBS-1:0] early_zero_taken_down;
+  reg [N_JOBS-1:0] early_zero_taken;
+  reg [N_JOBS-1:0] early_zero_taken_up;
+  reg [SEQ_W-1:0] early_seq[0:N_JOBS-1];
+  reg [PARK_W-1:0] parked_down;
+  reg [PARK_W-1:0] parked_up;
+  reg bound_live;
+
+  always @(*) begin
+    for (job = 0; job < N_JOBS; job = job + 1) begin
+      early_slack_low[job] = slack_early[job][ITERS_W-1:0];
+      early_high_zero[job] = (slack_early[job][BUDGET_W-1:ITERS_W] == {(BUDGET_W - ITERS_W) {1'b0}});
+      early_high_one[job] = (slack_early[job][BUDGET_W-1:ITERS_W] ==
+          {{(BUDGET_W - ITERS_W - 1) {1'b0}}, 1'b1});
+      early_inside_zero[job] = (inside_early[job] == {INSIDE_W{1'b0}});
+      early_inside_ones[job] = (inside_early[job] == {INSIDE_W{1'b1}});
+
+      parked_down = parked_early[job] - 1'b1;
+      parked_up = parked_early[job] + 1'b1;
+      early_empty_down[job] = (parked_down == {PARK_W{1'b0}});
+      early_empty[job] = (parked_early[job] == {PARK_W{1'b0}});
+      early_empty_up[job] = (parked_up == {PARK_W{1'b0}});
+      early_full_down[job] = (parked_down == PARK_FULL);
+      early_full[job] = (parked_early[job] == PARK_FULL);
+      early_full_up[job] = (parked_up == PARK_FULL);
+
+      // The bound less one for an entering RE is compared as the bound
+      // against the parked count plus one, to keep a decrement out of the path.
+      bound_live = (bound_early[job] != {BUDGET_W{1'b0}});
+      early_zero_down[job] = (bound_early[job] <= {{(BUDGET_W - PARK_W) {1'b0}}, parked_down});
+      early_zero[job] = (bound_early[job] <= {{(BUDGET_W - PARK_W) {1'b0}}, parked_early[job]});
+      early_zero_up[job] = (bound_early[job] <= {{(BUDGET_W - PARK_W) {1'b0}}, parked_up});
+      early_zero_taken_down[job] = bound_live &&
+          (bound_early[job] <= {{(BUDGET_W - PARK_W - 1) {1'b0}}, {1'b0, parked_down} + 1'b1});
+      early_zero_taken[job] = bound_live &&
+          (bound_early[job] <= {{(BUDGET_W - PARK_W - 1) {1'b0}}, {1'b0, parked_early[job]} + 1'b1});
+      early_zero_taken_up[job] = bound_live &&
+          (bound_early[job] <= {{(BUDGET_W - PARK_W - 1) {1'b0}}, {1'b0, parked_up} + 1'b1});
+
+      // A decision and an early leave move the head and the parked count
+      // the opposite ways, so the sequence number sees only a park.
+      early_seq[job] = head_reg[job] + parked_reg[job][SEQ_W-1:0];
+    end
+  end
+
+  // Late inputs for the next job
+  wire next_budget = budget_valid && (budget_job == query_job_next);
+  wire next_kill = kill_valid && (kill_job == query_job_next);
+  wire next_took = take_valid && (take_job == query_job_next);
+  wire next_parked_in = park_valid && (park_job == query_job_next);
+  wire next_decided = final_found && (final_job == query_job_next);
+  wire [ITERS_W-1:0] next_final_allowance = head_final_allowance[query_job_next];
+  wire next_resolve_take = next_decided && (next_final_allowance != {ITERS_W{1'b0}});
+  wire next_entered = next_took || next_resolve_take;
+  wire [ITERS_W-1:0] next_charge = next_took ? take_allowance
+      : next_resolve_take ? next_final_allowance : {ITERS_W{1'b0}};
+  wire next_up = next_parked_in && !next_decided;
+  wire next_down = next_decided && !next_parked_in;
+
+  // Slack after the charge, high bits as a flag
+  wire [ITERS_W:0] next_low_difference = {1'b0, early_slack_low[query_job_next]} - {1'b0, next_charge};
+  wire next_borrow = next_low_difference[ITERS_W];
+  wire [ITERS_W-1:0] next_slack_low = next_low_difference[ITERS_W-1:0];
+  wire next_slack_high = next_borrow ? !early_high_one[query_job_next] : !early_high_zero[query_job_next];
+
+  wire next_empty = next_up ? early_empty_up[query_job_next]
+      : next_down ? early_empty_down[query_job_next] : early_empty[query_job_next];
+  wire next_full = next_up ? early_full_up[query_job_next]
+      : next_down ? early_full_down[query_job_next] : early_full[query_job_next];
+  wire next_idle = next_entered ? early_inside_ones[query_job_next] : early_inside_zero[query_job_next];
+  wire next_zero_kept = next_up ? early_zero_up[query_job_next]
+      : next_down ? early_zero_down[query_job_next] : early_zero[query_job_next];
+  wire next_zero_taken = next_up ? early_zero_taken_up[query_job_next]
+      : next_down ? early_zero_taken_down[query_job_next] : early_zero_taken[query_job_next];
+  wire next_zero = next_entered ? next_zero_taken : next_zero_kept;
+
+  // Rules on the next tables, for the RE the input register will hold. A
+  // parked RE with none of its job parked ahead searches up to the slack,
+  // which is below the cap here.
+  wire next_covered = next_empty && (next_slack_high || (next_slack_low >= query_cap_next));
+  wire next_exact = next_empty && next_idle;
+  wire next_rule = next_covered || next_exact || next_zero;
+  wire [ITERS_W-1:0] next_allowance = next_covered ? query_cap_next
+      : (next_exact || (next_empty && !next_zero)) ? next_slack_low : {ITERS_W{1'b0}};
+  wire [SEQ_W-1:0] next_seq = early_seq[query_job_next] + {{(SEQ_W - 1) {1'b0}}, next_parked_in};
+
+  // A new budget leaves the job nothing searching or parked
+  wire budget_covers = (budget_iters >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap_next});
+  wire [ITERS_W-1:0] budget_allowance = budget_covers ? query_cap_next : budget_iters[ITERS_W-1:0];
+
+  reg [ITERS_W-1:0] query_allowance_reg;
+  reg query_park_reg;
+  reg query_hold_reg;
+  reg [SEQ_W-1:0] query_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      query_allowance_reg <= {ITERS_W{1'b0}};
+      query_park_reg <= 1'b0;
+      query_hold_reg <= 1'b0;
+      query_seq_reg <= {SEQ_W{1'b0}};
+    end else if (next_budget) begin
+      query_allowance_reg <= budget_allowance;
+      query_park_reg <= 1'b0;
+      query_hold_reg <= 1'b0;
+      query_seq_reg <= {SEQ_W{1'b0}};
+    end else if (next_kill) begin
+      query_allowance_reg <= {ITERS_W{1'b0}};
+      query_park_reg <= 1'b0;
+      query_hold_reg <= 1'b0;
+      query_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      query_allowance_reg <= next_allowance;
+      query_park_reg <= !next_rule && !next_full;
+      query_hold_reg <= !next_rule && next_full;
+      query_seq_reg <= next_seq;
+    end
+  end
+
+  assign query_allowance = query_allowance_reg;
+  assign query_park = query_park_reg;
+  assign query_hold = query_hold_reg;
+  assign query_seq = query_seq_reg;
 
 endmodule

@@ -19,8 +19,8 @@ module dl_las_pool_formal #(
     input logic [BUDGET_W-1:0] budget_iters,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job,
-    input logic [`DL_JOB_W-1:0] query_job,
-    input logic [`DL_CAP_W-1:0] query_cap,
+    input logic [`DL_JOB_W-1:0] query_job_next,
+    input logic [`DL_CAP_W-1:0] query_cap_next,
     input logic take_valid,
     input logic park_valid,
     input logic credit_valid,
@@ -37,6 +37,15 @@ module dl_las_pool_formal #(
   localparam int PARK_MAX = 8 * N_ENGINES;
   localparam int SEQ_W = $clog2(PARK_MAX);
   localparam int SUM_W = BUDGET_W + 2;
+
+  // The query answers for the job and cap of the dl_las input register
+  logic [`DL_JOB_W-1:0] query_job;
+  logic [`DL_CAP_W-1:0] query_cap;
+
+  always_ff @(posedge clk) begin
+    query_job <= query_job_next;
+    query_cap <= query_cap_next;
+  end
 
   logic [`DL_ITERS_W-1:0] query_allowance;
   logic query_park;
@@ -63,8 +72,8 @@ module dl_las_pool_formal #(
       .budget_iters(budget_iters),
       .kill_valid(kill_valid),
       .kill_job(kill_job),
-      .query_job(query_job),
-      .query_cap(query_cap),
+      .query_job_next(query_job_next),
+      .query_cap_next(query_cap_next),
       .query_allowance(query_allowance),
       .query_park(query_park),
       .query_hold(query_hold),
@@ -114,7 +123,7 @@ module dl_las_pool_formal #(
     assume (job_cap != 0 && job_cap <= 16);
     assume (query_job != job || query_cap == job_cap);
     assume (job < N_JOBS && budget_job < N_JOBS && kill_job < N_JOBS && query_job < N_JOBS &&
-            credit_job < N_JOBS && leave_job < N_JOBS);
+            query_job_next < N_JOBS && credit_job < N_JOBS && leave_job < N_JOBS);
   end
 
   // Shadow of the tracked job: budget, iterations used, final allowances out,

@@ -241,8 +241,8 @@ module dl_las_pool_checker #(
     input logic [`DL_BUDGET_W-1:0] budget_iters,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job,
-    input logic [`DL_JOB_W-1:0] query_job,
-    input logic [`DL_CAP_W-1:0] query_cap,
+    input logic [`DL_JOB_W-1:0] query_job_next,
+    input logic [`DL_CAP_W-1:0] query_cap_next,
     input logic [`DL_ITERS_W-1:0] query_allowance,
     input logic query_park,
     input logic query_hold,
@@ -281,6 +281,15 @@ module dl_las_pool_checker #(
   int head[N_JOBS];
   int cap[N_JOBS];
   int limit[N_JOBS];
+
+  // The query answers for the job and cap that dl_las registers at its input
+  logic [`DL_JOB_W-1:0] query_job;
+  logic [`DL_CAP_W-1:0] query_cap;
+
+  always_ff @(posedge clk) begin
+    query_job <= query_job_next;
+    query_cap <= query_cap_next;
+  end
 
   wire decide = resolve_valid && resolve_final;
   wire raise = resolve_valid && !resolve_final;
@@ -855,8 +864,8 @@ bind dl_las_pool dl_las_pool_checker #(
     .budget_iters(budget_iters),
     .kill_valid(kill_valid),
     .kill_job(kill_job),
-    .query_job(query_job),
-    .query_cap(query_cap),
+    .query_job_next(query_job_next),
+    .query_cap_next(query_cap_next),
     .query_allowance(query_allowance),
     .query_park(query_park),
     .query_hold(query_hold),
