@@ -237,9 +237,7 @@ module dl_las_pool #(
 
   // Update. A leave of an undecided RE uses its iterations from the slack and
   // the bound. One decided in the cycle it left gets its allowance back and
-  // counts one iteration less against the bound, as a credit would. The
-  // early tables hold every change that comes from the pool's own registers,
-  // so the takes, parks and decisions of the cycle are added last.
+  // counts one iteration less against the bound, as a credit would.
   reg [N_JOBS-1:0] took;
   reg [N_JOBS-1:0] entered;
   reg [N_JOBS-1:0] left;
@@ -249,10 +247,6 @@ module dl_las_pool #(
   reg [ITERS_W-1:0] charge[0:N_JOBS-1];
   reg [ITERS_W-1:0] refund[0:N_JOBS-1];
   reg [ITERS_W-1:0] spent[0:N_JOBS-1];
-  reg [BUDGET_W-1:0] slack_early[0:N_JOBS-1];
-  reg [BUDGET_W-1:0] bound_early[0:N_JOBS-1];
-  reg [INSIDE_W-1:0] inside_early[0:N_JOBS-1];
-  reg [PARK_W-1:0] parked_early[0:N_JOBS-1];
 
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
@@ -265,17 +259,6 @@ module dl_las_pool #(
       charge[job] = took[job] ? take_allowance : entered[job] ? resolve_allowance : {ITERS_W{1'b0}};
       refund[job] = left[job] ? credit_refund_reg : {ITERS_W{1'b0}};
       spent[job] = leave_hit[job] ? leave_iters_of[job] : {ITERS_W{1'b0}};
-      slack_early[job] = slack_reg[job]
-          + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
-          + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
-          - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
-      bound_early[job] = bound_reg[job]
-          - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
-          - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
-          + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
-      inside_early[job] = inside_reg[job] - {{(INSIDE_W - 1) {1'b0}}, left[job]}
-          - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
-      parked_early[job] = parked_reg[job] - {{(PARK_W - 1) {1'b0}}, early_leave[job]};
     end
   end
 
@@ -307,11 +290,22 @@ module dl_las_pool #(
           head_reg[job]   <= {SEQ_W{1'b0}};
           limit_reg[job]  <= {ITERS_W{1'b0}};
         end else begin
-          slack_reg[job] <= slack_early[job] - {{(BUDGET_W - ITERS_W) {1'b0}}, charge[job]};
-          bound_reg[job] <= bound_early[job] - {{(BUDGET_W - 1) {1'b0}}, entered[job]};
-          inside_reg[job] <= inside_early[job] + {{(INSIDE_W - 1) {1'b0}}, entered[job]};
-          parked_reg[job] <= parked_early[job] + {{(PARK_W - 1) {1'b0}}, parked_in[job]}
-              - {{(PARK_W - 1) {1'b0}}, decided[job]};
+          slack_reg[job] <= slack_reg[job]
+              + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
+              + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
+              - {{(BUDGET_W - ITERS_W) {1'b0}}, charge[job]}
+              - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
+          bound_reg[job] <= bound_reg[job]
+              - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
+              - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
+              - {{(BUDGET_W - 1) {1'b0}}, entered[job]}
+              + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
+          inside_reg[job] <= inside_reg[job] + {{(INSIDE_W - 1) {1'b0}}, entered[job]}
+              - {{(INSIDE_W - 1) {1'b0}}, left[job]}
+              - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
+          parked_reg[job] <= parked_reg[job] + {{(PARK_W - 1) {1'b0}}, parked_in[job]}
+              - {{(PARK_W - 1) {1'b0}}, decided[job]}
+              - {{(PARK_W - 1) {1'b0}}, early_leave[job]};
           if (decided[job] || early_leave[job]) begin
             head_reg[job]  <= head_reg[job] + 1'b1;
             limit_reg[job] <= {ITERS_W{1'b0}};
@@ -328,12 +322,23 @@ module dl_las_pool #(
     end
   end
 
-  // Query, worked out for the next job and cap. Each job's flags come from
-  // its early tables, one set for each way the late inputs can still move
-  // them: an RE entering the engines takes one from the bound and adds one
-  // inside, and a park or a decision moves the parked count by one. Only the
-  // low bits of the slack pass the job select, and the charge of the cycle
-  // is taken from them there, with the borrow picking the high-bit flag.
+  // Query, worked out for the next job and cap. The updates that come from
+  // the pool's own registers (credit, leave, settled decision) are applied to
+  // each job first, and the takes, parks, decisions, budgets and kills of the
+  // cycle, which arrive late, only pick among flags kept for each way they can
+  // move the job. Only the low bits of the slack and the bound are added up,
+  // and each job's high bits are compared with the few values that the carry
+  // out of the low bits can turn into 0 or 1, so no adder of the full width is
+  // on the path.
+  localparam BOUND_LOW_W = (PARK_W + 1 > ITERS_W + 2) ? PARK_W + 1 : ITERS_W + 2;
+  localparam SLACK_HIGH_W = BUDGET_W - ITERS_W;
+  localparam BOUND_HIGH_W = BUDGET_W - BOUND_LOW_W;
+  localparam [ITERS_W+1:0] SLACK_OFFSET = 1 << ITERS_W;
+  localparam [BOUND_LOW_W+1:0] BOUND_OFFSET = 1 << BOUND_LOW_W;
+  localparam [SLACK_HIGH_W-1:0] SLACK_HIGH_ONE = 1;
+  localparam [SLACK_HIGH_W-1:0] SLACK_HIGH_TWO = 2;
+  localparam [BOUND_HIGH_W-1:0] BOUND_HIGH_ONE = 1;
+
   reg [ITERS_W-1:0] early_slack_low[0:N_JOBS-1];
   reg [N_JOBS-1:0] early_high_zero;
   reg [N_JOBS-1:0] early_high_one;
@@ -352,40 +357,87 @@ module dl_las_pool #(
   reg [N_JOBS-1:0] early_zero_taken;
   reg [N_JOBS-1:0] early_zero_taken_up;
   reg [SEQ_W-1:0] early_seq[0:N_JOBS-1];
+  reg [ITERS_W+1:0] slack_sum;
+  reg [SLACK_HIGH_W-1:0] slack_high;
+  reg [BOUND_LOW_W+1:0] bound_sum;
+  reg [BOUND_HIGH_W-1:0] bound_high;
+  reg [BOUND_LOW_W-1:0] bound_low;
+  reg bound_small;
+  reg [INSIDE_W-1:0] inside_early;
+  reg [PARK_W-1:0] parked_early;
   reg [PARK_W-1:0] parked_down;
   reg [PARK_W-1:0] parked_up;
-  reg bound_live;
 
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
-      early_slack_low[job] = slack_early[job][ITERS_W-1:0];
-      early_high_zero[job] = (slack_early[job][BUDGET_W-1:ITERS_W] == {(BUDGET_W - ITERS_W) {1'b0}});
-      early_high_one[job] = (slack_early[job][BUDGET_W-1:ITERS_W] ==
-          {{(BUDGET_W - ITERS_W - 1) {1'b0}}, 1'b1});
-      early_inside_zero[job] = (inside_early[job] == {INSIDE_W{1'b0}});
-      early_inside_ones[job] = (inside_early[job] == {INSIDE_W{1'b1}});
+      // The low slack bits carry between -1 and 2 into the high bits, offset
+      // here by one so the carry reads as 0 to 3.
+      slack_sum = {2'b00, slack_reg[job][ITERS_W-1:0]} + SLACK_OFFSET
+          + {2'b00, refund[job]}
+          + {2'b00, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
+          - {2'b00, spent[job]};
+      slack_high = slack_reg[job][BUDGET_W-1:ITERS_W];
+      early_slack_low[job] = slack_sum[ITERS_W-1:0];
+      case (slack_sum[ITERS_W+1:ITERS_W])
+        2'd0: begin
+          early_high_zero[job] = (slack_high == SLACK_HIGH_ONE);
+          early_high_one[job]  = (slack_high == SLACK_HIGH_TWO);
+        end
+        2'd1: begin
+          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b0}});
+          early_high_one[job]  = (slack_high == SLACK_HIGH_ONE);
+        end
+        2'd2: begin
+          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b1}});
+          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b0}});
+        end
+        default: begin
+          early_high_zero[job] = (slack_high == ~SLACK_HIGH_ONE);
+          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b1}});
+        end
+      endcase
 
-      parked_down = parked_early[job] - 1'b1;
-      parked_up = parked_early[job] + 1'b1;
+      inside_early = inside_reg[job] - {{(INSIDE_W - 1) {1'b0}}, left[job]}
+          - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
+      early_inside_zero[job] = (inside_early == {INSIDE_W{1'b0}});
+      early_inside_ones[job] = (inside_early == {INSIDE_W{1'b1}});
+
+      parked_early = parked_reg[job] - {{(PARK_W - 1) {1'b0}}, early_leave[job]};
+      parked_down = parked_early - 1'b1;
+      parked_up = parked_early + 1'b1;
       early_empty_down[job] = (parked_down == {PARK_W{1'b0}});
-      early_empty[job] = (parked_early[job] == {PARK_W{1'b0}});
+      early_empty[job] = (parked_early == {PARK_W{1'b0}});
       early_empty_up[job] = (parked_up == {PARK_W{1'b0}});
       early_full_down[job] = (parked_down == PARK_FULL);
-      early_full[job] = (parked_early[job] == PARK_FULL);
+      early_full[job] = (parked_early == PARK_FULL);
       early_full_up[job] = (parked_up == PARK_FULL);
 
-      // The bound less one for an entering RE is compared as the bound
-      // against the parked count plus one, to keep a decrement out of the path.
-      bound_live = (bound_early[job] != {BUDGET_W{1'b0}});
-      early_zero_down[job] = (bound_early[job] <= {{(BUDGET_W - PARK_W) {1'b0}}, parked_down});
-      early_zero[job] = (bound_early[job] <= {{(BUDGET_W - PARK_W) {1'b0}}, parked_early[job]});
-      early_zero_up[job] = (bound_early[job] <= {{(BUDGET_W - PARK_W) {1'b0}}, parked_up});
-      early_zero_taken_down[job] = bound_live &&
-          (bound_early[job] <= {{(BUDGET_W - PARK_W - 1) {1'b0}}, {1'b0, parked_down} + 1'b1});
-      early_zero_taken[job] = bound_live &&
-          (bound_early[job] <= {{(BUDGET_W - PARK_W - 1) {1'b0}}, {1'b0, parked_early[job]} + 1'b1});
-      early_zero_taken_up[job] = bound_live &&
-          (bound_early[job] <= {{(BUDGET_W - PARK_W - 1) {1'b0}}, {1'b0, parked_up} + 1'b1});
+      // The low bound bits carry between -1 and 1, offset by one as above.
+      // An RE entering the engines takes one from the bound, which is
+      // compared as the bound against the parked count plus one.
+      bound_sum = {2'b00, bound_reg[job][BOUND_LOW_W-1:0]} + BOUND_OFFSET
+          - {{(BOUND_LOW_W - ITERS_W + 2) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
+          - {{(BOUND_LOW_W - ITERS_W + 2) {1'b0}}, spent[job]}
+          + {{(BOUND_LOW_W + 1) {1'b0}}, leave_decided[job]};
+      bound_high = bound_reg[job][BUDGET_W-1:BOUND_LOW_W];
+      bound_low = bound_sum[BOUND_LOW_W-1:0];
+      case (bound_sum[BOUND_LOW_W+1:BOUND_LOW_W])
+        2'd0: bound_small = (bound_high == BOUND_HIGH_ONE);
+        2'd1: bound_small = (bound_high == {BOUND_HIGH_W{1'b0}});
+        default: bound_small = (bound_high == {BOUND_HIGH_W{1'b1}});
+      endcase
+      early_zero_down[job] = bound_small &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_down});
+      early_zero[job] = bound_small &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_early});
+      early_zero_up[job] = bound_small &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_up});
+      early_zero_taken_down[job] = bound_small && (bound_low != {BOUND_LOW_W{1'b0}}) &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_down} + 1'b1);
+      early_zero_taken[job] = bound_small && (bound_low != {BOUND_LOW_W{1'b0}}) &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_early} + 1'b1);
+      early_zero_taken_up[job] = bound_small && (bound_low != {BOUND_LOW_W{1'b0}}) &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_up} + 1'b1);
 
       // A decision and an early leave move the head and the parked count
       // the opposite ways, so the sequence number sees only a park.
