@@ -1707,6 +1707,18 @@ Formal proofs.
      - prove
      - 2
      - passing
+   * - dl_las_pool_retime
+     - The pool with its query answered from registers gives every output in
+       every cycle from the first reset on that the pool gave when it formed
+       the query from its tables in the same cycle, with 16 job slots and
+       32-bit budgets at N_ENGINES 1 and 4. The miter models the dl_las
+       input register, holds reset in the first cycle, lets it come again at
+       any time and leaves every other input free (``a_outputs_equal``, with
+       the shared state equal as helpers ``h_tables_equal``,
+       ``h_leave_equal``, ``h_last_equal`` and ``h_credit_equal``).
+     - prove
+     - 2
+     - passing
    * - dl_dma_cut
      - The bursts of each command follow in address order with consecutive
        offsets and the command's tag, commands in the order taken, each burst
@@ -1999,6 +2011,8 @@ that processor.
      - 2 s
    * - dl_las_ctx
      - 18 s
+   * - dl_las_pool_retime
+     - 220 s
 
 The last ``make formal BUILD=build`` passed all 13 proofs in 426 s with two
 side by side, of which dl_las_pool took 393 s. Since then the pool lets
@@ -2010,6 +2024,13 @@ all of it in one solver call of the induction step. With two job slots the
 same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
 not finished either when the runs were stopped by hand, so the order among
 job slots is now left to the SVA in simulation. The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
+
+dl_las_pool_retime came after that run. It passed in 220 s beside the
+dl_las_pool proof (185 s), without ``taskset`` on the shared machine, as
+``dv/formal/run_formal.sh dl_las_pool_retime dl_las_pool``. Its induction
+needs depth 2, because a clocked assertion samples the cycle before the one
+it is checked in, and the query registers at the last step then follow from
+shared state that the helpers hold equal.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and

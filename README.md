@@ -85,7 +85,7 @@ Every parallel step is sized from `nproc`.
 | `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, the reduced error and abort cases again at three other memory timings, random-traffic seeds (some at short memory latency), the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges and reports the coverage of the last `make test` against 90% and the cover points (`dv/coverage/README.md`) |
-| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_dma_cut, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
+| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, the retiming of dl_las_pool against its earlier version (dl_las_pool_retime), dl_dma_cut, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
 | `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
 | `make random` | ten more random-traffic seeds at full size, forty at short memory latency in the reduced build, and the reduced error and abort cases at five memory timings on four seeds (outside CI) |
@@ -131,7 +131,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | 13 of 13 pass (dl_las_pool in 186 s, every other proof within 30 s, two side by side beside the mutant runs and a layout run) | all | `make formal` |
+| Formal proofs | 13 of 13 pass (dl_las_pool in 186 s, every other proof within 30 s, two side by side beside the mutant runs and a layout run). dl_las_pool_retime, added since, passed in 220 s beside dl_las_pool (185 s) in a run of those two proofs alone | all | `make formal`, the two pool proofs as `dv/formal/run_formal.sh dl_las_pool_retime dl_las_pool` |
 | Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,460 of 2,475) and 99.2% of branches (1,745 of 1,759) | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
@@ -192,7 +192,7 @@ clock tree gives the earliest and latest sink at WC and at BC.
 | dl_las_lane (block of dl_las) | 7,099 | 897.4 um2, 42.0% | +958.5 ps / 0 | +24.9 ps | 3 | 113.2-136.8 ps, 61.0-79.0 ps | 6,737 of 6,737 nets, 0 | block signed off |
 | dl_mf_mac (block of dl_mf_row) | 11,360 | 1,345.6 um2, 56.7% | +262.1 ps / 0 | +32.6 ps | 0 | 92.0-106.0 ps, 50.4-60.9 ps | 10,981 of 10,981 nets, 0 | block signed off |
 | dl_mf_gd_row (block of dl_mf) | 16,151 | 1,904.4 um2, 41.4% | +581.6 ps / 0 | +32.1 ps | 0 | 111.3-128.4 ps, 61.9-74.1 ps | 15,594 of 15,594 nets, 0 | block signed off |
-| dl_las_pool (block of dl_las) | 20,792 | 2,464.8 um2, 41.9% | -7.1 ps / -14.1 | +26.4 ps | 0 | 161.4-188.0 ps, 90.9-109.1 ps | 19,818 of 19,818 nets, 0 | not signed off after two attempts, setup at WC |
+| dl_las_pool (block of dl_las) | 20,792 | 2,464.8 um2, 41.9% | -7.1 ps / -14.1 | +26.4 ps | 0 | 161.4-188.0 ps, 90.9-109.1 ps | 19,818 of 19,818 nets, 0 | not signed off after two attempts, setup at WC, on the RTL before its query was registered |
 | dl_mf_result_layer (block of dl_mf) | 19,336 | 2,073.3 um2, 39.8% | +47.8 ps / 0 | +23.6 ps | 0 | 118.2-147.2 ps, 66.3-86.6 ps | 18,639 of 18,639 nets, 0 | block signed off |
 | dl_regs | 27,965 | 3,194.0 um2, 35.7% | +563.2 ps / 0 | +32.0 ps | about 1,150 | not measured | 28,003 of 28,003 nets, 0 | signed off with its ports timed against the ideal clock edge |
 | dl_dma_rd (block of dl_dma) | 34,707 after synthesis | | | | 0 | 275-325 ps, 183-223 ps at CTS | | detailed routing killed for memory (third attempt) |
@@ -226,7 +226,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_mf_mac`, `dl_mf_gd_row` and `dl_mf_result_layer`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition), and `dl_chan` into `dl_chan_front` (with 16 `dl_chan_hscale` blocks), `dl_chan_ldl`, `dl_chan_result` (with 4 `dl_chan_anorm` blocks) and 8 `dl_chan_cmac` blocks, all synthesized (`make pnr-synth UNIT=dl_chan`) but none laid out. No parent with blocks has been laid out yet. Misses, each with its best figure: `dl_mf_row` after two attempts (hold -651.2 ps at CTS with 13,408 hold buffers, its ports then timed against the ideal edge; a third attempt with its MACs and the row packed at 55% and 65% has not run), `dl_tile_turns` after three (setup -13.7 ps at `turn_ready` and hold -91.4 ps at a SINR RAM input after CTS, across 305 ps of skew between its RAM macros and its flops), `dl_tile_iq` after three (hold met at CTS with 7,081 buffers, but global routing still removing overflow when it was stopped), `dl_dma_rd` after three (no hold violation at CTS, detailed routing killed for memory at 12.1 GB with 13,539 violations in its first optimization pass) and `dl_las_pool` after two (routed with no DRC violation and no hold buffer, but setup -7.1 ps at WC, the first run having been killed for memory beside two other routes). Not laid out: `dl_tile_pack`, `dl_soft_coord`, every parent, and `dl_regs` beyond CTS under the port timing of this version. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_mf_mac`, `dl_mf_gd_row` and `dl_mf_result_layer`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition), and `dl_chan` into `dl_chan_front` (with 16 `dl_chan_hscale` blocks), `dl_chan_ldl`, `dl_chan_result` (with 4 `dl_chan_anorm` blocks) and 8 `dl_chan_cmac` blocks, all synthesized (`make pnr-synth UNIT=dl_chan`) but none laid out. No parent with blocks has been laid out yet. Misses, each with its best figure: `dl_mf_row` after two attempts (hold -651.2 ps at CTS with 13,408 hold buffers, its ports then timed against the ideal edge; a third attempt with its MACs and the row packed at 55% and 65% has not run), `dl_tile_turns` after three (setup -13.7 ps at `turn_ready` and hold -91.4 ps at a SINR RAM input after CTS, across 305 ps of skew between its RAM macros and its flops), `dl_tile_iq` after three (hold met at CTS with 7,081 buffers, but global routing still removing overflow when it was stopped), `dl_dma_rd` after three (no hold violation at CTS, detailed routing killed for memory at 12.1 GB with 13,539 violations in its first optimization pass) and `dl_las_pool` after two (routed with no DRC violation and no hold buffer, but setup -7.1 ps at WC, the first run having been killed for memory beside two other routes), both on the RTL before its budget query was registered, which has not been laid out. Not laid out: `dl_tile_pack`, `dl_soft_coord`, every parent, and `dl_regs` beyond CTS under the port timing of this version. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Skew inside the dl_tile blocks | with the ports timed against their own clock tree, most partitions need few or no hold buffers (none in `dl_dma_rd`, which took 9,550 against the ideal edge), but the two blocks of `dl_tile` keep 235 to 305 ps of skew at WC between the clock pins of their RAM macros, which CTS reaches through a tree of its own, and their flops. Hold repair spends 7,081 buffers across it in `dl_tile_iq` and cannot close it in `dl_tile_turns`. Buffer spacing, cluster size and level balancing in CTS did not reduce it (`syn/README.md`, Clock trees). The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, which had made hold at the inputs at WC and at the outputs at BC pessimistic by the difference of the two trees. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | dl_dma_rd and dl_dma_wr are bounded at 12 cycles and the dl_tile staging proof at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. With two job slots its induction ran past ten minutes, so the order among job slots (`a_resolve_first`) is checked only in simulation. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is checked only in simulation, because its k-induction had not finished after ten minutes. A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that both dl_las proofs cover but no simulation has hit. |

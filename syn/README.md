@@ -400,6 +400,17 @@ The layout maps every array of more than 256 bits to register files (`DL_RAM_FLO
 
 `dl_las` hardens its budget pool as well as its lanes. With the lanes alone its parent would keep about 52,000 cells and, with its macros, a larger die than any partition that has routed here. `dl_tile_pack` stays one block at 44,848 cells. `dl_mf` uses its MAC at the module's default widths (A_W 24, B_W 16, SUM_W 48), so the block needs no wrapper of its own. The `dl_chan` MACs use other widths and cannot share the block.
 
+The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in one cycle. `in_job_reg` of the parent fed `query_job`, the pool looked the job up in its tables and formed the allowance, park and hold (1,134 ps at WC), the parent decided the engine push from them, and the take and park went back into the pool's tables (1,182 ps of setup inside the block). Under the port budgets that left 3.6 ps before any wire, and the path missed by 620 ps after CTS in the parent. The pool now takes the D inputs of `in_job_reg` and `in_cap_reg` as `query_job_next` and `query_cap_next` and answers from registers of its own, worked out a cycle early (*Delos-MIMO microarchitecture*, section Allowances), so the crossing path starts at those registers and the new ports end inside the block. `dv/formal/dl_las_pool_retime` proves that every output of the pool is the same in every cycle as before (`make formal`). The flow's synthesis of the block at the layout's parameters (`syn/pnr/synth_partition.sh` as `make pnr-synth UNIT=dl_las` calls it, then `report_checks` on its netlist at WC with ideal clocks, against the 900 ps budgets) gives:
+
+| Path | Worst path | Slack (ps) |
+|---|---|---|
+| new ports into the query registers | `query_job_next` through the job select into `query_allowance` | +1,231.5 |
+| any input into the query registers | `budget_job` through the decision pick and the charge into `query_allowance` | +968.2 |
+| flop into the query registers | `leave_valid_reg` through the settled decision and the low slack bits into `query_allowance` | +1,533.7 |
+| query registers to the outputs | `query_allowance`, 107.6 ps from the clock | +1,992.4 |
+
+The same synthesis of the pool before the change gave 767.2 ps from `query_job` and 737.0 ps from `slack_reg` to `query_allowance`. The block now maps to 23,591 cells (2,800 um2) against 19,440 (2,359 um2) before, most of the difference in the flags kept for each job. Its worst paths are otherwise those of the pool before, from `budget_valid` through the decision into `resolve_allowance` (+204.9 ps against the 1,200 ps of a path from input to output, +210.5 ps before) and into `bound_reg` (+332.9 ps, +400.0 ps before). The block has not been laid out since.
+
 A block can hold blocks of its own. `dl_mf_row` holds its 16 MACs, and `syn/pnr.mk` lays out the inner blocks of a block before the block itself, all in the unit's folder. The flow looks for an inner block under the block's nickname (`delos_dl_mf_row_dl_mf_mac`), which is linked to the one layout of the inner block (`delos_dl_mf_mac`). Only two levels are supported.
 
 The power grid has one level per level of blocks:
@@ -478,7 +489,7 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table but `dl_regs` and `dl_mf_row` times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table but `dl_regs` and `dl_mf_row` times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from), apart from `dl_las_pool`, whose query has been registered since. The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
@@ -487,7 +498,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_las_lane` (block of `dl_las`) | 7,099 | 897.4 um2, 42.0% | +958.5 / 0 | +24.9 (WC +22.6) | 3 | 113.2 to 136.8, 61.0 to 79.0 | 6,737 of 6,737, 0 | 21 min, 2.7 GB | block signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,360 | 1,345.6 um2, 56.7% | +262.1 / 0 | +32.6 (WC +34.0) | 0 | 92.0 to 106.0, 50.4 to 60.9 | 10,981 of 10,981, 0 | 13 min, 3.9 GB | block signed off |
 | `dl_mf_gd_row` (block of `dl_mf`) | 16,151 | 1,904.4 um2, 41.4% | +581.6 / 0 | +32.1 (WC +100.6) | 0 | 111.3 to 128.4, 61.9 to 74.1 | 15,594 of 15,594, 0 | 31 min, 5.0 GB | block signed off |
-| `dl_las_pool` (block of `dl_las`) | 20,792 | 2,464.8 um2, 41.9% | -7.1 / -14.1 | +26.4 (WC +21.0) | 0 | 161.4 to 188.0, 90.9 to 109.1 | 19,818 of 19,818, 0 | 33 min, 6.6 GB | not signed off after two attempts, setup at WC |
+| `dl_las_pool` (block of `dl_las`) | 20,792 | 2,464.8 um2, 41.9% | -7.1 / -14.1 | +26.4 (WC +21.0) | 0 | 161.4 to 188.0, 90.9 to 109.1 | 19,818 of 19,818, 0 | 33 min, 6.6 GB | not signed off after two attempts, setup at WC, on the RTL before its query was registered (Partition), not laid out since |
 | `dl_mf_result_layer` (block of `dl_mf`) | 19,336 | 2,073.3 um2, 39.8% | +47.8 / 0 | +23.6 (WC +51.7) | 0 | 118.2 to 147.2, 66.3 to 86.6 | 18,639 of 18,639, 0 | 28 min, 7.8 GB | block signed off |
 | `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | about 1,150 | not measured | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off with its ports timed against the ideal clock edge, and taken through CTS only under the port timing of this version |
 | `dl_dma_rd` (block of `dl_dma`) | 34,707 after synthesis | | | | 0 at CTS | 274.5 to 325.4, 182.6 to 222.9 at CTS | | killed for memory after 45 min at 12.1 GB | not signed off, third attempt |

@@ -218,10 +218,17 @@ keeps its own shadow of what the outputs must show. Values that must stay fixed 
 tracked job, two tracked FIFO entries, a window) are wrapper inputs assumed equal to their value
 of the previous cycle.
 
+`dl_las_pool_retime` holds a miter in place of a wrapper. It runs the pool against
+`dl_las_pool_ref.v`, a copy of the pool from before its query was registered, which is kept
+in that folder only and answers for the dl_las input register in the same cycle. The miter
+models that register, so both pools are asked about the same RE, and asserts that every output
+matches, with the state the two pools share held equal as the induction's helpers.
+
 | Proof | Size | Engine | Mode, depth |
 |---|---|---|---|
 | `dl_soft_fifo` | WIDTH 6, DEPTH 4, job in bits 5:2, two tracked entries | bitwuzla | k-induction, 8 |
 | `dl_las_pool` | N_ENGINES 1, one tracked job of the 16 | bitwuzla | k-induction, 4 |
+| `dl_las_pool_retime` | N_ENGINES 1 and 4 side by side, 16 job slots, 32-bit budgets | bitwuzla | k-induction, 2 |
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 | `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
