@@ -400,7 +400,7 @@ The layout maps every array of more than 256 bits to register files (`DL_RAM_FLO
 
 `dl_las` hardens its budget pool as well as its lanes. With the lanes alone its parent would keep about 52,000 cells and, with its macros, a larger die than any partition that has routed here. `dl_tile_pack` stays one block at 44,848 cells. `dl_mf` uses its MAC at the module's default widths (A_W 24, B_W 16, SUM_W 48), so the block needs no wrapper of its own. The `dl_chan` MACs use other widths and cannot share the block.
 
-The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in one cycle. `in_job_reg` of the parent fed `query_job`, the pool looked the job up in its tables and formed the allowance, park and hold (1,134 ps at WC), the parent decided the engine push from them, and the take and park went back into the pool's tables (1,182 ps of setup inside the block). Under the port budgets that left 3.6 ps before any wire, and the path missed by 620 ps after CTS in the parent. The pool now takes the D inputs of `in_job_reg` and `in_cap_reg` as `query_job_next` and `query_cap_next` and answers from registers of its own, worked out a cycle early (*Delos-MIMO microarchitecture*, section Allowances), so the crossing path starts at those registers and the new ports end inside the block. `dv/formal/dl_las_pool_retime` proves that every output of the pool is the same in every cycle as before (`make formal`). The flow's synthesis of the block at the layout's parameters (`syn/pnr/synth_partition.sh` as `make pnr-synth UNIT=dl_las` calls it, then `report_checks` on its netlist at WC with ideal clocks, against the 900 ps budgets) gives:
+The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in one cycle. `in_job_reg` of the parent fed `query_job`, the pool looked the job up in its tables and formed the allowance, park and hold (1,134 ps at WC), the parent decided the engine push from them, and the take and park went back into the pool's tables (1,182 ps of setup inside the block). Under the port budgets that left 3.6 ps before any wire, and the path missed by 620 ps after CTS in the parent. The pool now takes the D inputs of `in_job_reg` and `in_cap_reg` as `query_job_next` and `query_cap_next` and answers from registers of its own, worked out a cycle early (*Delos-MIMO microarchitecture*, section Allowances), so the crossing path starts at those registers and the new ports end inside the block. `dv/formal/dl_las_pool_retime` proves that every output of the pool is the same in every cycle as before (`make formal`), and the 61 reduced top-level cases (`dv/tb/run_tests.sh reduced`) and the dl_las unit testbench at both sizes print the same logs as on the RTL before, with every event in the same cycle (`wrerr_pair` stays a known failure). The flow's synthesis of the block at the layout's parameters (`syn/pnr/synth_partition.sh` as `make pnr-synth UNIT=dl_las` calls it, then `report_checks` on its netlist at WC with ideal clocks, against the 900 ps budgets) gives:
 
 | Path | Worst path | Slack (ps) |
 |---|---|---|
