@@ -8,7 +8,9 @@
 // certain, and is parked otherwise. The oldest parked RE of a job may search
 // up to the slack, which no earlier RE can take from it, and each cycle one
 // job's oldest parked RE is decided by the same rules or has that limit
-// raised, decisions first and lowest job first.
+// raised, decisions first and lowest job first. The answer for the RE at the
+// dl_las input comes from registers, worked out a cycle ahead from the next
+// job and cap and from the tables as this cycle's updates leave them.
 `include "dl_defs.vh"
 
 module dl_las_pool #(
@@ -29,9 +31,10 @@ module dl_las_pool #(
     input wire kill_valid,
     input wire [`DL_JOB_W-1:0] kill_job,
 
-    // allowance of the RE at the dl_las input, or the limit of a parked RE
-    input wire [`DL_JOB_W-1:0] query_job,
-    input wire [`DL_CAP_W-1:0] query_cap,
+    // allowance of the RE at the dl_las input, or the limit of a parked RE,
+    // asked for with the job and cap that the input register takes next
+    input wire [`DL_JOB_W-1:0] query_job_next,
+    input wire [`DL_CAP_W-1:0] query_cap_next,
     output wire [`DL_ITERS_W-1:0] query_allowance,
     output wire query_park,
     output wire query_hold,
@@ -88,24 +91,6 @@ module dl_las_pool #(
   reg [SEQ_W-1:0] head_reg[0:N_JOBS-1];
   reg [CAP_W-1:0] cap_reg[0:N_JOBS-1];
   reg [ITERS_W-1:0] limit_reg[0:N_JOBS-1];
-
-  // Query. A parked RE with none of its job parked ahead searches up to the
-  // slack, which is below the cap here.
-  wire [BUDGET_W-1:0] query_slack = slack_reg[query_job];
-  wire [PARK_W-1:0] query_parked = parked_reg[query_job];
-  wire query_none_parked = (query_parked == {PARK_W{1'b0}});
-  wire query_covered = query_none_parked &&
-      (query_slack >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap});
-  wire query_exact = query_none_parked && (inside_reg[query_job] == {INSIDE_W{1'b0}});
-  wire query_zero = (bound_reg[query_job] <= {{(BUDGET_W - PARK_W) {1'b0}}, query_parked});
-  wire query_decided = query_covered || query_exact || query_zero;
-
-  assign query_allowance = query_covered ? query_cap
-      : (query_exact || (query_none_parked && !query_zero)) ? query_slack[ITERS_W-1:0]
-      : {ITERS_W{1'b0}};
-  assign query_park = !query_decided && (query_parked != PARK_FULL);
-  assign query_hold = !query_decided && (query_parked == PARK_FULL);
-  assign query_seq = head_reg[query_job] + query_parked[SEQ_W-1:0];
 
   // Leave stage. A parked RE that converged is taken one cycle after it left
   // its engine. If the pool decided it in that same cycle, the engine missed
@@ -172,6 +157,7 @@ module dl_las_pool #(
   reg [N_JOBS-1:0] head_final;
   reg [N_JOBS-1:0] head_raise;
   reg [ITERS_W-1:0] head_allowance[0:N_JOBS-1];
+  reg [ITERS_W-1:0] head_final_allowance[0:N_JOBS-1];
   reg head_covered;
   reg head_exact;
   reg head_open;
@@ -189,6 +175,8 @@ module dl_las_pool #(
           (slack_reg[job] > {{(BUDGET_W - ITERS_W) {1'b0}}, limit_reg[job]});
       head_allowance[job] = head_covered ? cap_reg[job]
           : (head_exact || head_raise[job]) ? slack_reg[job][ITERS_W-1:0] : {ITERS_W{1'b0}};
+      head_final_allowance[job] = head_covered ? cap_reg[job]
+          : head_exact ? slack_reg[job][ITERS_W-1:0] : {ITERS_W{1'b0}};
     end
   end
 
@@ -333,5 +321,207 @@ module dl_las_pool #(
       end
     end
   end
+
+  // Query, worked out for the next job and cap. The updates that come from
+  // the pool's own registers (credit, leave, settled decision) are applied to
+  // each job first, and the takes, parks, decisions, budgets and kills of the
+  // cycle, which arrive late, only pick among flags kept for each way they can
+  // move the job. Only the low bits of the slack and the bound are added up,
+  // and each job's high bits are compared with the few values that the carry
+  // out of the low bits can turn into 0 or 1, so no adder of the full width is
+  // on the path.
+  localparam BOUND_LOW_W = (PARK_W + 1 > ITERS_W + 2) ? PARK_W + 1 : ITERS_W + 2;
+  localparam SLACK_HIGH_W = BUDGET_W - ITERS_W;
+  localparam BOUND_HIGH_W = BUDGET_W - BOUND_LOW_W;
+  localparam [ITERS_W+1:0] SLACK_OFFSET = 1 << ITERS_W;
+  localparam [BOUND_LOW_W+1:0] BOUND_OFFSET = 1 << BOUND_LOW_W;
+  localparam [SLACK_HIGH_W-1:0] SLACK_HIGH_ONE = 1;
+  localparam [SLACK_HIGH_W-1:0] SLACK_HIGH_TWO = 2;
+  localparam [BOUND_HIGH_W-1:0] BOUND_HIGH_ONE = 1;
+
+  reg [ITERS_W-1:0] early_slack_low[0:N_JOBS-1];
+  reg [N_JOBS-1:0] early_high_zero;
+  reg [N_JOBS-1:0] early_high_one;
+  reg [N_JOBS-1:0] early_inside_zero;
+  reg [N_JOBS-1:0] early_inside_ones;
+  reg [N_JOBS-1:0] early_empty_down;
+  reg [N_JOBS-1:0] early_empty;
+  reg [N_JOBS-1:0] early_empty_up;
+  reg [N_JOBS-1:0] early_full_down;
+  reg [N_JOBS-1:0] early_full;
+  reg [N_JOBS-1:0] early_full_up;
+  reg [N_JOBS-1:0] early_zero_down;
+  reg [N_JOBS-1:0] early_zero;
+  reg [N_JOBS-1:0] early_zero_up;
+  reg [N_JOBS-1:0] early_zero_taken_down;
+  reg [N_JOBS-1:0] early_zero_taken;
+  reg [N_JOBS-1:0] early_zero_taken_up;
+  reg [SEQ_W-1:0] early_seq[0:N_JOBS-1];
+  reg [ITERS_W+1:0] slack_sum;
+  reg [SLACK_HIGH_W-1:0] slack_high;
+  reg [BOUND_LOW_W+1:0] bound_sum;
+  reg [BOUND_HIGH_W-1:0] bound_high;
+  reg [BOUND_LOW_W-1:0] bound_low;
+  reg bound_small;
+  reg [INSIDE_W-1:0] inside_early;
+  reg [PARK_W-1:0] parked_early;
+  reg [PARK_W-1:0] parked_down;
+  reg [PARK_W-1:0] parked_up;
+
+  always @(*) begin
+    for (job = 0; job < N_JOBS; job = job + 1) begin
+      // The low slack bits carry between -1 and 2 into the high bits, offset
+      // here by one so the carry reads as 0 to 3.
+      slack_sum = {2'b00, slack_reg[job][ITERS_W-1:0]} + SLACK_OFFSET
+          + {2'b00, refund[job]}
+          + {2'b00, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
+          - {2'b00, spent[job]};
+      slack_high = slack_reg[job][BUDGET_W-1:ITERS_W];
+      early_slack_low[job] = slack_sum[ITERS_W-1:0];
+      case (slack_sum[ITERS_W+1:ITERS_W])
+        2'd0: begin
+          early_high_zero[job] = (slack_high == SLACK_HIGH_ONE);
+          early_high_one[job]  = (slack_high == SLACK_HIGH_TWO);
+        end
+        2'd1: begin
+          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b0}});
+          early_high_one[job]  = (slack_high == SLACK_HIGH_ONE);
+        end
+        2'd2: begin
+          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b1}});
+          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b0}});
+        end
+        default: begin
+          early_high_zero[job] = (slack_high == ~SLACK_HIGH_ONE);
+          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b1}});
+        end
+      endcase
+
+      inside_early = inside_reg[job] - {{(INSIDE_W - 1) {1'b0}}, left[job]}
+          - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
+      early_inside_zero[job] = (inside_early == {INSIDE_W{1'b0}});
+      early_inside_ones[job] = (inside_early == {INSIDE_W{1'b1}});
+
+      parked_early = parked_reg[job] - {{(PARK_W - 1) {1'b0}}, early_leave[job]};
+      parked_down = parked_early - 1'b1;
+      parked_up = parked_early + 1'b1;
+      early_empty_down[job] = (parked_down == {PARK_W{1'b0}});
+      early_empty[job] = (parked_early == {PARK_W{1'b0}});
+      early_empty_up[job] = (parked_up == {PARK_W{1'b0}});
+      early_full_down[job] = (parked_down == PARK_FULL);
+      early_full[job] = (parked_early == PARK_FULL);
+      early_full_up[job] = (parked_up == PARK_FULL);
+
+      // The low bound bits carry between -1 and 1, offset by one as above.
+      // An RE entering the engines takes one from the bound, which is
+      // compared as the bound against the parked count plus one.
+      bound_sum = {2'b00, bound_reg[job][BOUND_LOW_W-1:0]} + BOUND_OFFSET
+          - {{(BOUND_LOW_W - ITERS_W + 2) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
+          - {{(BOUND_LOW_W - ITERS_W + 2) {1'b0}}, spent[job]}
+          + {{(BOUND_LOW_W + 1) {1'b0}}, leave_decided[job]};
+      bound_high = bound_reg[job][BUDGET_W-1:BOUND_LOW_W];
+      bound_low = bound_sum[BOUND_LOW_W-1:0];
+      case (bound_sum[BOUND_LOW_W+1:BOUND_LOW_W])
+        2'd0: bound_small = (bound_high == BOUND_HIGH_ONE);
+        2'd1: bound_small = (bound_high == {BOUND_HIGH_W{1'b0}});
+        default: bound_small = (bound_high == {BOUND_HIGH_W{1'b1}});
+      endcase
+      early_zero_down[job] = bound_small &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_down});
+      early_zero[job] = bound_small &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_early});
+      early_zero_up[job] = bound_small &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_up});
+      early_zero_taken_down[job] = bound_small && (bound_low != {BOUND_LOW_W{1'b0}}) &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_down} + 1'b1);
+      early_zero_taken[job] = bound_small && (bound_low != {BOUND_LOW_W{1'b0}}) &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_early} + 1'b1);
+      early_zero_taken_up[job] = bound_small && (bound_low != {BOUND_LOW_W{1'b0}}) &&
+          (bound_low <= {{(BOUND_LOW_W - PARK_W) {1'b0}}, parked_up} + 1'b1);
+
+      // A decision and an early leave move the head and the parked count
+      // the opposite ways, so the sequence number sees only a park.
+      early_seq[job] = head_reg[job] + parked_reg[job][SEQ_W-1:0];
+    end
+  end
+
+  // Late inputs for the next job
+  wire next_budget = budget_valid && (budget_job == query_job_next);
+  wire next_kill = kill_valid && (kill_job == query_job_next);
+  wire next_took = take_valid && (take_job == query_job_next);
+  wire next_parked_in = park_valid && (park_job == query_job_next);
+  wire next_decided = final_found && (final_job == query_job_next);
+  wire [ITERS_W-1:0] next_final_allowance = head_final_allowance[query_job_next];
+  wire next_resolve_take = next_decided && (next_final_allowance != {ITERS_W{1'b0}});
+  wire next_entered = next_took || next_resolve_take;
+  wire [ITERS_W-1:0] next_charge = next_took ? take_allowance
+      : next_resolve_take ? next_final_allowance : {ITERS_W{1'b0}};
+  wire next_up = next_parked_in && !next_decided;
+  wire next_down = next_decided && !next_parked_in;
+
+  // Slack after the charge, high bits as a flag
+  wire [ITERS_W:0] next_low_difference = {1'b0, early_slack_low[query_job_next]} - {1'b0, next_charge};
+  wire next_borrow = next_low_difference[ITERS_W];
+  wire [ITERS_W-1:0] next_slack_low = next_low_difference[ITERS_W-1:0];
+  wire next_slack_high = next_borrow ? !early_high_one[query_job_next] : !early_high_zero[query_job_next];
+
+  wire next_empty = next_up ? early_empty_up[query_job_next]
+      : next_down ? early_empty_down[query_job_next] : early_empty[query_job_next];
+  wire next_full = next_up ? early_full_up[query_job_next]
+      : next_down ? early_full_down[query_job_next] : early_full[query_job_next];
+  wire next_idle = next_entered ? early_inside_ones[query_job_next] : early_inside_zero[query_job_next];
+  wire next_zero_kept = next_up ? early_zero_up[query_job_next]
+      : next_down ? early_zero_down[query_job_next] : early_zero[query_job_next];
+  wire next_zero_taken = next_up ? early_zero_taken_up[query_job_next]
+      : next_down ? early_zero_taken_down[query_job_next] : early_zero_taken[query_job_next];
+  wire next_zero = next_entered ? next_zero_taken : next_zero_kept;
+
+  // Rules on the next tables, for the RE the input register will hold. A
+  // parked RE with none of its job parked ahead searches up to the slack,
+  // which is below the cap here.
+  wire next_covered = next_empty && (next_slack_high || (next_slack_low >= query_cap_next));
+  wire next_exact = next_empty && next_idle;
+  wire next_rule = next_covered || next_exact || next_zero;
+  wire [ITERS_W-1:0] next_allowance = next_covered ? query_cap_next
+      : (next_exact || (next_empty && !next_zero)) ? next_slack_low : {ITERS_W{1'b0}};
+  wire [SEQ_W-1:0] next_seq = early_seq[query_job_next] + {{(SEQ_W - 1) {1'b0}}, next_parked_in};
+
+  // A new budget leaves the job nothing searching or parked
+  wire budget_covers = (budget_iters >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap_next});
+  wire [ITERS_W-1:0] budget_allowance = budget_covers ? query_cap_next : budget_iters[ITERS_W-1:0];
+
+  reg [ITERS_W-1:0] query_allowance_reg;
+  reg query_park_reg;
+  reg query_hold_reg;
+  reg [SEQ_W-1:0] query_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      query_allowance_reg <= {ITERS_W{1'b0}};
+      query_park_reg <= 1'b0;
+      query_hold_reg <= 1'b0;
+      query_seq_reg <= {SEQ_W{1'b0}};
+    end else if (next_budget) begin
+      query_allowance_reg <= budget_allowance;
+      query_park_reg <= 1'b0;
+      query_hold_reg <= 1'b0;
+      query_seq_reg <= {SEQ_W{1'b0}};
+    end else if (next_kill) begin
+      query_allowance_reg <= {ITERS_W{1'b0}};
+      query_park_reg <= 1'b0;
+      query_hold_reg <= 1'b0;
+      query_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      query_allowance_reg <= next_allowance;
+      query_park_reg <= !next_rule && !next_full;
+      query_hold_reg <= !next_rule && next_full;
+      query_seq_reg <= next_seq;
+    end
+  end
+
+  assign query_allowance = query_allowance_reg;
+  assign query_park = query_park_reg;
+  assign query_hold = query_hold_reg;
+  assign query_seq = query_seq_reg;
 
 endmodule
