@@ -137,6 +137,12 @@ DL_PORT_SKEW_dl_regs = 45
 DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 250
 DL_PORT_SKEW_dl_tile_turns = 320
+DL_PORT_SKEW_dl_mf_row = 390
+DL_PORT_SKEW_dl_las = 270
+DL_PORT_SKEW_dl_jobq = 320
+DL_PORT_SKEW_dl_chan_hscale = 10
+DL_PORT_SKEW_dl_chan_cmac = 60
+DL_PORT_SKEW_dl_chan_anorm = 45
 export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
 export DL_PORT_TOLERANCE = 10
 

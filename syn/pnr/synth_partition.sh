@@ -63,6 +63,7 @@ for lib in $(flow_var WC_LIB_FILES) $(flow_var BLOCK_TYP_LIBS); do
 done
 sta_dir=$work/sta/$design
 rm -rf "$sta_dir"
+mkdir -p "$work/sta"
 status=0
 STA_LIBS="$libs" STA_NETLIST=$results/1_2_yosys.v STA_SDC=$syn/asap7/constraints.sdc STA_TOP=$design \
   STA_REPORT_DIR=$sta_dir sta -no_init -no_splash -exit "$syn/sta.tcl" > "$sta_dir.log" 2>&1 || status=$?
