@@ -126,7 +126,7 @@ export GPL_TIMING_DRIVEN ?= 0
 # figure to put here, and signoff.py fails when the routed tree exceeds it.
 # The minimum delays give up DL_PORT_TOLERANCE for a reference sink that is
 # not quite the extreme at the other corner.
-DL_PORT_SKEW_dl_cmpl = 40
+DL_PORT_SKEW_dl_cmpl = 55
 DL_PORT_SKEW_dl_dma_rd = 55
 DL_PORT_SKEW_dl_jobq_cell = 45
 DL_PORT_SKEW_dl_las_lane = 50

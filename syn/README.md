@@ -74,19 +74,19 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, on the RTL of this version (the registered result layers of `dl_mf`, the A store of `dl_chan_ainv` in RAMs, the owed-first rule of `dl_jobq_sched` and the slot reuse rule of `dl_jobq_cell`), took about 40 minutes with `SYN_JOBS=2` and `SYN_MEM_KB=6000000`, starting from an elaborated design and one mapped module, beside three layout runs and the netlist checks on the same 8-core machine. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +238.9 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the query of the budget pool) and +393.0 ps on the reset net before it is cut. The design maps to 9,941,810 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, on the RTL of this version, mapped again only the modules that changed since the run before (`dl_regs`, `dl_cmpl`, `dl_las` and `dl_las_pool`, after the write handshake of the register port, the early response of a refused record and the registered budget query) and took about 10 minutes with `SYN_JOBS=2`, beside layout runs and the netlist checks on the same 8-core machine. The run before it, which mapped every module from an elaborated design, took about 40 minutes. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +232.2 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the budget pool) and +333.4 ps on the reset net before it is cut. The design maps to 9,945,369 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
-| `dl_regs` | 20,345 | +1,929.6 | top run, into the unit's inputs | +63.2 |
+| `dl_regs` | 21,161 | +1,877.8 | top run, into the unit's inputs | +72.4 |
 | `dl_jobq` | 176,009 | +934.3 | top run, into the unit's inputs | +99.5 |
 | `dl_dma` | 51,122 | +1,425.9 | top run, into the unit's inputs | +63.3 |
 | `dl_tile` | 188,162 | +1,274.5 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.8 |
 | `dl_chan` | 2,055,395 | +106.2 | `dl_chan_layer` | +71.5 |
 | `dl_mf` | 5,510,591 | +492.6 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +48.1 |
-| `dl_las` | 1,293,498 | +238.9 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
+| `dl_las` | 1,296,100 | +232.2 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
 | `dl_soft` | 629,394 | +1,178.9 | `dl_soft`, from `hold_pass_reg` into a `dl_soft_coord` model input | +47.3 |
-| `dl_cmpl` | 17,286 | +1,881.5 | top run, into the unit's inputs | +101.5 |
+| `dl_cmpl` | 17,427 | +1,850.0 | top run, into the unit's inputs | +103.1 |
 
 The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
 
@@ -96,8 +96,8 @@ The module figures below were measured by `make synth-module` runs before the la
 | `dl_las` | +876.5 | `dl_las_engine`, from `rr_reg` into `pipe_valid_reg` | +47.9 |
 | `dl_soft` | +1,040.0 | `dl_soft`, into a `dl_soft_coord` model input | +47.3 |
 | `dl_dma` | +1,801.5 | `dl_dma_wr`, into `cmd_err_end_reg` | +98.8 |
-| `dl_cmpl` | +2,044.9 | `dl_cmpl` | +101.5 |
-| `dl_regs` | +2,051.5 | `dl_regs` | +95.1 |
+| `dl_cmpl` | +2,114.8 | `dl_cmpl` | +103.1 |
+| `dl_regs` | +2,011.8 | `dl_regs` | +95.6 |
 
 ### Address copies
 
@@ -118,16 +118,16 @@ Every module run that finished:
 | `dl_tile_pack_N_LAYERS16` | 1 | 58,452 | +2,255.1 | +97.0 |
 | `dl_las_engine_d3a699d2` | 4 | 54,505 | +876.5 | +47.9 |
 | `dl_soft_coord` | 16 | 36,318 | +1,199.1 | +73.8 |
-| `dl_las_e3fb1084` | 1 | 31,918 | +999.9 | +67.2 |
+| `dl_las_e3fb1084` | 1 | 32,075 | +996.9 | +67.2 |
 | `dl_dma_rd` | 1 | 27,040 | +1,989.0 | +99.3 |
+| `dl_las_pool_ac711e4a` | 1 | 25,381 | +1,056.6 | +111.1 |
 | `dl_tile_turns_N_LAYERS16` | 1 | 24,957 | +1,694.9 | +47.8 |
 | `dl_tile_iq` | 1 | 21,649 | +2,255.7 | +77.6 |
-| `dl_regs_e3db6885` | 1 | 20,345 | +2,051.5 | +95.1 |
-| `dl_cmpl` | 1 | 17,389 | +2,044.9 | +101.5 |
+| `dl_regs_e3db6885` | 1 | 21,161 | +2,011.8 | +95.6 |
+| `dl_cmpl` | 1 | 17,427 | +2,114.8 | +103.1 |
 | `dl_dma_wr` | 1 | 16,322 | +1,801.5 | +98.8 |
 | `dl_soft_31d5cc7b` | 1 | 16,151 | +1,040.0 | +47.3 |
 | `dl_las_queue_4a4d5ba2` | 5 | 16,126 | +2,520.0 | +104.0 |
-| `dl_las_pool_ac711e4a` | 1 | 14,639 | +1,386.8 | +105.6 |
 | `dl_las_tree_72650faf` | 4 | 11,333 | +2,353.5 | +101.5 |
 | `dl_soft_fifo_58374225` | 1 | 9,825 | +2,133.0 | +104.0 |
 | `dl_jobq_cell` | 8 | 9,436 | +1,787.1 | +95.6 |
@@ -549,7 +549,7 @@ Pin access is the largest single cost of the small units, and it grows with the 
 
 ## Netlist check results
 
-The last rebuild followed the last RTL changes (the registered result layers of `dl_mf`, the A store of `dl_chan_ainv`, the owed-first rule of `dl_jobq_sched` and the slot reuse rule of `dl_jobq_cell`). `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,408,643 cells once flattened (619,813 in `dl_chan`, 177,845 in `dl_jobq`, 1,078,694 in `dl_mf`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,535 cycles, as the RTL does, with every library built again (the `dl_chan` library in 374 s and 1.5 GB at most, the testbench in 25 s). These runs shared the machine with three detailed routes.
+The last rebuild followed the last RTL changes (the write handshake of `dl_regs`, the early response of a refused record in `dl_cmpl` and the registered query of `dl_las_pool`). `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,411,400 cells once flattened (619,813 in `dl_chan`, 177,845 in `dl_jobq`, 1,078,694 in `dl_mf`, 138,557 in `dl_las`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,533 cycles, as the RTL does, with the libraries of the three changed units built again (`dl_las` in 169 s and 0.6 GB at most, the testbench in 47 s) and the others kept. These runs shared the machine with two detailed routes.
 
 The other figures below were measured on the netlist of commit 548eaa8, on the machine shared with several layout runs (up to three detailed routes of 4 to 7 GB each, load average 7 to 21 on 8 cores). Every run was at nice 5.
 
