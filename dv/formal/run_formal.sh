@@ -6,6 +6,11 @@ here=$(cd "$(dirname "$0")" && pwd)
 build=${BUILD_DIR:-build/formal}
 jobs=${JOBS:-$(nproc 2>/dev/null || echo 2)}
 limit=${PROOF_TIMEOUT:-1800}
+
+# Time-outs in seconds of proofs that do not take PROOF_TIMEOUT
+declare -A proof_limit=(
+  [dl_las_pool_slots]=1800
+)
 export TMPDIR=${TMPDIR:-/tmp}
 
 mkdir -p "$build"
@@ -36,10 +41,11 @@ run_one() {
   local name=$1
   local sby="$here/$name/$name.sby"
   local out="$build/$name"
+  local seconds=${proof_limit[$name]:-$limit}
   local start
   start=$(date +%s)
   rm -rf "$out"
-  (cd "$here/$name" && timeout -k 10 "$limit" sby -f "$sby" -d "$out" >"$build/$name.log" 2>&1)
+  (cd "$here/$name" && timeout -k 10 "$seconds" sby -f "$sby" -d "$out" >"$build/$name.log" 2>&1)
   local rc=$?
   local status
   status=$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' "$build/$name.log" | tail -n 1)

@@ -1,10 +1,12 @@
 // Formal wrapper of dl_las_pool: budget accounting and parking of one tracked job
 `include "dl_defs.vh"
 
-// The pool runs with one job slot and 8-bit budgets here, because with a
-// second slot the induction ran past ten minutes. Every job slot has the same
-// logic, and budgets of up to 255 iterations reach every rule at caps of up to
-// 16. The order among job slots is left to the pool checker in simulation.
+// The dl_las_pool proof runs this wrapper with one job slot and 8-bit budgets,
+// and dl_las_pool_slots with two job slots and 6-bit budgets, so that the
+// order among job slots (a_resolve_first) is proved too. Two slots with 8-bit
+// budgets ran past ten minutes. Every job slot has the same logic, and a
+// budget of 63 iterations still lets three REs take a cap of 16 and eight
+// more park behind them.
 module dl_las_pool_formal #(
     parameter int N_ENGINES = 1,
     parameter int N_JOBS = 1,
