@@ -1695,15 +1695,25 @@ Formal proofs.
        Its limit is raised to the slack only when it cannot be decided, and
        no limit reaches into what earlier REs may still use. An RE that
        leaves converged before its allowance is counted off as the oldest.
-       The proof has one job slot, so that a decision is never later than
-       one of a job with a higher number, and a raise never comes before a
-       decision of any job or a raise of a lower one, is checked by the SVA
-       only (``a_wait_allowed``, ``a_allowance``, ``a_limit``,
-       ``a_seq``, ``a_resolve``, ``a_raise``, ``a_resolve_first``,
+       The proof has one job slot with 8-bit budgets. That a decision is
+       never later than one of a job with a higher number, and a raise never
+       comes before a decision of any job or a raise of a lower one, is
+       proved by dl_las_pool_slots below (``a_wait_allowed``,
+       ``a_allowance``, ``a_limit``, ``a_seq``, ``a_resolve``, ``a_raise``,
+       ``a_resolve_first``,
        ``a_limit_within_budget``, ``a_early_counted``; SVA ``a_wait_exact``,
        ``a_allowance_exact``, ``a_limit_exact``, ``a_seq``,
        ``a_resolve_exact``, ``a_raise_exact``, ``a_resolve_first``,
        ``a_limit_within_budget``, ``a_leave_oldest``, ``a_early_counted``).
+     - prove
+     - 2
+     - passing
+   * - dl_las_pool_slots
+     - Every property of the dl_las_pool rows above, on the same wrapper with
+       two job slots and 6-bit budgets. The oldest parked RE of the lowest
+       job that can be decided is decided, and only when no job can be
+       decided is the limit of the lowest job that can be raised raised
+       (``a_resolve_first``; SVA ``a_resolve_first``).
      - prove
      - 2
      - passing
@@ -1950,7 +1960,7 @@ reachable state and needs no argument for its depth.
   a pass in the loop. The loop control is now reset, and the proof holds
   without the assumption.
 
-Four of the wrappers were also run by hand in cover mode, to see that the
+Five of the wrappers were also run by hand in cover mode, to see that the
 states their proofs rely on are reached: a slot freed after its last RE with
 an earlier RE of the slot ahead of it, and a last RE killed while the queue
 holds entries (dl_soft_slot), a second completion with both slots owed and
@@ -1959,7 +1969,10 @@ at 2 layers, on dl_chan before its rebuild, where the reuse of a freed slot
 was not reached within 15 minutes), and an RE that leaves after several
 passes, one killed in its context, a context taken by a new RE in the cycle
 its RE leaves, a parked RE that gets its allowance and leaves after
-searching, and one killed while parked (dl_las_ctx). In dl_jobq_sched a bound
+searching, and one killed while parked (dl_las_ctx). The pool wrapper with
+two job slots reaches, at step 6, a cycle in which the tracked job could be
+decided and a cycle in which its limit could be raised, each while a decision
+goes to the other job. In dl_jobq_sched a bound
 of three idle cycles per pick fails with a trace from reset, so the bound of
 four is tight.
 
@@ -1977,6 +1990,8 @@ that processor.
      - 3 s
    * - dl_las_pool
      - 388 s
+   * - dl_las_pool_slots
+     - 377 s
    * - dl_dma_cut
      - 23 s
    * - dl_dma_rd
@@ -2008,8 +2023,41 @@ of dl_las_ctx after that change, on one processor as above (the pool proof
 took 407 s there before). Without ``taskset`` it passed in 315 s, again nearly
 all of it in one solver call of the induction step. With two job slots the
 same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
-not finished either when the runs were stopped by hand, so the order among
-job slots is now left to the SVA in simulation. The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
+not finished either when the runs were stopped by hand. With two job slots
+and 6-bit budgets it closes (dl_las_pool_slots), so the order among job
+slots is proved at that size. A budget of 63 iterations still lets three REs
+take a cap of 16 and eight more park behind them. The proof time-out of ``make formal`` is 1,800 s, so that the pool proofs also finish on two processors beside the mutant runs.
+
+The balance of credits in dl_jobq_sched (``a_balance`` in the scheduler
+checker of ``dl_jobq_checker.sv``) has no proof. Its induction step needs no
+invariant, because the balance of one cycle follows from the state of the
+cycle before, but the solver must show that 840 times the new accumulator
+and w times each new credit equal the old terms plus the charges, which is
+the distributive law over 64-bit products. We ran the property at depth 2 on
+dl_jobq_sched with one engine, all eight cells and no assumption. Bitwuzla
+had not finished after 7 minutes and yices after 4. We then split the
+balance into one lemma per term (840 times the accumulator, w times the
+credit of each cell, the two charges in flight and the refill) and proved
+the balance from the lemmas in a second run. The charge and refill lemmas
+closed in 2 to 4 s and the lemma of one cell's credit in 148 s (eight are
+needed). The accumulator lemma stalled bitwuzla and yices for 240 s and
+boolector and ABC pdr for 150 s, and the balance from the lemmas stalled
+bitwuzla for 15 minutes with the scheduler in the proof and for 10 minutes
+on the checker alone, and yices for 5. The core of the accumulator lemma,
+840 (a + b + c - d) against 840 a + 840 b + 840 c - 840 d on the checker's
+registers, stalls as well, while bitwuzla decides the same identity in about
+a second when it is written by hand. Yosys moves the three low zero bits of
+840 out of each product, so the solver no longer sees one product of a sum.
+None of these runs is in ``make formal``.
+
+We also ran the two DMA proofs in mode prove at depth 12, without helpers.
+The dl_dma_wr step fails on ``a_w_order`` from a state in which the proof
+counts 31 bursts with W beats to come while the engine's W queue is empty,
+which no run reaches, because every AW takes an entry of that queue. The
+dl_dma_rd step fails on ``a_data_route``, where the proof's memory and the
+engine's table of open IDs start unrelated. Both need helpers that tie the
+proof's AW or AR records to the engine's queues and ID tables, so both stay
+bounded at 12 cycles.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and

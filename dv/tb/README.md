@@ -203,7 +203,7 @@ The scheduler trace of a sharing case is taken on a build of its own, for exampl
 
 `make formal` runs `dv/formal/run_formal.sh`, which runs every SymbiYosys proof under `dv/formal/`
 (as many at a time as `JOBS`, default `nproc`) and ends with `N passed, N failed`. A proof
-passes only when SymbiYosys reports PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 600 seconds) and a
+passes only when SymbiYosys reports PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 1,800 seconds, or the proof's own in the table at the top of `run_formal.sh`) and a
 missing tool all fail the target, unless the proof is listed in `dv/known_failures.txt` as
 `formal/<proof>`, which still counts it as failed but lets the target pass. Logs and traces go to
 `$BUILD_DIR/<proof>` (default `build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one
@@ -221,7 +221,8 @@ of the previous cycle.
 | Proof | Size | Engine | Mode, depth |
 |---|---|---|---|
 | `dl_soft_fifo` | WIDTH 6, DEPTH 4, job in bits 5:2, two tracked entries | bitwuzla | k-induction, 8 |
-| `dl_las_pool` | N_ENGINES 1, one tracked job of the 16 | bitwuzla | k-induction, 4 |
+| `dl_las_pool` | N_ENGINES 1, one job slot, BUDGET_W 8, one tracked job | bitwuzla | k-induction, 2 |
+| `dl_las_pool_slots` | the `dl_las_pool` wrapper with N_JOBS 2 and BUDGET_W 6 | bitwuzla | k-induction, 2 |
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 | `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
