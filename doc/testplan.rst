@@ -2025,8 +2025,12 @@ all of it in one solver call of the induction step. With two job slots the
 same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
 not finished either when the runs were stopped by hand. With two job slots
 and 6-bit budgets it closes (dl_las_pool_slots), so the order among job
-slots is proved at that size. A budget of 63 iterations still lets three REs
-take a cap of 16 and eight more park behind them. The proof time-out of ``make formal`` is 1,800 s, so that the pool proofs also finish on two processors beside the mutant runs.
+slots is proved at that size. With 7-bit budgets it closed as well, in 497 s
+on one processor, which is why the proof keeps 6 bits. A budget of 63 iterations still lets three REs
+take a cap of 16 and eight more park behind them. With dl_las_pool_slots
+added, ``make formal`` with two proofs side by side passed all 14 in 243 s,
+of which dl_las_pool took 142 s and dl_las_pool_slots 195 s, on the shared
+machine at a load average of about 11. The proof time-out of ``make formal`` is 1,800 s, so that the pool proofs also finish on two processors beside the mutant runs.
 
 The balance of credits in dl_jobq_sched (``a_balance`` in the scheduler
 checker of ``dl_jobq_checker.sv``) has no proof. Its induction step needs no
@@ -2034,21 +2038,26 @@ invariant, because the balance of one cycle follows from the state of the
 cycle before, but the solver must show that 840 times the new accumulator
 and w times each new credit equal the old terms plus the charges, which is
 the distributive law over 64-bit products. We ran the property at depth 2 on
-dl_jobq_sched with one engine, all eight cells and no assumption. Bitwuzla
-had not finished after 7 minutes and yices after 4. We then split the
+dl_jobq_sched with one engine, all eight cells and no assumption, and
+stopped bitwuzla after 7 minutes and yices after 4. We then split the
 balance into one lemma per term (840 times the accumulator, w times the
-credit of each cell, the two charges in flight and the refill) and proved
-the balance from the lemmas in a second run. The charge and refill lemmas
-closed in 2 to 4 s and the lemma of one cell's credit in 148 s (eight are
-needed). The accumulator lemma stalled bitwuzla and yices for 240 s and
-boolector and ABC pdr for 150 s, and the balance from the lemmas stalled
-bitwuzla for 15 minutes with the scheduler in the proof and for 10 minutes
-on the checker alone, and yices for 5. The core of the accumulator lemma,
-840 (a + b + c - d) against 840 a + 840 b + 840 c - 840 d on the checker's
-registers, stalls as well, while bitwuzla decides the same identity in about
-a second when it is written by hand. Yosys moves the three low zero bits of
-840 out of each product, so the solver no longer sees one product of a sum.
-None of these runs is in ``make formal``.
+credit of each cell, the two charges in flight and the refill), to prove the
+balance from the lemmas in a second run. The charge and refill lemmas closed
+in 2 to 4 s and the lemma of one cell's credit in 148 s (eight are needed).
+The accumulator lemma had not finished after 240 s with bitwuzla and yices
+and after 150 s with boolector and ABC pdr, and the balance from the lemmas
+had not finished after 15 minutes with bitwuzla with the scheduler in the
+proof, nor after 10 minutes (bitwuzla) and 5 minutes (yices) on the checker
+alone. The core of the accumulator lemma, 840 (a + b + c - d) against
+840 a + 840 b + 840 c - 840 d on the checker's registers, had not finished
+after 200 s with bitwuzla either, while bitwuzla decides the same identity in
+about a second when it is written by hand. Yosys moves the three low zero
+bits of 840 out of each product, so the solver no longer sees one product of
+a sum. With 840 fed to the checker as an input assumed equal to it, which
+keeps every product whole, the whole property still had not finished after
+10 minutes. We think the clamps that the new credits pass through keep the
+solver from rewriting the sums there. None of these runs is in
+``make formal``.
 
 We also ran the two DMA proofs in mode prove at depth 12, without helpers.
 The dl_dma_wr step fails on ``a_w_order`` from a state in which the proof
