@@ -67,10 +67,10 @@ and the block moves all data over one AXI4 manager port.
   a per-cell window monitor, random multi-cell traffic, race cases that fail
   when they miss their state, and bound checkers on every unit. SymbiYosys
   proofs of the FIFO, budget pool (also its order among two job slots), DMA
-  rules, completion writer, turn ring,
-  completions per descriptor, block slots in dl_chan and dl_soft, the
-  urgent-turn bound and the dl_las engine contexts, and line, branch and
-  cover-point coverage collected from the suite's own runs.
+  rules, completion writer, turn ring, completions per descriptor, block
+  slots in dl_chan and dl_soft, the urgent-turn bound and the dl_las engine
+  contexts, and line, branch and cover-point coverage collected from the
+  suite's own runs.
 
 ## Building and testing
 
