@@ -1,3 +1,4 @@
+# The dl_las_pool wrapper and its assumptions, with two job slots and 6-bit budgets
 [options]
 mode prove
 depth 2
