@@ -2026,7 +2026,9 @@ same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
 not finished either when the runs were stopped by hand. With two job slots
 and 6-bit budgets it closes (dl_las_pool_slots), so the order among job
 slots is proved at that size. With 7-bit budgets it closed as well, in 497 s
-on one processor, which is why the proof keeps 6 bits. A budget of 63 iterations still lets three REs
+on one processor, which is why the proof keeps 6 bits. At 6 bits yices and
+boolector had not finished after 10 and 8 minutes, and at depth 1 the
+induction fails, so the proof runs bitwuzla at depth 2. A budget of 63 iterations still lets three REs
 take a cap of 16 and eight more park behind them. With dl_las_pool_slots
 added, ``make formal`` with two proofs side by side passed all 14 in 243 s,
 of which dl_las_pool took 142 s and dl_las_pool_slots 195 s, on the shared
