@@ -1,0 +1,21 @@
+# The dl_dma_wr wrapper and its assumptions by k-induction, without the W order and status properties
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I . dl_defs.vh dl_dma_pick.v dl_dma_cut.v dl_dma_wr.v dl_dma_wr_formal.sv
+prep -flatten -top dl_dma_wr_formal
+chformal -remove c:*a_w_order c:*a_status_job
+memory_map
+opt -fast
+
+[files]
+../../../rtl/dl_defs.vh
+../../../rtl/dl_dma_pick.v
+../../../rtl/dl_dma_cut.v
+../../../rtl/dl_dma_wr.v
+../dl_dma_wr/dl_dma_wr_formal.sv
