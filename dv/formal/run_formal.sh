@@ -10,6 +10,8 @@ limit=${PROOF_TIMEOUT:-1800}
 # Time-outs in seconds of proofs that do not take PROOF_TIMEOUT
 declare -A proof_limit=(
   [dl_las_pool_slots]=1800
+  [dl_dma_rd_bursts]=300
+  [dl_dma_wr_bursts]=300
 )
 export TMPDIR=${TMPDIR:-/tmp}
 

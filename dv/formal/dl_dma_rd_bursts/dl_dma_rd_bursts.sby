@@ -1,0 +1,21 @@
+# The dl_dma_rd wrapper and its assumptions by k-induction, without the data route property
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -I . dl_defs.vh dl_dma_pick.v dl_dma_cut.v dl_dma_rd.v dl_dma_rd_formal.sv
+prep -flatten -top dl_dma_rd_formal
+chformal -remove c:*a_data_route
+memory_map
+opt -fast
+
+[files]
+../../../rtl/dl_defs.vh
+../../../rtl/dl_dma_pick.v
+../../../rtl/dl_dma_cut.v
+../../../rtl/dl_dma_rd.v
+../dl_dma_rd/dl_dma_rd_formal.sv
