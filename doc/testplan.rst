@@ -1789,6 +1789,22 @@ Formal proofs.
      - bounded
      - 12
      - passing
+   * - dl_dma_rd_bursts
+     - The ID, burst shape and window properties of the dl_dma_rd rows above
+       (``a_arid_free``, ``a_reads_bound``, ``a_burst_shape``,
+       ``a_burst_window``) for every reachable state, on the same wrapper
+       without ``a_data_route``.
+     - prove
+     - 4
+     - passing
+   * - dl_dma_wr_bursts
+     - The ID, burst shape and window properties of the dl_dma_wr rows above
+       (``a_awid_free``, ``a_writes_bound``, ``a_burst_shape``,
+       ``a_burst_window``) for every reachable state, on the same wrapper
+       without ``a_w_order`` and ``a_status_job``.
+     - prove
+     - 4
+     - passing
    * - dl_cmpl
      - One completion is in hand at a time, and each one taken retires
        exactly once, for its own cell, after one record command and one data
@@ -1998,6 +2014,10 @@ that processor.
      - 51 s
    * - dl_dma_wr
      - 8 s
+   * - dl_dma_rd_bursts
+     - 7 s
+   * - dl_dma_wr_bursts
+     - 3 s
    * - dl_cmpl
      - 2 s
    * - dl_tile_turns
@@ -2064,11 +2084,19 @@ solver from rewriting the sums there. None of these runs is in
 We also ran the two DMA proofs in mode prove at depth 12, without helpers.
 The dl_dma_wr step fails on ``a_w_order`` from a state in which the proof
 counts 31 bursts with W beats to come while the engine's W queue is empty,
-which no run reaches, because every AW takes an entry of that queue. The
-dl_dma_rd step fails on ``a_data_route``, where the proof's memory and the
-engine's table of open IDs start unrelated. Both need helpers that tie the
-proof's AW or AR records to the engine's queues and ID tables, so both stay
-bounded at 12 cycles.
+which no run reaches, because every AW takes an entry of that queue. Without
+``a_w_order`` it fails on ``a_status_job``, and without that on the burst
+shape and window. The dl_dma_rd step fails on ``a_data_route``, where the
+proof's memory and the engine's table of open reads start unrelated. With
+helpers on the three stages of every cutter (each holds a burst of one 64 KiB
+region, on a beat, inside its page and with that region's window) and on the
+ID table (an ID is busy while the memory holds it open, and the AR or AW
+register holds a busy ID that is not open), the ID, shape and window
+properties close by k-induction at depth 4 in dl_dma_rd_bursts and
+dl_dma_wr_bursts. At depth 2 the ID helper fails. The data route, the W order
+and the status job still need helpers that tie the proof's records to the W
+queue, the count of open commands per job and the read ID table, so they
+stay bounded at 12 cycles.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and
