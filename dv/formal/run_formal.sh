@@ -11,7 +11,7 @@ limit=${PROOF_TIMEOUT:-1800}
 declare -A proof_limit=(
   [dl_las_pool_slots]=1800
   [dl_dma_rd_bursts]=300
-  [dl_dma_wr_bursts]=300
+  [dl_dma_wr_bursts]=900
 )
 export TMPDIR=${TMPDIR:-/tmp}
 

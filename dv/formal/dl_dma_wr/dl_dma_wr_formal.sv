@@ -198,8 +198,9 @@ module dl_dma_wr_formal (
     end
   end
 
-  // Commands open per job
-  logic [3:0] job_open[1<<JOB_W];
+  // Commands open per job. All 16 commands can belong to one job, so the
+  // count takes five bits.
+  logic [4:0] job_open[1<<JOB_W];
   logic status_ok;
 
   always_comb status_ok = job_open[wrs_job] != 0;
@@ -210,9 +211,9 @@ module dl_dma_wr_formal (
     end else begin
       for (int j = 0; j < (1 << JOB_W); j++) begin
         job_open[j] <= job_open[j]
-            + 4'(wrc_valid[0] && wrc_ready[0] && wrc_job[0+:JOB_W] == j)
-            + 4'(wrc_valid[1] && wrc_ready[1] && wrc_job[JOB_W+:JOB_W] == j)
-            - 4'(wrs_valid && wrs_job == j);
+            + 5'(wrc_valid[0] && wrc_ready[0] && wrc_job[0+:JOB_W] == j)
+            + 5'(wrc_valid[1] && wrc_ready[1] && wrc_job[JOB_W+:JOB_W] == j)
+            - 5'(wrs_valid && wrs_job == j);
       end
     end
   end
@@ -297,5 +298,22 @@ module dl_dma_wr_formal (
   h_ids :
   assert property (@(posedge clk) !rst_n || ((open_reg & ~u_wr.id_busy_reg) == '0 &&
       (!u_wr.aw_valid_reg || (u_wr.id_busy_reg[u_wr.aw_id_reg] && !open_reg[u_wr.aw_id_reg]))));
+
+  // The count of each job is its commands in the table and its status on
+  // the way out
+  logic [4:0] job_held;
+  logic jobs_ok;
+
+  always_comb begin
+    jobs_ok = 1'b1;
+    for (int j = 0; j < (1 << JOB_W); j++) begin
+      job_held = 5'(u_wr.wrs_valid_reg && u_wr.wrs_job_reg == j);
+      for (int i = 0; i < 16; i++) job_held += 5'(u_wr.cmd_valid_reg[i] && u_wr.cmd_job_reg[i] == j);
+      if (job_open[j] != job_held) jobs_ok = 1'b0;
+    end
+  end
+
+  h_jobs :
+  assert property (@(posedge clk) !rst_n || jobs_ok);
 
 endmodule

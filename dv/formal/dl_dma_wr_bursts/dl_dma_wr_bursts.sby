@@ -1,4 +1,4 @@
-# The dl_dma_wr wrapper and its assumptions by k-induction, without the W order and status properties
+# The dl_dma_wr wrapper and its assumptions by k-induction, without the W order property
 [options]
 mode prove
 depth 4
@@ -9,7 +9,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -I . dl_defs.vh dl_dma_pick.v dl_dma_cut.v dl_dma_wr.v dl_dma_wr_formal.sv
 prep -flatten -top dl_dma_wr_formal
-chformal -remove c:*a_w_order c:*a_status_job
+chformal -remove c:*a_w_order
 memory_map
 opt -fast
 
