@@ -1798,10 +1798,10 @@ Formal proofs.
      - 4
      - passing
    * - dl_dma_wr_bursts
-     - The ID, burst shape and window properties of the dl_dma_wr rows above
-       (``a_awid_free``, ``a_writes_bound``, ``a_burst_shape``,
-       ``a_burst_window``) for every reachable state, on the same wrapper
-       without ``a_w_order`` and ``a_status_job``.
+     - The ID, burst shape, window and status properties of the dl_dma_wr
+       rows above (``a_awid_free``, ``a_writes_bound``, ``a_burst_shape``,
+       ``a_burst_window``, ``a_status_job``) for every reachable state, on
+       the same wrapper without ``a_w_order``.
      - prove
      - 4
      - passing
@@ -2017,7 +2017,7 @@ that processor.
    * - dl_dma_rd_bursts
      - 7 s
    * - dl_dma_wr_bursts
-     - 3 s
+     - 162 s
    * - dl_cmpl
      - 2 s
    * - dl_tile_turns
@@ -2093,10 +2093,13 @@ region, on a beat, inside its page and with that region's window) and on the
 ID table (an ID is busy while the memory holds it open, and the AR or AW
 register holds a busy ID that is not open), the ID, shape and window
 properties close by k-induction at depth 4 in dl_dma_rd_bursts and
-dl_dma_wr_bursts. At depth 2 the ID helper fails. The data route, the W order
-and the status job still need helpers that tie the proof's records to the W
-queue, the count of open commands per job and the read ID table, so they
-stay bounded at 12 cycles.
+dl_dma_wr_bursts. At depth 2 the ID helper fails. The status job closes too
+once the proof's count of open commands per job is tied to the command
+table and widened to five bits. All 16 commands can belong to one job, and
+the four-bit count of the bounded proof would wrap there, which no run of
+12 cycles reaches. The data route and the W order still need helpers that
+tie the proof's records to the read ID table and the W queue, so they stay
+bounded at 12 cycles.
 
 Some progress properties are checked only in simulation or not at all. The
 bounds of the interface specification on the wait of the oldest parked RE and

@@ -226,7 +226,7 @@ of the previous cycle.
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 | `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
-| `dl_dma_rd_bursts`, `dl_dma_wr_bursts` | the `dl_dma_rd` and `dl_dma_wr` wrappers without `a_data_route`, `a_w_order` and `a_status_job` | bitwuzla | k-induction, 4 |
+| `dl_dma_rd_bursts`, `dl_dma_wr_bursts` | the `dl_dma_rd` and `dl_dma_wr` wrappers without `a_data_route` and `a_w_order` | bitwuzla | k-induction, 4 |
 | `dl_cmpl` | as built (8 cells), one tracked cell, one ring base and size for every cell | bitwuzla | k-induction, 6 |
 | `dl_tile_turns` | N_LAYERS 1 (the table is 8 turns and 336 groups as built), stage RAMs without storage | bitwuzla | k-induction, 3 |
 | `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
@@ -236,9 +236,10 @@ of the previous cycle.
 | `dl_jobq_sched` | as built (8 cells), N_ENGINES 1, one tracked cell | bitwuzla | k-induction, 8 |
 | `dl_las_ctx` | one engine, N_LAYERS 2, SIDE_W 2, 16 contexts, tree candidate and cost cut | bitwuzla | k-induction, 4 |
 
-The ID, shape and window properties of the two DMA engines are also proved by k-induction, with
-helpers on every cutter stage and the ID table. The others need helpers on the W queue and the read
-ID table that are not written yet, so the full proofs are bounded at 12 cycles after reset. There
+The ID, shape and window properties of the two DMA engines and the write status job are also
+proved by k-induction, with helpers on every cutter stage, the ID table and the command table. The
+data route and the W order need helpers on the read ID table and the W queue that are not written
+yet, so the full proofs are bounded at 12 cycles after reset. There
 the first burst can leave about five cycles after reset, so only a handful of bursts are covered.
 The bound on outstanding transactions rests on the ID property (every new burst takes a free ID
 below 16 or 8), which the induction proofs show for every reachable state.
