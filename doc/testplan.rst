@@ -2048,11 +2048,13 @@ and 6-bit budgets it closes (dl_las_pool_slots), so the order among job
 slots is proved at that size. With 7-bit budgets it closed as well, in 497 s
 on one processor, which is why the proof keeps 6 bits. At 6 bits yices and
 boolector had not finished after 10 and 8 minutes, and at depth 1 the
-induction fails, so the proof runs bitwuzla at depth 2. A budget of 63 iterations still lets three REs
-take a cap of 16 and eight more park behind them. With dl_las_pool_slots
-added, ``make formal`` with two proofs side by side passed all 14 in 243 s,
-of which dl_las_pool took 142 s and dl_las_pool_slots 195 s, on the shared
-machine at a load average of about 11. The proof time-out of ``make formal`` is 1,800 s, so that the pool proofs also finish on two processors beside the mutant runs.
+induction fails, so the proof runs bitwuzla at depth 2. A budget of 63
+iterations still lets three REs take a cap of 16 and eight more park behind
+them. With dl_las_pool_slots,
+dl_dma_rd_bursts and dl_dma_wr_bursts added, ``make formal`` with two proofs
+side by side passed all 16 in 362 s, of which dl_las_pool took 134 s,
+dl_las_pool_slots 184 s and dl_dma_wr_bursts 171 s, on the shared machine
+at a load average of about 8. The proof time-out of ``make formal`` is 1,800 s, so that the pool proofs also finish on two processors beside the mutant runs.
 
 The balance of credits in dl_jobq_sched (``a_balance`` in the scheduler
 checker of ``dl_jobq_checker.sv``) has no proof. Its induction step needs no
@@ -2093,10 +2095,10 @@ region, on a beat, inside its page and with that region's window) and on the
 ID table (an ID is busy while the memory holds it open, and the AR or AW
 register holds a busy ID that is not open), the ID, shape and window
 properties close by k-induction at depth 4 in dl_dma_rd_bursts and
-dl_dma_wr_bursts. At depth 2 the ID helper fails. The status job closes too
+dl_dma_wr_bursts. At depth 2 the ID helper of dl_dma_wr fails. The status job closes too
 once the proof's count of open commands per job is tied to the command
 table and widened to five bits. All 16 commands can belong to one job, and
-the four-bit count of the bounded proof would wrap there, which no run of
+the four-bit count the wrapper had before would wrap there, which no run of
 12 cycles reaches. The data route and the W order still need helpers that
 tie the proof's records to the read ID table and the W queue, so they stay
 bounded at 12 cycles.

@@ -36,6 +36,7 @@ module dl_dma_wr_formal (
   localparam int JOB_W = `DL_JOB_W;
   localparam int ID_N = 8;
   localparam int AW_SLOTS = 16;
+  localparam int CMD_N = 16;
 
   logic [1:0] wrc_ready;
   logic [1:0] wrd_ready;
@@ -308,7 +309,7 @@ module dl_dma_wr_formal (
     jobs_ok = 1'b1;
     for (int j = 0; j < (1 << JOB_W); j++) begin
       job_held = 5'(u_wr.wrs_valid_reg && u_wr.wrs_job_reg == j);
-      for (int i = 0; i < 16; i++) job_held += 5'(u_wr.cmd_valid_reg[i] && u_wr.cmd_job_reg[i] == j);
+      for (int i = 0; i < CMD_N; i++) job_held += 5'(u_wr.cmd_valid_reg[i] && u_wr.cmd_job_reg[i] == j);
       if (job_open[j] != job_held) jobs_ok = 1'b0;
     end
   end

@@ -132,7 +132,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | 13 of 13 pass (dl_las_pool in 186 s, every other proof within 30 s, two side by side beside the mutant runs and a layout run); with dl_las_pool_slots added, 14 of 14 in 243 s with two side by side outside CI (dl_las_pool 142 s, dl_las_pool_slots 195 s) | all | `make formal` |
+| Formal proofs | 13 of 13 pass (dl_las_pool in 186 s, every other proof within 30 s, two side by side beside the mutant runs and a layout run); with dl_las_pool_slots, dl_dma_rd_bursts and dl_dma_wr_bursts added, 16 of 16 in 362 s with two side by side outside CI (dl_las_pool 134 s, dl_las_pool_slots 184 s, dl_dma_wr_bursts 171 s) | all | `make formal` |
 | Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,460 of 2,475) and 99.2% of branches (1,745 of 1,759) | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
