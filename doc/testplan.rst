@@ -2105,11 +2105,12 @@ Formal proofs.
        Its limit is raised to the slack only when it cannot be decided, and
        no limit reaches into what earlier REs may still use. An RE that
        leaves converged before its allowance is counted off as the oldest.
-       The proof has one job slot, so that a decision is never later than
-       one of a job with a higher number, and a raise never comes before a
-       decision of any job or a raise of a lower one, is checked by the SVA
-       only (``a_wait_allowed``, ``a_allowance``, ``a_limit``,
-       ``a_seq``, ``a_resolve``, ``a_raise``, ``a_resolve_first``,
+       The proof has one job slot with 8-bit budgets. That a decision is
+       never later than one of a job with a higher number, and a raise never
+       comes before a decision of any job or a raise of a lower one, is
+       proved by dl_las_pool_slots below (``a_wait_allowed``,
+       ``a_allowance``, ``a_limit``, ``a_seq``, ``a_resolve``, ``a_raise``,
+       ``a_resolve_first``,
        ``a_limit_within_budget``, ``a_early_counted``; SVA ``a_wait_exact``,
        ``a_allowance_exact``, ``a_limit_exact``, ``a_seq``,
        ``a_resolve_exact``, ``a_raise_exact``, ``a_resolve_first``,
@@ -2126,6 +2127,12 @@ Formal proofs.
        any time and leaves every other input free (``a_outputs_equal``, with
        the shared state equal as helpers ``h_tables_equal``,
        ``h_leave_equal``, ``h_last_equal`` and ``h_credit_equal``).
+   * - dl_las_pool_slots
+     - Every property of the dl_las_pool rows above, on the same wrapper with
+       two job slots and 6-bit budgets. The oldest parked RE of the lowest
+       job that can be decided is decided, and only when no job can be
+       decided is the limit of the lowest job that can be raised raised
+       (``a_resolve_first``; SVA ``a_resolve_first``).
      - prove
      - 2
      - passing
@@ -2200,6 +2207,22 @@ Formal proofs.
        (``a_status_job``; the SVA ``a_wrs_balance`` counts per source only).
      - bounded
      - 12
+     - passing
+   * - dl_dma_rd_bursts
+     - The ID, burst shape and window properties of the dl_dma_rd rows above
+       (``a_arid_free``, ``a_reads_bound``, ``a_burst_shape``,
+       ``a_burst_window``) for every reachable state, on the same wrapper
+       without ``a_data_route``.
+     - prove
+     - 4
+     - passing
+   * - dl_dma_wr_bursts
+     - The ID, burst shape, window and status properties of the dl_dma_wr
+       rows above (``a_awid_free``, ``a_writes_bound``, ``a_burst_shape``,
+       ``a_burst_window``, ``a_status_job``) for every reachable state, on
+       the same wrapper without ``a_w_order``.
+     - prove
+     - 4
      - passing
    * - dl_cmpl
      - One completion is in hand at a time, and each one taken retires
@@ -2372,7 +2395,7 @@ reachable state and needs no argument for its depth.
   a pass in the loop. The loop control is now reset, and the proof holds
   without the assumption.
 
-Four of the wrappers were also run by hand in cover mode, to see that the
+Five of the wrappers were also run by hand in cover mode, to see that the
 states their proofs rely on are reached: a slot freed after its last RE with
 an earlier RE of the slot ahead of it, and a last RE killed while the queue
 holds entries (dl_soft_slot), a second completion with both slots owed and
@@ -2381,7 +2404,10 @@ at 2 layers, on dl_chan before its rebuild, where the reuse of a freed slot
 was not reached within 15 minutes), and an RE that leaves after several
 passes, one killed in its context, a context taken by a new RE in the cycle
 its RE leaves, a parked RE that gets its allowance and leaves after
-searching, and one killed while parked (dl_las_ctx). In dl_jobq_sched a bound
+searching, and one killed while parked (dl_las_ctx). The pool wrapper with
+two job slots reaches, at step 6, a cycle in which the tracked job could be
+decided and a cycle in which its limit could be raised, each while a decision
+goes to the other job. In dl_jobq_sched a bound
 of three idle cycles per pick fails with a trace from reset, so the bound of
 four is tight.
 
@@ -2399,12 +2425,18 @@ that processor.
      - 3 s
    * - dl_las_pool
      - 388 s
+   * - dl_las_pool_slots
+     - 377 s
    * - dl_dma_cut
      - 23 s
    * - dl_dma_rd
      - 51 s
    * - dl_dma_wr
      - 8 s
+   * - dl_dma_rd_bursts
+     - 7 s
+   * - dl_dma_wr_bursts
+     - 162 s
    * - dl_cmpl
      - 2 s
    * - dl_tile_turns
@@ -2432,8 +2464,65 @@ of dl_las_ctx after that change, on one processor as above (the pool proof
 took 407 s there before). Without ``taskset`` it passed in 315 s, again nearly
 all of it in one solver call of the induction step. With two job slots the
 same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
-not finished either when the runs were stopped by hand, so the order among
-job slots is now left to the SVA in simulation. The proof time-out of ``make formal`` is 1,800 s, so that the pool proof also finishes on two processors beside the mutant runs.
+not finished either when the runs were stopped by hand. With two job slots
+and 6-bit budgets it closes (dl_las_pool_slots), so the order among job
+slots is proved at that size. With 7-bit budgets it closed as well, in 497 s
+on one processor, which is why the proof keeps 6 bits. At 6 bits yices and
+boolector had not finished after 10 and 8 minutes, and at depth 1 the
+induction fails, so the proof runs bitwuzla at depth 2. A budget of 63
+iterations still lets three REs take a cap of 16 and eight more park behind
+them. With dl_las_pool_slots,
+dl_dma_rd_bursts and dl_dma_wr_bursts added, ``make formal`` with two proofs
+side by side passed all 16 in 362 s, of which dl_las_pool took 134 s,
+dl_las_pool_slots 184 s and dl_dma_wr_bursts 171 s, on the shared machine
+at a load average of about 8. The proof time-out of ``make formal`` is 1,800 s, so that the pool proofs also finish on two processors beside the mutant runs.
+
+The balance of credits in dl_jobq_sched (``a_balance`` in the scheduler
+checker of ``dl_jobq_checker.sv``) has no proof. Its induction step needs no
+invariant, because the balance of one cycle follows from the state of the
+cycle before, but the solver must show that 840 times the new accumulator
+and w times each new credit equal the old terms plus the charges, which is
+the distributive law over 64-bit products. We ran the property at depth 2 on
+dl_jobq_sched with one engine, all eight cells and no assumption, and
+stopped bitwuzla after 7 minutes and yices after 4. We then split the
+balance into one lemma per term (840 times the accumulator, w times the
+credit of each cell, the two charges in flight and the refill), to prove the
+balance from the lemmas in a second run. The charge and refill lemmas closed
+in 2 to 4 s and the lemma of one cell's credit in 148 s (eight are needed).
+The accumulator lemma had not finished after 240 s with bitwuzla and yices
+and after 150 s with boolector and ABC pdr, and the balance from the lemmas
+had not finished after 15 minutes with bitwuzla with the scheduler in the
+proof, nor after 10 minutes (bitwuzla) and 5 minutes (yices) on the checker
+alone. The core of the accumulator lemma, 840 (a + b + c - d) against
+840 a + 840 b + 840 c - 840 d on the checker's registers, had not finished
+after 200 s with bitwuzla either, while bitwuzla decides the same identity in
+about a second when it is written by hand. Yosys moves the three low zero
+bits of 840 out of each product, so the solver no longer sees one product of
+a sum. With 840 fed to the checker as an input assumed equal to it, which
+keeps every product whole, the whole property still had not finished after
+10 minutes. We think the clamps that the new credits pass through keep the
+solver from rewriting the sums there. None of these runs is in
+``make formal``.
+
+We also ran the two DMA proofs in mode prove at depth 12, without helpers.
+The dl_dma_wr step fails on ``a_w_order`` from a state in which the proof
+counts 31 bursts with W beats to come while the engine's W queue is empty,
+which no run reaches, because every AW takes an entry of that queue. Without
+``a_w_order`` it fails on ``a_status_job``, and without that on the burst
+shape and window. The dl_dma_rd step fails on ``a_data_route``, where the
+proof's memory and the engine's table of open reads start unrelated. With
+helpers on the three stages of every cutter (each holds a burst of one 64 KiB
+region, on a beat, inside its page and with that region's window) and on the
+ID table (an ID is busy while the memory holds it open, and the AR or AW
+register holds a busy ID that is not open), the ID, shape and window
+properties close by k-induction at depth 4 in dl_dma_rd_bursts and
+dl_dma_wr_bursts. At depth 2 the ID helper of dl_dma_wr fails. The status job closes too
+once the proof's count of open commands per job is tied to the command
+table and widened to five bits. All 16 commands can belong to one job, and
+the four-bit count the wrapper had before would wrap there, which no run of
+12 cycles reaches. The data route and the W order still need helpers that
+tie the proof's records to the read ID table and the W queue, so they stay
+bounded at 12 cycles.
 
 dl_las_pool_retime came after that run. It passed in 220 s beside the
 dl_las_pool proof (185 s), without ``taskset`` on the shared machine, as

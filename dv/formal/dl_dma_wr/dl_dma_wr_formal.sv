@@ -36,6 +36,7 @@ module dl_dma_wr_formal (
   localparam int JOB_W = `DL_JOB_W;
   localparam int ID_N = 8;
   localparam int AW_SLOTS = 16;
+  localparam int CMD_N = 16;
 
   logic [1:0] wrc_ready;
   logic [1:0] wrd_ready;
@@ -198,8 +199,9 @@ module dl_dma_wr_formal (
     end
   end
 
-  // Commands open per job
-  logic [3:0] job_open[1<<JOB_W];
+  // Commands open per job. All 16 commands can belong to one job, so the
+  // count takes five bits.
+  logic [4:0] job_open[1<<JOB_W];
   logic status_ok;
 
   always_comb status_ok = job_open[wrs_job] != 0;
@@ -210,9 +212,9 @@ module dl_dma_wr_formal (
     end else begin
       for (int j = 0; j < (1 << JOB_W); j++) begin
         job_open[j] <= job_open[j]
-            + 4'(wrc_valid[0] && wrc_ready[0] && wrc_job[0+:JOB_W] == j)
-            + 4'(wrc_valid[1] && wrc_ready[1] && wrc_job[JOB_W+:JOB_W] == j)
-            - 4'(wrs_valid && wrs_job == j);
+            + 5'(wrc_valid[0] && wrc_ready[0] && wrc_job[0+:JOB_W] == j)
+            + 5'(wrc_valid[1] && wrc_ready[1] && wrc_job[JOB_W+:JOB_W] == j)
+            - 5'(wrs_valid && wrs_job == j);
       end
     end
   end
@@ -252,5 +254,67 @@ module dl_dma_wr_formal (
   // Every status goes to a job with a command open
   a_status_job :
   assert property (@(posedge clk) !rst_n || !wrs_valid || status_ok);
+
+  // Helper invariants for the induction: every cutter stage and the AW
+  // register hold a burst of one region with that region's window, and an
+  // ID is busy from its issue until its response is taken
+  logic [ADDR_W-1:0] act_addr;
+  logic [BEATS_W-1:0] act_remaining;
+  logic [ADDR_W-1:0] cut_addr;
+  logic [4:0] cut_beats;
+  logic [11:0] cut_end;
+  logic [ADDR_W-1:0] out_addr;
+  logic [3:0] out_len;
+
+  always_comb begin
+    act_addr = u_wr.u_cut.addr_reg;
+    act_remaining = u_wr.u_cut.remaining_reg;
+    cut_addr = u_wr.u_cut.cut_addr_reg;
+    cut_beats = u_wr.u_cut.cut_beats_reg;
+    cut_end = u_wr.u_cut.cut_end_reg;
+    out_addr = u_wr.u_cut.out_addr_reg;
+    out_len = u_wr.u_cut.out_len_reg;
+  end
+
+  wire [16:0] act_end = {1'b0, act_addr[15:0]} + {2'b0, act_remaining, 6'd0};
+  wire [6:0] cut_page_end = {1'b0, cut_addr[11:6]} + {2'b0, cut_beats};
+  wire [16:0] out_last = {1'b0, out_addr[15:0]} + {7'b0, out_len, 6'd0} + 17'd63;
+  wire [12:0] out_page_end = {1'b0, out_addr[11:0]} + {3'b0, out_len, 6'd0} + 13'd64;
+
+  h_active :
+  assert property (@(posedge clk) !rst_n || !u_wr.u_cut.active_reg ||
+      (act_addr[5:0] == 6'd0 && !act_end[16] &&
+       u_wr.u_cut.win_base_reg == {act_addr[ADDR_W-1:16], window_low} &&
+       u_wr.u_cut.win_limit_reg == {act_addr[ADDR_W-1:16], window_high}));
+  h_cut :
+  assert property (@(posedge clk) !rst_n || !u_wr.u_cut.cut_valid_reg ||
+      (cut_addr[5:0] == 6'd0 && cut_beats <= 5'd16 && cut_page_end <= 7'd64 &&
+       (cut_beats == 0 || cut_end == {cut_addr[11:6] + 6'(cut_beats) - 6'd1, 6'h3F}) &&
+       u_wr.u_cut.cut_win_base_reg == {cut_addr[ADDR_W-1:16], window_low} &&
+       u_wr.u_cut.cut_win_limit_reg == {cut_addr[ADDR_W-1:16], window_high}));
+  h_out :
+  assert property (@(posedge clk) !rst_n || !u_wr.u_cut.out_valid_reg ||
+      !u_wr.u_cut.out_in_window_reg || (out_addr[5:0] == 6'd0 && out_page_end <= 13'h1000 &&
+       out_addr[15:0] >= window_low && out_last <= {1'b0, window_high}));
+  h_ids :
+  assert property (@(posedge clk) !rst_n || ((open_reg & ~u_wr.id_busy_reg) == '0 &&
+      (!u_wr.aw_valid_reg || (u_wr.id_busy_reg[u_wr.aw_id_reg] && !open_reg[u_wr.aw_id_reg]))));
+
+  // The count of each job is its commands in the table and its status on
+  // the way out
+  logic [4:0] job_held;
+  logic jobs_ok;
+
+  always_comb begin
+    jobs_ok = 1'b1;
+    for (int j = 0; j < (1 << JOB_W); j++) begin
+      job_held = 5'(u_wr.wrs_valid_reg && u_wr.wrs_job_reg == j);
+      for (int i = 0; i < CMD_N; i++) job_held += 5'(u_wr.cmd_valid_reg[i] && u_wr.cmd_job_reg[i] == j);
+      if (job_open[j] != job_held) jobs_ok = 1'b0;
+    end
+  end
+
+  h_jobs :
+  assert property (@(posedge clk) !rst_n || jobs_ok);
 
 endmodule

@@ -225,7 +225,7 @@ The scheduler trace of a sharing case is taken on a build of its own, for exampl
 
 `make formal` runs `dv/formal/run_formal.sh`, which runs every SymbiYosys proof under `dv/formal/`
 (as many at a time as `JOBS`, default `nproc`) and ends with `N passed, N failed`. A proof
-passes only when SymbiYosys reports PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 600 seconds) and a
+passes only when SymbiYosys reports PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 1,800 seconds, or the proof's own in the table at the top of `run_formal.sh`) and a
 missing tool all fail the target, unless the proof is listed in `dv/known_failures.txt` as
 `formal/<proof>`, which still counts it as failed but lets the target pass. Logs and traces go to
 `$BUILD_DIR/<proof>` (default `build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one
@@ -249,11 +249,13 @@ matches, with the state the two pools share held equal as the induction's helper
 | Proof | Size | Engine | Mode, depth |
 |---|---|---|---|
 | `dl_soft_fifo` | WIDTH 6, DEPTH 4, job in bits 5:2, two tracked entries | bitwuzla | k-induction, 8 |
-| `dl_las_pool` | N_ENGINES 1, one tracked job of the 16 | bitwuzla | k-induction, 4 |
+| `dl_las_pool` | N_ENGINES 1, one job slot, BUDGET_W 8, one tracked job | bitwuzla | k-induction, 2 |
 | `dl_las_pool_retime` | N_ENGINES 1 and 4 side by side, 16 job slots, 32-bit budgets | bitwuzla | k-induction, 2 |
+| `dl_las_pool_slots` | the `dl_las_pool` wrapper with N_JOBS 2 and BUDGET_W 6 | bitwuzla | k-induction, 2 |
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 | `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
+| `dl_dma_rd_bursts`, `dl_dma_wr_bursts` | the `dl_dma_rd` and `dl_dma_wr` wrappers without `a_data_route` and `a_w_order` | bitwuzla | k-induction, 4 |
 | `dl_cmpl` | as built (8 cells), one tracked cell, one ring base and size for every cell | bitwuzla | k-induction, 6 |
 | `dl_tile_turns` | N_LAYERS 1 (the table is 8 turns and 336 groups as built), stage RAMs without storage | bitwuzla | k-induction, 3 |
 | `dl_tile_staging` | as `dl_tile_turns`, built with `STAGING` defined | yices | bounded, 6 cycles after reset |
@@ -263,11 +265,13 @@ matches, with the state the two pools share held equal as the induction's helper
 | `dl_jobq_sched` | as built (8 cells), N_ENGINES 1, one tracked cell | bitwuzla | k-induction, 8 |
 | `dl_las_ctx` | one engine, N_LAYERS 2, SIDE_W 2, 16 contexts, tree candidate and cost cut | bitwuzla | k-induction, 4 |
 
-The two DMA engines are too large for induction in the time we allow, so their proofs are bounded
-at 12 cycles after reset. The first burst can leave about five cycles after reset, so only a handful
-of bursts are covered and the proofs never reach 16 reads or 8 writes outstanding. The bound on
-outstanding transactions rests on the ID property (every new burst takes a free ID below 16 or 8),
-which the proofs do reach.
+The ID, shape and window properties of the two DMA engines and the write status job are also
+proved by k-induction, with helpers on every cutter stage, the ID table and the command table. The
+data route and the W order need helpers on the read ID table and the W queue that are not written
+yet, so the full proofs are bounded at 12 cycles after reset. There
+the first burst can leave about five cycles after reset, so only a handful of bursts are covered.
+The bound on outstanding transactions rests on the ID property (every new burst takes a free ID
+below 16 or 8), which the induction proofs show for every reachable state.
 
 The properties are written from the ports. Induction also needs helper invariants on the
 module's own registers (the `h_` assertions: where a tracked entry sits in the FIFO, the pool
