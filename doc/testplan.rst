@@ -2129,7 +2129,7 @@ Formal proofs.
        ``h_leave_equal``, ``h_last_equal`` and ``h_credit_equal``).
    * - dl_las_pool_slots
      - Every property of the dl_las_pool rows above, on the same wrapper with
-       two job slots and 6-bit budgets. The oldest parked RE of the lowest
+       two job slots and 8-bit budgets. The oldest parked RE of the lowest
        job that can be decided is decided, and only when no job can be
        decided is the limit of the lowest job that can be raised raised
        (``a_resolve_first``; SVA ``a_resolve_first``).
@@ -2465,13 +2465,14 @@ took 407 s there before). Without ``taskset`` it passed in 315 s, again nearly
 all of it in one solver call of the induction step. With two job slots the
 same step ran past ten minutes with bitwuzla and yices, and ``abc pdr`` had
 not finished either when the runs were stopped by hand. With two job slots
-and 6-bit budgets it closes (dl_las_pool_slots), so the order among job
-slots is proved at that size. With 7-bit budgets it closed as well, in 497 s
-on one processor, which is why the proof keeps 6 bits. At 6 bits yices and
-boolector had not finished after 10 and 8 minutes, and at depth 1 the
-induction fails, so the proof runs bitwuzla at depth 2. A budget of 63
-iterations still lets three REs take a cap of 16 and eight more park behind
-them. With dl_las_pool_slots,
+and 6-bit budgets it closed in 377 s and with 7-bit budgets in 497 s, on one
+processor, on the pool that formed its query in the same cycle. The pool
+with the registered query splits the bound into its low 7 bits and the rest,
+so it needs budgets of at least 8 bits, and there dl_las_pool_slots closes
+in 255 s, so the order among job slots is proved with two job slots and
+8-bit budgets. At 6 bits yices and boolector had not finished after 10 and
+8 minutes, and at depth 1 the induction fails, so the proof runs bitwuzla
+at depth 2. With dl_las_pool_slots,
 dl_dma_rd_bursts and dl_dma_wr_bursts added, ``make formal`` with two proofs
 side by side passed all 16 in 362 s, of which dl_las_pool took 134 s,
 dl_las_pool_slots 184 s and dl_dma_wr_bursts 171 s, on the shared machine

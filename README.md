@@ -233,7 +233,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl`, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_mf_mac`, `dl_mf_gd_row` and `dl_mf_result_layer`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition), and `dl_chan` into `dl_chan_front` (with 16 `dl_chan_hscale` blocks), `dl_chan_ldl`, `dl_chan_result` (with 4 `dl_chan_anorm` blocks) and 8 `dl_chan_cmac` blocks, all synthesized (`make pnr-synth UNIT=dl_chan`) but none laid out. No parent with blocks has been laid out yet. Misses, each with its best figure: `dl_mf_row` after two attempts (hold -651.2 ps at CTS with 13,408 hold buffers, its ports then timed against the ideal edge; a third attempt with its MACs and the row packed at 55% and 65% has not run), `dl_tile_turns` after three (setup -13.7 ps at `turn_ready` and hold -91.4 ps at a SINR RAM input after CTS, across 305 ps of skew between its RAM macros and its flops), `dl_tile_iq` after three (hold met at CTS with 7,081 buffers, but global routing still removing overflow when it was stopped), `dl_dma_rd` after three (no hold violation at CTS, detailed routing killed for memory at 12.1 GB with 13,539 violations in its first optimization pass) and `dl_las_pool` after two (routed with no DRC violation and no hold buffer, but setup -7.1 ps at WC, the first run having been killed for memory beside two other routes), both on the RTL before its budget query was registered, which has not been laid out. Not laid out: `dl_tile_pack`, `dl_soft_coord`, every parent, and `dl_regs` beyond CTS under the port timing of this version. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Skew inside the dl_tile blocks | with the ports timed against their own clock tree, most partitions need few or no hold buffers (none in `dl_dma_rd`, which took 9,550 against the ideal edge), but the two blocks of `dl_tile` keep 235 to 305 ps of skew at WC between the clock pins of their RAM macros, which CTS reaches through a tree of its own, and their flops. Hold repair spends 7,081 buffers across it in `dl_tile_iq` and cannot close it in `dl_tile_turns`. Buffer spacing, cluster size and level balancing in CTS did not reduce it (`syn/README.md`, Clock trees). The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, which had made hold at the inputs at WC and at the outputs at BC pessimistic by the difference of the two trees. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
-| Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 6-bit budgets at depth 2, because with two slots and 8-bit budgets the induction ran past ten minutes. It took 377 s on one processor, also over the aim, and has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
+| Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It took 377 s on one processor, also over the aim, and has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file was below 90% in the last `make coverage`: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case then drove a matched-filter sum far enough to saturate c. The cases added since (hot_input_reduced, hot_input_full, shift_extremes_reduced and shift_sweep_reduced) saturate c at both ends and take its shift from -11 to 31 and 42, and their own coverage data, merged with mmse and mmse_reduced, reach 65 of its 70 lines and all 20 branches in both builds. Lines 93 and 95 to 98 stay unhit by every stimulus we tried, so they may not be reachable. A whole `make coverage` has not been run on these cases yet. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |

@@ -251,7 +251,7 @@ matches, with the state the two pools share held equal as the induction's helper
 | `dl_soft_fifo` | WIDTH 6, DEPTH 4, job in bits 5:2, two tracked entries | bitwuzla | k-induction, 8 |
 | `dl_las_pool` | N_ENGINES 1, one job slot, BUDGET_W 8, one tracked job | bitwuzla | k-induction, 2 |
 | `dl_las_pool_retime` | N_ENGINES 1 and 4 side by side, 16 job slots, 32-bit budgets | bitwuzla | k-induction, 2 |
-| `dl_las_pool_slots` | the `dl_las_pool` wrapper with N_JOBS 2 and BUDGET_W 6 | bitwuzla | k-induction, 2 |
+| `dl_las_pool_slots` | the `dl_las_pool` wrapper with N_JOBS 2 and BUDGET_W 8 | bitwuzla | k-induction, 2 |
 | `dl_dma_cut` | TAG_W 2, a queue of four commands | bitwuzla | k-induction, 5 |
 | `dl_dma_rd` | as built (32 commands, 16 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
 | `dl_dma_wr` | as built (16 commands, 8 IDs), one window slice per 64 KiB region | bitwuzla | bounded, 12 cycles after reset |
