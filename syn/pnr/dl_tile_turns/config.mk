@@ -9,5 +9,5 @@ export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/clock_pin.tcl
 # only two H-tree levels, so one buffer drove up to 15 macro clusters and the
 # macro pins saw the clock from 443 to 719 ps at WC against 530 to 720 ps at
 # the flops. A fanout limit of 4 during CTS splits both trees further and
-# brings the skew at WC from 296 to 158 ps (clock_fanout.tcl).
+# brings the skew at WC from 305 to 159 ps (clock_fanout.tcl).
 export DL_CTS_FANOUT = 4
