@@ -33,6 +33,16 @@ set halo [expr {2.0 * $::env(MACRO_ROWS_HALO_X)}]
 set channel 10.8
 set row_pitch [expr {ceil(($macro_h + $halo) / $grid) * $grid}]
 set rows [expr {int(($core_uy - $core_ly - $halo) / $row_pitch)}]
+
+# Fewer rows, spread over the core height (DL_MACRO_ROWS)
+# The macros block M1 to M4, so every horizontal wire that crosses a column
+# has to pass between two of its macros. A block can ask for fewer rows than
+# fit, which widens those gaps.
+set spread [expr {[info exists ::env(DL_MACRO_ROWS)] && $::env(DL_MACRO_ROWS) ne ""}]
+if { $spread } {
+  set rows $::env(DL_MACRO_ROWS)
+  set row_pitch [expr {floor(($core_uy - $core_ly) / $rows / $grid) * $grid}]
+}
 set pair_pitch [expr {2.0 * $macro_w + $channel + $halo}]
 set pairs [expr {int(ceil(double([llength $macros]) / (2 * $rows)))}]
 
@@ -52,7 +62,11 @@ foreach entry $macros {
     set orient R0
     set x [expr {$x + $macro_w + $channel}]
   }
-  set y [expr {$core_ly + $halo / 2.0 + $row * $row_pitch}]
+  if { $spread } {
+    set y [expr {$core_ly + $row * $row_pitch + ($row_pitch - $macro_h) / 2.0}]
+  } else {
+    set y [expr {$core_ly + $halo / 2.0 + $row * $row_pitch}]
+  }
   set y [expr {ceil($y / $grid) * $grid}]
   place_macro -macro_name [lindex $entry 0] -location [list $x $y] -orientation $orient
   incr index
