@@ -14,8 +14,9 @@ export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/tile_pins.tcl
 # The IQ and H store RAMs sit in columns over the whole die, and CTS gave
 # their tree so few H-tree levels that its macro pins saw the clock from 532
 # to 736 ps at WC against 556 to 706 ps at the flops. A fanout limit during
-# CTS splits both trees further (clock_fanout.tcl). A limit of 8 brings the
-# skew at WC from 235 to 144 ps. A limit of 3 to 6 gave 120 to 144 ps, but
-# the earliest sink at WC then lay 12 to 14 ps after the earliest at BC,
-# beyond the port tolerance.
-export DL_CTS_FANOUT = 8
+# CTS splits both trees further (clock_fanout.tcl). On the die at 40% a limit
+# of 8 brought the skew at WC from 235 to 144 ps. On this die a limit of 6
+# gives 194 ps. Limits of 4 and 5 gave 150 ps, but the earliest sink at WC
+# then lay 13 ps after the earliest at BC, beyond the port tolerance, and 8
+# gave 245 ps.
+export DL_CTS_FANOUT = 6

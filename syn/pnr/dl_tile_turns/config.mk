@@ -14,6 +14,7 @@ export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/clock_pin.tcl
 # The RAM macros sit in columns over the whole die, and CTS gave their tree
 # only two H-tree levels, so one buffer drove up to 15 macro clusters and the
 # macro pins saw the clock from 443 to 719 ps at WC against 530 to 720 ps at
-# the flops. A fanout limit of 4 during CTS splits both trees further and
-# brings the skew at WC from 305 to 159 ps (clock_fanout.tcl).
+# the flops. A fanout limit of 4 during CTS splits both trees further
+# (clock_fanout.tcl). It brought the skew at WC from 305 to 159 ps on the die
+# at 40%, and from 268 to 191 ps on this one.
 export DL_CTS_FANOUT = 4
