@@ -31,6 +31,13 @@ set macros [lsort -dictionary -index 0 $macros]
 set grid 2.16
 set halo [expr {2.0 * $::env(MACRO_ROWS_HALO_X)}]
 set channel 10.8
+
+# Channel width (DL_MACRO_CHANNEL)
+# A block can widen the channel between the columns of a pair, which carries
+# the read data of every macro in both columns.
+if { [info exists ::env(DL_MACRO_CHANNEL)] && $::env(DL_MACRO_CHANNEL) ne "" } {
+  set channel $::env(DL_MACRO_CHANNEL)
+}
 set row_pitch [expr {ceil(($macro_h + $halo) / $grid) * $grid}]
 set rows [expr {int(($core_uy - $core_ly - $halo) / $row_pitch)}]
 
