@@ -136,7 +136,7 @@ DL_PORT_SKEW_dl_mf_result_layer = 55
 DL_PORT_SKEW_dl_regs = 45
 DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 205
-DL_PORT_SKEW_dl_tile_turns = 205
+DL_PORT_SKEW_dl_tile_turns = 220
 export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
 export DL_PORT_TOLERANCE = 10
 
