@@ -1,14 +1,12 @@
 # Hardened block dl_tile_iq, with its IQ slot and H store RAMs
 DL_UNIT = dl_tile_iq
 DL_BLOCK = 1
-# Eight rows of macros at 40% left gaps of 5.3 um between them and a 10.8 um
-# channel between the columns of a pair, and global routing did not clear its
-# overflow. On dl_tile_turns the channel width decided whether the block
-# routed, so the rows are spread and the channel widened as there
+# Eight rows of macros at 40% left gaps of 5.3 um between them, through which
+# every horizontal wire across a column had to pass, and global routing did
+# not clear its overflow. Six rows on a die at 30% leave gaps of about 27 um
 # (macro_columns.tcl).
-DL_UTIL_dl_tile_iq = 25
+DL_UTIL_dl_tile_iq = 30
 export DL_MACRO_ROWS = 6
-export DL_MACRO_CHANNEL = 14.0
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_columns.tcl
 # Clock pin at the middle of the bottom edge (tile_pins.tcl)
