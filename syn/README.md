@@ -489,31 +489,35 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table but `dl_regs` and `dl_mf_row` times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from), apart from `dl_las_pool`, whose query has been registered since. The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
-| `dl_cmpl` | 23,411 | 2,875.4 um2, 40.0% | +724.7 / 0 | +29.6 (WC +65.6) | 0 | 158.9 to 186.3, 90.5 to 109.6 | 23,713 of 23,713, 0 | 26 min, 7.1 GB | signed off |
+| `dl_cmpl` | 23,653 | 2,889.6 um2, 40.1% | +590.2 / 0 | +30.7 (WC +68.7) | 0 | 157.0 to 190.3, 89.0 to 110.9 | 23,940 of 23,940, 0 | 28 min, 7.1 GB | signed off |
 | `dl_jobq_cell` (block of `dl_jobq`) | 18,674 | 2,360.0 um2, 45.3% | +30.3 / 0 | +30.4 (WC +53.7) | 0 | 153.2 to 182.1, 85.9 to 106.3 | 18,692 of 18,692, 0 | 23 min, 5.8 GB | block signed off |
 | `dl_las_lane` (block of `dl_las`) | 7,099 | 897.4 um2, 42.0% | +958.5 / 0 | +24.9 (WC +22.6) | 3 | 113.2 to 136.8, 61.0 to 79.0 | 6,737 of 6,737, 0 | 21 min, 2.7 GB | block signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,360 | 1,345.6 um2, 56.7% | +262.1 / 0 | +32.6 (WC +34.0) | 0 | 92.0 to 106.0, 50.4 to 60.9 | 10,981 of 10,981, 0 | 13 min, 3.9 GB | block signed off |
 | `dl_mf_gd_row` (block of `dl_mf`) | 16,151 | 1,904.4 um2, 41.4% | +581.6 / 0 | +32.1 (WC +100.6) | 0 | 111.3 to 128.4, 61.9 to 74.1 | 15,594 of 15,594, 0 | 31 min, 5.0 GB | block signed off |
-| `dl_las_pool` (block of `dl_las`) | 20,792 | 2,464.8 um2, 41.9% | -7.1 / -14.1 | +26.4 (WC +21.0) | 0 | 161.4 to 188.0, 90.9 to 109.1 | 19,818 of 19,818, 0 | 33 min, 6.6 GB | not signed off after two attempts, setup at WC, on the RTL before its query was registered (Partition), not laid out since |
+| `dl_las_pool` (block of `dl_las`) | 22,884 | 2,754.4 um2, 39.5% | +34.6 / 0 | +28.2 (WC +20.4) | 0 | 163.6 to 191.5, 92.9 to 110.0 | 21,817 of 21,817, 0 | 33 min, 7.4 GB | block signed off |
+| `dl_chan_hscale` (block of `dl_chan_front`) | 8,657 | 929.8 um2, 40.2% | +69.7 / 0 | +32.0 (WC +99.6) | 0 | 50.2 to 55.5, 27.2 to 30.2 | 8,265 of 8,265, 0 | 20 min, 3.5 GB | block signed off |
 | `dl_mf_result_layer` (block of `dl_mf`) | 19,336 | 2,073.3 um2, 39.8% | +47.8 / 0 | +23.6 (WC +51.7) | 0 | 118.2 to 147.2, 66.3 to 86.6 | 18,639 of 18,639, 0 | 28 min, 7.8 GB | block signed off |
-| `dl_regs` | 27,965 | 3,194.0 um2, 35.7% | +563.2 / 0 | +32.0 (WC +62.6) | about 1,150 | not measured | 28,003 of 28,003, 0 | 63 min, 10.0 GB | signed off with its ports timed against the ideal clock edge, and taken through CTS only under the port timing of this version |
+| `dl_regs` | 26,825 | 3,123.8 um2, 35.1% | +444.9 / 0 | +28.5 (WC +92.8) | 0 | 184.5 to 214.2, 109.0 to 129.0 | 26,855 of 26,855, 0 | 63 min, 10.9 GB | signed off |
 | `dl_dma_rd` (block of `dl_dma`) | 34,707 after synthesis | | | | 0 at CTS | 274.5 to 325.4, 182.6 to 222.9 at CTS | | killed for memory after 45 min at 12.1 GB | not signed off, third attempt |
-| `dl_tile_turns` (block of `dl_tile`) | 32,808 after synthesis, and 100 register files | | -13.7 / -55.9 after CTS | -91.4 after CTS | 70 at CTS | 420.2 to 724.9, 289.6 to 537.5 at CTS | | | not signed off after three attempts |
-| `dl_tile_iq` (block of `dl_tile`) | 37,591 after synthesis, and 128 register files | | | +0.012 after CTS | 7,081 at CTS | 519.3 to 753.8, 347.7 to 537.9 at CTS | | | not signed off after three attempts, global routing stopped |
-| `dl_mf_row` (block of `dl_mf`) | 9,655 after synthesis, and 16 MACs | | | -651.2 (WC) at CTS | 13,408 | | | | not signed off after two attempts with its ports timed against the ideal edge, not run since |
-| `dl_jobq`, `dl_las`, `dl_dma`, `dl_tile`, `dl_mf` | | | | | | | | | not laid out, each waits for its blocks |
+| `dl_tile_turns` (block of `dl_tile`) | 32,808 after synthesis, and 100 register files | | -83.4 after global routing | met after CTS | | skew 205.6 at WC at CTS | | | not signed off after four attempts, setup at WC (attempts table) |
+| `dl_tile_iq` (block of `dl_tile`) | 37,591 after synthesis, and 128 register files | | +383.1 after CTS | -1.3 after CTS | 4,181 at CTS | skew 194.1 at WC at CTS | | | not signed off after four attempts, global routing not run on its last floorplan (attempts table) |
+| `dl_mf_row` (block of `dl_mf`) | 26,391, and 16 MACs | 43,937.3 um2, 66.6% | +972.0 / 0 | +3.5 (WC -12.2, TNS -25.9) | 5,640 | 288.9 to 516.3, 235.8 to 330.6 | 20,064 of 20,064, 0 | 38 min, 12.3 GB | not signed off after four attempts, hold at WC, and its input reference sink 17.2 ps off the earliest sink at WC |
+| `dl_las` (parent) | 35,965 after synthesis, blocks and register files included | | -215.8 at CTS | -106.5 at CTS | 21,590 at CTS | skew 447.4 at WC at CTS | | | not signed off, fifth attempt, detailed placement failed after hold repair (attempts table) |
+| `dl_jobq` (parent) | 43,699 after synthesis, and 8 blocks | | -1,734.3 at CTS | -77.4 at CTS | 2,199 at CTS | skew 303.9 at WC at CTS | | | not signed off, third attempt (attempts table) |
+| `dl_dma`, `dl_tile`, `dl_mf` | | | | | | | | | not laid out, each waits for its blocks |
 | `dl_tile_pack`, `dl_soft_coord`, `dl_soft` | | | | | | | | | not laid out |
-| `dl_chan` and its blocks | | | | | | | | | not laid out, every partition synthesized (Partition) |
+| `dl_chan_cmac` (block of `dl_chan`) | 26,632 after synthesis | | +579.1 after global routing | met after global routing | 0 | skew 53.0 at WC at CTS | | | detailed routing not run |
+| `dl_chan` and its other partitions | | | | | | | | | `dl_chan_anorm` taken through CTS, the others synthesized only (Partition) |
 
-No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. `dl_regs` was signed off with its ports timed against the ideal clock edge, from the RTL of commit d560b67, whose files have since changed only in the names of widths and fields (eqy proves each file equivalent to that version, a `prep` and `memory_map` of both versions at the parameters of the layout, 642 and 647 partitions, every one proved by SymbiYosys). Under the port timing of this version it has been taken through CTS only (skew 42.5 ps), because its detailed routing took 63 minutes and 10 GB before. A parent waits until its blocks are laid out, and `dl_mf` is the first parent with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet.
+No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. Both were laid out again on the RTL of this version under the port timing of Constraints, after the write handshake of `dl_regs` and the early response of a refused record in `dl_cmpl` changed. The parents of `dl_las` and `dl_jobq` were taken through CTS (attempts table): both miss timing on paths that cross a block edge twice in one cycle, of which the one through the budget pool of `dl_las` is now registered inside the pool, and on clock trees that reach their blocks' clock pins far from their flops. `dl_mf` is the first parent with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet, because `dl_mf_row` has not signed off.
 
 ### Clock trees
 
-With the ports timed against the partition's own tree, the depth of a tree matters only through its skew within a corner and through the paths between its sinks. Most partitions have trees of 3 to 5 buffers and a skew of 17 to 51 ps (`syn/pnr/config.mk`). The two blocks of `dl_tile` are the exception. In `dl_tile_turns` CTS builds one tree for the 200 clock pins of the RAM macros (4 buffers, average sink wire 342 um) and one for the 5,926 flops (8 buffers, an H-tree of 5 levels with 2 repeaters over clusters of 20 flops on the 212 um die), and the wire from the clock pin to the root takes about 150 ps at WC. The macro pins see the clock at 420 ps and the latest flops at 725 ps (WC), and CTS's latency balancing between the two trees does not close that gap. Longer buffer spacing (`-distance_between_buffers 100`) cut the flop tree to 4 or 5 buffers and larger clusters (50 sinks within 100 um) to 6 or 7, but the skew stayed between 285 and 370 ps in every variant tried, with or without `-balance_levels`, so the settings were not changed. The RAM macros' Liberty views carry no clock tree latency of their own. `dl_tile_iq` has the same structure and a skew of 234.5 ps. That skew now sits between the macro pins and the flops around them, where hold repair has to cover it (Failures below). The third attempt of `dl_mf_row` packs its MAC blocks (55% utilization) and the row (65%) closer, to shrink its die and tree, but has not run yet.
+With the ports timed against the partition's own tree, the depth of a tree matters only through its skew within a corner and through the paths between its sinks. Most partitions have trees of 3 to 5 buffers and a skew of 17 to 51 ps (`syn/pnr/config.mk`). Partitions whose RAM macros or hardened blocks spread over the die are the exception. CTS builds one tree for the macro clock pins and one for the flops, and its latency balancing compares only the average arrival of the two (in `dl_tile_turns` 559 ps for the macros and 633 ps for the flops at WC, so it added two delay buffers at the macro root). The spread inside the macro tree is what hurts: its H-tree stops splitting once a region holds no more sinks than the fanout limit of its buffers, 15 when the design sets none, so the 52 macro clusters of `dl_tile_turns` got two levels, one buffer drove up to 15 clusters over up to 120 um of wire, and the macro pins saw the clock from 443 to 719 ps. Buffer spacing, cluster size, macro clustering, `-balance_levels` and static layers all left 288 to 540 ps. We set a fanout limit on the design for CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT` in the partition's config) and lift it again afterwards, because repair after global routing would buffer every larger data net. OpenSTA cannot remove a fanout limit, so `4_cts.sdc` carries one of 1,000,000. The limit brought `dl_tile_turns` from 305 to 159 ps on its earlier die, `dl_tile_iq` from 235 to 144 ps and `dl_mf_row` from 368 to 269 ps, but left 423 ps in the `dl_las` parent (447 ps without it), whose latest sink was then the pool's clock pin, and the last run of that parent went without it. The RAM macros' Liberty views carry no clock tree latency of their own.
 
 The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The second attempt, with the MACs on a grid, placed, and then missed hold at CTS by 651.2 ps at the operand registers (`a_re_reg`), whose inputs come straight from the ports. Hold repair reached its cap of 13,408 buffers over 1,091 endpoints. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and its clock tree has 8 buffers from the pin to every flop, so the flops see the clock far later than the 50 ps minimum input delay allows for. This is the same miss as in `dl_tile_turns`. A third attempt should give blocks of blocks a much higher utilization (the MACs are 97% of the cell area), which shrinks the die and the tree, and would shrink the `dl_mf` parent as well.
 
@@ -544,6 +548,16 @@ The attempts, in the order they ran (the third ones under the port timing of thi
 | `dl_las_pool` | 2 | routed with no DRC violation, 0 hold buffers, but setup -7.1 ps (TNS -14.1 ps) at WC after routing | table above |
 | `dl_mf_result_layer` | 1 | routed with no DRC violation and no hold buffer, but setup -5.8 ps (TNS -6.5 ps) at WC | |
 | `dl_mf_result_layer` | 2 | signed off (table above) with timing-driven global placement | |
+| `dl_las_pool` | 3 | signed off on the RTL before its query was registered, with timing-driven global placement and repair aiming 20 ps beyond zero at CTS and global routing | WC setup +46.5 ps, hold +24.7 ps at BC, no hold buffer, 18,815 cells |
+| `dl_las` parent | 4 | on the RTL before the pool's query was registered, with the lanes and the pool as blocks (35,342 cells after synthesis, 65 macro clock pins, 56 of them on 28 register files): CTS skew 253.1 ps at WC and 40.4 ps at BC, setup -620.0 ps at `u_pool/take_valid` after CTS and -694.3 ps (TNS -3,395.7 ps) after global routing, hold met after 8,390 buffers; stopped before detailed routing. The path runs from `in_job_reg` through the pool's query (1,134 ps inside the block) and the engine dispatch back into the pool's tables (1,182 ps of setup inside the block), 3.6 ps of slack with ideal wires, and placement added about 1,200 ps of wire and repeaters, so the pool's query was registered (Partition) | setup -694.3 ps after global routing |
+| `dl_las_pool` | 4 | signed off (table above) on the registered query | |
+| `dl_jobq` parent | 3 | with the eight cells as blocks (43,699 cells after synthesis): CTS skew 303.9 ps at WC and 113.4 ps at BC, then setup -1,734.3 ps at `g_cell[3].u_cell/cmp_ack` and hold -77.4 ps after 2,199 buffers, with more than 400 failing endpoints, mostly the arbiter's registers that take a field of one of the eight cells (`rdc_addr`, `cmp_err_addr`, `cmp_tag`) and the cells' grant and acknowledge inputs. The cells' request outputs and the arbiter's grants cross the block edge both ways in one cycle (from `retire_valid` to `cmp_req` inside a cell, then to `cmp_ack`), so this partition needs the cells' requests registered at their edge; stopped after CTS | setup -1,734.3 ps after CTS |
+| `dl_mf_row` | 3 | MACs at 55% and the row at 65%: CTS skew 368.0 ps at WC and 163.3 ps at BC (MAC clock pins at 412 ps, the row's flops up to 780 ps at WC, no delay buffer inserted by the latency balancing), hold repair stopped at its cap with 10,302 buffers and -321.5 ps at the operand registers | hold -321.5 ps at CTS |
+| `dl_mf_row` | 4 | the fanout limit of 4 during CTS (Clock trees): skew 269.1 ps at WC and 129.5 ps at BC, hold met at CTS with 5,640 buffers. After detailed routing (37 min, 12.3 GB) no DRC violation and setup +972.0 ps at WC, but hold -12.2 ps (TNS -25.9 ps) at WC, and the earliest sink at WC had moved 17.2 ps from the reference pin of the inputs, beyond the 10 ps tolerance | hold -12.2 ps at WC after routing |
+| `dl_chan_hscale`, `dl_chan_cmac`, `dl_chan_anorm` | 1 | on the block grid, skews 5.0, 53.0 and 42.2 ps at CTS; `dl_chan_hscale` signed off (table above) with repair aiming 20 ps beyond zero, after +0.3 ps after global routing without the margin. `dl_chan_cmac` (26,632 cells after synthesis) met setup (+579.1 ps at WC) and hold after global routing with no hold buffer, and its detailed routing did not start before the layout runs were stopped. `dl_chan_anorm` (13,771 cells) stopped at the skew check of CTS and was not run again | `dl_chan_cmac` +579.1 ps after global routing |
+| `dl_las` parent | 5 | on the registered query: CTS skew 422.7 ps at WC with the fanout limit of 4 (the pool's clock pin latest) and 447.4 ps without it (register files of the engine from 487 to 935 ps). Without the limit, setup after CTS repair was -215.8 ps at `u_pool/budget_valid` (8 endpoints, the path from the unit's input through the budget query, no longer `take_valid`), and hold repair inserted 21,590 buffers, left -106.5 ps and failed detailed placement (DPL-0036) | setup -215.8 ps, hold -106.5 ps at CTS |
+| `dl_tile_turns` | 4 | CTS trials on the placement of attempt 3 showed that the latency balancing compares only the average arrival of the macro tree and the flop tree (559 and 633 ps), while the macro tree itself spread from 443 to 719 ps, because its H-tree stopped after two levels at the default fanout limit of 15. Macro clustering, `-balance_levels`, buffer distance, sink clustering and static layers left 288 to 540 ps (one clustering setting crashed OpenROAD). A fanout limit of 4 during CTS (`clock_fanout.tcl`) gave 159.0 ps at WC and, in the flow, setup +18.2 ps and hold +11.7 ps at WC and -0.3 ps at BC after CTS with 2,521 hold buffers, but global routing stalled near 19,500 congested gcells at the pin edges of the RAM columns. Five rows of RAMs at 30% left 3,400 to 6,000 (setup -1.4 ps after CTS), six rows with 15.12 um channels 786 after 25 iterations (setup -80.8 ps), and five rows at 25% with 14 um channels none, with a skew of 205.6 ps, hold met and setup -83.4 ps at WC over 40 endpoints after global routing, from `adm_job` to the output `adm_win_base` without a flop between (timing-driven placement gave -87.4 ps after CTS) | setup -83.4 ps after global routing |
+| `dl_tile_iq` | 4 | on the placement of attempt 3 a fanout limit of 8 gave a skew of 144.1 ps, setup +504.1 ps and hold +27.2 ps at WC and 0.0 ps at BC after CTS with 1,176 hold buffers (7,081 before); limits of 3 to 6 gave less skew but put the earliest sink at WC 12 to 14 ps off the earliest at BC, beyond the port tolerance. On six rows of RAMs at 30% with a limit of 6: skew 194.1 ps, setup +383.1 ps and hold -1.3 ps at BC after the last legalization of CTS, 4,181 hold buffers; global routing not run. At 25% with 14 um channels one RAM clock pin saw the clock at 1,028 ps, and that floorplan was not kept | hold -1.3 ps after CTS |
 
 Pin access is the largest single cost of the small units, and it grows with the port count. Every pin of the 3,692 ports of `dl_regs` and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
