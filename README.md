@@ -133,8 +133,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | 13 of 13 pass (dl_las_pool in 186 s, every other proof within 30 s, two side by side beside the mutant runs and a layout run); with dl_las_pool_slots, dl_dma_rd_bursts and dl_dma_wr_bursts added, 16 of 16 in 362 s with two side by side outside CI (dl_las_pool 134 s, dl_las_pool_slots 184 s, dl_dma_wr_bursts 171 s); dl_las_pool_retime, added beside them, passed in 220 s beside dl_las_pool (185 s) in a run of those two proofs alone | all | `make formal`, the two pool proofs as `dv/formal/run_formal.sh dl_las_pool_retime dl_las_pool` |
-| Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,460 of 2,475) and 99.2% of branches (1,745 of 1,759) | 90% | `make test` then `make coverage` |
+| Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 270 s, dl_las_pool_retime 158 s, dl_dma_wr_bursts 152 s, dl_las_pool 134 s, every other proof within 30 s) | all | `make formal` |
+| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,531 of 2,549) and 99.2% of branches (1,787 of 1,801), every file above 90% | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
@@ -236,8 +236,8 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. In the `dl_las` parent it left 423 ps (447 ps without it, and 253 ps on the RTL before the pool's query was registered), with the pool's clock pin as the latest sink, and its last run went without it. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It took 377 s on one processor, also over the aim, and has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
-| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). One file was below 90% in the last `make coverage`: `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, at 87.1% of its lines, because no case then drove a matched-filter sum far enough to saturate c. The cases added since (hot_input_reduced, hot_input_full, shift_extremes_reduced and shift_sweep_reduced) saturate c at both ends and take its shift from -11 to 31 and 42, and their own coverage data, merged with mmse and mmse_reduced, reach 65 of its 70 lines and all 20 branches in both builds. Lines 93 and 95 to 98 stay unhit by every stimulus we tried, so they may not be reachable. A whole `make coverage` has not been run on these cases yet. |
+| Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, is the least covered file at 92.9% of its lines (65 of 70) and all 20 branches, since hot_input_reduced, hot_input_full, shift_extremes_reduced and shift_sweep_reduced saturate c at both ends and take its shift from -11 to 31 and 42. Lines 93 and 95 to 98 stay unhit by every stimulus we tried, so they may not be reachable. |
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
-| CI time | `.ci/run` passed in 15.1 minutes on a clean clone with an empty HOME on this 8-core machine, beside two layout runs (lint and elab 30 s, `make test` 376 s, `make coverage` 7 s, `make formal` beside `make mutants` 479 s, of which the dl_las_pool proof took 161 s), against an aim of 30 minutes. Pinned to two processors (`taskset -c 0,1`, beside the same layout runs) it passed in 24.5 minutes (lint and elab 35 s, `make test` 785 s, `make coverage` 6 s, `make formal` beside `make mutants` 634 s, of which the dl_las_pool proof took 208 s). |
+| CI time | `.ci/run` passed in 13.9 minutes on a clean clone with an empty HOME on this 8-core machine, beside a layout run (lint and elab 30 s, `make test` 303 s, `make coverage` 7 s, `make formal` beside `make mutants` 484 s), against an aim of 30 minutes. Pinned to two processors (`taskset -c 0,1`, beside layout runs) it passed in 29.6 minutes (lint and elab 39 s, `make test` 620 s, `make coverage` 7 s, `make formal` beside `make mutants` 1,096 s, of which dl_las_pool_slots took 311 s and dl_las_pool_retime 257 s). |
