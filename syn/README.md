@@ -554,7 +554,7 @@ The attempts, in the order they ran (the third ones under the port timing of thi
 | `dl_jobq` parent | 3 | with the eight cells as blocks (43,699 cells after synthesis): CTS skew 303.9 ps at WC and 113.4 ps at BC, then setup -1,734.3 ps at `g_cell[3].u_cell/cmp_ack` and hold -77.4 ps after 2,199 buffers, with more than 400 failing endpoints, mostly the arbiter's registers that take a field of one of the eight cells (`rdc_addr`, `cmp_err_addr`, `cmp_tag`) and the cells' grant and acknowledge inputs. The cells' request outputs and the arbiter's grants cross the block edge both ways in one cycle (from `retire_valid` to `cmp_req` inside a cell, then to `cmp_ack`), so this partition needs the cells' requests registered at their edge; stopped after CTS | setup -1,734.3 ps after CTS |
 | `dl_mf_row` | 3 | MACs at 55% and the row at 65%: CTS skew 368.0 ps at WC and 163.3 ps at BC (MAC clock pins at 412 ps, the row's flops up to 780 ps at WC, no delay buffer inserted by the latency balancing), hold repair stopped at its cap with 10,302 buffers and -321.5 ps at the operand registers | hold -321.5 ps at CTS |
 | `dl_mf_row` | 4 | the fanout limit of 4 during CTS (Clock trees): skew 269.1 ps at WC and 129.5 ps at BC, hold met at CTS with 5,640 buffers. After detailed routing (37 min, 12.3 GB) no DRC violation and setup +972.0 ps at WC, but hold -12.2 ps (TNS -25.9 ps) at WC, and the earliest sink at WC had moved 17.2 ps from the reference pin of the inputs, beyond the 10 ps tolerance | hold -12.2 ps at WC after routing |
-| `dl_chan_hscale`, `dl_chan_cmac`, `dl_chan_anorm` | 1 | on the block grid, skews 5.0, 53.0 and 42.2 ps at CTS; `dl_chan_hscale` signed off (table above) with repair aiming 20 ps beyond zero, after +0.3 ps after global routing without the margin. `dl_chan_cmac` signed off (table above). `dl_chan_anorm` (13,771 cells) stopped at the skew check of CTS and was not run again | `dl_chan_cmac` +616.8 ps |
+| `dl_chan_hscale`, `dl_chan_cmac`, `dl_chan_anorm` | 1 | on the block grid, skews 5.0, 53.0 and 42.2 ps at CTS; `dl_chan_hscale` signed off (table above) with repair aiming 20 ps beyond zero, after +0.3 ps after global routing without the margin. `dl_chan_cmac` signed off (table above). `dl_chan_anorm` (13,771 cells after synthesis) met setup by only 0.5 ps and hold with no buffer after CTS, and its global routing was stopped at the end of the runs, so it needs the setup margin of `dl_chan_hscale` | `dl_chan_cmac` +616.8 ps |
 | `dl_las` parent | 5 | on the registered query: CTS skew 422.7 ps at WC with the fanout limit of 4 (the pool's clock pin latest) and 447.4 ps without it (register files of the engine from 487 to 935 ps). Without the limit, setup after CTS repair was -215.8 ps at `u_pool/budget_valid` (8 endpoints, the path from the unit's input through the budget query, no longer `take_valid`), and hold repair inserted 21,590 buffers, left -106.5 ps and failed detailed placement (DPL-0036) | setup -215.8 ps, hold -106.5 ps at CTS |
 | `dl_tile_turns` | 4 | CTS trials on the placement of attempt 3 showed that the latency balancing compares only the average arrival of the macro tree and the flop tree (559 and 633 ps), while the macro tree itself spread from 443 to 719 ps, because its H-tree stopped after two levels at the default fanout limit of 15. Macro clustering, `-balance_levels`, buffer distance, sink clustering and static layers left 288 to 540 ps (one clustering setting crashed OpenROAD). A fanout limit of 4 during CTS (`clock_fanout.tcl`) gave 159.0 ps at WC and, in the flow, setup +18.2 ps and hold +11.7 ps at WC and -0.3 ps at BC after CTS with 2,521 hold buffers, but global routing stalled near 19,500 congested gcells at the pin edges of the RAM columns. Five rows of RAMs at 30% left 3,400 to 6,000 (setup -1.4 ps after CTS), six rows with 15.12 um channels 786 after 25 iterations (setup -80.8 ps), and five rows at 25% with 14 um channels none, with a skew of 205.6 ps, hold met and setup -83.4 ps at WC over 40 endpoints after global routing, from `adm_job` to the output `adm_win_base` without a flop between (timing-driven placement gave -87.4 ps after CTS) | setup -83.4 ps after global routing |
 | `dl_tile_iq` | 4 | on the placement of attempt 3 a fanout limit of 8 gave a skew of 144.1 ps, setup +504.1 ps and hold +27.2 ps at WC and 0.0 ps at BC after CTS with 1,176 hold buffers (7,081 before); limits of 3 to 6 gave less skew but put the earliest sink at WC 12 to 14 ps off the earliest at BC, beyond the port tolerance. On six rows of RAMs at 30% with a limit of 6: skew 194.1 ps, setup +383.1 ps and hold -1.3 ps at BC after the last legalization of CTS, 4,181 hold buffers; global routing not run. At 25% with 14 um channels one RAM clock pin saw the clock at 1,028 ps, and that floorplan was not kept | hold -1.3 ps after CTS |
