@@ -229,125 +229,71 @@ module dl_dma_rd_formal (
   // Helper invariants for the induction: every stage of the three cutters
   // and the AR register hold a burst of one region with that region's
   // window, and an ID is busy from its issue until its last beat is taken
-  logic [ADDR_W-1:0] urgent_act_addr;
-  logic [`DL_BEATS_W-1:0] urgent_act_remaining;
-  logic [ADDR_W-1:0] urgent_cut_addr;
-  logic [4:0] urgent_cut_beats;
-  logic [11:0] urgent_cut_end;
-  logic [ADDR_W-1:0] urgent_out_addr;
-  logic [3:0] urgent_out_len;
+  dl_dma_cut_helpers u_urgent_helpers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_low(window_low),
+      .window_high(window_high),
+      .active_reg(u_rd.u_cut_urgent.active_reg),
+      .addr_reg(u_rd.u_cut_urgent.addr_reg),
+      .remaining_reg(u_rd.u_cut_urgent.remaining_reg),
+      .win_base_reg(u_rd.u_cut_urgent.win_base_reg),
+      .win_limit_reg(u_rd.u_cut_urgent.win_limit_reg),
+      .cut_valid_reg(u_rd.u_cut_urgent.cut_valid_reg),
+      .cut_addr_reg(u_rd.u_cut_urgent.cut_addr_reg),
+      .cut_beats_reg(u_rd.u_cut_urgent.cut_beats_reg),
+      .cut_end_reg(u_rd.u_cut_urgent.cut_end_reg),
+      .cut_win_base_reg(u_rd.u_cut_urgent.cut_win_base_reg),
+      .cut_win_limit_reg(u_rd.u_cut_urgent.cut_win_limit_reg),
+      .out_valid_reg(u_rd.u_cut_urgent.out_valid_reg),
+      .out_in_window_reg(u_rd.u_cut_urgent.out_in_window_reg),
+      .out_addr_reg(u_rd.u_cut_urgent.out_addr_reg),
+      .out_len_reg(u_rd.u_cut_urgent.out_len_reg)
+  );
 
-  always_comb begin
-    urgent_act_addr = u_rd.u_cut_urgent.addr_reg;
-    urgent_act_remaining = u_rd.u_cut_urgent.remaining_reg;
-    urgent_cut_addr = u_rd.u_cut_urgent.cut_addr_reg;
-    urgent_cut_beats = u_rd.u_cut_urgent.cut_beats_reg;
-    urgent_cut_end = u_rd.u_cut_urgent.cut_end_reg;
-    urgent_out_addr = u_rd.u_cut_urgent.out_addr_reg;
-    urgent_out_len = u_rd.u_cut_urgent.out_len_reg;
-  end
+  dl_dma_cut_helpers u_jobq_helpers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_low(window_low),
+      .window_high(window_high),
+      .active_reg(u_rd.u_cut_jobq.active_reg),
+      .addr_reg(u_rd.u_cut_jobq.addr_reg),
+      .remaining_reg(u_rd.u_cut_jobq.remaining_reg),
+      .win_base_reg(u_rd.u_cut_jobq.win_base_reg),
+      .win_limit_reg(u_rd.u_cut_jobq.win_limit_reg),
+      .cut_valid_reg(u_rd.u_cut_jobq.cut_valid_reg),
+      .cut_addr_reg(u_rd.u_cut_jobq.cut_addr_reg),
+      .cut_beats_reg(u_rd.u_cut_jobq.cut_beats_reg),
+      .cut_end_reg(u_rd.u_cut_jobq.cut_end_reg),
+      .cut_win_base_reg(u_rd.u_cut_jobq.cut_win_base_reg),
+      .cut_win_limit_reg(u_rd.u_cut_jobq.cut_win_limit_reg),
+      .out_valid_reg(u_rd.u_cut_jobq.out_valid_reg),
+      .out_in_window_reg(u_rd.u_cut_jobq.out_in_window_reg),
+      .out_addr_reg(u_rd.u_cut_jobq.out_addr_reg),
+      .out_len_reg(u_rd.u_cut_jobq.out_len_reg)
+  );
 
-  wire [16:0] urgent_act_end = {1'b0, urgent_act_addr[15:0]} + {2'b0, urgent_act_remaining, 6'd0};
-  wire [6:0] urgent_cut_page_end = {1'b0, urgent_cut_addr[11:6]} + {2'b0, urgent_cut_beats};
-  wire [16:0] urgent_out_last = {1'b0, urgent_out_addr[15:0]} + {7'b0, urgent_out_len, 6'd0} + 17'd63;
-  wire [12:0] urgent_out_page_end = {1'b0, urgent_out_addr[11:0]} + {3'b0, urgent_out_len, 6'd0} + 13'd64;
-
-  h_urgent_active :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_urgent.active_reg ||
-      (urgent_act_addr[5:0] == 6'd0 && !urgent_act_end[16] &&
-       u_rd.u_cut_urgent.win_base_reg == {urgent_act_addr[ADDR_W-1:16], window_low} &&
-       u_rd.u_cut_urgent.win_limit_reg == {urgent_act_addr[ADDR_W-1:16], window_high}));
-  h_urgent_cut :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_urgent.cut_valid_reg ||
-      (urgent_cut_addr[5:0] == 6'd0 && urgent_cut_beats <= 5'd16 && urgent_cut_page_end <= 7'd64 &&
-       (urgent_cut_beats == 0 || urgent_cut_end == {urgent_cut_addr[11:6] + 6'(urgent_cut_beats) - 6'd1, 6'h3F}) &&
-       u_rd.u_cut_urgent.cut_win_base_reg == {urgent_cut_addr[ADDR_W-1:16], window_low} &&
-       u_rd.u_cut_urgent.cut_win_limit_reg == {urgent_cut_addr[ADDR_W-1:16], window_high}));
-  h_urgent_out :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_urgent.out_valid_reg ||
-      !u_rd.u_cut_urgent.out_in_window_reg || (urgent_out_addr[5:0] == 6'd0 &&
-       urgent_out_page_end <= 13'h1000 && urgent_out_addr[15:0] >= window_low &&
-       urgent_out_last <= {1'b0, window_high}));
-
-  logic [ADDR_W-1:0] jobq_act_addr;
-  logic [`DL_BEATS_W-1:0] jobq_act_remaining;
-  logic [ADDR_W-1:0] jobq_cut_addr;
-  logic [4:0] jobq_cut_beats;
-  logic [11:0] jobq_cut_end;
-  logic [ADDR_W-1:0] jobq_out_addr;
-  logic [3:0] jobq_out_len;
-
-  always_comb begin
-    jobq_act_addr = u_rd.u_cut_jobq.addr_reg;
-    jobq_act_remaining = u_rd.u_cut_jobq.remaining_reg;
-    jobq_cut_addr = u_rd.u_cut_jobq.cut_addr_reg;
-    jobq_cut_beats = u_rd.u_cut_jobq.cut_beats_reg;
-    jobq_cut_end = u_rd.u_cut_jobq.cut_end_reg;
-    jobq_out_addr = u_rd.u_cut_jobq.out_addr_reg;
-    jobq_out_len = u_rd.u_cut_jobq.out_len_reg;
-  end
-
-  wire [16:0] jobq_act_end = {1'b0, jobq_act_addr[15:0]} + {2'b0, jobq_act_remaining, 6'd0};
-  wire [6:0] jobq_cut_page_end = {1'b0, jobq_cut_addr[11:6]} + {2'b0, jobq_cut_beats};
-  wire [16:0] jobq_out_last = {1'b0, jobq_out_addr[15:0]} + {7'b0, jobq_out_len, 6'd0} + 17'd63;
-  wire [12:0] jobq_out_page_end = {1'b0, jobq_out_addr[11:0]} + {3'b0, jobq_out_len, 6'd0} + 13'd64;
-
-  h_jobq_active :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_jobq.active_reg ||
-      (jobq_act_addr[5:0] == 6'd0 && !jobq_act_end[16] &&
-       u_rd.u_cut_jobq.win_base_reg == {jobq_act_addr[ADDR_W-1:16], window_low} &&
-       u_rd.u_cut_jobq.win_limit_reg == {jobq_act_addr[ADDR_W-1:16], window_high}));
-  h_jobq_cut :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_jobq.cut_valid_reg ||
-      (jobq_cut_addr[5:0] == 6'd0 && jobq_cut_beats <= 5'd16 && jobq_cut_page_end <= 7'd64 &&
-       (jobq_cut_beats == 0 || jobq_cut_end == {jobq_cut_addr[11:6] + 6'(jobq_cut_beats) - 6'd1, 6'h3F}) &&
-       u_rd.u_cut_jobq.cut_win_base_reg == {jobq_cut_addr[ADDR_W-1:16], window_low} &&
-       u_rd.u_cut_jobq.cut_win_limit_reg == {jobq_cut_addr[ADDR_W-1:16], window_high}));
-  h_jobq_out :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_jobq.out_valid_reg ||
-      !u_rd.u_cut_jobq.out_in_window_reg || (jobq_out_addr[5:0] == 6'd0 &&
-       jobq_out_page_end <= 13'h1000 && jobq_out_addr[15:0] >= window_low &&
-       jobq_out_last <= {1'b0, window_high}));
-
-  logic [ADDR_W-1:0] iq_act_addr;
-  logic [`DL_BEATS_W-1:0] iq_act_remaining;
-  logic [ADDR_W-1:0] iq_cut_addr;
-  logic [4:0] iq_cut_beats;
-  logic [11:0] iq_cut_end;
-  logic [ADDR_W-1:0] iq_out_addr;
-  logic [3:0] iq_out_len;
-
-  always_comb begin
-    iq_act_addr = u_rd.u_cut_iq.addr_reg;
-    iq_act_remaining = u_rd.u_cut_iq.remaining_reg;
-    iq_cut_addr = u_rd.u_cut_iq.cut_addr_reg;
-    iq_cut_beats = u_rd.u_cut_iq.cut_beats_reg;
-    iq_cut_end = u_rd.u_cut_iq.cut_end_reg;
-    iq_out_addr = u_rd.u_cut_iq.out_addr_reg;
-    iq_out_len = u_rd.u_cut_iq.out_len_reg;
-  end
-
-  wire [16:0] iq_act_end = {1'b0, iq_act_addr[15:0]} + {2'b0, iq_act_remaining, 6'd0};
-  wire [6:0] iq_cut_page_end = {1'b0, iq_cut_addr[11:6]} + {2'b0, iq_cut_beats};
-  wire [16:0] iq_out_last = {1'b0, iq_out_addr[15:0]} + {7'b0, iq_out_len, 6'd0} + 17'd63;
-  wire [12:0] iq_out_page_end = {1'b0, iq_out_addr[11:0]} + {3'b0, iq_out_len, 6'd0} + 13'd64;
-
-  h_iq_active :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_iq.active_reg ||
-      (iq_act_addr[5:0] == 6'd0 && !iq_act_end[16] &&
-       u_rd.u_cut_iq.win_base_reg == {iq_act_addr[ADDR_W-1:16], window_low} &&
-       u_rd.u_cut_iq.win_limit_reg == {iq_act_addr[ADDR_W-1:16], window_high}));
-  h_iq_cut :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_iq.cut_valid_reg ||
-      (iq_cut_addr[5:0] == 6'd0 && iq_cut_beats <= 5'd16 && iq_cut_page_end <= 7'd64 &&
-       (iq_cut_beats == 0 || iq_cut_end == {iq_cut_addr[11:6] + 6'(iq_cut_beats) - 6'd1, 6'h3F}) &&
-       u_rd.u_cut_iq.cut_win_base_reg == {iq_cut_addr[ADDR_W-1:16], window_low} &&
-       u_rd.u_cut_iq.cut_win_limit_reg == {iq_cut_addr[ADDR_W-1:16], window_high}));
-  h_iq_out :
-  assert property (@(posedge clk) !rst_n || !u_rd.u_cut_iq.out_valid_reg ||
-      !u_rd.u_cut_iq.out_in_window_reg || (iq_out_addr[5:0] == 6'd0 &&
-       iq_out_page_end <= 13'h1000 && iq_out_addr[15:0] >= window_low &&
-       iq_out_last <= {1'b0, window_high}));
+  dl_dma_cut_helpers u_iq_helpers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_low(window_low),
+      .window_high(window_high),
+      .active_reg(u_rd.u_cut_iq.active_reg),
+      .addr_reg(u_rd.u_cut_iq.addr_reg),
+      .remaining_reg(u_rd.u_cut_iq.remaining_reg),
+      .win_base_reg(u_rd.u_cut_iq.win_base_reg),
+      .win_limit_reg(u_rd.u_cut_iq.win_limit_reg),
+      .cut_valid_reg(u_rd.u_cut_iq.cut_valid_reg),
+      .cut_addr_reg(u_rd.u_cut_iq.cut_addr_reg),
+      .cut_beats_reg(u_rd.u_cut_iq.cut_beats_reg),
+      .cut_end_reg(u_rd.u_cut_iq.cut_end_reg),
+      .cut_win_base_reg(u_rd.u_cut_iq.cut_win_base_reg),
+      .cut_win_limit_reg(u_rd.u_cut_iq.cut_win_limit_reg),
+      .out_valid_reg(u_rd.u_cut_iq.out_valid_reg),
+      .out_in_window_reg(u_rd.u_cut_iq.out_in_window_reg),
+      .out_addr_reg(u_rd.u_cut_iq.out_addr_reg),
+      .out_len_reg(u_rd.u_cut_iq.out_len_reg)
+  );
 
   h_ids :
   assert property (@(posedge clk) !rst_n || ((open_reg & ~u_rd.id_busy_reg) == '0 &&

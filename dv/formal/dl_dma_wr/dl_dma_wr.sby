@@ -6,12 +6,13 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . dl_defs.vh dl_dma_pick.v dl_dma_cut.v dl_dma_wr.v dl_dma_wr_formal.sv
+read_slang -D FORMAL -I . dl_defs.vh dl_dma_pick.v dl_dma_cut.v dl_dma_wr.v dl_dma_cut_helpers.sv dl_dma_wr_formal.sv
 prep -flatten -top dl_dma_wr_formal
 memory_map
 opt -fast
 
 [files]
+../dl_dma_cut/dl_dma_cut_helpers.sv
 ../../../rtl/dl_defs.vh
 ../../../rtl/dl_dma_pick.v
 ../../../rtl/dl_dma_cut.v

@@ -258,44 +258,27 @@ module dl_dma_wr_formal (
   // Helper invariants for the induction: every cutter stage and the AW
   // register hold a burst of one region with that region's window, and an
   // ID is busy from its issue until its response is taken
-  logic [ADDR_W-1:0] act_addr;
-  logic [BEATS_W-1:0] act_remaining;
-  logic [ADDR_W-1:0] cut_addr;
-  logic [4:0] cut_beats;
-  logic [11:0] cut_end;
-  logic [ADDR_W-1:0] out_addr;
-  logic [3:0] out_len;
-
-  always_comb begin
-    act_addr = u_wr.u_cut.addr_reg;
-    act_remaining = u_wr.u_cut.remaining_reg;
-    cut_addr = u_wr.u_cut.cut_addr_reg;
-    cut_beats = u_wr.u_cut.cut_beats_reg;
-    cut_end = u_wr.u_cut.cut_end_reg;
-    out_addr = u_wr.u_cut.out_addr_reg;
-    out_len = u_wr.u_cut.out_len_reg;
-  end
-
-  wire [16:0] act_end = {1'b0, act_addr[15:0]} + {2'b0, act_remaining, 6'd0};
-  wire [6:0] cut_page_end = {1'b0, cut_addr[11:6]} + {2'b0, cut_beats};
-  wire [16:0] out_last = {1'b0, out_addr[15:0]} + {7'b0, out_len, 6'd0} + 17'd63;
-  wire [12:0] out_page_end = {1'b0, out_addr[11:0]} + {3'b0, out_len, 6'd0} + 13'd64;
-
-  h_active :
-  assert property (@(posedge clk) !rst_n || !u_wr.u_cut.active_reg ||
-      (act_addr[5:0] == 6'd0 && !act_end[16] &&
-       u_wr.u_cut.win_base_reg == {act_addr[ADDR_W-1:16], window_low} &&
-       u_wr.u_cut.win_limit_reg == {act_addr[ADDR_W-1:16], window_high}));
-  h_cut :
-  assert property (@(posedge clk) !rst_n || !u_wr.u_cut.cut_valid_reg ||
-      (cut_addr[5:0] == 6'd0 && cut_beats <= 5'd16 && cut_page_end <= 7'd64 &&
-       (cut_beats == 0 || cut_end == {cut_addr[11:6] + 6'(cut_beats) - 6'd1, 6'h3F}) &&
-       u_wr.u_cut.cut_win_base_reg == {cut_addr[ADDR_W-1:16], window_low} &&
-       u_wr.u_cut.cut_win_limit_reg == {cut_addr[ADDR_W-1:16], window_high}));
-  h_out :
-  assert property (@(posedge clk) !rst_n || !u_wr.u_cut.out_valid_reg ||
-      !u_wr.u_cut.out_in_window_reg || (out_addr[5:0] == 6'd0 && out_page_end <= 13'h1000 &&
-       out_addr[15:0] >= window_low && out_last <= {1'b0, window_high}));
+  dl_dma_cut_helpers u_cut_helpers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_low(window_low),
+      .window_high(window_high),
+      .active_reg(u_wr.u_cut.active_reg),
+      .addr_reg(u_wr.u_cut.addr_reg),
+      .remaining_reg(u_wr.u_cut.remaining_reg),
+      .win_base_reg(u_wr.u_cut.win_base_reg),
+      .win_limit_reg(u_wr.u_cut.win_limit_reg),
+      .cut_valid_reg(u_wr.u_cut.cut_valid_reg),
+      .cut_addr_reg(u_wr.u_cut.cut_addr_reg),
+      .cut_beats_reg(u_wr.u_cut.cut_beats_reg),
+      .cut_end_reg(u_wr.u_cut.cut_end_reg),
+      .cut_win_base_reg(u_wr.u_cut.cut_win_base_reg),
+      .cut_win_limit_reg(u_wr.u_cut.cut_win_limit_reg),
+      .out_valid_reg(u_wr.u_cut.out_valid_reg),
+      .out_in_window_reg(u_wr.u_cut.out_in_window_reg),
+      .out_addr_reg(u_wr.u_cut.out_addr_reg),
+      .out_len_reg(u_wr.u_cut.out_len_reg)
+  );
   h_ids :
   assert property (@(posedge clk) !rst_n || ((open_reg & ~u_wr.id_busy_reg) == '0 &&
       (!u_wr.aw_valid_reg || (u_wr.id_busy_reg[u_wr.aw_id_reg] && !open_reg[u_wr.aw_id_reg]))));
