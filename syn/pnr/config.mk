@@ -80,6 +80,10 @@ export VERILOG_DEFINES += -D DL_RAM_FLOP_BITS=256
 # 3,692 ports and 3,432 pin positions at 40%).
 DL_UTIL_dl_regs = 30
 DL_UTIL_dl_cmpl = 35
+# dl_dma_rd has 1,350 pins, most of them the 512-bit read data in and out.
+# At 40% its detailed routing grew to 12.1 GB with 13,539 violations left in
+# the first pass, so its die is grown like that of dl_regs.
+DL_UTIL_dl_dma_rd = 30
 # dl_mf_row is 97% MAC blocks, so at 40% its die was 386 um wide and its clock
 # tree 8 buffers deep. The MACs and the row are packed closer.
 DL_UTIL_dl_mf_mac = 55
