@@ -88,6 +88,10 @@ DL_UTIL_dl_dma_rd = 30
 # tree 8 buffers deep. The MACs and the row are packed closer.
 DL_UTIL_dl_mf_mac = 55
 DL_UTIL_dl_mf_row = 65
+# The dl_mf parent is 98% blocks and register files (330,645 of 337,293 um2),
+# and at 40% its die came to 924 um a side for 49,000 cells, so it is packed
+# like dl_mf_row.
+DL_UTIL_dl_mf = 65
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
 
