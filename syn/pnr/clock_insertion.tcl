@@ -49,3 +49,44 @@ proc dl_clock_report { input_reference output_reference } {
   }
   return $lines
 }
+
+# Reference sinks of the inputs and the outputs
+# Each is the earliest (inputs) or latest (outputs) sink of one corner, the
+# one that lies nearest the extreme of every other corner. The WC sink is
+# taken on a tie.
+proc dl_reference_offset { pin side } {
+  set worst 0
+  foreach scene $::env(CORNERS) {
+    lassign [dl_clock_extremes $scene] early early_pin late late_pin
+    if { $side eq "early" } {
+      set offset [expr {[dl_clock_arrival $pin $scene early] - $early}]
+    } else {
+      set offset [expr {$late - [dl_clock_arrival $pin $scene late]}]
+    }
+    set worst [expr {max($worst, $offset)}]
+  }
+  return $worst
+}
+
+proc dl_reference_sinks {} {
+  set early_pins {}
+  set late_pins {}
+  foreach scene [concat WC [lsearch -all -inline -not $::env(CORNERS) WC]] {
+    lassign [dl_clock_extremes $scene] early early_pin late late_pin
+    lappend early_pins $early_pin
+    lappend late_pins $late_pin
+  }
+  set picks {}
+  foreach pins [list $early_pins $late_pins] side {early late} {
+    set best ""
+    foreach pin $pins {
+      set offset [dl_reference_offset $pin $side]
+      if { $best eq "" || $offset < $best_offset } {
+        set best $pin
+        set best_offset $offset
+      }
+    }
+    lappend picks $best
+  }
+  return $picks
+}

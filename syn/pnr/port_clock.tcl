@@ -1,8 +1,9 @@
 # Port timing against the partition's own clock tree, set up after CTS
 #
 # Timing repair after CTS first takes the earliest and the latest sink of the
-# new tree at WC as the reference pins of the inputs and the outputs
-# (dl_port_delays in constraints.sdc), and writes the tree of each corner to
+# new tree as the reference pins of the inputs and the outputs, each from the
+# corner whose extreme lies nearest that of the other corner (dl_port_delays
+# in constraints.sdc), and writes the tree of each corner to
 # clock_insertion.txt. It stops when the tree's skew exceeds the partition's
 # DL_PORT_SKEW, or the partition has none yet, or a reference lies further
 # than the tolerance from the extreme of another corner, so that the config is
@@ -28,7 +29,7 @@ if { [info commands dl_port_delays] eq "" } {
 
 rename repair_timing_helper dl_hold_repair_timing_helper
 proc repair_timing_helper { args } {
-  lassign [dl_clock_extremes WC] early input_reference late output_reference
+  lassign [dl_reference_sinks] input_reference output_reference
   set lines [dl_clock_report $input_reference $output_reference]
   set out [open $::env(REPORTS_DIR)/clock_insertion.txt w]
   puts $out "reference $input_reference $output_reference"
