@@ -6,3 +6,8 @@ DL_BLOCK = 1
 # synthesis, the path that needed timing drive in dl_chan_hscale itself.
 export GPL_TIMING_DRIVEN = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+# The macro placer put hscale blocks and register files against the core
+# edge, and the input buffers of the pins in the 4 um gaps between them could
+# not be placed (DPL-0036), so the pins stay off the edges beside macros
+# (macro_pins.tcl).
+export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_pins.tcl
