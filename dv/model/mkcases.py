@@ -12,6 +12,7 @@ import numpy as np  # noqa: E402
 
 from dlmodel import fixed, gen, tlm  # noqa: E402
 from dlmodel.case import GENERATOR, HEADER, Case, assert_apart  # noqa: E402
+from dlmodel.tlm import BEAT  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
 MIB = 1 << 20
@@ -1185,6 +1186,441 @@ def addr_carry_reduced():
     c.service(6, 2)
     c.check_counters()
     return c
+
+
+# Shapes and values end to end
+
+POISON = 0x80   # never an LLR, which saturates at +-127, and never the high byte of a SINR entry
+
+
+def poison_outputs(c, descs):
+    """Fill the output buffers before the run, so that a byte the block leaves unwritten fails
+    even where its expected value is 0."""
+    for d in descs:
+        for base, length in tlm.output_spans(d):
+            c.mem.write(base, bytes([POISON]) * length)
+
+
+def job_outputs(c, position):
+    job = c.block.records[position][3]
+    return job.desc, dict(job.outputs)
+
+
+def llr_grid(d, outputs, layer):
+    """LLRs of one layer as [symbol][subcarrier index r][bit k], read at the byte
+    (s*prb_count*12 + r)*qm + k of the interface specification."""
+    data = outputs[d.llr + layer * d.llr_stride]
+    return np.frombuffer(data, dtype=np.int8).reshape(d.symbols, 12 * d.prb_count, d.qm_bits(layer))
+
+
+def sinr_entries(d, outputs):
+    data = outputs[d.sinr]
+    return np.frombuffer(data, dtype='<i2').reshape(d.nblocks(), 16)
+
+
+def assert_llr_signs(c, position, jd):
+    """Every LLR is non-zero and positive exactly where the sent bit is 0."""
+    d, outputs = job_outputs(c, position)
+    for layer in range(d.layers):
+        llr = llr_grid(d, outputs, layer)
+        bits = np.asarray(jd.bits[layer])
+        assert (llr != 0).all() and ((llr > 0) == (bits == 0)).all(), (c.name, position, layer)
+
+
+def double_sinr_db(jd, block):
+    """Unbiased MMSE SINR of every layer of a block in double precision, from the quantized H and
+    the noise word."""
+    h = np.asarray(jd.h[block], dtype=complex)
+    sigma2 = jd.noise[block] / 16.0
+    inverse = np.linalg.inv(np.conj(h) @ h.T + sigma2 * np.eye(jd.layers))
+    nu = sigma2 * np.real(np.diag(inverse))
+    return 10 * np.log10((1 - nu) / nu)
+
+
+def assert_sinr_records(c, position, jd, tolerance_db=0.1):
+    """SINR records in Q7.8 dB within the tolerance of the double-precision value, 0 past the last layer."""
+    d, outputs = job_outputs(c, position)
+    records = sinr_entries(d, outputs)
+    for b in range(d.nblocks()):
+        got = records[b, :d.layers] / 256.0
+        want = double_sinr_db(jd, b)
+        assert np.abs(got - want).max() < tolerance_db, (c.name, b, got, want)
+        assert not records[b, d.layers:].any()
+
+
+def sweep_job(seed, rng, streams, layers, n_streams):
+    shape = dict(streams=streams, layers=layers, qm=[int(q) for q in rng.integers(0, 4, size=layers)],
+                 tp=int(rng.integers(0, 1 << layers)) if rng.random() < 0.25 else 0,
+                 prb_count=int(rng.integers(1, 3)), symbols=int(rng.integers(1, 3)), chblk=int(rng.integers(0, 3)))
+    jd = gen.make_job(seed, snr_db=float(rng.uniform(4, 30)), **shape)
+    fields = dict(mode=int(rng.random() < 0.75), cap=int(rng.integers(1, 17)),
+                  budget=int(rng.choice([10 ** 6, 10 ** 6, rng.integers(0, 40)])),
+                  prb_start=int(rng.integers(0, 274 - shape['prb_count'])))
+    return jd, fields
+
+
+def shape_sweep(name, size, shapes, seed, description):
+    """One small job per (layers, streams) pair, dealt over eight cells and rung together."""
+    c = Case(name, size, description)
+    rng = np.random.default_rng(seed)
+    n_streams = c.params['n_streams']
+    per_cell = -(-len(shapes) // 8)
+    ring = max(8, 1 << (per_cell - 1).bit_length())
+    for cell in range(8):
+        c.add_cell(cell, 0x01_0000_0000 + cell * 0x0100_0000, 4 * MIB, dring_size=ring, cring_size=ring)
+    descs = []
+    for i, (layers, streams) in enumerate(shapes):
+        jd, fields = sweep_job(seed * 1000 + i, rng, streams, layers, n_streams)
+        descs.append(c.add_job(i % 8, jd, slot=i, tag=0x5E000000 + seed * 0x1000 + i, **fields))
+    poison_outputs(c, descs)
+    c.start()
+    for cell in range(8):
+        c.doorbell(cell)
+    for cell in range(8):
+        c.service(cell, c.cells[cell].prod)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    assert sorted((r[3].desc.layers, r[3].desc.streams) for r in c.block.records) == sorted(shapes)
+    return c
+
+
+@builder
+def shape_sweep_reduced():
+    shapes = [(layers, streams) for layers in range(1, 5) for streams in range(layers, 17)]
+    return shape_sweep('shape_sweep_reduced', 'reduced', shapes, 600, 'every layer count from 1 to 4 with every '
+                       'stream count from the layer count to 16, one small job each of random modulations, '
+                       'transform precoding, mode, cap, budget, block size, symbols and PRBs, on eight cells')
+
+
+@builder
+def shape_sweep_full():
+    rng = np.random.default_rng(601)
+    shapes = []
+    for layers in range(1, 17):
+        streams = {layers, 16, 17, 32, int(rng.integers(max(layers, 18), 32))}
+        if layers < 15:
+            streams.add(int(rng.integers(layers + 1, 16)))
+        shapes += [(layers, s) for s in sorted(streams)]
+    return shape_sweep('shape_sweep_full', 'full', shapes, 602, 'every layer count from 1 to 16, each with as many '
+                       'streams as layers, 16, 17 and 32 streams and a random count on either side of 16, one small '
+                       'job each of random modulations, transform precoding, mode, cap, budget, block size, symbols '
+                       'and PRBs, on eight cells')
+
+
+@builder
+def symbols_prbs_reduced():
+    c = Case('symbols_prbs_reduced', 'reduced', 'every symbol count from 1 to 14, each with its own PRB count from '
+             '1 to 17, block size and first PRB, so that first turns of 1 to 7 tiles, short last blocks and LLR rows '
+             'at every byte offset occur, las and mmse on three cells')
+    for cell in range(3):
+        c.add_cell(cell, 0x01_4000_0000 + cell * 0x0100_0000, 8 * MIB, dring_size=8, cring_size=8)
+    prbs = [9, 1, 17, 2, 10, 3, 11, 4, 13, 5, 16, 6, 7, 12]
+    rng = np.random.default_rng(610)
+    descs = []
+    for i, (symbols, prb_count) in enumerate(zip(range(1, 15), prbs)):
+        streams = int(rng.integers(1, 17))
+        layers = int(rng.integers(1, min(4, streams) + 1))
+        jd = gen.make_job(611 + i, streams=streams, layers=layers,
+                          qm=[int(q) for q in rng.integers(0, 4, size=layers)], prb_count=prb_count,
+                          symbols=symbols, chblk=symbols % 3, snr_db=float(rng.uniform(6, 24)))
+        prb_start = (0, 273 - prb_count, int(rng.integers(0, 274 - prb_count)))[i % 3]
+        descs.append(c.add_job(i % 3, jd, mode=int(i % 4 != 3), cap=int(rng.integers(2, 17)), budget=10 ** 6,
+                               prb_start=prb_start, slot=0x700 + i, tag=0x5B000000 + i))
+    poison_outputs(c, descs)
+    c.start()
+    for cell in range(3):
+        c.doorbell(cell)
+    for cell in range(3):
+        c.service(cell, c.cells[cell].prod)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+
+    # first turns take the PRBs beyond a multiple of eight, rounded up to whole blocks
+    first_turns = set()
+    for d in descs:
+        per_block = tlm.chblk_prbs(d.chblk)
+        rest = d.prb_count % 8
+        first_turns.add(min(d.prb_count, tlm.ceil_to(rest, per_block)) if rest else 8)
+    assert set(range(1, 8)) <= first_turns, first_turns
+    offsets = {(s * d.prb_count * 12 * d.qm_bits(l)) % BEAT for d in descs for l in range(d.layers)
+               for s in range(d.symbols)}
+    assert offsets == set(range(0, BEAT, 8)), offsets
+    return c
+
+
+@builder
+def tp_masks_reduced():
+    c = Case('tp_masks_reduced', 'reduced', 'one 12x4 input of QPSK, 256QAM, 16QAM and 64QAM layers under every '
+             'transform-precoding mask, as las in cell 0 and mmse in cell 1, and as las with a budget that runs out '
+             'in tile 1 under two masks')
+    c.add_cell(0, 0x01_8000_0000, 4 * MIB, dring_size=32, cring_size=32)
+    c.add_cell(1, 0x01_9000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    jd = gen.make_job(620, streams=12, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=6)
+    shared = {0: None, 1: None}
+    descs = []
+    runs = [(0, mask, dict(mode=1, cap=12, budget=10 ** 6)) for mask in range(16)]
+    runs += [(1, mask, dict(mode=0, cap=12, budget=0)) for mask in range(16)]
+    # RE 30, in tile 1, gets one iteration and every later RE none
+    for mask in (0b0101, 0b1110):
+        iters = iterations_per_re(jd, mode=1, cap=12, budget=10 ** 6, tp=mask)
+        runs.append((0, mask, dict(mode=1, cap=12, budget=sum(iters[:30]) + 1)))
+    for i, (cell, mask, fields) in enumerate(runs):
+        first = shared[cell]
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(cell, jd, images=first is None, tp=mask, prb_start=90, slot=0x800 + i, tag=0x7A000000 + i,
+                      **inputs, **fields)
+        shared[cell] = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(0)
+    c.doorbell(1)
+    c.service(0, 18)
+    c.service(1, 16)
+    c.check_counters()
+
+    # Transform-precoded layers and every layer of an mmse job get the MMSE soft bits, and the
+    # SINR does not depend on the mode or the mask.
+    records = {(r[0], r[1]): r for r in c.block.records}
+    mmse = job_outputs(c, c.block.records.index(records[1, 0]))
+    for key, (_, _, _, job, comp) in records.items():
+        d, outputs = job.desc, dict(job.outputs)
+        assert outputs[d.sinr] == mmse[1][mmse[0].sinr]
+        for layer in range(4):
+            same = (llr_grid(d, outputs, layer) == llr_grid(mmse[0], mmse[1], layer)).all()
+            if key[0] == 1 or d.tp >> layer & 1:
+                assert same, (key, layer)
+        if d.mode == 0 or d.tp == 0xF:
+            assert comp.iters == 0 and comp.degraded == 0, key
+        else:
+            assert comp.iters > 0, key
+    assert records[0, 0][4].degraded == 0 and records[0, 16][4].degraded > 0 and records[0, 17][4].degraded > 0
+    return c
+
+
+def tile_edge_budgets(iters, per_tile, cap):
+    """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
+    budgets = []
+    for tile in (1, 4):
+        end = sum(iters[:per_tile * (tile + 1)])
+        budgets += [(tile, end - 1), (tile, end), (tile, end + 1)]
+    return budgets
+
+
+def budget_edge_case(name, size, jd, cap, seed, description, cap1_tiles=3):
+    c = Case(name, size, description)
+    cs = c.add_cell(2, 0x01_E000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    per_tile = 12 * jd.symbols
+    total = per_tile * jd.prb_count
+    iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6)
+    runs = [dict(mode=1, cap=cap, budget=budget) for _, budget in tile_edge_budgets(iters, per_tile, cap)]
+    runs += [dict(mode=1, cap=cap, budget=sum(iters)), dict(mode=1, cap=cap, budget=sum(iters) - 1),
+             dict(mode=1, cap=1, budget=cap1_tiles * per_tile), dict(mode=1, cap=16, budget=0)]
+    first = None
+    descs = []
+    for i, fields in enumerate(runs):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(2, jd, images=first is None, prb_start=51, slot=0xB00 + i, tag=0xB0DE0000 + i, **inputs,
+                      **fields)
+        first = first or d
+        descs.append(d)
+
+    # cap 0 is a descriptor error, whatever the budget
+    zero = c.add_job(2, jd, images=False, mode=1, cap=0, budget=10 ** 6, prb_start=51, slot=0xBFF,
+                     tag=0xB0DEFFFF, iq=first.iq, h=first.h, noise=first.noise)
+    assert tlm.validate(zero, 2, cs.win_base, cs.win_limit, 32, 16)[:2] == (tlm.ST_DESC, tlm.E_CAP)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(runs) + 1)
+    c.check_counters()
+
+    # REs after the tile that used up the budget get no allowance and are degraded
+    comps = [r[4] for r in c.block.records]
+    for (tile, budget), comp in zip(tile_edge_budgets(iters, per_tile, cap), comps):
+        later = total - per_tile * (tile + 1)
+        end = sum(iters[:per_tile * (tile + 1)])
+        assert comp.iters == budget, (tile, budget, comp.iters)
+        if budget == end:
+            assert comp.degraded == later
+        elif budget < end:
+            assert comp.degraded >= later + 1
+        else:
+            assert later - 1 <= comp.degraded <= later
+    assert comps[6].degraded == 0 and comps[7].degraded >= 1
+    assert comps[8].iters == cap1_tiles * per_tile and comps[8].degraded == total - cap1_tiles * per_tile
+    assert comps[9].degraded == total and comps[9].iters == 0
+    assert comps[10].status == tlm.ST_DESC and comps[10].code == tlm.E_CAP
+    return c
+
+
+@builder
+def budget_tile_edge_reduced():
+    jd = gen.make_job(640, streams=16, layers=4, qm=[3, 2, 3, 1], prb_count=10, symbols=1, chblk=1, snr_db=1)
+    return budget_edge_case('budget_tile_edge_reduced', 'reduced', jd, 8, 640, 'a 16x4 las job of ten 1-symbol '
+                            'PRBs in 2-PRB blocks at cap 8 whose iter_budget runs out one iteration before, exactly '
+                            'at and one iteration after the end of tile 1 (the first turn and block) and of tile 4 '
+                            '(inside a turn and a block), covers the job exactly and one short, gives cap 1 three '
+                            'tiles, and is 0 at cap 16, then a descriptor with cap 0')
+
+
+@builder
+def budget_tile_edge_full():
+    jd = gen.make_job(641, streams=24, layers=12, qm=[3, 2, 3, 1] * 3, prb_count=10, symbols=1, chblk=1, snr_db=1)
+    return budget_edge_case('budget_tile_edge_full', 'full', jd, 8, 641, 'the budget edges of '
+                            'budget_tile_edge_reduced at full size, a 24x12 las job whose REs spread over four '
+                            'engines')
+
+
+def corner_blocks(seed, streams, layers, qm):
+    """Blocks at the value limits, one PRB and one symbol each: an all-zero channel with noise 0, 1 and
+    0xFFFFFFFF, every entry at -32768-32768j with zero noise, a channel of rank 2 with zero noise and with
+    noise 1, a channel of rank layers-1 with its true noise, and a channel at full scale under zero IQ."""
+    count = 8
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=count, symbols=1, snr_db=25)
+    rng = np.random.default_rng(seed + 1)
+    h = np.array(jd.h, dtype=complex)
+    y = np.array(jd.y, dtype=complex)
+    noise = list(jd.noise)
+    shape = y.shape[1:]
+
+    for b, word in ((0, 0), (1, 1), (2, 0xFFFFFFFF)):
+        h[b] = 0
+        y[b] = full_scale(rng, shape) if b != 1 else 0
+        noise[b] = word
+    h[3] = -32768 - 32768j
+    y[3] = -32768 - 32768j
+    noise[3] = 0
+
+    def low_rank(rank, level):
+        rank = min(rank, layers)
+        left = rng.integers(-2, 3, size=(layers, rank)) + 1j * rng.integers(-2, 3, size=(layers, rank))
+        left[:rank, :rank] = np.eye(rank)
+        right = gen.quantize(level * (rng.standard_normal((rank, streams)) + 1j * rng.standard_normal((rank, streams))))
+        return gen.quantize(left @ right)
+
+    # The rank layers-1 channel gets a noise variance of 1/256 of its strongest column power, which
+    # keeps every pivot above the drop threshold of 1/4096.
+    for b, rank in ((4, 2), (5, 2), (6, layers - 1)):
+        h[b] = low_rank(max(1, rank), 1500)
+        sigma2 = 18.0 if b < 6 else float((np.abs(h[b]) ** 2).sum(axis=1).max()) / 256
+        clean = jd.x[:, 12 * b:12 * b + 12, :] @ h[b]
+        y[b] = gen.quantize(clean + np.sqrt(sigma2 / 2) * (rng.standard_normal(shape)
+                                                           + 1j * rng.standard_normal(shape)))
+        noise[b] = {4: 0, 5: 1, 6: int(16 * sigma2)}[b]
+    h[7] = full_scale(rng, (layers, streams))
+    y[7] = 0
+    noise[7] = 0
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    return jd
+
+
+def assert_zero_channel_blocks(c, position):
+    """An all-zero channel gives LLRs of 0. With noise 0 or 1 every pivot is dropped, so every layer
+    reads -72.23 dB. With the largest noise word the pivots are kept, and the rounded-down reciprocals
+    leave a bias of a few hundred units, about -48 dB."""
+    d, outputs = job_outputs(c, position)
+    records = sinr_entries(d, outputs)
+    for b in (0, 1, 2):
+        want = (records[b, :d.layers] == -18492) if b < 2 else (records[b, :d.layers] < -40 * 256)
+        assert want.all() and not records[b, d.layers:].any(), (c.name, position, b, records[b])
+        for layer in range(d.layers):
+            assert not llr_grid(d, outputs, layer)[:, 12 * b:12 * b + 12].any()
+
+
+def value_limits_case(name, size, shapes, seed, description):
+    c = Case(name, size, description)
+    c.add_cell(1, 0x01_F000_0000, 8 * MIB, dring_size=16, cring_size=16)
+    runs = [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=16, budget=0), dict(mode=1, cap=1, budget=10 ** 6)]
+    descs = []
+    jobs = []
+    for k, (streams, layers, qm) in enumerate(shapes):
+        jd = corner_blocks(seed + k, streams, layers, qm)
+        first = None
+        for i, fields in enumerate(runs):
+            inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+            d = c.add_job(1, jd, images=first is None, prb_start=170, slot=0xC00 + 16 * k + i,
+                          tag=0xC0DE0000 + 16 * k + i, **inputs, **fields)
+            first = first or d
+            descs.append(d)
+            jobs.append(jd)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(1)
+    c.service(1, len(descs))
+    c.check_counters()
+    for position, jd in enumerate(jobs):
+        assert_zero_channel_blocks(c, position)
+        assert c.block.records[position][4].flags == 2 and c.block.records[position][4].status == 0
+
+    # equal columns at zero noise drop every pivot after the first, and rank layers-1 with noise drops none
+    for jd in jobs[::3]:
+        coefs = [fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams,
+                                  n_layers=c.params['n_layers']) for b in range(jd.nblocks)]
+        assert coefs[3]['dropped'][:jd.layers] == [False] + [True] * (jd.layers - 1), coefs[3]['dropped']
+        assert not coefs[6]['singular']
+    return c
+
+
+@builder
+def value_limits_reduced():
+    return value_limits_case('value_limits_reduced', 'reduced', [(16, 4, [0, 3, 1, 2]), (4, 4, [3, 3, 0, 2]),
+                                                                  (1, 1, [3])], 650,
+                             'blocks at the value limits in 16x4, 4x4 and 1x1 jobs: an all-zero channel with noise 0, '
+                             '1 and 0xFFFFFFFF, every channel and IQ entry at -32768-32768j with zero noise, channels '
+                             'of rank 2 with zero noise and noise 1, one of rank layers-1, and a full-scale channel '
+                             'under zero IQ, as las at cap 16, mmse and las at cap 1')
+
+
+@builder
+def value_limits_full():
+    return value_limits_case('value_limits_full', 'full', [(32, 16, [0, 3, 1, 2] * 4), (16, 16, [2, 3] * 8)], 655,
+                             'the value limits of value_limits_reduced in a 32x16 and a 16x16 job')
+
+
+def nr_order_case(name, size, shapes, seed, description):
+    c = Case(name, size, description)
+    c.add_cell(4, 0x02_1000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    jobs = []
+    descs = []
+    for k, (streams, layers, qm, prb_count, symbols, chblk, prb_start) in enumerate(shapes):
+        jd = gen.make_job(seed + k, streams=streams, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols,
+                          chblk=chblk, snr_db=32)
+        first = None
+        for i, mode in enumerate((1, 0)):
+            inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+            d = c.add_job(4, jd, images=first is None, mode=mode, cap=16, budget=10 ** 6, prb_start=prb_start,
+                          slot=0xD00 + 2 * k + i, tag=0x0D0E0000 + 2 * k + i, **inputs)
+            first = first or d
+            descs.append(d)
+            jobs.append(jd)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(4)
+    c.service(4, len(descs))
+    c.check_counters()
+    for position, jd in enumerate(jobs):
+        assert_llr_signs(c, position, jd)
+        assert_sinr_records(c, position, jd)
+    return c
+
+
+@builder
+def nr_order_reduced():
+    shapes = [(16, 4, [0, 1, 2, 3], 3, 3, 1, 5), (9, 3, [3, 0, 1], 2, 4, 0, 271), (16, 1, [2], 5, 2, 2, 40)]
+    return nr_order_case('nr_order_reduced', 'reduced', shapes, 660, 'clean 16x4, 9x3 and 16x1 jobs of every '
+                         'modulation, las and mmse, whose LLR bytes must carry the sign of each sent bit at the byte '
+                         'of its symbol, subcarrier and NR bit index, and whose SINR records must lie within 0.1 dB '
+                         'of a double-precision MMSE SINR, with 0 past the last layer')
+
+
+@builder
+def nr_order_full():
+    shapes = [(32, 16, [3, 2, 1, 0] * 4, 2, 2, 1, 100), (20, 7, [1, 3, 0, 2, 3, 1, 2], 1, 3, 0, 272)]
+    return nr_order_case('nr_order_full', 'full', shapes, 665, 'the LLR sign, byte order and SINR checks of '
+                         'nr_order_reduced on clean 32x16 and 20x7 jobs')
 
 
 def generated_folders(root):

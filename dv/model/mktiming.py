@@ -2689,5 +2689,49 @@ def exokay_mix():
     c.check_counters()
     return c
 
+@builder
+def mode_neighbours_reduced():
+    c = TimedCase('mode_neighbours_reduced', 'reduced', 'one 16x4 input in four cells rung together with reads '
+                  'answered at once, each cell running las and mmse jobs in turn, with transform-precoded layers in '
+                  'cell 1 and iter_budget 0 and cap 1 in cell 3, so that REs of both modes meet in every unit')
+    jd = gen.make_job(630, streams=16, layers=4, qm=[3, 0, 2, 1], prb_count=3, symbols=3, snr_db=4)
+    plans = {
+        0: [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=16, budget=0), dict(mode=1, cap=5, budget=10 ** 6)],
+        1: [dict(mode=0, cap=16, budget=0, tp=0b0010), dict(mode=1, cap=16, budget=10 ** 6, tp=0b0010),
+            dict(mode=1, cap=9, budget=10 ** 6, tp=0b1001)],
+        2: [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=1, budget=7), dict(mode=1, cap=3, budget=40)],
+        3: [dict(mode=0, cap=16, budget=0), dict(mode=1, cap=16, budget=0), dict(mode=1, cap=1, budget=10 ** 6)],
+    }
+    for cell, plan in plans.items():
+        c.add_cell(cell, 0x21_e000_0000 + cell * 0x100_0000, 2 * MIB)
+        first = None
+        for i, fields in enumerate(plan):
+            inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+            d = c.add_job(cell, jd, images=first is None, prb_start=200, slot=330 + cell,
+                          tag=0x30DE0000 + 16 * cell + i, **inputs, **fields)
+            first = first or d
+    c.start()
+
+    # Reads answer at once, so the descriptors arrive in doorbell order, and each cell's first job,
+    # of the other mode, is still in flight when the next cell starts its first tile.
+    c.act('memlat', 0, 0)
+    for cell in range(1, 4):
+        c.act('reach', 'cell%d_after_cell%d' % (cell, cell - 1), 'iq:%d:0:0' % cell, '%d:0:started' % (cell - 1))
+    c.act('doorbells', PORT_GAP, *[v for cell in plans for v in (cell, len(plans[cell]))])
+    for cell in plans:
+        c.model_doorbell(cell, len(plans[cell]))
+    for cell in plans:
+        c.service(cell, len(plans[cell]))
+    c.check_counters()
+
+    # An las RE with no allowance gives the MMSE soft bits, so iter_budget 0 matches mmse, and an
+    # mmse job ignores cap, budget and transform precoding.
+    by_job = {(r[0], r[1]): [data for _, data in r[3].outputs] for r in c.block.records}
+    mmse = by_job[0, 1]
+    assert all(by_job[key] == mmse for key in ((1, 0), (2, 1), (3, 0), (3, 1)))
+    assert by_job[0, 0] == by_job[2, 0] != mmse
+    return c
+
+
 if __name__ == '__main__':
     write_cases(BUILDERS, __doc__)
