@@ -1348,22 +1348,21 @@ def symbols_prbs_reduced():
     return c
 
 
-@builder
-def tp_masks_reduced():
-    c = Case('tp_masks_reduced', 'reduced', 'one 12x4 input of QPSK, 256QAM, 16QAM and 64QAM layers under every '
-             'transform-precoding mask, as las in cell 0 and mmse in cell 1, and as las with a budget that runs out '
-             'in tile 1 under two masks')
-    c.add_cell(0, 0x01_8000_0000, 4 * MIB, dring_size=32, cring_size=32)
+def tp_mask_case(name, size, description, jd, las_masks, mmse_masks, budget_masks, cap=12):
+    """One input under many transform-precoding masks, las in cell 0 and mmse in cell 1. Under each
+    mask of budget_masks the budget gives the RE in the middle of tile 1 one iteration and every later
+    RE none."""
+    c = Case(name, size, description)
+    ring = 1 << (len(las_masks) + len(budget_masks) - 1).bit_length()
+    c.add_cell(0, 0x01_8000_0000, 4 * MIB, dring_size=ring, cring_size=ring)
     c.add_cell(1, 0x01_9000_0000, 4 * MIB, dring_size=16, cring_size=16)
-    jd = gen.make_job(620, streams=12, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=6)
     shared = {0: None, 1: None}
     descs = []
-    runs = [(0, mask, dict(mode=1, cap=12, budget=10 ** 6)) for mask in range(16)]
-    runs += [(1, mask, dict(mode=0, cap=12, budget=0)) for mask in range(16)]
-    # RE 30, in tile 1, gets one iteration and every later RE none
-    for mask in (0b0101, 0b1110):
-        iters = iterations_per_re(jd, mode=1, cap=12, budget=10 ** 6, tp=mask)
-        runs.append((0, mask, dict(mode=1, cap=12, budget=sum(iters[:30]) + 1)))
+    runs = [(0, mask, dict(mode=1, cap=cap, budget=10 ** 6)) for mask in las_masks]
+    runs += [(1, mask, dict(mode=0, cap=cap, budget=0)) for mask in mmse_masks]
+    for mask in budget_masks:
+        iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6, tp=mask)
+        runs.append((0, mask, dict(mode=1, cap=cap, budget=sum(iters[:18 * jd.symbols]) + 1)))
     for i, (cell, mask, fields) in enumerate(runs):
         first = shared[cell]
         inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
@@ -1375,26 +1374,74 @@ def tp_masks_reduced():
     c.start()
     c.doorbell(0)
     c.doorbell(1)
-    c.service(0, 18)
-    c.service(1, 16)
+    c.service(0, len(las_masks) + len(budget_masks))
+    c.service(1, len(mmse_masks))
     c.check_counters()
 
     # Transform-precoded layers and every layer of an mmse job get the MMSE soft bits, and the
     # SINR does not depend on the mode or the mask.
+    every = (1 << jd.layers) - 1
     records = {(r[0], r[1]): r for r in c.block.records}
     mmse = job_outputs(c, c.block.records.index(records[1, 0]))
     for key, (_, _, _, job, comp) in records.items():
         d, outputs = job.desc, dict(job.outputs)
         assert outputs[d.sinr] == mmse[1][mmse[0].sinr]
-        for layer in range(4):
+        for layer in range(jd.layers):
             same = (llr_grid(d, outputs, layer) == llr_grid(mmse[0], mmse[1], layer)).all()
             if key[0] == 1 or d.tp >> layer & 1:
                 assert same, (key, layer)
-        if d.mode == 0 or d.tp == 0xF:
+        if d.mode == 0 or d.tp == every:
             assert comp.iters == 0 and comp.degraded == 0, key
         else:
             assert comp.iters > 0, key
-    assert records[0, 0][4].degraded == 0 and records[0, 16][4].degraded > 0 and records[0, 17][4].degraded > 0
+    assert records[0, 0][4].degraded == 0
+    assert all(records[0, len(las_masks) + i][4].degraded > 0 for i in range(len(budget_masks)))
+    return c
+
+
+@builder
+def tp_masks_reduced():
+    jd = gen.make_job(620, streams=12, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=6)
+    return tp_mask_case('tp_masks_reduced', 'reduced', 'one 12x4 input of QPSK, 256QAM, 16QAM and 64QAM layers '
+                        'under every transform-precoding mask, as las in cell 0 and mmse in cell 1, and as las with a '
+                        'budget that runs out in tile 1 under two masks', jd, range(16), range(16), (0b0101, 0b1110))
+
+
+@builder
+def tp_masks_full():
+    jd = gen.make_job(621, streams=24, layers=16, qm=[0, 3, 1, 2] * 4, prb_count=2, symbols=1, snr_db=8)
+    singles = [1 << k for k in range(16)]
+    las = [0] + singles + [0xFFFF ^ (1 << k) for k in (0, 7, 8, 15)] + [0x5555, 0xAAAA, 0x00FF, 0xFF00, 0xFFFF]
+    return tp_mask_case('tp_masks_full', 'full', 'one 24x16 input of all four modulations as las with no, each single '
+                        'and every layer transform-precoded, with one searched layer at 0, 7, 8 and 15, and with '
+                        'alternating and half masks, as mmse with and without a mask, and as las with a budget that '
+                        'runs out in tile 1 under two masks', jd, las, (0, 0x8001), (0x0F0F, 0x7FFE))
+
+
+@builder
+def prb_span_reduced():
+    c = Case('prb_span_reduced', 'reduced', 'jobs over every PRB of the carrier, so that PRB, block and tile '
+             'numbers pass 255: a 2x1 QPSK las job of 273 1-PRB blocks, a 3x2 las job of 256QAM and 16QAM in 69 '
+             '4-PRB blocks whose budget runs out at the end of tile 260, and a 1x1 256QAM mmse job of 200 PRBs '
+             'from PRB 73 in 2-PRB blocks of 2 symbols')
+    c.add_cell(6, 0x02_4000_0000, 16 * MIB)
+    first = gen.make_job(670, streams=2, layers=1, qm=[0], prb_count=273, symbols=1, chblk=0, snr_db=8)
+    second = gen.make_job(671, streams=3, layers=2, qm=[3, 1], prb_count=273, symbols=1, chblk=2, snr_db=12)
+    third = gen.make_job(672, streams=1, layers=1, qm=[3], prb_count=200, symbols=2, chblk=1, snr_db=30)
+    iters = iterations_per_re(second, mode=1, cap=6, budget=10 ** 6)
+    budget = sum(iters[:12 * 261])
+    descs = [c.add_job(6, first, mode=1, cap=4, budget=10 ** 6, prb_start=0, slot=0xE00, tag=0x5A000000),
+             c.add_job(6, second, mode=1, cap=6, budget=budget, prb_start=0, slot=0xE01, tag=0x5A000001),
+             c.add_job(6, third, mode=0, cap=16, budget=0, prb_start=73, slot=0xE02, tag=0x5A000002)]
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(6)
+    c.service(6, 3)
+    c.check_counters()
+    comps = [r[4] for r in c.block.records]
+    assert [d.nblocks() for d in descs] == [273, 69, 100]
+    assert comps[1].iters == budget and comps[1].degraded == 12 * (273 - 261)
+    assert all(comp.status == 0 for comp in comps)
     return c
 
 
