@@ -1248,7 +1248,7 @@ def assert_sinr_records(c, position, jd, tolerance_db=0.1):
         assert not records[b, d.layers:].any()
 
 
-def sweep_job(seed, rng, streams, layers, n_streams):
+def shape_job(seed, rng, streams, layers):
     shape = dict(streams=streams, layers=layers, qm=[int(q) for q in rng.integers(0, 4, size=layers)],
                  tp=int(rng.integers(0, 1 << layers)) if rng.random() < 0.25 else 0,
                  prb_count=int(rng.integers(1, 3)), symbols=int(rng.integers(1, 3)), chblk=int(rng.integers(0, 3)))
@@ -1263,14 +1263,13 @@ def shape_sweep(name, size, shapes, seed, description):
     """One small job per (layers, streams) pair, dealt over eight cells and rung together."""
     c = Case(name, size, description)
     rng = np.random.default_rng(seed)
-    n_streams = c.params['n_streams']
     per_cell = -(-len(shapes) // 8)
     ring = max(8, 1 << (per_cell - 1).bit_length())
     for cell in range(8):
         c.add_cell(cell, 0x01_0000_0000 + cell * 0x0100_0000, 4 * MIB, dring_size=ring, cring_size=ring)
     descs = []
     for i, (layers, streams) in enumerate(shapes):
-        jd, fields = sweep_job(seed * 1000 + i, rng, streams, layers, n_streams)
+        jd, fields = shape_job(seed * 1000 + i, rng, streams, layers)
         descs.append(c.add_job(i % 8, jd, slot=i, tag=0x5E000000 + seed * 0x1000 + i, **fields))
     poison_outputs(c, descs)
     c.start()
@@ -1445,6 +1444,29 @@ def prb_span_reduced():
     return c
 
 
+@builder
+def single_layer_stride_reduced():
+    c = Case('single_layer_stride_reduced', 'reduced', 'one-layer jobs whose unused llr_stride is 1, 0xFFFFFFFF, '
+             'a value that is no multiple of 64 and one below the buffer size, which must validate and run')
+    cs = c.add_cell(5, 0x02_8000_0000, 4 * MIB)
+    shapes = [(1, 0, 3, 1, 1), (16, 3, 2, 0xFFFFFFFF, 0), (4, 2, 1, 0x12345677, 1), (9, 1, 2, 64, 1)]
+    descs = []
+    for i, (streams, qm, prb_count, stride, mode) in enumerate(shapes):
+        jd = gen.make_job(680 + i, streams=streams, layers=1, qm=[qm], prb_count=prb_count, symbols=3, chblk=i % 3,
+                          snr_db=14)
+        d = c.add_job(5, jd, mode=mode, cap=16, budget=10 ** 6, prb_start=30 * i, llr_stride=stride,
+                      slot=0xF00 + i, tag=0x1A7E0000 + i)
+        assert tlm.validate(d, 5, cs.win_base, cs.win_limit, 16, 4)[0] == tlm.ST_OK
+        descs.append(d)
+    assert descs[3].llr_stride < descs[3].llr_size(0)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(5)
+    c.service(5, len(shapes))
+    c.check_counters()
+    return c
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
@@ -1462,7 +1484,8 @@ def budget_edge_case(name, size, jd, cap, seed, description, cap1_tiles=3):
     iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6)
     runs = [dict(mode=1, cap=cap, budget=budget) for _, budget in tile_edge_budgets(iters, per_tile, cap)]
     runs += [dict(mode=1, cap=cap, budget=sum(iters)), dict(mode=1, cap=cap, budget=sum(iters) - 1),
-             dict(mode=1, cap=1, budget=cap1_tiles * per_tile), dict(mode=1, cap=16, budget=0)]
+             dict(mode=1, cap=1, budget=cap1_tiles * per_tile), dict(mode=1, cap=16, budget=0),
+             dict(mode=1, cap=cap, budget=0x7FFFFFFF), dict(mode=1, cap=cap, budget=0x80000000)]
     first = None
     descs = []
     for i, fields in enumerate(runs):
@@ -1497,7 +1520,8 @@ def budget_edge_case(name, size, jd, cap, seed, description, cap1_tiles=3):
     assert comps[6].degraded == 0 and comps[7].degraded >= 1
     assert comps[8].iters == cap1_tiles * per_tile and comps[8].degraded == total - cap1_tiles * per_tile
     assert comps[9].degraded == total and comps[9].iters == 0
-    assert comps[10].status == tlm.ST_DESC and comps[10].code == tlm.E_CAP
+    assert comps[10].degraded == comps[11].degraded == 0 and comps[10].iters == comps[11].iters == sum(iters)
+    assert comps[12].status == tlm.ST_DESC and comps[12].code == tlm.E_CAP
     return c
 
 
@@ -1508,7 +1532,7 @@ def budget_tile_edge_reduced():
                             'PRBs in 2-PRB blocks at cap 8 whose iter_budget runs out one iteration before, exactly '
                             'at and one iteration after the end of tile 1 (the first turn and block) and of tile 4 '
                             '(inside a turn and a block), covers the job exactly and one short, gives cap 1 three '
-                            'tiles, and is 0 at cap 16, then a descriptor with cap 0')
+                            'tiles, is 0 at cap 16, and is 2^31 - 1 and 2^31, then a descriptor with cap 0')
 
 
 @builder
