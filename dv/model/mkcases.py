@@ -1467,6 +1467,86 @@ def single_layer_stride_reduced():
     return c
 
 
+def near_parallel(seed, streams, layers, eps, rotate, level=32767):
+    """Columns that copy one random column, those named in the rotate mask turned by 45 degrees per
+    layer index, with a perturbation of eps of the column's level, scaled to the given peak."""
+    rng = np.random.default_rng(seed)
+    base = rng.standard_normal(streams) + 1j * rng.standard_normal(streams)
+    h = np.array([base * np.exp(1j * np.pi / 4 * l * (rotate >> l & 1))
+                  + eps * (rng.standard_normal(streams) + 1j * rng.standard_normal(streams)) for l in range(layers)])
+    return gen.quantize(h / np.abs(h).max() * level)
+
+
+def x_shift_job(seed, streams, layers, channels):
+    """One 1-PRB, 1-symbol block per (channel, noise word, IQ) of 256QAM layers. IQ is 'clean' (the
+    channel's signal with a noise of 2 LSB rms) or 'full' (full scale)."""
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=[3] * layers, prb_count=len(channels), symbols=1,
+                      snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    jd.h = np.array([h for h, _, _ in channels])
+    jd.noise = [word for _, word, _ in channels]
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for b, (h, _, iq) in enumerate(channels):
+        if iq == 'full':
+            y[b] = full_scale(rng, y[b].shape)
+        else:
+            clean = jd.x[:, 12 * b:12 * b + 12, :] @ h
+            y[b] = gen.quantize(clean + 2 * (rng.standard_normal(clean.shape) + 1j * rng.standard_normal(clean.shape)))
+    jd.y = y
+    return jd
+
+
+def x_shift_case(name, size, description, jd, tp, least_shift, widest_exponent):
+    c = Case(name, size, description)
+    c.add_cell(0, 0x02_C000_0000, 4 * MIB)
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=16, budget=0),
+                                dict(mode=1, cap=16, budget=10 ** 6, tp=tp))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(0, jd, images=first is None, prb_start=33, slot=0xA00 + i, tag=0x75F70000 + i, **inputs,
+                      **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(0)
+    c.service(0, len(descs))
+    c.check_counters()
+
+    # the x shift v_l goes below 0, so the A product is shifted left, and x saturates
+    n_layers = c.params['n_layers']
+    coefs = [fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=n_layers)
+             for b in range(jd.nblocks)]
+    assert min(int(co['a_xshift'][:jd.layers].min()) for co in coefs) <= least_shift
+    assert max(int(co['c_exp'][:jd.layers].max()) for co in coefs) == widest_exponent
+    assert 'x' in corner_hits(jd, descs[0], n_layers=n_layers)
+    return c
+
+
+@builder
+def x_shift_reduced():
+    channels = [(near_parallel(61, 16, 4, 0.0204, 0x2), 0, 'clean'), (near_parallel(61, 16, 4, 0.0204, 0x2), 16, 'full'),
+                (near_parallel(88, 16, 4, 0.0158, 0x8), 16, 'clean'), (near_parallel(117, 16, 4, 0.0161, 0x4), 0, 'clean')]
+    jd = x_shift_job(690, 16, 4, channels)
+    return x_shift_case('x_shift_reduced', 'reduced', 'four 256QAM layers of nearly parallel full-scale columns, '
+                        'whose pivots are kept but leave x shifts below 0, under clean and full-scale IQ with noise '
+                        'words of 0 and 16, as las, mmse and las with layers 0 and 2 transform-precoded', jd, 0b0101,
+                        -1, 25)
+
+
+@builder
+def x_shift_full():
+    copies = near_parallel(693, 32, 16, 0, 0xFFFF)
+    channels = [(near_parallel(7, 32, 16, 0.0245, 0x2198), 0, 'clean'),
+                (near_parallel(7, 32, 16, 0.0245, 0x2198), 16, 'full'), (copies, 0, 'clean'), (copies, 0, 'full')]
+    jd = x_shift_job(691, 32, 16, channels)
+    return x_shift_case('x_shift_full', 'full', 'sixteen 256QAM layers of nearly parallel full-scale columns whose x '
+                        'shifts go down to -2, and copies of one column turned by 45 degrees per layer, whose c '
+                        'exponents reach 27, under clean and full-scale IQ with zero noise, as las, mmse and las with '
+                        'alternate layers transform-precoded', jd, 0x5555, -2, 27)
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
