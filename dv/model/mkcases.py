@@ -1547,6 +1547,52 @@ def x_shift_full():
                         'alternate layers transform-precoded', jd, 0x5555, -2, 27)
 
 
+def wide_z_channel(seed, streams, layers, rho, level):
+    """Real columns with correlation rho to one shared column, scaled to the given peak."""
+    rng = np.random.default_rng(seed)
+    base = rng.standard_normal(streams)
+    h = np.array([np.sqrt(rho) * base + np.sqrt(1 - rho) * rng.standard_normal(streams) for _ in range(layers)])
+    return gen.quantize(h / np.abs(h).max() * level)
+
+
+@builder
+def z_wide_full():
+    c = Case('z_wide_full', 'full', 'a 32x16 las job of strongly correlated 256QAM columns of 24 LSB, layer 0 sent at '
+             '+480 grid units, far beyond its grid, and the transform-precoded layers 1 to 15 at -30, so that the '
+             'residual of layer 0 after its clamped start and the cancelled estimates passes 2^31 and stays there, '
+             'then the same with layers 0 and 1 searched, and mmse')
+    c.add_cell(1, 0x02_E000_0000, 4 * MIB)
+    jd = gen.make_job(695, streams=32, layers=16, qm=[3] * 16, prb_count=2, symbols=1, snr_db=30)
+    jd.h = np.array([wide_z_channel(743, 32, 16, 0.98, 24), wide_z_channel(757, 32, 16, 0.97, 24)])
+    sent = np.full(16, -30.0)
+    sent[0] = 30 * 16
+    rows = np.array([sent, 1j * sent] * 6)
+    jd.y = np.array([gen.quantize(rows @ h)[None] for h in jd.h])
+    jd.noise = [0, 0]
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, tp=0xFFFE), dict(mode=1, tp=0xFFFC), dict(mode=0, tp=0))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(1, jd, images=first is None, cap=16, budget=10 ** 6, prb_start=222, slot=0xA10 + i,
+                      tag=0x2A1D0000 + i, **inputs, **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(1)
+    c.service(1, len(descs))
+    c.check_counters()
+
+    # z0 and the z of every search point stay past 2^31 in both blocks
+    for b in range(2):
+        coef = fixed.chan_block(jd.h[b], 0, jd.qm, 0xFFFE, 16, 32)
+        z0, d0, _ = fixed.mf_batch(coef, jd.y[b].reshape(-1, 32), 1, 0xFFFE)
+        _, z, _, _, _ = fixed.las_batch(coef, z0, d0, 16, fixed.search_mask(0xFFFE, 16, 16))
+        assert min(np.abs(z0).max(), np.abs(z).max()) > 1 << 31
+    assert np.abs(jd.y.real).max() <= 32767 and np.abs(jd.y.imag).max() <= 32767
+    return c
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
