@@ -1193,6 +1193,36 @@ def addr_carry_reduced():
 POISON = 0x80   # never an LLR, which saturates at +-127, and never the high byte of a SINR entry
 
 
+# dl_chan cycles of a block as the scheduler charges them, and streams per dl_mf cycle
+CHAN_BLOCK_CYCLES = {'full': 391, 'reduced': 101}
+MF_COLS = 16
+
+
+def cycle_charge(size, d):
+    """CNT_CYCLES charged for a job: per tile the larger of its share of its block's dl_chan cycles and
+    its dl_mf cycles, ceil(streams/16) + 1 per RE and one more in a searched job with
+    transform-precoded layers."""
+    every = (1 << d.layers) - 1
+    searched = d.mode == 1 and d.tp & every != every
+    re_cycles = -(-d.streams // MF_COLS) + 1 + int(searched and d.tp & every != 0)
+    per_block = tlm.chblk_prbs(d.chblk)
+    total = 0
+    for prb in range(d.prb_count):
+        tiles = min(per_block, d.prb_count - (prb - prb % per_block))
+        total += max(-(-CHAN_BLOCK_CYCLES[size] // tiles), 12 * d.symbols * re_cycles)
+    return total
+
+
+def read_cycle_counters(c):
+    """Read back each cell's CNT_CYCLES, which the model does not count."""
+    totals = {}
+    for cell, _, _, job, comp in c.block.records:
+        if job is not None and comp.status == tlm.ST_OK:
+            totals[cell] = totals.get(cell, 0) + cycle_charge(c.size, job.desc)
+    for cell in sorted(totals):
+        c.act('read', tlm.cell_reg(cell, tlm.C_CNT_CYCLES), totals[cell] & 0xFFFFFFFF, 0xFFFFFFFF)
+
+
 def poison_outputs(c, descs):
     """Fill the output buffers before the run, so that a byte the block leaves unwritten fails
     even where its expected value is 0."""
@@ -1278,6 +1308,7 @@ def shape_sweep(name, size, shapes, seed, description):
     for cell in range(8):
         c.service(cell, c.cells[cell].prod)
     c.check_counters()
+    read_cycle_counters(c)
     assert all(r[4].status == 0 for r in c.block.records)
     assert sorted((r[3].desc.layers, r[3].desc.streams) for r in c.block.records) == sorted(shapes)
     return c
@@ -1332,6 +1363,7 @@ def symbols_prbs_reduced():
     for cell in range(3):
         c.service(cell, c.cells[cell].prod)
     c.check_counters()
+    read_cycle_counters(c)
     assert all(r[4].status == 0 for r in c.block.records)
 
     # first turns take the PRBs beyond a multiple of eight, rounded up to whole blocks
@@ -1376,6 +1408,7 @@ def tp_mask_case(name, size, description, jd, las_masks, mmse_masks, budget_mask
     c.service(0, len(las_masks) + len(budget_masks))
     c.service(1, len(mmse_masks))
     c.check_counters()
+    read_cycle_counters(c)
 
     # Transform-precoded layers and every layer of an mmse job get the MMSE soft bits, and the
     # SINR does not depend on the mode or the mask.
