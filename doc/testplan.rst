@@ -543,6 +543,152 @@ Corner cases of the requirements
        extent's start. An mmse descriptor with cap 0 fails with 0x0B.
      - top
      - passing
+   * - top_shape_sweep
+     - Every descriptor shape the build takes, bit-exact. Top case
+       shape_sweep_reduced runs one small job for every layer count from 1 to
+       4 with every stream count from the layer count to 16 (58 jobs), dealt
+       over eight cells that ring together. Each job draws its modulations, a
+       transform-precoding mask (a quarter of the jobs), mode, cap, budget,
+       block size, one or two symbols and PRBs, and its first PRB. Top case
+       shape_sweep_full does the same at full size for every layer count from
+       1 to 16, each with as many streams as layers, 16, 17 and 32 streams and
+       a random count below and above 16 (93 jobs). The output buffers of
+       both cases start at 0x80, which no LLR takes, so a byte the block does
+       not write fails even where its expected value is 0. Each cell's
+       CNT_CYCLES must equal the sum of its tile charges as the interface
+       specification gives them (Scheduling and sharing), which depend on the
+       streams, the mode, the mask and the block size. The generator fails
+       unless every pair is present and completes with status 0. Eight more
+       seeds of the reduced case and eight of a full case with three random
+       stream counts per layer count passed outside the suite.
+     - top
+     - passing
+   * - top_symbols_prbs
+     - Every symbol count with PRB counts, block sizes and first PRBs that
+       give every first-turn length and every LLR row offset. Top case
+       symbols_prbs_reduced runs symbol counts 1 to 14 on three cells, each
+       with its own PRB count from 1 to 17, block size and first PRB (0, the
+       last PRB of the carrier or random), las and mmse. The generator fails
+       unless first turns of 1 to 7 tiles occur (the PRBs beyond a multiple of
+       eight, rounded up to whole blocks) and LLR rows start at every
+       multiple of 8 bytes within a beat. Output buffers start at 0x80, and
+       CNT_CYCLES is checked as in top_shape_sweep.
+     - top
+     - passing
+   * - top_prb_span
+     - Jobs over the whole carrier, where PRB, block and tile numbers pass 255.
+       Top case prb_span_reduced runs a 2x1 QPSK las job of 273 one-PRB
+       blocks, a 3x2 las job of 256QAM and 16QAM in 69 four-PRB blocks whose
+       iter_budget runs out exactly at the end of tile 260, and a 1x1 256QAM
+       mmse job of 200 PRBs of 2 symbols from PRB 73. All bit-exact, with the
+       degraded count of the second job 144.
+     - top
+     - passing
+   * - top_tp_masks
+     - Every transform-precoding mask with and without search. Top case
+       tp_masks_reduced runs one 12x4 input of all four modulations under all
+       16 masks as las in cell 0 and as mmse in cell 1, and under two masks
+       with a budget that runs out in tile 1. Top case tp_masks_full runs a
+       24x16 input as las with no layer, each single layer and every layer
+       transform-precoded, with only layer 0, 7, 8 or 15 searched, and with
+       the masks 0x5555, 0xAAAA, 0x00FF and 0xFF00. Besides the bit-exact
+       check, the generator checks the numerics rules in the model: a
+       transform-precoded layer and every layer of an mmse job carry the LLRs
+       of the mmse job whatever the mask, the SINR records do not depend on
+       mode or mask, and a las job with every layer transform-precoded uses no
+       iteration. CNT_CYCLES is checked as in top_shape_sweep, so the fourth
+       dl_mf cycle per RE of a searched job with transform-precoded layers is
+       charged under every mask.
+     - top
+     - passing
+   * - top_mode_neighbours
+     - mmse and las REs of different cells meet in every unit. Top case
+       mode_neighbours_reduced rings four cells back to back with reads
+       answered at once, each running three jobs of one 16x4 input that
+       alternate mmse and las, with transform-precoded layers in cell 1 and
+       iter_budget 0 and cap 1 in cell 3. Reach checks fail the case unless
+       each cell's first job, of the other mode, has started when the next
+       cell reads its first tile. The generator checks that the las job with
+       iter_budget 0 writes the same LLRs and SINR as the mmse jobs. It passed
+       at seeds 1 to 6.
+     - top
+     - passing
+   * - top_budget_tile_edge
+     - Budgets that run out at a tile boundary. Top case
+       budget_tile_edge_reduced runs one 16x4 las job of ten one-symbol PRBs in
+       2-PRB blocks at cap 8 with an iter_budget one iteration below, equal to
+       and one above the iterations of tiles 0 and 1 (the first turn and the
+       first block) and of tiles 0 to 4 (inside a turn and a block), equal to
+       and one below the whole job's need, of three tiles at cap 1, of 0 at
+       cap 16, and of 2^31 - 1 and 2^31. A descriptor with cap 0 then fails
+       with 0x0B. The generator checks the iterations and that exactly the REs
+       after the tile are degraded when the budget ends on the boundary. Top
+       case budget_tile_edge_full runs the same with a 24x12 job, whose REs
+       spread over four engines. All bit-exact with C4 and C5 matching.
+     - top
+     - passing
+   * - top_value_limits
+     - Channel, IQ and noise words at their limits. Top case
+       value_limits_reduced runs 16x4, 4x4 and 1x1 jobs of eight one-PRB
+       blocks: an all-zero channel with noise 0, 1 and 0xFFFFFFFF, every
+       channel and IQ entry at -32768-32768j with zero noise, channels of rank
+       2 with noise 0 and 1, a channel of rank layers-1 with a noise variance
+       of 1/256 of its strongest column, and a full-scale channel under zero
+       IQ, each as las at cap 16, mmse and las at cap 1. Top case
+       value_limits_full runs the same blocks in a 32x16 and a 16x16 job. From
+       the numerics the generator expects LLRs of 0 in every all-zero block,
+       the SINR of a dropped pivot (-72.23 dB) in the all-zero blocks with
+       noise 0 and 1 and below -40 dB with noise 0xFFFFFFFF, every pivot after
+       the first dropped in the equal-column block and none in the rank
+       layers-1 block, and C0[25] in every job. All bit-exact, with output
+       buffers starting at 0x80.
+     - top
+     - passing
+   * - top_nr_order
+     - LLR byte order and NR bit labels, and the SINR records, against an
+       independent computation. Top cases nr_order_reduced (16x4, 9x3 and
+       16x1) and nr_order_full (32x16 and 20x7) run clean jobs of every
+       modulation at 32 dB as las and mmse. Besides the bit-exact check, the
+       generator reads each LLR at the byte ``(s*prb_count*12 + r)*qm + k`` of
+       the interface specification and requires it non-zero with the sign of
+       bit k as the channel generator modulated it, and requires every SINR
+       entry within 0.1 dB of the unbiased MMSE SINR computed in double
+       precision from the quantized channel and noise word, and 0 past the
+       last layer.
+     - top
+     - passing
+   * - top_x_shift_negative
+     - x shifts below 0 and c exponents at their top. No earlier case gave an
+       x shift v_l below 0 or a c exponent above 25. Top case x_shift_reduced
+       runs four 256QAM layers of nearly parallel full-scale columns whose
+       pivots are kept while their x shifts reach -1, under clean and
+       full-scale IQ with noise words of 0 and 16, as las, mmse and las with
+       layers 0 and 2 transform-precoded. Top case x_shift_full does the same
+       with sixteen layers, whose x shifts reach -2, and with copies of one
+       column turned by 45 degrees per layer, whose c exponents reach 27. The
+       generator checks both limits and a saturated x in the model, and every
+       job is bit-exact.
+     - top
+     - passing
+   * - top_z_wide
+     - z0 and z past 2^31, where no earlier case went beyond 2^30.1. Top case
+       z_wide_full runs a 32x16 las job of strongly correlated real 256QAM
+       columns of 24 LSB with layer 0 sent at +480 grid units and the
+       transform-precoded layers 1 to 15 at -30. The start of layer 0 is
+       clamped at 15 and the estimates of the other layers are cancelled, so
+       in both blocks the largest magnitude of z0 and of z at the final points
+       lies above 2^31, which the generator checks in the model (about
+       2^31.3). The same input runs with layers 0 and 1 searched, and as mmse.
+       All bit-exact.
+     - top
+     - passing
+   * - top_single_layer_stride
+     - With one layer llr_stride is not used. Top case
+       single_layer_stride_reduced runs one-layer jobs with llr_stride 1,
+       0xFFFFFFFF, 0x12345677 and 64, which is below the buffer size. All
+       validate and are bit-exact.
+     - top
+     - passing
 
 Targets
 =======
