@@ -682,6 +682,20 @@ Corner cases of the requirements
        All bit-exact.
      - top
      - passing
+   * - top_clamp_mix
+     - Steps of QPSK and of 256QAM layers cut by the edge rule at both grid
+       edges, also in one RE. In the earlier top cases only 256QAM steps were
+       cut, because an MMSE start lies on the side of the optimum. Top case
+       clamp_mix_reduced runs a 16x4 las job of alternate QPSK and 256QAM
+       layers whose columns are correlated with a shared column, the 256QAM
+       ones stronger, and in which three symbols in ten are sent 1.5 to 5
+       times beyond their grid, so the start often lies on the wrong side of a
+       far optimum. It runs at cap 16 and cap 3. The generator follows every
+       winning move in the model and fails unless QPSK and 256QAM steps are
+       cut at both edges and at least two REs have both kinds cut. Top case
+       clamp_mix_full runs the same with a 32x16 job. All bit-exact.
+     - top
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,

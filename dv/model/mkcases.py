@@ -10,6 +10,7 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
 import numpy as np  # noqa: E402
 
+from dlmodel import constants as K  # noqa: E402
 from dlmodel import fixed, gen, tlm  # noqa: E402
 from dlmodel.case import GENERATOR, HEADER, Case, assert_apart  # noqa: E402
 from dlmodel.tlm import BEAT  # noqa: E402
@@ -1624,6 +1625,108 @@ def z_wide_full():
         assert min(np.abs(z0).max(), np.abs(z).max()) > 1 << 31
     assert np.abs(jd.y.real).max() <= 32767 and np.abs(jd.y.imag).max() <= 32767
     return c
+
+
+def boosted_job(seed, streams, layers, qm, prb_count, symbols, chblk=0):
+    """Correlated columns, the 256QAM ones stronger than the others, and symbols of which three in
+    ten are sent 1.5 to 5 times beyond their grid. The MMSE start then often lies on the wrong side
+    of a far optimum, so the search takes steps that the edge rule cuts, for QPSK as for 256QAM."""
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols, chblk=chblk)
+    rng = np.random.default_rng(seed + 1)
+    per_block = tlm.chblk_prbs(chblk)
+    norm = np.array([1 / np.sqrt(K.ENERGY[q]) for q in qm])
+    h = np.zeros(jd.h.shape, dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    noise = []
+    for b in range(jd.nblocks):
+        snr = 10 ** (rng.uniform(5, 30) / 10)
+        rho = rng.uniform(0.3, 0.95)
+        amp = np.where(np.array(qm) == 3, rng.uniform(1, 6), 1.0)
+        base = rng.standard_normal(streams) + 1j * rng.standard_normal(streams)
+        own = rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams))
+        turn = np.exp(2j * np.pi * rng.random((layers, 1)))
+        scale = gen.AGC_RMS * np.sqrt(2) / np.sqrt(layers + 1 / snr)
+        h[b] = gen.quantize((np.sqrt(rho) * base * turn + np.sqrt(1 - rho) * own) * amp[:, None] / np.sqrt(2)
+                            / amp.max() * scale)
+        sigma2 = scale ** 2 / snr
+        noise.append(int(round(16 * sigma2)))
+        for p in range(b * per_block, min((b + 1) * per_block, prb_count)):
+            count = 12 * symbols
+            grid = [np.arange(-K.PAM_MAX[q], K.PAM_MAX[q] + 1, 2) for q in qm]
+            sent = np.array([[rng.choice(g) + 1j * rng.choice(g) for g in grid] for _ in range(count)])
+            boost = np.where(rng.random((count, layers)) < 0.3, rng.uniform(1.5, 5, size=(count, layers)), 1)
+            wander = np.sqrt(sigma2 / 2) * (rng.standard_normal((count, streams)) + 1j * rng.standard_normal((count, streams)))
+            y[p] = gen.quantize((sent * boost * norm) @ h[b] + wander).reshape(symbols, 12, streams)
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    return jd
+
+
+def clamped_moves(coef, z0, d0, cap, searched):
+    """Per RE, the (qm, edge) of every winning move whose step the edge rule cut."""
+    z = np.array(z0, dtype=np.int64)
+    d = np.array(d0, dtype=np.int64)
+    rows = np.arange(z.shape[0])
+    done = np.zeros(z.shape[0], dtype=bool)
+    found = [set() for _ in rows]
+    for _ in range(cap):
+        raw = 2 * fixed.rnd_array(z * coef['rinv_m'], coef['rinv_e'])
+        lam, f = fixed.lanes_array(z, d, coef['gpp'], coef['rinv_m'], coef['rinv_e'], coef['pam_max'])
+        f = np.where(searched & (lam != 0), f, np.iinfo(np.int64).max)
+        best = np.argmin(f, axis=1)
+        move = ~done & (f[rows, best] < 0)
+        done |= ~move
+        for r in np.nonzero(move & (raw[rows, best] != lam[rows, best]))[0]:
+            found[r].add((coef['qm'][best[r] % coef['n_layers']], 'high' if raw[r, best[r]] > 0 else 'low'))
+        step = np.where(move, lam[rows, best], 0)
+        z -= step[:, None] * coef['g'][:, best].T
+        d[rows, best] += step
+    return found
+
+
+def clamp_case(name, size, description, jd):
+    c = Case(name, size, description)
+    c.add_cell(7, 0x03_0000_0000, 4 * MIB)
+    first = c.add_job(7, jd, mode=1, cap=16, budget=10 ** 6, prb_start=120, slot=0xA20, tag=0xC1A90000)
+    second = c.add_job(7, jd, images=False, mode=1, cap=3, budget=10 ** 6, prb_start=120, slot=0xA21,
+                       tag=0xC1A90001, iq=first.iq, h=first.h, noise=first.noise)
+    poison_outputs(c, [first, second])
+    c.start()
+    c.doorbell(7)
+    c.service(7, 2)
+    c.check_counters()
+
+    # steps of QPSK and 256QAM layers cut at both edges, and REs in which both kinds are cut
+    n_layers = c.params['n_layers']
+    every = set()
+    both = 0
+    for b in range(jd.nblocks):
+        coef = fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=n_layers)
+        per_block = tlm.chblk_prbs(jd.chblk)
+        y = jd.y[b * per_block:(b + 1) * per_block].reshape(-1, jd.streams)
+        z0, d0, _ = fixed.mf_batch(coef, y, 1, 0)
+        for cut in clamped_moves(coef, z0, d0, 16, coef['search']):
+            every |= cut
+            both += {q for q, _ in cut} >= {0, 3}
+    assert every >= {(q, edge) for q in (0, 3) for edge in ('high', 'low')}, every
+    assert both >= 2, both
+    return c
+
+
+@builder
+def clamp_mix_reduced():
+    jd = boosted_job(700, 16, 4, [0, 3, 0, 3], 2, 2)
+    return clamp_case('clamp_mix_reduced', 'reduced', 'QPSK and 256QAM layers of correlated columns with symbols '
+                      'sent up to five times beyond their grid, so that steps of both modulations are cut at both '
+                      'grid edges, also in one RE, as las at cap 16 and cap 3', jd)
+
+
+@builder
+def clamp_mix_full():
+    jd = boosted_job(701, 32, 16, [0, 3] * 8, 2, 2, chblk=1)
+    return clamp_case('clamp_mix_full', 'full', 'the clamped steps of clamp_mix_reduced in a 32x16 job of '
+                      'alternate QPSK and 256QAM layers', jd)
 
 
 def tile_edge_budgets(iters, per_tile, cap):
