@@ -696,6 +696,17 @@ Corner cases of the requirements
        clamp_mix_full runs the same with a 32x16 job. All bit-exact.
      - top
      - passing
+   * - top_staging_14sym
+     - Turns of 14-symbol tiles fill the LLR staging. Each RE keeps 8 bytes
+       per layer in staging, so at full size a 14-symbol tile takes 21,504
+       bytes, and two turns of eight such tiles take the whole 336 KiB. No
+       earlier case had tiles of more than 12 symbols with 16 layers. Top case
+       staging_14sym_full rings a 16x16 mmse job of 17 PRBs (turns of 1, 8 and
+       8 tiles) and a 20x16 las job of 12 PRBs in 4-PRB blocks (turns of 4 and
+       8) together on two cells, and staging_14sym_reduced does the same with
+       16x4 and 12x4 jobs. All bit-exact.
+     - top
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,

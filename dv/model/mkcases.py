@@ -1729,6 +1729,44 @@ def clamp_mix_full():
                       'alternate QPSK and 256QAM layers', jd)
 
 
+def staging_case(name, size, description, shapes):
+    """Jobs of 14 symbols on two cells rung together, so that two turns of eight tiles fill the LLR
+    staging, which keeps 8 bytes per layer and RE."""
+    c = Case(name, size, description)
+    descs = []
+    for cell, (streams, layers, qm, prb_count, chblk, mode, seed) in enumerate(shapes):
+        c.add_cell(cell, 0x03_4000_0000 + cell * 0x0100_0000, 8 * MIB)
+        jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=prb_count, symbols=14, chblk=chblk,
+                          snr_db=22)
+        descs.append(c.add_job(cell, jd, mode=mode, cap=8, budget=10 ** 6, prb_start=259 - prb_count,
+                               slot=0xA30 + cell, tag=0x57A90000 + cell))
+    poison_outputs(c, descs)
+    c.start()
+    for cell in range(len(shapes)):
+        c.doorbell(cell)
+    for cell in range(len(shapes)):
+        c.service(cell, 1)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def staging_14sym_reduced():
+    return staging_case('staging_14sym_reduced', 'reduced', 'a 16x4 mmse job of 17 PRBs and a 12x4 las job of 12 '
+                        'PRBs in 4-PRB blocks, both of 14 symbols, rung together on two cells, so that turns of eight '
+                        'full tiles meet in the LLR staging', [(16, 4, [3, 0, 1, 2], 17, 0, 0, 710),
+                                                               (12, 4, [2, 3, 3, 1], 12, 2, 1, 711)])
+
+
+@builder
+def staging_14sym_full():
+    return staging_case('staging_14sym_full', 'full', 'a 16x16 mmse job of 17 PRBs and a 20x16 las job of 12 PRBs in '
+                        '4-PRB blocks, both of 14 symbols, rung together on two cells, so that two turns of eight '
+                        'tiles of 21,504 staging bytes each meet in the LLR staging', [
+                            (16, 16, [0, 1, 2, 3] * 4, 17, 0, 0, 712), (20, 16, [3, 2, 1, 0] * 4, 12, 2, 1, 713)])
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
