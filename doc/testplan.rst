@@ -684,8 +684,10 @@ Corner cases of the requirements
      - passing
    * - top_clamp_mix
      - Steps of QPSK and of 256QAM layers cut by the edge rule at both grid
-       edges, also in one RE. In the earlier top cases only 256QAM steps were
-       cut, because an MMSE start lies on the side of the optimum. Top case
+       edges, also in one RE. Following the moves of every earlier case of
+       ``dv/model/mkcases.py`` in the model, only hot_input_full had an RE
+       with both kinds cut, and no reduced case had one, because an MMSE start
+       mostly lies on the side of the optimum. Top case
        clamp_mix_reduced runs a 16x4 las job of alternate QPSK and 256QAM
        layers whose columns are correlated with a shared column, the 256QAM
        ones stronger, and in which three symbols in ten are sent 1.5 to 5
