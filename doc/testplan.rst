@@ -610,7 +610,8 @@ Corner cases of the requirements
        each cell's first job, of the other mode, has started when the next
        cell reads its first tile. The generator checks that the las job with
        iter_budget 0 writes the same LLRs and SINR as the mmse jobs. It passed
-       at seeds 1 to 6.
+       at seeds 1 to 6. Top case mode_neighbours_full runs the same jobs with
+       a 20x8 input at full size, where it passed at seeds 1 to 3.
      - top
      - passing
    * - top_budget_tile_edge

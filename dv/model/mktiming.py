@@ -2689,12 +2689,8 @@ def exokay_mix():
     c.check_counters()
     return c
 
-@builder
-def mode_neighbours_reduced():
-    c = TimedCase('mode_neighbours_reduced', 'reduced', 'one 16x4 input in four cells rung together with reads '
-                  'answered at once, each cell running las and mmse jobs in turn, with transform-precoded layers in '
-                  'cell 1 and iter_budget 0 and cap 1 in cell 3, so that REs of both modes meet in every unit')
-    jd = gen.make_job(630, streams=16, layers=4, qm=[3, 0, 2, 1], prb_count=3, symbols=3, snr_db=4)
+def mode_neighbours(name, size, description, jd):
+    c = TimedCase(name, size, description)
     plans = {
         0: [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=16, budget=0), dict(mode=1, cap=5, budget=10 ** 6)],
         1: [dict(mode=0, cap=16, budget=0, tp=0b0010), dict(mode=1, cap=16, budget=10 ** 6, tp=0b0010),
@@ -2731,6 +2727,22 @@ def mode_neighbours_reduced():
     assert all(by_job[key] == mmse for key in ((1, 0), (2, 1), (3, 0), (3, 1)))
     assert by_job[0, 0] == by_job[2, 0] != mmse
     return c
+
+
+@builder
+def mode_neighbours_reduced():
+    jd = gen.make_job(630, streams=16, layers=4, qm=[3, 0, 2, 1], prb_count=3, symbols=3, snr_db=4)
+    return mode_neighbours('mode_neighbours_reduced', 'reduced', 'one 16x4 input in four cells rung together with '
+                           'reads answered at once, each cell running las and mmse jobs in turn, with '
+                           'transform-precoded layers in cell 1 and iter_budget 0 and cap 1 in cell 3, so that REs '
+                           'of both modes meet in every unit', jd)
+
+
+@builder
+def mode_neighbours_full():
+    jd = gen.make_job(631, streams=20, layers=8, qm=[3, 0, 2, 1] * 2, prb_count=3, symbols=3, snr_db=4)
+    return mode_neighbours('mode_neighbours_full', 'full', 'the las and mmse jobs of mode_neighbours_reduced with a '
+                           '20x8 input, whose REs spread over four engines', jd)
 
 
 if __name__ == '__main__':
