@@ -710,6 +710,18 @@ Corner cases of the requirements
        16x4 and 12x4 jobs. All bit-exact.
      - top
      - passing
+   * - top_noise_clip
+     - sigma^2 clipped at 2^47 - 1, so that 1/sigma^2 takes its largest
+       exponent, 62, which no earlier case of ``dv/model/mkcases.py`` reached
+       (60 at most). Top case noise_clip_reduced runs a 16x4 job whose channel
+       columns hold two taps of one LSB, so the block shift is -21, under
+       noise words of 2^30, 0xFFFFFFFF, 2^31 and 2^26, with full-scale IQ and
+       IQ at the noise level, as las, mmse and las with a transform-precoded
+       layer. Top case noise_clip_full does the same with a 32x16 job. The
+       generator checks the clip, the exponent and a saturated Lambda in the
+       model, and every job is bit-exact.
+     - top
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,

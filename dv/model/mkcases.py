@@ -1767,6 +1767,72 @@ def staging_14sym_full():
                             (16, 16, [0, 1, 2, 3] * 4, 17, 0, 0, 712), (20, 16, [3, 2, 1, 0] * 4, 12, 2, 1, 713)])
 
 
+def faint_job(seed, streams, layers, qm, words):
+    """Channels of two taps of one LSB per column under noise words so large that sigma^2 in G units
+    passes 2^47 and is clipped, one 1-PRB block of 2 symbols per word. Blocks alternate full-scale IQ and IQ at the
+    noise level."""
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=len(words), symbols=2, snr_db=0)
+    rng = np.random.default_rng(seed + 1)
+    jd.h = np.zeros((len(words), layers, streams), dtype=complex)
+    for b in range(len(words)):
+        for layer in range(layers):
+            taps = rng.choice(streams, size=2, replace=False)
+            jd.h[b, layer, taps] = rng.choice([1, -1, 1j, -1j, 1 + 1j], size=2)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for b, word in enumerate(words):
+        if b % 2 == 0:
+            y[b] = full_scale(rng, y[b].shape)
+        else:
+            sigma = np.sqrt(word / 32)
+            y[b] = gen.quantize(sigma * (rng.standard_normal(y[b].shape) + 1j * rng.standard_normal(y[b].shape)))
+    jd.y = y
+    jd.noise = list(words)
+    return jd
+
+
+def noise_clip_case(name, size, description, jd):
+    c = Case(name, size, description)
+    c.add_cell(3, 0x03_8000_0000, 4 * MIB)
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, cap=16), dict(mode=0, cap=16), dict(mode=1, cap=4, tp=0b10))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(3, jd, images=first is None, budget=10 ** 6, prb_start=9, slot=0xA40 + i, tag=0x5191A000 + i,
+                      **inputs, **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(3)
+    c.service(3, len(descs))
+    c.check_counters()
+
+    # sigma^2 clipped at 2^47 - 1, so 1/sigma^2 takes the largest exponent, 62, and Lambda saturates
+    coefs = [fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=c.params['n_layers'])
+             for b in range(jd.nblocks)]
+    clipped = [co['sigma2'] == fixed.SIGMA2_MAX for co in coefs]
+    assert sum(clipped) >= 2 and not all(clipped), clipped
+    assert all(co['inv_sigma2'][1] == 62 for co, clip in zip(coefs, clipped) if clip)
+    assert any(fixed.LAMBDA_MAX in co['lam'] for co in coefs)
+    return c
+
+
+@builder
+def noise_clip_reduced():
+    jd = faint_job(720, 16, 4, [0, 1, 2, 3], [1 << 30, 0xFFFFFFFF, 1 << 31, 1 << 26])
+    return noise_clip_case('noise_clip_reduced', 'reduced', 'a 16x4 job with channels of two taps of one LSB under '
+                           'noise words of 2^26 to 0xFFFFFFFF, so that sigma^2 in G units is clipped at 2^47 - 1 and '
+                           'Lambda saturates, with full-scale IQ and IQ at the noise level, as las, mmse and las with '
+                           'a transform-precoded layer', jd)
+
+
+@builder
+def noise_clip_full():
+    jd = faint_job(721, 32, 16, [0, 1, 2, 3] * 4, [0xFFFFFFFF, 1 << 30, 1 << 29, 0xC0000000])
+    return noise_clip_case('noise_clip_full', 'full', 'the clipped noise variances of noise_clip_reduced in a 32x16 '
+                           'job', jd)
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
