@@ -722,6 +722,18 @@ Corner cases of the requirements
        model, and every job is bit-exact.
      - top
      - passing
+   * - top_scale_carry
+     - The rule that an LLR scale mantissa rounding up to 2^16 becomes 2^15
+       with the exponent one lower. Following dl_chan in the model over every
+       block of the earlier cases of ``dv/model/mkcases.py``, no layer took
+       this rule. Top case scale_carry_reduced runs a 16x4 block whose noise
+       word of 36,451,275 (found by a search over noise words) makes the
+       mantissa of its 64QAM layer carry, as mmse, las with iter_budget 0 and
+       las, so the MMSE soft bits of that layer use the carried scale. Top
+       case scale_carry_full does the same with a 32x4 block. The generator
+       checks the carry in the model, and every job is bit-exact.
+     - top
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,

@@ -1833,6 +1833,55 @@ def noise_clip_full():
                            'job', jd)
 
 
+def scale_carries(coef, layers):
+    """Layers whose LLR scale mantissa rounds up to 2^16 and is taken as 2^15 with the exponent one lower."""
+    carried = []
+    for layer in range(layers):
+        mu = coef['mu'][layer]
+        product = mu * fixed.recip((1 << fixed.MU_FRAC) - mu)[0] * K.COL_POWER[coef['qm'][layer]]
+        carried.append(fixed.rnd(product, product.bit_length() - 16) == 1 << 16)
+    return carried
+
+
+def scale_carry_case(name, size, description, jd, word):
+    c = Case(name, size, description)
+    c.add_cell(2, 0x03_C000_0000, 4 * MIB)
+    jd.noise = [word]
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=0, cap=16, budget=0), dict(mode=1, cap=16, budget=0),
+                                dict(mode=1, cap=16, budget=10 ** 6))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(2, jd, images=first is None, prb_start=64, slot=0xA50 + i, tag=0x5CA10000 + i, **inputs,
+                      **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(descs))
+    c.check_counters()
+    coef = fixed.chan_block(jd.h[0], word, jd.qm, 0, jd.layers, jd.streams, n_layers=c.params['n_layers'])
+    assert any(scale_carries(coef, jd.layers))
+    return c
+
+
+@builder
+def scale_carry_reduced():
+    jd = gen.make_job(730, streams=16, layers=4, qm=[0, 1, 2, 3], prb_count=1, symbols=1, snr_db=10)
+    return scale_carry_case('scale_carry_reduced', 'reduced', 'a 16x4 block whose noise word 36,451,275 makes the '
+                            'MMSE LLR scale mantissa of its 64QAM layer round up to 2^16, so that it is taken as 2^15 '
+                            'with the exponent one lower, as mmse, las with iter_budget 0 and las', jd, 36451275)
+
+
+
+@builder
+def scale_carry_full():
+    jd = gen.make_job(731, streams=32, layers=4, qm=[0, 1, 2, 3], prb_count=1, symbols=1, snr_db=10)
+    return scale_carry_case('scale_carry_full', 'full', 'the LLR scale carry of scale_carry_reduced in a 32x4 block '
+                            'with the noise word 52,580,150', jd, 52580150)
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
