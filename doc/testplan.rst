@@ -734,6 +734,21 @@ Corner cases of the requirements
        checks the carry in the model, and every job is bit-exact.
      - top
      - passing
+   * - top_l_saturated
+     - L and W at their saturation limit of 2^25 - 1. Following dl_chan in the
+       model over every block of the earlier cases of ``dv/model/mkcases.py``,
+       neither L nor W ever saturated, and neither did U or A. Top case
+       l_sat_reduced runs four blocks of a 16x4 job whose columns are strongly
+       correlated with one shared column and one of them 2^-6 to 2^-10 as
+       strong, so that L saturates below that pivot in every block and W in
+       some, while every pivot is kept, under noise words of 0, 1 and 32, as
+       las, mmse and las with layer 0 transform-precoded. Top case l_sat_full
+       runs two such blocks of a 32x16 job with four weak layers. The model
+       reports the largest L and W entry of a block (``l_peak``, ``w_peak``),
+       and the generator checks both limits. Every job is bit-exact. No
+       stimulus we tried saturated A.
+     - top
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,

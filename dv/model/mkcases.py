@@ -1882,6 +1882,70 @@ def scale_carry_full():
                             'with the noise word 52,580,150', jd, 52580150)
 
 
+def weak_correlated(seed, streams, layers, weak_count=1):
+    """Columns with a correlation of 0.8 to 0.99 to one shared column at full scale, of which
+    weak_count are 2^-6 to 2^-10 as strong. An L entry below a weak pivot then passes 2^7 and
+    saturates, and W with it."""
+    rng = np.random.default_rng(seed)
+    ratio = 2.0 ** -rng.uniform(6, 10)
+    rho = rng.uniform(0.8, 0.99)
+    base = rng.standard_normal(streams) + 1j * rng.standard_normal(streams)
+    h = np.array([np.sqrt(rho) * base + np.sqrt(1 - rho) * (rng.standard_normal(streams) + 1j * rng.standard_normal(streams))
+                  for _ in range(layers)])
+    for weak in rng.choice(layers - 1, size=weak_count, replace=False):
+        h[weak] *= ratio
+    return gen.quantize(h / np.abs(h).max() * 32767)
+
+
+def l_sat_case(name, size, description, seeds, streams, layers, weak_count):
+    c = Case(name, size, description)
+    c.add_cell(5, 0x04_0000_0000, 4 * MIB)
+    qm = ([3, 0, 2, 1] * 4)[:layers]
+    jd = gen.make_job(740 + layers, streams=streams, layers=layers, qm=qm, prb_count=len(seeds), symbols=2, snr_db=30)
+    rng = np.random.default_rng(741 + layers)
+    jd.h = np.array([weak_correlated(seed, streams, layers, weak_count) for seed in seeds])
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for b in range(len(seeds)):
+        clean = jd.x[:, 12 * b:12 * b + 12, :] @ jd.h[b]
+        y[b] = gen.quantize(clean + rng.standard_normal(clean.shape) + 1j * rng.standard_normal(clean.shape))
+    jd.y = y
+    jd.noise = [0, 1, 0, 32][:len(seeds)]
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, cap=16), dict(mode=0, cap=16), dict(mode=1, cap=16, tp=1))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(5, jd, images=first is None, budget=10 ** 6, prb_start=3, slot=0xA60 + i, tag=0x15A70000 + i,
+                      **inputs, **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(5)
+    c.service(5, len(descs))
+    c.check_counters()
+
+    # L saturates at 2^25 - 1 in every block and W in some, with every pivot kept
+    coefs = [fixed.chan_block(jd.h[b], jd.noise[b], qm, 0, layers, streams, n_layers=c.params['n_layers'])
+             for b in range(jd.nblocks)]
+    assert all(co['l_peak'] == fixed.L_MAX and not any(co['dropped']) for co in coefs)
+    assert any(co['w_peak'] == fixed.L_MAX for co in coefs)
+    return c
+
+
+@builder
+def l_sat_reduced():
+    return l_sat_case('l_sat_reduced', 'reduced', 'four blocks of a 16x4 job whose columns are strongly correlated and '
+                      'one of them 2^-6 to 2^-10 as strong, so that L saturates below its pivot in every block and W in '
+                      'some while every pivot is kept, under noise words of 0, 1 and 32, as las, mmse and las with layer 0 '
+                      'transform-precoded', [5, 16, 41, 42], 16, 4, 1)
+
+
+@builder
+def l_sat_full():
+    return l_sat_case('l_sat_full', 'full', 'the saturated L and W of l_sat_reduced in two blocks of a 32x16 job with '
+                      'four weak layers', [36, 83], 32, 16, 4)
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []

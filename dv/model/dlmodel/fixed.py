@@ -298,6 +298,9 @@ def chan_block(h, noise_word, qm, tp_mask, layers, streams, n_layers=16):
         'mu': mu, 'inv_mu': inv_mu, 'llr_scale': llr_scale,
         'sinr_record': sinr_record,
         'singular': any(dropped),
+        'l_peak': max((max(abs(v[0]), abs(v[1])) for row in lf for v in row), default=0),
+        'w_peak': max((max(abs(linv[i][j][0]), abs(linv[i][j][1])) for i in range(layers) for j in range(i)),
+                      default=0),
         'pam_max': np.array([K.PAM_MAX[q] for q in qm] * 2, dtype=np.int64),
         'search': search_mask(int(tp_mask), layers, n),
     }
