@@ -749,6 +749,19 @@ Corner cases of the requirements
        stimulus we tried saturated A.
      - top
      - passing
+   * - top_corner_fuzz
+     - Random jobs whose blocks draw the numeric corners of the cases above.
+       ``corner_fuzz_job`` in ``dv/model/mkcases.py`` draws the shape, mode,
+       mask, cap and budget of each job, and for each block a channel kind
+       (Rayleigh at a random level, nearly parallel, correlated with weak
+       columns, one-LSB taps, full scale, or with zero columns), a noise word
+       (0, 1, from the channel power, random or 0xFFFFFFFF) and IQ that is
+       clean, sent up to five times beyond the grid, full scale, at the noise
+       level or zero. Top cases corner_fuzz_reduced (12 jobs, seed 750) and
+       corner_fuzz_full (6 jobs, seed 751) are bit-exact, with output buffers
+       starting at 0x80.
+     - top
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,

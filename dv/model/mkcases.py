@@ -1946,6 +1946,107 @@ def l_sat_full():
                       'four weak layers', [36, 83], 32, 16, 4)
 
 
+def corner_fuzz_job(rng, max_streams, max_layers):
+    """A job of random shape, mode, mask, cap and budget whose blocks each draw one of the channel
+    kinds of the cases above (Rayleigh at a random level, nearly parallel, correlated with weak
+    columns, one-LSB taps, full scale, zero columns), a noise word and IQ that is clean, sent
+    beyond the grid, full scale, at the noise level or zero."""
+    streams = int(rng.integers(1, max_streams + 1))
+    layers = int(rng.integers(1, min(max_layers, streams) + 1))
+    qm = [int(q) for q in rng.integers(0, 4, size=layers)]
+    tp = int(rng.integers(0, 1 << layers)) if rng.random() < 0.3 else 0
+    chblk = int(rng.integers(0, 3))
+    jd = gen.make_job(int(rng.integers(1 << 30)), streams=streams, layers=layers, qm=qm, tp=tp,
+                      prb_count=int(rng.integers(1, 5)), symbols=int(rng.integers(1, 3)), chblk=chblk, snr_db=20)
+    per_block = tlm.chblk_prbs(chblk)
+    norm = np.array([1 / np.sqrt(K.ENERGY[q]) for q in qm])
+    h = np.zeros(jd.h.shape, dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    noise = []
+    for b in range(jd.nblocks):
+        kind = int(rng.integers(0, 6))
+        seed = int(rng.integers(1 << 30))
+        if kind == 0 or layers == 1 and kind in (1, 2):
+            h[b] = gen.quantize((rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams)))
+                                * 2.0 ** rng.uniform(0, 14))
+        elif kind == 1:
+            h[b] = near_parallel(seed, streams, layers, float(10 ** rng.uniform(-2.5, -0.5)),
+                                 int(rng.integers(0, 1 << layers)), float(2 ** rng.uniform(4, 15)))
+        elif kind == 2:
+            h[b] = weak_correlated(seed, streams, layers, int(rng.integers(1, layers)))
+        elif kind == 3:
+            taps = rng.integers(-1, 2, size=(layers, streams)) + 1j * rng.integers(-1, 2, size=(layers, streams))
+            h[b] = np.where(rng.random((layers, streams)) < 0.2, taps, 0)
+        elif kind == 4:
+            h[b] = full_scale(rng, (layers, streams))
+        else:
+            h[b] = gen.quantize((rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams)))
+                                * 3000)
+            h[b, rng.random(layers) < 0.5] = 0
+        power = float(np.mean(np.abs(h[b]) ** 2)) * layers or 1.0
+        word = [0, 1, int(min(0xFFFFFFFF, 16 * power / 10 ** rng.uniform(0, 3))), int(rng.integers(1 << 32)),
+                0xFFFFFFFF][int(rng.choice(5, p=[0.25, 0.1, 0.4, 0.1, 0.15]))]
+        noise.append(word)
+        sigma = np.sqrt(max(word, 16) / 32)
+        for p in range(b * per_block, min((b + 1) * per_block, jd.prb_count)):
+            shape = y[p].shape
+            count = 12 * jd.symbols
+            pick = rng.random()
+            if pick < 0.15:
+                y[p] = full_scale(rng, shape)
+            elif pick < 0.25:
+                y[p] = 0
+            elif pick < 0.4:
+                y[p] = gen.quantize(sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)))
+            else:
+                grid = [np.arange(-K.PAM_MAX[q], K.PAM_MAX[q] + 1, 2) for q in qm]
+                sent = np.array([[rng.choice(g) + 1j * rng.choice(g) for g in grid] for _ in range(count)])
+                if pick < 0.6:
+                    sent = sent * np.where(rng.random(sent.shape) < 0.3, rng.uniform(1.5, 5, size=sent.shape), 1)
+                wander = min(sigma, 2000.0) * (rng.standard_normal((count, streams))
+                                               + 1j * rng.standard_normal((count, streams)))
+                y[p] = gen.quantize((sent * norm) @ h[b] + wander).reshape(shape)
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    fields = dict(mode=int(rng.random() < 0.75), cap=int(rng.integers(1, 17)), tp=tp,
+                  budget=int(rng.choice([10 ** 6, rng.integers(0, 200)])), prb_start=int(rng.integers(0, 269)))
+    return jd, fields
+
+
+def corner_fuzz_case(name, size, seed, count, description):
+    c = Case(name, size, description)
+    c.add_cell(6, 0x04_4000_0000, 8 * MIB, dring_size=16, cring_size=16)
+    dims = (16, 4) if size == 'reduced' else (32, 16)
+    rng = np.random.default_rng(seed)
+    descs = []
+    for i in range(count):
+        jd, fields = corner_fuzz_job(rng, *dims)
+        descs.append(c.add_job(6, jd, slot=0x60 + i, tag=0xF0330000 + 0x100 * seed + i, **fields))
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(6)
+    c.service(6, count)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def corner_fuzz_reduced():
+    return corner_fuzz_case('corner_fuzz_reduced', 'reduced', 750, 12, 'twelve jobs of random shape, mode, mask, cap '
+                            'and budget whose blocks each draw a channel kind (Rayleigh at a random level, nearly '
+                            'parallel, correlated with weak columns, one-LSB taps, full scale or with zero columns), a '
+                            'noise word and IQ that is clean, sent beyond the grid, full scale, at the noise level or '
+                            'zero')
+
+
+@builder
+def corner_fuzz_full():
+    return corner_fuzz_case('corner_fuzz_full', 'full', 751, 6, 'the channel, noise and IQ kinds of '
+                            'corner_fuzz_reduced in six jobs of random shape up to 32x16')
+
+
 def tile_edge_budgets(iters, per_tile, cap):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
