@@ -2047,7 +2047,7 @@ def corner_fuzz_full():
                             'corner_fuzz_reduced in six jobs of random shape up to 32x16')
 
 
-def tile_edge_budgets(iters, per_tile, cap):
+def tile_edge_budgets(iters, per_tile):
     """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
     budgets = []
     for tile in (1, 4):
@@ -2056,13 +2056,13 @@ def tile_edge_budgets(iters, per_tile, cap):
     return budgets
 
 
-def budget_edge_case(name, size, jd, cap, seed, description, cap1_tiles=3):
+def budget_edge_case(name, size, jd, cap, description, cap1_tiles=3):
     c = Case(name, size, description)
     cs = c.add_cell(2, 0x01_E000_0000, 4 * MIB, dring_size=16, cring_size=16)
     per_tile = 12 * jd.symbols
     total = per_tile * jd.prb_count
     iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6)
-    runs = [dict(mode=1, cap=cap, budget=budget) for _, budget in tile_edge_budgets(iters, per_tile, cap)]
+    runs = [dict(mode=1, cap=cap, budget=budget) for _, budget in tile_edge_budgets(iters, per_tile)]
     runs += [dict(mode=1, cap=cap, budget=sum(iters)), dict(mode=1, cap=cap, budget=sum(iters) - 1),
              dict(mode=1, cap=1, budget=cap1_tiles * per_tile), dict(mode=1, cap=16, budget=0),
              dict(mode=1, cap=cap, budget=0x7FFFFFFF), dict(mode=1, cap=cap, budget=0x80000000)]
@@ -2087,7 +2087,7 @@ def budget_edge_case(name, size, jd, cap, seed, description, cap1_tiles=3):
 
     # REs after the tile that used up the budget get no allowance and are degraded
     comps = [r[4] for r in c.block.records]
-    for (tile, budget), comp in zip(tile_edge_budgets(iters, per_tile, cap), comps):
+    for (tile, budget), comp in zip(tile_edge_budgets(iters, per_tile), comps):
         later = total - per_tile * (tile + 1)
         end = sum(iters[:per_tile * (tile + 1)])
         assert comp.iters == budget, (tile, budget, comp.iters)
@@ -2108,7 +2108,7 @@ def budget_edge_case(name, size, jd, cap, seed, description, cap1_tiles=3):
 @builder
 def budget_tile_edge_reduced():
     jd = gen.make_job(640, streams=16, layers=4, qm=[3, 2, 3, 1], prb_count=10, symbols=1, chblk=1, snr_db=1)
-    return budget_edge_case('budget_tile_edge_reduced', 'reduced', jd, 8, 640, 'a 16x4 las job of ten 1-symbol '
+    return budget_edge_case('budget_tile_edge_reduced', 'reduced', jd, 8, 'a 16x4 las job of ten 1-symbol '
                             'PRBs in 2-PRB blocks at cap 8 whose iter_budget runs out one iteration before, exactly '
                             'at and one iteration after the end of tile 1 (the first turn and block) and of tile 4 '
                             '(inside a turn and a block), covers the job exactly and one short, gives cap 1 three '
@@ -2118,7 +2118,7 @@ def budget_tile_edge_reduced():
 @builder
 def budget_tile_edge_full():
     jd = gen.make_job(641, streams=24, layers=12, qm=[3, 2, 3, 1] * 3, prb_count=10, symbols=1, chblk=1, snr_db=1)
-    return budget_edge_case('budget_tile_edge_full', 'full', jd, 8, 641, 'the budget edges of '
+    return budget_edge_case('budget_tile_edge_full', 'full', jd, 8, 'the budget edges of '
                             'budget_tile_edge_reduced at full size, a 24x12 las job whose REs spread over four '
                             'engines')
 
