@@ -558,9 +558,11 @@ Corner cases of the requirements
        CNT_CYCLES must equal the sum of its tile charges as the interface
        specification gives them (Scheduling and sharing), which depend on the
        streams, the mode, the mask and the block size. The generator fails
-       unless every pair is present and completes with status 0. Eight more
-       seeds of the reduced case and eight of a full case with three random
-       stream counts per layer count passed outside the suite.
+       unless every pair is present and completes with status 0. Outside the
+       suite, seeds 700 to 730 of the reduced case, seeds 750 to 757 of a full
+       case with three random stream counts per layer count, and seeds 800
+       and 801 of a full case with all 392 pairs passed, the last two at
+       testbench seeds 1 and 2.
      - top
      - passing, not yet in a run of the whole suite
    * - top_symbols_prbs
@@ -759,7 +761,11 @@ Corner cases of the requirements
        clean, sent up to five times beyond the grid, full scale, at the noise
        level or zero. Top cases corner_fuzz_reduced (12 jobs, seed 750) and
        corner_fuzz_full (6 jobs, seed 751) are bit-exact, with output buffers
-       starting at 0x80.
+       starting at 0x80. Outside the suite, seeds 1000 to 1039 in the reduced
+       build (16 jobs each) and 1100 to 1115 in the full build (10 jobs each)
+       passed at testbench seeds 1 and 2, and seeds 1000 to 1019 and 1100 to
+       1107 also at read and write latency means of 4 cycles, at 25% ready and
+       valid, and with random stalls and EXOKAY responses.
      - top
      - passing, not yet in a run of the whole suite
    * - top_single_layer_stride
