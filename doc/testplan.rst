@@ -543,6 +543,238 @@ Corner cases of the requirements
        extent's start. An mmse descriptor with cap 0 fails with 0x0B.
      - top
      - passing
+   * - top_shape_sweep
+     - Every descriptor shape the build takes, bit-exact. Top case
+       shape_sweep_reduced runs one small job for every layer count from 1 to
+       4 with every stream count from the layer count to 16 (58 jobs), dealt
+       over eight cells that ring together. Each job draws its modulations, a
+       transform-precoding mask (a quarter of the jobs), mode, cap, budget,
+       block size, one or two symbols and PRBs, and its first PRB. Top case
+       shape_sweep_full does the same at full size for every layer count from
+       1 to 16, each with as many streams as layers, 16, 17 and 32 streams and
+       a random count below and above 16 (93 jobs). The output buffers of
+       both cases start at 0x80, which no LLR takes, so a byte the block does
+       not write fails even where its expected value is 0. Each cell's
+       CNT_CYCLES must equal the sum of its tile charges as the interface
+       specification gives them (Scheduling and sharing), which depend on the
+       streams, the mode, the mask and the block size. The generator fails
+       unless every pair is present and completes with status 0. Outside the
+       suite, seeds 700 to 730 of the reduced case, seeds 750 to 757 of a full
+       case with three random stream counts per layer count, and seeds 800
+       and 801 of a full case with all 392 pairs passed, the last two at
+       testbench seeds 1 and 2.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_symbols_prbs
+     - Every symbol count with PRB counts, block sizes and first PRBs that
+       give every first-turn length and every LLR row offset. Top case
+       symbols_prbs_reduced runs symbol counts 1 to 14 on three cells, each
+       with its own PRB count from 1 to 17, block size and first PRB (0, the
+       last PRB of the carrier or random), las and mmse. The generator fails
+       unless first turns of 1 to 7 tiles occur (the PRBs beyond a multiple of
+       eight, rounded up to whole blocks) and LLR rows start at every
+       multiple of 8 bytes within a beat. Output buffers start at 0x80, and
+       CNT_CYCLES is checked as in top_shape_sweep.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_prb_span
+     - Jobs over the whole carrier, where PRB, block and tile numbers pass 255.
+       Top case prb_span_reduced runs a 2x1 QPSK las job of 273 one-PRB
+       blocks, a 3x2 las job of 256QAM and 16QAM in 69 four-PRB blocks whose
+       iter_budget runs out exactly at the end of tile 260, and a 1x1 256QAM
+       mmse job of 200 PRBs of 2 symbols from PRB 73. All bit-exact, with the
+       degraded count of the second job 144.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_tp_masks
+     - Every transform-precoding mask with and without search. Top case
+       tp_masks_reduced runs one 12x4 input of all four modulations under all
+       16 masks as las in cell 0 and as mmse in cell 1, and under two masks
+       with a budget that runs out in tile 1. Top case tp_masks_full runs a
+       24x16 input as las with no layer, each single layer and every layer
+       transform-precoded, with only layer 0, 7, 8 or 15 searched, and with
+       the masks 0x5555, 0xAAAA, 0x00FF and 0xFF00. Besides the bit-exact
+       check, the generator checks the numerics rules in the model: a
+       transform-precoded layer and every layer of an mmse job carry the LLRs
+       of the mmse job whatever the mask, the SINR records do not depend on
+       mode or mask, and a las job with every layer transform-precoded uses no
+       iteration. CNT_CYCLES is checked as in top_shape_sweep, so the fourth
+       dl_mf cycle per RE of a searched job with transform-precoded layers is
+       charged under every mask.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_mode_neighbours
+     - mmse and las REs of different cells meet in every unit. Top case
+       mode_neighbours_reduced rings four cells back to back with reads
+       answered at once, each running three jobs of one 16x4 input that
+       alternate mmse and las, with transform-precoded layers in cell 1 and
+       iter_budget 0 and cap 1 in cell 3. Reach checks fail the case unless
+       each cell's first job, of the other mode, has started when the next
+       cell reads its first tile. The generator checks that the las job with
+       iter_budget 0 writes the same LLRs and SINR as the mmse jobs. It passed
+       at seeds 1 to 6. Top case mode_neighbours_full runs the same jobs with
+       a 20x8 input at full size, where it passed at seeds 1 to 3.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_budget_tile_edge
+     - Budgets that run out at a tile boundary. Top case
+       budget_tile_edge_reduced runs one 16x4 las job of ten one-symbol PRBs in
+       2-PRB blocks at cap 8 with an iter_budget one iteration below, equal to
+       and one above the iterations of tiles 0 and 1 (the first turn and the
+       first block) and of tiles 0 to 4 (inside a turn and a block), equal to
+       and one below the whole job's need, of three tiles at cap 1, of 0 at
+       cap 16, and of 2^31 - 1 and 2^31. A descriptor with cap 0 then fails
+       with 0x0B. The generator checks the iterations and that exactly the REs
+       after the tile are degraded when the budget ends on the boundary. Top
+       case budget_tile_edge_full runs the same with a 24x12 job, whose REs
+       spread over four engines. All bit-exact with C4 and C5 matching.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_value_limits
+     - Channel, IQ and noise words at their limits. Top case
+       value_limits_reduced runs 16x4, 4x4 and 1x1 jobs of eight one-PRB
+       blocks: an all-zero channel with noise 0, 1 and 0xFFFFFFFF, every
+       channel and IQ entry at -32768-32768j with zero noise, channels of rank
+       2 with noise 0 and 1, a channel of rank layers-1 with a noise variance
+       of 1/256 of its strongest column, and a full-scale channel under zero
+       IQ, each as las at cap 16, mmse and las at cap 1. Top case
+       value_limits_full runs the same blocks in a 32x16 and a 16x16 job. From
+       the numerics the generator expects LLRs of 0 in every all-zero block,
+       the SINR of a dropped pivot (-72.23 dB) in the all-zero blocks with
+       noise 0 and 1 and below -40 dB with noise 0xFFFFFFFF, every pivot after
+       the first dropped in the equal-column block and none in the rank
+       layers-1 block, and C0[25] in every job. All bit-exact, with output
+       buffers starting at 0x80.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_nr_order
+     - LLR byte order and NR bit labels, and the SINR records, against an
+       independent computation. Top cases nr_order_reduced (16x4, 9x3 and
+       16x1) and nr_order_full (32x16 and 20x7) run clean jobs of every
+       modulation at 32 dB as las and mmse. Besides the bit-exact check, the
+       generator reads each LLR at the byte ``(s*prb_count*12 + r)*qm + k`` of
+       the interface specification and requires it non-zero with the sign of
+       bit k as the channel generator modulated it, and requires every SINR
+       entry within 0.1 dB of the unbiased MMSE SINR computed in double
+       precision from the quantized channel and noise word, and 0 past the
+       last layer.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_x_shift_negative
+     - x shifts below 0 and c exponents at their top. No earlier case gave an
+       x shift v_l below 0 or a c exponent above 25. Top case x_shift_reduced
+       runs four 256QAM layers of nearly parallel full-scale columns whose
+       pivots are kept while their x shifts reach -1, under clean and
+       full-scale IQ with noise words of 0 and 16, as las, mmse and las with
+       layers 0 and 2 transform-precoded. Top case x_shift_full does the same
+       with sixteen layers, whose x shifts reach -2, and with copies of one
+       column turned by 45 degrees per layer, whose c exponents reach 27. The
+       generator checks both limits and a saturated x in the model, and every
+       job is bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_z_wide
+     - z0 and z past 2^31, where no earlier case went beyond 2^30.1. Top case
+       z_wide_full runs a 32x16 las job of strongly correlated real 256QAM
+       columns of 24 LSB with layer 0 sent at +480 grid units and the
+       transform-precoded layers 1 to 15 at -30. The start of layer 0 is
+       clamped at 15 and the estimates of the other layers are cancelled, so
+       in both blocks the largest magnitude of z0 and of z at the final points
+       lies above 2^31, which the generator checks in the model (about
+       2^31.3). The same input runs with layers 0 and 1 searched, and as mmse.
+       All bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_clamp_mix
+     - Steps of QPSK and of 256QAM layers cut by the edge rule at both grid
+       edges, also in one RE. Following the moves of every earlier case of
+       ``dv/model/mkcases.py`` in the model, only hot_input_full had an RE
+       with both kinds cut, and no reduced case had one, because an MMSE start
+       mostly lies on the side of the optimum. Top case
+       clamp_mix_reduced runs a 16x4 las job of alternate QPSK and 256QAM
+       layers whose columns are correlated with a shared column, the 256QAM
+       ones stronger, and in which three symbols in ten are sent 1.5 to 5
+       times beyond their grid, so the start often lies on the wrong side of a
+       far optimum. It runs at cap 16 and cap 3. The generator follows every
+       winning move in the model and fails unless QPSK and 256QAM steps are
+       cut at both edges and at least two REs have both kinds cut. Top case
+       clamp_mix_full runs the same with a 32x16 job. All bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_staging_14sym
+     - Turns of 14-symbol tiles fill the LLR staging. Each RE keeps 8 bytes
+       per layer in staging, so at full size a 14-symbol tile takes 21,504
+       bytes, and two turns of eight such tiles take the whole 336 KiB. No
+       earlier case had tiles of more than 12 symbols with 16 layers. Top case
+       staging_14sym_full rings a 16x16 mmse job of 17 PRBs (turns of 1, 8 and
+       8 tiles) and a 20x16 las job of 12 PRBs in 4-PRB blocks (turns of 4 and
+       8) together on two cells, and staging_14sym_reduced does the same with
+       16x4 and 12x4 jobs. All bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_noise_clip
+     - sigma^2 clipped at 2^47 - 1, so that 1/sigma^2 takes its largest
+       exponent, 62, which no earlier case of ``dv/model/mkcases.py`` reached
+       (60 at most). Top case noise_clip_reduced runs a 16x4 job whose channel
+       columns hold two taps of one LSB, so the block shift is -21, under
+       noise words of 2^30, 0xFFFFFFFF, 2^31 and 2^26, with full-scale IQ and
+       IQ at the noise level, as las, mmse and las with a transform-precoded
+       layer. Top case noise_clip_full does the same with a 32x16 job. The
+       generator checks the clip, the exponent and a saturated Lambda in the
+       model, and every job is bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_scale_carry
+     - The rule that an LLR scale mantissa rounding up to 2^16 becomes 2^15
+       with the exponent one lower. Following dl_chan in the model over every
+       block of the earlier cases of ``dv/model/mkcases.py``, no layer took
+       this rule. Top case scale_carry_reduced runs a 16x4 block whose noise
+       word of 36,451,275 (found by a search over noise words) makes the
+       mantissa of its 64QAM layer carry, as mmse, las with iter_budget 0 and
+       las, so the MMSE soft bits of that layer use the carried scale. Top
+       case scale_carry_full does the same with a 32x4 block. The generator
+       checks the carry in the model, and every job is bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_l_saturated
+     - L and W at their saturation limit of 2^25 - 1. Following dl_chan in the
+       model over every block of the earlier cases of ``dv/model/mkcases.py``,
+       neither L nor W ever saturated, and neither did U or A. Top case
+       l_sat_reduced runs four blocks of a 16x4 job whose columns are strongly
+       correlated with one shared column and one of them 2^-6 to 2^-10 as
+       strong, so that L saturates below that pivot in every block and W in
+       some, while every pivot is kept, under noise words of 0, 1 and 32, as
+       las, mmse and las with layer 0 transform-precoded. Top case l_sat_full
+       runs two such blocks of a 32x16 job with four weak layers. The model
+       reports the largest L and W entry of a block (``l_peak``, ``w_peak``),
+       and the generator checks both limits. Every job is bit-exact. No
+       stimulus we tried saturated A.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_corner_fuzz
+     - Random jobs whose blocks draw the numeric corners of the cases above.
+       ``corner_fuzz_job`` in ``dv/model/mkcases.py`` draws the shape, mode,
+       mask, cap and budget of each job, and for each block a channel kind
+       (Rayleigh at a random level, nearly parallel, correlated with weak
+       columns, one-LSB taps, full scale, or with zero columns), a noise word
+       (0, 1, from the channel power, random or 0xFFFFFFFF) and IQ that is
+       clean, sent up to five times beyond the grid, full scale, at the noise
+       level or zero. Top cases corner_fuzz_reduced (12 jobs, seed 750) and
+       corner_fuzz_full (6 jobs, seed 751) are bit-exact, with output buffers
+       starting at 0x80. Outside the suite, seeds 1000 to 1039 in the reduced
+       build (16 jobs each) and 1100 to 1115 in the full build (10 jobs each)
+       passed at testbench seeds 1 and 2, and seeds 1000 to 1019 and 1100 to
+       1107 also at read and write latency means of 4 cycles, at 25% ready and
+       valid, and with random stalls and EXOKAY responses.
+     - top
+     - passing, not yet in a run of the whole suite
+   * - top_single_layer_stride
+     - With one layer llr_stride is not used. Top case
+       single_layer_stride_reduced runs one-layer jobs with llr_stride 1,
+       0xFFFFFFFF, 0x12345677 and 64, which is below the buffer size. All
+       validate and are bit-exact.
+     - top
+     - passing, not yet in a run of the whole suite
 
 Targets
 =======

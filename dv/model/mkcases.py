@@ -10,8 +10,10 @@ sys.path.append(os.path.dirname(os.path.abspath(__file__)))
 
 import numpy as np  # noqa: E402
 
+from dlmodel import constants as K  # noqa: E402
 from dlmodel import fixed, gen, tlm  # noqa: E402
 from dlmodel.case import GENERATOR, HEADER, Case, assert_apart  # noqa: E402
+from dlmodel.tlm import BEAT  # noqa: E402
 
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', 'tests', 'cases')
 MIB = 1 << 20
@@ -1185,6 +1187,1091 @@ def addr_carry_reduced():
     c.service(6, 2)
     c.check_counters()
     return c
+
+
+# Shapes and values end to end
+
+POISON = 0x80   # never an LLR, which saturates at +-127, and never the high byte of a SINR entry
+
+
+# dl_chan cycles of a block as the scheduler charges them, and streams per dl_mf cycle
+CHAN_BLOCK_CYCLES = {'full': 391, 'reduced': 101}
+MF_COLS = 16
+
+
+def cycle_charge(size, d):
+    """CNT_CYCLES charged for a job: per tile the larger of its share of its block's dl_chan cycles and
+    its dl_mf cycles, ceil(streams/16) + 1 per RE and one more in a searched job with
+    transform-precoded layers."""
+    every = (1 << d.layers) - 1
+    searched = d.mode == 1 and d.tp & every != every
+    re_cycles = -(-d.streams // MF_COLS) + 1 + int(searched and d.tp & every != 0)
+    per_block = tlm.chblk_prbs(d.chblk)
+    total = 0
+    for prb in range(d.prb_count):
+        tiles = min(per_block, d.prb_count - (prb - prb % per_block))
+        total += max(-(-CHAN_BLOCK_CYCLES[size] // tiles), 12 * d.symbols * re_cycles)
+    return total
+
+
+def read_cycle_counters(c):
+    """Read back each cell's CNT_CYCLES, which the model does not count."""
+    totals = {}
+    for cell, _, _, job, comp in c.block.records:
+        if job is not None and comp.status == tlm.ST_OK:
+            totals[cell] = totals.get(cell, 0) + cycle_charge(c.size, job.desc)
+    for cell in sorted(totals):
+        c.act('read', tlm.cell_reg(cell, tlm.C_CNT_CYCLES), totals[cell] & 0xFFFFFFFF, 0xFFFFFFFF)
+
+
+def poison_outputs(c, descs):
+    """Fill the output buffers before the run, so that a byte the block leaves unwritten fails
+    even where its expected value is 0."""
+    for d in descs:
+        for base, length in tlm.output_spans(d):
+            c.mem.write(base, bytes([POISON]) * length)
+
+
+def job_outputs(c, position):
+    job = c.block.records[position][3]
+    return job.desc, dict(job.outputs)
+
+
+def llr_grid(d, outputs, layer):
+    """LLRs of one layer as [symbol][subcarrier index r][bit k], read at the byte
+    (s*prb_count*12 + r)*qm + k of the interface specification."""
+    data = outputs[d.llr + layer * d.llr_stride]
+    return np.frombuffer(data, dtype=np.int8).reshape(d.symbols, 12 * d.prb_count, d.qm_bits(layer))
+
+
+def sinr_entries(d, outputs):
+    data = outputs[d.sinr]
+    return np.frombuffer(data, dtype='<i2').reshape(d.nblocks(), 16)
+
+
+def assert_llr_signs(c, position, jd):
+    """Every LLR is non-zero and positive exactly where the sent bit is 0."""
+    d, outputs = job_outputs(c, position)
+    for layer in range(d.layers):
+        llr = llr_grid(d, outputs, layer)
+        bits = np.asarray(jd.bits[layer])
+        assert (llr != 0).all() and ((llr > 0) == (bits == 0)).all(), (c.name, position, layer)
+
+
+def double_sinr_db(jd, block):
+    """Unbiased MMSE SINR of every layer of a block in double precision, from the quantized H and
+    the noise word."""
+    h = np.asarray(jd.h[block], dtype=complex)
+    sigma2 = jd.noise[block] / 16.0
+    inverse = np.linalg.inv(np.conj(h) @ h.T + sigma2 * np.eye(jd.layers))
+    nu = sigma2 * np.real(np.diag(inverse))
+    return 10 * np.log10((1 - nu) / nu)
+
+
+def assert_sinr_records(c, position, jd, tolerance_db=0.1):
+    """SINR records in Q7.8 dB within the tolerance of the double-precision value, 0 past the last layer."""
+    d, outputs = job_outputs(c, position)
+    records = sinr_entries(d, outputs)
+    for b in range(d.nblocks()):
+        got = records[b, :d.layers] / 256.0
+        want = double_sinr_db(jd, b)
+        assert np.abs(got - want).max() < tolerance_db, (c.name, b, got, want)
+        assert not records[b, d.layers:].any()
+
+
+def shape_job(seed, rng, streams, layers):
+    shape = dict(streams=streams, layers=layers, qm=[int(q) for q in rng.integers(0, 4, size=layers)],
+                 tp=int(rng.integers(0, 1 << layers)) if rng.random() < 0.25 else 0,
+                 prb_count=int(rng.integers(1, 3)), symbols=int(rng.integers(1, 3)), chblk=int(rng.integers(0, 3)))
+    jd = gen.make_job(seed, snr_db=float(rng.uniform(4, 30)), **shape)
+    fields = dict(mode=int(rng.random() < 0.75), cap=int(rng.integers(1, 17)),
+                  budget=int(rng.choice([10 ** 6, 10 ** 6, rng.integers(0, 40)])),
+                  prb_start=int(rng.integers(0, 274 - shape['prb_count'])))
+    return jd, fields
+
+
+def shape_sweep(name, size, shapes, seed, description):
+    """One small job per (layers, streams) pair, dealt over eight cells and rung together."""
+    c = Case(name, size, description)
+    rng = np.random.default_rng(seed)
+    per_cell = -(-len(shapes) // 8)
+    ring = max(8, 1 << (per_cell - 1).bit_length())
+    for cell in range(8):
+        c.add_cell(cell, 0x01_0000_0000 + cell * 0x0100_0000, 4 * MIB, dring_size=ring, cring_size=ring)
+    descs = []
+    for i, (layers, streams) in enumerate(shapes):
+        jd, fields = shape_job(seed * 1000 + i, rng, streams, layers)
+        descs.append(c.add_job(i % 8, jd, slot=i, tag=0x5E000000 + seed * 0x1000 + i, **fields))
+    poison_outputs(c, descs)
+    c.start()
+    for cell in range(8):
+        c.doorbell(cell)
+    for cell in range(8):
+        c.service(cell, c.cells[cell].prod)
+    c.check_counters()
+    read_cycle_counters(c)
+    assert all(r[4].status == 0 for r in c.block.records)
+    assert sorted((r[3].desc.layers, r[3].desc.streams) for r in c.block.records) == sorted(shapes)
+    return c
+
+
+@builder
+def shape_sweep_reduced():
+    shapes = [(layers, streams) for layers in range(1, 5) for streams in range(layers, 17)]
+    return shape_sweep('shape_sweep_reduced', 'reduced', shapes, 600, 'every layer count from 1 to 4 with every '
+                       'stream count from the layer count to 16, one small job each of random modulations, '
+                       'transform precoding, mode, cap, budget, block size, symbols and PRBs, on eight cells')
+
+
+@builder
+def shape_sweep_full():
+    rng = np.random.default_rng(601)
+    shapes = []
+    for layers in range(1, 17):
+        streams = {layers, 16, 17, 32, int(rng.integers(max(layers, 18), 32))}
+        if layers < 15:
+            streams.add(int(rng.integers(layers + 1, 16)))
+        shapes += [(layers, s) for s in sorted(streams)]
+    return shape_sweep('shape_sweep_full', 'full', shapes, 602, 'every layer count from 1 to 16, each with as many '
+                       'streams as layers, 16, 17 and 32 streams and a random count on either side of 16, one small '
+                       'job each of random modulations, transform precoding, mode, cap, budget, block size, symbols '
+                       'and PRBs, on eight cells')
+
+
+@builder
+def symbols_prbs_reduced():
+    c = Case('symbols_prbs_reduced', 'reduced', 'every symbol count from 1 to 14, each with its own PRB count from '
+             '1 to 17, block size and first PRB, so that first turns of 1 to 7 tiles, short last blocks and LLR rows '
+             'at every byte offset occur, las and mmse on three cells')
+    for cell in range(3):
+        c.add_cell(cell, 0x01_4000_0000 + cell * 0x0100_0000, 8 * MIB, dring_size=8, cring_size=8)
+    prbs = [9, 1, 17, 2, 10, 3, 11, 4, 13, 5, 16, 6, 7, 12]
+    rng = np.random.default_rng(610)
+    descs = []
+    for i, (symbols, prb_count) in enumerate(zip(range(1, 15), prbs)):
+        streams = int(rng.integers(1, 17))
+        layers = int(rng.integers(1, min(4, streams) + 1))
+        jd = gen.make_job(611 + i, streams=streams, layers=layers,
+                          qm=[int(q) for q in rng.integers(0, 4, size=layers)], prb_count=prb_count,
+                          symbols=symbols, chblk=symbols % 3, snr_db=float(rng.uniform(6, 24)))
+        prb_start = (0, 273 - prb_count, int(rng.integers(0, 274 - prb_count)))[i % 3]
+        descs.append(c.add_job(i % 3, jd, mode=int(i % 4 != 3), cap=int(rng.integers(2, 17)), budget=10 ** 6,
+                               prb_start=prb_start, slot=0x700 + i, tag=0x5B000000 + i))
+    poison_outputs(c, descs)
+    c.start()
+    for cell in range(3):
+        c.doorbell(cell)
+    for cell in range(3):
+        c.service(cell, c.cells[cell].prod)
+    c.check_counters()
+    read_cycle_counters(c)
+    assert all(r[4].status == 0 for r in c.block.records)
+
+    # first turns take the PRBs beyond a multiple of eight, rounded up to whole blocks
+    first_turns = set()
+    for d in descs:
+        per_block = tlm.chblk_prbs(d.chblk)
+        rest = d.prb_count % 8
+        first_turns.add(min(d.prb_count, tlm.ceil_to(rest, per_block)) if rest else 8)
+    assert set(range(1, 8)) <= first_turns, first_turns
+    offsets = {(s * d.prb_count * 12 * d.qm_bits(l)) % BEAT for d in descs for l in range(d.layers)
+               for s in range(d.symbols)}
+    assert offsets == set(range(0, BEAT, 8)), offsets
+    return c
+
+
+def tp_mask_case(name, size, description, jd, las_masks, mmse_masks, budget_masks, cap=12):
+    """One input under many transform-precoding masks, las in cell 0 and mmse in cell 1. Under each
+    mask of budget_masks the budget gives the RE in the middle of tile 1 one iteration and every later
+    RE none."""
+    c = Case(name, size, description)
+    ring = 1 << (len(las_masks) + len(budget_masks) - 1).bit_length()
+    c.add_cell(0, 0x01_8000_0000, 4 * MIB, dring_size=ring, cring_size=ring)
+    c.add_cell(1, 0x01_9000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    shared = {0: None, 1: None}
+    descs = []
+    runs = [(0, mask, dict(mode=1, cap=cap, budget=10 ** 6)) for mask in las_masks]
+    runs += [(1, mask, dict(mode=0, cap=cap, budget=0)) for mask in mmse_masks]
+    for mask in budget_masks:
+        iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6, tp=mask)
+        runs.append((0, mask, dict(mode=1, cap=cap, budget=sum(iters[:18 * jd.symbols]) + 1)))
+    for i, (cell, mask, fields) in enumerate(runs):
+        first = shared[cell]
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(cell, jd, images=first is None, tp=mask, prb_start=90, slot=0x800 + i, tag=0x7A000000 + i,
+                      **inputs, **fields)
+        shared[cell] = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(0)
+    c.doorbell(1)
+    c.service(0, len(las_masks) + len(budget_masks))
+    c.service(1, len(mmse_masks))
+    c.check_counters()
+    read_cycle_counters(c)
+
+    # Transform-precoded layers and every layer of an mmse job get the MMSE soft bits, and the
+    # SINR does not depend on the mode or the mask.
+    every = (1 << jd.layers) - 1
+    records = {(r[0], r[1]): r for r in c.block.records}
+    mmse = job_outputs(c, c.block.records.index(records[1, 0]))
+    for key, (_, _, _, job, comp) in records.items():
+        d, outputs = job.desc, dict(job.outputs)
+        assert outputs[d.sinr] == mmse[1][mmse[0].sinr]
+        for layer in range(jd.layers):
+            same = (llr_grid(d, outputs, layer) == llr_grid(mmse[0], mmse[1], layer)).all()
+            if key[0] == 1 or d.tp >> layer & 1:
+                assert same, (key, layer)
+        if d.mode == 0 or d.tp == every:
+            assert comp.iters == 0 and comp.degraded == 0, key
+        else:
+            assert comp.iters > 0, key
+    assert records[0, 0][4].degraded == 0
+    assert all(records[0, len(las_masks) + i][4].degraded > 0 for i in range(len(budget_masks)))
+    return c
+
+
+@builder
+def tp_masks_reduced():
+    jd = gen.make_job(620, streams=12, layers=4, qm=[0, 3, 1, 2], prb_count=2, symbols=2, snr_db=6)
+    return tp_mask_case('tp_masks_reduced', 'reduced', 'one 12x4 input of QPSK, 256QAM, 16QAM and 64QAM layers '
+                        'under every transform-precoding mask, as las in cell 0 and mmse in cell 1, and as las with a '
+                        'budget that runs out in tile 1 under two masks', jd, range(16), range(16), (0b0101, 0b1110))
+
+
+@builder
+def tp_masks_full():
+    jd = gen.make_job(621, streams=24, layers=16, qm=[0, 3, 1, 2] * 4, prb_count=2, symbols=1, snr_db=8)
+    singles = [1 << k for k in range(16)]
+    las = [0] + singles + [0xFFFF ^ (1 << k) for k in (0, 7, 8, 15)] + [0x5555, 0xAAAA, 0x00FF, 0xFF00, 0xFFFF]
+    return tp_mask_case('tp_masks_full', 'full', 'one 24x16 input of all four modulations as las with no, each single '
+                        'and every layer transform-precoded, with one searched layer at 0, 7, 8 and 15, and with '
+                        'alternating and half masks, as mmse with and without a mask, and as las with a budget that '
+                        'runs out in tile 1 under two masks', jd, las, (0, 0x8001), (0x0F0F, 0x7FFE))
+
+
+@builder
+def prb_span_reduced():
+    c = Case('prb_span_reduced', 'reduced', 'jobs over every PRB of the carrier, so that PRB, block and tile '
+             'numbers pass 255: a 2x1 QPSK las job of 273 1-PRB blocks, a 3x2 las job of 256QAM and 16QAM in 69 '
+             '4-PRB blocks whose budget runs out at the end of tile 260, and a 1x1 256QAM mmse job of 200 PRBs '
+             'from PRB 73 in 2-PRB blocks of 2 symbols')
+    c.add_cell(6, 0x02_4000_0000, 16 * MIB)
+    first = gen.make_job(670, streams=2, layers=1, qm=[0], prb_count=273, symbols=1, chblk=0, snr_db=8)
+    second = gen.make_job(671, streams=3, layers=2, qm=[3, 1], prb_count=273, symbols=1, chblk=2, snr_db=12)
+    third = gen.make_job(672, streams=1, layers=1, qm=[3], prb_count=200, symbols=2, chblk=1, snr_db=30)
+    iters = iterations_per_re(second, mode=1, cap=6, budget=10 ** 6)
+    budget = sum(iters[:12 * 261])
+    descs = [c.add_job(6, first, mode=1, cap=4, budget=10 ** 6, prb_start=0, slot=0xE00, tag=0x5A000000),
+             c.add_job(6, second, mode=1, cap=6, budget=budget, prb_start=0, slot=0xE01, tag=0x5A000001),
+             c.add_job(6, third, mode=0, cap=16, budget=0, prb_start=73, slot=0xE02, tag=0x5A000002)]
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(6)
+    c.service(6, 3)
+    c.check_counters()
+    comps = [r[4] for r in c.block.records]
+    assert [d.nblocks() for d in descs] == [273, 69, 100]
+    assert comps[1].iters == budget and comps[1].degraded == 12 * (273 - 261)
+    assert all(comp.status == 0 for comp in comps)
+    return c
+
+
+@builder
+def single_layer_stride_reduced():
+    c = Case('single_layer_stride_reduced', 'reduced', 'one-layer jobs whose unused llr_stride is 1, 0xFFFFFFFF, '
+             'a value that is no multiple of 64 and one below the buffer size, which must validate and run')
+    cs = c.add_cell(5, 0x02_8000_0000, 4 * MIB)
+    shapes = [(1, 0, 3, 1, 1), (16, 3, 2, 0xFFFFFFFF, 0), (4, 2, 1, 0x12345677, 1), (9, 1, 2, 64, 1)]
+    descs = []
+    for i, (streams, qm, prb_count, stride, mode) in enumerate(shapes):
+        jd = gen.make_job(680 + i, streams=streams, layers=1, qm=[qm], prb_count=prb_count, symbols=3, chblk=i % 3,
+                          snr_db=14)
+        d = c.add_job(5, jd, mode=mode, cap=16, budget=10 ** 6, prb_start=30 * i, llr_stride=stride,
+                      slot=0xF00 + i, tag=0x1A7E0000 + i)
+        assert tlm.validate(d, 5, cs.win_base, cs.win_limit, 16, 4)[0] == tlm.ST_OK
+        descs.append(d)
+    assert descs[3].llr_stride < descs[3].llr_size(0)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(5)
+    c.service(5, len(shapes))
+    c.check_counters()
+    return c
+
+
+def near_parallel(seed, streams, layers, eps, rotate, level=32767):
+    """Columns that copy one random column, those named in the rotate mask turned by 45 degrees per
+    layer index, with a perturbation of eps of the column's level, scaled to the given peak."""
+    rng = np.random.default_rng(seed)
+    base = rng.standard_normal(streams) + 1j * rng.standard_normal(streams)
+    h = np.array([base * np.exp(1j * np.pi / 4 * l * (rotate >> l & 1))
+                  + eps * (rng.standard_normal(streams) + 1j * rng.standard_normal(streams)) for l in range(layers)])
+    return gen.quantize(h / np.abs(h).max() * level)
+
+
+def x_shift_job(seed, streams, layers, channels):
+    """One 1-PRB, 1-symbol block per (channel, noise word, IQ) of 256QAM layers. IQ is 'clean' (the
+    channel's signal with a noise of 2 LSB rms) or 'full' (full scale)."""
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=[3] * layers, prb_count=len(channels), symbols=1,
+                      snr_db=30)
+    rng = np.random.default_rng(seed + 1)
+    jd.h = np.array([h for h, _, _ in channels])
+    jd.noise = [word for _, word, _ in channels]
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for b, (h, _, iq) in enumerate(channels):
+        if iq == 'full':
+            y[b] = full_scale(rng, y[b].shape)
+        else:
+            clean = jd.x[:, 12 * b:12 * b + 12, :] @ h
+            y[b] = gen.quantize(clean + 2 * (rng.standard_normal(clean.shape) + 1j * rng.standard_normal(clean.shape)))
+    jd.y = y
+    return jd
+
+
+def x_shift_case(name, size, description, jd, tp, least_shift, widest_exponent):
+    c = Case(name, size, description)
+    c.add_cell(0, 0x02_C000_0000, 4 * MIB)
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=16, budget=0),
+                                dict(mode=1, cap=16, budget=10 ** 6, tp=tp))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(0, jd, images=first is None, prb_start=33, slot=0xA00 + i, tag=0x75F70000 + i, **inputs,
+                      **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(0)
+    c.service(0, len(descs))
+    c.check_counters()
+
+    # the x shift v_l goes below 0, so the A product is shifted left, and x saturates
+    n_layers = c.params['n_layers']
+    coefs = [fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=n_layers)
+             for b in range(jd.nblocks)]
+    assert min(int(co['a_xshift'][:jd.layers].min()) for co in coefs) <= least_shift
+    assert max(int(co['c_exp'][:jd.layers].max()) for co in coefs) == widest_exponent
+    assert 'x' in corner_hits(jd, descs[0], n_layers=n_layers)
+    return c
+
+
+@builder
+def x_shift_reduced():
+    channels = [(near_parallel(61, 16, 4, 0.0204, 0x2), 0, 'clean'), (near_parallel(61, 16, 4, 0.0204, 0x2), 16, 'full'),
+                (near_parallel(88, 16, 4, 0.0158, 0x8), 16, 'clean'), (near_parallel(117, 16, 4, 0.0161, 0x4), 0, 'clean')]
+    jd = x_shift_job(690, 16, 4, channels)
+    return x_shift_case('x_shift_reduced', 'reduced', 'four 256QAM layers of nearly parallel full-scale columns, '
+                        'whose pivots are kept but leave x shifts below 0, under clean and full-scale IQ with noise '
+                        'words of 0 and 16, as las, mmse and las with layers 0 and 2 transform-precoded', jd, 0b0101,
+                        -1, 25)
+
+
+@builder
+def x_shift_full():
+    copies = near_parallel(693, 32, 16, 0, 0xFFFF)
+    channels = [(near_parallel(7, 32, 16, 0.0245, 0x2198), 0, 'clean'),
+                (near_parallel(7, 32, 16, 0.0245, 0x2198), 16, 'full'), (copies, 0, 'clean'), (copies, 0, 'full')]
+    jd = x_shift_job(691, 32, 16, channels)
+    return x_shift_case('x_shift_full', 'full', 'sixteen 256QAM layers of nearly parallel full-scale columns whose x '
+                        'shifts go down to -2, and copies of one column turned by 45 degrees per layer, whose c '
+                        'exponents reach 27, under clean and full-scale IQ with zero noise, as las, mmse and las with '
+                        'alternate layers transform-precoded', jd, 0x5555, -2, 27)
+
+
+def wide_z_channel(seed, streams, layers, rho, level):
+    """Real columns with correlation rho to one shared column, scaled to the given peak."""
+    rng = np.random.default_rng(seed)
+    base = rng.standard_normal(streams)
+    h = np.array([np.sqrt(rho) * base + np.sqrt(1 - rho) * rng.standard_normal(streams) for _ in range(layers)])
+    return gen.quantize(h / np.abs(h).max() * level)
+
+
+@builder
+def z_wide_full():
+    c = Case('z_wide_full', 'full', 'a 32x16 las job of strongly correlated 256QAM columns of 24 LSB, layer 0 sent at '
+             '+480 grid units, far beyond its grid, and the transform-precoded layers 1 to 15 at -30, so that the '
+             'residual of layer 0 after its clamped start and the cancelled estimates passes 2^31 and stays there, '
+             'then the same with layers 0 and 1 searched, and mmse')
+    c.add_cell(1, 0x02_E000_0000, 4 * MIB)
+    jd = gen.make_job(695, streams=32, layers=16, qm=[3] * 16, prb_count=2, symbols=1, snr_db=30)
+    jd.h = np.array([wide_z_channel(743, 32, 16, 0.98, 24), wide_z_channel(757, 32, 16, 0.97, 24)])
+    sent = np.full(16, -30.0)
+    sent[0] = 30 * 16
+    rows = np.array([sent, 1j * sent] * 6)
+    jd.y = np.array([gen.quantize(rows @ h)[None] for h in jd.h])
+    jd.noise = [0, 0]
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, tp=0xFFFE), dict(mode=1, tp=0xFFFC), dict(mode=0, tp=0))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(1, jd, images=first is None, cap=16, budget=10 ** 6, prb_start=222, slot=0xA10 + i,
+                      tag=0x2A1D0000 + i, **inputs, **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(1)
+    c.service(1, len(descs))
+    c.check_counters()
+
+    # z0 and the z of every search point stay past 2^31 in both blocks
+    for b in range(2):
+        coef = fixed.chan_block(jd.h[b], 0, jd.qm, 0xFFFE, 16, 32)
+        z0, d0, _ = fixed.mf_batch(coef, jd.y[b].reshape(-1, 32), 1, 0xFFFE)
+        _, z, _, _, _ = fixed.las_batch(coef, z0, d0, 16, fixed.search_mask(0xFFFE, 16, 16))
+        assert min(np.abs(z0).max(), np.abs(z).max()) > 1 << 31
+    assert np.abs(jd.y.real).max() <= 32767 and np.abs(jd.y.imag).max() <= 32767
+    return c
+
+
+def boosted_job(seed, streams, layers, qm, prb_count, symbols, chblk=0):
+    """Correlated columns, the 256QAM ones stronger than the others, and symbols of which three in
+    ten are sent 1.5 to 5 times beyond their grid. The MMSE start then often lies on the wrong side
+    of a far optimum, so the search takes steps that the edge rule cuts, for QPSK as for 256QAM."""
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols, chblk=chblk)
+    rng = np.random.default_rng(seed + 1)
+    per_block = tlm.chblk_prbs(chblk)
+    norm = np.array([1 / np.sqrt(K.ENERGY[q]) for q in qm])
+    h = np.zeros(jd.h.shape, dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    noise = []
+    for b in range(jd.nblocks):
+        snr = 10 ** (rng.uniform(5, 30) / 10)
+        rho = rng.uniform(0.3, 0.95)
+        amp = np.where(np.array(qm) == 3, rng.uniform(1, 6), 1.0)
+        base = rng.standard_normal(streams) + 1j * rng.standard_normal(streams)
+        own = rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams))
+        turn = np.exp(2j * np.pi * rng.random((layers, 1)))
+        scale = gen.AGC_RMS * np.sqrt(2) / np.sqrt(layers + 1 / snr)
+        h[b] = gen.quantize((np.sqrt(rho) * base * turn + np.sqrt(1 - rho) * own) * amp[:, None] / np.sqrt(2)
+                            / amp.max() * scale)
+        sigma2 = scale ** 2 / snr
+        noise.append(int(round(16 * sigma2)))
+        for p in range(b * per_block, min((b + 1) * per_block, prb_count)):
+            count = 12 * symbols
+            grid = [np.arange(-K.PAM_MAX[q], K.PAM_MAX[q] + 1, 2) for q in qm]
+            sent = np.array([[rng.choice(g) + 1j * rng.choice(g) for g in grid] for _ in range(count)])
+            boost = np.where(rng.random((count, layers)) < 0.3, rng.uniform(1.5, 5, size=(count, layers)), 1)
+            wander = np.sqrt(sigma2 / 2) * (rng.standard_normal((count, streams)) + 1j * rng.standard_normal((count, streams)))
+            y[p] = gen.quantize((sent * boost * norm) @ h[b] + wander).reshape(symbols, 12, streams)
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    return jd
+
+
+def clamped_moves(coef, z0, d0, cap, searched):
+    """Per RE, the (qm, edge) of every winning move whose step the edge rule cut."""
+    z = np.array(z0, dtype=np.int64)
+    d = np.array(d0, dtype=np.int64)
+    rows = np.arange(z.shape[0])
+    done = np.zeros(z.shape[0], dtype=bool)
+    found = [set() for _ in rows]
+    for _ in range(cap):
+        raw = 2 * fixed.rnd_array(z * coef['rinv_m'], coef['rinv_e'])
+        lam, f = fixed.lanes_array(z, d, coef['gpp'], coef['rinv_m'], coef['rinv_e'], coef['pam_max'])
+        f = np.where(searched & (lam != 0), f, np.iinfo(np.int64).max)
+        best = np.argmin(f, axis=1)
+        move = ~done & (f[rows, best] < 0)
+        done |= ~move
+        for r in np.nonzero(move & (raw[rows, best] != lam[rows, best]))[0]:
+            found[r].add((coef['qm'][best[r] % coef['n_layers']], 'high' if raw[r, best[r]] > 0 else 'low'))
+        step = np.where(move, lam[rows, best], 0)
+        z -= step[:, None] * coef['g'][:, best].T
+        d[rows, best] += step
+    return found
+
+
+def clamp_case(name, size, description, jd):
+    c = Case(name, size, description)
+    c.add_cell(7, 0x03_0000_0000, 4 * MIB)
+    first = c.add_job(7, jd, mode=1, cap=16, budget=10 ** 6, prb_start=120, slot=0xA20, tag=0xC1A90000)
+    second = c.add_job(7, jd, images=False, mode=1, cap=3, budget=10 ** 6, prb_start=120, slot=0xA21,
+                       tag=0xC1A90001, iq=first.iq, h=first.h, noise=first.noise)
+    poison_outputs(c, [first, second])
+    c.start()
+    c.doorbell(7)
+    c.service(7, 2)
+    c.check_counters()
+
+    # steps of QPSK and 256QAM layers cut at both edges, and REs in which both kinds are cut
+    n_layers = c.params['n_layers']
+    every = set()
+    both = 0
+    for b in range(jd.nblocks):
+        coef = fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=n_layers)
+        per_block = tlm.chblk_prbs(jd.chblk)
+        y = jd.y[b * per_block:(b + 1) * per_block].reshape(-1, jd.streams)
+        z0, d0, _ = fixed.mf_batch(coef, y, 1, 0)
+        for cut in clamped_moves(coef, z0, d0, 16, coef['search']):
+            every |= cut
+            both += {q for q, _ in cut} >= {0, 3}
+    assert every >= {(q, edge) for q in (0, 3) for edge in ('high', 'low')}, every
+    assert both >= 2, both
+    return c
+
+
+@builder
+def clamp_mix_reduced():
+    jd = boosted_job(700, 16, 4, [0, 3, 0, 3], 2, 2)
+    return clamp_case('clamp_mix_reduced', 'reduced', 'QPSK and 256QAM layers of correlated columns with symbols '
+                      'sent up to five times beyond their grid, so that steps of both modulations are cut at both '
+                      'grid edges, also in one RE, as las at cap 16 and cap 3', jd)
+
+
+@builder
+def clamp_mix_full():
+    jd = boosted_job(701, 32, 16, [0, 3] * 8, 2, 2, chblk=1)
+    return clamp_case('clamp_mix_full', 'full', 'the clamped steps of clamp_mix_reduced in a 32x16 job of '
+                      'alternate QPSK and 256QAM layers', jd)
+
+
+def staging_case(name, size, description, shapes):
+    """Jobs of 14 symbols on two cells rung together, so that two turns of eight tiles fill the LLR
+    staging, which keeps 8 bytes per layer and RE."""
+    c = Case(name, size, description)
+    descs = []
+    for cell, (streams, layers, qm, prb_count, chblk, mode, seed) in enumerate(shapes):
+        c.add_cell(cell, 0x03_4000_0000 + cell * 0x0100_0000, 8 * MIB)
+        jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=prb_count, symbols=14, chblk=chblk,
+                          snr_db=22)
+        descs.append(c.add_job(cell, jd, mode=mode, cap=8, budget=10 ** 6, prb_start=259 - prb_count,
+                               slot=0xA30 + cell, tag=0x57A90000 + cell))
+    poison_outputs(c, descs)
+    c.start()
+    for cell in range(len(shapes)):
+        c.doorbell(cell)
+    for cell in range(len(shapes)):
+        c.service(cell, 1)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def staging_14sym_reduced():
+    return staging_case('staging_14sym_reduced', 'reduced', 'a 16x4 mmse job of 17 PRBs and a 12x4 las job of 12 '
+                        'PRBs in 4-PRB blocks, both of 14 symbols, rung together on two cells, so that turns of eight '
+                        'full tiles meet in the LLR staging', [(16, 4, [3, 0, 1, 2], 17, 0, 0, 710),
+                                                               (12, 4, [2, 3, 3, 1], 12, 2, 1, 711)])
+
+
+@builder
+def staging_14sym_full():
+    return staging_case('staging_14sym_full', 'full', 'a 16x16 mmse job of 17 PRBs and a 20x16 las job of 12 PRBs in '
+                        '4-PRB blocks, both of 14 symbols, rung together on two cells, so that two turns of eight '
+                        'tiles of 21,504 staging bytes each meet in the LLR staging', [
+                            (16, 16, [0, 1, 2, 3] * 4, 17, 0, 0, 712), (20, 16, [3, 2, 1, 0] * 4, 12, 2, 1, 713)])
+
+
+def faint_job(seed, streams, layers, qm, words):
+    """Channels of two taps of one LSB per column under noise words so large that sigma^2 in G units
+    passes 2^47 and is clipped, one 1-PRB block of 2 symbols per word. Blocks alternate full-scale IQ and IQ at the
+    noise level."""
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=len(words), symbols=2, snr_db=0)
+    rng = np.random.default_rng(seed + 1)
+    jd.h = np.zeros((len(words), layers, streams), dtype=complex)
+    for b in range(len(words)):
+        for layer in range(layers):
+            taps = rng.choice(streams, size=2, replace=False)
+            jd.h[b, layer, taps] = rng.choice([1, -1, 1j, -1j, 1 + 1j], size=2)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for b, word in enumerate(words):
+        if b % 2 == 0:
+            y[b] = full_scale(rng, y[b].shape)
+        else:
+            sigma = np.sqrt(word / 32)
+            y[b] = gen.quantize(sigma * (rng.standard_normal(y[b].shape) + 1j * rng.standard_normal(y[b].shape)))
+    jd.y = y
+    jd.noise = list(words)
+    return jd
+
+
+def noise_clip_case(name, size, description, jd):
+    c = Case(name, size, description)
+    c.add_cell(3, 0x03_8000_0000, 4 * MIB)
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, cap=16), dict(mode=0, cap=16), dict(mode=1, cap=4, tp=0b10))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(3, jd, images=first is None, budget=10 ** 6, prb_start=9, slot=0xA40 + i, tag=0x5191A000 + i,
+                      **inputs, **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(3)
+    c.service(3, len(descs))
+    c.check_counters()
+
+    # sigma^2 clipped at 2^47 - 1, so 1/sigma^2 takes the largest exponent, 62, and Lambda saturates
+    coefs = [fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams, n_layers=c.params['n_layers'])
+             for b in range(jd.nblocks)]
+    clipped = [co['sigma2'] == fixed.SIGMA2_MAX for co in coefs]
+    assert sum(clipped) >= 2 and not all(clipped), clipped
+    assert all(co['inv_sigma2'][1] == 62 for co, clip in zip(coefs, clipped) if clip)
+    assert any(fixed.LAMBDA_MAX in co['lam'] for co in coefs)
+    return c
+
+
+@builder
+def noise_clip_reduced():
+    jd = faint_job(720, 16, 4, [0, 1, 2, 3], [1 << 30, 0xFFFFFFFF, 1 << 31, 1 << 26])
+    return noise_clip_case('noise_clip_reduced', 'reduced', 'a 16x4 job with channels of two taps of one LSB under '
+                           'noise words of 2^26 to 0xFFFFFFFF, so that sigma^2 in G units is clipped at 2^47 - 1 and '
+                           'Lambda saturates, with full-scale IQ and IQ at the noise level, as las, mmse and las with '
+                           'a transform-precoded layer', jd)
+
+
+@builder
+def noise_clip_full():
+    jd = faint_job(721, 32, 16, [0, 1, 2, 3] * 4, [0xFFFFFFFF, 1 << 30, 1 << 29, 0xC0000000])
+    return noise_clip_case('noise_clip_full', 'full', 'the clipped noise variances of noise_clip_reduced in a 32x16 '
+                           'job', jd)
+
+
+def scale_carries(coef, layers):
+    """Layers whose LLR scale mantissa rounds up to 2^16 and is taken as 2^15 with the exponent one lower."""
+    carried = []
+    for layer in range(layers):
+        mu = coef['mu'][layer]
+        product = mu * fixed.recip((1 << fixed.MU_FRAC) - mu)[0] * K.COL_POWER[coef['qm'][layer]]
+        carried.append(fixed.rnd(product, product.bit_length() - 16) == 1 << 16)
+    return carried
+
+
+def scale_carry_case(name, size, description, jd, word):
+    c = Case(name, size, description)
+    c.add_cell(2, 0x03_C000_0000, 4 * MIB)
+    jd.noise = [word]
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=0, cap=16, budget=0), dict(mode=1, cap=16, budget=0),
+                                dict(mode=1, cap=16, budget=10 ** 6))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(2, jd, images=first is None, prb_start=64, slot=0xA50 + i, tag=0x5CA10000 + i, **inputs,
+                      **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(descs))
+    c.check_counters()
+    coef = fixed.chan_block(jd.h[0], word, jd.qm, 0, jd.layers, jd.streams, n_layers=c.params['n_layers'])
+    assert any(scale_carries(coef, jd.layers))
+    return c
+
+
+@builder
+def scale_carry_reduced():
+    jd = gen.make_job(730, streams=16, layers=4, qm=[0, 1, 2, 3], prb_count=1, symbols=1, snr_db=10)
+    return scale_carry_case('scale_carry_reduced', 'reduced', 'a 16x4 block whose noise word 36,451,275 makes the '
+                            'MMSE LLR scale mantissa of its 64QAM layer round up to 2^16, so that it is taken as 2^15 '
+                            'with the exponent one lower, as mmse, las with iter_budget 0 and las', jd, 36451275)
+
+
+
+@builder
+def scale_carry_full():
+    jd = gen.make_job(731, streams=32, layers=4, qm=[0, 1, 2, 3], prb_count=1, symbols=1, snr_db=10)
+    return scale_carry_case('scale_carry_full', 'full', 'the LLR scale carry of scale_carry_reduced in a 32x4 block '
+                            'with the noise word 52,580,150', jd, 52580150)
+
+
+def weak_correlated(seed, streams, layers, weak_count=1):
+    """Columns with a correlation of 0.8 to 0.99 to one shared column at full scale, of which
+    weak_count are 2^-6 to 2^-10 as strong. An L entry below a weak pivot then passes 2^7 and
+    saturates, and W with it."""
+    rng = np.random.default_rng(seed)
+    ratio = 2.0 ** -rng.uniform(6, 10)
+    rho = rng.uniform(0.8, 0.99)
+    base = rng.standard_normal(streams) + 1j * rng.standard_normal(streams)
+    h = np.array([np.sqrt(rho) * base + np.sqrt(1 - rho) * (rng.standard_normal(streams) + 1j * rng.standard_normal(streams))
+                  for _ in range(layers)])
+    for weak in rng.choice(layers - 1, size=weak_count, replace=False):
+        h[weak] *= ratio
+    return gen.quantize(h / np.abs(h).max() * 32767)
+
+
+def l_sat_case(name, size, description, seeds, streams, layers, weak_count):
+    c = Case(name, size, description)
+    c.add_cell(5, 0x04_0000_0000, 4 * MIB)
+    qm = ([3, 0, 2, 1] * 4)[:layers]
+    jd = gen.make_job(740 + layers, streams=streams, layers=layers, qm=qm, prb_count=len(seeds), symbols=2, snr_db=30)
+    rng = np.random.default_rng(741 + layers)
+    jd.h = np.array([weak_correlated(seed, streams, layers, weak_count) for seed in seeds])
+    y = np.zeros(jd.y.shape, dtype=complex)
+    for b in range(len(seeds)):
+        clean = jd.x[:, 12 * b:12 * b + 12, :] @ jd.h[b]
+        y[b] = gen.quantize(clean + rng.standard_normal(clean.shape) + 1j * rng.standard_normal(clean.shape))
+    jd.y = y
+    jd.noise = [0, 1, 0, 32][:len(seeds)]
+    first = None
+    descs = []
+    for i, fields in enumerate((dict(mode=1, cap=16), dict(mode=0, cap=16), dict(mode=1, cap=16, tp=1))):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(5, jd, images=first is None, budget=10 ** 6, prb_start=3, slot=0xA60 + i, tag=0x15A70000 + i,
+                      **inputs, **fields)
+        first = first or d
+        descs.append(d)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(5)
+    c.service(5, len(descs))
+    c.check_counters()
+
+    # L saturates at 2^25 - 1 in every block and W in some, with every pivot kept
+    coefs = [fixed.chan_block(jd.h[b], jd.noise[b], qm, 0, layers, streams, n_layers=c.params['n_layers'])
+             for b in range(jd.nblocks)]
+    assert all(co['l_peak'] == fixed.L_MAX and not any(co['dropped']) for co in coefs)
+    assert any(co['w_peak'] == fixed.L_MAX for co in coefs)
+    return c
+
+
+@builder
+def l_sat_reduced():
+    return l_sat_case('l_sat_reduced', 'reduced', 'four blocks of a 16x4 job whose columns are strongly correlated and '
+                      'one of them 2^-6 to 2^-10 as strong, so that L saturates below its pivot in every block and W in '
+                      'some while every pivot is kept, under noise words of 0, 1 and 32, as las, mmse and las with layer 0 '
+                      'transform-precoded', [5, 16, 41, 42], 16, 4, 1)
+
+
+@builder
+def l_sat_full():
+    return l_sat_case('l_sat_full', 'full', 'the saturated L and W of l_sat_reduced in two blocks of a 32x16 job with '
+                      'four weak layers', [36, 83], 32, 16, 4)
+
+
+def corner_fuzz_job(rng, max_streams, max_layers):
+    """A job of random shape, mode, mask, cap and budget whose blocks each draw one of the channel
+    kinds of the cases above (Rayleigh at a random level, nearly parallel, correlated with weak
+    columns, one-LSB taps, full scale, zero columns), a noise word and IQ that is clean, sent
+    beyond the grid, full scale, at the noise level or zero."""
+    streams = int(rng.integers(1, max_streams + 1))
+    layers = int(rng.integers(1, min(max_layers, streams) + 1))
+    qm = [int(q) for q in rng.integers(0, 4, size=layers)]
+    tp = int(rng.integers(0, 1 << layers)) if rng.random() < 0.3 else 0
+    chblk = int(rng.integers(0, 3))
+    jd = gen.make_job(int(rng.integers(1 << 30)), streams=streams, layers=layers, qm=qm, tp=tp,
+                      prb_count=int(rng.integers(1, 5)), symbols=int(rng.integers(1, 3)), chblk=chblk, snr_db=20)
+    per_block = tlm.chblk_prbs(chblk)
+    norm = np.array([1 / np.sqrt(K.ENERGY[q]) for q in qm])
+    h = np.zeros(jd.h.shape, dtype=complex)
+    y = np.zeros(jd.y.shape, dtype=complex)
+    noise = []
+    for b in range(jd.nblocks):
+        kind = int(rng.integers(0, 6))
+        seed = int(rng.integers(1 << 30))
+        if kind == 0 or layers == 1 and kind in (1, 2):
+            h[b] = gen.quantize((rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams)))
+                                * 2.0 ** rng.uniform(0, 14))
+        elif kind == 1:
+            h[b] = near_parallel(seed, streams, layers, float(10 ** rng.uniform(-2.5, -0.5)),
+                                 int(rng.integers(0, 1 << layers)), float(2 ** rng.uniform(4, 15)))
+        elif kind == 2:
+            h[b] = weak_correlated(seed, streams, layers, int(rng.integers(1, layers)))
+        elif kind == 3:
+            taps = rng.integers(-1, 2, size=(layers, streams)) + 1j * rng.integers(-1, 2, size=(layers, streams))
+            h[b] = np.where(rng.random((layers, streams)) < 0.2, taps, 0)
+        elif kind == 4:
+            h[b] = full_scale(rng, (layers, streams))
+        else:
+            h[b] = gen.quantize((rng.standard_normal((layers, streams)) + 1j * rng.standard_normal((layers, streams)))
+                                * 3000)
+            h[b, rng.random(layers) < 0.5] = 0
+        power = float(np.mean(np.abs(h[b]) ** 2)) * layers or 1.0
+        word = [0, 1, int(min(0xFFFFFFFF, 16 * power / 10 ** rng.uniform(0, 3))), int(rng.integers(1 << 32)),
+                0xFFFFFFFF][int(rng.choice(5, p=[0.25, 0.1, 0.4, 0.1, 0.15]))]
+        noise.append(word)
+        sigma = np.sqrt(max(word, 16) / 32)
+        for p in range(b * per_block, min((b + 1) * per_block, jd.prb_count)):
+            shape = y[p].shape
+            count = 12 * jd.symbols
+            pick = rng.random()
+            if pick < 0.15:
+                y[p] = full_scale(rng, shape)
+            elif pick < 0.25:
+                y[p] = 0
+            elif pick < 0.4:
+                y[p] = gen.quantize(sigma * (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)))
+            else:
+                grid = [np.arange(-K.PAM_MAX[q], K.PAM_MAX[q] + 1, 2) for q in qm]
+                sent = np.array([[rng.choice(g) + 1j * rng.choice(g) for g in grid] for _ in range(count)])
+                if pick < 0.6:
+                    sent = sent * np.where(rng.random(sent.shape) < 0.3, rng.uniform(1.5, 5, size=sent.shape), 1)
+                wander = min(sigma, 2000.0) * (rng.standard_normal((count, streams))
+                                               + 1j * rng.standard_normal((count, streams)))
+                y[p] = gen.quantize((sent * norm) @ h[b] + wander).reshape(shape)
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    fields = dict(mode=int(rng.random() < 0.75), cap=int(rng.integers(1, 17)), tp=tp,
+                  budget=int(rng.choice([10 ** 6, rng.integers(0, 200)])), prb_start=int(rng.integers(0, 269)))
+    return jd, fields
+
+
+def corner_fuzz_case(name, size, seed, count, description):
+    c = Case(name, size, description)
+    c.add_cell(6, 0x04_4000_0000, 8 * MIB, dring_size=16, cring_size=16)
+    dims = (16, 4) if size == 'reduced' else (32, 16)
+    rng = np.random.default_rng(seed)
+    descs = []
+    for i in range(count):
+        jd, fields = corner_fuzz_job(rng, *dims)
+        descs.append(c.add_job(6, jd, slot=0x60 + i, tag=0xF0330000 + 0x100 * seed + i, **fields))
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(6)
+    c.service(6, count)
+    c.check_counters()
+    assert all(r[4].status == 0 for r in c.block.records)
+    return c
+
+
+@builder
+def corner_fuzz_reduced():
+    return corner_fuzz_case('corner_fuzz_reduced', 'reduced', 750, 12, 'twelve jobs of random shape, mode, mask, cap '
+                            'and budget whose blocks each draw a channel kind (Rayleigh at a random level, nearly '
+                            'parallel, correlated with weak columns, one-LSB taps, full scale or with zero columns), a '
+                            'noise word and IQ that is clean, sent beyond the grid, full scale, at the noise level or '
+                            'zero')
+
+
+@builder
+def corner_fuzz_full():
+    return corner_fuzz_case('corner_fuzz_full', 'full', 751, 6, 'the channel, noise and IQ kinds of '
+                            'corner_fuzz_reduced in six jobs of random shape up to 32x16')
+
+
+def tile_edge_budgets(iters, per_tile):
+    """Budgets that run out exactly at the end of tiles 1 and 4, one iteration before and one after."""
+    budgets = []
+    for tile in (1, 4):
+        end = sum(iters[:per_tile * (tile + 1)])
+        budgets += [(tile, end - 1), (tile, end), (tile, end + 1)]
+    return budgets
+
+
+def budget_edge_case(name, size, jd, cap, description, cap1_tiles=3):
+    c = Case(name, size, description)
+    cs = c.add_cell(2, 0x01_E000_0000, 4 * MIB, dring_size=16, cring_size=16)
+    per_tile = 12 * jd.symbols
+    total = per_tile * jd.prb_count
+    iters = iterations_per_re(jd, mode=1, cap=cap, budget=10 ** 6)
+    runs = [dict(mode=1, cap=cap, budget=budget) for _, budget in tile_edge_budgets(iters, per_tile)]
+    runs += [dict(mode=1, cap=cap, budget=sum(iters)), dict(mode=1, cap=cap, budget=sum(iters) - 1),
+             dict(mode=1, cap=1, budget=cap1_tiles * per_tile), dict(mode=1, cap=16, budget=0),
+             dict(mode=1, cap=cap, budget=0x7FFFFFFF), dict(mode=1, cap=cap, budget=0x80000000)]
+    first = None
+    descs = []
+    for i, fields in enumerate(runs):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(2, jd, images=first is None, prb_start=51, slot=0xB00 + i, tag=0xB0DE0000 + i, **inputs,
+                      **fields)
+        first = first or d
+        descs.append(d)
+
+    # cap 0 is a descriptor error, whatever the budget
+    zero = c.add_job(2, jd, images=False, mode=1, cap=0, budget=10 ** 6, prb_start=51, slot=0xBFF,
+                     tag=0xB0DEFFFF, iq=first.iq, h=first.h, noise=first.noise)
+    assert tlm.validate(zero, 2, cs.win_base, cs.win_limit, 32, 16)[:2] == (tlm.ST_DESC, tlm.E_CAP)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(2)
+    c.service(2, len(runs) + 1)
+    c.check_counters()
+
+    # REs after the tile that used up the budget get no allowance and are degraded
+    comps = [r[4] for r in c.block.records]
+    for (tile, budget), comp in zip(tile_edge_budgets(iters, per_tile), comps):
+        later = total - per_tile * (tile + 1)
+        end = sum(iters[:per_tile * (tile + 1)])
+        assert comp.iters == budget, (tile, budget, comp.iters)
+        if budget == end:
+            assert comp.degraded == later
+        elif budget < end:
+            assert comp.degraded >= later + 1
+        else:
+            assert later - 1 <= comp.degraded <= later
+    assert comps[6].degraded == 0 and comps[7].degraded >= 1
+    assert comps[8].iters == cap1_tiles * per_tile and comps[8].degraded == total - cap1_tiles * per_tile
+    assert comps[9].degraded == total and comps[9].iters == 0
+    assert comps[10].degraded == comps[11].degraded == 0 and comps[10].iters == comps[11].iters == sum(iters)
+    assert comps[12].status == tlm.ST_DESC and comps[12].code == tlm.E_CAP
+    return c
+
+
+@builder
+def budget_tile_edge_reduced():
+    jd = gen.make_job(640, streams=16, layers=4, qm=[3, 2, 3, 1], prb_count=10, symbols=1, chblk=1, snr_db=1)
+    return budget_edge_case('budget_tile_edge_reduced', 'reduced', jd, 8, 'a 16x4 las job of ten 1-symbol '
+                            'PRBs in 2-PRB blocks at cap 8 whose iter_budget runs out one iteration before, exactly '
+                            'at and one iteration after the end of tile 1 (the first turn and block) and of tile 4 '
+                            '(inside a turn and a block), covers the job exactly and one short, gives cap 1 three '
+                            'tiles, is 0 at cap 16, and is 2^31 - 1 and 2^31, then a descriptor with cap 0')
+
+
+@builder
+def budget_tile_edge_full():
+    jd = gen.make_job(641, streams=24, layers=12, qm=[3, 2, 3, 1] * 3, prb_count=10, symbols=1, chblk=1, snr_db=1)
+    return budget_edge_case('budget_tile_edge_full', 'full', jd, 8, 'the budget edges of '
+                            'budget_tile_edge_reduced at full size, a 24x12 las job whose REs spread over four '
+                            'engines')
+
+
+def corner_blocks(seed, streams, layers, qm):
+    """Blocks at the value limits, one PRB and one symbol each: an all-zero channel with noise 0, 1 and
+    0xFFFFFFFF, every entry at -32768-32768j with zero noise, a channel of rank 2 with zero noise and with
+    noise 1, a channel of rank layers-1 with its true noise, and a channel at full scale under zero IQ."""
+    count = 8
+    jd = gen.make_job(seed, streams=streams, layers=layers, qm=qm, prb_count=count, symbols=1, snr_db=25)
+    rng = np.random.default_rng(seed + 1)
+    h = np.array(jd.h, dtype=complex)
+    y = np.array(jd.y, dtype=complex)
+    noise = list(jd.noise)
+    shape = y.shape[1:]
+
+    for b, word in ((0, 0), (1, 1), (2, 0xFFFFFFFF)):
+        h[b] = 0
+        y[b] = full_scale(rng, shape) if b != 1 else 0
+        noise[b] = word
+    h[3] = -32768 - 32768j
+    y[3] = -32768 - 32768j
+    noise[3] = 0
+
+    def low_rank(rank, level):
+        rank = min(rank, layers)
+        left = rng.integers(-2, 3, size=(layers, rank)) + 1j * rng.integers(-2, 3, size=(layers, rank))
+        left[:rank, :rank] = np.eye(rank)
+        right = gen.quantize(level * (rng.standard_normal((rank, streams)) + 1j * rng.standard_normal((rank, streams))))
+        return gen.quantize(left @ right)
+
+    # The rank layers-1 channel gets a noise variance of 1/256 of its strongest column power, which
+    # keeps every pivot above the drop threshold of 1/4096.
+    for b, rank in ((4, 2), (5, 2), (6, layers - 1)):
+        h[b] = low_rank(max(1, rank), 1500)
+        sigma2 = 18.0 if b < 6 else float((np.abs(h[b]) ** 2).sum(axis=1).max()) / 256
+        clean = jd.x[:, 12 * b:12 * b + 12, :] @ h[b]
+        y[b] = gen.quantize(clean + np.sqrt(sigma2 / 2) * (rng.standard_normal(shape)
+                                                           + 1j * rng.standard_normal(shape)))
+        noise[b] = {4: 0, 5: 1, 6: int(16 * sigma2)}[b]
+    h[7] = full_scale(rng, (layers, streams))
+    y[7] = 0
+    noise[7] = 0
+    jd.h = h
+    jd.y = y
+    jd.noise = noise
+    return jd
+
+
+def assert_zero_channel_blocks(c, position):
+    """An all-zero channel gives LLRs of 0. With noise 0 or 1 every pivot is dropped, so every layer
+    reads -72.23 dB. With the largest noise word the pivots are kept, and the rounded-down reciprocals
+    leave a bias of a few hundred units, about -48 dB."""
+    d, outputs = job_outputs(c, position)
+    records = sinr_entries(d, outputs)
+    for b in (0, 1, 2):
+        want = (records[b, :d.layers] == -18492) if b < 2 else (records[b, :d.layers] < -40 * 256)
+        assert want.all() and not records[b, d.layers:].any(), (c.name, position, b, records[b])
+        for layer in range(d.layers):
+            assert not llr_grid(d, outputs, layer)[:, 12 * b:12 * b + 12].any()
+
+
+def value_limits_case(name, size, shapes, seed, description):
+    c = Case(name, size, description)
+    c.add_cell(1, 0x01_F000_0000, 8 * MIB, dring_size=16, cring_size=16)
+    runs = [dict(mode=1, cap=16, budget=10 ** 6), dict(mode=0, cap=16, budget=0), dict(mode=1, cap=1, budget=10 ** 6)]
+    descs = []
+    jobs = []
+    for k, (streams, layers, qm) in enumerate(shapes):
+        jd = corner_blocks(seed + k, streams, layers, qm)
+        first = None
+        for i, fields in enumerate(runs):
+            inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+            d = c.add_job(1, jd, images=first is None, prb_start=170, slot=0xC00 + 16 * k + i,
+                          tag=0xC0DE0000 + 16 * k + i, **inputs, **fields)
+            first = first or d
+            descs.append(d)
+            jobs.append(jd)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(1)
+    c.service(1, len(descs))
+    c.check_counters()
+    for position, jd in enumerate(jobs):
+        assert_zero_channel_blocks(c, position)
+        assert c.block.records[position][4].flags == 2 and c.block.records[position][4].status == 0
+
+    # equal columns at zero noise drop every pivot after the first, and rank layers-1 with noise drops none
+    for jd in jobs[::3]:
+        coefs = [fixed.chan_block(jd.h[b], jd.noise[b], jd.qm, 0, jd.layers, jd.streams,
+                                  n_layers=c.params['n_layers']) for b in range(jd.nblocks)]
+        assert coefs[3]['dropped'][:jd.layers] == [False] + [True] * (jd.layers - 1), coefs[3]['dropped']
+        assert not coefs[6]['singular']
+    return c
+
+
+@builder
+def value_limits_reduced():
+    return value_limits_case('value_limits_reduced', 'reduced', [(16, 4, [0, 3, 1, 2]), (4, 4, [3, 3, 0, 2]),
+                                                                  (1, 1, [3])], 650,
+                             'blocks at the value limits in 16x4, 4x4 and 1x1 jobs: an all-zero channel with noise 0, '
+                             '1 and 0xFFFFFFFF, every channel and IQ entry at -32768-32768j with zero noise, channels '
+                             'of rank 2 with zero noise and noise 1, one of rank layers-1, and a full-scale channel '
+                             'under zero IQ, as las at cap 16, mmse and las at cap 1')
+
+
+@builder
+def value_limits_full():
+    return value_limits_case('value_limits_full', 'full', [(32, 16, [0, 3, 1, 2] * 4), (16, 16, [2, 3] * 8)], 655,
+                             'the value limits of value_limits_reduced in a 32x16 and a 16x16 job')
+
+
+def nr_order_case(name, size, shapes, seed, description):
+    c = Case(name, size, description)
+    c.add_cell(4, 0x02_1000_0000, 8 * MIB, dring_size=8, cring_size=8)
+    jobs = []
+    descs = []
+    for k, (streams, layers, qm, prb_count, symbols, chblk, prb_start) in enumerate(shapes):
+        jd = gen.make_job(seed + k, streams=streams, layers=layers, qm=qm, prb_count=prb_count, symbols=symbols,
+                          chblk=chblk, snr_db=32)
+        first = None
+        for i, mode in enumerate((1, 0)):
+            inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+            d = c.add_job(4, jd, images=first is None, mode=mode, cap=16, budget=10 ** 6, prb_start=prb_start,
+                          slot=0xD00 + 2 * k + i, tag=0x0D0E0000 + 2 * k + i, **inputs)
+            first = first or d
+            descs.append(d)
+            jobs.append(jd)
+    poison_outputs(c, descs)
+    c.start()
+    c.doorbell(4)
+    c.service(4, len(descs))
+    c.check_counters()
+    for position, jd in enumerate(jobs):
+        assert_llr_signs(c, position, jd)
+        assert_sinr_records(c, position, jd)
+    return c
+
+
+@builder
+def nr_order_reduced():
+    shapes = [(16, 4, [0, 1, 2, 3], 3, 3, 1, 5), (9, 3, [3, 0, 1], 2, 4, 0, 271), (16, 1, [2], 5, 2, 2, 40)]
+    return nr_order_case('nr_order_reduced', 'reduced', shapes, 660, 'clean 16x4, 9x3 and 16x1 jobs of every '
+                         'modulation, las and mmse, whose LLR bytes must carry the sign of each sent bit at the byte '
+                         'of its symbol, subcarrier and NR bit index, and whose SINR records must lie within 0.1 dB '
+                         'of a double-precision MMSE SINR, with 0 past the last layer')
+
+
+@builder
+def nr_order_full():
+    shapes = [(32, 16, [3, 2, 1, 0] * 4, 2, 2, 1, 100), (20, 7, [1, 3, 0, 2, 3, 1, 2], 1, 3, 0, 272)]
+    return nr_order_case('nr_order_full', 'full', shapes, 665, 'the LLR sign, byte order and SINR checks of '
+                         'nr_order_reduced on clean 32x16 and 20x7 jobs')
 
 
 def generated_folders(root):
