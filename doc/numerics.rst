@@ -294,7 +294,7 @@ every pivot is dropped, and A is then zero.
 MMSE LLRs are close to zero. From these dl_chan stores
 
 * 1/μ_l as recip(μ_l),
-* the MMSE LLR scale c_l²·μ_l/ν_l as a 16-bit mantissa and a signed 7-bit exponent (−8 to 45):
+* the MMSE LLR scale c_l²·μ_l/ν_l as a 16-bit mantissa and a signed 7-bit exponent (−8 to 47, the top reached by a dropped 256QAM pivot):
   with (m, e) = recip(ν_l) and P = μ_l · m · P_l, the mantissa is rnd(P, bitlen(P) − 16) and the
   exponent is e + 20 − (bitlen(P) − 16). A mantissa that rounds up to 2^16 becomes 2^15 with the
   exponent one lower.
