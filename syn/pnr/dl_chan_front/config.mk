@@ -6,8 +6,10 @@ DL_BLOCK = 1
 # synthesis, the path that needed timing drive in dl_chan_hscale itself.
 export GPL_TIMING_DRIVEN = 1
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
-# The macro placer put hscale blocks and register files against the core
-# edge, and the input buffers of the pins in the 4 um gaps between them could
-# not be placed (DPL-0036), so the pins stay off the edges beside macros
-# (macro_pins.tcl).
+# The macro placer left gaps of 4.4 um between hscale blocks, 0.4 um of rows
+# between their halos, and the input buffers of the pins there and then the
+# output and slew buffers that global placement put there could not be placed
+# (DPL-0036). Halos of 10 um leave channels of at least 20 um, and the pins
+# stay off the edges beside macros (macro_pins.tcl).
+export MACRO_PLACE_HALO = 10 10
 export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_pins.tcl
