@@ -5,4 +5,8 @@ DL_BLOCK = 1
 # spare after synthesis, about what dl_chan_hscale had before it needed timing
 # drive.
 export GPL_TIMING_DRIVEN = 1
+# At the platform's placement density of 0.55 global routing ended with 496
+# overflows on M2 to M5 after 30 extra iterations, at 30% average use, so the
+# cells are spread further.
+export PLACE_DENSITY = 0.45
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
