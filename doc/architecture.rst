@@ -98,6 +98,22 @@ tile has been admitted to dl_tile and its staging is reserved. Without that
 rule two blocks that cannot get staging could hold both dl_mf coefficient
 banks and stop every cell.
 
+dl_tile answers both offers from flops, because its three blocks are laid out
+on their own and a path from an input of a block to an output of the same
+block without a flop would take the budgets of both neighbours. A turn is
+taken at the earliest in the cycle after it is first offered, on a fit worked
+out from the offer in the cycle before. In between, staging and ring entries
+can only be freed, so the early check never lets in a turn that does not fit,
+and it relies on the rule that an offer stays put until it is taken. dl_jobq
+offers the tiles of a turn right after the turn and before its next turn, so
+an offered tile always belongs to the newest turn. dl_tile_turns keeps that
+turn's job, next tag and window in registers, and dl_tile admits a tile when
+the turn is still open, its job matches and the tile queue has room. For
+example, a turn offered in cycle 100 into free staging is taken in cycle 101,
+and its first tile can be admitted in cycle 102. The first tile of a turn
+therefore enters one cycle later than when the turn was taken in the cycle of
+its offer, and the admission rate of one tile per cycle is unchanged.
+
 An admitted tile waits in a queue of four in dl_tile until one of the four
 input slots is free, and the slots are taken in admission order. The IQ read
 of a tile starts when it gets its slot, and the slot is freed when dl_mf has
@@ -812,6 +828,9 @@ and each context RAM of an engine therefore gets its own registered copy of
 its address and enables, formed one cycle ahead, so one flop drives at most
 48 macros. This adds one cycle to a staging read, which dl_tile_pack absorbs
 in one more request stage, and one cycle each to the IQ write and the IQ read.
+The H store registers the read request of dl_chan the same way and sends the
+word on straight from the RAM, so dl_chan still gets it two cycles after its
+request.
 These cycles only lengthen the tile path inside dl_tile, and no rule at the
 ports depends on them. The IQ store is one RAM per input slot for the same
 reason. The LLR

@@ -2341,6 +2341,10 @@ that turn is on its way to staging. In the design the drain waits for a
 complete or killed turn, and completion counts the LLRs written, which is what
 keeps the two apart. That count is a product of tiles and symbols, and the
 solvers did not get through it, so the proofs take its outcome as the rule.
+They also assume that an offered turn stays put until it is taken or
+withdrawn, because dl_tile_turns checks the fit of a turn in the cycle before
+it takes it. The SVA ``a_turn_offer_hold`` checks that rule on dl_jobq in
+simulation.
 
 The dl_las_pool proof assumes that a job's budget never arrives in the cycle
 of the job's kill. ``a_budget_not_killed`` in the dl_las checker asserts this

@@ -137,6 +137,7 @@ module dl_tile #(
 
   // The kill broadcast is registered before it touches anything, so a kill
   // lands in every part of dl_tile one cycle after dl_jobq sends it.
+  // dl_tile_iq keeps its own copy, because it masks its IQ valid with it.
   reg kill_valid_reg;
   reg [`DL_JOB_W-1:0] kill_job_reg;
 
@@ -151,11 +152,16 @@ module dl_tile #(
   end
 
   // Admission
+  //
+  // dl_tile_turns and dl_tile_iq both answer from flops, so the offered tile
+  // only meets a job compare and the ready here.
   wire iq_adm_ready;
-  wire adm_match;
+  wire adm_open;
+  wire [`DL_JOB_W-1:0] adm_job;
   wire [`DL_TAG_W-1:0] adm_tag;
   wire [`DL_ADDR_W-1:0] adm_win_base;
   wire [`DL_ADDR_W-1:0] adm_win_limit;
+  wire adm_match = adm_open && (adm_job == tile_job);
 
   assign tile_ready = iq_adm_ready && adm_match;
   wire admit = tile_valid && tile_ready;
@@ -189,8 +195,8 @@ module dl_tile #(
       .rdd_beat(rdd_beat),
       .rdd_data(rdd_data),
       .rdd_job(rdd_job),
-      .kill_valid(kill_valid_reg),
-      .kill_job(kill_job_reg),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
       .iq_valid(iq_valid),
       .iq_ready(iq_ready),
       .iq_data(iq_data),
@@ -261,9 +267,9 @@ module dl_tile #(
       .turn_sinr_addr(turn_sinr_addr),
       .turn_win_base(turn_win_base),
       .turn_win_limit(turn_win_limit),
-      .adm_job(tile_job),
       .adm_fire(admit),
-      .adm_match(adm_match),
+      .adm_open(adm_open),
+      .adm_job(adm_job),
       .adm_tag(adm_tag),
       .adm_win_base(adm_win_base),
       .adm_win_limit(adm_win_limit),

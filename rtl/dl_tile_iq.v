@@ -85,6 +85,20 @@ module dl_tile_iq (
   localparam WAIT_N = 4;
   localparam WAIT_W = $clog2(WAIT_N);
 
+  // Kill, registered where it enters
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+      kill_job_reg   <= {`DL_JOB_W{1'b0}};
+    end else begin
+      kill_valid_reg <= kill_valid;
+      kill_job_reg   <= kill_job;
+    end
+  end
+
   // Slot table
   reg [SLOTS-1:0] slot_busy_reg;
   reg [SLOTS-1:0] slot_killed_reg;
@@ -149,7 +163,7 @@ module dl_tile_iq (
   wire wait_present = wait_count_reg != 0;
   wire alloc = wait_present && slot_free_found && (!irc_valid_reg || irc_ready);
   wire [`DL_JOB_W-1:0] alloc_job = wait_job_reg[wait_head_reg];
-  wire alloc_killed = wait_killed_reg[wait_head_reg] || (kill_valid && (kill_job == alloc_job));
+  wire alloc_killed = wait_killed_reg[wait_head_reg] || (kill_valid_reg && (kill_job_reg == alloc_job));
 
   always @(posedge clk) begin : wait_update
     integer i;
@@ -168,8 +182,8 @@ module dl_tile_iq (
       end
       for (i = 0; i < WAIT_N; i = i + 1) begin
         if (admit && (wait_tail_reg == i[WAIT_W-1:0])) begin
-          wait_killed_reg[i] <= kill_valid && (kill_job == adm_job);
-        end else if (kill_valid && (kill_job == wait_job_reg[i])) begin
+          wait_killed_reg[i] <= kill_valid_reg && (kill_job_reg == adm_job);
+        end else if (kill_valid_reg && (kill_job_reg == wait_job_reg[i])) begin
           wait_killed_reg[i] <= 1'b1;
         end
       end
@@ -219,7 +233,7 @@ module dl_tile_iq (
   wire iq_write = rdd_valid && (rdd_dest == `DL_RD_IQ) && (rdd_dest_index[`DL_DEST_INDEX_W-1:SLOT_W] == 0) &&
       slot_busy_reg[wr_slot] && !slot_killed_reg[wr_slot] &&
       (slot_job_reg[wr_slot] == rdd_job) && (rdd_beat < SLOT_BEATS) &&
-      !(kill_valid && (kill_job == rdd_job));
+      !(kill_valid_reg && (kill_job_reg == rdd_job));
 
   // IQ writes are registered per slot before they reach the store, so each
   // address copy drives only its own slot's 24 macros. A beat is counted in
@@ -260,7 +274,7 @@ module dl_tile_iq (
   // Streaming
   wire [SLOT_W-1:0] head = order_reg[order_head_reg];
   wire head_present = (order_head_reg != order_tail_reg) || (&slot_busy_reg);
-  wire head_dead = slot_killed_reg[head] || (kill_valid && (kill_job == slot_job_reg[head]));
+  wire head_dead = slot_killed_reg[head] || (kill_valid_reg && (kill_job_reg == slot_job_reg[head]));
   wire head_loaded = slot_received_reg[head] >= slot_beats_reg[head];
 
   reg [`DL_RE_W-1:0] stream_re_reg;
@@ -334,7 +348,7 @@ module dl_tile_iq (
             slot_busy_reg[i] <= 1'b0;
           end
 
-          if (kill_valid && (kill_job == slot_job_reg[i])) begin
+          if (kill_valid_reg && (kill_job_reg == slot_job_reg[i])) begin
             slot_killed_reg[i] <= 1'b1;
           end
 
@@ -409,7 +423,7 @@ module dl_tile_iq (
     end
 
     if (read_valid_reg) begin
-      pend_killed_reg <= kill_valid && (kill_job == read_job_reg);
+      pend_killed_reg <= kill_valid_reg && (kill_job_reg == read_job_reg);
       pend_first_reg <= read_first_reg;
       pend_last_reg <= read_last_reg;
       pend_re_reg <= read_re_reg;
@@ -457,7 +471,7 @@ module dl_tile_iq (
 
   wire out_present = (out_count_reg != 0);
   wire out_dead = out_killed_reg[out_head_reg] ||
-      (kill_valid && (kill_job == out_job_reg[out_head_reg]));
+      (kill_valid_reg && (kill_job_reg == out_job_reg[out_head_reg]));
   wire out_pop = out_present && (out_dead || iq_ready);
   wire out_push = pend_valid_reg;
 
@@ -488,11 +502,11 @@ module dl_tile_iq (
 
       for (i = 0; i < OUT_N; i = i + 1) begin
         if (out_push && (out_tail_reg == i[OUT_W-1:0])) begin
-          out_killed_reg[i] <= pend_killed_reg || (kill_valid && (kill_job == pend_job_reg));
+          out_killed_reg[i] <= pend_killed_reg || (kill_valid_reg && (kill_job_reg == pend_job_reg));
           out_first_reg[i] <= pend_first_reg;
           out_last_reg[i] <= pend_last_reg;
           out_tile_last_reg[i] <= pend_tile_last_reg;
-        end else if (kill_valid && (kill_job == out_job_reg[i])) begin
+        end else if (kill_valid_reg && (kill_job_reg == out_job_reg[i])) begin
           out_killed_reg[i] <= 1'b1;
         end
       end
@@ -523,8 +537,26 @@ module dl_tile_iq (
     rdd_dest_index[`DL_CELL_W-1:0], rdd_dest_index[`DL_CELL_W+:H_ENTRY_W], rdd_beat[H_BEAT_W-1:0]
   };
   wire [H_ADDR_W-1:0] h_rd_addr = {chan_h_entry, h_use_entry[chan_h_entry], chan_h_beat[H_BEAT_W-1:0]};
-  wire [`DL_DATA_W-1:0] h_rd_data;
-  reg [`DL_DATA_W-1:0] h_data_reg;
+
+  // The read request is registered before it reaches the 32 macros of the
+  // store, and the word goes out straight from the RAM, so dl_chan still
+  // gets it two cycles after its request.
+  reg h_rd_en_reg;
+  reg [H_ADDR_W-1:0] h_rd_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_rd_en_reg <= 1'b0;
+    end else begin
+      h_rd_en_reg <= chan_h_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chan_h_rd) begin
+      h_rd_addr_reg <= h_rd_addr;
+    end
+  end
 
   dl_ram_1r1w #(
       .WIDTH(`DL_DATA_W),
@@ -534,19 +566,13 @@ module dl_tile_iq (
       .wr_en(h_write),
       .wr_addr(h_wr_addr),
       .wr_data(rdd_data),
-      .rd_en(chan_h_rd),
-      .rd_addr(h_rd_addr),
-      .rd_data(h_rd_data)
+      .rd_en(h_rd_en_reg),
+      .rd_addr(h_rd_addr_reg),
+      .rd_data(chan_h_data)
   );
-
-  always @(posedge clk) begin
-    h_data_reg <= h_rd_data;
-  end
 
   // Beat 32 and above lie outside a 2 KiB block.
   wire unused_h_beat = |chan_h_beat[`DL_H_BEAT_W-1:H_BEAT_W];
-
-  assign chan_h_data = h_data_reg;
 
   assign irc_valid = irc_valid_reg;
   assign irc_addr = irc_addr_reg;

@@ -33,10 +33,10 @@ module dl_tile_turns #(
     input wire [`DL_ADDR_W-1:0] turn_win_base,
     input wire [`DL_ADDR_W-1:0] turn_win_limit,
 
-    // Tile admission lookup
-    input wire [`DL_JOB_W-1:0] adm_job,
+    // Tile admission
     input wire adm_fire,
-    output wire adm_match,
+    output wire adm_open,
+    output wire [`DL_JOB_W-1:0] adm_job,
     output wire [`DL_TAG_W-1:0] adm_tag,
     output wire [`DL_ADDR_W-1:0] adm_win_base,
     output wire [`DL_ADDR_W-1:0] adm_win_limit,
@@ -146,7 +146,6 @@ module dl_tile_turns #(
   reg [GROUP_W-1:0] base_group_reg[0:TURNS-1];
   reg [ROW_GROUPS_W-1:0] row_groups_reg[0:TURNS-1];
   reg [GROUPS_W-1:0] groups_reg[0:TURNS-1];
-  reg [`DL_TURN_TILES_W-1:0] admitted_reg[0:TURNS-1];
   reg [RES_W-1:0] res_expected_reg[0:TURNS-1];
   reg [RES_W-1:0] res_count_reg[0:TURNS-1];
   reg [`DL_TURN_TILES_W-1:0] sinr_count_reg[0:TURNS-1];
@@ -166,33 +165,80 @@ module dl_tile_turns #(
   wire [GROUP_W-1:0] free_groups = STAGE_GROUPS[GROUP_W-1:0] - used_groups_reg;
   wire [RES_W-1:0] turn_res = turn_row_res * turn_symbols;
 
-  assign turn_ready = (count_reg != TURNS) && ({{GROUP_PAD_W{1'b0}}, turn_groups} <= free_groups);
+  // Turn offer
+  //
+  // A turn is taken at the earliest in the cycle after it is first offered,
+  // on a fit worked out in the cycle before, so turn_ready comes from flops.
+  // Until a turn is taken, ring entries and staging can only be freed, so
+  // the early check never lets in a turn that does not fit.
+  reg offer_held_reg;
+  reg offer_fits_reg;
   wire turn_accept = turn_valid && turn_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held_reg <= 1'b0;
+      offer_fits_reg <= 1'b0;
+    end else begin
+      offer_held_reg <= turn_valid && !turn_accept;
+      offer_fits_reg <= (count_reg != TURNS) && ({{GROUP_PAD_W{1'b0}}, turn_groups} <= free_groups);
+    end
+  end
+
+  assign turn_ready = offer_held_reg && offer_fits_reg;
 
   wire [GROUP_W:0] head_group_sum = {1'b0, head_group_reg} + {{ROW_PAD_W{1'b0}}, turn_groups};
   wire [GROUP_W-1:0] head_group_next = (head_group_sum >= STAGE_GROUPS) ?
       head_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : head_group_sum[GROUP_W-1:0];
 
-  // Admission lookup
-  reg match_found;
-  reg [TURN_W-1:0] match_index;
-  always @(*) begin : admit_lookup
-    integer i;
-    match_found = 1'b0;
-    match_index = {TURN_W{1'b0}};
-    for (i = TURNS - 1; i >= 0; i = i - 1) begin
-      if (valid_reg[i] && !killed_reg[i] && (job_reg[i] == adm_job) &&
-          (admitted_reg[i] < ntiles_reg[i])) begin
-        match_found = 1'b1;
-        match_index = i[TURN_W-1:0];
-      end
+  // Admission
+  //
+  // dl_jobq offers the tiles of a turn right after the turn and before its
+  // next turn, so an offered tile always belongs to the newest turn. We keep
+  // that turn's admission state in flops, loaded with the turn and stepped
+  // by each admission, so nothing on the admission ports depends on the
+  // offered tile.
+  reg adm_open_reg;
+  reg [`DL_JOB_W-1:0] adm_job_reg;
+  reg [TURN_W-1:0] adm_turn_reg;
+  reg [`DL_TURN_TILES_W-1:0] adm_count_reg;
+  reg [`DL_TURN_TILES_W-1:0] adm_ntiles_reg;
+  reg [`DL_ADDR_W-1:0] adm_win_base_reg;
+  reg [`DL_ADDR_W-1:0] adm_win_limit_reg;
+
+  wire adm_take = adm_fire && adm_open_reg;
+  wire [`DL_TURN_TILES_W-1:0] adm_count_next = adm_count_reg + 1'b1;
+  wire adm_close = (kill_valid && (kill_job == adm_job_reg)) || (release_tail && (tail_reg == adm_turn_reg)) ||
+      (adm_take && (adm_count_next >= adm_ntiles_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adm_open_reg <= 1'b0;
+    end else if (turn_accept) begin
+      adm_open_reg <= (turn_ntiles != {`DL_TURN_TILES_W{1'b0}}) && !(kill_valid && (kill_job == turn_job));
+    end else if (adm_close) begin
+      adm_open_reg <= 1'b0;
     end
   end
 
-  assign adm_match = match_found;
-  assign adm_tag = {match_index, admitted_reg[match_index][TILE_W-1:0]};
-  assign adm_win_base = win_base_reg[match_index];
-  assign adm_win_limit = win_limit_reg[match_index];
+  always @(posedge clk) begin
+    if (turn_accept) begin
+      adm_job_reg <= turn_job;
+      adm_turn_reg <= head_reg;
+      adm_count_reg <= {`DL_TURN_TILES_W{1'b0}};
+      adm_ntiles_reg <= turn_ntiles;
+      adm_win_base_reg <= turn_win_base;
+      adm_win_limit_reg <= turn_win_limit;
+    end else if (adm_take) begin
+      adm_count_reg <= adm_count_next;
+    end
+  end
+
+  assign adm_open = adm_open_reg;
+  assign adm_job = adm_job_reg;
+  assign adm_tag = {adm_turn_reg, adm_count_reg[TILE_W-1:0]};
+  assign adm_win_base = adm_win_base_reg;
+  assign adm_win_limit = adm_win_limit_reg;
 
   // LLR fill, stage 1
   reg fill1_valid_reg;
@@ -410,7 +456,6 @@ module dl_tile_turns #(
         if (turn_accept && (head_reg == i[TURN_W-1:0])) begin
           valid_reg[i] <= 1'b1;
           killed_reg[i] <= kill_valid && (kill_job == turn_job);
-          admitted_reg[i] <= {`DL_TURN_TILES_W{1'b0}};
           res_count_reg[i] <= {RES_W{1'b0}};
           sinr_count_reg[i] <= {`DL_TURN_TILES_W{1'b0}};
         end else if (valid_reg[i]) begin
@@ -420,10 +465,6 @@ module dl_tile_turns #(
 
           if (kill_valid && (kill_job == job_reg[i])) begin
             killed_reg[i] <= 1'b1;
-          end
-
-          if (adm_fire && match_found && (match_index == i[TURN_W-1:0])) begin
-            admitted_reg[i] <= admitted_reg[i] + 1'b1;
           end
 
           if (fill2_write_reg && (fill2_turn_reg == i[TURN_W-1:0])) begin

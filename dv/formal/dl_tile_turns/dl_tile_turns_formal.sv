@@ -14,7 +14,6 @@ module dl_tile_turns_formal #(
     input logic [`DL_PRB_W-1:0] turn_block0,
     input logic [`DL_TURN_TILES_W-1:0] turn_nblocks,
     input logic [`DL_SYMBOLS_W-1:0] turn_symbols,
-    input logic [`DL_JOB_W-1:0] adm_job,
     input logic adm_fire,
     input logic llr_valid,
     input logic [`DL_JOB_W-1:0] llr_job,
@@ -36,7 +35,8 @@ module dl_tile_turns_formal #(
 
   logic rst_n;
   logic turn_ready;
-  logic adm_match;
+  logic adm_open;
+  logic [`DL_JOB_W-1:0] adm_job;
   logic [`DL_TAG_W-1:0] adm_tag;
   logic [`DL_ADDR_W-1:0] adm_win_base;
   logic [`DL_ADDR_W-1:0] adm_win_limit;
@@ -89,9 +89,9 @@ module dl_tile_turns_formal #(
       .turn_sinr_addr(40'd0),
       .turn_win_base(40'd0),
       .turn_win_limit(40'd0),
-      .adm_job(adm_job),
       .adm_fire(adm_fire),
-      .adm_match(adm_match),
+      .adm_open(adm_open),
+      .adm_job(adm_job),
       .adm_tag(adm_tag),
       .adm_win_base(adm_win_base),
       .adm_win_limit(adm_win_limit),
@@ -180,6 +180,21 @@ module dl_tile_turns_formal #(
     assume (turn_ntiles >= 4'd1 && turn_ntiles <= 4'd8);
     assume (turn_symbols >= 4'd1 && turn_symbols <= 4'd14);
     assume (turn_nblocks <= 4'd8);
+  end
+
+  // An offered turn stays put until it is taken, unless it is withdrawn
+  localparam int OFFER_W = `DL_JOB_W + `DL_CELL_W + 2 * `DL_TURN_TILES_W + 2 * `DL_PRB_W + `DL_SYMBOLS_W;
+  wire [OFFER_W-1:0] offer = {turn_job, turn_cell, turn_ntiles, turn_prb0, turn_block0, turn_nblocks, turn_symbols};
+  logic offer_waiting;
+  logic [OFFER_W-1:0] offer_before;
+
+  always_ff @(posedge clk) begin
+    offer_waiting <= rst_n && turn_valid && !turn_ready;
+    offer_before  <= offer;
+  end
+
+  always_comb begin
+    if (offer_waiting && turn_valid) assume (offer == offer_before);
   end
 
   // LLRs: an RE of a live turn, inside the turn

@@ -8,6 +8,11 @@ module dl_tile_checker (
     input logic turn_ready,
     input logic [`DL_JOB_W-1:0] turn_job,
     input logic [`DL_TURN_TILES_W-1:0] turn_ntiles,
+    input logic [`DL_CELL_W-1:0] turn_cell,
+    input logic [`DL_PRB_W-1:0] turn_prb0,
+    input logic [`DL_PRB_W-1:0] turn_block0,
+    input logic [`DL_TURN_TILES_W-1:0] turn_nblocks,
+    input logic [`DL_SYMBOLS_W-1:0] turn_symbols,
     input logic tile_valid,
     input logic tile_ready,
     input logic [`DL_JOB_W-1:0] tile_job,
@@ -143,6 +148,14 @@ module dl_tile_checker (
   a_turn_ntiles :
   assert property (@(posedge clk) disable iff (!rst_n)
     turn_valid |-> turn_ntiles >= 1 && turn_ntiles <= 8);
+
+  // dl_tile_turns checks the fit of a turn a cycle before it takes it, so an
+  // offer may only be withdrawn, never changed
+  a_turn_offer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_valid && !turn_ready |=> !turn_valid || $stable(
+      {turn_job, turn_cell, turn_ntiles, turn_prb0, turn_block0, turn_nblocks, turn_symbols}
+  ));
 
   // Our own outputs hold until taken; IQ of a job may vanish only on its kill
   a_irc_hold :
@@ -280,6 +293,11 @@ bind dl_tile dl_tile_checker u_dl_tile_checker (
     .turn_ready(turn_ready),
     .turn_job(turn_job),
     .turn_ntiles(turn_ntiles),
+    .turn_cell(turn_cell),
+    .turn_prb0(turn_prb0),
+    .turn_block0(turn_block0),
+    .turn_nblocks(turn_nblocks),
+    .turn_symbols(turn_symbols),
     .tile_valid(tile_valid),
     .tile_ready(tile_ready),
     .tile_job(tile_job),
