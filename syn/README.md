@@ -440,6 +440,20 @@ The port paths of the three `dl_mf` blocks were measured with the flow's synthes
 
 The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_mac`, which only a layout of the MAC writes, so the row was synthesized with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_mf_mac` and its MACs left as black boxes. OpenROAD and OpenSTA cannot read the parameter overrides of the black-box instances, so the flow's last synthesis step, which writes `1_synth.odb`, stops on them. The overrides were taken out of a copy of the Yosys netlist (`1_2_yosys.v`) for the timing run. No path between the row's ports passes through a MAC, because the row registers the MAC operands and the tree registers the sums. The MAC block itself is signed off on the same budgets (Layout results).
 
+`dl_tile` had the same kind of path in two of its blocks. `dl_tile_turns` looked the offered tile's job up in all eight turns and drove the match, tag and window of the turn it found out of the block without a flop, and its `turn_ready` came from the offered turn's size through a multiply and a compare. In the layout of the block the lookup missed setup by 83.4 ps at WC after global routing (attempts table), and in the parent it continued into `dl_tile_iq` and back out as `tile_ready`, so it added to the paths of the blocks on both sides while their clock trees spread by about 200 ps. `dl_tile_iq` masked its IQ valid with the parent's registered kill, and took the H read address of dl_chan through the entry select straight to its 32 macros, 175.5 ps inside its input budget. Now `dl_tile_turns` keeps the newest turn's admission state in registers and checks the fit of an offered turn in the cycle before it takes it, and `dl_tile_iq` registers the kill and the H read request itself (*Delos-MIMO microarchitecture*, sections Jobs, tiles and turns, and Memory and RAMs). A turn's first tile now enters one cycle later, and nothing else moves. `make pnr-synth UNIT=dl_tile PNR_CORES=2` before and after the change gives, against the 900 ps budgets at WC with ideal clocks (cells without the register files):
+
+| Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
+|---|---|---|---|---|---|---|
+| `dl_tile_iq` before | 37,463 | +175.5, `chan_h_entry` into the H store read address | +1,633.7 | +979.8, the kill into `iq_valid` | +2,268.8 | +48.3 |
+| `dl_tile_iq` | 37,437 | +865.8, the read data into `iq_wr_data_reg` | +1,637.8, the H store word into `chan_h_data` | none | +2,290.1 | +53.1 |
+| `dl_tile_turns` before | 32,708 | +921.9 | +1,174.0 | +399.1, the turn size into `turn_ready`, and +516.9 from `adm_job` into `adm_win_limit` | +1,687.9 | +47.9 |
+| `dl_tile_turns` | 31,533 | +1,093.6, the turn size into `head_group_reg` | +1,119.1, the oldest turn's fields into `tail_block0` | none | +1,669.2 | +47.9 |
+| `dl_tile_pack` | 50,408 | +1,763.7 | +1,631.1 | none | +2,206.2 | +87.9 |
+| `dl_tile` parent before | 3,535 | +342.9, `chan_h_entry` into `dl_tile_iq` | +1,151.4 | +402.4, `turn_ready` | +1,177.5 | +43.9 |
+| `dl_tile` parent | 3,654 | +1,042.9, `rdd_dest_index` into `dl_tile_iq` | +1,106.0, `wrc_job` | +1,031.2, `tile_job` into `tile_ready` | +1,240.4, the oldest turn's tiles and symbols into the REs done of the drain | +53.4 |
+
+`dl_tile_pack` did not change and had no path from input to output. In the parent every path between block pins now starts at a flop of one block and ends at a flop of another. The worst of them, from the oldest turn's block count in `dl_tile_turns` through the drain's last-record compare into `req_last` of `dl_tile_pack`, has +1,632.2 ps (`report_checks` from the block clock pins to the block input pins on the parent's netlist with the block models). The oldest turn's fields leave `dl_tile_turns` about 860 ps after the clock, through the select of the tail entry. The one path from port to port that is left is the job compare of an offered tile, from `tile_job` through `tile_ready` (169 ps of logic), which dl_jobq drives from its own flops. Neither block has been laid out since.
+
 The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036).
 
 `dl_tile_iq` runs `syn/pnr/macro_pins.tcl` before its pins are placed. It leaves out of pin placement each part of the die edge that lies within 10 um of a macro and its halo, where the buffers in front of a pin find no rows, because the hold buffers in front of its inputs beside the RAM columns could not be legalized at CTS (DPL-0036). The script is not used by the other designs yet, because the only other design that ran with it, `dl_tile_turns`, then diverged in global placement (GPL-0305), and the cause is not known. The two blocks of `dl_tile` also put their clock pin at the middle of the bottom edge (`syn/pnr/tile_pins.tcl`, `syn/pnr/clock_pin.tcl`). Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps. `dl_tile_turns` now places only its clock pin.
@@ -489,7 +503,7 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from), apart from `dl_tile_turns` and `dl_tile_iq`, which ran on the RTL before their admission, turn offer, kill and H read paths were registered (Partition). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
