@@ -122,8 +122,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 217.3 cycles per block, 114.8 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
 | dl_mf and dl_las cycles per tile, capacity job | 469.1 and 469.0 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 650 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
-| Doorbell to first tile, eight idle cells ringing together | at most 813 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 667 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, eight idle cells ringing together | at most 690 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
 | Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 997,158 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 962 of 4,358 cycles with equal shapes, 1,894 of 6,609 on noise, worst cell 3,178 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command on its own |
