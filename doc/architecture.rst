@@ -98,13 +98,15 @@ tile has been admitted to dl_tile and its staging is reserved. Without that
 rule two blocks that cannot get staging could hold both dl_mf coefficient
 banks and stop every cell.
 
-dl_tile answers both offers from flops, because its three blocks are laid out
-on their own and a path from an input of a block to an output of the same
-block without a flop would take the budgets of both neighbours. A turn is
-taken at the earliest in the cycle after it is first offered, on a fit worked
-out from the offer in the cycle before. In between, staging and ring entries
-can only be freed, so the early check never lets in a turn that does not fit,
-and it relies on the rule that an offer stays put until it is taken. dl_jobq
+dl_tile decides both offers from flops of its blocks, because its three blocks
+are laid out on their own and a path from an input of a block to an output of
+the same block without a flop would take the budgets of both neighbours. Only
+the job compare of an offered tile lies between the ports of dl_tile and
+``tile_ready``. A turn is taken at the earliest in the cycle after it is first
+offered, on a fit worked out from the offer in the cycle before. In between,
+staging and ring entries can only be freed, so the early check never lets in a
+turn that does not fit. The check relies on the rule that an offer stays put
+until it is taken, which the dl_tile checker asserts on dl_jobq. dl_jobq
 offers the tiles of a turn right after the turn and before its next turn, so
 an offered tile always belongs to the newest turn. dl_tile_turns keeps that
 turn's job, next tag and window in registers, and dl_tile admits a tile when
