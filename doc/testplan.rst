@@ -654,8 +654,8 @@ valid) unless the test says otherwise.
        other cell counts a deadline miss, their completions carry no miss flag
        and every output is bit-exact (R8). Case isolation. The short run
        passes. The last full run (``make isolation``) had no deadline miss,
-       with the slowest of the seven jobs done after 1,000,013 cycles, and every
-       output bit-exact.
+       with the slowest of the seven jobs done after 1,000,013 cycles, and
+       every output bit-exact.
      - top
      - passing
    * - top_latency_eight_ring
