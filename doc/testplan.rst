@@ -830,15 +830,15 @@ valid) unless the test says otherwise.
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
        dl_mf and dl_las (at most 549, the pace the target needs). Case
-       capacity. The last full run (``make capacity``) took 134,058 cycles at
-       472.2 cycles per tile, bit-exact, with dl_chan working 386 cycles per
+       capacity. The last full run (``make capacity``) took 133,129 cycles at
+       469.1 cycles per tile, bit-exact, with dl_chan working 386 cycles per
        block.
      - top
      - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 147,939 cycles, bit-exact. The short run misses its scaled target
+       took 147,235 cycles, bit-exact. The short run misses its scaled target
        (known failure).
      - top
      - full run passing
@@ -886,8 +886,8 @@ valid) unless the test says otherwise.
        other cell counts a deadline miss, their completions carry no miss flag
        and every output is bit-exact (R8). Case isolation. The short run
        passes. The last full run (``make isolation``) had no deadline miss,
-       with the slowest of the seven jobs done after 997,158 cycles, and every
-       output bit-exact.
+       with the slowest of the seven jobs done after 1,000,013 cycles, and
+       every output bit-exact.
      - top
      - passing
    * - top_latency_eight_ring
@@ -2573,6 +2573,10 @@ that turn is on its way to staging. In the design the drain waits for a
 complete or killed turn, and completion counts the LLRs written, which is what
 keeps the two apart. That count is a product of tiles and symbols, and the
 solvers did not get through it, so the proofs take its outcome as the rule.
+They also assume that an offered turn stays put until it is taken or
+withdrawn, because dl_tile_turns checks the fit of a turn in the cycle before
+it takes it. The SVA ``a_turn_offer_hold`` checks that rule on dl_jobq in
+simulation.
 
 The dl_las_pool proof assumes that a job's budget never arrives in the cycle
 of the job's kill. ``a_budget_not_killed`` in the dl_las checker asserts this

@@ -116,15 +116,15 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Top-level cases, reduced size | 107 of 108 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
-| Capacity, requirements' example descriptor, doorbell to completion | 134,058 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 147,939 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
-| Capacity at a 300-cycle mean write latency | 311,175 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 218.2 cycles per block, 123.6 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 472.2 and 472.0 | 432 planned | `make capacity` (capacity) |
+| Capacity, requirements' example descriptor, doorbell to completion | 133,129 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,235 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity at a 300-cycle mean write latency | 309,250 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 217.3 cycles per block, 114.8 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 469.1 and 469.0 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 650 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
-| Doorbell to first tile, eight idle cells ringing together | at most 813 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
-| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 997,158 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 667 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, eight idle cells ringing together | at most 690 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
+| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 1,000,013 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 962 of 4,358 cycles with equal shapes, 1,894 of 6,609 on noise, worst cell 3,178 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command on its own |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3409 of the cycles, 0.3210 of the iterations and 0.3258 combined, and the worst combined share of any cell is 1.40 points off (weight-4 cell on noise); every share in the table below | w/sum(w) within 2 points | `make sharing` |
@@ -202,8 +202,8 @@ and at BC.
 | dl_mf_result_layer (block of dl_mf) | 19,336 | 2,073.3 um2, 39.8% | +47.8 ps / 0 | +23.6 ps | 0 | 118.2-147.2 ps, 66.3-86.6 ps | 18,639 of 18,639 nets, 0 | block signed off |
 | dl_regs | 26,825 | 3,123.8 um2, 35.1% | +444.9 ps / 0 | +28.5 ps | 0 | 184.5-214.2 ps, 109.0-129.0 ps | 26,855 of 26,855 nets, 0 | signed off |
 | dl_dma_rd (block of dl_dma) | 34,707 after synthesis | | | | 0 | 275-325 ps, 183-223 ps at CTS | | detailed routing killed for memory (third attempt) |
-| dl_tile_turns (block of dl_tile) | 32,808 after synthesis | | -83.4 ps after global routing | met after CTS | | 206 ps of skew at WC at CTS | | not signed off after four attempts, setup at WC |
-| dl_tile_iq (block of dl_tile) | 37,591 after synthesis | | +383.1 ps after CTS | -1.3 ps after CTS | 4,181 | 194 ps of skew at WC at CTS | | not signed off after four attempts, global routing not run on its last floorplan |
+| dl_tile_turns (block of dl_tile) | 32,808 after synthesis | | -83.4 ps after global routing | met after CTS | | 206 ps of skew at WC at CTS | | not signed off after four attempts, setup at WC, on the RTL before its admission lookup was registered |
+| dl_tile_iq (block of dl_tile) | 37,591 after synthesis | | +383.1 ps after CTS | -1.3 ps after CTS | 4,181 | 194 ps of skew at WC at CTS | | not signed off after four attempts, global routing not run on its last floorplan, on the RTL before its H read request was registered |
 | dl_mf_row (block of dl_mf) | 26,391, and 16 MACs | 43,937.3 um2, 66.6% | +972.0 ps / 0 | +3.5 ps (WC -12.2 ps) | 5,640 | 288.9-516.3 ps, 235.8-330.6 ps | 20,064 of 20,064 nets, 0 | not signed off after four attempts, hold at WC |
 | dl_jobq, dl_las, dl_dma, dl_tile, dl_mf, dl_soft, dl_chan | | | | | | | | not signed off |
 
@@ -221,7 +221,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,645 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
-| Capacity at a 300-cycle write latency | 311,175 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
+| Capacity at a 300-cycle write latency | 309,250 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | COALESCE count lowered to the pending number | with three completions pending and count 8, a write of count 3 or 2 left IRQ_STATUS[0] clear for 200 cycles, and the next completion set it. The interface specification says that a new COALESCE applies from the next cycle and that the bit is set when the pending number "reaches" count, which does not decide whether a count lowered to or below the pending number sets the bit at once, so no case checks it. |
@@ -233,7 +233,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale` and `dl_chan_cmac`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition). No parent with blocks is signed off. The parents meet two kinds of miss (`syn/README.md`, attempts table). First, paths that cross a block edge twice in one cycle: in `dl_las` the budget query of `dl_las_pool` fed the engine dispatch, which fed the pool's tables (setup -694.3 ps after global routing), so the query is now registered inside the pool, cycle for cycle (proved equivalent by dl_las_pool_retime), and in `dl_jobq` a cell's request and the arbiter's acknowledge cross the cell's edge both ways (setup -1,734.3 ps at CTS, over 400 endpoints), which needs the cells' requests registered at their edge and has not been changed. Second, the clock tree of a parent reaches the clock pins of its blocks and register files far from its flops: 447.4 ps of skew at WC in `dl_las` on the registered query (setup -215.8 ps at `budget_valid`, hold repair of 21,590 buffers failing legalization), 303.9 ps in `dl_jobq` and in `dl_mf_row`, whose 16 MAC blocks see the clock at their pins up to 368 ps before its flops (269 ps with a fanout limit of 4 on the clock buffers during CTS, with which it routed with no DRC violation after 5,640 hold buffers but missed hold by 12.2 ps at WC, fourth attempt). Misses of blocks, each with its best figure: `dl_tile_turns` after four attempts (hold met after CTS, but setup -83.4 ps at WC after global routing on a flop-free path from `adm_job` to the output `adm_win_base`, on a die at 25% with wider channels between its RAM columns, which global routing needed), `dl_tile_iq` after four (hold -1.3 ps at BC after CTS with 4,181 buffers and 194 ps of skew, global routing not run on that floorplan), `dl_dma_rd` after three (detailed routing killed for memory at 12.1 GB with 13,539 violations). Not laid out: `dl_tile_pack`, `dl_soft_coord`, the `dl_dma`, `dl_tile`, `dl_mf`, `dl_soft` and `dl_chan` parents, `dl_chan_front`, `dl_chan_ldl` and `dl_chan_result`, and `dl_chan_anorm` beyond CTS. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale` and `dl_chan_cmac`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition). No parent with blocks is signed off. The parents meet two kinds of miss (`syn/README.md`, attempts table). First, paths that cross a block edge twice in one cycle: in `dl_las` the budget query of `dl_las_pool` fed the engine dispatch, which fed the pool's tables (setup -694.3 ps after global routing), so the query is now registered inside the pool, cycle for cycle (proved equivalent by dl_las_pool_retime), and in `dl_jobq` a cell's request and the arbiter's acknowledge cross the cell's edge both ways (setup -1,734.3 ps at CTS, over 400 endpoints), which needs the cells' requests registered at their edge and has not been changed. Second, the clock tree of a parent reaches the clock pins of its blocks and register files far from its flops: 447.4 ps of skew at WC in `dl_las` on the registered query (setup -215.8 ps at `budget_valid`, hold repair of 21,590 buffers failing legalization), 303.9 ps in `dl_jobq` and in `dl_mf_row`, whose 16 MAC blocks see the clock at their pins up to 368 ps before its flops (269 ps with a fanout limit of 4 on the clock buffers during CTS, with which it routed with no DRC violation after 5,640 hold buffers but missed hold by 12.2 ps at WC, fourth attempt). Misses of blocks, each with its best figure: `dl_tile_turns` after four attempts (hold met after CTS, but setup -83.4 ps at WC after global routing on a flop-free path from `adm_job` to the output `adm_win_base`, on a die at 25% with wider channels between its RAM columns, which global routing needed), `dl_tile_iq` after four (hold -1.3 ps at BC after CTS with 4,181 buffers and 194 ps of skew, global routing not run on that floorplan), both on the RTL before every path through a block of `dl_tile` got a flop (no path from input to output in any of its three blocks, at least +865.8 ps into the first flop and +1,119.1 ps from the last, and +1,632.2 ps for the worst path between block pins in the parent, `make pnr-synth UNIT=dl_tile`), and not laid out since, `dl_dma_rd` after three (detailed routing killed for memory at 12.1 GB with 13,539 violations). Not laid out: `dl_tile_pack`, `dl_soft_coord`, the `dl_dma`, `dl_tile`, `dl_mf`, `dl_soft` and `dl_chan` parents, `dl_chan_front`, `dl_chan_ldl` and `dl_chan_result`, and `dl_chan_anorm` beyond CTS. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. In the `dl_las` parent it left 423 ps (447 ps without it, and 253 ps on the RTL before the pool's query was registered), with the pool's clock pin as the latest sink, and its last run went without it. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
