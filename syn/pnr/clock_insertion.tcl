@@ -51,17 +51,35 @@ proc dl_clock_report { input_reference output_reference } {
 }
 
 # Reference sinks of the inputs and the outputs
-# Each is the earliest (inputs) or latest (outputs) sink of one corner, the
-# one that lies nearest the extreme of every other corner. The WC sink is
-# taken on a tie.
+# The sink that lies nearest the earliest (inputs) or latest (outputs) sink of
+# every corner. The candidates are the sinks within the tolerance of the
+# extreme of the first corner, because the extremes of the two corners are
+# often different sinks, and each of them can lie beyond the tolerance at the
+# other corner while a third sink is within it at both.
+proc dl_clock_sinks {} {
+  set sinks [all_registers -clock_pins]
+  foreach inst [[ord::get_db_block] getInsts] {
+    if { ![[$inst getMaster] isBlock] } {
+      continue
+    }
+    foreach iterm [$inst getITerms] {
+      set net [$iterm getNet]
+      if { $net ne "NULL" && [$net getSigType] eq "CLOCK" && [$iterm isInputSignal] } {
+        lappend sinks [sta::find_pin [$inst getName]/[[$iterm getMTerm] getName]]
+      }
+    }
+  }
+  return $sinks
+}
+
 proc dl_reference_offset { pin side } {
   set worst 0
   foreach scene $::env(CORNERS) {
     lassign [dl_clock_extremes $scene] early early_pin late late_pin
     if { $side eq "early" } {
-      set offset [expr {[dl_clock_arrival $pin $scene early] - $early}]
+      set offset [expr {[dl_clock_arrival [get_full_name $pin] $scene early] - $early}]
     } else {
-      set offset [expr {$late - [dl_clock_arrival $pin $scene late]}]
+      set offset [expr {$late - [dl_clock_arrival [get_full_name $pin] $scene late]}]
     }
     set worst [expr {max($worst, $offset)}]
   }
@@ -69,20 +87,24 @@ proc dl_reference_offset { pin side } {
 }
 
 proc dl_reference_sinks {} {
-  set early_pins {}
-  set late_pins {}
-  foreach scene [concat WC [lsearch -all -inline -not $::env(CORNERS) WC]] {
-    lassign [dl_clock_extremes $scene] early early_pin late late_pin
-    lappend early_pins $early_pin
-    lappend late_pins $late_pin
-  }
+  set sinks [dl_clock_sinks]
   set picks {}
-  foreach pins [list $early_pins $late_pins] side {early late} {
+  foreach side {early late} property {arrival_min_rise arrival_max_rise} {
+    set arrivals {}
+    foreach pin $sinks {
+      lappend arrivals [list $pin [get_property $pin $property]]
+    }
+    set arrivals [lsort -real -index 1 [expr {$side eq "early" ? "-increasing" : "-decreasing"}] $arrivals]
+    set extreme [lindex $arrivals 0 1]
     set best ""
-    foreach pin $pins {
+    foreach entry $arrivals {
+      lassign $entry pin arrival
+      if { abs($arrival - $extreme) > $::env(DL_PORT_TOLERANCE) } {
+        break
+      }
       set offset [dl_reference_offset $pin $side]
       if { $best eq "" || $offset < $best_offset } {
-        set best $pin
+        set best [get_full_name $pin]
         set best_offset $offset
       }
     }
