@@ -94,6 +94,14 @@ DL_UTIL_dl_mf_row = 65
 DL_UTIL_dl_mf = 65
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
+# The macro placer left gaps of a few micrometres between the register files
+# and blocks of the dl_mf parent, and 13 cells there could not be placed
+# (DPL-0036), so its macros keep 6 um halos and its pins stay off the edges
+# beside them (macro_pins.tcl).
+ifeq ($(DL_UNIT),dl_mf)
+export MACRO_PLACE_HALO = 6 6
+export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_pins.tcl
+endif
 
 # Power grid
 # Three levels of grid. A block without blocks of its own takes the platform's
