@@ -102,6 +102,12 @@ ifeq ($(DL_UNIT),dl_mf)
 export MACRO_PLACE_HALO = 6 6
 export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_pins.tcl
 endif
+# The macro placer found no balanced partition for the blocks and register
+# files of the dl_soft parent (MPL-0045), so they are placed in bands
+# (macro_bands.tcl).
+ifeq ($(DL_UNIT),dl_soft)
+export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_bands.tcl
+endif
 
 # Power grid
 # Three levels of grid. A block without blocks of its own takes the platform's
@@ -152,7 +158,7 @@ DL_PORT_SKEW_dl_mf_result_layer = 55
 DL_PORT_SKEW_dl_regs = 45
 DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 205
-DL_PORT_SKEW_dl_tile_turns = 220
+DL_PORT_SKEW_dl_tile_turns = 295
 DL_PORT_SKEW_dl_mf_row = 285
 DL_PORT_SKEW_dl_las = 470
 DL_PORT_SKEW_dl_jobq = 320

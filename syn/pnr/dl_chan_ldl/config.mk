@@ -10,3 +10,8 @@ export GPL_TIMING_DRIVEN = 1
 # cells are spread further.
 export PLACE_DENSITY = 0.45
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+# After CTS the latest sink at WC lay 21.7 ps before the latest at BC and
+# the latest at BC 10.1 ps before the latest at WC, and no sink was within the
+# 10 ps port tolerance of both, so the trees are split further during CTS
+# (clock_fanout.tcl).
+export DL_CTS_FANOUT = 8
