@@ -168,6 +168,7 @@ DL_PORT_SKEW_dl_chan_anorm = 45
 DL_PORT_SKEW_dl_soft_coord = 70
 DL_PORT_SKEW_dl_tile_pack = 65
 DL_PORT_SKEW_dl_chan_ldl = 105
+DL_PORT_SKEW_dl_chan_result = 175
 export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
 export DL_PORT_TOLERANCE = 10
 
