@@ -87,6 +87,15 @@ DL_UTIL_dl_mf_row = 65
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
 
+# The macro placer packed the 28 register files of dl_las into one block with
+# no rows between them, so detailed placement moved the leaf buffers of their
+# clock tree up to 92 um away, and they saw the clock from 487 to 935 ps at
+# WC. With rows beside every register file (las_macros.tcl) the skew at WC
+# fell from 447 to 103 ps on the same netlist.
+ifeq ($(DL_UNIT),dl_las)
+export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/las_macros.tcl
+endif
+
 # Power grid
 # Three levels of grid. A block without blocks of its own takes the platform's
 # block grid, which ends in M5 pins, and routes no higher than M5. A block that
@@ -138,7 +147,7 @@ DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 205
 DL_PORT_SKEW_dl_tile_turns = 220
 DL_PORT_SKEW_dl_mf_row = 285
-DL_PORT_SKEW_dl_las = 470
+DL_PORT_SKEW_dl_las = 110
 DL_PORT_SKEW_dl_jobq = 320
 DL_PORT_SKEW_dl_chan_hscale = 10
 DL_PORT_SKEW_dl_chan_cmac = 60
