@@ -1,26 +1,31 @@
 # Clock tree of clk per corner: earliest and latest sink, and arrival at a pin
 
-# {early early_pin late late_pin} at the rising edge
+# {early early_pin late late_pin} at the rising edge, over the clock pins of
+# every register, RAM macro and hardened block
+#
+# report_clock_latency is not used here. It picks its extremes by the arrival
+# plus the internal clock latency of a hardened block (the clock tree path of
+# its timing model), but prints the arrival alone, so with blocks among the
+# sinks it reported a latest sink earlier than the earliest in dl_las.
 proc dl_clock_extremes { scene } {
-  sta::redirect_string_begin
-  report_clock_latency -clock [get_clocks clk] -scenes $scene -digits 1
-  set text [sta::redirect_string_end]
   set early ""
   set late ""
-  foreach line [split $text "\n"] {
-    if { [string match "fall*" $line] } {
-      break
+  foreach pin [all_registers -clock_pins] {
+    sta::redirect_string_begin
+    report_arrival $pin -scene $scene -digits 1
+    set text [sta::redirect_string_end]
+    if { ![regexp {\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> min max] } {
+      continue
     }
-    if { [regexp {^(.{7}) (.{7}) network latency (\S+)$} $line -> min max pin] } {
-      if { [string trim $min] ne "" } {
-        set early [list [string trim $min] $pin]
-      } else {
-        set late [list [string trim $max] $pin]
-      }
+    if { $early eq "" || $min < [lindex $early 0] } {
+      set early [list $min [get_full_name $pin]]
+    }
+    if { $late eq "" || $max > [lindex $late 0] } {
+      set late [list $max [get_full_name $pin]]
     }
   }
-  if { $early eq "" || $late eq "" } {
-    error "no sink latencies of clk at $scene:\n$text"
+  if { $early eq "" } {
+    error "no sink latencies of clk at $scene"
   }
   return [concat $early $late]
 }

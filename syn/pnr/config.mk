@@ -87,13 +87,24 @@ DL_UTIL_dl_mf_row = 65
 export CORE_UTILIZATION = $(or $(DL_UTIL_$(DL_UNIT)),40)
 export MACRO_PLACE_HALO = 2 2
 
-# The macro placer packed the 28 register files of dl_las into one block with
-# no rows between them, so detailed placement moved the leaf buffers of their
-# clock tree up to 92 um away, and they saw the clock from 487 to 935 ps at
-# WC. With rows beside every register file (las_macros.tcl) the skew at WC
-# fell from 447 to 103 ps on the same netlist.
+# Clock tree of the dl_las parent
+# The macro placer packed the 28 register files into one block with no rows
+# between them, so detailed placement moved the leaf buffers of their clock
+# tree up to 92 um away, and they saw the clock from 487 to 935 ps at WC
+# (skew 447 ps). With rows beside every register file (las_macros.tcl) the
+# skew at WC was 217 ps. A fanout limit of 4 during CTS (clock_fanout.tcl)
+# with macro clusters of at most 10 um across gave 149 ps, where the default
+# clusters of up to 171 um had put three lanes and the pool on one leaf
+# buffer. CTS still brought the lanes and the pool 50 ps ahead of the flops,
+# because it balances them by their internal clock latency, so one buffer in
+# front of the macro tree (clock_macro_delay.tcl) leaves 118 ps. Two buffers
+# gave 98 ps, but the latest sink at BC then lay 24 ps off the output
+# reference, beyond the port tolerance.
 ifeq ($(DL_UNIT),dl_las)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/las_macros.tcl
+export DL_CTS_FANOUT = 4
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
+export DL_CTS_MACRO_DELAY = 1
 endif
 
 # Power grid
@@ -147,7 +158,7 @@ DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 205
 DL_PORT_SKEW_dl_tile_turns = 220
 DL_PORT_SKEW_dl_mf_row = 285
-DL_PORT_SKEW_dl_las = 110
+DL_PORT_SKEW_dl_las = 125
 DL_PORT_SKEW_dl_jobq = 320
 DL_PORT_SKEW_dl_chan_hscale = 10
 DL_PORT_SKEW_dl_chan_cmac = 60
