@@ -97,14 +97,17 @@ export MACRO_PLACE_HALO = 2 2
 # clusters of up to 171 um had put three lanes and the pool on one leaf
 # buffer. CTS still brought the lanes and the pool 50 ps ahead of the flops,
 # because it balances them by their internal clock latency, so one buffer in
-# front of the macro tree (clock_macro_delay.tcl) leaves 118 ps. Two buffers
-# gave 98 ps, but the latest sink at BC then lay 24 ps off the output
-# reference, beyond the port tolerance.
+# front of the clock pin of each of them (clock_block_delay.tcl) leaves
+# 128 ps. One buffer in front of the whole macro tree gave 118 ps, but after
+# global routing its register files were the latest sinks, 19.5 ps after the
+# output reference, beyond the port tolerance. The pool's budget inputs
+# missed setup after CTS at a port skew of 160 ps and met it at 135 ps
+# (syn/README.md, Clock trees).
 ifeq ($(DL_UNIT),dl_las)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/las_macros.tcl
 export DL_CTS_FANOUT = 4
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
-export DL_CTS_MACRO_DELAY = 1
+export DL_CTS_BLOCK_DELAY = 1
 endif
 
 # Power grid
@@ -158,7 +161,7 @@ DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 205
 DL_PORT_SKEW_dl_tile_turns = 220
 DL_PORT_SKEW_dl_mf_row = 285
-DL_PORT_SKEW_dl_las = 125
+DL_PORT_SKEW_dl_las = 135
 DL_PORT_SKEW_dl_jobq = 320
 DL_PORT_SKEW_dl_chan_hscale = 10
 DL_PORT_SKEW_dl_chan_cmac = 60

@@ -506,7 +506,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_tile_turns` (block of `dl_tile`) | 32,808 after synthesis, and 100 register files | | -83.4 after global routing | met after CTS | | skew 205.6 at WC at CTS | | | not signed off after four attempts, setup at WC (attempts table) |
 | `dl_tile_iq` (block of `dl_tile`) | 37,591 after synthesis, and 128 register files | | +383.1 after CTS | -1.3 after CTS | 4,181 at CTS | skew 194.1 at WC at CTS | | | not signed off after four attempts, global routing not run on its last floorplan (attempts table) |
 | `dl_mf_row` (block of `dl_mf`) | 26,391, and 16 MACs | 43,937.3 um2, 66.6% | +972.0 / 0 | +3.5 (WC -12.2, TNS -25.9) | 5,640 | 288.9 to 516.3, 235.8 to 330.6 | 20,064 of 20,064, 0 | 38 min, 12.3 GB | not signed off after four attempts, hold at WC, and its input reference sink 17.2 ps off the earliest sink at WC |
-| `dl_las` (parent) | 35,965 after synthesis, blocks and register files included | | +2.8 / 0 after global routing | 0.0 after global routing (WC +20.8) | 655 at CTS and 316 at global routing | 545.2 to 663.2, 372.6 to 469.2 at CTS | global routing without overflow | not run | not signed off, sixth attempt, the latest sink 19.5 ps off its reference after global routing (attempts table) |
+| `dl_las` (parent) | 35,965 after synthesis, blocks and register files included | | +0.7 / 0 after global routing | +0.1 after global routing (WC +24.7) | 770 at CTS and 28 at global routing | 535.7 to 663.2, 358.0 to 469.2 at CTS | global routing without overflow | not run | not signed off, sixth attempt, the latest sink 16.9 ps off its reference after global routing (attempts table) |
 | `dl_jobq` (parent) | 43,699 after synthesis, and 8 blocks | | -1,734.3 at CTS | -77.4 at CTS | 2,199 at CTS | skew 303.9 at WC at CTS | | | not signed off, third attempt (attempts table) |
 | `dl_dma`, `dl_tile`, `dl_mf` | | | | | | | | | not laid out, each waits for its blocks |
 | `dl_tile_pack`, `dl_soft_coord`, `dl_soft` | | | | | | | | | not laid out |
@@ -519,9 +519,9 @@ No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each nee
 
 With the ports timed against the partition's own tree, the depth of a tree matters only through its skew within a corner and through the paths between its sinks. Most partitions have trees of 3 to 5 buffers and a skew of 17 to 51 ps (`syn/pnr/config.mk`). Partitions whose RAM macros or hardened blocks spread over the die are the exception. CTS builds one tree for the macro clock pins and one for the flops, and its latency balancing compares only the average arrival of the two (in `dl_tile_turns` 559 ps for the macros and 633 ps for the flops at WC, so it added two delay buffers at the macro root). The spread inside the macro tree is what hurts: its H-tree stops splitting once a region holds no more sinks than the fanout limit of its buffers, 15 when the design sets none, so the 52 macro clusters of `dl_tile_turns` got two levels, one buffer drove up to 15 clusters over up to 120 um of wire, and the macro pins saw the clock from 443 to 719 ps. Buffer spacing, cluster size, macro clustering, `-balance_levels` and static layers all left 288 to 540 ps. We set a fanout limit on the design for CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT` in the partition's config) and lift it again afterwards, because repair after global routing would buffer every larger data net. OpenSTA cannot remove a fanout limit, so `4_cts.sdc` carries one of 1,000,000. The limit brought `dl_tile_turns` from 305 to 159 ps on its earlier die, `dl_tile_iq` from 235 to 144 ps and `dl_mf_row` from 368 to 269 ps. The RAM macros' Liberty views carry no clock tree latency of their own.
 
-The `dl_las` parent had two more causes. The macro placer had packed its 28 register files into one block 4 um apart, so their 2 um halos left no row between them, and detailed placement moved the leaf buffers that CTS had put inside the block up to 92 um away. With the fanout limit of 4, `report_clock_latency` gave the same tree 148 ps of skew before legalization and 423 ps after it. `syn/pnr/las_macros.tcl` now places the lanes along the bottom and top edges, the pool at the middle of the right edge and the register files in column pairs between them, whose pins face a shared channel with rows in it, as in `macro_columns.tcl`. Every macro keeps 17 um to the core edge. Second, a hardened block carries the latency of its own tree in its timing model (a clock tree path of 113 to 137 ps for a lane and 164 to 192 ps for the pool at WC). CTS reads it and balances the macro tree against the flop tree by the arrival plus that latency, so the clock pins of the lanes and the pool came about 50 ps ahead of the flops. The port timing counts from the arrival at the clock pins, so one buffer in front of the macro tree (`syn/pnr/clock_macro_delay.tcl`, `DL_CTS_MACRO_DELAY`) moves them back among the flops. With these, the fanout limit of 4 and macro clusters of at most 10 um across (the default had grouped sinks up to 171 um apart, three lanes and the pool on one leaf buffer), the tree reaches its sinks from 545.2 to 663.2 ps at WC and from 372.6 to 469.2 ps at BC.
+The `dl_las` parent had two more causes. The macro placer had packed its 28 register files into one block 4 um apart, so their 2 um halos left no row between them, and detailed placement moved the leaf buffers that CTS had put inside the block up to 92 um away. With the fanout limit of 4, `report_clock_latency` gave the same tree 148 ps of skew before legalization and 423 ps after it. `syn/pnr/las_macros.tcl` now places the lanes along the bottom and top edges, the pool at the middle of the right edge and the register files in column pairs between them, whose pins face a shared channel with rows in it, as in `macro_columns.tcl`. Every macro keeps 17 um to the core edge. Second, a hardened block carries the latency of its own tree in its timing model (a clock tree path of 113 to 137 ps for a lane and 164 to 192 ps for the pool at WC). CTS reads it and balances the macro tree against the flop tree by the arrival plus that latency, so the clock pins of the lanes and the pool came about 50 ps ahead of the flops. The port timing counts from the arrival at the clock pins, so one buffer in front of the clock pin of each lane and of the pool (`syn/pnr/clock_block_delay.tcl`, `DL_CTS_BLOCK_DELAY`) moves them back among the flops. With these, the fanout limit of 4 and macro clusters of at most 10 um across (the default had grouped sinks up to 171 um apart, three lanes and the pool on one leaf buffer), the tree reaches its sinks from 535.7 to 663.2 ps at WC and from 358.0 to 469.2 ps at BC. One buffer in front of the whole macro tree gave 118.0 ps, but it delayed the register files as well, which after global routing were the latest sinks.
 
-The skew that the `dl_las` parent can afford is set by the pool inputs that come straight from its ports. The pool needs its budget inputs (`budget_valid`, `budget_job`) 1,824 ps before its clock pin at WC and holds them 44 ps after it at BC, so the input delay of 900 ps plus the skew leaves a narrow window, and a hold buffer on these paths costs about twice its BC delay at WC. They missed setup after CTS repair by 45.4 ps at a port skew of 190 ps and by 24.6 ps at 160 ps, and met it at 125 ps.
+The skew that the `dl_las` parent can afford is set by the pool inputs that come straight from its ports. The pool needs its budget inputs (`budget_valid`, `budget_job`) 1,824 ps before its clock pin at WC and holds them 44 ps after it at BC, so the input delay of 900 ps plus the skew leaves a narrow window, and a hold buffer on these paths costs about twice its BC delay at WC. They missed setup after CTS repair by 45.4 ps at a port skew of 190 ps and by 24.6 ps at 160 ps, and met it at 135 ps and at 125 ps. After global routing the tree of the committed settings is tighter (87.4 ps at WC), but its latest sink, the flop `engine_take_job[0]`, lies 16.1 ps after the output reference at WC and 16.9 ps at BC, where the sign-off allows 10 ps, although at CTS it lay before the reference sink.
 
 `clock_insertion.tcl` used to find the extremes of a tree with `report_clock_latency`, which picks its earliest and latest sink by the arrival plus a block's internal latency but prints the arrival alone. With blocks among the sinks it reported 103.1 ps for a `dl_las` tree whose clock pins saw the clock from 440.7 to 658.1 ps, and for another a latest sink earlier than the earliest. The extremes are now taken from the arrival at the clock pin of every register, RAM macro and block, the pins to which the port timing refers. On the tree of `dl_las_lane`, which holds no block, both give the same figures.
 
@@ -564,7 +564,7 @@ The attempts, in the order they ran (the third ones under the port timing of thi
 | `dl_las` parent | 5 | on the registered query: CTS skew 422.7 ps at WC with the fanout limit of 4 (the pool's clock pin latest) and 447.4 ps without it (register files of the engine from 487 to 935 ps). Without the limit, setup after CTS repair was -215.8 ps at `u_pool/budget_valid` (8 endpoints, the path from the unit's input through the budget query, no longer `take_valid`), and hold repair inserted 21,590 buffers, left -106.5 ps and failed detailed placement (DPL-0036) | setup -215.8 ps, hold -106.5 ps at CTS |
 | `dl_tile_turns` | 4 | CTS trials on the placement of attempt 3 showed that the latency balancing compares only the average arrival of the macro tree and the flop tree (559 and 633 ps), while the macro tree itself spread from 443 to 719 ps, because its H-tree stopped after two levels at the default fanout limit of 15. Macro clustering, `-balance_levels`, buffer distance, sink clustering and static layers left 288 to 540 ps (one clustering setting crashed OpenROAD). A fanout limit of 4 during CTS (`clock_fanout.tcl`) gave 159.0 ps at WC and, in the flow, setup +18.2 ps and hold +11.7 ps at WC and -0.3 ps at BC after CTS with 2,521 hold buffers, but global routing stalled near 19,500 congested gcells at the pin edges of the RAM columns. Five rows of RAMs at 30% left 3,400 to 6,000 (setup -1.4 ps after CTS), six rows with 15.12 um channels 786 after 25 iterations (setup -80.8 ps), and five rows at 25% with 14 um channels none, with a skew of 205.6 ps, hold met and setup -83.4 ps at WC over 40 endpoints after global routing, from `adm_job` to the output `adm_win_base` without a flop between (timing-driven placement gave -87.4 ps after CTS) | setup -83.4 ps after global routing |
 | `dl_tile_iq` | 4 | on the placement of attempt 3 a fanout limit of 8 gave a skew of 144.1 ps, setup +504.1 ps and hold +27.2 ps at WC and 0.0 ps at BC after CTS with 1,176 hold buffers (7,081 before); limits of 3 to 6 gave less skew but put the earliest sink at WC 12 to 14 ps off the earliest at BC, beyond the port tolerance. On six rows of RAMs at 30% with a limit of 6: skew 194.1 ps, setup +383.1 ps and hold -1.3 ps at BC after the last legalization of CTS, 4,181 hold buffers; global routing not run. At 25% with 14 um channels one RAM clock pin saw the clock at 1,028 ps, and that floorplan was not kept | hold -1.3 ps after CTS |
-| `dl_las` parent | 6 | CTS trials on the placement of attempt 5 showed that detailed placement moved the leaf buffers of the register files up to 92 um out of their packed block (Clock trees). The register files now sit in column pairs with rows between them (`syn/pnr/las_macros.tcl`), and the tree was measured again from the clock pins (Clock trees, 217.4 ps where `report_clock_latency` had given 103.1 ps). On that placement, at WC: no fanout limit 217.4 ps, a limit of 4 with macro clusters of at most 20 um 180.8 ps, 30 um 181.5 ps and 10 um 148.5 ps, one tree for all sinks (`-no_insertion_delay`) 155.5 ps, smaller flop clusters 204.7 ps, and `-delay_buffer_derate` of 2 and 3 changed nothing. One buffer in front of the macro tree gave 118.0 ps (96.6 ps at BC), two gave 97.7 ps but put the latest sink at BC 23.9 ps off the output reference. CTS in the flow with a port skew of 190, 160 and 125 ps left setup -45.4, -24.6 and +4.1 ps at WC at the pool's budget inputs, with hold met after 1,394, 785 and 655 buffers and a legal placement each time (21,590 buffers and DPL-0036 before). Global routing (the flow's `grt` target) left no overflow, 593,601 um of wire, no setup violation and 316 more hold buffers: setup +2.8 ps at WC at `budget_valid`, hold 0.0 ps at BC and +20.8 ps at WC with the global routes' parasitics. The tree then ran from 461.3 to 557.8 ps at WC, and its latest sinks were register file clock pins, 19.5 ps after the output reference at WC and 16.9 ps at BC, beyond the 10 ps that sign-off allows. Detailed routing not run | setup +2.8 ps after global routing |
+| `dl_las` parent | 6 | CTS trials on the placement of attempt 5 showed that detailed placement moved the leaf buffers of the register files up to 92 um out of their packed block (Clock trees). The register files now sit in column pairs with rows between them (`syn/pnr/las_macros.tcl`), and the tree was measured again from the clock pins (Clock trees, 217.4 ps where `report_clock_latency` had given 103.1 ps). On that placement, at WC: no fanout limit 217.4 ps, a limit of 4 with macro clusters of at most 20 um 180.8 ps, 30 um 181.5 ps and 10 um 148.5 ps, one tree for all sinks (`-no_insertion_delay`) 155.5 ps, smaller flop clusters 204.7 ps, and `-delay_buffer_derate` of 2 and 3 changed nothing. One buffer in front of the macro tree gave 118.0 ps (96.6 ps at BC), two gave 97.7 ps but put the latest sink at BC 23.9 ps off the output reference, and one buffer in front of the clock pin of each lane and of the pool gave 127.5 ps (111.2 ps at BC). CTS in the flow with a port skew of 190, 160 and 125 ps (the last with the buffer in front of the macro tree) left setup -45.4, -24.6 and +4.1 ps at WC at the pool's budget inputs, with hold met after 1,394, 785 and 655 buffers and a legal placement each time (21,590 buffers and DPL-0036 before). Global routing of the last (the flow's `grt` target) left no overflow, setup +2.8 ps at WC, hold 0.0 ps at BC and 316 more hold buffers, but the latest sinks at WC were register file clock pins, 19.5 ps after the output reference (16.9 ps at BC). With the buffers in front of the blocks instead and a port skew of 135 ps, CTS left setup +5.3 ps at WC at `budget_valid`, hold +0.7 ps at WC and 0.0 ps at BC, 770 hold buffers and a legal placement. Global routing left no overflow, 593,879 um of wire, setup +0.7 ps at WC at `budget_valid`, hold +0.1 ps at BC and +24.7 ps at WC with the global routes' parasitics, and 28 more hold buffers. The tree then ran from 467.0 to 554.4 ps at WC (292.7 to 366.8 ps at BC), and its latest sink, the flop `engine_take_job[0]`, lay 16.1 ps after the output reference at WC and 16.9 ps at BC, beyond the 10 ps that sign-off allows. Detailed routing not run | setup +0.7 ps after global routing |
 
 Pin access is the largest single cost of the small units, and it grows with the port count. Every pin of the 3,692 ports of `dl_regs` and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
