@@ -109,6 +109,29 @@ ifeq ($(DL_UNIT),dl_soft)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_bands.tcl
 endif
 
+# Clock tree of the dl_las parent
+# The macro placer packed the 28 register files into one block with no rows
+# between them, so detailed placement moved the leaf buffers of their clock
+# tree up to 92 um away, and they saw the clock from 487 to 935 ps at WC
+# (skew 447 ps). With rows beside every register file (las_macros.tcl) the
+# skew at WC was 217 ps. A fanout limit of 4 during CTS (clock_fanout.tcl)
+# with macro clusters of at most 10 um across gave 149 ps, where the default
+# clusters of up to 171 um had put three lanes and the pool on one leaf
+# buffer. CTS still brought the lanes and the pool 50 ps ahead of the flops,
+# because it balances them by their internal clock latency, so one buffer in
+# front of the clock pin of each of them (clock_block_delay.tcl) leaves
+# 128 ps. One buffer in front of the whole macro tree gave 118 ps, but after
+# global routing its register files were the latest sinks, 19.5 ps after the
+# output reference, beyond the port tolerance. The pool's budget inputs
+# missed setup after CTS at a port skew of 160 ps and met it at 135 ps
+# (syn/README.md, Clock trees).
+ifeq ($(DL_UNIT),dl_las)
+export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/las_macros.tcl
+export DL_CTS_FANOUT = 4
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
+export DL_CTS_BLOCK_DELAY = 1
+endif
+
 # Power grid
 # Three levels of grid. A block without blocks of its own takes the platform's
 # block grid, which ends in M5 pins, and routes no higher than M5. A block that
@@ -160,7 +183,7 @@ DL_PORT_SKEW_dl_las_pool = 40
 DL_PORT_SKEW_dl_tile_iq = 205
 DL_PORT_SKEW_dl_tile_turns = 295
 DL_PORT_SKEW_dl_mf_row = 285
-DL_PORT_SKEW_dl_las = 470
+DL_PORT_SKEW_dl_las = 135
 DL_PORT_SKEW_dl_jobq = 320
 DL_PORT_SKEW_dl_chan_hscale = 10
 DL_PORT_SKEW_dl_chan_cmac = 60
