@@ -1,33 +1,38 @@
 # Clock tree of clk per corner: earliest and latest sink, and arrival at a pin
 
-# {early early_pin late late_pin} at the rising edge, over the clock pins of
-# every register, RAM macro and hardened block
+# Early and late arrival of the rising edge at every clock pin of a register,
+# RAM macro or hardened block, as a list of {pin early late}
 #
 # report_clock_latency is not used here. It picks its extremes by the arrival
 # plus the internal clock latency of a hardened block (the clock tree path of
 # its timing model), but prints the arrival alone, so with blocks among the
 # sinks it reported a latest sink earlier than the earliest in dl_las.
-proc dl_clock_extremes { scene } {
-  set early ""
-  set late ""
+proc dl_clock_arrivals { scene } {
+  set arrivals {}
   foreach pin [all_registers -clock_pins] {
     sta::redirect_string_begin
     report_arrival $pin -scene $scene -digits 1
     set text [sta::redirect_string_end]
-    if { ![regexp {\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> min max] } {
-      continue
-    }
-    if { $early eq "" || $min < [lindex $early 0] } {
-      set early [list $min [get_full_name $pin]]
-    }
-    if { $late eq "" || $max > [lindex $late 0] } {
-      set late [list $max [get_full_name $pin]]
+    if { [regexp {\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late] } {
+      lappend arrivals [list [get_full_name $pin] $early $late]
     }
   }
-  if { $early eq "" } {
+  if { [llength $arrivals] == 0 } {
     error "no sink latencies of clk at $scene"
   }
-  return [concat $early $late]
+  return $arrivals
+}
+
+# {early early_pin late late_pin} of a list of arrivals
+proc dl_arrival_extremes { arrivals } {
+  set early [lindex [lsort -real -increasing -index 1 $arrivals] 0]
+  set late [lindex [lsort -real -decreasing -index 2 $arrivals] 0]
+  return [list [lindex $early 1] [lindex $early 0] [lindex $late 2] [lindex $late 0]]
+}
+
+# {early early_pin late late_pin} at the rising edge
+proc dl_clock_extremes { scene } {
+  return [dl_arrival_extremes [dl_clock_arrivals $scene]]
 }
 
 # Early or late arrival of the rising clock edge at one pin
@@ -56,61 +61,41 @@ proc dl_clock_report { input_reference output_reference } {
 }
 
 # Reference sinks of the inputs and the outputs
-# The sink that lies nearest the earliest (inputs) or latest (outputs) sink of
-# every corner. The candidates are the sinks within the tolerance of the
-# extreme of the first corner, because the extremes of the two corners are
-# often different sinks, and each of them can lie beyond the tolerance at the
-# other corner while a third sink is within it at both.
-proc dl_clock_sinks {} {
-  set sinks [all_registers -clock_pins]
-  foreach inst [[ord::get_db_block] getInsts] {
-    if { ![[$inst getMaster] isBlock] } {
-      continue
-    }
-    foreach iterm [$inst getITerms] {
-      set net [$iterm getNet]
-      if { $net ne "NULL" && [$net getSigType] eq "CLOCK" && [$iterm isInputSignal] } {
-        lappend sinks [sta::find_pin [$inst getName]/[[$iterm getMTerm] getName]]
-      }
-    }
-  }
-  return $sinks
-}
-
-proc dl_reference_offset { pin side } {
-  set worst 0
-  foreach scene $::env(CORNERS) {
-    lassign [dl_clock_extremes $scene] early early_pin late late_pin
-    if { $side eq "early" } {
-      set offset [expr {[dl_clock_arrival [get_full_name $pin] $scene early] - $early}]
-    } else {
-      set offset [expr {$late - [dl_clock_arrival [get_full_name $pin] $scene late]}]
-    }
-    set worst [expr {max($worst, $offset)}]
-  }
-  return $worst
-}
-
+# The sink whose early (inputs) or late (outputs) arrival lies nearest the
+# extreme of every corner. The extremes of the two corners are often
+# different sinks, each beyond the tolerance at the other corner, while a
+# third sink is within it at both.
 proc dl_reference_sinks {} {
-  set sinks [dl_clock_sinks]
-  set picks {}
-  foreach side {early late} property {arrival_min_rise arrival_max_rise} {
-    set arrivals {}
-    foreach pin $sinks {
-      lappend arrivals [list $pin [get_property $pin $property]]
-    }
-    set arrivals [lsort -real -index 1 [expr {$side eq "early" ? "-increasing" : "-decreasing"}] $arrivals]
-    set extreme [lindex $arrivals 0 1]
-    set best ""
+  set corners $::env(CORNERS)
+  foreach scene $corners {
+    set arrivals [dl_clock_arrivals $scene]
+    dict set extreme $scene [dl_arrival_extremes $arrivals]
     foreach entry $arrivals {
-      lassign $entry pin arrival
-      if { abs($arrival - $extreme) > $::env(DL_PORT_TOLERANCE) } {
-        break
+      lassign $entry pin early late
+      dict set table $pin $scene [list $early $late]
+    }
+  }
+  set picks {}
+  foreach side {early late} {
+    set best ""
+    dict for {pin corner_arrivals} $table {
+      if { [dict size $corner_arrivals] != [llength $corners] } {
+        continue
       }
-      set offset [dl_reference_offset $pin $side]
-      if { $best eq "" || $offset < $best_offset } {
-        set best [get_full_name $pin]
-        set best_offset $offset
+      set worst 0.0
+      foreach scene $corners {
+        lassign [dict get $corner_arrivals $scene] early late
+        lassign [dict get $extreme $scene] min_early min_pin max_late max_pin
+        if { $side eq "early" } {
+          set offset [expr {$early - $min_early}]
+        } else {
+          set offset [expr {$max_late - $late}]
+        }
+        set worst [expr {max($worst, $offset)}]
+      }
+      if { $best eq "" || $worst < $best_offset } {
+        set best $pin
+        set best_offset $worst
       }
     }
     lappend picks $best
