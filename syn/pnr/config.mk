@@ -105,8 +105,13 @@ endif
 # The macro placer found no balanced partition for the blocks and register
 # files of the dl_soft parent (MPL-0045), so they are placed in bands
 # (macro_bands.tcl).
+# Its clock tree then had 387 ps of skew at WC, so it takes the tree settings
+# of the dl_las parent (below).
 ifeq ($(DL_UNIT),dl_soft)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_bands.tcl
+export DL_CTS_FANOUT = 4
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
+export DL_CTS_BLOCK_DELAY = 1
 endif
 
 # Clock tree of the dl_las parent
