@@ -146,6 +146,45 @@ and the cycle count into four doorbell records. The stage costs one cycle per
 read. Ages do not change, because every time stamp of the cell is taken from
 the same registered count.
 
+Every request a cell makes of the parent leaves from a register at its edge
+as well. In the parent the eight cells meet the read and completion arbiters,
+the validator, the turn scheduler and the block order, whose grants go back
+into the cells. When the requests came out of the cells' logic, a request and
+its grant crossed the block edge twice in one cycle, and the parent missed
+setup by 1,734 ps after CTS. The cell registers these outputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 70
+
+   * - Request
+     - Edge register
+   * - Read request (``rq_valid``)
+     - Valid with its fields and the H-store entry, loaded when empty or in
+       the cycle of its grant, cleared by the grant.
+   * - Completion (``cmp_req``)
+     - Valid with the whole record, loaded when empty or in the cycle of its
+       acknowledge, cleared by the acknowledge. The age counts on while the
+       record waits.
+   * - Check (``chk_req``), turn (``turn_req``) and block (``blk_ready``)
+     - The request of the cycle before, with the turn fields and the block's
+       noise word.
+   * - Kill (``kill_req``) and ring error (``err_req``)
+     - Already registered in the job slots and the ring.
+
+A read or a completion counts as issued when it moves into the edge
+register. The job slot, the ring position and the H-store entry move on in
+that cycle, and the register holds the request until the arbiter takes it. A
+grant or an acknowledge therefore only clears the register and lets the next
+request in. A read that moved into the register before its job was killed
+still goes to dl_dma, which loads it as killed. The check, turn and block
+requests follow the cell's state one cycle late. Each is dropped for a cycle
+after any event that could end it or change its fields, which are its own
+take, a tile of the admitting job and a kill in either slot of the cell. The
+parent therefore never takes a request that has moved on, and the bound
+checker of the cell asserts it. Every request reaches the parent one cycle
+later than before.
+
 Block slots
 -----------
 

@@ -1605,9 +1605,11 @@ the job's own.
      - dl_regs applies the write and raises the cell's abort pulse for one
        cycle.
    * - 1
-     - The cell marks both of its job slots killed. From this edge it requests
-       no H or noise read for them, and dl_jobq offers no further turn or tile
-       of them.
+     - The cell marks both of its job slots killed. From this edge it starts
+       no H or noise read for them, and dl_jobq offers no further turn, tile
+       or block of them. A read that the cell started before this edge can
+       still reach dl_dma, where the steps below apply to it as to every
+       other command of the job.
    * - 2 + q
      - dl_jobq broadcasts the job's kill. It sends one kill per cycle, the
        pending one with the lowest job number (2 x cell + slot) first.

@@ -6,7 +6,9 @@
 // next is fetched and admitted. Completions leave strictly in ring order.
 // Each slot's job state and completion record sit in dl_jobq_slot, and the
 // admission state of the job (H-store entry, noise words, turns) in
-// dl_jobq_admit.
+// dl_jobq_admit. Every request to the parent's arbiters and scheduler
+// leaves from a register at the cell's edge, so that no path crosses the edge
+// of the hardened cell twice in one cycle.
 
 `include "dl_defs.vh"
 
@@ -40,12 +42,12 @@ module dl_jobq_cell (
     output wire                      dlmiss,
 
     // Read requests
-    output reg                    rq_valid,
-    output reg                    rq_urgent,
-    output reg  [ `DL_DEST_W-1:0] rq_dest,
-    output reg  [ `DL_ADDR_W-1:0] rq_addr,
-    output reg  [`DL_BEATS_W-1:0] rq_beats,
-    output reg  [  `DL_JOB_W-1:0] rq_job,
+    output wire                   rq_valid,
+    output wire                   rq_urgent,
+    output wire [ `DL_DEST_W-1:0] rq_dest,
+    output wire [ `DL_ADDR_W-1:0] rq_addr,
+    output wire [`DL_BEATS_W-1:0] rq_beats,
+    output wire [  `DL_JOB_W-1:0] rq_job,
     input  wire                   rq_grant,
 
     // Read data and status
@@ -246,7 +248,14 @@ module dl_jobq_cell (
   wire [`DL_BEATS_W-1:0] noise_beats;
   wire [`DL_CELL_SLOTS-1:0] h_reading;
   wire [`DL_CELL_SLOTS-1:0] noise_reading;
+  wire admit_fill_entry;
   wire admit_turn_req;
+  wire [`DL_TURN_TILES_W-1:0] admit_ntiles;
+  wire [`DL_PRB_W-1:0] admit_block0;
+  wire [`DL_TURN_TILES_W-1:0] admit_nblocks;
+  wire [`DL_LLR_BYTES_W-1:0] admit_llr_bytes;
+  wire admit_blk_ready;
+  wire [`DL_NOISE_W-1:0] admit_blk_noise;
   wire blk_last;
 
   // Ring occupancy
@@ -357,46 +366,94 @@ module dl_jobq_cell (
   wire slot_ready = (oldest_done || other_done) && !slot_no_completion[cmp_slot_sel];
   wire unread_ready = abort_active && cell_idle && cons_index != abort_index && can_reserve;
   wire cmp_unread = !slot_ready;
-  assign cmp_req = slot_ready || unread_ready;
+
+  // A record leaves its slot when it moves into the edge register, which
+  // takes the next one in the cycle the arbiter takes the last
+  reg cmp_req_reg;
+  wire cmp_load = (slot_ready || unread_ready) && (!cmp_req_reg || cmp_ack);
+  wire cmp_take_slot = cmp_load && slot_ready;
 
   // A slot without a completion retires as soon as it is done
   wire drop0 = slot_drop[0];
   wire drop1 = slot_drop[1];
 
   // Read request, one kind at a time
+  reg rq_next_valid;
+  reg rq_next_urgent;
+  reg [`DL_DEST_W-1:0] rq_next_dest;
+  reg [`DL_ADDR_W-1:0] rq_next_addr;
+  reg [`DL_BEATS_W-1:0] rq_next_beats;
+  reg [`DL_JOB_W-1:0] rq_next_job;
+
   always @(*) begin
-    rq_valid = 1'b0;
-    rq_urgent = 1'b0;
-    rq_dest = `DL_RD_DESC;
-    rq_addr = cons_addr;
-    rq_beats = ONE_BEAT;
-    rq_job = {cell_index, free_slot};
+    rq_next_valid = 1'b0;
+    rq_next_urgent = 1'b0;
+    rq_next_dest = `DL_RD_DESC;
+    rq_next_addr = cons_addr;
+    rq_next_beats = ONE_BEAT;
+    rq_next_job = {cell_index, free_slot};
     if (want_fetch) begin
-      rq_valid  = 1'b1;
-      rq_urgent = cell_idle;
+      rq_next_valid  = 1'b1;
+      rq_next_urgent = cell_idle;
     end else if (want_h) begin
-      rq_valid = 1'b1;
-      rq_urgent = slot_urgent[admit_slot_reg] && h_first;
-      rq_dest = `DL_RD_HSTORE;
-      rq_addr = h_addr;
-      rq_beats = h_beats;
-      rq_job = admit_job;
+      rq_next_valid = 1'b1;
+      rq_next_urgent = slot_urgent[admit_slot_reg] && h_first;
+      rq_next_dest = `DL_RD_HSTORE;
+      rq_next_addr = h_addr;
+      rq_next_beats = h_beats;
+      rq_next_job = admit_job;
     end else if (want_noise) begin
-      rq_valid = 1'b1;
-      rq_dest  = `DL_RD_NOISE;
-      rq_addr  = noise_addr;
-      rq_beats = noise_beats;
-      rq_job   = admit_job;
+      rq_next_valid = 1'b1;
+      rq_next_dest  = `DL_RD_NOISE;
+      rq_next_addr  = noise_addr;
+      rq_next_beats = noise_beats;
+      rq_next_job   = admit_job;
     end
   end
 
-  wire grant_fetch = rq_grant && want_fetch;
-  wire grant_h = rq_grant && !want_fetch && want_h;
-  wire grant_noise = rq_grant && !want_fetch && !want_h && want_noise;
+  // Read request at the cell's edge
+  // A read is issued, as far as the cell is concerned, when it moves into the
+  // edge register, and the register holds it until the arbiter grants it. A
+  // kill in between is left to dl_dma, which loads a command of a killed job
+  // as killed and still returns its status.
+  reg rq_valid_reg;
+  reg rq_urgent_reg;
+  reg [`DL_DEST_W-1:0] rq_dest_reg;
+  reg [`DL_ADDR_W-1:0] rq_addr_reg;
+  reg [`DL_BEATS_W-1:0] rq_beats_reg;
+  reg [`DL_JOB_W-1:0] rq_job_reg;
+  reg rq_entry_reg;
+
+  wire rq_load = rq_next_valid && (!rq_valid_reg || rq_grant);
+  wire grant_fetch = rq_load && want_fetch;
+  wire grant_h = rq_load && !want_fetch && want_h;
+  wire grant_noise = rq_load && !want_fetch && !want_h && want_noise;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_valid_reg <= 1'b0;
+      rq_urgent_reg <= 1'b0;
+      rq_dest_reg <= `DL_RD_DESC;
+      rq_addr_reg <= {`DL_ADDR_W{1'b0}};
+      rq_beats_reg <= {`DL_BEATS_W{1'b0}};
+      rq_job_reg <= {`DL_JOB_W{1'b0}};
+      rq_entry_reg <= 1'b0;
+    end else if (rq_load) begin
+      rq_valid_reg <= 1'b1;
+      rq_urgent_reg <= rq_next_urgent;
+      rq_dest_reg <= rq_next_dest;
+      rq_addr_reg <= rq_next_addr;
+      rq_beats_reg <= rq_next_beats;
+      rq_job_reg <= rq_next_job;
+      rq_entry_reg <= admit_fill_entry;
+    end else if (rq_grant) begin
+      rq_valid_reg <= 1'b0;
+    end
+  end
 
   // Descriptor ring, aborts and doorbell records
   wire retire_drop = drop0 || drop1;
-  wire cons_step_unread = cmp_ack && !slot_ready;
+  wire cons_step_unread = cmp_load && !slot_ready;
 
   dl_jobq_ring u_ring (
       .clk(clk),
@@ -442,7 +499,7 @@ module dl_jobq_cell (
 
       if (grant_fetch && cell_idle) begin
         older_reg <= free_slot;
-      end else if (cmp_ack && slot_ready) begin
+      end else if (cmp_take_slot) begin
         older_reg <= !cmp_slot_sel;
       end else if (drop0 && older_reg == 1'b0) begin
         older_reg <= 1'b1;
@@ -504,7 +561,7 @@ module dl_jobq_cell (
           .chan_singular_valid(chan_singular_valid),
           .chan_singular_job(chan_singular_job),
           .kill_ack(kill_ack[slot]),
-          .completion_taken(cmp_ack && slot_ready && cmp_slot_sel == SLOT_INDEX),
+          .completion_taken(cmp_take_slot && cmp_slot_sel == SLOT_INDEX),
           .miss_block(miss_block),
           .retire_valid(retire_valid),
           .retire_failed(retire_failed),
@@ -585,7 +642,7 @@ module dl_jobq_cell (
       .grant_noise(grant_noise),
       .h_reading(h_reading),
       .noise_reading(noise_reading),
-      .h_fill_entry(h_fill_entry),
+      .h_fill_entry(admit_fill_entry),
       .h_use_entry(h_use_entry),
       .rdd_valid(rdd_valid_reg),
       .rdd_dest(rdd_dest_reg),
@@ -600,10 +657,10 @@ module dl_jobq_cell (
       .hdone_hentry(hdone_hentry),
       .turn_req(admit_turn_req),
       .turn_prb0(turn_prb0),
-      .turn_ntiles(turn_ntiles),
-      .turn_block0(turn_block0),
-      .turn_nblocks(turn_nblocks),
-      .turn_llr_bytes(turn_llr_bytes),
+      .turn_ntiles(admit_ntiles),
+      .turn_block0(admit_block0),
+      .turn_nblocks(admit_nblocks),
+      .turn_llr_bytes(admit_llr_bytes),
       .turn_iq_addr(turn_iq_addr),
       .turn_tile_stride(turn_tile_stride),
       .turn_tile_beats(turn_tile_beats),
@@ -622,12 +679,111 @@ module dl_jobq_cell (
       .job_sinr_addr(job_sinr_addr),
       .turn_taken(turn_taken),
       .tile_taken(admit_tile_taken),
-      .blk_ready(blk_ready),
+      .blk_ready(admit_blk_ready),
       .blk_block(blk_block),
-      .blk_noise(blk_noise),
+      .blk_noise(admit_blk_noise),
       .blk_last(blk_last),
       .blk_taken(blk_taken)
   );
+
+  // Check, turn and block requests at the cell's edge
+  // Each holds the request of the cycle before. A request is dropped for a
+  // cycle after any event that can end it or change its fields (its own take,
+  // a tile of the admitting job, a kill in either slot), so that the parent
+  // never takes a request whose state has moved on.
+  wire any_kill_now = slot_kill_now[0] || slot_kill_now[1];
+  wire chk_now = slot_state[admit_slot_reg] == JOB_CHECK && !slot_killed[admit_slot_reg];
+  wire turn_hold = turn_taken || admit_tile_taken || any_kill_now;
+
+  reg chk_req_reg;
+  reg turn_req_reg;
+  reg turn_urgent_reg;
+  reg [`DL_TURN_TILES_W-1:0] turn_ntiles_reg;
+  reg [`DL_PRB_W-1:0] turn_block0_reg;
+  reg [`DL_TURN_TILES_W-1:0] turn_nblocks_reg;
+  reg [`DL_LLR_BYTES_W-1:0] turn_llr_bytes_reg;
+  reg blk_ready_reg;
+  reg [`DL_NOISE_W-1:0] blk_noise_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_req_reg <= 1'b0;
+      turn_req_reg <= 1'b0;
+      turn_urgent_reg <= 1'b0;
+      turn_ntiles_reg <= {`DL_TURN_TILES_W{1'b0}};
+      turn_block0_reg <= {`DL_PRB_W{1'b0}};
+      turn_nblocks_reg <= {`DL_TURN_TILES_W{1'b0}};
+      turn_llr_bytes_reg <= {`DL_LLR_BYTES_W{1'b0}};
+      blk_ready_reg <= 1'b0;
+      blk_noise_reg <= {`DL_NOISE_W{1'b0}};
+    end else begin
+      chk_req_reg <= chk_now && !chk_mine && !slot_kill_now[admit_slot_reg];
+
+      turn_req_reg <= admit_turn_req && !turn_hold;
+      turn_urgent_reg <= slot_urgent[admit_slot_reg] && turn_prb0 == {`DL_PRB_W{1'b0}};
+      turn_ntiles_reg <= admit_ntiles;
+      turn_block0_reg <= admit_block0;
+      turn_nblocks_reg <= admit_nblocks;
+      turn_llr_bytes_reg <= admit_llr_bytes;
+
+      blk_ready_reg <= admit_blk_ready && !blk_taken && !any_kill_now;
+      blk_noise_reg <= admit_blk_noise;
+    end
+  end
+
+  // Completion record at the cell's edge, aged while it waits
+  reg [`DL_JOB_W-1:0] cmp_job_reg;
+  reg cmp_has_job_reg;
+  reg [`DL_STATUS_W-1:0] cmp_status_reg;
+  reg [`DL_CODE_W-1:0] cmp_code_reg;
+  reg [`DL_FLAGS_W-1:0] cmp_flags_reg;
+  reg [`DL_REC_TAG_W-1:0] cmp_tag_reg;
+  reg [`DL_REC_SLOT_W-1:0] cmp_slot_reg;
+  reg [`DL_REC_WORD_W-1:0] cmp_res_reg;
+  reg [`DL_COUNTER_W-1:0] cmp_age_reg;
+  reg [`DL_ADDR_W-1:0] cmp_err_addr_reg;
+
+  // The record is registered a cycle after the slot would have shown it, so
+  // its age is counted one cycle on
+  wire [`DL_COUNTER_W-1:0] cmp_next_age = cmp_unread ? now_reg - doorbell_time : rec_age[cmp_slot_sel];
+  wire cmp_next_age_full = cmp_next_age == {`DL_COUNTER_W{1'b1}};
+  wire cmp_age_full = cmp_age_reg == {`DL_COUNTER_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_req_reg <= 1'b0;
+      cmp_job_reg <= {`DL_JOB_W{1'b0}};
+      cmp_has_job_reg <= 1'b0;
+      cmp_status_reg <= {`DL_STATUS_W{1'b0}};
+      cmp_code_reg <= {`DL_CODE_W{1'b0}};
+      cmp_flags_reg <= {`DL_FLAGS_W{1'b0}};
+      cmp_tag_reg <= {`DL_REC_TAG_W{1'b0}};
+      cmp_slot_reg <= {`DL_REC_SLOT_W{1'b0}};
+      cmp_res_reg <= {`DL_REC_WORD_W{1'b0}};
+      cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
+      cmp_err_addr_reg <= {`DL_ADDR_W{1'b0}};
+    end else if (cmp_load) begin
+      cmp_req_reg <= 1'b1;
+      cmp_job_reg <= {cell_index, cmp_slot_sel};
+      cmp_has_job_reg <= !cmp_unread && rec_has_desc[cmp_slot_sel];
+      cmp_status_reg <= cmp_unread ? `DL_ST_ABORTED : rec_status[cmp_slot_sel];
+      cmp_code_reg <= cmp_unread ? CODE_ABORT_UNREAD : rec_code[cmp_slot_sel];
+      cmp_flags_reg <= cmp_unread ? {`DL_FLAGS_W{1'b0}} :
+          {{(`DL_FLAGS_W - FLAG_BITS) {1'b0}}, rec_singular[cmp_slot_sel], rec_missed[cmp_slot_sel]};
+      cmp_tag_reg <= cmp_unread ? {`DL_REC_TAG_W{1'b0}} : rec_tag[cmp_slot_sel];
+      cmp_slot_reg <= cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : rec_slot[cmp_slot_sel];
+      cmp_res_reg <= cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_res[cmp_slot_sel];
+      cmp_age_reg <= cmp_next_age + {{(`DL_COUNTER_W - 1) {1'b0}}, !cmp_next_age_full};
+      cmp_err_addr_reg <= cmp_unread ? cons_addr : rec_err_addr[cmp_slot_sel];
+    end else begin
+      if (cmp_ack) begin
+        cmp_req_reg <= 1'b0;
+      end
+      if (cmp_req_reg && !cmp_age_full) begin
+        cmp_age_reg <= cmp_age_reg + 1'b1;
+      end
+    end
+  end
 
   // Outputs
   assign dring_cons = cons_index;
@@ -635,31 +791,44 @@ module dl_jobq_cell (
   assign aborting = abort_active;
   assign dlmiss = dlmiss_reg;
 
-  assign chk_req = slot_state[admit_slot_reg] == JOB_CHECK && !slot_killed[admit_slot_reg];
+  assign rq_valid = rq_valid_reg;
+  assign rq_urgent = rq_urgent_reg;
+  assign rq_dest = rq_dest_reg;
+  assign rq_addr = rq_addr_reg;
+  assign rq_beats = rq_beats_reg;
+  assign rq_job = rq_job_reg;
+  assign h_fill_entry = rq_entry_reg;
+
+  assign chk_req = chk_req_reg;
   assign desc = desc_reg;
 
-  assign turn_req = admit_turn_req;
-  assign turn_urgent = slot_urgent[admit_slot_reg] && turn_prb0 == {`DL_PRB_W{1'b0}};
+  assign turn_req = turn_req_reg;
+  assign turn_urgent = turn_urgent_reg;
   assign turn_job = admit_job;
+  assign turn_ntiles = turn_ntiles_reg;
+  assign turn_block0 = turn_block0_reg;
+  assign turn_nblocks = turn_nblocks_reg;
+  assign turn_llr_bytes = turn_llr_bytes_reg;
+
+  assign blk_ready = blk_ready_reg;
+  assign blk_noise = blk_noise_reg;
 
   assign job_killed = {slot_killed[1], slot_killed[0]};
 
   assign kill_req = {slot_kill_pending[1], slot_kill_pending[0]};
 
-  assign cmp_job = {cell_index, cmp_slot_sel};
-  assign cmp_has_job = !cmp_unread && rec_has_desc[cmp_slot_sel];
-  assign cmp_status = cmp_unread ? `DL_ST_ABORTED : rec_status[cmp_slot_sel];
-  assign cmp_code = cmp_unread ? CODE_ABORT_UNREAD : rec_code[cmp_slot_sel];
-  assign cmp_flags = cmp_unread ? {`DL_FLAGS_W{1'b0}} :
-      {{(`DL_FLAGS_W - FLAG_BITS) {1'b0}}, rec_singular[cmp_slot_sel], rec_missed[cmp_slot_sel]};
-  assign cmp_tag = cmp_unread ? {`DL_REC_TAG_W{1'b0}} : rec_tag[cmp_slot_sel];
-  assign cmp_slot = cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : rec_slot[cmp_slot_sel];
-  assign cmp_res = cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_res[cmp_slot_sel];
-  assign cmp_age = cmp_unread ? now_reg - doorbell_time : rec_age[cmp_slot_sel];
-  assign cmp_err_addr = cmp_unread ? cons_addr : rec_err_addr[cmp_slot_sel];
-
+  assign cmp_req = cmp_req_reg;
+  assign cmp_job = cmp_job_reg;
+  assign cmp_has_job = cmp_has_job_reg;
+  assign cmp_status = cmp_status_reg;
+  assign cmp_code = cmp_code_reg;
+  assign cmp_flags = cmp_flags_reg;
+  assign cmp_tag = cmp_tag_reg;
+  assign cmp_slot = cmp_slot_reg;
+  assign cmp_res = cmp_res_reg;
+  assign cmp_age = cmp_age_reg;
+  assign cmp_err_addr = cmp_err_addr_reg;
 
   assign in_flight = !cell_idle;
-
 
 endmodule

@@ -264,14 +264,16 @@ module dl_jobq_cell_formal (
   assign rst_n = !first_reg;
 
   // Shadow of the two job slots: a descriptor fetch outstanding, and a
-  // completion owed since the fetch was granted
+  // completion owed from the fetch until the record moves into the cell's
+  // edge register. A fetch counts from the cycle it moves into the edge
+  // register too.
   logic [1:0] fetch_out;
   logic [1:0] owed;
   logic older;
   logic [IW:0] retires_owed;
 
-  wire grant = rq_valid && rq_grant && rq_dest == `DL_RD_DESC;
-  wire grant_slot = rq_job[0];
+  wire grant = u_cell.grant_fetch;
+  wire grant_slot = u_cell.free_slot;
   // The cell registers the read status at its edge, and the shadow follows
   // the registered copy
   wire status_valid = u_cell.rds_valid_reg;
@@ -281,8 +283,9 @@ module dl_jobq_cell_formal (
   wire desc_status = status_valid && status_dest == `DL_RD_DESC && status_job[`DL_JOB_W-1:1] == cell_index;
   wire ring_error = desc_status && status_error && !(aborting || abort_start);
   wire dropped = retire_valid && retire_failed;
-  wire taken = cmp_req && cmp_ack;
-  wire taken_slot = cmp_job[0];
+  wire taken = u_cell.cmp_load;
+  wire taken_slot = u_cell.cmp_slot_sel;
+  wire acked = cmp_req && cmp_ack;
   wire unread = taken && owed == 2'b00;
 
   logic [1:0] owed_next;
@@ -312,7 +315,7 @@ module dl_jobq_cell_formal (
       end
       owed <= owed_next;
       older <= older_next;
-      retires_owed <= retires_owed + (IW + 1)'(taken) - (IW + 1)'(retire_valid);
+      retires_owed <= retires_owed + (IW + 1)'(acked) - (IW + 1)'(retire_valid);
     end
   end
 
@@ -354,6 +357,31 @@ module dl_jobq_cell_formal (
   // Nothing is owed once both slots are free, so no completion is lost
   a_idle_settled :
   assert property (@(posedge clk) first_reg || in_flight || (owed == 2'b00 && fetch_out == 2'b00));
+
+  // The read request and the completion record at the cell's edge hold,
+  // fields and all, until the arbiter takes them
+  logic rq_hold_last;
+  logic cmp_hold_last;
+  logic [`DL_DEST_W+`DL_ADDR_W+`DL_BEATS_W+`DL_JOB_W+1:0] rq_fields_last;
+  logic [`DL_JOB_W+`DL_STATUS_W+`DL_CODE_W+`DL_FLAGS_W+`DL_REC_TAG_W+`DL_REC_SLOT_W+`DL_REC_WORD_W+`DL_ADDR_W:0]
+      cmp_fields_last;
+  wire [$bits(rq_fields_last)-1:0] rq_fields = {rq_urgent, rq_dest, rq_addr, rq_beats, rq_job, h_fill_entry};
+  wire [$bits(cmp_fields_last)-1:0] cmp_fields = {
+    cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_flags, cmp_tag, cmp_slot, cmp_res, cmp_err_addr
+  };
+
+  always_ff @(posedge clk) begin
+    rq_hold_last <= !first_reg && rq_valid && !rq_grant;
+    cmp_hold_last <= !first_reg && cmp_req && !cmp_ack;
+    rq_fields_last <= rq_fields;
+    cmp_fields_last <= cmp_fields;
+  end
+
+  a_rq_held :
+  assert property (@(posedge clk) first_reg || !rq_hold_last || (rq_valid && rq_fields == rq_fields_last));
+
+  a_cmp_held :
+  assert property (@(posedge clk) first_reg || !cmp_hold_last || (cmp_req && cmp_fields == cmp_fields_last));
 
   // Helper invariants for the induction, on the cell's own state
   logic [2:0] state[2];

@@ -198,15 +198,18 @@ module dl_jobq_checker (
 endmodule
 
 module dl_jobq_cell_checker #(
-    parameter int IW = 11
+    parameter int IW = 11,
+    parameter int RQ_FIELDS_W = 2 + `DL_DEST_W + `DL_ADDR_W + `DL_BEATS_W + `DL_JOB_W,
+    parameter int CMP_FIELDS_W = `DL_JOB_W + 1 + `DL_STATUS_W + `DL_CODE_W + `DL_FLAGS_W + `DL_REC_TAG_W +
+        `DL_REC_SLOT_W + `DL_REC_WORD_W + `DL_ADDR_W,
+    parameter int TURN_FIELDS_W = 1 + 2 * `DL_TURN_TILES_W + `DL_PRB_W + `DL_LLR_BYTES_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic [`DL_CELL_W-1:0] cell_index,
     input logic rq_valid,
     input logic rq_grant,
-    input logic [1:0] rq_dest,
-    input logic [`DL_JOB_W-1:0] rq_job,
+    input logic [RQ_FIELDS_W-1:0] rq_fields,
     input logic rds_valid,
     input logic [1:0] rds_dest,
     input logic [`DL_JOB_W-1:0] rds_job,
@@ -216,7 +219,21 @@ module dl_jobq_cell_checker #(
     input logic retire_valid,
     input logic retire_failed,
     input logic cmp_req,
-    input logic [`DL_JOB_W-1:0] cmp_job,
+    input logic cmp_ack,
+    input logic [CMP_FIELDS_W-1:0] cmp_fields,
+    input logic [`DL_COUNTER_W-1:0] cmp_age,
+    input logic chk_req,
+    input logic chk_now,
+    input logic turn_req,
+    input logic [TURN_FIELDS_W-1:0] turn_fields,
+    input logic [TURN_FIELDS_W-1:0] turn_fields_now,
+    input logic turn_now,
+    input logic blk_ready,
+    input logic [`DL_NOISE_W-1:0] blk_noise,
+    input logic blk_ready_now,
+    input logic [`DL_NOISE_W-1:0] blk_noise_now,
+    input logic [1:0] job_killed,
+    input logic admit_slot,
     input logic in_flight,
     input logic dring_clear,
     input logic [IW-1:0] dring_size,
@@ -227,7 +244,7 @@ module dl_jobq_cell_checker #(
     input logic can_reserve,
     input logic grant_fetch,
     input logic free_slot,
-    input logic cmp_ack,
+    input logic cmp_take,
     input logic slot_ready,
     input logic cmp_slot_sel,
     input logic drop0,
@@ -236,6 +253,40 @@ module dl_jobq_cell_checker #(
     input logic [IW-1:0] abort_index_reg,
     input logic abort_fail
 );
+
+  // Requests at the cell's edge
+  // A read request and a completion record hold, fields and all, until the
+  // arbiter takes them, and the record ages by one each cycle it waits.
+  a_rq_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_grant |-> rq_valid);
+
+  a_rq_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rq_valid && !rq_grant |=> rq_valid && $stable(rq_fields));
+
+  a_cmp_ack_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_ack |-> cmp_req);
+
+  a_cmp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_req && !cmp_ack |=> cmp_req && $stable(cmp_fields));
+
+  a_cmp_aged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_req && !cmp_ack && cmp_age != '1 |=> cmp_age == $past(cmp_age) + 1'b1);
+
+  // The registered check, turn and block requests never show a request that
+  // the cell no longer holds, nor fields that have moved on
+  a_chk_current :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_req |-> chk_now);
+
+  a_turn_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_req |-> turn_now && turn_fields == turn_fields_now && !job_killed[admit_slot]);
+
+  a_blk_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    blk_ready |-> blk_ready_now && blk_noise == blk_noise_now && !job_killed[admit_slot]);
 
   // Shadow of the ring position each job slot took, and of the next record due
   logic [IW-1:0] slot_index [2];
@@ -253,7 +304,7 @@ module dl_jobq_cell_checker #(
       next_due <= '0;
     end else if (abort_fail) begin
       next_due <= abort_index_reg;
-    end else if (cmp_ack || drop_due) begin
+    end else if (cmp_take || drop_due) begin
       next_due <= (next_due + 1'b1) & dring_mask;
     end
     if (grant_fetch) slot_index[free_slot] <= cons_reg;
@@ -272,42 +323,42 @@ module dl_jobq_cell_checker #(
   // Records leave in ring order, one per descriptor taken
   a_ring_order_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmp_ack && slot_ready |-> slot_index[cmp_slot_sel] == next_due);
+    cmp_take && slot_ready |-> slot_index[cmp_slot_sel] == next_due);
 
   a_ring_order_unread :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmp_ack && !slot_ready |-> cons_reg == next_due && aborting_reg);
+    cmp_take && !slot_ready |-> cons_reg == next_due && aborting_reg);
 
   // At most one slot leaves per cycle
   a_one_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(cmp_ack && (drop0 || drop1)) && !(drop0 && drop1));
+    !(cmp_take && (drop0 || drop1)) && !(drop0 && drop1));
 
   a_abort_index :
   assert property (@(posedge clk) disable iff (!rst_n)
     aborting_reg |-> ((abort_index_reg - cons_reg) & dring_mask) <= dring_size);
 
-  // Completions owed by each job slot from its fetch grant until the record
-  // is taken, the fetch fails with a ring error, or a failed record write
-  // drops it. The dl_jobq_cell proof proves the same properties.
+  // Completions owed by each job slot from its fetch until the record moves
+  // into the edge register, the fetch fails with a ring error, or a failed
+  // record write drops it. The dl_jobq_cell proof proves the same properties.
   logic [1:0] owed;
   logic [1:0] owed_next;
   logic older;
   logic older_next;
 
-  wire fetch = rq_valid && rq_grant && rq_dest == `DL_RD_DESC;
+  wire fetch = grant_fetch;
   wire desc_status = rds_valid && rds_dest == `DL_RD_DESC && rds_job[`DL_JOB_W-1:1] == cell_index;
   wire ring_error = desc_status && rds_error && !(aborting || abort_start);
-  wire taken = cmp_req && cmp_ack;
-  wire unread = taken && owed == 2'b00;
+  wire taken = cmp_take;
+  wire unread = taken && !slot_ready;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       owed_next[s] = owed[s] && !(retire_valid && retire_failed) &&
-          !(ring_error && rds_job[0] == 1'(s)) && !(taken && cmp_job[0] == 1'(s));
-      if (fetch && rq_job[0] == 1'(s)) owed_next[s] = 1'b1;
+          !(ring_error && rds_job[0] == 1'(s)) && !(taken && !unread && cmp_slot_sel == 1'(s));
+      if (fetch && free_slot == 1'(s)) owed_next[s] = 1'b1;
     end
-    if (fetch && !owed_next[!rq_job[0]]) older_next = rq_job[0];
+    if (fetch && !owed_next[!free_slot]) older_next = free_slot;
     else if (!owed_next[older]) older_next = !older;
     else older_next = older;
   end
@@ -323,14 +374,14 @@ module dl_jobq_cell_checker #(
   end
 
   a_fetch_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !owed[rq_job[0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> !owed[free_slot]);
 
   a_cmp_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    taken && !unread |-> owed[cmp_job[0]] && (cmp_job[0] == older || !owed[older]));
+    taken && !unread |-> owed[cmp_slot_sel] && (cmp_slot_sel == older || !owed[older]));
 
   a_unread_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) unread |-> aborting && !in_flight);
+  assert property (@(posedge clk) disable iff (!rst_n) unread |-> aborting && !in_flight && owed == 2'b00);
 
   a_idle_settled :
   assert property (@(posedge clk) disable iff (!rst_n) !in_flight |-> owed == 2'b00);
@@ -548,8 +599,7 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .cell_index(cell_index),
     .rq_valid(rq_valid),
     .rq_grant(rq_grant),
-    .rq_dest(rq_dest),
-    .rq_job(rq_job),
+    .rq_fields({rq_urgent, rq_dest, rq_addr, rq_beats, rq_job, h_fill_entry}),
     .rds_valid(rds_valid_reg),
     .rds_dest(rds_dest_reg),
     .rds_job(rds_job_reg),
@@ -559,7 +609,22 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .retire_valid(retire_valid),
     .retire_failed(retire_failed),
     .cmp_req(cmp_req),
-    .cmp_job(cmp_job),
+    .cmp_ack(cmp_ack),
+    .cmp_fields({cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_flags, cmp_tag, cmp_slot, cmp_res, cmp_err_addr}),
+    .cmp_age(cmp_age),
+    .chk_req(chk_req),
+    .chk_now(chk_now),
+    .turn_req(turn_req),
+    .turn_fields({turn_urgent, turn_ntiles, turn_block0, turn_nblocks, turn_llr_bytes}),
+    .turn_fields_now({slot_urgent[admit_slot_reg] && turn_prb0 == '0, admit_ntiles, admit_block0, admit_nblocks,
+                      admit_llr_bytes}),
+    .turn_now(admit_turn_req),
+    .blk_ready(blk_ready),
+    .blk_noise(blk_noise),
+    .blk_ready_now(admit_blk_ready),
+    .blk_noise_now(admit_blk_noise),
+    .job_killed(job_killed),
+    .admit_slot(admit_slot_reg),
     .in_flight(in_flight),
     .dring_clear(dring_clear),
     .dring_size(dring_size),
@@ -570,7 +635,7 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .can_reserve(can_reserve),
     .grant_fetch(grant_fetch),
     .free_slot(free_slot),
-    .cmp_ack(cmp_ack),
+    .cmp_take(cmp_load),
     .slot_ready(slot_ready),
     .cmp_slot_sel(cmp_slot_sel),
     .drop0(drop0),
