@@ -174,6 +174,10 @@ module dl_jobq_cell (
 
   localparam [`DL_BEATS_W-1:0] ONE_BEAT = 1;
   localparam FLAG_BITS = 2;
+  localparam FLAG_MISSED = 0;
+
+  // Deadline misses waiting for their pulse
+  localparam MISS_OWED_W = 3;
 
   // Blocks of one job slot between their start and their bank commit in dl_chan
   localparam CHAN_BLOCKS_W = 4;
@@ -196,6 +200,7 @@ module dl_jobq_cell (
   wire fetch_stop;
   wire [`DL_COUNTER_W-1:0] doorbell_time;
   reg dlmiss_reg;
+  reg [MISS_OWED_W-1:0] miss_owed_reg;
   reg older_reg;
 
   // Descriptor buffer
@@ -221,6 +226,7 @@ module dl_jobq_cell (
   wire [`DL_REC_SLOT_W-1:0] rec_slot[0:`DL_CELL_SLOTS-1];
   wire [`DL_REC_WORD_W-1:0] rec_res[0:`DL_CELL_SLOTS-1];
   wire [`DL_COUNTER_W-1:0] rec_age[0:`DL_CELL_SLOTS-1];
+  wire [`DL_DEADLINE_W-1:0] rec_deadline[0:`DL_CELL_SLOTS-1];
 
   // Read returns and time, registered at the cell's edge
   reg rdd_valid_reg;
@@ -370,6 +376,7 @@ module dl_jobq_cell (
   // A record leaves its slot when it moves into the edge register, which
   // takes the next one in the cycle the arbiter takes the last
   reg cmp_req_reg;
+  wire cmp_miss_now;
   wire cmp_load = (slot_ready || unread_ready) && (!cmp_req_reg || cmp_ack);
   wire cmp_take_slot = cmp_load && slot_ready;
 
@@ -490,12 +497,21 @@ module dl_jobq_cell (
   );
 
   // Completion order and deadline miss report
+  // A waiting record and a slot can miss in the same cycle, and the report
+  // takes one miss per cycle, so the other waits a cycle
+  wire [MISS_OWED_W-1:0] miss_count = miss_owed_reg +
+      {{(MISS_OWED_W - 1) {1'b0}}, slot_miss_now[0] || slot_miss_now[1]} +
+      {{(MISS_OWED_W - 1) {1'b0}}, cmp_miss_now};
+  wire miss_report = miss_count != {MISS_OWED_W{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       older_reg  <= 1'b0;
       dlmiss_reg <= 1'b0;
+      miss_owed_reg <= {MISS_OWED_W{1'b0}};
     end else begin
-      dlmiss_reg <= slot_miss_now[0] || slot_miss_now[1];
+      dlmiss_reg <= miss_report;
+      miss_owed_reg <= miss_count - {{(MISS_OWED_W - 1) {1'b0}}, miss_report};
 
       if (grant_fetch && cell_idle) begin
         older_reg <= free_slot;
@@ -583,7 +599,8 @@ module dl_jobq_cell (
           .rec_tag(rec_tag[slot]),
           .rec_slot(rec_slot[slot]),
           .rec_res(rec_res[slot]),
-          .rec_age(rec_age[slot])
+          .rec_age(rec_age[slot]),
+          .rec_deadline(rec_deadline[slot])
       );
     end
   endgenerate
@@ -731,7 +748,11 @@ module dl_jobq_cell (
     end
   end
 
-  // Completion record at the cell's edge, aged while it waits
+  // Completion record at the cell's edge
+  // The record holds the age it had in the slot and counts on while it waits
+  // for the arbiter. Its deadline still runs meanwhile, so a record whose age
+  // reaches the deadline before the arbiter takes it is flagged and counted as
+  // a miss, as it would have been in the slot.
   reg [`DL_JOB_W-1:0] cmp_job_reg;
   reg cmp_has_job_reg;
   reg [`DL_STATUS_W-1:0] cmp_status_reg;
@@ -742,12 +763,11 @@ module dl_jobq_cell (
   reg [`DL_REC_WORD_W-1:0] cmp_res_reg;
   reg [`DL_COUNTER_W-1:0] cmp_age_reg;
   reg [`DL_ADDR_W-1:0] cmp_err_addr_reg;
+  reg [`DL_DEADLINE_W-1:0] cmp_deadline_reg;
 
-  // The record is registered a cycle after the slot would have shown it, so
-  // its age is counted one cycle on
-  wire [`DL_COUNTER_W-1:0] cmp_next_age = cmp_unread ? now_reg - doorbell_time : rec_age[cmp_slot_sel];
-  wire cmp_next_age_full = cmp_next_age == {`DL_COUNTER_W{1'b1}};
   wire cmp_age_full = cmp_age_reg == {`DL_COUNTER_W{1'b1}};
+  assign cmp_miss_now = cmp_req_reg && !cmp_ack && cmp_deadline_reg != {`DL_DEADLINE_W{1'b0}} &&
+      cmp_age_reg >= cmp_deadline_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -762,6 +782,7 @@ module dl_jobq_cell (
       cmp_res_reg <= {`DL_REC_WORD_W{1'b0}};
       cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
       cmp_err_addr_reg <= {`DL_ADDR_W{1'b0}};
+      cmp_deadline_reg <= {`DL_DEADLINE_W{1'b0}};
     end else if (cmp_load) begin
       cmp_req_reg <= 1'b1;
       cmp_job_reg <= {cell_index, cmp_slot_sel};
@@ -773,14 +794,19 @@ module dl_jobq_cell (
       cmp_tag_reg <= cmp_unread ? {`DL_REC_TAG_W{1'b0}} : rec_tag[cmp_slot_sel];
       cmp_slot_reg <= cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : rec_slot[cmp_slot_sel];
       cmp_res_reg <= cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_res[cmp_slot_sel];
-      cmp_age_reg <= cmp_next_age + {{(`DL_COUNTER_W - 1) {1'b0}}, !cmp_next_age_full};
+      cmp_age_reg <= cmp_unread ? now_reg - doorbell_time : rec_age[cmp_slot_sel];
       cmp_err_addr_reg <= cmp_unread ? cons_addr : rec_err_addr[cmp_slot_sel];
+      cmp_deadline_reg <= cmp_unread ? {`DL_DEADLINE_W{1'b0}} : rec_deadline[cmp_slot_sel];
     end else begin
       if (cmp_ack) begin
         cmp_req_reg <= 1'b0;
       end
       if (cmp_req_reg && !cmp_age_full) begin
         cmp_age_reg <= cmp_age_reg + 1'b1;
+      end
+      if (cmp_miss_now) begin
+        cmp_flags_reg[FLAG_MISSED] <= 1'b1;
+        cmp_deadline_reg <= {`DL_DEADLINE_W{1'b0}};
       end
     end
   end

@@ -92,7 +92,8 @@ module dl_jobq_slot #(
     output wire [ `DL_REC_TAG_W-1:0] rec_tag,
     output wire [`DL_REC_SLOT_W-1:0] rec_slot,
     output wire [`DL_REC_WORD_W-1:0] rec_res,
-    output wire [ `DL_COUNTER_W-1:0] rec_age
+    output wire [ `DL_COUNTER_W-1:0] rec_age,
+    output wire [`DL_DEADLINE_W-1:0] rec_deadline
 );
 
   // Job states
@@ -392,5 +393,6 @@ module dl_jobq_slot #(
   assign rec_slot = slot_reg;
   assign rec_res = res_reg;
   assign rec_age = age_reg;
+  assign rec_deadline = (validated_reg && !missed_reg) ? deadline_reg : {`DL_DEADLINE_W{1'b0}};
 
 endmodule

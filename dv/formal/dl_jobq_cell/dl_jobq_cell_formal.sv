@@ -359,15 +359,15 @@ module dl_jobq_cell_formal (
   assert property (@(posedge clk) first_reg || in_flight || (owed == 2'b00 && fetch_out == 2'b00));
 
   // The read request and the completion record at the cell's edge hold,
-  // fields and all, until the arbiter takes them
+  // fields and all, until the arbiter takes them. A record's flags can gain
+  // its miss bit meanwhile, which the bound checker follows.
   logic rq_hold_last;
   logic cmp_hold_last;
   logic [`DL_DEST_W+`DL_ADDR_W+`DL_BEATS_W+`DL_JOB_W+1:0] rq_fields_last;
-  logic [`DL_JOB_W+`DL_STATUS_W+`DL_CODE_W+`DL_FLAGS_W+`DL_REC_TAG_W+`DL_REC_SLOT_W+`DL_REC_WORD_W+`DL_ADDR_W:0]
-      cmp_fields_last;
+  logic [`DL_JOB_W+`DL_STATUS_W+`DL_CODE_W+`DL_REC_TAG_W+`DL_REC_SLOT_W+`DL_REC_WORD_W+`DL_ADDR_W:0] cmp_fields_last;
   wire [$bits(rq_fields_last)-1:0] rq_fields = {rq_urgent, rq_dest, rq_addr, rq_beats, rq_job, h_fill_entry};
   wire [$bits(cmp_fields_last)-1:0] cmp_fields = {
-    cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_flags, cmp_tag, cmp_slot, cmp_res, cmp_err_addr
+    cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_tag, cmp_slot, cmp_res, cmp_err_addr
   };
 
   always_ff @(posedge clk) begin

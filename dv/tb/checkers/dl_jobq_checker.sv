@@ -200,8 +200,8 @@ endmodule
 module dl_jobq_cell_checker #(
     parameter int IW = 11,
     parameter int RQ_FIELDS_W = 2 + `DL_DEST_W + `DL_ADDR_W + `DL_BEATS_W + `DL_JOB_W,
-    parameter int CMP_FIELDS_W = `DL_JOB_W + 1 + `DL_STATUS_W + `DL_CODE_W + `DL_FLAGS_W + `DL_REC_TAG_W +
-        `DL_REC_SLOT_W + `DL_REC_WORD_W + `DL_ADDR_W,
+    parameter int CMP_FIELDS_W = `DL_JOB_W + 1 + `DL_STATUS_W + `DL_CODE_W + `DL_REC_TAG_W + `DL_REC_SLOT_W +
+        `DL_REC_WORD_W + `DL_ADDR_W,
     parameter int TURN_FIELDS_W = 1 + 2 * `DL_TURN_TILES_W + `DL_PRB_W + `DL_LLR_BYTES_W
 ) (
     input logic clk,
@@ -222,6 +222,7 @@ module dl_jobq_cell_checker #(
     input logic cmp_ack,
     input logic [CMP_FIELDS_W-1:0] cmp_fields,
     input logic [`DL_COUNTER_W-1:0] cmp_age,
+    input logic [`DL_FLAGS_W-1:0] cmp_flags,
     input logic chk_req,
     input logic chk_now,
     input logic turn_req,
@@ -256,7 +257,8 @@ module dl_jobq_cell_checker #(
 
   // Requests at the cell's edge
   // A read request and a completion record hold, fields and all, until the
-  // arbiter takes them, and the record ages by one each cycle it waits.
+  // arbiter takes them. The record ages by one each cycle it waits, and its
+  // flags can only gain the miss bit.
   a_rq_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rq_grant |-> rq_valid);
 
@@ -270,6 +272,10 @@ module dl_jobq_cell_checker #(
   a_cmp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmp_req && !cmp_ack |=> cmp_req && $stable(cmp_fields));
+
+  a_cmp_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_req && !cmp_ack |=> (cmp_flags | 1) == ($past(cmp_flags) | 1) && cmp_flags[0] >= $past(cmp_flags[0]));
 
   a_cmp_aged :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -610,8 +616,9 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .retire_failed(retire_failed),
     .cmp_req(cmp_req),
     .cmp_ack(cmp_ack),
-    .cmp_fields({cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_flags, cmp_tag, cmp_slot, cmp_res, cmp_err_addr}),
+    .cmp_fields({cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_tag, cmp_slot, cmp_res, cmp_err_addr}),
     .cmp_age(cmp_age),
+    .cmp_flags(cmp_flags),
     .chk_req(chk_req),
     .chk_now(chk_now),
     .turn_req(turn_req),
