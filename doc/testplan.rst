@@ -1439,15 +1439,16 @@ Errors and deadlines
      - A job rerun with its deadline equal to its measured age at completion
        issue is not counted as a miss. Top case deadline_same_cycle (reduced
        build) runs a 16x4 job with the memory at zero latency and always ready,
-       then reruns it 24 times with the DEADLINE register set to the commonest
+       then reruns it 30 times with the DEADLINE register set to the commonest
        age (C3) that the earlier reruns reported, and one cycle less on every
        other rerun, because the age spreads over about 30 cycles with the
-       phase of the doorbell. Each record must carry C0[24]
+       phase of the doorbell. Thirty reruns are the most that the 32-entry
+       rings hold beside the first run. Each record must carry C0[24]
        exactly when its age is above its deadline, the reruns must include one
        issued in the cycle its deadline was reached and one issued a cycle
        later, and CNT_DLMISS must equal the number of flagged records. In the
-       last run of the case two records were issued at their deadline, two one
-       cycle after it, and 15 were flagged.
+       last run of the case two records were issued at their deadline, one
+       a cycle after it, and 22 were flagged.
      - top
      - passing
    * - top_deadline_merge

@@ -734,7 +734,7 @@ def locked_busy():
 
 # Deadlines meeting the completion, and merged doorbells
 
-RERUNS = 24
+RERUNS = 30
 
 
 @builder
