@@ -179,10 +179,9 @@ grant or an acknowledge therefore only clears the register and lets the next
 request in. A read that moved into the register before its job was killed
 still goes to dl_dma, which loads it as killed. The check, turn and block
 requests follow the cell's state one cycle late. Each is dropped for a cycle
-after any event that could end it or change its fields, which are its own
-take, a tile of the admitting job and a kill in either slot of the cell. The
-parent therefore never takes a request that has moved on, and the bound
-checker of the cell asserts it. Every request reaches the parent one cycle
+after an event that could end it or change its fields, which are its own take
+and a kill of the admitting job. The parent therefore never takes a request
+that has moved on, and the bound checker of the cell asserts it. Every request reaches the parent one cycle
 later than before.
 
 Block slots

@@ -705,12 +705,12 @@ module dl_jobq_cell (
 
   // Check, turn and block requests at the cell's edge
   // Each holds the request of the cycle before. A request is dropped for a
-  // cycle after any event that can end it or change its fields (its own take,
-  // a tile of the admitting job, a kill in either slot), so that the parent
-  // never takes a request whose state has moved on.
-  wire any_kill_now = slot_kill_now[0] || slot_kill_now[1];
+  // cycle after an event that can end it or change its fields (its own take
+  // or a kill of the admitting job), so that the parent never takes a request
+  // whose state has moved on. The IQ address of a turn is a register of its
+  // own and goes out as it is.
+  wire admit_kill_now = slot_kill_now[admit_slot_reg];
   wire chk_now = slot_state[admit_slot_reg] == JOB_CHECK && !slot_killed[admit_slot_reg];
-  wire turn_hold = turn_taken || admit_tile_taken || any_kill_now;
 
   reg chk_req_reg;
   reg turn_req_reg;
@@ -734,16 +734,16 @@ module dl_jobq_cell (
       blk_ready_reg <= 1'b0;
       blk_noise_reg <= {`DL_NOISE_W{1'b0}};
     end else begin
-      chk_req_reg <= chk_now && !chk_mine && !slot_kill_now[admit_slot_reg];
+      chk_req_reg <= chk_now && !chk_mine && !admit_kill_now;
 
-      turn_req_reg <= admit_turn_req && !turn_hold;
+      turn_req_reg <= admit_turn_req && !turn_taken && !admit_kill_now;
       turn_urgent_reg <= slot_urgent[admit_slot_reg] && turn_prb0 == {`DL_PRB_W{1'b0}};
       turn_ntiles_reg <= admit_ntiles;
       turn_block0_reg <= admit_block0;
       turn_nblocks_reg <= admit_nblocks;
       turn_llr_bytes_reg <= admit_llr_bytes;
 
-      blk_ready_reg <= admit_blk_ready && !blk_taken && !any_kill_now;
+      blk_ready_reg <= admit_blk_ready && !blk_taken && !admit_kill_now;
       blk_noise_reg <= admit_blk_noise;
     end
   end

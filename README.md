@@ -227,7 +227,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | COALESCE count lowered to the pending number | with three completions pending and count 8, a write of count 3 or 2 left IRQ_STATUS[0] clear for 200 cycles, and the next completion set it. The interface specification says that a new COALESCE applies from the next cycle and that the bit is set when the pending number "reaches" count, which does not decide whether a count lowered to or below the pending number sets the bit at once, so no case checks it. |
 | A held read stalls other cells | while the memory held one IQ burst of a job of cell 1, a job of cell 0 fetched shortly before or after it had no IQ read issued for 200,000 cycles (found while writing abort_rderr_budget, which now lets cell 0 start first). The interface specification allows a response to be held for any time and sets no bound for this case, so it is listed as a limit, not as a failure. |
 | Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification counts a read-error kill from the cycle the cell learns of the read status and gives no bound from the response at the port to that cycle, so this is listed as a limit. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). With the memory offering R beats in 15% of cycles and 16 reads open, the other beats of a failing IQ burst arrived over 1,000 cycles after its error beat, and a job aborted in between completed with status 5, and a job whose settling time was counted from the error went on writing, so kill_first_cause and kill_staged_rows now count from the burst's last beat. |
-| Cases tied to their own timing | the reach checks of chan_blocks_mixed, deadline_same_cycle, budget_hold_pair and budget_out_beside_kill hold only at the memory timing each case sets, and fail at the other points of the timing sweep, so the sweep (`dv/tb/timing_variants.py`) leaves them out. deadline_same_cycle also fails its closing summary on seeds 4, 5 and 13 of 1 to 16 (its reruns were not issued both in the cycle of their deadline and a cycle later), while every record's own deadline check passes. |
+| Cases tied to their own timing | the reach checks of chan_blocks_mixed, deadline_same_cycle, budget_hold_pair and budget_out_beside_kill hold only at the memory timing each case sets, and fail at the other points of the timing sweep, so the sweep (`dv/tb/timing_variants.py`) leaves them out. deadline_same_cycle also fails its closing summary on seeds 5, 7 and 9 of 1 to 16 (its reruns were not issued both in the cycle of their deadline and a cycle later), while every record's own deadline check passes. It reruns its job 30 times, the most its 32-entry rings hold. With 24 reruns it failed on seeds 4, 5 and 13 before the cells registered their requests at their edge, and on seeds 1, 4, 5, 7 and 9 after. |
 | Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
