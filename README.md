@@ -233,7 +233,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_jobq_cell`, `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale` and `dl_chan_cmac`, with their ports timed against their own clock tree. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition). No parent with blocks is signed off. The parents meet two kinds of miss (`syn/README.md`, attempts table). First, paths that cross a block edge twice in one cycle: in `dl_las` the budget query of `dl_las_pool` fed the engine dispatch, which fed the pool's tables (setup -694.3 ps after global routing), so the query is now registered inside the pool, cycle for cycle (proved equivalent by dl_las_pool_retime), and in `dl_jobq` a cell's request and the arbiter's acknowledge cross the cell's edge both ways (setup -1,734.3 ps at CTS, over 400 endpoints), which needs the cells' requests registered at their edge and has not been changed. Second, the clock tree of a parent reaches the clock pins of its blocks and register files far from its flops: 447.4 ps of skew at WC in `dl_las` on the registered query (setup -215.8 ps at `budget_valid`, hold repair of 21,590 buffers failing legalization), 303.9 ps in `dl_jobq` and in `dl_mf_row`, whose 16 MAC blocks see the clock at their pins up to 368 ps before its flops (269 ps with a fanout limit of 4 on the clock buffers during CTS, with which it routed with no DRC violation after 5,640 hold buffers but missed hold by 12.2 ps at WC, fourth attempt). Misses of blocks, each with its best figure: `dl_tile_turns` after four attempts (hold met after CTS, but setup -83.4 ps at WC after global routing on a flop-free path from `adm_job` to the output `adm_win_base`, on a die at 25% with wider channels between its RAM columns, which global routing needed), `dl_tile_iq` after four (hold -1.3 ps at BC after CTS with 4,181 buffers and 194 ps of skew, global routing not run on that floorplan), `dl_dma_rd` after three (detailed routing killed for memory at 12.1 GB with 13,539 violations). Not laid out: `dl_tile_pack`, `dl_soft_coord`, the `dl_dma`, `dl_tile`, `dl_mf`, `dl_soft` and `dl_chan` parents, `dl_chan_front`, `dl_chan_ldl` and `dl_chan_result`, and `dl_chan_anorm` beyond CTS. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale` and `dl_chan_cmac`, with their ports timed against their own clock tree. `dl_jobq_cell` was signed off as well, on the RTL before its requests were registered at its edge, and has not been laid out since. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition). No parent with blocks is signed off. The parents meet two kinds of miss (`syn/README.md`, attempts table). First, paths that cross a block edge twice in one cycle: in `dl_las` the budget query of `dl_las_pool` fed the engine dispatch, which fed the pool's tables (setup -694.3 ps after global routing), so the query is now registered inside the pool, cycle for cycle (proved equivalent by dl_las_pool_retime), and in `dl_jobq` a cell's request and the arbiter's acknowledge crossed the cell's edge both ways (setup -1,734.3 ps at CTS, over 400 endpoints). Every request of a cell now leaves from a register at its edge, and before layout every path between a cell's pin and a parent flop or another cell has at least +1,576.4 ps of slack, against +279.2 ps before (`make pnr-synth UNIT=dl_jobq`), but neither the cell nor the parent has been laid out again. Second, the clock tree of a parent reaches the clock pins of its blocks and register files far from its flops: 447.4 ps of skew at WC in `dl_las` on the registered query (setup -215.8 ps at `budget_valid`, hold repair of 21,590 buffers failing legalization), 303.9 ps in `dl_jobq` and in `dl_mf_row`, whose 16 MAC blocks see the clock at their pins up to 368 ps before its flops (269 ps with a fanout limit of 4 on the clock buffers during CTS, with which it routed with no DRC violation after 5,640 hold buffers but missed hold by 12.2 ps at WC, fourth attempt). Misses of blocks, each with its best figure: `dl_tile_turns` after four attempts (hold met after CTS, but setup -83.4 ps at WC after global routing on a flop-free path from `adm_job` to the output `adm_win_base`, on a die at 25% with wider channels between its RAM columns, which global routing needed), `dl_tile_iq` after four (hold -1.3 ps at BC after CTS with 4,181 buffers and 194 ps of skew, global routing not run on that floorplan), `dl_dma_rd` after three (detailed routing killed for memory at 12.1 GB with 13,539 violations). Not laid out: `dl_tile_pack`, `dl_soft_coord`, the `dl_dma`, `dl_tile`, `dl_mf`, `dl_soft` and `dl_chan` parents, `dl_chan_front`, `dl_chan_ldl` and `dl_chan_result`, and `dl_chan_anorm` beyond CTS. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. In the `dl_las` parent it left 423 ps (447 ps without it, and 253 ps on the RTL before the pool's query was registered), with the pool's clock pin as the latest sink, and its last run went without it. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |

@@ -411,6 +411,23 @@ The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in on
 
 The same synthesis of the pool before the change gave 767.2 ps from `query_job` and 737.0 ps from `slack_reg` to `query_allowance`. The block now maps to 23,591 cells (2,800 um2) against 19,440 (2,359 um2) before, most of the difference in the flags kept for each job. Its worst paths are otherwise those of the pool before, from `budget_valid` through the decision into `resolve_allowance` (+204.9 ps against the 1,200 ps of a path from input to output, +210.5 ps before) and into `bound_reg` (+332.9 ps, +400.0 ps before). The block has not been laid out since.
 
+The cells of `dl_jobq` used to send their requests to the parent straight from their logic. A completion request came from the slot states through the ring order, and for an unread entry through the ring occupancy from `retire_valid`, and the arbiter's acknowledge went back into the same slots. A path therefore left a cell, crossed the arbiter and entered a cell again in one cycle, the read requests did the same with `rq_grant`, and the arbiter's registers took the record and command fields through the cells' logic. In the third attempt of the parent this missed setup by 1,734.3 ps after CTS. Every request of a cell now leaves from a register at its edge (*Delos-MIMO microarchitecture*, section Jobs, tiles and turns). A read request and a completion record sit in a valid register with their fields, which the grant clears, and the cell counts the read or the record as issued when it moves into that register. The register takes the next request in the cycle of the grant, so the grant reaches the cell's flops only through that load. The check, turn and block requests are those of the cycle before, and the kill and ring-error requests were registers already. In the parent the arbiters, the validator, the scheduler and the block order then run from a cell's flop to a parent flop, and each grant from a parent flop, or from a cell's flop through an arbiter, into the cell. `make pnr-synth UNIT=dl_jobq PNR_CORES=2` on the RTL before and after the change gives, at WC with ideal clocks:
+
+| Path | Before (ps) | After (ps) |
+|---|---|---|
+| `dl_jobq_cell` input to flop | +1,120.1 | +1,112.6 |
+| `dl_jobq_cell` flop to output | +974.6 (`turn_llr_bytes`) | +1,686.0 |
+| `dl_jobq_cell` input to output | +214.0 (`dring_base` to `rq_addr`) | +1,158.6 (`cell_index` to `turn_job`, a constant in the parent) |
+| parent, a cell's clock to a parent flop | +1,318.8 | +1,703.2 |
+| parent, a cell's clock to a cell input | +1,157.0 (`rq_valid` to `rq_grant`) | +1,717.8 (`cmp_req` to `cmp_ack`) |
+| parent, a parent flop to a cell input | +1,592.6 | +1,576.4 |
+| parent, an input port through a cell to a parent flop or a cell input | +279.2 (`retire_cell` through `rq_valid` to `rq_grant`) | none |
+| parent, an input port to a cell input | +279.2 | +1,024.1 (`retire_cell` to `retire_valid`) |
+| parent, worst of all groups | +279.2 | +1,023.7 |
+| `dl_jobq_cell` cells after synthesis | 15,446 | 16,362 |
+
+The parent rows are the worst paths of the parent's netlist from that run, grouped by the pins of the cell models with `syn/hier/block_paths.tcl`. Every path between a cell's pin and a parent flop or another cell now has at least 900 ps of slack, which leaves room for the parent's 320 ps of skew (`DL_PORT_SKEW_dl_jobq`) and its wires. The cell and the parent have not been laid out again since.
+
 A block can hold blocks of its own. `dl_mf_row` holds its 16 MACs, and `syn/pnr.mk` lays out the inner blocks of a block before the block itself, all in the unit's folder. The flow looks for an inner block under the block's nickname (`delos_dl_mf_row_dl_mf_mac`), which is linked to the one layout of the inner block (`delos_dl_mf_mac`). Only two levels are supported.
 
 The power grid has one level per level of blocks:
@@ -489,12 +506,12 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
+Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from), apart from `dl_jobq_cell`, whose requests have since been registered at its edge (Partition). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
 | `dl_cmpl` | 23,653 | 2,889.6 um2, 40.1% | +590.2 / 0 | +30.7 (WC +68.7) | 0 | 157.0 to 190.3, 89.0 to 110.9 | 23,940 of 23,940, 0 | 28 min, 7.1 GB | signed off |
-| `dl_jobq_cell` (block of `dl_jobq`) | 18,674 | 2,360.0 um2, 45.3% | +30.3 / 0 | +30.4 (WC +53.7) | 0 | 153.2 to 182.1, 85.9 to 106.3 | 18,692 of 18,692, 0 | 23 min, 5.8 GB | block signed off |
+| `dl_jobq_cell` (block of `dl_jobq`) | 18,674 | 2,360.0 um2, 45.3% | +30.3 / 0 | +30.4 (WC +53.7) | 0 | 153.2 to 182.1, 85.9 to 106.3 | 18,692 of 18,692, 0 | 23 min, 5.8 GB | signed off on the RTL before its requests were registered at its edge, not laid out since |
 | `dl_las_lane` (block of `dl_las`) | 7,099 | 897.4 um2, 42.0% | +958.5 / 0 | +24.9 (WC +22.6) | 3 | 113.2 to 136.8, 61.0 to 79.0 | 6,737 of 6,737, 0 | 21 min, 2.7 GB | block signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,360 | 1,345.6 um2, 56.7% | +262.1 / 0 | +32.6 (WC +34.0) | 0 | 92.0 to 106.0, 50.4 to 60.9 | 10,981 of 10,981, 0 | 13 min, 3.9 GB | block signed off |
 | `dl_mf_gd_row` (block of `dl_mf`) | 16,151 | 1,904.4 um2, 41.4% | +581.6 / 0 | +32.1 (WC +100.6) | 0 | 111.3 to 128.4, 61.9 to 74.1 | 15,594 of 15,594, 0 | 31 min, 5.0 GB | block signed off |
@@ -513,7 +530,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_chan_cmac` (block of `dl_chan`) | 28,142 | 3,299.3 um2, 41.2% | +616.8 / 0 | +24.9 (WC +21.0) | 0 | 136.4 to 160.8, 80.4 to 100.2 | 27,069 of 27,069, 0 | 26 min, 8.1 GB | block signed off |
 | `dl_chan` and its other partitions | | | | | | | | | `dl_chan_anorm` taken through CTS, the others synthesized only (Partition) |
 
-No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. Both were laid out again on the RTL of this version under the port timing of Constraints, after the write handshake of `dl_regs` and the early response of a refused record in `dl_cmpl` changed. The parents of `dl_las` and `dl_jobq` were taken through CTS (attempts table): both miss timing on paths that cross a block edge twice in one cycle, of which the one through the budget pool of `dl_las` is now registered inside the pool, and on clock trees that reach their blocks' clock pins far from their flops. `dl_mf` is the first parent with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet, because `dl_mf_row` has not signed off.
+No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. Both were laid out again on the RTL of this version under the port timing of Constraints, after the write handshake of `dl_regs` and the early response of a refused record in `dl_cmpl` changed. The parents of `dl_las` and `dl_jobq` were taken through CTS (attempts table): both missed timing on paths that cross a block edge twice in one cycle, and both paths are now registered, the budget query of `dl_las` inside the pool and the requests of the `dl_jobq` cells at the cell's edge (Partition), and on clock trees that reach their blocks' clock pins far from their flops. `dl_mf` is the first parent with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet, because `dl_mf_row` has not signed off.
 
 ### Clock trees
 
