@@ -421,8 +421,8 @@ module dl_jobq_cell (
   // Read request at the cell's edge
   // A read is issued, as far as the cell is concerned, when it moves into the
   // edge register, and the register holds it until the arbiter grants it. A
-  // kill in between is left to dl_dma, which loads a command of a killed job
-  // as killed and still returns its status.
+  // kill in between is left to dl_dma, which issues no burst of a killed job
+  // and still returns the command's status.
   reg rq_valid_reg;
   reg rq_urgent_reg;
   reg [`DL_DEST_W-1:0] rq_dest_reg;
