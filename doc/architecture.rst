@@ -178,7 +178,7 @@ that cycle, and the register holds the request until the arbiter takes it. A
 grant or an acknowledge therefore only clears the register and lets the next
 request in. A read that moved into the register before its job was killed
 still goes to dl_dma, which treats it as every other command of the killed
-job (see the kill rules below). The check, turn and block
+job (see Block slots). The check, turn and block
 requests follow the cell's state one cycle late. Each is dropped for a cycle
 after an event that could end it or change its fields, which are its own take
 and a kill of the admitting job. The parent therefore never takes a request
