@@ -1645,11 +1645,13 @@ The deadline of a descriptor is W6, or the cell's DEADLINE register at fetch
 time when W6 is 0. When both are 0 the job has no deadline. The job's age
 counts from its doorbell. A job misses its deadline when its age reaches the
 deadline before its completion record is issued. A record is issued in the
-cycle the completion writer accepts it, ahead of its memory write, and C3 holds
-the age in that cycle. When both happen in the same cycle the completion wins,
-so a record whose C3 equals the deadline is no miss and one with C3 above it
-is a miss. A miss is counted once per job,
-at the moment it happens. A descriptor fetched after its deadline has passed
+cycle it leaves its job slot for the completion writer, ahead of its memory
+write, and C3 holds the age in that cycle. A record that the cell arbiter of
+dl_jobq does not take in the next cycle ages on in C3 until it is taken, and
+its deadline applies until then. When both happen in the same cycle the
+completion wins, so a record whose C3 equals the deadline is no miss and one
+with C3 above it is a miss. A miss is counted once per job, at the moment it
+happens. A descriptor fetched after its deadline has passed
 misses it at once, and with abort_on_deadline it completes with status 6
 without any data read. Deadlines apply only to descriptors that pass
 validation, so descriptors that fail validation or complete as aborted without
