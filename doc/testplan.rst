@@ -2282,7 +2282,15 @@ Formal proofs.
        is owed (``a_idle_settled``), so every descriptor taken gets exactly
        one completion unless its fetch fails with a ring error or a failed
        record write drops it, as the interface specification defines (SVA of
-       the same names in the dl_jobq_cell checker).
+       the same names in the dl_jobq_cell checker). A completion counts as
+       taken, and a fetch as started, when it moves into the cell's edge
+       register, and the read request and the completion record there hold
+       with their fields until the arbiter takes them (``a_rq_held``,
+       ``a_cmp_held``). The checker also asserts that a waiting record only
+       ages and gains its miss flag, and that the registered check, turn and
+       block requests match the cell's state (``a_cmp_aged``,
+       ``a_cmp_flags``, ``a_chk_current``, ``a_turn_current``,
+       ``a_blk_current``).
      - prove
      - 4
      - passing
