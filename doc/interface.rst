@@ -1206,7 +1206,8 @@ twelve and the weight-2 cell two, and the weight-1 cells take the turns
 between them. In a trace of the sharing case with equal shapes the weight-4
 cell waits at most four turns between two of its turns, against six under the
 earlier rule below, and its worst combined share over a 333,000-cycle window
-is 0.3258 (``make sharing``). In that trace 172 of the 378 picks after the
+was 0.3258. With the cells' requests registered at their edge it is 0.3430
+(``make sharing``), within the 2 points. In the earlier trace 172 of the 378 picks after the
 first 20 still found no owed cell asking and went to the most credit, partly
 because the cells lost 11,219 cycles of charge at the cap in their first
 turns, which lowers the mean credit per unit of weight by 935 cycles (see the
@@ -1605,9 +1606,11 @@ the job's own.
      - dl_regs applies the write and raises the cell's abort pulse for one
        cycle.
    * - 1
-     - The cell marks both of its job slots killed. From this edge it requests
-       no H or noise read for them, and dl_jobq offers no further turn or tile
-       of them.
+     - The cell marks both of its job slots killed. From this edge it starts
+       no H or noise read for them, and dl_jobq offers no further turn, tile
+       or block of them. A read that the cell started before this edge can
+       still reach dl_dma, where the steps below apply to it as to every
+       other command of the job.
    * - 2 + q
      - dl_jobq broadcasts the job's kill. It sends one kill per cycle, the
        pending one with the lowest job number (2 x cell + slot) first.
@@ -1643,11 +1646,13 @@ The deadline of a descriptor is W6, or the cell's DEADLINE register at fetch
 time when W6 is 0. When both are 0 the job has no deadline. The job's age
 counts from its doorbell. A job misses its deadline when its age reaches the
 deadline before its completion record is issued. A record is issued in the
-cycle the completion writer accepts it, ahead of its memory write, and C3 holds
-the age in that cycle. When both happen in the same cycle the completion wins,
-so a record whose C3 equals the deadline is no miss and one with C3 above it
-is a miss. A miss is counted once per job,
-at the moment it happens. A descriptor fetched after its deadline has passed
+cycle it leaves its job slot for the completion writer, ahead of its memory
+write, and C3 holds the age in that cycle. A record that the cell arbiter of
+dl_jobq does not take in the next cycle ages on in C3 until it is taken, and
+its deadline applies until then. When both happen in the same cycle the
+completion wins, so a record whose C3 equals the deadline is no miss and one
+with C3 above it is a miss. A miss is counted once per job, at the moment it
+happens. A descriptor fetched after its deadline has passed
 misses it at once, and with abort_on_deadline it completes with status 6
 without any data read. Deadlines apply only to descriptors that pass
 validation, so descriptors that fail validation or complete as aborted without

@@ -830,15 +830,15 @@ valid) unless the test says otherwise.
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
        dl_mf and dl_las (at most 549, the pace the target needs). Case
-       capacity. The last full run (``make capacity``) took 133,129 cycles at
-       469.1 cycles per tile, bit-exact, with dl_chan working 386 cycles per
+       capacity. The last full run (``make capacity``) took 132,979 cycles at
+       468.5 cycles per tile, bit-exact, with dl_chan working 386 cycles per
        block.
      - top
      - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 147,235 cycles, bit-exact. The short run misses its scaled target
+       took 147,849 cycles, bit-exact. The short run misses its scaled target
        (known failure).
      - top
      - full run passing
@@ -886,8 +886,8 @@ valid) unless the test says otherwise.
        other cell counts a deadline miss, their completions carry no miss flag
        and every output is bit-exact (R8). Case isolation. The short run
        passes. The last full run (``make isolation``) had no deadline miss,
-       with the slowest of the seven jobs done after 1,000,013 cycles, and
-       every output bit-exact.
+       with the slowest of the seven jobs done after 1,000,721 cycles, and every
+       output bit-exact.
      - top
      - passing
    * - top_latency_eight_ring
@@ -1671,15 +1671,16 @@ Errors and deadlines
      - A job rerun with its deadline equal to its measured age at completion
        issue is not counted as a miss. Top case deadline_same_cycle (reduced
        build) runs a 16x4 job with the memory at zero latency and always ready,
-       then reruns it 24 times with the DEADLINE register set to the commonest
+       then reruns it 30 times with the DEADLINE register set to the commonest
        age (C3) that the earlier reruns reported, and one cycle less on every
        other rerun, because the age spreads over about 30 cycles with the
-       phase of the doorbell. Each record must carry C0[24]
+       phase of the doorbell. Thirty reruns are the most that the 32-entry
+       rings hold beside the first run. Each record must carry C0[24]
        exactly when its age is above its deadline, the reruns must include one
        issued in the cycle its deadline was reached and one issued a cycle
        later, and CNT_DLMISS must equal the number of flagged records. In the
-       last run of the case two records were issued at their deadline, two one
-       cycle after it, and 15 were flagged.
+       last run of the case two records were issued at their deadline, one
+       a cycle after it, and 22 were flagged.
      - top
      - passing
    * - top_deadline_merge
@@ -2513,7 +2514,15 @@ Formal proofs.
        is owed (``a_idle_settled``), so every descriptor taken gets exactly
        one completion unless its fetch fails with a ring error or a failed
        record write drops it, as the interface specification defines (SVA of
-       the same names in the dl_jobq_cell checker).
+       the same names in the dl_jobq_cell checker). A completion counts as
+       taken, and a fetch as started, when it moves into the cell's edge
+       register, and the read request and the completion record there hold
+       with their fields until the arbiter takes them (``a_rq_held``,
+       ``a_cmp_held``). The checker also asserts that a waiting record only
+       ages and gains its miss flag, and that the registered check, turn and
+       block requests match the cell's state (``a_cmp_aged``,
+       ``a_cmp_flags``, ``a_chk_current``, ``a_turn_current``,
+       ``a_blk_current``).
      - prove
      - 4
      - passing
