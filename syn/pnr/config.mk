@@ -197,6 +197,9 @@ DL_PORT_SKEW_dl_soft_coord = 70
 DL_PORT_SKEW_dl_tile_pack = 65
 DL_PORT_SKEW_dl_chan_ldl = 105
 DL_PORT_SKEW_dl_chan_result = 175
+DL_PORT_SKEW_dl_dma = 165
+DL_PORT_SKEW_dl_soft = 410
+DL_PORT_SKEW_dl_mf = 985
 export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
 export DL_PORT_TOLERANCE = 10
 
