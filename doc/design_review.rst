@@ -74,7 +74,7 @@ exist yet.
      - Top cases capacity and sharing_equal report the write beats per tile,
        and capacity_wlat300 runs the capacity job at a 300-cycle write
        latency (``make capacity``, ``make sharing``, short versions in make
-       test). Status: passing for the capacity job, which needs 132,979
+       test). Status: passing for the capacity job, which needs 132,728
        cycles with 199.6 write beats per tile. The requirements give no write
        latency, so capacity_wlat300 checks completion and bit-exactness and
        reports its cycles without a target.
@@ -91,7 +91,7 @@ exist yet.
        three sets of multipliers, and 416 before A moved to the result stage).
        Top case capacity_noise (``make capacity``) reports dl_chan's own work
        per block apart from its waits for dl_mf banks. Status: passing. The
-       job takes 147,849 cycles, bit-exact, with dl_chan working 386 cycles
+       job takes 147,461 cycles, bit-exact, with dl_chan working 386 cycles
        per block. While the budget lasts the engines run every search to the
        cap and set a pace of about 520 cycles per tile, so dl_chan waits 220
        cycles per block for a dl_mf bank. The short version in make test still

@@ -830,15 +830,15 @@ valid) unless the test says otherwise.
        (at most 480) with its waits for dl_mf banks, H and tiles reported
        apart, and the cycles per tile at the last RE of each tile leaving
        dl_mf and dl_las (at most 549, the pace the target needs). Case
-       capacity. The last full run (``make capacity``) took 132,979 cycles at
-       468.5 cycles per tile, bit-exact, with dl_chan working 386 cycles per
+       capacity. The last full run (``make capacity``) took 132,728 cycles at
+       467.9 cycles per tile, bit-exact, with dl_chan working 386 cycles per
        block.
      - top
      - passing
    * - top_capacity_noise
      - The same job on pure noise, where the budget runs out, within 150,000
        cycles and bit-exact (R6). Case capacity_noise. The last full run
-       took 147,849 cycles, bit-exact. The short run misses its scaled target
+       took 147,461 cycles, bit-exact. The short run misses its scaled target
        (known failure).
      - top
      - full run passing

@@ -116,14 +116,14 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Top-level cases, reduced size | 107 of 108 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
-| Capacity, requirements' example descriptor, doorbell to completion | 132,979 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 147,849 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
-| Capacity at a 300-cycle mean write latency | 308,419 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 213.4 cycles per block, 105.5 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 468.5 and 468.4 | 432 planned | `make capacity` (capacity) |
+| Capacity, requirements' example descriptor, doorbell to completion | 132,728 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,461 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity at a 300-cycle mean write latency | 314,201 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 208.1 cycles per block, 98.0 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 467.9 and 467.8 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 675 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
-| Doorbell to first tile, eight idle cells ringing together | at most 841 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 711 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, eight idle cells ringing together | at most 762 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
 | Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 1,000,721 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 2,187 of 4,358 cycles with equal shapes, 1,763 of 6,609 on noise, worst cell 2,904 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command with the four sharing cases on their own |
@@ -221,7 +221,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,941 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
-| Capacity at a 300-cycle write latency | 308,419 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
+| Capacity at a 300-cycle write latency | 314,201 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
 | wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
 | COALESCE count lowered to the pending number | with three completions pending and count 8, a write of count 3 or 2 left IRQ_STATUS[0] clear for 200 cycles, and the next completion set it. The interface specification says that a new COALESCE applies from the next cycle and that the bit is set when the pending number "reaches" count, which does not decide whether a count lowered to or below the pending number sets the bit at once, so no case checks it. |
