@@ -158,23 +158,23 @@ Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
 timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
 placement. The run on the RTL of this version mapped again only the modules
-that changed since the run before and took about 10 minutes with two module
+that changed since the run before and took about 6 minutes with two module
 runs side by side (`SYN_JOBS=2`), beside layout and netlist runs (a run of
 every module takes about 40 minutes). The design meets timing, with a worst
-setup slack of +106.2 ps, a worst hold slack of +47.3 ps and +232.2 ps for
-the worst path between units, and maps to 9,945,369 cells and 1,062 RAM
+setup slack of +106.2 ps, a worst hold slack of +47.3 ps and +251.7 ps for
+the worst path between units, and maps to 9,957,364 cells and 1,062 RAM
 macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
 | dl_regs | 21,161 | +1,877.8 ps | top run, into the unit's inputs | +72.4 ps |
-| dl_jobq | 176,009 | +934.3 ps | top run, into the unit's inputs | +99.5 ps |
+| dl_jobq | 190,003 | +1,102.5 ps | dl_jobq_check | +99.5 ps |
 | dl_dma | 51,122 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
-| dl_tile | 188,162 | +1,274.5 ps | dl_tile | +47.8 ps |
+| dl_tile | 186,163 | +1,187.6 ps | dl_tile | +47.9 ps |
 | dl_chan | 2,055,395 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
 | dl_mf | 5,510,591 | +492.6 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +48.1 ps |
-| dl_las | 1,296,100 | +232.2 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
+| dl_las | 1,296,100 | +251.7 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
 | dl_soft | 629,394 | +1,178.9 ps | dl_soft | +47.3 ps |
 | dl_cmpl | 17,427 | +1,850.0 ps | top run, into the unit's inputs | +103.1 ps |
 

@@ -74,17 +74,17 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, on the RTL of this version, mapped again only the modules that changed since the run before (`dl_regs`, `dl_cmpl`, `dl_las` and `dl_las_pool`, after the write handshake of the register port, the early response of a refused record and the registered budget query) and took about 10 minutes with `SYN_JOBS=2`, beside layout runs and the netlist checks on the same 8-core machine. The run before it, which mapped every module from an elaborated design, took about 40 minutes. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +232.2 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the budget pool) and +333.4 ps on the reset net before it is cut. The design maps to 9,945,369 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, on the RTL of this version, followed the requests that `dl_jobq_cell` registers at its edge and the registered admission of `dl_tile`, mapped again only the modules whose elaborated text changed, and took about 6 minutes with `SYN_JOBS=2`, beside layout runs and the netlist checks on the same 8-core machine. The run before it, which mapped every module from an elaborated design, took about 40 minutes. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +251.7 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the budget pool) and +335.2 ps on the reset net before it is cut. The design maps to 9,957,364 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
 | `dl_regs` | 21,161 | +1,877.8 | top run, into the unit's inputs | +72.4 |
-| `dl_jobq` | 176,009 | +934.3 | top run, into the unit's inputs | +99.5 |
+| `dl_jobq` | 190,003 | +1,102.5 | `dl_jobq_check`, from `desc_reg` into `tile_llr_bytes` | +99.5 |
 | `dl_dma` | 51,122 | +1,425.9 | top run, into the unit's inputs | +63.3 |
-| `dl_tile` | 188,162 | +1,274.5 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.8 |
+| `dl_tile` | 186,163 | +1,187.6 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.9 |
 | `dl_chan` | 2,055,395 | +106.2 | `dl_chan_layer` | +71.5 |
 | `dl_mf` | 5,510,591 | +492.6 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +48.1 |
-| `dl_las` | 1,296,100 | +232.2 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
+| `dl_las` | 1,296,100 | +251.7 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
 | `dl_soft` | 629,394 | +1,178.9 | `dl_soft`, from `hold_pass_reg` into a `dl_soft_coord` model input | +47.3 |
 | `dl_cmpl` | 17,427 | +1,850.0 | top run, into the unit's inputs | +103.1 |
 
