@@ -197,6 +197,7 @@ DL_PORT_SKEW_dl_soft_coord = 70
 DL_PORT_SKEW_dl_tile_pack = 65
 DL_PORT_SKEW_dl_chan_ldl = 105
 DL_PORT_SKEW_dl_chan_result = 175
+DL_PORT_SKEW_dl_chan_front = 385
 DL_PORT_SKEW_dl_dma = 395
 DL_PORT_SKEW_dl_soft = 410
 DL_PORT_SKEW_dl_mf = 985
