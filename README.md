@@ -208,7 +208,7 @@ and at BC.
 | dl_jobq, dl_las, dl_dma, dl_tile, dl_mf, dl_soft, dl_chan | | | | | | | | not signed off |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
-`make netlist-sim` and `make netlist-reset`): the netlist of 2,411,400 cells
+`make netlist-sim` and `make netlist-reset`): the netlist of 2,421,694 cells
 once flattened passes the budget case `las_budget_reduced` bit-exact in
 Verilator, and started from X in Icarus every one of the 14 control outputs
 of `dl_top_reduced` is known through reset and the 16 cycles after it

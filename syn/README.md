@@ -601,7 +601,7 @@ Pin access is the largest single cost of the small units, and it grows with the 
 
 ## Netlist check results
 
-The last rebuild followed the last RTL changes (the write handshake of `dl_regs`, the early response of a refused record in `dl_cmpl` and the registered query of `dl_las_pool`). `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,411,400 cells once flattened (619,813 in `dl_chan`, 177,845 in `dl_jobq`, 1,078,694 in `dl_mf`, 138,557 in `dl_las`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,533 cycles, as the RTL does, with the libraries of the three changed units built again (`dl_las` in 169 s and 0.6 GB at most, the testbench in 47 s) and the others kept. These runs shared the machine with two detailed routes.
+The last rebuild followed the last RTL changes (the requests that `dl_jobq_cell` registers at its edge and the registered admission of `dl_tile`). `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,421,694 cells once flattened (619,813 in `dl_chan`, 190,175 in `dl_jobq`, 1,078,694 in `dl_mf`, 138,557 in `dl_las`, 126,273 in `dl_tile`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,679 cycles, as the RTL does (`dv/tb/run_tests.sh reduced` on the same case folder), with the libraries of the two changed units built again (`dl_jobq` in 80 s and 0.47 GB at most, `dl_tile` in 92 s and 0.78 GB, the testbench in 29 s) and the others kept. These runs shared the machine with several layout runs and one detailed route.
 
 The other figures below were measured on the netlist of commit 548eaa8, on the machine shared with several layout runs (up to three detailed routes of 4 to 7 GB each, load average 7 to 21 on 8 cores). Every run was at nice 5.
 
