@@ -114,6 +114,17 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_m
 export DL_CTS_BLOCK_DELAY = 1
 endif
 
+# Clock tree of the dl_dma parent
+# CTS balances the clock pin of a hardened block by the block's internal clock
+# latency, so the pin of dl_dma_rd saw the clock 375 ps before the parent's
+# flops at WC, the port timing counted that as skew, and setup missed by
+# 251.2 ps after CTS with 11,452 hold buffers. Without insertion delays the
+# block's clock pin is balanced as a plain sink, and the block model's arcs
+# carry its internal latency.
+ifeq ($(DL_UNIT),dl_dma)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+endif
+
 # Clock tree of the dl_las parent
 # The macro placer packed the 28 register files into one block with no rows
 # between them, so detailed placement moved the leaf buffers of their clock
