@@ -286,14 +286,14 @@ Every port is assumed to connect to logic of the same clock in a neighbouring bl
 
 Inputs are driven by `BUFx2_ASAP7_75t_R` and outputs drive 4 fF.
 
-In `make synth` every clock is ideal, so the ports are timed against the edge of `clk` itself. A layout run propagates the clock through the partition's own tree, and a port timed against the ideal edge would then see every flop one insertion delay late: hold at the inputs pessimistic and setup optimistic by the whole insertion, and the outputs the other way round. On the chip the neighbour launches and captures from a tree that the top balances with this one. After CTS, `syn/pnr/port_clock.tcl` therefore times every data port against the partition's own tree (`dl_port_delays` in `constraints.sdc`). Every input delay counts from the clock at the earliest sink of the tree at WC and every output delay from the latest, through `-reference_pin`, so each corner sees its own tree. The sinks are the clock pins of every flop, RAM macro and hardened block, each taken at its own arrival, so the internal clock latency of a block is not added. The budgets keep their meaning against the neighbour's sink: hold at an input counts from the earliest tree and hold at an output from the latest, and the maximum delays grow by the partition's skew, the largest spread of its tree within one corner, so that setup at an input counts from the latest sink and setup at an output from the earliest. Neither check is then easier than against a balanced neighbour.
+In `make synth` every clock is ideal, so the ports are timed against the edge of `clk` itself. A layout run propagates the clock through the partition's own tree, and a port timed against the ideal edge would then see every flop one insertion delay late: hold at the inputs pessimistic and setup optimistic by the whole insertion, and the outputs the other way round. On the chip the neighbour launches and captures from a tree that the top balances with this one. After CTS, `syn/pnr/port_clock.tcl` therefore times every data port against the partition's own tree (`dl_port_delays` in `constraints.sdc`). Every input delay counts from the clock at the earliest sink of the tree and every output delay from the latest, through `-reference_pin`, so each corner sees its own tree. The earliest sinks of WC and BC are often different flops, each more than the tolerance off the extreme of the other corner (`dl_chan_ldl` had 21.7 ps), so the reference is the sink whose arrival lies nearest the extreme at both corners, found in one scan of the sink arrivals per corner. The sinks are the clock pins of every flop, RAM macro and hardened block, each taken at its own arrival, so the internal clock latency of a block is not added. CTS, though, balances a block's clock pin by that latency, so in a parent the block pins come early, and the parent pays for it twice: as skew on the maximum delays, and as hold pessimism on the inputs that reach its own flops, whose minimum delay counts from the early block pin (Clock trees). The budgets keep their meaning against the neighbour's sink: hold at an input counts from the earliest tree and hold at an output from the latest, and the maximum delays grow by the partition's skew, the largest spread of its tree within one corner, so that setup at an input counts from the latest sink and setup at an output from the earliest. Neither check is then easier than against a balanced neighbour.
 
 | Ports after CTS | Reference pin | Maximum delay | Minimum delay |
 |---|---|---|---|
-| Inputs | earliest sink at WC | 900 ps + skew | 50 ps - tolerance |
-| Outputs | latest sink at WC | 900 ps + skew | -20 ps - tolerance |
+| Inputs | the sink nearest the earliest at WC and BC | 900 ps + skew | 50 ps - tolerance |
+| Outputs | the sink nearest the latest at WC and BC | 900 ps + skew | -20 ps - tolerance |
 
-The skew is kept per partition in `syn/pnr/config.mk` (`DL_PORT_SKEW_<design>`). It is the figure that CTS measured, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at BC. A partition without a skew, or whose tree after CTS exceeds it or strays from its reference sinks by more than the tolerance, stops there with the measured figures, which `clock_insertion.txt` in its reports keeps. `syn/pnr/signoff.py` applies the same tests to the routed tree and fails the run on either.
+The skew is kept per partition in `syn/pnr/config.mk` (`DL_PORT_SKEW_<design>`). It is the figure that CTS measured, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at one corner. A partition without a skew, or whose tree after CTS exceeds it or strays from its reference sinks by more than the tolerance, stops there with the measured figures, which `clock_insertion.txt` in its reports keeps. `syn/pnr/signoff.py` applies the same tests to the routed tree and fails the run on either.
 
 A virtual clock with a fixed early and late latency was tried first. The flow reads one SDC for both corners, so one range had to run from the earliest sink at BC to the latest at WC, and the BC tree is about half the WC tree. Hold at the inputs at WC and at the outputs at BC then became pessimistic by about the difference of the two trees: `dl_jobq_cell` needed 5,254 hold buffers at CTS where the ideal edge had needed 3,544, and `dl_las_lane` missed hold at BC by 17.4 ps after routing. The reference pins follow each corner's own tree instead.
 
