@@ -1206,8 +1206,9 @@ twelve and the weight-2 cell two, and the weight-1 cells take the turns
 between them. In a trace of the sharing case with equal shapes the weight-4
 cell waits at most four turns between two of its turns, against six under the
 earlier rule below, and its worst combined share over a 333,000-cycle window
-was 0.3258. With the cells' requests registered at their edge it is 0.3430
-(``make sharing``), within the 2 points. In the earlier trace 172 of the 378 picks after the
+was 0.3258. With the cells' requests registered at their edge and the tile
+admission answered from registers it is 0.3245 (``make sharing``), within the
+2 points. In the earlier trace 172 of the 378 picks after the
 first 20 still found no owed cell asking and went to the most credit, partly
 because the cells lost 11,219 cycles of charge at the cap in their first
 turns, which lowers the mean credit per unit of weight by 935 cycles (see the

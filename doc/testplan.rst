@@ -886,7 +886,7 @@ valid) unless the test says otherwise.
        other cell counts a deadline miss, their completions carry no miss flag
        and every output is bit-exact (R8). Case isolation. The short run
        passes. The last full run (``make isolation``) had no deadline miss,
-       with the slowest of the seven jobs done after 1,000,721 cycles, and every
+       with the slowest of the seven jobs done after 999,667 cycles, and every
        output bit-exact.
      - top
      - passing

@@ -124,10 +124,10 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
 | Doorbell to first tile, idle cell beside seven backlogged cells | at most 711 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
 | Doorbell to first tile, eight idle cells ringing together | at most 762 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
-| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 1,000,721 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
+| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 999,667 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 2,187 of 4,358 cycles with equal shapes, 1,763 of 6,609 on noise, worst cell 2,904 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command with the four sharing cases on their own |
-| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3465 of the cycles, 0.3196 of the iterations and 0.3430 combined, and the worst combined share of any cell is 1.36 points off (weight-4 cell on noise); sharing_noise ran on its own beside the other two; every share in the table below | w/sum(w) within 2 points | `make sharing` |
+| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3446 of the cycles, 0.3198 of the iterations and 0.3245 combined, and the worst combined share of any cell is 1.41 points off (weight-4 cell on noise); every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 391 (largest interval 464, the first block after the slot-exhaustion blocks) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
@@ -144,15 +144,15 @@ The target applies to the combined share, and with unequal statistics
 
 | Variant, share | Cell 0 | Cell 1 | Cell 2 | Cell 3 | Cell 4 | Cell 5 | Cell 6 | Cell 7 |
 |---|---|---|---|---|---|---|---|---|
-| equal, cycles | 0.3465 | 0.1573 | 0.0909 | 0.0910 | 0.0913 | 0.0913 | 0.0916 | 0.0910 |
-| equal, iterations | 0.3196 | 0.1604 | 0.0928 | 0.0899 | 0.0919 | 0.0910 | 0.0910 | 0.0969 |
-| equal, combined | 0.3430 | 0.1589 | 0.0913 | 0.0908 | 0.0914 | 0.0909 | 0.0914 | 0.0924 |
-| mixed, cycles | 0.3599 | 0.1887 | 0.0725 | 0.0415 | 0.0945 | 0.0930 | 0.0945 | 0.0731 |
-| mixed, iterations | 0.2480 | 0.0982 | 0.1187 | 0.2783 | 0.0436 | 0.0560 | 0.0648 | 0.0921 |
-| mixed, combined | 0.3419 | 0.1749 | 0.0896 | 0.0789 | 0.0766 | 0.0877 | 0.0905 | 0.0736 |
-| noise, cycles | 0.2072 | 0.1977 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 |
-| noise, iterations | 0.5678 | 0.1043 | 0.0527 | 0.0508 | 0.0518 | 0.0513 | 0.0514 | 0.0548 |
-| noise, combined | 0.3469 | 0.1575 | 0.0897 | 0.0890 | 0.0900 | 0.0898 | 0.0898 | 0.0906 |
+| equal, cycles | 0.3446 | 0.1580 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 |
+| equal, iterations | 0.3198 | 0.1601 | 0.0928 | 0.0895 | 0.0915 | 0.0908 | 0.0908 | 0.0966 |
+| equal, combined | 0.3245 | 0.1584 | 0.0913 | 0.0906 | 0.0910 | 0.0909 | 0.0909 | 0.0922 |
+| mixed, cycles | 0.3602 | 0.1885 | 0.0726 | 0.0415 | 0.0944 | 0.0931 | 0.0941 | 0.0728 |
+| mixed, iterations | 0.2482 | 0.1001 | 0.1185 | 0.2782 | 0.0438 | 0.0559 | 0.0648 | 0.0749 |
+| mixed, combined | 0.3423 | 0.1745 | 0.0895 | 0.0788 | 0.0765 | 0.0877 | 0.0904 | 0.0737 |
+| noise, cycles | 0.2069 | 0.2058 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 |
+| noise, iterations | 0.5677 | 0.1049 | 0.0526 | 0.0508 | 0.0519 | 0.0514 | 0.0514 | 0.0548 |
+| noise, combined | 0.3192 | 0.1584 | 0.0895 | 0.0889 | 0.0895 | 0.0893 | 0.0893 | 0.0906 |
 
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
