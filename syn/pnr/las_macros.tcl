@@ -9,13 +9,7 @@
 # pins, and every macro keeps a gap to the core edge for the buffers in front
 # of the pins there.
 
-set block [ord::get_db_block]
-set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
+source [file join [file dirname [info script]] core_box.tcl]
 
 set lanes {}
 set pools {}

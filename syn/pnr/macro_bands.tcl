@@ -6,13 +6,7 @@
 # bands, between macros and to the core edge, so every pin has rows in front
 # of it.
 
-set block [ord::get_db_block]
-set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
+source [file join [file dirname [info script]] core_box.tcl]
 set core_w [expr {$core_ux - $core_lx}]
 set core_h [expr {$core_uy - $core_ly}]
 

@@ -6,13 +6,7 @@
 # macro keeps the R0 or MY orientation, because a flip in y would move its M4
 # pins off the track grid.
 
-set block [ord::get_db_block]
-set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
+source [file join [file dirname [info script]] core_box.tcl]
 
 set macros {}
 set macro_w 0.0

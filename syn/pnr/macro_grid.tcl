@@ -5,13 +5,7 @@
 # (DPL-0036 on 92 buffers). The grid leaves the same gap between the blocks
 # and to the core edge, so every pin has rows in front of it.
 
-set block [ord::get_db_block]
-set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_lx [expr {double([$core xMin]) / $dbu}]
-set core_ly [expr {double([$core yMin]) / $dbu}]
-set core_ux [expr {double([$core xMax]) / $dbu}]
-set core_uy [expr {double([$core yMax]) / $dbu}]
+source [file join [file dirname [info script]] core_box.tcl]
 
 set macros {}
 set macro_w 0.0
