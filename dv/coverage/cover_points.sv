@@ -474,7 +474,7 @@ bind dl_jobq_cell dl_jobq_cell_cover u_cover_cell (
     .cring_size(cring_size),
     .cring_prod(cring_prod),
     .deadline_due({g_slot[1].u_slot.deadline_due, g_slot[0].u_slot.deadline_due}),
-    .completion_issue(cmp_ack && slot_ready),
+    .completion_issue(cmp_take_slot),
     .completion_slot(cmp_slot_sel)
 );
 
