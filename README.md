@@ -112,8 +112,8 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
-| Top-level cases, full size | 94 cases: 80 of 80 pass in the last full run, and the 14 data-path cases added since (shapes, masks, budget edges, value and numeric limits, NR bit order, staging, corner fuzz) pass run on their own | all | `make test` (top_full); the 80 last run as `dv/tb/run_tests.sh full` without coverage, the 14 as `dv/tb/run_tests.sh full` with their case folders named |
-| Top-level cases, reduced size | 107 of 108 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), last run as `dv/tb/run_tests.sh reduced` without coverage |
+| Top-level cases, full size | 94 of 94 pass | all | `make test` (top_full), in the last `.ci/run` |
+| Top-level cases, reduced size | 107 of 108 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), in the last `.ci/run` |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
 | Capacity, requirements' example descriptor, doorbell to completion | 132,728 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
@@ -134,7 +134,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers) | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 270 s, dl_las_pool_retime 158 s, dl_dma_wr_bursts 152 s, dl_las_pool 134 s, every other proof within 30 s) | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,531 of 2,549) and 99.2% of branches (1,787 of 1,801), every file above 90% | 90% | `make test` then `make coverage` |
+| Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,588 of 2,604) and 99.1% of branches (1,807 of 1,823), every file above 90% | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
