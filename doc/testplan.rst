@@ -564,7 +564,7 @@ Corner cases of the requirements
        and 801 of a full case with all 392 pairs passed, the last two at
        testbench seeds 1 and 2.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_symbols_prbs
      - Every symbol count with PRB counts, block sizes and first PRBs that
        give every first-turn length and every LLR row offset. Top case
@@ -576,7 +576,7 @@ Corner cases of the requirements
        multiple of 8 bytes within a beat. Output buffers start at 0x80, and
        CNT_CYCLES is checked as in top_shape_sweep.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_prb_span
      - Jobs over the whole carrier, where PRB, block and tile numbers pass 255.
        Top case prb_span_reduced runs a 2x1 QPSK las job of 273 one-PRB
@@ -585,7 +585,7 @@ Corner cases of the requirements
        mmse job of 200 PRBs of 2 symbols from PRB 73. All bit-exact, with the
        degraded count of the second job 144.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_tp_masks
      - Every transform-precoding mask with and without search. Top case
        tp_masks_reduced runs one 12x4 input of all four modulations under all
@@ -602,7 +602,7 @@ Corner cases of the requirements
        dl_mf cycle per RE of a searched job with transform-precoded layers is
        charged under every mask.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_mode_neighbours
      - mmse and las REs of different cells meet in every unit. Top case
        mode_neighbours_reduced rings four cells back to back with reads
@@ -615,7 +615,7 @@ Corner cases of the requirements
        at seeds 1 to 6. Top case mode_neighbours_full runs the same jobs with
        a 20x8 input at full size, where it passed at seeds 1 to 3.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_budget_tile_edge
      - Budgets that run out at a tile boundary. Top case
        budget_tile_edge_reduced runs one 16x4 las job of ten one-symbol PRBs in
@@ -629,7 +629,7 @@ Corner cases of the requirements
        case budget_tile_edge_full runs the same with a 24x12 job, whose REs
        spread over four engines. All bit-exact with C4 and C5 matching.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_value_limits
      - Channel, IQ and noise words at their limits. Top case
        value_limits_reduced runs 16x4, 4x4 and 1x1 jobs of eight one-PRB
@@ -646,7 +646,7 @@ Corner cases of the requirements
        layers-1 block, and C0[25] in every job. All bit-exact, with output
        buffers starting at 0x80.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_nr_order
      - LLR byte order and NR bit labels, and the SINR records, against an
        independent computation. Top cases nr_order_reduced (16x4, 9x3 and
@@ -659,7 +659,7 @@ Corner cases of the requirements
        precision from the quantized channel and noise word, and 0 past the
        last layer.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_x_shift_negative
      - x shifts below 0 and c exponents at their top. No earlier case gave an
        x shift v_l below 0 or a c exponent above 25. Top case x_shift_reduced
@@ -672,7 +672,7 @@ Corner cases of the requirements
        generator checks both limits and a saturated x in the model, and every
        job is bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_z_wide
      - z0 and z past 2^31, where no earlier case went beyond 2^30.1. Top case
        z_wide_full runs a 32x16 las job of strongly correlated real 256QAM
@@ -684,7 +684,7 @@ Corner cases of the requirements
        2^31.3). The same input runs with layers 0 and 1 searched, and as mmse.
        All bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_clamp_mix
      - Steps of QPSK and of 256QAM layers cut by the edge rule at both grid
        edges, also in one RE. Following the moves of every earlier case of
@@ -700,7 +700,7 @@ Corner cases of the requirements
        cut at both edges and at least two REs have both kinds cut. Top case
        clamp_mix_full runs the same with a 32x16 job. All bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_staging_14sym
      - Turns of 14-symbol tiles fill the LLR staging. Each RE keeps 8 bytes
        per layer in staging, so at full size a 14-symbol tile takes 21,504
@@ -711,7 +711,7 @@ Corner cases of the requirements
        8) together on two cells, and staging_14sym_reduced does the same with
        16x4 and 12x4 jobs. All bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_noise_clip
      - sigma^2 clipped at 2^47 - 1, so that 1/sigma^2 takes its largest
        exponent, 62, which no earlier case of ``dv/model/mkcases.py`` reached
@@ -723,7 +723,7 @@ Corner cases of the requirements
        generator checks the clip, the exponent and a saturated Lambda in the
        model, and every job is bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_scale_carry
      - The rule that an LLR scale mantissa rounding up to 2^16 becomes 2^15
        with the exponent one lower. Following dl_chan in the model over every
@@ -735,7 +735,7 @@ Corner cases of the requirements
        case scale_carry_full does the same with a 32x4 block. The generator
        checks the carry in the model, and every job is bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_l_saturated
      - L and W at their saturation limit of 2^25 - 1. Following dl_chan in the
        model over every block of the earlier cases of ``dv/model/mkcases.py``,
@@ -750,7 +750,7 @@ Corner cases of the requirements
        and the generator checks both limits. Every job is bit-exact. No
        stimulus we tried saturated A.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_corner_fuzz
      - Random jobs whose blocks draw the numeric corners of the cases above.
        ``corner_fuzz_job`` in ``dv/model/mkcases.py`` draws the shape, mode,
@@ -767,14 +767,14 @@ Corner cases of the requirements
        1107 also at read and write latency means of 4 cycles, at 25% ready and
        valid, and with random stalls and EXOKAY responses.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
    * - top_single_layer_stride
      - With one layer llr_stride is not used. Top case
        single_layer_stride_reduced runs one-layer jobs with llr_stride 1,
        0xFFFFFFFF, 0x12345677 and 64, which is below the buffer size. All
        validate and are bit-exact.
      - top
-     - passing, not yet in a run of the whole suite
+     - passing
 
 Targets
 =======
