@@ -184,8 +184,9 @@ timed against the partition's own clock tree, so that hold at an input counts
 from its earliest sink and setup from its latest, per corner (`syn/README.md`,
 Constraints). Two units (dl_regs and dl_cmpl) and the blocks dl_jobq_cell,
 dl_las_lane, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer,
-dl_chan_hscale and dl_chan_cmac are signed off, the blocks on the block power grid. No parent
-with blocks is signed off (known issues). The hold buffers are those the
+dl_chan_hscale, dl_chan_cmac and dl_chan_anorm are signed off, the blocks on
+the block power grid. Every other partition has had at least one attempt, and
+no parent with blocks is signed off (known issues). The hold buffers are those the
 resizer added, and the clock tree gives the earliest and latest sink at WC
 and at BC.
 
