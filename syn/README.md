@@ -520,7 +520,7 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from), apart from `dl_jobq_cell`, whose requests have since been registered at its edge (Partition). The partitions were run from a queue with 2 flow threads each, with up to three detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
+Each signed-off row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The other rows give the last stage that the partition's best attempt reached, from the flow's metrics of that stage and `clock_insertion.txt` (attempts table). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). A parent whose blocks had not finished took each block's abstract from the block's CTS or global routing (`ABSTRACT_SOURCE` of the flow), which has the pins of the final one and timing from estimated wires. The partitions were run from a queue with 2 flow threads each, with one or two detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
@@ -544,7 +544,7 @@ Each row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrot
 | `dl_chan_cmac` (block of `dl_chan`) | 28,142 | 3,299.3 um2, 41.2% | +616.8 / 0 | +24.9 (WC +21.0) | 0 | 136.4 to 160.8, 80.4 to 100.2 | 27,069 of 27,069, 0 | 26 min, 8.1 GB | block signed off |
 | `dl_chan` and its other partitions | | | | | | | | | `dl_chan_anorm` taken through CTS, the others synthesized only (Partition) |
 
-No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. Both were laid out again on the RTL of this version under the port timing of Constraints, after the write handshake of `dl_regs` and the early response of a refused record in `dl_cmpl` changed. The parents of `dl_las` and `dl_jobq` were taken through CTS (attempts table): both missed timing on paths that cross a block edge twice in one cycle, and both paths are now registered, the budget query of `dl_las` inside the pool and the requests of the `dl_jobq` cells at the cell's edge (Partition), and on clock trees that reach their blocks' clock pins far from their flops. `dl_mf` is the first parent with a grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which has not run yet, because `dl_mf_row` has not signed off.
+No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. Every parent has now been taken at least through CTS, and each misses on its clock tree: CTS balances a block's clock pin by the block's internal latency, and the port timing counts the early pins as skew and as hold pessimism (Clock trees). The two paths that crossed a block edge twice in one cycle are registered, the budget query of `dl_las` inside the pool and the requests of the `dl_jobq` cells at the cell's edge (Partition), and `dl_jobq` went from -1,734.3 ps to -141.2 ps after CTS. Detailed routing of partitions of 35,000 to 60,000 cells grew past 11 GB here with two threads and was killed for memory whenever a second large job ran beside it.
 
 ### Clock trees
 
