@@ -164,13 +164,46 @@ def prove_one(row, commit, build, jobs):
     return ident, verdict
 
 
+def run_test(name, test, tests, build, mutate=None):
+    """Run one test on a copy of the tree, mutated by mutate(copy) when given; the verdict by classify()."""
+    copy = os.path.join(build, name)
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    if mutate is not None:
+        mutate(copy)
+    timeout, command = tests[test]
+    env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build", test))
+    # The test runs in its own process group, so a time-out also stops its builds and simulations
+    process = subprocess.Popen(command, shell=True, cwd=copy, env=env, start_new_session=True,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    try:
+        log, _ = process.communicate(timeout=int(timeout))
+        code, timed_out = process.returncode, False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        log, _ = process.communicate()
+        log += "\nmutants: wall-clock time-out after %s s\n" % timeout
+        code, timed_out = -1, True
+    with open(os.path.join(build, "%s.log" % name), "w") as handle:
+        handle.write(log)
+    shutil.rmtree(copy, ignore_errors=True)
+    return classify(log, code, timed_out)
+
+
+def run_baseline(test, tests, build):
+    """A test kills a mutant only if it passes on the design itself, so each one first runs unmutated."""
+    start = time.time()
+    verdict = run_test("baseline_" + test, test, tests, build)
+    passed = verdict == "survived"
+    print("baseline   %-14s %-34s %4.0f s" % (test, "passes" if passed else "fails on the design: " + verdict,
+                                              time.time() - start), flush=True)
+    return test, passed
+
+
 def run_one(row, tests, commit, build, waived, skip_waived=False):
     ident, unit, path, number, old, new, test = row[:7]
     start = time.time()
-    copy = os.path.join(build, "m" + ident)
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    target = os.path.join(copy, path)
+    target = os.path.join(ROOT, path)
     lines = open(target).read().split("\n") if os.path.exists(target) else []
     index, place = follow_line(path, int(number), old, commit, lines)
 
@@ -182,29 +215,16 @@ def run_one(row, tests, commit, build, waived, skip_waived=False):
         verdict = "waived, not run"
     else:
         lines[index] = lines[index].replace(old, new, 1)
-        with open(target, "w") as handle:
-            handle.write("\n".join(lines))
-        timeout, command = tests[test]
-        env = dict(os.environ, BUILD_DIR=os.path.join(copy, "build", test))
-        # The test runs in its own process group, so a time-out also stops its builds and simulations
-        process = subprocess.Popen(command, shell=True, cwd=copy, env=env, start_new_session=True,
-                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        try:
-            log, _ = process.communicate(timeout=int(timeout))
-            code, timed_out = process.returncode, False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            log, _ = process.communicate()
-            log += "\nmutants: wall-clock time-out after %s s\n" % timeout
-            code, timed_out = -1, True
-        with open(os.path.join(build, "m%s.log" % ident), "w") as handle:
-            handle.write(log)
-        verdict = classify(log, code, timed_out)
+
+        def mutate(copy):
+            with open(os.path.join(copy, path), "w") as handle:
+                handle.write("\n".join(lines))
+
+        verdict = run_test("m" + ident, test, tests, build, mutate)
         if verdict == "survived" and ident in waived:
             verdict = "survived, waived"
     print("mutant %-3s %-8s %-24s %-30s %-14s %-34s %4.0f s" % (
         ident, unit, path, place, test, verdict, time.time() - start), flush=True)
-    shutil.rmtree(copy, ignore_errors=True)
     return ident, verdict
 
 
@@ -262,6 +282,13 @@ def main():
         return 0
 
     start = time.time()
+    needed = sorted({row[6] for row in chosen if row[6] in tests})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = list(pool.map(lambda test: run_baseline(test, tests, build), needed))
+    failing = [test for test, passed in baselines if not passed]
+    if failing:
+        print("mutants: no verdict, because these tests fail on the design itself: " + ", ".join(failing))
+        return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_one(row, tests, commits.get(row[0]), build, waived,
                                                      args.skip_waived), chosen))

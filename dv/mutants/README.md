@@ -24,7 +24,7 @@ after every id the table has ever held.
 
 | Test | Build | Cycle cap |
 |---|---|---|
-| `top_reduced` | `dl_top_reduced` with the reduced-size cases that `tests.txt` does not leave out, one at a time, stopping at the first failure | 20,000 per case |
+| `top_reduced` | `dl_top_reduced` with the reduced-size cases that `tests.txt` does not leave out, one at a time, stopping at the first failure | 30,000 per case |
 | `unit_chan_reduced` | dl_chan unit testbench at reduced size | 40,000 |
 | `unit_las_reduced` | dl_las and dl_soft unit testbench at reduced size | 12,000 |
 
@@ -46,7 +46,7 @@ net.
 | `line gone` | the drawn line is no longer in the file | yes |
 | `no verdict (...)` | a build error, a simulator crash, a wall-clock time-out or a test that printed no result | yes |
 
-A build error or a wall-clock time-out is never counted as a kill. `make mutants` passes
+Before any row runs, every test that a row names runs once on the design itself, and a test that does not pass there stops `make mutants` without a verdict, because its failures would count as kills. This check was added when the data-path cases, some of which run past the cycle cap of `top_reduced`, made every row look killed by the watchdog, the four equivalent rows included. A build error or a wall-clock time-out is never counted as a kill. `make mutants` passes
 `--skip-waived` on two processors or fewer to fit the CI time limit. A waived row is equivalent or
 argued so, and its survival says nothing about the tests, so only its line is checked.
 
@@ -69,3 +69,5 @@ are not part of `make mutants`.
 | 4 | dl_jobq_cell | none, see the reason in `waivers.txt` |
 | 11 | dl_tile_pack | eqy run stopped after 78 of 6,124 partitions, all proved. Yosys `equiv_simple` proves it at N_LAYERS 16 and 4 |
 | 14 | dl_cmpl | proved equivalent by eqy |
+
+Row 29 (`dl_soft_fifo`) was caught by the full-size case `kill_rderr_tile5`, the only case whose kill reached a dl_soft queue entry in the cycle it moved to the head. Once the cells of dl_jobq registered their requests at their edge, that case no longer did, and the row survived it. In a run of the whole reduced set on the mutated copy, doorbell_after_record and kill_next_press, which `top_reduced` runs, failed on it (as did abort_in_flight, abort_kill_latency and page_cross_errors, which it leaves out), so the row now names `top_reduced`.
