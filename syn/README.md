@@ -409,7 +409,7 @@ The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in on
 | flop into the query registers | `leave_valid_reg` through the settled decision and the low slack bits into `query_allowance` | +1,533.7 |
 | query registers to the outputs | `query_allowance`, 107.6 ps from the clock | +1,992.4 |
 
-The same synthesis of the pool before the change gave 767.2 ps from `query_job` and 737.0 ps from `slack_reg` to `query_allowance`. The block now maps to 23,591 cells (2,800 um2) against 19,440 (2,359 um2) before, most of the difference in the flags kept for each job. Its worst paths are otherwise those of the pool before, from `budget_valid` through the decision into `resolve_allowance` (+204.9 ps against the 1,200 ps of a path from input to output, +210.5 ps before) and into `bound_reg` (+332.9 ps, +400.0 ps before). The block has not been laid out since.
+The same synthesis of the pool before the change gave 767.2 ps from `query_job` and 737.0 ps from `slack_reg` to `query_allowance`. The block now maps to 23,591 cells (2,800 um2) against 19,440 (2,359 um2) before, most of the difference in the flags kept for each job. Its worst paths are otherwise those of the pool before, from `budget_valid` through the decision into `resolve_allowance` (+204.9 ps against the 1,200 ps of a path from input to output, +210.5 ps before) and into `bound_reg` (+332.9 ps, +400.0 ps before). The block was signed off on the registered query (Layout results).
 
 The cells of `dl_jobq` used to send their requests to the parent straight from their logic. A completion request came from the slot states through the ring order, and for an unread entry through the ring occupancy from `retire_valid`, and the arbiter's acknowledge went back into the same slots. A path therefore left a cell, crossed the arbiter and entered a cell again in one cycle, the read requests did the same with `rq_grant`, and the arbiter's registers took the record and command fields through the cells' logic. In the third attempt of the parent this missed setup by 1,734.3 ps after CTS. Every request of a cell now leaves from a register at its edge (*Delos-MIMO microarchitecture*, section Jobs, tiles and turns). A read request and a completion record sit in a valid register with their fields, which the grant clears, and the cell counts the read or the record as issued when it moves into that register. The register takes the next request in the cycle of the grant, so the grant reaches the cell's flops only through that load. The check, turn and block requests are those of the cycle before, and the kill and ring-error requests were registers already. In the parent the arbiters, the validator, the scheduler and the block order then run from a cell's flop to a parent flop, and each grant from a parent flop, or from a cell's flop through an arbiter, into the cell. `make pnr-synth UNIT=dl_jobq PNR_CORES=2` on the RTL before and after the change gives, at WC with ideal clocks:
 
@@ -426,7 +426,7 @@ The cells of `dl_jobq` used to send their requests to the parent straight from t
 | parent, worst of all groups | +279.2 | +1,023.7 |
 | `dl_jobq_cell` cells after synthesis | 15,446 | 16,362 |
 
-The parent rows are the worst paths of the parent's netlist from that run, grouped by the pins of the cell models with `syn/hier/block_paths.tcl`. Every path between a cell's pin and a parent flop or another cell now has at least 900 ps of slack, which leaves room for the parent's 320 ps of skew (`DL_PORT_SKEW_dl_jobq`) and its wires. The cell and the parent have not been laid out again since.
+The parent rows are the worst paths of the parent's netlist from that run, grouped by the pins of the cell models with `syn/hier/block_paths.tcl`. Every path between a cell's pin and a parent flop or another cell now has at least 900 ps of slack, which leaves room for the parent's 320 ps of skew (`DL_PORT_SKEW_dl_jobq`) and its wires. The cell was signed off again on this RTL, and the parent's fourth attempt missed setup by 141.2 ps after CTS where the third had missed by 1,734.3 ps (attempts table).
 
 A block can hold blocks of its own. `dl_mf_row` holds its 16 MACs, and `syn/pnr.mk` lays out the inner blocks of a block before the block itself, all in the unit's folder. The flow looks for an inner block under the block's nickname (`delos_dl_mf_row_dl_mf_mac`), which is linked to the one layout of the inner block (`delos_dl_mf_mac`). Only two levels are supported.
 
@@ -469,7 +469,7 @@ The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_ma
 | `dl_tile` parent before | 3,535 | +342.9, `chan_h_entry` into `dl_tile_iq` | +1,151.4 | +402.4, `turn_ready` | +1,177.5 | +43.9 |
 | `dl_tile` parent | 3,654 | +1,042.9, `rdd_dest_index` into `dl_tile_iq` | +1,106.0, `wrc_job` | +1,031.2, `tile_job` into `tile_ready` | +1,240.4, the oldest turn's tiles and symbols into the REs done of the drain | +53.4 |
 
-`dl_tile_pack` did not change and had no path from input to output. In the parent every path between block pins now starts at a flop of one block and ends at a flop of another. The worst of them, from the oldest turn's block count in `dl_tile_turns` through the drain's last-record compare into `req_last` of `dl_tile_pack`, has +1,632.2 ps (`report_checks` from the block clock pins to the block input pins on the parent's netlist with the block models). The oldest turn's fields leave `dl_tile_turns` about 860 ps after the clock, through the select of the tail entry. The one path from port to port that is left is the job compare of an offered tile, from `tile_job` through `tile_ready` (169 ps of logic), which dl_jobq drives from its own flops. Neither block has been laid out since.
+`dl_tile_pack` did not change and had no path from input to output. In the parent every path between block pins now starts at a flop of one block and ends at a flop of another. The worst of them, from the oldest turn's block count in `dl_tile_turns` through the drain's last-record compare into `req_last` of `dl_tile_pack`, has +1,632.2 ps (`report_checks` from the block clock pins to the block input pins on the parent's netlist with the block models). The oldest turn's fields leave `dl_tile_turns` about 860 ps after the clock, through the select of the tail entry. The one path from port to port that is left is the job compare of an offered tile, from `tile_job` through `tile_ready` (169 ps of logic), which dl_jobq drives from its own flops. Both blocks were laid out again (fifth attempts): `dl_tile_turns` met setup and hold after CTS and then left 843 overflows after global routing, and `dl_tile_iq` met both after CTS, its global routing stopped for memory (attempts table).
 
 The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036). The `dl_las` parent places its lanes, its pool and its 28 register files with `syn/pnr/las_macros.tcl`, because the macro placer left no rows between the register files for the buffers of their clock tree (Clock trees).
 
