@@ -554,7 +554,7 @@ The `dl_las` parent had two more causes. The macro placer had packed its 28 regi
 
 The skew that the `dl_las` parent can afford is set by the pool inputs that come straight from its ports. The pool needs its budget inputs (`budget_valid`, `budget_job`) 1,824 ps before its clock pin at WC and holds them 44 ps after it at BC, so the input delay of 900 ps plus the skew leaves a narrow window, and a hold buffer on these paths costs about twice its BC delay at WC. They missed setup after CTS repair by 45.4 ps at a port skew of 190 ps and by 24.6 ps at 160 ps, and met it at 135 ps and at 125 ps. After global routing the tree of these settings is tighter (87.4 ps at WC), but its latest sink, the flop `engine_take_job[0]`, lies 16.1 ps after the output reference at WC and 16.9 ps at BC, where the sign-off allows 10 ps, although at CTS it lay before the reference sink.
 
-The other parents show the same effect of the blocks' internal latency, larger. CTS balances a block's clock pin by the latency from that pin to the block's own flops, which its timing model carries, so the pin sees the clock that much before the parent's flops. The port timing measures the tree at the pins, so it counts the difference as skew: 375.1 ps in the `dl_dma` parent (the pin of `dl_dma_rd` at 268.6 ps against flops up to 643.7 ps at WC), 388.6 ps in `dl_soft`, 366.2 ps in `dl_chan_front` with the tree settings of `dl_las` (521.0 ps without them) and 937.5 ps in `dl_mf`, whose `dl_mf_row` blocks hold blocks of their own. The maximum delays grow by that skew, and the minimum delay of every input counts from the early block pin, so an input that reaches a flop of the parent is treated as arriving a block latency early and needs hold buffers worth it: 11,452 in the `dl_dma` parent, which still missed hold by 45.3 ps and setup by 251.2 ps after CTS, and 24,761 in `dl_mf`. Balancing the block pin as a plain sink (`-no_insertion_delay`) gave `dl_dma` a skew of 118.8 ps, but then the block's own flops capture a block latency late, and hold repair stopped at its cap of 13,472 buffers. Neither end is right for a parent. The tree should stay balanced at the blocks' flops, as CTS builds it, and the port timing should take a block's sinks at the pin arrival plus the block's internal latency, with its reference sinks among the parent's own flops. That change to `syn/pnr/clock_insertion.tcl` and `syn/pnr/port_clock.tcl` has not been made, so the parent figures of this round count the early block pins.
+The other parents show the same effect of the blocks' internal latency, larger. CTS balances a block's clock pin by the latency from that pin to the block's own flops, which its timing model carries, so the pin sees the clock that much before the parent's flops. The port timing measures the tree at the pins, so it counts the difference as skew: 375.1 ps in the `dl_dma` parent (the pin of `dl_dma_rd` at 268.6 ps against flops up to 643.7 ps at WC), 388.6 ps in `dl_soft`, 366.2 ps in `dl_chan_front` with the tree settings of `dl_las` (521.0 ps without them), 319.4 ps in `dl_jobq`, 937.5 ps in `dl_mf`, whose `dl_mf_row` blocks hold blocks of their own, and 1,265.4 ps in `dl_tile`, whose blocks' internal latencies differ by hundreds of picoseconds. The maximum delays grow by that skew, and the minimum delay of every input counts from the early block pin, so an input that reaches a flop of the parent is treated as arriving a block latency early and needs hold buffers worth it: 11,452 in the `dl_dma` parent, which still missed hold by 45.3 ps and setup by 251.2 ps after CTS, and 24,761 in `dl_mf`. Balancing the block pin as a plain sink (`-no_insertion_delay`) gave `dl_dma` a skew of 118.8 ps, but then the block's own flops capture a block latency late, and hold repair stopped at its cap of 13,472 buffers. Neither end is right for a parent. The tree should stay balanced at the blocks' flops, as CTS builds it, and the port timing should take a block's sinks at the pin arrival plus the block's internal latency, with its reference sinks among the parent's own flops. That change to `syn/pnr/clock_insertion.tcl` and `syn/pnr/port_clock.tcl` has not been made, so the parent figures of this round count the early block pins.
 
 `clock_insertion.tcl` used to find the extremes of a tree with `report_clock_latency`, which picks its earliest and latest sink by the arrival plus a block's internal latency but prints the arrival alone. With blocks among the sinks it reported 103.1 ps for a `dl_las` tree whose clock pins saw the clock from 440.7 to 658.1 ps, and for another a latest sink earlier than the earliest. The extremes are now taken from the arrival at the clock pin of every register, RAM macro and block, the pins to which the port timing refers. On the tree of `dl_las_lane`, which holds no block, both give the same figures. The port skews of `dl_jobq` and `dl_mf_row`, which hold blocks, were measured before this change.
 
