@@ -193,7 +193,6 @@ and at BC.
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS | BC hold WNS | Hold buffers | Clock tree WC, BC | Routed, DRC | Verdict |
 |---|---|---|---|---|---|---|---|---|
 | dl_cmpl | 23,653 | 2,889.6 um2, 40.1% | +590.2 ps / 0 | +30.7 ps | 0 | 157.0-190.3 ps, 89.0-110.9 ps | 23,940 of 23,940 nets, 0 | signed off |
-| dl_jobq_cell (block of dl_jobq) | 18,674 | 2,360.0 um2, 45.3% | +30.3 ps / 0 | +30.4 ps | 0 | 153.2-182.1 ps, 85.9-106.3 ps | 18,692 of 18,692 nets, 0 | block signed off |
 | dl_las_lane (block of dl_las) | 7,099 | 897.4 um2, 42.0% | +958.5 ps / 0 | +24.9 ps | 3 | 113.2-136.8 ps, 61.0-79.0 ps | 6,737 of 6,737 nets, 0 | block signed off |
 | dl_mf_mac (block of dl_mf_row) | 11,360 | 1,345.6 um2, 56.7% | +262.1 ps / 0 | +32.6 ps | 0 | 92.0-106.0 ps, 50.4-60.9 ps | 10,981 of 10,981 nets, 0 | block signed off |
 | dl_mf_gd_row (block of dl_mf) | 16,151 | 1,904.4 um2, 41.4% | +581.6 ps / 0 | +32.1 ps | 0 | 111.3-128.4 ps, 61.9-74.1 ps | 15,594 of 15,594 nets, 0 | block signed off |
@@ -202,11 +201,24 @@ and at BC.
 | dl_chan_cmac (block of dl_chan) | 28,142 | 3,299.3 um2, 41.2% | +616.8 ps / 0 | +24.9 ps | 0 | 136.4-160.8 ps, 80.4-100.2 ps | 27,069 of 27,069 nets, 0 | block signed off |
 | dl_mf_result_layer (block of dl_mf) | 19,336 | 2,073.3 um2, 39.8% | +47.8 ps / 0 | +23.6 ps | 0 | 118.2-147.2 ps, 66.3-86.6 ps | 18,639 of 18,639 nets, 0 | block signed off |
 | dl_regs | 26,825 | 3,123.8 um2, 35.1% | +444.9 ps / 0 | +28.5 ps | 0 | 184.5-214.2 ps, 109.0-129.0 ps | 26,855 of 26,855 nets, 0 | signed off |
-| dl_dma_rd (block of dl_dma) | 34,707 after synthesis | | | | 0 | 275-325 ps, 183-223 ps at CTS | | detailed routing killed for memory (third attempt) |
-| dl_tile_turns (block of dl_tile) | 32,808 after synthesis | | -83.4 ps after global routing | met after CTS | | 206 ps of skew at WC at CTS | | not signed off after four attempts, setup at WC, on the RTL before its admission lookup was registered |
-| dl_tile_iq (block of dl_tile) | 37,591 after synthesis | | +383.1 ps after CTS | -1.3 ps after CTS | 4,181 | 194 ps of skew at WC at CTS | | not signed off after four attempts, global routing not run on its last floorplan, on the RTL before its H read request was registered |
 | dl_mf_row (block of dl_mf) | 26,391, and 16 MACs | 43,937.3 um2, 66.6% | +972.0 ps / 0 | +3.5 ps (WC -12.2 ps) | 5,640 | 288.9-516.3 ps, 235.8-330.6 ps | 20,064 of 20,064 nets, 0 | not signed off after four attempts, hold at WC |
-| dl_jobq, dl_las, dl_dma, dl_tile, dl_mf, dl_soft, dl_chan | | | | | | | | not signed off |
+| dl_jobq_cell (block of dl_jobq) | 19,781 | 2,566.8 um2, 45.1% | +667.2 ps / 0 | +32.2 ps (WC +53.1 ps) | 0 | 161.4-185.5 ps, 90.5-107.9 ps | 19,603 of 19,603 nets, 0 | block signed off |
+| dl_chan_anorm (block of dl_chan_result) | 13,753 | 1,506.2 um2, 39.9% | +121.9 ps / 0 | +30.6 ps (WC +71.2 ps) | 0 | 117.1-137.1 ps, 65.2-81.2 ps | 13,168 of 13,168 nets, 0 | block signed off |
+| dl_dma_rd (block of dl_dma) | 38,671 after global routing | die at 30% | +361.9 ps after global routing | +29.0 ps after global routing | 0 | 270.8-311.5 ps, 179.5-212.6 ps at CTS |  | not signed off after four attempts |
+| dl_tile_pack (block of dl_tile) | 56,359 after global routing |  | +965.7 ps after global routing | +45.8 ps after global routing | 0 | 309.1-371.0 ps, 209.0-258.9 ps at CTS |  | not signed off, first attempt |
+| dl_soft_coord (block of dl_soft) | 39,197 after global routing |  | +224.1 ps after global routing | +21.7 ps after global routing | 0 | 267.1-329.9 ps, 176.4-229.9 ps at CTS |  | not signed off on the block grid (signed off on the flat grid before) |
+| dl_tile_turns (block of dl_tile) | 92,152 after CTS, and 100 register files |  | +174.2 ps after CTS | met after CTS | 19,173 | 628.5-907.4 ps, 415.9-638.1 ps at CTS | 843 overflows after global routing | not signed off after five attempts, global routing |
+| dl_tile_iq (block of dl_tile) | 88,227 after CTS, and 128 register files |  | +517.6 ps after CTS | met after CTS | 3,700 | 527.0-699.8 ps, 365.4-511.5 ps at CTS |  | not signed off after five attempts, global routing stopped |
+| dl_chan_ldl (block of dl_chan) | 53,354 after CTS, and 18 register files |  | -0.9 ps after CTS | met after CTS | 2 | 360.9-448.1 ps, 259.9-318.4 ps at CTS | 462 overflows after global routing | not signed off after two attempts, global routing |
+| dl_chan_front (block of dl_chan) | 88,588 after global routing, and 16 blocks | die at 35% | -424.9 ps / -157,943 ps after global routing | +13.7 ps after global routing | 5,432 | 682.5-1,048.7 ps, 489.4-768.4 ps at CTS |  | not signed off after two attempts, setup |
+| dl_chan_result (block of dl_chan) | 38,608 after global routing, and 4 blocks |  | +266.8 ps after global routing | +6.1 ps after global routing | 3,358 | 410.1-573.3 ps, 283.1-423.4 ps at CTS |  | not signed off, first attempt, detailed routing stopped at 11.2 GB |
+| dl_las (parent) | 55,169 after global routing, blocks and register files included |  | +0.7 ps / 0 ps after global routing | +0.1 ps after global routing | 798 | 535.7-663.2 ps, 358.0-469.2 ps at CTS |  | not signed off, seventh attempt |
+| dl_jobq (parent) | 61,301 after placement, and 8 blocks |  | -141.2 ps / -7,499.7 ps after CTS | met after CTS | 3,453, 150 of them unplaced | 507.9-827.3 ps, 403.4-572.8 ps at CTS |  | not signed off, fourth attempt, detailed placement failed (DPL-0036) |
+| dl_dma (parent) | 38,342 after CTS, and 1 block |  | -251.2 ps / -315.0 ps after CTS | -45.3 ps after CTS | 11,452 | 268.6-643.7 ps, 194.7-413.1 ps at CTS |  | not signed off after two attempts |
+| dl_soft (parent) | 38,894 after global routing, 4 blocks and 14 register files |  | +290.2 ps after global routing | -80.8 ps (TNS -262.4 ps) after global routing | 13,063 | 689.5-1,078.1 ps, 484.5-784.0 ps at CTS |  | not signed off after two attempts, hold |
+| dl_mf (parent) | 166,470 after CTS, blocks and register files included | die at 65% | -1,628.7 ps / -407,932 ps after CTS | -652.2 ps after CTS | 24,761 | 1,404.9-2,342.4 ps, 1,023.4-1,764.0 ps at CTS |  | not signed off after two attempts |
+| dl_tile (parent) | 45,540 after placement, and 3 blocks |  |  |  |  | 1,317.2-2,582.6 ps, 988.6-2,073.2 ps at CTS |  | not signed off, first attempt, stopped after CTS on its skew |
+| dl_chan (parent) | 85,120 after placement, and 11 blocks |  |  |  |  | 1,559.6-3,493.3 ps, 1,201.9-2,807.4 ps at CTS |  | not signed off, first attempt, stopped after CTS on its skew |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
 `make netlist-sim` and `make netlist-reset`): the netlist of 2,421,694 cells
@@ -234,8 +246,8 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale` and `dl_chan_cmac`, with their ports timed against their own clock tree. `dl_jobq_cell` was signed off as well, on the RTL before its requests were registered at its edge, and has not been laid out since. Every unit is cut so that no partition should hold more than about 60,000 cells after synthesis (`syn/README.md`, Partition). No parent with blocks is signed off. The parents meet two kinds of miss (`syn/README.md`, attempts table). First, paths that cross a block edge twice in one cycle: in `dl_las` the budget query of `dl_las_pool` fed the engine dispatch, which fed the pool's tables (setup -694.3 ps after global routing), so the query is now registered inside the pool, cycle for cycle (proved equivalent by dl_las_pool_retime), and in `dl_jobq` a cell's request and the arbiter's acknowledge crossed the cell's edge both ways (setup -1,734.3 ps at CTS, over 400 endpoints). Every request of a cell now leaves from a register at its edge, and before layout every path between a cell's pin and a parent flop or another cell has at least +1,576.4 ps of slack, against +279.2 ps before (`make pnr-synth UNIT=dl_jobq`), but neither the cell nor the parent has been laid out again. Second, the clock tree of a parent reaches the clock pins of its blocks and register files far from its flops: 447.4 ps of skew at WC in `dl_las` on the registered query (setup -215.8 ps at `budget_valid`, hold repair of 21,590 buffers failing legalization), 303.9 ps in `dl_jobq` and in `dl_mf_row`, whose 16 MAC blocks see the clock at their pins up to 368 ps before its flops (269 ps with a fanout limit of 4 on the clock buffers during CTS, with which it routed with no DRC violation after 5,640 hold buffers but missed hold by 12.2 ps at WC, fourth attempt). Misses of blocks, each with its best figure: `dl_tile_turns` after four attempts (hold met after CTS, but setup -83.4 ps at WC after global routing on a flop-free path from `adm_job` to the output `adm_win_base`, on a die at 25% with wider channels between its RAM columns, which global routing needed), `dl_tile_iq` after four (hold -1.3 ps at BC after CTS with 4,181 buffers and 194 ps of skew, global routing not run on that floorplan), `dl_dma_rd` after three (detailed routing killed for memory at 12.1 GB with 13,539 violations). Not laid out: `dl_tile_pack`, `dl_soft_coord`, the `dl_dma`, `dl_tile`, `dl_mf`, `dl_soft` and `dl_chan` parents, `dl_chan_front`, `dl_chan_ldl` and `dl_chan_result`, and `dl_chan_anorm` beyond CTS. Detailed routing took 3 to 12 GB per partition here, so partitions near the 60,000-cell limit may not route on this machine. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
-| Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. In the `dl_las` parent it left 423 ps (447 ps without it, and 253 ps on the RTL before the pool's query was registered), with the pool's clock pin as the latest sink, and its last run went without it. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies. |
+| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_jobq_cell` (again on the RTL that registers its requests at its edge, with +667.2 ps at WC where it had +30.3 ps), `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale`, `dl_chan_cmac` and `dl_chan_anorm`, with their ports timed against their own clock tree. No parent with blocks is signed off, and no partition is left without an attempt: each has had at least one and most two or more (`syn/README.md`, attempts table), and the misses stand with their best figures. The parents miss on their clock trees. CTS balances the clock pin of a hardened block by the block's internal latency, and the port timing counts the early pins as skew and as hold pessimism on the inputs that reach the parent's flops: `dl_dma` 375.1 ps of skew, setup -251.2 ps and hold -45.3 ps after CTS with 11,452 hold buffers (with the block pin balanced as a plain sink, 118.8 ps and hold repair at its cap), `dl_soft` 388.6 ps, setup +290.2 ps but hold -80.8 ps after global routing, `dl_mf` 937.5 ps, setup -1,628.7 ps and hold -652.2 ps after CTS, `dl_tile` 1,265.4 ps (stopped at the skew check), `dl_chan` 1,933.7 ps (stopped at the skew check, on a die of 858 um), `dl_jobq`, on the cells with their requests registered at their edge, 319.4 ps and setup -141.2 ps after CTS (-1,734.3 ps before the registers), with 150 of its 3,453 hold buffers left unplaced (DPL-0036), and `dl_las`, with rows beside its register files and a buffer in front of each block's clock pin, 127.5 ps and setup +0.7 ps and hold met after global routing, its detailed routing killed by the kernel for memory at 11.4 GB beside a CI run (seventh attempt). Taking a block's sinks at its pin arrival plus its internal latency in the port timing is the next step (`syn/README.md`, Clock trees). Misses of blocks, each with its best figure: `dl_dma_rd` after four attempts (its detailed routing grew past 12 GB with about 13,900 violations after its first pass, at 40% and at 30%, and was killed for memory), `dl_tile_pack` after one (killed for memory at 12.5 GB in its first pass beside a second route, setup +965.7 ps after global routing), `dl_soft_coord` on the block grid (setup +224.1 ps after global routing, its detailed routing stopped to free the machine; signed off on the flat grid before), `dl_chan_ldl` after two (global routing left 462 overflows), `dl_chan_front` after two (366.2 ps of skew with the tree settings of `dl_las` and setup -424.9 ps after global routing), `dl_chan_result` after one (setup +266.8 ps and hold +6.1 ps after global routing, its detailed routing stopped at 11.2 GB), `dl_tile_turns` after five (on the RTL with no flop-free path through it: setup +174.2 ps and hold met after CTS with 19,173 hold buffers, then 843 overflows after global routing), `dl_tile_iq` after five (setup +517.6 ps and hold met after CTS with 3,700 hold buffers, global routing stopped twice near its 11th of 30 extra iterations to free memory), and `dl_mf_row` after four (hold -12.2 ps at WC after routing). Detailed routing needed up to 13.5 GB per partition here with two threads, more than this machine gives one route beside the other work, so the partitions near 40,000 to 60,000 cells did not route. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. The `dl_las` parent also needed rows beside its register files, whose leaf buffers detailed placement had moved up to 92 um away, and one buffer in front of the clock pin of each block, which took it from 447 to 128 ps. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, and the earliest and latest sinks of the two corners are often different flops (21.7 ps apart in `dl_chan_ldl`), so the reference is the sink nearest the extreme at both. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
 | Coverage cost and gaps | instrumentation about doubles simulation time (the full-size build took 937 s against 551 s at 2 processors), so perf_short runs on a build of its own without coverage. One cover point is listed, not hit: code 0x18, which only dl_dma's window check raises while validation keeps it from firing (asserted in the dl_dma checker). `dl_mf_result_layer`, which took the rescaling of c out of `dl_mf` when its words were registered, is the least covered file at 92.9% of its lines (65 of 70) and all 20 branches, since hot_input_reduced, hot_input_full, shift_extremes_reduced and shift_sweep_reduced saturate c at both ends and take its shift from -11 to 31 and 42. Lines 93 and 95 to 98 stay unhit by every stimulus we tried, so they may not be reachable. |

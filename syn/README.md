@@ -525,7 +525,6 @@ Each signed-off row below is the `signoff_<design>.txt` line that `syn/pnr/signo
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
 | `dl_cmpl` | 23,653 | 2,889.6 um2, 40.1% | +590.2 / 0 | +30.7 (WC +68.7) | 0 | 157.0 to 190.3, 89.0 to 110.9 | 23,940 of 23,940, 0 | 28 min, 7.1 GB | signed off |
-| `dl_jobq_cell` (block of `dl_jobq`) | 18,674 | 2,360.0 um2, 45.3% | +30.3 / 0 | +30.4 (WC +53.7) | 0 | 153.2 to 182.1, 85.9 to 106.3 | 18,692 of 18,692, 0 | 23 min, 5.8 GB | signed off on the RTL before its requests were registered at its edge, not laid out since |
 | `dl_las_lane` (block of `dl_las`) | 7,099 | 897.4 um2, 42.0% | +958.5 / 0 | +24.9 (WC +22.6) | 3 | 113.2 to 136.8, 61.0 to 79.0 | 6,737 of 6,737, 0 | 21 min, 2.7 GB | block signed off |
 | `dl_mf_mac` (block of `dl_mf_row`) | 11,360 | 1,345.6 um2, 56.7% | +262.1 / 0 | +32.6 (WC +34.0) | 0 | 92.0 to 106.0, 50.4 to 60.9 | 10,981 of 10,981, 0 | 13 min, 3.9 GB | block signed off |
 | `dl_mf_gd_row` (block of `dl_mf`) | 16,151 | 1,904.4 um2, 41.4% | +581.6 / 0 | +32.1 (WC +100.6) | 0 | 111.3 to 128.4, 61.9 to 74.1 | 15,594 of 15,594, 0 | 31 min, 5.0 GB | block signed off |
@@ -533,16 +532,25 @@ Each signed-off row below is the `signoff_<design>.txt` line that `syn/pnr/signo
 | `dl_chan_hscale` (block of `dl_chan_front`) | 8,657 | 929.8 um2, 40.2% | +69.7 / 0 | +32.0 (WC +99.6) | 0 | 50.2 to 55.5, 27.2 to 30.2 | 8,265 of 8,265, 0 | 20 min, 3.5 GB | block signed off |
 | `dl_mf_result_layer` (block of `dl_mf`) | 19,336 | 2,073.3 um2, 39.8% | +47.8 / 0 | +23.6 (WC +51.7) | 0 | 118.2 to 147.2, 66.3 to 86.6 | 18,639 of 18,639, 0 | 28 min, 7.8 GB | block signed off |
 | `dl_regs` | 26,825 | 3,123.8 um2, 35.1% | +444.9 / 0 | +28.5 (WC +92.8) | 0 | 184.5 to 214.2, 109.0 to 129.0 | 26,855 of 26,855, 0 | 63 min, 10.9 GB | signed off |
-| `dl_dma_rd` (block of `dl_dma`) | 34,707 after synthesis | | | | 0 at CTS | 274.5 to 325.4, 182.6 to 222.9 at CTS | | killed for memory after 45 min at 12.1 GB | not signed off, third attempt |
-| `dl_tile_turns` (block of `dl_tile`) | 32,808 after synthesis, and 100 register files | | -83.4 after global routing | met after CTS | | skew 205.6 at WC at CTS | | | not signed off after four attempts, setup at WC (attempts table) |
-| `dl_tile_iq` (block of `dl_tile`) | 37,591 after synthesis, and 128 register files | | +383.1 after CTS | -1.3 after CTS | 4,181 at CTS | skew 194.1 at WC at CTS | | | not signed off after four attempts, global routing not run on its last floorplan (attempts table) |
 | `dl_mf_row` (block of `dl_mf`) | 26,391, and 16 MACs | 43,937.3 um2, 66.6% | +972.0 / 0 | +3.5 (WC -12.2, TNS -25.9) | 5,640 | 288.9 to 516.3, 235.8 to 330.6 | 20,064 of 20,064, 0 | 38 min, 12.3 GB | not signed off after four attempts, hold at WC, and its input reference sink 17.2 ps off the earliest sink at WC |
-| `dl_las` (parent) | 35,965 after synthesis, blocks and register files included | | +0.7 / 0 after global routing | +0.1 after global routing (WC +24.7) | 770 at CTS and 28 at global routing | 535.7 to 663.2, 358.0 to 469.2 at CTS | global routing without overflow | not run | not signed off, sixth attempt, the latest sink 16.9 ps off its reference after global routing (attempts table) |
-| `dl_jobq` (parent) | 43,699 after synthesis, and 8 blocks | | -1,734.3 at CTS | -77.4 at CTS | 2,199 at CTS | skew 303.9 at WC at CTS | | | not signed off, third attempt (attempts table) |
-| `dl_dma`, `dl_tile`, `dl_mf` | | | | | | | | | not laid out, each waits for its blocks |
-| `dl_tile_pack`, `dl_soft_coord`, `dl_soft` | | | | | | | | | not laid out |
 | `dl_chan_cmac` (block of `dl_chan`) | 28,142 | 3,299.3 um2, 41.2% | +616.8 / 0 | +24.9 (WC +21.0) | 0 | 136.4 to 160.8, 80.4 to 100.2 | 27,069 of 27,069, 0 | 26 min, 8.1 GB | block signed off |
-| `dl_chan` and its other partitions | | | | | | | | | `dl_chan_anorm` taken through CTS, the others synthesized only (Partition) |
+| `dl_jobq_cell` (block of `dl_jobq`) | 19,781 | 2,566.8 um2, 45.1% | +667.2 / 0 | +32.2 (WC +53.1) | 0 | 161.4 to 185.5, 90.5 to 107.9 | 19,603 of 19,603, 0 | 28 min, 6.0 GB | block signed off |
+| `dl_chan_anorm` (block of `dl_chan_result`) | 13,753 | 1,506.2 um2, 39.9% | +121.9 / 0 | +30.6 (WC +71.2) | 0 | 117.1 to 137.1, 65.2 to 81.2 | 13,168 of 13,168, 0 | 51 min, 7.8 GB | block signed off |
+| `dl_dma_rd` (block of `dl_dma`) | 38,671 after global routing | die at 30% | +361.9 after global routing | +29.0 after global routing | 0 | 270.8 to 311.5, 179.5 to 212.6 at CTS |  | killed for memory after 41 min at 13.5 GB, 13,906 violations after the first pass | not signed off after four attempts |
+| `dl_tile_pack` (block of `dl_tile`) | 56,359 after global routing |  | +965.7 after global routing | +45.8 after global routing | 0 | 309.1 to 371.0, 209.0 to 258.9 at CTS |  | killed for memory after 28 min at 12.5 GB, beside a second route | not signed off, first attempt |
+| `dl_soft_coord` (block of `dl_soft`) | 39,197 after global routing |  | +224.1 after global routing | +21.7 after global routing | 0 | 267.1 to 329.9, 176.4 to 229.9 at CTS |  | stopped after 14 min to free the machine | not signed off on the block grid (signed off on the flat grid before) |
+| `dl_tile_turns` (block of `dl_tile`) | 92,152 after CTS, and 100 register files |  | +174.2 after CTS | met after CTS | 19,173 | 628.5 to 907.4, 415.9 to 638.1 at CTS | 843 overflows after global routing |  | not signed off after five attempts, global routing |
+| `dl_tile_iq` (block of `dl_tile`) | 88,227 after CTS, and 128 register files |  | +517.6 after CTS | met after CTS | 3,700 | 527.0 to 699.8, 365.4 to 511.5 at CTS |  |  | not signed off after five attempts, global routing stopped |
+| `dl_chan_ldl` (block of `dl_chan`) | 53,354 after CTS, and 18 register files |  | -0.9 after CTS | met after CTS | 2 | 360.9 to 448.1, 259.9 to 318.4 at CTS | 462 overflows after global routing |  | not signed off after two attempts, global routing |
+| `dl_chan_front` (block of `dl_chan`) | 88,588 after global routing, and 16 blocks | die at 35% | -424.9 / -157,943 after global routing | +13.7 after global routing | 5,432 | 682.5 to 1,048.7, 489.4 to 768.4 at CTS |  |  | not signed off after two attempts, setup |
+| `dl_chan_result` (block of `dl_chan`) | 38,608 after global routing, and 4 blocks |  | +266.8 after global routing | +6.1 after global routing | 3,358 | 410.1 to 573.3, 283.1 to 423.4 at CTS |  | stopped in its first pass at 11.2 GB to keep memory for a CI run | not signed off, first attempt |
+| `dl_las` (parent) | 55,169 after global routing, blocks and register files included |  | +0.7 / 0 after global routing | +0.1 after global routing | 798 | 535.7 to 663.2, 358.0 to 469.2 at CTS |  | killed for memory after 12 min at 11.4 GB | not signed off, seventh attempt |
+| `dl_jobq` (parent) | 61,301 after placement, and 8 blocks |  | -141.2 / -7,499.7 after CTS | met after CTS | 3,453, 150 of them unplaced | 507.9 to 827.3, 403.4 to 572.8 at CTS |  |  | not signed off, fourth attempt, detailed placement failed (DPL-0036) |
+| `dl_dma` (parent) | 38,342 after CTS, and 1 block |  | -251.2 / -315.0 after CTS | -45.3 after CTS | 11,452 | 268.6 to 643.7, 194.7 to 413.1 at CTS |  |  | not signed off after two attempts |
+| `dl_soft` (parent) | 38,894 after global routing, 4 blocks and 14 register files |  | +290.2 after global routing | -80.8 (TNS -262.4) after global routing | 13,063 | 689.5 to 1,078.1, 484.5 to 784.0 at CTS |  |  | not signed off after two attempts, hold |
+| `dl_mf` (parent) | 166,470 after CTS, blocks and register files included | die at 65% | -1,628.7 / -407,932 after CTS | -652.2 after CTS | 24,761 | 1,404.9 to 2,342.4, 1,023.4 to 1,764.0 at CTS |  |  | not signed off after two attempts |
+| `dl_tile` (parent) | 45,540 after placement, and 3 blocks |  |  |  |  | 1,317.2 to 2,582.6, 988.6 to 2,073.2 at CTS |  |  | not signed off, first attempt, stopped after CTS on its skew |
+| `dl_chan` (parent) | 85,120 after placement, and 11 blocks |  |  |  |  | 1,559.6 to 3,493.3, 1,201.9 to 2,807.4 at CTS |  |  | not signed off, first attempt, stopped after CTS on its skew |
 
 No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each needs its parent laid out after its blocks. Every parent has now been taken at least through CTS, and each misses on its clock tree: CTS balances a block's clock pin by the block's internal latency, and the port timing counts the early pins as skew and as hold pessimism (Clock trees). The two paths that crossed a block edge twice in one cycle are registered, the budget query of `dl_las` inside the pool and the requests of the `dl_jobq` cells at the cell's edge (Partition), and `dl_jobq` went from -1,734.3 ps to -141.2 ps after CTS. Detailed routing of partitions of 35,000 to 60,000 cells grew past 11 GB here with two threads and was killed for memory whenever a second large job ran beside it.
 
@@ -598,6 +606,23 @@ The attempts, in the order they ran (the third ones under the port timing of thi
 | `dl_tile_turns` | 4 | CTS trials on the placement of attempt 3 showed that the latency balancing compares only the average arrival of the macro tree and the flop tree (559 and 633 ps), while the macro tree itself spread from 443 to 719 ps, because its H-tree stopped after two levels at the default fanout limit of 15. Macro clustering, `-balance_levels`, buffer distance, sink clustering and static layers left 288 to 540 ps (one clustering setting crashed OpenROAD). A fanout limit of 4 during CTS (`clock_fanout.tcl`) gave 159.0 ps at WC and, in the flow, setup +18.2 ps and hold +11.7 ps at WC and -0.3 ps at BC after CTS with 2,521 hold buffers, but global routing stalled near 19,500 congested gcells at the pin edges of the RAM columns. Five rows of RAMs at 30% left 3,400 to 6,000 (setup -1.4 ps after CTS), six rows with 15.12 um channels 786 after 25 iterations (setup -80.8 ps), and five rows at 25% with 14 um channels none, with a skew of 205.6 ps, hold met and setup -83.4 ps at WC over 40 endpoints after global routing, from `adm_job` to the output `adm_win_base` without a flop between (timing-driven placement gave -87.4 ps after CTS) | setup -83.4 ps after global routing |
 | `dl_tile_iq` | 4 | on the placement of attempt 3 a fanout limit of 8 gave a skew of 144.1 ps, setup +504.1 ps and hold +27.2 ps at WC and 0.0 ps at BC after CTS with 1,176 hold buffers (7,081 before); limits of 3 to 6 gave less skew but put the earliest sink at WC 12 to 14 ps off the earliest at BC, beyond the port tolerance. On six rows of RAMs at 30% with a limit of 6: skew 194.1 ps, setup +383.1 ps and hold -1.3 ps at BC after the last legalization of CTS, 4,181 hold buffers; global routing not run. At 25% with 14 um channels one RAM clock pin saw the clock at 1,028 ps, and that floorplan was not kept | hold -1.3 ps after CTS |
 | `dl_las` parent | 6 | CTS trials on the placement of attempt 5 showed that detailed placement moved the leaf buffers of the register files up to 92 um out of their packed block (Clock trees). The register files now sit in column pairs with rows between them (`syn/pnr/las_macros.tcl`), and the tree was measured again from the clock pins (Clock trees, 217.4 ps where `report_clock_latency` had given 103.1 ps). On that placement, at WC: no fanout limit 217.4 ps, a limit of 4 with macro clusters of at most 20 um 180.8 ps, 30 um 181.5 ps and 10 um 148.5 ps, one tree for all sinks (`-no_insertion_delay`) 155.5 ps, smaller flop clusters 204.7 ps, and `-delay_buffer_derate` of 2 and 3 changed nothing. One buffer in front of the macro tree gave 118.0 ps (96.6 ps at BC), two gave 97.7 ps but put the latest sink at BC 23.9 ps off the output reference, and one buffer in front of the clock pin of each lane and of the pool gave 127.5 ps (111.2 ps at BC). CTS in the flow with a port skew of 190, 160 and 125 ps (the last with the buffer in front of the macro tree) left setup -45.4, -24.6 and +4.1 ps at WC at the pool's budget inputs, with hold met after 1,394, 785 and 655 buffers and a legal placement each time (21,590 buffers and DPL-0036 before). Global routing of the last (the flow's `grt` target) left no overflow, setup +2.8 ps at WC, hold 0.0 ps at BC and 316 more hold buffers, but the latest sinks at WC were register file clock pins, 19.5 ps after the output reference (16.9 ps at BC). With the buffers in front of the blocks instead and a port skew of 135 ps, CTS left setup +5.3 ps at WC at `budget_valid`, hold +0.7 ps at WC and 0.0 ps at BC, 770 hold buffers and a legal placement. Global routing left no overflow, 593,879 um of wire, setup +0.7 ps at WC at `budget_valid`, hold +0.1 ps at BC and +24.7 ps at WC with the global routes' parasitics, and 28 more hold buffers. The tree then ran from 467.0 to 554.4 ps at WC (292.7 to 366.8 ps at BC), and its latest sink, the flop `engine_take_job[0]`, lay 16.1 ps after the output reference at WC and 16.9 ps at BC, beyond the 10 ps that sign-off allows. Detailed routing not run | setup +0.7 ps after global routing |
+| `dl_chan_anorm` | 3 | on the block grid with timing-driven placement and repair aiming 20 ps beyond zero: signed off (Layout results) | WC setup +121.9 ps, 51 min and 7.8 GB of detailed routing with two threads |
+| `dl_tile_pack` | 1 | CTS skew 61.9 ps at WC, setup +978.4 ps and hold +20.2 ps after CTS with no hold buffer, +965.7 ps and +45.8 ps after global routing. Detailed routing was killed by the kernel for memory after 28 minutes at 12.5 GB, with 4,755 violations at 40% of its first pass, beside a second route | setup +965.7 ps after global routing |
+| `dl_soft_coord` | 4 | the first run on the block grid: CTS skew 62.8 ps, setup +224.1 ps and hold +21.7 ps at WC after global routing with no hold buffer. Detailed routing was stopped after 14 minutes to give the machine to `dl_dma_rd` | setup +224.1 ps after global routing |
+| `dl_dma_rd` | 4 | on a die at 30% for its 1,350 pins: CTS skew 40.7 ps, setup +361.9 ps and hold +29.0 ps after global routing with no hold buffer. Detailed routing ended its first pass with 13,906 violations, as at 40%, and was killed by the kernel for memory at 13.5 GB after 41 minutes, beside a CI run | setup +361.9 ps after global routing |
+| `dl_dma` parent | 1, 2 | with the abstract of `dl_dma_rd` from its global routing: CTS skew 375.1 ps at WC from the pin arrivals, because CTS brought the block's clock pin ahead of the flops by the block's internal latency (268.6 ps against up to 643.7 ps), setup -251.2 ps and hold -45.3 ps after 11,452 hold buffers. With the block pin balanced as a plain sink (`-no_insertion_delay`) the skew was 118.8 ps, but hold repair stopped at its cap of 13,472 buffers (RSZ-0060), because the block's internal flops then capture late | setup -251.2 ps after CTS |
+| `dl_chan_ldl` | 1, 2 | CTS first stopped on the port reference: the latest sink at WC lay 21.7 ps before the latest at BC and the other way round 10.1 ps, so the reference sinks are now searched among all sinks (Constraints). With that, global routing ended with 496 overflows (M2 298, M3 129) after 30 extra iterations at 30% average use. With placement density 0.45 and a fanout limit of 8 during CTS (skew 87.2 ps, setup -0.9 ps and 2 hold buffers after CTS) it ended with 462 | global routing overflow, 462 |
+| `dl_chan_front` | 1, 2 | the macro placer left gaps of 4.4 um between hscale blocks, and the buffers put there could not be placed (DPL-0036). Halos of 10 um left the macro placer no tiling (MPL-0003). Halos of 6 um on a die at 35% with the pins off the edges beside macros placed, with a CTS skew of 521.0 ps at WC, and 366.2 ps with the tree settings of the `dl_las` parent ; with a port skew of 385 ps, repair left setup -402.4 ps after CTS with 5,432 hold buffers, and -424.9 ps (TNS -157,943 ps) with hold +13.7 ps after global routing, over 622 endpoints, the worst at the H inputs (`in_re`) of the hscale blocks, whose clock pins see the clock early | setup -424.9 ps after global routing |
+| `dl_chan_result` | 1 | with the signed-off `dl_chan_anorm`: CTS skew 163.2 ps at WC, setup +342.5 ps and hold met with 3,358 buffers after CTS, setup +266.8 ps and hold +6.1 ps after global routing with no more buffers. Detailed routing reached 11.2 GB within 2 minutes of its first pass and was stopped to keep the memory for a CI run | setup +266.8 ps after global routing |
+| `dl_soft` parent | 1, 2 | the macro placer found no balanced partition of the four `dl_soft_coord` blocks and 14 register files (MPL-0045), so they are placed in bands (`syn/pnr/macro_bands.tcl`). With the abstract of `dl_soft_coord` from its global routing: CTS skew 386.6 ps at WC, 388.6 ps with the tree settings of the `dl_las` parent, the block clock pins earliest (689.5 ps) and flops latest (1,078.1 ps). Setup +304.8 ps and hold met with 12,668 buffers after CTS, and setup +290.2 ps and hold -80.8 ps (TNS -262.4 ps) after global routing | hold -80.8 ps after global routing |
+| `dl_mf` parent | 1, 2 | the first run of the grid for blocks of blocks (`syn/pnr/pdn_nested.tcl`), which was built with 63 warnings that it left vias between M2 and M5 out (PDN-0195), not examined further. At 40% the die was 924 um wide for 49,000 cells and 330,645 um2 of blocks and register files, so it is packed at 65% (726 um). The macro placer left gaps in which 13 cells could not be placed (DPL-0036), so the macros keep 6 um halos and the pins stay off the edges beside them. CTS then gave a skew of 937.5 ps at WC (1,404.9 to 2,342.4 ps, the block clock pins earliest), and its repair left setup -1,628.7 ps (TNS -407,932 ps) and hold -652.2 ps after 24,761 hold buffers | setup -1,628.7 ps after CTS |
+| `dl_tile_turns` | 5 | on the RTL with the registered admission: CTS skew 278.9 ps at WC, setup +174.2 ps and hold met after CTS with 19,173 hold buffers. Global routing ended with 843 overflows after 30 extra iterations on the die and RAM columns of attempt 4 | global routing overflow, 843 |
+| `dl_tile_iq` | 5 | on the RTL with the registered kill and H read: CTS skew 172.8 ps at WC, setup +517.6 ps and hold met after CTS with 3,700 hold buffers (7,081 and 4,181 before). Global routing was stopped twice near its 11th of 30 extra iterations to free memory for detailed routes and a CI run | hold met after CTS |
+| `dl_jobq_cell` | 3 | on the RTL that registers every request at the cell's edge: signed off (Layout results), with setup +667.2 ps at WC where the cell had +30.3 ps before | WC setup +667.2 ps, 28 min and 6.0 GB of detailed routing |
+| `dl_jobq` parent | 4 | on the cells that register every request at their edge, with the abstract of `dl_jobq_cell` from its global routing: CTS skew 319.4 ps at WC (the cells' clock pins earliest at 507.9 ps, the parent's flops up to 827.3 ps). Repair left setup -141.2 ps (TNS -7,499.7 ps) at cell inputs such as `retire_valid`, against -1,734.3 ps and more than 400 endpoints in attempt 3, and met hold with 3,453 buffers, of which 150 could not be placed (DPL-0036) | setup -141.2 ps after CTS |
+| `dl_las` parent | 7 | the settings of attempt 6 with the reference sinks searched among all sinks: CTS and global routing as in attempt 6 (setup +0.7 ps at WC, hold +0.1 ps at BC after global routing, 798 hold buffers), and the output reference now 1.2 ps from the latest sink at WC after CTS. Detailed routing was killed by the kernel for memory after 12 minutes at 11.4 GB in its first pass, beside a CI run and other layout runs | setup +0.7 ps after global routing |
+| `dl_tile` parent | 1 | with the abstracts of `dl_tile_turns` and `dl_tile_iq` from their CTS and of `dl_tile_pack` from its global routing: CTS gave a skew of 1,265.4 ps at WC, from the clock pin of `dl_tile_pack` at 1,317.2 ps to that of `dl_tile_iq` at 2,582.6 ps, the blocks' internal latencies balanced by CTS (Clock trees), and the run stopped at the skew check | skew 1,265.4 ps at CTS |
+| `dl_chan` parent | 1 | with the abstracts of `dl_chan_front` and `dl_chan_ldl` from their CTS, of `dl_chan_result` from its global routing and the signed-off `dl_chan_cmac`, on a die of 858 um at 40%: CTS gave a skew of 1,933.7 ps at WC, the clock pins of the eight MAC blocks from 1,559.6 to 3,493.3 ps, and the run stopped at the skew check | skew 1,933.7 ps at CTS |
 
 Pin access is the largest single cost of the small units, and it grows with the port count. Every pin of the 3,692 ports of `dl_regs` and every cell pin is analysed twice, once before global routing and once before detailed routing.
 
