@@ -254,4 +254,4 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
-| CI time | `.ci/run` passed in 20.6 minutes on a clean clone with an empty HOME on this 8-core machine, beside layout runs (lint and elab 23 s, `make test` 267 s, `make coverage` 8 s, `make formal` beside `make mutants` 926 s, of which the first runs of the three mutant tests on the design took up to 121 s), against an aim of 30 minutes. The run pinned to two processors was not repeated on this version. The last one, before the 30 data-path cases and the mutant tests' runs on the design were added, passed in 29.6 minutes (`taskset -c 0,1`, beside layout runs: lint and elab 39 s, `make test` 620 s, `make coverage` 7 s, `make formal` beside `make mutants` 1,096 s), inside the limit of 120 minutes. |
+| CI time | `.ci/run` passed in 20.6 minutes on a clean clone with an empty HOME on this 8-core machine, beside layout runs (lint and elab 23 s, `make test` 267 s, `make coverage` 8 s, `make formal` beside `make mutants` 926 s, of which the first runs of the three mutant tests on the design took up to 121 s), against an aim of 30 minutes. Pinned to two processors (`taskset -c 0,1`) it passed in 32.4 minutes (lint and elab 66 s, `make test` 973 s, `make coverage` 7 s, `make formal` beside `make mutants` 880 s, the mutants skipping the waived rows as they do on two processors), inside the limit of 120 minutes. |
