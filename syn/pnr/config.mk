@@ -109,9 +109,6 @@ endif
 # of the dl_las parent (below).
 ifeq ($(DL_UNIT),dl_soft)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_bands.tcl
-export DL_CTS_FANOUT = 4
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
-export DL_CTS_BLOCK_DELAY = 1
 endif
 
 # Clock tree of the dl_dma parent
@@ -143,6 +140,11 @@ endif
 # (syn/README.md, Clock trees).
 ifeq ($(DL_UNIT),dl_las)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/las_macros.tcl
+endif
+# The same tree settings serve the other designs whose hardened blocks spread
+# over the die (dl_soft above, dl_chan_front in its own config).
+DL_BLOCK_TREE_DESIGNS = dl_las dl_soft dl_chan_front
+ifneq ($(filter $(DL_UNIT),$(DL_BLOCK_TREE_DESIGNS)),)
 export DL_CTS_FANOUT = 4
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
 export DL_CTS_BLOCK_DELAY = 1

@@ -18,7 +18,5 @@ export MACRO_PLACE_HALO = 6 6
 export PRE_IO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_pins.tcl
 # With the CTS settings of the other blocks the 16 hscale blocks and the
 # register files saw the clock up to 521 ps apart at WC, the causes found in
-# the dl_las parent, so the same tree settings are used (config.mk).
-export DL_CTS_FANOUT = 4
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
-export DL_CTS_BLOCK_DELAY = 1
+# the dl_las parent, so the same tree settings are used (DL_BLOCK_TREE_DESIGNS
+# in config.mk).
