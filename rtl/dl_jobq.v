@@ -12,8 +12,7 @@
 module dl_jobq #(
     parameter N_STREAMS         = 32,
     parameter N_LAYERS          = 16,
-    parameter N_ENGINES         = 4,
-    parameter CHAN_BLOCK_CYCLES = 416
+    parameter N_ENGINES         = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -174,6 +173,11 @@ module dl_jobq #(
   localparam NJOBS = `DL_NJOBS;
   localparam IW = `DL_RING_IDX_W;
   localparam AW = `DL_ADDR_W;
+
+  // dl_chan's back-to-back block time at the two built sizes, charged per block.
+  // It follows N_LAYERS here, so that a unit run at either size charges what
+  // the top of that size does.
+  localparam CHAN_BLOCK_CYCLES = (N_LAYERS > 4) ? 391 : 101;
   genvar c;
 
   reg [`DL_COUNTER_W-1:0] now_reg;

@@ -462,15 +462,10 @@ module dl_top #(
       .irq(irq)
   );
 
-
-  // dl_chan's back-to-back block time at the two built sizes, charged per block
-  localparam CHAN_BLOCK_CYCLES = (N_LAYERS > 4) ? 391 : 101;
-
   dl_jobq #(
       .N_STREAMS(N_STREAMS),
       .N_LAYERS(N_LAYERS),
-      .N_ENGINES(N_ENGINES),
-      .CHAN_BLOCK_CYCLES(CHAN_BLOCK_CYCLES)
+      .N_ENGINES(N_ENGINES)
   ) u_jobq (
       .clk(clk),
       .rst_n(rst_n),

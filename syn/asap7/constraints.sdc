@@ -7,11 +7,11 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Every port meets logic of the same clock on the far side, in the AXI fabric,
 # the interrupt controller or, in a unit run, the neighbouring unit. Each side
 # gets 30% of the period (900 ps) for its own clock-to-output delay, logic and
-# wiring, which leaves 40% for the wire between the blocks and clock skew. The
-# minimum delays cover hold: an input changes no sooner than 50 ps after the
-# edge (a flop's fastest clock-to-output), and an output must stay stable
-# 20 ps after the edge for the receiving flop's hold time. rst_n is an ordinary
-# synchronous input and takes the same budget.
+# wiring, so the far side and the 40% kept for the wire between the blocks and
+# clock skew take the other 2,100 ps of every maximum delay. The minimum delays
+# cover hold, and both sides use the same figure: an output must not change
+# sooner than 50 ps after the edge, and an input assumes exactly that of its
+# driver. rst_n is an ordinary synchronous input and takes the same budget.
 #
 # In a layout run with propagated clocks the flops of a partition see the
 # clock one tree after the ideal edge, and so does the neighbour that drives
@@ -24,6 +24,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # sink that is earlier or later than the reference at another corner.
 # make synth keeps ideal clocks and the plain budgets.
 proc dl_port_delays { {input_reference ""} {output_reference ""} {skew 0} {tolerance 0} } {
+  # Far side and wire of a maximum delay, and the hold figure of both sides
+  set far_side 2100
+  set hold 50
   set inputs [all_inputs -no_clocks]
   set input_pin {}
   set output_pin {}
@@ -31,10 +34,10 @@ proc dl_port_delays { {input_reference ""} {output_reference ""} {skew 0} {toler
     set input_pin [list -reference_pin [sta::find_pin $input_reference]]
     set output_pin [list -reference_pin [sta::find_pin $output_reference]]
   }
-  set_input_delay -clock clk -max [expr {900 + $skew}] {*}$input_pin $inputs
-  set_input_delay -clock clk -min [expr {50 - $tolerance}] {*}$input_pin $inputs
-  set_output_delay -clock clk -max [expr {900 + $skew}] {*}$output_pin [all_outputs]
-  set_output_delay -clock clk -min [expr {-20 - $tolerance}] {*}$output_pin [all_outputs]
+  set_input_delay -clock clk -max [expr {$far_side + $skew}] {*}$input_pin $inputs
+  set_input_delay -clock clk -min [expr {$hold - $tolerance}] {*}$input_pin $inputs
+  set_output_delay -clock clk -max [expr {$far_side + $skew}] {*}$output_pin [all_outputs]
+  set_output_delay -clock clk -min [expr {-$hold - $tolerance}] {*}$output_pin [all_outputs]
 }
 
 set data_inputs [all_inputs -no_clocks]

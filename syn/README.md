@@ -350,7 +350,7 @@ Every run uses `syn/pnr/config.mk`, which includes `syn/asap7/config.mk` and its
 | Unit | Parameters |
 |---|---|
 | `dl_regs` | `N_STREAMS` 16, `N_LAYERS` 4, `N_ENGINES` 1 |
-| `dl_jobq` | `N_STREAMS` 16, `N_LAYERS` 4, `N_ENGINES` 1, `CHAN_BLOCK_CYCLES` 96 |
+| `dl_jobq` | `N_STREAMS` 16, `N_LAYERS` 4, `N_ENGINES` 1 (its dl_chan block time, 101 cycles, follows `N_LAYERS` in the RTL) |
 | `dl_tile` | `N_LAYERS` 4 |
 | `dl_chan` | `N_STREAMS` 16, `N_LAYERS` 4, `CHAN_MACS` 8 |
 | `dl_mf` | `N_LAYERS` 4, `MF_ROWS` 4 (a 4 x 16 MAC array) |
