@@ -1,10 +1,11 @@
 // Completion writer, interrupt coalescing and per-cell counters
 //
 // dl_jobq hands us one completion at a time, already in ring order per cell,
-// once every access of the job has its response. We build the 32-byte record,
-// write it as half of a 64-byte beat and advance the cell's CRING_PROD only
-// after its own write response. A failed record write halts the cell, and from
-// then on the cell's records are dropped until software clears the halt.
+// once every access of the job has its response, and with the job's own
+// iteration and degraded counts. We build the 32-byte record, write it as half
+// of a 64-byte beat and advance the cell's CRING_PROD only after its own write
+// response. A failed record write halts the cell, and from then on the cell's
+// records are dropped until software clears the halt.
 // Job slots are numbered {cell, index}, so a slot number names its cell.
 
 `include "dl_defs.vh"
@@ -16,7 +17,6 @@ module dl_cmpl (
     input  wire                      cmp_valid,
     output wire                      cmp_ready,
     input  wire [     `DL_JOB_W-1:0] cmp_job,
-    input  wire                      cmp_has_job,
     input  wire [    `DL_CELL_W-1:0] cmp_cell,
     input  wire [  `DL_STATUS_W-1:0] cmp_status,
     input  wire [    `DL_CODE_W-1:0] cmp_code,
@@ -24,11 +24,13 @@ module dl_cmpl (
     input  wire [ `DL_REC_TAG_W-1:0] cmp_tag,
     input  wire [`DL_REC_SLOT_W-1:0] cmp_slot,
     input  wire [`DL_REC_WORD_W-1:0] cmp_res,
+    input  wire [`DL_REC_WORD_W-1:0] cmp_iters,
+    input  wire [`DL_REC_WORD_W-1:0] cmp_degraded,
     input  wire [`DL_REC_WORD_W-1:0] cmp_age,
     input  wire [    `DL_ADDR_W-1:0] cmp_err_addr,
 
     input wire                   racc_valid,
-    input wire [  `DL_JOB_W-1:0] racc_job,
+    input wire [ `DL_CELL_W-1:0] racc_cell,
     input wire [`DL_ITERS_W-1:0] racc_iters,
     input wire                   racc_degraded,
 
@@ -75,7 +77,6 @@ module dl_cmpl (
 );
 
   localparam NCELLS = `DL_NCELLS;
-  localparam NJOBS = `DL_NJOBS;
   localparam IW = `DL_RING_IDX_W;
   localparam TAG_W = `DL_REC_TAG_W;
   localparam WORD_W = `DL_REC_WORD_W;
@@ -124,10 +125,6 @@ module dl_cmpl (
   reg retire_reg;
   reg retire_failed_reg;
 
-  // Per-job RE accounting
-  reg [WORD_W-1:0] job_iters_reg[0:NJOBS-1];
-  reg [WORD_W-1:0] job_degraded_reg[0:NJOBS-1];
-
   // Per-cell ring, coalescing and counters
   reg [IW-1:0] cring_prod_reg[0:NCELLS-1];
   reg [NCELLS-1:0] fail_reg;
@@ -156,11 +153,8 @@ module dl_cmpl (
   wire response_window = early_done_reg ? early_window_reg : wrs_err_window;
   wire write_good = state_reg == ST_WAIT && response_valid && !response_error;
   wire write_bad = state_reg == ST_WAIT && response_valid && response_error;
-  wire [`DL_CELL_W-1:0] racc_cell = racc_job[`DL_JOB_W-1:1];
 
   // One-hot selects
-  wire [NJOBS-1:0] take_job = {{(NJOBS - 1) {1'b0}}, cmp_fire && cmp_has_job} << cmp_job;
-  wire [NJOBS-1:0] racc_job_hit = {{(NJOBS - 1) {1'b0}}, racc_valid} << racc_job;
   wire [NCELLS-1:0] racc_cell_hit = {{(NCELLS - 1) {1'b0}}, racc_valid} << racc_cell;
   wire [NCELLS-1:0] good_cell = {{(NCELLS - 1) {1'b0}}, write_good} << rec_cell_reg;
   wire [NCELLS-1:0] bad_cell = {{(NCELLS - 1) {1'b0}}, write_bad} << rec_cell_reg;
@@ -236,8 +230,8 @@ module dl_cmpl (
             rec_slot_reg <= cmp_slot;
             rec_res_reg <= cmp_res;
             rec_age_reg <= cmp_age;
-            rec_iters_reg <= cmp_has_job ? job_iters_reg[cmp_job] : {WORD_W{1'b0}};
-            rec_degraded_reg <= cmp_has_job ? job_degraded_reg[cmp_job] : {WORD_W{1'b0}};
+            rec_iters_reg <= cmp_iters;
+            rec_degraded_reg <= cmp_degraded;
             rec_err_addr_reg <= cmp_err_addr;
             rec_drop_reg <= fail_reg[cmp_cell];
           end
@@ -290,26 +284,6 @@ module dl_cmpl (
 
         default: state_reg <= ST_IDLE;
       endcase
-    end
-  end
-
-  // Per-job accumulation, cleared when the job's record is taken
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (n = 0; n < NJOBS; n = n + 1) begin
-        job_iters_reg[n] <= {WORD_W{1'b0}};
-        job_degraded_reg[n] <= {WORD_W{1'b0}};
-      end
-    end else begin
-      for (n = 0; n < NJOBS; n = n + 1) begin
-        if (take_job[n]) begin
-          job_iters_reg[n] <= {WORD_W{1'b0}};
-          job_degraded_reg[n] <= {WORD_W{1'b0}};
-        end else if (racc_job_hit[n]) begin
-          job_iters_reg[n] <= job_iters_reg[n] + {{(WORD_W - `DL_ITERS_W) {1'b0}}, racc_iters};
-          job_degraded_reg[n] <= job_degraded_reg[n] + {{(WORD_W - 1) {1'b0}}, racc_degraded};
-        end
-      end
     end
   end
 

@@ -37,6 +37,7 @@ module dl_jobq #(
     input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_prod,
 
     output wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_cons,
+    output wire [               `DL_NCELLS-1:0] cell_dring_reading,
     output wire [               `DL_NCELLS-1:0] cell_busy,
     output wire [               `DL_NCELLS-1:0] cell_aborting,
     output wire [               `DL_NCELLS-1:0] irq_dlmiss_set,
@@ -145,7 +146,6 @@ module dl_jobq #(
     output wire                      cmp_valid,
     input  wire                      cmp_ready,
     output wire [     `DL_JOB_W-1:0] cmp_job,
-    output wire                      cmp_has_job,
     output wire [    `DL_CELL_W-1:0] cmp_cell,
     output wire [  `DL_STATUS_W-1:0] cmp_status,
     output wire [    `DL_CODE_W-1:0] cmp_code,
@@ -153,6 +153,8 @@ module dl_jobq #(
     output wire [ `DL_REC_TAG_W-1:0] cmp_tag,
     output wire [`DL_REC_SLOT_W-1:0] cmp_slot,
     output wire [`DL_REC_WORD_W-1:0] cmp_res,
+    output wire [`DL_REC_WORD_W-1:0] cmp_iters,
+    output wire [`DL_REC_WORD_W-1:0] cmp_degraded,
     output wire [ `DL_COUNTER_W-1:0] cmp_age,
     output wire [    `DL_ADDR_W-1:0] cmp_err_addr,
     input  wire                      retire_valid,
@@ -163,8 +165,9 @@ module dl_jobq #(
     input wire                   chan_singular_valid,
     input wire [  `DL_JOB_W-1:0] chan_singular_job,
     input wire                   racc_valid,
-    input wire [ `DL_CELL_W-1:0] racc_cell,
+    input wire [  `DL_JOB_W-1:0] racc_job,
     input wire [`DL_ITERS_W-1:0] racc_iters,
+    input wire                   racc_degraded,
 
     output wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles
 );
@@ -223,14 +226,16 @@ module dl_jobq #(
   wire [NJOBS-1:0] kill_req;
   wire [NCELLS-1:0] cmp_req;
   wire [NCELLS*`DL_JOB_W-1:0] cell_cmp_job;
-  wire [NCELLS-1:0] cell_cmp_has_job;
   wire [NCELLS*`DL_STATUS_W-1:0] cell_cmp_status;
   wire [NCELLS*`DL_CODE_W-1:0] cell_cmp_code;
   wire [NCELLS*`DL_FLAGS_W-1:0] cell_cmp_flags;
   wire [NCELLS*`DL_REC_TAG_W-1:0] cell_cmp_tag;
   wire [NCELLS*`DL_REC_SLOT_W-1:0] cell_cmp_slot;
   wire [NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_res;
+  wire [NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_iters;
+  wire [NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_degraded;
   wire [NCELLS*`DL_COUNTER_W-1:0] cell_cmp_age;
+  wire [NCELLS*`DL_DEADLINE_W-1:0] cell_cmp_deadline;
   wire [NCELLS*AW-1:0] cell_cmp_err_addr;
   wire [NCELLS-1:0] err_req;
   wire [NCELLS-1:0] in_flight;
@@ -240,6 +245,7 @@ module dl_jobq #(
   // Grants back to the cells
   wire [NCELLS-1:0] rq_grant;
   wire [NCELLS-1:0] cmp_ack;
+  wire [NCELLS-1:0] cmp_missed;
   wire [NCELLS-1:0] err_ack;
   wire [NJOBS-1:0] kill_ack;
   wire [NCELLS-1:0] turn_taken;
@@ -309,6 +315,7 @@ module dl_jobq #(
           .cring_cons(cell_cring_cons[c*IW+:IW]),
           .cring_prod(cell_cring_prod[c*IW+:IW]),
           .dring_cons(cell_dring_cons[c*IW+:IW]),
+          .dring_reading(cell_dring_reading[c]),
           .busy(cell_busy[c]),
           .aborting(cell_aborting[c]),
           .dlmiss(irq_dlmiss_set[c]),
@@ -394,16 +401,19 @@ module dl_jobq #(
           .kill_ack(kill_ack[`DL_CELL_SLOTS*c+:`DL_CELL_SLOTS]),
           .cmp_req(cmp_req[c]),
           .cmp_job(cell_cmp_job[c*`DL_JOB_W+:`DL_JOB_W]),
-          .cmp_has_job(cell_cmp_has_job[c]),
           .cmp_status(cell_cmp_status[c*`DL_STATUS_W+:`DL_STATUS_W]),
           .cmp_code(cell_cmp_code[c*`DL_CODE_W+:`DL_CODE_W]),
           .cmp_flags(cell_cmp_flags[c*`DL_FLAGS_W+:`DL_FLAGS_W]),
           .cmp_tag(cell_cmp_tag[c*`DL_REC_TAG_W+:`DL_REC_TAG_W]),
           .cmp_slot(cell_cmp_slot[c*`DL_REC_SLOT_W+:`DL_REC_SLOT_W]),
           .cmp_res(cell_cmp_res[c*`DL_REC_WORD_W+:`DL_REC_WORD_W]),
+          .cmp_iters(cell_cmp_iters[c*`DL_REC_WORD_W+:`DL_REC_WORD_W]),
+          .cmp_degraded(cell_cmp_degraded[c*`DL_REC_WORD_W+:`DL_REC_WORD_W]),
           .cmp_age(cell_cmp_age[c*`DL_COUNTER_W+:`DL_COUNTER_W]),
+          .cmp_deadline(cell_cmp_deadline[c*`DL_DEADLINE_W+:`DL_DEADLINE_W]),
           .cmp_err_addr(cell_cmp_err_addr[c*AW+:AW]),
           .cmp_ack(cmp_ack[c]),
+          .cmp_missed(cmp_missed[c]),
           .retire_valid(retire_hit[c]),
           .retire_failed(retire_failed),
           .err_req(err_req[c]),
@@ -412,7 +422,11 @@ module dl_jobq #(
           .err_ack(err_ack[c]),
           .in_flight(in_flight[c]),
           .chan_singular_valid(chan_singular_valid),
-          .chan_singular_job(chan_singular_job)
+          .chan_singular_job(chan_singular_job),
+          .racc_valid(racc_valid),
+          .racc_job(racc_job),
+          .racc_iters(racc_iters),
+          .racc_degraded(racc_degraded)
       );
     end
   endgenerate
@@ -516,20 +530,22 @@ module dl_jobq #(
       .kill_job(kill_job),
       .cmp_req(cmp_req),
       .cell_cmp_job(cell_cmp_job),
-      .cell_cmp_has_job(cell_cmp_has_job),
       .cell_cmp_status(cell_cmp_status),
       .cell_cmp_code(cell_cmp_code),
       .cell_cmp_flags(cell_cmp_flags),
       .cell_cmp_tag(cell_cmp_tag),
       .cell_cmp_slot(cell_cmp_slot),
       .cell_cmp_res(cell_cmp_res),
+      .cell_cmp_iters(cell_cmp_iters),
+      .cell_cmp_degraded(cell_cmp_degraded),
       .cell_cmp_age(cell_cmp_age),
+      .cell_cmp_deadline(cell_cmp_deadline),
       .cell_cmp_err_addr(cell_cmp_err_addr),
       .cmp_ack(cmp_ack),
+      .cmp_missed(cmp_missed),
       .cmp_valid(cmp_valid),
       .cmp_ready(cmp_ready),
       .cmp_job(cmp_job),
-      .cmp_has_job(cmp_has_job),
       .cmp_cell(cmp_cell),
       .cmp_status(cmp_status),
       .cmp_code(cmp_code),
@@ -537,6 +553,8 @@ module dl_jobq #(
       .cmp_tag(cmp_tag),
       .cmp_slot(cmp_slot),
       .cmp_res(cmp_res),
+      .cmp_iters(cmp_iters),
+      .cmp_degraded(cmp_degraded),
       .cmp_age(cmp_age),
       .cmp_err_addr(cmp_err_addr),
       .err_req(err_req),
@@ -656,7 +674,7 @@ module dl_jobq #(
       .tile_fourth_cycle(seq_fourth_cycle),
       .tile_block_tiles(seq_block_tiles),
       .racc_valid(racc_valid),
-      .racc_cell(racc_cell),
+      .racc_cell(racc_job[`DL_JOB_W-1:1]),
       .racc_iters(racc_iters),
       .cell_cnt_cycles(cell_cnt_cycles)
   );

@@ -47,22 +47,24 @@ module dl_jobq_arb (
     // Completion requests of the cells
     input  wire [                 `DL_NCELLS-1:0] cmp_req,
     input  wire [      `DL_NCELLS*`DL_JOB_W-1:0] cell_cmp_job,
-    input  wire [                 `DL_NCELLS-1:0] cell_cmp_has_job,
     input  wire [   `DL_NCELLS*`DL_STATUS_W-1:0] cell_cmp_status,
     input  wire [     `DL_NCELLS*`DL_CODE_W-1:0] cell_cmp_code,
     input  wire [    `DL_NCELLS*`DL_FLAGS_W-1:0] cell_cmp_flags,
     input  wire [  `DL_NCELLS*`DL_REC_TAG_W-1:0] cell_cmp_tag,
     input  wire [ `DL_NCELLS*`DL_REC_SLOT_W-1:0] cell_cmp_slot,
     input  wire [ `DL_NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_res,
+    input  wire [ `DL_NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_iters,
+    input  wire [ `DL_NCELLS*`DL_REC_WORD_W-1:0] cell_cmp_degraded,
     input  wire [  `DL_NCELLS*`DL_COUNTER_W-1:0] cell_cmp_age,
+    input  wire [ `DL_NCELLS*`DL_DEADLINE_W-1:0] cell_cmp_deadline,
     input  wire [     `DL_NCELLS*`DL_ADDR_W-1:0] cell_cmp_err_addr,
     output reg  [                 `DL_NCELLS-1:0] cmp_ack,
+    output wire [                 `DL_NCELLS-1:0] cmp_missed,
 
     // Completions to dl_cmpl
     output wire                      cmp_valid,
     input  wire                      cmp_ready,
     output wire [     `DL_JOB_W-1:0] cmp_job,
-    output wire                      cmp_has_job,
     output wire [    `DL_CELL_W-1:0] cmp_cell,
     output wire [  `DL_STATUS_W-1:0] cmp_status,
     output wire [    `DL_CODE_W-1:0] cmp_code,
@@ -70,6 +72,8 @@ module dl_jobq_arb (
     output wire [ `DL_REC_TAG_W-1:0] cmp_tag,
     output wire [`DL_REC_SLOT_W-1:0] cmp_slot,
     output wire [`DL_REC_WORD_W-1:0] cmp_res,
+    output wire [`DL_REC_WORD_W-1:0] cmp_iters,
+    output wire [`DL_REC_WORD_W-1:0] cmp_degraded,
     output wire [ `DL_COUNTER_W-1:0] cmp_age,
     output wire [    `DL_ADDR_W-1:0] cmp_err_addr,
 
@@ -87,6 +91,9 @@ module dl_jobq_arb (
   localparam NCELLS = `DL_NCELLS;
   localparam NJOBS = `DL_NJOBS;
   localparam AW = `DL_ADDR_W;
+  localparam WORD_W = `DL_REC_WORD_W;
+  localparam DEADLINE_W = `DL_DEADLINE_W;
+  localparam FLAG_MISSED = 0;
 
   integer n;
   genvar c;
@@ -97,14 +104,16 @@ module dl_jobq_arb (
   wire [`DL_BEATS_W-1:0] rq_beats[0:NCELLS-1];
   wire [`DL_JOB_W-1:0] rq_job[0:NCELLS-1];
   wire [`DL_JOB_W-1:0] c_cmp_job[0:NCELLS-1];
-  wire [NCELLS-1:0] c_cmp_has_job = cell_cmp_has_job;
   wire [`DL_STATUS_W-1:0] c_cmp_status[0:NCELLS-1];
   wire [`DL_CODE_W-1:0] c_cmp_code[0:NCELLS-1];
   wire [`DL_FLAGS_W-1:0] c_cmp_flags[0:NCELLS-1];
   wire [`DL_REC_TAG_W-1:0] c_cmp_tag[0:NCELLS-1];
   wire [`DL_REC_SLOT_W-1:0] c_cmp_slot[0:NCELLS-1];
   wire [`DL_REC_WORD_W-1:0] c_cmp_res[0:NCELLS-1];
+  wire [WORD_W-1:0] c_cmp_iters[0:NCELLS-1];
+  wire [WORD_W-1:0] c_cmp_degraded[0:NCELLS-1];
   wire [`DL_COUNTER_W-1:0] c_cmp_age[0:NCELLS-1];
+  wire [DEADLINE_W-1:0] c_cmp_deadline[0:NCELLS-1];
   wire [AW-1:0] c_cmp_err_addr[0:NCELLS-1];
   wire [`DL_CODE_W-1:0] c_err_code[0:NCELLS-1];
   wire [AW-1:0] c_err_addr[0:NCELLS-1];
@@ -122,7 +131,10 @@ module dl_jobq_arb (
       assign c_cmp_tag[c] = cell_cmp_tag[c*`DL_REC_TAG_W+:`DL_REC_TAG_W];
       assign c_cmp_slot[c] = cell_cmp_slot[c*`DL_REC_SLOT_W+:`DL_REC_SLOT_W];
       assign c_cmp_res[c] = cell_cmp_res[c*`DL_REC_WORD_W+:`DL_REC_WORD_W];
+      assign c_cmp_iters[c] = cell_cmp_iters[c*WORD_W+:WORD_W];
+      assign c_cmp_degraded[c] = cell_cmp_degraded[c*WORD_W+:WORD_W];
       assign c_cmp_age[c] = cell_cmp_age[c*`DL_COUNTER_W+:`DL_COUNTER_W];
+      assign c_cmp_deadline[c] = cell_cmp_deadline[c*DEADLINE_W+:DEADLINE_W];
       assign c_cmp_err_addr[c] = cell_cmp_err_addr[c*AW+:AW];
       assign c_err_code[c] = cell_err_code[c*`DL_CODE_W+:`DL_CODE_W];
       assign c_err_addr[c] = cell_err_addr[c*AW+:AW];
@@ -240,9 +252,12 @@ module dl_jobq_arb (
   assign kill_job   = kill_job_reg;
 
   // Completions, held in a register until dl_cmpl takes them
+  // A record ages on here as it does at the cell's edge, and its deadline
+  // still applies. When the age has reached the deadline and dl_cmpl does not
+  // take the record, the record is flagged, the deadline is dropped, and the
+  // cell counts the miss from cmp_missed.
   reg cmp_valid_reg;
   reg [`DL_JOB_W-1:0] cmp_job_reg;
-  reg cmp_has_job_reg;
   reg [`DL_CELL_W-1:0] cmp_cell_reg;
   reg [`DL_STATUS_W-1:0] cmp_status_reg;
   reg [`DL_CODE_W-1:0] cmp_code_reg;
@@ -250,13 +265,19 @@ module dl_jobq_arb (
   reg [`DL_REC_TAG_W-1:0] cmp_tag_reg;
   reg [`DL_REC_SLOT_W-1:0] cmp_slot_reg;
   reg [`DL_REC_WORD_W-1:0] cmp_res_reg;
+  reg [WORD_W-1:0] cmp_iters_reg;
+  reg [WORD_W-1:0] cmp_degraded_reg;
   reg [`DL_COUNTER_W-1:0] cmp_age_reg;
+  reg [DEADLINE_W-1:0] cmp_deadline_reg;
   reg [AW-1:0] cmp_err_addr_reg;
   reg [`DL_CELL_W-1:0] cmp_pointer_reg;
+  reg [NCELLS-1:0] cmp_missed_reg;
 
   wire [`DL_CELL_W:0] cmp_pick = pick(cmp_req, cmp_pointer_reg);
   wire [`DL_CELL_W-1:0] cmp_pick_cell = cmp_pick[`DL_CELL_W-1:0];
   wire cmp_load = cmp_pick[`DL_CELL_W] && (!cmp_valid_reg || cmp_ready);
+  wire cmp_miss_now = cmp_valid_reg && !cmp_ready && cmp_deadline_reg != {DEADLINE_W{1'b0}} &&
+      cmp_age_reg >= cmp_deadline_reg;
 
   always @(*) begin
     cmp_ack = {{(NCELLS - 1) {1'b0}}, cmp_load} << cmp_pick_cell;
@@ -266,7 +287,6 @@ module dl_jobq_arb (
     if (!rst_n) begin
       cmp_valid_reg <= 1'b0;
       cmp_job_reg <= {`DL_JOB_W{1'b0}};
-      cmp_has_job_reg <= 1'b0;
       cmp_cell_reg <= {`DL_CELL_W{1'b0}};
       cmp_status_reg <= {`DL_STATUS_W{1'b0}};
       cmp_code_reg <= {`DL_CODE_W{1'b0}};
@@ -274,14 +294,19 @@ module dl_jobq_arb (
       cmp_tag_reg <= {`DL_REC_TAG_W{1'b0}};
       cmp_slot_reg <= {`DL_REC_SLOT_W{1'b0}};
       cmp_res_reg <= {`DL_REC_WORD_W{1'b0}};
+      cmp_iters_reg <= {WORD_W{1'b0}};
+      cmp_degraded_reg <= {WORD_W{1'b0}};
       cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
+      cmp_deadline_reg <= {DEADLINE_W{1'b0}};
       cmp_err_addr_reg <= {AW{1'b0}};
       cmp_pointer_reg <= {`DL_CELL_W{1'b0}};
+      cmp_missed_reg <= {NCELLS{1'b0}};
     end else begin
+      cmp_missed_reg <= {{(NCELLS - 1) {1'b0}}, cmp_miss_now} << cmp_cell_reg;
+
       if (cmp_load) begin
         cmp_valid_reg <= 1'b1;
         cmp_job_reg <= c_cmp_job[cmp_pick_cell];
-        cmp_has_job_reg <= c_cmp_has_job[cmp_pick_cell];
         cmp_cell_reg <= cmp_pick_cell;
         cmp_status_reg <= c_cmp_status[cmp_pick_cell];
         cmp_code_reg <= c_cmp_code[cmp_pick_cell];
@@ -289,20 +314,28 @@ module dl_jobq_arb (
         cmp_tag_reg <= c_cmp_tag[cmp_pick_cell];
         cmp_slot_reg <= c_cmp_slot[cmp_pick_cell];
         cmp_res_reg <= c_cmp_res[cmp_pick_cell];
+        cmp_iters_reg <= c_cmp_iters[cmp_pick_cell];
+        cmp_degraded_reg <= c_cmp_degraded[cmp_pick_cell];
         cmp_age_reg <= c_cmp_age[cmp_pick_cell];
+        cmp_deadline_reg <= c_cmp_deadline[cmp_pick_cell];
         cmp_err_addr_reg <= c_cmp_err_addr[cmp_pick_cell];
         cmp_pointer_reg <= cmp_pick_cell + 1'b1;
       end else if (cmp_ready) begin
         cmp_valid_reg <= 1'b0;
-      end else if (cmp_valid_reg && cmp_age_reg != {`DL_COUNTER_W{1'b1}}) begin
-        cmp_age_reg <= cmp_age_reg + 1'b1;
+      end else if (cmp_valid_reg) begin
+        if (cmp_age_reg != {`DL_COUNTER_W{1'b1}}) begin
+          cmp_age_reg <= cmp_age_reg + 1'b1;
+        end
+        if (cmp_miss_now) begin
+          cmp_flags_reg[FLAG_MISSED] <= 1'b1;
+          cmp_deadline_reg <= {DEADLINE_W{1'b0}};
+        end
       end
     end
   end
 
   assign cmp_valid = cmp_valid_reg;
   assign cmp_job = cmp_job_reg;
-  assign cmp_has_job = cmp_has_job_reg;
   assign cmp_cell = cmp_cell_reg;
   assign cmp_status = cmp_status_reg;
   assign cmp_code = cmp_code_reg;
@@ -310,8 +343,11 @@ module dl_jobq_arb (
   assign cmp_tag = cmp_tag_reg;
   assign cmp_slot = cmp_slot_reg;
   assign cmp_res = cmp_res_reg;
+  assign cmp_iters = cmp_iters_reg;
+  assign cmp_degraded = cmp_degraded_reg;
   assign cmp_age = cmp_age_reg;
   assign cmp_err_addr = cmp_err_addr_reg;
+  assign cmp_missed = cmp_missed_reg;
 
   // Ring errors to dl_regs, one per cycle
   reg err_valid_reg;

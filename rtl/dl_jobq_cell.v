@@ -37,6 +37,7 @@ module dl_jobq_cell (
     input wire [`DL_RING_IDX_W-1:0] cring_prod,
 
     output wire [`DL_RING_IDX_W-1:0] dring_cons,
+    output wire                      dring_reading,
     output wire                      busy,
     output wire                      aborting,
     output wire                      dlmiss,
@@ -137,16 +138,19 @@ module dl_jobq_cell (
 
     output wire                      cmp_req,
     output wire [     `DL_JOB_W-1:0] cmp_job,
-    output wire                      cmp_has_job,
     output wire [  `DL_STATUS_W-1:0] cmp_status,
     output wire [    `DL_CODE_W-1:0] cmp_code,
     output wire [   `DL_FLAGS_W-1:0] cmp_flags,
     output wire [ `DL_REC_TAG_W-1:0] cmp_tag,
     output wire [`DL_REC_SLOT_W-1:0] cmp_slot,
     output wire [`DL_REC_WORD_W-1:0] cmp_res,
+    output wire [`DL_REC_WORD_W-1:0] cmp_iters,
+    output wire [`DL_REC_WORD_W-1:0] cmp_degraded,
     output wire [ `DL_COUNTER_W-1:0] cmp_age,
+    output wire [`DL_DEADLINE_W-1:0] cmp_deadline,
     output wire [    `DL_ADDR_W-1:0] cmp_err_addr,
     input  wire                      cmp_ack,
+    input  wire                      cmp_missed,
 
     input wire retire_valid,
     input wire retire_failed,
@@ -159,7 +163,13 @@ module dl_jobq_cell (
     output wire in_flight,
 
     input wire                 chan_singular_valid,
-    input wire [`DL_JOB_W-1:0] chan_singular_job
+    input wire [`DL_JOB_W-1:0] chan_singular_job,
+
+    // REs leaving the search
+    input wire                   racc_valid,
+    input wire [  `DL_JOB_W-1:0] racc_job,
+    input wire [`DL_ITERS_W-1:0] racc_iters,
+    input wire                   racc_degraded
 );
 
   localparam IW = `DL_RING_IDX_W;
@@ -216,7 +226,6 @@ module dl_jobq_cell (
   wire slot_miss_now[0:`DL_CELL_SLOTS-1];
   wire slot_drop[0:`DL_CELL_SLOTS-1];
   wire [`DL_ADDR_W-1:0] slot_desc_addr[0:`DL_CELL_SLOTS-1];
-  wire rec_has_desc[0:`DL_CELL_SLOTS-1];
   wire rec_missed[0:`DL_CELL_SLOTS-1];
   wire rec_singular[0:`DL_CELL_SLOTS-1];
   wire [`DL_STATUS_W-1:0] rec_status[0:`DL_CELL_SLOTS-1];
@@ -225,6 +234,8 @@ module dl_jobq_cell (
   wire [`DL_REC_TAG_W-1:0] rec_tag[0:`DL_CELL_SLOTS-1];
   wire [`DL_REC_SLOT_W-1:0] rec_slot[0:`DL_CELL_SLOTS-1];
   wire [`DL_REC_WORD_W-1:0] rec_res[0:`DL_CELL_SLOTS-1];
+  wire [`DL_REC_WORD_W-1:0] rec_iters[0:`DL_CELL_SLOTS-1];
+  wire [`DL_REC_WORD_W-1:0] rec_degraded[0:`DL_CELL_SLOTS-1];
   wire [`DL_COUNTER_W-1:0] rec_age[0:`DL_CELL_SLOTS-1];
   wire [`DL_DEADLINE_W-1:0] rec_deadline[0:`DL_CELL_SLOTS-1];
 
@@ -309,7 +320,13 @@ module dl_jobq_cell (
   wire admit_live = slot_state[admit_slot_reg] == JOB_ADMIT && !slot_killed[admit_slot_reg];
   wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
 
-  wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted != {IW{1'b0}} &&
+  // Posted descriptors beyond the ring size are never fetched
+  // With a power-of-two size, a count above it sets the size bit and a lower
+  // bit together, so no compare is needed behind the context inputs.
+  wire posted_over = |(posted & dring_size) && |(posted & (dring_size - one_idx));
+  wire posted_fetchable = posted != {IW{1'b0}} && !posted_over;
+
+  wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted_fetchable &&
       can_reserve && !buffer_busy && (slot0_open || slot1_open);
 
   // Input stage
@@ -379,6 +396,26 @@ module dl_jobq_cell (
   wire cmp_miss_now;
   wire cmp_load = (slot_ready || unread_ready) && (!cmp_req_reg || cmp_ack);
   wire cmp_take_slot = cmp_load && slot_ready;
+
+  // Search results, registered as they enter
+  reg racc_valid_reg;
+  reg [`DL_JOB_W-1:0] racc_job_reg;
+  reg [`DL_ITERS_W-1:0] racc_iters_reg;
+  reg racc_degraded_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      racc_valid_reg <= 1'b0;
+      racc_job_reg <= {`DL_JOB_W{1'b0}};
+      racc_iters_reg <= {`DL_ITERS_W{1'b0}};
+      racc_degraded_reg <= 1'b0;
+    end else begin
+      racc_valid_reg <= racc_valid;
+      racc_job_reg <= racc_job;
+      racc_iters_reg <= racc_iters;
+      racc_degraded_reg <= racc_degraded;
+    end
+  end
 
   // A slot without a completion retires as soon as it is done
   wire drop0 = slot_drop[0];
@@ -485,6 +522,7 @@ module dl_jobq_cell (
       .cons_index(cons_index),
       .reserved_count(reserved_count),
       .posted(posted),
+      .reading(dring_reading),
       .abort_active(abort_active),
       .abort_index(abort_index),
       .abort_now(abort_now),
@@ -497,11 +535,14 @@ module dl_jobq_cell (
   );
 
   // Completion order and deadline miss report
-  // A waiting record and a slot can miss in the same cycle, and the report
-  // takes one miss per cycle, so the other waits a cycle
+  // A slot, the record at the cell's edge and the record in the arbiter can
+  // miss in the same cycle, and the report takes one miss per cycle, so the
+  // others wait. The arbiter's miss comes from a register of the parent and
+  // goes into the count without a flop of ours, which keeps its report only
+  // one cycle behind the others.
   wire [MISS_OWED_W-1:0] miss_count = miss_owed_reg +
       {{(MISS_OWED_W - 1) {1'b0}}, slot_miss_now[0] || slot_miss_now[1]} +
-      {{(MISS_OWED_W - 1) {1'b0}}, cmp_miss_now};
+      {{(MISS_OWED_W - 1) {1'b0}}, cmp_miss_now} + {{(MISS_OWED_W - 1) {1'b0}}, cmp_missed};
   wire miss_report = miss_count != {MISS_OWED_W{1'b0}};
 
   always @(posedge clk) begin
@@ -576,6 +617,10 @@ module dl_jobq_cell (
           .turn_done_res(turn_done_res),
           .chan_singular_valid(chan_singular_valid),
           .chan_singular_job(chan_singular_job),
+          .racc_valid(racc_valid_reg),
+          .racc_job(racc_job_reg),
+          .racc_iters(racc_iters_reg),
+          .racc_degraded(racc_degraded_reg),
           .kill_ack(kill_ack[slot]),
           .completion_taken(cmp_take_slot && cmp_slot_sel == SLOT_INDEX),
           .miss_block(miss_block),
@@ -590,7 +635,6 @@ module dl_jobq_cell (
           .miss_now(slot_miss_now[slot]),
           .drop(slot_drop[slot]),
           .desc_addr(slot_desc_addr[slot]),
-          .rec_has_desc(rec_has_desc[slot]),
           .rec_missed(rec_missed[slot]),
           .rec_singular(rec_singular[slot]),
           .rec_status(rec_status[slot]),
@@ -599,6 +643,8 @@ module dl_jobq_cell (
           .rec_tag(rec_tag[slot]),
           .rec_slot(rec_slot[slot]),
           .rec_res(rec_res[slot]),
+          .rec_iters(rec_iters[slot]),
+          .rec_degraded(rec_degraded[slot]),
           .rec_age(rec_age[slot]),
           .rec_deadline(rec_deadline[slot])
       );
@@ -752,15 +798,19 @@ module dl_jobq_cell (
   // The record holds the age it had in the slot and counts on while it waits
   // for the arbiter. Its deadline still runs meanwhile, so a record whose age
   // reaches the deadline before the arbiter takes it is flagged and counted as
-  // a miss, as it would have been in the slot.
+  // a miss, as it would have been in the slot. The job has finished by then,
+  // so the miss kills nothing and the status stays, with or without
+  // abort_on_deadline. The arbiter applies the same rule to the record it
+  // holds for dl_cmpl and reports its misses back on cmp_missed.
   reg [`DL_JOB_W-1:0] cmp_job_reg;
-  reg cmp_has_job_reg;
   reg [`DL_STATUS_W-1:0] cmp_status_reg;
   reg [`DL_CODE_W-1:0] cmp_code_reg;
   reg [`DL_FLAGS_W-1:0] cmp_flags_reg;
   reg [`DL_REC_TAG_W-1:0] cmp_tag_reg;
   reg [`DL_REC_SLOT_W-1:0] cmp_slot_reg;
   reg [`DL_REC_WORD_W-1:0] cmp_res_reg;
+  reg [`DL_REC_WORD_W-1:0] cmp_iters_reg;
+  reg [`DL_REC_WORD_W-1:0] cmp_degraded_reg;
   reg [`DL_COUNTER_W-1:0] cmp_age_reg;
   reg [`DL_ADDR_W-1:0] cmp_err_addr_reg;
   reg [`DL_DEADLINE_W-1:0] cmp_deadline_reg;
@@ -773,20 +823,20 @@ module dl_jobq_cell (
     if (!rst_n) begin
       cmp_req_reg <= 1'b0;
       cmp_job_reg <= {`DL_JOB_W{1'b0}};
-      cmp_has_job_reg <= 1'b0;
       cmp_status_reg <= {`DL_STATUS_W{1'b0}};
       cmp_code_reg <= {`DL_CODE_W{1'b0}};
       cmp_flags_reg <= {`DL_FLAGS_W{1'b0}};
       cmp_tag_reg <= {`DL_REC_TAG_W{1'b0}};
       cmp_slot_reg <= {`DL_REC_SLOT_W{1'b0}};
       cmp_res_reg <= {`DL_REC_WORD_W{1'b0}};
+      cmp_iters_reg <= {`DL_REC_WORD_W{1'b0}};
+      cmp_degraded_reg <= {`DL_REC_WORD_W{1'b0}};
       cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
       cmp_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       cmp_deadline_reg <= {`DL_DEADLINE_W{1'b0}};
     end else if (cmp_load) begin
       cmp_req_reg <= 1'b1;
       cmp_job_reg <= {cell_index, cmp_slot_sel};
-      cmp_has_job_reg <= !cmp_unread && rec_has_desc[cmp_slot_sel];
       cmp_status_reg <= cmp_unread ? `DL_ST_ABORTED : rec_status[cmp_slot_sel];
       cmp_code_reg <= cmp_unread ? CODE_ABORT_UNREAD : rec_code[cmp_slot_sel];
       cmp_flags_reg <= cmp_unread ? {`DL_FLAGS_W{1'b0}} :
@@ -794,6 +844,8 @@ module dl_jobq_cell (
       cmp_tag_reg <= cmp_unread ? {`DL_REC_TAG_W{1'b0}} : rec_tag[cmp_slot_sel];
       cmp_slot_reg <= cmp_unread ? {`DL_REC_SLOT_W{1'b0}} : rec_slot[cmp_slot_sel];
       cmp_res_reg <= cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_res[cmp_slot_sel];
+      cmp_iters_reg <= cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_iters[cmp_slot_sel];
+      cmp_degraded_reg <= cmp_unread ? {`DL_REC_WORD_W{1'b0}} : rec_degraded[cmp_slot_sel];
       cmp_age_reg <= cmp_unread ? now_reg - doorbell_time : rec_age[cmp_slot_sel];
       cmp_err_addr_reg <= cmp_unread ? cons_addr : rec_err_addr[cmp_slot_sel];
       cmp_deadline_reg <= cmp_unread ? {`DL_DEADLINE_W{1'b0}} : rec_deadline[cmp_slot_sel];
@@ -845,14 +897,16 @@ module dl_jobq_cell (
 
   assign cmp_req = cmp_req_reg;
   assign cmp_job = cmp_job_reg;
-  assign cmp_has_job = cmp_has_job_reg;
   assign cmp_status = cmp_status_reg;
   assign cmp_code = cmp_code_reg;
   assign cmp_flags = cmp_flags_reg;
   assign cmp_tag = cmp_tag_reg;
   assign cmp_slot = cmp_slot_reg;
   assign cmp_res = cmp_res_reg;
+  assign cmp_iters = cmp_iters_reg;
+  assign cmp_degraded = cmp_degraded_reg;
   assign cmp_age = cmp_age_reg;
+  assign cmp_deadline = cmp_deadline_reg;
   assign cmp_err_addr = cmp_err_addr_reg;
 
   assign in_flight = !cell_idle;

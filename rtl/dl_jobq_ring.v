@@ -4,7 +4,8 @@
 // The consumer index steps on every descriptor read that returns, and on
 // every unread descriptor an abort completes. Each fetch reserves a
 // completion entry until its record retires. The oldest of four doorbell
-// records gives the doorbell time of the next fetch.
+// records that lies beyond the consumer index gives the doorbell time of the
+// next fetch.
 
 `include "dl_defs.vh"
 
@@ -34,14 +35,15 @@ module dl_jobq_ring (
     input wire                  retire_failed,
     input wire                  retire_drop,
 
-    output wire [ `DL_RING_IDX_W-1:0] cons_index,
-    output wire [ `DL_RING_IDX_W-1:0] reserved_count,
-    output wire [ `DL_RING_IDX_W-1:0] posted,
-    output wire                       abort_active,
-    output wire [ `DL_RING_IDX_W-1:0] abort_index,
-    output wire                       abort_now,
-    output wire                       fetch_stop,
-    output wire [`DL_COUNTER_W-1:0] doorbell_time,
+    output wire [`DL_RING_IDX_W-1:0] cons_index,
+    output wire [`DL_RING_IDX_W-1:0] reserved_count,
+    output wire [`DL_RING_IDX_W-1:0] posted,
+    output wire                      reading,
+    output wire                      abort_active,
+    output wire [`DL_RING_IDX_W-1:0] abort_index,
+    output wire                      abort_now,
+    output wire                      fetch_stop,
+    output wire [ `DL_COUNTER_W-1:0] doorbell_time,
 
     // Ring error report
     output wire                  err_req,
@@ -55,6 +57,7 @@ module dl_jobq_ring (
   localparam RECORD_COUNT_W = 3;
   localparam RECORD_INDEX_W = 2;
   localparam [RECORD_COUNT_W-1:0] RECORDS_FULL = NRECORDS;
+  localparam [RECORD_COUNT_W-1:0] ONE_RECORD = 1;
 
   localparam [`DL_CODE_W-1:0] ERR_DESC_READ = `DL_RERR_DESC_READ;
   localparam [`DL_CODE_W-1:0] ERR_DESC_WINDOW = `DL_RERR_DESC_WINDOW;
@@ -76,6 +79,7 @@ module dl_jobq_ring (
   reg [`DL_CODE_W-1:0] err_code_reg;
   reg [`DL_ADDR_W-1:0] err_addr_reg;
   reg fetch_stop_reg;
+  reg reading_reg;
 
   // Doorbell records
   reg [IW-1:0] record_index_reg[0:NRECORDS-1];
@@ -108,6 +112,7 @@ module dl_jobq_ring (
       abort_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       err_req_reg <= 1'b0;
       fetch_stop_reg <= 1'b0;
+      reading_reg <= 1'b0;
       err_code_reg <= {`DL_CODE_W{1'b0}};
       err_addr_reg <= {`DL_ADDR_W{1'b0}};
       record_count_reg <= {RECORD_COUNT_W{1'b0}};
@@ -123,6 +128,13 @@ module dl_jobq_ring (
         cons_reg <= abort_index_reg;
       end else if (cons_step_fetch || unread_taken) begin
         cons_reg <= (cons_reg + one_idx) & dring_mask;
+      end
+
+      // Descriptor read open, from its grant until its status steps the index
+      if (grant_fetch) begin
+        reading_reg <= 1'b1;
+      end else if (desc_status) begin
+        reading_reg <= 1'b0;
       end
 
       // Reserved completion entries
@@ -191,14 +203,21 @@ module dl_jobq_ring (
     end
   end
 
-  // Oldest head record gives the doorbell time
-  assign doorbell_time = (record_count_reg != {RECORD_COUNT_W{1'b0}}) ? record_time_reg[0] : now;
+  // Doorbell time of the descriptor at the consumer index
+  // The head record is dropped at the edge after the consumer index reaches
+  // it, so in that cycle the next record already covers the descriptor. Both
+  // indices stay inside the ring mask, which makes a plain compare enough.
+  wire head_live = record_count_reg != {RECORD_COUNT_W{1'b0}} && record_index_reg[0] != cons_reg;
+  wire next_live = record_count_reg > ONE_RECORD;
+
+  assign doorbell_time = head_live ? record_time_reg[0] : next_live ? record_time_reg[1] : now;
 
   assign cons_index = cons_reg;
   assign reserved_count = reserved_reg;
   assign abort_active = aborting_reg;
   assign abort_index = abort_index_reg;
   assign fetch_stop = fetch_stop_reg;
+  assign reading = reading_reg;
   assign err_req = err_req_reg;
   assign err_code = err_code_reg;
   assign err_addr = err_addr_reg;

@@ -1,9 +1,11 @@
 // One job slot of a cell: job state, completion record, kills and deadline
 //
 // A slot holds one job from its descriptor fetch until its completion has
-// been issued. We collect the job's status, tag, results and age here, turn
-// read and write errors, aborts and deadline overruns into kills, and count
-// the turns and IQ reads still out so the job drains cleanly.
+// been issued. We collect the job's status, tag, results, search counts and
+// age here, turn read and write errors, aborts and deadline overruns into
+// kills, and count the turns and IQ reads still out so the job drains cleanly.
+// The search counts start from zero with every descriptor, so they leave with
+// the record and nothing of a dropped job reaches the next one.
 
 `include "dl_defs.vh"
 
@@ -65,6 +67,12 @@ module dl_jobq_slot #(
     input wire                 chan_singular_valid,
     input wire [`DL_JOB_W-1:0] chan_singular_job,
 
+    // REs leaving the search
+    input wire                   racc_valid,
+    input wire [  `DL_JOB_W-1:0] racc_job,
+    input wire [`DL_ITERS_W-1:0] racc_iters,
+    input wire                   racc_degraded,
+
     // Kill and completion
     input wire kill_ack,
     input wire completion_taken,
@@ -83,7 +91,6 @@ module dl_jobq_slot #(
     output wire [`DL_ADDR_W-1:0] desc_addr,
 
     // Completion record
-    output wire                      rec_has_desc,
     output wire                      rec_missed,
     output wire                      rec_singular,
     output wire [  `DL_STATUS_W-1:0] rec_status,
@@ -92,6 +99,8 @@ module dl_jobq_slot #(
     output wire [ `DL_REC_TAG_W-1:0] rec_tag,
     output wire [`DL_REC_SLOT_W-1:0] rec_slot,
     output wire [`DL_REC_WORD_W-1:0] rec_res,
+    output wire [`DL_REC_WORD_W-1:0] rec_iters,
+    output wire [`DL_REC_WORD_W-1:0] rec_degraded,
     output wire [ `DL_COUNTER_W-1:0] rec_age,
     output wire [`DL_DEADLINE_W-1:0] rec_deadline
 );
@@ -122,7 +131,6 @@ module dl_jobq_slot #(
   reg killed_reg;
   reg kill_pending_reg;
   reg no_completion_reg;
-  reg has_desc_reg;
   reg urgent_reg;
   reg missed_reg;
   reg singular_reg;
@@ -134,6 +142,8 @@ module dl_jobq_slot #(
   reg [`DL_REC_TAG_W-1:0] tag_reg;
   reg [`DL_REC_SLOT_W-1:0] slot_reg;
   reg [`DL_REC_WORD_W-1:0] res_reg;
+  reg [`DL_REC_WORD_W-1:0] iters_reg;
+  reg [`DL_REC_WORD_W-1:0] degraded_reg;
   reg [`DL_COUNTER_W-1:0] age_reg;
   reg [`DL_DEADLINE_W-1:0] deadline_reg;
   reg [TURNS_OUT_W-1:0] turns_out_reg;
@@ -152,6 +162,7 @@ module dl_jobq_slot #(
   wire rds_data_error = rds_mine && rds_error &&
       (rds_dest == `DL_RD_IQ || rds_dest == `DL_RD_HSTORE || rds_dest == `DL_RD_NOISE);
   wire done_mine = turn_done_valid && turn_done_job == job;
+  wire racc_mine = racc_valid && racc_job == job;
   wire chk_mine = chk_done && state_reg == JOB_CHECK;
   wire check_pass = chk_mine && chk_status == `DL_ST_OK && !killed_reg;
 
@@ -225,7 +236,6 @@ module dl_jobq_slot #(
       killed_reg <= 1'b0;
       kill_pending_reg <= 1'b0;
       no_completion_reg <= 1'b0;
-      has_desc_reg <= 1'b0;
       urgent_reg <= 1'b0;
       missed_reg <= 1'b0;
       singular_reg <= 1'b0;
@@ -237,6 +247,8 @@ module dl_jobq_slot #(
       tag_reg <= {`DL_REC_TAG_W{1'b0}};
       slot_reg <= {`DL_REC_SLOT_W{1'b0}};
       res_reg <= {`DL_REC_WORD_W{1'b0}};
+      iters_reg <= {`DL_REC_WORD_W{1'b0}};
+      degraded_reg <= {`DL_REC_WORD_W{1'b0}};
       age_reg <= {`DL_COUNTER_W{1'b0}};
       deadline_reg <= {`DL_DEADLINE_W{1'b0}};
       turns_out_reg <= {TURNS_OUT_W{1'b0}};
@@ -278,6 +290,12 @@ module dl_jobq_slot #(
         res_reg <= res_reg + {{(`DL_REC_WORD_W - `DL_TURN_RES_W) {1'b0}}, turn_done_res};
       end
 
+      // Iterations and degraded REs of the job's own REs
+      if (racc_mine) begin
+        iters_reg <= iters_reg + {{(`DL_REC_WORD_W - `DL_ITERS_W) {1'b0}}, racc_iters};
+        degraded_reg <= degraded_reg + {{(`DL_REC_WORD_W - 1) {1'b0}}, racc_degraded};
+      end
+
       case (state_reg)
         JOB_FREE: begin
           if (start) begin
@@ -285,7 +303,6 @@ module dl_jobq_slot #(
             killed_reg <= 1'b0;
             kill_pending_reg <= 1'b0;
             no_completion_reg <= 1'b0;
-            has_desc_reg <= 1'b0;
             urgent_reg <= start_urgent;
             missed_reg <= 1'b0;
             singular_reg <= 1'b0;
@@ -297,6 +314,8 @@ module dl_jobq_slot #(
             tag_reg <= {`DL_REC_TAG_W{1'b0}};
             slot_reg <= {`DL_REC_SLOT_W{1'b0}};
             res_reg <= {`DL_REC_WORD_W{1'b0}};
+            iters_reg <= {`DL_REC_WORD_W{1'b0}};
+            degraded_reg <= {`DL_REC_WORD_W{1'b0}};
             age_reg <= now - doorbell_time;
             deadline_reg <= deadline_default;
             turns_out_reg <= {TURNS_OUT_W{1'b0}};
@@ -313,16 +332,14 @@ module dl_jobq_slot #(
               status_reg <= `DL_ST_ABORTED;
               code_reg <= rds_error ? CODE_ABORT_UNREAD : CODE_ABORT_READ;
               job_err_addr_reg <= desc_addr_reg;
-              has_desc_reg <= !rds_error;
               if (!rds_error) begin
                 tag_reg  <= desc_tag;
                 slot_reg <= desc_slot;
               end
             end else begin
               state_reg <= JOB_CHECK;
-              has_desc_reg <= 1'b1;
-              tag_reg <= desc_tag;
-              slot_reg <= desc_slot;
+              tag_reg   <= desc_tag;
+              slot_reg  <= desc_slot;
               if (desc_deadline != {`DL_DEADLINE_W{1'b0}}) begin
                 deadline_reg <= desc_deadline;
               end
@@ -383,7 +400,6 @@ module dl_jobq_slot #(
   assign urgent = urgent_reg;
   assign desc_addr = desc_addr_reg;
 
-  assign rec_has_desc = has_desc_reg;
   assign rec_missed = missed_reg;
   assign rec_singular = singular_reg;
   assign rec_status = status_reg;
@@ -392,6 +408,8 @@ module dl_jobq_slot #(
   assign rec_tag = tag_reg;
   assign rec_slot = slot_reg;
   assign rec_res = res_reg;
+  assign rec_iters = iters_reg;
+  assign rec_degraded = degraded_reg;
   assign rec_age = age_reg;
   assign rec_deadline = (validated_reg && !missed_reg) ? deadline_reg : {`DL_DEADLINE_W{1'b0}};
 

@@ -61,6 +61,7 @@ module dl_regs #(
     input wire [               `DL_NCELLS-1:0] cell_busy,
     input wire [               `DL_NCELLS-1:0] cell_aborting,
     input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_cons,
+    input wire [               `DL_NCELLS-1:0] cell_dring_reading,
     input wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_cring_prod,
     input wire [               `DL_NCELLS-1:0] irq_cmpl_set,
     input wire [               `DL_NCELLS-1:0] irq_dlmiss_set,
@@ -181,6 +182,7 @@ module dl_regs #(
   reg w_full_reg;
   reg [`DL_AXIL_DATA_W-1:0] w_data_reg;
   reg w_strb_full_reg;
+  reg w_size_legal_reg;
   reg bvalid_reg;
 
   // AXI4-Lite read capture
@@ -216,8 +218,7 @@ module dl_regs #(
 
   reg [NCELLS-1:0] abort_start_reg;
   reg [NCELLS-1:0] doorbell_reg;
-  reg [NCELLS-1:0] dring_clear_reg;
-  reg [NCELLS-1:0] cring_clear_reg;
+  reg [NCELLS-1:0] busy_reg;
 
   // Handshakes
   wire aw_fire = s_axil_awvalid && s_axil_awready;
@@ -246,10 +247,10 @@ module dl_regs #(
   wire [DW-1:0] wdata = w_data_reg;
   wire write_ok = write_apply && w_strb_full_reg;
 
-  // Legal ring size, a power of two from 2 to 1024
-  wire [DW-1:0] wdata_minus_one = wdata - 1'b1;
-  wire size_legal = (wdata[DW-1:IW] == {(DW - IW) {1'b0}}) && (wdata[IW-1:1] != {(IW - 1) {1'b0}}) &&
-      ((wdata & wdata_minus_one) == {DW{1'b0}});
+  // Legal ring size, a power of two from 2 to 1024, judged as the data arrives
+  wire [DW-1:0] s_wdata_minus_one = s_axil_wdata - 1'b1;
+  wire s_size_legal = (s_axil_wdata[DW-1:IW] == {(DW - IW) {1'b0}}) &&
+      (s_axil_wdata[IW-1:1] != {(IW - 1) {1'b0}}) && ((s_axil_wdata & s_wdata_minus_one) == {DW{1'b0}});
   wire weight_legal = (wdata != {DW{1'b0}}) && (wdata <= {{(DW - `DL_WEIGHT_W) {1'b0}}, WEIGHT_MAX});
 
   // Selected cell views for the write path
@@ -259,10 +260,17 @@ module dl_regs #(
   wire [IW-1:0] sel_cring_mask = sel_cring_size | (sel_cring_size - {{(IW - 1) {1'b0}}, 1'b1});
   wire [IW-1:0] sel_dring_cons = cell_dring_cons[write_cell*IW+:IW];
   wire [IW-1:0] new_prod = wdata[IW-1:0] & sel_dring_mask;
+  // DRING_CONS steps a few cycles after a descriptor's read data arrives, so
+  // the check counts a descriptor whose read is open as taken already. The
+  // limit moves up by one instead of the index, which keeps an adder off the
+  // path from the index input.
+  wire sel_dring_reading = cell_dring_reading[write_cell];
+  wire [IW-1:0] sel_dring_limit = sel_dring_size + {{(IW - 1) {1'b0}}, 1'b1};
   wire [IW-1:0] new_posted = (new_prod - sel_dring_cons) & sel_dring_mask;
-  wire doorbell_overrun = new_posted > sel_dring_size;
+  wire doorbell_overrun = sel_dring_reading ?
+      (new_posted == {IW{1'b0}} || new_posted > sel_dring_limit) : (new_posted > sel_dring_size);
   wire doorbell_moves = new_prod != dring_prod_reg[write_cell];
-  wire sel_locked = ctrl_enable_reg[write_cell] || cell_busy[write_cell];
+  wire sel_locked = ctrl_enable_reg[write_cell] || busy_reg[write_cell];
   wire sel_aborting = cell_aborting[write_cell];
 
   // Per-cell write strobes
@@ -270,6 +278,26 @@ module dl_regs #(
   always @(*) begin
     cell_write = {{(NCELLS - 1) {1'b0}}, write_ok && write_in_cells} << write_cell;
   end
+
+  // Ring size writes
+  // A legal size write clears the ring's indices at its own edge, so the
+  // clears leave in the cycle the write is applied. We lock on STATUS.busy of
+  // the cycle before, which keeps the busy input off these outputs. A disabled
+  // cell becomes busy only through an abort, a register write of its own, and
+  // the next write is applied late enough to see it.
+  wire write_size = write_ok && w_size_legal_reg;
+  reg [NCELLS-1:0] dring_size_write;
+  reg [NCELLS-1:0] cring_size_write;
+  always @(*) begin : size_writes
+    integer k;
+    for (k = 0; k < NCELLS; k = k + 1) begin
+      dring_size_write[k] = cell_write[k] && write_size && write_word == REG_DRING_SIZE &&
+          !ctrl_enable_reg[k] && !busy_reg[k];
+      cring_size_write[k] = cell_write[k] && write_size && write_word == REG_CRING_SIZE &&
+          !ctrl_enable_reg[k] && !busy_reg[k];
+    end
+  end
+
   wire [NCELLS-1:0] jobq_err_hit = {{(NCELLS - 1) {1'b0}}, jobq_err_valid} << jobq_err_cell;
   wire [NCELLS-1:0] cmpl_err_hit = {{(NCELLS - 1) {1'b0}}, cmpl_err_valid} << cmpl_err_cell;
 
@@ -281,6 +309,7 @@ module dl_regs #(
       w_full_reg <= 1'b0;
       w_data_reg <= {DW{1'b0}};
       w_strb_full_reg <= 1'b0;
+      w_size_legal_reg <= 1'b0;
       bvalid_reg <= 1'b0;
       ar_full_reg <= 1'b0;
       ar_addr_reg <= {(`DL_AXIL_ADDR_W - 2) {1'b0}};
@@ -297,6 +326,7 @@ module dl_regs #(
         w_full_reg <= 1'b1;
         w_data_reg <= s_axil_wdata;
         w_strb_full_reg <= (s_axil_wstrb == {(DW / 8) {1'b1}});
+        w_size_legal_reg <= s_size_legal;
       end else if (write_apply) begin
         w_full_reg <= 1'b0;
       end
@@ -357,13 +387,11 @@ module dl_regs #(
       end
       abort_start_reg <= {NCELLS{1'b0}};
       doorbell_reg <= {NCELLS{1'b0}};
-      dring_clear_reg <= {NCELLS{1'b0}};
-      cring_clear_reg <= {NCELLS{1'b0}};
+      busy_reg <= {NCELLS{1'b0}};
     end else begin
       abort_start_reg <= {NCELLS{1'b0}};
       doorbell_reg <= {NCELLS{1'b0}};
-      dring_clear_reg <= {NCELLS{1'b0}};
-      cring_clear_reg <= {NCELLS{1'b0}};
+      busy_reg <= cell_busy;
 
       for (n = 0; n < NCELLS; n = n + 1) begin
         // Register writes
@@ -393,10 +421,9 @@ module dl_regs #(
             REG_DRING_BASE_HI:
             if (!sel_locked) dring_base_reg[n][`DL_ADDR_W-1:DW] <= wdata[ADDR_HI_W-1:0];
             REG_DRING_SIZE: begin
-              if (!sel_locked && size_legal) begin
-                dring_size_reg[n]  <= wdata[IW-1:0];
-                dring_prod_reg[n]  <= {IW{1'b0}};
-                dring_clear_reg[n] <= 1'b1;
+              if (dring_size_write[n]) begin
+                dring_size_reg[n] <= wdata[IW-1:0];
+                dring_prod_reg[n] <= {IW{1'b0}};
               end
             end
             REG_DRING_PROD: begin
@@ -410,10 +437,9 @@ module dl_regs #(
             REG_CRING_BASE_HI:
             if (!sel_locked) cring_base_reg[n][`DL_ADDR_W-1:DW] <= wdata[ADDR_HI_W-1:0];
             REG_CRING_SIZE: begin
-              if (!sel_locked && size_legal) begin
-                cring_size_reg[n]  <= wdata[IW-1:0];
-                cring_cons_reg[n]  <= {IW{1'b0}};
-                cring_clear_reg[n] <= 1'b1;
+              if (cring_size_write[n]) begin
+                cring_size_reg[n] <= wdata[IW-1:0];
+                cring_cons_reg[n] <= {IW{1'b0}};
               end
             end
             REG_CRING_CONS: cring_cons_reg[n] <= wdata[IW-1:0] & sel_cring_mask;
@@ -596,8 +622,8 @@ module dl_regs #(
   assign global_enable = global_enable_reg;
   assign cell_abort_start = abort_start_reg;
   assign cell_doorbell = doorbell_reg;
-  assign cell_dring_clear = dring_clear_reg;
-  assign cell_cring_clear = cring_clear_reg;
+  assign cell_dring_clear = dring_size_write;
+  assign cell_cring_clear = cring_size_write;
   assign irq = irq_reg;
 
   // Protection and byte-lane address bits carry nothing here

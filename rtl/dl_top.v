@@ -106,6 +106,7 @@ module dl_top #(
 
   // Job queue
   wire [`DL_NCELLS*`DL_RING_IDX_W-1:0] cell_dring_cons;
+  wire [`DL_NCELLS-1:0] cell_dring_reading;
   wire [`DL_NCELLS-1:0] cell_busy;
   wire [`DL_NCELLS-1:0] cell_aborting;
   wire [`DL_NCELLS-1:0] irq_dlmiss_set;
@@ -166,7 +167,6 @@ module dl_top #(
   wire [`DL_JOB_W-1:0] kill_job;
   wire cmp_valid;
   wire [`DL_JOB_W-1:0] cmp_job;
-  wire cmp_has_job;
   wire [`DL_CELL_W-1:0] cmp_cell;
   wire [`DL_STATUS_W-1:0] cmp_status;
   wire [`DL_CODE_W-1:0] cmp_code;
@@ -174,6 +174,8 @@ module dl_top #(
   wire [31:0] cmp_tag;
   wire [15:0] cmp_slot;
   wire [31:0] cmp_res;
+  wire [`DL_REC_WORD_W-1:0] cmp_iters;
+  wire [`DL_REC_WORD_W-1:0] cmp_degraded;
   wire [31:0] cmp_age;
   wire [`DL_ADDR_W-1:0] cmp_err_addr;
   wire [`DL_NCELLS*`DL_COUNTER_W-1:0] cell_cnt_cycles;
@@ -444,6 +446,7 @@ module dl_top #(
       .cell_busy(cell_busy),
       .cell_aborting(cell_aborting),
       .cell_dring_cons(cell_dring_cons),
+      .cell_dring_reading(cell_dring_reading),
       .cell_cring_prod(cell_cring_prod),
       .irq_cmpl_set(irq_cmpl_set),
       .irq_dlmiss_set(irq_dlmiss_set),
@@ -487,6 +490,7 @@ module dl_top #(
       .cell_cring_cons(cell_cring_cons),
       .cell_cring_prod(cell_cring_prod),
       .cell_dring_cons(cell_dring_cons),
+      .cell_dring_reading(cell_dring_reading),
       .cell_busy(cell_busy),
       .cell_aborting(cell_aborting),
       .irq_dlmiss_set(irq_dlmiss_set),
@@ -577,7 +581,6 @@ module dl_top #(
       .cmp_valid(cmp_valid),
       .cmp_ready(cmp_ready),
       .cmp_job(cmp_job),
-      .cmp_has_job(cmp_has_job),
       .cmp_cell(cmp_cell),
       .cmp_status(cmp_status),
       .cmp_code(cmp_code),
@@ -585,6 +588,8 @@ module dl_top #(
       .cmp_tag(cmp_tag),
       .cmp_slot(cmp_slot),
       .cmp_res(cmp_res),
+      .cmp_iters(cmp_iters),
+      .cmp_degraded(cmp_degraded),
       .cmp_age(cmp_age),
       .cmp_err_addr(cmp_err_addr),
       .retire_valid(retire_valid),
@@ -593,8 +598,9 @@ module dl_top #(
       .chan_singular_valid(chan_singular_valid),
       .chan_singular_job(chan_singular_job),
       .racc_valid(racc_valid),
-      .racc_cell(racc_job[`DL_JOB_W-1:1]),
+      .racc_job(racc_job),
       .racc_iters(racc_iters),
+      .racc_degraded(racc_degraded),
       .cell_cnt_cycles(cell_cnt_cycles)
   );
 
@@ -1063,7 +1069,6 @@ module dl_top #(
       .cmp_valid(cmp_valid),
       .cmp_ready(cmp_ready),
       .cmp_job(cmp_job),
-      .cmp_has_job(cmp_has_job),
       .cmp_cell(cmp_cell),
       .cmp_status(cmp_status),
       .cmp_code(cmp_code),
@@ -1071,10 +1076,12 @@ module dl_top #(
       .cmp_tag(cmp_tag),
       .cmp_slot(cmp_slot),
       .cmp_res(cmp_res),
+      .cmp_iters(cmp_iters),
+      .cmp_degraded(cmp_degraded),
       .cmp_age(cmp_age),
       .cmp_err_addr(cmp_err_addr),
       .racc_valid(racc_valid),
-      .racc_job(racc_job),
+      .racc_cell(racc_job[`DL_JOB_W-1:1]),
       .racc_iters(racc_iters),
       .racc_degraded(racc_degraded),
       .wrc_valid(cmpl_wrc_valid),

@@ -65,7 +65,12 @@ module dl_jobq_cell_formal (
     input logic retire_failed,
     input logic err_ack,
     input logic chan_singular_valid,
-    input logic [`DL_JOB_W-1:0] chan_singular_job
+    input logic [`DL_JOB_W-1:0] chan_singular_job,
+    input logic cmp_missed,
+    input logic racc_valid,
+    input logic [`DL_JOB_W-1:0] racc_job,
+    input logic [`DL_ITERS_W-1:0] racc_iters,
+    input logic racc_degraded
 );
 
   localparam int IW = `DL_RING_IDX_W;
@@ -116,14 +121,16 @@ module dl_jobq_cell_formal (
   logic [`DL_CELL_SLOTS-1:0] kill_req;
   logic cmp_req;
   logic [`DL_JOB_W-1:0] cmp_job;
-  logic cmp_has_job;
   logic [`DL_STATUS_W-1:0] cmp_status;
   logic [`DL_CODE_W-1:0] cmp_code;
   logic [`DL_FLAGS_W-1:0] cmp_flags;
   logic [`DL_REC_TAG_W-1:0] cmp_tag;
   logic [`DL_REC_SLOT_W-1:0] cmp_slot;
   logic [`DL_REC_WORD_W-1:0] cmp_res;
+  logic [`DL_REC_WORD_W-1:0] cmp_iters;
+  logic [`DL_REC_WORD_W-1:0] cmp_degraded;
   logic [`DL_COUNTER_W-1:0] cmp_age;
+  logic [`DL_DEADLINE_W-1:0] cmp_deadline;
   logic [`DL_ADDR_W-1:0] cmp_err_addr;
   logic err_req;
   logic [`DL_CODE_W-1:0] err_code;
@@ -235,16 +242,19 @@ module dl_jobq_cell_formal (
       .kill_ack(kill_ack),
       .cmp_req(cmp_req),
       .cmp_job(cmp_job),
-      .cmp_has_job(cmp_has_job),
       .cmp_status(cmp_status),
       .cmp_code(cmp_code),
       .cmp_flags(cmp_flags),
       .cmp_tag(cmp_tag),
       .cmp_slot(cmp_slot),
       .cmp_res(cmp_res),
+      .cmp_iters(cmp_iters),
+      .cmp_degraded(cmp_degraded),
       .cmp_age(cmp_age),
+      .cmp_deadline(cmp_deadline),
       .cmp_err_addr(cmp_err_addr),
       .cmp_ack(cmp_ack),
+      .cmp_missed(cmp_missed),
       .retire_valid(retire_valid),
       .retire_failed(retire_failed),
       .err_req(err_req),
@@ -253,7 +263,11 @@ module dl_jobq_cell_formal (
       .err_ack(err_ack),
       .in_flight(in_flight),
       .chan_singular_valid(chan_singular_valid),
-      .chan_singular_job(chan_singular_job)
+      .chan_singular_job(chan_singular_job),
+      .racc_valid(racc_valid),
+      .racc_job(racc_job),
+      .racc_iters(racc_iters),
+      .racc_degraded(racc_degraded)
   );
 
   // Reset in the first cycle only
@@ -364,10 +378,10 @@ module dl_jobq_cell_formal (
   logic rq_hold_last;
   logic cmp_hold_last;
   logic [`DL_DEST_W+`DL_ADDR_W+`DL_BEATS_W+`DL_JOB_W+1:0] rq_fields_last;
-  logic [`DL_JOB_W+`DL_STATUS_W+`DL_CODE_W+`DL_REC_TAG_W+`DL_REC_SLOT_W+`DL_REC_WORD_W+`DL_ADDR_W:0] cmp_fields_last;
+  logic [`DL_JOB_W+`DL_STATUS_W+`DL_CODE_W+`DL_REC_TAG_W+`DL_REC_SLOT_W+3*`DL_REC_WORD_W+`DL_ADDR_W-1:0] cmp_fields_last;
   wire [$bits(rq_fields_last)-1:0] rq_fields = {rq_urgent, rq_dest, rq_addr, rq_beats, rq_job, h_fill_entry};
   wire [$bits(cmp_fields_last)-1:0] cmp_fields = {
-    cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_tag, cmp_slot, cmp_res, cmp_err_addr
+    cmp_job, cmp_status, cmp_code, cmp_tag, cmp_slot, cmp_res, cmp_iters, cmp_degraded, cmp_err_addr
   };
 
   always_ff @(posedge clk) begin

@@ -53,6 +53,11 @@ module dl_jobq_checker (
     input logic [`DL_CODE_W-1:0] cmp_code,
     input logic [`DL_REC_TAG_W-1:0] cmp_tag,
     input logic [`DL_REC_WORD_W-1:0] cmp_res,
+    input logic [`DL_REC_WORD_W-1:0] cmp_iters,
+    input logic [`DL_REC_WORD_W-1:0] cmp_degraded,
+    input logic [`DL_FLAGS_W-1:0] cmp_flags,
+    input logic [`DL_COUNTER_W-1:0] cmp_age,
+    input logic [`DL_DEADLINE_W-1:0] cmp_deadline,
 
     input logic [`DL_NCELLS-1:0] cell_turn_req,
     input logic [`DL_NCELLS-1:0] cell_turn_urgent,
@@ -147,13 +152,31 @@ module dl_jobq_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     desc_fire |-> chan_blocks[rdc_job] == 0);
 
-  // Completions hold until dl_cmpl takes them
+  // Completions hold until dl_cmpl takes them, and age on meanwhile. A record
+  // that waits once its age has reached its deadline carries the miss flag.
   a_cmp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmp_valid && !cmp_ready |=> cmp_valid &&
         $stable(
-      {cmp_job, cmp_cell, cmp_status, cmp_code, cmp_tag, cmp_res}
+      {cmp_job, cmp_cell, cmp_status, cmp_code, cmp_tag, cmp_res, cmp_iters, cmp_degraded}
   ));
+
+  a_cmp_wait_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid && !cmp_ready |=> (cmp_flags | 1) == ($past(cmp_flags) | 1) && cmp_flags[0] >= $past(cmp_flags[0]));
+
+  a_cmp_wait_aged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid && !cmp_ready && cmp_age != '1 |=> cmp_age == $past(cmp_age) + 1'b1);
+
+  a_cmp_wait_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid && !cmp_ready && cmp_deadline != 0 && cmp_age >= cmp_deadline |=> cmp_flags[0]);
+
+  // A record that still holds its deadline has not missed it and is taken by then
+  a_cmp_taken_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_valid && cmp_ready && cmp_deadline != 0 |-> cmp_age <= cmp_deadline && !cmp_flags[0]);
 
   a_cmp_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,8 +223,8 @@ endmodule
 module dl_jobq_cell_checker #(
     parameter int IW = 11,
     parameter int RQ_FIELDS_W = 2 + `DL_DEST_W + `DL_ADDR_W + `DL_BEATS_W + `DL_JOB_W,
-    parameter int CMP_FIELDS_W = `DL_JOB_W + 1 + `DL_STATUS_W + `DL_CODE_W + `DL_REC_TAG_W + `DL_REC_SLOT_W +
-        `DL_REC_WORD_W + `DL_ADDR_W,
+    parameter int CMP_FIELDS_W = `DL_JOB_W + `DL_STATUS_W + `DL_CODE_W + `DL_REC_TAG_W + `DL_REC_SLOT_W +
+        3 * `DL_REC_WORD_W + `DL_ADDR_W,
     parameter int TURN_FIELDS_W = 1 + 2 * `DL_TURN_TILES_W + `DL_PRB_W + `DL_LLR_BYTES_W
 ) (
     input logic clk,
@@ -223,6 +246,10 @@ module dl_jobq_cell_checker #(
     input logic [CMP_FIELDS_W-1:0] cmp_fields,
     input logic [`DL_COUNTER_W-1:0] cmp_age,
     input logic [`DL_FLAGS_W-1:0] cmp_flags,
+    input logic [`DL_DEADLINE_W-1:0] cmp_deadline,
+    input logic racc_valid,
+    input logic [`DL_JOB_W-1:0] racc_job,
+    input logic [5:0] slot_states,
     input logic chk_req,
     input logic chk_now,
     input logic turn_req,
@@ -281,6 +308,29 @@ module dl_jobq_cell_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     cmp_req && !cmp_ack && cmp_age != '1 |=> cmp_age == $past(cmp_age) + 1'b1);
 
+  a_cmp_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_req && !cmp_ack && cmp_deadline != 0 && cmp_age >= cmp_deadline |=> cmp_flags[0]);
+
+  a_cmp_acked_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmp_req && cmp_ack && cmp_deadline != 0 |-> cmp_age <= cmp_deadline && !cmp_flags[0]);
+
+  // Every RE of a job that was not killed leaves the search while the job is
+  // admitting or draining, so the counts are whole when the record leaves the
+  // slot and none reach the slot's next job
+  localparam logic [2:0] JOB_ADMIT = 3'd3;
+  localparam logic [2:0] JOB_DRAIN = 3'd4;
+
+  for (genvar s = 0; s < 2; s++) begin : g_racc
+    wire [2:0] state = slot_states[3*s+:3];
+
+    a_racc_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      racc_valid && racc_job == {cell_index, 1'(s)} && !job_killed[s] |->
+        state == JOB_ADMIT || state == JOB_DRAIN);
+  end
+
   // The registered check, turn and block requests never show a request that
   // the cell no longer holds, nor fields that have moved on
   a_chk_current :
@@ -316,9 +366,10 @@ module dl_jobq_cell_checker #(
     if (grant_fetch) slot_index[free_slot] <= cons_reg;
   end
 
-  // A fetch needs a posted descriptor and a reserved completion entry
+  // A fetch needs a posted descriptor, no more posted than the ring holds, and
+  // a reserved completion entry
   a_fetch_posted :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_fetch |-> posted != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fetch |-> posted != '0 && posted <= dring_size);
 
   a_fetch_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fetch |-> can_reserve);
@@ -588,6 +639,11 @@ bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .cmp_code(cmp_code),
     .cmp_tag(cmp_tag),
     .cmp_res(cmp_res),
+    .cmp_iters(cmp_iters),
+    .cmp_degraded(cmp_degraded),
+    .cmp_flags(cmp_flags),
+    .cmp_age(cmp_age),
+    .cmp_deadline(u_arb.cmp_deadline_reg),
     .cell_turn_req(turn_req),
     .cell_turn_urgent(turn_urgent),
     .seq_idle(u_seq.seq_state_reg == u_seq.SEQ_IDLE),
@@ -616,9 +672,13 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .retire_failed(retire_failed),
     .cmp_req(cmp_req),
     .cmp_ack(cmp_ack),
-    .cmp_fields({cmp_job, cmp_has_job, cmp_status, cmp_code, cmp_tag, cmp_slot, cmp_res, cmp_err_addr}),
+    .cmp_fields({cmp_job, cmp_status, cmp_code, cmp_tag, cmp_slot, cmp_res, cmp_iters, cmp_degraded, cmp_err_addr}),
     .cmp_age(cmp_age),
     .cmp_flags(cmp_flags),
+    .cmp_deadline(cmp_deadline),
+    .racc_valid(racc_valid_reg),
+    .racc_job(racc_job_reg),
+    .slot_states({slot_state[1], slot_state[0]}),
     .chk_req(chk_req),
     .chk_now(chk_now),
     .turn_req(turn_req),

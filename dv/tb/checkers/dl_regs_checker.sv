@@ -19,6 +19,9 @@ module dl_regs_checker (
     input logic [`DL_NCELLS-1:0] cell_halted,
     input logic [`DL_NCELLS-1:0] cell_abort_start,
     input logic [`DL_NCELLS-1:0] cell_doorbell,
+    input logic [`DL_NCELLS-1:0] cell_dring_clear,
+    input logic [`DL_NCELLS-1:0] cell_cring_clear,
+    input logic write_apply,
     input logic ar_full_reg,
     input logic [`DL_AXIL_ADDR_W-1:2] ar_addr_reg,
     input logic [`DL_NCELLS*32-1:0] cell_cnt_cycles,
@@ -58,6 +61,14 @@ module dl_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) |cell_abort_start |=> (cell_enable & $past(
       cell_abort_start
   )) == '0);
+
+  // A ring size write clears the indices of one disabled cell in the cycle
+  // the write is applied, so that they change at the same edge as the size
+  a_clear_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cell_dring_clear | cell_cring_clear) != '0 |-> write_apply && $onehot(
+      cell_dring_clear | cell_cring_clear
+  ) && ((cell_dring_clear | cell_cring_clear) & cell_enable) == '0);
 
   a_halt_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) (cell_enable & cell_halted) == '0);
@@ -111,6 +122,9 @@ bind dl_regs dl_regs_checker u_dl_regs_checker (
     .cell_halted(cell_halted),
     .cell_abort_start(cell_abort_start),
     .cell_doorbell(cell_doorbell),
+    .cell_dring_clear(cell_dring_clear),
+    .cell_cring_clear(cell_cring_clear),
+    .write_apply(write_apply),
     .ar_full_reg(ar_full_reg),
     .ar_addr_reg(ar_addr_reg),
     .cell_cnt_cycles(cell_cnt_cycles),
