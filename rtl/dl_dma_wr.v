@@ -7,8 +7,8 @@
 // one of 8 IDs and an AW, and every burst, issued or refused, queues its beat
 // count so that the W side moves or drops exactly that many beats of the
 // source in command order. A command reports once all of its B responses are
-// back, in whatever order they come, with the span of beats that failed and
-// the tag its source gave it.
+// back, in whatever order they come, with the span of beats that were not
+// written and the tag its source gave it.
 module dl_dma_wr (
     input wire clk,
     input wire rst_n,
@@ -75,6 +75,7 @@ module dl_dma_wr (
   reg [CMD_N-1:0] cmd_valid_reg;
   reg [CMD_N-1:0] cmd_cut_done_reg;
   reg [CMD_N-1:0] cmd_error_reg;
+  reg [CMD_N-1:0] cmd_lost_reg;
   reg [CMD_N-1:0] cmd_err_window_reg;
   reg [CMD_N-1:0] cmd_src_reg;
   reg [CMD_N-1:0] cmd_killed_reg;
@@ -229,17 +230,19 @@ module dl_dma_wr (
   wire b_bad = b_resp_reg[1];
   wire b_fail = b_known && b_bad;
 
-  // Failed beats of a command are kept as one span from the first failed
-  // beat to the end of the last failed burst. A response and a refusal can
-  // fail the same command in one cycle.
+  // Lost beats of a command are kept as one span from the first lost beat to
+  // the end of the last lost burst. A beat is lost when its burst failed, was
+  // refused or was dropped after a kill. A dropped burst has no error, but
+  // dl_tile must still not count the tiles it carries. A response and a drop
+  // can hit the same command in one cycle.
   wire [`DL_BEATS_W-1:0] b_first = id_offset_reg[b_id];
   wire [`DL_BEATS_W-1:0] b_end = id_offset_reg[b_id] + {{(`DL_BEATS_W - 4) {1'b0}}, id_len_reg[b_id]} +
       1'b1;
-  wire [`DL_BEATS_W-1:0] refuse_first = burst_offset;
-  wire [`DL_BEATS_W-1:0] refuse_end = burst_offset + {{(`DL_BEATS_W - 4) {1'b0}}, burst_len} + 1'b1;
-  wire fail_both = b_fail && refuse && (b_cmd == burst_tag);
-  wire [`DL_BEATS_W-1:0] b_span_first = (fail_both && (refuse_first < b_first)) ? refuse_first : b_first;
-  wire [`DL_BEATS_W-1:0] b_span_end = (fail_both && (refuse_end > b_end)) ? refuse_end : b_end;
+  wire [`DL_BEATS_W-1:0] drop_first = burst_offset;
+  wire [`DL_BEATS_W-1:0] drop_end = burst_offset + {{(`DL_BEATS_W - 4) {1'b0}}, burst_len} + 1'b1;
+  wire fail_both = b_fail && drop && (b_cmd == burst_tag);
+  wire [`DL_BEATS_W-1:0] b_span_first = (fail_both && (drop_first < b_first)) ? drop_first : b_first;
+  wire [`DL_BEATS_W-1:0] b_span_end = (fail_both && (drop_end > b_end)) ? drop_end : b_end;
 
   // Status picker
   reg report_found;
@@ -264,6 +267,7 @@ module dl_dma_wr (
       cmd_cut_done_reg <= {CMD_N{1'b0}};
       cmd_error_reg <= {CMD_N{1'b0}};
       cmd_err_window_reg <= {CMD_N{1'b0}};
+      cmd_lost_reg <= {CMD_N{1'b0}};
       cmd_killed_reg <= {CMD_N{1'b0}};
       for (i = 0; i < CMD_N; i = i + 1) begin
         cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
@@ -276,6 +280,7 @@ module dl_dma_wr (
           cmd_cut_done_reg[i] <= 1'b0;
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
+          cmd_lost_reg[i] <= 1'b0;
           cmd_err_first_reg[i] <= {`DL_BEATS_W{1'b0}};
           cmd_err_end_reg[i] <= {`DL_BEATS_W{1'b0}};
           cmd_count_reg[i] <= {(ID_W + 1) {1'b0}};
@@ -295,18 +300,20 @@ module dl_dma_wr (
           end
 
           if (b_fail && (b_cmd == i[CMD_W-1:0])) begin
-            if (!cmd_error_reg[i] || (b_span_first < cmd_err_first_reg[i])) begin
+            cmd_lost_reg[i] <= 1'b1;
+            if (!cmd_lost_reg[i] || (b_span_first < cmd_err_first_reg[i])) begin
               cmd_err_first_reg[i] <= b_span_first;
             end
-            if (!cmd_error_reg[i] || (b_span_end > cmd_err_end_reg[i])) begin
+            if (!cmd_lost_reg[i] || (b_span_end > cmd_err_end_reg[i])) begin
               cmd_err_end_reg[i] <= b_span_end;
             end
-          end else if (refuse && (burst_tag == i[CMD_W-1:0])) begin
-            if (!cmd_error_reg[i] || (refuse_first < cmd_err_first_reg[i])) begin
-              cmd_err_first_reg[i] <= refuse_first;
+          end else if (drop && (burst_tag == i[CMD_W-1:0])) begin
+            cmd_lost_reg[i] <= 1'b1;
+            if (!cmd_lost_reg[i] || (drop_first < cmd_err_first_reg[i])) begin
+              cmd_err_first_reg[i] <= drop_first;
             end
-            if (!cmd_error_reg[i] || (refuse_end > cmd_err_end_reg[i])) begin
-              cmd_err_end_reg[i] <= refuse_end;
+            if (!cmd_lost_reg[i] || (drop_end > cmd_err_end_reg[i])) begin
+              cmd_err_end_reg[i] <= drop_end;
             end
           end
 

@@ -9,8 +9,8 @@
 // records as one more command. The staging of a symbol is released as soon as
 // its last layer has been read, and the rest of the turn's staging and the
 // turn report after the last write status has come back. A tile counts as
-// done only when every row was issued and no failed burst of any row touched
-// its bytes.
+// done only when every row was issued and every beat that carries its bytes
+// was written and answered OKAY.
 module dl_tile_drain (
     input wire clk,
     input wire rst_n,
@@ -241,11 +241,13 @@ module dl_tile_drain (
 
   wire wrs_ours = wrs_valid && (wrs_src == `DL_WR_TILE);
 
-  // Tiles touched by the failed beats of a row. The span runs from the first
-  // failed beat to the end of the last failed burst, counted in beats from
-  // the row's first beat, and tile t holds row bytes t*12*qm up to
-  // (t+1)*12*qm from the row's first byte.
-  wire wrs_row_error = wrs_ours && wrs_error && wrs_tag[TAG_ROW];
+  // Tiles touched by the lost beats of a row. The span runs from the first
+  // lost beat to the end of the last lost burst, counted in beats from the
+  // row's first beat, and tile t holds row bytes t*12*qm up to (t+1)*12*qm
+  // from the row's first byte. A row can lose beats without an error, when
+  // dl_dma drops its bursts after a kill. A row that lost nothing reports an
+  // empty span at 0, which touches no tile.
+  wire wrs_row = wrs_ours && wrs_tag[TAG_ROW];
   wire [QM_W-1:0] err_qm = wrs_tag[TAG_QM_LOW+:QM_W];
   wire [BEAT_OFFSET_W-1:0] err_offset = wrs_tag[BEAT_OFFSET_W-1:0];
   wire [QM_BYTES_W-1:0] err_low = {{(QM_BYTES_W - `DL_BEATS_W - BEAT_OFFSET_W) {1'b0}}, wrs_err_first,
@@ -372,12 +374,14 @@ module dl_tile_drain (
         end
       end
 
+      // A kill can land in the cycle a turn leaves idle, before the turn's
+      // killed mark is set, so we keep it here too.
       if (state_reg == S_IDLE) begin
-        stop_reg <= 1'b0;
+        stop_reg <= kill_tail;
         rows_done_reg <= 1'b0;
         error_reg <= 1'b0;
         bad_tiles_reg <= {TURN_TILES{1'b0}};
-        kill_seen_reg <= 1'b0;
+        kill_seen_reg <= kill_tail;
       end else begin
         if (kill_tail || (wrs_ours && wrs_error)) begin
           stop_reg <= 1'b1;
@@ -387,7 +391,7 @@ module dl_tile_drain (
           kill_seen_reg <= 1'b1;
         end
 
-        if (wrs_row_error) begin
+        if (wrs_row) begin
           bad_tiles_reg <= bad_tiles_reg | err_tiles;
         end
 

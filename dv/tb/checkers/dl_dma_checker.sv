@@ -43,9 +43,15 @@ module dl_dma_checker (
     input logic [`DL_JOB_W-1:0] wrs_job,
     input logic wrs_error,
     input logic wrs_err_window,
+    input logic [`DL_BEATS_W-1:0] wrs_err_first,
+    input logic [`DL_BEATS_W-1:0] wrs_err_end,
+    input logic [3:0] wr_load_entry,
     input logic wr_issue,
     input logic wr_issue_src,
     input logic [`DL_JOB_W-1:0] wr_issue_job,
+    input logic [3:0] wr_issue_entry,
+    input logic [`DL_BURST_LEN_W-1:0] wr_issue_len,
+    input logic [3:0] wr_report_entry,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job,
     input logic dma_idle,
@@ -163,6 +169,37 @@ module dl_dma_checker (
   a_kill_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_issue && wr_issue_src == `DL_WR_TILE |-> !job_killed[wr_issue_job]);
+
+  // Beats of each dl_tile write command that were issued, by command entry.
+  // Bursts of a command are issued in order and a kill drops every one that
+  // is left, so a status without an error names as not written exactly the
+  // beats after the last issued burst, or nothing when every beat was issued.
+  logic [`DL_BEATS_W-1:0] entry_beats[16];
+  logic [`DL_BEATS_W-1:0] entry_issued[16];
+  logic [3:0] report_entry;
+  logic [`DL_BEATS_W-1:0] status_beats;
+  logic [`DL_BEATS_W-1:0] status_issued;
+
+  always_ff @(posedge clk) begin
+    if (wrc_valid[`DL_WR_TILE] && wrc_ready[`DL_WR_TILE]) begin
+      entry_beats[wr_load_entry]  <= wrc_beats[0+:`DL_BEATS_W];
+      entry_issued[wr_load_entry] <= '0;
+    end
+    if (wr_issue && wr_issue_src == `DL_WR_TILE)
+      entry_issued[wr_issue_entry] <= entry_issued[wr_issue_entry] + `DL_BEATS_W'(wr_issue_len) + 1'b1;
+    report_entry <= wr_report_entry;
+  end
+
+  always_comb begin
+    status_beats  = entry_beats[report_entry];
+    status_issued = entry_issued[report_entry];
+  end
+
+  a_wrs_lost_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrs_valid && wrs_src == `DL_WR_TILE && !wrs_error |->
+        (status_issued == status_beats) ? (wrs_err_first == 0 && wrs_err_end == 0) :
+        (wrs_err_first == status_issued && wrs_err_end == status_beats));
 
   // Nothing leaves while in reset
   a_quiet_in_reset :
@@ -316,9 +353,15 @@ bind dl_dma dl_dma_checker u_dl_dma_checker (
     .wrs_job(wrs_job),
     .wrs_error(wrs_error),
     .wrs_err_window(wrs_err_window),
+    .wrs_err_first(wrs_err_first),
+    .wrs_err_end(wrs_err_end),
+    .wr_load_entry(u_wr.cmd_free_index),
     .wr_issue(u_wr.issue),
     .wr_issue_src(u_wr.burst_src),
     .wr_issue_job(u_wr.burst_job),
+    .wr_issue_entry(u_wr.burst_tag),
+    .wr_issue_len(u_wr.burst_len),
+    .wr_report_entry(u_wr.report_index),
     .kill_valid(kill_valid),
     .kill_job(kill_job),
     .dma_idle(dma_idle),

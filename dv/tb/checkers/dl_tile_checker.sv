@@ -93,9 +93,10 @@ module dl_tile_checker (
     end
   end
 
-  // REs done of the draining turn, worked out from the write statuses. A
-  // failed row status names the span of failed beats, and every tile with a
-  // byte in that span is lost. Nothing counts unless every row was issued.
+  // REs done of the draining turn, worked out from the write statuses. A row
+  // status names the span of beats that were not written, failed or dropped
+  // after a kill, with or without an error, and every tile with a byte in
+  // that span is lost. Nothing counts unless every row was issued.
   function automatic logic [7:0] failed_tiles(input logic [`DL_BEATS_W-1:0] first,
                                               input logic [`DL_BEATS_W-1:0] last_end,
                                               input logic [`DL_WR_TAG_W-1:0] tag);
@@ -131,7 +132,7 @@ module dl_tile_checker (
           `DL_TURN_RES_W'(good_tiles * int'(tail_symbols) * 12) : '0;
     end else begin
       if (wrc_valid && wrc_ready && wrc_tag[8]) rows_issued <= rows_issued + 1;
-      if (wrs_valid && wrs_src == `DL_WR_TILE && wrs_error && wrs_tag[8])
+      if (wrs_valid && wrs_src == `DL_WR_TILE && wrs_tag[8] && wrs_err_first < wrs_err_end)
         lost_tiles <= lost_tiles | failed_tiles(wrs_err_first, wrs_err_end, wrs_tag);
     end
   end
