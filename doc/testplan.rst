@@ -1503,6 +1503,27 @@ Registers, rings and interrupts
        their records, and a correct index and re-enable serve descriptor 2.
      - top
      - passing
+   * - top_overflow_after_fetch
+     - A doorbell counts the descriptors posted from the DRING_CONS that the
+       read data of the last descriptor taken has advanced. Top case
+       overflow_after_fetch (reduced build) runs descriptors 0 and 1 of an
+       8-entry ring in each of cells 0 to 4 and holds the read of descriptor
+       1. The memory then releases it so that DRING_PROD = 1 takes effect 0
+       to 4 edges after its R beat, one offset per cell, which posts 15
+       descriptors. Each cell must halt with 0x84 and IRQ_STATUS[1], keep
+       DRING_CONS at 2 and fetch nothing more while both jobs finish.
+     - top
+     - passing
+   * - top_ring_size_clear_edge
+     - A ring size write clears the indices at the edge it takes effect.
+       Top case ring_size_clear_edge (reduced build) consumes three jobs of a
+       cell with 16-entry rings, disables it and waits for STATUS.busy 0. It
+       then writes CRING_SIZE = 2 and DRING_SIZE = 4, each with a read of
+       CRING_PROD or DRING_CONS sampled one edge after the write in cell 0,
+       which must return 0, and at the same edge in cell 1, which must return
+       the old 3.
+     - top
+     - passing
    * - top_abort_write_ignored
      - Writing CTRL.abort during an abort, or writing 0, changes nothing.
        Top case abort_write_ignored (reduced build) aborts three posted
@@ -1888,6 +1909,26 @@ Errors and deadlines
        bit-exact. It passed with seeds 1 to 16.
      - top
      - passing
+   * - top_deadline_record_waits
+     - A record that waits for the completion writer past its deadline is a
+       miss. Top case deadline_record_waits (reduced build, latency means of
+       4 cycles) holds the write response of a record of cell 0 while a
+       small mmse job of cell 1 with a 1,500-cycle deadline finishes, and
+       releases it 1,800 cycles after the doorbell of cell 1. The record of
+       cell 1 must report an age above 1,500 with C0[24] set, and CNT_DLMISS,
+       STATUS[3] and IRQ_STATUS[2] must show the miss.
+     - top
+     - passing
+   * - top_doorbell_time_abort
+     - A descriptor counts its age from the doorbell that posted it, also
+       when it is taken in the cycle that drops the record of the doorbell
+       before. Top case doorbell_time_abort (reduced build) rings a disabled
+       cell for descriptors 0 and 1 and, 300 cycles later, for 2 and 3, then
+       aborts it, so the four complete unread back to back. The age (C3) of
+       each record may be no larger than the edges from its doorbell to the
+       record's AW.
+     - top
+     - passing
    * - top_doorbell_after_record
      - A doorbell that lands as the cell falls idle starts its job. Top case
        doorbell_after_record (reduced build, latency means of 4 cycles) holds
@@ -2080,6 +2121,37 @@ Errors and deadlines
        reads, data and completion records all count as successful, every job
        is bit-exact, and SLVERR on an IQ beat and DECERR on an LLR write still
        kill their jobs with status 2 and 3.
+     - top
+     - passing
+   * - top_kill_res_done
+     - A killed job reports as REs done exactly ``12 x symbols`` for each tile
+       whose every LLR byte was written by bursts answered OKAY. The harness
+       checks this on every record with a non-zero status in every case, from
+       the write bursts and responses it saw at the port. Top case
+       abort_rows_aw_held (reduced build) aborts five mmse jobs of 1 PRB, 2
+       symbols and 4 layers in cell 0 while the memory holds AWREADY low for
+       300 cycles, the stall starting 0 to 18 cycles after the job's first
+       write burst, so that rows of the only tile that wait in the block are
+       dropped by the kill. Top case abort_drain_sweep (reduced build) runs
+       the same job shape 41 times in cell 4 with reads and writes answered
+       at once. The first run measures the cycles from the job's IQ read to
+       its first write burst (``event_gap``), and the others abort the job at
+       each cycle from 36 before that write to 3 after it (``abort_after``), so
+       one of them lands as the turn starts to drain.
+     - top
+     - passing
+   * - top_record_counts
+     - The iterations and degraded REs of a record (C4, C5) are those of its
+       own job. Top case record_wait_next_job (reduced build) holds the write
+       response of a record of cell 0 while cell 1 runs a las job of 48 REs
+       that converge in one pass and then two more las jobs, one with an
+       iter_budget of 6. The first record of cell 1 waits for the completion
+       writer while the later jobs search. Top case cring_error_slot_reuse
+       (reduced build) answers SLVERR to the first record of cell 2 while its
+       second job searches pure noise at cap 16. The cell halts with 0x82 and
+       drops that job. Software waits for STATUS.busy 0, moves the descriptor
+       ring, writes both ring sizes, clears IRQ_STATUS and sets CTRL.enable,
+       and the three las jobs it then posts must match the model.
      - top
      - passing
 

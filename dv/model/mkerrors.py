@@ -82,6 +82,10 @@ class ErrorCase(Case):
         self.act('rderr', addr, 0)
         del self.mem.read_errors[addr - addr % BEAT]
 
+    def clear_wrerr(self, addr):
+        self.act('wrerr', addr, 0)
+        del self.mem.write_errors[addr - addr % BEAT]
+
     def program(self, cs, enable=True):
         c = cs.cell
         for off, value in (
@@ -1570,6 +1574,74 @@ def noise_mid_burst():
     c.check_counters()
     statuses = [(r[4].status, r[4].code, r[4].err_addr) for r in c.block.records if r[0] == 4]
     assert statuses == [(2, 0x22, jobs[0].noise + BEAT), (2, 0x22, jobs[1].noise + 2 * BEAT), (0, 0, 0)]
+    return c
+
+
+# A job slot reused after a completion ring error
+
+@builder
+def cring_error_slot_reuse():
+    c = ErrorCase('cring_error_slot_reuse', 'reduced', 'SLVERR on the first completion record of cell 2 while its '
+                  'second job, las at cap 16 on pure noise, searches; the cell halts with 0x82 and drops that '
+                  'job, software moves the descriptor ring, writes both ring sizes, clears IRQ_STATUS and '
+                  're-enables, and three las jobs then report the iterations and degraded REs of their own REs',
+                  timeout=600000)
+    cs = c.add_cell(2, 0x17_2000_0000, 4 * MIB, dring_size=4, cring_size=4)
+    c.add_cell(3, 0x17_3000_0000, MIB)
+    lost = [c.add_job(2, tiny_job(750), mode=1, cap=4, budget=100, slot=250, tag=0xC2E00000),
+            c.add_job(2, gen.make_job(751, streams=16, layers=4, qm=[3] * 4, prb_count=8, symbols=12,
+                                      kind='noise'), mode=1, cap=16, budget=10 ** 6, slot=251, tag=0xC2E00001)]
+
+    # the jobs after the recovery sit in a second ring, so that no output is written twice
+    first_ring = cs.dring_base
+    cs.dring_base = cs.alloc(BEAT * cs.dring_size)
+    cs.prod = 0
+    later = [c.add_job(2, gen.make_job(752 + i, streams=16, layers=4, qm=[1, 2, 3, 0], prb_count=2, symbols=2,
+                                       snr_db=snr), mode=1, cap=16, budget=budget, slot=252 + i,
+                       tag=0xC2E00002 + i)
+             for i, (snr, budget) in enumerate(((6, 10 ** 6), (4, 40), (8, 10 ** 6)))]
+    second_ring = cs.dring_base
+    cs.dring_base = first_ring
+    cs.prod = 2
+    c.add_job(3, side_job(755, 16, 4), mode=1, cap=16, budget=10 ** 6, slot=255, tag=0xC2E10000)
+    for desc in lost:
+        c.extra_partial += tlm.run_job(desc, c.mem).outputs
+        c.extra_regions += [(b, b + n - 1) for b, n in tlm.output_spans(desc)]
+    c.start()
+
+    record = cs.cring_base
+    c.wrerr(record, tlm.SLVERR)
+    c.act('hold', record, record + BEAT - 1)
+    c.doorbell(3)
+    c.act('doorbell', 2, 2)
+    c.act('await_held', record, 20000)
+    c.act('await_state', '2:1:started', 200000)
+    c.wait(3000)
+    c.act('await_state', '2:1:unwritten', 1)
+    c.act('release', record)
+    c.block.write(cell_reg(2, tlm.C_DRING_PROD), 2)
+    c.poll(cell_reg(2, tlm.C_STATUS), 4, 5)
+    c.read(cell_reg(2, tlm.C_ERR_CODE))
+    c.read(cell_reg(2, tlm.C_ERR_ADDR_LO))
+    c.clear_wrerr(record)
+
+    # recovery
+    c.write(cell_reg(2, tlm.C_DRING_BASE_LO), second_ring & 0xFFFFFFFF)
+    c.write(cell_reg(2, tlm.C_DRING_BASE_HI), second_ring >> 32)
+    c.write(cell_reg(2, tlm.C_DRING_SIZE), cs.dring_size)
+    c.write(cell_reg(2, tlm.C_CRING_SIZE), cs.cring_size)
+    c.write(cell_reg(2, tlm.C_IRQ_STATUS), 7)
+    c.write(cell_reg(2, tlm.C_CTRL), 1)
+    c.doorbell(2, len(later))
+    c.service(2, len(later))
+    c.service(3, 1)
+    c.read(cell_reg(2, tlm.C_STATUS))
+    for cell in (2, 3):
+        c.read(cell_reg(cell, tlm.C_DRING_CONS))
+        c.read(cell_reg(cell, tlm.C_CRING_PROD))
+        c.read(cell_reg(cell, tlm.C_CNT_JOBS))
+    assert [r[4].tag for r in c.block.records if r[0] == 2] == [d.tag for d in later]
+    assert any(r[4].degraded for r in c.block.records if r[0] == 2)
     return c
 
 

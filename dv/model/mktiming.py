@@ -36,7 +36,8 @@ def builder(fn):
 
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'irq_follow', 'write_apart', 'write_read_other', 'read_held', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
-                 'deadline_summary', 'park_progress', 'kill_latency', 'await_state')
+                 'deadline_summary', 'park_progress', 'kill_latency', 'await_state', 'c3_bound', 'record_age',
+                 'event_gap', 'abort_after')
 
 
 def format_timed(a):
@@ -54,6 +55,10 @@ def format_timed(a):
         return 'identical %010X %010X %d' % a[1:]
     if kind == 'write_ignored':
         return 'write_ignored %03X %08X' % a[1:]
+    if kind == 'write_at_beat':
+        return 'write_at_beat %010X %d %03X %08X' % a[1:]
+    if kind == 'read_after_write':
+        return 'read_after_write %03X %08X %03X %08X %d' % a[1:]
     return format_extra(a)
 
 
@@ -2743,6 +2748,269 @@ def mode_neighbours_full():
     jd = gen.make_job(631, streams=20, layers=8, qm=[3, 0, 2, 1] * 2, prb_count=3, symbols=3, snr_db=4)
     return mode_neighbours('mode_neighbours_full', 'full', 'the las and mmse jobs of mode_neighbours_reduced with a '
                            '20x8 input, whose REs spread over four engines', jd)
+
+
+# Doorbell overflow against the read data of the last descriptor taken
+
+OVERFLOW_OFFSETS = (0, 1, 2, 3, 4)
+
+
+@builder
+def overflow_after_fetch():
+    c = TimedCase('overflow_after_fetch', 'reduced', 'in each of cells 0 to 4, descriptors 0 and 1 of an 8-entry ring '
+                  'run and DRING_PROD = 1 is written so that it takes effect %s edges after the read data of '
+                  'descriptor 1 is taken, which posts 15 descriptors; the cell halts with 0x84 and IRQ_STATUS[1], '
+                  'fetches nothing more and keeps DRING_CONS at 2 while both jobs finish'
+                  % ', '.join(map(str, OVERFLOW_OFFSETS)))
+    for cell in range(len(OVERFLOW_OFFSETS)):
+        c.add_cell(cell, 0x6A_0000_0000 + cell * 0x1000_0000, 4 * MIB, dring_size=8, cring_size=16)
+        for i in range(2):
+            c.add_job(cell, mid_job(1530 + 2 * cell + i, prb_count=3, symbols=4, snr_db=8), mode=1, cap=16,
+                      budget=10 ** 6, slot=640 + cell, tag=0x0F850000 + 16 * cell + i)
+    c.start()
+
+    # The read of descriptor 1 is held, and released against the write so that its data lands the
+    # given number of edges ahead of it.
+    for cell, offset in enumerate(OVERFLOW_OFFSETS):
+        entry = c.cells[cell].dring_base + BEAT
+        c.act('hold', entry, entry + BEAT - 1)
+        c.doorbell(cell, 2)
+        c.act('write_at_beat', entry, offset, cell_reg(cell, tlm.C_DRING_PROD), 1)
+        c.block.write(cell_reg(cell, tlm.C_DRING_PROD), 1)
+        c.poll(cell_reg(cell, tlm.C_STATUS), 4, 4, 300)
+        c.read(cell_reg(cell, tlm.C_ERR_CODE))
+        c.expect(cell_reg(cell, tlm.C_IRQ_STATUS), 2, 2)
+        halted_at(c, cell, tlm.RING_OVERFLOW)
+        c.wait(1000)
+        for off in (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD):
+            c.read(cell_reg(cell, off))
+        c.service(cell, 2)
+    c.check_counters()
+    return c
+
+
+# Doorbell time of a descriptor taken as the record before it is dropped
+
+DOORBELL_SPACING = 300
+
+
+@builder
+def doorbell_time_abort():
+    c = TimedCase('doorbell_time_abort', 'reduced', 'a disabled cell is rung for descriptors 0 and 1 and, %d cycles '
+                  'later, for 2 and 3, then aborted, so all four complete unread with 0x51 back to back; the age (C3) '
+                  'of every record is no larger than the edges from the doorbell that posted its descriptor to the '
+                  'record\'s AW' % DOORBELL_SPACING)
+    c.add_cell(0, 0x6B_0000_0000, MIB, dring_size=8, cring_size=8)
+    for i in range(4):
+        c.write_descriptor(0, Descriptor(cell=0, slot=650 + i, tag=0xDB000000 + i))
+    c.start()
+    c.write(cell_reg(0, tlm.C_CTRL), 0)
+    c.doorbell(0, 2)
+    c.wait(DOORBELL_SPACING)
+    c.doorbell(0, 4)
+    c.write(cell_reg(0, tlm.C_CTRL), 4)
+    c.service(0, 4)
+    c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+    for index in range(4):
+        c.act('c3_bound', 0, index, 1 + index // 2)
+    c.check_counters()
+    c.read_dlmiss({})
+    return c
+
+
+# Indices cleared by a ring size write, read at the edges around it
+
+@builder
+def ring_size_clear_edge():
+    c = TimedCase('ring_size_clear_edge', 'reduced', 'three jobs of a cell with 16-entry rings complete and are '
+                  'consumed, the cell is disabled and idle, and CRING_SIZE = 2 and then DRING_SIZE = 4 are written, '
+                  'each with a read of CRING_PROD or DRING_CONS sampled one edge after the write takes effect in '
+                  'cell 0 and at the same edge in cell 1; the index reads 0 from the edge after the write and 3 at '
+                  'its edge')
+    for cell in (0, 1):
+        c.add_cell(cell, 0x6C_0000_0000 + cell * 0x1000_0000, 2 * MIB, dring_size=16, cring_size=16)
+        for i in range(3):
+            c.add_job(cell, tiny_job(1540 + 3 * cell + i), mode=0, cap=1, budget=0, slot=660 + cell,
+                      tag=0x5E000000 + 16 * cell + i)
+    c.start()
+    for cell, delay in ((0, 1), (1, 0)):
+        c.doorbell(cell, 3)
+        c.service(cell, 3)
+        c.write(cell_reg(cell, tlm.C_CTRL), 0)
+        c.poll(cell_reg(cell, tlm.C_STATUS), 0, 1)
+        for size_reg, size, index_reg in ((tlm.C_CRING_SIZE, 2, tlm.C_CRING_PROD),
+                                          (tlm.C_DRING_SIZE, 4, tlm.C_DRING_CONS)):
+            before = c.block.read(cell_reg(cell, index_reg))
+            c.block.write(cell_reg(cell, size_reg), size)
+            after = c.block.read(cell_reg(cell, index_reg))
+            c.act('read_after_write', cell_reg(cell, size_reg), size, cell_reg(cell, index_reg),
+                  before if delay == 0 else after, delay)
+        for off in (tlm.C_CRING_SIZE, tlm.C_CRING_PROD, tlm.C_CRING_CONS, tlm.C_DRING_SIZE, tlm.C_DRING_PROD,
+                    tlm.C_DRING_CONS, tlm.C_STATUS):
+            c.read(cell_reg(cell, off))
+    c.check_counters()
+    return c
+
+
+# A record that passes its deadline while it waits for the completion writer
+
+WAITING_DEADLINE = 1500
+WAITING_RELEASE = 1800
+
+
+@builder
+def deadline_record_waits():
+    c = TimedCase('deadline_record_waits', 'reduced', 'at a mean memory latency of 4 cycles, the write response of '
+                  'the completion record of cell 0 is held while a small mmse job of cell 1 with a %d-cycle deadline '
+                  'finishes, so its record waits for the completion writer; the response is released %d cycles '
+                  'after the doorbell of cell 1, and the record, issued past its deadline, must carry the miss flag '
+                  'and be counted in CNT_DLMISS, STATUS[3] and IRQ_STATUS[2]' % (WAITING_DEADLINE, WAITING_RELEASE))
+    first = c.add_cell(0, 0x6D_0000_0000, MIB)
+    c.add_cell(1, 0x6D_1000_0000, MIB)
+    c.add_job(0, tiny_job(1550), mode=0, cap=1, budget=0, slot=670, tag=0xDA000000)
+    c.add_job(1, mid_job(1551, prb_count=1, symbols=2, snr_db=10), mode=0, cap=1, budget=0,
+              deadline=WAITING_DEADLINE, slot=671, tag=0xDA100000)
+    c.start()
+    c.act('memlat', 4, 4)
+    beat = first.cring_base
+    c.act('hold', beat, beat + BEAT - 1)
+    c.doorbell(0)
+    c.act('await_held', beat, 20000)
+    c.doorbell(1)
+    c.wait(WAITING_RELEASE)
+    c.act('release', beat)
+    c.poll(cell_reg(1, tlm.C_CRING_PROD), 1)
+
+    # IRQ_STATUS[2] and STATUS[3] are read before the service clears them
+    c.expect(cell_reg(1, tlm.C_STATUS), 8, 8)
+    c.expect(cell_reg(1, tlm.C_IRQ_STATUS), 4, 4)
+    c.expect(cell_reg(1, tlm.C_CNT_DLMISS), 1)
+    c.act('record_age', 1, 0, WAITING_DEADLINE + 1, WAITING_RELEASE + 1000)
+    c.record_at(1, 0)[1][4].flags |= 1
+    c.service(0, 1)
+    c.service(1, 1)
+    c.expect(cell_reg(1, tlm.C_STATUS), 0)
+    c.check_counters()
+    c.read_dlmiss({1: 1})
+    return c
+
+
+# REs done of killed jobs, counted from the rows that reached memory
+
+def row_job(seed):
+    """16x4 mmse input of one PRB and two symbols, whose single tile takes eight LLR rows."""
+    return gen.make_job(seed, streams=16, layers=4, qm=[2, 0, 3, 2], prb_count=1, symbols=2, snr_db=15)
+
+
+# Cycles after the first write burst of the job to the start of the AW stall, and from there to the abort
+ROW_ROUNDS = ((0, 0), (0, 40), (6, 40), (12, 40), (18, 40))
+
+
+@builder
+def abort_rows_aw_held():
+    c = TimedCase('abort_rows_aw_held', 'reduced', 'mmse jobs of 1 PRB, 2 symbols and 4 layers in cell 0 aborted '
+                  'while the memory holds AWREADY low for 300 cycles, the stall starting %s cycles and the abort '
+                  'following %s cycles after the first write burst of the job; the eight LLR rows of the only tile '
+                  'that wait in the block are dropped, and each record must count its REs only when every row was '
+                  'written'
+                  % ('/'.join(str(r[0]) for r in ROW_ROUNDS), '/'.join(str(r[1]) for r in ROW_ROUNDS)))
+    cs = c.add_cell(0, 0x4C_0000_0000, 2 * MIB)
+    c.add_cell(1, 0x4C_1000_0000, MIB)
+    for i in range(len(ROW_ROUNDS)):
+        c.add_job(0, row_job(1400 + i), mode=0, cap=1, budget=0, slot=800, tag=0x5F500000 + i)
+    c.add_job(1, mid_job(1408, prb_count=2, symbols=2, snr_db=10), mode=1, cap=16, budget=10 ** 6, slot=801,
+              tag=0x5F510000)
+    c.start()
+    c.doorbell(1)
+    for i, (before, during) in enumerate(ROW_ROUNDS):
+        c.doorbell(0, i + 1)
+        c.act('await_state', '0:%d:written' % i, 200000)
+        if before:
+            c.wait(before)
+        c.act('stall', 'aw', 300)
+        if during:
+            c.wait(during)
+        c.block.write(cell_reg(0, tlm.C_CTRL), 4)
+        c.act('write', cell_reg(0, tlm.C_CTRL), 4)
+        c.service(0, 1)
+        c.poll(cell_reg(0, tlm.C_CTRL), 0, 4)
+        c.write(cell_reg(0, tlm.C_CTRL), 1)
+        pos, (_, _, _, _, comp) = c.record_at(0, i)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * i))
+    c.service(1, 1)
+    c.check_counters()
+    return c
+
+
+DRAIN_SWEEP = range(-36, 4)
+
+
+@builder
+def abort_drain_sweep():
+    c = TimedCase('abort_drain_sweep', 'reduced', 'with reads and writes answered at once, the same mmse job of '
+                  '1 PRB, 2 symbols and 4 layers runs %d times in cell 4: once to measure the cycles from its IQ '
+                  'read to its first write burst, then aborted at every cycle from %d before that write to %d '
+                  'after it; each record must count REs only for a tile whose every LLR row was written'
+                  % (len(DRAIN_SWEEP) + 1, -DRAIN_SWEEP[0], DRAIN_SWEEP[-1]), timeout=1000000)
+    cs = c.add_cell(4, 0x4C_4000_0000, 4 * MIB, dring_size=64, cring_size=64)
+    jd = row_job(1410)
+    first = None
+    for i in range(len(DRAIN_SWEEP) + 1):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(4, jd, images=first is None, mode=0, cap=1, budget=0, slot=810, tag=0x5F540000 + i, **inputs)
+        first = first or d
+    c.start()
+    c.act('memlat', 0, 0, 100, 100)
+    c.doorbell(4, 1)
+    c.act('event_gap', 'iq:4:0:0', 'written:4:0', 200000)
+    c.service(4, 1)
+    for i, offset in enumerate(DRAIN_SWEEP, 1):
+        c.doorbell(4, i + 1)
+        c.act('abort_after', 4, 'iq:4:%d:0' % i, offset, 200000)
+        c.block.write(cell_reg(4, tlm.C_CTRL), 4)
+        c.service(4, 1)
+        c.poll(cell_reg(4, tlm.C_CTRL), 0, 4)
+        c.write(cell_reg(4, tlm.C_CTRL), 1)
+        pos, (_, _, _, _, comp) = c.record_at(4, i)
+        c.replace(pos, aborted(comp, cs.dring_base + BEAT * i))
+    c.check_counters()
+    return c
+
+
+# Iteration and degraded counts of a record that waits for the completion writer
+
+@builder
+def record_wait_next_job():
+    c = TimedCase('record_wait_next_job', 'reduced', 'the write response of a record of cell 0 is held while '
+                  'cell 1 runs three jobs, so the record of its first las job (48 REs that converge in one pass) '
+                  'waits for the completion writer while the next jobs of cell 1, one of them out of budget, '
+                  'search; every record must carry the iterations and degraded REs of its own job')
+    cs = c.add_cell(0, 0x4D_0000_0000, MIB)
+    c.add_cell(1, 0x4D_1000_0000, 2 * MIB)
+    c.add_job(0, mid_job(1420, prb_count=1, symbols=1, snr_db=15), mode=0, cap=1, budget=0, slot=820,
+              tag=0x5F600000)
+    quick = gen.make_job(1421, streams=2, layers=1, qm=[1], prb_count=2, symbols=2, snr_db=20)
+    c.add_job(1, quick, mode=1, cap=14, budget=0xFFFFFFFF, slot=821, tag=0x5F610000)
+    c.add_job(1, mid_job(1422, prb_count=2, symbols=2, snr_db=6), mode=1, cap=16, budget=10 ** 6, slot=822,
+              tag=0x5F610001)
+    c.add_job(1, mid_job(1423, prb_count=2, symbols=2, snr_db=4), mode=1, cap=16, budget=6, slot=823,
+              tag=0x5F610002)
+    c.start()
+    record = cs.cring_base
+    c.act('hold', record, record + BEAT - 1)
+    c.doorbell(0)
+    c.act('await_held', record, 20000)
+    c.doorbell(1)
+    c.act('await_state', '1:2:written', 200000)
+    c.act('release', record)
+    c.service(0, 1)
+    c.service(1, 3)
+    comp = c.record_at(1, 0)[1][4]
+    assert comp.iters == 48 and comp.degraded == 0, (comp.iters, comp.degraded)
+    comp = c.record_at(1, 2)[1][4]
+    assert comp.degraded > 0, comp.degraded
+    c.check_counters()
+    return c
 
 
 if __name__ == '__main__':

@@ -348,6 +348,23 @@ module axi_mem #(
       end
   endfunction
 
+  // A read released by release_first is presented at the next edge, ahead of every other read
+  // and whatever the valid percentage, so that a case can aim a register write at its first beat.
+  // The edge at which that beat is taken is kept in first_taken.
+  bit first_armed = 0;
+  longint unsigned first_key;
+  bit first_sent = 0;
+  int unsigned first_serial;
+  longint unsigned first_taken = 0;
+
+  function automatic void release_first(longint unsigned base);
+    release_hold(base);
+    first_armed = 1;
+    first_key = base;
+    first_sent = 0;
+    first_taken = 0;
+  endfunction
+
   function automatic logic [63:0] good_mask(longint unsigned addr);
     return good_since_reset.exists(addr >> 6) ? good_since_reset[addr>>6] : '0;
   endfunction
@@ -495,6 +512,22 @@ module axi_mem #(
         end
         read_presented = 0;
       end
+      if (rvalid && rready && first_sent && current_read == first_serial && first_taken == 0) first_taken = cycle;
+      if (!read_presented && first_armed && cycle >= r_stall_until)
+        foreach (read_q[i])
+          if (!read_presented && read_q[i].released && read_q[i].hold_key == first_key && read_q[i].due <= cycle &&
+              first_of_id(read_q[i].id, i)) begin
+            automatic int unsigned k = read_q[i].next_beat;
+            current_read = read_q[i].serial;
+            read_presented = 1;
+            first_armed = 0;
+            first_sent = 1;
+            first_serial = read_q[i].serial;
+            rid   <= read_q[i].id;
+            rresp <= (read_q[i].resp[k] == RESP_OKAY && chance(exokay_percent)) ? RESP_EXOKAY : read_q[i].resp[k];
+            rlast <= (k == read_q[i].len);
+            rdata <= (read_q[i].resp[k] == RESP_OKAY) ? peek_beat(read_q[i].addr + 64 * k) : ERROR_FILL;
+          end
       if (!read_presented) begin
         automatic int eligible[$];
         foreach (read_q[i])

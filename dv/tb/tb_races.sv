@@ -21,6 +21,7 @@
   longint unsigned race_tile_at[longint unsigned];
   int unsigned race_writes[longint unsigned];
   bit race_frozen[longint unsigned];
+  longint unsigned race_written_at[longint unsigned];
 
   // First descriptor and H reads of each cell since its last doorbell
   longint unsigned desc_read_at[8];
@@ -113,6 +114,7 @@
           race_rderr_at.delete(addr);
           race_wrerr_at.delete(addr);
           race_writes.delete(addr);
+          race_written_at.delete(addr);
           race_frozen.delete(addr);
           race_kill_limit.delete(addr);
           race_kill_set.delete(addr);
@@ -154,6 +156,7 @@
     if (o.job < 0) return;
     race_check_kill(o, race_aw_waiting ? race_aw_since : cycle, "write");
     addr = jobs[o.job].ring_addr;
+    if (!race_writes.exists(addr)) race_written_at[addr] = cycle;
     race_writes[addr] = race_writes.exists(addr) ? race_writes[addr] + 1 : 1;
     if (race_frozen.exists(addr))
       error($sformatf("write burst %010h..%010h of cell %0d tag %08h after its job was killed", o.first, o.last,
@@ -846,6 +849,158 @@
                       host_line, index, cell_index, done, full));
   endtask
 
+  // Tiles of a job with every LLR byte stored by a burst that answered OKAY
+  function automatic longint unsigned whole_tiles(logic [511:0] beat);
+    longint unsigned prb_count = beat[32+16+:9];
+    longint unsigned symbols = beat[64+:4];
+    longint unsigned layers = beat[64+16+:5];
+    longint unsigned stride = beat[7*32+:32];
+    longint unsigned llr = longint'(beat[13*32+24+:8]) << 32 | beat[11*32+:32];
+    longint unsigned full = 0;
+    for (longint unsigned p = 0; p < prb_count; p++) begin
+      bit whole = 1;
+      for (longint unsigned l = 0; l < layers && whole; l++) begin
+        longint unsigned q = 2 + 2 * beat[3*32+2*l+:2];
+        for (longint unsigned s = 0; s < symbols && whole; s++) begin
+          longint unsigned first = llr + l * stride + (s * prb_count * 12 + p * 12) * q;
+          longint unsigned last = first + 12 * q - 1;
+          for (longint unsigned a = first & ~64'h3F; a <= last && whole; a += 64) begin
+            logic [63:0] need = '1;
+            if (a < first) need = need << (first - a);
+            if (a + 63 > last) need = need >> (a + 63 - last);
+            if ((u_mem.good_mask(a) & need) != need) whole = 0;
+          end
+        end
+      end
+      if (whole) full++;
+    end
+    return full;
+  endfunction
+
+  // Every record with a non-zero status reports as REs done exactly symbols*12 for each such
+  // tile. A descriptor that failed validation wrote nothing and reports none.
+  function automatic void check_done(int job, logic [255:0] record);
+    logic [7:0] status = record[7:0];
+    logic [7:0] code = record[15:8];
+    longint unsigned done = record[64+:32];
+    longint unsigned symbols;
+    longint unsigned full = 0;
+    logic [511:0] beat;
+    if (!race_desc.exists(jobs[job].ring_addr)) begin
+      error($sformatf("cell %0d tag %08h: record of status %0d with no fetched descriptor", jobs[job].cell_index,
+                      jobs[job].tag, status));
+      return;
+    end
+    beat = race_desc[jobs[job].ring_addr];
+    symbols = beat[64+:4];
+    if (!(status == 1 || (status == 4 && code != 8'h18))) full = whole_tiles(beat);
+    if (done != 12 * symbols * full)
+      error($sformatf("cell %0d tag %08h: record of status %0d code %02h reports %0d REs done, %0d tiles written make %0d",
+                      jobs[job].cell_index, jobs[job].tag, status, code, done, full, 12 * symbols * full));
+    else
+      $display("NOTE %s: cell %0d tag %08h, status %0d, %0d REs done from %0d tiles written", case_name,
+               jobs[job].cell_index, jobs[job].tag, status, done, full);
+  endfunction
+
+  // Aborts aimed from a port event of a job: iq:CELL:INDEX:TILE (first IQ read of the tile),
+  // written:CELL:INDEX (first write burst), rderr:CELL:INDEX and wrerr:CELL:INDEX
+  longint race_gap = 0;
+
+  function automatic bit parse_event(string token, output string kind, output int cell_index,
+                                     output int unsigned index, output int unsigned tile);
+    string parts[$];
+    string part = "";
+    longint unsigned value[3];
+    for (int i = 0; i <= token.len(); i++)
+      if (i == token.len() || token[i] == ":") begin
+        parts.push_back(part);
+        part = "";
+      end else part = {part, string'(token[i])};
+    if (parts.size() < 3) return 0;
+    kind = parts[0];
+    if (!(kind == "iq" || kind == "written" || kind == "rderr" || kind == "wrerr")) return 0;
+    if ((kind == "iq") != (parts.size() == 4) || parts.size() > 4) return 0;
+    value = '{0, 0, 0};
+    for (int i = 1; i < parts.size(); i++) if (!parse_number(parts[i], 0, value[i-1])) return 0;
+    if (value[0] >= 8) return 0;
+    cell_index = int'(value[0]);
+    index = int'(value[1]);
+    tile = int'(value[2]);
+    return 1;
+  endfunction
+
+  function automatic bit event_at(string kind, int cell_index, int unsigned index, int unsigned tile,
+                                  output longint unsigned at);
+    longint unsigned addr = ring_entry(cell_index, index);
+    case (kind)
+      "iq": if (race_tile_at.exists(addr << 8 | tile)) at = race_tile_at[addr << 8 | tile]; else return 0;
+      "written": if (race_written_at.exists(addr)) at = race_written_at[addr]; else return 0;
+      "rderr": if (race_rderr_at.exists(addr)) at = race_rderr_at[addr]; else return 0;
+      "wrerr": if (race_wrerr_at.exists(addr)) at = race_wrerr_at[addr]; else return 0;
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  task automatic await_event(string token, longint unsigned limit, output bit seen, output longint unsigned at);
+    string kind;
+    int cell_index;
+    int unsigned index, tile;
+    longint unsigned start = cycle;
+    seen = 0;
+    void'(parse_event(token, kind, cell_index, index, tile));
+    while (!event_at(kind, cell_index, index, tile, at)) begin
+      if (cycle - start > limit) begin
+        error($sformatf("host.txt line %0d: event %s not seen in %0d cycles", host_line, token, limit));
+        return;
+      end
+      @(negedge clk);
+    end
+    seen = 1;
+  endtask
+
+  // The cycles from one event to another are kept as the gap that abort_after adds to its offset
+  task automatic event_gap(string from, string to, longint unsigned limit);
+    bit seen;
+    longint unsigned first, second;
+    await_event(from, limit, seen, first);
+    if (!seen) return;
+    await_event(to, limit, seen, second);
+    if (!seen) return;
+    race_gap = longint'(second) - longint'(first);
+    $display("NOTE %s: %s at cycle %0d, %s %0d cycles later", case_name, from, first, to, race_gap);
+  endtask
+
+  // The abort write is started the gap plus OFFSET cycles after the event. The host takes the same
+  // number of cycles for every such write, so a sweep of OFFSET moves the abort one cycle at a time.
+  task automatic abort_after(int cell_index, string token, longint offset, longint unsigned limit);
+    bit seen;
+    longint unsigned at, applied;
+    longint target;
+    longint unsigned addr;
+    string kind;
+    int event_cell;
+    int unsigned index, tile;
+    await_event(token, limit, seen, at);
+    if (!seen) return;
+    void'(parse_event(token, kind, event_cell, index, tile));
+    addr = ring_entry(event_cell, index);
+    target = longint'(at) + race_gap + offset;
+    @(negedge clk);
+    if (longint'(cycle) > target) begin
+      error($sformatf("host.txt line %0d: abort cannot start at cycle %0d, %0d cycles after %s, from cycle %0d",
+                      host_line, target, race_gap + offset, token, cycle));
+      return;
+    end
+    while (longint'(cycle) < target) @(negedge clk);
+    timed_write(cell_reg(cell_index, 'h00), 32'h4, applied);
+    $display("NOTE %s: abort of cell %0d applied at cycle %0d, %0d cycles after %s, %0s", case_name, cell_index,
+             applied, applied - at, token,
+             race_written_at.exists(addr) ?
+                 $sformatf("first write burst of the job %0d cycles before", longint'(applied) - longint'(race_written_at[addr])) :
+                 "no write burst of the job yet");
+  endtask
+
   // No byte of the range written since reset
   task automatic unwritten(longint unsigned base, longint unsigned limit);
     int unsigned count = 0;
@@ -1106,9 +1261,180 @@
                       new_level));
   endtask
 
+  // Edges at which every DRING_PROD write took effect and every completion AW was taken, per cell
+  // since reset
+  longint unsigned prod_write_edge[8][$];
+  longint unsigned record_aw_edge[8][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (prod_write_edge[c]) prod_write_edge[c].delete();
+      foreach (record_aw_edge[c]) record_aw_edge[c].delete();
+    end else begin
+      if (s_axil_bvalid && !race_bvalid_q && race_aw_addr >= 12'h100 && race_aw_addr < 12'h500 &&
+          race_aw_addr[6:0] == 7'h2C && race_w_strb == 4'hF)
+        prod_write_edge[(race_aw_addr-12'h100)>>7].push_back(cycle - 1);
+      if (m_axi_awvalid && m_axi_awready)
+        for (int c = 0; c < 8; c++) begin
+          automatic longint unsigned base = {cring_base[c][39:6], 6'd0};
+          if (ring_set[c] && m_axi_awaddr >= base && m_axi_awaddr < base + pad64(cring_base[c][5:0] + 32 * cring_size[c]))
+            record_aw_edge[c].push_back(cycle);
+        end
+    end
+  end
+
+  // Host write latency in fixed timing, from a call at a falling edge to the edge BVALID is first
+  // seen. The ID register is read-only, so the measuring write changes nothing.
+  task automatic write_latency(output longint unsigned latency);
+    longint unsigned call;
+    longint unsigned seen;
+    @(negedge clk);
+    call = cycle;
+    timed_write(12'h000, 32'h0, seen);
+    latency = seen - call;
+  endtask
+
+  // Releases the read held at base so that its first beat is taken at some edge, and applies the
+  // register write offset edges after that beat. The memory presents the released read at the
+  // edge after the release, so the write is started ahead of the release when the host is slower.
+  task automatic write_at_beat(longint unsigned base, int unsigned offset, logic [11:0] addr, logic [31:0] data);
+    longint unsigned start = cycle;
+    longint unsigned latency;
+    longint unsigned write_call;
+    longint unsigned release_call;
+    longint unsigned seen;
+    longint unsigned applied;
+    while (u_mem.held_count(base) == 0) begin
+      if (cycle - start > 200_000) begin
+        error($sformatf("host.txt line %0d: no read held at %010h after 200000 cycles", host_line, base));
+        return;
+      end
+      @(negedge clk);
+    end
+    write_latency(latency);
+
+    @(negedge clk);
+    if (latency > 2 + offset) begin
+      write_call = cycle;
+      release_call = cycle + latency - 2 - offset;
+    end else begin
+      release_call = cycle;
+      write_call = cycle + 2 + offset - latency;
+    end
+    fork
+      begin
+        while (cycle < write_call) @(negedge clk);
+        timed_write(addr, data, seen);
+      end
+      begin
+        while (cycle < release_call) @(negedge clk);
+        u_mem.release_first(base);
+      end
+    join
+    start = cycle;
+    while (u_mem.first_taken == 0 && cycle - start < 1000) @(negedge clk);
+
+    applied = seen - 1;
+    if (u_mem.first_taken == 0)
+      error($sformatf("host.txt line %0d: released read at %010h not taken by cycle %0d", host_line, base, cycle));
+    else if (applied != u_mem.first_taken + offset)
+      error($sformatf("host.txt line %0d: write of %03h applied at edge %0d, beat at %010h taken at %0d, aimed %0d edges after it",
+                      host_line, addr, applied, base, u_mem.first_taken, offset));
+    else
+      $display("NOTE %s: beat at %010h taken at edge %0d, write of %03h = %08h applied at edge %0d", case_name, base,
+               u_mem.first_taken, addr, data, applied);
+  endtask
+
+  // A write and a read whose data is sampled exactly delay edges after the edge the write takes
+  // effect at. Both latencies are measured first, the write on the ID register and the read on
+  // the register to be read.
+  task automatic read_after_write(logic [11:0] write_addr, logic [31:0] data, logic [11:0] read_addr,
+                                  logic [31:0] expected, int unsigned delay);
+    bit fixed = u_host.fixed_timing;
+    longint unsigned write_lat;
+    longint unsigned read_lat;
+    longint unsigned call;
+    longint unsigned write_call;
+    longint unsigned read_call;
+    logic [31:0] seen;
+    write_latency(write_lat);
+    @(negedge clk);
+    call = cycle;
+    timed_read(read_addr, seen);
+    @(negedge clk);
+    read_lat = rvalid_rise - call;
+
+    @(negedge clk);
+    if (write_lat + delay >= read_lat) begin
+      write_call = cycle;
+      read_call = cycle + write_lat + delay - read_lat;
+    end else begin
+      read_call = cycle;
+      write_call = cycle + read_lat - write_lat - delay;
+    end
+    u_host.fixed_timing = 1;
+    fork
+      begin
+        while (cycle < write_call) @(negedge clk);
+        host_write(write_addr, data);
+      end
+      begin
+        while (cycle < read_call) @(negedge clk);
+        host_read(read_addr, seen);
+      end
+    join
+    u_host.fixed_timing = fixed;
+    @(negedge clk);
+
+    if (rvalid_rise != bvalid_rise + delay)
+      error($sformatf("host.txt line %0d: read of %03h sampled %0d edges after the write of %03h, aimed at %0d",
+                      host_line, read_addr, longint'(rvalid_rise) - longint'(bvalid_rise), write_addr, delay));
+    else if (seen !== expected)
+      error($sformatf("host.txt line %0d: read of %03h sampled %0d edges after the write of %03h = %08h gave %08h, not %08h",
+                      host_line, read_addr, delay, write_addr, data, seen, expected));
+    else
+      $display("NOTE %s: write of %03h applied at edge %0d, read of %03h at edge %0d gave %08h", case_name, write_addr,
+               bvalid_rise - 1, read_addr, rvalid_rise - 1, seen);
+  endtask
+
+  // The age of a record can be no more than the edges from the doorbell that posted it to its AW.
+  // Records and doorbells are counted since reset, so a case that checks this keeps its ring sizes.
+  task automatic c3_bound(int cell_index, int unsigned index, int unsigned doorbell);
+    logic [255:0] record = record_at(cell_index, index);
+    longint unsigned age = record[96+:32];
+    longint unsigned rung;
+    longint unsigned issued;
+    if (index >= record_aw_edge[cell_index].size() || doorbell == 0 ||
+        doorbell > prod_write_edge[cell_index].size()) begin
+      error($sformatf("host.txt line %0d: cell %0d has %0d completion writes and %0d DRING_PROD writes, no record %0d of doorbell %0d",
+                      host_line, cell_index, record_aw_edge[cell_index].size(), prod_write_edge[cell_index].size(),
+                      index, doorbell));
+      return;
+    end
+    rung = prod_write_edge[cell_index][doorbell-1];
+    issued = record_aw_edge[cell_index][index];
+    $display("NOTE %s: record %0d of cell %0d, age %0d, doorbell %0d at edge %0d, AW at edge %0d", case_name, index,
+             cell_index, age, doorbell, rung, issued);
+    if (issued < rung || age > issued - rung)
+      error($sformatf("host.txt line %0d: record %0d of cell %0d reports age %0d, its AW came %0d edges after doorbell %0d",
+                      host_line, index, cell_index, age, longint'(issued) - longint'(rung), doorbell));
+  endtask
+
+  task automatic record_age(int cell_index, int unsigned index, longint unsigned low, longint unsigned high);
+    logic [255:0] record = record_at(cell_index, index);
+    longint unsigned age = record[96+:32];
+    $display("NOTE %s: record %0d of cell %0d, age %0d, miss flag %0d", case_name, index, cell_index, age, record[24]);
+    if (age < low || age > high)
+      error($sformatf("host.txt line %0d: record %0d of cell %0d reports age %0d, not %0d to %0d", host_line, index,
+                      cell_index, age, low, high));
+  endtask
+
   task automatic race_action(string tokens[$], output bit understood);
     longint unsigned a, b, c, d, e, f;
     longint delta;
+    string kind;
+    int cell_index;
+    int unsigned index, tile;
     understood = 1;
     if (tokens[0] == "write_strobe" && tokens.size() == 4 && parse_number(tokens[1], 1, a) &&
         parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && c < 16) begin
@@ -1204,6 +1530,13 @@
       else understood = 0;
     end else if (tokens[0] == "kill_latency" && tokens.size() == 2 && parse_number(tokens[1], 0, a) && a >= 1)
       race_kill_latency = a;
+    else if (tokens[0] == "event_gap" && tokens.size() == 4 && parse_event(tokens[1], kind, cell_index, index, tile) &&
+             parse_event(tokens[2], kind, cell_index, index, tile) && parse_number(tokens[3], 0, a))
+      event_gap(tokens[1], tokens[2], a);
+    else if (tokens[0] == "abort_after" && tokens.size() == 5 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_event(tokens[2], kind, cell_index, index, tile) && parse_signed(tokens[3], delta) &&
+             parse_number(tokens[4], 0, b))
+      abort_after(int'(a), tokens[2], delta, b);
     else if (tokens[0] == "write_apart" && tokens.size() == 5 && parse_number(tokens[1], 1, a) &&
              parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_signed(tokens[4], delta))
       write_apart(12'(a), 32'(b), 32'(c), int'(delta));
@@ -1238,5 +1571,18 @@
     else if (tokens[0] == "first_reads" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
              parse_number(tokens[2], 0, b))
       first_reads(int'(a), b);
+    else if (tokens[0] == "write_at_beat" && tokens.size() == 5 && parse_number(tokens[1], 1, a) &&
+             parse_number(tokens[2], 0, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 1, d))
+      write_at_beat(a, int'(b), 12'(c), 32'(d));
+    else if (tokens[0] == "read_after_write" && tokens.size() == 6 && parse_number(tokens[1], 1, a) &&
+             parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 1, d) &&
+             parse_number(tokens[5], 0, e))
+      read_after_write(12'(a), 32'(b), 12'(c), 32'(d), int'(e));
+    else if (tokens[0] == "c3_bound" && tokens.size() == 4 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_number(tokens[2], 0, b) && parse_number(tokens[3], 0, c))
+      c3_bound(int'(a), int'(b), int'(c));
+    else if (tokens[0] == "record_age" && tokens.size() == 5 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_number(tokens[2], 0, b) && parse_number(tokens[3], 0, c) && parse_number(tokens[4], 0, d))
+      record_age(int'(a), int'(b), c, d);
     else understood = 0;
   endtask

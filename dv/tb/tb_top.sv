@@ -514,6 +514,7 @@ module tb_top;
     foreach (jobs[i]) begin
       if (!jobs[i].closed && jobs[i].cell_index == cell_index && jobs[i].tag == tag) begin
         jobs[i].closed = 1;
+        if (status != 0) check_done(i, record);
         if (jobs[i].reads_open != 0 || jobs[i].writes_open != 0)
           error($sformatf("cell %0d tag %08h: completion issued with %0d reads and %0d writes of the job open",
                           cell_index, tag, jobs[i].reads_open, jobs[i].writes_open));

@@ -21,3 +21,5 @@ files follow the test case format of the verification environment:
 A `reduced` case fits both builds and gives the same results on either. The completion cycle
 count (C3) is never compared. In a killed job the REs done, iteration and
 degraded counts, the flags byte and a write error address depend on timing, so they are masked.
+The harness still checks the REs done of every record with a non-zero status against the tiles
+the job wrote (see the testbench README).
