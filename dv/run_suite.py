@@ -11,7 +11,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COUNTS = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
-FAILED_CASE = re.compile(r"^FAIL (\S+/\S+)", re.MULTILINE)
+CASE_FAIL = re.compile(r"^(run )?FAIL (\S+/\S+)")
+FIGURE_MISS = re.compile(r"^figure ([^.\s]+)\.\S+ .* MISS$")
+KNOWN_FAILURES = os.path.join(ROOT, "dv", "known_failures.txt")
 PYTEST = re.compile(r"^=*\s*(\d+ (?:passed|failed|error).*) in [\d.]+s")
 
 
@@ -41,6 +43,82 @@ def read_table(path, fields):
             if line and not line.startswith("#"):
                 rows.append([field.strip() for field in line.split("|", fields - 1)])
     return rows
+
+
+def read_known(path):
+    """Listed failures by name, each a reason and the patterns of the lines it waives."""
+    known = {}
+    name = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            where = "%s line %d" % (os.path.basename(path), number)
+            if not line.strip() or line.startswith("#"):
+                continue
+            if line[0].isspace():
+                words = line.split(None, 1)
+                if name is None or words[0] != "waive" or len(words) < 2:
+                    raise ValueError("%s: expected 'waive PATTERN' under a listed failure" % where)
+                try:
+                    known[name][1].append(re.compile(words[1].strip()))
+                except re.error as err:
+                    raise ValueError("%s: %s" % (where, err))
+                continue
+            fields = [field.strip() for field in line.split("|", 1)]
+            if len(fields) < 2 or not fields[0] or not fields[1]:
+                raise ValueError("%s: expected 'name | reason'" % where)
+            if fields[0] in known:
+                raise ValueError("%s: %s is listed twice" % (where, fields[0]))
+            name = fields[0]
+            known[name] = (fields[1], [])
+    for name, (_, patterns) in known.items():
+        if not patterns:
+            raise ValueError("%s: %s has no waive line" % (os.path.basename(path), name))
+    return known
+
+
+def case_failures(text):
+    """Failing cases in the order of their verdicts, and the lines each printed: its FAIL lines, the
+    indented lines under them and its missed figures. A case is named by the last part of its path."""
+    failing = []
+    lines = {}
+    owner = None
+    for line in text.splitlines():
+        if line[:1].isspace():
+            # The log path under a failing case is a pointer, not an error
+            if owner and line.strip() and not line.strip().startswith("log: "):
+                lines[owner].append(line.strip())
+            continue
+        owner = None
+        match = CASE_FAIL.match(line)
+        if match:
+            owner = match.group(2).split("/")[-1]
+            if not match.group(1):
+                failing.append(owner)
+            lines.setdefault(owner, []).append(line.strip())
+            continue
+        match = FIGURE_MISS.match(line)
+        if match:
+            lines.setdefault(match.group(1), []).append(line.strip())
+    return failing, lines
+
+
+def unwaived(lines, patterns):
+    return [line for line in lines if not any(pattern.fullmatch(line) for pattern in patterns)]
+
+
+def check_known(name, known):
+    """Verdict of one failure outside the suite (formal/<proof>), from the lines it printed on stdin."""
+    if name not in known:
+        return 1
+    reason, patterns = known[name]
+    lines = [line.strip() for line in sys.stdin.read().splitlines() if line.strip()]
+    left = unwaived(lines, patterns)
+    if not lines or left:
+        for line in left or ["(no lines given)"]:
+            print("    not waived by its known-failures entry: " + line)
+        return 1
+    print("    known issue: " + reason)
+    return 0
 
 
 def default_jobs():
@@ -76,7 +154,20 @@ def main():
     parser.add_argument("--suite", default=os.path.join(ROOT, "dv", "suite.txt"))
     parser.add_argument("--jobs", type=int, default=0, help="entries run side by side, 0 to size from the processors")
     parser.add_argument("--coverage", action="store_true", help="instrumented builds that write coverage data")
+    parser.add_argument("--known", default=KNOWN_FAILURES, help="list of known failures")
+    parser.add_argument("--check-known", metavar="NAME", help="only decide whether the failure lines on stdin "
+                        "are waived by the listing of NAME, for make formal")
     args = parser.parse_args()
+
+    try:
+        known = read_known(args.known)
+    except (OSError, ValueError) as err:
+        print("suite: known failures not read: %s" % err)
+        if not args.check_known:
+            print("0 passed, 1 failed")
+        return 1
+    if args.check_known:
+        return check_known(args.check_known, known)
 
     build = os.path.abspath(args.build)
     jobs = args.jobs if args.jobs > 0 else default_jobs()
@@ -84,7 +175,6 @@ def main():
     processors = len(os.sched_getaffinity(0))
     scale = int(os.environ.get("TIMEOUT_SCALE") or -(-8 // processors) + (1 if args.coverage else 0))
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
-    known = {row[0]: row[1] for row in read_table(os.path.join(ROOT, "dv", "known_failures.txt"), 2)}
 
     entries = [row for row in read_table(args.suite, 3) if not args.only or re.search(args.only, row[0])]
     order = [row[0] for row in entries]
@@ -152,6 +242,8 @@ def main():
                 output, code, seconds = future.result()
                 counts = parse_counts(output)
                 ok = code == 0 and counts is not None and counts[1] == 0 and counts[0] > 0
+                # A time-out or an output without a closing line is never waived
+                waivable = not ok and code != -1 and counts is not None
                 if counts is None:
                     counts = (0, 1)
                 elif not ok and counts[1] == 0:
@@ -159,13 +251,26 @@ def main():
                 passed += counts[0]
                 failed += counts[1]
 
-                failing = ["%s/%s" % (name, case.split("/")[-1]) for case in FAILED_CASE.findall(output)]
+                # Every failure the closing line counts must be a listed case whose lines are all waived
+                failing, printed = case_failures(output)
+                cases = ["%s/%s" % (name, case) for case in dict.fromkeys(failing)]
+                notes = []
+                for case in cases:
+                    listing = known.get(case) or known.get(name)
+                    if listing:
+                        notes += ["not waived by its known-failures entry: " + line
+                                  for line in unwaived(printed[case.split("/")[-1]], listing[1])]
+                    else:
+                        notes.append("not a known failure: " + case)
+                if not ok and len(failing) != counts[1]:
+                    notes.append("%d failures counted, %d failing cases named" % (counts[1], len(failing)))
+                waivable = waivable and len(failing) == counts[1] > 0 and not notes
                 if ok:
                     verdict = "PASS"
-                elif name in known:
-                    verdict = "FAIL (known issue: %s)" % known[name]
-                elif failing and len(failing) == counts[1] and all(item in known for item in failing):
-                    verdict = "FAIL (known issues: %s)" % ", ".join(failing)
+                elif waivable and name in known and not any(case in known for case in cases):
+                    verdict = "FAIL (known issue: %s)" % known[name][0]
+                elif waivable:
+                    verdict = "FAIL (known issues: %s)" % ", ".join(cases)
                 else:
                     verdict = "FAIL"
                     regressions.append(name)
@@ -175,6 +280,8 @@ def main():
                       flush=True)
                 if verdict == "FAIL":
                     print("\n".join("    " + line for line in output.splitlines()[-15:]))
+                    for note in notes:
+                        print("    " + note)
 
     # make coverage merges only a whole suite run with coverage
     if args.coverage:

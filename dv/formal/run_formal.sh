@@ -82,13 +82,9 @@ for name in "${proofs[@]}"; do
 done
 wait
 
-# A failing proof listed in dv/known_failures.txt as formal/<proof> is still
-# counted as failed, but only an unlisted failure fails the run
-known_file="$here/../known_failures.txt"
-known_reason() {
-  [ -f "$known_file" ] && sed -n "s/^formal\/$1[[:space:]]*|[[:space:]]*//p" "$known_file" | head -n 1
-}
-
+# A failing proof listed in dv/known_failures.txt as formal/<proof> is still counted as failed, and
+# fails the run unless the listing waives its verdict line and every assertion and ERROR line of its log
+python=${PYTHON:-python3}
 passed=0
 failed=0
 unexpected=0
@@ -102,10 +98,8 @@ for name in "${proofs[@]}"; do
   else
     failed=$((failed + 1))
     grep -h "failed assertion\|ERROR" "$build/$name.log" 2>/dev/null | head -n 5
-    reason=$(known_reason "$name")
-    if [ -n "$reason" ]; then
-      echo "    known issue: $reason"
-    else
+    if ! { cat "$build/$name.verdict"; grep -h "failed assertion\|ERROR" "$build/$name.log" 2>/dev/null; } |
+      "$python" "$here/../run_suite.py" --check-known "formal/$name"; then
       unexpected=$((unexpected + 1))
     fi
   fi

@@ -99,6 +99,9 @@ The harness also watches the manager port as a whole:
 * after a reset the block must stay off the port until a DRING_PROD register is written
 * a descriptor read and a completion write are single beats, and a completion record sets the strobes
   of exactly one half of its beat
+* a completion record with a non-zero status reports as REs done (C2) exactly `12 x symbols` for each
+  tile of its job whose every LLR byte was stored by write bursts answered OKAY, and 0 for a
+  descriptor that failed validation
 
 On the register port, a handshake of any channel at an edge where `rst_n` is low fails the case.
 The protocol checker expects the host to keep its valids low during reset, except while
@@ -168,6 +171,12 @@ must hold no open transaction when the reset starts.
 | `deadline_check CELL INDEX` | completion record INDEX must carry the miss flag C0[24] exactly when its age (C3) is above the DEADLINE last written by `c3_deadline` |
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
+| `write_at_beat BASE OFFSET ADDR DATA` | waits for a read held by the range at BASE, releases it ahead of every other read and applies the register write of DATA to ADDR exactly OFFSET edges after the edge at which its first beat is taken; a write that misses its edge fails the case |
+| `read_after_write WADDR DATA RADDR VALUE DELAY` | writes DATA to WADDR and reads RADDR with its data sampled exactly DELAY edges after the edge at which the write took effect (0 is the same edge, which returns the old value); the read must return VALUE |
+| `c3_bound CELL RECORD DOORBELL` | the age (C3) of completion record RECORD must be at most the edges from the DOORBELL-th DRING_PROD write of the cell (from 1) to the record's AW, both counted since reset, so the case must keep its ring sizes |
+| `record_age CELL RECORD MIN MAX` | completion record RECORD must report an age (C3) of MIN to MAX cycles |
+| `event_gap FROM TO LIMIT` | waits for two port events of jobs and keeps the cycles from the first to the second as the gap of `abort_after`; an event is `iq:CELL:INDEX:TILE`, `written:CELL:INDEX`, `rderr:CELL:INDEX` or `wrerr:CELL:INDEX` as for `reach`, and one not seen within LIMIT cycles fails the case |
+| `abort_after CELL EVENT OFFSET LIMIT` | waits for EVENT (as for `event_gap`) and starts a CTRL.abort write of CELL the gap plus OFFSET cycles after it, with the host's fixed timing, so that successive values of OFFSET move the abort by one cycle |
 | `kill_latency N` | for the aborts that follow, a burst of a killed job presented more than N cycles after the abort write took effect fails the case, in place of 18 |
 
 `park_beside`, `hold_beside`, `park_pair` and `park_progress` read the park probes of dl_las that the interface
@@ -225,9 +234,11 @@ The scheduler trace of a sharing case is taken on a build of its own, for exampl
 
 `make formal` runs `dv/formal/run_formal.sh`, which runs every SymbiYosys proof under `dv/formal/`
 (as many at a time as `JOBS`, default `nproc`) and ends with `N passed, N failed`. A proof
-passes only when SymbiYosys reports PASS. A failed, undecided or erroneous proof, a time-out (`PROOF_TIMEOUT`, 1,800 seconds, or the proof's own in the table at the top of `run_formal.sh`) and a
-missing tool all fail the target, unless the proof is listed in `dv/known_failures.txt` as
-`formal/<proof>`, which still counts it as failed but lets the target pass. Logs and traces go to
+passes only when SymbiYosys reports PASS. A missing tool fails the target. A failed, undecided or erroneous proof and a time-out (`PROOF_TIMEOUT`, 1,800 seconds, or the proof's own in the table at the top of `run_formal.sh`)
+fail it as well, unless the proof is listed in `dv/known_failures.txt` as `formal/<proof>` and
+the waive lines of the listing match its verdict line and every `failed assertion` and `ERROR` line
+of its log. Such a proof still counts as failed but lets the target pass. A listing that waives
+only `FAIL <proof> \(FAIL, .*` does not cover a time-out or an error of the same proof. Logs and traces go to
 `$BUILD_DIR/<proof>` (default `build/formal`), and `dv/formal/run_formal.sh dl_dma_cut` runs one
 proof.
 
