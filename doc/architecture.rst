@@ -860,7 +860,9 @@ Memory and RAMs
 ---------------
 
 Every RAM sits behind a ``dl_ram_sp`` (one port) or ``dl_ram_1r1w`` wrapper
-with whole-word writes, because the ASAP7 macros have no byte masks.
+with whole-word writes, because the ASAP7 macros have no byte masks. A read of
+``dl_ram_sp`` shows its word after the next rising edge, and ``rd_data`` holds
+in every other cycle, writes included.
 
 The large stores are built from many small macros, and an address or enable
 net that reached all of them was the slowest path of dl_tile (an address of the
@@ -899,8 +901,11 @@ Because a row spans every tile of its turn, a tile counts as done only when
 every row of the turn was issued and no failed burst carried any of its bytes.
 dl_tile gives each row command a tag with the layer's qm and the row's first
 byte within its beat, and dl_dma answers each command with the span of beats
-whose bursts failed. The drain marks the tiles that such a span touches and
-reports the REs of the other tiles. For example, a 256QAM row of eight tiles
+that were not written, because their burst failed, was refused by the window
+check or was dropped without an AW after the job's kill. The drain marks the
+tiles that such a span touches and reports the REs of the other tiles. Bursts
+of a row leave in order, so a kill drops a tail of the row and only the tiles
+in that tail are lost. For example, a 256QAM row of eight tiles
 that starts 512 bytes below a 4 KiB boundary leaves as two bursts. When only
 the second burst fails, tiles 5 to 7 are lost and tiles 0 to 4 still count.
 A row is at most 13 beats and leaves as at most two bursts, so the span never
@@ -909,7 +914,8 @@ and holds its next turn until the kill from dl_jobq lands, so no row of the
 job is written after its write error has been seen. The mark is kept per job
 number, because a turn of another job can drain and fail in the cycles before
 the first kill lands. With a single marker, the second failure replaced the
-first, and the first job's next turn was written.
+first, and the first job's next turn was written. A kill that lands in the
+cycle a turn's drain starts stops the drain before its first command.
 
 Sizes
 -----

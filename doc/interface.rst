@@ -239,6 +239,8 @@ outstanding. Every outstanding transaction has its own ID (reads use 0 to 15,
 writes 0 to 7 on the write channels), so the memory may return responses in any
 order and may interleave the read data of different IDs. The block presents
 the W beats of a burst only after that burst's AW handshake, and in AW order.
+The memory may hold any response for any time, but a read or write response
+that the memory holds stalls the jobs of every cell until it returns.
 
 Write strobes are partial only on the first and last beat of a burst. The
 block writes only bytes that belong to an LLR buffer, a SINR record or a
@@ -314,8 +316,9 @@ PARAMS reads 0x00041020 at full size and 0x00010410 at reduced size.
 
 A cell fetches descriptors only while both the global enable and its own
 enable are set. Clearing the global enable stops new descriptor fetches in
-every cell. Jobs already fetched run to the end and write their completions,
-and aborts in progress continue.
+every cell. Jobs already fetched, and a fetch that a cell has already
+requested, run to the end and write their completions, and aborts in progress
+continue.
 
 STATUS.idle is 1 when no cell is busy (cell STATUS.busy is 0 in every cell)
 and no AXI4 transaction is outstanding on the manager port. Note that with the
@@ -516,7 +519,9 @@ CTRL
    * - 0
      - enable
      - 1 lets the cell fetch descriptors. Writing 0 stops new fetches, and jobs
-       already fetched finish normally. Writing 1 clears STATUS.halted. A
+       already fetched finish normally. A fetch the cell has already
+       requested (at most one) is still issued after the write, and its
+       descriptor runs normally. Writing 1 clears STATUS.halted. A
        write of 1 while the cell is aborting is ignored.
    * - 1
      - abort_on_deadline
@@ -573,13 +578,23 @@ for the latency figure. A write that leaves DRING_PROD unchanged posts nothing.
 The number of posted descriptors is
 ``(DRING_PROD - DRING_CONS) mod 2*DRING_SIZE``. A doorbell that makes this
 number larger than DRING_SIZE is a software error and halts the cell with ring
-error 0x84. The index written is kept in that case.
+error 0x84. The index written is kept in that case. For this check a
+descriptor whose read has been issued already counts as taken, although
+DRING_CONS steps only some cycles after its data (below). For example, with
+descriptors 0 and 1 posted and the read of descriptor 1 issued, a doorbell
+that writes DRING_PROD = 1 posts 15 in a ring of 8 and halts the cell, however
+soon after the read it comes. A cell fetches nothing while more than
+DRING_SIZE descriptors are posted.
 
 DRING_CONS counts the descriptors the block has taken. It advances when a
 descriptor's read data has arrived, or when an abort completes the descriptor
-without reading it. Software must not change a descriptor in memory before its
-completion has been written, because the block can read it at any time until
-then. Descriptors are read with single-beat bursts.
+without reading it. For a descriptor read it takes the new value at the fourth
+edge after the R handshake of the descriptor's beat, so a register read
+sampled at that edge still returns the old value. It steps a cycle later for
+each status of another read that dl_dma presents first (see `Abort`_).
+Software must not change a descriptor in memory before its completion has been
+written, because the block can read it at any time until then. Descriptors are
+read with single-beat bursts.
 
 A doorbell can be written at any time. While the cell is disabled, halted or
 aborting the producer index moves and the descriptors wait until the cell is
@@ -590,8 +605,9 @@ Completion ring
 
 Completion ``j`` is written to ``CRING_BASE + 32*(j mod CRING_SIZE)`` as half of
 one 64-byte beat with the other half's strobes clear. CRING_PROD advances by
-one when the record's write response has returned OKAY. Completions of one
-cell are written in the ring order of their descriptors.
+one when the record's write response has returned OKAY, at the third edge
+after the B handshake of that response. Completions of one cell are written in
+the ring order of their descriptors.
 
 Software reads the records and then writes CRING_CONS. It must keep CRING_CONS
 between its old value and CRING_PROD, modulo ``2*CRING_SIZE``. Otherwise the
@@ -1162,11 +1178,11 @@ Each cell is charged for what it used. The cycle charge of a tile is the
 larger of its share of its block's dl_chan cycles (the block's cycles divided
 by the tiles in the block, rounded up) and its dl_mf cycles. dl_mf takes
 ``ceil(streams/MF_COLS) + 1`` cycles per RE, plus one for a las job with
-transform-precoded layers. The iteration charge is the number of LAS
-iterations. The combined charge of a cell is its cycle charge plus its
-iterations divided by ``N_ENGINES``. CNT_CYCLES and CNT_ITERS count the two
-parts. Cycles are counted when a tile is admitted and iterations when an RE
-leaves the search.
+transform-precoded layers and at least one layer that is not. The iteration
+charge is the number of LAS iterations. The combined charge of a cell is its
+cycle charge plus its iterations divided by ``N_ENGINES``. CNT_CYCLES and
+CNT_ITERS count the two parts. Cycles are counted when a tile is admitted and
+iterations when an RE leaves the search.
 
 The block's dl_chan cycles are a constant of the build, the back-to-back time
 of a full block: 391 cycles at full size and 101 at reduced size. For example, a
@@ -1239,7 +1255,7 @@ idle has its credit set to 0, so it neither banks credit nor carries debt into
 its next job.
 
 Fairness bound
-~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 The share of a cell ``c`` is its combined charge ``C`` over a window divided
 by the window's total ``T`` over all cells. The bound below holds while every
@@ -1352,7 +1368,8 @@ for every tile of the block. Turns and the doorbell fast path both admit whole b
 the coefficient banks of dl_mf are never held by a block that cannot proceed.
 
 A tile starts in the cycle ``m_axi_arvalid`` is first asserted for the first
-read of its channel block. A cell is idle when it has no job in flight. When
+read of its channel block, which is the block's first H, noise or IQ read,
+whichever comes first. A cell is idle when it has no job in flight. When
 an enabled idle cell rings its doorbell, its descriptor read and its first
 channel-block read go ahead of queued reads.
 
@@ -1418,8 +1435,11 @@ An RE is counted in C2 when every LLR byte of its tile has been written and
 acknowledged with OKAY. A job that is killed therefore reports a multiple of
 ``symbols*12``. Every LLR byte the block writes holds its correct value, so the
 counted tiles of a killed job match the model exactly and the other bytes of
-its buffers either hold their correct value or were not written. C4 and C5 of
-a killed job count the REs that left the search before the kill.
+its buffers either hold their correct value or were not written. C4 and C5
+count the job's own REs only, and C4 and C5 of a killed job count the REs that
+left the search before the kill. Both start from 0 with each descriptor, so a
+record that waits for the completion writer is not changed by the next job of
+its job slot.
 
 Status and error codes
 ----------------------
@@ -1451,7 +1471,8 @@ Status and error codes
    * - 4
      - window error
      - 0x10 to 0x14 (`Validation`_), 0x18 burst refused by the DMA window check
-     - start of the extent, or of the refused burst
+     - start of the extent, or of the refused burst (for 0x13 the start of
+       the lowest failing layer's buffer, modulo 2^40)
    * - 5
      - aborted
      - 0x50 descriptor was read, 0x51 descriptor was not read
@@ -1491,7 +1512,7 @@ Each cell drives one level interrupt. ``irq[n]`` is registered and follows
      - the cell halts on a ring error
    * - 2
      - deadline miss
-     - a job of the cell misses its deadline
+     - a job of the cell misses its deadline (see `Deadlines`_)
 
 IRQ_STATUS bits are set whatever IRQ_ENABLE holds. Writing 1 clears a bit and
 writing 0 leaves it. When a write of 1 and a new event for the same bit fall in
@@ -1513,6 +1534,13 @@ With ``count`` above 1 and ``timer`` 0 the bit is set only by the count.
 Completions of every status are counted alike. For example, with count 4 and
 timer 2,000, three completions at cycles 100, 150 and 400 set the bit at cycle
 2,100.
+
+A completion whose count sets the bit does not stay pending. A completion
+counted in the cycle the timer sets the bit stays pending, as the first of the
+next group, unless ``count`` is 0 or 1. ``count`` is compared when a
+completion is counted, so a lower count takes effect with the next
+completion. For example, with three completions pending and count 8, a write
+of count 2 leaves the bit clear, and the next completion sets it.
 
 Errors, aborts and deadlines
 ============================
@@ -1541,7 +1569,8 @@ Errors, aborts and deadlines
    * - Deadline passes
      - CNT_DLMISS counts it, STATUS[3] and IRQ_STATUS[2] are set and the job's
        completion has C0[24] set. With abort_on_deadline the job is also
-       killed and completes with status 6.
+       killed and completes with status 6, unless its record has already been
+       issued (see `Deadlines`_).
 
 A kill drops every tile and RE of the job in every unit. The job's outstanding
 reads are drained and their data discarded. A write burst whose AW has been
@@ -1586,9 +1615,10 @@ An aborted completion still needs a reserved completion entry, so an abort
 into a full completion ring waits for software to consume records. The abort
 ends when every descriptor up to the abort index has its completion written.
 DRING_CONS then equals the abort index, CTRL.abort and STATUS.aborting read 0
-and the cell stays disabled. Doorbells written during the abort move
-DRING_PROD, and those descriptors are served after software sets CTRL.enable
-again. An abort also runs while the global enable is clear.
+and the cell stays disabled. The two bits clear at the fifth edge after the B
+handshake of the last record's write response. Doorbells written during the
+abort move DRING_PROD, and those descriptors are served after software sets
+CTRL.enable again. An abort also runs while the global enable is clear.
 
 The kill of an abort reaches the manager port within a fixed number of
 cycles, because it passes one register at each step. Count the edge that
@@ -1632,9 +1662,18 @@ ARVALID or AWVALID until its handshake, as AXI requires, and a write burst
 whose AW has been accepted sends all of its beats. A kill from a read error, a
 write error or a deadline takes the same steps from edge 1 on, counted from
 the cycle in which the cell learns of its cause: the failed turn from dl_tile,
-the age reaching the deadline, or the read status from dl_dma. The cell
-registers the read status before it uses it, so it learns of a read error one
-cycle after dl_dma presents the status.
+the age reaching the deadline, or the read status from dl_dma.
+
+Here a read is one request of a unit (the IQ of one tile, the H of one channel
+block or one noise read), which dl_dma cuts into one or more bursts. dl_dma
+presents its status, with the first error of any of its bursts, at the second
+edge after the R handshake of the last beat of its last burst to return. A
+burst of the same read that the memory holds therefore delays the status of a
+failed burst. dl_dma presents one status per cycle, so a status can also wait
+a cycle for each other read whose status is due in the same cycle and goes
+first. The cell registers the read status before it uses it, so it learns of a
+read error one cycle after dl_dma presents the status, at the third edge after
+that R handshake.
 
 If the outstanding descriptor fetch returns an error during an abort, the
 descriptor completes with code 0x51, and the cell records the ring error and
@@ -1648,25 +1687,40 @@ time when W6 is 0. When both are 0 the job has no deadline. The job's age
 counts from its doorbell. A job misses its deadline when its age reaches the
 deadline before its completion record is issued. A record is issued in the
 cycle it leaves its job slot for the completion writer, ahead of its memory
-write, and C3 holds the age in that cycle. A record that the cell arbiter of
-dl_jobq does not take in the next cycle ages on in C3 until it is taken, and
-its deadline applies until then. When both happen in the same cycle the
-completion wins, so a record whose C3 equals the deadline is no miss and one
-with C3 above it is a miss. A miss is counted once per job, at the moment it
-happens. A descriptor fetched after its deadline has passed
-misses it at once, and with abort_on_deadline it completes with status 6
+write, and C3 holds the age in that cycle. A record that the completion writer
+(dl_cmpl) does not take in the next cycle ages on in C3 until it is taken,
+while it waits at the cell's edge of dl_jobq and in its completion arbiter,
+and its deadline applies in both places until then. When both happen in the
+same cycle the completion wins, so a record whose C3 equals the deadline is no
+miss and one with C3 above it is a miss. A record that misses while it waits
+keeps its status, with or without abort_on_deadline, because its job has
+finished. A miss is counted once per job, at the moment it
+happens. A descriptor fetched after its deadline has passed misses it once it
+passes validation, and with abort_on_deadline it completes with status 6
 without any data read. Deadlines apply only to descriptors that pass
 validation, so descriptors that fail validation or complete as aborted without
 being read never miss.
 
+IRQ_STATUS[2] is set at the end of the cycle after the one in which the miss
+happens. That is the first cycle in which the age equals the deadline or, for
+a descriptor fetched after its deadline, the cycle in which it passes
+validation. For example, with a doorbell applied at edge D and a deadline of N
+cycles, the age equals N in the cycle that starts at edge D + N + 1, and the
+bit is set at edge D + N + 3. For a record that misses while it waits in the
+completion arbiter of dl_jobq, the bit is set one cycle later.
+
 Each cell keeps up to four doorbell records, each a producer index and a time.
 A doorbell adds a record, and a record is dropped once DRING_CONS reaches its
 index. A doorbell that finds four records held raises the index of the newest
-record instead and keeps that record's time. A descriptor's doorbell time is
-the time of the oldest record whose index lies beyond the descriptor. Descriptors
-posted by a merged doorbell therefore count from an earlier time, and their
-deadlines can only be reported early, never late. C3 uses the same doorbell
-time.
+record instead and keeps that record's time. A record is dropped at the edge
+after DRING_CONS takes the index, the fifth edge after the R handshake of the
+descriptor's beat, and a doorbell acts one edge after it is applied. A
+doorbell applied up to the third edge after that R handshake therefore still
+finds the record held, and can merge into the newest record. A descriptor's
+doorbell time is the time of the oldest record whose index lies beyond the
+descriptor. Descriptors posted by a merged doorbell therefore count from an
+earlier time, and their deadlines can only be reported early, never late. C3
+uses the same doorbell time.
 
 Ring errors
 -----------
@@ -1708,13 +1762,16 @@ DRING_SIZE, which clears both indices, before it sets CTRL.enable.
 After a completion error (0x82, 0x83) CRING_PROD stays at the failed entry,
 the cell's other jobs in flight are killed, and their completions are not
 written, because the ring can no longer be trusted. Software then finds the
-lost descriptors between the ring position
-of CRING_PROD and DRING_CONS. The cell stays busy until those jobs are
-drained.
+lost descriptors between the ring position of CRING_PROD and DRING_CONS. The
+cell stays busy until those jobs are drained. Software recovers by waiting
+until STATUS.busy is 0, writing DRING_SIZE and CRING_SIZE, which clear the
+indices, clearing IRQ_STATUS[1] and setting CTRL.enable.
 
-An abort also runs on a halted cell. If a completion write fails during the
-abort, the abort ends at once and the remaining descriptors up to the abort
-index get no completion.
+An abort also runs on a halted cell. After 0x84, however, software writes a
+correct DRING_PROD, or DRING_SIZE, before it writes CTRL.abort, because the
+abort takes DRING_PROD as its abort index. If a completion write fails during
+the abort, the abort ends at once and the remaining descriptors up to the
+abort index get no completion. DRING_CONS then equals the abort index.
 
 Ordering
 ========
@@ -1759,8 +1816,8 @@ Where two requests can meet, the outcome is as follows.
        number wins.
    * - CRING_CONS write and a reservation in the same cycle
      - The reservation uses the old value.
-   * - Clearing CTRL.enable while a fetch is outstanding
-     - The fetched descriptor is run normally.
+   * - Clearing CTRL.enable while a fetch is requested or outstanding
+     - The fetch is issued and the descriptor is run normally.
 
 Reset
 =====
@@ -1812,3 +1869,13 @@ Measured figures
    * - Sharing
      - The change of ``CNT_CYCLES + CNT_ITERS/N_ENGINES`` of each cell over a
        333,000-cycle window. Target within 2 points of ``w/sum(w)``.
+   * - Unit rates
+     - The 480 cycles per 32x16 block of dl_chan and the 3 cycles per RE of
+       dl_mf are rates of the units, and the ports show them only through the
+       capacity figure. The unit testbenches measure dl_chan per block
+       (``make test``, unit_chan_full) and the search engines and dl_soft
+       (unit_las_full). In the top-level testbench, perf_short measures dl_mf
+       per RE of a las job with transform-precoded layers, and
+       ``make capacity`` measures dl_mf and dl_las per tile of the capacity
+       job from their own handshakes, and the read and write beats per tile
+       at the manager port.
