@@ -164,9 +164,10 @@ module dl_las #(
     end
   endgenerate
 
-  // Kill broadcast, registered once for the whole unit. An RE of the killed
-  // job may still leave in the cycle the kill arrives, because dl_soft drops
-  // what it takes in that cycle.
+  // Kill broadcast, registered here for the rest of the unit in the cycle
+  // that the pool registers its own copy. An RE of the killed job may still
+  // leave in the cycle the kill arrives, because dl_soft drops what it takes
+  // in that cycle.
   reg kill_valid_reg;
   reg [JOB_W-1:0] kill_job_reg;
 
@@ -181,6 +182,25 @@ module dl_las #(
   always @(posedge clk) begin
     kill_job_reg <= kill_job;
   end
+
+  // Edge register. An RE from dl_mf is registered here before the pool is
+  // asked about it, because the pool's query path does not fit behind the
+  // input budget. A killed RE is dropped here as it would be later on.
+  reg edge_valid_reg;
+  reg [JOB_W-1:0] edge_job_reg;
+  reg [SLOT_W-1:0] edge_slot_reg;
+  reg [`DL_TAG_W-1:0] edge_tag_reg;
+  reg [`DL_RE_W-1:0] edge_re_reg;
+  reg edge_mode_reg;
+  reg [`DL_LAYER_MASK_W-1:0] edge_tp_reg;
+  reg [`DL_QM_VEC_W-1:0] edge_qm_reg;
+  reg [`DL_LAYERS_W-1:0] edge_layers_reg;
+  reg [`DL_CAP_W-1:0] edge_cap_reg;
+  reg edge_last_of_block_reg;
+  reg edge_last_of_tile_reg;
+  reg [Z_BUS-1:0] edge_z_reg;
+  reg [D_BUS-1:0] edge_d_reg;
+  reg [X_BUS-1:0] edge_x_reg;
 
   // Input register
   reg in_valid_reg;
@@ -200,9 +220,12 @@ module dl_las #(
   reg [X_BUS-1:0] in_x_reg;
 
   wire in_go;
+  wire in_free = !in_valid_reg || in_go;
   wire in_killed = kill_valid_reg && (kill_job_reg == in_job_reg);
   wire mre_accept = mre_valid && mre_ready;
   wire mre_killed = kill_valid_reg && (kill_job_reg == mre_job);
+  wire edge_accept = edge_valid_reg && in_free;
+  wire edge_killed = kill_valid_reg && (kill_job_reg == edge_job_reg);
 
   // Not ready during reset or in the cycle it ends
   reg running_reg;
@@ -215,39 +238,68 @@ module dl_las #(
     end
   end
 
-  assign mre_ready = running_reg && (!in_valid_reg || in_go);
+  assign mre_ready = running_reg && (!edge_valid_reg || in_free);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_reg <= 1'b0;
+      edge_valid_reg <= 1'b0;
     end else if (mre_ready) begin
-      in_valid_reg <= mre_valid && !mre_killed;
+      edge_valid_reg <= mre_valid && !mre_killed;
+    end else if (edge_killed) begin
+      edge_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (mre_accept) begin
-      in_job_reg <= mre_job;
-      in_slot_reg <= mre_slot;
-      in_tag_reg <= mre_tag;
-      in_re_reg <= mre_re;
-      in_mode_reg <= mre_mode;
-      in_tp_reg <= mre_tp;
-      in_qm_reg <= mre_qm;
-      in_layers_reg <= mre_layers;
-      in_cap_reg <= mre_cap;
-      in_last_of_block_reg <= mre_last_of_block;
-      in_last_of_tile_reg <= mre_last_of_tile;
-      in_z_reg <= mre_z;
-      in_d_reg <= mre_d;
-      in_x_reg <= mre_x;
+      edge_job_reg <= mre_job;
+      edge_slot_reg <= mre_slot;
+      edge_tag_reg <= mre_tag;
+      edge_re_reg <= mre_re;
+      edge_mode_reg <= mre_mode;
+      edge_tp_reg <= mre_tp;
+      edge_qm_reg <= mre_qm;
+      edge_layers_reg <= mre_layers;
+      edge_cap_reg <= mre_cap;
+      edge_last_of_block_reg <= mre_last_of_block;
+      edge_last_of_tile_reg <= mre_last_of_tile;
+      edge_z_reg <= mre_z;
+      edge_d_reg <= mre_d;
+      edge_x_reg <= mre_x;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg <= 1'b0;
+    end else if (in_free) begin
+      in_valid_reg <= edge_valid_reg && !edge_killed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (edge_accept) begin
+      in_job_reg <= edge_job_reg;
+      in_slot_reg <= edge_slot_reg;
+      in_tag_reg <= edge_tag_reg;
+      in_re_reg <= edge_re_reg;
+      in_mode_reg <= edge_mode_reg;
+      in_tp_reg <= edge_tp_reg;
+      in_qm_reg <= edge_qm_reg;
+      in_layers_reg <= edge_layers_reg;
+      in_cap_reg <= edge_cap_reg;
+      in_last_of_block_reg <= edge_last_of_block_reg;
+      in_last_of_tile_reg <= edge_last_of_tile_reg;
+      in_z_reg <= edge_z_reg;
+      in_d_reg <= edge_d_reg;
+      in_x_reg <= edge_x_reg;
     end
   end
 
   // Budget pool. It answers for the RE that the input register takes, so it
   // sees the register's next job and cap.
-  wire [JOB_W-1:0] in_job_next = mre_accept ? mre_job : in_job_reg;
-  wire [`DL_CAP_W-1:0] in_cap_next = mre_accept ? mre_cap : in_cap_reg;
+  wire [JOB_W-1:0] in_job_next = edge_accept ? edge_job_reg : in_job_reg;
+  wire [`DL_CAP_W-1:0] in_cap_next = edge_accept ? edge_cap_reg : in_cap_reg;
   wire [ITER_W-1:0] in_allowance;
   wire in_pool_park;
   wire in_pool_hold;
@@ -286,8 +338,8 @@ module dl_las #(
       .budget_valid(budget_valid),
       .budget_job(budget_job),
       .budget_iters(budget_iters),
-      .kill_valid(kill_valid_reg),
-      .kill_job(kill_job_reg),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
       .query_job_next(in_job_next),
       .query_cap_next(in_cap_next),
       .query_allowance(in_allowance),
@@ -317,31 +369,10 @@ module dl_las #(
       .early_leave(early_leave)
   );
 
-  // Allowance broadcast to the engines, registered
-  reg resolve_valid_reg;
-  reg resolve_final_reg;
-  reg [JOB_W-1:0] resolve_job_reg;
-  reg [SEQ_W-1:0] resolve_seq_reg;
-  reg [ITER_W-1:0] resolve_allowance_reg;
-
-  wire resolve_valid = resolve_valid_reg && resolve_final_reg;
-  wire [JOB_W-1:0] resolve_job = resolve_job_reg;
-  wire [ITER_W-1:0] resolve_allowance = resolve_allowance_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      resolve_valid_reg <= 1'b0;
-    end else begin
-      resolve_valid_reg <= pool_resolve_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    resolve_final_reg <= pool_resolve_final;
-    resolve_job_reg <= pool_resolve_job;
-    resolve_seq_reg <= pool_resolve_seq;
-    resolve_allowance_reg <= pool_resolve_allowance;
-  end
+  // Allowance broadcast to the engines, registered in the pool
+  wire resolve_valid = pool_resolve_valid && pool_resolve_final;
+  wire [JOB_W-1:0] resolve_job = pool_resolve_job;
+  wire [ITER_W-1:0] resolve_allowance = pool_resolve_allowance;
 
   reg [N_LAYERS-1:0] in_search;
   integer layer;
@@ -422,11 +453,11 @@ module dl_las #(
           .s_park(in_park),
           .s_seq(in_seq),
           .s_side(in_side),
-          .rs_valid(resolve_valid_reg),
-          .rs_final(resolve_final_reg),
-          .rs_job(resolve_job_reg),
-          .rs_seq(resolve_seq_reg),
-          .rs_allowance(resolve_allowance_reg),
+          .rs_valid(pool_resolve_valid),
+          .rs_final(pool_resolve_final),
+          .rs_job(pool_resolve_job),
+          .rs_seq(pool_resolve_seq),
+          .rs_allowance(pool_resolve_allowance),
           .leave_valid(leave_valid[e]),
           .leave_job(leave_job[e*JOB_W+:JOB_W]),
           .leave_seq(leave_seq[e*SEQ_W+:SEQ_W]),
@@ -540,7 +571,7 @@ module dl_las #(
   reg [N_SLOTS-1:0] slot_last_reg;
   reg [JOB_W-1:0] slot_job_reg[0:N_SLOTS-1];
 
-  wire enter = mre_accept && !mre_killed;
+  wire enter = edge_accept && !edge_killed;
   wire pick_last = slot_last_reg[pick_slot] && (slot_count_reg[pick_slot] == 1);
   integer slot;
 
@@ -579,14 +610,14 @@ module dl_las #(
     end else begin
       for (slot = 0; slot < N_SLOTS; slot = slot + 1) begin
         if (kill_valid_reg && (slot_job_reg[slot] == kill_job_reg) &&
-            !(enter && (mre_slot == slot[SLOT_W-1:0]))) begin
+            !(enter && (edge_slot_reg == slot[SLOT_W-1:0]))) begin
           slot_count_reg[slot] <= {COUNT_W{1'b0}};
           slot_last_reg[slot]  <= 1'b0;
         end else begin
           slot_count_reg[slot] <= slot_count_reg[slot]
-              + {{(COUNT_W - 1) {1'b0}}, enter && (mre_slot == slot[SLOT_W-1:0])}
+              + {{(COUNT_W - 1) {1'b0}}, enter && (edge_slot_reg == slot[SLOT_W-1:0])}
               - {{(COUNT_W - 1) {1'b0}}, out_load && (pick_slot == slot[SLOT_W-1:0])};
-          if (enter && (mre_slot == slot[SLOT_W-1:0]) && mre_last_of_block) begin
+          if (enter && (edge_slot_reg == slot[SLOT_W-1:0]) && edge_last_of_block_reg) begin
             slot_last_reg[slot] <= 1'b1;
           end else if (out_load && (pick_slot == slot[SLOT_W-1:0]) && pick_last) begin
             slot_last_reg[slot] <= 1'b0;
@@ -598,7 +629,7 @@ module dl_las #(
 
   always @(posedge clk) begin
     if (enter) begin
-      slot_job_reg[mre_slot] <= mre_job;
+      slot_job_reg[edge_slot_reg] <= edge_job_reg;
     end
   end
 

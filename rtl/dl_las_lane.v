@@ -37,11 +37,16 @@ module dl_las_lane #(
   localparam GAIN_W = SQ_W + GPP_W;
   localparam ZL_W = Z_W + LAMBDA_W;
 
-  // Stage 0: magnitude of z
+  // Stage 0: ones' complement of a negative z. The carry of the negation
+  // goes into the product as one more mantissa, because a ripple through
+  // the low bits of z does not fit behind the input budget. The most
+  // negative z keeps magnitude 0, as -z does in these bits.
   wire signed [Z_W-1:0] z_signed = z;
-  wire [Z_W-2:0] z_negated = -z[Z_W-2:0];
+  wire z_low_zero = (z[Z_W-2:0] == {(Z_W - 1) {1'b0}});
+  wire z_complement = z_signed[Z_W-1] && !z_low_zero;
 
   reg [Z_W-2:0] magnitude_reg;
+  reg carry0_reg;
   reg negative0_reg;
   reg signed [Z_W-1:0] z0_reg;
   reg signed [D_W-1:0] d0_reg;
@@ -52,7 +57,9 @@ module dl_las_lane #(
   reg enable0_reg;
 
   always @(posedge clk) begin
-    magnitude_reg <= z_signed[Z_W-1] ? z_negated : z[Z_W-2:0];
+    magnitude_reg <= z_complement ? ~z[Z_W-2:0]
+        : z_signed[Z_W-1] ? {(Z_W - 1) {1'b0}} : z[Z_W-2:0];
+    carry0_reg <= z_complement;
     negative0_reg <= z_signed[Z_W-1];
     z0_reg <= z_signed;
     d0_reg <= d;
@@ -74,7 +81,8 @@ module dl_las_lane #(
   reg enable1_reg;
 
   always @(posedge clk) begin
-    prod_reg <= magnitude_reg * rcp_m0_reg;
+    prod_reg <= magnitude_reg * rcp_m0_reg
+        + {{(PROD_W - RCP_W) {1'b0}}, carry0_reg ? rcp_m0_reg : {RCP_W{1'b0}}};
     negative1_reg <= negative0_reg;
     rcp_e1_reg <= rcp_e0_reg;
     z1_reg <= z0_reg;

@@ -11,6 +11,7 @@
 // raised, decisions first and lowest job first. The answer for the RE at the
 // dl_las input comes from registers, worked out a cycle ahead from the next
 // job and cap and from the tables as this cycle's updates leave them.
+// Budgets and kills take effect in the cycle after they arrive.
 `include "dl_defs.vh"
 
 module dl_las_pool #(
@@ -84,6 +85,32 @@ module dl_las_pool #(
   localparam ENGINE_RES = 16 + 1 + 2;
   localparam INSIDE_W = $clog2(N_ENGINES * ENGINE_RES + 1);
 
+  // Budgets and kills are registered at the pool's edge, because both reach
+  // the decision of the oldest parked RE. A budget comes long before its
+  // job's first RE. dl_las hands over its kill input as it arrives, so the
+  // pool clears a job in the cycle that dl_las drops the job's REs.
+  reg budget_valid_reg;
+  reg [JOB_W-1:0] budget_job_reg;
+  reg [BUDGET_W-1:0] budget_iters_reg;
+  reg kill_valid_reg;
+  reg [JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      budget_valid_reg <= 1'b0;
+      kill_valid_reg   <= 1'b0;
+    end else begin
+      budget_valid_reg <= budget_valid;
+      kill_valid_reg   <= kill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    budget_job_reg <= budget_job;
+    budget_iters_reg <= budget_iters;
+    kill_job_reg <= kill_job;
+  end
+
   reg [BUDGET_W-1:0] slack_reg[0:N_JOBS-1];
   reg [BUDGET_W-1:0] bound_reg[0:N_JOBS-1];
   reg [INSIDE_W-1:0] inside_reg[0:N_JOBS-1];
@@ -91,6 +118,13 @@ module dl_las_pool #(
   reg [SEQ_W-1:0] head_reg[0:N_JOBS-1];
   reg [CAP_W-1:0] cap_reg[0:N_JOBS-1];
   reg [ITERS_W-1:0] limit_reg[0:N_JOBS-1];
+
+  // Decision of this cycle, formed below
+  wire resolve_valid_next;
+  wire resolve_final_next;
+  wire [JOB_W-1:0] resolve_job_next;
+  wire [SEQ_W-1:0] resolve_seq_next;
+  wire [ITERS_W-1:0] resolve_allowance_next;
 
   // Leave stage. A parked RE that converged is taken one cycle after it left
   // its engine. If the pool decided it in that same cycle, the engine missed
@@ -112,9 +146,9 @@ module dl_las_pool #(
     end else begin
       for (engine = 0; engine < N_ENGINES; engine = engine + 1) begin
         leave_valid_reg[engine] <= leave_valid[engine] &&
-            !(kill_valid && (kill_job == leave_job[engine*JOB_W+:JOB_W]));
+            !(kill_valid_reg && (kill_job_reg == leave_job[engine*JOB_W+:JOB_W]));
       end
-      last_final_reg <= resolve_valid && resolve_final;
+      last_final_reg <= resolve_valid_next && resolve_final_next;
     end
   end
 
@@ -122,9 +156,9 @@ module dl_las_pool #(
     leave_job_reg <= leave_job;
     leave_seq_reg <= leave_seq;
     leave_iters_reg <= leave_iters;
-    last_job_reg <= resolve_job;
-    last_seq_reg <= resolve_seq;
-    last_allowance_reg <= resolve_allowance;
+    last_job_reg <= resolve_job_next;
+    last_seq_reg <= resolve_seq_next;
+    last_allowance_reg <= resolve_allowance_next;
   end
 
   // Engines hold different jobs' oldest REs, so at most one leave per job
@@ -167,8 +201,8 @@ module dl_las_pool #(
       head_covered = (slack_reg[job] >= {{(BUDGET_W - CAP_W) {1'b0}}, cap_reg[job]});
       head_exact = (inside_reg[job] == {INSIDE_W{1'b0}});
       head_open = (parked_reg[job] != {PARK_W{1'b0}}) && !leave_hit[job] &&
-          !(kill_valid && (kill_job == job[JOB_W-1:0])) &&
-          !(budget_valid && (budget_job == job[JOB_W-1:0]));
+          !(kill_valid_reg && (kill_job_reg == job[JOB_W-1:0])) &&
+          !(budget_valid_reg && (budget_job_reg == job[JOB_W-1:0]));
       head_final[job] = head_open &&
           (head_covered || head_exact || (bound_reg[job] == {BUDGET_W{1'b0}}));
       head_raise[job] = head_open && !head_final[job] &&
@@ -205,13 +239,36 @@ module dl_las_pool #(
 
   wire [JOB_W-1:0] pick_job = final_found ? final_job : raise_job;
 
-  assign resolve_valid = final_found || raise_found;
-  assign resolve_final = final_found;
-  assign resolve_job = pick_job;
-  assign resolve_seq = head_reg[pick_job];
-  assign resolve_allowance = head_allowance[pick_job];
+  assign resolve_valid_next = final_found || raise_found;
+  assign resolve_final_next = final_found;
+  assign resolve_job_next = pick_job;
+  assign resolve_seq_next = head_reg[pick_job];
+  assign resolve_allowance_next = head_allowance[pick_job];
 
-  wire resolve_take = final_found && (resolve_allowance != {ITERS_W{1'b0}});
+  // The decision leaves the pool from registers, the last decision kept for
+  // the leave stage among them.
+  reg resolve_valid_reg;
+  reg resolve_final_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resolve_valid_reg <= 1'b0;
+    end else begin
+      resolve_valid_reg <= resolve_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    resolve_final_reg <= resolve_final_next;
+  end
+
+  assign resolve_valid = resolve_valid_reg;
+  assign resolve_final = resolve_final_reg;
+  assign resolve_job = last_job_reg;
+  assign resolve_seq = last_seq_reg;
+  assign resolve_allowance = last_allowance_reg;
+
+  wire resolve_take = final_found && (resolve_allowance_next != {ITERS_W{1'b0}});
 
   // Credit stage. The bound drops by the iterations used less the one
   // already counted for the RE while it searched. A credit offered in the
@@ -225,7 +282,7 @@ module dl_las_pool #(
     if (!rst_n) begin
       credit_valid_reg <= 1'b0;
     end else begin
-      credit_valid_reg <= credit_valid && !(kill_valid && (kill_job == credit_job));
+      credit_valid_reg <= credit_valid && !(kill_valid_reg && (kill_job_reg == credit_job));
     end
   end
 
@@ -248,17 +305,47 @@ module dl_las_pool #(
   reg [ITERS_W-1:0] refund[0:N_JOBS-1];
   reg [ITERS_W-1:0] spent[0:N_JOBS-1];
 
+  // The take and the decision arrive late in the cycle, so the slack is
+  // first updated from registers alone. The charge then comes off its low
+  // bits and picks the high bits or the high bits less one, and an RE that
+  // enters picks the bound or the bound less one.
+  reg [BUDGET_W-1:0] slack_early[0:N_JOBS-1];
+  reg [BUDGET_W-ITERS_W-1:0] slack_high_down[0:N_JOBS-1];
+  reg [BUDGET_W-1:0] slack_next[0:N_JOBS-1];
+  reg [BUDGET_W-1:0] bound_early[0:N_JOBS-1];
+  reg [BUDGET_W-1:0] bound_early_down[0:N_JOBS-1];
+  reg [BUDGET_W-1:0] bound_next[0:N_JOBS-1];
+  reg [ITERS_W:0] charge_low;
+
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
       took[job] = take_valid && (take_job == job[JOB_W-1:0]);
-      entered[job] = took[job] || (resolve_take && (resolve_job == job[JOB_W-1:0]));
+      entered[job] = took[job] || (resolve_take && (resolve_job_next == job[JOB_W-1:0]));
       left[job] = credit_valid_reg && (credit_job_reg == job[JOB_W-1:0]);
       parked_in[job] = park_valid && (park_job == job[JOB_W-1:0]);
-      decided[job] = final_found && (resolve_job == job[JOB_W-1:0]);
-      raised[job] = !final_found && raise_found && (resolve_job == job[JOB_W-1:0]);
-      charge[job] = took[job] ? take_allowance : entered[job] ? resolve_allowance : {ITERS_W{1'b0}};
+      decided[job] = final_found && (resolve_job_next == job[JOB_W-1:0]);
+      raised[job] = !final_found && raise_found && (resolve_job_next == job[JOB_W-1:0]);
+      charge[job] = took[job] ? take_allowance : entered[job] ? resolve_allowance_next : {ITERS_W{1'b0}};
       refund[job] = left[job] ? credit_refund_reg : {ITERS_W{1'b0}};
       spent[job] = leave_hit[job] ? leave_iters_of[job] : {ITERS_W{1'b0}};
+
+      slack_early[job] = slack_reg[job]
+          + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
+          + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
+          - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
+      slack_high_down[job] = slack_early[job][BUDGET_W-1:ITERS_W] - 1'b1;
+      charge_low = {1'b0, slack_early[job][ITERS_W-1:0]} - {1'b0, charge[job]};
+      slack_next[job] = {
+        charge_low[ITERS_W] ? slack_high_down[job] : slack_early[job][BUDGET_W-1:ITERS_W],
+        charge_low[ITERS_W-1:0]
+      };
+
+      bound_early[job] = bound_reg[job]
+          - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
+          - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
+          + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
+      bound_early_down[job] = bound_early[job] - 1'b1;
+      bound_next[job] = entered[job] ? bound_early_down[job] : bound_early[job];
     end
   end
 
@@ -275,14 +362,14 @@ module dl_las_pool #(
       end
     end else begin
       for (job = 0; job < N_JOBS; job = job + 1) begin
-        if (budget_valid && (budget_job == job[JOB_W-1:0])) begin
-          slack_reg[job]  <= budget_iters;
-          bound_reg[job]  <= budget_iters;
+        if (budget_valid_reg && (budget_job_reg == job[JOB_W-1:0])) begin
+          slack_reg[job]  <= budget_iters_reg;
+          bound_reg[job]  <= budget_iters_reg;
           inside_reg[job] <= {INSIDE_W{1'b0}};
           parked_reg[job] <= {PARK_W{1'b0}};
           head_reg[job]   <= {SEQ_W{1'b0}};
           limit_reg[job]  <= {ITERS_W{1'b0}};
-        end else if (kill_valid && (kill_job == job[JOB_W-1:0])) begin
+        end else if (kill_valid_reg && (kill_job_reg == job[JOB_W-1:0])) begin
           slack_reg[job]  <= {BUDGET_W{1'b0}};
           bound_reg[job]  <= {BUDGET_W{1'b0}};
           inside_reg[job] <= {INSIDE_W{1'b0}};
@@ -290,16 +377,8 @@ module dl_las_pool #(
           head_reg[job]   <= {SEQ_W{1'b0}};
           limit_reg[job]  <= {ITERS_W{1'b0}};
         end else begin
-          slack_reg[job] <= slack_reg[job]
-              + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
-              + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, charge[job]}
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
-          bound_reg[job] <= bound_reg[job]
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
-              - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
-              - {{(BUDGET_W - 1) {1'b0}}, entered[job]}
-              + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
+          slack_reg[job] <= slack_next[job];
+          bound_reg[job] <= bound_next[job];
           inside_reg[job] <= inside_reg[job] + {{(INSIDE_W - 1) {1'b0}}, entered[job]}
               - {{(INSIDE_W - 1) {1'b0}}, left[job]}
               - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
@@ -310,7 +389,7 @@ module dl_las_pool #(
             head_reg[job]  <= head_reg[job] + 1'b1;
             limit_reg[job] <= {ITERS_W{1'b0}};
           end else if (raised[job]) begin
-            limit_reg[job] <= resolve_allowance;
+            limit_reg[job] <= resolve_allowance_next;
           end else if (parked_in[job] && (parked_reg[job] == {PARK_W{1'b0}})) begin
             limit_reg[job] <= park_limit;
           end
@@ -446,8 +525,8 @@ module dl_las_pool #(
   end
 
   // Late inputs for the next job
-  wire next_budget = budget_valid && (budget_job == query_job_next);
-  wire next_kill = kill_valid && (kill_job == query_job_next);
+  wire next_budget = budget_valid_reg && (budget_job_reg == query_job_next);
+  wire next_kill = kill_valid_reg && (kill_job_reg == query_job_next);
   wire next_took = take_valid && (take_job == query_job_next);
   wire next_parked_in = park_valid && (park_job == query_job_next);
   wire next_decided = final_found && (final_job == query_job_next);
@@ -487,8 +566,8 @@ module dl_las_pool #(
   wire [SEQ_W-1:0] next_seq = early_seq[query_job_next] + {{(SEQ_W - 1) {1'b0}}, next_parked_in};
 
   // A new budget leaves the job nothing searching or parked
-  wire budget_covers = (budget_iters >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap_next});
-  wire [ITERS_W-1:0] budget_allowance = budget_covers ? query_cap_next : budget_iters[ITERS_W-1:0];
+  wire budget_covers = (budget_iters_reg >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap_next});
+  wire [ITERS_W-1:0] budget_allowance = budget_covers ? query_cap_next : budget_iters_reg[ITERS_W-1:0];
 
   reg [ITERS_W-1:0] query_allowance_reg;
   reg query_park_reg;

@@ -16,11 +16,11 @@ module dl_las_pool_formal #(
     input logic rst_n,
     input logic [`DL_JOB_W-1:0] job,
     input logic [`DL_CAP_W-1:0] job_cap,
-    input logic budget_valid,
-    input logic [`DL_JOB_W-1:0] budget_job,
-    input logic [BUDGET_W-1:0] budget_iters,
-    input logic kill_valid,
-    input logic [`DL_JOB_W-1:0] kill_job,
+    input logic budget_valid_in,
+    input logic [`DL_JOB_W-1:0] budget_job_in,
+    input logic [BUDGET_W-1:0] budget_iters_in,
+    input logic kill_valid_in,
+    input logic [`DL_JOB_W-1:0] kill_job_in,
     input logic [`DL_JOB_W-1:0] query_job_next,
     input logic [`DL_CAP_W-1:0] query_cap_next,
     input logic take_valid,
@@ -49,16 +49,39 @@ module dl_las_pool_formal #(
     query_cap <= query_cap_next;
   end
 
+  // The pool registers budgets and kills at its edge, so the shadow below
+  // takes them a cycle after they are offered, as the pool does
+  logic budget_valid;
+  logic [`DL_JOB_W-1:0] budget_job;
+  logic [BUDGET_W-1:0] budget_iters;
+  logic kill_valid;
+  logic [`DL_JOB_W-1:0] kill_job;
+
+  always_ff @(posedge clk) begin
+    budget_valid <= rst_n && budget_valid_in;
+    budget_job <= budget_job_in;
+    budget_iters <= budget_iters_in;
+    kill_valid <= rst_n && kill_valid_in;
+    kill_job <= kill_job_in;
+  end
+
   logic [`DL_ITERS_W-1:0] query_allowance;
   logic query_park;
   logic query_hold;
   logic [SEQ_W-1:0] query_seq;
-  logic resolve_valid;
-  logic [`DL_JOB_W-1:0] resolve_job;
-  logic [SEQ_W-1:0] resolve_seq;
-  logic [`DL_ITERS_W-1:0] resolve_allowance;
-  logic resolve_final;
   logic [N_JOBS-1:0] early_leave;
+
+  // The decision of this cycle, which leaves the pool registered
+  logic resolve_valid_reg;
+  logic [`DL_JOB_W-1:0] resolve_job_reg;
+  logic [SEQ_W-1:0] resolve_seq_reg;
+  logic [`DL_ITERS_W-1:0] resolve_allowance_reg;
+  logic resolve_final_reg;
+  wire resolve_valid = u_pool.resolve_valid_next;
+  wire [`DL_JOB_W-1:0] resolve_job = u_pool.resolve_job_next;
+  wire [SEQ_W-1:0] resolve_seq = u_pool.resolve_seq_next;
+  wire [`DL_ITERS_W-1:0] resolve_allowance = u_pool.resolve_allowance_next;
+  wire resolve_final = u_pool.resolve_final_next;
 
   dl_las_pool #(
       .N_ENGINES(N_ENGINES),
@@ -69,11 +92,11 @@ module dl_las_pool_formal #(
   ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
-      .budget_valid(budget_valid),
-      .budget_job(budget_job),
-      .budget_iters(budget_iters),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job),
+      .budget_valid(budget_valid_in),
+      .budget_job(budget_job_in),
+      .budget_iters(budget_iters_in),
+      .kill_valid(kill_valid_in),
+      .kill_job(kill_job_in),
       .query_job_next(query_job_next),
       .query_cap_next(query_cap_next),
       .query_allowance(query_allowance),
@@ -87,11 +110,11 @@ module dl_las_pool_formal #(
       .park_job(query_job),
       .park_cap(query_cap),
       .park_limit(query_allowance),
-      .resolve_valid(resolve_valid),
-      .resolve_final(resolve_final),
-      .resolve_job(resolve_job),
-      .resolve_seq(resolve_seq),
-      .resolve_allowance(resolve_allowance),
+      .resolve_valid(resolve_valid_reg),
+      .resolve_final(resolve_final_reg),
+      .resolve_job(resolve_job_reg),
+      .resolve_seq(resolve_seq_reg),
+      .resolve_allowance(resolve_allowance_reg),
       .credit_valid(credit_valid),
       .credit_job(credit_job),
       .credit_allowance(credit_allowance),
@@ -125,7 +148,8 @@ module dl_las_pool_formal #(
     assume (job_cap != 0 && job_cap <= 16);
     assume (query_job != job || query_cap == job_cap);
     assume (job < N_JOBS && budget_job < N_JOBS && kill_job < N_JOBS && query_job < N_JOBS &&
-            query_job_next < N_JOBS && credit_job < N_JOBS && leave_job < N_JOBS);
+            query_job_next < N_JOBS && credit_job < N_JOBS && leave_job < N_JOBS &&
+            budget_job_in < N_JOBS && kill_job_in < N_JOBS);
   end
 
   // Shadow of the tracked job: budget, iterations used, final allowances out,
@@ -313,6 +337,26 @@ module dl_las_pool_formal #(
   a_early_counted :
   assert property (@(posedge clk) !rst_n || early_leave[job] == early_last);
 
+  // The decision leaves the pool one cycle after it is made
+  logic resolve_last;
+  logic resolve_final_last;
+  logic [`DL_JOB_W-1:0] resolve_job_last;
+  logic [SEQ_W-1:0] resolve_seq_last;
+  logic [`DL_ITERS_W-1:0] resolve_allowance_last;
+
+  always_ff @(posedge clk) begin
+    resolve_last <= rst_n && resolve_valid;
+    resolve_final_last <= resolve_final;
+    resolve_job_last <= resolve_job;
+    resolve_seq_last <= resolve_seq;
+    resolve_allowance_last <= resolve_allowance;
+  end
+
+  a_resolve_registered :
+  assert property (@(posedge clk) !rst_n || (resolve_valid_reg == resolve_last &&
+      (!resolve_last || (resolve_final_reg == resolve_final_last && resolve_job_reg == resolve_job_last &&
+       resolve_seq_reg == resolve_seq_last && resolve_allowance_reg == resolve_allowance_last))));
+
   // Helper invariants for the induction, on the pool's own state
   logic [SUM_W-1:0] pool_slack;
   logic [SUM_W-1:0] pool_bound;
@@ -349,6 +393,10 @@ module dl_las_pool_formal #(
   h_limit :
   assert property (@(posedge clk) !rst_n || (pool_limit == seen_limit && (parked != 0 || limit == 0) &&
       (seen_parked != 0 || pool_limit == 0) && (!pending || limit == 0)));
+  h_edge :
+  assert property (@(posedge clk) !rst_n || (u_pool.budget_valid_reg == budget_valid &&
+      u_pool.kill_valid_reg == kill_valid && u_pool.budget_job_reg == budget_job &&
+      u_pool.budget_iters_reg == budget_iters && u_pool.kill_job_reg == kill_job));
   h_credit :
   assert property (@(posedge clk) !rst_n ||
       (credit_last == (u_pool.credit_valid_reg && u_pool.credit_job_reg == job) &&

@@ -53,6 +53,23 @@ module dl_las_pool_retime_size #(
     in_cap_reg <= in_cap_next;
   end
 
+  // The new pool registers budgets and kills at its edge and its decision
+  // at its outputs, so the reference takes the budgets and kills a cycle
+  // late and its decision is compared a cycle late, while it is valid.
+  logic budget_valid_reg;
+  logic [JOB_W-1:0] budget_job_reg;
+  logic [BUDGET_W-1:0] budget_iters_reg;
+  logic kill_valid_reg;
+  logic [JOB_W-1:0] kill_job_reg;
+
+  always_ff @(posedge clk) begin
+    budget_valid_reg <= rst_n && budget_valid;
+    budget_job_reg <= budget_job;
+    budget_iters_reg <= budget_iters;
+    kill_valid_reg <= rst_n && kill_valid;
+    kill_job_reg <= kill_job;
+  end
+
   // Outputs of both pools
   logic [ITERS_W-1:0] ref_allowance;
   logic ref_park;
@@ -85,11 +102,11 @@ module dl_las_pool_retime_size #(
   ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
-      .budget_valid(budget_valid),
-      .budget_job(budget_job),
-      .budget_iters(budget_iters),
-      .kill_valid(kill_valid),
-      .kill_job(kill_job),
+      .budget_valid(budget_valid_reg),
+      .budget_job(budget_job_reg),
+      .budget_iters(budget_iters_reg),
+      .kill_valid(kill_valid_reg),
+      .kill_job(kill_job_reg),
       .query_job(in_job_reg),
       .query_cap(in_cap_reg),
       .query_allowance(ref_allowance),
@@ -162,6 +179,20 @@ module dl_las_pool_retime_size #(
       .early_leave(new_early_leave)
   );
 
+  logic ref_resolve_valid_reg;
+  logic ref_resolve_final_reg;
+  logic [JOB_W-1:0] ref_resolve_job_reg;
+  logic [SEQ_W-1:0] ref_resolve_seq_reg;
+  logic [ITERS_W-1:0] ref_resolve_allowance_reg;
+
+  always_ff @(posedge clk) begin
+    ref_resolve_valid_reg <= rst_n && ref_resolve_valid;
+    ref_resolve_final_reg <= ref_resolve_final;
+    ref_resolve_job_reg <= ref_resolve_job;
+    ref_resolve_seq_reg <= ref_resolve_seq;
+    ref_resolve_allowance_reg <= ref_resolve_allowance;
+  end
+
   // Reset first
   logic first_reg = 1'b1;
   logic started_reg = 1'b0;
@@ -176,9 +207,10 @@ module dl_las_pool_retime_size #(
   a_outputs_equal :
   assert property (@(posedge clk) !started_reg || (
       new_allowance == ref_allowance && new_park == ref_park && new_hold == ref_hold &&
-      new_seq == ref_seq && new_resolve_valid == ref_resolve_valid &&
-      new_resolve_final == ref_resolve_final && new_resolve_job == ref_resolve_job &&
-      new_resolve_seq == ref_resolve_seq && new_resolve_allowance == ref_resolve_allowance &&
+      new_seq == ref_seq && new_resolve_valid == ref_resolve_valid_reg &&
+      (!new_resolve_valid || (new_resolve_final == ref_resolve_final_reg &&
+       new_resolve_job == ref_resolve_job_reg && new_resolve_seq == ref_resolve_seq_reg &&
+       new_resolve_allowance == ref_resolve_allowance_reg)) &&
       new_early_leave == ref_early_leave));
 
   // Helper for the induction: the state both pools share is equal. The last
@@ -208,6 +240,11 @@ module dl_las_pool_retime_size #(
       (!u_new.last_final_reg || (u_new.last_job_reg == u_ref.last_job_reg &&
        u_new.last_seq_reg == u_ref.last_seq_reg &&
        u_new.last_allowance_reg == u_ref.last_allowance_reg))));
+  h_edge_equal :
+  assert property (@(posedge clk) !started_reg || (
+      u_new.budget_valid_reg == budget_valid_reg && u_new.budget_job_reg == budget_job_reg &&
+      u_new.budget_iters_reg == budget_iters_reg && u_new.kill_valid_reg == kill_valid_reg &&
+      u_new.kill_job_reg == kill_job_reg));
   h_credit_equal :
   assert property (@(posedge clk) !started_reg || (
       u_new.credit_valid_reg == u_ref.credit_valid_reg && u_new.credit_job_reg == u_ref.credit_job_reg &&

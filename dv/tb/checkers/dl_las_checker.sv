@@ -851,6 +851,8 @@ bind dl_las_engine dl_las_engine_checker #(
     .lane_in_ctx(lane_in_ctx)
 );
 
+// The pool is checked inside its edge registers: budgets and kills as they
+// leave the registers, and the decision before its output register.
 bind dl_las_pool dl_las_pool_checker #(
     .N_ENGINES(N_ENGINES),
     .N_JOBS(N_JOBS),
@@ -859,11 +861,11 @@ bind dl_las_pool dl_las_pool_checker #(
 ) u_dl_las_pool_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .budget_valid(budget_valid),
-    .budget_job(budget_job),
-    .budget_iters(budget_iters),
-    .kill_valid(kill_valid),
-    .kill_job(kill_job),
+    .budget_valid(budget_valid_reg),
+    .budget_job(budget_job_reg),
+    .budget_iters(budget_iters_reg),
+    .kill_valid(kill_valid_reg),
+    .kill_job(kill_job_reg),
     .query_job_next(query_job_next),
     .query_cap_next(query_cap_next),
     .query_allowance(query_allowance),
@@ -877,11 +879,11 @@ bind dl_las_pool dl_las_pool_checker #(
     .park_job(park_job),
     .park_cap(park_cap),
     .park_limit(park_limit),
-    .resolve_valid(resolve_valid),
-    .resolve_final(resolve_final),
-    .resolve_job(resolve_job),
-    .resolve_seq(resolve_seq),
-    .resolve_allowance(resolve_allowance),
+    .resolve_valid(resolve_valid_next),
+    .resolve_final(resolve_final_next),
+    .resolve_job(resolve_job_next),
+    .resolve_seq(resolve_seq_next),
+    .resolve_allowance(resolve_allowance_next),
     .credit_valid(credit_valid),
     .credit_job(credit_job),
     .credit_allowance(credit_allowance),
