@@ -804,14 +804,17 @@ RE's iterations go back to the pool when its result is taken from the engine,
 and a kill empties the job's pool.
 
 The pool is a block of its own in the layout, so it answers for the RE in the
-dl_las input register from registers of its own. It works the answer out one
-cycle ahead, from the job and cap that the input register takes next and from
-that job's tables as the updates of the cycle leave them, so the answer is the
-one the rules give in the cycle it is used, also while the input stalls. The
-updates that come from the pool's own registers are applied first, and the
-takes, parks, decisions, budgets and kills of the cycle, which arrive late,
-only pick among flags kept for each case and take one charge from the low
-bits of the slack.
+dl_las input register from registers of its own. An RE from dl_mf passes an
+edge register of dl_las before the input register, so the pool is asked about
+it from flops. The pool registers budgets and kills at its own edge and its
+decisions at its outputs, which keeps every path through its pins within one
+side of the port budget. It works the answer out one cycle ahead, from the job
+and cap that the input register takes next and from that job's tables as the
+updates of the cycle leave them, so the answer is the one the rules give in
+the cycle it is used, also while the input stalls. The updates that come from
+the pool's own registers are applied first, and the takes, parks and
+decisions of the cycle, which arrive late, only pick among flags kept for each
+case and take one charge from the low bits of the slack.
 
 Any other RE is parked. It goes to an engine like any other RE and takes a
 context, marked parked, with a sequence number from its job's pool and a

@@ -151,8 +151,20 @@ module dl_chan #(
   wire [SLOTS-1:0] slot_killed;
 
   // At most three banks are held here, so the next one in order is never ours;
-  // it is free once dl_mf has released it
-  assign blk_ready = (f_state_reg == F_IDLE) && !slots_full && mfb_free[bank_next];
+  // it is free once dl_mf has released it. The free flags are registered,
+  // because the ready must not depend on an input, and a bank that only we
+  // fill cannot turn full behind the copy.
+  reg [`DL_CHAN_BANKS-1:0] mfb_free_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mfb_free_reg <= {`DL_CHAN_BANKS{1'b0}};
+    end else begin
+      mfb_free_reg <= mfb_free;
+    end
+  end
+
+  assign blk_ready = (f_state_reg == F_IDLE) && !slots_full && mfb_free_reg[bank_next];
   wire accept = blk_valid && blk_ready;
 
   dl_chan_slots u_slots (

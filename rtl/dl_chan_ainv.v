@@ -32,7 +32,7 @@ module dl_chan_ainv #(
     input wire [N_LAYERS*4*`DL_CHAN_L_W-1:0] w_data,
     input wire [N_LAYERS*4*`DL_CHAN_U_W-1:0] v_data,
 
-    output wire req,
+    output wire busy,
     output wire two,
     output wire [2*`DL_CHAN_SPAN_W-1:0] span,
     input wire grant,
@@ -158,7 +158,7 @@ module dl_chan_ainv #(
     end
   end
 
-  assign req = request;
+  assign busy = busy_reg;
   assign two = !half_reg && odd_used && row_used;
 
   // Entry m has terms k >= m, at the lane of k

@@ -81,7 +81,10 @@ module dl_chan_factor #(
   wire [N*U_W-1:0] ldl_b_re;
   wire [N*U_W-1:0] ldl_b_im;
   wire [TAG_W-1:0] ldl_tag;
-  wire a_req;
+  // The hold of dl_chan_post is applied here, outside dl_chan_ldl, so no
+  // path runs through the block from an input to an output.
+  wire a_busy;
+  wire a_req = a_busy && !a_hold;
   wire a_two;
   wire a_grant;
   wire a_grant_two;
@@ -130,7 +133,7 @@ module dl_chan_factor #(
       .op_res_im(ldl_back[0] ? array_im[ARRAY_SUM_W-1:0] : array_im[2*ARRAY_SUM_W-1:ARRAY_SUM_W]),
       .a_start(a_start),
       .a_hold(a_hold),
-      .a_req(a_req),
+      .a_busy(a_busy),
       .a_two(a_two),
       .a_grant(a_grant),
       .a_grant_two(a_grant_two),

@@ -376,15 +376,26 @@ module dl_chan_gram #(
     end
   endgenerate
 
+  // Tags of the beat, two cycles through dl_chan_hscale
+  reg scale_valid_reg;
+  reg [LAYER_W-1:0] scale_col_reg;
+  reg scale_beat_reg;
+  reg scale_last_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      scale_valid_reg  <= 1'b0;
       scaled_valid_reg <= 1'b0;
     end else begin
-      scaled_valid_reg <= ret_gram;
+      scale_valid_reg  <= ret_gram;
+      scaled_valid_reg <= scale_valid_reg;
     end
-    scaled_col_reg  <= ret_col;
-    scaled_beat_reg <= ret_beat;
-    scaled_last_reg <= ret_last_reg[RET_LAST];
+    scale_col_reg   <= ret_col;
+    scale_beat_reg  <= ret_beat;
+    scale_last_reg  <= ret_last_reg[RET_LAST];
+    scaled_col_reg  <= scale_col_reg;
+    scaled_beat_reg <= scale_beat_reg;
+    scaled_last_reg <= scale_last_reg;
   end
 
   assign hs_valid = scaled_valid_reg;
@@ -609,11 +620,16 @@ module dl_chan_gram #(
     end
   end
 
+  // The four slots are summed in pairs on entry, and the pairs with the
+  // accumulator, because a sum of all four does not fit behind the input
+  // budget.
   reg sum_valid_reg;
   reg sum_last_reg;
   reg [ENTRY_TAG_W-1:1] sum_tag_reg;
-  reg [SUM_W-1:0] sum_re_reg;
-  reg [SUM_W-1:0] sum_im_reg;
+  reg [SUM_W-1:0] low_re_reg;
+  reg [SUM_W-1:0] low_im_reg;
+  reg [SUM_W-1:0] high_re_reg;
+  reg [SUM_W-1:0] high_im_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -623,10 +639,10 @@ module dl_chan_gram #(
     end
     sum_last_reg <= |back_last;
     sum_tag_reg <= back_tag[ENTRY_TAG_W-1:1];
-    sum_re_reg <= (back_re[0*SUM_W+:SUM_W] + back_re[1*SUM_W+:SUM_W]) +
-        (back_re[2*SUM_W+:SUM_W] + back_re[3*SUM_W+:SUM_W]);
-    sum_im_reg <= (back_im[0*SUM_W+:SUM_W] + back_im[1*SUM_W+:SUM_W]) +
-        (back_im[2*SUM_W+:SUM_W] + back_im[3*SUM_W+:SUM_W]);
+    low_re_reg <= back_re[0*SUM_W+:SUM_W] + back_re[1*SUM_W+:SUM_W];
+    high_re_reg <= back_re[2*SUM_W+:SUM_W] + back_re[3*SUM_W+:SUM_W];
+    low_im_reg <= back_im[0*SUM_W+:SUM_W] + back_im[1*SUM_W+:SUM_W];
+    high_im_reg <= back_im[2*SUM_W+:SUM_W] + back_im[3*SUM_W+:SUM_W];
   end
 
   reg [SUM_W-1:0] acc_re_reg;
@@ -652,8 +668,8 @@ module dl_chan_gram #(
       out_valid_reg <= sum_valid_reg && sum_last_reg;
     end
     if (sum_valid_reg) begin
-      acc_re_reg <= acc_re_base + sum_re_reg;
-      acc_im_reg <= acc_im_base + sum_im_reg;
+      acc_re_reg <= acc_re_base + low_re_reg + high_re_reg;
+      acc_im_reg <= acc_im_base + low_im_reg + high_im_reg;
     end
     out_row_reg <= sum_tag_reg[ENTRY_TAG_W-1:LAYER_W+1];
     out_col_reg <= sum_tag_reg[LAYER_W:1];

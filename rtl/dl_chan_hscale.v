@@ -1,4 +1,4 @@
-// One stream of the H column scaling in dl_chan_gram, registered
+// One stream of the H column scaling in dl_chan_gram, registered on entry and exit
 `include "dl_defs.vh"
 
 module dl_chan_hscale #(
@@ -51,12 +51,28 @@ module dl_chan_hscale #(
     end
   endfunction
 
+  // The product, rounding and saturation take most of a cycle, so the H word
+  // and the column's scale are registered first.
+  reg use_reg;
+  reg [IQ_W-1:0] in_re_reg;
+  reg [IQ_W-1:0] in_im_reg;
+  reg [SCALE_W-1:0] scale_reg;
+  reg [SHIFT_W-1:0] shift_reg;
+
+  always @(posedge clk) begin
+    use_reg <= in_use;
+    in_re_reg <= in_re;
+    in_im_reg <= in_im;
+    scale_reg <= in_scale;
+    shift_reg <= in_shift;
+  end
+
   reg [HS_W-1:0] re_reg;
   reg [HS_W-1:0] im_reg;
 
   always @(posedge clk) begin
-    re_reg <= in_use ? scale_part(in_re, in_shift, in_scale) : {HS_W{1'b0}};
-    im_reg <= in_use ? scale_part(in_im, in_shift, in_scale) : {HS_W{1'b0}};
+    re_reg <= use_reg ? scale_part(in_re_reg, shift_reg, scale_reg) : {HS_W{1'b0}};
+    im_reg <= use_reg ? scale_part(in_im_reg, shift_reg, scale_reg) : {HS_W{1'b0}};
   end
 
   assign out_re = re_reg;

@@ -55,7 +55,7 @@ module dl_chan_ldl #(
     // A entries on the MAC array
     input wire a_start,
     input wire a_hold,
-    output wire a_req,
+    output wire a_busy,
     output wire a_two,
     input wire a_grant,
     input wire a_grant_two,
@@ -629,7 +629,7 @@ module dl_chan_ldl #(
       .rd_word(a_rd_word),
       .w_data(a_w_data),
       .v_data(a_v_data),
-      .req(a_req),
+      .busy(a_busy),
       .two(a_two),
       .span(a_span),
       .grant(a_grant),

@@ -138,7 +138,8 @@ module dl_dma (
   reg idle_reg;
 
   // The kill broadcast is registered before it touches anything, so it lands
-  // here one cycle after dl_jobq sends it.
+  // here one cycle after dl_jobq sends it. dl_dma_rd takes it as it arrives
+  // and registers its own copy, which lands in the same cycle.
   reg kill_valid_reg;
   reg [`DL_JOB_W-1:0] kill_job_reg;
 
@@ -188,8 +189,8 @@ module dl_dma (
       .rds_error(rds_error),
       .rds_err_addr(rds_err_addr),
       .rds_err_window(rds_err_window),
-      .kill_valid(kill_valid_reg),
-      .kill_job(kill_job_reg),
+      .kill_valid(kill_valid),
+      .kill_job(kill_job),
       .job_killed(job_killed),
       .m_axi_arid(m_axi_arid),
       .m_axi_araddr(m_axi_araddr),

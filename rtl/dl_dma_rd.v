@@ -130,22 +130,62 @@ module dl_dma_rd (
       .index(id_free_index)
   );
 
+  // The kill broadcast is registered here in the same cycle as in dl_dma,
+  // so it lands in both together and reaches no output without a flop.
+  reg kill_valid_reg;
+  reg [`DL_JOB_W-1:0] kill_job_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid_reg <= 1'b0;
+    end else begin
+      kill_valid_reg <= kill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    kill_job_reg <= kill_job;
+  end
+
   // Command intake
+  //
+  // One command loads per cycle, from dl_jobq or from dl_tile as a grant
+  // register says, so neither ready looks at a request. The grant for the
+  // next cycle goes to an urgent dl_jobq command first, then to the side that
+  // did not load last when both wait, else to the one side that waits. A
+  // dl_jobq command needs room in both of its queues, because its ready must
+  // not depend on its urgent flag.
   wire urgent_cmd_ready;
   wire jobq_cmd_ready;
   wire iq_cmd_ready;
   reg  prefer_irc_reg;
+  reg  grant_irc_reg;
 
-  wire irc_can_load = irc_valid && iq_cmd_ready && cmd_free_found;
-  wire load_urgent = rdc_valid && rdc_urgent && urgent_cmd_ready && cmd_free_found;
-  wire rdc_normal_ok = jobq_cmd_ready && cmd_free_found && (!irc_can_load || !prefer_irc_reg);
-  wire load_rdc_normal = rdc_valid && !rdc_urgent && rdc_normal_ok;
-  wire irc_ok = iq_cmd_ready && cmd_free_found && !load_urgent && !load_rdc_normal;
+  wire rdc_ok = !grant_irc_reg && cmd_free_found && urgent_cmd_ready && jobq_cmd_ready;
+  wire irc_ok = grant_irc_reg && cmd_free_found && iq_cmd_ready;
+  wire load_rdc = rdc_valid && rdc_ok;
+  wire load_urgent = load_rdc && rdc_urgent;
+  wire load_rdc_normal = load_rdc && !rdc_urgent;
   wire load_irc = irc_valid && irc_ok;
-  wire load_any = load_urgent || load_rdc_normal || load_irc;
+  wire load_any = load_rdc || load_irc;
 
-  assign rdc_ready = rdc_urgent ? (urgent_cmd_ready && cmd_free_found) : rdc_normal_ok;
+  assign rdc_ready = rdc_ok;
   assign irc_ready = irc_ok;
+
+  wire rdc_waits = rdc_valid && !load_rdc && urgent_cmd_ready && jobq_cmd_ready;
+  wire irc_waits = irc_valid && !load_irc && iq_cmd_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_irc_reg <= 1'b0;
+    end else if (rdc_waits && rdc_urgent) begin
+      grant_irc_reg <= 1'b0;
+    end else if (rdc_waits && irc_waits) begin
+      grant_irc_reg <= prefer_irc_reg;
+    end else if (rdc_waits || irc_waits) begin
+      grant_irc_reg <= irc_waits;
+    end
+  end
 
   // Killed job numbers
   // dl_jobq and dl_tile may keep offering a command of a job after its kill
@@ -164,7 +204,7 @@ module dl_dma_rd (
       job_killed_reg <= {`DL_NJOBS{1'b0}};
     end else begin
       for (j = 0; j < `DL_NJOBS; j = j + 1) begin
-        if (kill_valid && (kill_job == j[`DL_JOB_W-1:0])) begin
+        if (kill_valid_reg && (kill_job_reg == j[`DL_JOB_W-1:0])) begin
           job_killed_reg[j] <= 1'b1;
         end else if (load_desc && (rdc_job == j[`DL_JOB_W-1:0])) begin
           job_killed_reg[j] <= 1'b0;
@@ -283,11 +323,11 @@ module dl_dma_rd (
   wire ar_free = !ar_valid_reg || m_axi_arready;
 
   wire urgent_dead = cmd_error_reg[urgent_tag] || cmd_killed_reg[urgent_tag] ||
-      (kill_valid && (kill_job == cmd_job_reg[urgent_tag]));
+      (kill_valid_reg && (kill_job_reg == cmd_job_reg[urgent_tag]));
   wire jobq_dead = cmd_error_reg[jobq_tag] || cmd_killed_reg[jobq_tag] ||
-      (kill_valid && (kill_job == cmd_job_reg[jobq_tag]));
+      (kill_valid_reg && (kill_job_reg == cmd_job_reg[jobq_tag]));
   wire iq_dead = cmd_error_reg[iq_tag] || cmd_killed_reg[iq_tag] ||
-      (kill_valid && (kill_job == cmd_job_reg[iq_tag]));
+      (kill_valid_reg && (kill_job_reg == cmd_job_reg[iq_tag]));
   wire urgent_drop = urgent_dead || !urgent_in_window;
   wire jobq_drop = jobq_dead || !jobq_in_window;
   wire iq_drop = iq_dead || !iq_in_window;
@@ -329,7 +369,7 @@ module dl_dma_rd (
   wire [ID_W-1:0] r_id = r_id_reg[ID_W-1:0];
   wire r_known = r_valid_reg && id_busy_reg[r_id];
   wire r_bad = r_resp_reg[RESP_ERROR_BIT];
-  wire r_killed = id_killed_reg[r_id] || (kill_valid && (kill_job == id_job_reg[r_id]));
+  wire r_killed = id_killed_reg[r_id] || (kill_valid_reg && (kill_job_reg == id_job_reg[r_id]));
   wire r_deliver = r_known && !r_bad && !r_killed && !id_error_reg[r_id];
   wire r_first_error = r_known && r_bad && !r_killed && !id_error_reg[r_id];
   wire r_done = r_known && r_last_reg;
@@ -375,12 +415,12 @@ module dl_dma_rd (
         if (load_any && (cmd_free_index == i[CMD_W-1:0])) begin
           cmd_valid_reg[i] <= 1'b1;
           cmd_cut_done_reg[i] <= 1'b0;
-          cmd_killed_reg[i] <= load_job_killed || (kill_valid && (kill_job == load_job));
+          cmd_killed_reg[i] <= load_job_killed || (kill_valid_reg && (kill_job_reg == load_job));
           cmd_error_reg[i] <= 1'b0;
           cmd_err_window_reg[i] <= 1'b0;
           cmd_count_reg[i] <= {COUNT_W{1'b0}};
         end else if (cmd_valid_reg[i]) begin
-          if (kill_valid && (kill_job == cmd_job_reg[i])) begin
+          if (kill_valid_reg && (kill_job_reg == cmd_job_reg[i])) begin
             cmd_killed_reg[i] <= 1'b1;
           end
 
@@ -464,7 +504,7 @@ module dl_dma_rd (
           id_error_reg[i]  <= 1'b0;
           id_killed_reg[i] <= 1'b0;
         end else if (id_busy_reg[i]) begin
-          if (kill_valid && (kill_job == id_job_reg[i])) begin
+          if (kill_valid_reg && (kill_job_reg == id_job_reg[i])) begin
             id_killed_reg[i] <= 1'b1;
           end
 
@@ -590,7 +630,7 @@ module dl_dma_rd (
   // reader sees one after the kill has landed here. A beat in the cycle of
   // the dl_jobq pulse itself still goes out, and its reader discards it with
   // the rest of the job.
-  assign rdd_valid = rdd_valid_reg && !(kill_valid && (kill_job == rdd_job_reg));
+  assign rdd_valid = rdd_valid_reg && !(kill_valid_reg && (kill_job_reg == rdd_job_reg));
   assign rdd_dest = rdd_dest_reg;
   assign rdd_dest_index = rdd_index_reg;
   assign rdd_beat = rdd_beat_reg;

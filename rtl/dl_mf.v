@@ -208,11 +208,12 @@ module dl_mf #(
       (kill_valid_reg && (kill_job_reg == ctx_job_reg[alloc_ptr_reg])));
   wire bank_dead = bank_killed_reg[read_bank_reg] ||
       (kill_valid_reg && (kill_job_reg == bank_job_reg[read_bank_reg]));
-  wire beat_go = iq_valid && !iq_killed && bank_ready && !bank_dead && context_free && !x_ready && !t_ready &&
-      !abandon;
-  wire iq_drop = iq_valid && iq_killed;
+  // The ready looks at no field of the beat, so it comes from flops. A
+  // killed beat that is offered anyway is taken and dropped.
+  wire beat_room = bank_ready && !bank_dead && context_free && !x_ready && !t_ready && !abandon;
+  wire beat_go = iq_valid && !iq_killed && beat_room;
 
-  assign iq_ready = beat_go || iq_drop;
+  assign iq_ready = beat_room;
 
   wire x_go = x_ready;
   wire t_go = !x_ready && t_ready;

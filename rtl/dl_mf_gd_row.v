@@ -24,7 +24,10 @@ module dl_mf_gd_row #(
   localparam D_W = `DL_D_W;
   localparam TERM_W = GZ_W + D_W;
 
-  // g * d for an odd d in -15..15 from shifted copies of g
+  // g * d for an odd d in -15..15 from shifted copies of g, in ones'
+  // complement when d is negative. The carry that completes the negation is
+  // added with the entry sums a cycle later, because a carry chain here does
+  // not fit behind the input budget.
   function automatic [TERM_W-1:0] grid_product;
     input [GZ_W-1:0] g;
     input [D_W-1:0] d;
@@ -37,7 +40,7 @@ module dl_mf_gd_row #(
       magnitude = d[D_W-1] ? -d : d;
       sum = (magnitude[0] ? wide : {TERM_W{1'b0}}) + (magnitude[1] ? wide << 1 : {TERM_W{1'b0}}) +
           (magnitude[2] ? wide << 2 : {TERM_W{1'b0}}) + (magnitude[3] ? wide << 3 : {TERM_W{1'b0}});
-      grid_product = d[D_W-1] ? -sum : sum;
+      grid_product = sum ^ {TERM_W{d[D_W-1]}};
     end
   endfunction
 
@@ -45,6 +48,13 @@ module dl_mf_gd_row #(
     input [TERM_W-1:0] value;
     begin
       widen = {{(SUM_W - TERM_W) {value[TERM_W-1]}}, value};
+    end
+  endfunction
+
+  function automatic [SUM_W-1:0] carry;
+    input negative;
+    begin
+      carry = {{(SUM_W - 1) {1'b0}}, negative};
     end
   endfunction
 
@@ -62,6 +72,8 @@ module dl_mf_gd_row #(
       reg [TERM_W-1:0] ii_reg;
       reg [TERM_W-1:0] ri_reg;
       reg [TERM_W-1:0] ir_reg;
+      reg re_negative_reg;
+      reg im_negative_reg;
       reg [SUM_W-1:0] re_reg;
       reg [SUM_W-1:0] im_reg;
 
@@ -70,8 +82,10 @@ module dl_mf_gd_row #(
         ii_reg <= grid_product(g_im, d_im);
         ri_reg <= grid_product(g_re, d_im);
         ir_reg <= grid_product(g_im, d_re);
-        re_reg <= widen(rr_reg) - widen(ii_reg);
-        im_reg <= widen(ri_reg) + widen(ir_reg);
+        re_negative_reg <= d_re[D_W-1];
+        im_negative_reg <= d_im[D_W-1];
+        re_reg <= widen(rr_reg) + carry(re_negative_reg) - widen(ii_reg) - carry(im_negative_reg);
+        im_reg <= widen(ri_reg) + carry(im_negative_reg) + widen(ir_reg) + carry(re_negative_reg);
       end
 
       assign entry[m*SUM_W+:SUM_W] = re_reg;

@@ -1,8 +1,9 @@
 // One complex product, a * b or conj(a) * b, of dl_mf_array and the dl_chan MACs
 //
-// The four real products are registered, then combined into the real and
-// imaginary parts. Every entry of an array is one instance, so synthesis
-// maps this module once per operand width however large the array is.
+// The operands are registered on entry, then the four real products, then
+// their combination into the real and imaginary parts. Every entry of an
+// array is one instance, so synthesis maps this module once per operand
+// width however large the array is.
 `include "dl_defs.vh"
 
 module dl_mf_mac #(
@@ -24,6 +25,21 @@ module dl_mf_mac #(
 
   localparam PROD_W = A_W + B_W;
 
+  // Operands
+  reg signed [A_W-1:0] a_re_reg;
+  reg signed [A_W-1:0] a_im_reg;
+  reg signed [B_W-1:0] b_re_reg;
+  reg signed [B_W-1:0] b_im_reg;
+  reg conj_in_reg;
+
+  always @(posedge clk) begin
+    a_re_reg <= a_re;
+    a_im_reg <= a_im;
+    b_re_reg <= b_re;
+    b_im_reg <= b_im;
+    conj_in_reg <= conj;
+  end
+
   // Products
   reg signed [PROD_W-1:0] rr_reg;
   reg signed [PROD_W-1:0] ii_reg;
@@ -32,11 +48,11 @@ module dl_mf_mac #(
   reg conj_reg;
 
   always @(posedge clk) begin
-    rr_reg   <= a_re * b_re;
-    ii_reg   <= a_im * b_im;
-    ri_reg   <= a_re * b_im;
-    ir_reg   <= a_im * b_re;
-    conj_reg <= conj;
+    rr_reg   <= a_re_reg * b_re_reg;
+    ii_reg   <= a_im_reg * b_im_reg;
+    ri_reg   <= a_re_reg * b_im_reg;
+    ir_reg   <= a_im_reg * b_re_reg;
+    conj_reg <= conj_in_reg;
   end
 
   // Complex sum

@@ -1,11 +1,11 @@
 // One row of the dl_mf MAC array
 //
 // The row picks its operand words (conj(Hs) for an IQ beat, A16 for the A
-// product, G for G_T x_T), registers them with its own copy of the column
-// operands, multiplies on COLS complex MACs and sums them in a pipelined tree.
-// The select arrives with the RAM read, one cycle ahead of the words it picks,
-// so that every row registers its own copy and no single flop drives the
-// whole array.
+// product, G for G_T x_T), multiplies them with the column operands on COLS
+// complex MACs, each of which registers its own operands, and sums them in a
+// pipelined tree. The select arrives with the RAM read, one cycle ahead of
+// the words it picks, so that every row registers its own copy and no single
+// flop drives the whole array.
 `include "dl_defs.vh"
 
 module dl_mf_row #(
@@ -43,12 +43,9 @@ module dl_mf_row #(
     sel_reg <= sel_ahead;
   end
 
-  // Operand registers
-  reg [COLS*A_W-1:0] a_re_reg;
-  reg [COLS*A_W-1:0] a_im_reg;
-  reg [COLS*B_W-1:0] b_re_reg;
-  reg [COLS*B_W-1:0] b_im_reg;
-  reg conj_reg;
+  // Operands, registered in the MACs
+  wire [COLS*A_W-1:0] a_re_pick;
+  wire [COLS*A_W-1:0] a_im_pick;
 
   genvar c;
   generate
@@ -77,22 +74,14 @@ module dl_mf_row #(
         assign g_im = {A_W{1'b0}};
       end
 
-      always @(posedge clk) begin
-        a_re_reg[c*A_W+:A_W] <= ({A_W{sel_reg[SEL_BEAT]}} & h_re) | ({A_W{sel_reg[SEL_X]}} & a_re) |
-            ({A_W{sel_reg[SEL_T]}} & g_re);
-        a_im_reg[c*A_W+:A_W] <= ({A_W{sel_reg[SEL_BEAT]}} & h_im) | ({A_W{sel_reg[SEL_X]}} & a_im) |
-            ({A_W{sel_reg[SEL_T]}} & g_im);
-      end
+      assign a_re_pick[c*A_W+:A_W] = ({A_W{sel_reg[SEL_BEAT]}} & h_re) |
+          ({A_W{sel_reg[SEL_X]}} & a_re) | ({A_W{sel_reg[SEL_T]}} & g_re);
+      assign a_im_pick[c*A_W+:A_W] = ({A_W{sel_reg[SEL_BEAT]}} & h_im) |
+          ({A_W{sel_reg[SEL_X]}} & a_im) | ({A_W{sel_reg[SEL_T]}} & g_im);
     end
   endgenerate
 
-  always @(posedge clk) begin
-    b_re_reg <= in_b_re;
-    b_im_reg <= in_b_im;
-    conj_reg <= sel_reg[SEL_BEAT];
-  end
-
-  // Complex products, two cycles
+  // Complex products, three cycles from the operands
   wire [2*COLS*SUM_W-1:0] entry;
 
   generate
@@ -103,11 +92,11 @@ module dl_mf_row #(
           .SUM_W(SUM_W)
       ) u_mac (
           .clk(clk),
-          .conj(conj_reg),
-          .a_re(a_re_reg[c*A_W+:A_W]),
-          .a_im(a_im_reg[c*A_W+:A_W]),
-          .b_re(b_re_reg[c*B_W+:B_W]),
-          .b_im(b_im_reg[c*B_W+:B_W]),
+          .conj(sel_reg[SEL_BEAT]),
+          .a_re(a_re_pick[c*A_W+:A_W]),
+          .a_im(a_im_pick[c*A_W+:A_W]),
+          .b_re(in_b_re[c*B_W+:B_W]),
+          .b_im(in_b_im[c*B_W+:B_W]),
           .out_re(entry[c*SUM_W+:SUM_W]),
           .out_im(entry[(COLS+c)*SUM_W+:SUM_W])
       );

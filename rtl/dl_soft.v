@@ -81,7 +81,7 @@ module dl_soft #(
   localparam SCALE_E_W = `DL_SCALE_E_W;
   localparam LAYER_COEF_W = GPP_W + SCALE_E_W + RCP_W + RCP_E_W + RCP_W;
   localparam ROW_W = N_LAYERS * LAYER_COEF_W + RCP_E_W + RCP_W;
-  localparam LATENCY = 8;
+  localparam LATENCY = 9;
   localparam IN_FLIGHT_W = $clog2(LATENCY + 2);
   localparam LLR_W = `DL_LLR_W;
   localparam BITS = `DL_COORD_BITS;

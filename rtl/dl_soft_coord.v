@@ -6,7 +6,8 @@
 // LLRs g = 2^20 and w = u*2^10 (u the unbiased estimate), for search LLRs
 // g = G_pp and w = z + G_pp*d. C is convex in v, so we find the grid minimum
 // from the signs at the midpoints and compare it against the nearest value of
-// the other label on either side. Eight register stages.
+// the other label on either side. Nine register stages, the first of them
+// on the inputs.
 `include "dl_defs.vh"
 
 module dl_soft_coord (
@@ -58,6 +59,31 @@ module dl_soft_coord (
   localparam U_EXP_BIAS = 24;
   localparam [LLR_W-1:0] LLR_MAX = {1'b0, {(LLR_W - 1) {1'b1}}};
 
+  // Stage 0: inputs
+  reg [X_W-1:0] x0_reg;
+  reg [D_W-1:0] d0_reg;
+  reg [Z_W-1:0] z0_reg;
+  reg [QM_W-1:0] qm0_reg;
+  reg search0_reg;
+  reg [GPP_W-1:0] gpp0_reg;
+  reg [RCP_W-1:0] mu_m0_reg;
+  reg [RCP_E_W-1:0] mu_e0_reg;
+  reg [RCP_W-1:0] scale_m0_reg;
+  reg [`DL_SCALE_E_W-1:0] scale_shift0_reg;
+
+  always @(posedge clk) begin
+    x0_reg <= x;
+    d0_reg <= d;
+    z0_reg <= z;
+    qm0_reg <= qm;
+    search0_reg <= search;
+    gpp0_reg <= gpp;
+    mu_m0_reg <= mu_m;
+    mu_e0_reg <= mu_e;
+    scale_m0_reg <= scale_m;
+    scale_shift0_reg <= scale_shift;
+  end
+
   // Stage 1: x*(1/mu) and G_pp*d
   reg [XM_W-2:0] xm_magnitude_reg;
   reg xm_negative_reg;
@@ -70,20 +96,20 @@ module dl_soft_coord (
   reg [RCP_W-1:0] scale_m1_reg;
   reg [`DL_SCALE_E_W-1:0] scale_shift1_reg;
 
-  wire signed [XM_W-1:0] xm = $signed(x) * $signed({1'b0, mu_m});
+  wire signed [XM_W-1:0] xm = $signed(x0_reg) * $signed({1'b0, mu_m0_reg});
   wire [XM_W-2:0] xm_negated = -xm[XM_W-2:0];
 
   always @(posedge clk) begin
     xm_magnitude_reg <= xm[XM_W-1] ? xm_negated : xm[XM_W-2:0];
     xm_negative_reg <= xm[XM_W-1];
-    gd_reg <= $signed({1'b0, gpp}) * $signed(d);
-    z1_reg <= z;
-    gpp1_reg <= gpp;
-    mu_e1_reg <= mu_e;
-    qm1_reg <= qm;
-    search1_reg <= search;
-    scale_m1_reg <= scale_m;
-    scale_shift1_reg <= scale_shift;
+    gd_reg <= $signed({1'b0, gpp0_reg}) * $signed(d0_reg);
+    z1_reg <= z0_reg;
+    gpp1_reg <= gpp0_reg;
+    mu_e1_reg <= mu_e0_reg;
+    qm1_reg <= qm0_reg;
+    search1_reg <= search0_reg;
+    scale_m1_reg <= scale_m0_reg;
+    scale_shift1_reg <= scale_shift0_reg;
   end
 
   // Stage 2: unbiased estimate u = sat(rnd(x*m, e - 24)) or residual w

@@ -153,8 +153,10 @@ module dl_tile #(
 
   // Admission
   //
-  // dl_tile_turns and dl_tile_iq both answer from flops, so the offered tile
-  // only meets a job compare and the ready here.
+  // dl_tile_turns and dl_tile_iq both answer from flops. dl_jobq offers a
+  // tile only after its turn and before the next one, so the ready does not
+  // look at the offered job, which would be a path from input to output. The
+  // job compare only gates what dl_tile_iq takes.
   wire iq_adm_ready;
   wire adm_open;
   wire [`DL_JOB_W-1:0] adm_job;
@@ -163,7 +165,7 @@ module dl_tile #(
   wire [`DL_ADDR_W-1:0] adm_win_limit;
   wire adm_match = adm_open && (adm_job == tile_job);
 
-  assign tile_ready = iq_adm_ready && adm_match;
+  assign tile_ready = iq_adm_ready && adm_open;
   wire admit = tile_valid && tile_ready;
 
   dl_tile_iq u_iq (

@@ -237,7 +237,9 @@ module dl_tile_iq (
 
   // IQ writes are registered per slot before they reach the store, so each
   // address copy drives only its own slot's 24 macros. A beat is counted in
-  // its slot in the cycle it is written.
+  // its slot in the cycle it is written. The data, slot and address take
+  // every beat on rdd_valid alone, because the slot checks of iq_write on
+  // their 512 enables do not fit behind the input budget.
   reg iq_wr_valid_reg;
   reg [SLOT_W-1:0] iq_wr_slot_reg;
   reg [`DL_DATA_W-1:0] iq_wr_data_reg;
@@ -259,13 +261,13 @@ module dl_tile_iq (
 
   always @(posedge clk) begin : iq_write_fields
     integer i;
-    if (iq_write) begin
+    if (rdd_valid) begin
       iq_wr_slot_reg <= wr_slot;
       iq_wr_data_reg <= rdd_data;
     end
 
     for (i = 0; i < SLOTS; i = i + 1) begin
-      if (iq_write && (wr_slot == i[SLOT_W-1:0])) begin
+      if (rdd_valid && (wr_slot == i[SLOT_W-1:0])) begin
         slot_wr_addr_reg[i] <= rdd_beat[SLOT_ADDR_W-1:0];
       end
     end
@@ -540,9 +542,28 @@ module dl_tile_iq (
 
   // The read request is registered before it reaches the 32 macros of the
   // store, and the word goes out straight from the RAM, so dl_chan still
-  // gets it two cycles after its request.
+  // gets it two cycles after its request. A write is registered as well, with
+  // the beat in iq_wr_data_reg, because the write address on the macros does
+  // not fit behind the input budget. dl_chan reads an entry only after its
+  // read status has gone through dl_jobq, many cycles after the last beat.
+  reg h_wr_en_reg;
+  reg [H_ADDR_W-1:0] h_wr_addr_reg;
   reg h_rd_en_reg;
   reg [H_ADDR_W-1:0] h_rd_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_wr_en_reg <= 1'b0;
+    end else begin
+      h_wr_en_reg <= h_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (h_write) begin
+      h_wr_addr_reg <= h_wr_addr;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -563,9 +584,9 @@ module dl_tile_iq (
       .DEPTH(H_DEPTH)
   ) u_h_ram (
       .clk(clk),
-      .wr_en(h_write),
-      .wr_addr(h_wr_addr),
-      .wr_data(rdd_data),
+      .wr_en(h_wr_en_reg),
+      .wr_addr(h_wr_addr_reg),
+      .wr_data(iq_wr_data_reg),
       .rd_en(h_rd_en_reg),
       .rd_addr(h_rd_addr_reg),
       .rd_data(chan_h_data)

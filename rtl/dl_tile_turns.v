@@ -187,7 +187,19 @@ module dl_tile_turns #(
 
   assign turn_ready = offer_held_reg && offer_fits_reg;
 
-  wire [GROUP_W:0] head_group_sum = {1'b0, head_group_reg} + {{ROW_PAD_W{1'b0}}, turn_groups};
+  // The offer is held until it is taken, so its staging groups and RE count
+  // are worked out from its size in the cycle before, like the fit.
+  reg [GROUPS_W-1:0] offer_groups_reg;
+  reg [ROW_GROUPS_W-1:0] offer_row_groups_reg;
+  reg [RES_W-1:0] offer_res_reg;
+
+  always @(posedge clk) begin
+    offer_groups_reg <= turn_groups;
+    offer_row_groups_reg <= turn_row_groups;
+    offer_res_reg <= turn_res;
+  end
+
+  wire [GROUP_W:0] head_group_sum = {1'b0, head_group_reg} + {{ROW_PAD_W{1'b0}}, offer_groups_reg};
   wire [GROUP_W-1:0] head_group_next = (head_group_sum >= STAGE_GROUPS) ?
       head_group_sum[GROUP_W-1:0] - STAGE_GROUPS[GROUP_W-1:0] : head_group_sum[GROUP_W-1:0];
 
@@ -420,7 +432,12 @@ module dl_tile_turns #(
     if (sinr_take) begin
       sinr_wr_turn_reg   <= sinr_index;
       sinr_wr_offset_reg <= sinr_offset;
-      sinr_wr_data_reg   <= sinr_data;
+    end
+
+    // The record loads on sinr_valid alone, because the turn lookup on its
+    // enables does not fit behind the input budget.
+    if (sinr_valid) begin
+      sinr_wr_data_reg <= sinr_data;
     end
   end
 
@@ -500,7 +517,7 @@ module dl_tile_turns #(
         tail_released_reg <= tail_released_reg +
             {{(GROUPS_W - ROW_GROUPS_W) {1'b0}}, row_groups_reg[tail_reg]};
       end
-      used_groups_reg <= used_groups_reg + (turn_accept ? {{GROUP_PAD_W{1'b0}}, turn_groups} : {GROUP_W{1'b0}}) -
+      used_groups_reg <= used_groups_reg + (turn_accept ? {{GROUP_PAD_W{1'b0}}, offer_groups_reg} : {GROUP_W{1'b0}}) -
           (release_symbol ? {{ROW_GROUPS_PAD_W{1'b0}}, row_groups_reg[tail_reg]} : {GROUP_W{1'b0}}) -
           (release_tail ? {{GROUP_PAD_W{1'b0}}, groups_reg[tail_reg] - tail_released_reg} : {GROUP_W{1'b0}});
     end
@@ -524,33 +541,54 @@ module dl_tile_turns #(
       win_base_reg[head_reg] <= turn_win_base;
       win_limit_reg[head_reg] <= turn_win_limit;
       base_group_reg[head_reg] <= head_group_reg;
-      row_groups_reg[head_reg] <= turn_row_groups;
-      groups_reg[head_reg] <= turn_groups;
-      res_expected_reg[head_reg] <= turn_res;
+      row_groups_reg[head_reg] <= offer_row_groups_reg;
+      groups_reg[head_reg] <= offer_groups_reg;
+      res_expected_reg[head_reg] <= offer_res_reg;
     end
   end
 
-  assign tail_valid = valid_reg[tail_reg];
-  assign tail_complete = (res_count_reg[tail_reg] == res_expected_reg[tail_reg]) &&
-      (sinr_count_reg[tail_reg] == nblocks_reg[tail_reg]);
-  assign tail_killed = killed_reg[tail_reg];
+  // Oldest turn's fields. Each group of outputs selects with its own copy
+  // of the tail pointer, because one pointer for all of them went through a
+  // chain of 12 buffers and missed the output budget. The copies load
+  // together, and keep stops synthesis from merging them.
+  reg [TURN_W-1:0] tail_state_reg;
+  reg [TURN_W-1:0] tail_format_reg;
+  reg [TURN_W-1:0] tail_address_reg;
+
+  (* keep *)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_state_reg <= {TURN_W{1'b0}};
+      tail_format_reg <= {TURN_W{1'b0}};
+      tail_address_reg <= {TURN_W{1'b0}};
+    end else if (release_tail) begin
+      tail_state_reg <= tail_state_reg + 1'b1;
+      tail_format_reg <= tail_format_reg + 1'b1;
+      tail_address_reg <= tail_address_reg + 1'b1;
+    end
+  end
+
+  assign tail_valid = valid_reg[tail_state_reg];
+  assign tail_complete = (res_count_reg[tail_state_reg] == res_expected_reg[tail_state_reg]) &&
+      (sinr_count_reg[tail_state_reg] == nblocks_reg[tail_state_reg]);
+  assign tail_killed = killed_reg[tail_state_reg];
   assign tail_index = tail_reg;
-  assign tail_job = job_reg[tail_reg];
-  assign tail_cell = cell_reg[tail_reg];
-  assign tail_ntiles = ntiles_reg[tail_reg];
-  assign tail_prb0 = prb0_reg[tail_reg];
-  assign tail_block0 = block0_reg[tail_reg];
-  assign tail_nblocks = nblocks_reg[tail_reg];
-  assign tail_layers = layers_reg[tail_reg];
-  assign tail_qm = qm_reg[tail_reg];
-  assign tail_symbols = symbols_reg[tail_reg];
-  assign tail_prb_count = prb_count_reg[tail_reg];
-  assign tail_llr_addr = llr_addr_reg[tail_reg];
-  assign tail_llr_stride = llr_stride_reg[tail_reg];
-  assign tail_sinr_addr = sinr_addr_reg[tail_reg];
-  assign tail_win_base = win_base_reg[tail_reg];
-  assign tail_win_limit = win_limit_reg[tail_reg];
-  assign tail_base_group = base_group_reg[tail_reg];
-  assign tail_row_groups = row_groups_reg[tail_reg];
+  assign tail_job = job_reg[tail_state_reg];
+  assign tail_cell = cell_reg[tail_state_reg];
+  assign tail_ntiles = ntiles_reg[tail_state_reg];
+  assign tail_prb0 = prb0_reg[tail_state_reg];
+  assign tail_block0 = block0_reg[tail_state_reg];
+  assign tail_nblocks = nblocks_reg[tail_state_reg];
+  assign tail_base_group = base_group_reg[tail_state_reg];
+  assign tail_row_groups = row_groups_reg[tail_state_reg];
+  assign tail_layers = layers_reg[tail_format_reg];
+  assign tail_qm = qm_reg[tail_format_reg];
+  assign tail_symbols = symbols_reg[tail_format_reg];
+  assign tail_prb_count = prb_count_reg[tail_format_reg];
+  assign tail_llr_stride = llr_stride_reg[tail_format_reg];
+  assign tail_llr_addr = llr_addr_reg[tail_address_reg];
+  assign tail_sinr_addr = sinr_addr_reg[tail_address_reg];
+  assign tail_win_base = win_base_reg[tail_address_reg];
+  assign tail_win_limit = win_limit_reg[tail_address_reg];
 
 endmodule

@@ -42,7 +42,7 @@ module dl_soft_slot_formal #(
     input logic [`DL_JOB_W-1:0] kill_job
 );
 
-  localparam int LATENCY = 8;
+  localparam int LATENCY = 9;
   localparam int DEPTH = 8;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int TAGS_W = `DL_JOB_W + `DL_SLOT_W + `DL_TAG_W + `DL_RE_W + `DL_LAYERS_W + 1 +

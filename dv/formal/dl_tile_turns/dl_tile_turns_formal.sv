@@ -326,6 +326,8 @@ module dl_tile_turns_formal #(
 
   always_comb begin
     pointers_ok[0] = u_turns.head_reg == head && u_turns.tail_reg == tail &&
+        u_turns.tail_state_reg == tail && u_turns.tail_format_reg == tail &&
+        u_turns.tail_address_reg == tail &&
         u_turns.count_reg == open && head == tail + 3'(open) && open <= 4'd8;
     pointers_ok[1] = u_turns.head_group_reg == head_group && head_group < 9'(GROUPS);
     pointers_ok[2] = u_turns.valid_reg == live;
@@ -364,6 +366,11 @@ module dl_tile_turns_formal #(
   assert property (@(posedge clk) !rst_n || &entry_ok);
   h_dead :
   assert property (@(posedge clk) !rst_n || &dead_ok);
+  h_offer :
+  assert property (@(posedge clk) !rst_n || !(u_turns.offer_held_reg && turn_valid) ||
+      (u_turns.offer_groups_reg == u_turns.turn_groups &&
+       u_turns.offer_row_groups_reg == u_turns.turn_row_groups &&
+       u_turns.offer_res_reg == u_turns.turn_res));
 `ifndef STAGING
   h_pipe :
   assert property (@(posedge clk) !rst_n || pipe_ok);

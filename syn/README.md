@@ -37,6 +37,8 @@ Every step is a file target, so a run that was stopped resumes with what is miss
 
 Each register-to-register or macro path is therefore timed once, in the run of the lowest module that holds both of its ends. A path from an input port of a module into its logic is timed in the parent's run, through the setup and hold margins of the module's model.
 
+The port budgets of `constraints.sdc` therefore apply in `make synth` only at the ports of `dl_top`. A path between two units is timed through both unit models against the whole period, so its slack is what is left after the logic on both sides, with ideal clocks and no wire. The budget of each side of a unit edge is checked by the layout's synthesis (`make pnr-synth`, Partition).
+
 A model keeps, for each port:
 
 | Port | Kept | Lost |
@@ -74,19 +76,21 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, on the RTL of this version, followed the requests that `dl_jobq_cell` registers at its edge and the registered admission of `dl_tile`, mapped again only the modules whose elaborated text changed, and took about 6 minutes with `SYN_JOBS=2`, beside layout runs and the netlist checks on the same 8-core machine. The run before it, which mapped every module from an elaborated design, took about 40 minutes. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +47.3 ps (inside `dl_soft`), +251.7 ps for the worst path between units (from `u_jobq/blk_valid` to `u_las/budget_valid`, which feeds the budget pool) and +335.2 ps on the reset net before it is cut. The design maps to 9,957,364 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, `make synth BUILD=build/h5 SYN_JOBS=2` on the RTL with the unit edges registered for the port budgets (Constraints), mapped again the 13 modules whose elaborated text had changed and timed everything above them, beside layout runs and simulations on the same 8-core machine. It did not yet include the registered H store write of `dl_tile_iq`, which came after it. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +46.2 ps, +198.9 ps at the ports of `dl_top` (from `m_axi_arready` into `dl_dma`), +1,326.4 ps for the worst path between units (from `u_tile/chan_h_data` into `u_chan`) and -2,003.0 ps on the reset net before it is cut. The budget inputs of `dl_las` end at the edge registers of `dl_las_pool`. The design maps to 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
-| `dl_regs` | 21,161 | +1,877.8 | top run, into the unit's inputs | +72.4 |
-| `dl_jobq` | 190,003 | +1,102.5 | `dl_jobq_check`, from `desc_reg` into `tile_llr_bytes` | +99.5 |
-| `dl_dma` | 51,122 | +1,425.9 | top run, into the unit's inputs | +63.3 |
-| `dl_tile` | 186,163 | +1,187.6 | `dl_tile`, from the `dl_tile_turns` model output `tail_ntiles` into the `dl_tile_drain` model | +47.9 |
-| `dl_chan` | 2,055,395 | +106.2 | `dl_chan_layer` | +71.5 |
-| `dl_mf` | 5,510,591 | +492.6 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +48.1 |
-| `dl_las` | 1,296,100 | +251.7 | top run, `u_jobq/blk_valid` into `budget_valid` | +47.9 |
-| `dl_soft` | 629,394 | +1,178.9 | `dl_soft`, from `hold_pass_reg` into a `dl_soft_coord` model input | +47.3 |
-| `dl_cmpl` | 17,427 | +1,850.0 | top run, into the unit's inputs | +103.1 |
+| `dl_regs` | 20,727 | +477.0 | top run, into the unit's inputs | +71.6 |
+| `dl_jobq` | 195,805 | +1,102.5 | `dl_jobq_check`, from `desc_reg` into `tile_llr_bytes` | +99.2 |
+| `dl_dma` | 50,084 | +198.9 | top run, from `m_axi_arready` | +63.3 |
+| `dl_tile` | 186,772 | +568.8 | top run, into the unit's inputs | +47.8 |
+| `dl_chan` | 2,052,173 | +106.2 | `dl_chan_layer` | +71.5 |
+| `dl_mf` | 5,606,057 | +549.2 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +48.1 |
+| `dl_las` | 1,348,825 | +886.0 | `dl_las_engine`, from `rr_reg` into `pipe_valid_reg` | +47.9 |
+| `dl_soft` | 632,982 | +1,418.4 | `dl_soft_coord`, from `scale_m6_reg` into `scaled_reg` | +47.3 |
+| `dl_cmpl` | 11,869 | +648.7 | top run, into the unit's inputs | +104.5 |
+
+The top run applies the port budgets only at the ports of `dl_top` (What each run covers), so the figures of `dl_regs`, `dl_dma` and `dl_cmpl` come from those ports and carry the full 2,100 ps of their maximum delays. A path between two units keeps the whole period there.
 
 The module figures below were measured by `make synth-module` runs before the last stage and are kept for the paths they name.
 
@@ -277,12 +281,20 @@ make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/asap7/config.mk DESIGN_NAME=d
 
 There is one clock, `clk`, at 3,000 ps (333 MHz). ASAP7 libraries work in picoseconds and femtofarads.
 
-Every port is assumed to connect to logic of the same clock in a neighbouring block. Each side of the interface gets 30% of the period, which leaves the rest for the wire between blocks and for clock skew. The minimum delays keep hold honest at the ports.
+Every port is assumed to connect to logic of the same clock in a neighbouring block, so a path through a port runs through both blocks. Each side gets 30% of the period (900 ps) for its clock-to-output delay, logic and wiring, and the remaining 40% (1,200 ps) is kept for the wire between the blocks and for clock skew. The maximum delay of a port therefore stands for the far side and the wire, 2,100 ps, and leaves the block its own 900 ps. Two neighbours that meet their own budgets then meet the period together. For example, an output taken straight from a flop with 107.6 ps of clock-to-output delay has +792.4 ps of slack.
 
 | Ports | Maximum delay | Minimum delay | Reason for the minimum |
 |---|---|---|---|
-| Inputs, `rst_n` included | 900 ps | 50 ps | fastest clock-to-output of the driving flop |
-| Outputs | 900 ps | -20 ps | hold time of the receiving flop |
+| Inputs, `rst_n` included | 2,100 ps | 50 ps | the driving block keeps its output stable for 50 ps after the edge |
+| Outputs | 2,100 ps | -50 ps | the same promise made to the receiving block: the output must not change sooner than 50 ps after the edge |
+
+Both sides use the same hold figure, so an output that meets its minimum delay meets the assumption of the input that it drives.
+
+The budgets give three rules for the RTL:
+
+- An input that goes into logic is registered first, unless the logic and the flop's setup time fit in 900 ps.
+- An output comes from a flop, or from a short path behind one.
+- No path runs from an input to an output without a flop, because it would be left 3,000 - 2 x 2,100 = -1,200 ps.
 
 Inputs are driven by `BUFx2_ASAP7_75t_R` and outputs drive 4 fF.
 
@@ -290,8 +302,8 @@ In `make synth` every clock is ideal, so the ports are timed against the edge of
 
 | Ports after CTS | Reference pin | Maximum delay | Minimum delay |
 |---|---|---|---|
-| Inputs | the sink nearest the earliest at WC and BC | 900 ps + skew | 50 ps - tolerance |
-| Outputs | the sink nearest the latest at WC and BC | 900 ps + skew | -20 ps - tolerance |
+| Inputs | the sink nearest the earliest at WC and BC | 2,100 ps + skew | 50 ps - tolerance |
+| Outputs | the sink nearest the latest at WC and BC | 2,100 ps + skew | -50 ps - tolerance |
 
 The skew is kept per partition in `syn/pnr/config.mk` (`DL_PORT_SKEW_<design>`). It is the figure that CTS measured, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at one corner. A partition without a skew, or whose tree after CTS exceeds it or strays from its reference sinks by more than the tolerance, stops there with the measured figures, which `clock_insertion.txt` in its reports keeps. `syn/pnr/signoff.py` applies the same tests to the routed tree and fails the run on either.
 
@@ -299,7 +311,7 @@ A virtual clock with a fixed early and late latency was tried first. The flow re
 
 ## Reading the figures
 
-The netlist is timed before placement, with ideal clocks and no wire load. A path therefore needs clear margin here to survive layout, and the 900 ps port budgets dominate the input and output groups of a unit run. The reg2reg group is the one that shows the RTL's own logic depth.
+The netlist is timed before placement, with ideal clocks and no wire load. A path therefore needs clear margin here to survive layout, and the 900 ps that the port budgets leave on each side dominate the input and output groups of a unit run. The reg2reg group is the one that shows the RTL's own logic depth.
 
 `rst_n` is a synchronous reset and reaches every flop through one net that is not buffered until placement. Its slew in the synthesized netlist is meaningless, so `sta.tcl` writes the worst reset path to `reset.rpt` and then sets a false path from `rst_n` for the figures that decide pass or fail. Reset timing is checked after placement.
 
@@ -394,13 +406,13 @@ Every complex product of `dl_chan` is taken on the 8 MACs of its shared array, e
 | `dl_chan_result` | 29,613 | +1,664.1 | +1,705.2 | none | +745.5 | +46.2 |
 | `dl_chan` parent | 31,945 | +221.2 | +1,716.0 | +902.9 | +823.1 | +35.9 |
 
-The slacks are those of the path groups of `syn/sta.tcl` on the netlist of the flow's Yosys step, against the 900 ps port budgets, with ideal clocks and no wires. Every block meets them. `dl_chan_front` missed its input budget by 193.1 ps at first, on the path from the finalization row counter of `dl_chan` through the rounding of a G row into the G store, and by 1.9 ps from the noise word through the regularizer. It now keeps its own copies of those registers (*Delos-MIMO microarchitecture*, section Pipeline and rates). Its worst input path is now the H beat into the `dl_chan_hscale` blocks, and the worst of `dl_chan_ldl` runs from the tags of the array's results into the dot-product rounding. Both blocks therefore set `GPL_TIMING_DRIVEN`, like `dl_chan_hscale`. The only path through a block without a flop is `a_hold` to `a_req` of `dl_chan_ldl`, the hold of `dl_chan_post` on the A requests, 58 ps inside the block. In the parent the paths run between its own flops, its ports and the pins of the block models. Its worst input path is the H beat into `dl_chan_front`, its worst path from port to port the free dl_mf banks into `blk_ready`, as in the unit before, and its worst internal path runs from the partial sums of the MAC array into `dl_chan_ldl`. The whole run took 13 minutes (`PNR_CORES=2`, at most 0.45 GB), of which `dl_chan_front` took about 4.
+The slacks are those of the path groups of `syn/sta.tcl` on the netlist of the flow's Yosys step, with maximum port delays of 900 ps, which left each side 2,100 ps, and with ideal clocks and no wires. Every block meets them. `dl_chan_front` missed its input budget by 193.1 ps at first, on the path from the finalization row counter of `dl_chan` through the rounding of a G row into the G store, and by 1.9 ps from the noise word through the regularizer. It now keeps its own copies of those registers (*Delos-MIMO microarchitecture*, section Pipeline and rates). Its worst input path is now the H beat into the `dl_chan_hscale` blocks, and the worst of `dl_chan_ldl` runs from the tags of the array's results into the dot-product rounding. Both blocks therefore set `GPL_TIMING_DRIVEN`, like `dl_chan_hscale`. No path runs through a block without a flop. The hold of `dl_chan_post` on the A requests is applied in the parent to the busy flag of `dl_chan_ldl`. In the parent the paths run between its own flops, its ports and the pins of the block models. Its worst input path is the H beat into `dl_chan_front`, its worst path from port to port the free dl_mf banks into `blk_ready`, as in the unit before, and its worst internal path runs from the partial sums of the MAC array into `dl_chan_ldl`. The whole run took 13 minutes (`PNR_CORES=2`, at most 0.45 GB), of which `dl_chan_front` took about 4.
 
 The layout maps every array of more than 256 bits to register files (`DL_RAM_FLOP_BITS`), where `make synth` keeps arrays of up to 4,096 bits as flops. At reduced size the bank and context RAMs of `dl_mf`, `dl_las` and `dl_soft` hold 512 to 4,096 bits. A context RAM of 512 x 8 bits in `dl_mf` maps to 21,548 cells of flops and read multiplexers, or to 12 register files of 102 um2 with 2,061 cells around them, so the flops would take 161,500 of the 190,044 cells of the `dl_mf` parent. The layout netlists of these units therefore differ from the netlist that the gate-level checks simulate.
 
 `dl_las` hardens its budget pool as well as its lanes. With the lanes alone its parent would keep about 52,000 cells and, with its macros, a larger die than any partition that has routed here. `dl_tile_pack` stays one block at 44,848 cells. `dl_mf` uses its MAC at the module's default widths (A_W 24, B_W 16, SUM_W 48), so the block needs no wrapper of its own. The `dl_chan` MACs use other widths and cannot share the block.
 
-The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in one cycle. `in_job_reg` of the parent fed `query_job`, the pool looked the job up in its tables and formed the allowance, park and hold (1,134 ps at WC), the parent decided the engine push from them, and the take and park went back into the pool's tables (1,182 ps of setup inside the block). Under the port budgets that left 3.6 ps before any wire, and the path missed by 620 ps after CTS in the parent. The pool now takes the D inputs of `in_job_reg` and `in_cap_reg` as `query_job_next` and `query_cap_next` and answers from registers of its own, worked out a cycle early (*Delos-MIMO microarchitecture*, section Allowances), so the crossing path starts at those registers and the new ports end inside the block. `dv/formal/dl_las_pool_retime` proves that every output of the pool is the same in every cycle as before (`make formal`), and the 61 reduced top-level cases (`dv/tb/run_tests.sh reduced`) and the dl_las unit testbench at both sizes print the same logs as on the RTL before, with every event in the same cycle (`wrerr_pair` stays a known failure). The flow's synthesis of the block at the layout's parameters (`syn/pnr/synth_partition.sh` as `make pnr-synth UNIT=dl_las` calls it, then `report_checks` on its netlist at WC with ideal clocks, against the 900 ps budgets) gives:
+The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in one cycle. `in_job_reg` of the parent fed `query_job`, the pool looked the job up in its tables and formed the allowance, park and hold (1,134 ps at WC), the parent decided the engine push from them, and the take and park went back into the pool's tables (1,182 ps of setup inside the block). Under the port budgets that left 3.6 ps before any wire, and the path missed by 620 ps after CTS in the parent. The pool now takes the D inputs of `in_job_reg` and `in_cap_reg` as `query_job_next` and `query_cap_next` and answers from registers of its own, worked out a cycle early (*Delos-MIMO microarchitecture*, section Allowances), so the crossing path starts at those registers and the new ports end inside the block. `dv/formal/dl_las_pool_retime` proves that every output of the pool is the same in every cycle as that of the pool before, given its budgets and kills a cycle late and with its decision compared a cycle late, as the edge registers of Port slacks at the current budgets require (`make formal`), and the 61 reduced top-level cases (`dv/tb/run_tests.sh reduced`) and the dl_las unit testbench at both sizes print the same logs as on the RTL before, with every event in the same cycle (`wrerr_pair` stays a known failure). The flow's synthesis of the block at the layout's parameters (`syn/pnr/synth_partition.sh` as `make pnr-synth UNIT=dl_las` calls it, then `report_checks` on its netlist at WC with ideal clocks, with maximum port delays of 900 ps) gives:
 
 | Path | Worst path | Slack (ps) |
 |---|---|---|
@@ -411,7 +423,7 @@ The budget query of `dl_las` used to cross the edge of `dl_las_pool` twice in on
 
 The same synthesis of the pool before the change gave 767.2 ps from `query_job` and 737.0 ps from `slack_reg` to `query_allowance`. The block now maps to 23,591 cells (2,800 um2) against 19,440 (2,359 um2) before, most of the difference in the flags kept for each job. Its worst paths are otherwise those of the pool before, from `budget_valid` through the decision into `resolve_allowance` (+204.9 ps against the 1,200 ps of a path from input to output, +210.5 ps before) and into `bound_reg` (+332.9 ps, +400.0 ps before). The block was signed off on the registered query (Layout results).
 
-The cells of `dl_jobq` used to send their requests to the parent straight from their logic. A completion request came from the slot states through the ring order, and for an unread entry through the ring occupancy from `retire_valid`, and the arbiter's acknowledge went back into the same slots. A path therefore left a cell, crossed the arbiter and entered a cell again in one cycle, the read requests did the same with `rq_grant`, and the arbiter's registers took the record and command fields through the cells' logic. In the third attempt of the parent this missed setup by 1,734.3 ps after CTS. Every request of a cell now leaves from a register at its edge (*Delos-MIMO microarchitecture*, section Jobs, tiles and turns). A read request and a completion record sit in a valid register with their fields, which the grant clears, and the cell counts the read or the record as issued when it moves into that register. The register takes the next request in the cycle of the grant, so the grant reaches the cell's flops only through that load. The check, turn and block requests are those of the cycle before, and the kill and ring-error requests were registers already. In the parent the arbiters, the validator, the scheduler and the block order then run from a cell's flop to a parent flop, and each grant from a parent flop, or from a cell's flop through an arbiter, into the cell. `make pnr-synth UNIT=dl_jobq PNR_CORES=2` on the RTL before and after the change gives, at WC with ideal clocks:
+The cells of `dl_jobq` used to send their requests to the parent straight from their logic. A completion request came from the slot states through the ring order, and for an unread entry through the ring occupancy from `retire_valid`, and the arbiter's acknowledge went back into the same slots. A path therefore left a cell, crossed the arbiter and entered a cell again in one cycle, the read requests did the same with `rq_grant`, and the arbiter's registers took the record and command fields through the cells' logic. In the third attempt of the parent this missed setup by 1,734.3 ps after CTS. Every request of a cell now leaves from a register at its edge (*Delos-MIMO microarchitecture*, section Jobs, tiles and turns). A read request and a completion record sit in a valid register with their fields, which the grant clears, and the cell counts the read or the record as issued when it moves into that register. The register takes the next request in the cycle of the grant, so the grant reaches the cell's flops only through that load. The check, turn and block requests are those of the cycle before, and the kill and ring-error requests were registers already. In the parent the arbiters, the validator, the scheduler and the block order then run from a cell's flop to a parent flop, and each grant from a parent flop, or from a cell's flop through an arbiter, into the cell. `make pnr-synth UNIT=dl_jobq PNR_CORES=2` on the RTL before and after the change gives, at WC with ideal clocks and maximum port delays of 900 ps:
 
 | Path | Before (ps) | After (ps) |
 |---|---|---|
@@ -443,11 +455,11 @@ A parent with blocks keeps a core margin of 3 um for its M5 and M6 rings.
 
 The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `CORNERS` is set, but its block rules and the synthesis of the parent expect `<block>_typ.lib`. `syn/pnr.mk` therefore copies the WC model there, and the parent's `WC_LIB_FILES` and `BC_LIB_FILES` name the model of their own corner. The synthesis of the parent only needs the pins from that file, because slang treats every cell of `ADDITIONAL_LIBS` as a black box. The block's own source file is left out of the parent's sources. With the source present, slang sets every parameter and localparam of the block on each black-box instance, and the flow's hierarchy check stops on them, because the cell of the timing model has none. Without it, a parameter override on the instance is only a warning, so every block is laid out with the parameters that its instances give it (`DL_PARAMS_<block>`, for example `N_LAYERS 4` for `dl_tile_turns` and `dl_mf_gd_row`).
 
-A block sees the port budgets of `constraints.sdc` on its own ports, so a path that crosses a block edge must fit 2,100 ps on each side, which is tighter than the same path inside one partition, and a path from an input to an output without a flop must fit 1,200 ps. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, 361.5 ps over that budget before any wire, where the flat `dl_mf` gave the same path the whole period. The flow's synthesis of the block (18,643 cells) gave -352.2 ps on the same path, into `c_im`.
+A block sees the port budgets of `constraints.sdc` on its own ports, so the logic on each side of a path that crosses a block edge must fit in 900 ps, which is tighter than the same path inside one partition, and no path can run from an input of a block to an output without a flop. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, where the flat `dl_mf` gave the same path the whole period.
 
 The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails.
 
-The port paths of the three `dl_mf` blocks were measured with the flow's synthesis of each block at the parameters of `config.mk` (`DL_UNIT=<block> make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/<block>/config.mk synth`, in `$(BUILD)/pnr/dl_mf`), then OpenSTA with `syn/sta.tcl` at WC on `constraints.sdc`, with ideal clocks and before placement:
+The port paths of the three `dl_mf` blocks were measured with the flow's synthesis of each block at the parameters of `config.mk` (`DL_UNIT=<block> make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/<block>/config.mk synth`, in `$(BUILD)/pnr/dl_mf`), then OpenSTA with `syn/sta.tcl` at WC on `constraints.sdc` as it then stood (maximum port delays of 900 ps), with ideal clocks and before placement:
 
 | Block | Cells | Input to first flop (ps) | Last flop to output (ps) | Input to output |
 |---|---|---|---|---|
@@ -457,7 +469,7 @@ The port paths of the three `dl_mf` blocks were measured with the flow's synthes
 
 The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_mac`, which only a layout of the MAC writes, so the row was synthesized with `BLOCKS=` and `SYNTH_BLACKBOXES=dl_mf_mac` and its MACs left as black boxes. OpenROAD and OpenSTA cannot read the parameter overrides of the black-box instances, so the flow's last synthesis step, which writes `1_synth.odb`, stops on them. The overrides were taken out of a copy of the Yosys netlist (`1_2_yosys.v`) for the timing run. No path between the row's ports passes through a MAC, because the row registers the MAC operands and the tree registers the sums. The MAC block itself is signed off on the same budgets (Layout results).
 
-`dl_tile` had the same kind of path in two of its blocks. `dl_tile_turns` looked the offered tile's job up in all eight turns and drove the match, tag and window of the turn it found out of the block without a flop, and its `turn_ready` came from the offered turn's size through a multiply and a compare. In the layout of the block the lookup missed setup by 83.4 ps at WC after global routing (attempts table), and in the parent it continued into `dl_tile_iq` and back out as `tile_ready`, so it added to the paths of the blocks on both sides while their clock trees spread by about 200 ps. `dl_tile_iq` masked its IQ valid with the parent's registered kill, and took the H read address of dl_chan through the entry select straight to its 32 macros, 175.5 ps inside its input budget. Now `dl_tile_turns` keeps the newest turn's admission state in registers and checks the fit of an offered turn in the cycle before it takes it, and `dl_tile_iq` registers the kill and the H read request itself (*Delos-MIMO microarchitecture*, sections Jobs, tiles and turns, and Memory and RAMs). A turn's first tile now enters one cycle later, and nothing else moves. `make pnr-synth UNIT=dl_tile PNR_CORES=2` before and after the change gives, against the 900 ps budgets at WC with ideal clocks (cells without the register files):
+`dl_tile` had the same kind of path in two of its blocks. `dl_tile_turns` looked the offered tile's job up in all eight turns and drove the match, tag and window of the turn it found out of the block without a flop, and its `turn_ready` came from the offered turn's size through a multiply and a compare. In the layout of the block the lookup missed setup by 83.4 ps at WC after global routing (attempts table), and in the parent it continued into `dl_tile_iq` and back out as `tile_ready`, so it added to the paths of the blocks on both sides while their clock trees spread by about 200 ps. `dl_tile_iq` masked its IQ valid with the parent's registered kill, and took the H read address of dl_chan through the entry select straight to its 32 macros, 175.5 ps inside its input budget. Now `dl_tile_turns` keeps the newest turn's admission state in registers and checks the fit of an offered turn in the cycle before it takes it, and `dl_tile_iq` registers the kill and the H read request itself (*Delos-MIMO microarchitecture*, sections Jobs, tiles and turns, and Memory and RAMs). A turn's first tile now enters one cycle later, and nothing else moves. `make pnr-synth UNIT=dl_tile PNR_CORES=2` before and after the change gives, with maximum port delays of 900 ps at WC with ideal clocks (cells without the register files):
 
 | Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
@@ -474,6 +486,60 @@ The flow's synthesis of `dl_mf_row` reads the abstract of the laid-out `dl_mf_ma
 The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/macro_columns.tcl`, because the macro placer did not finish on the 228 register files in 40 minutes. `dl_mf_row` places its 16 MACs on an even 4 x 4 grid with `syn/pnr/macro_grid.tcl`, with about 30 um of rows between them and to the core edge, because the macro placer put MACs against the core edge and 92 input buffers in front of the pins beside them could not be placed (DPL-0036). The `dl_las` parent places its lanes, its pool and its 28 register files with `syn/pnr/las_macros.tcl`, because the macro placer left no rows between the register files for the buffers of their clock tree (Clock trees).
 
 `dl_tile_iq` runs `syn/pnr/macro_pins.tcl` before its pins are placed. It leaves out of pin placement each part of the die edge that lies within 10 um of a macro and its halo, where the buffers in front of a pin find no rows, because the hold buffers in front of its inputs beside the RAM columns could not be legalized at CTS (DPL-0036). The script is not used by the other designs yet, because the only other design that ran with it, `dl_tile_turns`, then diverged in global placement (GPL-0305), and the cause is not known. The two blocks of `dl_tile` also put their clock pin at the middle of the bottom edge (`syn/pnr/tile_pins.tcl`, `syn/pnr/clock_pin.tcl`). Placed freely, the clock pin of `dl_tile_turns` sat far from its sinks, and the wire from it took about 320 ps of a clock insertion of 730 to 987 ps. `dl_tile_turns` now places only its clock pin.
+
+### Port slacks at the current budgets
+
+`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching.
+
+| Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
+|---|---|---|---|---|---|---|
+| `dl_las_lane` | 6,644 | +392.4 | +792.4 | none | +1,543.6 | +35.9 |
+| `dl_las_pool` | 22,480 | +0.6, `take_job` through the charge into `slack_reg` | +369.8 | none | +1,323.3 | +35.9 |
+| `dl_las` parent | 37,147 | +282.7, `lre_ready` into the block slot counts | +339.1, `mre_ready` | none | +1,571.9 | +34.3 |
+| `dl_soft_coord` | 37,040 | +879.6 | +792.4 | none | +1,334.1 | +35.9 |
+| `dl_soft` parent | 10,966 | +581.2 | +242.4 | none | +2,280.6 | +35.9 |
+| `dl_tile_iq` | 37,536 | +555.4 | +433.7 | none | +2,277.8 | +46.2 |
+| `dl_tile_turns` | 32,066 | +10.8, `turn_ntiles` into the offer registers | +313.7 | none | +1,692.3 | +46.2 |
+| `dl_tile_pack` | 50,408 | +563.7 | +431.1 | none | +2,206.2 | +87.9 |
+| `dl_tile` parent | 3,560 | +14.7 | +305.3 | none | +1,547.9 | +45.6 |
+| `dl_dma_rd` | 34,633 | +131.8 | +342.8 | none | +1,909.7 | +35.9 |
+| `dl_dma` parent | 19,418 | +134.5 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
+| `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
+| `dl_chan_front` | 57,052 | -787.3, the MAC array results into the pair sums of `dl_chan_gram`, and -750.1 from `chan_h_data` into the beat peak | +374.3 | none | +801.1 | +35.5 |
+| `dl_chan_ldl` | 49,022 | -974.1, the MAC array results and `lambda` into `dl_chan_dotsum`, and -692.5 from `a_res_im` into the lower triangle store | +70.9 | none | +847.7 | +38.1 |
+| `dl_chan_anorm` | 13,771 | -531.8, `row_shift` into the rounding | -765.1, `peak_bits` from the entry magnitude | none | +1,632.5 | +45.6 |
+| `dl_chan_result` | 29,613 | +464.1 | +505.2 | none | +745.5 | +45.6 |
+| `dl_chan_cmac` | 26,632 | +879.6 | +792.4 | none | +1,028.3 | +35.9 |
+| `dl_chan` parent | 31,132 | -745.7, `chan_h_data` into the beat peak of `dl_chan_front` | +508.7 | none | +807.5 | +35.9 |
+| `dl_mf_mac` | 10,813 | +879.6 | +741.2 | none | +1,381.4 | +35.9 |
+| `dl_mf_row` | 8,345 | +779.4 | +792.4 | none | +2,030.4 | +34.3 |
+| `dl_mf_gd_row` | 15,082 | -385.3, `in_d` into the grid products | +792.4 | none | +1,661.8 | +38.1 |
+| `dl_mf_result_layer` | 19,334 | -645.9, `x_shift` into the slice, and -628.3 from `accumulate` into c | -703.8, c~ from `c_exp_reg` | none | +1,392.0 | +45.6 |
+| `dl_mf` parent | 43,182 | -698.2, `iq_first` into the H coefficient read address, -362.8 from `iq_job` into `op_valid_reg`, -311.2 from `mfg_wr_bank` into the bank exponents | -10.4, `iq_ready` | none | +929.9 | +35.9 |
+| `dl_jobq_cell` | 17,515 | -123.1, `retire_valid` and the ring pointers into the ring counts | +425.5 | -1,241.8, `cell_index` to `turn_job` | +1,841.4 | +39.1 |
+| `dl_jobq` parent | 45,452 | -219.9, `retire_cell` into the cells | -5.3, `blk_valid` | -1,376.3, `cell_win_base` and `cell_win_limit` to the read and turn windows | +1,181.1 | +45.6 |
+| `dl_regs` | 22,103 | +53.0 | +60.7 | none | +1,922.5 | +45.6 |
+| `dl_cmpl` | 12,101 | +77.3 | +14.5 | -1,397.5, `cell_win_base` and `cell_win_limit` to `wrc_win_base` and `wrc_win_limit` | +2,066.7 | +45.6 |
+
+The edges were registered as follows, and the unit testbenches and the top-level cases give the same verdicts as before:
+
+| Unit | Change | Cycles |
+|---|---|---|
+| `dl_las` | an edge register for the REs from dl_mf ahead of the input register, so the pool is asked from flops | one more cycle through the unit |
+| `dl_las_pool` | budgets and kills registered at its edge (dl_las hands over its kill input unregistered, so the pool clears a job in the same cycle as before), the decision registered at its outputs in place of the parent's broadcast register, the late charge taken off the low slack bits | a budget is applied one cycle later |
+| `dl_las_lane` | the negation of z completed inside the product | none |
+| `dl_soft_coord` | inputs registered | one more cycle, `LATENCY` 9 in `dl_soft` |
+| `dl_tile` | `tile_ready` no longer compares the offered job | none |
+| `dl_tile_iq` | IQ beats take their data, slot and address on `rdd_valid` alone, the H store write is registered | an H beat is written one cycle later |
+| `dl_tile_turns` | the tail pointer copied per group of outputs, the SINR record taken on `sinr_valid`, the offer's staging groups and RE count worked out in the cycle before the take | none |
+| `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant | a command can wait one cycle for the grant |
+| `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
+| `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |
+| `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
+| `dl_chan` | the dl_mf bank free flags registered | a freed bank is seen one cycle later |
+| `dl_mf_mac`, `dl_mf_row` | the operand registers moved from the row into each MAC | none |
+| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, which is not yet enough | none |
+| `dl_mf` | `iq_ready` no longer looks at the beat's job | none |
 
 ### Floorplan and placement
 
@@ -560,7 +626,7 @@ With the ports timed against the partition's own tree, the depth of a tree matte
 
 The `dl_las` parent had two more causes. The macro placer had packed its 28 register files into one block 4 um apart, so their 2 um halos left no row between them, and detailed placement moved the leaf buffers that CTS had put inside the block up to 92 um away. With the fanout limit of 4, `report_clock_latency` gave the same tree 148 ps of skew before legalization and 423 ps after it. `syn/pnr/las_macros.tcl` now places the lanes along the bottom and top edges, the pool at the middle of the right edge and the register files in column pairs between them, whose pins face a shared channel with rows in it, as in `macro_columns.tcl`. Every macro keeps 17 um to the core edge. Second, a hardened block carries the latency of its own tree in its timing model (a clock tree path of 113 to 137 ps for a lane and 164 to 192 ps for the pool at WC). CTS reads it and balances the macro tree against the flop tree by the arrival plus that latency, so the clock pins of the lanes and the pool came about 50 ps ahead of the flops. The port timing counts from the arrival at the clock pins, so one buffer in front of the clock pin of each lane and of the pool (`syn/pnr/clock_block_delay.tcl`, `DL_CTS_BLOCK_DELAY`) moves them back among the flops. With these, the fanout limit of 4 and macro clusters of at most 10 um across (the default had grouped sinks up to 171 um apart, three lanes and the pool on one leaf buffer), the tree reaches its sinks from 535.7 to 663.2 ps at WC and from 358.0 to 469.2 ps at BC. One buffer in front of the whole macro tree gave 118.0 ps, but it delayed the register files as well, which after global routing were the latest sinks.
 
-The skew that the `dl_las` parent can afford is set by the pool inputs that come straight from its ports. The pool needs its budget inputs (`budget_valid`, `budget_job`) 1,824 ps before its clock pin at WC and holds them 44 ps after it at BC, so the input delay of 900 ps plus the skew leaves a narrow window, and a hold buffer on these paths costs about twice its BC delay at WC. They missed setup after CTS repair by 45.4 ps at a port skew of 190 ps and by 24.6 ps at 160 ps, and met it at 135 ps and at 125 ps. After global routing the tree of these settings is tighter (87.4 ps at WC), but its latest sink, the flop `engine_take_job[0]`, lies 16.1 ps after the output reference at WC and 16.9 ps at BC, where the sign-off allows 10 ps, although at CTS it lay before the reference sink.
+The skew that the `dl_las` parent can afford is set by the pool inputs that come straight from its ports. The pool needs its budget inputs (`budget_valid`, `budget_job`) 1,824 ps before its clock pin at WC and holds them 44 ps after it at BC, which left a narrow window beside the input delay of that run (900 ps) plus the skew, and a hold buffer on these paths costs about twice its BC delay at WC. They missed setup after CTS repair by 45.4 ps at a port skew of 190 ps and by 24.6 ps at 160 ps, and met it at 135 ps and at 125 ps. After global routing the tree of these settings is tighter (87.4 ps at WC), but its latest sink, the flop `engine_take_job[0]`, lies 16.1 ps after the output reference at WC and 16.9 ps at BC, where the sign-off allows 10 ps, although at CTS it lay before the reference sink.
 
 The other parents show the same effect of the blocks' internal latency, larger. CTS balances a block's clock pin by the latency from that pin to the block's own flops, which its timing model carries, so the pin sees the clock that much before the parent's flops. The port timing measures the tree at the pins, so it counts the difference as skew: 375.1 ps in the `dl_dma` parent (the pin of `dl_dma_rd` at 268.6 ps against flops up to 643.7 ps at WC), 388.6 ps in `dl_soft`, 366.2 ps in `dl_chan_front` with the tree settings of `dl_las` (521.0 ps without them), 319.4 ps in `dl_jobq`, 937.5 ps in `dl_mf`, whose `dl_mf_row` blocks hold blocks of their own, and 1,265.4 ps in `dl_tile`, whose blocks' internal latencies differ by hundreds of picoseconds. The maximum delays grow by that skew, and the minimum delay of every input counts from the early block pin, so an input that reaches a flop of the parent is treated as arriving a block latency early and needs hold buffers worth it: 11,452 in the `dl_dma` parent, which still missed hold by 45.3 ps and setup by 251.2 ps after CTS, and 24,761 in `dl_mf`. Balancing the block pin as a plain sink (`-no_insertion_delay`) gave `dl_dma` a skew of 118.8 ps, but then the block's own flops capture a block latency late, and hold repair stopped at its cap of 13,472 buffers. Neither end is right for a parent. The tree should stay balanced at the blocks' flops, as CTS builds it, and the port timing should take a block's sinks at the pin arrival plus the block's internal latency, with its reference sinks among the parent's own flops. That change to `syn/pnr/clock_insertion.tcl` and `syn/pnr/port_clock.tcl` has not been made, so the parent figures of this round count the early block pins.
 
