@@ -258,20 +258,28 @@ module dl_regs #(
   wire [IW-1:0] sel_dring_mask = sel_dring_size | (sel_dring_size - {{(IW - 1) {1'b0}}, 1'b1});
   wire [IW-1:0] sel_cring_size = cring_size_reg[write_cell];
   wire [IW-1:0] sel_cring_mask = sel_cring_size | (sel_cring_size - {{(IW - 1) {1'b0}}, 1'b1});
-  wire [IW-1:0] sel_dring_cons = cell_dring_cons[write_cell*IW+:IW];
   wire [IW-1:0] new_prod = wdata[IW-1:0] & sel_dring_mask;
-  // DRING_CONS steps a few cycles after a descriptor's read data arrives, so
-  // the check counts a descriptor whose read is open as taken already. The
-  // limit moves up by one instead of the index, which keeps an adder off the
-  // path from the index input.
-  wire sel_dring_reading = cell_dring_reading[write_cell];
-  wire [IW-1:0] sel_dring_limit = sel_dring_size + {{(IW - 1) {1'b0}}, 1'b1};
-  wire [IW-1:0] new_posted = (new_prod - sel_dring_cons) & sel_dring_mask;
-  wire doorbell_overrun = sel_dring_reading ?
-      (new_posted == {IW{1'b0}} || new_posted > sel_dring_limit) : (new_posted > sel_dring_size);
   wire doorbell_moves = new_prod != dring_prod_reg[write_cell];
   wire sel_locked = ctrl_enable_reg[write_cell] || busy_reg[write_cell];
   wire sel_aborting = cell_aborting[write_cell];
+
+  // Doorbell overrun, worked out for every cell
+  // DRING_CONS steps a few cycles after a descriptor's read data arrives, so
+  // the check counts a descriptor whose read is open as taken already. The
+  // limit moves up by one instead of the index, and each cell compares its
+  // own index before the write's cell is selected, which keeps an adder and a
+  // select off the path from the index inputs.
+  wire [NCELLS-1:0] doorbell_overrun;
+  genvar ring;
+  generate
+    for (ring = 0; ring < NCELLS; ring = ring + 1) begin : g_overrun
+      wire [IW-1:0] ring_size = dring_size_reg[ring];
+      wire [IW-1:0] ring_mask = ring_size | (ring_size - {{(IW - 1) {1'b0}}, 1'b1});
+      wire [IW-1:0] ring_posted = ((wdata[IW-1:0] & ring_mask) - cell_dring_cons[ring*IW+:IW]) & ring_mask;
+      assign doorbell_overrun[ring] = cell_dring_reading[ring] ?
+          (ring_posted == {IW{1'b0}} || ring_posted > ring_size + {{(IW - 1) {1'b0}}, 1'b1}) : (ring_posted > ring_size);
+    end
+  endgenerate
 
   // Per-cell write strobes
   reg [NCELLS-1:0] cell_write;
@@ -428,7 +436,7 @@ module dl_regs #(
             end
             REG_DRING_PROD: begin
               dring_prod_reg[n] <= new_prod;
-              if (doorbell_moves && !doorbell_overrun) begin
+              if (doorbell_moves && !doorbell_overrun[n]) begin
                 doorbell_reg[n] <= 1'b1;
               end
             end
@@ -474,7 +482,7 @@ module dl_regs #(
           err_code_reg[n] <= cmpl_err_code;
           err_addr_reg[n] <= cmpl_err_addr;
         end
-        if (cell_write[n] && write_word == REG_DRING_PROD && doorbell_overrun) begin
+        if (cell_write[n] && write_word == REG_DRING_PROD && doorbell_overrun[n]) begin
           halted_reg[n] <= 1'b1;
           ctrl_enable_reg[n] <= 1'b0;
           irq_status_reg[n][IRQ_RING_ERR] <= 1'b1;

@@ -189,7 +189,7 @@ module dl_regs_cover (
     input logic [`DL_NCELLS-1:0] cmpl_err_hit,
     input logic [`DL_CODE_W-1:0] jobq_err_code,
     input logic [`DL_CODE_W-1:0] cmpl_err_code,
-    input logic doorbell_overrun
+    input logic [`DL_NCELLS-1:0] doorbell_overrun
 );
 
   localparam logic [4:0] REG_IRQ_STATUS = 5'h12;
@@ -227,7 +227,7 @@ module dl_regs_cover (
         if (cmpl_err_hit[n]) begin
           ring_error_cover.sample(cmpl_err_code);
         end
-        if (cell_write[n] && write_word == REG_DRING_PROD && doorbell_overrun) begin
+        if (cell_write[n] && write_word == REG_DRING_PROD && doorbell_overrun[n]) begin
           ring_error_cover.sample(8'h84);
         end
         if (cell_write[n] && write_word == REG_IRQ_STATUS) begin
