@@ -84,10 +84,10 @@ Every parallel step is sized from `nproc`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds; waivers in `dv/lint/waivers.vlt` |
-| `make test` | every entry of `dv/suite.txt`: model tests, the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, the reduced error and abort cases again at three other memory timings, random-traffic seeds (some at short memory latency, some with random channel stalls and EXOKAY responses), the coverage cases and the short performance cases, then one closing line `N passed, N failed` |
+| `make test` | every entry of `dv/suite.txt`: model tests, the runner's own tests of the known-failure check (`dv/suite_tests`), the dl_chan, dl_las and scheduler unit testbenches, the top-level cases at both sizes, the reduced error and abort cases again at three other memory timings, random-traffic seeds (some at short memory latency, some with random channel stalls and EXOKAY responses), the coverage cases and the short performance cases, then one closing line `N passed, N failed`. A failing case is waived only when `dv/known_failures.txt` lists it and its waive lines match every error line it printed |
 | `make elab` | Yosys (read_slang) elaborates both builds and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make coverage` | merges and reports the coverage of the last `make test` against 90% and the cover points (`dv/coverage/README.md`) |
-| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_las_pool_slots, the retiming of dl_las_pool against its earlier version (dl_las_pool_retime), dl_dma_cut, dl_dma_rd_bursts, dl_dma_wr_bursts, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, each within its time-out (1,800 s unless `run_formal.sh` gives it another), failing on any proof that does not pass and is not listed in `dv/known_failures.txt` |
+| `make formal` | SymbiYosys proofs under `dv/formal/`: dl_soft_fifo, dl_las_pool, dl_las_pool_slots, the retiming of dl_las_pool against its earlier version (dl_las_pool_retime), dl_dma_cut, dl_dma_rd_bursts, dl_dma_wr_bursts, dl_cmpl, dl_tile_turns, dl_jobq_cell, dl_chan_slots, dl_soft_slot, dl_jobq_sched and dl_las_ctx by k-induction, dl_dma_rd and dl_dma_wr bounded at 12 cycles, the dl_tile staging proof bounded at 6, `nproc`/4 side by side, each within its time-out (1,800 s unless `run_formal.sh` gives it another), failing on any proof that does not pass, unless `dv/known_failures.txt` lists it and waives every line its failure prints |
 | `make mutants` | runs every row of the mutant table `dv/mutants/mutants.tsv` against its test, and fails on a survivor, a gone line, a row without a verdict or a third unproved waiver (`dv/mutants/README.md`) |
 | `make ber` | accuracy of the bit-exact model against the double model (outside CI) |
 | `make random` | ten more random-traffic seeds at full size, forty at short memory latency in the reduced build, and the reduced error and abort cases at five memory timings on four seeds (outside CI) |
@@ -116,22 +116,22 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Top-level cases, reduced size | 107 of 108 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), in the last `.ci/run` |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
-| Capacity, requirements' example descriptor, doorbell to completion | 132,728 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
-| Capacity on pure noise, every search to the cap | 147,461 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
-| Capacity at a 300-cycle mean write latency | 314,201 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
-| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 208.1 cycles per block, 98.0 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
-| dl_mf and dl_las cycles per tile, capacity job | 467.9 and 467.8 | 432 planned | `make capacity` (capacity) |
+| Capacity, requirements' example descriptor, doorbell to completion | 134,456 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
+| Capacity on pure noise, every search to the cap | 147,154 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
+| Capacity at a 300-cycle mean write latency | 309,479 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
+| dl_chan own work per block, capacity job | 386.0 cycles (front stage idle 219.5 cycles per block, 109.3 of them waiting for a dl_mf bank) | at most 480 | `make capacity` (capacity) |
+| dl_mf and dl_las cycles per tile, capacity job | 473.8 and 473.7 | 432 planned | `make capacity` (capacity) |
 | Read and write channel beats per tile, capacity job | 320.2 and 199.6 | within the pace | `make capacity` (capacity) |
-| Doorbell to first tile, idle cell beside seven backlogged cells | at most 711 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
-| Doorbell to first tile, eight idle cells ringing together | at most 762 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
-| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 999,667 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
+| Doorbell to first tile, idle cell beside seven backlogged cells | at most 642 cycles over 24 samples | at most 2,500 | `make latency` (latency_backlog) |
+| Doorbell to first tile, eight idle cells ringing together | at most 801 cycles over 24 samples | at most 2,500 | `make latency` (latency_eight) |
+| Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 998,307 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
-| Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 2,187 of 4,358 cycles with equal shapes, 1,763 of 6,609 on noise, worst cell 2,904 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command with the four sharing cases on their own |
+| Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 2,016 of 4,358 cycles with equal shapes, 2,102 of 6,609 on noise, worst cell 2,864 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command with the four sharing cases on their own |
 | Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3446 of the cycles, 0.3198 of the iterations and 0.3245 combined, and the worst combined share of any cell is 1.41 points off (weight-4 cell on noise); every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 391 (largest interval 464, the first block after the slot-exhaustion blocks) | at most 480, goal 432 | `make test` (unit_chan_full) |
-| dl_las iterations per cycle, one engine with 16 REs searching | 0.964 | 1 | `make test` (unit_las_full) |
-| dl_soft cycles per RE | 1.95 | at most 3 | `make test` (unit_las_full) |
+| dl_las iterations per cycle, one engine with 16 REs searching | 0.996 | 1 | `make test` (unit_las_full) |
+| dl_soft cycles per RE | 1.97 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers), after each of the three tests passed on the design itself | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 465 s, dl_las_pool_retime 261 s, dl_dma_wr_bursts 187 s, dl_las_pool 151 s, every other proof within 25 s) | all | `make formal` |
 | Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,588 of 2,604) and 99.1% of branches (1,807 of 1,823), every file above 90% | 90% | `make test` then `make coverage` |
@@ -158,25 +158,26 @@ Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
 timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
 placement. The run on the RTL of this version mapped again only the modules
-that changed since the run before and took about 6 minutes with two module
-runs side by side (`SYN_JOBS=2`), beside layout and netlist runs (a run of
-every module takes about 40 minutes). The design meets timing, with a worst
-setup slack of +106.2 ps, a worst hold slack of +47.3 ps and +251.7 ps for
-the worst path between units, and maps to 9,957,364 cells and 1,062 RAM
-macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4
-`fakeregfile_64x64`).
+that changed since the run before, beside layout runs (a run of every module
+takes about 40 minutes). The design meets timing, with a worst setup slack of
++106.2 ps, a worst hold slack of +46.2 ps and +1,326.4 ps for the worst path
+between units, and maps to 10,105,353 cells and 1,062 RAM macros (560
+`fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4 `fakeregfile_64x64`).
+The top run applies the port budgets only at the ports of `dl_top`, so a path
+between two units is timed over the whole period here, and each side of a
+unit edge is checked against its 900 ps by `make pnr-synth` (below).
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
-| dl_regs | 21,161 | +1,877.8 ps | top run, into the unit's inputs | +72.4 ps |
-| dl_jobq | 190,003 | +1,102.5 ps | dl_jobq_check | +99.5 ps |
-| dl_dma | 51,122 | +1,425.9 ps | top run, into the unit's inputs | +63.3 ps |
-| dl_tile | 186,163 | +1,187.6 ps | dl_tile | +47.9 ps |
-| dl_chan | 2,055,395 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
-| dl_mf | 5,510,591 | +492.6 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +48.1 ps |
-| dl_las | 1,296,100 | +251.7 ps | top run, dl_jobq `blk_valid` into `budget_valid` | +47.9 ps |
-| dl_soft | 629,394 | +1,178.9 ps | dl_soft | +47.3 ps |
-| dl_cmpl | 17,427 | +1,850.0 ps | top run, into the unit's inputs | +103.1 ps |
+| dl_regs | 20,727 | +477.0 ps | top run, into the unit's inputs | +71.6 ps |
+| dl_jobq | 195,805 | +1,102.5 ps | dl_jobq_check | +99.2 ps |
+| dl_dma | 50,084 | +198.9 ps | top run, from `m_axi_arready` | +63.3 ps |
+| dl_tile | 186,823 | +568.8 ps | top run, into the unit's inputs | +47.8 ps |
+| dl_chan | 2,052,173 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
+| dl_mf | 5,606,057 | +549.2 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +48.1 ps |
+| dl_las | 1,348,825 | +886.0 ps | dl_las_engine, `rr_reg` into `pipe_valid_reg` | +47.9 ps |
+| dl_soft | 632,982 | +1,418.4 ps | dl_soft_coord | +47.3 ps |
+| dl_cmpl | 11,869 | +648.7 ps | top run, into the unit's inputs | +104.5 ps |
 
 Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC and
 BC with a 3.0 ns clock and the port delays of the SDC. After CTS every port is
@@ -231,22 +232,24 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 
 | Item | Reason |
 |---|---|
-| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,941 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 520 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`. |
+| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 30,133 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 510 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`, which waives only this cycle figure (29,000 to 30,999 cycles) and the case's one-figure FAIL line. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
-| Capacity at a 300-cycle write latency | 314,201 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
+| Capacity at a 300-cycle write latency | 309,479 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
-| wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`. |
-| COALESCE count lowered to the pending number | with three completions pending and count 8, a write of count 3 or 2 left IRQ_STATUS[0] clear for 200 cycles, and the next completion set it. The interface specification says that a new COALESCE applies from the next cycle and that the bit is set when the pending number "reaches" count, which does not decide whether a count lowered to or below the pending number sets the bit at once, so no case checks it. |
-| A held read stalls other cells | while the memory held one IQ burst of a job of cell 1, a job of cell 0 fetched shortly before or after it had no IQ read issued for 200,000 cycles (found while writing abort_rderr_budget, which now lets cell 0 start first). The interface specification allows a response to be held for any time and sets no bound for this case, so it is listed as a limit, not as a failure. |
-| Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification counts a read-error kill from the cycle the cell learns of the read status and gives no bound from the response at the port to that cycle, so this is listed as a limit. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). With the memory offering R beats in 15% of cycles and 16 reads open, the other beats of a failing IQ burst arrived over 1,000 cycles after its error beat, and a job aborted in between completed with status 5, and a job whose settling time was counted from the error went on writing, so kill_first_cause and kill_staged_rows now count from the burst's last beat. |
-| Cases tied to their own timing | the reach checks of chan_blocks_mixed, deadline_same_cycle, budget_hold_pair and budget_out_beside_kill hold only at the memory timing each case sets, and fail at the other points of the timing sweep, so the sweep (`dv/tb/timing_variants.py`) leaves them out. deadline_same_cycle also fails its closing summary on seeds 5, 7 and 9 of 1 to 16 (its reruns were not issued both in the cycle of their deadline and a cycle later), while every record's own deadline check passes. It reruns its job 30 times, the most its 32-entry rings hold. With 24 reruns it failed on seeds 4, 5 and 13 before the cells registered their requests at their edge, and on seeds 1, 4, 5, 7 and 9 after. |
+| wrerr_pair fails | the case wants the failing LLR bursts of two cells open together, but a drain starts its next turn only after every response of the turn before has returned, so two failed turns never overlap and the case's reach check fails. dl_tile keeps one failed-turn mark per job slot regardless. Listed in `dv/known_failures.txt`, which waives only the six reach-check errors and the testbench's FAIL line with exactly 6 errors. |
+| COALESCE count lowered to the pending number | the interface specification (Coalescing) compares count only when a completion is counted, so a count written at or below the number pending takes effect with the next completion. The design does this (with three completions pending and count 8, a write of count 3 or 2 left IRQ_STATUS[0] clear for 200 cycles and the next completion set it), but no case checks it yet. |
+| A held response stalls every cell | while the memory held one IQ burst of a job of cell 1, a job of cell 0 fetched shortly before or after it had no IQ read issued for 200,000 cycles (found while writing abort_rderr_budget, which now lets cell 0 start first). A held write response stops the LLR writes of every cell the same way, because a drain starts its next turn only after every response of the turn before has returned. The interface specification (AXI4 manager) states that a read or write response the memory holds stalls the jobs of every cell until it returns, so this is a stated limit, not a failure. |
+| Read error and abort of one job | a job that had an SLVERR response on one IQ burst while another of its IQ bursts was held by the memory completed with status 5 when its cell was aborted 500 cycles after the error, on two seeds of three, and with status 2 on the third. The interface specification (Abort) has dl_dma present a read's status at the second edge after the R handshake of the last beat of the read's last burst to return, so a held IQ burst of the same read delays the read error, and an abort that comes first decides the status. This is listed as a limit because a held burst can delay a read-error kill for any time. With every read of the job answered before the abort, the read error decides the status (kill_first_cause). With the memory offering R beats in 15% of cycles and 16 reads open, the other beats of a failing IQ burst arrived over 1,000 cycles after its error beat, and a job aborted in between completed with status 5, and a job whose settling time was counted from the error went on writing, so kill_first_cause and kill_staged_rows now count from the burst's last beat. |
+| Cases tied to their own timing | the reach checks of chan_blocks_mixed, deadline_same_cycle, budget_hold_pair and budget_out_beside_kill hold only at the memory timing each case sets, and fail at the other points of the timing sweep, so the sweep (`dv/tb/timing_variants.py`) leaves them out. deadline_same_cycle needs one of its reruns issued in the cycle of its deadline and one a cycle later, and how often that happens depends on the seed. It reruns its job 30 times, the most its 32-entry rings hold, and on the RTL of this version its closing summary passes on seeds 1 to 9 (`make test` runs seed 1). |
 | Bare widths left in one file | every unit uses named widths only, apart from the `(32 - IW)` paddings of dl_regs (the text of mutant row 3's proved waiver). AXI port widths fixed by the protocol and the constant table of dl_chan_log2 are kept on purpose. The renamings of dl_dma_rd, dl_dma, dl_tile, dl_tile_turns, dl_tile_iq and dl_soft_coord were proved equivalent by Yosys (`equiv_simple` and `equiv_induct`) at both sizes. The proofs of dl_tile_pack and dl_soft at full size and of the split of dl_mf into dl_mf_coef and dl_mf_z0 at full size did not close within 15 to 20 minutes and are proved at reduced size only, and the dl_soft proof takes dl_soft_coord and dl_soft_fifo as stubs that register their inputs. For these the top-level cases of both sizes, the dl_las unit testbench and the mutant rows of the files are the check. The proofs are not part of CI. |
 | Singular flag follows the fixed-point pivots | with zero noise, a layer that exactly combines earlier, nearly dependent layers keeps 2^-6.5 to 2^-11.4 of its diagonal and is not flagged (6 of 197 such blocks in the model test). The numerics specification states the rule and why it is kept. |
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off of two units of nine | `make pnr` signs off `dl_regs` and `dl_cmpl` on the RTL of this version, and the blocks `dl_jobq_cell` (again on the RTL that registers its requests at its edge, with +667.2 ps at WC where it had +30.3 ps), `dl_las_lane`, `dl_las_pool`, `dl_mf_mac`, `dl_mf_gd_row`, `dl_mf_result_layer`, `dl_chan_hscale`, `dl_chan_cmac` and `dl_chan_anorm`, with their ports timed against their own clock tree. No parent with blocks is signed off, and no partition is left without an attempt: each has had at least one and most two or more (`syn/README.md`, attempts table), and the misses stand with their best figures. The parents miss on their clock trees. CTS balances the clock pin of a hardened block by the block's internal latency, and the port timing counts the early pins as skew and as hold pessimism on the inputs that reach the parent's flops: `dl_dma` 375.1 ps of skew, setup -251.2 ps and hold -45.3 ps after CTS with 11,452 hold buffers (with the block pin balanced as a plain sink, 118.8 ps and hold repair at its cap), `dl_soft` 388.6 ps, setup +290.2 ps but hold -80.8 ps after global routing, `dl_mf` 937.5 ps, setup -1,628.7 ps and hold -652.2 ps after CTS, `dl_tile` 1,265.4 ps (stopped at the skew check), `dl_chan` 1,933.7 ps (stopped at the skew check, on a die of 858 um), `dl_jobq`, on the cells with their requests registered at their edge, 319.4 ps and setup -141.2 ps after CTS (-1,734.3 ps before the registers), with 150 of its 3,453 hold buffers left unplaced (DPL-0036), and `dl_las`, with rows beside its register files and a buffer in front of each block's clock pin, 127.5 ps and setup +0.7 ps and hold met after global routing, its detailed routing killed by the kernel for memory at 11.4 GB beside a CI run (seventh attempt). Taking a block's sinks at its pin arrival plus its internal latency in the port timing is the next step (`syn/README.md`, Clock trees). Misses of blocks, each with its best figure: `dl_dma_rd` after four attempts (its detailed routing grew past 12 GB with about 13,900 violations after its first pass, at 40% and at 30%, and was killed for memory), `dl_tile_pack` after one (killed for memory at 12.5 GB in its first pass beside a second route, setup +965.7 ps after global routing), `dl_soft_coord` on the block grid (setup +224.1 ps after global routing, its detailed routing stopped to free the machine; signed off on the flat grid before), `dl_chan_ldl` after two (global routing left 462 overflows), `dl_chan_front` after two (366.2 ps of skew with the tree settings of `dl_las` and setup -424.9 ps after global routing), `dl_chan_result` after one (setup +266.8 ps and hold +6.1 ps after global routing, its detailed routing stopped at 11.2 GB), `dl_tile_turns` after five (on the RTL with no flop-free path through it: setup +174.2 ps and hold met after CTS with 19,173 hold buffers, then 843 overflows after global routing), `dl_tile_iq` after five (setup +517.6 ps and hold met after CTS with 3,700 hold buffers, global routing stopped twice near its 11th of 30 extra iterations to free memory), and `dl_mf_row` after four (hold -12.2 ps at WC after routing). Detailed routing needed up to 13.5 GB per partition here with two threads, more than this machine gives one route beside the other work, so the partitions near 40,000 to 60,000 cells did not route. The layout maps arrays of 257 to 4,096 bits to register files, while the gate-level checks simulate them as flops. |
+| Layout sign-off under the corrected port budgets | the SDC now leaves each side of a unit port 900 ps, as its own comment always said; before this version it set 900 ps of maximum delay and so left each side 2,100 ps. The sign-offs of earlier versions (dl_regs, dl_cmpl and the blocks dl_jobq_cell, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer, dl_chan_cmac and dl_chan_anorm) were made under those budgets and on older RTL, and only the partitions in the layout table above were laid out again. SIGNED_NOW No parent with blocks is signed off: each missed on its clock tree under the earlier budgets (`syn/README.md`, Clock trees and attempts table), because CTS balances a block's clock pin by the block's internal latency, and none was laid out again. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so they did not route beside other work. |
+| Port budgets missed before layout | `make pnr-synth` leaves these partitions failing against the 900 ps budgets (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets): dl_chan_front (-787.3 ps), dl_chan_ldl (-974.1 ps), dl_chan_anorm (-765.1 ps), the dl_chan parent (-745.7 ps), dl_mf_gd_row (-385.3 ps), dl_mf_result_layer (-703.8 ps) and the dl_mf parent (-698.2 ps), each behind an input or ahead of an output, and the paths from input to output without a flop in dl_dma_wr (-1,470.1 ps from `wrc_valid` to `wrc_ready`, -1,327.4 ps from `m_axi_wready` to `wrd_ready`), dl_cmpl (-1,397.5 ps, the cell windows to the write window), dl_jobq_cell (-1,241.8 ps, `cell_index` to `turn_job`, an input that the parent ties to a constant) and the dl_jobq parent (-1,376.3 ps, the cell windows to the read and turn windows). Each needs a register at the edge with its pipeline adjusted around it. |
+| rst_n gates the AXI4-Lite ready outputs | the interface specification lets no port take a transfer at an edge where rst_n is low, so `s_axil_awready`, `s_axil_wready` and `s_axil_arready` of dl_regs are gated by rst_n without a flop. Under 2,100 ps of input and of output delay this path cannot be met: the dl_regs layout missed setup by 1,532.3 ps on it after global routing (`make pnr UNIT=dl_regs`). `make pnr-synth` cuts rst_n, so its table does not show it. A budget of its own for rst_n, which a reset synchronizer drives without logic, or a specification in which rst_n is asserted a cycle before the ports must stop, would remove it. Neither is made. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. The `dl_las` parent also needed rows beside its register files, whose leaf buffers detailed placement had moved up to 92 um away, and one buffer in front of the clock pin of each block, which took it from 447 to 128 ps. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, and the earliest and latest sinks of the two corners are often different flops (21.7 ps apart in `dl_chan_ldl`), so the reference is the sink nearest the extreme at both. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |

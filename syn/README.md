@@ -76,14 +76,14 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, `make synth BUILD=build/h5 SYN_JOBS=2` on the RTL with the unit edges registered for the port budgets (Constraints), mapped again the 13 modules whose elaborated text had changed and timed everything above them, beside layout runs and simulations on the same 8-core machine. It did not yet include the registered H store write of `dl_tile_iq`, which came after it. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +46.2 ps, +198.9 ps at the ports of `dl_top` (from `m_axi_arready` into `dl_dma`), +1,326.4 ps for the worst path between units (from `u_tile/chan_h_data` into `u_chan`) and -2,003.0 ps on the reset net before it is cut. The budget inputs of `dl_las` end at the edge registers of `dl_las_pool`. The design maps to 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, `make synth BUILD=build/h5 SYN_JOBS=2` on the RTL of this version, with the unit edges registered for the port budgets (Constraints), mapped again only the modules whose elaborated text had changed since the run before and timed everything above them, beside layout runs and simulations on the same 8-core machine. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +46.2 ps, +198.9 ps at the ports of `dl_top` (from `m_axi_arready` into `dl_dma`), +1,326.4 ps for the worst path between units (from `u_tile/chan_h_data` into `u_chan`) and -2,001.3 ps on the reset net before it is cut. The budget inputs of `dl_las` end at the edge registers of `dl_las_pool`. The design maps to 10,105,353 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
 | `dl_regs` | 20,727 | +477.0 | top run, into the unit's inputs | +71.6 |
 | `dl_jobq` | 195,805 | +1,102.5 | `dl_jobq_check`, from `desc_reg` into `tile_llr_bytes` | +99.2 |
 | `dl_dma` | 50,084 | +198.9 | top run, from `m_axi_arready` | +63.3 |
-| `dl_tile` | 186,772 | +568.8 | top run, into the unit's inputs | +47.8 |
+| `dl_tile` | 186,823 | +568.8 | top run, into the unit's inputs | +47.8 |
 | `dl_chan` | 2,052,173 | +106.2 | `dl_chan_layer` | +71.5 |
 | `dl_mf` | 5,606,057 | +549.2 | `dl_mf`, `gd_ctx_reg` into the G d0 operand of `dl_mf_z0` | +48.1 |
 | `dl_las` | 1,348,825 | +886.0 | `dl_las_engine`, from `rr_reg` into `pipe_valid_reg` | +47.9 |
@@ -518,7 +518,7 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_mf` parent | 43,182 | -698.2, `iq_first` into the H coefficient read address, -362.8 from `iq_job` into `op_valid_reg`, -311.2 from `mfg_wr_bank` into the bank exponents | -10.4, `iq_ready` | none | +929.9 | +35.9 |
 | `dl_jobq_cell` | 17,515 | -123.1, `retire_valid` and the ring pointers into the ring counts | +425.5 | -1,241.8, `cell_index` to `turn_job` | +1,841.4 | +39.1 |
 | `dl_jobq` parent | 45,452 | -219.9, `retire_cell` into the cells | -5.3, `blk_valid` | -1,376.3, `cell_win_base` and `cell_win_limit` to the read and turn windows | +1,181.1 | +45.6 |
-| `dl_regs` | 22,103 | +53.0 | +60.7 | none | +1,922.5 | +45.6 |
+| `dl_regs` | 23,706 | +132.3 | +222.8 | none | +2,022.3 | +45.6 |
 | `dl_cmpl` | 12,101 | +77.3 | +14.5 | -1,397.5, `cell_win_base` and `cell_win_limit` to `wrc_win_base` and `wrc_win_limit` | +2,066.7 | +45.6 |
 
 The edges were registered as follows, and the unit testbenches and the top-level cases give the same verdicts as before:
@@ -586,7 +586,15 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 ## Layout results
 
-Each signed-off row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The other rows give the last stage that the partition's best attempt reached, from the flow's metrics of that stage and `clock_insertion.txt` (attempts table). Every run in the table times its ports against its own clock tree after CTS (Constraints), on the RTL of this version (the source files of each partition are unchanged since the commit it was laid out from). A parent whose blocks had not finished took each block's abstract from the block's CTS or global routing (`ABSTRACT_SOURCE` of the flow), which has the pins of the final one and timing from estimated wires. The partitions were run from a queue with 2 flow threads each, with one or two detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
+### Runs under the present budgets
+
+These runs lay out the RTL of this version under the budgets of Constraints (900 ps a side), each block with the steps that `make pnr UNIT=<unit>` runs for it, from a queue beside simulations on the same 8-core machine with 23 GB and 2 flow threads per run. Every partition that `make pnr-synth` still finds failing (Partition, Port slacks at the current budgets) was left out, because repair after placement cannot recover hundreds of picoseconds.
+
+LAYOUT_NOW
+
+### Runs under the earlier budgets
+
+Each signed-off row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The other rows give the last stage that the partition's best attempt reached, from the flow's metrics of that stage and `clock_insertion.txt` (attempts table). Every run in the table times its ports against its own clock tree after CTS, but under the earlier port budgets, which set 900 ps of maximum delay and so left each side 2,100 ps, and on the RTL of its own commit. None of these sign-offs holds for this version, whose runs are in the table of the next section. A parent whose blocks had not finished took each block's abstract from the block's CTS or global routing (`ABSTRACT_SOURCE` of the flow), which has the pins of the final one and timing from estimated wires. The partitions were run from a queue with 2 flow threads each, with one or two detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Detailed routing | Verdict |
 |---|---|---|---|---|---|---|---|---|---|
@@ -694,7 +702,7 @@ Pin access is the largest single cost of the small units, and it grows with the 
 
 ## Netlist check results
 
-The last rebuild followed the last RTL changes (the requests that `dl_jobq_cell` registers at its edge and the registered admission of `dl_tile`). `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,421,694 cells once flattened (619,813 in `dl_chan`, 190,175 in `dl_jobq`, 1,078,694 in `dl_mf`, 138,557 in `dl_las`, 126,273 in `dl_tile`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,679 cycles, as the RTL does (`dv/tb/run_tests.sh reduced` on the same case folder), with the libraries of the two changed units built again (`dl_jobq` in 80 s and 0.47 GB at most, `dl_tile` in 92 s and 0.78 GB, the testbench in 29 s) and the others kept. These runs shared the machine with several layout runs and one detailed route.
+The last rebuild is of the RTL before this version, which registered the unit edges for the corrected port budgets and mended faults in `dl_regs`, `dl_jobq`, `dl_cmpl`, `dl_tile` and `dl_dma`. The netlist checks were not run again on this version. That rebuild followed the requests that `dl_jobq_cell` registers at its edge and the registered admission of `dl_tile`. `make netlist-synth SYN_JOBS=2` then mapped the changed modules again, and the netlist holds 2,421,694 cells once flattened (619,813 in `dl_chan`, 190,175 in `dl_jobq`, 1,078,694 in `dl_mf`, 138,557 in `dl_las`, 126,273 in `dl_tile`). On it `make netlist-reset` passes (14 outputs over 17 cycles, none unknown), and `make netlist-sim` passes `las_budget_reduced` in 1,679 cycles, as the RTL does (`dv/tb/run_tests.sh reduced` on the same case folder), with the libraries of the two changed units built again (`dl_jobq` in 80 s and 0.47 GB at most, `dl_tile` in 92 s and 0.78 GB, the testbench in 29 s) and the others kept. These runs shared the machine with several layout runs and one detailed route.
 
 The other figures below were measured on the netlist of commit 548eaa8, on the machine shared with several layout runs (up to three detailed routes of 4 to 7 GB each, load average 7 to 21 on 8 cores). Every run was at nice 5.
 
