@@ -503,7 +503,7 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_tile_pack` | 50,408 | +563.7 | +431.1 | none | +2,206.2 | +87.9 |
 | `dl_tile` parent | 3,560 | +14.7 | +305.3 | none | +1,547.9 | +45.6 |
 | `dl_dma_rd` | 34,633 | +131.8 | +342.8 | none | +1,909.7 | +35.9 |
-| `dl_dma` parent | 19,418 | +134.5 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
+| `dl_dma` parent | 21,983 | +134.7 | +331.9 | none | +1,811.8 | +35.2 |
 | `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
 | `dl_chan_front` | 57,052 | -787.3, the MAC array results into the pair sums of `dl_chan_gram`, and -750.1 from `chan_h_data` into the beat peak | +374.3 | none | +801.1 | +35.5 |
 | `dl_chan_ldl` | 49,022 | -974.1, the MAC array results and `lambda` into `dl_chan_dotsum`, and -692.5 from `a_res_im` into the lower triangle store | +70.9 | none | +847.7 | +38.1 |
@@ -533,6 +533,7 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_tile_iq` | IQ beats take their data, slot and address on `rdd_valid` alone, the H store write is registered | an H beat is written one cycle later |
 | `dl_tile_turns` | the tail pointer copied per group of outputs, the SINR record taken on `sinr_valid`, the offer's staging groups and RE count worked out in the cycle before the take | none |
 | `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant | a command can wait one cycle for the grant |
+| `dl_dma_wr` | write commands loaded on a registered grant, and a skid register on W so that `wrd_ready` comes from flops | a command can wait one cycle for the grant, and the data source sees one cycle without `wrd_ready` after each cycle of WREADY low |
 | `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
 | `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |
 | `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
