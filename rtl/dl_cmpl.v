@@ -116,6 +116,8 @@ module dl_cmpl (
   reg [WORD_W-1:0] rec_degraded_reg;
   reg [`DL_ADDR_W-1:0] rec_err_addr_reg;
   reg [`DL_ADDR_W-1:0] rec_entry_addr_reg;
+  reg [`DL_ADDR_W-1:0] rec_win_base_reg;
+  reg [`DL_ADDR_W-1:0] rec_win_limit_reg;
   reg rec_drop_reg;
   reg wrc_done_reg;
   reg wrd_done_reg;
@@ -203,6 +205,8 @@ module dl_cmpl (
       rec_degraded_reg <= {WORD_W{1'b0}};
       rec_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_entry_addr_reg <= {`DL_ADDR_W{1'b0}};
+      rec_win_base_reg <= {`DL_ADDR_W{1'b0}};
+      rec_win_limit_reg <= {`DL_ADDR_W{1'b0}};
       rec_drop_reg <= 1'b0;
       wrc_done_reg <= 1'b0;
       wrd_done_reg <= 1'b0;
@@ -239,6 +243,10 @@ module dl_cmpl (
 
         ST_PREP: begin
           rec_entry_addr_reg <= rec_base + rec_offset;
+          // dl_regs locks the window of a busy cell, and the cell stays busy
+          // until this record retires, so the copy cannot go stale.
+          rec_win_base_reg <= cell_win_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
+          rec_win_limit_reg <= cell_win_limit[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
           wrc_done_reg <= 1'b0;
           wrd_done_reg <= 1'b0;
           early_done_reg <= 1'b0;
@@ -379,8 +387,8 @@ module dl_cmpl (
   assign wrc_beats = {{(`DL_BEATS_W - 1) {1'b0}}, 1'b1};
   assign wrc_job = rec_job_reg;
   assign wrc_cell = rec_cell_reg;
-  assign wrc_win_base = cell_win_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
-  assign wrc_win_limit = cell_win_limit[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
+  assign wrc_win_base = rec_win_base_reg;
+  assign wrc_win_limit = rec_win_limit_reg;
   assign wrd_valid = state_reg == ST_ISSUE && !wrd_done_reg;
   assign wrd_data = upper_half ? {record, {REC_W{1'b0}}} : {{REC_W{1'b0}}, record};
   assign wrd_strb = upper_half ? {{REC_BYTES{1'b1}}, {REC_BYTES{1'b0}}} : {{REC_BYTES{1'b0}}, {REC_BYTES{1'b1}}};

@@ -646,8 +646,24 @@ module dl_jobq #(
       .job_held(job_held)
   );
 
-  assign turn_win_base = cell_win_base[turn_cell*AW+:AW];
-  assign turn_win_limit = cell_win_limit[turn_cell*AW+:AW];
+  // Window of the picked turn
+  // The window of a busy cell is locked in dl_regs, and a turn's job keeps
+  // its cell busy, so the copy taken with the pick stays current.
+  reg [AW-1:0] turn_win_base_reg;
+  reg [AW-1:0] turn_win_limit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      turn_win_base_reg  <= {AW{1'b0}};
+      turn_win_limit_reg <= {AW{1'b0}};
+    end else if (turn_pick) begin
+      turn_win_base_reg  <= cell_win_base[turn_pick_cell*AW+:AW];
+      turn_win_limit_reg <= cell_win_limit[turn_pick_cell*AW+:AW];
+    end
+  end
+
+  assign turn_win_base = turn_win_base_reg;
+  assign turn_win_limit = turn_win_limit_reg;
 
   assign turn_taken = {{(NCELLS - 1) {1'b0}}, turn_valid && turn_ready} << turn_cell;
   assign tile_taken = {{(NCELLS - 1) {1'b0}}, seq_tile_fire} << tile_cell;
@@ -680,8 +696,18 @@ module dl_jobq #(
   );
 
   // Block start in admission order
-  assign blk_valid = head_valid && !head_killed && c_blk_ready[head_cell] &&
-      c_blk_block[head_cell] == head_block;
+  // Every cell's block is compared with the head before the head cell picks
+  // one, which keeps blk_valid inside its output budget.
+  reg [NCELLS-1:0] blk_match;
+
+  always @(*) begin : block_match
+    integer k;
+    for (k = 0; k < NCELLS; k = k + 1) begin
+      blk_match[k] = c_blk_ready[k] && c_blk_block[k] == head_block;
+    end
+  end
+
+  assign blk_valid = head_valid && !head_killed && blk_match[head_cell];
   assign blk_job = head_job;
   assign blk_cell = head_cell;
   assign blk_layers = c_layers[head_cell];

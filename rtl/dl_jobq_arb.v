@@ -165,6 +165,8 @@ module dl_jobq_arb (
   reg [`DL_DEST_W-1:0] rdc_dest_reg;
   reg [`DL_JOB_W-1:0] rdc_job_reg;
   reg [`DL_CELL_W-1:0] rdc_cell_reg;
+  reg [AW-1:0] rdc_win_base_reg;
+  reg [AW-1:0] rdc_win_limit_reg;
   reg rdc_entry_reg;
   reg rdc_urgent_reg;
   reg [`DL_CELL_W-1:0] read_pointer_reg;
@@ -175,8 +177,12 @@ module dl_jobq_arb (
   wire [`DL_CELL_W-1:0] read_cell = read_pick[`DL_CELL_W-1:0];
   wire read_load = read_pick[`DL_CELL_W] && (!rdc_valid_reg || rdc_ready);
 
+  // rdc_ready gates the grants last, so that it reaches the cells through a
+  // single gate
+  wire [NCELLS-1:0] read_cell_hit = {{(NCELLS - 1) {1'b0}}, read_pick[`DL_CELL_W]} << read_cell;
+
   always @(*) begin
-    rq_grant = {{(NCELLS - 1) {1'b0}}, read_load} << read_cell;
+    rq_grant = read_cell_hit & {NCELLS{!rdc_valid_reg || rdc_ready}};
   end
 
   always @(posedge clk) begin
@@ -187,6 +193,8 @@ module dl_jobq_arb (
       rdc_dest_reg <= {`DL_DEST_W{1'b0}};
       rdc_job_reg <= {`DL_JOB_W{1'b0}};
       rdc_cell_reg <= {`DL_CELL_W{1'b0}};
+      rdc_win_base_reg <= {AW{1'b0}};
+      rdc_win_limit_reg <= {AW{1'b0}};
       rdc_entry_reg <= 1'b0;
       rdc_urgent_reg <= 1'b0;
       read_pointer_reg <= {`DL_CELL_W{1'b0}};
@@ -198,6 +206,10 @@ module dl_jobq_arb (
         rdc_dest_reg <= rq_dest[read_cell];
         rdc_job_reg <= rq_job[read_cell];
         rdc_cell_reg <= read_cell;
+        // The window of a busy cell is locked, and a read holds its job
+        // and so its cell busy until its status returns.
+        rdc_win_base_reg <= cell_win_base[read_cell*AW+:AW];
+        rdc_win_limit_reg <= cell_win_limit[read_cell*AW+:AW];
         rdc_entry_reg <= (rq_dest[read_cell] == `DL_RD_HSTORE) && h_fill_entry[read_cell];
         rdc_urgent_reg <= rq_urgent[read_cell];
         read_pointer_reg <= read_cell + 1'b1;
@@ -215,8 +227,8 @@ module dl_jobq_arb (
   assign rdc_job = rdc_job_reg;
   assign rdc_cell = rdc_cell_reg;
   assign rdc_urgent = rdc_urgent_reg;
-  assign rdc_win_base = cell_win_base[rdc_cell_reg*AW+:AW];
-  assign rdc_win_limit = cell_win_limit[rdc_cell_reg*AW+:AW];
+  assign rdc_win_base = rdc_win_base_reg;
+  assign rdc_win_limit = rdc_win_limit_reg;
 
   // Kill broadcast, one job per cycle
   reg kill_valid_reg;

@@ -198,7 +198,6 @@ module dl_jobq_cell (
   genvar slot;
 
   wire [IW-1:0] one_idx = {{(IW - 1) {1'b0}}, 1'b1};
-  wire [IW-1:0] cring_mask = cring_size | (cring_size - one_idx);
 
   // Ring state
   wire [IW-1:0] cons_index;
@@ -253,6 +252,11 @@ module dl_jobq_cell (
   reg [`DL_ADDR_W-1:0] rds_err_addr_reg;
   reg rds_err_window_reg;
   reg [`DL_COUNTER_W-1:0] now_reg;
+  reg [`DL_CELL_W-1:0] cell_index_reg;
+  reg [`DL_TURN_RES_W-1:0] turn_done_res_reg;
+  reg [`DL_ADDR_W-1:0] dring_base_reg;
+  reg [IW-1:0] dring_size_reg;
+  reg [IW-1:0] dring_entry_mask_reg;
 
   // Admitting job, always the slot holding the descriptor buffer
   reg admit_slot_reg;
@@ -276,12 +280,17 @@ module dl_jobq_cell (
   wire blk_last;
 
   // Ring occupancy
-  // CRING_PROD and the retire pulse move together, so the pulse counts at once
-  wire [IW-1:0] reserved_now = reserved_count - {{(IW - 1) {1'b0}}, retire_valid};
-  wire [IW-1:0] cring_used = (cring_prod + reserved_now - cring_cons) & cring_mask;
-  wire can_reserve = cring_used < cring_size;
-  wire [IW-1:0] cons_entry = cons_index & (dring_size - one_idx);
-  wire [`DL_ADDR_W-1:0] cons_addr = dring_base + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
+  // CRING_PROD and the retire pulse move together, so the pulse counts at
+  // once. Ring sizes are powers of two, so the count modulo twice the size is
+  // below the size exactly when the size bit of the count is clear, and the
+  // retire pulse only picks between the two counts.
+  wire [IW-1:0] reserved_retired = reserved_count - one_idx;
+  wire [IW-1:0] cring_held = cring_prod + reserved_count - cring_cons;
+  wire [IW-1:0] cring_held_retired = cring_prod + reserved_retired - cring_cons;
+  wire can_reserve = retire_valid ? (cring_held_retired & cring_size) == {IW{1'b0}} :
+      (cring_held & cring_size) == {IW{1'b0}};
+  wire [IW-1:0] cons_entry = cons_index & dring_entry_mask_reg;
+  wire [`DL_ADDR_W-1:0] cons_addr = dring_base_reg + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
       {`DL_BEAT_SHIFT{1'b0}}};
 
   // Blocks in dl_chan per job slot
@@ -318,12 +327,12 @@ module dl_jobq_cell (
       (slot_state[0] == JOB_ADMIT) || (slot_state[1] == JOB_FETCH) ||
       (slot_state[1] == JOB_CHECK) || (slot_state[1] == JOB_ADMIT);
   wire admit_live = slot_state[admit_slot_reg] == JOB_ADMIT && !slot_killed[admit_slot_reg];
-  wire [`DL_JOB_W-1:0] admit_job = {cell_index, admit_slot_reg};
+  wire [`DL_JOB_W-1:0] admit_job = {cell_index_reg, admit_slot_reg};
 
   // Posted descriptors beyond the ring size are never fetched
   // With a power-of-two size, a count above it sets the size bit and a lower
   // bit together, so no compare is needed behind the context inputs.
-  wire posted_over = |(posted & dring_size) && |(posted & (dring_size - one_idx));
+  wire posted_over = |(posted & dring_size_reg) && |(posted & dring_entry_mask_reg);
   wire posted_fetchable = posted != {IW{1'b0}} && !posted_over;
 
   wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted_fetchable &&
@@ -332,9 +341,17 @@ module dl_jobq_cell (
   // Input stage
   // Every input bit that lands in a register meets exactly one flop here, so
   // the hold delay at the edge of the hardened cell is one chain per bit. Time
-  // is taken one cycle late, which leaves every age unchanged.
+  // is taken one cycle late, which leaves every age unchanged. A turn's result
+  // reaches the slots a cycle after its turn_done_valid, which is still before
+  // the slot can offer its record.
+  //
+  // The ring base and size are taken a cycle late too. They are locked while
+  // the cell is enabled or busy, and dl_regs applies a write one cycle before
+  // its value shows, so the enable, abort or doorbell of the next write shows
+  // no sooner than the copies. A size write also clears the ring in the cycle
+  // it is applied.
   wire rdd_own = rdd_valid && (rdd_dest == `DL_RD_DESC || rdd_dest == `DL_RD_NOISE) &&
-      rdd_dest_index == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index};
+      rdd_dest_index == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -350,6 +367,10 @@ module dl_jobq_cell (
       rds_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       rds_err_window_reg <= 1'b0;
       now_reg <= {`DL_COUNTER_W{1'b0}};
+      turn_done_res_reg <= {`DL_TURN_RES_W{1'b0}};
+      dring_base_reg <= {`DL_ADDR_W{1'b0}};
+      dring_size_reg <= {IW{1'b0}};
+      dring_entry_mask_reg <= {IW{1'b0}};
     end else begin
       rdd_valid_reg <= rdd_valid;
       rdd_dest_reg <= rdd_dest;
@@ -363,6 +384,10 @@ module dl_jobq_cell (
       rds_err_addr_reg <= rds_err_addr;
       rds_err_window_reg <= rds_err_window;
       now_reg <= now;
+      turn_done_res_reg <= turn_done_res;
+      dring_base_reg <= dring_base;
+      dring_size_reg <= dring_size;
+      dring_entry_mask_reg <= dring_size - one_idx;
     end
   end
 
@@ -373,10 +398,15 @@ module dl_jobq_cell (
     end
   end
 
+  // The index is tied off in the parent, so its register needs no reset
+  always @(posedge clk) begin
+    cell_index_reg <= cell_index;
+  end
+
   // Inputs addressed to this cell
   wire rdd_desc = rdd_valid_reg && rdd_dest_reg == `DL_RD_DESC &&
-      rdd_dest_index_reg == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index};
-  wire rds_mine = rds_valid_reg && rds_job_reg[`DL_JOB_W-1:1] == cell_index;
+      rdd_dest_index_reg == {{(`DL_DEST_INDEX_W - `DL_CELL_W) {1'b0}}, cell_index_reg};
+  wire rds_mine = rds_valid_reg && rds_job_reg[`DL_JOB_W-1:1] == cell_index_reg;
   wire rds_desc = rds_mine && rds_dest_reg == `DL_RD_DESC;
   wire chk_mine = chk_done && slot_state[admit_slot_reg] == JOB_CHECK;
   wire check_pass = chk_mine && chk_status == `DL_ST_OK && !slot_killed[admit_slot_reg];
@@ -435,7 +465,7 @@ module dl_jobq_cell (
     rq_next_dest = `DL_RD_DESC;
     rq_next_addr = cons_addr;
     rq_next_beats = ONE_BEAT;
-    rq_next_job = {cell_index, free_slot};
+    rq_next_job = {cell_index_reg, free_slot};
     if (want_fetch) begin
       rq_next_valid  = 1'b1;
       rq_next_urgent = cell_idle;
@@ -507,7 +537,7 @@ module dl_jobq_cell (
       .doorbell(doorbell),
       .dring_clear(dring_clear),
       .halted(halted),
-      .dring_size(dring_size),
+      .dring_size(dring_size_reg),
       .dring_prod(dring_prod),
       .cell_idle(cell_idle),
       .grant_fetch(grant_fetch),
@@ -579,7 +609,7 @@ module dl_jobq_cell (
       ) u_slot (
           .clk(clk),
           .rst_n(rst_n),
-          .cell_index(cell_index),
+          .cell_index(cell_index_reg),
           .slot_index(SLOT_INDEX),
           .now(now_reg),
           .doorbell_time(doorbell_time),
@@ -614,7 +644,7 @@ module dl_jobq_cell (
           .turn_done_error(turn_done_error),
           .turn_done_err_addr(turn_done_err_addr),
           .turn_done_err_window(turn_done_err_window),
-          .turn_done_res(turn_done_res),
+          .turn_done_res(turn_done_res_reg),
           .chan_singular_valid(chan_singular_valid),
           .chan_singular_job(chan_singular_job),
           .racc_valid(racc_valid_reg),
@@ -680,7 +710,7 @@ module dl_jobq_cell (
   dl_jobq_admit u_admit (
       .clk(clk),
       .rst_n(rst_n),
-      .cell_index(cell_index),
+      .cell_index(cell_index_reg),
       .desc(desc_reg),
       .setup(admit_setup),
       .setup_tile_kib(chk_tile_kib),
@@ -836,7 +866,7 @@ module dl_jobq_cell (
       cmp_deadline_reg <= {`DL_DEADLINE_W{1'b0}};
     end else if (cmp_load) begin
       cmp_req_reg <= 1'b1;
-      cmp_job_reg <= {cell_index, cmp_slot_sel};
+      cmp_job_reg <= {cell_index_reg, cmp_slot_sel};
       cmp_status_reg <= cmp_unread ? `DL_ST_ABORTED : rec_status[cmp_slot_sel];
       cmp_code_reg <= cmp_unread ? CODE_ABORT_UNREAD : rec_code[cmp_slot_sel];
       cmp_flags_reg <= cmp_unread ? {`DL_FLAGS_W{1'b0}} :

@@ -98,6 +98,9 @@ module dl_jobq_ring (
   wire abort_fail = retire_valid && retire_failed && aborting_reg;
   wire abort_end = aborting_reg && cell_idle && cons_reg == abort_index_reg &&
       reserved_reg == {IW{1'b0}};
+  // A reservation is decided late in the cycle, so it picks between two sums
+  wire [IW-1:0] reserved_kept = reserved_reg - {{(IW - 1) {1'b0}}, retire_valid} -
+      {{(IW - 1) {1'b0}}, fetch_error_now} - {{(IW - 1) {1'b0}}, retire_drop};
   wire [RECORD_COUNT_W-1:0] record_count_popped = record_count_reg -
       {{(RECORD_COUNT_W - 1) {1'b0}}, pop_record};
 
@@ -138,9 +141,7 @@ module dl_jobq_ring (
       end
 
       // Reserved completion entries
-      reserved_reg <= reserved_reg + {{(IW - 1) {1'b0}}, grant_fetch || unread_taken} -
-          {{(IW - 1) {1'b0}}, retire_valid} - {{(IW - 1) {1'b0}}, fetch_error_now} -
-          {{(IW - 1) {1'b0}}, retire_drop};
+      reserved_reg <= (grant_fetch || unread_taken) ? reserved_kept + one_idx : reserved_kept;
 
       // Abort
       if (abort_start) begin

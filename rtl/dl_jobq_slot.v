@@ -142,6 +142,7 @@ module dl_jobq_slot #(
   reg [`DL_REC_TAG_W-1:0] tag_reg;
   reg [`DL_REC_SLOT_W-1:0] slot_reg;
   reg [`DL_REC_WORD_W-1:0] res_reg;
+  reg res_pending_reg;
   reg [`DL_REC_WORD_W-1:0] iters_reg;
   reg [`DL_REC_WORD_W-1:0] degraded_reg;
   reg [`DL_COUNTER_W-1:0] age_reg;
@@ -247,6 +248,7 @@ module dl_jobq_slot #(
       tag_reg <= {`DL_REC_TAG_W{1'b0}};
       slot_reg <= {`DL_REC_SLOT_W{1'b0}};
       res_reg <= {`DL_REC_WORD_W{1'b0}};
+      res_pending_reg <= 1'b0;
       iters_reg <= {`DL_REC_WORD_W{1'b0}};
       degraded_reg <= {`DL_REC_WORD_W{1'b0}};
       age_reg <= {`DL_COUNTER_W{1'b0}};
@@ -286,7 +288,11 @@ module dl_jobq_slot #(
       turns_out_reg <= turns_out_reg + {{(TURNS_OUT_W - 1) {1'b0}}, turn_taken} -
           {{(TURNS_OUT_W - 1) {1'b0}}, done_mine};
       iq_out_reg <= iq_out_reg + {{(IQ_OUT_W - 1) {1'b0}}, tile_taken} - {{(IQ_OUT_W - 1) {1'b0}}, rds_iq};
-      if (done_mine) begin
+
+      // The cell registers the result, so it is added a cycle after its
+      // turn_done_valid. The slot reaches JOB_DONE no sooner than that.
+      res_pending_reg <= done_mine;
+      if (res_pending_reg) begin
         res_reg <= res_reg + {{(`DL_REC_WORD_W - `DL_TURN_RES_W) {1'b0}}, turn_done_res};
       end
 

@@ -34,6 +34,10 @@ module dl_cmpl_checker #(
     input logic [`DL_CELL_W-1:0] cmp_cell,
     input logic wrs_error,
     input logic [`DL_CELL_W-1:0] wrc_cell,
+    input logic [`DL_ADDR_W-1:0] wrc_win_base,
+    input logic [`DL_ADDR_W-1:0] wrc_win_limit,
+    input logic [`DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base,
+    input logic [`DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit,
     input logic [`DL_NCELLS*`DL_ADDR_W-1:0] cell_cring_base,
     input logic [`DL_NCELLS*IW-1:0] cell_cring_size,
     input logic [`DL_NCELLS*32-1:0] cell_cnt_iters,
@@ -178,6 +182,14 @@ module dl_cmpl_checker #(
       cell_cnt_jobs[c*32+:32] - $past(cell_cnt_jobs[c*32+:32]) <= 32'd1);
   end
 
+
+  // The record's window is a copy taken in ST_PREP, and must match the
+  // cell's window registers while the command is offered
+  a_wrc_win_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrc_valid |-> wrc_win_base == cell_win_base[wrc_cell*`DL_ADDR_W+:`DL_ADDR_W] &&
+      wrc_win_limit == cell_win_limit[wrc_cell*`DL_ADDR_W+:`DL_ADDR_W]);
+
 endmodule
 
 bind dl_cmpl dl_cmpl_checker #(
@@ -210,6 +222,10 @@ bind dl_cmpl dl_cmpl_checker #(
     .cmp_cell(cmp_cell),
     .wrs_error(wrs_error),
     .wrc_cell(wrc_cell),
+    .wrc_win_base(wrc_win_base),
+    .wrc_win_limit(wrc_win_limit),
+    .cell_win_base(cell_win_base),
+    .cell_win_limit(cell_win_limit),
     .cell_cring_base(cell_cring_base),
     .cell_cring_size(cell_cring_size),
     .cell_cnt_iters(cell_cnt_iters),

@@ -17,6 +17,11 @@ module dl_jobq_checker (
     input logic [`DL_DEST_INDEX_W-1:0] rdc_dest_index,
     input logic [`DL_JOB_W-1:0] rdc_job,
     input logic rdc_urgent,
+    input logic [`DL_CELL_W-1:0] rdc_cell,
+    input logic [`DL_ADDR_W-1:0] rdc_win_base,
+    input logic [`DL_ADDR_W-1:0] rdc_win_limit,
+    input logic [`DL_NCELLS*`DL_ADDR_W-1:0] cell_win_base,
+    input logic [`DL_NCELLS*`DL_ADDR_W-1:0] cell_win_limit,
 
     input logic turn_valid,
     input logic turn_ready,
@@ -26,6 +31,9 @@ module dl_jobq_checker (
     input logic [`DL_PRB_W-1:0] turn_block0,
     input logic [`DL_TURN_TILES_W-1:0] turn_nblocks,
     input logic [`DL_LLR_BYTES_W-1:0] turn_llr_bytes,
+    input logic [`DL_CELL_W-1:0] turn_cell,
+    input logic [`DL_ADDR_W-1:0] turn_win_base,
+    input logic [`DL_ADDR_W-1:0] turn_win_limit,
 
     input logic tile_valid,
     input logic tile_ready,
@@ -218,6 +226,19 @@ module dl_jobq_checker (
     assert property (@(posedge clk) disable iff (!rst_n) idle_waited <= 4 * (`DL_NCELLS + 1));
   end
 
+
+  // The read and turn windows are copies taken at the pick, and must match
+  // the cell's window registers while the command or turn is offered
+  a_rdc_win_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdc_valid |-> rdc_win_base == cell_win_base[rdc_cell*`DL_ADDR_W+:`DL_ADDR_W] &&
+      rdc_win_limit == cell_win_limit[rdc_cell*`DL_ADDR_W+:`DL_ADDR_W]);
+
+  a_turn_win_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    turn_valid |-> turn_win_base == cell_win_base[turn_cell*`DL_ADDR_W+:`DL_ADDR_W] &&
+      turn_win_limit == cell_win_limit[turn_cell*`DL_ADDR_W+:`DL_ADDR_W]);
+
 endmodule
 
 module dl_jobq_cell_checker #(
@@ -268,7 +289,9 @@ module dl_jobq_cell_checker #(
     input logic [IW-1:0] cring_size,
     input logic [IW-1:0] cons_reg,
     input logic [IW-1:0] posted,
-    input logic [IW-1:0] cring_used,
+    input logic [IW-1:0] cring_prod,
+    input logic [IW-1:0] cring_cons,
+    input logic [IW-1:0] reserved_count,
     input logic can_reserve,
     input logic grant_fetch,
     input logic free_slot,
@@ -374,8 +397,16 @@ module dl_jobq_cell_checker #(
   a_fetch_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fetch |-> can_reserve);
 
+  // Completion ring occupancy as the register map gives it, with the retire
+  // pulse counted in its own cycle
+  wire [IW-1:0] cring_mask = cring_size | (cring_size - 1'b1);
+  wire [IW-1:0] cring_used = (cring_prod + reserved_count - IW'(retire_valid) - cring_cons) & cring_mask;
+
   a_reservation_bound :
   assert property (@(posedge clk) disable iff (!rst_n) cring_used <= cring_size);
+
+  a_reservation_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) can_reserve == (cring_used < cring_size));
 
   // Records leave in ring order, one per descriptor taken
   a_ring_order_slot :
@@ -607,6 +638,11 @@ bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .rdc_dest_index(rdc_dest_index),
     .rdc_job(rdc_job),
     .rdc_urgent(rdc_urgent),
+    .rdc_cell(rdc_cell),
+    .rdc_win_base(rdc_win_base),
+    .rdc_win_limit(rdc_win_limit),
+    .cell_win_base(cell_win_base),
+    .cell_win_limit(cell_win_limit),
     .turn_valid(turn_valid),
     .turn_ready(turn_ready),
     .turn_job(turn_job),
@@ -615,6 +651,9 @@ bind dl_jobq dl_jobq_checker u_dl_jobq_checker (
     .turn_block0(turn_block0),
     .turn_nblocks(turn_nblocks),
     .turn_llr_bytes(turn_llr_bytes),
+    .turn_cell(turn_cell),
+    .turn_win_base(turn_win_base),
+    .turn_win_limit(turn_win_limit),
     .tile_valid(tile_valid),
     .tile_ready(tile_ready),
     .tile_job(tile_job),
@@ -698,7 +737,9 @@ bind dl_jobq_cell dl_jobq_cell_checker #(
     .cring_size(cring_size),
     .cons_reg(cons_index),
     .posted(posted),
-    .cring_used(cring_used),
+    .cring_prod(cring_prod),
+    .cring_cons(cring_cons),
+    .reserved_count(reserved_count),
     .can_reserve(can_reserve),
     .grant_fetch(grant_fetch),
     .free_slot(free_slot),
