@@ -113,7 +113,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 94 of 94 pass | all | `make test` (top_full), in the last `.ci/run` |
-| Top-level cases, reduced size | 107 of 108 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), in the last `.ci/run` |
+| Top-level cases, reduced size | 115 of 116 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), in the last `.ci/run` |
 | Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
 | Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,456 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
@@ -134,7 +134,7 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | dl_soft cycles per RE | 1.97 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers), after each of the three tests passed on the design itself | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 465 s, dl_las_pool_retime 261 s, dl_dma_wr_bursts 187 s, dl_las_pool 151 s, every other proof within 25 s) | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 99.4% of lines (2,588 of 2,604) and 99.1% of branches (1,807 of 1,823), every file above 90% | 90% | `make test` then `make coverage` |
+| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,665 of 2,683) and 99.1% of branches (1,841 of 1,857), every file above 90% | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
@@ -180,46 +180,25 @@ unit edge is checked against its 900 ps by `make pnr-synth` (below).
 | dl_cmpl | 11,869 | +648.7 ps | top run, into the unit's inputs | +104.5 ps |
 
 Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC and
-BC with a 3.0 ns clock and the port delays of the SDC. After CTS every port is
-timed against the partition's own clock tree, so that hold at an input counts
-from its earliest sink and setup from its latest, per corner (`syn/README.md`,
-Constraints). Two units (dl_regs and dl_cmpl) and the blocks dl_jobq_cell,
-dl_las_lane, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer,
-dl_chan_hscale, dl_chan_cmac and dl_chan_anorm are signed off, the blocks on
-the block power grid. Every other partition has had at least one attempt, and
-no parent with blocks is signed off (known issues). The hold buffers are those the
-resizer added, and the clock tree gives the earliest and latest sink at WC
-and at BC.
+BC with a 3.0 ns clock and the port delays of the SDC, which leave each side
+of a unit or block port 900 ps and keep 1,200 ps for the wire between them and
+the clock skew. After CTS every port is timed against the partition's own
+clock tree, so that hold at an input counts from its earliest sink and setup
+from its latest, per corner (`syn/README.md`, Constraints). The budgets were
+corrected in this version, and the sign-offs of earlier versions, made when
+each side had 2,100 ps, do not carry over (known issues). On the RTL of this
+version SIGNED_LIST. The table gives every run of this version. The hold
+buffers are those the resizer added, and the clock tree gives the earliest
+and latest sink at WC and at BC.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS | BC hold WNS | Hold buffers | Clock tree WC, BC | Routed, DRC | Verdict |
 |---|---|---|---|---|---|---|---|---|
-| dl_cmpl | 23,653 | 2,889.6 um2, 40.1% | +590.2 ps / 0 | +30.7 ps | 0 | 157.0-190.3 ps, 89.0-110.9 ps | 23,940 of 23,940 nets, 0 | signed off |
-| dl_las_lane (block of dl_las) | 7,099 | 897.4 um2, 42.0% | +958.5 ps / 0 | +24.9 ps | 3 | 113.2-136.8 ps, 61.0-79.0 ps | 6,737 of 6,737 nets, 0 | block signed off |
-| dl_mf_mac (block of dl_mf_row) | 11,360 | 1,345.6 um2, 56.7% | +262.1 ps / 0 | +32.6 ps | 0 | 92.0-106.0 ps, 50.4-60.9 ps | 10,981 of 10,981 nets, 0 | block signed off |
-| dl_mf_gd_row (block of dl_mf) | 16,151 | 1,904.4 um2, 41.4% | +581.6 ps / 0 | +32.1 ps | 0 | 111.3-128.4 ps, 61.9-74.1 ps | 15,594 of 15,594 nets, 0 | block signed off |
-| dl_las_pool (block of dl_las) | 22,884 | 2,754.4 um2, 39.5% | +34.6 ps / 0 | +28.2 ps | 0 | 163.6-191.5 ps, 92.9-110.0 ps | 21,817 of 21,817 nets, 0 | block signed off |
-| dl_chan_hscale (block of dl_chan_front) | 8,657 | 929.8 um2, 40.2% | +69.7 ps / 0 | +32.0 ps | 0 | 50.2-55.5 ps, 27.2-30.2 ps | 8,265 of 8,265 nets, 0 | block signed off |
-| dl_chan_cmac (block of dl_chan) | 28,142 | 3,299.3 um2, 41.2% | +616.8 ps / 0 | +24.9 ps | 0 | 136.4-160.8 ps, 80.4-100.2 ps | 27,069 of 27,069 nets, 0 | block signed off |
-| dl_mf_result_layer (block of dl_mf) | 19,336 | 2,073.3 um2, 39.8% | +47.8 ps / 0 | +23.6 ps | 0 | 118.2-147.2 ps, 66.3-86.6 ps | 18,639 of 18,639 nets, 0 | block signed off |
-| dl_regs | 26,825 | 3,123.8 um2, 35.1% | +444.9 ps / 0 | +28.5 ps | 0 | 184.5-214.2 ps, 109.0-129.0 ps | 26,855 of 26,855 nets, 0 | signed off |
-| dl_mf_row (block of dl_mf) | 26,391, and 16 MACs | 43,937.3 um2, 66.6% | +972.0 ps / 0 | +3.5 ps (WC -12.2 ps) | 5,640 | 288.9-516.3 ps, 235.8-330.6 ps | 20,064 of 20,064 nets, 0 | not signed off after four attempts, hold at WC |
-| dl_jobq_cell (block of dl_jobq) | 19,781 | 2,566.8 um2, 45.1% | +667.2 ps / 0 | +32.2 ps (WC +53.1 ps) | 0 | 161.4-185.5 ps, 90.5-107.9 ps | 19,603 of 19,603 nets, 0 | block signed off |
-| dl_chan_anorm (block of dl_chan_result) | 13,753 | 1,506.2 um2, 39.9% | +121.9 ps / 0 | +30.6 ps (WC +71.2 ps) | 0 | 117.1-137.1 ps, 65.2-81.2 ps | 13,168 of 13,168 nets, 0 | block signed off |
-| dl_dma_rd (block of dl_dma) | 38,671 after global routing | die at 30% | +361.9 ps after global routing | +29.0 ps after global routing | 0 | 270.8-311.5 ps, 179.5-212.6 ps at CTS |  | not signed off after four attempts |
-| dl_tile_pack (block of dl_tile) | 56,359 after global routing |  | +965.7 ps after global routing | +45.8 ps after global routing | 0 | 309.1-371.0 ps, 209.0-258.9 ps at CTS |  | not signed off, first attempt |
-| dl_soft_coord (block of dl_soft) | 39,197 after global routing |  | +224.1 ps after global routing | +21.7 ps after global routing | 0 | 267.1-329.9 ps, 176.4-229.9 ps at CTS |  | not signed off on the block grid (signed off on the flat grid before) |
-| dl_tile_turns (block of dl_tile) | 92,152 after CTS, and 100 register files |  | +174.2 ps after CTS | met after CTS | 19,173 | 628.5-907.4 ps, 415.9-638.1 ps at CTS | 843 overflows after global routing | not signed off after five attempts, global routing |
-| dl_tile_iq (block of dl_tile) | 88,227 after CTS, and 128 register files |  | +517.6 ps after CTS | met after CTS | 3,700 | 527.0-699.8 ps, 365.4-511.5 ps at CTS |  | not signed off after five attempts, global routing stopped |
-| dl_chan_ldl (block of dl_chan) | 53,354 after CTS, and 18 register files |  | -0.9 ps after CTS | met after CTS | 2 | 360.9-448.1 ps, 259.9-318.4 ps at CTS | 462 overflows after global routing | not signed off after two attempts, global routing |
-| dl_chan_front (block of dl_chan) | 88,588 after global routing, and 16 blocks | die at 35% | -424.9 ps / -157,943 ps after global routing | +13.7 ps after global routing | 5,432 | 682.5-1,048.7 ps, 489.4-768.4 ps at CTS |  | not signed off after two attempts, setup |
-| dl_chan_result (block of dl_chan) | 38,608 after global routing, and 4 blocks |  | +266.8 ps after global routing | +6.1 ps after global routing | 3,358 | 410.1-573.3 ps, 283.1-423.4 ps at CTS |  | not signed off, first attempt, detailed routing stopped at 11.2 GB |
-| dl_las (parent) | 55,169 after global routing, blocks and register files included |  | +0.7 ps / 0 ps after global routing | +0.1 ps after global routing | 798 | 535.7-663.2 ps, 358.0-469.2 ps at CTS |  | not signed off, seventh attempt |
-| dl_jobq (parent) | 61,301 after placement, and 8 blocks |  | -141.2 ps / -7,499.7 ps after CTS | met after CTS | 3,453, 150 of them unplaced | 507.9-827.3 ps, 403.4-572.8 ps at CTS |  | not signed off, fourth attempt, detailed placement failed (DPL-0036) |
-| dl_dma (parent) | 38,342 after CTS, and 1 block |  | -251.2 ps / -315.0 ps after CTS | -45.3 ps after CTS | 11,452 | 268.6-643.7 ps, 194.7-413.1 ps at CTS |  | not signed off after two attempts |
-| dl_soft (parent) | 38,894 after global routing, 4 blocks and 14 register files |  | +290.2 ps after global routing | -80.8 ps (TNS -262.4 ps) after global routing | 13,063 | 689.5-1,078.1 ps, 484.5-784.0 ps at CTS |  | not signed off after two attempts, hold |
-| dl_mf (parent) | 166,470 after CTS, blocks and register files included | die at 65% | -1,628.7 ps / -407,932 ps after CTS | -652.2 ps after CTS | 24,761 | 1,404.9-2,342.4 ps, 1,023.4-1,764.0 ps at CTS |  | not signed off after two attempts |
-| dl_tile (parent) | 45,540 after placement, and 3 blocks |  |  |  |  | 1,317.2-2,582.6 ps, 988.6-2,073.2 ps at CTS |  | not signed off, first attempt, stopped after CTS on its skew |
-| dl_chan (parent) | 85,120 after placement, and 11 blocks |  |  |  |  | 1,559.6-3,493.3 ps, 1,201.9-2,807.4 ps at CTS |  | not signed off, first attempt, stopped after CTS on its skew |
+| dl_las_lane (block of dl_las) | 7,291 | 913.2 um2, 42.2% | +240.7 ps / 0 | +1.1 ps (WC +24.1 ps) | 26 | 110.5-132.2 ps, 59.4-75.3 ps | 6,923 of 6,923 nets, 0 | block signed off |
+| dl_chan_hscale (block of dl_chan_front) | 8,555 | 936.7 um2, 39.9% | +649.1 ps / 0 | +2.7 ps (WC +32.5 ps) | 0 | 72.6-85.1 ps, 41.4-50.2 ps | 8,157 of 8,157 nets, 0 | block signed off |
+| dl_mf_mac (block of dl_mf_row) | 11,828 | 1,405.5 um2, 58.0% | +597.2 ps / 0 | +10.3 ps (WC +23.5 ps) | 343 | 107.7-143.3 ps, 60.5-87.9 ps | 11,437 of 11,437 nets, 0 | block signed off |
+POOL_ROW
+CMAC_ROW
+| dl_regs | 27,579 after global routing | 3,225.8 um2, 35.4% | -1,532.3 ps / -49,040.9 ps after global routing | met after global routing | 2 | 226.7-260.0 ps, 149.1-176.6 ps at CTS | stopped in detailed routing | not signed off, `rst_n` to the AXI4-Lite readies (known issues) |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
 `make netlist-sim` and `make netlist-reset`): the netlist of 2,421,694 cells
@@ -248,7 +227,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
 | Layout sign-off under the corrected port budgets | the SDC now leaves each side of a unit port 900 ps, as its own comment always said; before this version it set 900 ps of maximum delay and so left each side 2,100 ps. The sign-offs of earlier versions (dl_regs, dl_cmpl and the blocks dl_jobq_cell, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer, dl_chan_cmac and dl_chan_anorm) were made under those budgets and on older RTL, and only the partitions in the layout table above were laid out again. SIGNED_NOW No parent with blocks is signed off: each missed on its clock tree under the earlier budgets (`syn/README.md`, Clock trees and attempts table), because CTS balances a block's clock pin by the block's internal latency, and none was laid out again. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so they did not route beside other work. |
-| Port budgets missed before layout | `make pnr-synth` leaves these partitions failing against the 900 ps budgets (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets): dl_chan_front (-787.3 ps), dl_chan_ldl (-974.1 ps), dl_chan_anorm (-765.1 ps), the dl_chan parent (-745.7 ps), dl_mf_gd_row (-385.3 ps), dl_mf_result_layer (-703.8 ps) and the dl_mf parent (-698.2 ps), each behind an input or ahead of an output, and the paths from input to output without a flop in dl_cmpl (-1,397.5 ps, the cell windows to the write window), dl_jobq_cell (-1,241.8 ps, `cell_index` to `turn_job`, an input that the parent ties to a constant) and the dl_jobq parent (-1,376.3 ps, the cell windows to the read and turn windows). Each needs a register at the edge with its pipeline adjusted around it. |
+| Port budgets missed before layout | `make pnr-synth` leaves these partitions failing against the 900 ps budgets (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets): dl_chan_front (-787.3 ps), dl_chan_ldl (-974.1 ps), dl_chan_anorm (-765.1 ps), the dl_chan parent (-745.7 ps), dl_mf_gd_row (-385.3 ps), dl_mf_result_layer (-703.8 ps) and the dl_mf parent (-698.2 ps), each behind an input or ahead of an output, dl_jobq_cell (-55.8 ps, `cring_prod` and `cring_cons` into the reservation, which sees a CRING_CONS write from the next cycle as the interface specification states) and the dl_jobq parent (-48.5 ps, the same path), and in the dl_dma parent two paths from input to output without a flop through dl_dma_wr (-1,470.1 ps from `wrc_valid` to `wrc_ready`, -1,327.4 ps from `m_axi_wready` to `wrd_ready`). Each needs a register at the edge with its pipeline adjusted around it. |
 | rst_n gates the AXI4-Lite ready outputs | the interface specification lets no port take a transfer at an edge where rst_n is low, so `s_axil_awready`, `s_axil_wready` and `s_axil_arready` of dl_regs are gated by rst_n without a flop. Under 2,100 ps of input and of output delay this path cannot be met: the dl_regs layout missed setup by 1,532.3 ps on it after global routing (`make pnr UNIT=dl_regs`). `make pnr-synth` cuts rst_n, so its table does not show it. A budget of its own for rst_n, which a reset synchronizer drives without logic, or a specification in which rst_n is asserted a cycle before the ports must stop, would remove it. Neither is made. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. The `dl_las` parent also needed rows beside its register files, whose leaf buffers detailed placement had moved up to 92 um away, and one buffer in front of the clock pin of each block, which took it from 447 to 128 ps. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, and the earliest and latest sinks of the two corners are often different flops (21.7 ps apart in `dl_chan_ldl`), so the reference is the sink nearest the extreme at both. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |

@@ -503,7 +503,7 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_tile_pack` | 50,408 | +563.7 | +431.1 | none | +2,206.2 | +87.9 |
 | `dl_tile` parent | 3,560 | +14.7 | +305.3 | none | +1,547.9 | +45.6 |
 | `dl_dma_rd` | 34,633 | +131.8 | +342.8 | none | +1,909.7 | +35.9 |
-| `dl_dma` parent | 21,983 | +134.7 | +331.9 | none | +1,811.8 | +35.2 |
+| `dl_dma` parent | 19,418 | +134.5 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
 | `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
 | `dl_chan_front` | 57,052 | -787.3, the MAC array results into the pair sums of `dl_chan_gram`, and -750.1 from `chan_h_data` into the beat peak | +374.3 | none | +801.1 | +35.5 |
 | `dl_chan_ldl` | 49,022 | -974.1, the MAC array results and `lambda` into `dl_chan_dotsum`, and -692.5 from `a_res_im` into the lower triangle store | +70.9 | none | +847.7 | +38.1 |
@@ -516,10 +516,10 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_mf_gd_row` | 15,082 | -385.3, `in_d` into the grid products | +792.4 | none | +1,661.8 | +38.1 |
 | `dl_mf_result_layer` | 19,334 | -645.9, `x_shift` into the slice, and -628.3 from `accumulate` into c | -703.8, c~ from `c_exp_reg` | none | +1,392.0 | +45.6 |
 | `dl_mf` parent | 43,182 | -698.2, `iq_first` into the H coefficient read address, -362.8 from `iq_job` into `op_valid_reg`, -311.2 from `mfg_wr_bank` into the bank exponents | -10.4, `iq_ready` | none | +929.9 | +35.9 |
-| `dl_jobq_cell` | 17,515 | -123.1, `retire_valid` and the ring pointers into the ring counts | +425.5 | -1,241.8, `cell_index` to `turn_job` | +1,841.4 | +39.1 |
-| `dl_jobq` parent | 45,452 | -219.9, `retire_cell` into the cells | -5.3, `blk_valid` | -1,376.3, `cell_win_base` and `cell_win_limit` to the read and turn windows | +1,181.1 | +45.6 |
+| `dl_jobq_cell` | 17,669 | -55.8, `cring_prod` into `reserved_count` | +528.3 | none | +1,801.9 | +35.9 |
+| `dl_jobq` parent | 47,419 | -48.5, `cell_cring_prod` into the cell's reservation | +92.6, `blk_tp` | none | +1,215.7 | +45.6 |
 | `dl_regs` | 23,706 | +132.3 | +222.8 | none | +2,022.3 | +45.6 |
-| `dl_cmpl` | 12,101 | +77.3 | +14.5 | -1,397.5, `cell_win_base` and `cell_win_limit` to `wrc_win_base` and `wrc_win_limit` | +2,066.7 | +45.6 |
+| `dl_cmpl` | 12,390 | +91.0 | +197.6 | none | +2,065.0 | +45.6 |
 
 The edges were registered as follows, and the unit testbenches and the top-level cases give the same verdicts as before:
 
@@ -533,7 +533,8 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_tile_iq` | IQ beats take their data, slot and address on `rdd_valid` alone, the H store write is registered | an H beat is written one cycle later |
 | `dl_tile_turns` | the tail pointer copied per group of outputs, the SINR record taken on `sinr_valid`, the offer's staging groups and RE count worked out in the cycle before the take | none |
 | `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant | a command can wait one cycle for the grant |
-| `dl_dma_wr` | write commands loaded on a registered grant, and a skid register on W so that `wrd_ready` comes from flops | a command can wait one cycle for the grant, and the data source sees one cycle without `wrd_ready` after each cycle of WREADY low |
+| `dl_cmpl`, `dl_jobq` | the cell windows copied when a completion, read command or turn is loaded, while the cell is busy and its window locked | none |
+| `dl_jobq_cell` | the cell index from a register, the ring base, size and mask as registered copies, a turn's REs done registered at the edge, the reservation tested on the size bit of its count | none |
 | `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
 | `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |
 | `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
@@ -591,7 +592,19 @@ The reset check writes its own testbench from the ports of the netlist's top, an
 
 These runs lay out the RTL of this version under the budgets of Constraints (900 ps a side), each block with the steps that `make pnr UNIT=<unit>` runs for it, from a queue beside simulations on the same 8-core machine with 23 GB and 2 flow threads per run. Every partition that `make pnr-synth` still finds failing (Partition, Port slacks at the current budgets) was left out, because repair after placement cannot recover hundreds of picoseconds.
 
-LAYOUT_NOW
+| Unit or block | Attempt | Cells | Cell area, utilization | WC setup WNS / TNS (ps) | BC hold WNS (ps) | Hold buffers | Clock tree WC, BC (ps) | Routed nets, DRC | Verdict |
+|---|---|---|---|---|---|---|---|---|---|
+| `dl_las_lane` | 1, on the RTL before its z input was reworked | 7,169 | 903.9 um2, 42.3% | -115.5 / -429.8, from `z` into the magnitude | +11.4 (WC +26.2) | 49 | 112.2 to 131.6, 60.8 to 75.0 | 6,803 of 6,803, 0 | not signed off, setup at WC |
+| `dl_las_lane` | 2 | 7,291 | 913.2 um2, 42.2% | +240.7 / 0 | +1.1 (WC +24.1) | 26 | 110.5 to 132.2, 59.4 to 75.3 | 6,923 of 6,923, 0 | signed off |
+| `dl_chan_hscale` | 1, on the RTL before its inputs were registered | 11,428 | 1,159.2 um2, 50.1% | -1,014.6 / -31,960.2, from the H inputs into the scaling | +2.3 (WC +69.9) | 0 | 50.0 to 54.6, 27.0 to 29.7 | 11,036 of 11,036, 0 | not signed off, setup at WC |
+| `dl_chan_hscale` | 2 | 8,555 | 936.7 um2, 39.9% | +649.1 / 0 | +2.7 (WC +32.5) | 0 | 72.6 to 85.1, 41.4 to 50.2 | 8,157 of 8,157, 0 | signed off, after one run that stopped at CTS on its port skew (14.0 ps against 10, now 15) |
+| `dl_mf_gd_row` | 1, on the RTL before its entry sum was reworked | 16,862 | 1,997.9 um2, 43.5% | -438.0 / -59,104.2, from `in_d` into the grid products | +1.6 (WC +69.9) | 5 | 111.1 to 128.9, 61.9 to 73.9 | 16,310 of 16,310, 0 | not signed off, and not laid out again because `make pnr-synth` still gives -385.3 |
+| `dl_mf_mac` | 1 | 11,828 | 1,405.5 um2, 58.0% | +597.2 / 0 | +10.3 (WC +23.5) | 343 | 107.7 to 143.3, 60.5 to 87.9 | 11,437 of 11,437, 0 | signed off, after one run that stopped at CTS on its port skew (75.6 ps against 20, now 80, with the operand registers in the block) |
+| `dl_las_pool` | 1 | 22,030 | 2,681.6 um2, 39.8% | -20.5 / -94.0 | +4.0 (WC +26.9) | 4 | 165.8 to 193.2, 94.9 to 113.2 | 20,981 of 20,981, 0 | not signed off, setup at WC |
+POOL2_ROW
+CMAC_ROW
+| `dl_regs` | 1, on the RTL before its overrun check was split per cell | 27,579 after global routing | 3,225.8 um2, 35.4% | -1,532.3 / -49,040.9 after global routing, from `rst_n` to `s_axil_wready`, and 442 more endpoints from `cell_dring_cons` at up to -129.8 | met after global routing | 2 | 226.7 to 260.0, 149.1 to 176.6 at CTS | stopped in detailed routing, 10,467 violations after the first pass at 8.8 GB | not signed off. The overrun check was then split per cell (`make pnr-synth` +53.0 to +132.3 ps), but the reset path stays (README, known issues) |
+
 
 ### Runs under the earlier budgets
 

@@ -16,7 +16,13 @@ widths of `dl_jobq` were named, and row 35 replaced it. Rows 9 (`dl_dma_rd`) and
 left the same way when the widths of those files were named, and rows 37 and 38 replaced them.
 Row 38 (`dl_soft`, a generate loop bound) left because it does not build, and row 39 replaced it.
 Rows 19 (`dl_chan_gram`) and 36 (`dl_chan_tree`) left when dl_chan moved to one shared MAC array,
-and rows 40 and 41 replaced them. An id is never given twice, so a new row takes the next number
+and rows 40 and 41 replaced them. Row 5 (`dl_jobq`) left when dl_jobq came to compare every
+cell's block with the head for the port budgets, and row 42 replaced it. Row 43 (`dl_dma_rd`, the
+reset value of the preference between dl_jobq and IQ commands) was drawn when a grant register in
+`dl_dma_wr` had removed the line of row 8. That change was taken back before it landed, so row 8
+came back and row 43 left the table. In its one run row 43 survived: the preference is read only
+while every one of the 32 command entries is in use, and the 16 read IDs and the three cutters
+never let that many commands be open. An id is never given twice, so a new row takes the next number
 after every id the table has ever held.
 `run_mutants.py --locate` prints where each row lands today without running anything.
 
