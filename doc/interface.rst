@@ -1318,8 +1318,8 @@ target rests on the measured share.
 The table gives the bound of every cell of the three sharing cases of the
 test plan, in cycles and in points of that cell's worst 333,000-cycle window,
 as ``make sharing`` computes it from each cell's charge per turn. The
-measured combined shares of the same run lie within 0.89 points of their
-weights with equal and mixed shapes and within 1.40 points on noise.
+measured combined shares of the same run lie within 0.95 points of their
+weights with equal and mixed shapes and within 1.19 points on noise.
 
 .. list-table::
    :header-rows: 1
@@ -1335,32 +1335,32 @@ weights with equal and mixed shapes and within 1.40 points on noise.
      - Cell 6
      - Cell 7
    * - equal
-     - 7,502 (1.90)
+     - 7,502 (1.93)
      - 7,029 (1.79)
      - 6,784 (1.73)
-     - 6,687 (1.71)
-     - 6,747 (1.72)
-     - 6,722 (1.72)
-     - 6,723 (1.72)
-     - 6,905 (1.76)
+     - 6,687 (1.72)
+     - 6,747 (1.73)
+     - 6,722 (1.73)
+     - 6,723 (1.73)
+     - 6,905 (1.77)
    * - mixed
-     - 6,300 (1.57)
-     - 5,545 (1.38)
-     - 6,784 (1.69)
-     - 5,968 (1.48)
-     - 5,038 (1.24)
+     - 6,300 (1.58)
+     - 5,545 (1.39)
+     - 6,784 (1.70)
+     - 5,968 (1.49)
+     - 5,038 (1.25)
      - 3,071 (0.77)
-     - 5,078 (1.27)
-     - 6,032 (1.51)
+     - 5,078 (1.28)
+     - 6,032 (1.50)
    * - noise
-     - 14,346 (3.17)
+     - 14,346 (3.15)
      - 7,029 (1.55)
      - 6,784 (1.51)
      - 6,687 (1.49)
      - 6,747 (1.51)
      - 6,722 (1.50)
      - 6,723 (1.50)
-     - 6,905 (1.53)
+     - 6,905 (1.54)
 
 A channel block is admitted as a whole. It starts in dl_chan only when its
 first tile has been admitted to dl_tile and LLR and SINR staging is reserved

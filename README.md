@@ -106,7 +106,11 @@ NumPy, pytest and py3gpp 0.6.0.
 
 Figures of the current RTL, from the run named beside each. The `make test`,
 `make coverage`, `make formal` and `make mutants` figures come from one run of
-`.ci/run` on a clean clone on an 8-core machine.
+`.ci/run` on a clean clone on an 8-core machine. `make capacity`, `make
+latency`, `make isolation` and `make sharing` ran on this version before its
+last edge registers in dl_jobq and dl_cmpl and the per-cell overrun check of
+dl_regs, none of which moves a cycle, and `make test` ran their short
+versions after them.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -127,14 +131,14 @@ Figures of the current RTL, from the run named beside each. The `make test`,
 | Isolation, pure-noise cell beside seven 273-PRB jobs with deadlines of 1,220,000 cycles | no deadline miss (worst job 998,307 cycles), bit-exact | no miss | `make isolation` (isolation); the 12-PRB short version in `make test` (perf_short/isolation) passes too |
 | Determinism, job with a budget running out, alone and beside seven busy cells | 0 bytes differ, bit-exact | identical | `make test` (perf_short/determinism) |
 | Sharing, 4:2:1:1:1:1:1:1, 66,600-cycle windows | every cell within the stated fairness bound in all three variants (weight-4 cell 2,016 of 4,358 cycles with equal shapes, 2,102 of 6,609 on noise, worst cell 2,864 of 4,017 with mixed shapes), and the cells weighted 3, 5, 7 and 1 of sharing_odd as well | the bound of the interface specification at that window | `make test` (perf_short/sharing_*), last run as the perf_short command with the four sharing cases on their own |
-| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3446 of the cycles, 0.3198 of the iterations and 0.3245 combined, and the worst combined share of any cell is 1.41 points off (weight-4 cell on noise); every share in the table below | w/sum(w) within 2 points | `make sharing` |
+| Sharing, 4:2:1:1:1:1:1:1, 333,000-cycle windows | every cycle, iteration and combined share of sharing_equal and every combined share of sharing_mixed and sharing_noise within 2 points of its weight, bit-exact; with equal shapes the weight-4 cell's worst shares are 0.3438 of the cycles, 0.3216 of the iterations and 0.3244 combined, and the worst combined share of any cell is 1.19 points off (weight-4 cell on noise); every share in the table below | w/sum(w) within 2 points | `make sharing` |
 | dl_mf cycles per RE, las job with transform-precoded layers | 4.0 | at most 4 | `make test` (perf_short/tp_rate) |
 | dl_chan cycles per 32x16 block, back to back | 391 (largest interval 464, the first block after the slot-exhaustion blocks) | at most 480, goal 432 | `make test` (unit_chan_full) |
 | dl_las iterations per cycle, one engine with 16 REs searching | 0.996 | 1 | `make test` (unit_las_full) |
 | dl_soft cycles per RE | 1.97 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers), after each of the three tests passed on the design itself | every row killed, proved or waived (at most two) | `make mutants` |
-| Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 465 s, dl_las_pool_retime 261 s, dl_dma_wr_bursts 187 s, dl_las_pool 151 s, every other proof within 25 s) | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,665 of 2,683) and 99.1% of branches (1,841 of 1,857), every file above 90% | 90% | `make test` then `make coverage` |
+| Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 248 s, dl_las_pool_retime 213 s, dl_dma_wr_bursts 208 s, dl_las_pool 143 s, every other proof within 45 s) | all | `make formal` |
+| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,670 of 2,688) and 99.1% of branches (1,842 of 1,859), every file above 90% | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
@@ -144,15 +148,15 @@ The target applies to the combined share, and with unequal statistics
 
 | Variant, share | Cell 0 | Cell 1 | Cell 2 | Cell 3 | Cell 4 | Cell 5 | Cell 6 | Cell 7 |
 |---|---|---|---|---|---|---|---|---|
-| equal, cycles | 0.3446 | 0.1580 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 | 0.0909 |
-| equal, iterations | 0.3198 | 0.1601 | 0.0928 | 0.0895 | 0.0915 | 0.0908 | 0.0908 | 0.0966 |
-| equal, combined | 0.3245 | 0.1584 | 0.0913 | 0.0906 | 0.0910 | 0.0909 | 0.0909 | 0.0922 |
-| mixed, cycles | 0.3602 | 0.1885 | 0.0726 | 0.0415 | 0.0944 | 0.0931 | 0.0941 | 0.0728 |
-| mixed, iterations | 0.2482 | 0.1001 | 0.1185 | 0.2782 | 0.0438 | 0.0559 | 0.0648 | 0.0749 |
-| mixed, combined | 0.3423 | 0.1745 | 0.0895 | 0.0788 | 0.0765 | 0.0877 | 0.0904 | 0.0737 |
-| noise, cycles | 0.2069 | 0.2058 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 |
-| noise, iterations | 0.5677 | 0.1049 | 0.0526 | 0.0508 | 0.0519 | 0.0514 | 0.0514 | 0.0548 |
-| noise, combined | 0.3192 | 0.1584 | 0.0895 | 0.0889 | 0.0895 | 0.0893 | 0.0893 | 0.0906 |
+| equal, cycles | 0.3438 | 0.1591 | 0.0916 | 0.0917 | 0.0916 | 0.0918 | 0.0918 | 0.0916 |
+| equal, iterations | 0.3216 | 0.1733 | 0.0932 | 0.0901 | 0.0920 | 0.0914 | 0.0914 | 0.0972 |
+| equal, combined | 0.3244 | 0.1594 | 0.0915 | 0.0913 | 0.0916 | 0.0917 | 0.0917 | 0.0928 |
+| mixed, cycles | 0.3560 | 0.1888 | 0.0727 | 0.0415 | 0.0945 | 0.0937 | 0.0949 | 0.0730 |
+| mixed, iterations | 0.2474 | 0.0972 | 0.1187 | 0.2786 | 0.0436 | 0.0560 | 0.0649 | 0.0757 |
+| mixed, combined | 0.3260 | 0.1748 | 0.0897 | 0.0790 | 0.0765 | 0.0787 | 0.0914 | 0.0741 |
+| noise, cycles | 0.2093 | 0.1977 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 | 0.1047 |
+| noise, iterations | 0.5674 | 0.1048 | 0.0529 | 0.0510 | 0.0519 | 0.0514 | 0.0514 | 0.0549 |
+| noise, combined | 0.3452 | 0.1579 | 0.0898 | 0.0891 | 0.0899 | 0.0897 | 0.0897 | 0.0906 |
 
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
@@ -187,7 +191,8 @@ clock tree, so that hold at an input counts from its earliest sink and setup
 from its latest, per corner (`syn/README.md`, Constraints). The budgets were
 corrected in this version, and the sign-offs of earlier versions, made when
 each side had 2,100 ps, do not carry over (known issues). On the RTL of this
-version SIGNED_LIST. The table gives every run of this version. The hold
+version `make pnr` signs off the blocks dl_las_lane, dl_chan_hscale, dl_mf_mac
+and dl_chan_cmac. The table gives every run of this version. The hold
 buffers are those the resizer added, and the clock tree gives the earliest
 and latest sink at WC and at BC.
 
@@ -196,12 +201,13 @@ and latest sink at WC and at BC.
 | dl_las_lane (block of dl_las) | 7,291 | 913.2 um2, 42.2% | +240.7 ps / 0 | +1.1 ps (WC +24.1 ps) | 26 | 110.5-132.2 ps, 59.4-75.3 ps | 6,923 of 6,923 nets, 0 | block signed off |
 | dl_chan_hscale (block of dl_chan_front) | 8,555 | 936.7 um2, 39.9% | +649.1 ps / 0 | +2.7 ps (WC +32.5 ps) | 0 | 72.6-85.1 ps, 41.4-50.2 ps | 8,157 of 8,157 nets, 0 | block signed off |
 | dl_mf_mac (block of dl_mf_row) | 11,828 | 1,405.5 um2, 58.0% | +597.2 ps / 0 | +10.3 ps (WC +23.5 ps) | 343 | 107.7-143.3 ps, 60.5-87.9 ps | 11,437 of 11,437 nets, 0 | block signed off |
-POOL_ROW
-CMAC_ROW
+| dl_las_pool (block of dl_las) | 22,030 | 2,681.6 um2, 39.8% | -20.5 ps / -94.0 ps | +4.0 ps (WC +26.9 ps) | 4 | 165.8-193.2 ps, 94.9-113.2 ps | 20,981 of 20,981 nets, 0 | not signed off after two attempts, setup at WC |
+| dl_chan_cmac (block of dl_chan) | 28,382 | 3,316.8 um2, 41.4% | +613.0 ps / 0 | +19.3 ps (WC +20.9 ps) | 240 | 136.2-161.4 ps, 80.3-100.6 ps | 27,309 of 27,309 nets, 0 | block signed off |
 | dl_regs | 27,579 after global routing | 3,225.8 um2, 35.4% | -1,532.3 ps / -49,040.9 ps after global routing | met after global routing | 2 | 226.7-260.0 ps, 149.1-176.6 ps at CTS | stopped in detailed routing | not signed off, `rst_n` to the AXI4-Lite readies (known issues) |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
-`make netlist-sim` and `make netlist-reset`): the netlist of 2,421,694 cells
+`make netlist-sim` and `make netlist-reset`), last run on the RTL before this
+version and not run again on it: the netlist of 2,421,694 cells
 once flattened passes the budget case `las_budget_reduced` bit-exact in
 Verilator, and started from X in Icarus every one of the 14 control outputs
 of `dl_top_reduced` is known through reset and the 16 cycles after it
@@ -212,7 +218,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Item | Reason |
 |---|---|
 | Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 30,133 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 510 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`, which waives only this cycle figure (29,000 to 30,999 cycles) and the case's one-figure FAIL line. |
-| Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.71 to 1.90 points for every cell with equal shapes and 0.77 to 1.69 points with mixed shapes, but to 3.17 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 452,223), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.40 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
+| Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.72 to 1.93 points for every cell with equal shapes and 0.77 to 1.70 points with mixed shapes, but to 3.15 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 454,923), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.19 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
 | Capacity at a 300-cycle write latency | 309,479 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
 | Budget waits hold the dl_las input | an RE whose allowance is not yet certain is parked in an engine context. The oldest parked RE of a job searches up to the slack that no earlier RE can take from it and leaves with its result if it converges there, while the other parked REs wait with nothing certain. A job parks at most 8 x N_ENGINES REs, and its next undecided RE is then held in the dl_las input register until the oldest parked RE of the job has its allowance or leaves, within 32 x cap + 320 cycles. While REs of the job search at the full cap, the slack comes back only as they leave, and the rule that gives 0 counts one iteration for each of them, so a job that runs out of budget still reaches the limit. The short determinism case (perf_short/determinism) held the input 43 times for at most 44 cycles, against 42 times for at most 54 cycles before parked REs searched. Contexts stalled at their limit take their turn in the loop without a move. |
@@ -226,9 +232,10 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off under the corrected port budgets | the SDC now leaves each side of a unit port 900 ps, as its own comment always said; before this version it set 900 ps of maximum delay and so left each side 2,100 ps. The sign-offs of earlier versions (dl_regs, dl_cmpl and the blocks dl_jobq_cell, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer, dl_chan_cmac and dl_chan_anorm) were made under those budgets and on older RTL, and only the partitions in the layout table above were laid out again. SIGNED_NOW No parent with blocks is signed off: each missed on its clock tree under the earlier budgets (`syn/README.md`, Clock trees and attempts table), because CTS balances a block's clock pin by the block's internal latency, and none was laid out again. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so they did not route beside other work. |
+| Layout sign-off under the corrected port budgets | the SDC leaves each side of a unit port 900 ps. The sign-offs of earlier versions (dl_regs, dl_cmpl and the blocks dl_jobq_cell, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer, dl_chan_cmac and dl_chan_anorm) were made with 2,100 ps a side and on older RTL and do not hold now, and only the partitions in the layout table above were laid out again. Under the present budgets and on this RTL, the blocks dl_las_lane, dl_chan_hscale, dl_mf_mac and dl_chan_cmac are signed off, dl_las_pool missed setup at WC by 20.5 ps in both of its attempts, and dl_regs misses on its reset path (below). No parent with blocks is signed off: each missed on its clock tree under the earlier budgets (`syn/README.md`, Clock trees and attempts table), because CTS balances a block's clock pin by the block's internal latency, and none was laid out again. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so they did not route beside other work. |
 | Port budgets missed before layout | `make pnr-synth` leaves these partitions failing against the 900 ps budgets (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets): dl_chan_front (-787.3 ps), dl_chan_ldl (-974.1 ps), dl_chan_anorm (-765.1 ps), the dl_chan parent (-745.7 ps), dl_mf_gd_row (-385.3 ps), dl_mf_result_layer (-703.8 ps) and the dl_mf parent (-698.2 ps), each behind an input or ahead of an output, dl_jobq_cell (-55.8 ps, `cring_prod` and `cring_cons` into the reservation, which sees a CRING_CONS write from the next cycle as the interface specification states) and the dl_jobq parent (-48.5 ps, the same path), and in the dl_dma parent two paths from input to output without a flop through dl_dma_wr (-1,470.1 ps from `wrc_valid` to `wrc_ready`, -1,327.4 ps from `m_axi_wready` to `wrd_ready`). Each needs a register at the edge with its pipeline adjusted around it. |
 | rst_n gates the AXI4-Lite ready outputs | the interface specification lets no port take a transfer at an edge where rst_n is low, so `s_axil_awready`, `s_axil_wready` and `s_axil_arready` of dl_regs are gated by rst_n without a flop. Under 2,100 ps of input and of output delay this path cannot be met: the dl_regs layout missed setup by 1,532.3 ps on it after global routing (`make pnr UNIT=dl_regs`). `make pnr-synth` cuts rst_n, so its table does not show it. A budget of its own for rst_n, which a reset synchronizer drives without logic, or a specification in which rst_n is asserted a cycle before the ports must stop, would remove it. Neither is made. |
+| Netlist checks of this version | `make netlist-synth`, `make netlist-sim` and `make netlist-reset` were last run on the RTL before this version and were not run on it, so the gate-level figures above belong to that RTL. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. The `dl_las` parent also needed rows beside its register files, whose leaf buffers detailed placement had moved up to 92 um away, and one buffer in front of the clock pin of each block, which took it from 447 to 128 ps. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, and the earliest and latest sinks of the two corners are often different flops (21.7 ps apart in `dl_chan_ldl`), so the reference is the sink nearest the extreme at both. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
@@ -236,4 +243,4 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
-| CI time | `.ci/run` passed in 20.6 minutes on a clean clone with an empty HOME on this 8-core machine, beside layout runs (lint and elab 23 s, `make test` 267 s, `make coverage` 8 s, `make formal` beside `make mutants` 926 s, of which the first runs of the three mutant tests on the design took up to 121 s), against an aim of 30 minutes. Pinned to two processors (`taskset -c 0,1`) it passed in 32.4 minutes (lint and elab 66 s, `make test` 973 s, `make coverage` 7 s, `make formal` beside `make mutants` 880 s, the mutants skipping the waived rows as they do on two processors), inside the limit of 120 minutes. |
+| CI time | `.ci/run` passed in 23.4 minutes on a clean clone with an empty HOME on this 8-core machine, beside a layout run (lint and elab 41 s, `make test` 448 s, `make coverage` 11 s, `make formal` beside `make mutants` 887 s), against an aim of 30 minutes. It was not pinned to two processors on this version; the run of the version before passed in 32.4 minutes pinned to two (`taskset -c 0,1`), inside the limit of 120 minutes. |

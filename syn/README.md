@@ -601,8 +601,8 @@ These runs lay out the RTL of this version under the budgets of Constraints (900
 | `dl_mf_gd_row` | 1, on the RTL before its entry sum was reworked | 16,862 | 1,997.9 um2, 43.5% | -438.0 / -59,104.2, from `in_d` into the grid products | +1.6 (WC +69.9) | 5 | 111.1 to 128.9, 61.9 to 73.9 | 16,310 of 16,310, 0 | not signed off, and not laid out again because `make pnr-synth` still gives -385.3 |
 | `dl_mf_mac` | 1 | 11,828 | 1,405.5 um2, 58.0% | +597.2 / 0 | +10.3 (WC +23.5) | 343 | 107.7 to 143.3, 60.5 to 87.9 | 11,437 of 11,437, 0 | signed off, after one run that stopped at CTS on its port skew (75.6 ps against 20, now 80, with the operand registers in the block) |
 | `dl_las_pool` | 1 | 22,030 | 2,681.6 um2, 39.8% | -20.5 / -94.0 | +4.0 (WC +26.9) | 4 | 165.8 to 193.2, 94.9 to 113.2 | 20,981 of 20,981, 0 | not signed off, setup at WC |
-POOL2_ROW
-CMAC_ROW
+| `dl_las_pool` | 2, with `GPL_TIMING_DRIVEN=1` in the environment | 22,030 | 2,681.6 um2, 39.8% | -20.5 / -94.0 | +4.0 (WC +26.9) | 4 | 165.8 to 193.2, 94.9 to 113.2 | 20,981 of 20,981, 0 | not signed off, setup at WC. Every figure equals the first attempt, so the setting did not change the placement, and the pool keeps only +0.6 ps in `make pnr-synth` |
+| `dl_chan_cmac` | 1 | 28,382 | 3,316.8 um2, 41.4% | +613.0 / 0 | +19.3 (WC +20.9) | 240 | 136.2 to 161.4, 80.3 to 100.6 | 27,309 of 27,309, 0 | signed off |
 | `dl_regs` | 1, on the RTL before its overrun check was split per cell | 27,579 after global routing | 3,225.8 um2, 35.4% | -1,532.3 / -49,040.9 after global routing, from `rst_n` to `s_axil_wready`, and 442 more endpoints from `cell_dring_cons` at up to -129.8 | met after global routing | 2 | 226.7 to 260.0, 149.1 to 176.6 at CTS | stopped in detailed routing, 10,467 violations after the first pass at 8.8 GB | not signed off. The overrun check was then split per cell (`make pnr-synth` +53.0 to +132.3 ps), but the reset path stays (README, known issues) |
 
 
