@@ -812,7 +812,7 @@
     longint unsigned done = record[64+:32];
     int j = -1;
     logic [511:0] beat;
-    longint unsigned prb_count, symbols, layers, stride, llr, full = 0;
+    longint unsigned prb_count, symbols, full;
     foreach (jobs[i]) if (jobs[i].cell_index == cell_index && jobs[i].tag == record[32+:32]) j = i;
     if (j < 0 || !race_desc.exists(jobs[j].ring_addr)) begin
       error($sformatf("host.txt line %0d: record %0d of cell %0d matches no fetched descriptor", host_line, index,
@@ -822,26 +822,7 @@
     beat = race_desc[jobs[j].ring_addr];
     prb_count = beat[32+16+:9];
     symbols = beat[64+:4];
-    layers = beat[64+16+:5];
-    stride = beat[7*32+:32];
-    llr = longint'(beat[13*32+24+:8]) << 32 | beat[11*32+:32];
-    for (longint unsigned p = 0; p < prb_count; p++) begin
-      bit whole = 1;
-      for (longint unsigned l = 0; l < layers && whole; l++) begin
-        longint unsigned q = 2 + 2 * beat[3*32+2*l+:2];
-        for (longint unsigned s = 0; s < symbols && whole; s++) begin
-          longint unsigned first = llr + l * stride + (s * prb_count * 12 + p * 12) * q;
-          for (longint unsigned a = first; a < first + 12 * q; a++) begin
-            logic [63:0] good = u_mem.good_mask(a & ~64'h3F);
-            if (!good[a%64]) begin
-              whole = 0;
-              break;
-            end
-          end
-        end
-      end
-      if (whole) full++;
-    end
+    full = whole_tiles(beat);
     $display("NOTE %s: record %0d of cell %0d reports %0d REs done, %0d of %0d tiles fully written", case_name,
              index, cell_index, done, full, prb_count);
     if (done % (symbols * 12) != 0 || done / (symbols * 12) > full)
