@@ -20,7 +20,9 @@ pnr_signoff = $(call pnr_flow,$(1),$(2),$(3)) run RUN_SCRIPT=$(PNR_DIR)/signoff.
 # $(1) unit, $(2) design, $(3) config
 pnr_blocks = $(call pnr_flow,$(1),$(2),$(3)) -s print-BLOCKS | sed -n 's/^BLOCKS: //p'
 
-# Blocks first, then the unit. A block's own blocks come before it, and the
+# Blocks first, then the unit. A block that misses sign-off does not stop the
+# others or the unit, which are laid out against its abstract so that one run
+# gives every figure, but the unit then fails. A block's own blocks come before it, and the
 # flow looks for them under <block nickname>_<inner block>, which is linked to
 # the one layout of the inner block in the unit's folder. The block rules of
 # the flow write one timing model per corner but expect <block>_typ.lib, so
@@ -36,14 +38,24 @@ define pnr_unit
 	  done; \
 	  order="$$order $$block"; \
 	done; \
+	status=0; abstracts=1; \
 	for block in $$(echo $$order | tr ' ' '\n' | awk '!seen[$$0]++'); do \
 	  results=$(PNR_WORK)/$(1)/results/asap7/delos_$$block/base; \
-	  $(call pnr_flow,$(1),$$block,$(PNR_DIR)/$$block/config.mk) generate_abstract && \
-	  cp $$results/$${block}_WC.lib $$results/$${block}_typ.lib && \
-	  $(call pnr_signoff,$(1),$$block,$(PNR_DIR)/$$block/config.mk,delos_$$block) || exit 1; \
-	done
-	$(call pnr_flow,$(1),$(1),$(PNR_DIR)/config.mk) finish
-	$(call pnr_signoff,$(1),$(1),$(PNR_DIR)/config.mk,delos)
+	  if $(call pnr_flow,$(1),$$block,$(PNR_DIR)/$$block/config.mk) generate_abstract && \
+	    cp $$results/$${block}_WC.lib $$results/$${block}_typ.lib; then \
+	    $(call pnr_signoff,$(1),$$block,$(PNR_DIR)/$$block/config.mk,delos_$$block) || status=1; \
+	  else \
+	    echo "$$block: layout stopped before its abstract" > $(PNR_WORK)/$(1)/signoff_$$block.txt; \
+	    status=1; abstracts=0; \
+	  fi; \
+	done; \
+	if [ $$abstracts = 1 ] && $(call pnr_flow,$(1),$(1),$(PNR_DIR)/config.mk) finish; then \
+	  $(call pnr_signoff,$(1),$(1),$(PNR_DIR)/config.mk,delos) || status=1; \
+	else \
+	  echo "$(1): layout stopped before sign-off" > $(PNR_WORK)/$(1)/signoff_$(1).txt; \
+	  status=1; \
+	fi; \
+	exit $$status
 endef
 
 .PHONY: pnr pnr-synth $(addprefix pnr-,$(PNR_UNITS))

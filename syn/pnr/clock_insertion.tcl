@@ -1,21 +1,80 @@
 # Clock tree of clk per corner: earliest and latest sink, and arrival at a pin
 
-# Early and late arrival of the rising edge at every clock pin of a register,
-# RAM macro or hardened block, as a list of {pin early late}
+# Internal clock latency of every hardened block at one corner, as a dict of
+# {min max} by block name, from the clock tree paths of its timing model
+proc dl_block_latencies { scene } {
+  set latencies {}
+  if { ![info exists ::env(BLOCKS)] } {
+    return $latencies
+  }
+  foreach block $::env(BLOCKS) {
+    set path ""
+    foreach lib $::env(${scene}_LIB_FILES) {
+      if { [file tail $lib] eq "${block}_${scene}.lib" } {
+        set path $lib
+      }
+    }
+    if { $path eq "" } {
+      error "no timing model of $block at $scene in ${scene}_LIB_FILES"
+    }
+    set lib_file [open $path]
+    set text [read $lib_file]
+    close $lib_file
+    foreach which {min max} {
+      set values {}
+      foreach segment [lrange [split [string map [list "timing_type" \x01] $text] \x01] 1 end] {
+        if { ![regexp "^\\s*:\\s*\"?${which}_clock_tree_path" $segment] } {
+          continue
+        }
+        if { ![regexp {cell_rise[^\{]*\{[^\}]*?values\s*\(([^)]*)\)} $segment -> table] } {
+          error "$path: ${which}_clock_tree_path without a cell_rise table"
+        }
+        foreach number [regexp -all -inline {[-+]?[0-9]*\.?[0-9]+(?:[eE][-+]?[0-9]+)?} $table] {
+          lappend values [expr {double($number)}]
+        }
+      }
+      if { [llength $values] == 0 } {
+        error "$path: no ${which}_clock_tree_path of $block"
+      }
+      set sorted [lsort -real $values]
+      set $which [expr {$which eq "min" ? [lindex $sorted 0] : [lindex $sorted end]}]
+    }
+    dict set latencies $block [list $min $max]
+  }
+  return $latencies
+}
+
+# Early and late arrival of the rising edge at every sink of clk, as a list of
+# {pin early late block}
+#
+# The sinks are the clock pins of every register and RAM macro and the flops
+# inside every hardened block. CTS balances a block's clock pin by the clock
+# tree path of its timing model, so the pin itself sees the clock early, and
+# the block's sinks are taken at the pin's arrival plus that latency, the
+# least for the early and the most for the late arrival. Such an entry has
+# block 1 and cannot be a reference pin.
 #
 # report_clock_latency is not used here. It picks its extremes by the arrival
-# plus the internal clock latency of a hardened block (the clock tree path of
-# its timing model), but prints the arrival alone, so with blocks among the
-# sinks it reported a latest sink earlier than the earliest in dl_las.
+# plus the internal latency, but prints the arrival alone.
 proc dl_clock_arrivals { scene } {
+  set latencies [dl_block_latencies $scene]
   set arrivals {}
   foreach pin [all_registers -clock_pins] {
     sta::redirect_string_begin
     report_arrival $pin -scene $scene -digits 1
     set text [sta::redirect_string_end]
-    if { [regexp {\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late] } {
-      lappend arrivals [list [get_full_name $pin] $early $late]
+    if { ![regexp {\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late] } {
+      continue
     }
+    set master [get_property [get_cells -of_objects $pin] ref_name]
+    set block 0
+    if { [dict exists $latencies $master] } {
+      lassign [dict get $latencies $master] internal_min internal_max
+      set early [expr {$early + $internal_min}]
+      set late [expr {$late + $internal_max}]
+      set block 1
+    }
+    lappend arrivals [list [get_full_name $pin] $early $late $block]
   }
   if { [llength $arrivals] == 0 } {
     error "no sink latencies of clk at $scene"
@@ -71,8 +130,10 @@ proc dl_reference_sinks {} {
     set arrivals [dl_clock_arrivals $scene]
     dict set extreme $scene [dl_arrival_extremes $arrivals]
     foreach entry $arrivals {
-      lassign $entry pin early late
-      dict set table $pin $scene [list $early $late]
+      lassign $entry pin early late block
+      if { !$block } {
+        dict set table $pin $scene [list $early $late]
+      }
     }
   }
   set picks {}

@@ -105,49 +105,29 @@ endif
 # The macro placer found no balanced partition for the blocks and register
 # files of the dl_soft parent (MPL-0045), so they are placed in bands
 # (macro_bands.tcl).
-# Its clock tree then had 387 ps of skew at WC, so it takes the tree settings
-# of the dl_las parent (below).
 ifeq ($(DL_UNIT),dl_soft)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/macro_bands.tcl
 endif
 
-# Clock tree of the dl_dma parent
+# Clock tree of parents
 # CTS balances the clock pin of a hardened block by the block's internal clock
-# latency, so the pin of dl_dma_rd saw the clock 375 ps before the parent's
-# flops at WC, the port timing counted that as skew, and setup missed by
-# 251.2 ps after CTS with 11,452 hold buffers. Without insertion delays the
-# block's clock pin is balanced as a plain sink, and the block model's arcs
-# carry its internal latency.
-ifeq ($(DL_UNIT),dl_dma)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
-endif
-
-# Clock tree of the dl_las parent
-# The macro placer packed the 28 register files into one block with no rows
-# between them, so detailed placement moved the leaf buffers of their clock
-# tree up to 92 um away, and they saw the clock from 487 to 935 ps at WC
-# (skew 447 ps). With rows beside every register file (las_macros.tcl) the
-# skew at WC was 217 ps. A fanout limit of 4 during CTS (clock_fanout.tcl)
-# with macro clusters of at most 10 um across gave 149 ps, where the default
-# clusters of up to 171 um had put three lanes and the pool on one leaf
-# buffer. CTS still brought the lanes and the pool 50 ps ahead of the flops,
-# because it balances them by their internal clock latency, so one buffer in
-# front of the clock pin of each of them (clock_block_delay.tcl) leaves
-# 128 ps. One buffer in front of the whole macro tree gave 118 ps, but after
-# global routing its register files were the latest sinks, 19.5 ps after the
-# output reference, beyond the port tolerance. The pool's budget inputs
-# missed setup after CTS at a port skew of 160 ps and met it at 135 ps
-# (syn/README.md, Clock trees).
+# latency, so the pin sees the clock early and the block's own flops see it
+# with the parent's. The port timing takes the block's sinks at that later
+# arrival (clock_insertion.tcl). Where blocks and register files spread over
+# the die, the macro tree stops splitting at the default fanout limit of 15,
+# so a limit of 4 during CTS (clock_fanout.tcl) and macro clusters of at most
+# 10 um across keep it tight. In the dl_las parent the default clusters had
+# put three lanes and the pool on one leaf buffer 171 um across. The macro
+# placer also packed its 28 register files into one block with no rows
+# between them, so detailed placement moved their leaf buffers up to 92 um
+# away, and las_macros.tcl leaves rows beside every register file.
 ifeq ($(DL_UNIT),dl_las)
 export MACRO_PLACEMENT_TCL = $(DL_PNR_DIR)/las_macros.tcl
 endif
-# The same tree settings serve the other designs whose hardened blocks spread
-# over the die (dl_soft above, dl_chan_front in its own config).
-DL_BLOCK_TREE_DESIGNS = dl_las dl_soft dl_chan_front
+DL_BLOCK_TREE_DESIGNS = dl_las dl_soft dl_jobq dl_tile dl_mf dl_chan dl_chan_front dl_chan_result
 ifneq ($(filter $(DL_UNIT),$(DL_BLOCK_TREE_DESIGNS)),)
 export DL_CTS_FANOUT = 4
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_max_diameter 10
-export DL_CTS_BLOCK_DELAY = 1
 endif
 
 # Power grid

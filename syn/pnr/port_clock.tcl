@@ -13,7 +13,6 @@
 source [file join [file dirname [info script]] repair_hold.tcl]
 source [file join [file dirname [info script]] clock_insertion.tcl]
 source [file join [file dirname [info script]] clock_fanout.tcl]
-source [file join [file dirname [info script]] clock_block_delay.tcl]
 
 # The stage reads the SDC that placement wrote, which keeps no procs, so the
 # port delays are taken from the source of the one SDC.
