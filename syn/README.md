@@ -298,7 +298,7 @@ The budgets give three rules for the RTL:
 
 Inputs are driven by `BUFx2_ASAP7_75t_R` and outputs drive 4 fF.
 
-In `make synth` every clock is ideal, so the ports are timed against the edge of `clk` itself. A layout run propagates the clock through the partition's own tree, and a port timed against the ideal edge would then see every flop one insertion delay late: hold at the inputs pessimistic and setup optimistic by the whole insertion, and the outputs the other way round. On the chip the neighbour launches and captures from a tree that the top balances with this one. After CTS, `syn/pnr/port_clock.tcl` therefore times every data port against the partition's own tree (`dl_port_delays` in `constraints.sdc`). Every input delay counts from the clock at the earliest sink of the tree and every output delay from the latest, through `-reference_pin`, so each corner sees its own tree. The earliest sinks of WC and BC are often different flops, each more than the tolerance off the extreme of the other corner (`dl_chan_ldl` had 21.7 ps), so the reference is the sink whose arrival lies nearest the extreme at both corners, found in one scan of the sink arrivals per corner. The sinks are the clock pins of every flop, RAM macro and hardened block, each taken at its own arrival, so the internal clock latency of a block is not added. CTS, though, balances a block's clock pin by that latency, so in a parent the block pins come early, and the parent pays for it twice: as skew on the maximum delays, and as hold pessimism on the inputs that reach its own flops, whose minimum delay counts from the early block pin (Clock trees). The budgets keep their meaning against the neighbour's sink: hold at an input counts from the earliest tree and hold at an output from the latest, and the maximum delays grow by the partition's skew, the largest spread of its tree within one corner, so that setup at an input counts from the latest sink and setup at an output from the earliest. Neither check is then easier than against a balanced neighbour.
+In `make synth` every clock is ideal, so the ports are timed against the edge of `clk` itself. A layout run propagates the clock through the partition's own tree, and a port timed against the ideal edge would then see every flop one insertion delay late: hold at the inputs pessimistic and setup optimistic by the whole insertion, and the outputs the other way round. On the chip the neighbour launches and captures from a tree that the top balances with this one. After CTS, `syn/pnr/port_clock.tcl` therefore times every data port against the partition's own tree (`dl_port_delays` in `constraints.sdc`). Every input delay counts from the clock at the earliest sink of the tree and every output delay from the latest, through `-reference_pin`, so each corner sees its own tree. The earliest sinks of WC and BC are often different flops, each more than the tolerance off the extreme of the other corner (`dl_chan_ldl` had 21.7 ps), so the reference is the sink whose arrival lies nearest the extreme at both corners, found in one scan of the sink arrivals per corner. The sinks are the clock pins of every flop and RAM macro, each at its own arrival, and the flops inside every hardened block. CTS balances a block's clock pin by the clock tree path of the block's timing model (its internal latency), so the pin sees the clock that much early and the block's own flops see it with the parent's. `syn/pnr/clock_insertion.tcl` therefore takes a block's sinks at the arrival at its pin plus that latency, the least of the model for the earliest sink and the most for the latest, and picks the reference pins among the parent's own flops and macros, because a block pin is not where its flops see the clock. For example, a `dl_las_lane` pin that sees the clock at 430 ps at WC with a clock tree path of 110 to 132 ps counts as sinks from 540 to 562 ps. The budgets keep their meaning against the neighbour's sink: hold at an input counts from the earliest tree and hold at an output from the latest, and the maximum delays grow by the partition's skew, the largest spread of its tree within one corner, so that setup at an input counts from the latest sink and setup at an output from the earliest. Neither check is then easier than against a balanced neighbour.
 
 | Ports after CTS | Reference pin | Maximum delay | Minimum delay |
 |---|---|---|---|
