@@ -78,8 +78,10 @@ export VERILOG_DEFINES += -D DL_RAM_FLOP_BITS=256
 # A unit with many ports needs a longer die edge than its cells give at 40%,
 # because the pins sit on the edge at the M4 and M5 track pitch (dl_regs has
 # 3,692 ports and 3,432 pin positions at 40%).
+# dl_cmpl has 3,267 pins, which at 35% needed a perimeter of 314 um on a die
+# of 280 um (PPL-0024).
 DL_UTIL_dl_regs = 30
-DL_UTIL_dl_cmpl = 35
+DL_UTIL_dl_cmpl = 25
 # dl_dma_rd has 1,350 pins, most of them the 512-bit read data in and out.
 # At 40% its detailed routing grew to 12.1 GB with 13,539 violations left in
 # the first pass, so its die is grown like that of dl_regs.
