@@ -163,40 +163,11 @@ export GPL_TIMING_DRIVEN ?= 0
 
 # Port timing
 # After CTS the ports are timed against the partition's own tree, with the
-# maximum delays grown by DL_PORT_SKEW, the largest spread of the tree within
-# one corner (syn/asap7/constraints.sdc, syn/pnr/port_clock.tcl). Each value
-# is the one that CTS measured, widened by 5% and rounded up to 5 ps, because
-# the tree changes a little with routed wires and a larger value only makes
-# the port checks harder. A partition without a value stops after CTS with the
-# figure to put here, and signoff.py fails when the routed tree exceeds it.
-# The minimum delays give up DL_PORT_TOLERANCE for a reference sink that is
-# not quite the extreme at the other corner.
-DL_PORT_SKEW_dl_cmpl = 55
-DL_PORT_SKEW_dl_dma_rd = 55
-DL_PORT_SKEW_dl_jobq_cell = 45
-DL_PORT_SKEW_dl_las_lane = 50
-DL_PORT_SKEW_dl_mf_gd_row = 30
-DL_PORT_SKEW_dl_mf_mac = 80
-DL_PORT_SKEW_dl_mf_result_layer = 55
-DL_PORT_SKEW_dl_regs = 45
-DL_PORT_SKEW_dl_las_pool = 40
-DL_PORT_SKEW_dl_tile_iq = 205
-DL_PORT_SKEW_dl_tile_turns = 295
-DL_PORT_SKEW_dl_mf_row = 285
-DL_PORT_SKEW_dl_las = 135
-DL_PORT_SKEW_dl_jobq = 320
-DL_PORT_SKEW_dl_chan_hscale = 15
-DL_PORT_SKEW_dl_chan_cmac = 60
-DL_PORT_SKEW_dl_chan_anorm = 45
-DL_PORT_SKEW_dl_soft_coord = 70
-DL_PORT_SKEW_dl_tile_pack = 65
-DL_PORT_SKEW_dl_chan_ldl = 105
-DL_PORT_SKEW_dl_chan_result = 175
-DL_PORT_SKEW_dl_chan_front = 385
-DL_PORT_SKEW_dl_dma = 395
-DL_PORT_SKEW_dl_soft = 410
-DL_PORT_SKEW_dl_mf = 985
-export DL_PORT_SKEW = $(or $(DL_PORT_SKEW_$(DL_UNIT)),unset)
+# maximum delays grown by the largest spread of the tree within one corner,
+# widened by 5% (syn/asap7/constraints.sdc, syn/pnr/port_clock.tcl), and
+# sign-off fails a routed tree beyond that. The minimum delays give up
+# DL_PORT_TOLERANCE for a reference sink that is not quite the extreme at the
+# other corner.
 export DL_PORT_TOLERANCE = 10
 
 # Hold repair

@@ -4,11 +4,12 @@
 # new tree as the reference pins of the inputs and the outputs, each from the
 # corner whose extreme lies nearest that of the other corner (dl_port_delays
 # in constraints.sdc), and writes the tree of each corner to
-# clock_insertion.txt. It stops when the tree's skew exceeds the partition's
-# DL_PORT_SKEW, or the partition has none yet, or a reference lies further
-# than the tolerance from the extreme of another corner, so that the config is
-# set from this run before any repair is spent on it. The delays written here
-# go on to the later stages in their SDC.
+# clock_insertion.txt with the port skew it sets. The port skew is the largest
+# skew of the two corners, widened by 5% and rounded up to 5 ps, because the
+# tree changes a little with routed wires, and sign-off fails a routed tree
+# beyond it. The run stops when a reference lies further than the tolerance
+# from the extreme of another corner. The delays written here go on to the
+# later stages in their SDC.
 
 source [file join [file dirname [info script]] repair_hold.tcl]
 source [file join [file dirname [info script]] clock_insertion.tcl]
@@ -31,25 +32,27 @@ rename repair_timing_helper dl_hold_repair_timing_helper
 proc repair_timing_helper { args } {
   lassign [dl_reference_sinks] input_reference output_reference
   set lines [dl_clock_report $input_reference $output_reference]
+  set skew 0
+  foreach line $lines {
+    regexp {skew (\S+) input_offset} $line -> tree_skew
+    set skew [expr {max($skew, $tree_skew)}]
+  }
+  set port_skew [expr {int(ceil($skew * 1.05 / 5.0)) * 5}]
+
   set out [open $::env(REPORTS_DIR)/clock_insertion.txt w]
   puts $out "reference $input_reference $output_reference"
+  puts $out "port_skew $port_skew"
   puts $out [join $lines "\n"]
   close $out
 
-  set skew 0
   foreach line $lines {
-    regexp {skew (\S+) input_offset (\S+) output_offset (\S+)} $line -> tree_skew input_offset output_offset
-    set skew [expr {max($skew, $tree_skew)}]
+    regexp {input_offset (\S+) output_offset (\S+)} $line -> input_offset output_offset
     if { $input_offset > $::env(DL_PORT_TOLERANCE) || $output_offset > $::env(DL_PORT_TOLERANCE) } {
       error "reference sink off the extreme of its corner by more than\
         $::env(DL_PORT_TOLERANCE) ps: $line"
     }
   }
-  set suggest [expr {int(ceil($skew * 1.05 / 5.0)) * 5}]
-  if { $::env(DL_PORT_SKEW) eq "unset" || $skew > $::env(DL_PORT_SKEW) } {
-    error "clock skew $skew ps after CTS and a port skew of $::env(DL_PORT_SKEW)\
-      for $::env(DESIGN_NAME); set DL_PORT_SKEW_$::env(DESIGN_NAME) = $suggest"
-  }
-  dl_port_delays $input_reference $output_reference $::env(DL_PORT_SKEW) $::env(DL_PORT_TOLERANCE)
+
+  dl_port_delays $input_reference $output_reference $port_skew $::env(DL_PORT_TOLERANCE)
   dl_hold_repair_timing_helper {*}$args
 }

@@ -83,7 +83,7 @@ def main():
         if corner not in trees:
             fail(f"{sta_path}: no clock tree figures at {corner}")
     if port_skew is None:
-        fail(f"{sta_path}: no port skew (DL_PORT_SKEW unset)")
+        fail(f"{sta_path}: no port skew")
     if hold_buffers is None:
         fail(f"{sta_path}: no hold buffer count")
     for corner in CORNERS:

@@ -44,10 +44,13 @@ puts $out "nets $nets routed $routed"
 # The reference sinks are those that CTS chose, and the final SDC must still
 # time the ports against them.
 set ref_file [open $::env(REPORTS_DIR)/clock_insertion.txt]
-set ref_line [gets $ref_file]
+set ref_text [read $ref_file]
 close $ref_file
-if { ![regexp {^reference (\S+) (\S+)$} $ref_line -> input_reference output_reference] } {
+if { ![regexp -line {^reference (\S+) (\S+)$} $ref_text -> input_reference output_reference] } {
   error "no reference sinks in clock_insertion.txt"
+}
+if { ![regexp -line {^port_skew ([0-9]+)$} $ref_text -> port_skew] } {
+  error "no port skew in clock_insertion.txt"
 }
 set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]
 set sdc [read $sdc_file]
@@ -58,7 +61,7 @@ if { [regexp -all -- {-reference_pin} $sdc] < 4 } {
 foreach line [dl_clock_report $input_reference $output_reference] {
   puts $out $line
 }
-puts $out "port_skew $::env(DL_PORT_SKEW) tolerance $::env(DL_PORT_TOLERANCE)"
+puts $out "port_skew $port_skew tolerance $::env(DL_PORT_TOLERANCE)"
 
 # Hold buffers of the resizer
 set hold 0

@@ -305,7 +305,7 @@ In `make synth` every clock is ideal, so the ports are timed against the edge of
 | Inputs | the sink nearest the earliest at WC and BC | 2,100 ps + skew | 50 ps - tolerance |
 | Outputs | the sink nearest the latest at WC and BC | 2,100 ps + skew | -50 ps - tolerance |
 
-The skew is kept per partition in `syn/pnr/config.mk` (`DL_PORT_SKEW_<design>`). It is the figure that CTS measured, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at one corner. A partition without a skew, or whose tree after CTS exceeds it or strays from its reference sinks by more than the tolerance, stops there with the measured figures, which `clock_insertion.txt` in its reports keeps. `syn/pnr/signoff.py` applies the same tests to the routed tree and fails the run on either.
+The skew is the one that CTS measures in the run, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed, and `clock_insertion.txt` in the partition's reports keeps it with the tree of each corner. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at one corner. A partition whose reference sinks stray from the extremes by more than the tolerance stops after CTS. `syn/pnr/signoff.py` fails a routed tree whose skew exceeds the port skew set at CTS or whose reference sinks stray beyond the tolerance.
 
 A virtual clock with a fixed early and late latency was tried first. The flow reads one SDC for both corners, so one range had to run from the earliest sink at BC to the latest at WC, and the BC tree is about half the WC tree. Hold at the inputs at WC and at the outputs at BC then became pessimistic by about the difference of the two trees: `dl_jobq_cell` needed 5,254 hold buffers at CTS where the ideal edge had needed 3,544, and `dl_las_lane` missed hold at BC by 17.4 ps after routing. The reference pins follow each corner's own tree instead.
 
