@@ -78,9 +78,16 @@ pnr-synth:
 	  bash $(PNR_DIR)/synth_partition.sh $(PNR_WORK)/$(UNIT) $${entry%%:*} $${entry#*:} $(PNR_CORES) || status=1; \
 	done; exit $$status
 
+# Every unit, then the gate-level checks of the reduced netlist, which a
+# release passes with its layouts. UNIT= runs the layout of one unit alone.
 pnr:
 	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	if [ -z "$(UNIT)" ]; then \
+	  $(MAKE) --no-print-directory netlist-synth && \
+	  $(MAKE) --no-print-directory netlist-sim && \
+	  $(MAKE) --no-print-directory netlist-reset || { echo "netlist checks: FAIL"; status=1; }; \
+	fi; \
 	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
 	  cat $(PNR_WORK)/$$unit/signoff_*.txt 2>/dev/null || echo "$$unit: no sign-off figures"; done; \
 	exit $$status
