@@ -37,7 +37,7 @@ def builder(fn):
 
 TIMED_ACTIONS = ('first_reads', 'w1c_race', 'irq_follow', 'write_apart', 'write_read_other', 'read_held', 'abort_at', 'doorbells', 'c3_deadline', 'deadline_check',
                  'deadline_summary', 'park_progress', 'kill_latency', 'await_state', 'c3_bound', 'record_age',
-                 'event_gap', 'abort_after')
+                 'event_gap', 'abort_after', 'pattern', 'first_wait', 'w_pace', 'fetched_by_write', 'fetch_gap')
 
 
 def format_timed(a):
@@ -3009,6 +3009,198 @@ def record_wait_next_job():
     assert comp.iters == 48 and comp.degraded == 0, (comp.iters, comp.degraded)
     comp = c.record_at(1, 2)[1][4]
     assert comp.degraded > 0, comp.degraded
+    c.check_counters()
+    return c
+
+
+# Completion ring reservations against CRING_CONS writes
+
+RESERVE_OFFSETS = range(0, 48)
+
+
+@builder
+def cring_cons_reserve():
+    c = TimedCase('cring_cons_reserve', 'reduced', 'with reads and writes answered at once, cell 0 runs rounds '
+                  'of three small mmse jobs X, Y and Z into a 4-entry completion ring that holds two unconsumed '
+                  'records, so that Y reserves the last free entry; the read of X is held and released so that a '
+                  'CRING_CONS write consuming one record takes effect %d to %d edges after its beat, one offset per '
+                  'round, which passes the cycle Y reserves its entry and the cycles either side (the last round '
+                  'checks that the write came no earlier than the read of Y); because Y finds a free entry with '
+                  'or without the write, its read must follow the beat of X by the same edges in every round, Z '
+                  'must then run and the fourth descriptor must wait with the ring full, so no record is lost or '
+                  'written over an unconsumed entry' % (RESERVE_OFFSETS[0], RESERVE_OFFSETS[-1]), timeout=1000000)
+    count = 3 * len(RESERVE_OFFSETS) + 3
+    cs = c.add_cell(0, 0x4E_0000_0000, MIB, dring_size=256, cring_size=4)
+    jd = tiny_job(1700)
+    first = None
+    for i in range(count):
+        inputs = {} if first is None else dict(iq=first.iq, h=first.h, noise=first.noise)
+        d = c.add_job(0, jd, images=first is None, mode=0, cap=1, budget=0, slot=900, tag=0x5C000000 + i, **inputs)
+        first = first or d
+    c.start()
+    c.act('memlat', 0, 0, 100, 100)
+
+    def entry(index):
+        return cs.dring_base + BEAT * index
+
+    # Two records unconsumed and the fetch of X held, its entry reserved
+    c.doorbell(0, 2)
+    c.poll(cell_reg(0, tlm.C_CRING_PROD), 2)
+    c.act('hold', entry(2), entry(2) + BEAT - 1)
+    c.doorbell(0, 3)
+
+    # The model runs X at once, so the ring as the block sees it is followed here
+    x = 2
+    prod = 2
+    for offset in RESERVE_OFFSETS:
+        last = offset == RESERVE_OFFSETS[-1]
+        if not last:
+            c.act('hold', entry(x + 3), entry(x + 3) + BEAT - 1)
+        c.doorbell(0, x + 4)
+        cons = (prod - 1) % 8
+        c.act('write_at_beat', entry(x), offset, cell_reg(0, tlm.C_CRING_CONS), cons)
+        c.block.write(cell_reg(0, tlm.C_CRING_CONS), cons)
+        c.act('fetch_gap', 0, x + 1)
+        if last:
+            c.act('fetched_by_write', 0, x + 1)
+        assert c.block.read(cell_reg(0, tlm.C_CRING_PROD)) == (prod + 3) % 8
+        c.poll(cell_reg(0, tlm.C_CRING_PROD), (prod + 3) % 8, limit=20000)
+        c.wait(64)
+        for off in (tlm.C_STATUS, tlm.C_DRING_CONS, tlm.C_CRING_PROD, tlm.C_CRING_CONS):
+            c.read(cell_reg(0, off))
+
+        # Leaving two records unconsumed lets the fourth descriptor reserve, and it becomes the next X
+        prod = (prod + 3) % 8
+        c.write(cell_reg(0, tlm.C_CRING_CONS), (prod - 2) % 8)
+        x += 3
+    c.write(cell_reg(0, tlm.C_CRING_CONS), prod)
+    c.poll(cell_reg(0, tlm.C_CRING_PROD), (prod + 1) % 8, limit=20000)
+    c.write(cell_reg(0, tlm.C_CRING_CONS), (prod + 1) % 8)
+    c.write(cell_reg(0, tlm.C_IRQ_STATUS), 7)
+    assert len(c.block.records) == count
+    c.check_counters()
+    return c
+
+
+# Write and read channels under fixed ready and valid patterns
+
+def page_job(c, cell, seed, qm=(3, 2, 3, 1), prb_count=16, symbols=4, **fields):
+    """A 16x4 mmse job whose LLR and SINR buffers start three beats and one beat below a 4 KiB boundary,
+    so that rows of every layer cross pages at different beats."""
+    cs = c.cells[cell]
+    jd = gen.make_job(seed, streams=16, layers=4, qm=list(qm), prb_count=prb_count, symbols=symbols, snr_db=12)
+    stride = symbols * prb_count * 12 * 2 * (1 + max(qm))
+    llr = cs.alloc(4 * stride + 8192, align=4096) + 4096 - 3 * BEAT
+    sinr = cs.alloc(32 * prb_count + 8192, align=4096) + 4096 - BEAT
+    return c.add_job(cell, jd, mode=0, cap=1, budget=0, llr=llr, llr_stride=stride, sinr=sinr, **fields)
+
+
+# Phases of wr_backpressure: name, memory actions, whether cell 1 runs beside
+WRITE_PHASES = (
+    ('first W beat of every burst held 40 cycles', (('first_wait', 'w', 40),), True),
+    ('W ready every other cycle', (('first_wait', 'w', 0), ('pattern', 'w', 1, 1)), True),
+    ('W ready 40 cycles in 440 while AW is always ready', (('pattern', 'w', 40, 400),), False),
+    ('AW ready 1 cycle in 101 while W is always ready', (('pattern', 'w', 1, 0), ('pattern', 'aw', 1, 100)), False),
+)
+
+
+@builder
+def wr_backpressure():
+    c = TimedCase('wr_backpressure', 'reduced', 'with reads answered at once, 16x4 mmse jobs of 16 PRBs and 4 '
+                  'symbols whose LLR and SINR buffers cross 4 KiB boundaries write under: %s; every LLR and SINR byte '
+                  'and every record must match, with bursts inside 4 KiB pages and W beats after their AW in AW order'
+                  % '; '.join(p[0] for p in WRITE_PHASES))
+    c.add_cell(0, 0x4E_1000_0000, 2 * MIB)
+    c.add_cell(1, 0x4E_2000_0000, 2 * MIB)
+    for i, (_, _, beside) in enumerate(WRITE_PHASES):
+        page_job(c, 0, 1710 + i, slot=910, tag=0x5C100000 + i)
+        if beside:
+            page_job(c, 1, 1720 + i, qm=(1, 3, 0, 2), prb_count=8, slot=911, tag=0x5C110000 + i)
+    c.start()
+    c.act('memlat', 0, 0, 100, 100)
+    beside_count = 0
+    for i, (_, actions, beside) in enumerate(WRITE_PHASES):
+        for a in actions:
+            c.act(*a)
+        c.doorbell(0, i + 1)
+        if beside:
+            beside_count += 1
+            c.doorbell(1, beside_count)
+            c.service(1, 1)
+        c.service(0, 1)
+    c.check_counters()
+    return c
+
+
+# Beats per 1000 cycles of LLR and SINR bursts with every ready and valid high, as measured on the
+# design when the case was written. No write rate is specified, so the case guards against a fall.
+PACE_IN_BURST = 781
+PACE_OPEN = 701
+
+
+@builder
+def wr_bstall_pace():
+    c = TimedCase('wr_bstall_pace', 'reduced', 'write responses of 16x4 mmse jobs with page-crossing LLR and SINR '
+                  'buffers held for 1,500 cycles and then let out 1 cycle in 61, so that the eight write IDs fill; '
+                  'then, with AW and W always ready and reads and responses answered at once, the W pace of LLR and '
+                  'SINR bursts must be at least %d beats per 1000 cycles from first to last beat of a burst and %d '
+                  'per 1000 cycles in which a burst has its AW taken and beats left, as measured on the design, '
+                  'because Delos-MIMO interface gives no write rate' % (PACE_IN_BURST, PACE_OPEN))
+    c.add_cell(0, 0x4E_3000_0000, 2 * MIB)
+    c.add_cell(1, 0x4E_4000_0000, 2 * MIB)
+    for i in range(2):
+        page_job(c, 0, 1730 + i, slot=920, tag=0x5C200000 + i)
+        page_job(c, 1, 1735 + i, qm=(2, 2, 1, 0), prb_count=8, slot=921, tag=0x5C210000 + i)
+    c.start()
+    c.act('memlat', 0, 0, 100, 100)
+    c.act('stall', 'b', 1500)
+    c.act('pattern', 'b', 1, 60)
+    c.doorbell(0, 1)
+    c.doorbell(1, 1)
+    c.service(0, 1)
+    c.service(1, 1)
+
+    c.act('pattern', 'b', 1, 0)
+    c.act('w_pace', 'start')
+    c.doorbell(0, 2)
+    c.doorbell(1, 2)
+    c.service(0, 1)
+    c.service(1, 1)
+    c.act('w_pace', PACE_IN_BURST, PACE_OPEN)
+    c.check_counters()
+    return c
+
+
+# Phases of rd_gaps: name and memory actions
+READ_PHASES = (
+    ('every AR, descriptor fetches included, held 50 cycles before its handshake', (('first_wait', 'ar', 50),)),
+    ('AR ready and R valid every other cycle', (('first_wait', 'ar', 0), ('pattern', 'ar', 1, 1),
+                                                ('pattern', 'r', 1, 1))),
+    ('one R beat in 25 cycles with AR always ready', (('pattern', 'ar', 1, 0), ('pattern', 'r', 1, 24))),
+    ('AR ready 1 cycle in 120 with R beats at once', (('pattern', 'r', 1, 0), ('pattern', 'ar', 1, 119))),
+)
+
+
+@builder
+def rd_gaps():
+    c = TimedCase('rd_gaps', 'reduced', 'with writes answered at once, cells 0 to 2 ring small 16x4 mmse and las '
+                  'jobs together in each phase: %s; every LLR, SINR and record must match' %
+                  '; '.join(p[0] for p in READ_PHASES))
+    for cell in range(3):
+        c.add_cell(cell, 0x4E_5000_0000 + cell * 0x1000_0000, 2 * MIB)
+    for i in range(len(READ_PHASES)):
+        for cell in range(3):
+            jd = mid_job(1740 + 4 * i + cell, prb_count=2 + cell, symbols=2 + i % 2)
+            c.add_job(cell, jd, mode=cell & 1, cap=8, budget=10 ** 6, slot=930 + cell, tag=0x5C300000 + 16 * i + cell)
+    c.start()
+    c.act('memlat', 0, 0, 100, 100)
+    for i, (_, actions) in enumerate(READ_PHASES):
+        for a in actions:
+            c.act(*a)
+        for cell in range(3):
+            c.doorbell(cell, i + 1)
+        for cell in range(3):
+            c.service(cell, 1)
     c.check_counters()
     return c
 

@@ -142,6 +142,23 @@ module axi_mem #(
   // mean cycles between random stalls of one channel, 0 for none
   int unsigned stall_gap;
 
+  // Periodic patterns on AR, AW, W ready and R, B valid (index as in PATTERN_NAMES): HIGH cycles
+  // let through, then LOW cycles held off, from the cycle after the pattern is set. LOW 0 is off.
+  localparam string PATTERN_NAMES[5] = '{"ar", "aw", "w", "r", "b"};
+  int unsigned pattern_high[5];
+  int unsigned pattern_low[5];
+  longint unsigned pattern_start[5];
+
+  // Ready waits: an AR or AW, or the first W beat of a burst, sees its ready only once it has
+  // been presented for this many cycles (0 for none)
+  int unsigned ar_first_wait;
+  int unsigned aw_first_wait;
+  int unsigned w_first_wait;
+  int unsigned ar_waited;
+  int unsigned aw_waited;
+  int unsigned w_waited;
+  int unsigned w_burst_beats;
+
   // open transactions
   read_burst_t read_q[$];
   write_burst_t write_q[$];
@@ -173,6 +190,18 @@ module axi_mem #(
     void'($value$plusargs("MEM_STALL_GAP=%d", stall_gap));
     read_error_nth = 0;
     cycle = 0;
+    foreach (pattern_low[i]) begin
+      pattern_high[i] = 1;
+      pattern_low[i] = 0;
+      pattern_start[i] = 0;
+    end
+    ar_first_wait = 0;
+    aw_first_wait = 0;
+    w_first_wait = 0;
+    ar_waited = 0;
+    aw_waited = 0;
+    w_waited = 0;
+    w_burst_beats = 0;
     ar_stall_until = 0;
     aw_stall_until = 0;
     w_stall_until = 0;
@@ -257,6 +286,33 @@ module axi_mem #(
       endcase
     end
     return 1;
+  endfunction
+
+  function automatic bit set_pattern(string channel, int unsigned high, int unsigned low);
+    foreach (PATTERN_NAMES[i])
+      if (PATTERN_NAMES[i] == channel) begin
+        pattern_high[i] = high;
+        pattern_low[i] = low;
+        pattern_start[i] = cycle + 1;
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  function automatic bit set_first_wait(string channel, int unsigned cycles);
+    case (channel)
+      "ar": ar_first_wait = cycles;
+      "aw": aw_first_wait = cycles;
+      "w": w_first_wait = cycles;
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // Whether the pattern of a channel lets it through in the given cycle
+  function automatic bit pattern_open(int channel, longint unsigned at);
+    if (pattern_low[channel] == 0 || at < pattern_start[channel]) return 1;
+    return (at - pattern_start[channel]) % (pattern_high[channel] + pattern_low[channel]) < pattern_high[channel];
   endfunction
 
   function automatic void arm_read_error_nth(int unsigned nth, logic [1:0] kind);
@@ -454,6 +510,10 @@ module axi_mem #(
       wbeat_q.delete();
       bresp_q.delete();
       read_presented = 0;
+      ar_waited = 0;
+      aw_waited = 0;
+      w_waited = 0;
+      w_burst_beats = 0;
       awready <= 1'b0;
       wready  <= 1'b0;
       arready <= 1'b0;
@@ -532,7 +592,7 @@ module axi_mem #(
         automatic int eligible[$];
         foreach (read_q[i])
           if (!read_q[i].held && read_q[i].due <= cycle && first_of_id(read_q[i].id, i)) eligible.push_back(i);
-        if (eligible.size() != 0 && chance(valid_percent) && cycle >= r_stall_until) begin
+        if (eligible.size() != 0 && chance(valid_percent) && cycle >= r_stall_until && pattern_open(3, cycle + 1)) begin
           automatic int i = eligible[$urandom_range(eligible.size() - 1, 0)];
           automatic int unsigned k = read_q[i].next_beat;
           current_read = read_q[i].serial;
@@ -590,7 +650,7 @@ module axi_mem #(
         if (bresp[1]) error_responses++;
         if (presented_released && !hold_delivered.exists(presented_key)) hold_delivered[presented_key] = cycle;
       end
-      if ((!bvalid || bready) && cycle >= b_stall_until) begin
+      if ((!bvalid || bready) && cycle >= b_stall_until && pattern_open(4, cycle + 1)) begin
         automatic int eligible[$];
         automatic int first_released = -1;
         foreach (bresp_q[i])
@@ -623,10 +683,19 @@ module axi_mem #(
         endcase
       end
 
+      // Cycles each request has waited for its ready, the W wait counted on a burst's first beat only
+      if (wvalid && wready) w_burst_beats = wlast ? 0 : w_burst_beats + 1;
+      ar_waited = (arvalid && !arready) ? ar_waited + 1 : 0;
+      aw_waited = (awvalid && !awready) ? aw_waited + 1 : 0;
+      w_waited  = (wvalid && !wready && w_burst_beats == 0) ? w_waited + 1 : 0;
+
       // Ready gaps are drawn fresh every cycle; W is buffered ahead of AW up to 64 beats.
-      awready <= chance(ready_percent) && cycle + 1 >= aw_stall_until;
-      arready <= chance(ready_percent) && cycle + 1 >= ar_stall_until;
-      wready  <= chance(ready_percent) && (wbeat_q.size() < 64) && cycle + 1 >= w_stall_until;
+      awready <= chance(ready_percent) && cycle + 1 >= aw_stall_until && pattern_open(1, cycle + 1) &&
+          aw_waited >= aw_first_wait;
+      arready <= chance(ready_percent) && cycle + 1 >= ar_stall_until && pattern_open(0, cycle + 1) &&
+          ar_waited >= ar_first_wait;
+      wready  <= chance(ready_percent) && (wbeat_q.size() < 64) && cycle + 1 >= w_stall_until &&
+          pattern_open(2, cycle + 1) && (w_burst_beats != 0 || w_waited >= w_first_wait);
     end
   end
 

@@ -23,6 +23,11 @@
   bit race_frozen[longint unsigned];
   longint unsigned race_written_at[longint unsigned];
 
+  // Edge at which each descriptor read was first presented, by ring address, and the edge the
+  // last write_at_beat write took effect
+  longint unsigned desc_ar_at[longint unsigned];
+  longint unsigned beat_write_applied = 0;
+
   // First descriptor and H reads of each cell since its last doorbell
   longint unsigned desc_read_at[8];
   longint unsigned h_read_at[8];
@@ -101,6 +106,9 @@
               inside_span(m_axi_araddr, m_axi_araddr, jobs[i].in_base[1], jobs[i].in_len[1]))
             h_read_at[jobs[i].cell_index] <= cycle;
         end
+        for (int c = 0; c < 8; c++)
+          if (ring_set[c] && m_axi_araddr >= dring_base[c] && m_axi_araddr < dring_base[c] + 64 * dring_size[c])
+            desc_ar_at[m_axi_araddr] = race_ar_waiting ? race_ar_since : cycle;
         for (int c = 0; c < 8; c++)
           if (ring_set[c] && desc_read_at[c] == 0 && m_axi_araddr >= dring_base[c] &&
               m_axi_araddr < dring_base[c] + 64 * dring_size[c])
@@ -1316,6 +1324,7 @@
     while (u_mem.first_taken == 0 && cycle - start < 1000) @(negedge clk);
 
     applied = seen - 1;
+    beat_write_applied = applied;
     if (u_mem.first_taken == 0)
       error($sformatf("host.txt line %0d: released read at %010h not taken by cycle %0d", host_line, base, cycle));
     else if (applied != u_mem.first_taken + offset)
@@ -1408,6 +1417,54 @@
     if (age < low || age > high)
       error($sformatf("host.txt line %0d: record %0d of cell %0d reports age %0d, not %0d to %0d", host_line, index,
                       cell_index, age, low, high));
+  endtask
+
+  // Waits for the read of a descriptor presented after the beat of the last write_at_beat
+  task automatic await_desc_read(int cell_index, int unsigned index, output bit seen, output longint unsigned at);
+    longint unsigned addr = ring_entry(cell_index, index);
+    longint unsigned start = cycle;
+    while (!(desc_ar_at.exists(addr) && desc_ar_at[addr] > u_mem.first_taken) && cycle - start < 20_000)
+      @(negedge clk);
+    seen = desc_ar_at.exists(addr) && desc_ar_at[addr] > u_mem.first_taken;
+    at = seen ? desc_ar_at[addr] : 0;
+    if (!seen)
+      error($sformatf("host.txt line %0d: descriptor %0d of cell %0d at %010h not read within 20000 cycles",
+                      host_line, index, cell_index, addr));
+  endtask
+
+  // The read must have been presented no later than the last write_at_beat write, so that a
+  // sweep of that write has reached past the fetch
+  task automatic fetched_by_write(int cell_index, int unsigned index);
+    bit seen;
+    longint unsigned at;
+    await_desc_read(cell_index, index, seen, at);
+    if (!seen) return;
+    if (at > beat_write_applied)
+      error($sformatf("host.txt line %0d: descriptor %0d of cell %0d read at edge %0d, after the write at edge %0d",
+                      host_line, index, cell_index, at, beat_write_applied));
+    else
+      $display("NOTE %s: descriptor %0d of cell %0d read at edge %0d, write applied at edge %0d", case_name, index,
+               cell_index, at, beat_write_applied);
+  endtask
+
+  // Edges from the beat of the last write_at_beat to the read of a descriptor, which must be the
+  // same for every fetch_gap of the case
+  longint unsigned fetch_gap_first = 0;
+  bit fetch_gap_seen = 0;
+
+  task automatic fetch_gap(int cell_index, int unsigned index);
+    bit seen;
+    longint unsigned at;
+    await_desc_read(cell_index, index, seen, at);
+    if (!seen) return;
+    $display("NOTE %s: descriptor %0d of cell %0d read %0d edges after the beat, the write %0d edges after it",
+             case_name, index, cell_index, at - u_mem.first_taken, beat_write_applied - u_mem.first_taken);
+    if (!fetch_gap_seen) begin
+      fetch_gap_seen = 1;
+      fetch_gap_first = at - u_mem.first_taken;
+    end else if (at - u_mem.first_taken != fetch_gap_first)
+      error($sformatf("host.txt line %0d: descriptor %0d of cell %0d read %0d edges after the beat, against %0d in the first fetch_gap",
+                      host_line, index, cell_index, at - u_mem.first_taken, fetch_gap_first));
   endtask
 
   task automatic race_action(string tokens[$], output bit understood);
@@ -1555,6 +1612,12 @@
     else if (tokens[0] == "write_at_beat" && tokens.size() == 5 && parse_number(tokens[1], 1, a) &&
              parse_number(tokens[2], 0, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 1, d))
       write_at_beat(a, int'(b), 12'(c), 32'(d));
+    else if (tokens[0] == "fetched_by_write" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_number(tokens[2], 0, b))
+      fetched_by_write(int'(a), int'(b));
+    else if (tokens[0] == "fetch_gap" && tokens.size() == 3 && parse_number(tokens[1], 0, a) && a < 8 &&
+             parse_number(tokens[2], 0, b))
+      fetch_gap(int'(a), int'(b));
     else if (tokens[0] == "read_after_write" && tokens.size() == 6 && parse_number(tokens[1], 1, a) &&
              parse_number(tokens[2], 1, b) && parse_number(tokens[3], 1, c) && parse_number(tokens[4], 1, d) &&
              parse_number(tokens[5], 0, e))

@@ -530,6 +530,7 @@ module tb_top;
     jobs.delete();
     w_order.delete();
     w_order_beats = 0;
+    pace_in_burst = 0;
     foreach (read_owner[i]) read_owner[i].kind = OWNER_NONE;
     foreach (write_owner[i]) write_owner[i].kind = OWNER_NONE;
     foreach (completion_cycles[c]) completion_cycles[c].delete();
@@ -543,6 +544,7 @@ module tb_top;
       if (!mem_hold) reset_tracking();
       else jobs.delete();
     end else begin
+      pace_edge();
       if (m_axi_arvalid && m_axi_arready) begin
         automatic owner_t o = find_owner(0, m_axi_araddr, m_axi_arlen);
         check_owner_window(0, o);
@@ -598,6 +600,53 @@ module tb_top;
     end
   end
   // ---------------------------------------------------------------------------------------------
+
+  // W pace of LLR and SINR bursts: beats against the cycles from the first to the last beat of
+  // each burst, and against the cycles in which such a burst had its AW taken and beats left
+  longint unsigned pace_beats = 0;
+  longint unsigned pace_span = 0;
+  longint unsigned pace_open = 0;
+  longint unsigned pace_first = 0;
+  int unsigned pace_in_burst = 0;
+
+  // Called by the tracking block before it takes the handshakes of the edge
+  function automatic void pace_edge();
+    bit data_open = 0;
+    foreach (w_order[i]) if (w_order[i].kind == OWNER_DATA) data_open = 1;
+    if (data_open) pace_open++;
+    if (m_axi_wvalid && m_axi_wready && w_order.size() != 0 && w_order[0].kind == OWNER_DATA) begin
+      if (pace_in_burst == 0) pace_first = cycle;
+      pace_in_burst++;
+      if (m_axi_wlast) begin
+        pace_beats += pace_in_burst;
+        pace_span += cycle - pace_first + 1;
+        pace_in_burst = 0;
+      end
+    end
+  endfunction
+
+  // Pace since the last start, in beats per 1000 cycles, must reach both minimums
+  task automatic w_pace(bit start, int unsigned burst_min, int unsigned open_min);
+    longint unsigned in_burst;
+    longint unsigned in_open;
+    if (start) begin
+      pace_beats = 0;
+      pace_span = 0;
+      pace_open = 0;
+      return;
+    end
+    if (pace_beats == 0) begin
+      error($sformatf("host.txt line %0d: no LLR or SINR burst written since the pace was started", host_line));
+      return;
+    end
+    in_burst = 1000 * pace_beats / pace_span;
+    in_open = 1000 * pace_beats / pace_open;
+    $display("NOTE %s: W pace %0d beats in %0d burst cycles (%0d per 1000) and %0d open cycles (%0d per 1000)",
+             case_name, pace_beats, pace_span, in_burst, pace_open, in_open);
+    if (in_burst < burst_min || in_open < open_min)
+      error($sformatf("host.txt line %0d: W pace %0d and %0d beats per 1000 cycles, below %0d and %0d", host_line,
+                      in_burst, in_open, burst_min, open_min));
+  endtask
 
 
   // File helpers
@@ -1123,6 +1172,21 @@ module tb_top;
         "stall": begin
           if (!(tokens.size() == 3 && parse_number(tokens[2], 0, a) && u_mem.stall(tokens[1], int'(a))))
             error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "pattern": begin
+          if (!(tokens.size() == 4 && parse_number(tokens[2], 0, a) && parse_number(tokens[3], 0, b) && a >= 1 &&
+                u_mem.set_pattern(tokens[1], int'(a), int'(b))))
+            error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "first_wait": begin
+          if (!(tokens.size() == 3 && parse_number(tokens[2], 0, a) && u_mem.set_first_wait(tokens[1], int'(a))))
+            error($sformatf("host.txt line %0d not understood: %s", host_line, line));
+        end
+        "w_pace": begin
+          if (tokens.size() == 2 && tokens[1] == "start") w_pace(1, 0, 0);
+          else if (tokens.size() == 3 && parse_number(tokens[1], 0, a) && parse_number(tokens[2], 0, b))
+            w_pace(0, int'(a), int'(b));
+          else error($sformatf("host.txt line %0d not understood: %s", host_line, line));
         end
         "poll": begin
           longint unsigned limit;
