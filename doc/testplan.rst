@@ -2090,6 +2090,26 @@ Errors and deadlines
        passed at latencies of 4 to 60 cycles and seeds 1 to 3.
      - top
      - passing
+   * - top_cring_cons_reserve
+     - A CRING_CONS write that meets a reservation in the same cycle leaves
+       the ring count exact, as do writes a cycle before and after. Top case
+       cring_cons_reserve (reduced build, reads and writes answered at once)
+       runs 48 rounds of three small mmse jobs X, Y and Z in cell 0 into a
+       4-entry completion ring that holds two unconsumed records, so that Y
+       takes the last free entry. The read of X is held and released so that
+       a CRING_CONS write consuming one record takes effect 0 to 47 edges
+       after its beat, one offset per round. On the present design Y's read
+       follows that beat by 37 edges, and a round in which the ring was full
+       showed Y's read 8 edges after the write that freed its entry, so Y
+       reserves about 30 edges after the beat, inside the sweep. The last
+       round checks that its write came after Y's read. Y finds a free entry
+       with or without the write, so its read must follow the beat by the
+       same number of edges in every round. Z must run, the fourth
+       descriptor must wait with STATUS.busy at 0 and DRING_CONS and
+       CRING_PROD at their model values, and no record may be written over
+       an unconsumed entry. The reservation itself is not seen at the ports.
+     - top
+     - passing
    * - top_cring_window_wstall
      - The same halt while W is stalled with another cell's write bursts
        waiting. Top case cring_window_wstall holds the LLR write response of
@@ -2112,6 +2132,39 @@ Errors and deadlines
        its handshake rules and the 16 reads and 8 writes outstanding, each
        abort is held to the kill latency of *Delos-MIMO interface*, Abort,
        and every other job is bit-exact.
+     - top
+     - passing
+   * - top_write_backpressure
+     - The write side under fixed W, AW and B patterns. Top case
+       wr_backpressure (reduced build, reads answered at once) runs 16x4
+       mmse jobs whose LLR and SINR buffers cross 4 KiB boundaries at
+       different beats, with the first W beat of every burst held 40 cycles,
+       W ready every other cycle, W ready 40 cycles in 440 while AW is always
+       ready (up to four AWs wait for their data), and AW ready 1 cycle in
+       101 while W is always ready. Top case wr_bstall_pace holds every write
+       response for 1,500 cycles and then lets one out every 61 cycles, so all
+       eight write IDs are taken. Every LLR, SINR and record byte must match
+       the model, and the AXI checker holds each burst to its page, length,
+       strobes and W order.
+     - top
+     - passing
+   * - top_write_pace
+     - The W pace of LLR and SINR bursts does not fall. Delos-MIMO interface
+       gives no write rate, so the second half of wr_bstall_pace measures it
+       with AW and W always ready and reads and responses answered at once:
+       432 beats in 553 cycles from first to last beat of each burst (781 per
+       1,000) and in 616 cycles with a burst open (701 per 1,000), the same
+       on seeds 1 to 4. The case fails below those figures.
+     - top
+     - passing
+   * - top_read_gaps
+     - The read side under fixed AR and R patterns. Top case rd_gaps
+       (reduced build, writes answered at once) rings small las and mmse jobs
+       of cells 0 to 2 together under each of: every AR, descriptor fetches
+       included, held 50 cycles before its ready, AR ready and R valid every
+       other cycle, one R beat every 25 cycles, and AR ready 1 cycle in 120.
+       Random gaps were already run by the press timings, the short random
+       seeds and mem_stalls.
      - top
      - passing
    * - top_exokay

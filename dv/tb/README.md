@@ -137,6 +137,8 @@ must hold no open transaction when the reset starts.
 | `rderr_burst BASE LIMIT NTH BEAT KIND` | the NTH read burst that starts inside BASE..LIMIT answers KIND on beat BEAT, or on its last beat when shorter; an arm that never fires fails the case |
 | `memlat READ WRITE [READY VALID]` | new mean latencies, and optionally the ready and valid percentages of the memory |
 | `stall CHANNELS N` | the memory takes no handshake on the named channels (`ar`, `aw`, `w`, `r`, `b`, separated by commas) for the next N cycles, while the script runs on |
+| `pattern CHANNEL HIGH LOW` | from the next cycle the memory lets the channel (`ar`, `aw`, `w` ready or `r`, `b` valid) through for HIGH cycles and holds it off for LOW, over and over; LOW 0 ends the pattern |
+| `first_wait CHANNEL N` | every AR or AW, or the first W beat of every burst (`ar`, `aw`, `w`), gets its ready only once it has been presented for N cycles (0 ends it) |
 | `stalls GAP` | from now on the memory stalls one channel drawn at random for 1 to 1,000 cycles, on average every GAP cycles (0 stops it) |
 | `exokay PERCENT` | from now on the memory answers EXOKAY in place of OKAY on that share of its read beats and write responses |
 | `reset N` | block and memory reset for N cycles |
@@ -172,6 +174,9 @@ must hold no open transaction when the reset starts.
 | `deadline_summary CELL` | the checked records must include one issued in the cycle its deadline was reached and one issued a cycle later, and CNT_DLMISS must equal the number of flagged records |
 | `first_reads CELL LIMIT` | after a doorbell, the cell's first H read must be issued within LIMIT cycles |
 | `write_at_beat BASE OFFSET ADDR DATA` | waits for a read held by the range at BASE, releases it ahead of every other read and applies the register write of DATA to ADDR exactly OFFSET edges after the edge at which its first beat is taken; a write that misses its edge fails the case |
+| `fetch_gap CELL INDEX` | waits for the read of descriptor INDEX presented after the beat of the last `write_at_beat`; the edges from that beat to the read must be the same at every `fetch_gap` of the case |
+| `fetched_by_write CELL INDEX` | as `fetch_gap`, and the read must have been presented no later than the last `write_at_beat` write |
+| `w_pace start`, `w_pace BURST OPEN` | starts the W pace of LLR and SINR bursts, or checks it: the beats per 1,000 cycles from the first to the last beat of each burst must be at least BURST, and per 1,000 cycles in which such a burst has its AW taken and beats left at least OPEN |
 | `read_after_write WADDR DATA RADDR VALUE DELAY` | writes DATA to WADDR and reads RADDR with its data sampled exactly DELAY edges after the edge at which the write took effect (0 is the same edge, which returns the old value); the read must return VALUE |
 | `c3_bound CELL RECORD DOORBELL` | the age (C3) of completion record RECORD must be at most the edges from the DOORBELL-th DRING_PROD write of the cell (from 1) to the record's AW, both counted since reset, so the case must keep its ring sizes |
 | `record_age CELL RECORD MIN MAX` | completion record RECORD must report an age (C3) of MIN to MAX cycles |
