@@ -117,6 +117,8 @@ module dl_cmpl (
   reg [`DL_ADDR_W-1:0] rec_err_addr_reg;
   reg [`DL_ADDR_W-1:0] rec_entry_addr_reg;
   reg [`DL_ADDR_W-1:0] rec_win_base_reg;
+  reg [`DL_ADDR_W-1:0] rec_ring_base_reg;
+  reg [IW-1:0] rec_ring_size_reg;
   reg [`DL_ADDR_W-1:0] rec_win_limit_reg;
   reg rec_drop_reg;
   reg wrc_done_reg;
@@ -162,13 +164,13 @@ module dl_cmpl (
   wire [NCELLS-1:0] bad_cell = {{(NCELLS - 1) {1'b0}}, write_bad} << rec_cell_reg;
 
   // Entry address of the record
-  wire [IW-1:0] rec_size = cell_cring_size[rec_cell_reg*IW+:IW];
+  wire [IW-1:0] rec_size = rec_ring_size_reg;
   wire [IW-1:0] rec_entry_mask = rec_size - {{(IW - 1) {1'b0}}, 1'b1};
   wire [IW-1:0] rec_entry = cring_prod_reg[rec_cell_reg] & rec_entry_mask;
   wire [`DL_ADDR_W-1:0] rec_offset = {
     {(`DL_ADDR_W - IW - ENTRY_SHIFT) {1'b0}}, rec_entry, {ENTRY_SHIFT{1'b0}}
   };
-  wire [`DL_ADDR_W-1:0] rec_base = cell_cring_base[rec_cell_reg*`DL_ADDR_W+:`DL_ADDR_W];
+  wire [`DL_ADDR_W-1:0] rec_base = rec_ring_base_reg;
 
   // Record words C0 to C7
   wire [REC_W-1:0] record = {
@@ -206,6 +208,8 @@ module dl_cmpl (
       rec_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_entry_addr_reg <= {`DL_ADDR_W{1'b0}};
       rec_win_base_reg <= {`DL_ADDR_W{1'b0}};
+      rec_ring_base_reg <= {`DL_ADDR_W{1'b0}};
+      rec_ring_size_reg <= {IW{1'b0}};
       rec_win_limit_reg <= {`DL_ADDR_W{1'b0}};
       rec_drop_reg <= 1'b0;
       wrc_done_reg <= 1'b0;
@@ -238,6 +242,10 @@ module dl_cmpl (
             rec_degraded_reg <= cmp_degraded;
             rec_err_addr_reg <= cmp_err_addr;
             rec_drop_reg <= fail_reg[cmp_cell];
+            // The ring registers are locked while the cell is busy, and it
+            // stays busy until this record retires, so the copy holds.
+            rec_ring_base_reg <= cell_cring_base[cmp_cell*`DL_ADDR_W+:`DL_ADDR_W];
+            rec_ring_size_reg <= cell_cring_size[cmp_cell*IW+:IW];
           end
         end
 

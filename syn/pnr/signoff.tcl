@@ -17,7 +17,7 @@ foreach corner $::env(CORNERS) {
     }
     set wns [sta::worst_slack_scene $scene $check]
     set tns [sta::total_negative_slack_scene_cmd $scene $check]
-    puts $out [format "%s %s wns %.1f tns %.1f" $corner $name \
+    puts $out [format "%s %s wns %.3f tns %.3f" $corner $name \
       [sta::time_sta_ui $wns] [sta::time_sta_ui $tns]]
   }
 }
