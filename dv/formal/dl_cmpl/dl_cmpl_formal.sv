@@ -250,7 +250,9 @@ module dl_cmpl_formal (
         (!held || u_cmpl.state_reg != 3'd0 || retire_valid) &&
         (u_cmpl.state_reg == 3'd0 || u_cmpl.state_reg == 3'd1 ||
          u_cmpl.rec_entry_addr_reg == base_reg + {24'd0, u_cmpl.cring_prod_reg[held_cell] & size_mask, 5'd0}) &&
-        (!retire_valid || retire_failed == !(response_seen && response_good));
+        (!retire_valid || retire_failed == !(response_seen && response_good)) &&
+        (u_cmpl.state_reg == 3'd0 || (u_cmpl.rec_ring_size_reg == cring_size &&
+         u_cmpl.rec_ring_base_reg == base_reg));
   end
 
   h_state :
