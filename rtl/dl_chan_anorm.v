@@ -1,4 +1,9 @@
 // One entry of an A row in dl_chan_layer: scaled by 2^c_exp, then normalized to the row's peak
+//
+// The entry is scaled on entry and its magnitude is registered for the row
+// peak, which the parent forms from every entry. The parent hands back the
+// row shift unregistered, and we register it here, so both the peak and the
+// shift cross the block edge straight from or into a flop.
 `include "dl_defs.vh"
 
 module dl_chan_anorm #(
@@ -40,17 +45,31 @@ module dl_chan_anorm #(
   // Stage 2, magnitudes for the row peak
   wire [B_W-1:0] magnitude_re = s1_re_reg[B_W-1] ? -s1_re_reg : s1_re_reg;
   wire [B_W-1:0] magnitude_im = s1_im_reg[B_W-1] ? -s1_im_reg : s1_im_reg;
+
+  reg [B_W-1:0] peak_reg;
   reg [B_W-1:0] s2_re_reg;
   reg [B_W-1:0] s2_im_reg;
 
-  assign peak_bits = magnitude_re | magnitude_im;
-
   always @(posedge clk) begin
+    peak_reg  <= magnitude_re | magnitude_im;
     s2_re_reg <= s1_re_reg;
     s2_im_reg <= s1_im_reg;
   end
 
-  // Stage 3, sat(rnd(b, shift), 2^15 - 1)
+  assign peak_bits = peak_reg;
+
+  // Stage 3, the row shift
+  reg signed [XSHIFT_W-1:0] row_shift_reg;
+  reg [B_W-1:0] s3_re_reg;
+  reg [B_W-1:0] s3_im_reg;
+
+  always @(posedge clk) begin
+    row_shift_reg <= row_shift;
+    s3_re_reg <= s2_re_reg;
+    s3_im_reg <= s2_im_reg;
+  end
+
+  // Stage 4, sat(rnd(b, shift), 2^15 - 1)
   function automatic [OUT_W-1:0] normalize;
     input [B_W-1:0] value;
     input signed [XSHIFT_W-1:0] shift;
@@ -77,8 +96,8 @@ module dl_chan_anorm #(
   reg [OUT_W-1:0] out_im_reg;
 
   always @(posedge clk) begin
-    out_re_reg <= used ? normalize(s2_re_reg, row_shift) : {OUT_W{1'b0}};
-    out_im_reg <= used ? normalize(s2_im_reg, row_shift) : {OUT_W{1'b0}};
+    out_re_reg <= used ? normalize(s3_re_reg, row_shift_reg) : {OUT_W{1'b0}};
+    out_im_reg <= used ? normalize(s3_im_reg, row_shift_reg) : {OUT_W{1'b0}};
   end
 
   assign out_re = out_re_reg;

@@ -243,7 +243,11 @@ module dl_chan_layer #(
   reg r2_valid_reg;
   reg r2_used_reg;
   reg [IDX_W-1:0] r2_index_reg;
-  reg signed [XSHIFT_W-1:0] r2_row_shift_reg;
+  reg r3_valid_reg;
+  reg r3_used_reg;
+  reg [IDX_W-1:0] r3_index_reg;
+  reg signed [XSHIFT_W-1:0] r3_row_shift_reg;
+  wire signed [XSHIFT_W-1:0] row_shift_next;
   genvar gi;
 
   generate
@@ -258,8 +262,8 @@ module dl_chan_layer #(
           .in_re(a_data[gi*2*A_W+:A_W]),
           .in_im(a_data[gi*2*A_W+A_W+:A_W]),
           .c_exp(c_exp[gi*C_EXP_W+:C_EXP_W]),
-          .used(r2_used_reg),
-          .row_shift(r2_row_shift_reg),
+          .used(r3_used_reg),
+          .row_shift(row_shift_next),
           .peak_bits(entry_peak[gi*B_W+:B_W]),
           .out_re(entry_out[gi*2*OUT_W+:OUT_W]),
           .out_im(entry_out[gi*2*OUT_W+OUT_W+:OUT_W])
@@ -279,6 +283,8 @@ module dl_chan_layer #(
   end
 
   wire [LENGTH_W-1:0] peak_length = bit_length(peak_bits);
+  // Every entry registers the row shift itself, so it leaves here unregistered
+  assign row_shift_next = $signed({1'b0, peak_length}) - ROW_BITS;
   reg row_valid_reg;
   reg [IDX_W-1:0] row_index_reg;
   reg [XSHIFT_W-1:0] row_shift_reg;
@@ -287,19 +293,23 @@ module dl_chan_layer #(
     if (!rst_n) begin
       r1_valid_reg  <= 1'b0;
       r2_valid_reg  <= 1'b0;
+      r3_valid_reg  <= 1'b0;
       row_valid_reg <= 1'b0;
     end else begin
       r1_valid_reg  <= a_valid;
       r2_valid_reg  <= r1_valid_reg;
-      row_valid_reg <= r2_valid_reg;
+      r3_valid_reg  <= r2_valid_reg;
+      row_valid_reg <= r3_valid_reg;
     end
     r1_used_reg <= {{(`DL_LAYERS_W - IDX_W) {1'b0}}, a_row} < layers;
     r1_index_reg <= a_row;
     r2_used_reg <= r1_used_reg;
     r2_index_reg <= r1_index_reg;
-    r2_row_shift_reg <= $signed({1'b0, peak_length}) - ROW_BITS;
-    row_index_reg <= r2_index_reg;
-    row_shift_reg <= r2_used_reg ? $signed({1'b0, a_frac}) - r2_row_shift_reg : {XSHIFT_W{1'b0}};
+    r3_used_reg <= r2_used_reg;
+    r3_index_reg <= r2_index_reg;
+    r3_row_shift_reg <= row_shift_next;
+    row_index_reg <= r3_index_reg;
+    row_shift_reg <= r3_used_reg ? $signed({1'b0, a_frac}) - r3_row_shift_reg : {XSHIFT_W{1'b0}};
   end
 
   assign row_valid = row_valid_reg;
