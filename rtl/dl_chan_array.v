@@ -10,7 +10,8 @@
 // half, then up to two A entries. A requester learns its grant in the cycle
 // of its request and presents its operands one cycle later. Every result
 // comes back in the slot of its low half, or of its high half for a high
-// operation, with the requester's tag and source.
+// operation, with the requester's tag and source. The results leave
+// unregistered, and each user registers them at its own edge.
 `include "dl_defs.vh"
 
 module dl_chan_array #(
@@ -356,41 +357,17 @@ module dl_chan_array #(
       wire [SUM_W-1:0] high_re = quarter_sum[2*SUM_W+:SUM_W] + quarter_sum[3*SUM_W+:SUM_W];
       wire [SUM_W-1:0] low_im = quarter_sum[4*SUM_W+:SUM_W] + quarter_sum[5*SUM_W+:SUM_W];
       wire [SUM_W-1:0] high_im = quarter_sum[6*SUM_W+:SUM_W] + quarter_sum[7*SUM_W+:SUM_W];
-      reg [SUM_W-1:0] out_low_re_reg;
-      reg [SUM_W-1:0] out_low_im_reg;
-      reg [SUM_W-1:0] out_high_re_reg;
-      reg [SUM_W-1:0] out_high_im_reg;
-      reg out_low_valid_reg;
-      reg out_high_valid_reg;
-      reg [LABEL_W-1:0] out_low_label_reg;
-      reg [LABEL_W-1:0] out_high_label_reg;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          out_low_valid_reg  <= 1'b0;
-          out_high_valid_reg <= 1'b0;
-        end else begin
-          out_low_valid_reg  <= valid_low_reg[LANE_STAGES];
-          out_high_valid_reg <= valid_high_reg[LANE_STAGES];
-        end
-        out_low_re_reg <= whole_reg[LANE_STAGES] ? low_re + high_re : low_re;
-        out_low_im_reg <= whole_reg[LANE_STAGES] ? low_im + high_im : low_im;
-        out_high_re_reg <= high_re;
-        out_high_im_reg <= high_im;
-        out_low_label_reg <= label_low_reg[LANE_STAGES];
-        out_high_label_reg <= label_high_reg[LANE_STAGES];
-      end
-
-      assign res_valid[2*g] = out_low_valid_reg;
-      assign res_valid[2*g+1] = out_high_valid_reg;
-      assign res_source[2*g*SOURCE_W+:SOURCE_W] = out_low_label_reg[LABEL_W-1:TAG_W];
-      assign res_source[(2*g+1)*SOURCE_W+:SOURCE_W] = out_high_label_reg[LABEL_W-1:TAG_W];
-      assign res_tag[2*g*TAG_W+:TAG_W] = out_low_label_reg[TAG_W-1:0];
-      assign res_tag[(2*g+1)*TAG_W+:TAG_W] = out_high_label_reg[TAG_W-1:0];
-      assign res_re[2*g*SUM_W+:SUM_W] = out_low_re_reg;
-      assign res_im[2*g*SUM_W+:SUM_W] = out_low_im_reg;
-      assign res_re[(2*g+1)*SUM_W+:SUM_W] = out_high_re_reg;
-      assign res_im[(2*g+1)*SUM_W+:SUM_W] = out_high_im_reg;
+      assign res_valid[2*g] = valid_low_reg[LANE_STAGES];
+      assign res_valid[2*g+1] = valid_high_reg[LANE_STAGES];
+      assign res_source[2*g*SOURCE_W+:SOURCE_W] = label_low_reg[LANE_STAGES][LABEL_W-1:TAG_W];
+      assign res_source[(2*g+1)*SOURCE_W+:SOURCE_W] = label_high_reg[LANE_STAGES][LABEL_W-1:TAG_W];
+      assign res_tag[2*g*TAG_W+:TAG_W] = label_low_reg[LANE_STAGES][TAG_W-1:0];
+      assign res_tag[(2*g+1)*TAG_W+:TAG_W] = label_high_reg[LANE_STAGES][TAG_W-1:0];
+      assign res_re[2*g*SUM_W+:SUM_W] = whole_reg[LANE_STAGES] ? low_re + high_re : low_re;
+      assign res_im[2*g*SUM_W+:SUM_W] = whole_reg[LANE_STAGES] ? low_im + high_im : low_im;
+      assign res_re[(2*g+1)*SUM_W+:SUM_W] = high_re;
+      assign res_im[(2*g+1)*SUM_W+:SUM_W] = high_im;
     end
   endgenerate
 

@@ -127,10 +127,6 @@ module dl_chan_factor #(
       .op_b_re(ldl_b_re),
       .op_b_im(ldl_b_im),
       .op_tag(ldl_tag),
-      .op_res_valid(|ldl_back),
-      .op_res_tag(ldl_back[0] ? array_tag[TAG_W-1:0] : array_tag[2*TAG_W-1:TAG_W]),
-      .op_res_re(ldl_back[0] ? array_re[ARRAY_SUM_W-1:0] : array_re[2*ARRAY_SUM_W-1:ARRAY_SUM_W]),
-      .op_res_im(ldl_back[0] ? array_im[ARRAY_SUM_W-1:0] : array_im[2*ARRAY_SUM_W-1:ARRAY_SUM_W]),
       .a_start(a_start),
       .a_hold(a_hold),
       .a_busy(a_busy),
@@ -144,13 +140,14 @@ module dl_chan_factor #(
       .a_op_b_im(a_b_im),
       .a_op_tag(a_tag),
       .a_shift(a_shift),
-      .a_res_valid(a_back),
-      .a_res_tag(array_tag),
-      .a_res_re(array_re),
-      .a_res_im(array_im),
       .a_valid(a_valid),
       .a_row(a_row),
-      .a_data(a_data)
+      .a_data(a_data),
+      .back_op_valid(ldl_back),
+      .back_a_valid(a_back),
+      .back_tag(array_tag),
+      .back_re(array_re),
+      .back_im(array_im)
   );
 
   // Complex MAC array, shared by the three stages
@@ -197,7 +194,8 @@ module dl_chan_factor #(
       .res_im(array_im)
   );
 
-  // The factorization's results come back in the slots of group 0
+  // The array's results leave unregistered, and dl_chan_ldl and
+  // dl_chan_front each register them at their edge
   generate
     for (gi = 0; gi < SLOTS_W; gi = gi + 1) begin : g_back
       wire [SOURCE_W-1:0] source = array_source[gi*SOURCE_W+:SOURCE_W];

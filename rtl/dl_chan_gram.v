@@ -199,8 +199,11 @@ module dl_chan_gram #(
 
   // Peak magnitude per column, then the column shift bitlen(peak * C) - 15
   //
-  // The beat peak is a compare tree over the parts of a beat, registered
-  // after its first two levels, so the peak pass ends one cycle later.
+  // The beat is registered on entry, and its peak is a compare tree over the
+  // parts of the beat, registered after its first two levels. The Gram pass
+  // starts as if the beat had not been registered, so the last column's
+  // shift is written in the cycle before the first Gram beat looks it up,
+  // which a block of one layer needs.
   localparam PARTS = 2 * BEAT_STREAMS;
   localparam PEAK_LEVELS = $clog2(PARTS);
   localparam PEAK_CUT = 2;
@@ -217,15 +220,37 @@ module dl_chan_gram #(
   wire ret_peak = ret_valid_reg[RET_LAST] && ret_peak_reg[RET_LAST];
   wire [BEAT_STREAMS-1:0] ret_stream_used;
   wire [PARTS*MAG_W-1:0] peak_level[0:PEAK_LEVELS];
+  reg beat_valid_reg;
+  reg [LAYER_W-1:0] beat_col_reg;
+  reg beat_second_reg;
+  reg beat_col_last_reg;
+  reg beat_block_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+    end else begin
+      beat_valid_reg <= ret_peak;
+    end
+    beat_col_reg <= ret_col;
+    beat_second_reg <= ret_beat;
+    beat_col_last_reg <= ret_last_reg[RET_LAST];
+    beat_block_last_reg <= ret_block_last_reg[RET_LAST];
+  end
 
   genvar v;
   genvar k;
   generate
     for (k = 0; k < PARTS; k = k + 1) begin : g_part
-      wire [ IQ_W-1:0] part = chan_h_data[IQ_W*k+:IQ_W];
-      wire [MAG_W-1:0] magnitude = part[IQ_W-1] ? -{part[IQ_W-1], part} : {1'b0, part};
+      reg [IQ_W-1:0] part_reg;
 
-      assign peak_level[0][MAG_W*k+:MAG_W] = ret_stream_used[k/2] ? magnitude : {MAG_W{1'b0}};
+      always @(posedge clk) begin
+        if (ret_peak) begin
+          part_reg <= ret_stream_used[k/2] ? chan_h_data[IQ_W*k+:IQ_W] : {IQ_W{1'b0}};
+        end
+      end
+
+      assign peak_level[0][MAG_W*k+:MAG_W] = part_reg[IQ_W-1] ? -{part_reg[IQ_W-1], part_reg} : {1'b0, part_reg};
     end
 
     for (v = 0; v < PEAK_LEVELS; v = v + 1) begin : g_peak_level
@@ -242,7 +267,7 @@ module dl_chan_gram #(
         reg [NODES*MAG_W-1:0] node_reg;
 
         always @(posedge clk) begin
-          if (ret_peak) begin
+          if (beat_valid_reg) begin
             node_reg <= node;
           end
         end
@@ -259,7 +284,6 @@ module dl_chan_gram #(
   reg [LAYER_W-1:0] peak_col_reg;
   reg peak_beat_reg;
   reg peak_col_last_reg;
-  reg peak_block_last_reg;
   reg [MAG_W-1:0] peak_reg[0:N_LAYERS-1];
   reg signed [SHIFT_W-1:0] col_shift_reg[0:N_LAYERS-1];
   integer p;
@@ -268,12 +292,11 @@ module dl_chan_gram #(
     if (!rst_n) begin
       peak_valid_reg <= 1'b0;
     end else begin
-      peak_valid_reg <= ret_peak;
+      peak_valid_reg <= beat_valid_reg;
     end
-    peak_col_reg <= ret_col;
-    peak_beat_reg <= ret_beat;
-    peak_col_last_reg <= ret_last_reg[RET_LAST];
-    peak_block_last_reg <= ret_block_last_reg[RET_LAST];
+    peak_col_reg <= beat_col_reg;
+    peak_beat_reg <= beat_second_reg;
+    peak_col_last_reg <= beat_col_last_reg;
   end
 
   wire [MAG_W-1:0] beat_peak = peak_level[PEAK_LEVELS][MAG_W-1:0];
@@ -316,7 +339,7 @@ module dl_chan_gram #(
       peak_done_reg   <= 1'b0;
     end else begin
       shift_valid_reg <= peak_valid_reg && peak_col_last_reg;
-      peak_last_reg   <= peak_valid_reg && peak_block_last_reg;
+      peak_last_reg   <= beat_valid_reg && beat_block_last_reg;
       if (start) begin
         peak_done_reg <= 1'b0;
       end else if (read_go && peak_pass_reg && read_last_beat && read_last_col) begin
@@ -595,7 +618,13 @@ module dl_chan_gram #(
 
   // Pass accumulation. The halves of up to two passes of one entry come back
   // together and are summed first, and the last pass marks both its halves.
+  // The array's results are registered on entry, then summed in pairs, and
+  // the pairs are added to the accumulator.
   localparam SLOTS = `DL_CHAN_SLOTS;
+  reg [SLOTS-1:0] back_valid_reg;
+  reg [SLOTS*ENTRY_TAG_W-1:0] back_tag_reg;
+  reg [SLOTS*SUM_W-1:0] back_re_reg;
+  reg [SLOTS*SUM_W-1:0] back_im_reg;
   wire [SLOTS*SUM_W-1:0] back_re;
   wire [SLOTS*SUM_W-1:0] back_im;
   wire [SLOTS-1:0] back_last;
@@ -603,26 +632,36 @@ module dl_chan_gram #(
   integer slot;
   genvar gs;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      back_valid_reg <= mac_res_valid;
+    end
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      back_tag_reg[slot*ENTRY_TAG_W+:ENTRY_TAG_W] <= mac_res_tag[slot*TAG_W+:ENTRY_TAG_W];
+      back_re_reg[slot*SUM_W+:SUM_W] <= mac_res_re[slot*ARRAY_SUM_W+:SUM_W];
+      back_im_reg[slot*SUM_W+:SUM_W] <= mac_res_im[slot*ARRAY_SUM_W+:SUM_W];
+    end
+  end
+
   generate
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_back
-      assign back_re[gs*SUM_W+:SUM_W] = mac_res_valid[gs] ? mac_res_re[gs*ARRAY_SUM_W+:SUM_W] : {SUM_W{1'b0}};
-      assign back_im[gs*SUM_W+:SUM_W] = mac_res_valid[gs] ? mac_res_im[gs*ARRAY_SUM_W+:SUM_W] : {SUM_W{1'b0}};
-      assign back_last[gs] = mac_res_valid[gs] && mac_res_tag[gs*TAG_W];
+      assign back_re[gs*SUM_W+:SUM_W] = back_valid_reg[gs] ? back_re_reg[gs*SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      assign back_im[gs*SUM_W+:SUM_W] = back_valid_reg[gs] ? back_im_reg[gs*SUM_W+:SUM_W] : {SUM_W{1'b0}};
+      assign back_last[gs] = back_valid_reg[gs] && back_tag_reg[gs*ENTRY_TAG_W];
     end
   endgenerate
 
   always @(*) begin
-    back_tag = mac_res_tag[ENTRY_TAG_W-1:0];
+    back_tag = back_tag_reg[ENTRY_TAG_W-1:0];
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (mac_res_valid[slot]) begin
-        back_tag = mac_res_tag[slot*TAG_W+:ENTRY_TAG_W];
+      if (back_valid_reg[slot]) begin
+        back_tag = back_tag_reg[slot*ENTRY_TAG_W+:ENTRY_TAG_W];
       end
     end
   end
 
-  // The four slots are summed in pairs on entry, and the pairs with the
-  // accumulator, because a sum of all four does not fit behind the input
-  // budget.
   reg sum_valid_reg;
   reg sum_last_reg;
   reg [ENTRY_TAG_W-1:1] sum_tag_reg;
@@ -635,7 +674,7 @@ module dl_chan_gram #(
     if (!rst_n) begin
       sum_valid_reg <= 1'b0;
     end else begin
-      sum_valid_reg <= |mac_res_valid;
+      sum_valid_reg <= |back_valid_reg;
     end
     sum_last_reg <= |back_last;
     sum_tag_reg <= back_tag[ENTRY_TAG_W-1:1];

@@ -47,10 +47,6 @@ module dl_chan_ldl #(
     output wire [N_LAYERS*`DL_CHAN_U_W-1:0] op_b_re,
     output wire [N_LAYERS*`DL_CHAN_U_W-1:0] op_b_im,
     output wire [TAG_W-1:0] op_tag,
-    input wire op_res_valid,
-    input wire [TAG_W-1:0] op_res_tag,
-    input wire [SUM_W-1:0] op_res_re,
-    input wire [SUM_W-1:0] op_res_im,
 
     // A entries on the MAC array
     input wire a_start,
@@ -66,13 +62,16 @@ module dl_chan_ldl #(
     output wire [2*`DL_CHAN_SPAN_W-1:0] a_span,
     output wire [2*TAG_W-1:0] a_op_tag,
     output wire [N_LAYERS*`DL_CHAN_SHIFT_W-1:0] a_shift,
-    input wire [`DL_CHAN_SLOTS-1:0] a_res_valid,
-    input wire [`DL_CHAN_SLOTS*TAG_W-1:0] a_res_tag,
-    input wire [`DL_CHAN_SLOTS*SUM_W-1:0] a_res_re,
-    input wire [`DL_CHAN_SLOTS*SUM_W-1:0] a_res_im,
     output wire a_valid,
     output wire [$clog2(N_LAYERS)-1:0] a_row,
-    output wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data
+    output wire [N_LAYERS*2*`DL_CHAN_A_W-1:0] a_data,
+
+    // Results of the array, one slot per half, registered here
+    input wire [`DL_CHAN_SLOTS-1:0] back_op_valid,
+    input wire [`DL_CHAN_SLOTS-1:0] back_a_valid,
+    input wire [`DL_CHAN_SLOTS*TAG_W-1:0] back_tag,
+    input wire [`DL_CHAN_SLOTS*SUM_W-1:0] back_re,
+    input wire [`DL_CHAN_SLOTS*SUM_W-1:0] back_im
 );
 
   localparam A_SPAN = `DL_CHAN_A_SPAN;
@@ -99,8 +98,39 @@ module dl_chan_ldl #(
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PH_U = 2'd0, PH_W = 2'd1, PH_IDLE = 2'd2;
   localparam [L_W-1:0] W_ONE = 1 << L_FRAC;
+  localparam SLOTS = `DL_CHAN_SLOTS;
 
   genvar gi;
+
+  // Array results and the regularizer, registered at the edge
+  reg [SLOTS-1:0] back_op_valid_reg;
+  reg [SLOTS-1:0] back_a_valid_reg;
+  reg [SLOTS*TAG_W-1:0] back_tag_reg;
+  reg [SLOTS*SUM_W-1:0] back_re_reg;
+  reg [SLOTS*SUM_W-1:0] back_im_reg;
+  reg [N*`DL_CHAN_LAMBDA_W-1:0] lambda_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_op_valid_reg <= {SLOTS{1'b0}};
+      back_a_valid_reg  <= {SLOTS{1'b0}};
+    end else begin
+      back_op_valid_reg <= back_op_valid;
+      back_a_valid_reg  <= back_a_valid;
+    end
+    back_tag_reg <= back_tag;
+    back_re_reg  <= back_re;
+    back_im_reg  <= back_im;
+    if (start) begin
+      lambda_reg <= lambda;
+    end
+  end
+
+  // The factorization's results come back in the slots of group 0
+  wire op_res_valid = |back_op_valid_reg;
+  wire [TAG_W-1:0] op_res_tag = back_op_valid_reg[0] ? back_tag_reg[TAG_W-1:0] : back_tag_reg[2*TAG_W-1:TAG_W];
+  wire [SUM_W-1:0] op_res_re = back_op_valid_reg[0] ? back_re_reg[SUM_W-1:0] : back_re_reg[2*SUM_W-1:SUM_W];
+  wire [SUM_W-1:0] op_res_im = back_op_valid_reg[0] ? back_im_reg[SUM_W-1:0] : back_im_reg[2*SUM_W-1:SUM_W];
 
   // Layer counts never exceed N_LAYERS
   reg [`DL_LAYERS_W-1:0] layers_reg;
@@ -452,7 +482,7 @@ module dl_chan_ldl #(
       .in_re(op_res_re),
       .in_im(op_res_im),
       .m_diag(m_diag),
-      .lambda(lambda),
+      .lambda(lambda_reg),
       .res_valid(res_valid),
       .res_is_u(res_is_u),
       .res_row(res_row),
@@ -603,9 +633,17 @@ module dl_chan_ldl #(
   wire [FRAC_W-1:0] frac = !kept_any_reg ? {FRAC_W{1'b0}} :
       ({1'b0, max_e_reg} < span_limit) ? {1'b0, max_e_reg} + FRAC_HEAD : span_limit + FRAC_HEAD;
 
+  // The result stage takes f once the block is factored, by which time every
+  // pivot has been back for a cycle
+  reg [FRAC_W-1:0] a_frac_reg;
+
+  always @(posedge clk) begin
+    a_frac_reg <= frac;
+  end
+
   assign factored = factored_reg;
   assign dropped  = dropped_reg;
-  assign a_frac   = frac;
+  assign a_frac   = a_frac_reg;
 
   // A rows, from the W and V set of the block before
 
@@ -640,10 +678,10 @@ module dl_chan_ldl #(
       .op_b_im(a_op_b_im),
       .op_tag(a_op_tag),
       .shift(a_shift),
-      .res_valid(a_res_valid),
-      .res_tag(a_res_tag),
-      .res_re(a_res_re),
-      .res_im(a_res_im),
+      .res_valid(back_a_valid_reg),
+      .res_tag(back_tag_reg),
+      .res_re(back_re_reg),
+      .res_im(back_im_reg),
       .out_valid(a_valid),
       .out_row(a_row),
       .out_data(a_data)

@@ -105,7 +105,7 @@ bind dl_chan_ldl dl_chan_ldl_checker #(
     .a_hold(a_hold),
     .a_valid(a_valid),
     .a_row(a_row),
-    .a_res_valid(a_res_valid),
+    .a_res_valid(back_a_valid_reg),
     .a_res_row(u_ainv.back_row),
     .a_res_col(u_ainv.back_col)
 );
