@@ -423,6 +423,39 @@ dl_chan. The regularizer and the rounding of a G row take most of a cycle,
 and with these registers in dl_chan they did not fit the port budget of
 dl_chan_front as a block of the layout.
 
+The other edges of the layout blocks are registered inside the blocks, so
+that every input reaches a flop and every output leaves one within the port
+budget (*Synthesis and timing on ASAP7*, section Constraints):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Register
+     - Effect on timing
+   * - results of the MAC array into dl_chan_ldl and dl_chan_front
+     - the array's output registers, now one set in each block
+     - none
+   * - regularizer into dl_chan_ldl
+     - a copy taken when the factorization starts
+     - none
+   * - f out of dl_chan_ldl
+     - registered, and final by the time the block is factored
+     - none
+   * - H beat into the peak pass of dl_chan_gram
+     - registered on entry
+     - the peak pass ends one cycle later, the Gram pass starts as before
+   * - row peak out of and row shift into dl_chan_anorm
+     - the entry magnitudes and the row shift
+     - a row of A reaches the dl_mf bank one cycle later
+
+The first Gram beat looks up its column shift two cycles after its read, so
+the Gram pass can start in the same cycle as before. The last column's shift
+is then written in the cycle before that lookup, which a block of one layer
+needs. The rows of A are written to the dl_mf bank long before the bank is
+committed, which happens after the layer values, so no commit moves. Every
+other output of dl_chan leaves in the same cycle as before.
+
 Complex MAC array
 ~~~~~~~~~~~~~~~~~
 
@@ -462,7 +495,9 @@ its terms alone:
 So up to four short dot products finish in one cycle, for example a U
 product of an early pivot in the low half of group 0, an A entry of a late
 column in its high half and a Gram pass in group 1. The results come back
-in four slots, one per half, each with the requester's tag and source.
+in four slots, one per half, each with the requester's tag and source. They
+leave the array unregistered, and dl_chan_ldl and dl_chan_front each take
+them into registers of their own.
 
 No other complex product is taken in dl_chan. The real scalers that stay
 beside the array are:
@@ -643,8 +678,9 @@ the array was shared, the unit held three sets of complex multipliers (the Gram 
 16 U and W lanes and 32 A term lanes) and took 342 cycles per block back to
 back.
 
-The peak pass finds each column's peak with a compare tree over the 32 parts
-of a beat, registered after its first two levels. The raw Gram entries then
+The peak pass registers each H beat on entry and finds each column's peak
+with a compare tree over the 32 parts of the beat, registered after its
+first two levels. The raw Gram entries then
 wait in one RAM per layer until the block shift is known. Word r of RAM m holds
 the upper-triangle entry of layers m and r, so every entry is written twice,
 once into each of its layers' RAMs, and the row of G finalized in a cycle reads

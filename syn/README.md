@@ -491,6 +491,8 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 
 `make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching.
 
+The `dl_chan` rows were measured again once its block edges were registered (below), with `make pnr-synth UNIT=dl_chan PNR_CORES=2` in 23 min 40 s and at most 449 MB beside other runs. Before that, `dl_chan_front` missed by 787.3 ps (the MAC array results into the pair sums of `dl_chan_gram`, and 750.1 ps from `chan_h_data` into the beat peak), `dl_chan_ldl` by 974.1 ps (the MAC array results and `lambda` into `dl_chan_dotsum`, and 692.5 ps from the A results into the lower triangle store), `dl_chan_anorm` by 531.8 ps on its input side (`row_shift` into the rounding) and 765.1 ps on its output side (`peak_bits` from the entry magnitude), and the parent by 745.7 ps (`chan_h_data` into the beat peak of `dl_chan_front`). `a_frac` of `dl_chan_ldl` left with +70.9 ps. In the parent the array's results now reach `dl_chan_front` and `dl_chan_ldl` with at least +1,186.9 ps, and in `dl_chan_result` the row shift runs from the peaks of the `dl_chan_anorm` blocks back into them with +1,657.7 ps (`report_checks` on the partition netlists with the block models).
+
 | Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
 | `dl_las_lane` | 6,644 | +392.4 | +792.4 | none | +1,543.6 | +35.9 |
@@ -505,12 +507,12 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_dma_rd` | 34,633 | +131.8 | +342.8 | none | +1,909.7 | +35.9 |
 | `dl_dma` parent | 19,418 | +134.5 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
 | `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
-| `dl_chan_front` | 57,052 | -787.3, the MAC array results into the pair sums of `dl_chan_gram`, and -750.1 from `chan_h_data` into the beat peak | +374.3 | none | +801.1 | +35.5 |
-| `dl_chan_ldl` | 49,022 | -974.1, the MAC array results and `lambda` into `dl_chan_dotsum`, and -692.5 from `a_res_im` into the lower triangle store | +70.9 | none | +847.7 | +38.1 |
-| `dl_chan_anorm` | 13,771 | -531.8, `row_shift` into the rounding | -765.1, `peak_bits` from the entry magnitude | none | +1,632.5 | +45.6 |
-| `dl_chan_result` | 29,613 | +464.1 | +505.2 | none | +745.5 | +45.6 |
+| `dl_chan_front` | 59,616 | +264.5, `final_phase` into `sigma2` | +374.3, the column store read into `gram_a_im` | none | +782.4 | +35.1 |
+| `dl_chan_ldl` | 50,289 | +297.5, `a_hold` into the W store read | +350.9, `op_req` | none | +864.1 | +35.9 |
+| `dl_chan_anorm` | 14,019 | +283.3, `c_exp` into the scaled entry | +792.4 | none | +1,343.5 | +35.9 |
+| `dl_chan_result` | 29,408 | +464.1, `a_data` into `dl_chan_anorm` | +533.1, `rcp_req_x` | none | +889.0 | +45.6 |
 | `dl_chan_cmac` | 26,632 | +879.6 | +792.4 | none | +1,028.3 | +35.9 |
-| `dl_chan` parent | 31,132 | -745.7, `chan_h_data` into the beat peak of `dl_chan_front` | +508.7 | none | +807.5 | +35.9 |
+| `dl_chan` parent | 30,989 | +597.2, `blk_valid` into the slot kill marks | +506.3, `blk_ready` | none | +1,025.7 | +35.6 |
 | `dl_mf_mac` | 10,813 | +879.6 | +741.2 | none | +1,381.4 | +35.9 |
 | `dl_mf_row` | 8,345 | +779.4 | +792.4 | none | +2,030.4 | +34.3 |
 | `dl_mf_gd_row` | 15,082 | -385.3, `in_d` into the grid products | +792.4 | none | +1,661.8 | +38.1 |
@@ -536,8 +538,9 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_cmpl`, `dl_jobq` | the cell windows copied when a completion, read command or turn is loaded, while the cell is busy and its window locked | none |
 | `dl_jobq_cell` | the cell index from a register, the ring base, size and mask as registered copies, a turn's REs done registered at the edge, the reservation tested on the size bit of its count | none |
 | `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
-| `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |
-| `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
+| `dl_chan_gram` | the MAC array results registered on entry and then summed in pairs, the H beat of the peak pass registered on entry | none at the ports, the peak pass ends one cycle later and the Gram pass starts as before |
+| `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block, the MAC array results registered on entry in place of the array's output registers, `lambda` copied at block start, `a_frac` registered | none |
+| `dl_chan_anorm` | the row peak registered at its output and the row shift at its input | a row of A reaches the dl_mf bank one cycle later |
 | `dl_chan` | the dl_mf bank free flags registered | a freed bank is seen one cycle later |
 | `dl_mf_mac`, `dl_mf_row` | the operand registers moved from the row into each MAC | none |
 | `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, which is not yet enough | none |
