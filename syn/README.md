@@ -536,6 +536,7 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_tile_turns` | the tail pointer copied per group of outputs, the SINR record taken on `sinr_valid`, the offer's staging groups and RE count worked out in the cycle before the take | none |
 | `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant | a command can wait one cycle for the grant |
 | `dl_cmpl`, `dl_jobq` | the cell windows copied when a completion, read command or turn is loaded, while the cell is busy and its window locked | none |
+| `dl_cmpl` | the completion ring base and size copied when a completion is taken, while the cell is busy and its ring registers locked, because the entry address from the ring ports missed its input budget by 3.2 ps after routing | none |
 | `dl_jobq_cell` | the cell index from a register, the ring base, size and mask as registered copies, a turn's REs done registered at the edge, the reservation tested on the size bit of its count | none |
 | `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
 | `dl_chan_gram` | the MAC array results registered on entry and then summed in pairs, the H beat of the peak pass registered on entry | none at the ports, the peak pass ends one cycle later and the Gram pass starts as before |
