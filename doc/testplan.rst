@@ -2513,6 +2513,14 @@ Formal proofs.
      - bounded
      - 12
      - passing
+   * - dl_dma_wr
+     - A W beat stays on the channel with its data, strobes and WLAST until
+       WREADY, also when the next beat waits in the skid register
+       (``a_w_hold``; SVA ``a_w_hold`` and ``a_w_skid_behind`` in the dl_dma
+       checker).
+     - bounded
+     - 12
+     - passing
    * - dl_dma_rd_bursts
      - The ID, burst shape and window properties of the dl_dma_rd rows above
        (``a_arid_free``, ``a_reads_bound``, ``a_burst_shape``,

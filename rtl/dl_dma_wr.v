@@ -118,16 +118,32 @@ module dl_dma_wr (
   );
 
   // Command intake
+  // The source is picked by a grant register, so neither ready looks at a
+  // valid. The grant moves to a source that waits while the other does not,
+  // which alternates two busy sources and lets a lone one load back to back.
+  // A source that starts to wait while the grant sits on the other side
+  // loads one cycle later.
   wire cut_cmd_ready;
-  reg  prefer_src1_reg;
+  reg  grant_src1_reg;
 
   wire take_ok = cut_cmd_ready && cmd_free_found;
-  wire pick_src1 = wrc_valid[1] && (prefer_src1_reg || !wrc_valid[0]);
-  wire load = take_ok && (wrc_valid[0] || wrc_valid[1]);
+  wire pick_src1 = grant_src1_reg;
+  wire load = take_ok && (pick_src1 ? wrc_valid[1] : wrc_valid[0]);
   wire load_src = pick_src1;
 
   assign wrc_ready[0] = take_ok && !pick_src1;
   assign wrc_ready[1] = take_ok && pick_src1;
+
+  wire src0_waits = wrc_valid[0] && !wrc_ready[0];
+  wire src1_waits = wrc_valid[1] && !wrc_ready[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_src1_reg <= 1'b0;
+    end else if (src0_waits != src1_waits) begin
+      grant_src1_reg <= src1_waits;
+    end
+  end
 
   wire [`DL_ADDR_W-1:0] load_addr = load_src ? wrc_addr[`DL_ADDR_W+:`DL_ADDR_W] : wrc_addr[0+:`DL_ADDR_W];
   wire [`DL_BEATS_W-1:0] load_beats = load_src ? wrc_beats[`DL_BEATS_W+:`DL_BEATS_W] :
@@ -145,14 +161,6 @@ module dl_dma_wr (
   // of a killed job must still be written, so source 1 is never killed.
   wire load_killed = !load_src &&
       (job_killed[load_job] || (kill_valid && (kill_job == load_job)));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prefer_src1_reg <= 1'b0;
-    end else if (load) begin
-      prefer_src1_reg <= !load_src;
-    end
-  end
 
   // Cutter
   wire burst_valid;
@@ -395,24 +403,39 @@ module dl_dma_wr (
   wire [`DL_BURST_LEN_W-1:0] w_len = wq_len_reg[wq_head_reg];
   reg [`DL_BURST_LEN_W-1:0] w_beat_reg;
 
+  // W output stage and skid register
+  // A beat is taken from its source only while the skid register is empty,
+  // so wrd_ready comes from flops and never from WREADY. A beat taken while
+  // the output stage is held waits in the skid register, which keeps the W
+  // channel at one beat per cycle.
   reg w_valid_reg;
   reg [`DL_DATA_W-1:0] w_data_reg;
   reg [`DL_STRB_W-1:0] w_strb_reg;
   reg w_last_reg;
+  reg skid_valid_reg;
+  reg [`DL_DATA_W-1:0] skid_data_reg;
+  reg [`DL_STRB_W-1:0] skid_strb_reg;
+  reg skid_last_reg;
 
   wire w_out_free = !w_valid_reg || m_axi_wready;
+  wire w_room = !skid_valid_reg;
   wire w_in_valid = w_src ? wrd_valid[1] : wrd_valid[0];
 
   // The memory sees the beats of a burst only after its AW handshake, so we
   // hold an issued burst until AW has gone. Refused bursts need no AW.
   reg [ID_W:0] aw_lead_reg;
   wire w_allowed = w_drop || (aw_lead_reg != 0);
-  wire w_take = wq_active && w_in_valid && w_allowed && (w_drop || w_out_free);
+  wire w_take = wq_active && w_in_valid && w_allowed && (w_drop || w_room);
+  wire w_send = w_take && !w_drop;
   wire w_end = w_take && (w_beat_reg == w_len);
   wire wq_pop = w_end;
 
-  assign wrd_ready[0] = wq_active && !w_src && w_allowed && (w_drop || w_out_free);
-  assign wrd_ready[1] = wq_active && w_src && w_allowed && (w_drop || w_out_free);
+  wire [`DL_DATA_W-1:0] w_in_data = w_src ? wrd_data[`DL_DATA_W+:`DL_DATA_W] : wrd_data[0+:`DL_DATA_W];
+  wire [`DL_STRB_W-1:0] w_in_strb = w_src ? wrd_strb[`DL_STRB_W+:`DL_STRB_W] : wrd_strb[0+:`DL_STRB_W];
+  wire w_in_last = (w_beat_reg == w_len);
+
+  assign wrd_ready[0] = wq_active && !w_src && w_allowed && (w_drop || w_room);
+  assign wrd_ready[1] = wq_active && w_src && w_allowed && (w_drop || w_room);
 
   wire aw_done = aw_valid_reg && m_axi_awready;
   wire w_burst_sent = wq_pop && !w_drop;
@@ -433,7 +456,6 @@ module dl_dma_wr (
       wq_head_reg  <= {WQ_W{1'b0}};
       wq_tail_reg  <= {WQ_W{1'b0}};
       w_beat_reg   <= {`DL_BURST_LEN_W{1'b0}};
-      w_valid_reg  <= 1'b0;
     end else begin
       if (wq_push) begin
         wq_tail_reg <= wq_tail_reg + 1'b1;
@@ -454,10 +476,6 @@ module dl_dma_wr (
       end else if (w_take) begin
         w_beat_reg <= w_beat_reg + 1'b1;
       end
-
-      if (w_out_free) begin
-        w_valid_reg <= w_take && !w_drop;
-      end
     end
   end
 
@@ -467,19 +485,46 @@ module dl_dma_wr (
       wq_drop_reg[wq_tail_reg] <= drop;
       wq_len_reg[wq_tail_reg]  <= burst_len;
     end
+  end
 
-    if (w_take && !w_drop) begin
-      w_data_reg <= w_src ? wrd_data[`DL_DATA_W+:`DL_DATA_W] : wrd_data[0+:`DL_DATA_W];
-      w_strb_reg <= w_src ? wrd_strb[`DL_STRB_W+:`DL_STRB_W] : wrd_strb[0+:`DL_STRB_W];
+  // The skid register fills only behind a held output stage, and the output
+  // stage takes it ahead of any new beat. WLAST and its skid copy are control
+  // bits, so they are reset even though a valid qualifies them.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid_reg <= 1'b0;
+      w_last_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      skid_last_reg <= 1'b0;
+    end else if (w_out_free) begin
+      if (skid_valid_reg) begin
+        w_valid_reg <= 1'b1;
+        w_last_reg <= skid_last_reg;
+        skid_valid_reg <= 1'b0;
+      end else begin
+        w_valid_reg <= w_send;
+        if (w_send) begin
+          w_last_reg <= w_in_last;
+        end
+      end
+    end else if (w_send) begin
+      skid_valid_reg <= 1'b1;
+      skid_last_reg  <= w_in_last;
     end
   end
 
-  // WLAST is a control output, so it is reset even though WVALID qualifies it
   always @(posedge clk) begin
-    if (!rst_n) begin
-      w_last_reg <= 1'b0;
-    end else if (w_take && !w_drop) begin
-      w_last_reg <= (w_beat_reg == w_len);
+    if (w_out_free) begin
+      if (skid_valid_reg) begin
+        w_data_reg <= skid_data_reg;
+        w_strb_reg <= skid_strb_reg;
+      end else if (w_send) begin
+        w_data_reg <= w_in_data;
+        w_strb_reg <= w_in_strb;
+      end
+    end else if (w_send) begin
+      skid_data_reg <= w_in_data;
+      skid_strb_reg <= w_in_strb;
     end
   end
 
@@ -555,6 +600,7 @@ module dl_dma_wr (
   assign m_axi_wvalid = w_valid_reg;
   assign m_axi_bready = b_ready_reg;
 
-  assign idle = !(|cmd_valid_reg) && !aw_valid_reg && !w_valid_reg && !wq_active && !b_valid_reg;
+  assign idle = !(|cmd_valid_reg) && !aw_valid_reg && !w_valid_reg && !skid_valid_reg && !wq_active &&
+      !b_valid_reg;
 
 endmodule

@@ -251,6 +251,23 @@ module dl_dma_wr_formal (
   assert property (@(posedge clk) !rst_n || !m_axi_wvalid ||
       (aw_count != 0 && m_axi_wlast == (w_beat == head_len)));
 
+  // A W beat holds until WREADY, through the skid register
+  logic w_held_reg;
+  logic [`DL_DATA_W-1:0] w_held_data_reg;
+  logic [`DL_STRB_W-1:0] w_held_strb_reg;
+  logic w_held_last_reg;
+
+  always_ff @(posedge clk) begin
+    w_held_reg <= rst_n && m_axi_wvalid && !m_axi_wready;
+    w_held_data_reg <= m_axi_wdata;
+    w_held_strb_reg <= m_axi_wstrb;
+    w_held_last_reg <= m_axi_wlast;
+  end
+
+  a_w_hold :
+  assert property (@(posedge clk) !rst_n || !w_held_reg || (m_axi_wvalid &&
+      m_axi_wdata == w_held_data_reg && m_axi_wstrb == w_held_strb_reg && m_axi_wlast == w_held_last_reg));
+
   // Every status goes to a job with a command open
   a_status_job :
   assert property (@(posedge clk) !rst_n || !wrs_valid || status_ok);

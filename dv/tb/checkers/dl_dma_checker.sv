@@ -1,4 +1,4 @@
-// Bound assertions of dl_dma: command handshakes, AXI IDs, kill and idle
+// Bound assertions of dl_dma: command handshakes, AXI IDs, W channel, kill and idle
 `include "dl_defs.vh"
 
 module dl_dma_checker (
@@ -52,6 +52,7 @@ module dl_dma_checker (
     input logic [3:0] wr_issue_entry,
     input logic [`DL_BURST_LEN_W-1:0] wr_issue_len,
     input logic [3:0] wr_report_entry,
+    input logic wr_skid_valid,
     input logic kill_valid,
     input logic [`DL_JOB_W-1:0] kill_job,
     input logic dma_idle,
@@ -65,7 +66,11 @@ module dl_dma_checker (
     input logic [`DL_AXI_ID_W-1:0] m_axi_awid,
     input logic m_axi_awvalid,
     input logic m_axi_awready,
+    input logic [`DL_DATA_W-1:0] m_axi_wdata,
+    input logic [`DL_STRB_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
     input logic m_axi_wvalid,
+    input logic m_axi_wready,
     input logic [`DL_AXI_ID_W-1:0] m_axi_bid,
     input logic m_axi_bvalid,
     input logic m_axi_bready
@@ -244,6 +249,21 @@ module dl_dma_checker (
       wrs_valid && wrs_src == s |-> write_cmds_open[s] != 0);
   end
 
+  // One write source granted at a time
+  a_wrc_one_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wrc_ready[0] && wrc_ready[1]));
+
+  // A W beat holds until WREADY, and the skid register fills only behind a
+  // held output stage
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  a_w_skid_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_skid_valid |-> m_axi_wvalid);
+
   // IDs: reads 0 to 15, writes 0 to 7, never two open at once
   a_arid_range :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid < 16);
@@ -362,6 +382,7 @@ bind dl_dma dl_dma_checker u_dl_dma_checker (
     .wr_issue_entry(u_wr.burst_tag),
     .wr_issue_len(u_wr.burst_len),
     .wr_report_entry(u_wr.report_index),
+    .wr_skid_valid(u_wr.skid_valid_reg),
     .kill_valid(kill_valid),
     .kill_job(kill_job),
     .dma_idle(dma_idle),
@@ -375,7 +396,11 @@ bind dl_dma dl_dma_checker u_dl_dma_checker (
     .m_axi_awid(m_axi_awid),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
     .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
     .m_axi_bid(m_axi_bid),
     .m_axi_bvalid(m_axi_bvalid),
     .m_axi_bready(m_axi_bready)
