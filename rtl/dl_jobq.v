@@ -287,6 +287,9 @@ module dl_jobq #(
   reg [`DL_CELL_W-1:0] check_pointer_reg;
 
   wire [NCELLS-1:0] check_done_hit = {{(NCELLS - 1) {1'b0}}, check_done} << check_done_cell;
+
+  // The status compare is made here, ahead of the cells' input budget
+  wire check_ok = check_status == `DL_ST_OK;
   wire [NCELLS-1:0] retire_hit = {{(NCELLS - 1) {1'b0}}, retire_valid} << retire_cell;
 
   generate
@@ -342,6 +345,7 @@ module dl_jobq #(
           .desc(cell_desc[c]),
           .chk_done(check_done_hit[c]),
           .chk_status(check_status),
+          .chk_ok(check_ok),
           .chk_code(check_code),
           .chk_err_addr(check_err_addr),
           .chk_tile_kib(check_tile_kib),

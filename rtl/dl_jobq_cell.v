@@ -70,6 +70,7 @@ module dl_jobq_cell (
     output wire [          `DL_DATA_W-1:0] desc,
     input  wire                            chk_done,
     input  wire [        `DL_STATUS_W-1:0] chk_status,
+    input  wire                            chk_ok,
     input  wire [          `DL_CODE_W-1:0] chk_code,
     input  wire [          `DL_ADDR_W-1:0] chk_err_addr,
     input  wire [      `DL_TILE_KIB_W-1:0] chk_tile_kib,
@@ -202,7 +203,6 @@ module dl_jobq_cell (
   // Ring state
   wire [IW-1:0] cons_index;
   wire [IW-1:0] reserved_count;
-  wire [IW-1:0] posted;
   wire abort_active;
   wire [IW-1:0] abort_index;
   wire abort_now;
@@ -279,16 +279,8 @@ module dl_jobq_cell (
   wire [`DL_NOISE_W-1:0] admit_blk_noise;
   wire blk_last;
 
-  // Ring occupancy
-  // CRING_PROD and the retire pulse move together, so the pulse counts at
-  // once. Ring sizes are powers of two, so the count modulo twice the size is
-  // below the size exactly when the size bit of the count is clear, and the
-  // retire pulse only picks between the two counts.
-  wire [IW-1:0] reserved_retired = reserved_count - one_idx;
-  wire [IW-1:0] cring_held = cring_prod + reserved_count - cring_cons;
-  wire [IW-1:0] cring_held_retired = cring_prod + reserved_retired - cring_cons;
-  wire can_reserve = retire_valid ? (cring_held_retired & cring_size) == {IW{1'b0}} :
-      (cring_held & cring_size) == {IW{1'b0}};
+  wire can_reserve;
+  wire [IW-1:0] posted;
   wire [IW-1:0] cons_entry = cons_index & dring_entry_mask_reg;
   wire [`DL_ADDR_W-1:0] cons_addr = dring_base_reg + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
       {`DL_BEAT_SHIFT{1'b0}}};
@@ -409,7 +401,7 @@ module dl_jobq_cell (
   wire rds_mine = rds_valid_reg && rds_job_reg[`DL_JOB_W-1:1] == cell_index_reg;
   wire rds_desc = rds_mine && rds_dest_reg == `DL_RD_DESC;
   wire chk_mine = chk_done && slot_state[admit_slot_reg] == JOB_CHECK;
-  wire check_pass = chk_mine && chk_status == `DL_ST_OK && !slot_killed[admit_slot_reg];
+  wire check_pass = chk_mine && chk_ok && !slot_killed[admit_slot_reg];
 
   // Completion candidate in ring order
   wire oldest = older_reg;
@@ -421,10 +413,13 @@ module dl_jobq_cell (
   wire cmp_unread = !slot_ready;
 
   // A record leaves its slot when it moves into the edge register, which
-  // takes the next one in the cycle the arbiter takes the last
+  // takes the next one in the cycle the arbiter takes the last. The fields
+  // load whenever the register is free, so that the late reservation of an
+  // unread entry only sets the request.
   reg cmp_req_reg;
   wire cmp_miss_now;
-  wire cmp_load = (slot_ready || unread_ready) && (!cmp_req_reg || cmp_ack);
+  wire cmp_free = !cmp_req_reg || cmp_ack;
+  wire cmp_load = (slot_ready || unread_ready) && cmp_free;
   wire cmp_take_slot = cmp_load && slot_ready;
 
   // Search results, registered as they enter
@@ -452,7 +447,11 @@ module dl_jobq_cell (
   wire drop1 = slot_drop[1];
 
   // Read request, one kind at a time
-  reg rq_next_valid;
+  // A fetch needs a free descriptor buffer and the H and noise reads need
+  // the job that holds it, so the fields follow the buffer alone. The
+  // reservation, which arrives late from the ring ports, then only decides
+  // whether the request is valid.
+  wire rq_next_valid = want_fetch || want_h || want_noise;
   reg rq_next_urgent;
   reg [`DL_DEST_W-1:0] rq_next_dest;
   reg [`DL_ADDR_W-1:0] rq_next_addr;
@@ -460,28 +459,23 @@ module dl_jobq_cell (
   reg [`DL_JOB_W-1:0] rq_next_job;
 
   always @(*) begin
-    rq_next_valid = 1'b0;
-    rq_next_urgent = 1'b0;
+    rq_next_urgent = cell_idle;
     rq_next_dest = `DL_RD_DESC;
     rq_next_addr = cons_addr;
     rq_next_beats = ONE_BEAT;
     rq_next_job = {cell_index_reg, free_slot};
-    if (want_fetch) begin
-      rq_next_valid  = 1'b1;
-      rq_next_urgent = cell_idle;
-    end else if (want_h) begin
-      rq_next_valid = 1'b1;
+    if (want_h) begin
       rq_next_urgent = slot_urgent[admit_slot_reg] && h_first;
       rq_next_dest = `DL_RD_HSTORE;
       rq_next_addr = h_addr;
       rq_next_beats = h_beats;
       rq_next_job = admit_job;
-    end else if (want_noise) begin
-      rq_next_valid = 1'b1;
-      rq_next_dest  = `DL_RD_NOISE;
-      rq_next_addr  = noise_addr;
+    end else if (admit_live) begin
+      rq_next_urgent = 1'b0;
+      rq_next_dest = `DL_RD_NOISE;
+      rq_next_addr = noise_addr;
       rq_next_beats = noise_beats;
-      rq_next_job   = admit_job;
+      rq_next_job = admit_job;
     end
   end
 
@@ -498,10 +492,10 @@ module dl_jobq_cell (
   reg [`DL_JOB_W-1:0] rq_job_reg;
   reg rq_entry_reg;
 
-  wire rq_load = rq_next_valid && (!rq_valid_reg || rq_grant);
-  wire grant_fetch = rq_load && want_fetch;
-  wire grant_h = rq_load && !want_fetch && want_h;
-  wire grant_noise = rq_load && !want_fetch && !want_h && want_noise;
+  wire rq_free = !rq_valid_reg || rq_grant;
+  wire grant_fetch = rq_free && want_fetch;
+  wire grant_h = rq_free && want_h;
+  wire grant_noise = rq_free && !want_h && want_noise;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -512,16 +506,14 @@ module dl_jobq_cell (
       rq_beats_reg <= {`DL_BEATS_W{1'b0}};
       rq_job_reg <= {`DL_JOB_W{1'b0}};
       rq_entry_reg <= 1'b0;
-    end else if (rq_load) begin
-      rq_valid_reg <= 1'b1;
+    end else if (rq_free) begin
+      rq_valid_reg <= rq_next_valid;
       rq_urgent_reg <= rq_next_urgent;
       rq_dest_reg <= rq_next_dest;
       rq_addr_reg <= rq_next_addr;
       rq_beats_reg <= rq_next_beats;
       rq_job_reg <= rq_next_job;
       rq_entry_reg <= admit_fill_entry;
-    end else if (rq_grant) begin
-      rq_valid_reg <= 1'b0;
     end
   end
 
@@ -539,6 +531,9 @@ module dl_jobq_cell (
       .halted(halted),
       .dring_size(dring_size_reg),
       .dring_prod(dring_prod),
+      .cring_size(cring_size),
+      .cring_cons(cring_cons),
+      .cring_prod(cring_prod),
       .cell_idle(cell_idle),
       .grant_fetch(grant_fetch),
       .desc_status(rds_desc),
@@ -551,6 +546,7 @@ module dl_jobq_cell (
       .retire_drop(retire_drop),
       .cons_index(cons_index),
       .reserved_count(reserved_count),
+      .can_reserve(can_reserve),
       .posted(posted),
       .reading(dring_reading),
       .abort_active(abort_active),
@@ -631,6 +627,7 @@ module dl_jobq_cell (
           .rds_err_window(rds_err_window_reg),
           .chk_done(chk_done && admit_slot_reg == SLOT_INDEX),
           .chk_status(chk_status),
+          .chk_ok(chk_ok),
           .chk_code(chk_code),
           .chk_err_addr(chk_err_addr),
           .admit_end(blk_taken && blk_last),
@@ -864,8 +861,8 @@ module dl_jobq_cell (
       cmp_age_reg <= {`DL_COUNTER_W{1'b0}};
       cmp_err_addr_reg <= {`DL_ADDR_W{1'b0}};
       cmp_deadline_reg <= {`DL_DEADLINE_W{1'b0}};
-    end else if (cmp_load) begin
-      cmp_req_reg <= 1'b1;
+    end else if (cmp_free) begin
+      cmp_req_reg <= slot_ready || unread_ready;
       cmp_job_reg <= {cell_index_reg, cmp_slot_sel};
       cmp_status_reg <= cmp_unread ? `DL_ST_ABORTED : rec_status[cmp_slot_sel];
       cmp_code_reg <= cmp_unread ? CODE_ABORT_UNREAD : rec_code[cmp_slot_sel];
@@ -880,10 +877,7 @@ module dl_jobq_cell (
       cmp_err_addr_reg <= cmp_unread ? cons_addr : rec_err_addr[cmp_slot_sel];
       cmp_deadline_reg <= cmp_unread ? {`DL_DEADLINE_W{1'b0}} : rec_deadline[cmp_slot_sel];
     end else begin
-      if (cmp_ack) begin
-        cmp_req_reg <= 1'b0;
-      end
-      if (cmp_req_reg && !cmp_age_full) begin
+      if (!cmp_age_full) begin
         cmp_age_reg <= cmp_age_reg + 1'b1;
       end
       if (cmp_miss_now) begin

@@ -22,6 +22,9 @@ module dl_jobq_ring (
     input wire                      halted,
     input wire [`DL_RING_IDX_W-1:0] dring_size,
     input wire [`DL_RING_IDX_W-1:0] dring_prod,
+    input wire [`DL_RING_IDX_W-1:0] cring_size,
+    input wire [`DL_RING_IDX_W-1:0] cring_cons,
+    input wire [`DL_RING_IDX_W-1:0] cring_prod,
 
     // Job slot events
     input wire                  cell_idle,
@@ -37,6 +40,7 @@ module dl_jobq_ring (
 
     output wire [`DL_RING_IDX_W-1:0] cons_index,
     output wire [`DL_RING_IDX_W-1:0] reserved_count,
+    output wire                      can_reserve,
     output wire [`DL_RING_IDX_W-1:0] posted,
     output wire                      reading,
     output wire                      abort_active,
@@ -80,6 +84,9 @@ module dl_jobq_ring (
   reg [`DL_ADDR_W-1:0] err_addr_reg;
   reg fetch_stop_reg;
   reg reading_reg;
+  reg [IW-1:0] cring_prod_reg;
+  reg [IW-1:0] cring_size_reg;
+  reg [IW-1:0] cring_mask_reg;
 
   // Doorbell records
   reg [IW-1:0] record_index_reg[0:NRECORDS-1];
@@ -88,10 +95,48 @@ module dl_jobq_ring (
 
   assign posted = (dring_prod - cons_reg) & dring_mask;
 
+  // Completion ring occupancy
+  // CRING_PROD and the retire pulse move together, so the pulse counts at
+  // once. Ring sizes are powers of two, so the count modulo twice the size is
+  // below the size exactly when the size bit of the count is clear.
+  //
+  // CRING_CONS must be seen in the cycle it changes, and it reaches us late,
+  // so we subtract it from each count the ring can hold this cycle and pick
+  // the result last. CRING_PROD stays where it was, steps by one with a good
+  // retire, or is cleared with the ring, and the counts of the three cases
+  // come from its copy of the cycle before. The size is a copy as well. It
+  // changes only with a cleared ring and nothing reserved, where every count
+  // is 0.
+  wire [IW-1:0] held_kept = cring_prod_reg + reserved_reg;
+  wire [IW-1:0] held_less = held_kept - one_idx;
+  wire [IW-1:0] held_more = held_kept + one_idx;
+  wire [IW-1:0] reserved_less = reserved_reg - one_idx;
+  wire room_kept = ((held_kept - cring_cons) & cring_size_reg) == {IW{1'b0}};
+  wire room_less = ((held_less - cring_cons) & cring_size_reg) == {IW{1'b0}};
+  wire room_more = ((held_more - cring_cons) & cring_size_reg) == {IW{1'b0}};
+  wire room_cleared = ((reserved_reg - cring_cons) & cring_size_reg) == {IW{1'b0}};
+  wire room_cleared_less = ((reserved_less - cring_cons) & cring_size_reg) == {IW{1'b0}};
+  wire prod_kept = ((cring_prod ^ cring_prod_reg) & cring_mask_reg) == {IW{1'b0}};
+  wire prod_stepped = ((cring_prod ^ (cring_prod_reg + one_idx)) & cring_mask_reg) == {IW{1'b0}};
+
+  assign can_reserve = prod_kept ? (retire_valid ? room_less : room_kept) :
+      prod_stepped ? (retire_valid ? room_kept : room_more) :
+      (retire_valid ? room_cleared_less : room_cleared);
+
   // Record pop and abort end
+  // A record lies beyond the producer index when DRING_PROD lies in the
+  // window from the consumer index up to the record. We test that window on
+  // the live index, because its distance from the consumer index would put a
+  // second carry chain behind the port.
   wire [IW-1:0] record_ahead = (record_index_reg[0] - cons_reg) & dring_mask;
+  wire [IW-1:0] dring_prod_masked = dring_prod & dring_mask;
+  wire window_wraps = record_index_reg[0] < cons_reg;
+  wire prod_from_cons = dring_prod_masked >= cons_reg;
+  wire prod_below_record = dring_prod_masked < record_index_reg[0];
+  wire prod_before_record = window_wraps ? (prod_from_cons || prod_below_record) :
+      (prod_from_cons && prod_below_record);
   wire pop_record = record_count_reg != {RECORD_COUNT_W{1'b0}} &&
-      (record_ahead == {IW{1'b0}} || record_ahead > posted);
+      (record_ahead == {IW{1'b0}} || prod_before_record);
   assign abort_now = aborting_reg || abort_start;
   wire cons_step_fetch = desc_status && (!desc_error || abort_now);
   wire fetch_error_now = desc_status && desc_error && !abort_now;
@@ -116,6 +161,9 @@ module dl_jobq_ring (
       err_req_reg <= 1'b0;
       fetch_stop_reg <= 1'b0;
       reading_reg <= 1'b0;
+      cring_prod_reg <= {IW{1'b0}};
+      cring_size_reg <= {IW{1'b0}};
+      cring_mask_reg <= {IW{1'b0}};
       err_code_reg <= {`DL_CODE_W{1'b0}};
       err_addr_reg <= {`DL_ADDR_W{1'b0}};
       record_count_reg <= {RECORD_COUNT_W{1'b0}};
@@ -141,7 +189,10 @@ module dl_jobq_ring (
       end
 
       // Reserved completion entries
-      reserved_reg <= (grant_fetch || unread_taken) ? reserved_kept + one_idx : reserved_kept;
+      reserved_reg   <= (grant_fetch || unread_taken) ? reserved_kept + one_idx : reserved_kept;
+      cring_prod_reg <= cring_prod;
+      cring_size_reg <= cring_size;
+      cring_mask_reg <= cring_size | (cring_size - one_idx);
 
       // Abort
       if (abort_start) begin

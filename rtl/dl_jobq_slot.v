@@ -46,6 +46,7 @@ module dl_jobq_slot #(
     // Validation
     input wire                    chk_done,
     input wire [`DL_STATUS_W-1:0] chk_status,
+    input wire                    chk_ok,
     input wire [  `DL_CODE_W-1:0] chk_code,
     input wire [  `DL_ADDR_W-1:0] chk_err_addr,
 
@@ -165,7 +166,7 @@ module dl_jobq_slot #(
   wire done_mine = turn_done_valid && turn_done_job == job;
   wire racc_mine = racc_valid && racc_job == job;
   wire chk_mine = chk_done && state_reg == JOB_CHECK;
-  wire check_pass = chk_mine && chk_status == `DL_ST_OK && !killed_reg;
+  wire check_pass = chk_mine && chk_ok && !killed_reg;
 
   // Deadlines only run for jobs that passed validation, from the cycle they pass
   wire deadline_live = validated_reg || check_pass;
@@ -303,7 +304,22 @@ module dl_jobq_slot #(
       end
 
       case (state_reg)
+        // The record fields of a free slot are read by nobody, so they take
+        // their start values in every free cycle. The start itself, which the
+        // reservation decides late in the cycle, then sets only the state,
+        // the flags that a free slot still shows and the drain counts.
         JOB_FREE: begin
+          status_reg <= `DL_ST_OK;
+          code_reg <= {`DL_CODE_W{1'b0}};
+          job_err_addr_reg <= {`DL_ADDR_W{1'b0}};
+          desc_addr_reg <= start_addr;
+          tag_reg <= {`DL_REC_TAG_W{1'b0}};
+          slot_reg <= {`DL_REC_SLOT_W{1'b0}};
+          res_reg <= {`DL_REC_WORD_W{1'b0}};
+          iters_reg <= {`DL_REC_WORD_W{1'b0}};
+          degraded_reg <= {`DL_REC_WORD_W{1'b0}};
+          age_reg <= now - doorbell_time;
+          deadline_reg <= deadline_default;
           if (start) begin
             state_reg <= JOB_FETCH;
             killed_reg <= 1'b0;
@@ -313,17 +329,6 @@ module dl_jobq_slot #(
             missed_reg <= 1'b0;
             singular_reg <= 1'b0;
             validated_reg <= 1'b0;
-            status_reg <= `DL_ST_OK;
-            code_reg <= {`DL_CODE_W{1'b0}};
-            job_err_addr_reg <= {`DL_ADDR_W{1'b0}};
-            desc_addr_reg <= start_addr;
-            tag_reg <= {`DL_REC_TAG_W{1'b0}};
-            slot_reg <= {`DL_REC_SLOT_W{1'b0}};
-            res_reg <= {`DL_REC_WORD_W{1'b0}};
-            iters_reg <= {`DL_REC_WORD_W{1'b0}};
-            degraded_reg <= {`DL_REC_WORD_W{1'b0}};
-            age_reg <= now - doorbell_time;
-            deadline_reg <= deadline_default;
             turns_out_reg <= {TURNS_OUT_W{1'b0}};
             iq_out_reg <= {IQ_OUT_W{1'b0}};
           end
@@ -357,7 +362,7 @@ module dl_jobq_slot #(
           if (kill_now || killed_reg) begin
             state_reg <= JOB_DONE;
           end else if (chk_mine) begin
-            if (chk_status != `DL_ST_OK) begin
+            if (!chk_ok) begin
               state_reg <= JOB_DONE;
               status_reg <= chk_status;
               code_reg <= chk_code;

@@ -183,6 +183,7 @@ module dl_jobq_cell_formal (
       .desc(desc),
       .chk_done(chk_done),
       .chk_status(chk_status),
+      .chk_ok(chk_status == `DL_ST_OK),
       .chk_code(chk_code),
       .chk_err_addr(chk_err_addr),
       .chk_tile_kib(chk_tile_kib),
