@@ -489,7 +489,7 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 
 ### Port slacks at the current budgets
 
-`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching.
+`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching. The rows of `dl_dma` and `dl_jobq` were measured again after the changes to `dl_dma_wr` and to the reservation of `dl_jobq_cell` in the second table, with `make pnr-synth UNIT=dl_dma` and `UNIT=dl_jobq`.
 
 | Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
@@ -503,7 +503,7 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_tile_pack` | 50,408 | +563.7 | +431.1 | none | +2,206.2 | +87.9 |
 | `dl_tile` parent | 3,560 | +14.7 | +305.3 | none | +1,547.9 | +45.6 |
 | `dl_dma_rd` | 34,633 | +131.8 | +342.8 | none | +1,909.7 | +35.9 |
-| `dl_dma` parent | 19,418 | +134.5 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
+| `dl_dma` parent | 22,333 | +134.7, `rdc_valid` into `dl_dma_rd` (+243.7 from `m_axi_awready` into `dl_dma_wr`) | +331.9, `wrd_ready` | none | +1,778.7 | +35.2 |
 | `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
 | `dl_chan_front` | 57,052 | -787.3, the MAC array results into the pair sums of `dl_chan_gram`, and -750.1 from `chan_h_data` into the beat peak | +374.3 | none | +801.1 | +35.5 |
 | `dl_chan_ldl` | 49,022 | -974.1, the MAC array results and `lambda` into `dl_chan_dotsum`, and -692.5 from `a_res_im` into the lower triangle store | +70.9 | none | +847.7 | +38.1 |
@@ -516,10 +516,12 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_mf_gd_row` | 15,082 | -385.3, `in_d` into the grid products | +792.4 | none | +1,661.8 | +38.1 |
 | `dl_mf_result_layer` | 19,334 | -645.9, `x_shift` into the slice, and -628.3 from `accumulate` into c | -703.8, c~ from `c_exp_reg` | none | +1,392.0 | +45.6 |
 | `dl_mf` parent | 43,182 | -698.2, `iq_first` into the H coefficient read address, -362.8 from `iq_job` into `op_valid_reg`, -311.2 from `mfg_wr_bank` into the bank exponents | -10.4, `iq_ready` | none | +929.9 | +35.9 |
-| `dl_jobq_cell` | 17,669 | -55.8, `cring_prod` into `reserved_count` | +528.3 | none | +1,801.9 | +35.9 |
-| `dl_jobq` parent | 47,419 | -48.5, `cell_cring_prod` into the cell's reservation | +92.6, `blk_tp` | none | +1,215.7 | +45.6 |
+| `dl_jobq_cell` | 17,823 | -36.9, `dring_prod` through the fetch test into `reserved_count`, and -0.8 from `cring_cons` | +376.0 | none | +1,918.6 | +35.9 |
+| `dl_jobq` parent | 47,213 | -32.9, `cell_dring_prod` into the cell's fetch test | +98.4, `blk_tp` | none | +1,222.7 | +45.6 |
 | `dl_regs` | 23,706 | +132.3 | +222.8 | none | +2,022.3 | +45.6 |
 | `dl_cmpl` | 12,390 | +91.0 | +197.6 | none | +2,065.0 | +45.6 |
+
+The inputs of `dl_jobq_cell` that stay short of the budget are the ring indices whose changes the cell must see in the same cycle. DRING_PROD and CRING_CONS each go through an 11-bit compare with a registered operand, which the flow maps to a carry chain of 500 to 600 ps, and the fetch decision then reaches the slot start and `reserved_count` in about 250 ps more. The figures move by up to 60 ps between runs on small changes of the RTL (-36.9 to -92.4 ps), and a compare written in the RTL as a tree of less-and-equal pairs was mapped back into a chain (-82.0 ps). A further gain needs the slot start and the reserved count to take the fetch from a flop one cycle later, with the busy flags covering that cycle.
 
 The edges were registered as follows, and the unit testbenches and the top-level cases give the same verdicts as before:
 
@@ -535,6 +537,8 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant | a command can wait one cycle for the grant |
 | `dl_cmpl`, `dl_jobq` | the cell windows copied when a completion, read command or turn is loaded, while the cell is busy and its window locked | none |
 | `dl_jobq_cell` | the cell index from a register, the ring base, size and mask as registered copies, a turn's REs done registered at the edge, the reservation tested on the size bit of its count | none |
+| `dl_jobq_cell` | CRING_PROD and CRING_SIZE copied for the reservation, which subtracts the live CRING_CONS from the count of each case of CRING_PROD (kept, stepped with a retire, cleared), the read request and completion record fields loaded whenever their edge register is free, a free slot's record fields held at their start values, the doorbell record pop tested on the window of DRING_PROD, the validator status compared in the parent (`chk_ok`) | none |
+| `dl_dma_wr` | the write sources loaded on a grant register, the W beats passed through a skid register | a source that starts to wait while the grant sits on the other source loads one cycle later |
 | `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
 | `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |
 | `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
