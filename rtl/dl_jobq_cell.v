@@ -281,6 +281,8 @@ module dl_jobq_cell (
 
   wire can_reserve;
   wire [IW-1:0] posted;
+  wire posted_any;
+  reg posted_over_reg;
   wire [IW-1:0] cons_entry = cons_index & dring_entry_mask_reg;
   wire [`DL_ADDR_W-1:0] cons_addr = dring_base_reg + {{(`DL_ADDR_W - IW - `DL_BEAT_SHIFT) {1'b0}}, cons_entry,
       {`DL_BEAT_SHIFT{1'b0}}};
@@ -323,9 +325,21 @@ module dl_jobq_cell (
 
   // Posted descriptors beyond the ring size are never fetched
   // With a power-of-two size, a count above it sets the size bit and a lower
-  // bit together, so no compare is needed behind the context inputs.
+  // bit together, so no compare is needed behind the context inputs. The
+  // count is a carry chain behind DRING_PROD, so the test is registered and
+  // acts a cycle late. A DRING_PROD write that overruns the ring halts the
+  // cell at the edge it shows, and the count only falls otherwise, so the
+  // late test never lets a fetch through.
   wire posted_over = |(posted & dring_size_reg) && |(posted & dring_entry_mask_reg);
-  wire posted_fetchable = posted != {IW{1'b0}} && !posted_over;
+  wire posted_fetchable = posted_any && !posted_over_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      posted_over_reg <= 1'b0;
+    end else begin
+      posted_over_reg <= posted_over;
+    end
+  end
 
   wire want_fetch = global_enable && enable && !halted && !fetch_stop && !abort_active && posted_fetchable &&
       can_reserve && !buffer_busy && (slot0_open || slot1_open);
@@ -548,6 +562,7 @@ module dl_jobq_cell (
       .reserved_count(reserved_count),
       .can_reserve(can_reserve),
       .posted(posted),
+      .posted_any(posted_any),
       .reading(dring_reading),
       .abort_active(abort_active),
       .abort_index(abort_index),

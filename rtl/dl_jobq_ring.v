@@ -42,6 +42,7 @@ module dl_jobq_ring (
     output wire [`DL_RING_IDX_W-1:0] reserved_count,
     output wire                      can_reserve,
     output wire [`DL_RING_IDX_W-1:0] posted,
+    output wire posted_any,
     output wire                      reading,
     output wire                      abort_active,
     output wire [`DL_RING_IDX_W-1:0] abort_index,
@@ -94,6 +95,7 @@ module dl_jobq_ring (
   reg [RECORD_COUNT_W-1:0] record_count_reg;
 
   assign posted = (dring_prod - cons_reg) & dring_mask;
+  assign posted_any = ((dring_prod ^ cons_reg) & dring_mask) != {IW{1'b0}};
 
   // Completion ring occupancy
   // CRING_PROD and the retire pulse move together, so the pulse counts at
