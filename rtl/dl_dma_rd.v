@@ -213,10 +213,11 @@ module dl_dma_rd (
     end
   end
 
-  wire [`DL_JOB_W-1:0] load_job = load_irc ? irc_job : rdc_job;
-  wire load_job_killed = load_irc ? irc_job_killed : (rdc_job_killed && !load_desc);
-  wire [`DL_DEST_W-1:0] load_dest = load_irc ? `DL_RD_IQ : rdc_dest;
-  wire [`DL_DEST_INDEX_W-1:0] load_index = load_irc ? irc_dest_index : rdc_dest_index;
+  // A load comes from the granted side, so the fields follow the grant
+  wire [`DL_JOB_W-1:0] load_job = grant_irc_reg ? irc_job : rdc_job;
+  wire load_job_killed = grant_irc_reg ? irc_job_killed : (rdc_job_killed && !load_desc);
+  wire [`DL_DEST_W-1:0] load_dest = grant_irc_reg ? `DL_RD_IQ : rdc_dest;
+  wire [`DL_DEST_INDEX_W-1:0] load_index = grant_irc_reg ? irc_dest_index : rdc_dest_index;
 
   // Cutters
   wire urgent_valid;
@@ -460,16 +461,22 @@ module dl_dma_rd (
             cmd_valid_reg[i] <= 1'b0;
           end
         end
+
+        // Cleared while free rather than on the load, which arrives late
+        if (!cmd_valid_reg[i]) begin
+          cmd_err_addr_reg[i] <= {`DL_ADDR_W{1'b0}};
+        end
       end
     end
   end
 
+  // The free entry takes the granted side's fields in every cycle, so the
+  // write does not wait for the command's valid. Nothing reads a free entry.
   always @(posedge clk) begin
-    if (load_any) begin
-      cmd_job_reg[cmd_free_index] <= load_job;
-      cmd_dest_reg[cmd_free_index] <= load_dest;
+    if (cmd_free_found) begin
+      cmd_job_reg[cmd_free_index]   <= load_job;
+      cmd_dest_reg[cmd_free_index]  <= load_dest;
       cmd_index_reg[cmd_free_index] <= load_index;
-      cmd_err_addr_reg[cmd_free_index] <= {`DL_ADDR_W{1'b0}};
     end
   end
 
