@@ -133,6 +133,7 @@ module dl_tile_turns #(
   reg [`DL_TURN_TILES_W-1:0] ntiles_reg[0:TURNS-1];
   reg [`DL_PRB_W-1:0] prb0_reg[0:TURNS-1];
   reg [`DL_PRB_W-1:0] block0_reg[0:TURNS-1];
+  reg [`DL_PRB_W:0] block_end_reg[0:TURNS-1];
   reg [`DL_TURN_TILES_W-1:0] nblocks_reg[0:TURNS-1];
   reg [`DL_LAYERS_W-1:0] layers_reg[0:TURNS-1];
   reg [`DL_QM_VEC_W-1:0] qm_reg[0:TURNS-1];
@@ -158,9 +159,17 @@ module dl_tile_turns #(
   reg [GROUPS_W-1:0] tail_released_reg;
 
   // Reservation size
+  function [ROW_GROUPS_W-1:0] row_groups_of(input [`DL_TURN_TILES_W-1:0] tiles);
+    reg [ROW_RES_W-1:0] row_res;
+    begin
+      row_res = {{(ROW_RES_W - `DL_TURN_TILES_W) {1'b0}}, tiles} * TILE_RES;
+      row_groups_of = row_res[ROW_RES_W-1:BANK_W] +
+          {{(ROW_GROUPS_W - 1) {1'b0}}, (row_res[BANK_W-1:0] != {BANK_W{1'b0}})};
+    end
+  endfunction
+
   wire [ROW_RES_W-1:0] turn_row_res = {{(ROW_RES_W - `DL_TURN_TILES_W) {1'b0}}, turn_ntiles} * TILE_RES;
-  wire [ROW_GROUPS_W-1:0] turn_row_groups = turn_row_res[ROW_RES_W-1:BANK_W] +
-      {{(ROW_GROUPS_W - 1) {1'b0}}, (turn_row_res[BANK_W-1:0] != {BANK_W{1'b0}})};
+  wire [ROW_GROUPS_W-1:0] turn_row_groups = row_groups_of(turn_ntiles);
   wire [GROUPS_W-1:0] turn_groups = turn_symbols * turn_row_groups;
   wire [GROUP_W-1:0] free_groups = STAGE_GROUPS[GROUP_W-1:0] - used_groups_reg;
   wire [RES_W-1:0] turn_res = turn_row_res * turn_symbols;
@@ -171,9 +180,30 @@ module dl_tile_turns #(
   // on a fit worked out in the cycle before, so turn_ready comes from flops.
   // Until a turn is taken, ring entries and staging can only be freed, so
   // the early check never lets in a turn that does not fit.
+  //
+  // The multiply and compare of the offered size do not fit behind the input
+  // budget, so the free staging is compared with every tile and symbol count
+  // from flops, and the offer only selects its entry.
+  localparam SIZE_W = `DL_TURN_TILES_W + `DL_SYMBOLS_W;
+
   reg offer_held_reg;
   reg offer_fits_reg;
+  reg [(1<<SIZE_W)-1:0] fit_by_size;
   wire turn_accept = turn_valid && turn_ready;
+
+  always @(*) begin : fit_table
+    integer tiles;
+    integer symbols;
+    reg [GROUPS_W-1:0] groups;
+    for (tiles = 0; tiles < (1 << `DL_TURN_TILES_W); tiles = tiles + 1) begin
+      for (symbols = 0; symbols < (1 << `DL_SYMBOLS_W); symbols = symbols + 1) begin
+        groups = symbols[`DL_SYMBOLS_W-1:0] * row_groups_of(tiles[`DL_TURN_TILES_W-1:0]);
+        fit_by_size[{
+          tiles[`DL_TURN_TILES_W-1:0], symbols[`DL_SYMBOLS_W-1:0]
+        }] = ({{GROUP_PAD_W{1'b0}}, groups} <= free_groups);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,7 +211,7 @@ module dl_tile_turns #(
       offer_fits_reg <= 1'b0;
     end else begin
       offer_held_reg <= turn_valid && !turn_accept;
-      offer_fits_reg <= (count_reg != TURNS) && ({{GROUP_PAD_W{1'b0}}, turn_groups} <= free_groups);
+      offer_fits_reg <= (count_reg != TURNS) && fit_by_size[{turn_ntiles, turn_symbols}];
     end
   end
 
@@ -390,26 +420,40 @@ module dl_tile_turns #(
   endgenerate
 
   // SINR fill
-  reg sinr_found;
-  reg [TURN_W-1:0] sinr_index;
-  reg [BLOCK_OFFSET_W-1:0] sinr_offset;
-  reg [`DL_PRB_W-1:0] sinr_diff;
+  //
+  // The path from sinr_block is kept short. A turn keeps the end of its
+  // block range, so the record's block is compared with both ends side by
+  // side, the lowest matching turn is picked by a tree, and the block's
+  // offset in the turn is worked out after the register.
+  reg [ TURNS-1:0] sinr_match;
+  reg [ TURNS-1:0] pick_found [0:TURN_W];
+  reg [TURN_W-1:0] pick_index [0:TURN_W] [0:TURNS-1];
+
   always @(*) begin : sinr_lookup
     integer i;
-    sinr_found  = 1'b0;
-    sinr_index  = {TURN_W{1'b0}};
-    sinr_offset = {BLOCK_OFFSET_W{1'b0}};
-    sinr_diff   = {`DL_PRB_W{1'b0}};
-    for (i = TURNS - 1; i >= 0; i = i - 1) begin
-      sinr_diff = sinr_block - block0_reg[i];
-      if (valid_reg[i] && !killed_reg[i] && (job_reg[i] == sinr_job) &&
-          (sinr_block >= block0_reg[i]) && (sinr_diff < {{(`DL_PRB_W - `DL_TURN_TILES_W) {1'b0}}, nblocks_reg[i]})) begin
-        sinr_found  = 1'b1;
-        sinr_index  = i[TURN_W-1:0];
-        sinr_offset = sinr_diff[BLOCK_OFFSET_W-1:0];
+    integer level;
+    for (i = 0; i < TURNS; i = i + 1) begin
+      sinr_match[i] = valid_reg[i] && !killed_reg[i] && (job_reg[i] == sinr_job) &&
+          (sinr_block >= block0_reg[i]) && ({1'b0, sinr_block} < block_end_reg[i]);
+      pick_found[0][i] = sinr_match[i];
+      pick_index[0][i] = i[TURN_W-1:0];
+    end
+
+    for (level = 1; level <= TURN_W; level = level + 1) begin
+      for (i = 0; i < TURNS; i = i + 1) begin
+        pick_found[level][i] = 1'b0;
+        pick_index[level][i] = {TURN_W{1'b0}};
+      end
+      for (i = 0; i < (TURNS >> level); i = i + 1) begin
+        pick_found[level][i] = pick_found[level-1][2*i] || pick_found[level-1][2*i+1];
+        pick_index[level][i] = pick_found[level-1][2*i] ?
+            pick_index[level-1][2*i] : pick_index[level-1][2*i+1];
       end
     end
   end
+
+  wire sinr_found = pick_found[TURN_W][0];
+  wire [TURN_W-1:0] sinr_index = pick_index[TURN_W][0];
 
   wire sinr_take = sinr_valid && sinr_found && !(kill_valid && (kill_job == sinr_job));
 
@@ -417,7 +461,7 @@ module dl_tile_turns #(
 
   reg sinr_wr_valid_reg;
   reg [TURN_W-1:0] sinr_wr_turn_reg;
-  reg [BLOCK_OFFSET_W-1:0] sinr_wr_offset_reg;
+  reg [BLOCK_OFFSET_W-1:0] sinr_wr_block_reg;
   reg [SINR_W-1:0] sinr_wr_data_reg;
 
   always @(posedge clk) begin
@@ -430,16 +474,20 @@ module dl_tile_turns #(
 
   always @(posedge clk) begin
     if (sinr_take) begin
-      sinr_wr_turn_reg   <= sinr_index;
-      sinr_wr_offset_reg <= sinr_offset;
+      sinr_wr_turn_reg <= sinr_index;
     end
 
-    // The record loads on sinr_valid alone, because the turn lookup on its
-    // enables does not fit behind the input budget.
+    // The record and its block load on sinr_valid alone, because the turn
+    // lookup on their enables does not fit behind the input budget.
     if (sinr_valid) begin
-      sinr_wr_data_reg <= sinr_data;
+      sinr_wr_block_reg <= sinr_block[BLOCK_OFFSET_W-1:0];
+      sinr_wr_data_reg  <= sinr_data;
     end
   end
+
+  // A turn that takes a record stays in its entry until the write, so its
+  // first block is still at hand.
+  wire [BLOCK_OFFSET_W-1:0] sinr_wr_offset = sinr_wr_block_reg - block0_reg[sinr_wr_turn_reg][BLOCK_OFFSET_W-1:0];
 
   wire sinr_write = sinr_wr_valid_reg && valid_reg[sinr_wr_turn_reg] && !killed_reg[sinr_wr_turn_reg];
 
@@ -449,7 +497,7 @@ module dl_tile_turns #(
   ) u_sinr_ram (
       .clk(clk),
       .wr_en(sinr_write),
-      .wr_addr({sinr_wr_turn_reg, sinr_wr_offset_reg}),
+      .wr_addr({sinr_wr_turn_reg, sinr_wr_offset}),
       .wr_data(sinr_wr_data_reg),
       .rd_en(sinr_rd_en_reg),
       .rd_addr(sinr_rd_addr_reg),
@@ -530,6 +578,7 @@ module dl_tile_turns #(
       ntiles_reg[head_reg] <= turn_ntiles;
       prb0_reg[head_reg] <= turn_prb0;
       block0_reg[head_reg] <= turn_block0;
+      block_end_reg[head_reg] <= {1'b0, turn_block0} + {{(`DL_PRB_W + 1 - `DL_TURN_TILES_W) {1'b0}}, turn_nblocks};
       nblocks_reg[head_reg] <= turn_nblocks;
       layers_reg[head_reg] <= turn_layers;
       qm_reg[head_reg] <= turn_qm;
@@ -558,12 +607,12 @@ module dl_tile_turns #(
   (* keep *)
   always @(posedge clk) begin
     if (!rst_n) begin
-      tail_state_reg <= {TURN_W{1'b0}};
-      tail_format_reg <= {TURN_W{1'b0}};
+      tail_state_reg   <= {TURN_W{1'b0}};
+      tail_format_reg  <= {TURN_W{1'b0}};
       tail_address_reg <= {TURN_W{1'b0}};
     end else if (release_tail) begin
-      tail_state_reg <= tail_state_reg + 1'b1;
-      tail_format_reg <= tail_format_reg + 1'b1;
+      tail_state_reg   <= tail_state_reg + 1'b1;
+      tail_format_reg  <= tail_format_reg + 1'b1;
       tail_address_reg <= tail_address_reg + 1'b1;
     end
   end

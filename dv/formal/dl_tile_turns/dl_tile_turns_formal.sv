@@ -371,6 +371,51 @@ module dl_tile_turns_formal #(
       (u_turns.offer_groups_reg == u_turns.turn_groups &&
        u_turns.offer_row_groups_reg == u_turns.turn_row_groups &&
        u_turns.offer_res_reg == u_turns.turn_res));
+
+  // The fit table and the SINR lookup against their plain forms
+  logic plain_sinr_found;
+  logic [2:0] plain_sinr_index;
+  logic [2:0] plain_sinr_offset;
+  logic [`DL_PRB_W-1:0] plain_sinr_diff;
+  logic [TURNS-1:0] block_end_ok;
+
+  always_comb begin
+    plain_sinr_found = 1'b0;
+    plain_sinr_index = '0;
+    plain_sinr_offset = '0;
+    for (int i = TURNS - 1; i >= 0; i--) begin
+      plain_sinr_diff = sinr_block - u_turns.block0_reg[i];
+      if (u_turns.valid_reg[i] && !u_turns.killed_reg[i] && u_turns.job_reg[i] == sinr_job &&
+          sinr_block >= u_turns.block0_reg[i] && plain_sinr_diff < `DL_PRB_W'(u_turns.nblocks_reg[i])) begin
+        plain_sinr_found = 1'b1;
+        plain_sinr_index = 3'(i);
+        plain_sinr_offset = plain_sinr_diff[2:0];
+      end
+    end
+    for (int i = 0; i < TURNS; i++) begin
+      block_end_ok[i] = !u_turns.valid_reg[i] ||
+          u_turns.block_end_reg[i] == (`DL_PRB_W + 1)'(u_turns.block0_reg[i]) + (`DL_PRB_W + 1)'(u_turns.nblocks_reg[i]);
+    end
+  end
+
+  a_fit_table :
+  assert property (@(posedge clk) !rst_n ||
+      u_turns.fit_by_size[{turn_ntiles, turn_symbols}] == (9'(u_turns.turn_groups) <= u_turns.free_groups));
+  a_sinr_lookup :
+  assert property (@(posedge clk) !rst_n || (u_turns.sinr_found == plain_sinr_found &&
+      (!plain_sinr_found || u_turns.sinr_index == plain_sinr_index)));
+
+  // The offset is worked out a cycle later, for the write
+  logic [2:0] plain_sinr_offset_reg;
+
+  always_ff @(posedge clk) begin
+    plain_sinr_offset_reg <= plain_sinr_offset;
+  end
+
+  a_sinr_offset :
+  assert property (@(posedge clk) !rst_n || !u_turns.sinr_write || u_turns.sinr_wr_offset == plain_sinr_offset_reg);
+  h_block_end :
+  assert property (@(posedge clk) !rst_n || &block_end_ok);
 `ifndef STAGING
   h_pipe :
   assert property (@(posedge clk) !rst_n || pipe_ok);

@@ -145,7 +145,7 @@ bind dl_tile_turns dl_turns_checker u_dl_turns_checker (
     .stage_turn(fill2_turn_reg),
     .sinr_take(sinr_take),
     .sinr_turn(sinr_index),
-    .sinr_offset(sinr_offset)
+    .sinr_offset(sinr_block[2:0] - block0_reg[sinr_index][2:0])
 );
 
 `default_nettype wire
