@@ -9,8 +9,9 @@
 // up to the slack, which no earlier RE can take from it, and each cycle one
 // job's oldest parked RE is decided by the same rules or has that limit
 // raised, decisions first and lowest job first. The answer for the RE at the
-// dl_las input comes from registers, worked out a cycle ahead from the next
-// job and cap and from the tables as this cycle's updates leave them.
+// dl_las input is worked out a cycle ahead for every job, from the next cap
+// and from the tables as this cycle's updates leave them, and registered.
+// The next job and the take pick it behind the registers.
 // Budgets and kills take effect in the cycle after they arrive.
 `include "dl_defs.vh"
 
@@ -111,8 +112,14 @@ module dl_las_pool #(
     kill_job_reg <= kill_job;
   end
 
+  // The late charge and entry of a cycle reach only the low slack bits and
+  // two flags. The slack's high bits still owe the borrow of that charge, and
+  // the bound still owes one for that entry, so each job's values are
+  // slack_now and bound_now below.
   reg [BUDGET_W-1:0] slack_reg[0:N_JOBS-1];
+  reg [N_JOBS-1:0] slack_borrow_reg;
   reg [BUDGET_W-1:0] bound_reg[0:N_JOBS-1];
+  reg [N_JOBS-1:0] bound_entered_reg;
   reg [INSIDE_W-1:0] inside_reg[0:N_JOBS-1];
   reg [PARK_W-1:0] parked_reg[0:N_JOBS-1];
   reg [SEQ_W-1:0] head_reg[0:N_JOBS-1];
@@ -187,6 +194,23 @@ module dl_las_pool #(
 
   assign early_leave = leave_hit & ~leave_decided;
 
+  // Slack and bound with their debts paid
+  localparam SLACK_HIGH_W = BUDGET_W - ITERS_W;
+
+  reg [BUDGET_W-1:0] slack_now  [0:N_JOBS-1];
+  reg [BUDGET_W-1:0] bound_now  [0:N_JOBS-1];
+  reg [  N_JOBS-1:0] slack_big;
+  reg [  N_JOBS-1:0] bound_zero;
+
+  always @(*) begin
+    for (job = 0; job < N_JOBS; job = job + 1) begin
+      slack_now[job] = slack_reg[job] - {{(SLACK_HIGH_W - 1) {1'b0}}, slack_borrow_reg[job], {ITERS_W{1'b0}}};
+      bound_now[job] = bound_reg[job] - {{(BUDGET_W - 1) {1'b0}}, bound_entered_reg[job]};
+      slack_big[job] = (slack_reg[job][BUDGET_W-1:ITERS_W] != {{(SLACK_HIGH_W - 1) {1'b0}}, slack_borrow_reg[job]});
+      bound_zero[job] = (bound_reg[job] == {{(BUDGET_W - 1) {1'b0}}, bound_entered_reg[job]});
+    end
+  end
+
   // Oldest parked RE of each job. A job whose RE is leaving waits a cycle.
   reg [N_JOBS-1:0] head_final;
   reg [N_JOBS-1:0] head_raise;
@@ -198,15 +222,14 @@ module dl_las_pool #(
 
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
-      head_covered = (slack_reg[job] >= {{(BUDGET_W - CAP_W) {1'b0}}, cap_reg[job]});
+      head_covered = slack_big[job] || (slack_reg[job][ITERS_W-1:0] >= cap_reg[job]);
       head_exact = (inside_reg[job] == {INSIDE_W{1'b0}});
       head_open = (parked_reg[job] != {PARK_W{1'b0}}) && !leave_hit[job] &&
           !(kill_valid_reg && (kill_job_reg == job[JOB_W-1:0])) &&
           !(budget_valid_reg && (budget_job_reg == job[JOB_W-1:0]));
-      head_final[job] = head_open &&
-          (head_covered || head_exact || (bound_reg[job] == {BUDGET_W{1'b0}}));
+      head_final[job] = head_open && (head_covered || head_exact || bound_zero[job]);
       head_raise[job] = head_open && !head_final[job] &&
-          (slack_reg[job] > {{(BUDGET_W - ITERS_W) {1'b0}}, limit_reg[job]});
+          (slack_big[job] || (slack_reg[job][ITERS_W-1:0] > limit_reg[job]));
       head_allowance[job] = head_covered ? cap_reg[job]
           : (head_exact || head_raise[job]) ? slack_reg[job][ITERS_W-1:0] : {ITERS_W{1'b0}};
       head_final_allowance[job] = head_covered ? cap_reg[job]
@@ -305,17 +328,13 @@ module dl_las_pool #(
   reg [ITERS_W-1:0] refund[0:N_JOBS-1];
   reg [ITERS_W-1:0] spent[0:N_JOBS-1];
 
-  // The take and the decision arrive late in the cycle, so the slack is
-  // first updated from registers alone. The charge then comes off its low
-  // bits and picks the high bits or the high bits less one, and an RE that
-  // enters picks the bound or the bound less one.
+  // The take and the decision arrive late in the cycle, so the slack and
+  // the bound are first updated from registers alone. The charge then comes
+  // off the low slack bits, and its borrow and the entry are kept as debts
+  // of the next cycle.
   reg [BUDGET_W-1:0] slack_early[0:N_JOBS-1];
-  reg [BUDGET_W-ITERS_W-1:0] slack_high_down[0:N_JOBS-1];
-  reg [BUDGET_W-1:0] slack_next[0:N_JOBS-1];
   reg [BUDGET_W-1:0] bound_early[0:N_JOBS-1];
-  reg [BUDGET_W-1:0] bound_early_down[0:N_JOBS-1];
-  reg [BUDGET_W-1:0] bound_next[0:N_JOBS-1];
-  reg [ITERS_W:0] charge_low;
+  reg [ITERS_W:0] charge_low[0:N_JOBS-1];
 
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
@@ -329,28 +348,23 @@ module dl_las_pool #(
       refund[job] = left[job] ? credit_refund_reg : {ITERS_W{1'b0}};
       spent[job] = leave_hit[job] ? leave_iters_of[job] : {ITERS_W{1'b0}};
 
-      slack_early[job] = slack_reg[job]
+      slack_early[job] = slack_now[job]
           + {{(BUDGET_W - ITERS_W) {1'b0}}, refund[job]}
           + {{(BUDGET_W - ITERS_W) {1'b0}}, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
           - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]};
-      slack_high_down[job] = slack_early[job][BUDGET_W-1:ITERS_W] - 1'b1;
-      charge_low = {1'b0, slack_early[job][ITERS_W-1:0]} - {1'b0, charge[job]};
-      slack_next[job] = {
-        charge_low[ITERS_W] ? slack_high_down[job] : slack_early[job][BUDGET_W-1:ITERS_W],
-        charge_low[ITERS_W-1:0]
-      };
+      charge_low[job] = {1'b0, slack_early[job][ITERS_W-1:0]} - {1'b0, charge[job]};
 
-      bound_early[job] = bound_reg[job]
+      bound_early[job] = bound_now[job]
           - {{(BUDGET_W - ITERS_W) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
           - {{(BUDGET_W - ITERS_W) {1'b0}}, spent[job]}
           + {{(BUDGET_W - 1) {1'b0}}, leave_decided[job]};
-      bound_early_down[job] = bound_early[job] - 1'b1;
-      bound_next[job] = entered[job] ? bound_early_down[job] : bound_early[job];
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      slack_borrow_reg  <= {N_JOBS{1'b0}};
+      bound_entered_reg <= {N_JOBS{1'b0}};
       for (job = 0; job < N_JOBS; job = job + 1) begin
         slack_reg[job]  <= {BUDGET_W{1'b0}};
         bound_reg[job]  <= {BUDGET_W{1'b0}};
@@ -363,22 +377,28 @@ module dl_las_pool #(
     end else begin
       for (job = 0; job < N_JOBS; job = job + 1) begin
         if (budget_valid_reg && (budget_job_reg == job[JOB_W-1:0])) begin
-          slack_reg[job]  <= budget_iters_reg;
-          bound_reg[job]  <= budget_iters_reg;
+          slack_reg[job] <= budget_iters_reg;
+          slack_borrow_reg[job] <= 1'b0;
+          bound_reg[job] <= budget_iters_reg;
+          bound_entered_reg[job] <= 1'b0;
           inside_reg[job] <= {INSIDE_W{1'b0}};
           parked_reg[job] <= {PARK_W{1'b0}};
-          head_reg[job]   <= {SEQ_W{1'b0}};
-          limit_reg[job]  <= {ITERS_W{1'b0}};
+          head_reg[job] <= {SEQ_W{1'b0}};
+          limit_reg[job] <= {ITERS_W{1'b0}};
         end else if (kill_valid_reg && (kill_job_reg == job[JOB_W-1:0])) begin
-          slack_reg[job]  <= {BUDGET_W{1'b0}};
-          bound_reg[job]  <= {BUDGET_W{1'b0}};
+          slack_reg[job] <= {BUDGET_W{1'b0}};
+          slack_borrow_reg[job] <= 1'b0;
+          bound_reg[job] <= {BUDGET_W{1'b0}};
+          bound_entered_reg[job] <= 1'b0;
           inside_reg[job] <= {INSIDE_W{1'b0}};
           parked_reg[job] <= {PARK_W{1'b0}};
-          head_reg[job]   <= {SEQ_W{1'b0}};
-          limit_reg[job]  <= {ITERS_W{1'b0}};
+          head_reg[job] <= {SEQ_W{1'b0}};
+          limit_reg[job] <= {ITERS_W{1'b0}};
         end else begin
-          slack_reg[job] <= slack_next[job];
-          bound_reg[job] <= bound_next[job];
+          slack_reg[job] <= {slack_early[job][BUDGET_W-1:ITERS_W], charge_low[job][ITERS_W-1:0]};
+          slack_borrow_reg[job] <= charge_low[job][ITERS_W];
+          bound_reg[job] <= bound_early[job];
+          bound_entered_reg[job] <= entered[job];
           inside_reg[job] <= inside_reg[job] + {{(INSIDE_W - 1) {1'b0}}, entered[job]}
               - {{(INSIDE_W - 1) {1'b0}}, left[job]}
               - {{(INSIDE_W - 1) {1'b0}}, leave_decided[job]};
@@ -410,7 +430,6 @@ module dl_las_pool #(
   // out of the low bits can turn into 0 or 1, so no adder of the full width is
   // on the path.
   localparam BOUND_LOW_W = (PARK_W + 1 > ITERS_W + 2) ? PARK_W + 1 : ITERS_W + 2;
-  localparam SLACK_HIGH_W = BUDGET_W - ITERS_W;
   localparam BOUND_HIGH_W = BUDGET_W - BOUND_LOW_W;
   localparam [ITERS_W+1:0] SLACK_OFFSET = 1 << ITERS_W;
   localparam [BOUND_LOW_W+1:0] BOUND_OFFSET = 1 << BOUND_LOW_W;
@@ -438,6 +457,7 @@ module dl_las_pool #(
   reg [SEQ_W-1:0] early_seq[0:N_JOBS-1];
   reg [ITERS_W+1:0] slack_sum;
   reg [SLACK_HIGH_W-1:0] slack_high;
+  reg [SLACK_HIGH_W-1:0] slack_debt;
   reg [BOUND_LOW_W+1:0] bound_sum;
   reg [BOUND_HIGH_W-1:0] bound_high;
   reg [BOUND_LOW_W-1:0] bound_low;
@@ -450,29 +470,31 @@ module dl_las_pool #(
   always @(*) begin
     for (job = 0; job < N_JOBS; job = job + 1) begin
       // The low slack bits carry between -1 and 2 into the high bits, offset
-      // here by one so the carry reads as 0 to 3.
+      // here by one so the carry reads as 0 to 3. The high bits are compared
+      // with each value plus the borrow they still owe.
       slack_sum = {2'b00, slack_reg[job][ITERS_W-1:0]} + SLACK_OFFSET
           + {2'b00, refund[job]}
           + {2'b00, leave_decided[job] ? last_allowance_reg : {ITERS_W{1'b0}}}
           - {2'b00, spent[job]};
       slack_high = slack_reg[job][BUDGET_W-1:ITERS_W];
+      slack_debt = {{(SLACK_HIGH_W - 1) {1'b0}}, slack_borrow_reg[job]};
       early_slack_low[job] = slack_sum[ITERS_W-1:0];
       case (slack_sum[ITERS_W+1:ITERS_W])
         2'd0: begin
-          early_high_zero[job] = (slack_high == SLACK_HIGH_ONE);
-          early_high_one[job]  = (slack_high == SLACK_HIGH_TWO);
+          early_high_zero[job] = (slack_high == SLACK_HIGH_ONE + slack_debt);
+          early_high_one[job]  = (slack_high == SLACK_HIGH_TWO + slack_debt);
         end
         2'd1: begin
-          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b0}});
-          early_high_one[job]  = (slack_high == SLACK_HIGH_ONE);
+          early_high_zero[job] = (slack_high == slack_debt);
+          early_high_one[job]  = (slack_high == SLACK_HIGH_ONE + slack_debt);
         end
         2'd2: begin
-          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b1}});
-          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b0}});
+          early_high_zero[job] = (slack_high == {SLACK_HIGH_W{1'b1}} + slack_debt);
+          early_high_one[job]  = (slack_high == slack_debt);
         end
         default: begin
-          early_high_zero[job] = (slack_high == ~SLACK_HIGH_ONE);
-          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b1}});
+          early_high_zero[job] = (slack_high == ~SLACK_HIGH_ONE + slack_debt);
+          early_high_one[job]  = (slack_high == {SLACK_HIGH_W{1'b1}} + slack_debt);
         end
       endcase
 
@@ -491,13 +513,15 @@ module dl_las_pool #(
       early_full[job] = (parked_early == PARK_FULL);
       early_full_up[job] = (parked_up == PARK_FULL);
 
-      // The low bound bits carry between -1 and 1, offset by one as above.
-      // An RE entering the engines takes one from the bound, which is
-      // compared as the bound against the parked count plus one.
+      // The low bound bits carry between -1 and 1, offset by one as above,
+      // and pay the entry the bound still owes. An RE entering the engines
+      // takes one from the bound, which is compared as the bound against the
+      // parked count plus one.
       bound_sum = {2'b00, bound_reg[job][BOUND_LOW_W-1:0]} + BOUND_OFFSET
           - {{(BOUND_LOW_W - ITERS_W + 2) {1'b0}}, left[job] ? credit_extra_reg : {ITERS_W{1'b0}}}
           - {{(BOUND_LOW_W - ITERS_W + 2) {1'b0}}, spent[job]}
-          + {{(BOUND_LOW_W + 1) {1'b0}}, leave_decided[job]};
+          + {{(BOUND_LOW_W + 1) {1'b0}}, leave_decided[job]}
+          - {{(BOUND_LOW_W + 1) {1'b0}}, bound_entered_reg[job]};
       bound_high = bound_reg[job][BUDGET_W-1:BOUND_LOW_W];
       bound_low = bound_sum[BOUND_LOW_W-1:0];
       case (bound_sum[BOUND_LOW_W+1:BOUND_LOW_W])
@@ -524,83 +548,159 @@ module dl_las_pool #(
     end
   end
 
-  // Late inputs for the next job
-  wire next_budget = budget_valid_reg && (budget_job_reg == query_job_next);
-  wire next_kill = kill_valid_reg && (kill_job_reg == query_job_next);
-  wire next_took = take_valid && (take_job == query_job_next);
-  wire next_parked_in = park_valid && (park_job == query_job_next);
-  wire next_decided = final_found && (final_job == query_job_next);
-  wire [ITERS_W-1:0] next_final_allowance = head_final_allowance[query_job_next];
-  wire next_resolve_take = next_decided && (next_final_allowance != {ITERS_W{1'b0}});
-  wire next_entered = next_took || next_resolve_take;
-  wire [ITERS_W-1:0] next_charge = next_took ? take_allowance
-      : next_resolve_take ? next_final_allowance : {ITERS_W{1'b0}};
-  wire next_up = next_parked_in && !next_decided;
-  wire next_down = next_decided && !next_parked_in;
-
-  // Slack after the charge, high bits as a flag
-  wire [ITERS_W:0] next_low_difference = {1'b0, early_slack_low[query_job_next]} - {1'b0, next_charge};
-  wire next_borrow = next_low_difference[ITERS_W];
-  wire [ITERS_W-1:0] next_slack_low = next_low_difference[ITERS_W-1:0];
-  wire next_slack_high = next_borrow ? !early_high_one[query_job_next] : !early_high_zero[query_job_next];
-
-  wire next_empty = next_up ? early_empty_up[query_job_next]
-      : next_down ? early_empty_down[query_job_next] : early_empty[query_job_next];
-  wire next_full = next_up ? early_full_up[query_job_next]
-      : next_down ? early_full_down[query_job_next] : early_full[query_job_next];
-  wire next_idle = next_entered ? early_inside_ones[query_job_next] : early_inside_zero[query_job_next];
-  wire next_zero_kept = next_up ? early_zero_up[query_job_next]
-      : next_down ? early_zero_down[query_job_next] : early_zero[query_job_next];
-  wire next_zero_taken = next_up ? early_zero_taken_up[query_job_next]
-      : next_down ? early_zero_taken_down[query_job_next] : early_zero_taken[query_job_next];
-  wire next_zero = next_entered ? next_zero_taken : next_zero_kept;
-
   // Rules on the next tables, for the RE the input register will hold. A
   // parked RE with none of its job parked ahead searches up to the slack,
-  // which is below the cap here.
-  wire next_covered = next_empty && (next_slack_high || (next_slack_low >= query_cap_next));
-  wire next_exact = next_empty && next_idle;
-  wire next_rule = next_covered || next_exact || next_zero;
-  wire [ITERS_W-1:0] next_allowance = next_covered ? query_cap_next
-      : (next_exact || (next_empty && !next_zero)) ? next_slack_low : {ITERS_W{1'b0}};
-  wire [SEQ_W-1:0] next_seq = early_seq[query_job_next] + {{(SEQ_W - 1) {1'b0}}, next_parked_in};
+  // which is below the cap here. The answer packs the allowance, the park
+  // and the hold flag.
+  function [ITERS_W+1:0] answer_of;
+    input [ITERS_W-1:0] slack_low;
+    input high_zero;
+    input high_one;
+    input [ITERS_W-1:0] cost;
+    input enters;
+    input inside_zero;
+    input inside_ones;
+    input empty;
+    input full;
+    input zero_kept;
+    input zero_taken;
+    input [CAP_W-1:0] cap;
+    reg [ITERS_W:0] difference;
+    reg high_left;
+    reg covered;
+    reg exact;
+    reg zero;
+    reg rule;
+    begin
+      difference = {1'b0, slack_low} - {1'b0, cost};
+      high_left = difference[ITERS_W] ? !high_one : !high_zero;
+      zero = enters ? zero_taken : zero_kept;
+      covered = empty && (high_left || (difference[ITERS_W-1:0] >= cap));
+      exact = empty && (enters ? inside_ones : inside_zero);
+      rule = covered || exact || zero;
+      answer_of[ITERS_W+1:2] = covered ? cap
+          : (exact || (empty && !zero)) ? difference[ITERS_W-1:0] : {ITERS_W{1'b0}};
+      answer_of[1] = !rule && !full;
+      answer_of[0] = !rule && full;
+    end
+  endfunction
+
+  // Every job's answer is worked out both with the take on it and without,
+  // and the next job and the take only pick one at the end, because the
+  // job select in front of the charge did not fit behind the input budget.
+  reg [ITERS_W+1:0] kept_answer[0:N_JOBS-1];
+  reg [ITERS_W+1:0] taken_answer[0:N_JOBS-1];
+  reg [SEQ_W-1:0] job_seq[0:N_JOBS-1];
+  reg job_resolve_take;
+  reg job_up;
+  reg job_down;
+  reg job_empty;
+  reg job_full;
+  reg job_zero_kept;
+  reg job_zero_taken;
+
+  always @(*) begin
+    for (job = 0; job < N_JOBS; job = job + 1) begin
+      job_resolve_take = decided[job] && (head_final_allowance[job] != {ITERS_W{1'b0}});
+      job_up = parked_in[job] && !decided[job];
+      job_down = decided[job] && !parked_in[job];
+      job_empty = job_up ? early_empty_up[job] : job_down ? early_empty_down[job] : early_empty[job];
+      job_full = job_up ? early_full_up[job] : job_down ? early_full_down[job] : early_full[job];
+      job_zero_kept = job_up ? early_zero_up[job] : job_down ? early_zero_down[job] : early_zero[job];
+      job_zero_taken = job_up ? early_zero_taken_up[job]
+          : job_down ? early_zero_taken_down[job] : early_zero_taken[job];
+
+      kept_answer[job] = answer_of(
+        early_slack_low[job],
+        early_high_zero[job],
+        early_high_one[job],
+        job_resolve_take ? head_final_allowance[job] : {ITERS_W{1'b0}},
+        job_resolve_take,
+        early_inside_zero[job],
+        early_inside_ones[job],
+        job_empty,
+        job_full,
+        job_zero_kept,
+        job_zero_taken,
+        query_cap_next
+      );
+      taken_answer[job] = answer_of(
+        early_slack_low[job],
+        early_high_zero[job],
+        early_high_one[job],
+        take_allowance,
+        1'b1,
+        early_inside_zero[job],
+        early_inside_ones[job],
+        job_empty,
+        job_full,
+        job_zero_kept,
+        job_zero_taken,
+        query_cap_next
+      );
+      job_seq[job] = early_seq[job] + {{(SEQ_W - 1) {1'b0}}, parked_in[job]};
+    end
+  end
 
   // A new budget leaves the job nothing searching or parked
   wire budget_covers = (budget_iters_reg >= {{(BUDGET_W - CAP_W) {1'b0}}, query_cap_next});
   wire [ITERS_W-1:0] budget_allowance = budget_covers ? query_cap_next : budget_iters_reg[ITERS_W-1:0];
 
-  reg [ITERS_W-1:0] query_allowance_reg;
-  reg query_park_reg;
-  reg query_hold_reg;
+  // Every job's answer is registered, with the take on it or not, and the
+  // next job picks one behind the registers through a one-hot select. The
+  // select over the jobs then sits on the output, which has room for it,
+  // rather than behind the charge, which arrives late.
+  reg [ITERS_W+1:0] answer_reg[0:N_JOBS-1];
+  reg [N_JOBS-1:0] query_pick_reg;
   reg [SEQ_W-1:0] query_seq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      query_allowance_reg <= {ITERS_W{1'b0}};
-      query_park_reg <= 1'b0;
-      query_hold_reg <= 1'b0;
-      query_seq_reg <= {SEQ_W{1'b0}};
-    end else if (next_budget) begin
-      query_allowance_reg <= budget_allowance;
-      query_park_reg <= 1'b0;
-      query_hold_reg <= 1'b0;
-      query_seq_reg <= {SEQ_W{1'b0}};
-    end else if (next_kill) begin
-      query_allowance_reg <= {ITERS_W{1'b0}};
-      query_park_reg <= 1'b0;
-      query_hold_reg <= 1'b0;
-      query_seq_reg <= {SEQ_W{1'b0}};
+      for (job = 0; job < N_JOBS; job = job + 1) begin
+        answer_reg[job] <= {(ITERS_W + 2) {1'b0}};
+      end
     end else begin
-      query_allowance_reg <= next_allowance;
-      query_park_reg <= !next_rule && !next_full;
-      query_hold_reg <= !next_rule && next_full;
-      query_seq_reg <= next_seq;
+      for (job = 0; job < N_JOBS; job = job + 1) begin
+        if (budget_valid_reg && (budget_job_reg == job[JOB_W-1:0])) begin
+          answer_reg[job] <= {budget_allowance, 2'b00};
+        end else if (kill_valid_reg && (kill_job_reg == job[JOB_W-1:0])) begin
+          answer_reg[job] <= {(ITERS_W + 2) {1'b0}};
+        end else if (took[job]) begin
+          answer_reg[job] <= taken_answer[job];
+        end else begin
+          answer_reg[job] <= kept_answer[job];
+        end
+      end
     end
   end
 
-  assign query_allowance = query_allowance_reg;
-  assign query_park = query_park_reg;
-  assign query_hold = query_hold_reg;
+  wire next_budget = budget_valid_reg && (budget_job_reg == query_job_next);
+  wire next_kill = kill_valid_reg && (kill_job_reg == query_job_next);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      query_pick_reg <= {N_JOBS{1'b0}};
+      query_seq_reg  <= {SEQ_W{1'b0}};
+    end else begin
+      for (job = 0; job < N_JOBS; job = job + 1) begin
+        query_pick_reg[job] <= (query_job_next == job[JOB_W-1:0]);
+      end
+      query_seq_reg <= (next_budget || next_kill) ? {SEQ_W{1'b0}} : job_seq[query_job_next];
+    end
+  end
+
+  reg [ITERS_W+1:0] query_answer;
+
+  always @(*) begin
+    query_answer = {(ITERS_W + 2) {1'b0}};
+    for (job = 0; job < N_JOBS; job = job + 1) begin
+      query_answer = query_answer | (answer_reg[job] & {(ITERS_W + 2) {query_pick_reg[job]}});
+    end
+  end
+
+  assign query_allowance = query_answer[ITERS_W+1:2];
+  assign query_park = query_answer[1];
+  assign query_hold = query_answer[0];
   assign query_seq = query_seq_reg;
 
 endmodule

@@ -371,8 +371,8 @@ module dl_las_pool_formal #(
     pool_head = u_pool.head_reg[job];
     pool_cap = u_pool.cap_reg[job];
     pool_limit = u_pool.limit_reg[job];
-    pool_slack = SUM_W'(u_pool.slack_reg[job]);
-    pool_bound = SUM_W'(u_pool.bound_reg[job]);
+    pool_slack = SUM_W'(u_pool.slack_now[job]);
+    pool_bound = SUM_W'(u_pool.bound_now[job]);
     pool_engines = 8'(u_pool.inside_reg[job]);
     pool_parked = 8'(u_pool.parked_reg[job]);
     pool_leave = u_pool.leave_valid_reg[0] && u_pool.leave_job_reg == job;

@@ -221,7 +221,7 @@ module dl_las_pool_retime_size #(
   always_comb begin
     tables_equal = 1'b1;
     for (int j = 0; j < N_JOBS; j++) begin
-      if (u_new.slack_reg[j] != u_ref.slack_reg[j] || u_new.bound_reg[j] != u_ref.bound_reg[j] ||
+      if (u_new.slack_now[j] != u_ref.slack_reg[j] || u_new.bound_now[j] != u_ref.bound_reg[j] ||
           u_new.inside_reg[j] != u_ref.inside_reg[j] || u_new.parked_reg[j] != u_ref.parked_reg[j] ||
           u_new.head_reg[j] != u_ref.head_reg[j] || u_new.cap_reg[j] != u_ref.cap_reg[j] ||
           u_new.limit_reg[j] != u_ref.limit_reg[j])

@@ -760,7 +760,7 @@ module tb_dl_las;
   always @(posedge clk) begin
     pool_check_reg <= rst_n && u_las.kill_valid_reg;
     pool_check_job_reg <= u_las.kill_job_reg;
-    if (pool_check_reg && (u_las.u_pool.slack_reg[pool_check_job_reg] != 0 ||
+    if (pool_check_reg && (u_las.u_pool.slack_now[pool_check_job_reg] != 0 ||
                            u_las.u_pool.inside_reg[pool_check_job_reg] != 0 ||
                            u_las.u_pool.parked_reg[pool_check_job_reg] != 0 ||
                            u_las.u_pool.limit_reg[pool_check_job_reg] != 0)) begin
