@@ -489,21 +489,21 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 
 ### Port slacks at the current budgets
 
-`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching.
+`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching. The rows of `dl_las`, `dl_tile` and `dl_dma` were measured again after the thin margins below were widened (the last column of the second table). Note that the same unchanged path can move by about 50 ps between two syntheses, because ABC maps the logic around it differently.
 
 | Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
 | `dl_las_lane` | 6,644 | +392.4 | +792.4 | none | +1,543.6 | +35.9 |
-| `dl_las_pool` | 22,480 | +0.6, `take_job` through the charge into `slack_reg` | +369.8 | none | +1,323.3 | +35.9 |
-| `dl_las` parent | 37,147 | +282.7, `lre_ready` into the block slot counts | +339.1, `mre_ready` | none | +1,571.9 | +34.3 |
+| `dl_las_pool` | 23,884 | +256.8, `take_allowance` into the registered answers | +317.5, `early_leave` | none | +1,595.1 | +35.9 |
+| `dl_las` parent | 37,147 | +282.7, `lre_ready` into the block slot counts | +209.6, the pool's answer through the input register's advance into `mre_ready` | none | +1,650.5 | +34.3 |
 | `dl_soft_coord` | 37,040 | +879.6 | +792.4 | none | +1,334.1 | +35.9 |
 | `dl_soft` parent | 10,966 | +581.2 | +242.4 | none | +2,280.6 | +35.9 |
 | `dl_tile_iq` | 37,536 | +555.4 | +433.7 | none | +2,277.8 | +46.2 |
-| `dl_tile_turns` | 32,066 | +10.8, `turn_ntiles` into the offer registers | +313.7 | none | +1,692.3 | +46.2 |
+| `dl_tile_turns` | 32,695 | +197.9, `sinr_block` through the turn lookup into `sinr_wr_turn_reg` | +356.8 | none | +1,648.3 | +46.2 |
 | `dl_tile_pack` | 50,408 | +563.7 | +431.1 | none | +2,206.2 | +87.9 |
-| `dl_tile` parent | 3,560 | +14.7 | +305.3 | none | +1,547.9 | +45.6 |
-| `dl_dma_rd` | 34,633 | +131.8 | +342.8 | none | +1,909.7 | +35.9 |
-| `dl_dma` parent | 19,418 | +134.5 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
+| `dl_tile` parent | 3,560 | +207.8, `sinr_block` into `dl_tile_turns` | +354.6 | none | +1,608.8 | +45.6 |
+| `dl_dma_rd` | 34,296 | +245.1, `rdc_valid` into the command counts | +410.0 | none | +1,946.6 | +35.9 |
+| `dl_dma` parent | 19,418 | +247.9 | +326.7 | -1,470.1, `wrc_valid` into `wrc_ready` in `dl_dma_wr`, and -1,327.4 from `m_axi_wready` into `wrd_ready` | +1,832.9 | +35.2 |
 | `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
 | `dl_chan_front` | 57,052 | -787.3, the MAC array results into the pair sums of `dl_chan_gram`, and -750.1 from `chan_h_data` into the beat peak | +374.3 | none | +801.1 | +35.5 |
 | `dl_chan_ldl` | 49,022 | -974.1, the MAC array results and `lambda` into `dl_chan_dotsum`, and -692.5 from `a_res_im` into the lower triangle store | +70.9 | none | +847.7 | +38.1 |
@@ -521,27 +521,27 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_regs` | 23,706 | +132.3 | +222.8 | none | +2,022.3 | +45.6 |
 | `dl_cmpl` | 12,390 | +91.0 | +197.6 | none | +2,065.0 | +45.6 |
 
-The edges were registered as follows, and the unit testbenches and the top-level cases give the same verdicts as before:
+The edges were registered as follows, and the unit testbenches and the top-level cases give the same verdicts as before. The last column gives the in to flop slack of `make pnr-synth` before and after the later changes that widened thin margins without moving a cycle.
 
-| Unit | Change | Cycles |
-|---|---|---|
-| `dl_las` | an edge register for the REs from dl_mf ahead of the input register, so the pool is asked from flops | one more cycle through the unit |
-| `dl_las_pool` | budgets and kills registered at its edge (dl_las hands over its kill input unregistered, so the pool clears a job in the same cycle as before), the decision registered at its outputs in place of the parent's broadcast register, the late charge taken off the low slack bits | a budget is applied one cycle later |
-| `dl_las_lane` | the negation of z completed inside the product | none |
-| `dl_soft_coord` | inputs registered | one more cycle, `LATENCY` 9 in `dl_soft` |
-| `dl_tile` | `tile_ready` no longer compares the offered job | none |
-| `dl_tile_iq` | IQ beats take their data, slot and address on `rdd_valid` alone, the H store write is registered | an H beat is written one cycle later |
-| `dl_tile_turns` | the tail pointer copied per group of outputs, the SINR record taken on `sinr_valid`, the offer's staging groups and RE count worked out in the cycle before the take | none |
-| `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant | a command can wait one cycle for the grant |
-| `dl_cmpl`, `dl_jobq` | the cell windows copied when a completion, read command or turn is loaded, while the cell is busy and its window locked | none |
-| `dl_jobq_cell` | the cell index from a register, the ring base, size and mask as registered copies, a turn's REs done registered at the edge, the reservation tested on the size bit of its count | none |
-| `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |
-| `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |
-| `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
-| `dl_chan` | the dl_mf bank free flags registered | a freed bank is seen one cycle later |
-| `dl_mf_mac`, `dl_mf_row` | the operand registers moved from the row into each MAC | none |
-| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, which is not yet enough | none |
-| `dl_mf` | `iq_ready` no longer looks at the beat's job | none |
+| Unit | Change | Cycles | In to flop (ps) |
+|---|---|---|---|
+| `dl_las` | an edge register for the REs from dl_mf ahead of the input register, so the pool is asked from flops | one more cycle through the unit |  |
+| `dl_las_pool` | budgets and kills registered at its edge (dl_las hands over its kill input unregistered, so the pool clears a job in the same cycle as before), the decision registered at its outputs in place of the parent's broadcast register, the late charge taken off the low slack bits, the charge's borrow and an RE's entry kept as debts of the next cycle, and every job's answer registered with the take on it or not and picked by the next job behind the registers | a budget is applied one cycle later | +0.6 before, +256.8 after |
+| `dl_las_lane` | the negation of z completed inside the product | none |  |
+| `dl_soft_coord` | inputs registered | one more cycle, `LATENCY` 9 in `dl_soft` |  |
+| `dl_tile` | `tile_ready` no longer compares the offered job | none | +14.7 before, +207.8 after, from `dl_tile_turns` |
+| `dl_tile_iq` | IQ beats take their data, slot and address on `rdd_valid` alone, the H store write is registered | an H beat is written one cycle later |  |
+| `dl_tile_turns` | the tail pointer copied per group of outputs, the SINR record taken on `sinr_valid`, the offer's staging groups and RE count worked out in the cycle before the take, the fit looked up in a table of every size worked out from flops, and the SINR lookup made against a kept end of the block range, with a tree for the lowest match and the offset worked out after the register | none | +10.8 before, +197.9 after |
+| `dl_dma_rd` | kill registered at its edge, dl_jobq and dl_tile commands loaded on a registered grant, and a free command entry takes the granted side's fields and keeps its error address cleared without waiting for the valid | a command can wait one cycle for the grant | +131.8 before, +245.1 after |
+| `dl_cmpl`, `dl_jobq` | the cell windows copied when a completion, read command or turn is loaded, while the cell is busy and its window locked | none |  |
+| `dl_jobq_cell` | the cell index from a register, the ring base, size and mask as registered copies, a turn's REs done registered at the edge, the reservation tested on the size bit of its count | none |  |
+| `dl_chan_hscale` | inputs registered | one more cycle from the H beat to the column buffers |  |
+| `dl_chan_gram` | the MAC array results summed in pairs on entry, which is not yet enough | none |  |
+| `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |  |
+| `dl_chan` | the dl_mf bank free flags registered | a freed bank is seen one cycle later |  |
+| `dl_mf_mac`, `dl_mf_row` | the operand registers moved from the row into each MAC | none |  |
+| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, which is not yet enough | none |  |
+| `dl_mf` | `iq_ready` no longer looks at the beat's job | none |  |
 
 ### Floorplan and placement
 
