@@ -505,7 +505,7 @@ The `dl_chan` rows were measured again once its block edges were registered (bel
 | `dl_tile_pack` | 50,408 | +563.7 | +431.1 | none | +2,206.2 | +87.9 |
 | `dl_tile` parent | 3,560 | +207.8, `sinr_block` into `dl_tile_turns` | +354.6 | none | +1,608.8 | +45.6 |
 | `dl_dma_rd` | 34,296 | +245.1, `rdc_valid` into the command counts | +410.0 | none | +1,946.6 | +35.9 |
-| `dl_dma` parent | 22,333 | +134.7, `rdc_valid` into `dl_dma_rd` (+243.7 from `m_axi_awready` into `dl_dma_wr`) | +331.9, `wrd_ready` | none | +1,778.7 | +35.2 |
+| `dl_dma` parent | 22,333 | +243.7, `m_axi_awready` into `dl_dma_wr` | +331.9, `wrd_ready` | none | +1,778.7 | +35.2 |
 | `dl_chan_hscale` | 8,417 | +879.6 | +792.4 | none | +1,025.5 | +35.9 |
 | `dl_chan_front` | 59,616 | +264.5, `final_phase` into `sigma2` | +374.3, the column store read into `gram_a_im` | none | +782.4 | +35.1 |
 | `dl_chan_ldl` | 50,289 | +297.5, `a_hold` into the W store read | +350.9, `op_req` | none | +864.1 | +35.9 |
