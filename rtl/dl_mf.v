@@ -151,13 +151,44 @@ module dl_mf #(
     kill_job_reg <= kill_job;
   end
 
+  // Row shifts and exponents, registered on entry
+  // Only array results of a committed bank read them, many cycles after the
+  // commit, so they are written a cycle late to keep the row decode off the
+  // ports.
+  reg g_shift_valid_reg;
+  reg [BANK_W-1:0] g_shift_bank_reg;
+  reg [$clog2(N)-1:0] g_shift_row_reg;
+  reg [C_SHIFT_W-1:0] g_c_shift_reg;
+  reg [C_EXP_W-1:0] g_c_exp_reg;
+  reg a_shift_valid_reg;
+  reg [BANK_W-1:0] a_shift_bank_reg;
+  reg [$clog2(N)-1:0] a_shift_row_reg;
+  reg [X_SHIFT_W-1:0] a_x_shift_reg;
+
   always @(posedge clk) begin
-    if (mfg_wr_valid) begin
-      bank_c_shift_reg[mfg_wr_bank][mfg_wr_row*C_SHIFT_W+:C_SHIFT_W] <= mfg_wr_data[N*2*GZ_W+C_EXP_W+:C_SHIFT_W];
-      bank_c_exp_reg[mfg_wr_bank][mfg_wr_row*C_EXP_W+:C_EXP_W] <= mfg_wr_data[N*2*GZ_W+:C_EXP_W];
+    if (!rst_n) begin
+      g_shift_valid_reg <= 1'b0;
+      a_shift_valid_reg <= 1'b0;
+    end else begin
+      g_shift_valid_reg <= mfg_wr_valid;
+      a_shift_valid_reg <= mfa_wr_valid;
     end
-    if (mfa_wr_valid) begin
-      bank_x_shift_reg[mfa_wr_bank][mfa_wr_row*X_SHIFT_W+:X_SHIFT_W] <= mfa_wr_data[N*2*A16_W+:X_SHIFT_W];
+    g_shift_bank_reg <= mfg_wr_bank;
+    g_shift_row_reg <= mfg_wr_row;
+    g_c_shift_reg <= mfg_wr_data[N*2*GZ_W+C_EXP_W+:C_SHIFT_W];
+    g_c_exp_reg <= mfg_wr_data[N*2*GZ_W+:C_EXP_W];
+    a_shift_bank_reg <= mfa_wr_bank;
+    a_shift_row_reg <= mfa_wr_row;
+    a_x_shift_reg <= mfa_wr_data[N*2*A16_W+:X_SHIFT_W];
+  end
+
+  always @(posedge clk) begin
+    if (g_shift_valid_reg) begin
+      bank_c_shift_reg[g_shift_bank_reg][g_shift_row_reg*C_SHIFT_W+:C_SHIFT_W] <= g_c_shift_reg;
+      bank_c_exp_reg[g_shift_bank_reg][g_shift_row_reg*C_EXP_W+:C_EXP_W] <= g_c_exp_reg;
+    end
+    if (a_shift_valid_reg) begin
+      bank_x_shift_reg[a_shift_bank_reg][a_shift_row_reg*X_SHIFT_W+:X_SHIFT_W] <= a_x_shift_reg;
     end
     if (mfb_done_valid) begin
       bank_job_reg[mfb_done_bank] <= mfb_done_job;
@@ -199,8 +230,6 @@ module dl_mf #(
   wire t_skip = ctx_valid_reg[t_ptr_reg] && (ctx_state_reg[t_ptr_reg] >= CS_GD);
   wire x_skip = !x_ready && ctx_valid_reg[x_ptr_reg] && (ctx_state_reg[x_ptr_reg] == CS_DONE);
   wire bank_ready = bank_full_reg[read_bank_reg];
-  // dl_tile holds back every beat of a killed tile from the kill cycle on
-  wire iq_killed = kill_valid_reg && (kill_job_reg == iq_job);
   wire context_free = in_re_reg || !ctx_valid_reg[alloc_ptr_reg];
   // An RE whose job is killed between its beats is abandoned, and its context
   // retires as a dropped entry so the pointers behind it keep moving
@@ -208,10 +237,12 @@ module dl_mf #(
       (kill_valid_reg && (kill_job_reg == ctx_job_reg[alloc_ptr_reg])));
   wire bank_dead = bank_killed_reg[read_bank_reg] ||
       (kill_valid_reg && (kill_job_reg == bank_job_reg[read_bank_reg]));
-  // The ready looks at no field of the beat, so it comes from flops. A
-  // killed beat that is offered anyway is taken and dropped.
+  // The ready looks at no field of the beat, so it comes from flops. A beat
+  // belongs to the read bank's job, so a kill of that job closes the ready
+  // through bank_dead, and dl_tile withdraws the beats of a killed job in the
+  // same cycle. The beat's own job is therefore not compared.
   wire beat_room = bank_ready && !bank_dead && context_free && !x_ready && !t_ready && !abandon;
-  wire beat_go = iq_valid && !iq_killed && beat_room;
+  wire beat_go = iq_valid && beat_room;
 
   assign iq_ready = beat_room;
 
@@ -230,21 +261,73 @@ module dl_mf #(
   endgenerate
   wire bank_killed = bank_ready && bank_dead && !in_re_reg && (ctx_in_read_bank == {CTX{1'b0}});
 
+  // H read address
+  // The H RAMs read every cycle while dl_mf holds a block, from copies of the
+  // read bank and of the beat index that load nothing else, so the address
+  // comes from flops and the ready keeps its own drivers. The beat copy is
+  // kept inverted (set before a first beat), because synthesis merges a plain
+  // copy of in_re_reg back into it. The write side inverts the beat as well,
+  // so both ports address the same words.
+  reg h_rd_en_reg;
+  reg [BANK_W-1:0] h_rd_bank_reg;
+  reg h_rd_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_rd_en_reg <= 1'b0;
+      h_rd_bank_reg <= {BANK_W{1'b0}};
+      h_rd_first_reg <= 1'b1;
+    end else begin
+      h_rd_en_reg <= mfb_done_valid || (|bank_full_reg);
+      if (block_end || bank_killed) begin
+        h_rd_bank_reg <= h_rd_bank_reg + 1'b1;
+      end
+      if (beat_go) begin
+        h_rd_first_reg <= iq_last;
+      end
+      if (abandon) begin
+        h_rd_first_reg <= 1'b1;
+      end
+    end
+  end
+
+  // H writes, registered on entry
+  // The write address goes to every H macro of the rows, too many loads for
+  // the input budget. dl_chan writes H in its first stage, long before it
+  // commits the bank, so a write that lands a cycle late is never read early.
+  reg h_wr_valid_reg;
+  reg [BANK_W-1:0] h_wr_bank_reg;
+  reg [$clog2(N)-1:0] h_wr_row_reg;
+  reg h_wr_first_reg;
+  reg [`DL_DATA_W-1:0] h_wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      h_wr_valid_reg <= 1'b0;
+    end else begin
+      h_wr_valid_reg <= mfh_wr_valid;
+    end
+    h_wr_bank_reg  <= mfh_wr_bank;
+    h_wr_row_reg   <= mfh_wr_row;
+    h_wr_first_reg <= !mfh_wr_beat;
+    h_wr_data_reg  <= mfh_wr_data;
+  end
+
   // Coefficient RAMs
-  wire [MF_ROWS*H_ROW_W-1:0] h_rd_data;
+  wire [  MF_ROWS*H_ROW_W-1:0] h_rd_data;
   wire [MF_ROWS*N*2*A16_W-1:0] a_rd_data;
-  wire [MF_ROWS*N*2*GZ_W-1:0] g_rd_data;
+  wire [ MF_ROWS*N*2*GZ_W-1:0] g_rd_data;
 
   dl_mf_coef #(
       .N_LAYERS(N_LAYERS),
       .MF_ROWS (MF_ROWS)
   ) u_coef (
       .clk(clk),
-      .mfh_wr_valid(mfh_wr_valid),
-      .mfh_wr_bank(mfh_wr_bank),
-      .mfh_wr_row(mfh_wr_row),
-      .mfh_wr_beat(mfh_wr_beat),
-      .mfh_wr_data(mfh_wr_data),
+      .mfh_wr_valid(h_wr_valid_reg),
+      .mfh_wr_bank(h_wr_bank_reg),
+      .mfh_wr_row(h_wr_row_reg),
+      .mfh_wr_beat(h_wr_first_reg),
+      .mfh_wr_data(h_wr_data_reg),
       .mfa_wr_valid(mfa_wr_valid),
       .mfa_wr_bank(mfa_wr_bank),
       .mfa_wr_row(mfa_wr_row),
@@ -253,9 +336,9 @@ module dl_mf #(
       .mfg_wr_bank(mfg_wr_bank),
       .mfg_wr_row(mfg_wr_row),
       .mfg_wr_g(mfg_wr_data[N*2*GZ_W-1:0]),
-      .h_rd_en(beat_go),
-      .h_rd_bank(read_bank_reg),
-      .h_rd_beat(!iq_first),
+      .h_rd_en(h_rd_en_reg),
+      .h_rd_bank(h_rd_bank_reg),
+      .h_rd_beat(h_rd_first_reg),
       .h_rd_data(h_rd_data),
       .a_rd_en(x_go),
       .a_rd_bank(ctx_bank_reg[x_ptr_reg]),
@@ -265,7 +348,10 @@ module dl_mf #(
       .g_rd_data(g_rd_data)
   );
 
-  // Words held in the result layers and their tag
+  // Words of the result layers and their tags
+  // The layer stage is the array result in the layers' input registers. c, x,
+  // d0 and G_T x_T leave the layers in the word stage after it, and c~ in the
+  // stage after that.
   wire [2*N*C_W-1:0] c_layer;
   wire [N*2*CT_W-1:0] ct_layer;
   wire [2*N*X_W-1:0] x_layer;
@@ -278,7 +364,16 @@ module dl_mf #(
   reg layer_needs_t_reg;
   wire layer_c = layer_valid_reg && (layer_kind_reg == OP_BEAT) && layer_last_reg;
   wire layer_x = layer_valid_reg && (layer_kind_reg == OP_X);
-  wire layer_t = layer_valid_reg && (layer_kind_reg == OP_T);
+  reg word_valid_reg;
+  reg [KIND_W-1:0] word_kind_reg;
+  reg word_last_reg;
+  reg [CTX_W-1:0] word_ctx_reg;
+  reg word_needs_t_reg;
+  wire word_c = word_valid_reg && (word_kind_reg == OP_BEAT) && word_last_reg;
+  wire word_x = word_valid_reg && (word_kind_reg == OP_X);
+  wire word_t = word_valid_reg && (word_kind_reg == OP_T);
+  reg ct_valid_reg;
+  reg [CTX_W-1:0] ct_ctx_reg;
 
   // Operand stage: RAM read now, array input next cycle
   reg op_valid_reg;
@@ -289,14 +384,25 @@ module dl_mf #(
   reg [COLS*OP_B_W-1:0] op_b_re_reg;
   reg [COLS*OP_B_W-1:0] op_b_im_reg;
   reg [BANK_W-1:0] op_bank_reg;
+  reg op_ct_direct_reg;
+  reg op_x_direct_reg;
+  reg [N-1:0] op_tp_reg;
 
-  // x of transform-precoded layers only, as the G_T x_T operand
-  // An A product that left the array in the last cycle still has its x in the
-  // layers, so it is taken from there.
+  // c~ as the A product operand
+  // A c~ that is leaving the layers now has not reached the context yet, so
+  // it is taken from the layers. One still a stage short goes from the layers
+  // to the array directly in the next cycle.
+  wire x_ct_in_layer = ct_valid_reg && (ct_ctx_reg == x_ptr_reg);
+  wire x_ct_direct = word_c && (word_ctx_reg == x_ptr_reg);
+  wire [N*2*CT_W-1:0] x_ct = x_ct_in_layer ? ct_layer : ctx_ct_reg[x_ptr_reg];
+
+  // x of transform-precoded layers only, as the G_T x_T operand, taken the
+  // same way
   wire [`DL_LAYER_MASK_W-1:0] t_tp = bank_tp_reg[ctx_bank_reg[t_ptr_reg]] & below_layers(
       bank_layers_reg[ctx_bank_reg[t_ptr_reg]]
   );
-  wire t_x_in_layer = layer_x && (layer_ctx_reg == t_ptr_reg);
+  wire t_x_in_layer = word_x && (word_ctx_reg == t_ptr_reg);
+  wire t_x_direct = layer_x && (layer_ctx_reg == t_ptr_reg);
   wire [2*N*X_W-1:0] t_x = t_x_in_layer ? x_layer : ctx_x_reg[t_ptr_reg];
 
   always @(posedge clk) begin
@@ -310,10 +416,13 @@ module dl_mf #(
     op_first_beat_reg <= iq_first;
     op_last_beat_reg <= iq_last;
     op_bank_reg <= x_go ? ctx_bank_reg[x_ptr_reg] : t_go ? ctx_bank_reg[t_ptr_reg] : read_bank_reg;
+    op_ct_direct_reg <= x_go && x_ct_direct;
+    op_x_direct_reg <= t_go && t_x_direct;
+    op_tp_reg <= t_tp[N-1:0];
     for (k = 0; k < COLS; k = k + 1) begin
       if (x_go) begin
-        op_b_re_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*2*CT_W+:CT_W] : {OP_B_W{1'b0}};
-        op_b_im_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? ctx_ct_reg[x_ptr_reg][k*2*CT_W+CT_W+:CT_W] : {OP_B_W{1'b0}};
+        op_b_re_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? x_ct[k*2*CT_W+:CT_W] : {OP_B_W{1'b0}};
+        op_b_im_reg[k*OP_B_W+:OP_B_W] <= (k < N) ? x_ct[k*2*CT_W+CT_W+:CT_W] : {OP_B_W{1'b0}};
       end else if (t_go) begin
         op_b_re_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? t_x[k*X_W+:X_W] : {OP_B_W{1'b0}};
         op_b_im_reg[k*OP_B_W+:OP_B_W] <= ((k < N) && t_tp[k]) ? t_x[(N+k)*X_W+:X_W] : {OP_B_W{1'b0}};
@@ -323,6 +432,28 @@ module dl_mf #(
       end
     end
   end
+
+  // Column operands
+  wire [COLS*OP_B_W-1:0] col_b_re;
+  wire [COLS*OP_B_W-1:0] col_b_im;
+
+  generate
+    for (gl = 0; gl < COLS; gl = gl + 1) begin : g_column
+      if (gl < N) begin : g_layer
+        wire [OP_B_W-1:0] x_re = op_tp_reg[gl] ? x_layer[gl*X_W+:X_W] : {OP_B_W{1'b0}};
+        wire [OP_B_W-1:0] x_im = op_tp_reg[gl] ? x_layer[(N+gl)*X_W+:X_W] : {OP_B_W{1'b0}};
+
+        assign col_b_re[gl*OP_B_W+:OP_B_W] = op_ct_direct_reg ? ct_layer[gl*2*CT_W+:CT_W] :
+            op_x_direct_reg ? x_re : op_b_re_reg[gl*OP_B_W+:OP_B_W];
+        assign col_b_im[gl*OP_B_W+:OP_B_W] = op_ct_direct_reg ? ct_layer[gl*2*CT_W+CT_W+:CT_W] :
+            op_x_direct_reg ? x_im : op_b_im_reg[gl*OP_B_W+:OP_B_W];
+      end else begin : g_unused
+        // The operand register holds zeros here for an A product or G_T x_T
+        assign col_b_re[gl*OP_B_W+:OP_B_W] = op_b_re_reg[gl*OP_B_W+:OP_B_W];
+        assign col_b_im[gl*OP_B_W+:OP_B_W] = op_b_im_reg[gl*OP_B_W+:OP_B_W];
+      end
+    end
+  endgenerate
 
   // Array: conj(Hs) y, A16 c~ or G x_T, picked in each row
   wire array_valid;
@@ -347,8 +478,8 @@ module dl_mf #(
       .in_h(h_rd_data),
       .in_a(a_rd_data),
       .in_g(g_rd_data),
-      .in_b_re(op_b_re_reg),
-      .in_b_im(op_b_im_reg),
+      .in_b_re(col_b_re),
+      .in_b_im(col_b_im),
       .out_valid(array_valid),
       .out_tag(array_tag),
       .out_re(array_re),
@@ -417,20 +548,30 @@ module dl_mf #(
     end
   endfunction
 
-  // Layer stage
-  // The context state moves on with the array result itself, one cycle
-  // before the layer's words reach the context. G d0 reads d0 only in the
-  // cycle after its start, and G_T x_T takes a fresh x straight from the layers.
+  // Layer, word and c~ stages
+  // The context state moves on with the array result itself, two cycles
+  // before the layers' words reach the context and three before c~ does.
+  // The A product, G_T x_T and G d0 that start in those cycles take their
+  // operand from the layers instead.
   always @(posedge clk) begin
     if (!rst_n) begin
       layer_valid_reg <= 1'b0;
+      word_valid_reg <= 1'b0;
+      ct_valid_reg <= 1'b0;
     end else begin
       layer_valid_reg <= array_valid;
+      word_valid_reg <= layer_valid_reg;
+      ct_valid_reg <= word_c;
     end
     layer_kind_reg <= res_kind;
     layer_last_reg <= res_last;
     layer_ctx_reg <= res_ctx;
     layer_needs_t_reg <= needs_t;
+    word_kind_reg <= layer_kind_reg;
+    word_last_reg <= layer_last_reg;
+    word_ctx_reg <= layer_ctx_reg;
+    word_needs_t_reg <= layer_needs_t_reg;
+    ct_ctx_reg <= word_ctx_reg;
   end
 
   // G d0 and z0
@@ -450,6 +591,14 @@ module dl_mf #(
     gd_ctx_reg <= gd_ptr_reg;
   end
 
+  // The G rows of the context that G d0 points at in the next cycle are read
+  // every cycle, so they are ready when G d0 starts, and the rows register
+  // them a cycle ahead of d0. d0 of an A product that is leaving the layers
+  // now is taken from there.
+  wire [CTX_W-1:0] gd_ptr_next = (gd_go || gd_skip) ? gd_ptr_reg + 1'b1 : gd_ptr_reg;
+  wire gd_d_in_layer = word_x && (word_ctx_reg == gd_ctx_reg);
+  wire [2*N*D_W-1:0] gd_d = gd_d_in_layer ? d_layer : ctx_d_reg[gd_ctx_reg];
+
   wire gd_out_valid;
   wire [CTX_W-1:0] gd_out_ctx;
   wire [Z_CTX_W-1:0] z_rd_data;
@@ -466,16 +615,16 @@ module dl_mf #(
       .mfg_wr_bank(mfg_wr_bank),
       .mfg_wr_row(mfg_wr_row),
       .mfg_wr_g(mfg_wr_data[N*2*GZ_W-1:0]),
-      .c_wr_en(layer_c),
-      .gtx_wr_en(layer_t || (layer_x && !layer_needs_t_reg)),
-      .wr_ctx(layer_ctx_reg),
+      .c_wr_en(word_c),
+      .gtx_wr_en(word_t || (word_x && !word_needs_t_reg)),
+      .wr_ctx(word_ctx_reg),
       .c_wr_data(c_layer),
-      .gtx_wr_data(layer_t ? gtx_layer : {Z_CTX_W{1'b0}}),
-      .g_rd_en(gd_go),
-      .g_rd_bank(ctx_bank_reg[gd_ptr_reg]),
+      .gtx_wr_data(word_t ? gtx_layer : {Z_CTX_W{1'b0}}),
+      .g_rd_en(ctx_valid_reg[gd_ptr_next]),
+      .g_rd_bank(ctx_bank_reg[gd_ptr_next]),
       .gd_valid(gd_valid_reg),
       .gd_ctx(gd_ctx_reg),
-      .gd_d(ctx_d_reg[gd_ctx_reg]),
+      .gd_d(gd_d),
       .z_done_valid(gd_out_valid),
       .z_done_ctx(gd_out_ctx),
       .z_rd_en(retire),
@@ -554,12 +703,14 @@ module dl_mf #(
     if (array_valid && (res_kind == OP_T)) begin
       ctx_state_reg[res_ctx] <= CS_GD;
     end
-    if (layer_x) begin
-      ctx_x_reg[layer_ctx_reg] <= x_layer;
-      ctx_d_reg[layer_ctx_reg] <= d_layer;
+    if (word_x) begin
+      ctx_x_reg[word_ctx_reg] <= x_layer;
+      ctx_d_reg[word_ctx_reg] <= d_layer;
+    end
+    if (ct_valid_reg) begin
+      ctx_ct_reg[ct_ctx_reg] <= ct_layer;
     end
     if (layer_c) begin
-      ctx_ct_reg[layer_ctx_reg] <= ct_layer;
       ctx_state_reg[layer_ctx_reg] <= CS_CT;
     end
     if (x_go) begin
@@ -649,7 +800,7 @@ module dl_mf #(
       out_valid_reg <= retire && !retire_drop;
       if (retire) begin
         out_last_block_reg <= ctx_last_block_reg[retire_ptr_reg];
-        out_last_tile_reg <= ctx_last_tile_reg[retire_ptr_reg];
+        out_last_tile_reg  <= ctx_last_tile_reg[retire_ptr_reg];
       end
     end
     if (retire && out_take) begin

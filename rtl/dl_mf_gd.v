@@ -1,7 +1,7 @@
 // G d0 of dl_mf, one dl_mf_gd_row per layer
 //
-// The rows take the registered G words and d0 together and return the real
-// and imaginary sums 2 + (clog2(N) + 1) / 2 cycles later. The valid and tag
+// The rows take the G words a cycle ahead of d0 and return the real and
+// imaginary sums 2 + (clog2(N) + 1) / 2 cycles after d0. The valid and tag
 // travel beside them, and are also given one cycle ahead of the result so
 // that dl_mf can read the context words that the result is combined with.
 `include "dl_defs.vh"
@@ -16,7 +16,7 @@ module dl_mf_gd #(
 
     input wire in_valid,
     input wire [TAG_W-1:0] in_tag,
-    input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] in_g,
+    input wire [N_LAYERS*N_LAYERS*2*`DL_GZ_W-1:0] in_g_ahead,
     input wire [2*N_LAYERS*`DL_D_W-1:0] in_d,
 
     output wire ahead_valid,
@@ -40,7 +40,7 @@ module dl_mf_gd #(
           .SUM_W(SUM_W)
       ) u_row (
           .clk(clk),
-          .in_g(in_g[l*G_W+:G_W]),
+          .in_g_ahead(in_g_ahead[l*G_W+:G_W]),
           .in_d(in_d),
           .out_re(out_gd[l*SUM_W+:SUM_W]),
           .out_im(out_gd[(N+l)*SUM_W+:SUM_W])

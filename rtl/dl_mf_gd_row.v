@@ -1,9 +1,10 @@
 // One row of G d0 in dl_mf_gd
 //
-// Each entry of the complex row of G is multiplied by a small odd grid value
-// by selecting shifted copies and negating, so no multiplier is needed. The
-// entries are summed in a pipelined tree, the real part giving coordinate l
-// and the imaginary part coordinate N + l.
+// Each entry of the complex row of G is multiplied by a small grid value by
+// selecting multiples of it and negating, so no multiplier is needed. The G
+// words come a cycle ahead of d0 and are registered on entry. The entries are
+// summed in a pipelined tree, the real part giving coordinate l and the
+// imaginary part coordinate N + l.
 `include "dl_defs.vh"
 
 module dl_mf_gd_row #(
@@ -12,7 +13,7 @@ module dl_mf_gd_row #(
 ) (
     input wire clk,
 
-    input wire [N_LAYERS*2*`DL_GZ_W-1:0] in_g,
+    input wire [N_LAYERS*2*`DL_GZ_W-1:0] in_g_ahead,
     input wire [ 2*N_LAYERS*`DL_D_W-1:0] in_d,
 
     output wire [SUM_W-1:0] out_re,
@@ -24,23 +25,45 @@ module dl_mf_gd_row #(
   localparam D_W = `DL_D_W;
   localparam TERM_W = GZ_W + D_W;
 
-  // g * d for an odd d in -15..15 from shifted copies of g, in ones'
-  // complement when d is negative. The carry that completes the negation is
-  // added with the entry sums a cycle later, because a carry chain here does
-  // not fit behind the input budget.
-  function automatic [TERM_W-1:0] grid_product;
-    input [GZ_W-1:0] g;
+  // Picks for g * d with d in -15..15, as two terms that add up to g |d|, in
+  // ones' complement when d is negative. The low two bits of the magnitude
+  // pick 0, g, 2g or 3g and the high two 0, 4g, 8g or 12g. The terms are
+  // added with the entry sums a cycle later, because an adder behind the pick
+  // does not fit in the input budget. Grid values stay within -15..15, so the
+  // top bit of the magnitude is clear.
+  function automatic [TERM_W-1:0] low_pick;
+    input [TERM_W-1:0] one;
+    input [TERM_W-1:0] three;
     input [D_W-1:0] d;
-    reg [TERM_W-1:0] wide;
-    // Grid values stay within -15..15, so the top bit of the magnitude is clear
     reg [D_W-1:0] magnitude;
-    reg [TERM_W-1:0] sum;
+    reg [TERM_W-1:0] pick;
     begin
-      wide = {{D_W{g[GZ_W-1]}}, g};
       magnitude = d[D_W-1] ? -d : d;
-      sum = (magnitude[0] ? wide : {TERM_W{1'b0}}) + (magnitude[1] ? wide << 1 : {TERM_W{1'b0}}) +
-          (magnitude[2] ? wide << 2 : {TERM_W{1'b0}}) + (magnitude[3] ? wide << 3 : {TERM_W{1'b0}});
-      grid_product = sum ^ {TERM_W{d[D_W-1]}};
+      case (magnitude[1:0])
+        2'd0: pick = {TERM_W{1'b0}};
+        2'd1: pick = one;
+        2'd2: pick = one << 1;
+        default: pick = three;
+      endcase
+      low_pick = pick ^ {TERM_W{d[D_W-1]}};
+    end
+  endfunction
+
+  function automatic [TERM_W-1:0] high_pick;
+    input [TERM_W-1:0] one;
+    input [TERM_W-1:0] three;
+    input [D_W-1:0] d;
+    reg [D_W-1:0] magnitude;
+    reg [TERM_W-1:0] pick;
+    begin
+      magnitude = d[D_W-1] ? -d : d;
+      case (magnitude[3:2])
+        2'd0: pick = {TERM_W{1'b0}};
+        2'd1: pick = one << 2;
+        2'd2: pick = one << 3;
+        default: pick = three << 2;
+      endcase
+      high_pick = pick ^ {TERM_W{d[D_W-1]}};
     end
   endfunction
 
@@ -51,12 +74,20 @@ module dl_mf_gd_row #(
     end
   endfunction
 
+  // Two ones' complement terms of a negative product need 2 to complete it
   function automatic [SUM_W-1:0] carry;
     input negative;
     begin
-      carry = {{(SUM_W - 1) {1'b0}}, negative};
+      carry = {{(SUM_W - 2) {1'b0}}, negative, 1'b0};
     end
   endfunction
+
+  // G words
+  reg [N*2*GZ_W-1:0] g_reg;
+
+  always @(posedge clk) begin
+    g_reg <= in_g_ahead;
+  end
 
   // Products, then entries re = g_re d_re - g_im d_im and im = g_re d_im + g_im d_re
   wire [2*N*SUM_W-1:0] entry;
@@ -64,28 +95,64 @@ module dl_mf_gd_row #(
   genvar m;
   generate
     for (m = 0; m < N; m = m + 1) begin : g_entry
-      wire [GZ_W-1:0] g_re = in_g[m*2*GZ_W+:GZ_W];
-      wire [GZ_W-1:0] g_im = in_g[m*2*GZ_W+GZ_W+:GZ_W];
+      wire [GZ_W-1:0] g_re = g_reg[m*2*GZ_W+:GZ_W];
+      wire [GZ_W-1:0] g_im = g_reg[m*2*GZ_W+GZ_W+:GZ_W];
+      wire [TERM_W-1:0] re_one = {{D_W{g_re[GZ_W-1]}}, g_re};
+      wire [TERM_W-1:0] im_one = {{D_W{g_im[GZ_W-1]}}, g_im};
+      wire [TERM_W-1:0] re_three = re_one + (re_one << 1);
+      wire [TERM_W-1:0] im_three = im_one + (im_one << 1);
       wire [D_W-1:0] d_re = in_d[m*D_W+:D_W];
       wire [D_W-1:0] d_im = in_d[(N+m)*D_W+:D_W];
-      reg [TERM_W-1:0] rr_reg;
-      reg [TERM_W-1:0] ii_reg;
-      reg [TERM_W-1:0] ri_reg;
-      reg [TERM_W-1:0] ir_reg;
+      reg [TERM_W-1:0] rr_low_reg;
+      reg [TERM_W-1:0] rr_high_reg;
+      reg [TERM_W-1:0] ii_low_reg;
+      reg [TERM_W-1:0] ii_high_reg;
+      reg [TERM_W-1:0] ri_low_reg;
+      reg [TERM_W-1:0] ri_high_reg;
+      reg [TERM_W-1:0] ir_low_reg;
+      reg [TERM_W-1:0] ir_high_reg;
       reg re_negative_reg;
       reg im_negative_reg;
       reg [SUM_W-1:0] re_reg;
       reg [SUM_W-1:0] im_reg;
 
       always @(posedge clk) begin
-        rr_reg <= grid_product(g_re, d_re);
-        ii_reg <= grid_product(g_im, d_im);
-        ri_reg <= grid_product(g_re, d_im);
-        ir_reg <= grid_product(g_im, d_re);
+        rr_low_reg <= low_pick(re_one, re_three, d_re);
+        rr_high_reg <= high_pick(re_one, re_three, d_re);
+        ii_low_reg <= low_pick(im_one, im_three, d_im);
+        ii_high_reg <= high_pick(im_one, im_three, d_im);
+        ri_low_reg <= low_pick(re_one, re_three, d_im);
+        ri_high_reg <= high_pick(re_one, re_three, d_im);
+        ir_low_reg <= low_pick(im_one, im_three, d_re);
+        ir_high_reg <= high_pick(im_one, im_three, d_re);
         re_negative_reg <= d_re[D_W-1];
         im_negative_reg <= d_im[D_W-1];
-        re_reg <= widen(rr_reg) + carry(re_negative_reg) - widen(ii_reg) - carry(im_negative_reg);
-        im_reg <= widen(ri_reg) + carry(im_negative_reg) + widen(ir_reg) + carry(re_negative_reg);
+        re_reg <= widen(
+            rr_low_reg
+        ) + widen(
+            rr_high_reg
+        ) + carry(
+            re_negative_reg
+        ) - widen(
+            ii_low_reg
+        ) - widen(
+            ii_high_reg
+        ) - carry(
+            im_negative_reg
+        );
+        im_reg <= widen(
+            ri_low_reg
+        ) + widen(
+            ri_high_reg
+        ) + carry(
+            im_negative_reg
+        ) + widen(
+            ir_low_reg
+        ) + widen(
+            ir_high_reg
+        ) + carry(
+            re_negative_reg
+        );
       end
 
       assign entry[m*SUM_W+:SUM_W] = re_reg;

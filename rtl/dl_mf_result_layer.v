@@ -1,12 +1,12 @@
 // Results of one layer of the dl_mf array: matched filter, c~, x, slice and G_T x_T
 //
-// The beat sum accumulates here and is rescaled to c in G units with the
-// layer's shift, and the A product is rescaled to x and sliced to the starting
-// grid point. c, x, d0 and G_T x_T are registered before they leave, and c~ for
-// the A product is formed in the next cycle from the registered c and exponent,
-// so no path runs from an input to an output and the layer can be hardened on
-// its own port budgets. Both coordinates of the layer (real l and imaginary
-// N + l) are handled here.
+// The layer registers its inputs on entry. In the next cycle the beat sum
+// accumulates and is rescaled to c in G units with the layer's shift, and the
+// A product is rescaled to x and sliced to the starting grid point. c, x, d0
+// and G_T x_T are registered before they leave, and c~ for the A product is
+// registered a cycle after c, so the layer fits its own port budgets as a
+// hardened block. Both coordinates of the layer (real l and imaginary N + l)
+// are handled here.
 `include "dl_defs.vh"
 
 module dl_mf_result_layer #(
@@ -169,8 +169,35 @@ module dl_mf_result_layer #(
     end
   endfunction
 
-  wire [PAM_W-1:0] pam = (qm == `DL_QM_QPSK) ? EDGE_QPSK : (qm == `DL_QM_16QAM) ? EDGE_16QAM :
-      (qm == `DL_QM_64QAM) ? EDGE_64QAM : EDGE_256QAM;
+  // Inputs
+  // The layer has no reset. beat_reg follows the array's valid, which dl_mf
+  // holds low through reset.
+  reg [SUM_W-1:0] array_re_reg;
+  reg [SUM_W-1:0] array_im_reg;
+  reg beat_reg;
+  reg accumulate_reg;
+  reg [C_SHIFT_W-1:0] c_shift_reg;
+  reg [C_EXP_W-1:0] c_exp_in_reg;
+  reg [X_SHIFT_W-1:0] x_shift_reg;
+  reg used_reg;
+  reg searched_reg;
+  reg [`DL_QM_W-1:0] qm_reg;
+
+  always @(posedge clk) begin
+    array_re_reg <= array_re;
+    array_im_reg <= array_im;
+    beat_reg <= beat;
+    accumulate_reg <= accumulate;
+    c_shift_reg <= c_shift;
+    c_exp_in_reg <= c_exp;
+    x_shift_reg <= x_shift;
+    used_reg <= used;
+    searched_reg <= searched;
+    qm_reg <= qm;
+  end
+
+  wire [PAM_W-1:0] pam = (qm_reg == `DL_QM_QPSK) ? EDGE_QPSK : (qm_reg == `DL_QM_16QAM) ? EDGE_16QAM :
+      (qm_reg == `DL_QM_64QAM) ? EDGE_64QAM : EDGE_256QAM;
 
   // Matched filter
   // Only one RE takes beats at a time and its results leave the array in
@@ -178,8 +205,8 @@ module dl_mf_result_layer #(
   // results between two beats of an RE leave it alone.
   reg [SUM_W-1:0] sum_re_reg;
   reg [SUM_W-1:0] sum_im_reg;
-  wire [SUM_W-1:0] sum_re_next = array_re + (accumulate ? sum_re_reg : {SUM_W{1'b0}});
-  wire [SUM_W-1:0] sum_im_next = array_im + (accumulate ? sum_im_reg : {SUM_W{1'b0}});
+  wire [SUM_W-1:0] sum_re_next = array_re_reg + (accumulate_reg ? sum_re_reg : {SUM_W{1'b0}});
+  wire [SUM_W-1:0] sum_im_next = array_im_reg + (accumulate_reg ? sum_im_reg : {SUM_W{1'b0}});
 
   // c, with the exponent of c~ beside it
   // Rows of unused layers hold another block's H
@@ -188,23 +215,32 @@ module dl_mf_result_layer #(
   reg [C_EXP_W-1:0] c_exp_reg;
 
   always @(posedge clk) begin
-    if (beat) begin
+    if (beat_reg) begin
       sum_re_reg <= sum_re_next;
       sum_im_reg <= sum_im_next;
-      c_re_reg   <= used ? rescale_c(sum_re_next, c_shift) : {C_W{1'b0}};
-      c_im_reg   <= used ? rescale_c(sum_im_next, c_shift) : {C_W{1'b0}};
-      c_exp_reg  <= c_exp;
+      c_re_reg   <= used_reg ? rescale_c(sum_re_next, c_shift_reg) : {C_W{1'b0}};
+      c_im_reg   <= used_reg ? rescale_c(sum_im_next, c_shift_reg) : {C_W{1'b0}};
+      c_exp_reg  <= c_exp_in_reg;
     end
+  end
+
+  // c~
+  reg [CT_W-1:0] ct_re_reg;
+  reg [CT_W-1:0] ct_im_reg;
+
+  always @(posedge clk) begin
+    ct_re_reg <= scale_ct(c_re_reg, c_exp_reg);
+    ct_im_reg <= scale_ct(c_im_reg, c_exp_reg);
   end
 
   assign c_re  = c_re_reg;
   assign c_im  = c_im_reg;
-  assign ct_re = scale_ct(c_re_reg, c_exp_reg);
-  assign ct_im = scale_ct(c_im_reg, c_exp_reg);
+  assign ct_re = ct_re_reg;
+  assign ct_im = ct_im_reg;
 
   // MMSE estimate, start point and G_T x_T
-  wire [X_W-1:0] x_re_next = used ? scale_x(array_re, x_shift) : {X_W{1'b0}};
-  wire [X_W-1:0] x_im_next = used ? scale_x(array_im, x_shift) : {X_W{1'b0}};
+  wire [X_W-1:0] x_re_next = used_reg ? scale_x(array_re_reg, x_shift_reg) : {X_W{1'b0}};
+  wire [X_W-1:0] x_im_next = used_reg ? scale_x(array_im_reg, x_shift_reg) : {X_W{1'b0}};
   reg  [X_W-1:0] x_re_reg;
   reg  [X_W-1:0] x_im_reg;
   reg  [D_W-1:0] d_re_reg;
@@ -215,10 +251,10 @@ module dl_mf_result_layer #(
   always @(posedge clk) begin
     x_re_reg   <= x_re_next;
     x_im_reg   <= x_im_next;
-    d_re_reg   <= searched ? slice(x_re_next[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
-    d_im_reg   <= searched ? slice(x_im_next[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
-    gtx_re_reg <= scale_gtx(array_re);
-    gtx_im_reg <= scale_gtx(array_im);
+    d_re_reg   <= searched_reg ? slice(x_re_next[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
+    d_im_reg   <= searched_reg ? slice(x_im_next[SLICE_SHIFT+:D_W], pam) : {D_W{1'b0}};
+    gtx_re_reg <= scale_gtx(array_re_reg);
+    gtx_im_reg <= scale_gtx(array_im_reg);
   end
 
   assign x_re   = x_re_reg;

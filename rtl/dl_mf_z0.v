@@ -27,7 +27,8 @@ module dl_mf_z0 #(
     input wire [2*N_LAYERS*`DL_C_W-1:0] c_wr_data,
     input wire [2*N_LAYERS*`DL_Z_W-1:0] gtx_wr_data,
 
-    // G d0: the bank read a cycle ahead, then d0 with its context
+    // G d0: the bank of the context it takes next, read two cycles ahead of
+    // d0, then d0 with its valid and context
     input wire g_rd_en,
     input wire [`DL_CHAN_BANK_W-1:0] g_rd_bank,
     input wire gd_valid,
@@ -118,7 +119,7 @@ module dl_mf_z0 #(
       .rst_n(rst_n),
       .in_valid(gd_valid),
       .in_tag(gd_ctx),
-      .in_g(g_rd_data[N*G_ROW_W-1:0]),
+      .in_g_ahead(g_rd_data[N*G_ROW_W-1:0]),
       .in_d(gd_d),
       .ahead_valid(gd_ahead_valid),
       .ahead_tag(gd_ahead_ctx),

@@ -33,6 +33,9 @@ module dl_mf_checker #(
     input logic mfb_done_valid,
     input logic [1:0] mfb_done_bank,
     input logic beat_go,
+    input logic in_re,
+    input logic [1:0] h_bank,
+    input logic h_first,
     input logic [1:0] read_bank_reg,
     input logic [3:0] read_bank_job,
     input logic read_bank_killed,
@@ -84,6 +87,12 @@ module dl_mf_checker #(
       kill_job
   )));
 
+  // dl_mf takes a beat without comparing its job with the kill, so no beat of
+  // the killed job is taken in the cycle after the broadcast
+  a_beat_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iq_valid && iq_ready |-> !(kill_landed && kill_landed_job == iq_job));
+
   // dl_chan writes and commits only banks that hold no live block
   a_h_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) mfh_wr_valid |-> !bank_full_reg[mfh_wr_bank]);
@@ -121,10 +130,25 @@ module dl_mf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     gd_ahead_valid && gtx_wr_en |-> wr_ctx != gd_ahead_ctx);
 
-  // x and d0 reach the context one cycle after the A product leaves the
-  // array, which is still before G d0 reads d0
+  // d0 leaves the layers two cycles after the A product leaves the array, and
+  // G d0 takes it from there at the earliest, so it never reads d0 while the
+  // A product is still in the layers' input registers
   a_d_read_write :
   assert property (@(posedge clk) disable iff (!rst_n) gd_valid && layer_x |-> layer_ctx != gd_ctx);
+
+  // The H read address takes the beat index from a copy of in_re_reg instead
+  // of iq_first, and the bank from a copy of the read bank
+  a_beat_index :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_go |-> iq_first == !in_re);
+
+  a_h_address :
+  assert property (@(posedge clk) disable iff (!rst_n) h_bank == read_bank_reg && h_first == !in_re);
+
+  // dl_mf writes H a cycle late, so dl_chan must not write H into a bank in
+  // the cycle it commits it
+  a_h_write_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mfh_wr_valid && mfb_done_valid |-> mfh_wr_bank != mfb_done_bank);
 
   a_z_read_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -165,6 +189,9 @@ bind dl_mf dl_mf_checker #(
     .mfb_done_valid(mfb_done_valid),
     .mfb_done_bank(mfb_done_bank),
     .beat_go(beat_go),
+    .in_re(in_re_reg),
+    .h_bank(h_rd_bank_reg),
+    .h_first(h_rd_first_reg),
     .read_bank_reg(read_bank_reg),
     .read_bank_job(bank_job_reg[read_bank_reg]),
     .read_bank_killed(bank_killed_reg[read_bank_reg]),
