@@ -313,11 +313,14 @@ rows and the context RAMs of c, G\ :sub:`T` x\ :sub:`T` and z0 listed below.
 
 An RE holds one of eight contexts from its first beat until it leaves. At
 full size an RE of an mmse job holds it for 23 cycles when nothing waits: two
-beats, five cycles in the array, two cycles to form c and c~, the A product
-(seven cycles), G d0 (six cycles) and the cycle it leaves in. Eight contexts
-therefore just carry one RE per three cycles, and a stage added anywhere on
-this path would lower the rate. The words of a context are kept as follows
-(sizes at full size, for the eight contexts together).
+beats, five cycles in the array, two cycles in the result layers, the A
+product (seven cycles), G d0 (six cycles) and the cycle it leaves in. The
+layers need a third cycle for c~ and a second for x and d0, but the A product
+and G d0 start before the words are ready and take them straight from the
+layers (see below). Eight contexts therefore just carry one RE per three
+cycles, and a stage added anywhere on this path would lower the rate. The
+words of a context are kept as follows (sizes at full size, for the eight
+contexts together).
 
 .. list-table::
    :header-rows: 1
@@ -335,12 +338,13 @@ this path would lower the rate. The words of a context are kept as follows
    * - c
      - 7,936
      - ``dl_ram_1r1w``
-     - Written one cycle after the last beat leaves the array and read once,
+     - Written two cycles after the last beat leaves the array and read once,
        when z0 is formed.
    * - c~
      - 4,096
      - flops
-     - Read by the A product two cycles after it is written.
+     - Written three cycles after the last beat leaves the array. The A
+       product usually starts a cycle earlier and takes c~ from the layers.
    * - x
      - 4,096
      - flops
@@ -348,7 +352,8 @@ this path would lower the rate. The words of a context are kept as follows
    * - d0
      - 1,280
      - flops
-     - Read by G d0 in the cycle its G words arrive.
+     - Read by G d0 one cycle after its G words arrive, or taken from the
+       layers when G d0 starts right after the A product.
    * - G\ :sub:`T` x\ :sub:`T`
      - 8,704
      - ``dl_ram_1r1w``
@@ -364,17 +369,40 @@ c and G\ :sub:`T` x\ :sub:`T` are read one cycle before G d0 leaves
 ``dl_mf_gd``, which gives its tag one stage ahead for that purpose, so forming
 z0 takes no extra cycle.
 
-A ``dl_mf_result_layer`` also keeps its layer's beat sum and registers every
-word it forms (c, x, d0 and G\ :sub:`T` x\ :sub:`T`), so that it can be laid
-out as a block of its own on the port budgets of the SDC. c~ is formed in the
-next cycle from the registered c and its registered exponent. The words
-therefore reach the context one cycle after the array result, but the context
-state still moves on with the array result itself, so the extra cycle is not
-added to the time an RE holds its context. Nothing reads the words in that
-cycle, with one exception. G d0 reads d0 only in the cycle after it starts,
-but the G\ :sub:`T` x\ :sub:`T` product can start in the cycle after the A
-product leaves the array, and then takes x straight from the layers instead
-of from the context.
+``dl_mf_result_layer`` and ``dl_mf_gd_row`` are laid out as blocks of their
+own on the port budgets of the SDC, so each registers its inputs before any
+long logic and its outputs before they leave. A result layer registers the
+array result and its controls on entry, forms c, x, d0 and
+G\ :sub:`T` x\ :sub:`T` in the next cycle and registers them, and registers
+c~ one cycle after c. It also keeps its layer's beat sum. The context state
+still moves on with the array result itself, and the work that starts before
+a word reaches the context takes it from the layers instead:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 50
+
+   * - Word
+     - Leaves the layers
+     - Taken from the layers by
+   * - c~
+     - three cycles after the last beat leaves the array, one after c
+     - an A product that starts in that cycle or one cycle before. In the
+       second case c~ goes to the MACs without the operand register.
+   * - x
+     - two cycles after the A product leaves the array
+     - a G\ :sub:`T` x\ :sub:`T` product that starts in that cycle or one
+       cycle before, the same way
+   * - d0
+     - two cycles after the A product leaves the array
+     - G d0 that started one cycle before, which is as early as it can start
+
+A row of G d0 takes its G words a cycle ahead of d0 and registers them. For
+this dl_mf reads the G copy in ``dl_mf_z0`` every cycle for the context that
+G d0 points at in the next cycle. d0 then only picks two multiples of each G
+word (0, g, 2g or 3g and 0, 4g, 8g or 12g) and negates them, and the two
+picks are added with the entry sums a cycle later. So none of these
+registers adds a cycle to the time an RE holds its context.
 
 This holds when reads are quick. At 300 cycles mean read latency the reads
 set the pace instead. A tile takes 20 read bursts (18 of IQ, 2 of H), and a

@@ -457,7 +457,7 @@ The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `
 
 A block sees the port budgets of `constraints.sdc` on its own ports, so the logic on each side of a path that crosses a block edge must fit in 900 ps, which is tighter than the same path inside one partition, and no path can run from an input of a block to an output without a flop. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, where the flat `dl_mf` gave the same path the whole period.
 
-The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails.
+The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails. Under the present budgets the layer also registers its inputs and c~, and the A product, G_T x_T and G d0 take the words from the layers until they reach the context (Port slacks at the current budgets, and *Delos-MIMO microarchitecture*, section Pipeline and rates).
 
 The port paths of the three `dl_mf` blocks were measured with the flow's synthesis of each block at the parameters of `config.mk` (`DL_UNIT=<block> make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/<block>/config.mk synth`, in `$(BUILD)/pnr/dl_mf`), then OpenSTA with `syn/sta.tcl` at WC on `constraints.sdc` as it then stood (maximum port delays of 900 ps), with ideal clocks and before placement:
 
@@ -489,7 +489,7 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 
 ### Port slacks at the current budgets
 
-`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching.
+`make pnr-synth UNIT=<unit> BUILD=build/h5 PNR_CORES=2` was run for every unit on the RTL with the unit edges registered, and OpenSTA timed each partition's netlist at WC with ideal clocks and no wires, against the budgets of Constraints. A negative figure is a path that must still be fixed in the RTL. The units `dl_regs`, `dl_jobq` and `dl_cmpl` were measured on their RTL of the same day, which other changes were still touching. The `dl_mf` rows were measured again with `make pnr-synth UNIT=dl_mf` after its blocks and its parent were registered at their edges. Before that change the same run gave -385.3 ps for `dl_mf_gd_row` (`in_d` into the grid products), -703.8 ps for `dl_mf_result_layer` (c~ from `c_exp_reg`, with -645.9 ps from `x_shift` into the slice) and -698.2 ps for the parent (`iq_first` into the H read address, with -362.8 ps from `iq_job` into `op_valid_reg`, -311.2 ps from `mfg_wr_bank` into the bank exponents and -10.4 ps on `iq_ready`). The worst flop-to-flop path of `dl_mf_result_layer` is the x path that ran from `x_shift` before, now wholly inside the block.
 
 | Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
@@ -513,9 +513,9 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 | `dl_chan` parent | 31,132 | -745.7, `chan_h_data` into the beat peak of `dl_chan_front` | +508.7 | none | +807.5 | +35.9 |
 | `dl_mf_mac` | 10,813 | +879.6 | +741.2 | none | +1,381.4 | +35.9 |
 | `dl_mf_row` | 8,345 | +779.4 | +792.4 | none | +2,030.4 | +34.3 |
-| `dl_mf_gd_row` | 15,082 | -385.3, `in_d` into the grid products | +792.4 | none | +1,661.8 | +38.1 |
-| `dl_mf_result_layer` | 19,334 | -645.9, `x_shift` into the slice, and -628.3 from `accumulate` into c | -703.8, c~ from `c_exp_reg` | none | +1,392.0 | +45.6 |
-| `dl_mf` parent | 43,182 | -698.2, `iq_first` into the H coefficient read address, -362.8 from `iq_job` into `op_valid_reg`, -311.2 from `mfg_wr_bank` into the bank exponents | -10.4, `iq_ready` | none | +929.9 | +35.9 |
+| `dl_mf_gd_row` | 15,031 | +426.4, `in_d` into the picks of the grid products | +792.4 | none | +1,932.6 | +35.9 |
+| `dl_mf_result_layer` | 19,890 | +879.6 | +750.0 | none | +1,258.8, `x_shift_reg` through the rescale of x and the slice into d0 | +35.9 |
+| `dl_mf` parent | 44,525 | +104.4, `mfg_wr_bank` into the registered row shift write, behind the G RAM write addresses on the same port | +263.9, `iq_ready` | none | +1,597.8, `gd_ptr_reg` through the next pointer into the read enable of the G copy | +35.9 |
 | `dl_jobq_cell` | 17,669 | -55.8, `cring_prod` into `reserved_count` | +528.3 | none | +1,801.9 | +35.9 |
 | `dl_jobq` parent | 47,419 | -48.5, `cell_cring_prod` into the cell's reservation | +92.6, `blk_tp` | none | +1,215.7 | +45.6 |
 | `dl_regs` | 23,706 | +132.3 | +222.8 | none | +2,022.3 | +45.6 |
@@ -540,8 +540,9 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_chan_ldl` | the hold of `dl_chan_post` applied outside the block | none |
 | `dl_chan` | the dl_mf bank free flags registered | a freed bank is seen one cycle later |
 | `dl_mf_mac`, `dl_mf_row` | the operand registers moved from the row into each MAC | none |
-| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, which is not yet enough | none |
-| `dl_mf` | `iq_ready` no longer looks at the beat's job | none |
+| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, the G words registered a cycle ahead of d0, d0 picking two multiples of each word that are added in the entry sum | none |
+| `dl_mf_result_layer` | inputs registered, c~ registered a cycle after c | none at the dl_mf ports (c, x, d0 and G_T x_T leave the layers two cycles after the array result, c~ three) |
+| `dl_mf` | `iq_ready` no longer looks at the beat's job, c~, x and d0 taken from the layers by the A product, G_T x_T and G d0 that start before the words reach the context, the G rows of the next G d0 read a cycle ahead, the H read address from copies of the read bank and beat index, the H writes and the row shift writes registered, the beat's job no longer compared with the kill | none |
 
 ### Floorplan and placement
 
