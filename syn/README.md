@@ -457,7 +457,7 @@ The flow writes the block models as `<block>_WC.lib` and `<block>_BC.lib` when `
 
 A block sees the port budgets of `constraints.sdc` on its own ports, so the logic on each side of a path that crosses a block edge must fit in 900 ps, which is tighter than the same path inside one partition, and no path can run from an input of a block to an output without a flop. `dl_mf_result_layer` used to have no flop and no clock port. Its module netlist took 1,561.5 ps from `accumulate` through the beat sum and the shift into `c_re`, where the flat `dl_mf` gave the same path the whole period.
 
-The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails.
+The layer now keeps the beat sum of its layer and registers c, x, d0, G_T x_T and the exponent of c~, and forms c~ from the registered c and exponent, so no path runs from its inputs to its outputs (*Delos-MIMO microarchitecture*, section Pipeline and rates). `dl_mf` takes the words into the contexts one cycle later, while the context state moves on as before, so an RE holds its context for the same 23 cycles at full size and the unit keeps its rate. Every top-level case of both sizes and the short `capacity` and `tp_rate` cases end in the same cycle as on the RTL before the change, with the same verdicts (`wrerr_pair` stays a known failure), in runs of the `top_full` and `top_reduced` entries of `make test` and of those two cases of its `perf_short` entry. `tp_rate` still gives 4.0 cycles per RE, and without the path that hands x from the layers to G_T x_T, `tp_layers` fails. Under the present budgets the layer also registers its inputs and c~, and the A product, G_T x_T and G d0 take the words from the layers until they reach the context (Port slacks at the current budgets, and *Delos-MIMO microarchitecture*, section Pipeline and rates).
 
 The port paths of the three `dl_mf` blocks were measured with the flow's synthesis of each block at the parameters of `config.mk` (`DL_UNIT=<block> make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/<block>/config.mk synth`, in `$(BUILD)/pnr/dl_mf`), then OpenSTA with `syn/sta.tcl` at WC on `constraints.sdc` as it then stood (maximum port delays of 900 ps), with ideal clocks and before placement:
 
@@ -493,6 +493,8 @@ The two blocks of `dl_tile` with RAM macros place them in columns with `syn/pnr/
 
 The `dl_chan` rows were measured again once its block edges were registered (below), with `make pnr-synth UNIT=dl_chan PNR_CORES=2` in 23 min 40 s and at most 449 MB beside other runs. Before that, `dl_chan_front` missed by 787.3 ps (the MAC array results into the pair sums of `dl_chan_gram`, and 750.1 ps from `chan_h_data` into the beat peak), `dl_chan_ldl` by 974.1 ps (the MAC array results and `lambda` into `dl_chan_dotsum`, and 692.5 ps from the A results into the lower triangle store), `dl_chan_anorm` by 531.8 ps on its input side (`row_shift` into the rounding) and 765.1 ps on its output side (`peak_bits` from the entry magnitude), and the parent by 745.7 ps (`chan_h_data` into the beat peak of `dl_chan_front`). `a_frac` of `dl_chan_ldl` left with +70.9 ps. In the parent the array's results now reach `dl_chan_front` and `dl_chan_ldl` with at least +1,186.9 ps, and in `dl_chan_result` the row shift runs from the peaks of the `dl_chan_anorm` blocks back into them with +1,657.7 ps (`report_checks` on the partition netlists with the block models).
 
+The `dl_mf` rows were measured again once its block edges were registered, with `make pnr-synth UNIT=dl_mf PNR_CORES=2`.
+
 | Partition | Cells | In to flop (ps) | Flop to out (ps) | In to out (ps) | Flop to flop (ps) | Hold (ps) |
 |---|---|---|---|---|---|---|
 | `dl_las_lane` | 6,644 | +392.4 | +792.4 | none | +1,543.6 | +35.9 |
@@ -515,9 +517,9 @@ The `dl_chan` rows were measured again once its block edges were registered (bel
 | `dl_chan` parent | 30,989 | +597.2, `blk_valid` into the slot kill marks | +506.3, `blk_ready` | none | +1,025.7 | +35.6 |
 | `dl_mf_mac` | 10,813 | +879.6 | +741.2 | none | +1,381.4 | +35.9 |
 | `dl_mf_row` | 8,345 | +779.4 | +792.4 | none | +2,030.4 | +34.3 |
-| `dl_mf_gd_row` | 15,082 | -385.3, `in_d` into the grid products | +792.4 | none | +1,661.8 | +38.1 |
-| `dl_mf_result_layer` | 19,334 | -645.9, `x_shift` into the slice, and -628.3 from `accumulate` into c | -703.8, c~ from `c_exp_reg` | none | +1,392.0 | +45.6 |
-| `dl_mf` parent | 43,182 | -698.2, `iq_first` into the H coefficient read address, -362.8 from `iq_job` into `op_valid_reg`, -311.2 from `mfg_wr_bank` into the bank exponents | -10.4, `iq_ready` | none | +929.9 | +35.9 |
+| `dl_mf_gd_row` | 15,031 | +426.4, `in_d` into the picks of the grid products | +792.4 | none | +1,932.6 | +35.9 |
+| `dl_mf_result_layer` | 19,890 | +879.6 | +750.0 | none | +1,258.8, `x_shift_reg` through the rescale of x and the slice into d0 | +35.9 |
+| `dl_mf` parent | 44,525 | +104.4, `mfg_wr_bank` into the registered row shift write, behind the G RAM write addresses on the same port | +263.9, `iq_ready` | none | +1,597.8, `gd_ptr_reg` through the next pointer into the read enable of the G copy | +35.9 |
 | `dl_jobq_cell` | 17,254 | -9.2, `cring_prod` through the reservation into `reserved_count` | +475.5 | none | +1,789.2 | +35.9 |
 | `dl_jobq` parent | 47,213 | -4.1, `cell_cring_prod` into the cell's reservation | +98.4, `blk_tp` | none | +1,222.7 | +45.6 |
 | `dl_regs` | 23,706 | +132.3 | +222.8 | none | +2,022.3 | +45.6 |
@@ -549,8 +551,9 @@ The edges were registered as follows, and the unit testbenches and the top-level
 | `dl_chan_anorm` | the row peak registered at its output and the row shift at its input | a row of A reaches the dl_mf bank one cycle later |
 | `dl_chan` | the dl_mf bank free flags registered | a freed bank is seen one cycle later |
 | `dl_mf_mac`, `dl_mf_row` | the operand registers moved from the row into each MAC | none |
-| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, which is not yet enough | none |
-| `dl_mf` | `iq_ready` no longer looks at the beat's job | none |
+| `dl_mf_gd_row` | the negation of a grid product completed in the entry sum, the G words registered a cycle ahead of d0, d0 picking two multiples of each word that are added in the entry sum | none |
+| `dl_mf_result_layer` | inputs registered, c~ registered a cycle after c | none at the dl_mf ports (c, x, d0 and G_T x_T leave the layers two cycles after the array result, c~ three) |
+| `dl_mf` | `iq_ready` no longer looks at the beat's job, c~, x and d0 taken from the layers by the A product, G_T x_T and G d0 that start before the words reach the context, the G rows of the next G d0 read a cycle ahead, the H read address from copies of the read bank and beat index, the H writes and the row shift writes registered, the beat's job no longer compared with the kill | none |
 
 ### Floorplan and placement
 
