@@ -233,7 +233,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
 | Layout sign-off under the corrected port budgets | the SDC leaves each side of a unit port 900 ps. The sign-offs of earlier versions (dl_regs, dl_cmpl and the blocks dl_jobq_cell, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer, dl_chan_cmac and dl_chan_anorm) were made with 2,100 ps a side and on older RTL and do not hold now, and only the partitions in the layout table above were laid out again. Under the present budgets and on this RTL, the blocks dl_las_lane, dl_chan_hscale, dl_mf_mac and dl_chan_cmac are signed off, dl_las_pool missed setup at WC by 20.5 ps in both of its attempts, and dl_regs misses on its reset path (below). No parent with blocks is signed off: each missed on its clock tree under the earlier budgets (`syn/README.md`, Clock trees and attempts table), because CTS balances a block's clock pin by the block's internal latency, and none was laid out again. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so they did not route beside other work. |
-| Port budgets missed before layout | `make pnr-synth` leaves these partitions failing against the 900 ps budgets (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets): dl_chan_front (-787.3 ps), dl_chan_ldl (-974.1 ps), dl_chan_anorm (-765.1 ps) and the dl_chan parent (-745.7 ps), each behind an input or ahead of an output, dl_jobq_cell (-55.8 ps, `cring_prod` and `cring_cons` into the reservation, which sees a CRING_CONS write from the next cycle as the interface specification states) and the dl_jobq parent (-48.5 ps, the same path), and in the dl_dma parent two paths from input to output without a flop through dl_dma_wr (-1,470.1 ps from `wrc_valid` to `wrc_ready`, -1,327.4 ps from `m_axi_wready` to `wrd_ready`). Each needs a register at the edge with its pipeline adjusted around it. |
+| Port budgets missed before layout | `make pnr-synth UNIT=dl_jobq` leaves dl_jobq_cell 9.2 ps short of its input budget and the dl_jobq parent 4.1 ps short (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets), on `cring_prod` through the completion ring reservation into `reserved_count`. The reservation must see a CRING_CONS or CRING_PROD change from the cycle after it is applied (interface specification, requests that meet in one cycle), and the flow maps each 11-bit index compare to a carry chain of 500 to 600 ps. Taking the fetch into the slot start and the reserved count from a flop one cycle later, with the busy flags covering that cycle, is the next step and is not made. Every other partition meets its budgets there. |
 | rst_n gates the AXI4-Lite ready outputs | the interface specification lets no port take a transfer at an edge where rst_n is low, so `s_axil_awready`, `s_axil_wready` and `s_axil_arready` of dl_regs are gated by rst_n without a flop. Under 2,100 ps of input and of output delay this path cannot be met: the dl_regs layout missed setup by 1,532.3 ps on it after global routing (`make pnr UNIT=dl_regs`). `make pnr-synth` cuts rst_n, so its table does not show it. A budget of its own for rst_n, which a reset synchronizer drives without logic, or a specification in which rst_n is asserted a cycle before the ports must stop, would remove it. Neither is made. |
 | Netlist checks of this version | `make netlist-synth`, `make netlist-sim` and `make netlist-reset` were last run on the RTL before this version and were not run on it, so the gate-level figures above belong to that RTL. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. The `dl_las` parent also needed rows beside its register files, whose leaf buffers detailed placement had moved up to 92 um away, and one buffer in front of the clock pin of each block, which took it from 447 to 128 ps. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, and the earliest and latest sinks of the two corners are often different flops (21.7 ps apart in `dl_chan_ldl`), so the reference is the sink nearest the extreme at both. |
