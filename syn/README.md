@@ -658,13 +658,13 @@ No unit other than `dl_regs` and `dl_cmpl` has been signed off, because each nee
 
 With the ports timed against the partition's own tree, the depth of a tree matters only through its skew within a corner and through the paths between its sinks. Most partitions have trees of 3 to 5 buffers and a skew of 17 to 51 ps (`syn/pnr/config.mk`). Partitions whose RAM macros or hardened blocks spread over the die are the exception. CTS builds one tree for the macro clock pins and one for the flops, and its latency balancing compares only the average arrival of the two (in `dl_tile_turns` 559 ps for the macros and 633 ps for the flops at WC, so it added two delay buffers at the macro root). The spread inside the macro tree is what hurts: its H-tree stops splitting once a region holds no more sinks than the fanout limit of its buffers, 15 when the design sets none, so the 52 macro clusters of `dl_tile_turns` got two levels, one buffer drove up to 15 clusters over up to 120 um of wire, and the macro pins saw the clock from 443 to 719 ps. Buffer spacing, cluster size, macro clustering, `-balance_levels` and static layers all left 288 to 540 ps. We set a fanout limit on the design for CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT` in the partition's config) and lift it again afterwards, because repair after global routing would buffer every larger data net. OpenSTA cannot remove a fanout limit, so `4_cts.sdc` carries one of 1,000,000. The limit brought `dl_tile_turns` from 305 to 159 ps on its earlier die, `dl_tile_iq` from 235 to 144 ps and `dl_mf_row` from 368 to 269 ps. The RAM macros' Liberty views carry no clock tree latency of their own.
 
-The `dl_las` parent had two more causes. The macro placer had packed its 28 register files into one block 4 um apart, so their 2 um halos left no row between them, and detailed placement moved the leaf buffers that CTS had put inside the block up to 92 um away. With the fanout limit of 4, `report_clock_latency` gave the same tree 148 ps of skew before legalization and 423 ps after it. `syn/pnr/las_macros.tcl` now places the lanes along the bottom and top edges, the pool at the middle of the right edge and the register files in column pairs between them, whose pins face a shared channel with rows in it, as in `macro_columns.tcl`. Every macro keeps 17 um to the core edge. Second, a hardened block carries the latency of its own tree in its timing model (a clock tree path of 113 to 137 ps for a lane and 164 to 192 ps for the pool at WC). CTS reads it and balances the macro tree against the flop tree by the arrival plus that latency, so the clock pins of the lanes and the pool came about 50 ps ahead of the flops. The port timing counts from the arrival at the clock pins, so one buffer in front of the clock pin of each lane and of the pool (`syn/pnr/clock_block_delay.tcl`, `DL_CTS_BLOCK_DELAY`) moves them back among the flops. With these, the fanout limit of 4 and macro clusters of at most 10 um across (the default had grouped sinks up to 171 um apart, three lanes and the pool on one leaf buffer), the tree reaches its sinks from 535.7 to 663.2 ps at WC and from 358.0 to 469.2 ps at BC. One buffer in front of the whole macro tree gave 118.0 ps, but it delayed the register files as well, which after global routing were the latest sinks.
+The `dl_las` parent had two more causes. The macro placer had packed its 28 register files into one block 4 um apart, so their 2 um halos left no row between them, and detailed placement moved the leaf buffers that CTS had put inside the block up to 92 um away. With the fanout limit of 4, `report_clock_latency` gave the same tree 148 ps of skew before legalization and 423 ps after it. `syn/pnr/las_macros.tcl` now places the lanes along the bottom and top edges, the pool at the middle of the right edge and the register files in column pairs between them, whose pins face a shared channel with rows in it, as in `macro_columns.tcl`. Every macro keeps 17 um to the core edge. Second, a hardened block carries the latency of its own tree in its timing model (a clock tree path of 113 to 137 ps for a lane and 164 to 192 ps for the pool at WC). CTS reads it and balances the macro tree against the flop tree by the arrival plus that latency, so the clock pins of the lanes and the pool came about 50 ps ahead of the flops. While the port timing counted from the arrival at the clock pins, one buffer in front of the clock pin of each lane and of the pool moved them back among the flops, and with the fanout limit of 4 and macro clusters of at most 10 um across (the default had grouped sinks up to 171 um apart, three lanes and the pool on one leaf buffer), the tree reached its sinks from 535.7 to 663.2 ps at WC and from 358.0 to 469.2 ps at BC. The port timing now takes the lanes' and the pool's sinks at the pin arrival plus their internal latency (Constraints), so that buffer is no longer placed.
 
 The skew that the `dl_las` parent can afford is set by the pool inputs that come straight from its ports. The pool needs its budget inputs (`budget_valid`, `budget_job`) 1,824 ps before its clock pin at WC and holds them 44 ps after it at BC, which left a narrow window beside the input delay of that run (900 ps) plus the skew, and a hold buffer on these paths costs about twice its BC delay at WC. They missed setup after CTS repair by 45.4 ps at a port skew of 190 ps and by 24.6 ps at 160 ps, and met it at 135 ps and at 125 ps. After global routing the tree of these settings is tighter (87.4 ps at WC), but its latest sink, the flop `engine_take_job[0]`, lies 16.1 ps after the output reference at WC and 16.9 ps at BC, where the sign-off allows 10 ps, although at CTS it lay before the reference sink.
 
-The other parents show the same effect of the blocks' internal latency, larger. CTS balances a block's clock pin by the latency from that pin to the block's own flops, which its timing model carries, so the pin sees the clock that much before the parent's flops. The port timing measures the tree at the pins, so it counts the difference as skew: 375.1 ps in the `dl_dma` parent (the pin of `dl_dma_rd` at 268.6 ps against flops up to 643.7 ps at WC), 388.6 ps in `dl_soft`, 366.2 ps in `dl_chan_front` with the tree settings of `dl_las` (521.0 ps without them), 319.4 ps in `dl_jobq`, 937.5 ps in `dl_mf`, whose `dl_mf_row` blocks hold blocks of their own, and 1,265.4 ps in `dl_tile`, whose blocks' internal latencies differ by hundreds of picoseconds. The maximum delays grow by that skew, and the minimum delay of every input counts from the early block pin, so an input that reaches a flop of the parent is treated as arriving a block latency early and needs hold buffers worth it: 11,452 in the `dl_dma` parent, which still missed hold by 45.3 ps and setup by 251.2 ps after CTS, and 24,761 in `dl_mf`. Balancing the block pin as a plain sink (`-no_insertion_delay`) gave `dl_dma` a skew of 118.8 ps, but then the block's own flops capture a block latency late, and hold repair stopped at its cap of 13,472 buffers. Neither end is right for a parent. The tree should stay balanced at the blocks' flops, as CTS builds it, and the port timing should take a block's sinks at the pin arrival plus the block's internal latency, with its reference sinks among the parent's own flops. That change to `syn/pnr/clock_insertion.tcl` and `syn/pnr/port_clock.tcl` has not been made, so the parent figures of this round count the early block pins.
+The other parents show the same effect of the blocks' internal latency, larger. CTS balances a block's clock pin by the latency from that pin to the block's own flops, which its timing model carries, so the pin sees the clock that much before the parent's flops. The port timing measures the tree at the pins, so it counts the difference as skew: 375.1 ps in the `dl_dma` parent (the pin of `dl_dma_rd` at 268.6 ps against flops up to 643.7 ps at WC), 388.6 ps in `dl_soft`, 366.2 ps in `dl_chan_front` with the tree settings of `dl_las` (521.0 ps without them), 319.4 ps in `dl_jobq`, 937.5 ps in `dl_mf`, whose `dl_mf_row` blocks hold blocks of their own, and 1,265.4 ps in `dl_tile`, whose blocks' internal latencies differ by hundreds of picoseconds. The maximum delays grow by that skew, and the minimum delay of every input counts from the early block pin, so an input that reaches a flop of the parent is treated as arriving a block latency early and needs hold buffers worth it: 11,452 in the `dl_dma` parent, which still missed hold by 45.3 ps and setup by 251.2 ps after CTS, and 24,761 in `dl_mf`. Balancing the block pin as a plain sink (`-no_insertion_delay`) gave `dl_dma` a skew of 118.8 ps, but then the block's own flops capture a block latency late, and hold repair stopped at its cap of 13,472 buffers. Neither end is right for a parent. The tree now stays balanced at the blocks' flops, as CTS builds it, and the port timing takes a block's sinks at the pin arrival plus the block's internal latency, with its reference sinks among the parent's own flops (`syn/pnr/clock_insertion.tcl`, Constraints). The parent figures of the attempts table before this change count the early block pins.
 
-`clock_insertion.tcl` used to find the extremes of a tree with `report_clock_latency`, which picks its earliest and latest sink by the arrival plus a block's internal latency but prints the arrival alone. With blocks among the sinks it reported 103.1 ps for a `dl_las` tree whose clock pins saw the clock from 440.7 to 658.1 ps, and for another a latest sink earlier than the earliest. The extremes are now taken from the arrival at the clock pin of every register, RAM macro and block, the pins to which the port timing refers. On the tree of `dl_las_lane`, which holds no block, both give the same figures. The port skews of `dl_jobq` and `dl_mf_row`, which hold blocks, were measured before this change.
+`clock_insertion.tcl` used to find the extremes of a tree with `report_clock_latency`, which picks its earliest and latest sink by the arrival plus a block's internal latency but prints the arrival alone. With blocks among the sinks it reported 103.1 ps for a `dl_las` tree whose clock pins saw the clock from 440.7 to 658.1 ps, and for another a latest sink earlier than the earliest. The extremes are now taken from the arrival at the clock pin of every register and RAM macro and, for a block, the arrival at its pin plus the clock tree paths of its model, the least and the most. On the tree of `dl_las_lane`, which holds no block, both give the same figures.
 
 The first attempt of `dl_mf_row` showed that blocks can hold blocks: the platform's grid for a parent of blocks connected the 16 MAC blocks from M6 (PDN-0110 left 8 VSS vias between M5 and M6 out, all on one row), and the run went on to placement, where the macro placer had put MACs against the core edge (DPL-0036, as above). The macro placer took 15 minutes for the 16 MACs on this loaded machine. The second attempt, with the MACs on a grid, placed, and then missed hold at CTS by 651.2 ps at the operand registers (`a_re_reg`), whose inputs come straight from the ports. Hold repair reached its cap of 13,408 buffers over 1,091 endpoints. The die of `dl_mf_row` is 386 um wide at 40% utilization, because each MAC block is itself laid out at 40%, and its clock tree has 8 buffers from the pin to every flop, so the flops see the clock far later than the 50 ps minimum input delay allows for. This is the same miss as in `dl_tile_turns`. A third attempt should give blocks of blocks a much higher utilization (the MACs are 97% of the cell area), which shrinks the die and the tree, and would shrink the `dl_mf` parent as well.
 
