@@ -107,19 +107,20 @@ NumPy, pytest and py3gpp 0.6.0.
 Figures of the current RTL, from the run named beside each. The `make test`,
 `make coverage`, `make formal` and `make mutants` figures come from one run of
 `.ci/run` on a clean clone on an 8-core machine. `make capacity`, `make
-latency`, `make isolation` and `make sharing` ran on this version before its
-last edge registers in dl_jobq and dl_cmpl and the per-cell overrun check of
-dl_regs, none of which moves a cycle, and `make test` ran their short
-versions after them.
+latency`, `make isolation` and `make sharing` ran on the version before this
+one, whose edge registers in dl_chan, dl_mf, dl_dma, dl_jobq, dl_cmpl, dl_las
+and dl_tile move one internal write of dl_chan by a cycle and the write
+command grant of dl_dma by up to a cycle, and they were not run again. `make
+test` ran their short versions on this version (perf_short).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | BER gap, 32x16 16QAM, BER 10^-2 to 10^-1.5 | at most 0.004 dB | within 0.25 dB | `make ber` |
 | BER gap, 32x16 64QAM, BER 10^-2 to 10^-1.5 | at most 0.003 dB | within 0.25 dB | `make ber` |
 | Top-level cases, full size | 94 of 94 pass | all | `make test` (top_full), in the last `.ci/run` |
-| Top-level cases, reduced size | 115 of 116 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), in the last `.ci/run` |
-| Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), last run as `dv/run_suite.py --only` without coverage |
-| Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), the last entry run as its command on its own |
+| Top-level cases, reduced size | 119 of 120 pass, wrerr_pair listed as a known failure | all | `make test` (top_reduced), in the last `.ci/run` |
+| Reduced error and abort cases at other memory timings | 63 of 63 pass (21 cases at latency means of 4, 60/40 and 20 cycles with 25% ready and valid) | all | `make test` (top_timing_reduced), in the last `.ci/run` |
+| Random multi-cell traffic | 3 of 3 full-size seeds, reduced seed 36, reduced short-latency seeds 201 to 208 and reduced short-latency seeds 221 to 228 with random stalls and EXOKAY pass | all | `make test` (top_random, top_random_reduced, top_random_short, top_random_stall), in the last `.ci/run` |
 | Capacity, requirements' example descriptor, doorbell to completion | 134,456 cycles, bit-exact | at most 150,000 | `make capacity` (capacity) |
 | Capacity on pure noise, every search to the cap | 147,154 cycles, bit-exact | at most 150,000 | `make capacity` (capacity_noise) |
 | Capacity at a 300-cycle mean write latency | 309,479 cycles, bit-exact | reported only | `make capacity` (capacity_wlat300) |
@@ -217,7 +218,7 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 
 | Item | Reason |
 |---|---|
-| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 30,133 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 510 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`, which waives only this cycle figure (29,000 to 30,999 cycles) and the case's one-figure FAIL line. |
+| Short capacity case on pure noise | the 48-PRB short version in `make test` (perf_short/capacity_noise) takes 29,729 cycles against its scaled target of 28,873, because its 48 PRBs are exactly six turns and the engines run every search to the cap while the budget lasts (about 510 cycles per tile). The full job meets its target (`make capacity`). Listed in `dv/known_failures.txt`, which waives only this cycle figure (29,000 to 30,999 cycles) and the case's one-figure FAIL line. |
 | Fairness bound of a noisy cell | the fairness bound of the interface specification (Scheduling and sharing) now counts every charge that can be in flight at a pick, iterations of up to two earlier turns included. At 333,000-cycle windows it comes to 1.72 to 1.93 points for every cell with equal shapes and 0.77 to 1.70 points with mixed shapes, but to 3.15 points for the weight-4 cell fed pure noise (14,346 cycles against a window total of 454,923), where the target asks for 2 (`make sharing`, every figure in the table of the specification's Fairness bound). The measured combined share of that cell stays within 1.19 points (`make sharing`), so there the target rests on the measured share. Charging iterations as the engines spend them would not remove the REs that wait in dl_tile and dl_mf at the pick, holding a cell back until its earlier turns have left the search would limit it to one turn in three, and shorter turns would double the LLR write bursts per tile, so none of them was built. |
 | Fairness bound after credit lost at the cap | the fairness bound of the interface specification holds only while no credit has been lost at the cap since the cells came into flight, because a loss lowers the balance that the bound rests on. In the sharing cases all eight cells start together with no credit, and a trace of the scheduler over sharing_equal shows every cell losing 256 to 2,961 cycles of charge at the cap in the first 74,000 cycles. Afterwards the weight-4 cell lost 804 more, the weight-2 cell 56 and cells 5 to 7 136 to 815 over 1,420,000 cycles (`dv/tb/sched_trace.sv` and `dv/tb/sched_trace.py`), the weight-4 cell in the cycles between a pick near the cap and its first tile charge, the weight-1 cells partly while they waited at the cap for a turn. There the bound is checked against the measured deviations (`make sharing`, perf_short), not proved. |
 | Capacity at a 300-cycle write latency | 309,479 cycles (`make capacity`). Eight outstanding writes carry the pace only up to a write-response latency of about 140 cycles. The requirements give no write latency, so this figure is reported, not a target. |
