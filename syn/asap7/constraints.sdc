@@ -21,9 +21,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # and the maximum delays grow by the largest spread of the tree in one corner
 # (skew), so that setup at an input counts from the latest sink and setup at
 # an output from the earliest. The minimum delays give up a tolerance for a
-# sink that is earlier or later than the reference at another corner.
+# sink that is earlier or later than the reference at another corner, or
+# inside a hardened block, one for the inputs and one for the outputs.
 # make synth keeps ideal clocks and the plain budgets.
-proc dl_port_delays { {input_reference ""} {output_reference ""} {skew 0} {tolerance 0} } {
+proc dl_port_delays { {input_reference ""} {output_reference ""} {skew 0} {tolerance 0} {output_tolerance ""} } {
+  if { $output_tolerance eq "" } {
+    set output_tolerance $tolerance
+  }
   # Far side and wire of a maximum delay, and the hold figure of both sides
   set far_side 2100
   set hold 50
@@ -37,7 +41,7 @@ proc dl_port_delays { {input_reference ""} {output_reference ""} {skew 0} {toler
   set_input_delay -clock clk -max [expr {$far_side + $skew}] {*}$input_pin $inputs
   set_input_delay -clock clk -min [expr {$hold - $tolerance}] {*}$input_pin $inputs
   set_output_delay -clock clk -max [expr {$far_side + $skew}] {*}$output_pin [all_outputs]
-  set_output_delay -clock clk -min [expr {-$hold - $tolerance}] {*}$output_pin [all_outputs]
+  set_output_delay -clock clk -min [expr {-$hold - $output_tolerance}] {*}$output_pin [all_outputs]
 }
 
 set data_inputs [all_inputs -no_clocks]

@@ -68,9 +68,9 @@ def main():
         if found:
             trees[found[1]] = tuple(float(value) for value in found.groups()[1:])
             continue
-        found = re.fullmatch(r"port_skew (-?[0-9.]+) tolerance (-?[0-9.]+)", line)
+        found = re.fullmatch(r"port_skew (-?[0-9.]+) margins (-?[0-9.]+) (-?[0-9.]+)", line)
         if found:
-            port_skew = (float(found[1]), float(found[2]))
+            port_skew = (float(found[1]), float(found[2]), float(found[3]))
             continue
         found = re.fullmatch(r"hold_buffers (\d+)", line)
         if found:
@@ -103,8 +103,10 @@ def main():
         early, late, skew, input_offset, output_offset = trees[corner]
         if skew > port_skew[0]:
             misses.append(f"clock skew {skew:.1f} ps at {corner} above the port skew {port_skew[0]:.0f} ps")
-        if max(input_offset, output_offset) > port_skew[1]:
-            misses.append(f"reference sink {max(input_offset, output_offset):.1f} ps off the extreme at {corner}")
+        if input_offset > port_skew[1]:
+            misses.append(f"input reference sink {input_offset:.1f} ps off the extreme at {corner}")
+        if output_offset > port_skew[2]:
+            misses.append(f"output reference sink {output_offset:.1f} ps off the extreme at {corner}")
 
     figures = " ".join(
         f"{check}_{corner} {timing[(corner, check)][0]:.1f}/{timing[(corner, check)][1]:.1f}"

@@ -52,6 +52,9 @@ if { ![regexp -line {^reference (\S+) (\S+)$} $ref_text -> input_reference outpu
 if { ![regexp -line {^port_skew ([0-9]+)$} $ref_text -> port_skew] } {
   error "no port skew in clock_insertion.txt"
 }
+if { ![regexp -line {^port_margin ([0-9]+) ([0-9]+)$} $ref_text -> input_margin output_margin] } {
+  error "no port margins in clock_insertion.txt"
+}
 set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]
 set sdc [read $sdc_file]
 close $sdc_file
@@ -61,7 +64,7 @@ if { [regexp -all -- {-reference_pin} $sdc] < 4 } {
 foreach line [dl_clock_report $input_reference $output_reference] {
   puts $out $line
 }
-puts $out "port_skew $port_skew tolerance $::env(DL_PORT_TOLERANCE)"
+puts $out "port_skew $port_skew margins $input_margin $output_margin"
 
 # Hold buffers of the resizer
 set hold 0
