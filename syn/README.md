@@ -302,10 +302,10 @@ In `make synth` every clock is ideal, so the ports are timed against the edge of
 
 | Ports after CTS | Reference pin | Maximum delay | Minimum delay |
 |---|---|---|---|
-| Inputs | the sink nearest the earliest at WC and BC | 2,100 ps + skew | 50 ps - tolerance |
-| Outputs | the sink nearest the latest at WC and BC | 2,100 ps + skew | -50 ps - tolerance |
+| Inputs | the sink nearest the earliest at WC and BC | 2,100 ps + skew | 50 ps - margin |
+| Outputs | the sink nearest the latest at WC and BC | 2,100 ps + skew | -50 ps - margin |
 
-The skew is the one that CTS measures in the run, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed, and `clock_insertion.txt` in the partition's reports keeps it with the tree of each corner. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at one corner. A partition whose reference sinks stray from the extremes by more than the tolerance stops after CTS. `syn/pnr/signoff.py` fails a routed tree whose skew exceeds the port skew set at CTS or whose reference sinks stray beyond the tolerance.
+The skew is the one that CTS measures in the run, widened by 5% and rounded up to 5 ps, because the tree changes slightly once its wires are routed, and `clock_insertion.txt` in the partition's reports keeps it with the tree of each corner. The tolerance (10 ps) covers a reference sink that is not exactly the extreme at one corner. Where a reference lies further off, because the extremes of the two corners are different sinks or because the extreme lies inside a hardened block, the minimum delays of that side give up the measured offset instead, which makes hold at those ports harder by the difference and never easier. For example, the output reference of a parent whose latest sinks are flops inside its blocks, 55 ps after its own latest flop, gets a minimum output delay of -105 ps. `clock_insertion.txt` keeps both margins, and `syn/pnr/signoff.py` fails a routed tree whose skew exceeds the port skew set at CTS or whose reference sinks stray beyond those margins.
 
 A virtual clock with a fixed early and late latency was tried first. The flow reads one SDC for both corners, so one range had to run from the earliest sink at BC to the latest at WC, and the BC tree is about half the WC tree. Hold at the inputs at WC and at the outputs at BC then became pessimistic by about the difference of the two trees: `dl_jobq_cell` needed 5,254 hold buffers at CTS where the ideal edge had needed 3,544, and `dl_las_lane` missed hold at BC by 17.4 ps after routing. The reference pins follow each corner's own tree instead.
 
