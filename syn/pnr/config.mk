@@ -167,7 +167,7 @@ export GPL_TIMING_DRIVEN ?= 0
 # widened by 5% (syn/asap7/constraints.sdc, syn/pnr/port_clock.tcl), and
 # sign-off fails a routed tree beyond that. The minimum delays give up
 # DL_PORT_TOLERANCE for a reference sink that is not quite the extreme at the
-# other corner.
+# other corner, or the measured offset where it is larger.
 export DL_PORT_TOLERANCE = 10
 
 # Hold repair
