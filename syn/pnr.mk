@@ -26,7 +26,8 @@ pnr_blocks = $(call pnr_flow,$(1),$(2),$(3)) -s print-BLOCKS | sed -n 's/^BLOCKS
 # flow looks for them under <block nickname>_<inner block>, which is linked to
 # the one layout of the inner block in the unit's folder. The block rules of
 # the flow write one timing model per corner but expect <block>_typ.lib, so
-# the WC model is copied there.
+# the WC model is copied there with its time, which keeps a finished parent
+# up to date when make pnr runs again.
 define pnr_unit
 	mkdir -p $(PNR_WORK)/$(1)/results/asap7
 	rm -f $(PNR_WORK)/$(1)/signoff_*.txt
@@ -42,7 +43,7 @@ define pnr_unit
 	for block in $$(echo $$order | tr ' ' '\n' | awk '!seen[$$0]++'); do \
 	  results=$(PNR_WORK)/$(1)/results/asap7/delos_$$block/base; \
 	  if $(call pnr_flow,$(1),$$block,$(PNR_DIR)/$$block/config.mk) generate_abstract && \
-	    cp $$results/$${block}_WC.lib $$results/$${block}_typ.lib; then \
+	    cp -p $$results/$${block}_WC.lib $$results/$${block}_typ.lib; then \
 	    $(call pnr_signoff,$(1),$$block,$(PNR_DIR)/$$block/config.mk,delos_$$block) || status=1; \
 	  else \
 	    echo "$$block: layout stopped before its abstract" > $(PNR_WORK)/$(1)/signoff_$$block.txt; \
