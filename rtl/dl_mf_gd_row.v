@@ -31,27 +31,39 @@ module dl_mf_gd_row #(
   // added with the entry sums a cycle later, because an adder behind the pick
   // does not fit in the input budget. Grid values stay within -15..15, so the
   // top bit of the magnitude is clear.
-  function automatic [TERM_W-1:0] grid_pick;
+  function automatic [TERM_W-1:0] low_pick;
     input [TERM_W-1:0] one;
     input [TERM_W-1:0] three;
     input [D_W-1:0] d;
-    input high;
     reg [D_W-1:0] magnitude;
-    reg [1:0] digit;
     reg [TERM_W-1:0] pick;
     begin
       magnitude = d[D_W-1] ? -d : d;
-      digit = high ? magnitude[3:2] : magnitude[1:0];
-      case (digit)
+      case (magnitude[1:0])
         2'd0: pick = {TERM_W{1'b0}};
         2'd1: pick = one;
         2'd2: pick = one << 1;
         default: pick = three;
       endcase
-      if (high) begin
-        pick = pick << 2;
-      end
-      grid_pick = pick ^ {TERM_W{d[D_W-1]}};
+      low_pick = pick ^ {TERM_W{d[D_W-1]}};
+    end
+  endfunction
+
+  function automatic [TERM_W-1:0] high_pick;
+    input [TERM_W-1:0] one;
+    input [TERM_W-1:0] three;
+    input [D_W-1:0] d;
+    reg [D_W-1:0] magnitude;
+    reg [TERM_W-1:0] pick;
+    begin
+      magnitude = d[D_W-1] ? -d : d;
+      case (magnitude[3:2])
+        2'd0: pick = {TERM_W{1'b0}};
+        2'd1: pick = one << 2;
+        2'd2: pick = one << 3;
+        default: pick = three << 2;
+      endcase
+      high_pick = pick ^ {TERM_W{d[D_W-1]}};
     end
   endfunction
 
@@ -105,14 +117,14 @@ module dl_mf_gd_row #(
       reg [SUM_W-1:0] im_reg;
 
       always @(posedge clk) begin
-        rr_low_reg <= grid_pick(re_one, re_three, d_re, 1'b0);
-        rr_high_reg <= grid_pick(re_one, re_three, d_re, 1'b1);
-        ii_low_reg <= grid_pick(im_one, im_three, d_im, 1'b0);
-        ii_high_reg <= grid_pick(im_one, im_three, d_im, 1'b1);
-        ri_low_reg <= grid_pick(re_one, re_three, d_im, 1'b0);
-        ri_high_reg <= grid_pick(re_one, re_three, d_im, 1'b1);
-        ir_low_reg <= grid_pick(im_one, im_three, d_re, 1'b0);
-        ir_high_reg <= grid_pick(im_one, im_three, d_re, 1'b1);
+        rr_low_reg <= low_pick(re_one, re_three, d_re);
+        rr_high_reg <= high_pick(re_one, re_three, d_re);
+        ii_low_reg <= low_pick(im_one, im_three, d_im);
+        ii_high_reg <= high_pick(im_one, im_three, d_im);
+        ri_low_reg <= low_pick(re_one, re_three, d_im);
+        ri_high_reg <= high_pick(re_one, re_three, d_im);
+        ir_low_reg <= low_pick(im_one, im_three, d_re);
+        ir_high_reg <= high_pick(im_one, im_three, d_re);
         re_negative_reg <= d_re[D_W-1];
         im_negative_reg <= d_im[D_W-1];
         re_reg <= widen(
