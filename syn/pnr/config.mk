@@ -171,6 +171,11 @@ export GPL_TIMING_DRIVEN ?= 0
 export DL_PORT_TOLERANCE = 10
 
 # Hold repair
+# Repair after CTS and global routing aims 10 ps beyond zero, because the
+# parasitics extracted after routing differ from the estimates by a few
+# picoseconds (dl_cmpl ended at -0.3 ps and dl_regs at -0.02 ps at BC when
+# repair aimed at zero).
+export HOLD_SLACK_MARGIN ?= 10
 export PRE_CTS_TCL = $(DL_PNR_DIR)/port_clock.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(DL_PNR_DIR)/repair_hold.tcl
 export TMPDIR = /tmp
