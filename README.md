@@ -139,7 +139,7 @@ test` ran their short versions on this version (perf_short).
 | dl_soft cycles per RE | 1.97 | at most 3 | `make test` (unit_las_full) |
 | Mutant table, 30 rows of deliberate test bugs | 26 killed, 4 survived and waived (rows 3 and 14 proved equivalent by eqy, 4 and 11 the two waivers), after each of the three tests passed on the design itself | every row killed, proved or waived (at most two) | `make mutants` |
 | Formal proofs | 17 of 17 pass, two side by side beside the mutant runs and a layout run (dl_las_pool_slots in 248 s, dl_las_pool_retime 213 s, dl_dma_wr_bursts 208 s, dl_las_pool 143 s, every other proof within 45 s) | all | `make formal` |
-| Line and branch coverage, both builds and the unit testbenches | 99.3% of lines (2,670 of 2,688) and 99.1% of branches (1,842 of 1,859), every file above 90% | 90% | `make test` then `make coverage` |
+| Line and branch coverage, both builds and the unit testbenches | 99.5% of lines (2,857 of 2,870) and 99.0% of branches (1,902 of 1,921), every file above 90% | 90% | `make test` then `make coverage` |
 | Cover points | 138 of 139, the other (code 0x18, unreachable) listed with its reason | all | `make coverage` |
 
 Worst shares over the sliding 333,000-cycle windows of `make sharing`, per
@@ -162,49 +162,50 @@ The target applies to the combined share, and with unequal statistics
 Full-size synthesis on ASAP7 (`make synth`): every module mapped once per
 parameter set and timed on its own netlist, then the top with its units as
 timing models, at the slow corner (WC), 3.0 ns clock, ideal clocks, before
-placement. The run on the RTL of this version mapped again only the modules
-that changed since the run before, beside layout runs (a run of every module
-takes about 40 minutes). The design meets timing, with a worst setup slack of
-+106.2 ps, a worst hold slack of +46.2 ps and +1,326.4 ps for the worst path
-between units, and maps to 10,105,353 cells and 1,062 RAM macros (560
-`fakeregfile_128x64`, 498 `fakeregfile_32x46` and 4 `fakeregfile_64x64`).
-The top run applies the port budgets only at the ports of `dl_top`, so a path
+placement. The run on the RTL of this version mapped every module from
+scratch with `SYN_JOBS=2`, beside layout runs. The design meets timing, with a
+worst setup slack of +201.2 ps (from `m_axi_arready` into dl_dma), a worst
+hold slack of +46.2 ps and +1,515.0 ps for the worst path between units, and
+maps to 10,027,295 cells. The top run applies the port budgets only at the ports of `dl_top`, so a path
 between two units is timed over the whole period here, and each side of a
 unit edge is checked against its 900 ps by `make pnr-synth` (below).
 
 | Unit | Cells | Worst setup | Where | Worst hold |
 |---|---|---|---|---|
-| dl_regs | 20,727 | +477.0 ps | top run, into the unit's inputs | +71.6 ps |
-| dl_jobq | 195,805 | +1,102.5 ps | dl_jobq_check | +99.2 ps |
-| dl_dma | 50,084 | +198.9 ps | top run, from `m_axi_arready` | +63.3 ps |
-| dl_tile | 186,823 | +568.8 ps | top run, into the unit's inputs | +47.8 ps |
-| dl_chan | 2,052,173 | +106.2 ps | dl_chan_layer, `index_reg` into `s1_log_diff_reg` | +71.5 ps |
-| dl_mf | 5,606,057 | +549.2 ps | dl_mf, `gd_ctx_reg` into the G d0 operand of dl_mf_z0 | +48.1 ps |
-| dl_las | 1,348,825 | +886.0 ps | dl_las_engine, `rr_reg` into `pipe_valid_reg` | +47.9 ps |
-| dl_soft | 632,982 | +1,418.4 ps | dl_soft_coord | +47.3 ps |
-| dl_cmpl | 11,869 | +648.7 ps | top run, into the unit's inputs | +104.5 ps |
+| dl_regs | 22,634 | +613.4 ps | top run, into the unit's inputs | +71.7 ps |
+| dl_jobq | 201,271 | +1,102.5 ps | dl_jobq_check | +96.1 ps |
+| dl_dma | 53,529 | +201.2 ps | top run, from `m_axi_arready` | +63.3 ps |
+| dl_tile | 187,566 | +1,589.6 ps | dl_tile | +47.8 ps |
+| dl_chan | 2,061,195 | +367.3 ps | dl_chan_layer | +71.5 ps |
+| dl_mf | 5,508,459 | +1,349.8 ps | dl_mf_result_layer | +48.1 ps |
+| dl_las | 1,351,044 | +886.0 ps | dl_las_engine, `rr_reg` into `pipe_valid_reg` | +47.9 ps |
+| dl_soft | 629,222 | +1,381.8 ps | dl_soft_coord | +47.3 ps |
+| dl_cmpl | 12,367 | +2,063.4 ps | dl_cmpl | +107.9 ps |
 
-Layout at reduced size on ASAP7 (`make pnr UNIT=<unit>`), signed off at WC and
-BC with a 3.0 ns clock and the port delays of the SDC, which leave each side
-of a unit or block port 900 ps and keep 1,200 ps for the wire between them and
-the clock skew. After CTS every port is timed against the partition's own
-clock tree, so that hold at an input counts from its earliest sink and setup
-from its latest, per corner (`syn/README.md`, Constraints). The budgets were
-corrected in this version, and the sign-offs of earlier versions, made when
-each side had 2,100 ps, do not carry over (known issues). On the RTL of this
-version `make pnr` signs off the blocks dl_las_lane, dl_chan_hscale, dl_mf_mac
-and dl_chan_cmac. The table gives every run of this version. The hold
-buffers are those the resizer added, and the clock tree gives the earliest
-and latest sink at WC and at BC.
+Layout at reduced size on ASAP7 (`make pnr`, or `make pnr UNIT=<unit>` for
+one unit), signed off at WC and BC with a 3.0 ns clock and the port delays of
+the SDC, which leave each side of a unit or block port 900 ps. Units past
+about 60,000 cells are laid out as hardened blocks and a parent
+(`syn/README.md`, Partition). After CTS every port is timed against the
+partition's own clock tree, with a hardened block's sinks taken at its clock
+pin plus its internal latency (`syn/README.md`, Constraints). On the RTL of
+this version dl_cmpl is signed off as a unit, and the blocks dl_las_lane,
+dl_las_pool and dl_soft_coord as blocks. `make pnr` as a whole was not run on
+this version, and it still fails (known issues). The table gives every run of
+this version that reached a verdict, each with the steps that `make pnr UNIT=`
+runs for it. The hold buffers are those the resizer added, and the clock tree
+gives the earliest and latest sink at WC and at BC.
 
 | Unit or block | Cells | Cell area, utilization | WC setup WNS / TNS | BC hold WNS | Hold buffers | Clock tree WC, BC | Routed, DRC | Verdict |
 |---|---|---|---|---|---|---|---|---|
+| dl_cmpl | 19,279 | 2,147.0 um2, 32.6% | +30.3 ps / 0 | +8.1 ps (WC +60.4 ps) | 2,192 | 155.9-191.4 ps, 88.3-114.8 ps | 19,723 of 19,723 nets, 0 | signed off |
 | dl_las_lane (block of dl_las) | 7,291 | 913.2 um2, 42.2% | +240.7 ps / 0 | +1.1 ps (WC +24.1 ps) | 26 | 110.5-132.2 ps, 59.4-75.3 ps | 6,923 of 6,923 nets, 0 | block signed off |
-| dl_chan_hscale (block of dl_chan_front) | 8,555 | 936.7 um2, 39.9% | +649.1 ps / 0 | +2.7 ps (WC +32.5 ps) | 0 | 72.6-85.1 ps, 41.4-50.2 ps | 8,157 of 8,157 nets, 0 | block signed off |
-| dl_mf_mac (block of dl_mf_row) | 11,828 | 1,405.5 um2, 58.0% | +597.2 ps / 0 | +10.3 ps (WC +23.5 ps) | 343 | 107.7-143.3 ps, 60.5-87.9 ps | 11,437 of 11,437 nets, 0 | block signed off |
-| dl_las_pool (block of dl_las) | 22,030 | 2,681.6 um2, 39.8% | -20.5 ps / -94.0 ps | +4.0 ps (WC +26.9 ps) | 4 | 165.8-193.2 ps, 94.9-113.2 ps | 20,981 of 20,981 nets, 0 | not signed off after two attempts, setup at WC |
-| dl_chan_cmac (block of dl_chan) | 28,382 | 3,316.8 um2, 41.4% | +613.0 ps / 0 | +19.3 ps (WC +20.9 ps) | 240 | 136.2-161.4 ps, 80.3-100.6 ps | 27,309 of 27,309 nets, 0 | block signed off |
-| dl_regs | 27,579 after global routing | 3,225.8 um2, 35.4% | -1,532.3 ps / -49,040.9 ps after global routing | met after global routing | 2 | 226.7-260.0 ps, 149.1-176.6 ps at CTS | stopped in detailed routing | not signed off, `rst_n` to the AXI4-Lite readies (known issues) |
+| dl_las_pool (block of dl_las) | 23,291 | 2,863.4 um2, 39.7% | +59.4 ps / 0 | +4.5 ps (WC +17.7 ps) | 0 | 169.1-199.3 ps, 96.2-115.8 ps | 22,196 of 22,196 nets, 0 | block signed off |
+| dl_soft_coord (block of dl_soft) | 39,232 | 5,013.0 um2, 41.5% | +605.1 ps / 0 | +10.2 ps (WC +14.7 ps) | 53 | 209.7-241.0 ps, 126.3-147.1 ps | 37,596 of 37,596 nets, 0 | block signed off |
+| dl_regs | 29,572 | 3,401.2 um2, 35.0% | -1,565.6 ps / -10,653.4 ps | -0.02 ps (WC +69.3 ps) | 517 | 178.5-222.3 ps, 106.3-137.8 ps | 29,568 of 29,568 nets, 0 | not signed off, `rst_n` to the AXI4-Lite readies and a hold miss of 0.02 ps at BC, with hold repair aiming at zero (known issues) |
+| dl_las parent | after CTS | | -414.1 ps after CTS, -411.1 ps after global routing | met after global routing | | 554.9-766.6 ps at WC after CTS | stopped in detailed routing at the end of the runs | not signed off, setup at WC |
+| dl_soft parent | after CTS | | -731.0 ps before hold repair | hold repair stopped at its cap of 13,421 buffers | | 674.9-1,135.8 ps at WC after CTS | | not signed off, CTS stopped (RSZ-0060) |
+| dl_dma_rd (block of dl_dma) | after global routing | | -0.4 ps after global routing | +8.7 ps after global routing | | 296.8-345.8 ps at WC after CTS | stopped in detailed routing at the end of the runs | not signed off |
 
 Gate-level checks of the reduced build (`make netlist-synth`, then
 `make netlist-sim` and `make netlist-reset`), last run on the RTL before this
@@ -233,10 +234,10 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Staging is 336 KiB | each RE's LLRs are kept as one whole word of 8 bytes per layer, so no byte-mask writes are needed. The plan called for about 256 KiB. |
 | dl_chan size | with every complex product on the 32 MACs of the shared array, dl_chan maps to 2,055,395 cells at full size, against 2,681,618 with its three sets of multipliers (`make synth`). The 32 MACs take 854,912 of them (26,716 each), because the Gram now runs on 26 x 33-bit MACs that the factorization needs. The upper triangle of A now sits in 29 `dl_ram_1r1w` of `dl_chan_ainv`, one per column and column parity, each with one write and one read per cycle, and the unit stays bit-exact at 388 cycles per 32x16 block in steady state, a mean of 391 and at most 464, as before (`make test`, unit_chan_full). Each of these RAMs holds at most 768 bits, so they are still flops at full size, and `dl_chan_ainv` maps to 105,158 cells with them against 135,357, and the whole unit to 2,055,395 (`make synth`). At reduced size the dl_chan parent holds 31,945 cells after the flow's synthesis and its largest blocks, `dl_chan_front` and `dl_chan_ldl`, 56,124 and 49,518 (`make pnr-synth UNIT=dl_chan`), within the limit of about 60,000 cells but near the size at which detailed routing took 12 GB here. |
 | dl_chan worst interval above its goal | on the shared MAC array the dl_chan unit testbench gives 388 cycles per 32x16 block back to back in steady state and a mean of 391, but 464 cycles for the first block after the slot-exhaustion blocks, whose Gram runs beside the factorization of the block before (`make test`, unit_chan_full). That meets the limit of 480 and misses the goal of 432, so a block arriving in that state briefly sets the pace ahead of dl_mf. The first order of the array, A ahead of the Gram, gave 516 cycles there. The scheduler charges the steady-state 391 cycles per block. |
-| Layout sign-off under the corrected port budgets | the SDC leaves each side of a unit port 900 ps. The sign-offs of earlier versions (dl_regs, dl_cmpl and the blocks dl_jobq_cell, dl_las_pool, dl_mf_mac, dl_mf_gd_row, dl_mf_result_layer, dl_chan_cmac and dl_chan_anorm) were made with 2,100 ps a side and on older RTL and do not hold now, and only the partitions in the layout table above were laid out again. Under the present budgets and on this RTL, the blocks dl_las_lane, dl_chan_hscale, dl_mf_mac and dl_chan_cmac are signed off, dl_las_pool missed setup at WC by 20.5 ps in both of its attempts, and dl_regs misses on its reset path (below). No parent with blocks is signed off: each missed on its clock tree under the earlier budgets (`syn/README.md`, Clock trees and attempts table), because CTS balances a block's clock pin by the block's internal latency, and none was laid out again. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so they did not route beside other work. |
+| make pnr fails | on the RTL of this version dl_cmpl is signed off as a unit and dl_las_lane, dl_las_pool and dl_soft_coord as blocks (Measured results). Missed, with their best figures: dl_regs on its reset path (below); the dl_las parent with setup -414.1 ps at WC after CTS and -411.1 ps after global routing at a tree skew of 211.7 ps, its latest sinks the flops inside its blocks, 82.2 ps after its own latest flop; the dl_soft parent with setup -731.0 ps at CTS and hold repair stopped at its cap of 13,421 buffers, because its register files see the clock at 674.9 ps and the flops of its blocks at up to 1,135.8 ps (skew 460.9 ps); dl_dma_rd with setup -0.4 ps after global routing, its detailed routing stopped at the end of the runs. Not laid out on this RTL: the dl_dma parent, dl_jobq_cell and the dl_jobq parent (their input budget is still missed before layout, below), and every partition of dl_chan, dl_mf and dl_tile. Their last figures, on earlier RTL and under the earlier port timing, are in the attempts table of `syn/README.md`, and none of them was signed off. Detailed routing of partitions of 35,000 to 60,000 cells needs 11 to 13.5 GB here with two threads, so at most one such route runs at a time on this machine, and a plain `make pnr` of every unit runs its partitions one after another for well over a day. |
 | Port budgets missed before layout | `make pnr-synth UNIT=dl_jobq` leaves dl_jobq_cell 9.2 ps short of its input budget and the dl_jobq parent 4.1 ps short (WC, ideal clocks, `syn/README.md`, Port slacks at the current budgets), on `cring_prod` through the completion ring reservation into `reserved_count`. The reservation must see a CRING_CONS or CRING_PROD change from the cycle after it is applied (interface specification, requests that meet in one cycle), and the flow maps each 11-bit index compare to a carry chain of 500 to 600 ps. Taking the fetch into the slot start and the reserved count from a flop one cycle later, with the busy flags covering that cycle, is the next step and is not made. Every other partition meets its budgets there. |
-| rst_n gates the AXI4-Lite ready outputs | the interface specification lets no port take a transfer at an edge where rst_n is low, so `s_axil_awready`, `s_axil_wready` and `s_axil_arready` of dl_regs are gated by rst_n without a flop. Under 2,100 ps of input and of output delay this path cannot be met: the dl_regs layout missed setup by 1,532.3 ps on it after global routing (`make pnr UNIT=dl_regs`). `make pnr-synth` cuts rst_n, so its table does not show it. A budget of its own for rst_n, which a reset synchronizer drives without logic, or a specification in which rst_n is asserted a cycle before the ports must stop, would remove it. Neither is made. |
-| Netlist checks of this version | `make netlist-synth`, `make netlist-sim` and `make netlist-reset` were last run on the RTL before this version and were not run on it, so the gate-level figures above belong to that RTL. |
+| rst_n gates the AXI4-Lite ready outputs | the interface specification (Reset) has `s_axil_awready`, `s_axil_wready` and `s_axil_arready` at 0 in every cycle where rst_n is low, and the requirements let no port take a transfer while the logic behind it is in reset, so the readies of dl_regs are gated by rst_n without a flop. Under 2,100 ps of input and of output delay this path cannot be met: the dl_regs layout misses setup by 1,565.6 ps on it at WC, and every other path of dl_regs meets setup (`make pnr UNIT=dl_regs`). A budget of its own for rst_n, which a reset synchronizer drives without logic, or a specification in which rst_n is asserted a cycle before the ports must stop, would remove it. Neither is made, because each would ease a port delay or change the behaviour at the ports. The same run missed hold at BC by 0.02 ps at an output, with hold repair aiming at zero, which now aims 10 ps beyond it, and it was not run again. |
+| Netlist checks of this version | `make netlist-synth`, `make netlist-sim` and `make netlist-reset`, which `make pnr` now runs after the layouts, were last run on the RTL before this version and not on it, so the gate-level figures above belong to that RTL. |
 | Clock trees of blocks with macros | CTS builds one tree for the clock pins of RAM macros and hardened blocks and one for the flops, and balances only their average latencies, so where the macros spread over the die their own tree stops after two H-tree levels (at the default fanout limit of 15) and reaches them from 443 to 719 ps at WC in `dl_tile_turns`. A fanout limit set during CTS only (`syn/pnr/clock_fanout.tcl`, `DL_CTS_FANOUT`) splits both trees further: `dl_tile_turns` 305 to 159 ps of skew on its earlier floorplan, `dl_tile_iq` 235 to 144 ps, `dl_mf_row` 368 to 269 ps. The `dl_las` parent also needed rows beside its register files, whose leaf buffers detailed placement had moved up to 92 um away, and one buffer in front of the clock pin of each block, which took it from 447 to 128 ps. The one SDC serves both corners, so the port timing follows each corner's tree through reference sinks rather than through a virtual clock with fixed latencies, and the earliest and latest sinks of the two corners are often different flops (21.7 ps apart in `dl_chan_ldl`), so the reference is the sink nearest the extreme at both. |
 | Few RAM macro shapes | the ASAP7 platform has no 1R1W macro deeper than 128 words or wider than 64 bits, so the full size maps its RAMs onto 1,045 small macros (counted from the elaborated design). One-port `fakeram7_256x256` macros would take the IQ store from 96 macros to 12 and each LLR staging bank from 48 to 8, but need reads and writes of one bank kept apart (ping-pong) and add area (the IQ store from about 27,000 to 33,500 um^2, the staging banks from 108,000 to 179,000 um^2). The depth-8 stores use a quarter of each macro. |
 | Formal limits | The DMA rules on IDs, burst shape, windows and the write status job are proved by k-induction (dl_dma_rd_bursts and dl_dma_wr_bursts, depth 4), but the read data route and the W order only for 12 cycles after reset (dl_dma_rd, dl_dma_wr), because their k-induction fails from states in which the proof's record of open bursts disagrees with the engine's W queue or its table of open reads, which no helper ties together yet. The dl_tile staging proof is bounded at 6. The turn-ring proofs take the drain's rule (no release while an LLR of the turn is in flight) as an assumption, and the staging write address is checked only in simulation. The block-slot proofs cover dl_chan and dl_soft: that dl_mf makes a block's REs only after its bank commit and that dl_las passes a block's last RE after all its others are simulation checks. The urgent-turn proof bounds the turns and idle sequencer cycles ahead of an urgent first turn, not the time from the doorbell, and takes every request as held until its turn is taken, where a kill withdraws one. The bounds on the wait of the oldest parked RE and of an RE held at the dl_las input (`a_wait_bounded`, `a_hold_bounded`) are simulation checks only, and the case with every context of every engine parked runs only in the dl_las unit testbench. The pool proof assumes that a budget and a kill of one job never arrive in the same cycle, which `a_budget_not_killed` asserts in simulation. Code 0x18 is shown unreachable by assertions in simulation, not by a proof. The dl_las_pool proof runs with one job slot and 8-bit budgets at depth 2 and took 388 s on one processor, over the aim of five minutes, so the proof time-out stays at 1,800 s. The order among job slots (`a_resolve_first`) is proved by dl_las_pool_slots, the same wrapper with two job slots and 8-bit budgets at depth 2 (255 s on one processor with the registered query, whose split of the bound needs at least 8 bits). It has the same time-out. The scheduler's balance of credits (`a_balance`, the credits weighted by w and the round accumulator) is still checked only in simulation. Its induction step is an identity over one cycle, but it needs the distributive law over the 64-bit products of the balance, and no run got through it, neither of the whole property (bitwuzla stopped after 7 minutes, yices after 4) nor of the balance split into lemmas per term (*Delos-MIMO test plan*, Formal proofs). A parked RE that converges in the cycle its allowance is decided is settled like a credit one cycle later, a path that the dl_las proofs cover but no simulation has hit. |
@@ -244,4 +245,4 @@ of `dl_top_reduced` is known through reset and the 16 cycles after it
 | Testbench limits | the host issues one register access at a time except in `write_read`, `write_read_other` and the actions that take the port apart (`write_apart`, `write_held`, `read_held`, `reset_requests`, `reset_held`, `reset_half`), and the register port takes a write every 3 cycles at best, so a doorbell two cycles after an abort write is tested at 3. Bursts are matched to a cell by address, so a stray burst into another open job's buffer of another cell would pass. Every abort write is checked against the kill latency of *Delos-MIMO interface*, section Abort (18 cycles to the last burst of a killed job), and abort_kill_latency checks the 4 cycles of an abort with no other kill pending. A kill by a read error or a deadline is checked only after a 500-cycle wait, because its cause reaches the port through the read status or a polled register, so its own latency is not measured. The testbench files are not Verible-formatted, because the formatter reflows the properties badly. |
 | py3gpp demodulation | py3gpp 0.6.0 demodulates up to 16QAM only, so 64QAM and 256QAM LLR signs are checked against the nearest point of its modulation table. |
 | Mutant waivers | four rows are equivalent. Rows 3 and 14 are proved by eqy. Rows 4 and 11 are the two waivers: 11 is proved by Yosys `equiv_simple` at both sizes while its eqy run takes hours, and 4 rests on a written argument. The eqy proofs are not part of CI. The longest reduced cases (doorbell_repeat among them) are left out of the mutant runs to keep the cycle cap short, and so is wrerr_pair, which fails on the design itself. On two processors or fewer the waived rows are only located, not run. Row 31 left the table because the rebuilt MAC array no longer has its line, and row 34 was drawn in its place. Row 6 left the same way when the widths of `dl_jobq` were named, and row 35 was drawn in its place. Rows 9 and 28 left when the widths of `dl_dma_rd` and `dl_soft_coord` were named, and rows 37 and 38 were drawn, of which 38 did not build and left for row 39. Rows 19 and 36 left when dl_chan moved to one shared MAC array, and rows 40 and 41 were drawn in their place. |
-| CI time | `.ci/run` passed in 23.4 minutes on a clean clone with an empty HOME on this 8-core machine, beside a layout run (lint and elab 41 s, `make test` 448 s, `make coverage` 11 s, `make formal` beside `make mutants` 887 s), against an aim of 30 minutes. It was not pinned to two processors on this version; the run of the version before passed in 32.4 minutes pinned to two (`taskset -c 0,1`), inside the limit of 120 minutes. |
+| CI time | `.ci/run` passed in 46.3 minutes on a clean clone with an empty HOME on this 8-core machine (commit 8c98727, after which only documents and layout scripts changed), beside three layout runs and `make synth` (lint and elab 76 s, `make test` 776 s, `make coverage` 20 s, `make formal` beside `make mutants` 1,884 s), against an aim of 30 minutes. It was not pinned to two processors on this version; the run of an earlier version passed in 32.4 minutes pinned to two (`taskset -c 0,1`), inside the limit of 120 minutes. |

@@ -618,6 +618,8 @@ These runs lay out the RTL of this version under the budgets of Constraints (900
 | `dl_regs` | 1, on the RTL before its overrun check was split per cell | 27,579 after global routing | 3,225.8 um2, 35.4% | -1,532.3 / -49,040.9 after global routing, from `rst_n` to `s_axil_wready`, and 442 more endpoints from `cell_dring_cons` at up to -129.8 | met after global routing | 2 | 226.7 to 260.0, 149.1 to 176.6 at CTS | stopped in detailed routing, 10,467 violations after the first pass at 8.8 GB | not signed off. The overrun check was then split per cell (`make pnr-synth` +53.0 to +132.3 ps), but the reset path stays (README, known issues) |
 
 
+Runs of this version with the port timing that counts a block's sinks at its pin plus its internal latency, the port skew set from the tree that CTS measures and hold repair aiming 10 ps beyond zero (the README gives the figures): `dl_cmpl` signed off as a unit (+30.3 ps setup at WC, +8.1 ps hold at BC, 2,192 hold buffers), `dl_las_pool` signed off on its widened margins (+59.4 ps, no hold buffer) and `dl_soft_coord` again (+605.1 ps). The `dl_las` parent reached global routing with setup -411.1 ps at WC and a tree of 211.7 ps, whose latest sinks are the flops inside its blocks, 82.2 ps after its own latest flop. The `dl_soft` parent stopped at CTS, where its register files see the clock at 674.9 ps and the flops of its blocks at up to 1,135.8 ps, setup was -731.0 ps before hold repair and hold repair reached its cap of 13,421 buffers. In both parents the tree itself, not the way it is measured, is what misses now: CTS balances only the average of the macro tree against the flop tree. `dl_dma_rd` ended global routing at -0.4 ps, and its detailed routing and the `dl_las` parent's were stopped at the end of the runs. Earlier runs of `dl_las` on this version also showed the pool at -20.5 ps before its margins were widened, and `dl_cmpl` at -3.2 ps before its ring copy and then at -0.3 ps hold at BC before the hold margin.
+
 ### Runs under the earlier budgets
 
 Each signed-off row below is the `signoff_<design>.txt` line that `syn/pnr/signoff.py` wrote after the steps that `make pnr UNIT=<unit>` runs for that partition (the flow up to `generate_abstract` for a block or `finish` for a unit, then `syn/pnr/signoff.tcl`). The other rows give the last stage that the partition's best attempt reached, from the flow's metrics of that stage and `clock_insertion.txt` (attempts table). Every run in the table times its ports against its own clock tree after CTS, but under the earlier port budgets, which set 900 ps of maximum delay and so left each side 2,100 ps, and on the RTL of its own commit. None of these sign-offs holds for this version, whose runs are in the table of the next section. A parent whose blocks had not finished took each block's abstract from the block's CTS or global routing (`ABSTRACT_SOURCE` of the flow), which has the pins of the final one and timing from estimated wires. The partitions were run from a queue with 2 flow threads each, with one or two detailed routes at a time beside other builds, on an 8-core machine with 23 GB. The cell count includes the hold buffers and taps, the cell area is that of the placed cells and the utilization is of the core. The hold buffers are those that the resizer added at CTS and global routing, and the clock tree gives the earliest and the latest sink at each corner after routing.
