@@ -76,7 +76,7 @@ Results go to `$(BUILD)/synth/dl_top/`:
 
 ## Full-size status
 
-`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, `make synth BUILD=build/h5 SYN_JOBS=2` on the RTL of this version, with the unit edges registered for the port budgets (Constraints), mapped again only the modules whose elaborated text had changed since the run before and timed everything above them, beside layout runs and simulations on the same 8-core machine. It gives a worst setup slack of +106.2 ps (inside `dl_chan_layer`, from `index_reg` into `s1_log_diff_reg`), a worst hold slack of +46.2 ps, +198.9 ps at the ports of `dl_top` (from `m_axi_arready` into `dl_dma`), +1,326.4 ps for the worst path between units (from `u_tile/chan_h_data` into `u_chan`) and -2,001.3 ps on the reset net before it is cut. The budget inputs of `dl_las` end at the edge registers of `dl_las_pool`. The design maps to 10,105,353 cells and 1,062 RAM macros (560 `fakeregfile_128x64`, 498 `fakeregfile_32x46`, 4 `fakeregfile_64x64`).
+`make synth` finishes with its top run, and the full-size design meets timing before placement at WC. The last run, `make synth BUILD=... SYN_JOBS=2` on the RTL of this version from scratch, beside layout runs on the same 8-core machine, gives a worst setup slack of +201.2 ps at the ports of `dl_top` (from `m_axi_arready` into `dl_dma`), +367.3 ps inside `dl_chan_layer`, a worst hold slack of +46.2 ps, +1,515.0 ps for the worst path between units (from `u_las/mre_ready` into `u_mf`) and -2,011.3 ps on the reset net before it is cut. The design maps to 10,027,295 cells.
 
 | Unit | Cells | Worst setup (ps) | From | Worst hold (ps) |
 |---|---|---|---|---|
